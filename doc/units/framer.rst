@@ -1,0 +1,362 @@
+Sync and framing (nrc_framer)
+=============================
+
+The framer takes one detected bit per strobe from the soft-output unit, finds
+the programmable sync mark, keeps a frame grid with a detection window and a
+flywheel, and packs the bits into 128-bit beats for the output buffer. Bits
+arrive with gaps or at up to one per cycle. All processing below is defined
+per received bit (a step), so gaps between bits never change the output.
+
+A frame is the sync period. Its first bit is the first bit of the sync mark,
+so the mark is the head of the frame and is delivered with it. Every frame
+starts a new beat and has exactly ``frame_beats`` beats, with the one
+exception of a truncated frame described below.
+
+Ports
+-----
+
+All ports are in the core clock domain. Types are from ``nrc_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``clk_i``
+     - in
+     - logic
+     - core clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous reset, active low
+   * - ``flush_i``
+     - in
+     - logic
+     - closes the open frame and returns to search
+   * - ``cfg_i``
+     - in
+     - ``frame_cfg_t``
+     - settings from FRAME_CTRL, FRAME_LEN, SYNC_PATTERN and SYNC_MASK
+   * - ``bit_i``
+     - in
+     - ``soft_bit_t``
+     - detected bit, LLR, erasure and defect flags, qualified by ``valid``
+   * - ``beat_o``
+     - out
+     - ``beat_t``
+     - packed beat, qualified by ``valid``, at most one every 8 cycles
+   * - ``status_o``
+     - out
+     - ``frame_status_t``
+     - sync state and one-cycle event pulses
+
+Settings
+--------
+
+Settings are read at every step. They must only be changed while the framer
+is disabled (``enable`` low) or while ``flush_i`` is asserted, because a change
+in mid-frame has no defined effect on the grid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - register
+     - effective value
+     - reset default
+   * - ``enable``
+     - FRAME_CTRL[0]
+     - low acts as a continuous flush
+     - 1
+   * - ``sync_pattern``
+     - SYNC_PATTERN
+     - low ``L`` bits, bit ``L-1`` first in time
+     - 0xFF1C7C3C
+   * - ``sync_mask``
+     - SYNC_MASK
+     - bit ``i`` set compares pattern bit ``i``
+     - 0xFFFFFFFF
+   * - ``sync_len``
+     - FRAME_CTRL[13:8]
+     - ``L = min(sync_len, 32)``, 0 disables detection
+     - 32
+   * - ``err_tol``
+     - FRAME_CTRL[19:16]
+     - ``E``, largest accepted number of mismatches
+     - 3
+   * - ``window``
+     - FRAME_CTRL[22:20]
+     - ``W``, 0 to 7 bits either side
+     - 4
+   * - ``loss_limit``
+     - FRAME_CTRL[27:24]
+     - ``K = max(loss_limit, 1)`` counted misses
+     - 4
+   * - ``frame_beats``
+     - FRAME_LEN[7:0]
+     - clamped to 32 to 128, frame length ``N = 16 * frame_beats`` bits
+     - 64
+
+Sync detection
+--------------
+
+A history register holds the hard bits of the last 32 steps, ``h[j]`` being
+the bit received ``j`` steps ago (``h[0]`` is the current bit). Both the
+history and a count of bits received since the last clear are zeroed by reset
+and by a clear (``flush_i`` or ``enable`` low). At every step the number of
+mismatches is::
+
+    M = popcount((h ^ sync_pattern) & sync_mask & (2**L - 1))
+
+The step is a match when ``L > 0``, at least ``L`` bits have been received
+since the last clear (the current bit included), and ``M <= E``. The current
+bit is then the last bit of the mark, and the frame that the mark heads starts
+``L - 1`` bits earlier. Matches are evaluated at every step, including during
+a defect.
+
+Frame grid and window
+---------------------
+
+The grid is kept as a position ``p`` counted in steps from a reference bit.
+The reference bit is the last bit of the latest accepted mark, or its
+flywheel replacement. ``p`` is 0 at the reference bit and counts up by one per
+step. A mark centred on the grid matches at ``p = N``.
+
+In the locked and flywheel states the window is the set of steps with
+``N - W <= p <= N + W``. Matches before the window are ignored. The first
+match in the window is accepted, with offset ``d = p - N``. The matching bit
+becomes the new reference. Its frame starts at the bit ``L - 1`` steps back,
+which is ``N + d`` bits after the start of the previous frame.
+
+If the step with ``p = N + W`` is reached without a match, the sync is missed.
+The flywheel places the next frame start exactly ``N`` bits after the
+previous one and moves the reference to the step where ``p`` was ``N``, so
+``p`` becomes ``W`` at the missing step and counts on from there.
+
+A miss is excused when a bit with ``defect`` set was received in the last
+``2W + L`` steps up to and including the missing step. These steps cover every
+bit of every candidate mark of the window, so a dropout that starts inside a
+sync mark also excuses the miss.
+
+State machine
+-------------
+
+The state is reported in ``status_o.state`` with the ``sync_state_e``
+encoding. A clear and reset both enter ``SYNC_SEARCH``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - event
+     - next state and action
+   * - ``SYNC_SEARCH``
+     - any match
+     - ``SYNC_LOCKED``, first frame starts, ``sync_found``
+   * - ``SYNC_LOCKED`` or ``SYNC_FLYWHEEL``
+     - match in window
+     - ``SYNC_LOCKED``, miss count cleared, ``sync_found``, and ``slip`` when ``d`` is not 0
+   * - ``SYNC_LOCKED`` or ``SYNC_FLYWHEEL``
+     - miss, excused
+     - ``SYNC_FLYWHEEL``, flywheel frame starts, ``sync_missed``
+   * - ``SYNC_LOCKED`` or ``SYNC_FLYWHEEL``
+     - miss, counted, miss count + 1 below ``K``
+     - ``SYNC_FLYWHEEL``, miss count + 1, flywheel frame starts, ``sync_missed``
+   * - ``SYNC_LOCKED`` or ``SYNC_FLYWHEEL``
+     - miss, counted, miss count + 1 reaches ``K``
+     - ``SYNC_LOST``, flywheel frame starts, ``sync_missed`` and ``sync_lost``
+   * - ``SYNC_LOST``
+     - ``p = N`` without a match
+     - stays, flywheel frame starts, ``p`` becomes 0
+   * - ``SYNC_LOST``
+     - any match
+     - ``SYNC_LOCKED``, realignment frame starts, miss count cleared, ``sync_found`` and ``realign``
+
+The miss count is the number of counted misses since the last accepted match.
+An excused miss neither increments nor clears it. In ``SYNC_LOST`` there is
+no window, the flywheel keeps the grid at ``N`` bits, and a match at any
+position (including ``p = N``) realigns.
+
+Delay line
+----------
+
+Every bit passes a delay line of exactly 40 bits (the framer delay reported in
+BUILD[23:16]) between the sync detector and the beat packer. Bit ``k`` enters
+the packer at the step of bit ``k + 40``. The line is long enough for the
+latest decision to be made before it is needed. A flywheel start is decided
+``W + L - 1 <= 38`` steps after its first bit, an accepted match ``L - 1 <= 31``
+steps after, and the packer needs to know whether the bit after the one it
+packs is a frame start. Frame starts are therefore marked on bits that are
+still in the line, and the packer never waits.
+
+A clear discards the bits in the line and in the detection pipeline.
+
+Beat packing
+------------
+
+The packer keeps an open frame, the number of beats already sent for it, and a
+beat being filled. It processes the bit leaving the line as follows.
+
+1. If the bit is marked as a frame start and a frame is open with a partly
+   filled beat, the remaining positions of that beat are filled with erased
+   bits and the beat is sent as the last of its frame. The bit then opens a new
+   frame in position 0 of a new beat.
+2. Otherwise, if a frame is open, the bit takes the next position. A beat with
+   all 16 positions filled is sent. It is the last beat of its frame if it is
+   beat ``frame_beats`` of the frame or if the next bit in the line is marked
+   as a frame start.
+3. Otherwise the bit is discarded. In ``SYNC_SEARCH`` these are bits before
+   the first sync. In the other states they are the surplus bits of a late
+   slip.
+
+An erased (fill) position has bit 0, LLR 0 and erasure 1. A frame is closed
+when its last beat is sent, and bits that follow it before the next frame
+start are discarded.
+
+Slips
+-----
+
+A match accepted with ``d < 0`` is an early slip. The previous frame has
+received ``N + d`` bits, which always lie in its last beat because ``W`` is
+below 16, so step 1 fills ``-d`` positions with erased bits and the frame keeps
+its length. A match with ``d > 0`` is a late slip. The previous frame is
+complete after ``N`` bits and the ``d`` bits before the new frame start are
+discarded and reported in ``dropped_bits``. Either way the new frame carries
+the slip flag.
+
+Realignment after loss
+----------------------
+
+In ``SYNC_LOST`` the open frame is a flywheel frame and the realigning mark can
+fall anywhere in it. The realignment frame starts at its mark. The open frame
+is then ended by step 1 at the beat being filled, or, when the mark falls on a
+beat boundary, at the beat just completed. It carries ``tlast`` and, if it has
+fewer than ``frame_beats`` beats, the truncated flag. Truncation is the only
+case where a frame is shorter than ``N`` bits. The framer never writes more
+than one fill beat for it, so the bits of the new frame are not held back and
+the new frame is delivered intact. A flywheel frame that has only just started
+when the mark is found is cut to a single truncated beat.
+
+Beat format and flags
+---------------------
+
+Position ``i`` of a beat (0 first in time) is placed in ``data[i]`` (bit),
+``data[16 + 6*i +: 6]`` (LLR) and ``data[112 + i]`` (erasure). The LLR and
+erasure flag are passed unchanged from ``bit_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - set on
+     - meaning
+   * - ``user[0]`` frame start
+     - first beat of a frame
+     - the beat begins with the frame's first bit
+   * - ``user[1]`` slip
+     - every beat of the frame
+     - the frame starts at a mark accepted with ``d`` not 0, or at a realignment
+   * - ``user[2]`` unsynchronized
+     - every beat of the frame
+     - the frame start was placed by the flywheel, not by a mark
+   * - ``user[3]`` truncated
+     - last beat of the frame
+     - the frame has fewer than ``frame_beats`` beats
+   * - ``user[4]`` overflow
+     - never
+     - set only by the output buffer
+   * - ``last``
+     - last beat of the frame
+     - end of the frame
+
+The first frame after ``SYNC_SEARCH`` carries neither slip nor unsynchronized.
+In ``SYNC_SEARCH`` nothing is sent.
+
+Beat spacing
+------------
+
+Full beats are at least 16 cycles apart because a bit takes at least one
+cycle, but a fill or truncated beat can be completed in the cycle after a
+full one. Sent beats go through a two-entry queue that releases at most one
+beat every 8 cycles, and ``beat_o`` is driven from a register. This is the
+rate that the output buffer is specified for. The queue cannot overflow. A
+full beat lets it gain 8 cycles, short beats only come from the end of a slip
+frame (at least 9 bits), a truncation and a clear, and at most two of them
+are ever waiting. The queue is not emptied by a clear.
+
+Flush and disable
+-----------------
+
+``flush_i``, and ``enable`` low, clear the framer. In a cycle with a clear no
+step is made, the bit on ``bit_i`` is ignored, and the bits in the pipeline
+and the delay line are discarded. If a frame is open it is closed at once: a
+partly filled beat has its remaining positions erased, and if no position is
+filled a fully erased beat is sent. The beat carries ``last`` and, if the frame
+then has fewer than ``frame_beats`` beats, the truncated flag. The state
+becomes ``SYNC_SEARCH`` and the miss count 0. Settings and the output queue
+are kept.
+
+Status
+------
+
+Event fields of ``status_o`` are pulses of one cycle, given at the step that
+causes them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - pulse
+   * - ``sync_found``
+     - every accepted match (first sync, in window, realignment)
+   * - ``sync_missed``
+     - every miss in ``SYNC_LOCKED`` or ``SYNC_FLYWHEEL``, excused or not
+   * - ``sync_lost``
+     - entry to ``SYNC_LOST``
+   * - ``realign``
+     - a match in ``SYNC_LOST``
+   * - ``slip``
+     - a match in window with ``d`` not 0
+   * - ``dropped_bits``
+     - ``d`` (1 to 7) at a late slip, 0 otherwise
+
+Latency
+-------
+
+The detection pipeline takes 4 cycles from ``bit_i`` to the step. A beat is
+sent at the step of the bit that completes it (the step of its last bit plus
+40 bits, or the step of the next frame start for a fill beat) and, when the
+queue does not hold it back, appears on ``beat_o`` 2 cycles after that step,
+which is 6 cycles after that bit was on ``bit_i``. A clear sends its closing
+beat from the packer state of the clear cycle, 2 cycles later when not held
+back.
+
+Assertions
+----------
+
+The RTL checks that ``beat_o`` beats are at least 8 cycles apart, that the
+output queue never overflows, that every frame sent without the truncated flag
+has exactly ``frame_beats`` beats, that a beat following a last beat is a
+frame start, and that a fill never spans more than the current beat.
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - check
+   * - early and late slips at ``d = -W`` and ``d = +W`` with ``W = 7`` and ``L = 32``
+     - frame length, fill positions, ``dropped_bits``, slip flags
+   * - sync loss after ``K`` counted misses, then a mark found 160 bits into a flywheel frame at 2,048-bit frames
+     - flywheel frames flagged unsynchronized, the open frame truncated at its current beat, the new frame complete, beat spacing of at least 8 cycles
+   * - 5,000-bit defect at 512-bit frames
+     - no loss, a continuous frame count, flywheel frames flagged unsynchronized
+   * - defect starting inside a sync mark
+     - the miss is excused
+   * - flush in mid-beat and on a beat boundary
+     - closing beat, truncated flag, return to search
