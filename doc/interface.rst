@@ -1,0 +1,1054 @@
+Novelda-RDC interface specification
+===================================
+
+Novelda-RDC is a PRML read channel for optical media. Each beam takes two 8-bit
+ADC samples per core clock, drives the gain, offset and anti-alias cutoff DACs
+of its analog front end, and writes one AXI4-Stream of framed channel bits with
+6-bit LLRs and erasure flags. Two builds are delivered. ``nrc_rdc1`` has one
+beam and ``nrc_rdc4`` has four. Both are thin tops over
+``nrc_rdc_core #(.NUM_BEAMS(n))``, so they behave the same apart from the number
+of beams. Settings of the format, the loops and the detector are global and
+shared by every beam, and each beam has its own window of status, counters and
+coefficients. Registers are reached through one 32-bit APB4 slave, and one
+interrupt output serves the whole build.
+
+The core clock ``clk_i`` is the ADC word clock (600 MHz). The APB slave runs on
+``pclk_i``, which can have any frequency and phase relative to ``clk_i``.
+
+Ports
+-----
+
+``nrc_rdc1``
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 12 12 46
+
+   * - port
+     - dir
+     - width
+     - domain
+     - function
+   * - ``clk_i``
+     - in
+     - 1
+     -
+     - core clock, ADC word clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - async
+     - core reset, active low
+   * - ``pclk_i``
+     - in
+     - 1
+     -
+     - APB clock
+   * - ``presetn_i``
+     - in
+     - 1
+     - async
+     - APB reset, active low
+   * - ``adc_i``
+     - in
+     - [1:0][7:0]
+     - core
+     - ADC sample pair, lane 0 earlier in time
+   * - ``gain_code_o``
+     - out
+     - 8
+     - core
+     - VGA gain code
+   * - ``offset_code_o``
+     - out
+     - 8
+     - core
+     - offset DAC code, two's complement
+   * - ``cutoff_code_o``
+     - out
+     - 4
+     - core
+     - anti-alias low-pass cutoff code
+   * - ``defect_o``
+     - out
+     - 1
+     - core
+     - defect flag (dropout or off-track) and loop hold
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - core
+     - stream beat valid
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     - core
+     - stream beat accepted
+   * - ``m_axis_tdata_o``
+     - out
+     - 128
+     - core
+     - bits, LLRs and erasure flags
+   * - ``m_axis_tuser_o``
+     - out
+     - 5
+     - core
+     - frame sideband
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - core
+     - last beat of a frame
+   * - ``psel_i``
+     - in
+     - 1
+     - bus
+     - APB select
+   * - ``penable_i``
+     - in
+     - 1
+     - bus
+     - APB enable
+   * - ``pwrite_i``
+     - in
+     - 1
+     - bus
+     - APB write
+   * - ``paddr_i``
+     - in
+     - 16
+     - bus
+     - APB byte address
+   * - ``pwdata_i``
+     - in
+     - 32
+     - bus
+     - APB write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - bus
+     - APB write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - bus
+     - APB protection, ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - bus
+     - APB read data
+   * - ``pready_o``
+     - out
+     - 1
+     - bus
+     - APB ready
+   * - ``pslverr_o``
+     - out
+     - 1
+     - bus
+     - APB error response
+   * - ``irq_o``
+     - out
+     - 1
+     - bus
+     - interrupt, active-high level
+
+``nrc_rdc4``
+~~~~~~~~~~~~
+
+``nrc_rdc4`` has the ports of ``nrc_rdc1``. Every beam port (``adc_i``, the
+four DAC outputs and the five stream ports) becomes an array over the beams
+with the beam index as its outermost dimension, for example
+``adc_i [3:0][1:0][7:0]`` and ``m_axis_tdata_o [3:0][127:0]``. Element *b*
+belongs to beam *b* and its register window. Clocks, resets, APB and ``irq_o``
+are single and shared.
+
+ADC samples
+-----------
+
+``adc_i`` is sampled on every rising edge of ``clk_i`` by the beam's input
+register. Each lane is an 8-bit two's complement sample in which 0 is
+mid-scale. Lane 0 is the earlier sample in time, so the sample stream of a beam
+is ``adc_i[0]``, ``adc_i[1]`` of one cycle followed by ``adc_i[0]``,
+``adc_i[1]`` of the next. At 4x oversampling one channel bit spans 4 samples
+(2 clocks, 300 Mb/s). At 8x it spans 8 samples (4 clocks, 150 Mb/s). There is
+no valid signal, and every pair is used.
+
+DAC codes
+---------
+
+The DAC code outputs come straight from registers in the core domain and change
+only on rising edges of ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - output
+     - reset
+     - convention
+   * - ``gain_code_o``
+     - 128
+     - unsigned. The VGA gain is (code - 128) x 26 / 256 dB relative to
+       nominal, so the steps are linear in dB and a larger code gives more gain.
+   * - ``offset_code_o``
+     - 0
+     - two's complement. The offset DAC adds code x 0.5 ADC LSB to the signal
+       ahead of the ADC.
+   * - ``cutoff_code_o``
+     - 8
+     - unsigned index of the anti-alias low-pass. A larger code gives a higher
+       cutoff. It changes only when a pre-equalizer swap carries a new code.
+   * - ``defect_o``
+     - 0
+     - 1 while the beam's front end flags a dropout or off-track defect and
+       holds its loops.
+
+The loop arithmetic behind the codes, and the detection delay of
+``defect_o``, are given in the front-end control unit specification.
+
+Output stream
+-------------
+
+Each beam has one AXI4-Stream master without ``tkeep``, ``tstrb``, ``tid`` or
+``tdest``. A beat carries 16 consecutive channel bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - bits
+     - content
+   * - ``tdata[15:0]``
+     - channel bits, NRZ, bit 0 first in time
+   * - ``tdata[16+6i+5:16+6i]``
+     - LLR of bit *i*, 6-bit two's complement with the bit as sign (bit 1
+       gives a negative LLR, bit 0 a positive one). The magnitude is the
+       reliability multiplied by ``SOVA.llr_scale``, saturated to 31.
+   * - ``tdata[112+i]``
+     - erasure flag of bit *i*. An erased bit has LLR 0.
+   * - ``tuser[0]``
+     - frame start, set on the first beat of every frame
+   * - ``tuser[1]``
+     - slip, the frame was realigned by an early or late sync
+   * - ``tuser[2]``
+     - unsynchronized, the frame was placed by the flywheel after sync loss
+   * - ``tuser[3]``
+     - truncated, the frame was cut short by an output buffer overflow
+   * - ``tuser[4]``
+     - overflow, beats before this frame were dropped
+   * - ``tlast``
+     - last beat of a frame, including a truncated one
+
+The stream follows the AXI4-Stream stability rules. Once ``tvalid`` is
+asserted, it stays asserted and ``tdata``, ``tuser`` and ``tlast`` stay
+unchanged until the cycle in which ``tready`` is high. ``tvalid`` never waits
+for ``tready``. ``tvalid`` is low during a core reset and in the first cycle
+after it.
+
+The channel never waits, so the beam writes into a two-frame output buffer
+(256 beats). A beat that finds the buffer full is dropped and counted in
+``CNT_LOST_BEATS``. The last beat already in the buffer is then marked with
+``tlast`` and ``tuser[3]``, the rest of that frame is discarded, and the first
+frame written afterwards carries ``tuser[4]`` on its first beat. The overflow
+event is raised at the first dropped beat.
+
+Frame format
+~~~~~~~~~~~~
+
+A frame is the sync period, ``FRAME_LEN.frame_beats`` beats of 16 bits (32 to
+128 beats, 512 to 2,048 bits). Every frame starts a new beat with
+``tuser[0]`` and ends with ``tlast``, so a frame is one packet of exactly
+``frame_beats`` beats unless the output buffer truncates it. The sync mark
+found in the bit stream is the first ``FRAME_CTRL.sync_len`` bits of a frame
+and is delivered like any other bits. Frames found off-centre in the search
+window keep their length (missing bits are erased, surplus bits are dropped and
+counted in ``CNT_DROPPED_BITS``) and carry ``tuser[1]``. The sync search, the
+flywheel, sync loss and realignment are specified in the sync and framing unit
+specification.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 15 55
+
+   * - domain
+     - clock
+     - reset
+     - contents
+   * - core
+     - ``clk_i``
+     - ``rst_ni``
+     - every beam, the register bank, the core side of the APB bridge, stream
+       and DAC outputs
+   * - bus
+     - ``pclk_i``
+     - ``presetn_i``
+     - APB4 slave, interrupt synchronizer
+
+Each reset is asserted asynchronously and released synchronously to its own
+clock through a two-stage reset synchronizer, so the logic leaves reset on the
+second rising clock edge after the reset input rises. Either reset can be
+applied alone, at any time and for any length, including less than one period
+of the other clock.
+
+Core reset
+~~~~~~~~~~
+
+A core reset returns every register, loop, coefficient bank, counter and
+buffer of every beam to its reset value. While it lasts, ``tvalid`` is low, the
+DAC outputs carry their reset values and ``defect_o`` is low. Beats in the
+output buffer are lost. The bus side stays up and answers every access with
+PSLVERR while the core is in reset (see APB transfers). ``irq_o`` falls within
+three bus clocks because every event register is cleared.
+
+Bus reset
+~~~~~~~~~
+
+A bus reset alone leaves the core domain running and every register unchanged.
+While it lasts, ``pready_o``, ``pslverr_o``, ``prdata_o`` and ``irq_o`` are
+low. An access in progress on the bus is abandoned. If it is a write that the
+core has already sampled, the core either completes it or not, and no other
+write can result. The written register then holds either its old value or the
+value of that write with its own strobes. A read in progress has no effect
+(reads of ``EVENT`` or a counter have no side effect). After the bus reset, the
+bus side raises no request until the core has confirmed across the
+synchronizers that it is idle. An access that arrives in the meantime waits
+with ``pready_o`` low.
+
+APB transfers
+-------------
+
+The slave follows APB4. ``pready_o`` is low in the access phase until the core
+has executed the access, and is high for exactly one cycle at its end. Read
+data and ``pslverr_o`` are valid in that cycle and are zero otherwise.
+``paddr_i[1:0]`` and ``pprot_i`` are ignored. A write updates only the bytes
+whose ``pstrb_i`` bit is set, and a bit of an action field (``EVENT``,
+``PEQ_SWAP.swap``, ``CNT_CLEAR``) in a byte without its strobe counts as 0.
+Whether an access ends with PSLVERR does not depend on ``pstrb_i``.
+
+Every access crosses into the core domain once. An access takes at most 5
+``pclk_i`` cycles plus 8 ``clk_i`` cycles from the start of its access phase to
+``pready_o``, as long as neither reset is asserted.
+
+.. list-table:: Access outcomes
+   :header-rows: 1
+   :widths: 50 50
+
+   * - case
+     - outcome
+   * - read of a mapped register
+     - OKAY, register value
+   * - write of a RW register or field
+     - OKAY, bytes with their strobe set are written
+   * - read of an unmapped address (including a beam window whose beam is
+       not built)
+     - PSLVERR, read data 0
+   * - write of an unmapped address or of a RO register
+     - PSLVERR, nothing changes
+   * - write of ``PEQ_SHADOW[k]`` or ``PEQ_SWAP`` while ``STATUS.swap_pending``
+       of that beam is set
+     - PSLVERR, nothing changes
+   * - any access to the calibration sequencer, quality monitor or preset table
+       ranges
+     - PSLVERR, read data 0, nothing changes (these units are not built)
+   * - any access while the bus side sees the core in reset
+     - PSLVERR, read data 0, nothing changes
+   * - an access during which the bus side sees a core reset before the
+       core's acknowledge
+     - PSLVERR, read data 0 (see Reset epoch)
+
+Reset epoch
+~~~~~~~~~~~
+
+The core side leaves reset with a reset-epoch flag set. The flag is cleared
+once the core has seen the bus request low, and no access is executed while it
+is set. The bus side sees the flag through a synchronizer. When it sees the
+flag set, it ends the pending access with PSLVERR and read data 0 and drops its
+request, or ends an access that has not yet been sent with PSLVERR at once.
+Because the flag stays set for as long as a request stays up, a core reset of
+any length, even shorter than one bus clock, is always seen by an access in
+flight.
+
+The result is that an access is never executed twice. An access ends with
+PSLVERR in exactly these reset cases:
+
+* the bus side sees the flag set when the access phase starts,
+* the bus side sees the flag set before the core's acknowledge.
+
+An access that the core executed before a short reset can have its
+acknowledge reach the bus side before the flag. It then ends with OKAY, and the
+reset afterwards returns the written register to its reset value like every
+other register. An access that ends with PSLVERR was either never executed or
+was executed before the reset, whose effect the reset cleared. No access is
+executed after a core reset unless the bus side raised its request after that
+reset.
+
+The flag is visible on the bus side for at most 6 ``clk_i`` cycles plus 3
+``pclk_i`` cycles after ``rst_ni`` rises. An access whose access phase starts
+later than that ends normally.
+
+Interrupt
+~~~~~~~~~
+
+``irq_o`` is high while any beam has an event bit set whose enable bit in
+``EVENT_EN`` is set. It is a level synchronized into the bus domain through a
+two-stage synchronizer, so it follows the registers by two or three bus clocks.
+Writing 1 to the event bit (or disabling it) is the only way to lower it.
+
+Register map
+------------
+
+Addresses are byte addresses of 32-bit registers. The global window starts at
+0x0000. Beam *b* has its window at 0x1000 x (*b* + 1), so the windows of
+``nrc_rdc4`` are at 0x1000, 0x2000, 0x3000 and 0x4000. A window of a beam that
+is not built, and every address not listed here, is unmapped. Reserved bits
+read 0 and ignore writes.
+
+Access types are RW (read and write), RO (read only, a write ends with
+PSLVERR), W1C (write 1 to clear), and WO-A (an action bit that reads 0).
+
+Global window
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 17 10 63
+
+   * - offset
+     - name
+     - access
+     - reset value in ``nrc_rdc1`` / ``nrc_rdc4``
+   * - 0x000
+     - ID
+     - RO
+     - 0x4E52_4443
+   * - 0x004
+     - BUILD
+     - RO
+     - see fields
+   * - 0x008
+     - CTRL
+     - RW
+     - 0x0000_0100 / 0x0000_0F00
+   * - 0x00C
+     - IRQ_STATUS
+     - RO
+     - 0x0000_0000
+   * - 0x020
+     - FE_CTRL
+     - RW
+     - 0x0860_A223
+   * - 0x024
+     - FE_GAIN
+     - RW
+     - 0x0000_8484
+   * - 0x028
+     - FE_DROPOUT
+     - RW
+     - 0x0000_3420
+   * - 0x02C
+     - FE_OFFTRACK
+     - RW
+     - 0x2018_0450
+   * - 0x030
+     - FE_DEFECT
+     - RW
+     - 0x0040_0A6F
+   * - 0x040
+     - TIM_CTRL
+     - RW
+     - 0x0010_0003
+   * - 0x044
+     - TIM_GAIN
+     - RW
+     - 0x0D0A_0604
+   * - 0x048
+     - TIM_LOCK
+     - RW
+     - 0x0D10_1005
+   * - 0x050
+     - PEQ_CFG
+     - RW
+     - 0x0080_0018
+   * - 0x060
+     - TARGET
+     - RW
+     - 0x0002_0043
+   * - 0x064
+     - LMS
+     - RW
+     - 0x0014_0A01
+   * - 0x068
+     - SOVA
+     - RW
+     - 0x0008_0804
+   * - 0x080 + 4k
+     - POSTEQ_INIT[k], k = 0 to 10
+     - RW
+     - 0x0000_4000 for k = 5, else 0
+   * - 0x0C0
+     - SYNC_PATTERN
+     - RW
+     - 0x0000_0000
+   * - 0x0C4
+     - SYNC_MASK
+     - RW
+     - 0xFFFF_FFFF
+   * - 0x0C8
+     - FRAME_CTRL
+     - RW
+     - 0x0443_2001
+   * - 0x0CC
+     - FRAME_LEN
+     - RW
+     - 0x0000_0040
+   * - 0x100 to 0x13F
+     - calibration sequencer
+     - see below
+     - not built, PSLVERR
+   * - 0x140 to 0x17F
+     - quality monitor
+     - see below
+     - not built, PSLVERR
+   * - 0x800 to 0xFFF
+     - preset table
+     - see below
+     - not built, PSLVERR
+
+With these values a beam reads a PR(3,4,4,3) channel with minimum run 3 at 4x
+after reset once ``SYNC_PATTERN`` holds the format's sync mark. Unit
+specifications can refine the loop defaults, and ``nrc_reg_pkg`` and the C
+register header carry the values in force.
+
+Global fields
+~~~~~~~~~~~~~
+
+Every field resets to the value given by its register's reset value above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 22 50
+
+   * - register
+     - bits
+     - field
+     - meaning
+   * - ID
+     - [31:0]
+     - id
+     - constant 0x4E52_4443
+   * - BUILD
+     - [3:0]
+     - beams
+     - number of beams, 1 or 4
+   * -
+     - [15:8]
+     - detect_latency
+     - detection latency L in strobes (see Latencies)
+   * -
+     - [23:16]
+     - framer_delay
+     - framer delay in bits (see Latencies)
+   * - CTRL
+     - [0]
+     - mode
+     - requested mode, 0 = 4x, 1 = 8x. It takes effect in each beam at that
+       beam's next pre-equalizer swap.
+   * -
+     - [15:8]
+     - beam_en
+     - bit *b* enables beam *b*. A disabled beam is held in flush. Bits of
+       beams that are not built read 0.
+   * - IRQ_STATUS
+     - [7:0]
+     - beam_irq
+     - bit *b* is set while ``EVENT & EVENT_EN`` of beam *b* is not zero
+   * - FE_CTRL
+     - [0], [1]
+     - gain_en, offset_en
+     - gain and offset loop enables
+   * -
+     - [6:4]
+     - loop_decim
+     - loop update decimation
+   * -
+     - [11:8], [15:12]
+     - attack_shift, decay_shift
+     - peak and bottom tracker time constants
+   * -
+     - [23:16]
+     - agc_target
+     - envelope target
+   * -
+     - [31:24]
+     - lock_window
+     - gain and offset lock window
+   * - FE_GAIN
+     - [3:0], [7:4]
+     - gain_acq_shift, gain_trk_shift
+     - gain loop gains, acquisition and tracking
+   * -
+     - [11:8], [15:12]
+     - offset_acq_shift, offset_trk_shift
+     - offset loop gains, acquisition and tracking
+   * - FE_DROPOUT
+     - [7:0], [11:8], [14:12]
+     - dropout_thr, dropout_hyst, dropout_win_shift
+     - dropout threshold, hysteresis and window
+   * - FE_OFFTRACK
+     - [7:0], [11:8]
+     - offtrack_thr, offtrack_hyst
+     - off-track threshold and hysteresis
+   * -
+     - [23:16], [31:24]
+     - centre_win, drift_win
+     - centre window and code drift window
+   * - FE_DEFECT
+     - [3:0]
+     - defect_mask
+     - enabled defect sources
+   * -
+     - [7:4], [11:8]
+     - snap_shift, slow_avg_shift
+     - snapshot interval and slow average time constant
+   * -
+     - [23:16]
+     - drift_hold_limit
+     - drift detector hold limit
+   * - TIM_CTRL
+     - [0], [1]
+     - timing_en, fd_en
+     - timing loop and frequency detector enables
+   * -
+     - [15:8]
+     - exp_phase
+     - expected crossing phase in 1/256 bit (0 for a 4-tap target)
+   * -
+     - [23:16]
+     - pd_amp_thr
+     - smallest amplitude next to a crossing that the phase detector uses
+   * - TIM_GAIN
+     - [4:0], [12:8]
+     - kp_acq_shift, kp_trk_shift
+     - proportional gain shifts
+   * -
+     - [20:16], [28:24]
+     - ki_acq_shift, ki_trk_shift
+     - integral gain shifts
+   * - TIM_LOCK
+     - [3:0]
+     - fd_win_shift
+     - frequency detector window 2^m bits
+   * -
+     - [15:8], [23:16]
+     - fd_lock_thr, ph_lock_thr
+     - frequency and phase lock thresholds
+   * -
+     - [27:24]
+     - favg_shift
+     - frequency average time constant
+   * - PEQ_CFG
+     - [5:0]
+     - afe_latency
+     - cycles from a new cutoff code to the first pair equalized with the new
+       bank
+   * -
+     - [25:16]
+     - settle_span
+     - timing and LMS hold after a swap, in cycles
+   * - TARGET
+     - [3:0], [7:4], [11:8]
+     - tap_a, tap_b, tap_c
+     - target taps (a, b, b, a) or (a, b, c, b, a)
+   * -
+     - [16]
+     - five_tap
+     - 1 selects the 5-tap target
+   * -
+     - [17]
+     - min_run3
+     - 1 prunes the trellis for minimum run 3, 0 for minimum run 2
+   * - LMS
+     - [0]
+     - lms_en
+     - post-equalizer adaptation enable
+   * -
+     - [12:8], [20:16]
+     - mu_shift, leak_shift
+     - LMS step size and leakage shifts
+   * - SOVA
+     - [3:0]
+     - llr_scale
+     - reliability to LLR scale
+   * -
+     - [13:8], [21:16]
+     - guard_pre, guard_post
+     - erasure guard bits before and after a defect span
+   * - POSTEQ_INIT[k]
+     - [15:0]
+     - coef_init
+     - post-equalizer tap *k* after reset and flush, two's complement
+   * - SYNC_PATTERN
+     - [31:0]
+     - sync_pattern
+     - sync mark
+   * - SYNC_MASK
+     - [31:0]
+     - sync_mask
+     - bits of the mark that are compared
+   * - FRAME_CTRL
+     - [0]
+     - enable
+     - framer enable
+   * -
+     - [13:8]
+     - sync_len
+     - sync mark length in bits
+   * -
+     - [19:16]
+     - err_tol
+     - bit errors allowed in a sync mark
+   * -
+     - [22:20]
+     - window
+     - search window, plus or minus bits
+   * -
+     - [27:24]
+     - loss_limit
+     - counted misses before sync loss
+   * - FRAME_LEN
+     - [7:0]
+     - frame_beats
+     - frame length in beats, 32 to 128
+
+The scaling and use of each loop, detector and framer field is defined in the
+specification of the unit that reads it.
+
+Beam window
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 10 14 42
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - STATUS
+     - RO
+     - live
+     - [0] gain_lock, [1] offset_lock, [2] freq_lock, [3] phase_lock,
+       [5:4] sync_state (0 search, 1 locked, 2 flywheel, 3 lost), [6] defect,
+       [7] dropout, [8] offtrack, [9] coasting, [12] active mode,
+       [13] active bank, [14] swap_pending
+   * - 0x004
+     - EVENT
+     - W1C
+     - 0x00
+     - [0] overflow, [1] sync_lost, [2] realign, [3] slip, [4] defect_start,
+       [5] drift_disable
+   * - 0x008
+     - EVENT_EN
+     - RW
+     - 0x00
+     - [5:0], one enable per EVENT bit
+   * - 0x00C
+     - CODES
+     - RO
+     - live
+     - [7:0] gain code, [15:8] offset code, [19:16] cutoff code
+   * - 0x010
+     - FE_INIT
+     - RW
+     - 0x0080
+     - [7:0] gain_init, [15:8] offset_init (codes loaded at reset and flush)
+   * - 0x014
+     - PEQ_SWAP
+     - RW, WO-A
+     - 0x0800
+     - [0] swap (WO-A), [11:8] cutoff code sent with every swap (RW)
+   * - 0x018
+     - FREQ
+     - RO
+     - live
+     - [19:0] timing loop frequency register
+   * - 0x01C
+     - FREQ_AVG
+     - RO
+     - live
+     - [19:0] slow frequency average
+   * - 0x020
+     - CNT_SYNC_FOUND
+     - RO
+     - 0
+     - syncs found
+   * - 0x024
+     - CNT_SYNC_MISSED
+     - RO
+     - 0
+     - syncs missed and replaced by the flywheel
+   * - 0x028
+     - CNT_SLIPS
+     - RO
+     - 0
+     - slips
+   * - 0x02C
+     - CNT_DROPPED_BITS
+     - RO
+     - 0
+     - bits dropped after late syncs
+   * - 0x030
+     - CNT_LOST_BEATS
+     - RO
+     - 0
+     - beats dropped by the output buffer
+   * - 0x034
+     - CNT_DEFECTS
+     - RO
+     - 0
+     - defects started
+   * - 0x03C
+     - CNT_CLEAR
+     - WO-A
+     - 0
+     - [5:0] bit *i* clears the counter at 0x020 + 4\ *i*
+   * - 0x040
+     - OUTBUF_LEVEL
+     - RO
+     - 0
+     - [8:0] beats in the output buffer
+   * - 0x100 + 4k
+     - PEQ_SHADOW[k], k = 0 to 32
+     - RW
+     - 0x100 for k = 0, else 0
+     - [9:0] shadow bank coefficient *k*, two's complement, 8 fractional bits
+   * - 0x200 + 4k
+     - PEQ_ACTIVE[k], k = 0 to 32
+     - RO
+     - 0x100 for k = 0, else 0
+     - [9:0] active bank coefficient *k*
+   * - 0x300 + 4k
+     - POSTEQ_COEF[k], k = 0 to 10
+     - RO
+     - live
+     - [15:0] post-equalizer coefficient *k*, two's complement
+
+Status and coefficient fields are read from the units as they are in the cycle
+the core executes the read. Coefficients read back zero-extended to 32 bits.
+The pre-equalizer banks live in the pre-equalizer, and a write of
+``PEQ_SHADOW[k]`` is stored there. A write of ``PEQ_SWAP`` with bit 0 set
+requests a swap that carries the cutoff code in bits [11:8] of the same
+write, or the stored code when byte 1 is not strobed. The swap itself (the
+delay for a cutoff change, the mode change and the settling hold) is specified
+in the pre-equalizer unit specification. ``PEQ_ACTIVE`` changes only at a
+swap.
+
+Events and counters
+~~~~~~~~~~~~~~~~~~~
+
+An event bit is set at the end of the first core cycle in which its source is
+high after being low. Its sources are: the output buffer dropping a beat or
+raising its overflow status (overflow), the framer reporting sync loss
+(sync_lost), realignment (realign) and a slip (slip), the front end reporting
+the start of a defect (defect_start) and a drift disable (drift_disable).
+Writing 1 clears an event bit, and a 0 leaves it unchanged.
+
+Each counter is 32 bits wide and saturates at 0xFFFF_FFFF. It adds 1 in every
+core cycle in which its source pulse is high (``CNT_DROPPED_BITS`` adds the
+number of bits the framer reports in that cycle). A read returns all 32 bits
+from one core cycle, so the value is never torn.
+
+Collisions
+~~~~~~~~~~
+
+APB accesses are executed one at a time, so two bus accesses never meet.
+Requests from the bus, the units and the calibration sequencer can meet as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - case
+     - outcome
+   * - W1C of an event bit in the cycle its source rises again
+     - the bit stays set (the new event wins)
+   * - ``CNT_CLEAR`` of a counter in a cycle in which it counts
+     - the counter holds the amount of that cycle (1, or the dropped bits)
+   * - read of a counter in a cycle in which it counts
+     - the value before that cycle's increment
+   * - shadow write or swap request while a swap is pending
+     - PSLVERR, nothing changes
+   * - ``CTRL.mode`` written while a swap is pending
+     - the pending swap applies the mode value present one cycle before it
+       takes effect
+   * - swap request with a new ``CTRL.mode`` written earlier
+     - the swap applies the new mode, and the beam flushes its datapath
+   * - ``CTRL.mode`` written with no swap following
+     - no effect until the next swap
+   * - write of a setting whose unit is in the middle of an update (for
+       example ``FRAME_LEN`` within a frame)
+     - the new value reaches the unit one core cycle after the write, and the
+       unit specification states when it is taken. Firmware should change
+       format, target and loop settings while the beam is disabled.
+   * - firmware and calibration sequencer swap in the same cycle
+     - cannot happen. While the sequencer runs it owns the swap and a firmware
+       swap ends with PSLVERR.
+   * - write of a field owned by the running calibration sequencer
+     - PSLVERR, nothing changes (see Calibration sequencer)
+   * - write of ``CTRL.beam_en`` that disables a beam
+     - the beam flushes from the next core cycle and its registers stay
+       accessible
+
+Calibration sequencer (0x100 to 0x13F)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These registers are reserved for the calibration sequencer. Until it is built,
+every access in this range ends with PSLVERR, read data 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x100
+     - CAL_CTRL
+     - RW, WO-A
+     - [0] start (WO-A), [1] abort (WO-A, always accepted), [2] acquire,
+       [3] sweep, [15:8] beam mask
+   * - 0x104
+     - CAL_STATUS
+     - RO
+     - [0] busy, [1] done, [2] fail, [6:4] step (0 idle, 1 gain, 2 offset,
+       3 frequency, 4 phase, 5 LMS, 6 sweep), [15:8] failed beams
+   * - 0x108
+     - CAL_TMO_GAIN
+     - RW
+     - [15:0] gain step timeout, [31:16] offset step timeout, in bits
+   * - 0x10C
+     - CAL_TMO_TIMING
+     - RW
+     - [15:0] frequency step timeout, [31:16] phase step timeout, in bits
+   * - 0x110
+     - CAL_TMO_LMS
+     - RW
+     - [15:0] LMS step timeout, [31:16] monitor measurement timeout, in bits
+   * - 0x114
+     - CAL_SETTLE
+     - RW
+     - [15:0] settling time after a sweep swap, in bits
+   * - 0x118
+     - CAL_SWEEP
+     - RW
+     - [7:0] preset mask, [23:8] cutoff code mask, [27:24] retries
+   * - 0x120 + 4b
+     - CAL_RESULT[b], b = 0 to 7
+     - RO
+     - [2:0] chosen preset, [3] valid, [11:8] chosen cutoff code,
+       [31:16] jitter at the chosen point
+
+While ``CAL_STATUS.busy`` is set, the sequencer owns these fields, and a write
+to a register that contains one of them ends with PSLVERR and changes nothing:
+``CTRL.mode``, ``CTRL.beam_en``, ``FE_CTRL.gain_en`` and ``offset_en``,
+``TIM_CTRL.timing_en`` and ``fd_en``, ``LMS.lms_en``, ``PEQ_SWAP``,
+``PEQ_SHADOW[k]``, the preset table and ``QM_CTRL.select``. ``CAL_CTRL.abort``
+is always accepted, and it returns every owned field to its register value.
+
+Quality monitor (0x140 to 0x17F)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These registers are reserved for the quality monitor. Until it is built, every
+access in this range ends with PSLVERR, read data 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x140
+     - QM_CTRL
+     - RW, WO-A
+     - [0] clear and start (WO-A), [6:4] select (beam), [11:8] window shift
+       *n* (2^n crossings), [16] pattern check enable
+   * - 0x144
+     - QM_STATUS
+     - RO
+     - [0] done, [1] invalid (a defect touched the window), [2] busy
+   * - 0x148
+     - QM_JITTER
+     - RO
+     - [15:0] jitter in percent of the bit period, 8 fractional bits
+   * - 0x14C
+     - QM_HIST_SEL
+     - RW
+     - [5:0] histogram bin
+   * - 0x150
+     - QM_HIST_DATA
+     - RO
+     - count of the selected bin
+   * - 0x154
+     - QM_BIT_ERRORS
+     - RO
+     - bit errors against the test pattern
+   * - 0x158
+     - QM_ERROR_EVENTS
+     - RO
+     - error events against the test pattern
+   * - 0x15C
+     - QM_BITS
+     - RO
+     - bits compared
+
+Preset table (0x800 to 0xFFF)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Preset *p* (0 to 7) holds a pre-equalizer coefficient set at
+0x800 + 0x100\ *p* + 4\ *k* for *k* = 0 to 32 ([9:0], RW, format of
+``PEQ_SHADOW``) and its cutoff code at 0x800 + 0x100\ *p* + 0x90 ([3:0], RW).
+Other addresses in the range are unmapped. Until the calibration sequencer is
+built, every access in the range ends with PSLVERR, read data 0.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - figure
+     - limit
+     - value
+     - defined in
+   * - timing loop latency, ADC port to the first change of the NCO remainder
+       or mu
+     - 12 cycles
+     - ``TIMING_LOOP_LATENCY``
+     - timing loop unit specification
+   * - detection latency L = D + F + 1, strobe of a bit to the bit leaving
+       the soft-output unit
+     - 96 strobes
+     - ``DETECT_LATENCY``, also in ``BUILD.detect_latency``
+     - Viterbi and soft-output unit specification
+   * - framer look-ahead delay
+     -
+     - ``FRAMER_DELAY``, also in ``BUILD.framer_delay``
+     - sync and framing unit specification
+   * - APB access, start of the access phase to ``pready_o``
+     -
+     - at most 5 ``pclk_i`` + 8 ``clk_i`` cycles
+     - this document, APB transfers
