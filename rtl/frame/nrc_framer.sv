@@ -1,0 +1,588 @@
+`include "nrc_assert.svh"
+
+module nrc_framer
+  import nrc_pkg::*;
+  import nrc_frame_pkg::*;
+(
+    input  logic          clk_i,
+    // disable iff in the assertion macros reads the reset synchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic          rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic          flush_i,
+    input  frame_cfg_t    cfg_i,
+    input  soft_bit_t     bit_i,
+    output beat_t         beat_o,
+    output frame_status_t status_o
+);
+
+  localparam int unsigned DEPTH = FRAME_DELAY_BITS;
+  localparam int unsigned GROUPS = SYNC_W / 8;
+  localparam int unsigned GROUP_W = 4;
+  localparam int unsigned SINCE_W = 6;
+  localparam int unsigned GAP_W = $clog2(BEAT_GAP);
+  localparam logic [FRAME_BEATS_W-1:0] BEATS_MIN = FRAME_BEATS_W'(FRAME_BEATS_MIN);
+  localparam logic [FRAME_BEATS_W-1:0] BEATS_MAX = FRAME_BEATS_W'(FRAME_BEATS_MAX);
+  localparam logic [SYNC_LEN_W-1:0] LEN_MAX = SYNC_LEN_W'(SYNC_W);
+  localparam logic [GAP_W-1:0] GAP_OPEN = GAP_W'(BEAT_GAP - 1);
+
+  typedef struct packed {
+    logic [TUSER_W-1:0] user;
+    logic last;
+    logic [TDATA_W-1:0] data;
+  } queued_beat_t;
+
+  logic clear;
+
+  // settings
+  logic [SYNC_LEN_W-1:0] len_q;
+  logic [SYNC_W-1:0] pattern_q;
+  logic [SYNC_W-1:0] mask_q;
+  logic [3:0] tol_q;
+  logic [3:0] loss_limit_q;
+  logic [FRAME_BEATS_W-1:0] beats_q;
+  logic [FRAME_POS_W-1:0] frame_bits_q;
+  logic [FRAME_POS_W-1:0] window_low_q;
+  logic [FRAME_POS_W-1:0] window_high_q;
+  logic [SYNC_LEN_W-1:0] sync_index_q;
+  logic [SYNC_LEN_W-1:0] flywheel_index_q;
+  logic [SINCE_W-1:0] defect_span_q;
+  logic [SYNC_LEN_W-1:0] len_d;
+  logic [FRAME_BEATS_W-1:0] beats_d;
+  logic [SYNC_W-1:0] len_mask;
+
+  // detection pipeline
+  logic [SYNC_W-1:0] history_q;
+  logic [SYNC_LEN_W-1:0] received_q;
+  soft_bit_t stage1_q;
+  logic stage1_long_q;
+  soft_bit_t stage2_q;
+  logic stage2_long_q;
+  logic [SYNC_W-1:0] mismatch_q;
+  soft_bit_t stage3_q;
+  logic stage3_long_q;
+  logic [GROUPS-1:0][GROUP_W-1:0] group_count_q;
+  logic [GROUPS-1:0][GROUP_W-1:0] group_count_d;
+  soft_bit_t stage4_q;
+  logic match_q;
+  logic [SYNC_LEN_W-1:0] mismatches;
+
+  // grid and state
+  sync_state_e state_q;
+  sync_state_e state_d;
+  logic [FRAME_POS_W-1:0] pos_q;
+  logic [FRAME_POS_W-1:0] pos_d;
+  logic [3:0] misses_q;
+  logic [3:0] misses_d;
+  logic [SINCE_W-1:0] since_defect_q;
+  logic [SINCE_W-1:0] since_defect;
+  logic step;
+  logic in_window;
+  logic window_end;
+  logic grid_point;
+  logic excused;
+  logic tag_sync;
+  logic tag_flywheel;
+  frame_tag_t tag;
+  frame_status_t status_d;
+  frame_status_t status_q;
+
+  // delay line
+  line_bit_t line_bit_q[DEPTH];
+  frame_tag_t line_tag_q[DEPTH];
+  frame_tag_t line_tag_d[DEPTH];
+  line_bit_t leaving_bit;
+  frame_tag_t leaving_tag;
+  logic next_start;
+
+  // packer
+  logic open_q;
+  logic open_d;
+  logic first_q;
+  logic first_d;
+  logic slip_q;
+  logic slip_d;
+  logic unsync_q;
+  logic unsync_d;
+  logic [FILL_W-1:0] fill_q;
+  logic [FILL_W-1:0] fill_d;
+  logic [FRAME_BEATS_W-1:0] sent_q;
+  logic [FRAME_BEATS_W-1:0] sent_d;
+  logic [TDATA_W-1:0] acc_q;
+  logic [TDATA_W-1:0] acc_d;
+  logic [TDATA_W-1:0] acc_placed;
+  logic [TDATA_W-1:0] erased_beat;
+  logic emit;
+  queued_beat_t emit_beat;
+  logic emit_last;
+  logic [FRAME_BEATS_W-1:0] sent_next;
+
+  // output queue
+  queued_beat_t queue_q[2];
+  logic [1:0] queue_count_q;
+  logic [GAP_W-1:0] gap_q;
+  logic pop;
+  beat_t beat_q;
+
+  assign clear = flush_i || !cfg_i.enable;
+
+  // settings
+  always_comb begin
+    len_d   = (cfg_i.sync_len > LEN_MAX) ? LEN_MAX : cfg_i.sync_len;
+    beats_d = cfg_i.frame_beats;
+    if (cfg_i.frame_beats < BEATS_MIN) begin
+      beats_d = BEATS_MIN;
+    end else if (cfg_i.frame_beats > BEATS_MAX) begin
+      beats_d = BEATS_MAX;
+    end
+    for (int i = 0; i < SYNC_W; i++) begin
+      len_mask[i] = (SYNC_LEN_W'(i) < len_d);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      len_q <= '0;
+      pattern_q <= '0;
+      mask_q <= '0;
+      tol_q <= '0;
+      loss_limit_q <= 4'd1;
+      beats_q <= BEATS_MIN;
+      frame_bits_q <= FRAME_POS_W'(FRAME_BEATS_MIN * BEAT_BITS);
+      window_low_q <= FRAME_POS_W'(FRAME_BEATS_MIN * BEAT_BITS);
+      window_high_q <= FRAME_POS_W'(FRAME_BEATS_MIN * BEAT_BITS);
+      sync_index_q <= '0;
+      flywheel_index_q <= '0;
+      defect_span_q <= '0;
+    end else begin
+      len_q <= len_d;
+      pattern_q <= cfg_i.sync_pattern;
+      mask_q <= cfg_i.sync_mask & len_mask;
+      tol_q <= cfg_i.err_tol;
+      loss_limit_q <= (cfg_i.loss_limit == '0) ? 4'd1 : cfg_i.loss_limit;
+      beats_q <= beats_d;
+      frame_bits_q <= {beats_d, 4'd0};
+      window_low_q <= {beats_d, 4'd0} - FRAME_POS_W'(cfg_i.window);
+      window_high_q <= {beats_d, 4'd0} + FRAME_POS_W'(cfg_i.window);
+      sync_index_q <= (len_d == '0) ? '0 : len_d - 1'b1;
+      flywheel_index_q <= (len_d == '0) ? '0 : len_d + SYNC_LEN_W'(cfg_i.window) - 1'b1;
+      defect_span_q <= len_d + {2'b00, cfg_i.window, 1'b0};
+    end
+  end
+
+  // history and mismatch count
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_count_d[g] = '0;
+      for (int i = 0; i < 8; i++) begin
+        group_count_d[g] = group_count_d[g] + GROUP_W'(mismatch_q[8*g+i]);
+      end
+    end
+    mismatches = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      mismatches = mismatches + SYNC_LEN_W'(group_count_q[g]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q <= '0;
+      received_q <= '0;
+      stage1_q <= '0;
+      stage1_long_q <= 1'b0;
+      stage2_q <= '0;
+      stage2_long_q <= 1'b0;
+      mismatch_q <= '0;
+      stage3_q <= '0;
+      stage3_long_q <= 1'b0;
+      group_count_q <= '0;
+      stage4_q <= '0;
+      match_q <= 1'b0;
+    end else if (clear) begin
+      history_q <= '0;
+      received_q <= '0;
+      stage1_q.valid <= 1'b0;
+      stage2_q.valid <= 1'b0;
+      stage3_q.valid <= 1'b0;
+      stage4_q.valid <= 1'b0;
+    end else begin
+      stage1_q <= bit_i;
+      if (bit_i.valid) begin
+        history_q <= {history_q[SYNC_W-2:0], bit_i.bit_value};
+        if (received_q != '1) begin
+          received_q <= received_q + 1'b1;
+        end
+        stage1_long_q <= (received_q >= len_q - 1'b1);
+      end
+
+      stage2_q <= stage1_q;
+      stage2_long_q <= stage1_long_q;
+      mismatch_q <= (history_q ^ pattern_q) & mask_q;
+
+      stage3_q <= stage2_q;
+      stage3_long_q <= stage2_long_q;
+      group_count_q <= group_count_d;
+
+      stage4_q <= stage3_q;
+      match_q <= stage3_long_q && (len_q != '0) && (mismatches <= SYNC_LEN_W'(tol_q));
+    end
+  end
+
+  // grid and state
+  assign step = stage4_q.valid && !clear;
+  assign in_window = (pos_q >= window_low_q) && (pos_q <= window_high_q);
+  assign window_end = (pos_q == window_high_q);
+  assign grid_point = (pos_q == frame_bits_q);
+  assign since_defect = stage4_q.defect ? '0 :
+      (since_defect_q == '1) ? since_defect_q : since_defect_q + 1'b1;
+  assign excused = (since_defect < defect_span_q);
+
+  always_comb begin
+    state_d = state_q;
+    pos_d = pos_q + 1'b1;
+    misses_d = misses_q;
+    tag_sync = 1'b0;
+    tag_flywheel = 1'b0;
+    tag = '0;
+    tag.start = 1'b1;
+    status_d = '0;
+
+    unique case (state_q)
+      SYNC_SEARCH: begin
+        pos_d = '0;
+        if (match_q) begin
+          tag_sync = 1'b1;
+          state_d = SYNC_LOCKED;
+          pos_d = FRAME_POS_W'(1);
+          status_d.sync_found = 1'b1;
+        end
+      end
+
+      SYNC_LOCKED, SYNC_FLYWHEEL: begin
+        if (match_q && in_window) begin
+          tag_sync = 1'b1;
+          state_d = SYNC_LOCKED;
+          pos_d = FRAME_POS_W'(1);
+          misses_d = '0;
+          status_d.sync_found = 1'b1;
+
+          // the frame length is a multiple of 16 and the window below 8
+          if (pos_q[3:0] != '0) begin
+            tag.slip = 1'b1;
+            status_d.slip = 1'b1;
+            if (!pos_q[3]) begin
+              status_d.dropped_bits = {1'b0, pos_q[3:0]};
+            end
+          end
+        end else if (window_end) begin
+          tag_flywheel = 1'b1;
+          state_d = SYNC_FLYWHEEL;
+          pos_d = window_high_q - frame_bits_q + 1'b1;
+          status_d.sync_missed = 1'b1;
+          if (!excused) begin
+            misses_d = misses_q + 1'b1;
+            if (misses_q + 1'b1 >= loss_limit_q) begin
+              tag.unsync = 1'b1;
+              state_d = SYNC_LOST;
+              status_d.sync_lost = 1'b1;
+            end
+          end
+        end
+      end
+
+      SYNC_LOST: begin
+        if (match_q) begin
+          tag_sync = 1'b1;
+          tag.slip = 1'b1;
+          state_d = SYNC_LOCKED;
+          pos_d = FRAME_POS_W'(1);
+          misses_d = '0;
+          status_d.sync_found = 1'b1;
+          status_d.realign = 1'b1;
+        end else if (grid_point) begin
+          tag_sync = 1'b1;
+          tag.unsync = 1'b1;
+          pos_d = FRAME_POS_W'(1);
+        end
+      end
+
+      default: begin
+        state_d = SYNC_SEARCH;
+      end
+    endcase
+    status_d.state = state_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SYNC_SEARCH;
+      pos_q <= '0;
+      misses_q <= '0;
+      since_defect_q <= '1;
+      status_q <= '0;
+    end else if (clear) begin
+      state_q <= SYNC_SEARCH;
+      pos_q <= '0;
+      misses_q <= '0;
+      since_defect_q <= '1;
+      status_q <= '0;
+    end else if (step) begin
+      state_q <= state_d;
+      pos_q <= pos_d;
+      misses_q <= misses_d;
+      since_defect_q <= since_defect;
+      status_q <= status_d;
+    end else begin
+      status_q.sync_found <= 1'b0;
+      status_q.sync_missed <= 1'b0;
+      status_q.sync_lost <= 1'b0;
+      status_q.realign <= 1'b0;
+      status_q.slip <= 1'b0;
+      status_q.dropped_bits <= '0;
+    end
+  end
+
+  assign status_o = status_q;
+
+  // delay line
+  assign leaving_bit = line_bit_q[DEPTH-1];
+  assign leaving_tag = line_tag_q[DEPTH-1];
+  assign next_start = line_tag_q[DEPTH-2].start;
+
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      line_tag_d[j] = (j == 0) ? '0 : line_tag_q[j-1];
+      if (tag_sync && (SYNC_LEN_W'(j) == sync_index_q)) begin
+        line_tag_d[j] = tag;
+      end
+      if (tag_flywheel && (SYNC_LEN_W'(j) == flywheel_index_q)) begin
+        line_tag_d[j] = tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int j = 0; j < DEPTH; j++) begin
+        line_tag_q[j] <= '0;
+      end
+    end else if (clear) begin
+      for (int j = 0; j < DEPTH; j++) begin
+        line_tag_q[j] <= '0;
+      end
+    end else if (step) begin
+      line_tag_q <= line_tag_d;
+    end
+  end
+
+  // bit data needs no reset, only tagged bits are packed
+  always_ff @(posedge clk_i) begin
+    if (step) begin
+      line_bit_q[0] <= '{
+          bit_value: stage4_q.bit_value,
+          llr: stage4_q.llr,
+          erasure: stage4_q.erasure
+      };
+      for (int j = 1; j < DEPTH; j++) begin
+        line_bit_q[j] <= line_bit_q[j-1];
+      end
+    end
+  end
+
+  // beat packer
+  always_comb begin
+    for (int i = 0; i < BEAT_BITS; i++) begin
+      erased_beat[i] = 1'b0;
+      erased_beat[BEAT_BITS+LLR_W*i+:LLR_W] = '0;
+      erased_beat[BEAT_BITS+LLR_W*BEAT_BITS+i] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    acc_placed = acc_q;
+    for (int i = 0; i < BEAT_BITS; i++) begin
+      if (FILL_W'(i) == fill_q) begin
+        acc_placed[i] = leaving_bit.bit_value;
+        acc_placed[BEAT_BITS+LLR_W*i+:LLR_W] = leaving_bit.llr;
+        acc_placed[BEAT_BITS+LLR_W*BEAT_BITS+i] = leaving_bit.erasure;
+      end
+    end
+  end
+
+  assign sent_next = sent_q + 1'b1;
+
+  always_comb begin
+    open_d = open_q;
+    first_d = first_q;
+    slip_d = slip_q;
+    unsync_d = unsync_q;
+    fill_d = fill_q;
+    sent_d = sent_q;
+    acc_d = acc_q;
+    emit = 1'b0;
+    emit_last = 1'b0;
+    emit_beat.data = acc_q;
+
+    if (clear) begin
+      // close the open frame, fully erased when no position is filled
+      if (open_q) begin
+        emit = 1'b1;
+        emit_last = 1'b1;
+      end
+      open_d = 1'b0;
+      fill_d = '0;
+      acc_d  = erased_beat;
+    end else if (step) begin
+      if (leaving_tag.start) begin
+        if (open_q) begin
+          emit = 1'b1;
+          emit_last = 1'b1;
+        end
+        open_d = 1'b1;
+        first_d = 1'b1;
+        slip_d = leaving_tag.slip;
+        unsync_d = leaving_tag.unsync;
+        sent_d = '0;
+        fill_d = FILL_W'(1);
+        acc_d = erased_beat;
+        acc_d[0] = leaving_bit.bit_value;
+        acc_d[BEAT_BITS+:LLR_W] = leaving_bit.llr;
+        acc_d[BEAT_BITS+LLR_W*BEAT_BITS] = leaving_bit.erasure;
+      end else if (open_q) begin
+        fill_d = fill_q + 1'b1;
+        acc_d  = acc_placed;
+        if (fill_q == FILL_W'(BEAT_BITS - 1)) begin
+          emit = 1'b1;
+          emit_beat.data = acc_placed;
+          emit_last = (sent_next == beats_q) || next_start;
+          first_d = 1'b0;
+          sent_d = sent_next;
+          acc_d = erased_beat;
+          if (emit_last) begin
+            open_d = 1'b0;
+          end
+        end
+      end
+    end
+
+    emit_beat.last = emit_last;
+    emit_beat.user = '0;
+    emit_beat.user[TUSER_FRAME_START] = first_q;
+    emit_beat.user[TUSER_SLIP] = slip_q;
+    emit_beat.user[TUSER_UNSYNC] = unsync_q;
+    emit_beat.user[TUSER_TRUNCATED] = emit_last && (sent_next < beats_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      first_q <= 1'b0;
+      slip_q <= 1'b0;
+      unsync_q <= 1'b0;
+      fill_q <= '0;
+      sent_q <= '0;
+      acc_q <= '0;
+    end else begin
+      open_q <= open_d;
+      first_q <= first_d;
+      slip_q <= slip_d;
+      unsync_q <= unsync_d;
+      fill_q <= fill_d;
+      sent_q <= sent_d;
+      acc_q <= acc_d;
+    end
+  end
+
+  // output queue and beat spacing
+  assign pop = (queue_count_q != '0) && (gap_q == GAP_OPEN);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_q[0] <= '0;
+      queue_q[1] <= '0;
+      queue_count_q <= '0;
+      gap_q <= GAP_OPEN;
+      beat_q <= '0;
+    end else begin
+      beat_q.valid <= pop;
+      if (pop) begin
+        beat_q.last <= queue_q[0].last;
+        beat_q.user <= queue_q[0].user;
+        beat_q.data <= queue_q[0].data;
+        gap_q <= '0;
+      end else if (gap_q != GAP_OPEN) begin
+        gap_q <= gap_q + 1'b1;
+      end
+
+      unique case ({
+        emit, pop
+      })
+        2'b10: begin
+          queue_q[queue_count_q[0]] <= emit_beat;
+          queue_count_q <= queue_count_q + 1'b1;
+        end
+        2'b01: begin
+          queue_q[0] <= queue_q[1];
+          queue_count_q <= queue_count_q - 1'b1;
+        end
+        2'b11: begin
+          if (queue_count_q == 2'd1) begin
+            queue_q[0] <= emit_beat;
+          end else begin
+            queue_q[0] <= queue_q[1];
+            queue_q[1] <= emit_beat;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign beat_o = beat_q;
+
+  // beat spacing and queue
+  `NRC_ASSERT(a_beat_rate, beat_o.valid |=> !beat_o.valid [* (BEAT_GAP - 1)], clk_i, rst_ni)
+  `NRC_ASSERT(a_queue_room, emit |-> queue_count_q < 2'd2 || pop, clk_i, rst_ni)
+  `NRC_ASSERT_KNOWN(a_beat_known, beat_o.valid, clk_i, rst_ni)
+  `NRC_ASSERT_KNOWN(a_step_known, step, clk_i, rst_ni)
+
+  // fill stays inside the current beat
+  `NRC_ASSERT(a_fill_in_beat, step && leaving_tag.start && open_q |-> fill_q != '0, clk_i, rst_ni)
+  `NRC_ASSERT(a_single_tag, !(tag_sync && tag_flywheel), clk_i, rst_ni)
+
+  // frame length invariant on the output
+`ifndef SYNTHESIS
+  logic [FRAME_BEATS_W:0] out_beats_q;
+  logic out_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_beats_q <= '0;
+      out_open_q  <= 1'b0;
+    end else if (beat_o.valid) begin
+      out_beats_q <= beat_o.user[TUSER_FRAME_START] ? (FRAME_BEATS_W + 1)'(1) : out_beats_q + 1'b1;
+      out_open_q  <= !beat_o.last;
+    end
+  end
+
+  `NRC_ASSERT(a_start_after_last, beat_o.valid && !out_open_q |-> beat_o.user[TUSER_FRAME_START],
+              clk_i, rst_ni)
+  `NRC_ASSERT(a_no_start_in_frame, beat_o.valid && out_open_q |-> !beat_o.user[TUSER_FRAME_START],
+              clk_i, rst_ni)
+  `NRC_ASSERT(
+      a_frame_length,
+      beat_o.valid && beat_o.last && !beat_o.user[TUSER_TRUNCATED] |-> (beat_o.user[TUSER_FRAME_START] ? (FRAME_BEATS_W + 1)'(1) : out_beats_q + 1'b1) == {1'b0, beats_q},
+      clk_i, rst_ni)
+  `NRC_ASSERT(
+      a_frame_bound,
+      beat_o.valid && !beat_o.last |-> (beat_o.user[TUSER_FRAME_START] ? (FRAME_BEATS_W + 1)'(1) : out_beats_q + 1'b1) < {1'b0, beats_q},
+      clk_i, rst_ni)
+`endif
+
+  `NRC_COVER(c_early_slip, step && status_d.slip && pos_q[3], clk_i, rst_ni)
+  `NRC_COVER(c_late_slip, step && status_d.dropped_bits != '0, clk_i, rst_ni)
+  `NRC_COVER(c_truncate, emit && emit_beat.user[TUSER_TRUNCATED], clk_i, rst_ni)
+  `NRC_COVER(c_excused_miss, step && status_d.sync_missed && excused, clk_i, rst_ni)
+
+endmodule
