@@ -1,0 +1,58 @@
+BUILDS      := nrc_rdc1 nrc_rdc4
+BUILD_DIR   := build
+PYTHON      ?= python3
+RTL_SOURCES  = $(shell git ls-files 'rtl/*.sv' 'rtl/*.svh')
+DV_SOURCES   = $(shell git ls-files 'dv/*.sv' 'dv/*.svh')
+
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top format clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@for top in $(BUILDS); do \
+	  echo "verilator -Wall $$top"; \
+	  verilator --lint-only -Wall -Irtl/include rtl/lint/verilator.vlt \
+	    -f rtl/$$top.f --top-module $$top || exit 1; \
+	done
+
+lint-slang:
+	@for top in $(BUILDS); do \
+	  echo "slang $$top"; \
+	  slang -Irtl/include -f rtl/$$top.f --top $$top -q || exit 1; \
+	done
+
+lint-format:
+	@echo "verible format check"
+	@verible-verilog-format --verify $(RTL_SOURCES) $(DV_SOURCES) >/dev/null 2>&1 || \
+	  { verible-verilog-format --verify $(RTL_SOURCES) $(DV_SOURCES); \
+	    echo "files above need verible-verilog-format"; exit 1; }
+
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@for top in $(BUILDS); do \
+	  echo "yosys elab $$top"; \
+	  TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/$$top.log -p \
+	    "read_slang -Irtl/include -f rtl/$$top.f --top $$top; hierarchy -check -top $$top; \
+	     proc; flatten; opt_clean; check -assert" >/dev/null || \
+	  { tail -30 $(BUILD_DIR)/elab/$$top.log; exit 1; }; \
+	  if grep -q "Latch inferred" $(BUILD_DIR)/elab/$$top.log; then \
+	    grep "Latch inferred" $(BUILD_DIR)/elab/$$top.log; exit 1; fi; \
+	done
+
+test:
+	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test
+
+test-unit:
+	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test --no-pytest \
+	  $(foreach s,$(notdir $(wildcard dv/unit/*)),--suite $(s))
+
+test-top:
+	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test --suite top
+
+format:
+	verible-verilog-format --inplace $(RTL_SOURCES) $(DV_SOURCES)
+
+clean:
+	rm -rf $(BUILD_DIR)

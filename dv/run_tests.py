@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+"""Compile each testbench once, run its tests by plusarg and print one summary line."""
+
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+import zlib
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TOP_MODULES = {"top": "tb_nrc_rdc1"}
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-j", "0", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Irtl/include",
+]
+
+
+def suites():
+    found = []
+    for tests in sorted(ROOT.glob("dv/unit/*/tests.txt")) + [ROOT / "dv/top/tests.txt"]:
+        if tests.exists() and (tests.parent / "tb.f").exists():
+            found.append(tests.parent)
+    return found
+
+
+def read_tests(suite_dir):
+    tests = []
+    for line in (suite_dir / "tests.txt").read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            name, *plusargs = line.split()
+            tests.append((name, plusargs))
+    return tests
+
+
+def read_known_failures():
+    known = {}
+    path = ROOT / "dv/known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def compile_suite(suite_dir, build_root, extra_flags):
+    name = suite_dir.name
+    obj_dir = build_root / name
+    obj_dir.mkdir(parents=True, exist_ok=True)
+    top = TOP_MODULES.get(name, f"tb_{name}")
+    command = ["verilator", *VERILATOR_FLAGS, *extra_flags,
+               "-CFLAGS", f"-I{ROOT / 'sw/include'} -I{suite_dir}",
+               "--top-module", top, "-f", str(suite_dir.relative_to(ROOT) / "tb.f"),
+               "-Mdir", str(obj_dir), "-o", "sim"]
+    log = obj_dir / "compile.log"
+    with log.open("w") as handle:
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    return name, result.returncode == 0, obj_dir / "sim", log
+
+
+def run_test(suite, binary, test, plusargs, timeout, build_root):
+    seed = zlib.crc32(f"{suite}/{test}".encode()) % 100000 + 1
+    for arg in plusargs:
+        if arg.startswith("+seed="):
+            seed = int(arg.split("=", 1)[1])
+    run_dir = build_root / suite / "runs" / test
+    run_dir.mkdir(parents=True, exist_ok=True)
+    command = [str(binary), f"+test={test}", f"+seed={seed}",
+               "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+               f"+root={ROOT}", f"+rundir={run_dir}", *plusargs]
+    log = run_dir / "sim.log"
+    start = time.time()
+    try:
+        with log.open("w") as handle:
+            result = subprocess.run(command, cwd=run_dir, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+        text = log.read_text(errors="replace")
+        passed = result.returncode == 0 and "TEST PASSED" in text
+        detail = "" if passed else f"exit {result.returncode}, see {log}"
+    except subprocess.TimeoutExpired:
+        passed, detail = False, f"wall-clock limit of {timeout} s, see {log}"
+    return f"{suite}/{test}", passed, detail, time.time() - start
+
+
+def run_pytest(build_root):
+    results = []
+    test_dir = ROOT / "dv/model/tests"
+    if not test_dir.exists():
+        return results
+    report = build_root / "pytest.xml"
+    build_root.mkdir(parents=True, exist_ok=True)
+    subprocess.run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                    f"--junitxml={report}", str(test_dir)], cwd=ROOT)
+    if not report.exists():
+        return [("model/pytest", False, "pytest wrote no report", 0.0)]
+    for case in ElementTree.parse(report).getroot().iter("testcase"):
+        name = f"model/{case.get('name')}"
+        bad = case.find("failure") is not None or case.find("error") is not None
+        skipped = case.find("skipped") is not None
+        detail = "skipped by pytest" if skipped else ("" if not bad else "see pytest output")
+        results.append((name, not bad and not skipped, detail, float(case.get("time", 0))))
+    return results
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--suite", action="append", help="run only these suites")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--no-pytest", action="store_true")
+    parser.add_argument("--verilator-flag", action="append", default=[])
+    args = parser.parse_args()
+
+    build_root = (ROOT / args.build).resolve()
+    known = read_known_failures()
+    selected = [s for s in suites() if not args.suite or s.name in args.suite]
+    results = []
+
+    compiled = {}
+    for suite_dir in selected:
+        name, ok, binary, log = compile_suite(suite_dir, build_root, args.verilator_flag)
+        compiled[name] = (ok, binary, log)
+        print(f"{'built' if ok else 'BUILD FAILED'} {name}" + ("" if ok else f" ({log})"),
+              flush=True)
+
+    jobs = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
+        for suite_dir in selected:
+            ok, binary, log = compiled[suite_dir.name]
+            for test, plusargs in read_tests(suite_dir):
+                if not ok:
+                    results.append((f"{suite_dir.name}/{test}", False, f"build failed, see {log}", 0.0))
+                    continue
+                jobs.append(pool.submit(run_test, suite_dir.name, binary, test, plusargs,
+                                        args.timeout, build_root))
+        for job in jobs:
+            results.append(job.result())
+
+    if not args.no_pytest and not args.suite:
+        results.extend(run_pytest(build_root))
+
+    passed = failed = 0
+    expected_failures = []
+    for name, ok, detail, seconds in sorted(results):
+        if ok:
+            passed += 1
+            note = "  (listed as a known failure, now passes)" if name in known else ""
+            print(f"PASS  {name}  {seconds:.1f} s{note}")
+        elif name in known:
+            expected_failures.append(name)
+            print(f"KNOWN {name}  {known[name]}  [{detail}]")
+        else:
+            failed += 1
+            print(f"FAIL  {name}  {detail}")
+    if expected_failures:
+        print(f"known failures, listed in doc/known_issues.rst: {len(expected_failures)}")
+    if passed + failed + len(expected_failures) == 0:
+        print("no test ran")
+        return 1
+    print(f"tests: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
