@@ -1,0 +1,343 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import math
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+from scipy import integrate, optimize, special
+
+SAMPLES_PER_CYCLE = 2
+DEFAULT_SYNC = "11110000000000001111111111110000"
+
+
+@dataclass
+class ChannelParams:
+    bits: int = 20000
+    seed: int = 1
+    osr: int = 4
+    min_run: int = 3
+    max_run: int = 9
+    frame_len: int = 1024
+    sync_pattern: str = DEFAULT_SYNC
+    first_sync: int | None = None
+    response: str = "gaussian"
+    pw50_bits: float = 2.5
+    cutoff_per_bit: float = 0.3
+    amplitude: float = 48.0
+    offset: float = 0.0
+    snr_db: float | None = 30.0
+    jitter_rms: float = 0.0
+    freq_offset: float = 0.0
+    phase: float | None = None
+    defects: list = field(default_factory=list)
+    random_dropouts: dict | None = None
+
+    @classmethod
+    def from_dict(cls, values):
+        known = {name for name in cls.__dataclass_fields__}
+        unknown = set(values) - known
+        if unknown:
+            raise ValueError(f"unknown channel parameters: {sorted(unknown)}")
+        return cls(**values)
+
+
+@dataclass
+class ChannelCase:
+    params: ChannelParams
+    bits: np.ndarray
+    syncs: np.ndarray
+    samples: np.ndarray
+    clean: np.ndarray
+    noise_sigma: float
+    samples_per_bit: float
+    bit0_time: float
+    defects: list
+
+    def bit_time(self, index):
+        return self.bit0_time + np.asarray(index) * self.samples_per_bit
+
+    def bit_cycle(self, index):
+        return np.floor(self.bit_time(index) / SAMPLES_PER_CYCLE).astype(np.int64)
+
+
+def run_lengths(bits):
+    bits = np.asarray(bits)
+    edges = np.flatnonzero(np.diff(bits)) + 1
+    bounds = np.concatenate(([0], edges, [bits.size]))
+    return np.diff(bounds)
+
+
+def runs_of(pattern):
+    return run_lengths(np.array([int(c) for c in pattern], dtype=np.int8))
+
+
+# run-length distribution
+
+def maxentropic_runs(min_run, max_run):
+    lengths = np.arange(min_run, max_run + 1)
+    root = optimize.brentq(lambda r: np.sum(r ** lengths) - 1.0, 1e-9, 1.0)
+    probability = root ** lengths
+    return lengths, probability / probability.sum()
+
+
+def fill_runs(rng, total, count_parity, lengths, probability):
+    """Draws run lengths that sum to total with a run count of the given parity."""
+    min_run, max_run = lengths[0], lengths[-1]
+    runs = []
+    remaining = total
+    while remaining > 4 * max_run:
+        run = int(rng.choice(lengths, p=probability))
+        runs.append(run)
+        remaining -= run
+
+    # finish with a short composition of the right parity
+    for _ in range(10000):
+        tail = []
+        left = remaining
+        while left > max_run and len(tail) < 16:
+            run = int(rng.choice(lengths, p=probability))
+            if left - run < min_run:
+                break
+            tail.append(run)
+            left -= run
+        if min_run <= left <= max_run:
+            tail.append(left)
+            if (len(runs) + len(tail)) % 2 == count_parity:
+                return runs + tail
+    raise ValueError(f"cannot fill {total} bits with runs in [{min_run}, {max_run}]")
+
+
+def make_bits(params, rng):
+    sync = np.array([int(c) for c in params.sync_pattern], dtype=np.int8)
+    sync_runs = run_lengths(sync)
+    if sync_runs.min() < params.min_run:
+        raise ValueError("sync pattern violates the minimum run")
+    if params.frame_len <= sync.size + 2 * params.min_run:
+        raise ValueError("frame too short for its sync")
+    lengths, probability = maxentropic_runs(params.min_run, params.max_run)
+
+    first_sync = params.first_sync
+    if first_sync is None:
+        first_sync = int(rng.integers(params.frame_len // 2, params.frame_len))
+    bits = []
+    syncs = []
+
+    # lead-in before the first sync
+    last_sync_bit = 1 - sync[0]
+    polarity = int(rng.integers(2))
+    if first_sync > 0:
+        parity = 1 if polarity == last_sync_bit else 0
+        if first_sync < params.min_run:
+            raise ValueError("first sync too early")
+        for run in fill_runs(rng, first_sync, parity, lengths, probability):
+            bits.extend([polarity] * run)
+            polarity ^= 1
+
+    # frames: sync then data, every junction at least a minimum run
+    while len(bits) < params.bits:
+        syncs.append(len(bits))
+        bits.extend(sync.tolist())
+        data_len = params.frame_len - sync.size
+        start = 1 - int(sync[-1])
+        end = 1 - int(sync[0])
+        parity = 1 if start == end else 0
+        polarity = start
+        for run in fill_runs(rng, data_len, parity, lengths, probability):
+            bits.extend([polarity] * run)
+            polarity ^= 1
+
+    bits = np.array(bits[:params.bits], dtype=np.int8)
+    syncs = np.array([s for s in syncs if s + sync.size <= params.bits], dtype=np.int64)
+    return bits, syncs
+
+
+# optical step response
+
+def step_table(params, samples_per_bit):
+    if params.response == "gaussian":
+        sigma = params.pw50_bits * samples_per_bit / (2.0 * math.sqrt(2.0 * math.log(2.0)))
+        half_width = 6.0 * sigma
+        grid = np.linspace(-half_width, half_width, 4001)
+        return grid, 0.5 * (1.0 + special.erf(grid / (sigma * math.sqrt(2.0))))
+
+    if params.response == "braat_hopkins":
+        cutoff = params.cutoff_per_bit / samples_per_bit
+        half_width = 12.0 / cutoff
+        grid = np.linspace(-half_width, half_width, 8001)
+        nu = np.linspace(0.0, 1.0, 2001)
+        mtf = (2.0 / math.pi) * (np.arccos(nu) - nu * np.sqrt(1.0 - nu ** 2))
+        freq = nu * cutoff
+        # step = 1/2 + int mtf(f) sin(2 pi f t) / (pi f) df, with the f = 0 limit taken as 2 t
+        kernel = np.where(freq[None, :] > 0.0,
+                          np.sin(2.0 * math.pi * freq[None, :] * grid[:, None])
+                          / (math.pi * np.maximum(freq[None, :], 1e-30)),
+                          2.0 * grid[:, None])
+        step = 0.5 + integrate.trapezoid(mtf[None, :] * kernel, freq, axis=1)
+
+        # the truncated tails leave a small error at the window ends; tie them to 0 and 1
+        ramp = (grid + half_width) / (2.0 * half_width)
+        step = step - (1.0 - ramp) * step[0] - ramp * (step[-1] - 1.0)
+        return grid, step
+
+    raise ValueError(f"unknown response {params.response}")
+
+
+# defects
+
+def defect_list(params, rng):
+    defects = [dict(item) for item in params.defects]
+    spec = params.random_dropouts
+    if spec:
+        position = int(spec.get("start_after", 4000))
+        for _ in range(int(spec["count"])):
+            length = int(rng.integers(spec.get("min_length", 200), spec.get("max_length", 5000) + 1))
+            gap = int(spec.get("min_gap", 3000))
+            position += int(rng.integers(gap, 2 * gap + 1))
+            if position + length >= params.bits:
+                break
+            defects.append({"type": "dropout", "start": position, "length": length,
+                            "depth": spec.get("depth", 0.1), "onset": spec.get("onset", 16)})
+            position += length
+    for item in defects:
+        item.setdefault("onset", 16 if item["type"] == "dropout" else 256)
+    return sorted(defects, key=lambda item: item["start"])
+
+
+def ramp(times, start, length):
+    if length <= 0:
+        return (times >= start).astype(float)
+    position = np.clip((times - start) / length, 0.0, 1.0)
+    return 0.5 - 0.5 * np.cos(math.pi * position)
+
+
+def defect_shapes(defects, times, samples_per_bit, bit0_time):
+    """Returns amplitude factor, gain factor and level offset at every sample time."""
+    amplitude = np.ones_like(times)
+    level = np.zeros_like(times)
+    to_time = lambda bit: bit0_time + bit * samples_per_bit
+    for item in defects:
+        start = to_time(item["start"])
+        end = to_time(item["start"] + item["length"])
+        onset = item["onset"] * samples_per_bit
+        if item["type"] in ("dropout", "fade"):
+            inside = ramp(times, start, onset) * (1.0 - ramp(times, end - onset, onset))
+            amplitude *= 1.0 - (1.0 - item["depth"]) * inside
+            level += item.get("centre", 0.0) * inside
+        elif item["type"] == "drift":
+            progress = ramp(times, start, end - start)
+            amplitude *= 10.0 ** (item.get("gain_db", 0.0) * progress / 20.0)
+            level += item.get("centre", 0.0) * progress
+        else:
+            raise ValueError(f"unknown defect type {item['type']}")
+    return amplitude, level
+
+
+# waveform
+
+def synthesize(params):
+    rng = np.random.default_rng(params.seed)
+    bits, syncs = make_bits(params, rng)
+
+    samples_per_bit = params.osr / (1.0 + params.freq_offset)
+    phase = params.phase if params.phase is not None else float(rng.random())
+    bit0_time = -phase * samples_per_bit
+
+    # transitions with jitter
+    levels = 2.0 * bits - 1.0
+    edges = np.flatnonzero(np.diff(bits)) + 1
+    steps = levels[edges] - levels[edges - 1]
+    edge_times = bit0_time + edges * samples_per_bit
+    if params.jitter_rms > 0:
+        edge_times = edge_times + rng.normal(0.0, params.jitter_rms * samples_per_bit, edge_times.size)
+        edge_times = np.sort(edge_times)
+
+    count = int(math.floor((bit0_time + bits.size * samples_per_bit) / SAMPLES_PER_CYCLE)) - 1
+    times = np.arange(count * SAMPLES_PER_CYCLE, dtype=float)
+
+    # superpose step responses of nearby transitions
+    grid, step = step_table(params, samples_per_bit)
+    half_width = grid[-1]
+    first = np.searchsorted(edge_times, times - half_width)
+    last = np.searchsorted(edge_times, times + half_width)
+    span = int((last - first).max()) if times.size else 0
+    signal = levels[0] + np.concatenate(([0.0], np.cumsum(steps)))[first]
+    padded_steps = np.concatenate((steps, np.zeros(span + 1)))
+    padded_times = np.concatenate((edge_times, np.full(span + 1, np.inf)))
+    for offset in range(span):
+        index = first + offset
+        delta = times - padded_times[index]
+        weight = np.interp(delta, grid, step, left=0.0, right=1.0)
+        signal += padded_steps[index] * weight
+
+    defects = defect_list(params, rng)
+    amplitude, level = defect_shapes(defects, times, samples_per_bit, bit0_time)
+    clean = params.amplitude * signal * amplitude + params.offset + level
+
+    # noise referred to the band up to half the bit rate
+    if params.snr_db is None:
+        sigma = 0.0
+        noisy = clean.copy()
+    else:
+        band_sigma = params.amplitude / 10.0 ** (params.snr_db / 20.0)
+        sigma = band_sigma * math.sqrt(samples_per_bit)
+        noisy = clean + rng.normal(0.0, sigma, clean.size)
+
+    return ChannelCase(params=params, bits=bits, syncs=syncs, samples=noisy, clean=clean,
+                       noise_sigma=sigma, samples_per_bit=samples_per_bit,
+                       bit0_time=bit0_time, defects=defects)
+
+
+# files
+
+def write_case(case, prefix):
+    prefix = Path(prefix)
+    prefix.parent.mkdir(parents=True, exist_ok=True)
+    pairs = case.samples.reshape(-1, SAMPLES_PER_CYCLE)
+    np.savetxt(f"{prefix}.wave", pairs, fmt="%.4f")
+    np.savetxt(f"{prefix}.bits", case.bits, fmt="%d")
+    sync_len = len(case.params.sync_pattern)
+    with open(f"{prefix}.sync", "w") as handle:
+        for frame, start in enumerate(case.syncs):
+            handle.write(f"{frame} {start} {start + sync_len} {int(case.bit_cycle(start))}\n")
+    with open(f"{prefix}.defects", "w") as handle:
+        for item in case.defects:
+            start = item["start"]
+            end = start + item["length"]
+            handle.write(f"{item['type']} {start} {end} {int(case.bit_cycle(start))} "
+                         f"{int(case.bit_cycle(end))} {item.get('depth', 1.0)}\n")
+    meta = {
+        "params": case.params.__dict__,
+        "samples_per_bit": case.samples_per_bit,
+        "bit0_time": case.bit0_time,
+        "noise_sigma": case.noise_sigma,
+        "cycles": int(pairs.shape[0]),
+        "defects": case.defects,
+    }
+    with open(f"{prefix}.json", "w") as handle:
+        json.dump(meta, handle, indent=1)
+
+
+def load_params(path):
+    with open(path) as handle:
+        return ChannelParams.from_dict(json.load(handle))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="optical channel waveform")
+    parser.add_argument("case", help="parameter file (JSON)")
+    parser.add_argument("--out", required=True, help="output prefix")
+    parser.add_argument("--seed", type=int, help="overrides the seed of the case")
+    args = parser.parse_args()
+    params = load_params(args.case)
+    if args.seed is not None:
+        params.seed = args.seed
+    case = synthesize(params)
+    write_case(case, args.out)
+    print(f"{args.out}: {case.bits.size} bits, {case.samples.size // 2} cycles, "
+          f"{case.syncs.size} syncs, {len(case.defects)} defects")
+
+
+if __name__ == "__main__":
+    main()
