@@ -1,0 +1,590 @@
+NCO, interpolator and timing loop (nrc_nco, nrc_interp, nrc_timing)
+====================================================================
+
+Timing recovery works on the pre-equalized lanes (4 samples per channel bit in
+both modes). The NCO counts the time to the next strobe in pre-equalized sample
+units and marks the word that holds it. The cubic Farrow interpolator forms the
+strobed sample from four samples around that point. The timing loop measures
+zero crossings of the same lanes against the NCO bit grid and steers the NCO
+with a once-only phase correction and a frequency term in its period. The three
+modules are wired side by side in ``nrc_beam`` and all take the lanes in the
+same cycle.
+
+Unless stated otherwise, NCO quantities are integers in units of 2^-21
+pre-equalized sample (one NCO LSB), so 4.0 samples is 8,388,608. ``>>>`` is an
+arithmetic shift right (floor division by a power of two), ``clamp(x, lo, hi)``
+is ``min(max(x, lo), hi)`` and every other step is exact. A "word" is the
+content of ``lanes_i`` in one cycle with ``lanes_i.valid`` high. Its lane count
+``L`` is 2 at 4x and 1 at 8x (``lanes_i.mode``). Sample ``sample[0]`` of a word
+is at time 0 of that word, ``sample[1]`` (4x only) at time 1, and the last
+sample of the previous word at time -1.
+
+Ports
+-----
+
+All ports are in the core clock domain. ``rst_ni`` is asynchronous and active
+low. ``flush_i`` clears the datapath state listed under Reset and flush and
+keeps settings. The local types are in ``nrc_timing_pkg``.
+
+.. list-table:: ``nrc_timing_pkg`` types
+   :header-rows: 1
+
+   * - type
+     - fields
+   * - ``nco_strobe_t``
+     - ``valid``, ``base`` (1 bit), ``mu`` (``MU_W`` bits)
+
+.. list-table:: ``nrc_nco``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``clk_i``, ``rst_ni``, ``flush_i``
+     - in
+     - logic
+     - clock, reset, datapath clear
+   * - ``lanes_i``
+     - in
+     - ``peq_lanes_t``
+     - pre-equalized lanes (``valid`` and ``mode`` are used)
+   * - ``freq_i``
+     - in
+     - logic signed [``FREQ_W``-1:0]
+     - frequency term from ``nrc_timing.freq_o``
+   * - ``corr_i``
+     - in
+     - logic signed [``NCO_W``-1:0]
+     - phase correction from ``nrc_timing.corr_o``, 0 when none
+   * - ``strobe_o``
+     - out
+     - ``nco_strobe_t``
+     - strobe of the word on ``lanes_i`` in the same cycle
+   * - ``remainder_o``
+     - out
+     - logic [``NCO_W``-1:0]
+     - the remainder register ``remainder_q``
+
+.. list-table:: ``nrc_interp``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``clk_i``, ``rst_ni``, ``flush_i``
+     - in
+     - logic
+     - clock, reset, datapath clear
+   * - ``lanes_i``
+     - in
+     - ``peq_lanes_t``
+     - pre-equalized lanes
+   * - ``strobe_i``
+     - in
+     - ``nco_strobe_t``
+     - ``nrc_nco.strobe_o``
+   * - ``strobe_o``
+     - out
+     - ``strobe_t``
+     - interpolated sample with the defect flag of its word
+
+.. list-table:: ``nrc_timing``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``clk_i``, ``rst_ni``, ``flush_i``
+     - in
+     - logic
+     - clock, reset, datapath clear
+   * - ``cfg_i``
+     - in
+     - ``timing_cfg_t``
+     - loop settings
+   * - ``hold_i``
+     - in
+     - ``hold_t``
+     - defect and settling holds
+   * - ``lanes_i``
+     - in
+     - ``peq_lanes_t``
+     - pre-equalized lanes
+   * - ``remainder_i``
+     - in
+     - logic [``NCO_W``-1:0]
+     - ``nrc_nco.remainder_o``
+   * - ``strobe_i``
+     - in
+     - ``nco_strobe_t``
+     - ``nrc_nco.strobe_o``
+   * - ``freq_o``
+     - out
+     - logic signed [``FREQ_W``-1:0]
+     - frequency register, to ``nrc_nco.freq_i``
+   * - ``corr_o``
+     - out
+     - logic signed [``NCO_W``-1:0]
+     - phase correction, to ``nrc_nco.corr_i``
+   * - ``status_o``
+     - out
+     - ``timing_status_t``
+     - frequency, average, locks, coasting
+   * - ``phase_error_o``
+     - out
+     - ``phase_error_t``
+     - phase detector error for the quality monitor
+
+NCO
+---
+
+The remainder register ``remainder_q`` (24 bits, unsigned, 3 integer and 21
+fractional bits) is the time from sample 0 of the current word to the next
+strobe. It is the observation point of the timing loop latency. The period
+register is ``period_q = 8388608 + freq_i`` of the previous cycle, with
+``freq_i`` sign-extended. Its 20-bit range is the period clamp, so the period
+always lies in [3.75, 4.25) samples.
+
+In every cycle, with ``L`` taken as 0 when ``lanes_i.valid`` is low:
+
+.. code-block:: text
+
+   strobe    = lanes_i.valid and remainder_q < L * 2^21
+   c         = clamp(corr_i, -2^20, 2^20 - 1)
+   s         = remainder_q - L * 2^21 + (strobe ? period_q : 0) + c + carry_q
+   remainder_q <= max(s, 0)
+   carry_q     <= min(s, 0)
+
+``strobe_o.valid`` is ``strobe``, ``strobe_o.mu`` is ``remainder_q[20:13]``
+(truncated) and ``strobe_o.base`` is ``remainder_q[21]`` at 4x and 0 at 8x.
+The strobed point is ``base + mu/256`` samples after sample 0 of the word.
+
+The correction is added once, in the cycle it arrives. A negative correction
+that would take the remainder below zero is split: the remainder stops at 0,
+and the unused part (``carry_q``) is added in the next cycle. That cycle always
+carries a strobe at ``base`` 0 and ``mu`` 0 when its word is valid, so its
+period and the unused part are added together. For example, at 4x a remainder
+of 2.05 with a correction of -0.10 gives no strobe in that word, remainder 0 and
+a carry of -0.05. The next word strobes at 0 (the strobe that fell in the word
+just passed arrives 0.05 samples late instead of being lost) and the remainder
+becomes ``P - 2 - 0.05``.
+
+In a valid stream ``carry_q`` is never below -0.5 samples. Because the period
+is at least 3.75 samples and ``c >= -0.5``, ``s >= 0`` in every strobe cycle,
+so the next strobe never falls in the same word and at most one strobe is given
+per cycle. In a cycle without a strobe
+``remainder_q >= L``, ``c <= 0.5 < L`` and the remainder shrinks. The remainder
+therefore stays below 4.75 samples in a valid stream and never wraps.
+Corrections that arrive while ``lanes_i.valid`` is low are added as above with
+``L`` = 0. Strobes on consecutive cycles are normal at 4x.
+
+Interpolator
+------------
+
+The strobe of word *k* (on ``lanes_i`` in cycle *k*) uses four consecutive
+samples ``xm, x0, x1, x2`` of the pre-equalized stream, where ``x0`` is the
+sample at ``base`` and the strobed point lies between ``x0`` and ``x1``. With
+``w[k]`` the words in the order they were valid:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - ``xm``
+     - ``x0``
+     - ``x1``
+     - ``x2``
+   * - 4x, base 0
+     - ``w[k-1].sample[1]``
+     - ``w[k].sample[0]``
+     - ``w[k].sample[1]``
+     - ``w[k+1].sample[0]``
+   * - 4x, base 1
+     - ``w[k].sample[0]``
+     - ``w[k].sample[1]``
+     - ``w[k+1].sample[0]``
+     - ``w[k+1].sample[1]``
+   * - 8x
+     - ``w[k-1].sample[0]``
+     - ``w[k].sample[0]``
+     - ``w[k+1].sample[0]``
+     - ``w[k+2].sample[0]``
+
+A word that precedes the last flush or reset counts as all zero. The output is
+a cubic Lagrange interpolation in Farrow form, with the sub-filters scaled by 6
+and Horner evaluation in ``mu`` (0 to 255):
+
+.. code-block:: text
+
+   v3 = -xm + 3*x0 - 3*x1 + x2
+   v2 = 3*xm - 6*x0 + 3*x1
+   v1 = -2*xm - 3*x0 + 6*x1 - x2
+   g2 = 4*v2 + ((mu*v3 + 32) >>> 6)
+   g1 = 4*v1 + ((mu*g2 + 128) >>> 8)
+   t  = (mu*g1 + 128) >>> 8
+   y  = clamp(x0 + ((t*10923 + 131072) >>> 18), -512, 511)
+
+``t`` is 24 times the interpolated offset from ``x0``, and 10923/2^18 stands
+for 1/24. ``strobe_o.sample`` is ``y``. ``strobe_o.defect`` is
+``lanes_i.defect`` of word *k*. ``strobe_o.valid`` is high for exactly one
+cycle per strobe, in order, and strobes may leave on consecutive cycles.
+
+The interpolator keeps the last four words and the strobes of the last three,
+all shifted only on valid words. The window of word *k* is complete once word
+*k*\ +2 has been registered, so the computation starts in the cycle after word
+*k*\ +2 was on ``lanes_i``. With a continuous valid stream ``strobe_o`` carries
+the strobe of word *k* in cycle *k*\ +12 (``INTERP_LATENCY`` = 12) in both
+modes. The pipeline has nine stages: window selection with the sub-filters,
+then ``mu*v3``, ``g2``, ``mu*g2``, ``g1``, ``mu*g1``, ``t``, ``t*10923``, and
+the final sum with clamp. Every stage holds at most one carry chain or one
+8 x 18 bit product.
+
+Phase detector
+--------------
+
+The phase detector looks at every valid word together with the last sample of
+the previous valid word (``prev``). It is not used for the first valid word
+after reset, a flush or ``timing_en`` low. The candidate pairs ``(a, b)`` (a
+earlier) are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pair
+     - 4x
+     - 8x
+     - offset ``o``
+   * - 0
+     - ``(prev, sample[0])``
+     - ``(prev, sample[0])``
+     - -1
+   * - 1
+     - ``(sample[0], sample[1])``
+     - not used
+     - 0
+
+A pair is a falling crossing when ``a >= 0`` and ``b < 0`` and a rising
+crossing when ``a < 0`` and ``b >= 0``. It qualifies when its swing
+``|a - b|`` is at least ``pd_amp_thr``. A word gives a phase error when exactly
+one pair qualifies. At 4x two qualified pairs in one word are both ignored.
+
+The crossing point is found without a divider by eight comparisons, for the
+odd ``m`` from 1 to 15:
+
+.. code-block:: text
+
+   D(m) = (16 - m)*a + m*b
+   f    = number of m with D(m) >= 0   (falling)
+          number of m with D(m) <= 0   (rising)
+   tau  = o*2^21 + f*2^18
+
+``f`` (0 to 8) is ``8*a/(a-b)`` rounded to the nearest eighth of a sample,
+halves up. The expected crossing lies ``E = exp_phase * 2^15`` after each grid
+point, that is ``exp_phase``/256 of a nominal bit. The grid points are
+``remainder_q + j*P`` for the remainder and the period register ``P`` of the
+NCO in the cycle of the word. The error is
+
+.. code-block:: text
+
+   e = tau - remainder_q - E + j*P
+
+for the smallest ``j`` in 0 to 3 with ``e + (P >>> 1) >= 0``. So ``e`` lies in
+[-floor(P/2), ceil(P/2)) and is positive when the crossing is late. It is a
+24-bit signed value. The word of cycle *t* gives ``e`` in cycle *t*\ +2
+(register ``pd_error_q``). In the same cycle ``phase_error_o.valid`` is high
+and ``phase_error_o.error`` is ``e >>> 12`` (12 bits, 2^-9 sample per LSB),
+whatever the loop state.
+
+Loop filter
+-----------
+
+Loop state
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - ``freq_lock``
+     - ``phase_lock``
+     - frequency updates
+     - correction
+   * - ``PULL_IN``
+     - 0
+     - 0
+     - frequency detector, once per window
+     - none
+   * - ``ACQUIRE``
+     - 1
+     - 0
+     - integral path with ``ki_acq_shift``
+     - ``kp_acq_shift``
+   * - ``TRACK``
+     - 1
+     - 1
+     - integral path with ``ki_trk_shift``
+     - ``kp_trk_shift``
+
+The state is ``PULL_IN`` after reset, a flush, or while ``timing_en`` is low.
+It moves to ``ACQUIRE`` in the cycle after a pull-in window that met the lock
+threshold, or in the cycle after any cycle of ``PULL_IN`` with ``fd_en`` low.
+``ACQUIRE`` moves to ``TRACK`` when the lock counter reaches 31, and ``TRACK``
+returns to ``ACQUIRE`` when it reaches 0. There is no way back to ``PULL_IN``
+other than a flush or ``timing_en`` low. Nothing changes state during a hold.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - width
+     - meaning
+   * - ``acc_q``
+     - 32, signed
+     - frequency integrator, 12 bits below the NCO LSB;
+       ``freq_o = acc_q >>> 12``
+   * - ``avg_q``
+     - 36, signed
+     - slow frequency average, 16 bits below the NCO LSB
+   * - ``snap_new_q``, ``snap_old_q``
+     - 36, signed
+     - snapshots of ``avg_q``
+   * - ``sum_q``
+     - 42, signed
+     - frequency detector residual sum
+   * - ``lock_count_q``
+     - 5
+     - phase lock counter
+
+All additions to ``acc_q`` saturate to its 32-bit range, so ``freq_o`` stays in
+[-2^19, 2^19 - 1].
+
+Pipeline
+~~~~~~~~
+
+Let ``hold`` be ``hold_i.defect or hold_i.settle`` in the cycle of the step.
+An error ``e`` in ``pd_error_q`` in cycle *u* is used as follows.
+
+Cycle *u* (first loop-filter stage), with the shifts chosen by ``phase_lock``
+of cycle *u*:
+
+.. code-block:: text
+
+   c_q      <= e >>> kp_shift                       (24 bits)
+   inc_q    <= (e * 2^12) >>> ki_shift              (36 bits)
+   rho_q    <= e - e_prev_q, reduced modulo 2^23 into [-2^22, 2^22)
+   good_q   <= -T_ph < e < T_ph,   T_ph = ph_lock_thr * 2^14
+   rho_ok_q <= prev_ok_q and not hold
+   e_prev_q <= e,   prev_ok_q <= not hold
+
+``prev_ok_q`` is also cleared in every cycle of a hold and by a flush, reset or
+``timing_en`` low.
+
+Cycle *u*\ +1 (second stage), with the state and ``hold`` of that cycle:
+
+* ``corr_o`` in cycle *u*\ +2 is ``c_q`` when the state is ``ACQUIRE`` or
+  ``TRACK``, ``hold`` is low and ``timing_en`` is high, else 0.
+* In ``ACQUIRE`` or ``TRACK`` without a hold, ``acc_q`` gains ``inc_q`` and the
+  lock counter moves: plus 1 (up to 31) when ``good_q`` is set, otherwise
+  minus 2 (down to 0).
+* In ``PULL_IN`` without a hold, ``rho_q`` joins ``sum_q`` when ``rho_ok_q`` is
+  set.
+
+The NCO adds ``corr_o`` in cycle *u*\ +2, so ``remainder_q`` changes in cycle
+*u*\ +3.
+
+Frequency detector
+~~~~~~~~~~~~~~~~~~
+
+``rho`` is the run between two used crossings measured in NCO bits, minus its
+value rounded to whole bits, expressed in samples. Their sum over a window of
+``2^fd_win_shift`` strobes is the phase drift of the window, so it does not
+depend on the signal amplitude or offset and can run alongside the gain and
+offset loops. In ``PULL_IN`` without a hold, every strobe counts towards the
+window. The strobe that completes the window closes it in that cycle:
+
+.. code-block:: text
+
+   v          = sum_q >>> fd_win_shift
+   fd_step_q <= clamp(v, -2^20, 2^20 - 1)
+   fd_good_q <= -T_fd < v < T_fd,   T_fd = fd_lock_thr * 2^6
+   sum_q     <= rho of this cycle (or 0), a new window starts
+
+In the next cycle ``acc_q`` gains ``fd_step_q * 2^12``, and the state becomes
+``ACQUIRE`` when ``fd_good_q`` is set. ``fd_lock_thr`` is therefore the
+residual frequency error in units of 2^-15 sample per bit. The window counter
+and ``sum_q`` are cleared outside ``PULL_IN``.
+
+Frequency average
+~~~~~~~~~~~~~~~~~
+
+The average is a running mean restarted from the frequency register at every
+lock, whose length grows to ``2^favg_shift`` bits. It advances on a tick once
+per nominal bit. A free-running 2-bit counter ``tick_count_q`` gives a tick when
+it is odd (4x) or 3 (8x), and it is cleared by every restart. The registers
+``diff_q <= acc_q * 2^4 - avg_q`` are formed in every cycle. On a tick without
+a hold (``s_q`` and ``k_q`` are the step shift and step count):
+
+.. code-block:: text
+
+   avg_q <= avg_q + (diff_q >>> min(s_q, favg_shift))
+   if s_q < favg_shift:
+       if k_q + 1 == 2^s_q:  s_q <= s_q + 1,  k_q <= 0
+       else:                 k_q <= k_q + 1
+
+so the shift is 0 for the first tick, 1 for the next two, 2 for the next four,
+and so on up to ``favg_shift``. Every 256th tick without a hold (an 8-bit tick
+counter wrapping to 0) refreshes the snapshots:
+``snap_old_q <= snap_new_q``, ``snap_new_q <= avg_q`` (the value before that
+tick).
+
+A restart happens after reset, a flush, ``timing_en`` low, and in the first
+cycle in which ``freq_lock`` or ``phase_lock`` reads 1 after reading 0. It sets
+``avg_q``, ``snap_new_q`` and ``snap_old_q`` to ``acc_q * 2^4`` of that cycle,
+``s_q``, ``k_q``, the snapshot tick counter and ``tick_count_q`` to 0. The
+snapshots from before the lock are discarded. A dropout soon after lock then
+coasts on the locked frequency.
+
+Holds and coasting
+~~~~~~~~~~~~~~~~~~
+
+During a hold the correction is 0, the lock counter, the state, the window and
+the average are frozen, and the NCO coasts on the average. In the first cycle
+of ``hold_i.defect`` (high, and low in the previous cycle) the average is
+restored from the older snapshot, which was taken at least 256 bits before the
+defect was flagged:
+
+.. code-block:: text
+
+   avg_q <= snap_old_q
+   acc_q <= snap_old_q >>> 4
+
+In every other cycle of a hold ``acc_q <= avg_q >>> 4``. A settling hold does
+not restore. When the hold ends the loop resumes from these values.
+``status_o.coasting`` is the hold of the previous cycle.
+
+``acc_q`` takes the first matching rule of each cycle, in this order: flush,
+reset or ``timing_en`` low (0), defect start (restore), hold (average), window
+close of the previous cycle (``fd_step_q``), integral update (``inc_q``).
+
+Status
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``freq``
+     - ``acc_q >>> 12`` (= ``freq_o``, register FREQ)
+   * - ``freq_avg``
+     - ``avg_q >>> 16`` (register FREQ_AVG)
+   * - ``freq_lock``
+     - state is ``ACQUIRE`` or ``TRACK``
+   * - ``phase_lock``
+     - state is ``TRACK``
+   * - ``coasting``
+     - hold in the previous cycle
+
+Latency
+-------
+
+The timing loop latency from the ADC port to the first change of
+``remainder_q`` or ``mu`` is 11 cycles in both modes, at every strobe
+alignment (``TIMING_LOOP_LATENCY``, limit 12). A sample on ``lanes_i`` in
+cycle *t* changes ``remainder_q`` in cycle *t*\ +5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycles
+     - register
+   * - ADC input register (``nrc_beam``)
+     - 1
+     -
+   * - pre-equalizer
+     - 5
+     - ``lanes_o``
+   * - phase detector, crossing comparisons and grid sums
+     - 1
+     - comparator signs, ``tau`` parts
+   * - phase detector, grid selection
+     - 1
+     - ``pd_error_q``
+   * - loop filter, shifts and compares
+     - 1
+     - ``c_q``, ``inc_q``, ``rho_q``
+   * - loop filter, gating
+     - 1
+     - ``corr_o``
+   * - NCO update
+     - 1
+     - ``remainder_q``
+   * - total
+     - 11
+     -
+
+The frequency path is slower. ``acc_q`` reaches ``period_q`` one cycle after it
+changes.
+
+Reset and flush
+---------------
+
+Reset and ``flush_i`` set ``remainder_q`` and ``carry_q`` to 0 (the first valid
+word strobes at 0), clear the interpolator history and pipeline, and return
+the loop to ``PULL_IN`` with ``acc_q``, ``avg_q``, both snapshots, ``sum_q``,
+the counters and ``corr_o`` at 0. ``period_q`` resets to 4.0 samples.
+``timing_en`` low acts on the loop as a flush held for as long as it is low.
+
+Register defaults
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - default
+     - unit
+   * - ``timing_en``, ``fd_en``
+     - 1, 1
+     -
+   * - ``exp_phase``
+     - 0
+     - 1/256 bit (128 for a 5-tap target)
+   * - ``pd_amp_thr``
+     - 16
+     - pre-equalized LSB
+   * - ``kp_acq_shift``, ``kp_trk_shift``
+     - 3, 5
+     -
+   * - ``ki_acq_shift``, ``ki_trk_shift``
+     - 9, 12
+     -
+   * - ``fd_win_shift``
+     - 7
+     - 128 bits
+   * - ``fd_lock_thr``
+     - 128
+     - 2^-15 sample per bit
+   * - ``ph_lock_thr``
+     - 64
+     - 2^-7 sample
+   * - ``favg_shift``
+     - 13
+     -
+
+Assertions
+----------
+
+The modules check that no strobe cycle ends with ``s < 0`` (two strobes in one
+word) while ``carry_q`` is at least -0.5 samples, that ``s`` stays below 8
+samples so ``remainder_q`` never wraps, that the remainder and carry together
+keep ``s`` (nothing is lost), that
+``mu`` and ``base`` are known at every strobe, that the applied correction
+stays inside the clamp, and that ``freq_o`` stays in its range.
