@@ -1,0 +1,650 @@
+Front-end control (nrc_fe_ctrl)
+===============================
+
+The front-end control unit closes the gain and offset loops of one beam and
+decides when the beam is in a defect. Peak and bottom trackers on the raw ADC
+samples give the envelope and the centre level. The gain loop integrates the
+envelope error, taken in dB, into the 8-bit gain code, and the offset loop
+integrates the centre level into the 8-bit offset code. Both loops update at a
+decimated rate so that the settling of the analog front end sits inside the
+loop.
+
+Defects are judged on the input-referred amplitude, which is the measured
+amplitude in dB less the gain in dB. The gain loop therefore cannot hide a slow
+fade from the detector. A dropout is flagged from a short-window amplitude
+measure and an off-track from the input-referred envelope, the centre level and
+the drift of the codes away from their slow averages. The defect flag drives
+``defect_o``, which holds the gain, offset, timing and LMS loops. The codes are
+kept in snapshots, and the first cycle of a defect restores the snapshot taken
+before the defect began.
+
+Everything below is defined cycle by cycle on the rising edges of ``clk_i``.
+A name with the suffix ``_q`` is a register, and its value in a cycle is the
+value it took at the edge that opened that cycle. A primed name (``x'``) is
+the value the register takes at the edge that closes the cycle. Every
+next-state rule reads register values of the current cycle only, unless it
+names a ``_d`` signal, which is a combinational value of the current cycle.
+
+Ports
+-----
+
+All ports are in the core clock domain. Types are from ``nrc_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 20 50
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``clk_i``
+     - in
+     - logic
+     - core clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous reset, active low
+   * - ``flush_i``
+     - in
+     - logic
+     - synchronous clear of the loop and detector state
+   * - ``cfg_i``
+     - in
+     - ``fe_cfg_t``
+     - settings shared by every beam
+   * - ``beam_cfg_i``
+     - in
+     - ``fe_beam_cfg_t``
+     - initial gain and offset codes of this beam
+   * - ``mode_i``
+     - in
+     - ``osr_mode_e``
+     - active oversampling mode
+   * - ``adc_i``
+     - in
+     - ``adc_pair_t``
+     - two ADC samples from the ADC input register, lane 0 earlier
+   * - ``gain_code_o``
+     - out
+     - logic [7:0]
+     - VGA gain code
+   * - ``offset_code_o``
+     - out
+     - logic [7:0]
+     - offset DAC code, two's complement
+   * - ``defect_o``
+     - out
+     - logic
+     - defect flag and loop hold
+   * - ``status_o``
+     - out
+     - ``fe_status_t``
+     - codes, lock and defect status
+
+Notation
+--------
+
+All values are integers. ``x >> s`` is an arithmetic shift to the right, which
+rounds towards minus infinity on signed values, and ``x << s`` multiplies by
+2^s. ``clamp(x, lo, hi)`` limits ``x`` to the closed range. ``|x|`` is the
+magnitude. ADC samples, ``offset_code_o``, ``beam_cfg_i.offset_init`` and every
+register declared signed are two's complement. Every other field is unsigned.
+
+The mode term ``m`` is 0 when ``mode_i`` is ``MODE_4X`` and 1 when it is
+``MODE_8X``. It is read in every cycle, and it doubles every time constant at
+8x so that they stay the same in channel bits.
+
+Cycle counter and ticks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``cyc_q`` is a 20-bit counter that adds 1 in every cycle and wraps. Three
+periods are derived from it, each a power of two. A period of 2^k cycles has
+its first cycle when the low k bits of ``cyc_q`` are all 0, and its last cycle
+when they are all 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 30 45
+
+   * - period
+     - length in cycles
+     - event
+   * - dropout block
+     - W = 2^(dropout_win_shift + 2 + m)
+     - ``block_first`` in the first cycle of each block
+   * - loop update
+     - P = 2^(loop_decim + 2 + m)
+     - ``tick`` in the last cycle of each period
+   * - snapshot
+     - S = 2^(snap_shift + 4 + m)
+     - ``snap_tick`` in the last cycle of each period
+
+``warm_q`` is 0 after reset and flush and becomes 1 at the end of the first
+cycle in which ``cyc_q >> (6 + m)`` is not 0. It stays 1 until the next reset
+or flush. Every defect flag below is held at 0 while ``warm_q`` is 0, so
+detection starts 64 cycles (128 at 8x) after a reset or flush, once the
+trackers have seen the signal.
+
+Constant table
+~~~~~~~~~~~~~~
+
+Amplitudes are converted to dB through one table of 256 entries, in units of
+one gain code step (26/256 dB):
+
+   DB[0] = 0, DB[n] = floor(20 log10(n) x 256 / 26 + 0.5) for n = 1 to 255.
+
+DB[255] is 474. The table is the package ``nrc_fe_db_pkg``, which is generated
+by ``rtl/fe/gen_db_table.py``.
+
+Trackers
+--------
+
+The first stage takes the larger and the smaller sample of the pair, as
+signed 8-bit values.
+
+   hi_q' = max(adc_i[0], adc_i[1]), lo_q' = min(adc_i[0], adc_i[1])
+
+The peak and bottom trackers ``peak_q`` and ``bottom_q`` are signed 16-bit
+values with 8 fraction bits. Let H = hi_q << 8, L = lo_q << 8,
+a = ``attack_shift`` and d = max(``decay_shift``, 3) + m.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - condition
+     - next value
+   * - H > peak_q
+     - peak_q' = peak_q + (H >> a) - (peak_q >> a)
+   * - otherwise
+     - peak_q' = peak_q - (span_q >> d)
+   * - L < bottom_q
+     - bottom_q' = bottom_q + (L >> a) - (bottom_q >> a)
+   * - otherwise
+     - bottom_q' = bottom_q + (span_q >> d)
+
+Both trackers attack towards a new extreme and decay towards each other. The
+decay shift is at least 3 because the decay reads the span of the previous
+cycle. With 3 or more the span never becomes negative.
+
+   span_q' = peak_q - bottom_q (unsigned 16-bit, 8 fraction bits)
+
+   sum_q' = peak_q + bottom_q + 128 (signed 18-bit, 8 fraction bits)
+
+The envelope ``env`` = span_q >> 8 is the peak-to-peak amplitude in ADC LSB
+(0 to 255). The centre ``centre`` = sum_q >> 8 is the centre level in units of
+half an ADC LSB, rounded half up (-256 to 256), which is the unit of the offset
+code.
+
+Gain loop
+---------
+
+The envelope is converted to dB and compared with the target, both through
+the table. The following registers are updated in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - register
+     - width
+     - next value
+   * - ``env_db_q``
+     - 9
+     - DB[env]
+   * - ``target_db_q``
+     - 9
+     - DB[agc_target]
+   * - ``gain_err_q``
+     - signed 10
+     - target_db_q - env_db_q
+   * - ``gain_mag_q``
+     - 9
+     - \|gain_err_q\|
+   * - ``gain_step_q``
+     - signed 18
+     - (gain_err_q << 8) >> g, with g = ``gain_trk_shift`` when
+       ``gain_lock_q`` is 1 and ``gain_acq_shift`` when it is 0
+
+The gain accumulator ``gain_acc_q`` is unsigned 16-bit with 8 fraction bits,
+and ``gain_code_o`` = gain_acc_q >> 8. A gain error in table units is the code
+change that would correct it, so a shift of 0 corrects the envelope in one
+update. The first row that applies sets the next value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - condition
+     - gain_acc_q'
+   * - ``flush_i``
+     - gain_init << 8
+   * - ``gain_en`` = 0
+     - gain_init << 8
+   * - ``defect_d`` = 1 and ``defect_q`` = 0 (restore)
+     - gain_snap_old_q << 8
+   * - ``defect_q`` = 1 (hold)
+     - gain_acc_q
+   * - ``tick``
+     - clamp(gain_acc_q + gain_step_q, 0, 65535)
+   * - otherwise
+     - gain_acc_q
+
+A disabled loop therefore follows ``beam_cfg_i.gain_init``, which gives
+firmware direct control of the code.
+
+Offset loop
+-----------
+
+The offset loop works on ``centre``, which is already in offset code units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - register
+     - width
+     - next value
+   * - ``centre_mag_q``
+     - 9
+     - \|centre\|
+   * - ``offset_step_q``
+     - signed 18
+     - (centre << 8) >> o, with o = ``offset_trk_shift`` when
+       ``offset_lock_q`` is 1 and ``offset_acq_shift`` when it is 0
+
+The offset accumulator ``offset_acc_q`` is signed 16-bit with 8 fraction bits,
+and ``offset_code_o`` = offset_acc_q >> 8. Its rows are those of the gain loop
+with ``offset_en``, ``offset_init`` and ``offset_snap_old_q``, and the tick
+row is
+
+   offset_acc_q' = clamp(offset_acc_q - offset_step_q, -32768, 32767).
+
+A positive centre level lowers the code, and the DAC then moves the signal
+down.
+
+Lock indication
+~~~~~~~~~~~~~~~
+
+Each loop has a lock bit and a 2-bit count. For the gain loop the in-window
+test is ``gain_mag_q`` <= ``lock_window``, and for the offset loop it is
+``centre_mag_q`` <= ``lock_window``. The first row that applies sets the next
+value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - condition
+     - next lock and count
+   * - ``flush_i``, loop enable 0, or ``disable_d`` (see below)
+     - lock 0, count 0
+   * - ``defect_d`` = 1 or ``defect_q`` = 1
+     - unchanged
+   * - ``tick``, and the test disagrees with the lock bit (in window while
+       unlocked, or out of window while locked)
+     - if count is 3, the lock bit inverts and count becomes 0, else count
+       adds 1
+   * - ``tick``, and the test agrees with the lock bit
+     - count 0
+   * - otherwise
+     - unchanged
+
+Lock is therefore gained after four consecutive in-window updates and lost
+after four consecutive out-of-window updates. The tracking shifts are used
+while the loop is locked.
+
+Snapshots and slow averages
+---------------------------
+
+Each code has two snapshot registers, ``*_snap_new_q`` and ``*_snap_old_q``
+(8 bits, the offset signed). At a ``snap_tick`` in which ``defect_d`` and
+``defect_q`` are both 0, the old snapshot takes the new one and the new one
+takes the current code. After ``flush_i``, which loads the init code, a
+``disable_d`` (see below) loads the current code into both. A restore loads the old snapshot, which was taken at
+least S cycles before the defect flag rose. S must therefore be longer than
+the detection delay below, so that the restored code predates the start of
+the defect. The default S (64 cycles at 4x) is three times the dropout bound.
+
+Each code also has a slow average ``*_avg_q`` with the format of its
+accumulator, and a difference register that is updated in every cycle.
+
+   gain_diff_q' = gain_acc_q - gain_avg_q (signed 17-bit)
+
+   gain_dev_q' = \|gain_diff_q\| >> 8 (0 to 255)
+
+The offset registers follow the same rules. The first row that applies sets
+the next average.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - condition
+     - gain_avg_q'
+   * - ``flush_i``
+     - gain_init << 8
+   * - ``arm_q`` = 0 (see below)
+     - gain_acc_q
+   * - ``tick`` with ``defect_d`` = 0 and ``defect_q`` = 0
+     - gain_avg_q + (gain_diff_q >> ``slow_avg_shift``)
+   * - otherwise
+     - gain_avg_q
+
+The average follows the code exactly while the steered tests are disarmed, so
+it starts from the locked code when they are armed.
+
+Defect detection
+----------------
+
+Four flags feed the defect decision. Each is a register with hysteresis, and
+each is forced to 0 while ``warm_q`` is 0 and after ``flush_i``.
+
+Input-referred level
+~~~~~~~~~~~~~~~~~~~~
+
+An amplitude ``A`` in ADC LSB, measured while the gain code is ``G``, gives
+the input-referred level
+
+   level = DB[A] + 128 - G
+
+in gain code steps (signed 11-bit). It is the amplitude that the signal would
+have at the ADC with nominal gain. Thresholds are set in units of two steps
+(about 0.2 dB), so a threshold field ``thr`` compares with 2 x thr and a
+hysteresis field ``hyst`` adds 2 x hyst. The clear levels are kept in
+registers that follow their fields one cycle late.
+
+   drop_clear_q' = 2 x (dropout_thr + dropout_hyst)
+
+   track_clear_q' = 2 x (offtrack_thr + offtrack_hyst)
+
+Dropout
+~~~~~~~
+
+The short-window amplitude is the peak-to-peak range of the samples in one
+dropout block. The block registers are signed 8-bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - register
+     - next value
+   * - ``block_max_q``
+     - hi_q at ``block_first``, else max(block_max_q, hi_q)
+   * - ``block_min_q``
+     - lo_q at ``block_first``, else min(block_min_q, lo_q)
+   * - ``drop_max_q``, ``drop_min_q``, ``drop_gain_q``
+     - at ``block_first``: block_max_q, block_min_q and ``gain_code_o``;
+       otherwise unchanged
+   * - ``drop_range_q``, ``drop_gain1_q``
+     - drop_max_q - drop_min_q (0 to 255), drop_gain_q
+   * - ``drop_db_q``, ``drop_gain2_q``
+     - DB[drop_range_q], drop_gain1_q
+   * - ``drop_level_q``
+     - drop_db_q + 128 - drop_gain2_q
+   * - ``dropout_q``
+     - if 0: set when drop_level_q < 2 x ``dropout_thr``.
+       If 1: cleared when drop_level_q >= ``drop_clear_q``
+
+The block amplitude is referred to the gain code that was on the output at the
+end of the block, so a gain change in the middle of a dropout does not move its
+level.
+
+Off-track
+~~~~~~~~~
+
+The envelope level uses the current gain code.
+
+   env_level_q' = env_db_q + 128 - gain_code_o
+
+``track_q`` is set when env_level_q < 2 x ``offtrack_thr`` and cleared when
+env_level_q >= ``track_clear_q``.
+
+Two further off-track tests watch quantities that the loops steer, the centre
+level and the drift of the codes away from their slow averages. These steered
+tests run only while the drift arming state ``arm_q`` is 1. Both flags take
+the next value 0 in a cycle in which ``arm_q`` is 0 or ``disable_d`` is 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - flag
+     - set when
+     - cleared when
+   * - ``centre_q``
+     - centre_mag_q > ``centre_win``
+     - centre_mag_q <= max(``centre_win`` - ``offtrack_hyst``, 0)
+   * - ``drift_q``
+     - gain_dev_q > ``drift_win`` or offset_dev_q > ``drift_win``
+     - both <= max(``drift_win`` - ``offtrack_hyst``, 0)
+
+Defect flag
+~~~~~~~~~~~
+
+``defect_mask`` enables the sources. Bit 0 enables the dropout, bit 1 the
+off-track envelope, bit 2 the centre window and bit 3 the code drift. The
+decision is formed from the next values of the flags, so a flag and
+``defect_o`` rise at the same edge.
+
+   defect_d = (dropout_q' & mask[0]) | (track_q' & mask[1]) | (centre_q' &
+   mask[2]) | (drift_q' & mask[3])
+
+   defect_q' = defect_d, start_q' = defect_d & ~defect_q, and ``defect_o`` =
+   defect_q
+
+A defect therefore lasts as long as one enabled flag is set. In the first
+cycle of ``defect_o`` the codes show the restored snapshot, and they hold it
+until ``defect_o`` falls.
+
+Detection delay
+~~~~~~~~~~~~~~~
+
+Let t0 be the first cycle in which ``adc_i`` carries a pair whose block range
+is below the dropout threshold. The dropout flag needs one whole block of such
+pairs. In the worst case a block starts in cycle t0, when ``hi_q`` still
+holds the last good pair, and then ``defect_o`` is high from cycle t0 + 2W + 5
+on. The bound is 2W + 5 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - mode
+     - ``dropout_win_shift``
+     - bound in cycles
+     - bound in channel bits
+   * - 4x
+     - 1 (W = 8)
+     - 21
+     - 10.5
+   * - 8x
+     - 1 (W = 16)
+     - 37
+     - 9.25
+
+Both are within the target of 16 bits. The envelope tests are slower because
+the trackers decay slowly, and they exist for fades and off-track conditions
+rather than dropouts.
+
+Drift arming and disable
+------------------------
+
+A genuine change of level moves the gain code away from its slow average,
+flags a drift, restores an older code and holds the loop that would correct
+it. If the restored code lies outside the clear window and the average is
+frozen, the hold never ends. The steered tests are therefore armed only while
+both loops are locked, and the time spent in the holds they cause is bounded.
+
+``arm_q`` is 0 after reset and flush. The following combinational signals are
+defined in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - signal
+     - definition
+   * - ``arm_d``
+     - arm_q = 0, gain_lock_q = 1, offset_lock_q = 1, defect_q = 0 and no
+       ``flush_i``
+   * - ``steered``
+     - (centre_q & mask[2]) \| (drift_q & mask[3])
+   * - ``amplitude``
+     - (dropout_q & mask[0]) \| (track_q & mask[1])
+   * - ``count_d``
+     - arm_q & defect_q & steered & ~amplitude & (start_q \| tick)
+   * - ``disable_d``
+     - count_d and hold_count_q >= max(``drift_hold_limit``, 1) - 1
+
+The next state is set by the first row that applies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - condition
+     - next state
+   * - ``flush_i``
+     - arm_q' = 0, hold_count_q' = 0
+   * - ``disable_d``
+     - arm_q' = 0, hold_count_q' = 0, and the disable actions below
+   * - ``arm_d``
+     - arm_q' = 1, hold_count_q' = 0
+   * - arm_q = 1 and a lock bit is 0
+     - arm_q' = 0, hold_count_q' = 0
+   * - ``count_d``
+     - hold_count_q' = hold_count_q + 1
+   * - otherwise
+     - unchanged
+
+A disable clears both lock bits and counts, so both loops reacquire with their
+acquisition shifts from the codes they hold. Both snapshot registers of each
+code take the current code, the steered flags are 0 at the same edge, and
+``disable_q`` pulses for one cycle. The averages follow the codes while the
+tests are disarmed. The tests stay off until both loops lock again, and they
+then start from averages equal to the locked codes, so a level change that has
+been absorbed does not trigger them again.
+
+Every steered-only hold adds at least 1 to ``hold_count_q`` at its start and 1
+at every ``tick`` it spans. Between two arming events the steered tests can
+therefore cause at most ``drift_hold_limit`` counted events. The hold time
+they cause is at most ``drift_hold_limit`` x P cycles plus 8 cycles for each
+hold. A hold whose restored code stays outside the clear window ends after at
+most ``drift_hold_limit`` loop periods, and a restored code inside it ends the
+hold within 8 cycles, after which the loop either locks the new level or loses
+lock within four updates and disarms the tests.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - ``status_o`` field
+     - value
+   * - ``gain_code``, ``offset_code``
+     - ``gain_code_o``, ``offset_code_o``
+   * - ``gain_lock``, ``offset_lock``
+     - gain_lock_q, offset_lock_q
+   * - ``dropout``
+     - dropout_q, whether enabled or not
+   * - ``offtrack``
+     - track_q \| centre_q \| drift_q, whether enabled or not
+   * - ``defect``
+     - defect_q
+   * - ``defect_start``
+     - start_q, high in the first cycle of each defect
+   * - ``drift_disable``
+     - disable_q, high for one cycle after each disable
+
+Reset and flush
+---------------
+
+A reset sets every register to the value in the reset column. ``flush_i``
+sets the same registers to the flush column at the edge that closes the cycle
+in which it is high, and the registers stay there while it stays high.
+Registers not listed reset and flush to 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - register
+     - reset
+     - flush
+   * - ``gain_acc_q``, ``gain_avg_q``
+     - 128 << 8
+     - gain_init << 8
+   * - ``offset_acc_q``, ``offset_avg_q``
+     - 0
+     - offset_init << 8
+   * - gain snapshots
+     - 128
+     - gain_init
+   * - offset snapshots
+     - 0
+     - offset_init
+   * - ``drop_gain_q``, ``drop_gain1_q``, ``drop_gain2_q``
+     - 128
+     - 128
+   * - ``target_db_q``, ``drop_clear_q``, ``track_clear_q``
+     - 0
+     - not flushed
+
+Register defaults
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - field
+     - default
+     - note
+   * - ``gain_en``, ``offset_en``
+     - 1, 1
+     - loops run from reset
+   * - ``loop_decim``
+     - 2
+     - P = 16 cycles at 4x
+   * - ``attack_shift``, ``decay_shift``
+     - 2, 8
+     -
+   * - ``agc_target``
+     - 96
+     - peak-to-peak ADC LSB
+   * - ``lock_window``
+     - 8
+     -
+   * - ``gain_acq_shift``, ``gain_trk_shift``
+     - 2, 4
+     -
+   * - ``offset_acq_shift``, ``offset_trk_shift``
+     - 2, 4
+     -
+   * - ``dropout_thr``, ``dropout_hyst``, ``dropout_win_shift``
+     - 140, 4, 1
+     - level 280, about 11 dB below a signal of 96 at nominal gain
+   * - ``offtrack_thr``, ``offtrack_hyst``
+     - 170, 4
+     - level 340, about 5 dB below
+   * - ``centre_win``, ``drift_win``
+     - 24, 32
+     -
+   * - ``defect_mask``
+     - 0xF
+     - every source enabled
+   * - ``snap_shift``, ``slow_avg_shift``
+     - 2, 8
+     - S = 64 cycles at 4x
+   * - ``drift_hold_limit``
+     - 32
+     -
+   * - ``gain_init``, ``offset_init``
+     - 128, 0
+     -

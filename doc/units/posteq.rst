@@ -1,0 +1,295 @@
+Adaptive post-equalizer (nrc_posteq)
+====================================
+
+The post-equalizer is an 11-tap finite impulse response filter on the strobed
+samples of one beam. It shapes the interpolator output towards the partial
+response target, so that its output is in the units of the detector's levels.
+The coefficients adapt by least mean squares. The error of each output sample
+is its distance from the target level rebuilt from the detector's tentative
+decisions at depth 8. Every output sample gets exactly one tentative decision,
+later and in order, so the unit keeps its outputs and input samples in a small
+FIFO and pairs each error with its input window by order. It never assumes a
+detector latency in cycles.
+
+Adaptation stops during a hold and while it is disabled. The coefficients are
+kept in snapshots, and the rising edge of a defect hold restores the snapshot
+taken before the defect began.
+
+Everything below is defined cycle by cycle on the rising edges of ``clk_i``.
+A name with the suffix ``_q`` is a register, and its value in a cycle is the
+value it took at the edge that opened that cycle. A primed name (``x'``) is
+the value it takes at the edge that closes the cycle.
+
+Ports
+-----
+
+All ports are in the core clock domain. Types are from ``nrc_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 25 45
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``clk_i``
+     - in
+     - logic
+     - core clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous reset, active low
+   * - ``flush_i``
+     - in
+     - logic
+     - synchronous clear of the datapath, reload of the coefficients
+   * - ``cfg_i``
+     - in
+     - ``lms_cfg_t``
+     - adaptation enable, step size and leakage shifts, initial coefficients
+   * - ``target_i``
+     - in
+     - ``target_cfg_t``
+     - target taps
+   * - ``hold_i``
+     - in
+     - ``hold_t``
+     - defect and settling holds
+   * - ``strobe_i``
+     - in
+     - ``strobe_t``
+     - one interpolated sample per valid cycle
+   * - ``tentative_i``
+     - in
+     - ``tentative_t``
+     - one tentative decision per output sample, in order
+   * - ``eq_o``
+     - out
+     - ``eq_sample_t``
+     - one post-equalized sample per strobe
+   * - ``coef_o``
+     - out
+     - ``posteq_coef_t [11]``
+     - current coefficients
+
+Notation and formats
+--------------------
+
+All values are integers. ``x >> s`` is an arithmetic shift to the right, which
+rounds towards minus infinity, and ``x << s`` multiplies by 2^s.
+``clamp(x, lo, hi)`` limits ``x`` to the closed range. Strobe samples are
+10-bit two's complement. For a sample ``x``, ``xh`` = x >> 5 is its signed
+upper part (-16 to 15) and ``xl`` = x - 32 xh its unsigned lower part (0 to
+31).
+
+Each tap ``i`` (0 to 10) has a 32-bit signed accumulator ``acc_q[i]``. Its
+coefficient is c_i = acc_q[i] >> 16, a 16-bit two's complement value with 14
+fraction bits (0x4000 is 1.0), and ``coef_o[i]`` = c_i in every cycle.
+
+Filter
+------
+
+A strobe that arrives in cycle s (``strobe_i.valid`` = 1) enters the sample
+window ``win_q``, whose element 0 is the newest sample. Tap ``i`` multiplies
+the sample that arrived ``i`` strobes earlier.
+
+   win_q[0]' = strobe_i.sample, win_q[i]' = win_q[i-1] for i = 1 to 10
+
+The window shifts only on valid strobes. The pipeline below has one valid bit
+per stage, which moves one stage in every cycle. The data registers of a stage
+load only when the valid bit entering that stage is 1, and they keep their
+values otherwise. The sample and defect flag of the strobe travel with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - stage
+     - register
+     - value loaded
+   * - F1
+     - ``f1_sample``, ``f1_defect``
+     - the strobe (in cycle s, together with the window shift)
+   * - F2
+     - ``ph[i]``, ``pl[i]``
+     - c_i x xh and c_i x xl of win_q[i], with c_i of cycle s + 1
+   * - F3
+     - ``p[i]``
+     - (ph[i] << 5) + pl[i]
+   * - F4
+     - ``q[0..5]``
+     - p0 + p1, p2 + p3, p4 + p5, p6 + p7, p8 + p9, p10
+   * - F5
+     - ``r[0..2]``
+     - q0 + q1, q2 + q3, q4 + q5
+   * - F6
+     - ``u[0..1]``
+     - r0 + r1, r2
+   * - F7
+     - ``v``
+     - u0 + u1
+   * - F8
+     - ``eq_o``
+     - sample = clamp((v + 8192) >> 14, -128, 127), the strobe's defect
+       flag, valid 1
+
+The sums are exact (``v`` fits 30 bits), so
+
+   y_k = clamp(floor((sum over i of c_i x_{k-i}) / 2^14 + 1/2), -128, 127)
+
+and ``eq_o.valid`` is high in cycle s + 8 for a strobe in cycle s. The
+coefficients are sampled in cycle s + 1. ``eq_o.sample`` and ``eq_o.defect``
+keep their values in cycles without a valid output. The output is in the units
+of the target levels, level = 4 x sum of t_i (2 b_i - 1).
+
+Pairing FIFO
+------------
+
+At the edge at which ``eq_o`` is loaded with a valid sample, the entry
+(sample x_k, output y_k, defect flag d_k) is written into a FIFO of 32
+entries. In a cycle with ``tentative_i.valid`` = 1 the oldest entry is read
+and removed. A read and a write can happen in the same cycle. The detector
+must deliver the decision of every output sample while at most 32 output
+samples are waiting, which the detector specification meets with a wide
+margin. A read of an empty FIFO or a write into a full one is a contract
+violation, which an assertion reports. The read is then ignored, or the write
+is dropped.
+
+Error
+-----
+
+The tentative decision for output sample k is b_k. The unit keeps the
+four previous decisions in ``bits_q`` (b_{k-1} to b_{k-4}) and the samples of
+the entries already read in ``ewin_q``, element 0 the newest. Let s_j =
+2 b_{k-j} - 1, and a, b, c the unsigned target taps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - ``target_i.five_tap``
+     - level
+   * - 0
+     - 4 (a (s_0 + s_3) + b (s_1 + s_2))
+   * - 1
+     - 4 (a (s_0 + s_4) + b (s_1 + s_3) + c s_2)
+
+This is the target level of the bit alignment convention. A read in cycle t
+starts the error pipeline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - stage
+     - register
+     - value loaded
+   * - E1
+     - ``e1_y``, ``e1_defect``, ``e1_level``
+     - y_k, d_k and the level above (in cycle t). In the same cycle
+       ``bits_q`` shifts in b_k and ``ewin_q`` shifts in x_k.
+   * - E2
+     - ``e2_err``, ``e2_win[i]``, ``e2_defect``
+     - e_k = e1_y - e1_level (signed 10-bit) and the window ``ewin_q``, which
+       now holds x_k to x_{k-10}
+   * - E3
+     - ``eh[i]``, ``el[i]``
+     - e_k x xh and e_k x xl of e2_win[i]
+   * - E4
+     - ``g[i]``
+     - (((eh[i] << 5) + el[i]) << 14) >> ``mu_shift``
+   * - E5
+     - ``acc_q[i]``
+     - the update below, in cycle t + 4
+
+Because ``ewin_q`` and the filter window shift in the same order, the window
+in stage E2 is the one that produced y_k, and the error is independent of
+the spacing of strobes and decisions.
+
+Coefficient update
+------------------
+
+A leak register ``leak_q[i]`` is loaded in every cycle.
+
+   leak_q[i]' = acc_q[i] >> ``leak_shift`` when ``leak_shift`` is not 0, and 0
+   when it is 0
+
+The update is frozen in a cycle when ``freeze`` = ~lms_en | hold_i.defect |
+hold_i.settle | e4_defect is 1, where ``e4_defect`` is the defect flag of the
+sample in stage E4. The previous defect hold is kept in ``hold_q``
+(``hold_q'`` = hold_i.defect). The first row that applies sets the next value
+of every accumulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - condition
+     - acc_q[i]'
+   * - ``flush_i`` or ``init_q``
+     - coef_init[i] << 16
+   * - hold_i.defect = 1 and hold_q = 0 (restore)
+     - snap_old_q[i] << 16
+   * - E4 valid and ``freeze`` = 0
+     - clamp(acc_q[i] + g[i] - leak_q[i], -2^31, 2^31 - 1)
+   * - otherwise
+     - acc_q[i]
+
+In real terms the update is c += 2^-(mu_shift + 16) e x with e in level units
+and x in sample units, and c -= 2^-leak_shift c. The leak reads the
+accumulator of the previous cycle, which differs from the current one only
+when two updates follow each other.
+
+``init_q`` is 1 after reset and 0 from the first edge after it, so the
+coefficients take ``coef_init`` in the first cycle after reset and after every
+flush. A disabled beam is held in flush, so its coefficients follow
+``coef_init`` until it is enabled.
+
+Snapshots
+---------
+
+``snap_new_q[i]`` and ``snap_old_q[i]`` are 16-bit coefficients. A 7-bit
+counter ``snap_cnt_q`` adds 1 in every cycle. In a cycle in which it is 127
+and hold_i.defect and hold_q are both 0, snap_old_q takes snap_new_q and
+snap_new_q takes c_i. ``flush_i`` and ``init_q`` load both with
+``coef_init``. The restored snapshot was therefore taken at least 128 cycles
+before the defect hold rose, which is longer than the front end's detection
+delay at its default settings.
+
+Reset and flush
+---------------
+
+A reset clears every register to 0, except ``init_q``, which is set to 1.
+``flush_i`` clears the windows, ``bits_q``, the FIFO, every valid bit,
+``hold_q``, ``snap_cnt_q`` and every pipeline data register, and loads the
+accumulators and snapshots as above. The outputs are therefore 0 with
+``eq_o.valid`` low during and after a flush, until the next strobe has passed
+the pipeline.
+
+Register defaults
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - field
+     - default
+     - note
+   * - ``lms_en``
+     - 1
+     -
+   * - ``mu_shift``
+     - 4
+     - step 2^-20
+   * - ``leak_shift``
+     - 20
+     -
+   * - ``coef_init[5]``
+     - 0x4000
+     - 1.0 on the middle tap, so the filter delays by 5 strobes
+   * - ``coef_init[i]``, i not 5
+     - 0
+     -
