@@ -495,7 +495,7 @@ Global window
    * - 0x0C0
      - SYNC_PATTERN
      - RW
-     - 0x0000_0000
+     - 0xFF1C_7C3C
    * - 0x0C4
      - SYNC_MASK
      - RW
@@ -855,12 +855,12 @@ swap.
 Events and counters
 ~~~~~~~~~~~~~~~~~~~
 
-An event bit is set at the end of the first core cycle in which its source is
-high after being low. Its sources are: the output buffer dropping a beat or
-raising its overflow status (overflow), the framer reporting sync loss
-(sync_lost), realignment (realign) and a slip (slip), the front end reporting
-the start of a defect (defect_start) and a drift disable (drift_disable).
-Writing 1 clears an event bit, and a 0 leaves it unchanged.
+An event bit is set at the end of every core cycle in which its source pulse
+is high. The sources are one-cycle pulses: a beat finding the output buffer
+full (overflow), the framer entering sync loss (sync_lost), a match while sync
+is lost (realign), a match off-centre in the window (slip), the front end
+starting a defect (defect_start) and the front end disabling its drift check
+(drift_disable). Writing 1 clears an event bit, and a 0 leaves it unchanged.
 
 Each counter is 32 bits wide and saturates at 0xFFFF_FFFF. It adds 1 in every
 core cycle in which its source pulse is high (``CNT_DROPPED_BITS`` adds the
@@ -880,7 +880,7 @@ follows.
 
    * - case
      - outcome
-   * - W1C of an event bit in the cycle its source rises again
+   * - W1C of an event bit in a cycle in which its source pulses
      - the bit stays set (the new event wins)
    * - ``CNT_CLEAR`` of a counter in a cycle in which it counts
      - the counter holds the amount of that cycle (1, or the dropped bits)

@@ -1,0 +1,435 @@
+`include "nrc_assert.svh"
+
+module nrc_regbank
+  import nrc_pkg::*;
+  import nrc_reg_pkg::*;
+#(
+    parameter int unsigned NUM_BEAMS = 1,
+    parameter int unsigned DETECT_LATENCY_VALUE = nrc_reg_pkg::DETECT_LATENCY,
+    parameter int unsigned FRAMER_DELAY_VALUE = nrc_reg_pkg::FRAMER_DELAY
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // access from the bridge, response two cycles later
+    input  logic                           access_i,
+    input  logic                           write_i,
+    input  logic [nrc_reg_pkg::ADDR_W-1:0] addr_i,
+    input  logic [              REG_W-1:0] wdata_i,
+    input  logic [            REG_W/8-1:0] strb_i,
+    output logic                           done_o,
+    output logic [              REG_W-1:0] rdata_o,
+    output logic                           error_o,
+
+    // shared settings
+    output osr_mode_e                   mode_o,
+    output logic        [NUM_BEAMS-1:0] beam_enable_o,
+    output fe_cfg_t                     fe_cfg_o,
+    output peq_cfg_t                    peq_cfg_o,
+    output timing_cfg_t                 timing_cfg_o,
+    output lms_cfg_t                    lms_cfg_o,
+    output target_cfg_t                 target_cfg_o,
+    output sova_cfg_t                   sova_cfg_o,
+    output frame_cfg_t                  frame_cfg_o,
+
+    // per beam
+    output fe_beam_cfg_t    [NUM_BEAMS-1:0] fe_beam_cfg_o,
+    output peq_coef_write_t [NUM_BEAMS-1:0] peq_coef_write_o,
+    output peq_swap_t       [NUM_BEAMS-1:0] peq_swap_o,
+
+    input fe_status_t     [NUM_BEAMS-1:0]                  fe_status_i,
+    input peq_status_t    [NUM_BEAMS-1:0]                  peq_status_i,
+    input timing_status_t [NUM_BEAMS-1:0]                  timing_status_i,
+    input frame_status_t  [NUM_BEAMS-1:0]                  frame_status_i,
+    input outbuf_status_t [NUM_BEAMS-1:0]                  outbuf_status_i,
+    input peq_coef_t      [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_shadow_coef_i,
+    input peq_coef_t      [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_active_coef_i,
+    input posteq_coef_t   [NUM_BEAMS-1:0][POSTEQ_TAPS-1:0] posteq_coef_i,
+
+    output logic irq_o
+);
+
+  localparam int unsigned WINDOW_W = ADDR_W - WINDOW_SHIFT;
+  localparam int unsigned BEAM_INDEX_W = (NUM_BEAMS > 1) ? $clog2(NUM_BEAMS) : 1;
+  localparam int unsigned POSTEQ_INDEX_W = 4;
+  localparam int unsigned WORD_W = WINDOW_OFFSET_W - 2;
+  localparam logic [REG_W-1:0] CTRL_RESET = ctrl_reset(NUM_BEAMS);
+  localparam logic [REG_W-1:0] CTRL_MASK = CTRL_RESET | 32'h0000_0001;
+
+  // window decode
+  logic [WINDOW_W-1:0] window;
+  logic [WORD_W-1:0] word;
+  logic global_hit;
+  logic [NUM_BEAMS-1:0] beam_hit;
+
+  assign window = addr_i[ADDR_W-1:WINDOW_SHIFT];
+  assign word = addr_i[WINDOW_OFFSET_W-1:2];
+  assign global_hit = (window == '0);
+
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_hit
+    assign beam_hit[b] = (window == WINDOW_W'(b + 1));
+  end
+
+  // global registers
+  logic [REG_W-1:0] ctrl_q;
+  logic [REG_W-1:0] fe_ctrl_q;
+  logic [REG_W-1:0] fe_gain_q;
+  logic [REG_W-1:0] fe_dropout_q;
+  logic [REG_W-1:0] fe_offtrack_q;
+  logic [REG_W-1:0] fe_defect_q;
+  logic [REG_W-1:0] tim_ctrl_q;
+  logic [REG_W-1:0] tim_gain_q;
+  logic [REG_W-1:0] tim_lock_q;
+  logic [REG_W-1:0] peq_cfg_q;
+  logic [REG_W-1:0] target_q;
+  logic [REG_W-1:0] lms_q;
+  logic [REG_W-1:0] sova_q;
+  logic [REG_W-1:0] sync_pattern_q;
+  logic [REG_W-1:0] sync_mask_q;
+  logic [REG_W-1:0] frame_ctrl_q;
+  logic [REG_W-1:0] frame_len_q;
+  logic [POSTEQ_INIT_REGS-1:0][REG_W-1:0] posteq_init_q;
+
+  logic [NUM_BEAMS-1:0] beam_irq;
+  logic [REG_W-1:0] build_value;
+  logic [REG_W-1:0] irq_status_value;
+
+  always_comb begin
+    build_value = '0;
+    build_value[BUILD_BEAMS_LSB+:BUILD_BEAMS_W] = BUILD_BEAMS_W'(NUM_BEAMS);
+    build_value[BUILD_DETECT_LATENCY_LSB+:BUILD_DETECT_LATENCY_W] =
+        BUILD_DETECT_LATENCY_W'(DETECT_LATENCY_VALUE);
+    build_value[BUILD_FRAMER_DELAY_LSB+:BUILD_FRAMER_DELAY_W] =
+        BUILD_FRAMER_DELAY_W'(FRAMER_DELAY_VALUE);
+    irq_status_value = '0;
+    irq_status_value[IRQ_STATUS_BEAM_LSB+:NUM_BEAMS] = beam_irq;
+  end
+
+  // global read mux
+  logic [POSTEQ_INDEX_W-1:0] posteq_index;
+  logic in_posteq_init;
+  logic [REG_W-1:0] global_value;
+  logic global_mapped;
+  logic global_read_only;
+
+  // the table starts on a 16-word boundary
+  assign posteq_index = word[POSTEQ_INDEX_W-1:0];
+  assign in_posteq_init = (word[WORD_W-1:POSTEQ_INDEX_W] ==
+      ADDR_POSTEQ_INIT[WINDOW_OFFSET_W-1:POSTEQ_INDEX_W+2]) &&
+      (posteq_index < POSTEQ_INDEX_W'(POSTEQ_INIT_REGS));
+
+  always_comb begin
+    global_value = '0;
+    global_mapped = 1'b1;
+    global_read_only = 1'b0;
+    if (in_posteq_init) begin
+      global_value = posteq_init_q[posteq_index];
+    end else begin
+      unique case ({
+        {(ADDR_W - WINDOW_OFFSET_W) {1'b0}}, word, 2'b00
+      })
+        ADDR_ID: begin
+          global_value = ID_VALUE;
+          global_read_only = 1'b1;
+        end
+        ADDR_BUILD: begin
+          global_value = build_value;
+          global_read_only = 1'b1;
+        end
+        ADDR_CTRL: global_value = ctrl_q;
+        ADDR_IRQ_STATUS: begin
+          global_value = irq_status_value;
+          global_read_only = 1'b1;
+        end
+        ADDR_FE_CTRL: global_value = fe_ctrl_q;
+        ADDR_FE_GAIN: global_value = fe_gain_q;
+        ADDR_FE_DROPOUT: global_value = fe_dropout_q;
+        ADDR_FE_OFFTRACK: global_value = fe_offtrack_q;
+        ADDR_FE_DEFECT: global_value = fe_defect_q;
+        ADDR_TIM_CTRL: global_value = tim_ctrl_q;
+        ADDR_TIM_GAIN: global_value = tim_gain_q;
+        ADDR_TIM_LOCK: global_value = tim_lock_q;
+        ADDR_PEQ_CFG: global_value = peq_cfg_q;
+        ADDR_TARGET: global_value = target_q;
+        ADDR_LMS: global_value = lms_q;
+        ADDR_SOVA: global_value = sova_q;
+        ADDR_SYNC_PATTERN: global_value = sync_pattern_q;
+        ADDR_SYNC_MASK: global_value = sync_mask_q;
+        ADDR_FRAME_CTRL: global_value = frame_ctrl_q;
+        ADDR_FRAME_LEN: global_value = frame_len_q;
+        default: global_mapped = 1'b0;
+      endcase
+    end
+  end
+
+  logic global_error;
+  logic global_write;
+
+  assign global_error = !global_mapped || (write_i && global_read_only);
+  assign global_write = access_i && global_hit && write_i && !global_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q <= CTRL_RESET;
+      fe_ctrl_q <= FE_CTRL_RESET;
+      fe_gain_q <= FE_GAIN_RESET;
+      fe_dropout_q <= FE_DROPOUT_RESET;
+      fe_offtrack_q <= FE_OFFTRACK_RESET;
+      fe_defect_q <= FE_DEFECT_RESET;
+      tim_ctrl_q <= TIM_CTRL_RESET;
+      tim_gain_q <= TIM_GAIN_RESET;
+      tim_lock_q <= TIM_LOCK_RESET;
+      peq_cfg_q <= PEQ_CFG_RESET;
+      target_q <= TARGET_RESET;
+      lms_q <= LMS_RESET;
+      sova_q <= SOVA_RESET;
+      sync_pattern_q <= SYNC_PATTERN_RESET;
+      sync_mask_q <= SYNC_MASK_RESET;
+      frame_ctrl_q <= FRAME_CTRL_RESET;
+      frame_len_q <= FRAME_LEN_RESET;
+      for (int k = 0; k < POSTEQ_INIT_REGS; k++) begin
+        posteq_init_q[k] <= (k == POSTEQ_INIT_CENTRE) ? POSTEQ_INIT_CENTRE_RESET : POSTEQ_INIT_RESET;
+      end
+    end else if (global_write) begin
+      if (word == ADDR_CTRL[WINDOW_OFFSET_W-1:2]) begin
+        ctrl_q <= merge_write(ctrl_q, wdata_i, strb_i, CTRL_MASK);
+      end
+      if (word == ADDR_FE_CTRL[WINDOW_OFFSET_W-1:2]) begin
+        fe_ctrl_q <= merge_write(fe_ctrl_q, wdata_i, strb_i, FE_CTRL_MASK);
+      end
+      if (word == ADDR_FE_GAIN[WINDOW_OFFSET_W-1:2]) begin
+        fe_gain_q <= merge_write(fe_gain_q, wdata_i, strb_i, FE_GAIN_MASK);
+      end
+      if (word == ADDR_FE_DROPOUT[WINDOW_OFFSET_W-1:2]) begin
+        fe_dropout_q <= merge_write(fe_dropout_q, wdata_i, strb_i, FE_DROPOUT_MASK);
+      end
+      if (word == ADDR_FE_OFFTRACK[WINDOW_OFFSET_W-1:2]) begin
+        fe_offtrack_q <= merge_write(fe_offtrack_q, wdata_i, strb_i, FE_OFFTRACK_MASK);
+      end
+      if (word == ADDR_FE_DEFECT[WINDOW_OFFSET_W-1:2]) begin
+        fe_defect_q <= merge_write(fe_defect_q, wdata_i, strb_i, FE_DEFECT_MASK);
+      end
+      if (word == ADDR_TIM_CTRL[WINDOW_OFFSET_W-1:2]) begin
+        tim_ctrl_q <= merge_write(tim_ctrl_q, wdata_i, strb_i, TIM_CTRL_MASK);
+      end
+      if (word == ADDR_TIM_GAIN[WINDOW_OFFSET_W-1:2]) begin
+        tim_gain_q <= merge_write(tim_gain_q, wdata_i, strb_i, TIM_GAIN_MASK);
+      end
+      if (word == ADDR_TIM_LOCK[WINDOW_OFFSET_W-1:2]) begin
+        tim_lock_q <= merge_write(tim_lock_q, wdata_i, strb_i, TIM_LOCK_MASK);
+      end
+      if (word == ADDR_PEQ_CFG[WINDOW_OFFSET_W-1:2]) begin
+        peq_cfg_q <= merge_write(peq_cfg_q, wdata_i, strb_i, PEQ_CFG_MASK);
+      end
+      if (word == ADDR_TARGET[WINDOW_OFFSET_W-1:2]) begin
+        target_q <= merge_write(target_q, wdata_i, strb_i, TARGET_MASK);
+      end
+      if (word == ADDR_LMS[WINDOW_OFFSET_W-1:2]) begin
+        lms_q <= merge_write(lms_q, wdata_i, strb_i, LMS_MASK);
+      end
+      if (word == ADDR_SOVA[WINDOW_OFFSET_W-1:2]) begin
+        sova_q <= merge_write(sova_q, wdata_i, strb_i, SOVA_MASK);
+      end
+      if (word == ADDR_SYNC_PATTERN[WINDOW_OFFSET_W-1:2]) begin
+        sync_pattern_q <= merge_write(sync_pattern_q, wdata_i, strb_i, SYNC_PATTERN_MASK);
+      end
+      if (word == ADDR_SYNC_MASK[WINDOW_OFFSET_W-1:2]) begin
+        sync_mask_q <= merge_write(sync_mask_q, wdata_i, strb_i, SYNC_MASK_MASK);
+      end
+      if (word == ADDR_FRAME_CTRL[WINDOW_OFFSET_W-1:2]) begin
+        frame_ctrl_q <= merge_write(frame_ctrl_q, wdata_i, strb_i, FRAME_CTRL_MASK);
+      end
+      if (word == ADDR_FRAME_LEN[WINDOW_OFFSET_W-1:2]) begin
+        frame_len_q <= merge_write(frame_len_q, wdata_i, strb_i, FRAME_LEN_MASK);
+      end
+      if (in_posteq_init) begin
+        posteq_init_q[posteq_index] <=
+            merge_write(posteq_init_q[posteq_index], wdata_i, strb_i, POSTEQ_INIT_MASK);
+      end
+    end
+  end
+
+  // beam windows
+  logic [NUM_BEAMS-1:0][REG_W-1:0] beam_rdata;
+  logic [NUM_BEAMS-1:0] beam_error;
+
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
+    nrc_regbank_beam u_beam (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .access_i         (access_i && beam_hit[b]),
+        .write_i          (write_i),
+        .word_i           (word),
+        .wdata_i          (wdata_i),
+        .strb_i           (strb_i),
+        .rdata_o          (beam_rdata[b]),
+        .error_o          (beam_error[b]),
+        .fe_beam_cfg_o    (fe_beam_cfg_o[b]),
+        .peq_coef_write_o (peq_coef_write_o[b]),
+        .peq_swap_o       (peq_swap_o[b]),
+        .fe_status_i      (fe_status_i[b]),
+        .peq_status_i     (peq_status_i[b]),
+        .timing_status_i  (timing_status_i[b]),
+        .frame_status_i   (frame_status_i[b]),
+        .outbuf_status_i  (outbuf_status_i[b]),
+        .peq_shadow_coef_i(peq_shadow_coef_i[b]),
+        .peq_active_coef_i(peq_active_coef_i[b]),
+        .posteq_coef_i    (posteq_coef_i[b]),
+        .irq_o            (beam_irq[b])
+    );
+  end
+
+  // first response stage
+  logic access_q;
+  logic global_hit_q;
+  logic beam_valid_q;
+  logic [BEAM_INDEX_W-1:0] beam_index_q;
+  logic [REG_W-1:0] global_rdata_q;
+  logic global_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q <= 1'b0;
+      global_hit_q <= 1'b0;
+      beam_valid_q <= 1'b0;
+      beam_index_q <= '0;
+      global_rdata_q <= '0;
+      global_error_q <= 1'b0;
+    end else begin
+      access_q <= access_i;
+      if (access_i) begin
+        global_hit_q   <= global_hit;
+        beam_valid_q   <= |beam_hit;
+        beam_index_q   <= BEAM_INDEX_W'(window - WINDOW_W'(1));
+        global_rdata_q <= global_error ? '0 : global_value;
+        global_error_q <= global_error;
+      end
+    end
+  end
+
+  // second response stage
+  logic done_q;
+  logic [REG_W-1:0] rdata_q;
+  logic error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q  <= 1'b0;
+      rdata_q <= '0;
+      error_q <= 1'b0;
+    end else begin
+      done_q <= access_q;
+      if (access_q) begin
+        if (global_hit_q) begin
+          rdata_q <= global_rdata_q;
+          error_q <= global_error_q;
+        end else if (beam_valid_q) begin
+          rdata_q <= beam_rdata[beam_index_q];
+          error_q <= beam_error[beam_index_q];
+        end else begin
+          rdata_q <= '0;
+          error_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic irq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |beam_irq;
+    end
+  end
+
+  assign done_o = done_q;
+  assign rdata_o = rdata_q;
+  assign error_o = error_q;
+  assign irq_o = irq_q;
+
+  // settings
+  assign mode_o = osr_mode_e'(ctrl_q[CTRL_MODE_LSB]);
+  assign beam_enable_o = ctrl_q[CTRL_BEAM_EN_LSB+:NUM_BEAMS];
+
+  assign fe_cfg_o.gain_en = fe_ctrl_q[FE_CTRL_GAIN_EN_LSB];
+  assign fe_cfg_o.offset_en = fe_ctrl_q[FE_CTRL_OFFSET_EN_LSB];
+  assign fe_cfg_o.loop_decim = fe_ctrl_q[FE_CTRL_LOOP_DECIM_LSB+:FE_CTRL_LOOP_DECIM_W];
+  assign fe_cfg_o.attack_shift = fe_ctrl_q[FE_CTRL_ATTACK_SHIFT_LSB+:FE_CTRL_ATTACK_SHIFT_W];
+  assign fe_cfg_o.decay_shift = fe_ctrl_q[FE_CTRL_DECAY_SHIFT_LSB+:FE_CTRL_DECAY_SHIFT_W];
+  assign fe_cfg_o.agc_target = fe_ctrl_q[FE_CTRL_AGC_TARGET_LSB+:FE_CTRL_AGC_TARGET_W];
+  assign fe_cfg_o.lock_window = fe_ctrl_q[FE_CTRL_LOCK_WINDOW_LSB+:FE_CTRL_LOCK_WINDOW_W];
+  assign fe_cfg_o.gain_acq_shift = fe_gain_q[FE_GAIN_GAIN_ACQ_SHIFT_LSB+:FE_GAIN_GAIN_ACQ_SHIFT_W];
+  assign fe_cfg_o.gain_trk_shift = fe_gain_q[FE_GAIN_GAIN_TRK_SHIFT_LSB+:FE_GAIN_GAIN_TRK_SHIFT_W];
+  assign fe_cfg_o.offset_acq_shift =
+      fe_gain_q[FE_GAIN_OFFSET_ACQ_SHIFT_LSB+:FE_GAIN_OFFSET_ACQ_SHIFT_W];
+  assign fe_cfg_o.offset_trk_shift =
+      fe_gain_q[FE_GAIN_OFFSET_TRK_SHIFT_LSB+:FE_GAIN_OFFSET_TRK_SHIFT_W];
+  assign fe_cfg_o.dropout_thr = fe_dropout_q[FE_DROPOUT_THR_LSB+:FE_DROPOUT_THR_W];
+  assign fe_cfg_o.dropout_hyst = fe_dropout_q[FE_DROPOUT_HYST_LSB+:FE_DROPOUT_HYST_W];
+  assign fe_cfg_o.dropout_win_shift =
+      fe_dropout_q[FE_DROPOUT_WIN_SHIFT_LSB+:FE_DROPOUT_WIN_SHIFT_W];
+  assign fe_cfg_o.offtrack_thr = fe_offtrack_q[FE_OFFTRACK_THR_LSB+:FE_OFFTRACK_THR_W];
+  assign fe_cfg_o.offtrack_hyst = fe_offtrack_q[FE_OFFTRACK_HYST_LSB+:FE_OFFTRACK_HYST_W];
+  assign fe_cfg_o.centre_win = fe_offtrack_q[FE_OFFTRACK_CENTRE_WIN_LSB+:FE_OFFTRACK_CENTRE_WIN_W];
+  assign fe_cfg_o.drift_win = fe_offtrack_q[FE_OFFTRACK_DRIFT_WIN_LSB+:FE_OFFTRACK_DRIFT_WIN_W];
+  assign fe_cfg_o.drift_hold_limit =
+      fe_defect_q[FE_DEFECT_DRIFT_HOLD_LIMIT_LSB+:FE_DEFECT_DRIFT_HOLD_LIMIT_W];
+  assign fe_cfg_o.defect_mask = fe_defect_q[FE_DEFECT_MASK_LSB+:FE_DEFECT_MASK_W];
+  assign fe_cfg_o.snap_shift = fe_defect_q[FE_DEFECT_SNAP_SHIFT_LSB+:FE_DEFECT_SNAP_SHIFT_W];
+  assign fe_cfg_o.slow_avg_shift =
+      fe_defect_q[FE_DEFECT_SLOW_AVG_SHIFT_LSB+:FE_DEFECT_SLOW_AVG_SHIFT_W];
+
+  assign peq_cfg_o.afe_latency = peq_cfg_q[PEQ_CFG_AFE_LATENCY_LSB+:PEQ_CFG_AFE_LATENCY_W];
+  assign peq_cfg_o.settle_span = peq_cfg_q[PEQ_CFG_SETTLE_SPAN_LSB+:PEQ_CFG_SETTLE_SPAN_W];
+
+  assign timing_cfg_o.timing_en = tim_ctrl_q[TIM_CTRL_TIMING_EN_LSB];
+  assign timing_cfg_o.fd_en = tim_ctrl_q[TIM_CTRL_FD_EN_LSB];
+  assign timing_cfg_o.exp_phase = tim_ctrl_q[TIM_CTRL_EXP_PHASE_LSB+:TIM_CTRL_EXP_PHASE_W];
+  assign timing_cfg_o.pd_amp_thr = tim_ctrl_q[TIM_CTRL_PD_AMP_THR_LSB+:TIM_CTRL_PD_AMP_THR_W];
+  assign timing_cfg_o.kp_acq_shift = tim_gain_q[TIM_GAIN_KP_ACQ_SHIFT_LSB+:TIM_GAIN_KP_ACQ_SHIFT_W];
+  assign timing_cfg_o.kp_trk_shift = tim_gain_q[TIM_GAIN_KP_TRK_SHIFT_LSB+:TIM_GAIN_KP_TRK_SHIFT_W];
+  assign timing_cfg_o.ki_acq_shift = tim_gain_q[TIM_GAIN_KI_ACQ_SHIFT_LSB+:TIM_GAIN_KI_ACQ_SHIFT_W];
+  assign timing_cfg_o.ki_trk_shift = tim_gain_q[TIM_GAIN_KI_TRK_SHIFT_LSB+:TIM_GAIN_KI_TRK_SHIFT_W];
+  assign timing_cfg_o.fd_win_shift = tim_lock_q[TIM_LOCK_FD_WIN_SHIFT_LSB+:TIM_LOCK_FD_WIN_SHIFT_W];
+  assign timing_cfg_o.fd_lock_thr = tim_lock_q[TIM_LOCK_FD_LOCK_THR_LSB+:TIM_LOCK_FD_LOCK_THR_W];
+  assign timing_cfg_o.ph_lock_thr = tim_lock_q[TIM_LOCK_PH_LOCK_THR_LSB+:TIM_LOCK_PH_LOCK_THR_W];
+  assign timing_cfg_o.favg_shift = tim_lock_q[TIM_LOCK_FAVG_SHIFT_LSB+:TIM_LOCK_FAVG_SHIFT_W];
+
+  assign lms_cfg_o.lms_en = lms_q[LMS_EN_LSB];
+  assign lms_cfg_o.mu_shift = lms_q[LMS_MU_SHIFT_LSB+:LMS_MU_SHIFT_W];
+  assign lms_cfg_o.leak_shift = lms_q[LMS_LEAK_SHIFT_LSB+:LMS_LEAK_SHIFT_W];
+  for (genvar k = 0; k < POSTEQ_TAPS; k++) begin : g_posteq_init
+    assign lms_cfg_o.coef_init[k] = posteq_init_q[k][POSTEQ_INIT_COEF_LSB+:POSTEQ_INIT_COEF_W];
+  end
+
+  assign target_cfg_o.tap_a = target_q[TARGET_TAP_A_LSB+:TARGET_TAP_A_W];
+  assign target_cfg_o.tap_b = target_q[TARGET_TAP_B_LSB+:TARGET_TAP_B_W];
+  assign target_cfg_o.tap_c = target_q[TARGET_TAP_C_LSB+:TARGET_TAP_C_W];
+  assign target_cfg_o.five_tap = target_q[TARGET_FIVE_TAP_LSB];
+  assign target_cfg_o.min_run3 = target_q[TARGET_MIN_RUN3_LSB];
+
+  assign sova_cfg_o.llr_scale = sova_q[SOVA_LLR_SCALE_LSB+:SOVA_LLR_SCALE_W];
+  assign sova_cfg_o.guard_pre = sova_q[SOVA_GUARD_PRE_LSB+:SOVA_GUARD_PRE_W];
+  assign sova_cfg_o.guard_post = sova_q[SOVA_GUARD_POST_LSB+:SOVA_GUARD_POST_W];
+
+  assign frame_cfg_o.enable = frame_ctrl_q[FRAME_CTRL_ENABLE_LSB];
+  assign frame_cfg_o.sync_pattern = sync_pattern_q;
+  assign frame_cfg_o.sync_mask = sync_mask_q;
+  assign frame_cfg_o.sync_len = frame_ctrl_q[FRAME_CTRL_SYNC_LEN_LSB+:FRAME_CTRL_SYNC_LEN_W];
+  assign frame_cfg_o.err_tol = frame_ctrl_q[FRAME_CTRL_ERR_TOL_LSB+:FRAME_CTRL_ERR_TOL_W];
+  assign frame_cfg_o.frame_beats = frame_len_q[FRAME_LEN_FRAME_BEATS_LSB+:FRAME_LEN_FRAME_BEATS_W];
+  assign frame_cfg_o.window = frame_ctrl_q[FRAME_CTRL_WINDOW_LSB+:FRAME_CTRL_WINDOW_W];
+  assign frame_cfg_o.loss_limit = frame_ctrl_q[FRAME_CTRL_LOSS_LIMIT_LSB+:FRAME_CTRL_LOSS_LIMIT_W];
+
+  `NRC_ASSERT(a_done_follows_access, access_q |=> done_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_one_window, $onehot0({global_hit, beam_hit}), clk_i, rst_ni)
+  `NRC_ASSERT_KNOWN(a_access_known, access_i, clk_i, rst_ni)
+  `NRC_ASSERT_KNOWN(a_payload_known, access_i ? {write_i, addr_i} : '0, clk_i, rst_ni)
+
+  initial begin
+    if (NUM_BEAMS < 1 || NUM_BEAMS > MAX_BEAMS) $fatal(1, "nrc_regbank: NUM_BEAMS out of range");
+  end
+
+endmodule

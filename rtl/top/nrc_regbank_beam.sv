@@ -1,0 +1,304 @@
+`include "nrc_assert.svh"
+
+module nrc_regbank_beam
+  import nrc_pkg::*;
+  import nrc_reg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // access, already decoded to this window
+    input  logic                                    access_i,
+    input  logic                                    write_i,
+    input  logic [nrc_reg_pkg::WINDOW_OFFSET_W-3:0] word_i,
+    input  logic [                       REG_W-1:0] wdata_i,
+    input  logic [                     REG_W/8-1:0] strb_i,
+    output logic [                       REG_W-1:0] rdata_o,
+    output logic                                    error_o,
+
+    // settings
+    output fe_beam_cfg_t    fe_beam_cfg_o,
+    output peq_coef_write_t peq_coef_write_o,
+    output peq_swap_t       peq_swap_o,
+
+    // status
+    input fe_status_t                       fe_status_i,
+    input peq_status_t                      peq_status_i,
+    input timing_status_t                   timing_status_i,
+    input frame_status_t                    frame_status_i,
+    input outbuf_status_t                   outbuf_status_i,
+    input peq_coef_t      [   PEQ_TAPS-1:0] peq_shadow_coef_i,
+    input peq_coef_t      [   PEQ_TAPS-1:0] peq_active_coef_i,
+    input posteq_coef_t   [POSTEQ_TAPS-1:0] posteq_coef_i,
+
+    output logic irq_o
+);
+
+  localparam int unsigned INC_W = 5;
+  localparam int unsigned TABLE_INDEX_W = 6;
+
+  logic [EVENTS-1:0] event_q;
+  logic [EVENTS-1:0] event_en_q;
+  logic [FE_INIT_GAIN_W+FE_INIT_OFFSET_W-1:0] fe_init_q;
+  logic [PEQ_SWAP_CUTOFF_W-1:0] swap_cutoff_q;
+  logic [COUNTERS-1:0][COUNT_W-1:0] count_q;
+  peq_coef_write_t coef_write_q;
+  peq_swap_t swap_q;
+  logic [REG_W-1:0] rdata_q;
+  logic error_q;
+
+  // address decode
+  logic [3:0] region;
+  logic [TABLE_INDEX_W-1:0] table_index;
+  logic in_peq_shadow;
+  logic in_peq_active;
+  logic in_posteq_coef;
+  logic [REG_W-1:0] write_mask;
+
+  assign region = word_i[9:6];
+  assign table_index = word_i[5:0];
+  assign in_peq_shadow = (region == 4'h1) && (table_index < TABLE_INDEX_W'(PEQ_TAPS));
+  assign in_peq_active = (region == 4'h2) && (table_index < TABLE_INDEX_W'(PEQ_TAPS));
+  assign in_posteq_coef = (region == 4'h3) && (table_index < TABLE_INDEX_W'(POSTEQ_TAPS));
+  assign write_mask = strobe_mask(strb_i);
+
+  // read mux and error decision
+  logic [REG_W-1:0] read_value;
+  logic mapped;
+  logic read_only;
+  logic swap_locked;
+
+  always_comb begin
+    read_value = '0;
+    mapped = 1'b1;
+    read_only = 1'b0;
+    swap_locked = 1'b0;
+
+    if (in_peq_shadow) begin
+      read_value[PEQ_COEF_FIELD_LSB+:PEQ_COEF_FIELD_W] = peq_shadow_coef_i[table_index];
+      swap_locked = 1'b1;
+    end else if (in_peq_active) begin
+      read_value[PEQ_COEF_FIELD_LSB+:PEQ_COEF_FIELD_W] = peq_active_coef_i[table_index];
+      read_only = 1'b1;
+    end else if (in_posteq_coef) begin
+      read_value[POSTEQ_COEF_FIELD_LSB+:POSTEQ_COEF_FIELD_W] = posteq_coef_i[table_index];
+      read_only = 1'b1;
+    end else begin
+      unique case ({
+        word_i, 2'b00
+      })
+        BEAM_STATUS: begin
+          read_value[STATUS_GAIN_LOCK_LSB] = fe_status_i.gain_lock;
+          read_value[STATUS_OFFSET_LOCK_LSB] = fe_status_i.offset_lock;
+          read_value[STATUS_FREQ_LOCK_LSB] = timing_status_i.freq_lock;
+          read_value[STATUS_PHASE_LOCK_LSB] = timing_status_i.phase_lock;
+          read_value[STATUS_SYNC_STATE_LSB+:STATUS_SYNC_STATE_W] = frame_status_i.state;
+          read_value[STATUS_DEFECT_LSB] = fe_status_i.defect;
+          read_value[STATUS_DROPOUT_LSB] = fe_status_i.dropout;
+          read_value[STATUS_OFFTRACK_LSB] = fe_status_i.offtrack;
+          read_value[STATUS_COASTING_LSB] = timing_status_i.coasting;
+          read_value[STATUS_MODE_LSB] = peq_status_i.mode;
+          read_value[STATUS_BANK_LSB] = peq_status_i.bank;
+          read_value[STATUS_SWAP_PENDING_LSB] = peq_status_i.swap_pending;
+          read_only = 1'b1;
+        end
+        BEAM_EVENT: read_value[EVENTS-1:0] = event_q;
+        BEAM_EVENT_EN: read_value[EVENTS-1:0] = event_en_q;
+        BEAM_CODES: begin
+          read_value[CODES_GAIN_LSB+:CODES_GAIN_W] = fe_status_i.gain_code;
+          read_value[CODES_OFFSET_LSB+:CODES_OFFSET_W] = fe_status_i.offset_code;
+          read_value[CODES_CUTOFF_LSB+:CODES_CUTOFF_W] = peq_status_i.cutoff;
+          read_only = 1'b1;
+        end
+        BEAM_FE_INIT: read_value[FE_INIT_GAIN_W+FE_INIT_OFFSET_W-1:0] = fe_init_q;
+        BEAM_PEQ_SWAP: begin
+          read_value[PEQ_SWAP_CUTOFF_LSB+:PEQ_SWAP_CUTOFF_W] = swap_cutoff_q;
+          swap_locked = 1'b1;
+        end
+        BEAM_FREQ: begin
+          read_value[FREQ_FIELD_LSB+:FREQ_FIELD_W] = timing_status_i.freq;
+          read_only = 1'b1;
+        end
+        BEAM_FREQ_AVG: begin
+          read_value[FREQ_FIELD_LSB+:FREQ_FIELD_W] = timing_status_i.freq_avg;
+          read_only = 1'b1;
+        end
+        BEAM_CNT_SYNC_FOUND: begin
+          read_value = count_q[CNT_SYNC_FOUND];
+          read_only  = 1'b1;
+        end
+        BEAM_CNT_SYNC_MISSED: begin
+          read_value = count_q[CNT_SYNC_MISSED];
+          read_only  = 1'b1;
+        end
+        BEAM_CNT_SLIPS: begin
+          read_value = count_q[CNT_SLIPS];
+          read_only  = 1'b1;
+        end
+        BEAM_CNT_DROPPED_BITS: begin
+          read_value = count_q[CNT_DROPPED_BITS];
+          read_only  = 1'b1;
+        end
+        BEAM_CNT_LOST_BEATS: begin
+          read_value = count_q[CNT_LOST_BEATS];
+          read_only  = 1'b1;
+        end
+        BEAM_CNT_DEFECTS: begin
+          read_value = count_q[CNT_DEFECTS];
+          read_only  = 1'b1;
+        end
+        BEAM_CNT_CLEAR: ;
+        BEAM_OUTBUF_LEVEL: begin
+          read_value[OUTBUF_LEVEL_LSB+:OUTBUF_LEVEL_W] = outbuf_status_i.level;
+          read_only = 1'b1;
+        end
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  logic error;
+  logic write_ok;
+
+  assign error = !mapped || (write_i && read_only) ||
+      (write_i && swap_locked && peq_status_i.swap_pending);
+  assign write_ok = access_i && write_i && !error;
+
+  // write decode
+  logic event_write;
+  logic event_en_write;
+  logic fe_init_write;
+  logic swap_write;
+  logic clear_write;
+  logic shadow_write;
+
+  assign event_write = write_ok && (word_i == BEAM_EVENT[WINDOW_OFFSET_W-1:2]);
+  assign event_en_write = write_ok && (word_i == BEAM_EVENT_EN[WINDOW_OFFSET_W-1:2]);
+  assign fe_init_write = write_ok && (word_i == BEAM_FE_INIT[WINDOW_OFFSET_W-1:2]);
+  assign swap_write = write_ok && (word_i == BEAM_PEQ_SWAP[WINDOW_OFFSET_W-1:2]);
+  assign clear_write = write_ok && (word_i == BEAM_CNT_CLEAR[WINDOW_OFFSET_W-1:2]);
+  assign shadow_write = write_ok && in_peq_shadow;
+
+  logic [REG_W-1:0] action;
+  logic [PEQ_SWAP_CUTOFF_W-1:0] swap_cutoff;
+  peq_coef_t shadow_merged;
+
+  assign action = wdata_i & write_mask;
+  assign swap_cutoff = (swap_cutoff_q & ~write_mask[PEQ_SWAP_CUTOFF_LSB+:PEQ_SWAP_CUTOFF_W]) |
+      action[PEQ_SWAP_CUTOFF_LSB+:PEQ_SWAP_CUTOFF_W];
+  assign shadow_merged = (peq_shadow_coef_i[table_index] & ~write_mask[PEQ_COEF_FIELD_W-1:0]) |
+      action[PEQ_COEF_FIELD_W-1:0];
+
+  // events
+  logic [EVENTS-1:0] event_source;
+  logic [EVENTS-1:0] event_clear;
+
+  assign event_source[EVENT_OVERFLOW] = outbuf_status_i.overflow;
+  assign event_source[EVENT_SYNC_LOST] = frame_status_i.sync_lost;
+  assign event_source[EVENT_REALIGN] = frame_status_i.realign;
+  assign event_source[EVENT_SLIP] = frame_status_i.slip;
+  assign event_source[EVENT_DEFECT_START] = fe_status_i.defect_start;
+  assign event_source[EVENT_DRIFT_DISABLE] = fe_status_i.drift_disable;
+  assign event_clear = event_write ? action[EVENTS-1:0] : '0;
+
+  // counter increments
+  logic [COUNTERS-1:0][INC_W-1:0] increment;
+  logic [COUNTERS-1:0] count_clear;
+
+  assign increment[CNT_SYNC_FOUND] = INC_W'(frame_status_i.sync_found);
+  assign increment[CNT_SYNC_MISSED] = INC_W'(frame_status_i.sync_missed);
+  assign increment[CNT_SLIPS] = INC_W'(frame_status_i.slip);
+  assign increment[CNT_DROPPED_BITS] = INC_W'(frame_status_i.dropped_bits);
+  assign increment[CNT_LOST_BEATS] = INC_W'(outbuf_status_i.lost_beat);
+  assign increment[CNT_DEFECTS] = INC_W'(fe_status_i.defect_start);
+  assign count_clear = clear_write ? action[CNT_CLEAR_LSB+:CNT_CLEAR_W] : '0;
+
+  // saturating counters, a clear keeps the amount of its own cycle
+  for (genvar i = 0; i < COUNTERS; i++) begin : g_counter
+    logic [COUNT_W:0] sum;
+
+    assign sum = {1'b0, count_clear[i] ? COUNT_W'(0) : count_q[i]} + (COUNT_W + 1)'(increment[i]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[i] <= '0;
+      end else begin
+        count_q[i] <= sum[COUNT_W] ? {COUNT_W{1'b1}} : sum[COUNT_W-1:0];
+      end
+    end
+  end
+
+  // registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q <= '0;
+      event_en_q <= EVENT_EN_RESET[EVENTS-1:0];
+      fe_init_q <= FE_INIT_RESET[FE_INIT_GAIN_W+FE_INIT_OFFSET_W-1:0];
+      swap_cutoff_q <= PEQ_SWAP_RESET[PEQ_SWAP_CUTOFF_LSB+:PEQ_SWAP_CUTOFF_W];
+      coef_write_q <= '0;
+      swap_q <= '0;
+    end else begin
+      event_q <= (event_q & ~event_clear) | event_source;
+
+      if (event_en_write) begin
+        event_en_q <= merge_write({{(REG_W - EVENTS) {1'b0}}, event_en_q}, wdata_i, strb_i,
+                                  EVENT_MASK) [EVENTS-1:0];
+      end
+
+      if (fe_init_write) begin
+        fe_init_q <= merge_write(
+            {
+              {(REG_W - FE_INIT_GAIN_W - FE_INIT_OFFSET_W) {1'b0}}, fe_init_q
+            },
+            wdata_i,
+            strb_i,
+            FE_INIT_MASK
+        ) [FE_INIT_GAIN_W+FE_INIT_OFFSET_W-1:0];
+      end
+
+      if (swap_write) begin
+        swap_cutoff_q <= swap_cutoff;
+      end
+
+      coef_write_q.write <= shadow_write;
+      if (shadow_write) begin
+        coef_write_q.index <= PEQ_TAP_IDX_W'(table_index);
+        coef_write_q.value <= shadow_merged;
+      end
+
+      swap_q.request <= swap_write && action[PEQ_SWAP_SWAP_LSB];
+      if (swap_write) begin
+        swap_q.cutoff <= swap_cutoff;
+      end
+    end
+  end
+
+  // response, one cycle after the access
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+      error_q <= 1'b0;
+    end else if (access_i) begin
+      rdata_q <= error ? '0 : read_value;
+      error_q <= error;
+    end
+  end
+
+  assign rdata_o = rdata_q;
+  assign error_o = error_q;
+
+  assign fe_beam_cfg_o.gain_init = fe_init_q[FE_INIT_GAIN_LSB+:FE_INIT_GAIN_W];
+  assign fe_beam_cfg_o.offset_init = fe_init_q[FE_INIT_OFFSET_LSB+:FE_INIT_OFFSET_W];
+  assign peq_coef_write_o = coef_write_q;
+  assign peq_swap_o = swap_q;
+  assign irq_o = |(event_q & event_en_q);
+
+  `NRC_ASSERT(a_swap_pulse, swap_q.request |=> !swap_q.request, clk_i, rst_ni)
+  `NRC_ASSERT(a_coef_write_pulse, coef_write_q.write |=> !coef_write_q.write, clk_i, rst_ni)
+  `NRC_ASSERT(a_no_swap_while_pending, swap_q.request |-> !$past(peq_status_i.swap_pending), clk_i,
+              rst_ni)
+  `NRC_ASSERT(a_no_write_while_pending, coef_write_q.write |-> !$past(peq_status_i.swap_pending),
+              clk_i, rst_ni)
+  `NRC_ASSERT_KNOWN(a_access_known, access_i, clk_i, rst_ni)
+
+endmodule
