@@ -1,0 +1,257 @@
+from dataclasses import dataclass, field
+
+from .common import signed
+
+PATH_DEPTH = 48
+PIPE_DEPTH = 15
+DETECT_LATENCY = 64
+ERR_CLIP = 63
+BM_SHIFT = 3
+REL_MAX = 255
+SOVA_WR = 28
+TENTATIVE_DEPTH = 8
+OUTPUT_DELAY = 2
+
+
+@dataclass
+class Target:
+    tap_a: int = 3
+    tap_b: int = 4
+    tap_c: int = 0
+    five_tap: int = 0
+    min_run3: int = 1
+
+    @property
+    def taps(self):
+        if self.five_tap:
+            return (self.tap_a, self.tap_b, self.tap_c, self.tap_b, self.tap_a)
+        return (self.tap_a, self.tap_b, self.tap_b, self.tap_a, 0)
+
+    @property
+    def min_run(self):
+        return 3 if self.min_run3 else 2
+
+
+@dataclass
+class SovaCfg:
+    llr_scale: int = 2
+    guard_pre: int = 16
+    guard_post: int = 8
+
+
+@dataclass
+class SoftBit:
+    bit: int
+    llr: int
+    erasure: int
+    defect: int
+    reliability: int = 0
+
+
+def runs_ok(word, width, min_run):
+    """True when every run bounded on both sides has at least min_run bits."""
+    bits = [(word >> (width - 1 - i)) & 1 for i in range(width)]
+    runs = []
+    length = 1
+    for i in range(1, width):
+        if bits[i] == bits[i - 1]:
+            length += 1
+        else:
+            runs.append(length)
+            length = 1
+    runs.append(length)
+    return all(run >= min_run for run in runs[1:-1])
+
+
+def level(branch, taps):
+    return 4 * sum(tap * (2 * ((branch >> i) & 1) - 1) for i, tap in enumerate(taps))
+
+
+def branch_metric(sample, target_level):
+    error = min(abs(sample - target_level), ERR_CLIP)
+    return (error * error) >> BM_SHIFT
+
+
+class Trellis:
+    def __init__(self, target):
+        self.min_run = target.min_run
+        self.taps = target.taps
+        all_states = [s for s in range(16) if runs_ok(s, 4, 2)]
+        self.states = all_states
+        self.enabled = [runs_ok(s, 4, self.min_run) for s in all_states]
+        self.slots = []
+        for s in all_states:
+            predecessors = [i for i, p in enumerate(all_states) if (p & 3) == (s >> 2)]
+            slots = []
+            for i in predecessors:
+                z = 4 * all_states[i] + (s & 3)
+                enabled = self.enabled[i] and runs_ok(z, 6, self.min_run)
+                slots.append((i, z, enabled))
+            self.slots.append(slots)
+        self.levels = [level(branch, self.taps) for branch in range(32)]
+
+
+class Detector:
+    """Strobe-level model of the Viterbi detector and the soft-output unit."""
+
+    def __init__(self, target=None, cfg=None):
+        self.target = target or Target()
+        self.cfg = cfg or SovaCfg()
+        self.trellis = Trellis(self.target)
+        self.clear()
+
+    def clear(self):
+        count = len(self.trellis.states)
+        self.metric = [0] * count
+        self.bits = [[0] * PATH_DEPTH for _ in range(count)]
+        self.rel = [[REL_MAX] * PATH_DEPTH for _ in range(count)]
+        self.samples = []
+        self.defects = []
+        self.raw = []
+        self.tentative = []
+        self.guard_last = 0
+        self.guard_run = None
+        self.out = []
+
+    def acs(self, y0, y1):
+        trellis = self.trellis
+        count = len(trellis.states)
+        new_metric = list(self.metric)
+        new_bits = [None] * count
+        new_rel = [None] * count
+        levels = trellis.levels
+        for index, state in enumerate(trellis.states):
+            if not trellis.enabled[index]:
+                continue
+            candidates = []
+            for slot, (pred, z, enabled) in enumerate(trellis.slots[index]):
+                if not enabled:
+                    continue
+                bm4 = branch_metric(y0, levels[z >> 1]) + branch_metric(y1, levels[z & 31])
+                candidates.append((self.metric[pred] + bm4, slot, pred))
+            winner = min(candidates)
+            metric, _, pred = winner
+            new_metric[index] = metric
+            source_bits = self.bits[pred]
+            source_rel = self.rel[pred]
+            bits = [(state >> 0) & 1, (state >> 1) & 1] + source_bits[:PATH_DEPTH - 2]
+            rel = [REL_MAX, REL_MAX] + source_rel[:PATH_DEPTH - 2]
+            for other_metric, _, other_pred in candidates:
+                if other_pred == pred:
+                    continue
+                delta = min(other_metric - metric, REL_MAX)
+                other_bits = self.bits[other_pred]
+                for n in range(2, SOVA_WR):
+                    if other_bits[n - 2] != source_bits[n - 2] and delta < rel[n]:
+                        rel[n] = delta
+            new_bits[index] = bits
+            new_rel[index] = rel
+        for index in range(count):
+            if new_bits[index] is not None:
+                self.bits[index] = new_bits[index]
+                self.rel[index] = new_rel[index]
+        self.metric = new_metric
+
+        best = None
+        for index in range(count):
+            if trellis.enabled[index] and (best is None or self.metric[index] < self.metric[best]):
+                best = index
+        return best
+
+    def push(self, sample, defect=0):
+        """One strobe; returns nothing, results accumulate in raw and tentative."""
+        self.samples.append(signed(sample, 8))
+        self.defects.append(int(bool(defect)))
+        n = len(self.samples)
+        if n % 2:
+            return
+        step = n // 2 - 1
+        best = self.acs(self.samples[-2], self.samples[-1])
+        bits = self.bits[best]
+        rel = self.rel[best]
+        if step >= 4:
+            self.tentative.append(bits[9])
+            self.tentative.append(bits[8])
+        if step >= 23:
+            self.raw.append((bits[47], rel[47]))
+            self.raw.append((bits[46], rel[46]))
+
+    def guard(self, bit, rel):
+        short = self.guard_run is not None and self.guard_run < self.target.min_run
+        if bit != self.guard_last and short:
+            bit = self.guard_last
+            rel = 0
+        if bit != self.guard_last:
+            self.guard_run = 1
+        elif self.guard_run is not None:
+            self.guard_run += 1
+        self.guard_last = bit
+        return bit, rel
+
+    def soft_bits(self):
+        """Bits whose strobe k + L has arrived, after guard, LLR scaling and erasure."""
+        cfg = self.cfg
+        received = len(self.samples)
+        while len(self.out) < len(self.raw) and len(self.out) + DETECT_LATENCY < received:
+            k = len(self.out)
+            bit, rel = self.guard(*self.raw[k])
+            magnitude = min(31, (rel * cfg.llr_scale) >> 4)
+            llr = -magnitude if bit else magnitude
+            low = max(0, k - cfg.guard_post)
+            erased = any(self.defects[low:k + cfg.guard_pre + 1])
+            if erased:
+                llr = 0
+            self.out.append(SoftBit(bit=bit, llr=llr, erasure=int(erased),
+                                    defect=self.defects[k], reliability=rel))
+        return self.out
+
+
+def detect(samples, defects=None, target=None, cfg=None):
+    """Runs a strobe sequence since a flush; returns soft bits and tentative decisions."""
+    detector = Detector(target, cfg)
+    defects = defects if defects is not None else [0] * len(samples)
+    for sample, defect in zip(samples, defects):
+        detector.push(sample, defect)
+    return detector.soft_bits(), list(detector.tentative)
+
+
+def detect_cycles(cycles, target=None, cfg=None):
+    """Cycle-level wrapper. cycles is a list of (valid, sample, defect, flush) per cycle.
+    Returns {cycle: SoftBit} for bit_o and {cycle: bit} for tentative_o."""
+    detector = Detector(target, cfg)
+    arrival = []
+    bit_out = {}
+    tentative_out = {}
+    emitted = 0
+    tentative_emitted = 0
+    for t, (valid, sample, defect, flush) in enumerate(cycles):
+        if flush:
+            # results scheduled for this cycle stay visible, later ones are dropped
+            for c in [c for c in bit_out if c > t]:
+                del bit_out[c]
+            for c in [c for c in tentative_out if c > t]:
+                del tentative_out[c]
+            detector.clear()
+            arrival = []
+            emitted = 0
+            tentative_emitted = 0
+            continue
+        if not valid:
+            continue
+        arrival.append(t)
+        detector.push(sample, defect)
+        n = len(arrival)
+        if n % 2 == 0:
+            while tentative_emitted < len(detector.tentative):
+                k = tentative_emitted
+                if k % 2 == 0:
+                    tentative_out[arrival[k + 9] + 12] = detector.tentative[k]
+                else:
+                    tentative_out[arrival[k + 8] + 13] = detector.tentative[k]
+                tentative_emitted += 1
+        if n > DETECT_LATENCY:
+            bits = detector.soft_bits()
+            while emitted < len(bits):
+                bit_out[arrival[emitted + DETECT_LATENCY] + OUTPUT_DELAY] = bits[emitted]
+                emitted += 1
+    return bit_out, tentative_out
