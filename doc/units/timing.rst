@@ -443,12 +443,14 @@ counter wrapping to 0) refreshes the snapshots:
 ``snap_old_q <= snap_new_q``, ``snap_new_q <= avg_q`` (the value before that
 tick).
 
-A restart happens after reset, a flush, ``timing_en`` low, and in the first
-cycle in which ``freq_lock`` or ``phase_lock`` reads 1 after reading 0. It sets
-``avg_q``, ``snap_new_q`` and ``snap_old_q`` to ``acc_q * 2^4`` of that cycle,
-``s_q``, ``k_q``, the snapshot tick counter and ``tick_count_q`` to 0. The
-snapshots from before the lock are discarded. A dropout soon after lock then
-coasts on the locked frequency.
+Reset, a flush and ``timing_en`` low set ``avg_q``, both snapshots, ``s_q``,
+``k_q``, the snapshot tick counter and ``tick_count_q`` to 0. A lock restart
+happens in the first cycle in which ``freq_lock`` or ``phase_lock`` reads 1
+after reading 0. It sets ``avg_q``, ``snap_new_q`` and ``snap_old_q`` to
+``acc_q * 2^4`` of that cycle and the counters to 0, and ``acc_q`` keeps its
+value in that cycle even when a defect starts in it. The snapshots from before
+the lock are discarded, so a dropout soon after lock coasts on the locked
+frequency and not on an average that has not settled.
 
 Holds and coasting
 ~~~~~~~~~~~~~~~~~~
@@ -469,8 +471,11 @@ not restore. When the hold ends the loop resumes from these values.
 ``status_o.coasting`` is the hold of the previous cycle.
 
 ``acc_q`` takes the first matching rule of each cycle, in this order: flush,
-reset or ``timing_en`` low (0), defect start (restore), hold (average), window
-close of the previous cycle (``fd_step_q``), integral update (``inc_q``).
+reset or ``timing_en`` low (0), lock restart (unchanged), defect start
+(restore), hold (average), window close of the previous cycle (``fd_step_q``),
+integral update (``inc_q``). ``avg_q`` uses the same order with clear (0),
+lock restart (``acc_q * 2^4``), defect start (``snap_old_q``), hold (unchanged)
+and tick (update).
 
 Status
 ~~~~~~

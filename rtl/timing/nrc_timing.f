@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/pkg/nrc_pkg.sv
+rtl/timing/nrc_timing_pkg.sv
+rtl/timing/nrc_nco.sv
+rtl/timing/nrc_interp.sv
+rtl/timing/nrc_timing.sv

@@ -1,0 +1,439 @@
+`include "nrc_assert.svh"
+
+module nrc_timing
+  import nrc_pkg::*;
+  import nrc_timing_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        flush_i,
+    input  timing_cfg_t                 cfg_i,
+    input  hold_t                       hold_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the defect flag is taken from hold_i, and only the strobe flag counts towards the window
+    input  peq_lanes_t                  lanes_i,
+    input  logic           [ NCO_W-1:0] remainder_i,
+    input  nco_strobe_t                 strobe_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic signed    [FREQ_W-1:0] freq_o,
+    output logic signed    [ NCO_W-1:0] corr_o,
+    output timing_status_t              status_o,
+    output phase_error_t                phase_error_o
+);
+
+  localparam int unsigned GRID_W = NCO_W + 3;
+  localparam int unsigned GRIDS = 4;
+  localparam int unsigned PAIRS = 2;
+  localparam int unsigned TAUS = 8;
+  localparam int unsigned D_W = PEQ_W + 6;
+  localparam int unsigned SWING_W = PEQ_W + 2;
+  localparam int unsigned TAU_STEP = NCO_FRAC - 3;
+  localparam int unsigned EXP_SHIFT = NCO_FRAC - 6;
+  localparam int unsigned INC_W = NCO_W + ACC_FRAC;
+  localparam int unsigned ACC_SUM_W = INC_W + 1;
+  localparam int unsigned DIFF_W = AVG_W + 1;
+  localparam int unsigned WIN_W = 16;
+  localparam int unsigned STEP_COUNT_W = 15;
+  localparam int unsigned FD_STEP_W = NCO_FRAC;
+  localparam int unsigned PH_THR_SHIFT = NCO_FRAC - 7;
+  localparam int unsigned FD_THR_SHIFT = 6;
+  localparam int unsigned RHO_W = NCO_FRAC + 2;
+
+  typedef logic signed [PEQ_W-1:0] sample_t;
+  typedef logic signed [GRID_W-1:0] grid_t;
+
+  logic clear;
+  logic hold;
+  logic defect_q;
+  logic defect_start;
+  logic hold_q;
+
+  assign clear = flush_i || !cfg_i.timing_en;
+  assign hold = hold_i.defect || hold_i.settle;
+  assign defect_start = hold_i.defect && !defect_q;
+
+  // period multiples, registered with the nco period
+  logic signed [ACC_W-1:0] acc_q;
+  grid_t [GRIDS-1:0] grid_q;
+  grid_t half_q;
+  grid_t freq_ext;
+
+  assign freq_o   = acc_q[ACC_W-1-:FREQ_W];
+  assign freq_ext = GRID_W'(freq_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grid_q[0] <= '0;
+      grid_q[1] <= GRID_W'(NCO_NOMINAL);
+      grid_q[2] <= GRID_W'(2 * NCO_NOMINAL);
+      grid_q[3] <= GRID_W'(3 * NCO_NOMINAL);
+      half_q    <= GRID_W'(NCO_NOMINAL / 2);
+    end else begin
+      grid_q[0] <= '0;
+      grid_q[1] <= GRID_W'(NCO_NOMINAL) + freq_ext;
+      grid_q[2] <= GRID_W'(2 * NCO_NOMINAL) + (freq_ext <<< 1);
+      grid_q[3] <= GRID_W'(3 * NCO_NOMINAL) + (freq_ext <<< 1) + freq_ext;
+      half_q    <= GRID_W'(NCO_NOMINAL / 2) + (freq_ext >>> 1);
+    end
+  end
+
+  // phase detector, stage 1: crossing comparisons and grid sums
+  sample_t prev_sample_q;
+  logic prev_sample_ok_q;
+  sample_t [PAIRS-1:0] pair_a, pair_b;
+  logic [PAIRS-1:0] pair_cross;
+  logic [PAIRS-1:0][TAUS-1:0] pair_therm;
+
+  assign pair_a[0] = prev_sample_q;
+  assign pair_b[0] = lanes_i.sample[0];
+  assign pair_a[1] = lanes_i.sample[0];
+  assign pair_b[1] = lanes_i.sample[1];
+
+  always_comb begin
+    for (int p = 0; p < PAIRS; p++) begin
+      logic falling, rising;
+      logic signed [SWING_W-1:0] swing_fall, swing_rise;
+      falling = !pair_a[p][PEQ_W-1] && pair_b[p][PEQ_W-1];
+      rising = pair_a[p][PEQ_W-1] && !pair_b[p][PEQ_W-1];
+      swing_fall = SWING_W'(pair_a[p]) - SWING_W'(pair_b[p]) - SWING_W'({1'b0, cfg_i.pd_amp_thr});
+      swing_rise = SWING_W'(pair_b[p]) - SWING_W'(pair_a[p]) - SWING_W'({1'b0, cfg_i.pd_amp_thr});
+      pair_cross[p] = (falling && !swing_fall[SWING_W-1]) || (rising && !swing_rise[SWING_W-1]);
+      for (int i = 0; i < TAUS; i++) begin
+        logic signed [D_W-1:0] d;
+        d = D_W'(16 - (2 * i + 1)) * D_W'(pair_a[p]) + D_W'(2 * i + 1) * D_W'(pair_b[p]);
+        pair_therm[p][i] = falling ? !d[D_W-1] : (d[D_W-1] || d == '0);
+      end
+    end
+    if (!lanes_i.valid || !prev_sample_ok_q) pair_cross[0] = 1'b0;
+    if (!lanes_i.valid || lanes_i.mode == MODE_8X) pair_cross[1] = 1'b0;
+  end
+
+  logic [PAIRS-1:0] pd1_cross_q;
+  logic [PAIRS-1:0][TAUS-1:0] pd1_therm_q;
+  grid_t [GRIDS-1:0] pd1_base_q;
+  grid_t pd1_half_q;
+  grid_t exp_offset;
+
+  assign exp_offset = GRID_W'({cfg_i.exp_phase, EXP_SHIFT'(0)});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_sample_q    <= '0;
+      prev_sample_ok_q <= 1'b0;
+      pd1_cross_q      <= '0;
+    end else begin
+      if (clear) begin
+        prev_sample_ok_q <= 1'b0;
+      end else if (lanes_i.valid) begin
+        prev_sample_q    <= (lanes_i.mode == MODE_4X) ? lanes_i.sample[1] : lanes_i.sample[0];
+        prev_sample_ok_q <= 1'b1;
+      end
+      pd1_cross_q <= clear ? '0 : pair_cross;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pd1_therm_q <= pair_therm;
+    pd1_half_q  <= half_q;
+    for (int j = 0; j < GRIDS; j++) begin
+      pd1_base_q[j] <= grid_q[j] - GRID_W'({1'b0, remainder_i}) - exp_offset;
+    end
+  end
+
+  // phase detector, stage 2: nearest grid point
+  logic pd_one_cross;
+  logic pd_pair;
+  logic [3:0] pd_f;
+  grid_t pd_tau;
+  grid_t [GRIDS-1:0] pd_err, pd_test;
+  grid_t pd_err_sel;
+
+  always_comb begin
+    pd_one_cross = pd1_cross_q[0] ^ pd1_cross_q[1];
+    pd_pair = pd1_cross_q[1];
+    pd_f = '0;
+    for (int i = 0; i < TAUS; i++) pd_f = pd_f + 4'(pd1_therm_q[pd_pair][i]);
+    pd_tau = (GRID_W'(signed'({1'b0, pd_f})) <<< TAU_STEP) - (pd_pair ? '0 : GRID_W'(NCO_ONE));
+    pd_err_sel = '0;
+    for (int j = 0; j < GRIDS; j++) begin
+      pd_err[j]  = pd1_base_q[j] + pd_tau;
+      pd_test[j] = pd1_base_q[j] + pd_tau + pd1_half_q;
+    end
+    for (int j = GRIDS - 1; j >= 0; j--) begin
+      if (!pd_test[j][GRID_W-1]) pd_err_sel = pd_err[j];
+    end
+  end
+
+  logic pd_valid_q;
+  logic signed [NCO_W-1:0] pd_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pd_valid_q <= 1'b0;
+      pd_error_q <= '0;
+    end else begin
+      pd_valid_q <= !clear && pd_one_cross;
+      pd_error_q <= NCO_W'(pd_err_sel);
+    end
+  end
+
+  assign phase_error_o.valid = pd_valid_q;
+  assign phase_error_o.error = pd_error_q[NCO_W-1-:12];
+
+  // loop state
+  loop_state_e state_q, state_d;
+  logic freq_lock, phase_lock;
+  logic freq_lock_prev_q, phase_lock_prev_q;
+  logic lock_restart;
+
+  assign freq_lock = state_q != LOOP_PULL_IN;
+  assign phase_lock = state_q == LOOP_TRACK;
+  assign lock_restart = (freq_lock && !freq_lock_prev_q) || (phase_lock && !phase_lock_prev_q);
+
+  // loop filter, stage 1: shifts and compares
+  logic [4:0] kp_shift, ki_shift;
+  logic signed [NCO_W-1:0] lf_corr_q;
+  logic signed [INC_W-1:0] lf_inc_q;
+  logic signed [RHO_W-1:0] lf_rho_q;
+  logic lf_valid_q, lf_good_q, lf_rho_ok_q;
+  // the residual is taken modulo 4 samples, so the top bit of the previous error is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [NCO_W-1:0] e_prev_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic e_prev_ok_q;
+  logic signed [RHO_W-1:0] rho_diff;
+  logic signed [NCO_W-1:0] ph_thr;
+
+  assign kp_shift = phase_lock ? cfg_i.kp_trk_shift : cfg_i.kp_acq_shift;
+  assign ki_shift = phase_lock ? cfg_i.ki_trk_shift : cfg_i.ki_acq_shift;
+  assign rho_diff = pd_error_q[RHO_W-1:0] - e_prev_q[RHO_W-1:0];
+  assign ph_thr   = NCO_W'({cfg_i.ph_lock_thr, PH_THR_SHIFT'(0)});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lf_valid_q  <= 1'b0;
+      lf_rho_ok_q <= 1'b0;
+      lf_good_q   <= 1'b0;
+      e_prev_q    <= '0;
+      e_prev_ok_q <= 1'b0;
+    end else begin
+      lf_valid_q  <= !clear && pd_valid_q;
+      lf_rho_ok_q <= !clear && pd_valid_q && e_prev_ok_q && !hold;
+      lf_good_q   <= pd_error_q > -ph_thr && pd_error_q < ph_thr;
+      if (clear || hold) begin
+        e_prev_ok_q <= 1'b0;
+      end else if (pd_valid_q) begin
+        e_prev_q    <= pd_error_q;
+        e_prev_ok_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lf_corr_q <= pd_error_q >>> kp_shift;
+    lf_inc_q  <= (INC_W'(pd_error_q) <<< ACC_FRAC) >>> ki_shift;
+    lf_rho_q  <= rho_diff;
+  end
+
+  // loop filter, stage 2: correction and integrator
+  logic signed [NCO_W-1:0] corr_q;
+  logic signed [AVG_W-1:0] avg_q, snap_new_q, snap_old_q;
+  logic signed [ACC_W-1:0] acc_d;
+  logic signed [ACC_SUM_W-1:0] acc_sum;
+  logic signed [FD_STEP_W-1:0] fd_step_q;
+  logic fd_apply_q, fd_good_q;
+  logic [LOCK_COUNT_W-1:0] lock_count_q, lock_count_d;
+  logic pd_update;
+
+  assign pd_update = freq_lock && lf_valid_q && !hold;
+
+  always_comb begin
+    if (fd_apply_q) acc_sum = ACC_SUM_W'(acc_q) + (ACC_SUM_W'(fd_step_q) <<< ACC_FRAC);
+    else acc_sum = ACC_SUM_W'(acc_q) + ACC_SUM_W'(lf_inc_q);
+  end
+
+  always_comb begin
+    acc_d = acc_q;
+    if (clear) acc_d = '0;
+    else if (lock_restart) acc_d = acc_q;
+    else if (defect_start) acc_d = ACC_W'(snap_old_q >>> (AVG_FRAC - ACC_FRAC));
+    else if (hold) acc_d = ACC_W'(avg_q >>> (AVG_FRAC - ACC_FRAC));
+    else if (fd_apply_q || pd_update) begin
+      if (acc_sum > ACC_SUM_W'({1'b0, {(ACC_W - 1) {1'b1}}})) acc_d = {1'b0, {(ACC_W - 1) {1'b1}}};
+      else if (acc_sum < -ACC_SUM_W'({1'b1, {(ACC_W - 1) {1'b0}}}))
+        acc_d = {1'b1, {(ACC_W - 1) {1'b0}}};
+      else acc_d = ACC_W'(acc_sum);
+    end
+  end
+
+  always_comb begin
+    lock_count_d = lock_count_q;
+    if (clear || !freq_lock) lock_count_d = '0;
+    else if (pd_update) begin
+      if (lf_good_q) begin
+        if (lock_count_q != '1) lock_count_d = lock_count_q + 1'b1;
+      end else if (lock_count_q > LOCK_COUNT_W'(2)) lock_count_d = lock_count_q - LOCK_COUNT_W'(2);
+      else lock_count_d = '0;
+    end
+  end
+
+  always_comb begin
+    state_d = state_q;
+    if (clear) state_d = LOOP_PULL_IN;
+    else if (!hold) begin
+      case (state_q)
+        LOOP_PULL_IN: if (!cfg_i.fd_en || (fd_apply_q && fd_good_q)) state_d = LOOP_ACQUIRE;
+        LOOP_ACQUIRE: if (pd_update && lock_count_d == '1) state_d = LOOP_TRACK;
+        LOOP_TRACK:   if (pd_update && lock_count_d == '0) state_d = LOOP_ACQUIRE;
+        default:      state_d = LOOP_PULL_IN;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_q            <= '0;
+      acc_q             <= '0;
+      lock_count_q      <= '0;
+      state_q           <= LOOP_PULL_IN;
+      freq_lock_prev_q  <= 1'b0;
+      phase_lock_prev_q <= 1'b0;
+      defect_q          <= 1'b0;
+      hold_q            <= 1'b0;
+    end else begin
+      corr_q            <= (pd_update && !clear) ? lf_corr_q : '0;
+      acc_q             <= acc_d;
+      lock_count_q      <= lock_count_d;
+      state_q           <= state_d;
+      freq_lock_prev_q  <= freq_lock;
+      phase_lock_prev_q <= phase_lock;
+      defect_q          <= hold_i.defect;
+      hold_q            <= hold;
+    end
+  end
+
+  assign corr_o = corr_q;
+
+  // frequency detector
+  logic signed [FD_SUM_W-1:0] fd_sum_q, fd_sum_d;
+  logic signed [FD_SUM_W-1:0] fd_rho_add;
+  logic signed [FD_SUM_W-1:0] fd_window_mean;
+  logic [WIN_W-1:0] fd_win_q, fd_win_d;
+  logic fd_count, fd_close;
+  logic signed [FD_SUM_W-1:0] fd_thr;
+
+  assign fd_count = !clear && state_q == LOOP_PULL_IN && !hold && strobe_i.valid;
+  assign fd_close = fd_count && fd_win_q == WIN_W'((1 << cfg_i.fd_win_shift) - 1);
+  assign fd_rho_add = (lf_rho_ok_q && !hold) ? FD_SUM_W'(lf_rho_q) : '0;
+  assign fd_window_mean = fd_sum_q >>> cfg_i.fd_win_shift;
+  assign fd_thr = FD_SUM_W'({cfg_i.fd_lock_thr, FD_THR_SHIFT'(0)});
+
+  always_comb begin
+    fd_sum_d = fd_sum_q;
+    fd_win_d = fd_win_q;
+    if (clear || state_q != LOOP_PULL_IN) begin
+      fd_sum_d = '0;
+      fd_win_d = '0;
+    end else if (!hold) begin
+      fd_sum_d = fd_close ? fd_rho_add : fd_sum_q + fd_rho_add;
+      if (fd_close) fd_win_d = '0;
+      else if (fd_count) fd_win_d = fd_win_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fd_sum_q   <= '0;
+      fd_win_q   <= '0;
+      fd_apply_q <= 1'b0;
+      fd_good_q  <= 1'b0;
+      fd_step_q  <= '0;
+    end else begin
+      fd_sum_q   <= fd_sum_d;
+      fd_win_q   <= fd_win_d;
+      fd_apply_q <= fd_close;
+      fd_good_q  <= fd_close && fd_window_mean > -fd_thr && fd_window_mean < fd_thr;
+      if (fd_window_mean > FD_SUM_W'(CORR_MAX * 2 + 1)) fd_step_q <= FD_STEP_W'(CORR_MAX * 2 + 1);
+      else if (fd_window_mean < FD_SUM_W'(CORR_MIN * 2)) fd_step_q <= FD_STEP_W'(CORR_MIN * 2);
+      else fd_step_q <= FD_STEP_W'(fd_window_mean);
+    end
+  end
+
+  // frequency average, running mean restarted at every lock
+  logic signed [DIFF_W-1:0] diff_q;
+  logic [1:0] tick_count_q;
+  logic tick, avg_step;
+  logic [3:0] step_shift_q, step_shift;
+  logic [STEP_COUNT_W-1:0] step_count_q;
+  logic [SNAP_TICK_W-1:0] snap_tick_q;
+  logic signed [AVG_W-1:0] acc_scaled;
+
+  assign acc_scaled = AVG_W'(acc_q) <<< (AVG_FRAC - ACC_FRAC);
+  assign tick = (lanes_i.mode == MODE_4X) ? tick_count_q[0] : tick_count_q == 2'd3;
+  assign avg_step = tick && !hold && !clear && !lock_restart;
+  assign step_shift = (step_shift_q < cfg_i.favg_shift) ? step_shift_q : cfg_i.favg_shift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      diff_q       <= '0;
+      tick_count_q <= '0;
+      avg_q        <= '0;
+      snap_new_q   <= '0;
+      snap_old_q   <= '0;
+      step_shift_q <= '0;
+      step_count_q <= '0;
+      snap_tick_q  <= '0;
+    end else begin
+      diff_q <= DIFF_W'(acc_scaled) - DIFF_W'(avg_q);
+      if (clear || lock_restart) begin
+        tick_count_q <= '0;
+        avg_q        <= clear ? '0 : acc_scaled;
+        snap_new_q   <= clear ? '0 : acc_scaled;
+        snap_old_q   <= clear ? '0 : acc_scaled;
+        step_shift_q <= '0;
+        step_count_q <= '0;
+        snap_tick_q  <= '0;
+      end else begin
+        tick_count_q <= tick_count_q + 1'b1;
+        if (defect_start) begin
+          avg_q <= snap_old_q;
+        end else if (avg_step) begin
+          avg_q <= avg_q + AVG_W'(diff_q >>> step_shift);
+          if (step_shift_q < cfg_i.favg_shift) begin
+            if (STEP_COUNT_W'(step_count_q + 1'b1) == STEP_COUNT_W'(1 << step_shift_q)) begin
+              step_shift_q <= step_shift_q + 1'b1;
+              step_count_q <= '0;
+            end else begin
+              step_count_q <= step_count_q + 1'b1;
+            end
+          end
+          snap_tick_q <= snap_tick_q + 1'b1;
+          if (snap_tick_q == '1) begin
+            snap_old_q <= snap_new_q;
+            snap_new_q <= avg_q;
+          end
+        end
+      end
+    end
+  end
+
+  // status
+  assign status_o.freq = freq_o;
+  assign status_o.freq_avg = avg_q[AVG_W-1-:FREQ_W];
+  assign status_o.freq_lock = freq_lock;
+  assign status_o.phase_lock = phase_lock;
+  assign status_o.coasting = hold_q;
+
+  // checks
+  `NRC_ASSERT_KNOWN(a_corr_known, corr_o, clk_i, rst_ni)
+  `NRC_ASSERT_KNOWN(a_freq_known, freq_o, clk_i, rst_ni)
+  `NRC_ASSERT(a_no_corr_in_hold, hold |=> corr_o == '0, clk_i, rst_ni)
+  `NRC_ASSERT(a_freq_frozen_in_hold,
+              (hold && hold_q && !clear && !lock_restart) |=> $stable(acc_q), clk_i, rst_ni)
+  `NRC_ASSERT(a_error_in_range,
+              pd_one_cross |-> (pd_err_sel >= -pd1_half_q - 1 && pd_err_sel <= pd1_half_q + 1),
+              clk_i, rst_ni)
+  `NRC_ASSERT(a_grid_found, pd_one_cross |-> !pd_test[GRIDS-1][GRID_W-1], clk_i, rst_ni)
+  `NRC_ASSERT(a_state_legal, state_q != 2'd3, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,41 @@
+// each of the three modules uses only some of these constants
+/* verilator lint_off UNUSEDPARAM */
+package nrc_timing_pkg;
+
+  import nrc_pkg::*;
+
+  // nco grid constants in nco lsb
+  localparam int unsigned NCO_ONE = 1 << NCO_FRAC;
+  localparam int unsigned NCO_NOMINAL = 4 << NCO_FRAC;
+  localparam int CORR_MAX = (1 << (NCO_FRAC - 1)) - 1;
+  localparam int CORR_MIN = -(1 << (NCO_FRAC - 1));
+
+  // interpolator
+  localparam int unsigned INTERP_LATENCY = 12;
+  localparam int unsigned INV24_COEF = 10923;
+  localparam int unsigned INV24_SHIFT = 18;
+
+  // timing loop
+  localparam int unsigned ACC_W = 32;
+  localparam int unsigned ACC_FRAC = 12;
+  localparam int unsigned AVG_W = 36;
+  localparam int unsigned AVG_FRAC = 16;
+  localparam int unsigned FD_SUM_W = 42;
+  localparam int unsigned LOCK_COUNT_W = 5;
+  localparam int unsigned SNAP_TICK_W = 8;
+  localparam int unsigned TIMING_LOOP_LATENCY = 11;
+
+  typedef struct packed {
+    logic valid;
+    logic base;
+    logic [MU_W-1:0] mu;
+  } nco_strobe_t;
+
+  typedef enum logic [1:0] {
+    LOOP_PULL_IN = 2'd0,
+    LOOP_ACQUIRE = 2'd1,
+    LOOP_TRACK   = 2'd2
+  } loop_state_e;
+
+endpackage
+/* verilator lint_on UNUSEDPARAM */
