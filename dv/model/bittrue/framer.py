@@ -1,0 +1,244 @@
+from dataclasses import dataclass, field
+
+DELAY = 40
+DETECT_CYCLES = 4
+SEND_CYCLES = 2
+QUEUE_SPACING = 8
+
+SEARCH = 0
+LOCKED = 1
+FLYWHEEL = 2
+LOST = 3
+
+
+@dataclass
+class FrameCfg:
+    enable: int = 1
+    sync_pattern: int = 0xFF1C7C3C
+    sync_mask: int = 0xFFFFFFFF
+    sync_len: int = 32
+    err_tol: int = 3
+    window: int = 4
+    loss_limit: int = 4
+    frame_beats: int = 64
+
+    @property
+    def length(self):
+        return min(self.sync_len, 32)
+
+    @property
+    def beats(self):
+        return min(max(self.frame_beats, 32), 128)
+
+
+@dataclass
+class Beat:
+    bits: list
+    llrs: list
+    erasures: list
+    user: int
+    last: int
+    cycle: int = -1
+
+    @property
+    def data(self):
+        value = 0
+        for i in range(16):
+            value |= (self.bits[i] & 1) << i
+            value |= (self.llrs[i] & 63) << (16 + 6 * i)
+            value |= (self.erasures[i] & 1) << (112 + i)
+        return value
+
+
+@dataclass
+class FrameStart:
+    slip: int
+    unsync: int
+
+
+@dataclass
+class Events:
+    sync_found: int = 0
+    sync_missed: int = 0
+    sync_lost: int = 0
+    realign: int = 0
+    slip: int = 0
+    dropped_bits: int = 0
+
+
+class Framer:
+    """Step-level framer. Beats carry the cycle they are sent from the packer."""
+
+    def __init__(self, cfg=None):
+        self.cfg = cfg or FrameCfg()
+        self.beats = []
+        self.events = []
+        self.clear_state()
+        self.frame_open = False
+
+    def clear_state(self):
+        self.history = 0
+        self.received = 0
+        self.state = SEARCH
+        self.position = 0
+        self.misses = 0
+        self.line = []
+        self.starts = {}
+        self.defect_steps = []
+        self.index = 0
+
+    # packer
+
+    def open_beat(self):
+        self.beat_bits = []
+        self.beat_llrs = []
+        self.beat_erasures = []
+
+    def send(self, last, cycle):
+        fill = 16 - len(self.beat_bits)
+        bits = self.beat_bits + [0] * fill
+        llrs = self.beat_llrs + [0] * fill
+        erasures = self.beat_erasures + [1] * fill
+        self.frame_beat_count += 1
+        user = 0
+        if self.frame_beat_count == 1:
+            user |= 1
+        if self.frame_flags.slip:
+            user |= 2
+        if self.frame_flags.unsync:
+            user |= 4
+        if last and self.frame_beat_count < self.cfg.beats:
+            user |= 8
+        self.beats.append(Beat(bits, llrs, erasures, user, int(last), cycle))
+        self.open_beat()
+        if last:
+            self.frame_open = False
+
+    def pack(self, index, bit, cycle):
+        start = self.starts.get(index)
+        if start is not None:
+            if self.frame_open and self.beat_bits:
+                self.send(True, cycle)
+            self.frame_open = True
+            self.frame_beat_count = 0
+            self.frame_flags = start
+            self.open_beat()
+        if not self.frame_open:
+            return
+        self.beat_bits.append(bit[0])
+        self.beat_llrs.append(bit[1])
+        self.beat_erasures.append(bit[2])
+        if len(self.beat_bits) == 16:
+            last = (self.frame_beat_count + 1 == self.cfg.beats) or (index + 1 in self.starts)
+            self.send(last, cycle)
+
+    # sync detection and grid
+
+    def mark(self, first_bit, slip, unsync):
+        self.starts[first_bit] = FrameStart(slip=slip, unsync=unsync)
+
+    def detect(self, index, defect):
+        cfg = self.cfg
+        length = cfg.length
+        frame = 16 * cfg.beats
+        window = cfg.window
+        limit = max(cfg.loss_limit, 1)
+        events = Events()
+        self.defect_steps.append(defect)
+
+        compare = ((1 << length) - 1) & cfg.sync_mask
+        mismatches = bin((self.history ^ cfg.sync_pattern) & compare).count("1")
+        match = length > 0 and self.received >= length and mismatches <= cfg.err_tol
+        self.position += 1
+
+        if self.state == SEARCH:
+            if match:
+                self.state = LOCKED
+                self.position = 0
+                self.mark(index - (length - 1), 0, 0)
+                events.sync_found = 1
+        elif self.state in (LOCKED, FLYWHEEL):
+            offset = self.position - frame
+            if match and -window <= offset <= window:
+                self.state = LOCKED
+                self.misses = 0
+                self.position = 0
+                self.mark(index - (length - 1), int(offset != 0), 0)
+                events.sync_found = 1
+                events.slip = int(offset != 0)
+                events.dropped_bits = max(offset, 0)
+            elif offset == window:
+                span = 2 * window + length
+                excused = any(self.defect_steps[-span:])
+                events.sync_missed = 1
+                if not excused:
+                    self.misses += 1
+                if not excused and self.misses >= limit:
+                    self.state = LOST
+                    events.sync_lost = 1
+                else:
+                    self.state = FLYWHEEL
+                self.position = window
+                self.mark(index - window - (length - 1), 0, 1)
+        else:
+            if match:
+                self.state = LOCKED
+                self.misses = 0
+                self.position = 0
+                self.mark(index - (length - 1), 1, 0)
+                events.sync_found = 1
+                events.realign = 1
+            elif self.position == frame:
+                self.position = 0
+                self.mark(index - (length - 1), 0, 1)
+        return events
+
+    # per cycle
+
+    def clear(self, cycle):
+        if self.frame_open:
+            self.send(True, cycle)
+        self.clear_state()
+
+    def step(self, bit, llr, erasure, defect, cycle):
+        """One received bit, processed at the step in the given cycle."""
+        index = self.index
+        self.history = ((self.history << 1) | (bit & 1)) & 0xFFFFFFFF
+        self.received += 1
+        events = self.detect(index, int(bool(defect)))
+        self.events.append((cycle, events))
+        self.line.append((bit, llr, erasure))
+        if len(self.line) > DELAY:
+            packed_index = index - DELAY
+            self.pack(packed_index, self.line.pop(0), cycle)
+        self.index += 1
+
+
+def run_cycles(cycles, cfg=None):
+    """cycles: list of (valid, bit, llr, erasure, defect, flush) on bit_i per cycle.
+    Returns the beats with the cycle each appears on beat_o."""
+    framer = Framer(cfg)
+    enable = framer.cfg.enable
+    pending = []
+    for t, (valid, bit, llr, erasure, defect, flush) in enumerate(cycles):
+        clear = flush or not enable
+        if clear:
+            # bits still in the detection pipeline are lost with the clear
+            pending = []
+            framer.clear(t)
+        else:
+            while pending and pending[0][0] == t:
+                _, item = pending.pop(0)
+                framer.step(*item, cycle=t)
+        if valid and not clear:
+            pending.append((t + DETECT_CYCLES, (bit, llr, erasure, defect)))
+
+    # two-entry queue releasing at most one beat every 8 cycles
+    previous = None
+    for beat in framer.beats:
+        appear = beat.cycle + SEND_CYCLES
+        if previous is not None:
+            appear = max(appear, previous + QUEUE_SPACING)
+        beat.cycle = appear
+        previous = appear
+    return framer.beats, framer.events
