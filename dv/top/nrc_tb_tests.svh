@@ -1,0 +1,827 @@
+// included in tb_nrc_rdc1
+
+reg_desc_t registers[$];
+int unsigned seed;
+int unsigned frame_beats;
+bit core_reset_seen;
+bit bus_reset_seen;
+
+function automatic void fail(string text);
+  failures++;
+  $error("%s", text);
+endfunction
+
+task automatic finish_test();
+  if (failures != 0) $fatal(1, "TEST FAILED: %0d failures", failures);
+  sink.close_trace();
+  if (adc_trace != 0) $fclose(adc_trace);
+  if (regs_trace != 0) $fclose(regs_trace);
+  $display("TEST PASSED");
+  $finish;
+endtask
+
+task automatic core_clocks(int unsigned count);
+  repeat (count) @(posedge clk);
+endtask
+
+task automatic bus_clocks(int unsigned count);
+  repeat (count) @(posedge pclk);
+endtask
+
+// register addresses
+function automatic logic [15:0] global_addr(string name, int index = 0);
+  return 16'(reg_addr(name, index));
+endfunction
+
+function automatic logic [15:0] beam_addr(string name, int index = 0);
+  return 16'(reg_addr(name, index, 0));
+endfunction
+
+function automatic logic [15:0] entry_addr(reg_desc_t entry);
+  return entry.beam ? beam_addr(entry.name, entry.index) : global_addr(entry.name, entry.index);
+endfunction
+
+task automatic write_reg(string name, logic [31:0] data, int index = 0);
+  bus.write_ok(global_addr(name, index), data);
+endtask
+
+task automatic write_beam(string name, logic [31:0] data, int index = 0);
+  bus.write_ok(beam_addr(name, index), data);
+endtask
+
+task automatic read_reg(string name, output logic [31:0] data, input int index = 0);
+  bus.read_ok(global_addr(name, index), data);
+endtask
+
+task automatic read_beam(string name, output logic [31:0] data, input int index = 0);
+  bus.read_ok(beam_addr(name, index), data);
+endtask
+
+// resets
+task automatic assert_core_reset();
+  #($urandom_range(ClkPeriod - 1));
+  rst_n = 1'b0;
+  core_reset_seen = 1'b1;
+endtask
+
+task automatic release_core_reset();
+  #($urandom_range(ClkPeriod - 1));
+  rst_n = 1'b1;
+endtask
+
+task automatic assert_bus_reset();
+  #($urandom_range(pclk_period - 1));
+  presetn = 1'b0;
+  bus_reset_seen = 1'b1;
+endtask
+
+task automatic release_bus_reset();
+  #($urandom_range(pclk_period - 1));
+  presetn = 1'b1;
+endtask
+
+// both resets from power-up, then past the reset epoch
+task automatic power_on();
+  rst_n   = 1'b0;
+  presetn = 1'b0;
+  core_clocks(8);
+  bus_clocks(3);
+  fork
+    release_core_reset();
+    release_bus_reset();
+  join
+  core_clocks(8);
+  bus_clocks(6);
+endtask
+
+// apb access time limit, checked on every access made outside resets
+realtime access_start;
+bit access_open;
+bit access_disturbed;
+
+always @(posedge pclk) begin
+  if (apb.psel && apb.penable && !access_open) begin
+    access_open = 1'b1;
+    access_disturbed = 1'b0;
+    access_start = $realtime;
+  end
+  if (!rst_n || !presetn) access_disturbed = 1'b1;
+  if (access_open && apb.pready === 1'b1) begin
+    access_open = 1'b0;
+    if (!access_disturbed && $realtime - access_start > 5 * pclk_period + 8 * ClkPeriod)
+      fail($sformatf(
+           "apb: access at %h took %0t, over 5 pclk + 8 clk", apb.paddr, $realtime - access_start));
+  end
+  if (!apb.psel) access_open = 1'b0;
+end
+
+always @(negedge rst_n) access_disturbed = 1'b1;
+
+// outputs while a reset is asserted
+always @(posedge clk) begin
+  if (!rst_n) begin
+    if (gain_code !== 8'd128 || offset_code !== 8'd0 || cutoff_code !== 4'd8 || defect !== 1'b0)
+      fail($sformatf(
+           "dac codes %0d %0d %0d defect %b in core reset",
+           gain_code,
+           offset_code,
+           cutoff_code,
+           defect
+           ));
+  end
+end
+
+logic rst_n_last;
+always @(posedge clk) begin
+  if (rst_n && !rst_n_last && axis.tvalid !== 1'b0)
+    fail("tvalid high in the first cycle after core reset");
+  rst_n_last <= rst_n;
+end
+
+always @(posedge pclk) begin
+  if (!presetn && (apb.pready !== 1'b0 || apb.pslverr !== 1'b0 || apb.prdata !== '0 ||
+                   irq !== 1'b0))
+    fail("apb outputs or irq not low in bus reset");
+end
+
+// traces and channel files
+task automatic open_traces();
+  adc_trace  = $fopen({run_dir, "/adc.trace"}, "w");
+  regs_trace = $fopen({run_dir, "/regs.trace"}, "w");
+  if (adc_trace == 0 || regs_trace == 0) $fatal(1, "cannot write traces in %s", run_dir);
+  sink.open_trace({run_dir, "/beats.trace"});
+endtask
+
+task automatic make_channel(string case_name, string prefix);
+  string command = $sformatf(
+      "python3 %s/dv/model/channel.py %s/dv/tests/cases/%s.json --out %s/%s --seed %0d",
+      root_dir,
+      root_dir,
+      case_name,
+      run_dir,
+      prefix,
+      seed
+  );
+  $display("channel: %s", command);
+  if ($system(command) != 0) $fatal(1, "channel model failed for case %s", case_name);
+endtask
+
+// replay of the traces in the bit-true model
+task automatic bittrue_compare();
+  string command;
+  int status;
+  sink.close_trace();
+  $fflush(adc_trace);
+  $fflush(regs_trace);
+  command = $sformatf(
+      "python3 %s/dv/model/bittrue/compare.py --regs %s/regs.trace --adc %s/adc.trace --beats %s/beats.trace",
+      root_dir,
+      run_dir,
+      run_dir,
+      run_dir
+  );
+  $display("compare: %s", command);
+  status = $system(command);
+  if (status != 0)
+    fail($sformatf("bit-true compare reported a mismatch or could not run (%0d)", status));
+endtask
+
+// channel setup for a read
+localparam logic [31:0] SyncPattern = 32'hF000_FFF0;
+
+task automatic configure_read(bit mode, int unsigned beats);
+  frame_beats = beats;
+  write_reg("CTRL", 32'h0000_0000 | mode);
+  write_reg("SYNC_PATTERN", SyncPattern);
+  write_reg("FRAME_LEN", beats);
+  write_beam("PEQ_SWAP", 32'h0000_0801);
+  core_clocks(4);
+  write_reg("CTRL", 32'h0000_0100 | mode);
+endtask
+
+task automatic start_channel(string case_name);
+  make_channel(case_name, "channel");
+  u_afe.open_wave({run_dir, "/channel.wave"});
+  afe_run = 1'b1;
+endtask
+
+task automatic wait_channel_end(int unsigned drain = 600);
+  wait (u_afe.exhausted);
+  core_clocks(drain);
+endtask
+
+function automatic nrc_stream_checker check_stream(int first = 0);
+  nrc_stream_checker frames = new(frame_beats);
+  frames.check(sink.beats, first);
+  if (frames.failures != 0) fail($sformatf("stream: %0d frame format failures", frames.failures));
+  $display(
+      "stream: %0d beats, %0d packets, %0d full, %0d truncated, %0d overflow, %0d slip, %0d unsynchronized",
+      sink.beats.size() - first, frames.packets, frames.full_frames, frames.truncated,
+      frames.overflows, frames.slips, frames.unsynced);
+  return frames;
+endfunction
+
+function automatic nrc_ber_meter measure_ber(nrc_stream_checker frames);
+  nrc_ber_meter meter = new();
+  if (!meter.load({run_dir, "/channel.bits"})) begin
+    fail("transmitted bits not readable");
+    return meter;
+  end
+  meter.measure(sink.beats, frames.first_beat_of);
+  $display("ber: %0d errors in %0d bits (%e), %0d erased, %0d frames aligned, %0d not",
+           meter.errors, meter.compared, meter.ber(), meter.erased, meter.frames_aligned,
+           meter.frames_unaligned);
+  return meter;
+endfunction
+
+// frames must sit on a grid of N bits, shifted only at slip frames
+function automatic int check_grid(nrc_stream_checker frames, nrc_ber_meter meter);
+  int last = -1;
+  int breaks = 0;
+  int bits = frame_beats * 16;
+  for (int f = 0; f < meter.frame_position.size(); f++) begin
+    bit slip = sink.beats[frames.first_beat_of[f]].user[1];
+    if (meter.frame_position[f] < 0) continue;
+    if (last >= 0 && !slip) begin
+      longint distance = meter.frame_position[f] - meter.frame_position[last];
+      if (distance != longint'(f - last) * bits) begin
+        breaks++;
+        $display("grid: frame %0d at bit %0d, %0d frames after bit %0d", f,
+                 meter.frame_position[f], f - last, meter.frame_position[last]);
+      end
+    end
+    last = f;
+  end
+  return breaks;
+endfunction
+
+function automatic int first_frame_position(nrc_ber_meter meter);
+  foreach (meter.frame_position[f])
+  if (meter.frame_position[f] >= 0) return int'(meter.frame_position[f]);
+  return -1;
+endfunction
+
+// register tests
+task automatic test_reg_reset();
+  logic [31:0] value;
+  power_on();
+  register_table(registers);
+  foreach (registers[i]) begin
+    reg_desc_t entry = registers[i];
+    logic [15:0] addr = entry_addr(entry);
+    read_reg_at(addr, value);
+    if (entry.status) begin
+      if ((value & ~entry.writable) != 0)
+        fail($sformatf(
+             "%s[%0d] at %h reads %h, undefined bits set", entry.name, entry.index, addr, value));
+    end else if (value !== entry.reset) begin
+      fail($sformatf(
+           "%s[%0d] at %h resets to %h, expected %h",
+           entry.name,
+           entry.index,
+           addr,
+           value,
+           entry.reset
+           ));
+    end
+  end
+
+  // live status after reset: 4x, bank 0, no swap pending, reset codes unless loops moved them
+  read_beam("STATUS", value);
+  if (value[14:12] != 3'b000)
+    fail($sformatf("STATUS %h after reset, mode/bank/pending not 0", value));
+  read_beam("CODES", value);
+  if (value[19:16] != 4'd8) fail($sformatf("CODES %h after reset, cutoff not 8", value));
+  $display("reg_reset: %0d registers read", registers.size());
+endtask
+
+task automatic read_reg_at(logic [15:0] addr, output logic [31:0] data);
+  bus.read_ok(addr, data);
+endtask
+
+function automatic bit is_mapped(logic [15:0] addr);
+  foreach (registers[i]) if (entry_addr(registers[i]) == {addr[15:2], 2'b00}) return 1;
+  return 0;
+endfunction
+
+task automatic expect_slverr_read(logic [15:0] addr);
+  logic [31:0] data;
+  apb_status_e status;
+  bus.read(addr, data, status);
+  if (status != APB_SLVERR || data !== '0)
+    fail($sformatf("read of unmapped %h ended %s with %h", addr, status.name(), data));
+endtask
+
+task automatic expect_slverr_write(logic [15:0] addr, logic [31:0] data);
+  apb_status_e status;
+  bus.write(addr, data, status, 4'($urandom));
+  if (status != APB_SLVERR)
+    fail($sformatf("write of %h to %h ended %s, expected PSLVERR", data, addr, status.name()));
+endtask
+
+task automatic test_reg_access();
+  logic [31:0] value;
+  logic [31:0] expect_value;
+  logic [31:0] shadow[$];
+  apb_status_e status;
+  power_on();
+  register_table(registers);
+
+  // rw: random data with random strobes, then restore
+  foreach (registers[i]) begin
+    reg_desc_t entry = registers[i];
+    logic [15:0] addr = entry_addr(entry);
+    logic [31:0] data = $urandom;
+    logic [3:0] strb = 4'($urandom);
+    logic [31:0] byte_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    if (entry.access != ACC_RW) continue;
+    if (entry.name == "CTRL") data[15:8] = 8'h00;
+    bus.write(addr, data, status, strb);
+    if (status != APB_OKAY) fail($sformatf("write to %s ended %s", entry.name, status.name()));
+    expect_value = ((entry.reset & ~byte_mask) | (data & byte_mask)) & entry.writable;
+    expect_value |= entry.reset & ~entry.writable & ~32'h1;
+    if (entry.name == "PEQ_SWAP") expect_value = expect_value & 32'h0F00;
+    read_reg_at(addr, value);
+    if (value !== expect_value)
+      fail($sformatf(
+           "%s[%0d] reads %h after writing %h with strobes %b, expected %h",
+           entry.name,
+           entry.index,
+           value,
+           data,
+           strb,
+           expect_value
+           ));
+    bus.write_ok(addr, entry.reset);
+  end
+
+  // ro: pslverr and no change
+  foreach (registers[i]) begin
+    reg_desc_t entry = registers[i];
+    logic [15:0] addr = entry_addr(entry);
+    if (entry.access != ACC_RO || entry.status) continue;
+    expect_slverr_write(addr, $urandom);
+    read_reg_at(addr, value);
+    if (value !== entry.reset)
+      fail($sformatf("%s changed to %h by a refused write", entry.name, value));
+  end
+
+  // action registers read 0
+  read_beam("CNT_CLEAR", value);
+  if (value !== 0) fail($sformatf("CNT_CLEAR reads %h", value));
+  write_beam("CNT_CLEAR", 32'h3F);
+  read_beam("EVENT", value);
+  if (value !== 0) fail($sformatf("EVENT reads %h with no event", value));
+  write_beam("EVENT", 32'h3F);
+
+  // unmapped addresses, unbuilt units and beam windows of other beams
+  for (int i = 0; i < 24; i++) begin
+    logic [15:0] addr;
+    case (i % 6)
+      0: addr = 16'h0100 + 16'($urandom_range(15) * 4);
+      1: addr = 16'h0140 + 16'($urandom_range(15) * 4);
+      2: addr = 16'h0800 + 16'($urandom_range(511) * 4);
+      3: addr = 16'h2000 + 16'($urandom_range(16'h0fff) & 16'h0ffc);
+      default: addr = 16'($urandom) & 16'hfffc;
+    endcase
+    if (is_mapped(addr)) continue;
+    expect_slverr_read(addr);
+    expect_slverr_write(addr, $urandom);
+  end
+  expect_slverr_read(16'h0010);
+  expect_slverr_write(16'h1038, $urandom);
+
+  // nothing was changed by the refused writes
+  foreach (registers[i]) begin
+    reg_desc_t entry = registers[i];
+    if (entry.access != ACC_RW) continue;
+    read_reg_at(entry_addr(entry), value);
+    if (value !== entry.reset)
+      fail($sformatf(
+           "%s[%0d] reads %h after refused writes, expected %h",
+           entry.name,
+           entry.index,
+           value,
+           entry.reset
+           ));
+  end
+
+  // writes while a swap is pending: longest afe latency and a new cutoff
+  write_reg("PEQ_CFG", 32'h0080_003F);
+  for (int k = 0; k < 33; k++) write_beam("PEQ_SHADOW", 10'(k * 7 + 1), k);
+  write_beam("PEQ_SWAP", 32'h0000_0C01);
+  bus.write(beam_addr("PEQ_SHADOW", 3), 32'h155, status);
+  read_beam("STATUS", value);
+  $display("reg_access: shadow write after swap ended %s, STATUS %h", status.name(), value);
+  if (status == APB_OKAY && value[14])
+    fail("shadow write accepted while STATUS.swap_pending still set");
+  bus.write(beam_addr("PEQ_SWAP"), 32'h0000_0D01, status);
+  $display("reg_access: swap request after swap ended %s", status.name());
+  core_clocks(80);
+  read_beam("STATUS", value);
+  if (value[14]) fail("swap still pending 80 cycles after the request");
+  if (value[13] != 1'b1) fail($sformatf("STATUS %h, active bank not 1 after one swap", value));
+  if (cutoff_code != 4'd12)
+    fail($sformatf("cutoff code %0d after a swap with code 12", cutoff_code));
+  for (int k = 0; k < 33; k++) begin
+    read_beam("PEQ_ACTIVE", value, k);
+    expect_value = 32'(10'(k * 7 + 1));
+    if (k == 3 && status == APB_OKAY) expect_value = 32'h155;
+    if (value !== expect_value)
+      fail($sformatf("PEQ_ACTIVE[%0d] reads %h after the swap, expected %h", k, value, expect_value
+           ));
+    read_beam("PEQ_SHADOW", value, k);
+    if (value !== (k == 0 ? 32'h100 : 32'h0))
+      fail($sformatf("PEQ_SHADOW[%0d] reads %h, expected the former active bank", k, value));
+  end
+endtask
+
+// pending-swap refusal needs a fast bus, so it is checked in its own test
+task automatic test_reg_swap_pending();
+  logic [31:0] value;
+  apb_status_e status;
+  int unsigned refused = 0;
+  power_on();
+  write_reg("PEQ_CFG", 32'h0080_003F);
+  for (int trial = 0; trial < 4; trial++) begin
+    logic [ 3:0] code = 4'(trial % 2 == 0 ? 4'd3 : 4'd8);
+    logic [31:0] previous;
+    read_beam("PEQ_SHADOW", previous, 5);
+    write_beam("PEQ_SWAP", {20'h0, code, 8'h01});
+    bus.write(beam_addr("PEQ_SHADOW", 5), 32'h0AA, status);
+    read_beam("STATUS", value);
+    if (status == APB_SLVERR) begin
+      refused++;
+      core_clocks(80);
+      read_beam("PEQ_SHADOW", value, 5);
+      if (value !== previous) fail($sformatf("refused shadow write changed the bank to %h", value));
+    end
+    bus.write(beam_addr("PEQ_SWAP"), 32'h0000_0501, status);
+    if (status == APB_SLVERR) refused++;
+    core_clocks(80);
+    if (cutoff_code == 4'd5 && status == APB_SLVERR)
+      fail("refused swap request changed the cutoff");
+  end
+  $display("swap_pending: %0d writes refused", refused);
+  if (refused == 0)
+    fail("no write reached the core while a swap was pending, pclk too slow for the check");
+endtask
+
+// traffic helpers
+bit traffic_stop;
+int unsigned traffic_errors;
+int unsigned traffic_ok;
+
+task automatic apb_traffic(logic [15:0] addr);
+  apb_status_e status;
+  logic [31:0] data;
+  while (!traffic_stop) begin
+    if (!presetn) begin
+      @(posedge presetn);
+      continue;
+    end
+    if ($urandom_range(1)) begin
+      logic [31:0] value = $urandom & 32'h3F;
+      bus.write(addr, value, status);
+    end else bus.read(addr, data, status);
+    if (status == APB_OKAY) traffic_ok++;
+    else if (status == APB_SLVERR) traffic_errors++;
+  end
+endtask
+
+task automatic start_read_traffic(string case_name, bit mode, int unsigned beats);
+  power_on();
+  open_traces();
+  configure_read(mode, beats);
+  start_channel(case_name);
+endtask
+
+task automatic check_read_end(nrc_stream_checker frames, nrc_ber_meter meter);
+  int first = first_frame_position(meter);
+  $display("read: first frame at bit %0d", first);
+  if (meter.frames_aligned == 0) fail("no frame matched the transmitted bits");
+  if (first < 0 || first > 3000) fail($sformatf("first sync at bit %0d, limit 3,000", first));
+endtask
+
+// normal reads
+task automatic test_read(bit mode);
+  string case_name = plusarg_string("case", mode ? "read_8x" : "read_4x");
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  start_read_traffic(case_name, mode, plusarg_int("frame_beats", 64));
+  wait_channel_end();
+  frames = check_stream();
+  if (frames.truncated != 0 || frames.overflows != 0)
+    fail("truncation or overflow with a free stream");
+  meter = measure_ber(frames);
+  check_read_end(frames, meter);
+  if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
+// core reset alone in mid-traffic
+task automatic test_reset_core_mid();
+  logic [31:0] value;
+  apb_status_e status;
+  int first_after;
+  nrc_stream_checker frames;
+  start_read_traffic("read_4x", 0, 32);
+  core_clocks(plusarg_int("reset_at", 12000));
+  write_beam("EVENT_EN", 32'h3F);
+  traffic_stop = 0;
+  fork
+    apb_traffic(beam_addr("EVENT_EN"));
+  join_none
+  core_clocks($urandom_range(40));
+  assert_core_reset();
+  core_clocks(20);
+  first_after  = sink.beats.size();
+
+  // access during the reset, then one in the first bus cycle after it
+  traffic_stop = 1;
+  wait fork;
+  bus.read(global_addr("FRAME_LEN"), value, status);
+  if (status != APB_SLVERR || value !== '0)
+    fail($sformatf("read in core reset ended %s with %h", status.name(), value));
+  @(posedge pclk);
+  fork
+    release_core_reset();
+    bus.write(global_addr("FRAME_LEN"), 32'h55, status);
+  join
+  read_reg("FRAME_LEN", value);
+  $display("reset_core_mid: write at core reset release ended %s, FRAME_LEN %h", status.name(),
+           value);
+  if (status == APB_OKAY && value !== 32'h55) fail("OKAY write at reset release not executed");
+  if (status == APB_SLVERR && value !== 32'h40)
+    fail("refused write at reset release changed FRAME_LEN");
+  if (status != APB_OKAY && status != APB_SLVERR) fail("write at reset release did not complete");
+
+  // the core is back to reset values and the stream restarts with a frame
+  register_table(registers);
+  foreach (registers[i]) begin
+    if (registers[i].access != ACC_RW || registers[i].name == "FRAME_LEN") continue;
+    read_reg_at(entry_addr(registers[i]), value);
+    if (value !== registers[i].reset)
+      fail($sformatf(
+           "%s[%0d] reads %h after core reset", registers[i].name, registers[i].index, value));
+  end
+  configure_read(0, 32);
+  core_clocks(plusarg_int("after_reset", 15000));
+  frames = check_stream(first_after);
+  if (frames.full_frames == 0) fail("no frame after the core reset");
+  $display("reset_core_mid: %0d accesses OKAY, %0d PSLVERR during traffic", traffic_ok,
+           traffic_errors);
+endtask
+
+// bus reset alone in mid-traffic
+task automatic test_reset_bus_mid();
+  logic [31:0] value;
+  apb_status_e status;
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  start_read_traffic("read_4x", 0, 32);
+  write_beam("EVENT_EN", 32'h15);
+  write_reg("FE_GAIN", 32'h0000_8585);
+  core_clocks(plusarg_int("reset_at", 12000));
+  traffic_stop = 0;
+  fork
+    apb_traffic(beam_addr("FE_INIT"));
+  join_none
+  bus_clocks($urandom_range(6));
+  assert_bus_reset();
+  bus_clocks(2 + $urandom_range(4));
+  traffic_stop = 1;
+  disable fork;
+  bus.idle();
+
+  // access in the first bus cycle after release waits for the core and completes
+  @(posedge pclk);
+  fork
+    release_bus_reset();
+    bus.read(global_addr("FE_GAIN"), value, status);
+  join
+  if (status != APB_OKAY || value !== 32'h0000_8585)
+    fail($sformatf("read at bus reset release ended %s with %h", status.name(), value));
+  read_beam("EVENT_EN", value);
+  if (value !== 32'h15) fail($sformatf("EVENT_EN %h after a bus reset alone", value));
+  read_beam("FE_INIT", value);
+  if ((value & ~32'h3F) !== 0) fail($sformatf("FE_INIT %h, a write produced another value", value));
+  wait_channel_end();
+  frames = check_stream();
+  if (frames.truncated != 0 || frames.overflows != 0) fail("bus reset disturbed the stream");
+  meter = measure_ber(frames);
+  if (check_grid(frames, meter) != 0) fail("frames left the sync grid across a bus reset");
+endtask
+
+// core reset shorter than one bus clock, swept over the whole access
+task automatic test_reset_core_short();
+  logic [31:0] value;
+  apb_status_e status;
+  longint unsigned start_cycle;
+  int unsigned span;
+  int unsigned okay_count = 0;
+  int unsigned error_count = 0;
+  logic [15:0] addr;
+  power_on();
+  addr = global_addr("FE_GAIN");
+  if (pclk_period < 8 * ClkPeriod) fail("reset_core_short needs pclk at least 8 times slower");
+
+  // undisturbed access length in core cycles
+  start_cycle = cycle;
+  bus.write(addr, 32'h1111, status);
+  span = int'(cycle - start_cycle) + 4;
+  $display("reset_core_short: write takes %0d core cycles", span);
+
+  for (int offset = 0; offset < span; offset++) begin
+    for (int kind = 0; kind < 2; kind++) begin
+      logic [31:0] data = 32'h0000_1234 + offset;
+      fork
+        begin
+          if (kind == 0) bus.write(addr, data, status);
+          else bus.read(addr, value, status);
+        end
+        begin
+          core_clocks(offset);
+          assert_core_reset();
+          core_clocks(1 + $urandom_range(2));
+          release_core_reset();
+        end
+      join
+      if (status == APB_OKAY) okay_count++;
+      else if (status == APB_SLVERR) error_count++;
+      else fail($sformatf("access with a short reset at %0d ended %s", offset, status.name()));
+      if (kind == 1 && status == APB_SLVERR && value !== '0)
+        fail($sformatf("PSLVERR read returned %h", value));
+
+      // after the reset nothing may have been executed again
+      bus_clocks(4);
+      core_clocks(8);
+      bus.read(addr, value, status);
+      if (status != APB_OKAY) fail($sformatf("read after the short reset ended %s", status.name()));
+      else if (value !== 32'h0000_8484)
+        fail($sformatf(
+             "%s at offset %0d ended, register holds %h after the reset",
+             kind == 0 ? "write" : "read",
+             offset,
+             value
+             ));
+      bus.write(addr, 32'h1111, status);
+    end
+  end
+  $display("reset_core_short: %0d OKAY, %0d PSLVERR over %0d reset positions", okay_count,
+           error_count, span);
+  if (error_count == 0) fail("no access saw the short core reset");
+endtask
+
+// output backpressure until overflow
+task automatic test_overflow();
+  logic [31:0] value;
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  int unsigned lost_expected = 0;
+  int unsigned truncated_at = 0;
+  start_read_traffic("overflow", 0, 32);
+  core_clocks(plusarg_int("hold_at", 10000));
+  sink.hold = 1;
+  core_clocks(plusarg_int("hold_len", 24000));
+  read_beam("OUTBUF_LEVEL", value);
+  $display("overflow: level %0d while held", value);
+  if (value < 256) fail($sformatf("OUTBUF_LEVEL %0d with the stream held", value));
+  sink.hold = 0;
+  wait_channel_end();
+  frames = check_stream();
+  meter  = measure_ber(frames);
+  if (frames.overflows == 0) fail("no overflow flag on the stream");
+
+  // lost beats from the transmitted bit positions around each overflow flag
+  for (int f = 1; f < frames.first_beat_of.size(); f++) begin
+    int beat = frames.first_beat_of[f];
+    if (!sink.beats[beat].user[4]) continue;
+    if (meter.frame_position[f] < 0 || meter.frame_position[f-1] < 0) begin
+      fail($sformatf("frames around overflow frame %0d do not match the transmitted bits", f));
+      continue;
+    end
+    begin
+      int previous_beats = beat - frames.first_beat_of[f-1];
+      int gap_bits = int'(meter.frame_position[f] - meter.frame_position[f-1]);
+      lost_expected += gap_bits / 16 - previous_beats;
+      if (sink.beats[beat-1].user[3]) truncated_at++;
+    end
+  end
+  read_beam("CNT_LOST_BEATS", value);
+  $display("overflow: %0d beats lost by the transmitted bits, CNT_LOST_BEATS %0d", lost_expected,
+           value);
+  if (value != lost_expected) fail("CNT_LOST_BEATS differs from the beats missing in the stream");
+  read_beam("EVENT", value);
+  if (!value[0]) fail("EVENT.overflow not set");
+endtask
+
+// detection latency in strobes
+longint unsigned strobe_cycle[$];
+int latency_min;
+int latency_max;
+longint unsigned latency_samples;
+
+always @(posedge clk) begin
+  if (!rst_n) strobe_cycle.delete();
+  else if (`NRC_TB_STROBE_VALID(u_dut) === 1'b1) strobe_cycle.push_back(cycle);
+end
+
+// bit k leaves two cycles after strobe k + L
+always @(posedge clk) begin
+  if (rst_n && `NRC_TB_SOFT_VALID(u_dut) === 1'b1) begin
+    int index = -1;
+    for (int s = strobe_cycle.size() - 1; s >= 0 && s >= strobe_cycle.size() - 4; s--)
+    if (strobe_cycle[s] == cycle - 2) index = s;
+    if (index < 0) latency_min = -1;
+    else begin
+      int latency = index - int'(soft_count);
+      if (latency_samples == 0 || latency < latency_min) latency_min = latency;
+      if (latency_samples == 0 || latency > latency_max) latency_max = latency;
+      latency_samples++;
+    end
+  end
+end
+
+task automatic test_detect_latency(bit mode);
+  logic [31:0] build;
+  latency_samples = 0;
+  start_read_traffic(mode ? "read_8x" : "read_4x", mode, 64);
+  read_reg("BUILD", build);
+  wait_channel_end();
+  $display("detect_latency: mode %0dx, %0d bits, L from %0d to %0d strobes, BUILD says %0d",
+           mode ? 8 : 4, latency_samples, latency_min, latency_max, build[15:8]);
+  if (latency_samples == 0) fail("no detected bit observed");
+  if (latency_min < 0) fail("a bit left with no strobe two cycles previous it");
+  if (latency_min != latency_max) fail("detection latency is not constant");
+  if (latency_max != int'(build[15:8])) fail("detection latency differs from BUILD.detect_latency");
+  if (latency_max > 96) fail("detection latency above 96 strobes");
+endtask
+
+// timing loop latency with two instances
+task automatic test_timing_latency(bit mode);
+  int clocks_per_bit = mode ? 4 : 2;
+  int warmup = plusarg_int("warmup", 3000);
+  int worst = 0;
+  int results[$];
+  twin_enable = 1'b1;
+  for (int alignment = 0; alignment < 2 * clocks_per_bit; alignment++) begin
+    int latency = -1;
+    u_afe.restart();
+    afe_run = 1'b0;
+    power_on();
+    write_reg("CTRL", 32'h0000_0000 | mode);
+    write_beam("PEQ_SWAP", 32'h0000_0801);
+    core_clocks(4);
+    write_reg("CTRL", 32'h0000_0100 | mode);
+    afe_run = 1'b1;
+    core_clocks(warmup + alignment / 2);
+    perturb_lane  = alignment % 2;
+    perturb_cycle = cycle + 1;
+    perturb_value = adc[perturb_lane][7] ? 8'd100 : 8'h9C;
+    for (int c = 0; c < 40; c++) begin
+      @(posedge clk);
+      #1;
+      if (
+          `NRC_TB_NCO_REMAINDER(u_dut)
+          !==
+          `NRC_TB_NCO_REMAINDER(u_twin)
+          ||
+          `NRC_TB_NCO_MU(u_dut)
+          !==
+          `NRC_TB_NCO_MU(u_twin)
+          ) begin
+        latency = int'(cycle - 1 - perturb_cycle);
+        break;
+      end
+    end
+    perturb_cycle = '1;
+    $display("timing_latency: mode %0dx, alignment %0d (cycle offset %0d, lane %0d): %0d cycles",
+             mode ? 8 : 4, alignment, alignment / 2, alignment % 2, latency);
+    results.push_back(latency);
+    if (latency > worst) worst = latency;
+  end
+  foreach (results[i]) begin
+    if (results[i] < 0) fail($sformatf("alignment %0d: no change in 40 cycles", i));
+    else if (results[i] > 12) fail($sformatf("alignment %0d: %0d cycles, limit 12", i, results[i]));
+  end
+  $display("timing_latency: worst %0d cycles", worst);
+endtask
+
+task automatic run_test(string name);
+  seed = plusarg_int("seed", 1);
+  frame_beats = 64;
+  case (name)
+    "reg_reset": test_reg_reset();
+    "reg_access": test_reg_access();
+    "reg_swap_pending": test_reg_swap_pending();
+    "reset_core_mid": test_reset_core_mid();
+    "reset_bus_mid": test_reset_bus_mid();
+    "reset_core_short": test_reset_core_short();
+    "read_4x", "read_8x": test_read(name == "read_8x");
+    "overflow": test_overflow();
+    "detect_latency_4x", "detect_latency_8x": test_detect_latency(name == "detect_latency_8x");
+    "timing_latency_4x", "timing_latency_8x": test_timing_latency(name == "timing_latency_8x");
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+endtask
