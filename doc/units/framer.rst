@@ -261,10 +261,10 @@ erasure flag are passed unchanged from ``bit_i``.
      - the frame starts at a mark accepted with ``d`` not 0, or at a realignment
    * - ``user[2]`` unsynchronized
      - every beat of the frame
-     - the frame start was placed by the flywheel, not by a mark
+     - the frame start was placed by the flywheel at the miss that lost sync or in ``SYNC_LOST``
    * - ``user[3]`` truncated
      - last beat of the frame
-     - the frame has fewer than ``frame_beats`` beats
+     - the frame has fewer than ``frame_beats`` beats (realignment or clear)
    * - ``user[4]`` overflow
      - never
      - set only by the output buffer
@@ -272,8 +272,11 @@ erasure flag are passed unchanged from ``bit_i``.
      - last beat of the frame
      - end of the frame
 
-The first frame after ``SYNC_SEARCH`` carries neither slip nor unsynchronized.
-In ``SYNC_SEARCH`` nothing is sent.
+Flywheel frames placed before the loss (in ``SYNC_FLYWHEEL``, or at a miss
+that does not reach ``K``) carry no unsynchronized flag. The first frame after
+``SYNC_SEARCH`` carries neither slip nor unsynchronized. In ``SYNC_SEARCH``
+nothing is sent. The output buffer can also set ``user[3]``, on the last beat
+it kept of a frame cut by an overflow.
 
 Beat spacing
 ------------
@@ -302,8 +305,9 @@ are kept.
 Status
 ------
 
-Event fields of ``status_o`` are pulses of one cycle, given at the step that
-causes them.
+``status_o`` is driven from a register. Event fields are pulses of one cycle,
+one cycle after the step that causes them, and ``state`` changes in the same
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -355,7 +359,7 @@ Test plan
    * - sync loss after ``K`` counted misses, then a mark found 160 bits into a flywheel frame at 2,048-bit frames
      - flywheel frames flagged unsynchronized, the open frame truncated at its current beat, the new frame complete, beat spacing of at least 8 cycles
    * - 5,000-bit defect at 512-bit frames
-     - no loss, a continuous frame count, flywheel frames flagged unsynchronized
+     - no loss, a continuous frame count, no unsynchronized flag
    * - defect starting inside a sync mark
      - the miss is excused
    * - flush in mid-beat and on a beat boundary

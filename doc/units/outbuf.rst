@@ -113,6 +113,7 @@ already been read is therefore never marked, and the RTL asserts this.
    * - ``status_o.lost_beat``
      - every beat that is not written, whether it found the RAM full or arrived in the discard state
 
+Both pulses come from registers, one cycle after the beat that causes them.
 The register bank turns ``overflow`` into the sticky EVENT[0] bit and the
 interrupt, and counts ``lost_beat`` in CNT_LOST_BEATS.
 
