@@ -1,0 +1,3 @@
+-f rtl/preeq/nrc_preeq.f
+dv/unit/preeq/tb_preeq_pkg.sv
+dv/unit/preeq/tb_preeq.sv
