@@ -293,9 +293,11 @@ are ever waiting. The queue is not emptied by a clear.
 Flush and disable
 -----------------
 
-``flush_i``, and ``enable`` low, clear the framer. In a cycle with a clear no
-step is made, the bit on ``bit_i`` is ignored, and the bits in the pipeline
-and the delay line are discarded. If a frame is open it is closed at once: a
+``flush_i``, and ``enable`` low, clear the framer. The bit on ``bit_i`` in a
+clear cycle is ignored. The clear travels through the detection pipeline with
+the bits, so every bit received before it is processed first. It then takes
+effect in place of a step: the bits in the delay line are discarded, and if a
+frame is open it is closed at once: a
 partly filled beat has its remaining positions erased, and if no position is
 filled a fully erased beat is sent. The beat carries ``last`` and, if the frame
 then has fewer than ``frame_beats`` beats, the truncated flag. The state
@@ -334,9 +336,9 @@ The detection pipeline takes 4 cycles from ``bit_i`` to the step. A beat is
 sent at the step of the bit that completes it (the step of its last bit plus
 40 bits, or the step of the next frame start for a fill beat) and, when the
 queue does not hold it back, appears on ``beat_o`` 2 cycles after that step,
-which is 6 cycles after that bit was on ``bit_i``. A clear sends its closing
-beat from the packer state of the clear cycle, 2 cycles later when not held
-back.
+which is 6 cycles after that bit was on ``bit_i``. A clear takes effect 4 cycles
+after the ``flush_i`` cycle, and its closing beat appears 2 cycles after that
+when not held back.
 
 Assertions
 ----------

@@ -33,6 +33,8 @@ module nrc_framer
   } queued_beat_t;
 
   logic clear;
+  logic clear_step;
+  logic [3:0] clear_q;
 
   // settings
   logic [SYNC_LEN_W-1:0] len_q;
@@ -124,7 +126,9 @@ module nrc_framer
   logic pop;
   beat_t beat_q;
 
+  // a clear travels with the bits so that every bit before it is packed first
   assign clear = flush_i || !cfg_i.enable;
+  assign clear_step = clear_q[3];
 
   // settings
   always_comb begin
@@ -198,16 +202,16 @@ module nrc_framer
       group_count_q <= '0;
       stage4_q <= '0;
       match_q <= 1'b0;
-    end else if (clear) begin
-      history_q <= '0;
-      received_q <= '0;
-      stage1_q.valid <= 1'b0;
-      stage2_q.valid <= 1'b0;
-      stage3_q.valid <= 1'b0;
-      stage4_q.valid <= 1'b0;
+      clear_q <= '0;
     end else begin
+      clear_q  <= {clear_q[2:0], clear};
+
       stage1_q <= bit_i;
-      if (bit_i.valid) begin
+      if (clear) begin
+        history_q <= '0;
+        received_q <= '0;
+        stage1_q.valid <= 1'b0;
+      end else if (bit_i.valid) begin
         history_q <= {history_q[SYNC_W-2:0], bit_i.bit_value};
         if (received_q != '1) begin
           received_q <= received_q + 1'b1;
@@ -229,7 +233,7 @@ module nrc_framer
   end
 
   // grid and state
-  assign step = stage4_q.valid && !clear;
+  assign step = stage4_q.valid && !clear_step;
   assign in_window = (pos_q >= window_low_q) && (pos_q <= window_high_q);
   assign window_end = (pos_q == window_high_q);
   assign grid_point = (pos_q == frame_bits_q);
@@ -320,7 +324,7 @@ module nrc_framer
       misses_q <= '0;
       since_defect_q <= '1;
       status_q <= '0;
-    end else if (clear) begin
+    end else if (clear_step) begin
       state_q <= SYNC_SEARCH;
       pos_q <= '0;
       misses_q <= '0;
@@ -366,7 +370,7 @@ module nrc_framer
       for (int j = 0; j < DEPTH; j++) begin
         line_tag_q[j] <= '0;
       end
-    end else if (clear) begin
+    end else if (clear_step) begin
       for (int j = 0; j < DEPTH; j++) begin
         line_tag_q[j] <= '0;
       end
@@ -423,7 +427,7 @@ module nrc_framer
     emit_last = 1'b0;
     emit_beat.data = acc_q;
 
-    if (clear) begin
+    if (clear_step) begin
       // close the open frame, fully erased when no position is filled
       if (open_q) begin
         emit = 1'b1;
