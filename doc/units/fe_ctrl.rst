@@ -306,7 +306,7 @@ takes the current code. After ``flush_i``, which loads the init code, a
 ``disable_d`` (see below) loads the current code into both. A restore loads the old snapshot, which was taken at
 least S cycles before the defect flag rose. S must therefore be longer than
 the detection delay below, so that the restored code predates the start of
-the defect. The default S (64 cycles at 4x) is three times the dropout bound.
+the defect. The default S (64 cycles at 4x) is almost three times the dropout bound.
 
 Each code also has a slow average ``*_avg_q`` with the format of its
 accumulator, and a difference register that is updated in every cycle.
@@ -345,7 +345,15 @@ each is forced to 0 while ``warm_q`` is 0 and after ``flush_i``.
 Input-referred level
 ~~~~~~~~~~~~~~~~~~~~
 
-An amplitude ``A`` in ADC LSB, measured while the gain code is ``G``, gives
+The ADC sees a new gain code only after the delay of the analog front end,
+and the trackers follow it later still. Amplitudes are therefore referred to
+the lowest gain code of the last two loop periods, so that a rising gain code
+does not make a good signal look weak. At every ``tick`` ``gain_lag1_q`` takes
+``gain_code_o`` and ``gain_lag2_q`` takes gain_lag1_q, and in every cycle
+
+   gain_ref_q' = min(gain_code_o, gain_lag1_q, gain_lag2_q).
+
+An amplitude ``A`` in ADC LSB, measured with the reference code ``G``, gives
 the input-referred level
 
    level = DB[A] + 128 - G
@@ -353,18 +361,9 @@ the input-referred level
 in gain code steps (signed 11-bit). It is the amplitude that the signal would
 have at the ADC with nominal gain. Thresholds are set in units of two steps
 (about 0.2 dB), so a threshold field ``thr`` compares with 2 x thr and a
-hysteresis field ``hyst`` adds 2 x hyst. The clear levels are kept in
-registers that follow their fields one cycle late.
-
-   drop_clear_q' = 2 x (dropout_thr + dropout_hyst)
-
-   track_clear_q' = 2 x (offtrack_thr + offtrack_hyst)
-
-Dropout
-~~~~~~~
-
-The short-window amplitude is the peak-to-peak range of the samples in one
-dropout block. The block registers are signed 8-bit.
+hysteresis field ``hyst`` adds 2 x hyst. The clear levels of every flag, and
+the hold limit of the drift test below, are kept in registers that follow
+their fields one cycle late.
 
 .. list-table::
    :header-rows: 1
@@ -372,41 +371,72 @@ dropout block. The block registers are signed 8-bit.
 
    * - register
      - next value
-   * - ``block_max_q``
-     - hi_q at ``block_first``, else max(block_max_q, hi_q)
-   * - ``block_min_q``
-     - lo_q at ``block_first``, else min(block_min_q, lo_q)
-   * - ``drop_max_q``, ``drop_min_q``, ``drop_gain_q``
-     - at ``block_first``: block_max_q, block_min_q and ``gain_code_o``;
-       otherwise unchanged
-   * - ``drop_range_q``, ``drop_gain1_q``
-     - drop_max_q - drop_min_q (0 to 255), drop_gain_q
+   * - ``drop_clear_q``
+     - 2 x (dropout_thr + dropout_hyst)
+   * - ``track_clear_q``
+     - 2 x (offtrack_thr + offtrack_hyst)
+   * - ``centre_clear_q``
+     - max(centre_win - offtrack_hyst, 0)
+   * - ``drift_clear_q``
+     - max(drift_win - offtrack_hyst, 0)
+   * - ``hold_limit_q``
+     - max(drift_hold_limit, 1) - 1
+
+Dropout
+~~~~~~~
+
+The short-window amplitude is the largest deviation of the samples from the
+tracked centre within one dropout block, doubled so that it compares with a
+peak-to-peak amplitude. A run longer than the block still shows its full
+amplitude this way, so the block can be shorter than the longest run. The
+deviation registers are signed 11-bit, in units of half an ADC LSB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - register
+     - next value
+   * - ``dev_hi_q``, ``dev_lo_q``
+     - 2 x hi_q - centre, centre - 2 x lo_q
+   * - ``block_dev_q``
+     - at ``block_first``: max(dev_hi_q, dev_lo_q), else
+       max(block_dev_q, dev_hi_q, dev_lo_q)
+   * - ``drop_dev_q``, ``drop_gain_q``
+     - at ``block_first``: block_dev_q and gain_ref_q, otherwise unchanged
+   * - ``drop_amp_q``, ``drop_gain1_q``
+     - clamp(drop_dev_q, 0, 255), drop_gain_q
    * - ``drop_db_q``, ``drop_gain2_q``
-     - DB[drop_range_q], drop_gain1_q
+     - DB[drop_amp_q], drop_gain1_q
    * - ``drop_level_q``
      - drop_db_q + 128 - drop_gain2_q
    * - ``dropout_q``
      - if 0: set when drop_level_q < 2 x ``dropout_thr``.
        If 1: cleared when drop_level_q >= ``drop_clear_q``
 
-The block amplitude is referred to the gain code that was on the output at the
-end of the block, so a gain change in the middle of a dropout does not move its
-level.
+The block amplitude is referred to the reference code at the end of the
+block, so a later gain change does not move its level.
 
 Off-track
 ~~~~~~~~~
 
-The envelope level uses the current gain code.
+The envelope level uses the reference code.
 
-   env_level_q' = env_db_q + 128 - gain_code_o
+   env_level_q' = env_db_q + 128 - gain_ref_q
 
 ``track_q`` is set when env_level_q < 2 x ``offtrack_thr`` and cleared when
 env_level_q >= ``track_clear_q``.
 
 Two further off-track tests watch quantities that the loops steer, the centre
 level and the drift of the codes away from their slow averages. These steered
-tests run only while the drift arming state ``arm_q`` is 1. Both flags take
-the next value 0 in a cycle in which ``arm_q`` is 0 or ``disable_d`` is 1.
+tests run only while the drift arming state ``arm_q`` is 1 and the blanking
+count ``blank_q`` is 0. Both flags take the next value 0 in any other cycle
+and in a cycle in which ``disable_d`` is 1.
+
+After a defect the trackers need a few runs to find the centre again, so the
+steered tests are blanked for a while. ``blank_q`` (2 bits) takes 2 when
+``defect_q`` is 1 and ``defect_d`` is 0, and otherwise subtracts 1 at every
+``snap_tick`` while it is not 0. The blanking lasts from S to 2S cycles.
 
 .. list-table::
    :header-rows: 1
@@ -417,10 +447,10 @@ the next value 0 in a cycle in which ``arm_q`` is 0 or ``disable_d`` is 1.
      - cleared when
    * - ``centre_q``
      - centre_mag_q > ``centre_win``
-     - centre_mag_q <= max(``centre_win`` - ``offtrack_hyst``, 0)
+     - centre_mag_q <= centre_clear_q
    * - ``drift_q``
      - gain_dev_q > ``drift_win`` or offset_dev_q > ``drift_win``
-     - both <= max(``drift_win`` - ``offtrack_hyst``, 0)
+     - both <= drift_clear_q
 
 Defect flag
 ~~~~~~~~~~~
@@ -443,11 +473,12 @@ until ``defect_o`` falls.
 Detection delay
 ~~~~~~~~~~~~~~~
 
-Let t0 be the first cycle in which ``adc_i`` carries a pair whose block range
-is below the dropout threshold. The dropout flag needs one whole block of such
-pairs. In the worst case a block starts in cycle t0, when ``hi_q`` still
-holds the last good pair, and then ``defect_o`` is high from cycle t0 + 2W + 5
-on. The bound is 2W + 5 cycles.
+Let t0 be the first cycle in which ``adc_i`` carries a pair whose deviation
+from the centre is below the dropout threshold. The dropout flag needs one
+whole block of such pairs. In the worst case a block starts in cycle t0 + 1,
+when ``dev_hi_q`` and ``dev_lo_q`` still hold the last good pair, and then
+``defect_o`` is high from cycle t0 + 2W + 6 on. The bound is 2W + 6 cycles,
+counted from the ``adc_i`` port of this unit.
 
 .. list-table::
    :header-rows: 1
@@ -459,12 +490,12 @@ on. The bound is 2W + 5 cycles.
      - bound in channel bits
    * - 4x
      - 1 (W = 8)
-     - 21
-     - 10.5
+     - 22
+     - 11
    * - 8x
      - 1 (W = 16)
-     - 37
-     - 9.25
+     - 38
+     - 9.5
 
 Both are within the target of 16 bits. The envelope tests are slower because
 the trackers decay slowly, and they exist for fades and off-track conditions
@@ -498,7 +529,7 @@ defined in every cycle.
    * - ``count_d``
      - arm_q & defect_q & steered & ~amplitude & (start_q \| tick)
    * - ``disable_d``
-     - count_d and hold_count_q >= max(``drift_hold_limit``, 1) - 1
+     - count_d and hold_count_q >= hold_limit_q
 
 The next state is set by the first row that applies.
 
@@ -592,7 +623,10 @@ Registers not listed reset and flush to 0.
    * - ``drop_gain_q``, ``drop_gain1_q``, ``drop_gain2_q``
      - 128
      - 128
-   * - ``target_db_q``, ``drop_clear_q``, ``track_clear_q``
+   * - ``gain_lag1_q``, ``gain_lag2_q``, ``gain_ref_q``
+     - 128
+     - gain_init
+   * - ``target_db_q`` and the clear and limit registers
      - 0
      - not flushed
 
@@ -628,11 +662,11 @@ Register defaults
      - 2, 4
      -
    * - ``dropout_thr``, ``dropout_hyst``, ``dropout_win_shift``
-     - 140, 4, 1
-     - level 280, about 11 dB below a signal of 96 at nominal gain
+     - 130, 4, 1
+     - level 260, about 13 dB below a signal of 96 at nominal gain
    * - ``offtrack_thr``, ``offtrack_hyst``
-     - 170, 4
-     - level 340, about 5 dB below
+     - 155, 4
+     - level 310, about 8 dB below
    * - ``centre_win``, ``drift_win``
      - 24, 32
      -

@@ -1,0 +1,464 @@
+`include "nrc_assert.svh"
+
+module nrc_fe_ctrl
+  import nrc_pkg::*;
+  import nrc_fe_db_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        flush_i,
+    input  fe_cfg_t                     cfg_i,
+    input  fe_beam_cfg_t                beam_cfg_i,
+    input  osr_mode_e                   mode_i,
+    input  adc_pair_t                   adc_i,
+    output logic         [  GAIN_W-1:0] gain_code_o,
+    output logic         [OFFSET_W-1:0] offset_code_o,
+    output logic                        defect_o,
+    output fe_status_t                  status_o
+);
+
+  localparam int unsigned CYC_W = 20;
+  localparam int unsigned LEVEL_W = 12;
+  localparam int unsigned STEP_W = 18;
+  localparam int unsigned ERR_W = 10;
+  localparam int unsigned MAG_W = 9;
+  localparam int unsigned DEV_W = 11;
+
+  typedef enum logic {
+    DRIFT_IDLE  = 1'b0,
+    DRIFT_ARMED = 1'b1
+  } drift_state_e;
+
+  logic [CYC_W-1:0] cyc_q;
+  logic warm_q;
+  logic signed [ADC_W-1:0] hi_q;
+  logic signed [ADC_W-1:0] lo_q;
+
+  logic signed [ERR_W-1:0] centre;
+  logic [7:0] envelope;
+
+  logic [DB_W-1:0] env_db_q;
+  logic [DB_W-1:0] target_db_q;
+  logic signed [ERR_W-1:0] gain_err_q;
+  logic [MAG_W-1:0] gain_mag_q;
+  logic signed [STEP_W-1:0] gain_step_q;
+  logic [MAG_W-1:0] centre_mag_q;
+  logic signed [STEP_W-1:0] offset_step_q;
+  logic signed [LEVEL_W-1:0] env_level_q;
+  logic [GAIN_W-1:0] gain_lag1_q;
+  logic [GAIN_W-1:0] gain_lag2_q;
+  logic [GAIN_W-1:0] gain_ref_q;
+
+  logic signed [DEV_W-1:0] dev_hi_q;
+  logic signed [DEV_W-1:0] dev_lo_q;
+  logic signed [DEV_W-1:0] block_dev_q;
+  logic signed [DEV_W-1:0] drop_dev_q;
+  logic [GAIN_W-1:0] drop_gain_q;
+  logic [7:0] drop_amp_q;
+  logic [GAIN_W-1:0] drop_gain1_q;
+  logic [DB_W-1:0] drop_db_q;
+  logic [GAIN_W-1:0] drop_gain2_q;
+  logic signed [LEVEL_W-1:0] drop_level_q;
+
+  logic [9:0] drop_clear_q;
+  logic [9:0] track_clear_q;
+  logic [7:0] centre_clear_q;
+  logic [7:0] drift_clear_q;
+  logic [7:0] hold_limit_q;
+
+  logic dropout_q;
+  logic track_q;
+  logic centre_q;
+  logic drift_q;
+  logic defect_q;
+  logic start_q;
+  logic disable_q;
+  drift_state_e arm_q;
+  logic [7:0] hold_count_q;
+  logic [1:0] blank_q;
+
+  logic mode_shift;
+  logic [4:0] decay_shift;
+  logic [CYC_W-1:0] block_mask;
+  logic [CYC_W-1:0] tick_mask;
+  logic [CYC_W-1:0] snap_mask;
+  logic block_first;
+  logic signed [DEV_W-1:0] pair_dev;
+  logic tick;
+  logic snap_tick;
+  logic warm_next;
+  logic [3:0] gain_shift;
+  logic [3:0] offset_shift;
+  logic gain_lock;
+  logic offset_lock;
+  logic [7:0] gain_dev;
+  logic [7:0] offset_dev;
+  logic signed [LEVEL_W-1:0] drop_set_level;
+  logic signed [LEVEL_W-1:0] track_set_level;
+  logic dropout_d;
+  logic track_d;
+  logic centre_d;
+  logic drift_d;
+  logic defect_d;
+  logic steered;
+  logic amplitude;
+  logic count_d;
+  logic disable_d;
+  logic arm_d;
+  logic steered_run;
+  logic [3:0] mask;
+
+  // period events
+  assign mode_shift = (mode_i == MODE_8X);
+  assign block_mask = ~({CYC_W{1'b1}} << (5'(cfg_i.dropout_win_shift) + 5'd2 + 5'(mode_shift)));
+  assign tick_mask = ~({CYC_W{1'b1}} << (5'(cfg_i.loop_decim) + 5'd2 + 5'(mode_shift)));
+  assign snap_mask = ~({CYC_W{1'b1}} << (5'(cfg_i.snap_shift) + 5'd4 + 5'(mode_shift)));
+  assign block_first = (cyc_q & block_mask) == '0;
+  assign tick = (cyc_q & tick_mask) == tick_mask;
+  assign snap_tick = (cyc_q & snap_mask) == snap_mask;
+  assign warm_next = mode_shift ? (cyc_q[CYC_W-1:7] != '0) : (cyc_q[CYC_W-1:6] != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cyc_q  <= '0;
+      warm_q <= 1'b0;
+    end else if (flush_i) begin
+      cyc_q  <= '0;
+      warm_q <= 1'b0;
+    end else begin
+      cyc_q  <= cyc_q + CYC_W'(1);
+      warm_q <= warm_q || warm_next;
+    end
+  end
+
+  // pair extremes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hi_q <= '0;
+      lo_q <= '0;
+    end else if (flush_i) begin
+      hi_q <= '0;
+      lo_q <= '0;
+    end else begin
+      hi_q <= ($signed(adc_i[0]) > $signed(adc_i[1])) ? adc_i[0] : adc_i[1];
+      lo_q <= ($signed(adc_i[0]) > $signed(adc_i[1])) ? adc_i[1] : adc_i[0];
+    end
+  end
+
+  // envelope and centre
+  assign decay_shift = ((cfg_i.decay_shift < 4'd3) ? 5'd3 : 5'(cfg_i.decay_shift)) + 5'(mode_shift);
+
+  nrc_fe_env u_env (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
+      .hi_i          (hi_q),
+      .lo_i          (lo_q),
+      .attack_shift_i(cfg_i.attack_shift),
+      .decay_shift_i (decay_shift),
+      .envelope_o    (envelope),
+      .centre_o      (centre)
+  );
+
+
+  // loop errors and steps
+  assign gain_shift   = gain_lock ? cfg_i.gain_trk_shift : cfg_i.gain_acq_shift;
+  assign offset_shift = offset_lock ? cfg_i.offset_trk_shift : cfg_i.offset_acq_shift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      env_db_q <= '0;
+      target_db_q <= '0;
+      gain_err_q <= '0;
+      gain_mag_q <= '0;
+      gain_step_q <= '0;
+      centre_mag_q <= '0;
+      offset_step_q <= '0;
+      env_level_q <= '0;
+    end else if (flush_i) begin
+      env_db_q <= '0;
+      gain_err_q <= '0;
+      gain_mag_q <= '0;
+      gain_step_q <= '0;
+      centre_mag_q <= '0;
+      offset_step_q <= '0;
+      env_level_q <= '0;
+    end else begin
+      env_db_q <= DB_TABLE[envelope];
+      target_db_q <= DB_TABLE[cfg_i.agc_target];
+      gain_err_q <= $signed({1'b0, target_db_q}) - $signed({1'b0, env_db_q});
+      gain_mag_q <= gain_err_q[ERR_W-1] ? MAG_W'(-gain_err_q) : MAG_W'(gain_err_q);
+      gain_step_q <= $signed({gain_err_q, 8'h00}) >>> gain_shift;
+      centre_mag_q <= centre[ERR_W-1] ? MAG_W'(-centre) : MAG_W'(centre);
+      offset_step_q <= $signed({centre, 8'h00}) >>> offset_shift;
+      env_level_q <= $signed({3'b000, env_db_q}) + LEVEL_W'(128) - $signed({4'h0, gain_ref_q});
+    end
+  end
+
+  // The ADC sees a new gain code only after the AFE and tracker delays, so levels are referred to
+  // the lowest code of the last two loop periods to avoid a false defect while the gain climbs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_lag1_q <= GAIN_CODE_RESET;
+      gain_lag2_q <= GAIN_CODE_RESET;
+      gain_ref_q  <= GAIN_CODE_RESET;
+    end else if (flush_i) begin
+      gain_lag1_q <= beam_cfg_i.gain_init;
+      gain_lag2_q <= beam_cfg_i.gain_init;
+      gain_ref_q  <= beam_cfg_i.gain_init;
+    end else begin
+      if (tick) begin
+        gain_lag1_q <= gain_code_o;
+        gain_lag2_q <= gain_lag1_q;
+      end
+      if ((gain_code_o <= gain_lag1_q) && (gain_code_o <= gain_lag2_q)) begin
+        gain_ref_q <= gain_code_o;
+      end else if (gain_lag1_q <= gain_lag2_q) begin
+        gain_ref_q <= gain_lag1_q;
+      end else begin
+        gain_ref_q <= gain_lag2_q;
+      end
+    end
+  end
+
+  // dropout block measure
+  assign pair_dev = (dev_hi_q > dev_lo_q) ? dev_hi_q : dev_lo_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dev_hi_q <= '0;
+      dev_lo_q <= '0;
+      block_dev_q <= '0;
+      drop_dev_q <= '0;
+      drop_gain_q <= GAIN_CODE_RESET;
+      drop_amp_q <= '0;
+      drop_gain1_q <= GAIN_CODE_RESET;
+      drop_db_q <= '0;
+      drop_gain2_q <= GAIN_CODE_RESET;
+      drop_level_q <= '0;
+    end else if (flush_i) begin
+      dev_hi_q <= '0;
+      dev_lo_q <= '0;
+      block_dev_q <= '0;
+      drop_dev_q <= '0;
+      drop_gain_q <= GAIN_CODE_RESET;
+      drop_amp_q <= '0;
+      drop_gain1_q <= GAIN_CODE_RESET;
+      drop_db_q <= '0;
+      drop_gain2_q <= GAIN_CODE_RESET;
+      drop_level_q <= '0;
+    end else begin
+      dev_hi_q <= $signed({hi_q[ADC_W-1], hi_q, 1'b0}) - DEV_W'(centre);
+      dev_lo_q <= DEV_W'(centre) - $signed({lo_q[ADC_W-1], lo_q, 1'b0});
+      if (block_first) begin
+        block_dev_q <= pair_dev;
+        drop_dev_q  <= block_dev_q;
+        drop_gain_q <= gain_ref_q;
+      end else begin
+        block_dev_q <= (pair_dev > block_dev_q) ? pair_dev : block_dev_q;
+      end
+      if (drop_dev_q[DEV_W-1]) begin
+        drop_amp_q <= '0;
+      end else if (drop_dev_q > DEV_W'(255)) begin
+        drop_amp_q <= 8'd255;
+      end else begin
+        drop_amp_q <= drop_dev_q[7:0];
+      end
+      drop_gain1_q <= drop_gain_q;
+      drop_db_q <= DB_TABLE[drop_amp_q];
+      drop_gain2_q <= drop_gain1_q;
+      drop_level_q <= $signed({3'b000, drop_db_q}) + LEVEL_W'(128) - $signed({4'h0, drop_gain2_q});
+    end
+  end
+
+  // clear levels
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_clear_q   <= '0;
+      track_clear_q  <= '0;
+      centre_clear_q <= '0;
+      drift_clear_q  <= '0;
+      hold_limit_q   <= '0;
+    end else begin
+      drop_clear_q <= {(9'(cfg_i.dropout_thr) + 9'(cfg_i.dropout_hyst)), 1'b0};
+      track_clear_q <= {(9'(cfg_i.offtrack_thr) + 9'(cfg_i.offtrack_hyst)), 1'b0};
+      centre_clear_q <= (cfg_i.centre_win > 8'(cfg_i.offtrack_hyst)) ?
+          cfg_i.centre_win - 8'(cfg_i.offtrack_hyst) : '0;
+      drift_clear_q <= (cfg_i.drift_win > 8'(cfg_i.offtrack_hyst)) ?
+          cfg_i.drift_win - 8'(cfg_i.offtrack_hyst) : '0;
+      hold_limit_q <= (cfg_i.drift_hold_limit == '0) ? '0 : cfg_i.drift_hold_limit - 8'd1;
+    end
+  end
+
+  // defect flags
+  assign mask = cfg_i.defect_mask;
+  assign drop_set_level = $signed({3'b000, cfg_i.dropout_thr, 1'b0});
+  assign track_set_level = $signed({3'b000, cfg_i.offtrack_thr, 1'b0});
+  assign steered = (centre_q && mask[2]) || (drift_q && mask[3]);
+  assign amplitude = (dropout_q && mask[0]) || (track_q && mask[1]);
+  assign count_d = (arm_q == DRIFT_ARMED) && defect_q && steered && !amplitude && (start_q || tick);
+  assign disable_d = count_d && (hold_count_q >= hold_limit_q);
+  assign arm_d = (arm_q == DRIFT_IDLE) && gain_lock && offset_lock && !defect_q && !flush_i;
+  assign steered_run = warm_q && (arm_q == DRIFT_ARMED) && !disable_d && (blank_q == '0);
+
+  always_comb begin
+    dropout_d = 1'b0;
+    track_d   = 1'b0;
+    centre_d  = 1'b0;
+    drift_d   = 1'b0;
+    if (warm_q) begin
+      dropout_d = dropout_q ?
+          (drop_level_q < $signed({2'b00, drop_clear_q})) : (drop_level_q < drop_set_level);
+      track_d = track_q ?
+          (env_level_q < $signed({2'b00, track_clear_q})) : (env_level_q < track_set_level);
+    end
+    if (steered_run) begin
+      centre_d = centre_q ? (centre_mag_q > MAG_W'(centre_clear_q))
+          : (centre_mag_q > MAG_W'(cfg_i.centre_win));
+      drift_d = drift_q ? (gain_dev > drift_clear_q || offset_dev > drift_clear_q)
+          : (gain_dev > cfg_i.drift_win || offset_dev > cfg_i.drift_win);
+    end
+  end
+
+  assign defect_d = (dropout_d && mask[0]) || (track_d && mask[1]) || (centre_d && mask[2])
+      || (drift_d && mask[3]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropout_q <= 1'b0;
+      track_q   <= 1'b0;
+      centre_q  <= 1'b0;
+      drift_q   <= 1'b0;
+      defect_q  <= 1'b0;
+      start_q   <= 1'b0;
+      disable_q <= 1'b0;
+    end else if (flush_i) begin
+      dropout_q <= 1'b0;
+      track_q   <= 1'b0;
+      centre_q  <= 1'b0;
+      drift_q   <= 1'b0;
+      defect_q  <= 1'b0;
+      start_q   <= 1'b0;
+      disable_q <= 1'b0;
+    end else begin
+      dropout_q <= dropout_d;
+      track_q   <= track_d;
+      centre_q  <= centre_d;
+      drift_q   <= drift_d;
+      defect_q  <= defect_d;
+      start_q   <= defect_d && !defect_q;
+      disable_q <= disable_d;
+    end
+  end
+
+  // The trackers need a few runs to find the centre again after a defect, so the steered tests
+  // stay blanked until the second snapshot tick after it to avoid a false centre flag.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blank_q <= '0;
+    end else if (flush_i) begin
+      blank_q <= '0;
+    end else if (defect_q && !defect_d) begin
+      blank_q <= 2'd2;
+    end else if (snap_tick && (blank_q != '0)) begin
+      blank_q <= blank_q - 2'd1;
+    end
+  end
+
+  // drift test arming and hold budget
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_q <= DRIFT_IDLE;
+      hold_count_q <= '0;
+    end else if (flush_i || disable_d) begin
+      arm_q <= DRIFT_IDLE;
+      hold_count_q <= '0;
+    end else if (arm_d) begin
+      arm_q <= DRIFT_ARMED;
+      hold_count_q <= '0;
+    end else if ((arm_q == DRIFT_ARMED) && !(gain_lock && offset_lock)) begin
+      arm_q <= DRIFT_IDLE;
+      hold_count_q <= '0;
+    end else if (count_d) begin
+      hold_count_q <= hold_count_q + 8'd1;
+    end
+  end
+
+  // gain and offset loops
+  nrc_fe_loop #(
+      .SIGNED_CODE(1'b0),
+      .SUBTRACT   (1'b0),
+      .RESET_CODE (GAIN_CODE_RESET)
+  ) u_gain (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .enable_i   (cfg_i.gain_en),
+      .init_i     (beam_cfg_i.gain_init),
+      .step_i     (gain_step_q),
+      .in_window_i(gain_mag_q <= MAG_W'(cfg_i.lock_window)),
+      .tick_i     (tick),
+      .snap_tick_i(snap_tick),
+      .defect_d_i (defect_d),
+      .defect_q_i (defect_q),
+      .armed_i    (arm_q == DRIFT_ARMED),
+      .disable_i  (disable_d),
+      .avg_shift_i(cfg_i.slow_avg_shift),
+      .code_o     (gain_code_o),
+      .lock_o     (gain_lock),
+      .dev_o      (gain_dev)
+  );
+
+  nrc_fe_loop #(
+      .SIGNED_CODE(1'b1),
+      .SUBTRACT   (1'b1),
+      .RESET_CODE (OFFSET_CODE_RESET)
+  ) u_offset (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .enable_i   (cfg_i.offset_en),
+      .init_i     (beam_cfg_i.offset_init),
+      .step_i     (offset_step_q),
+      .in_window_i(centre_mag_q <= MAG_W'(cfg_i.lock_window)),
+      .tick_i     (tick),
+      .snap_tick_i(snap_tick),
+      .defect_d_i (defect_d),
+      .defect_q_i (defect_q),
+      .armed_i    (arm_q == DRIFT_ARMED),
+      .disable_i  (disable_d),
+      .avg_shift_i(cfg_i.slow_avg_shift),
+      .code_o     (offset_code_o),
+      .lock_o     (offset_lock),
+      .dev_o      (offset_dev)
+  );
+
+  assign defect_o = defect_q;
+
+  always_comb begin
+    status_o = '0;
+    status_o.gain_code = gain_code_o;
+    status_o.offset_code = offset_code_o;
+    status_o.gain_lock = gain_lock;
+    status_o.offset_lock = offset_lock;
+    status_o.dropout = dropout_q;
+    status_o.offtrack = track_q || centre_q || drift_q;
+    status_o.defect = defect_q;
+    status_o.defect_start = start_q;
+    status_o.drift_disable = disable_q;
+  end
+
+  `NRC_ASSERT(pair_deviation_sum, (dev_hi_q + dev_lo_q) >= 0, clk_i, rst_ni)
+  `NRC_ASSERT(start_with_defect, !start_q || (defect_q && !$past(defect_q)), clk_i, rst_ni)
+  `NRC_ASSERT(steered_only_when_armed, !(centre_q || drift_q) || $past(arm_q == DRIFT_ARMED),
+              clk_i, rst_ni)
+  `NRC_ASSERT(count_only_when_armed, (hold_count_q == '0) || (arm_q == DRIFT_ARMED), clk_i, rst_ni)
+  `NRC_ASSERT(count_only_in_hold, !count_d || defect_q, clk_i, rst_ni)
+  `NRC_ASSERT(disable_clears_locks, !disable_q || (!gain_lock && !offset_lock), clk_i, rst_ni)
+  `NRC_ASSERT(no_flag_when_cold, warm_q || !defect_q, clk_i, rst_ni)
+  `NRC_ASSERT_KNOWN(defect_known, defect_o, clk_i, rst_ni)
+  `NRC_ASSERT_KNOWN(codes_known, {gain_code_o, offset_code_o}, clk_i, rst_ni)
+  `NRC_COVER(drift_disable_seen, disable_q, clk_i, rst_ni)
+  `NRC_COVER(defect_seen, start_q, clk_i, rst_ni)
+
+endmodule
