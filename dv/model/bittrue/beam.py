@@ -1,0 +1,173 @@
+from collections import deque
+from dataclasses import dataclass
+
+from . import detector as detector_model
+from . import framer as framer_model
+from .fe_ctrl import FeCtrl
+from .outbuf import Outbuf
+from .posteq import Posteq
+from .preeq import Lanes, Preeq
+from .regs import RegisterFile
+from .timing import Timing
+
+
+class DetectorCycles:
+    def __init__(self):
+        self.model = None
+        self.scheduled_bits = {}
+        self.scheduled_tentative = {}
+
+    def step(self, t, eq, flush, target, cfg):
+        bit = self.scheduled_bits.pop(t, None)
+        tentative = self.scheduled_tentative.pop(t, None)
+        if self.model is None:
+            self.model = detector_model.Detector(target, cfg)
+        if flush:
+            self.model = detector_model.Detector(target, cfg)
+            self.scheduled_bits = {}
+            self.scheduled_tentative = {}
+            return bit, tentative
+        if eq.valid:
+            model = self.model
+            before = len(model.tentative)
+            model.push(eq.sample, eq.defect)
+            for index in range(before, len(model.tentative)):
+                delay = 12 if index % 2 == 0 else 13
+                self.scheduled_tentative[t + delay] = model.tentative[index]
+            count = len(model.samples)
+            if count > detector_model.DETECT_LATENCY:
+                bits = model.soft_bits()
+                self.scheduled_bits[t + detector_model.OUTPUT_DELAY] = bits[count - 1 - detector_model.DETECT_LATENCY]
+        return bit, tentative
+
+
+class FramerCycles:
+    def __init__(self):
+        self.model = None
+        self.pipeline = deque()
+        self.queue = deque()
+        self.last_out = None
+        self.sent = 0
+
+    def step(self, t, soft_bit, flush, cfg):
+        if self.model is None:
+            self.model = framer_model.Framer(cfg)
+        model = self.model
+        model.cfg = cfg
+        if flush or not cfg.enable:
+            self.pipeline.clear()
+            model.clear(t)
+        else:
+            while self.pipeline and self.pipeline[0][0] == t:
+                _, item = self.pipeline.popleft()
+                model.step(*item, cycle=t)
+            if soft_bit is not None:
+                self.pipeline.append((t + framer_model.DETECT_CYCLES,
+                                      (soft_bit.bit, soft_bit.llr, soft_bit.erasure, soft_bit.defect)))
+        while self.sent < len(model.beats):
+            beat = model.beats[self.sent]
+            appear = beat.cycle + framer_model.SEND_CYCLES
+            if self.queue:
+                appear = max(appear, self.queue[-1][0] + framer_model.QUEUE_SPACING)
+            elif self.last_out is not None:
+                appear = max(appear, self.last_out + framer_model.QUEUE_SPACING)
+            self.queue.append((appear, beat))
+            self.sent += 1
+
+    def output(self, t):
+        if self.queue and self.queue[0][0] == t:
+            self.last_out = t
+            return self.queue.popleft()[1]
+        return None
+
+
+@dataclass
+class CycleResult:
+    gain_code: int
+    offset_code: int
+    cutoff_code: int
+    defect: int
+    accepted: object
+
+
+class Beam:
+    """One beam from the ADC port to the stream, for replay of testbench traces."""
+
+    def __init__(self, registers=None):
+        self.registers = registers or RegisterFile()
+        self.adc_register = (0, 0)
+        self.fe = FeCtrl()
+        self.preeq = Preeq()
+        self.timing = Timing()
+        self.posteq = Posteq()
+        self.detector = DetectorCycles()
+        self.framer = FramerCycles()
+        self.outbuf = Outbuf()
+        self.cycle = 0
+        self.pending_write = None
+        self.pending_swap = None
+        self.tentative = None
+        self.eq = None
+        self.soft_bit = None
+        self.beat = None
+        self.strobe = None
+
+    def step(self, adc, tready=1, writes=()):
+        """One core cycle with adc on the port; writes are (address, data) executed this cycle."""
+        t = self.cycle
+        regs = self.registers
+        flush = not regs.beam_enable
+        fe_cfg = regs.fe()
+        gain_init, offset_init = regs.fe_init()
+        afe_latency, settle_span = regs.peq()
+        mode = self.preeq.mode
+
+        fe_out = self.fe.step(self.adc_register, flush=flush, cfg=fe_cfg, gain_init=gain_init,
+                              offset_init=offset_init, mode=mode)
+        peq_out = self.preeq.step(self.adc_register, defect=fe_out.defect, flush=flush,
+                                  afe_latency=afe_latency, settle_span=settle_span,
+                                  mode_req=regs.mode, coef_write=self.pending_write,
+                                  swap=self.pending_swap)
+        downstream_flush = flush or peq_out.mode_flush
+        hold_defect = fe_out.defect
+        hold_settle = peq_out.settle
+        strobe, _, _, _, _ = self.timing.step(peq_out.lanes, hold_defect=hold_defect,
+                                              hold_settle=hold_settle, flush=downstream_flush,
+                                              cfg=regs.timing())
+        target = regs.target()
+        eq, _ = self.posteq.step(
+            strobe=(strobe.sample, strobe.defect) if strobe is not None else None,
+            tentative=self.tentative, hold_defect=hold_defect, hold_settle=hold_settle,
+            flush=downstream_flush, cfg=regs.lms(),
+            taps=(target.tap_a, target.tap_b, target.tap_c), five_tap=target.five_tap)
+        soft_bit, self.tentative = self.detector.step(t, eq, downstream_flush, target, regs.sova())
+        beat = self.framer.output(t)
+        self.framer.step(t, soft_bit, downstream_flush, regs.frame())
+        if beat is not None:
+            beat = _beat_for_outbuf(beat)
+        accepted, _ = self.outbuf.step(beat, tready)
+
+        # register writes reach the units one cycle later
+        self.pending_write = None
+        self.pending_swap = None
+        for address, data in writes:
+            action = regs.write(address, data)
+            if action and action[0] == "shadow":
+                self.pending_write = (action[1], action[2])
+            elif action and action[0] == "swap":
+                self.pending_swap = action[1]
+        self.adc_register = adc
+        self.cycle += 1
+        return CycleResult(fe_out.gain_code & 255, fe_out.offset_code & 255, peq_out.cutoff,
+                           fe_out.defect, accepted)
+
+
+@dataclass
+class _OutbufBeat:
+    data: int
+    user: int
+    last: int
+
+
+def _beat_for_outbuf(beat):
+    return _OutbufBeat(beat.data, beat.user, beat.last)

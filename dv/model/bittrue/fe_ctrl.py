@@ -1,0 +1,305 @@
+import math
+from dataclasses import dataclass
+
+from .common import clamp, signed
+
+DB = [0] + [int(math.floor(20.0 * math.log10(n) * 256.0 / 26.0 + 0.5)) for n in range(1, 256)]
+
+
+@dataclass
+class FeCfg:
+    gain_en: int = 1
+    offset_en: int = 1
+    loop_decim: int = 2
+    attack_shift: int = 2
+    decay_shift: int = 8
+    agc_target: int = 96
+    lock_window: int = 8
+    gain_acq_shift: int = 2
+    gain_trk_shift: int = 4
+    offset_acq_shift: int = 2
+    offset_trk_shift: int = 4
+    dropout_thr: int = 140
+    dropout_hyst: int = 4
+    dropout_win_shift: int = 1
+    offtrack_thr: int = 170
+    offtrack_hyst: int = 4
+    centre_win: int = 24
+    drift_win: int = 32
+    defect_mask: int = 0xF
+    snap_shift: int = 2
+    slow_avg_shift: int = 8
+    drift_hold_limit: int = 32
+
+
+@dataclass
+class FeOut:
+    gain_code: int
+    offset_code: int
+    defect: int
+    gain_lock: int
+    offset_lock: int
+    dropout: int
+    offtrack: int
+    defect_start: int
+    drift_disable: int
+
+
+class Loop:
+    def __init__(self, init):
+        self.acc = init << 8
+        self.avg = init << 8
+        self.snap_new = init
+        self.snap_old = init
+        self.lock = 0
+        self.count = 0
+        self.diff = 0
+        self.dev = 0
+        self.mag = 0
+        self.step = 0
+
+    @property
+    def code(self):
+        return self.acc >> 8
+
+
+class FeCtrl:
+    def __init__(self):
+        self.gain = Loop(128)
+        self.offset = Loop(0)
+        self.clear_registers()
+        self.target_db = 0
+        self.drop_clear = 0
+        self.track_clear = 0
+        self.centre_clear = 0
+        self.drift_clear = 0
+        self.hold_limit = 0
+
+    def clear_registers(self):
+        self.cycle = 0
+        self.warm = 0
+        self.hi = self.lo = 0
+        self.peak = self.bottom = 0
+        self.span = 0
+        self.sum = 0
+        self.env_db = 0
+        self.gain_err = 0
+        self.block_max = self.block_min = 0
+        self.drop_max = self.drop_min = 0
+        self.drop_gain = self.drop_gain1 = self.drop_gain2 = 128
+        self.drop_range = 0
+        self.drop_db = 0
+        self.drop_level = 0
+        self.env_level = 0
+        self.dropout = self.track = self.centre_flag = self.drift = 0
+        self.defect = 0
+        self.start = 0
+        self.disable = 0
+        self.arm = 0
+        self.hold_count = 0
+
+    def outputs(self):
+        return FeOut(
+            gain_code=self.gain.code, offset_code=self.offset.code, defect=self.defect,
+            gain_lock=self.gain.lock, offset_lock=self.offset.lock, dropout=self.dropout,
+            offtrack=int(bool(self.track or self.centre_flag or self.drift)),
+            defect_start=self.start, drift_disable=self.disable)
+
+    def step(self, adc, flush=0, cfg=None, gain_init=128, offset_init=0, mode=0):
+        """One cycle with the pair on adc_i; returns the outputs of this cycle."""
+        cfg = cfg or FeCfg()
+        out = self.outputs()
+        gain_init &= 255
+        offset_init = signed(offset_init, 8)
+        m = 1 if mode else 0
+        x0, x1 = signed(adc[0], 8), signed(adc[1], 8)
+        mask = cfg.defect_mask
+
+        def low_bits(k):
+            return self.cycle & ((1 << k) - 1)
+
+        block_first = low_bits(cfg.dropout_win_shift + 2 + m) == 0
+        k = cfg.loop_decim + 2 + m
+        tick = low_bits(k) == (1 << k) - 1
+        k = cfg.snap_shift + 4 + m
+        snap_tick = low_bits(k) == (1 << k) - 1
+
+        # trackers
+        a = cfg.attack_shift
+        d = max(cfg.decay_shift, 3) + m
+        high, low = self.hi << 8, self.lo << 8
+        if high > self.peak:
+            peak = self.peak + (high >> a) - (self.peak >> a)
+        else:
+            peak = self.peak - (self.span >> d)
+        if low < self.bottom:
+            bottom = self.bottom + (low >> a) - (self.bottom >> a)
+        else:
+            bottom = self.bottom + (self.span >> d)
+        span = (self.peak - self.bottom) & 0xFFFF
+        total = signed(self.peak + self.bottom + 128, 18)
+        env = self.span >> 8
+        centre = self.sum >> 8
+
+        # gain and offset error registers
+        gain, offset = self.gain, self.offset
+        env_db = DB[env]
+        target_db = DB[cfg.agc_target & 255]
+        gain_err = signed(self.target_db - self.env_db, 10)
+        gain_mag = abs(self.gain_err)
+        g = cfg.gain_trk_shift if gain.lock else cfg.gain_acq_shift
+        gain_step = (self.gain_err << 8) >> g
+        centre_mag = abs(centre)
+        o = cfg.offset_trk_shift if offset.lock else cfg.offset_acq_shift
+        offset_step = (centre << 8) >> o
+
+        # dropout block measure
+        block_max = self.hi if block_first else max(self.block_max, self.hi)
+        block_min = self.lo if block_first else min(self.block_min, self.lo)
+        if block_first:
+            drop_max, drop_min, drop_gain = self.block_max, self.block_min, gain.code
+        else:
+            drop_max, drop_min, drop_gain = self.drop_max, self.drop_min, self.drop_gain
+        drop_range = clamp(self.drop_max - self.drop_min, 0, 255)
+        drop_db = DB[self.drop_range]
+        drop_level = self.drop_db + 128 - self.drop_gain2
+        env_level = self.env_db + 128 - gain.code
+
+        # arming and disable
+        steered = (self.centre_flag and mask & 4) or (self.drift and mask & 8)
+        amplitude = (self.dropout and mask & 1) or (self.track and mask & 2)
+        count_d = bool(self.arm and self.defect and steered and not amplitude
+                       and (self.start or tick))
+        disable_d = count_d and self.hold_count >= self.hold_limit
+        arm_d = (not self.arm and gain.lock and offset.lock and not self.defect and not flush)
+
+        # flags, held at 0 until warm
+        active = self.warm and not flush
+        if not active:
+            dropout = track = centre_flag = drift = 0
+        else:
+            if self.dropout:
+                dropout = int(not self.drop_level >= self.drop_clear)
+            else:
+                dropout = int(self.drop_level < 2 * cfg.dropout_thr)
+            if self.track:
+                track = int(not self.env_level >= self.track_clear)
+            else:
+                track = int(self.env_level < 2 * cfg.offtrack_thr)
+            if not self.arm or disable_d:
+                centre_flag = drift = 0
+            else:
+                if self.centre_flag:
+                    centre_flag = int(not offset.mag <= self.centre_clear)
+                else:
+                    centre_flag = int(offset.mag > cfg.centre_win)
+                if self.drift:
+                    drift = int(not (gain.dev <= self.drift_clear and offset.dev <= self.drift_clear))
+                else:
+                    drift = int(gain.dev > cfg.drift_win or offset.dev > cfg.drift_win)
+        defect_d = int(bool((dropout and mask & 1) or (track and mask & 2)
+                            or (centre_flag and mask & 4) or (drift and mask & 8)))
+        restore = defect_d and not self.defect
+
+        # accumulators, locks, snapshots and averages
+        updates = {}
+        for loop, enable, init, step, magnitude, low_limit, high_limit, sign in (
+                (gain, cfg.gain_en, gain_init, gain.step, gain.mag, 0, 65535, 1),
+                (offset, cfg.offset_en, offset_init, offset.step, offset.mag, -32768, 32767, -1)):
+            if flush or not enable:
+                acc = init << 8
+            elif restore:
+                acc = loop.snap_old << 8
+            elif self.defect:
+                acc = loop.acc
+            elif tick:
+                acc = clamp(loop.acc + sign * step, low_limit, high_limit)
+            else:
+                acc = loop.acc
+
+            in_window = magnitude <= cfg.lock_window
+            lock, count = loop.lock, loop.count
+            if flush or not enable or disable_d:
+                lock, count = 0, 0
+            elif defect_d or self.defect:
+                pass
+            elif tick and in_window != bool(loop.lock):
+                if count == 3:
+                    lock, count = 1 - lock, 0
+                else:
+                    count += 1
+            elif tick:
+                count = 0
+
+            if flush:
+                snap_new = snap_old = init
+            elif disable_d:
+                snap_new = snap_old = loop.code
+            elif snap_tick and not defect_d and not self.defect:
+                snap_new, snap_old = loop.code, loop.snap_new
+            else:
+                snap_new, snap_old = loop.snap_new, loop.snap_old
+
+            if flush:
+                avg = init << 8
+            elif not self.arm:
+                avg = loop.acc
+            elif tick and not defect_d and not self.defect:
+                avg = loop.avg + (loop.diff >> cfg.slow_avg_shift)
+            else:
+                avg = loop.avg
+            diff = 0 if flush else signed(loop.acc - loop.avg, 17)
+            dev = 0 if flush else abs(loop.diff) >> 8
+            updates[id(loop)] = (acc, lock, count, snap_new, snap_old, avg, diff, dev)
+
+        # arming state
+        if flush:
+            arm, hold_count = 0, 0
+        elif disable_d:
+            arm, hold_count = 0, 0
+        elif arm_d:
+            arm, hold_count = 1, 0
+        elif self.arm and not (gain.lock and offset.lock):
+            arm, hold_count = 0, 0
+        elif count_d:
+            arm, hold_count = self.arm, self.hold_count + 1
+        else:
+            arm, hold_count = self.arm, self.hold_count
+
+        # commit
+        for loop, step, magnitude in ((gain, gain_step, gain_mag), (offset, offset_step, centre_mag)):
+            (loop.acc, loop.lock, loop.count, loop.snap_new, loop.snap_old, loop.avg, loop.diff,
+             loop.dev) = updates[id(loop)]
+            loop.step = 0 if flush else step
+            loop.mag = 0 if flush else magnitude
+        warm = self.warm or (self.cycle >> (6 + m)) != 0
+        self.target_db = target_db
+        self.drop_clear = 2 * (cfg.dropout_thr + cfg.dropout_hyst)
+        self.track_clear = 2 * (cfg.offtrack_thr + cfg.offtrack_hyst)
+        self.centre_clear = max(cfg.centre_win - cfg.offtrack_hyst, 0)
+        self.drift_clear = max(cfg.drift_win - cfg.offtrack_hyst, 0)
+        self.hold_limit = max(cfg.drift_hold_limit, 1) - 1
+
+        if flush:
+            self.clear_registers()
+            return out
+
+        self.cycle = (self.cycle + 1) & 0xFFFFF
+        self.warm = int(bool(warm))
+        self.hi, self.lo = max(x0, x1), min(x0, x1)
+        self.peak, self.bottom = signed(peak, 16), signed(bottom, 16)
+        self.span, self.sum = span, total
+        self.env_db, self.gain_err = env_db, gain_err
+        self.block_max, self.block_min = block_max, block_min
+        self.drop_max, self.drop_min, self.drop_gain = drop_max, drop_min, drop_gain
+        self.drop_range, self.drop_gain1 = drop_range, self.drop_gain
+        self.drop_db, self.drop_gain2 = drop_db, self.drop_gain1
+        self.drop_level = drop_level
+        self.env_level = env_level
+        self.dropout, self.track, self.centre_flag, self.drift = dropout, track, centre_flag, drift
+        self.start = int(bool(defect_d and not self.defect))
+        self.defect = defect_d
+        self.disable = int(bool(disable_d))
+        self.arm, self.hold_count = int(bool(arm)), hold_count
+        return out
+

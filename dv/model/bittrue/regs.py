@@ -1,0 +1,147 @@
+from .common import signed
+from .detector import SovaCfg, Target
+from .fe_ctrl import FeCfg
+from .framer import FrameCfg
+from .posteq import LmsCfg
+from .timing import TimingCfg
+
+# reset values from the register defaults of the unit specifications
+RESET = {
+    0x008: 0x0000_0100,
+    0x020: 0x0860_8223,
+    0x024: 0x0000_4242,
+    0x028: 0x0000_148C,
+    0x02C: 0x2018_04AA,
+    0x030: 0x0020_082F,
+    0x040: 0x0010_0003,
+    0x044: 0x0C09_0503,
+    0x048: 0x0D40_8007,
+    0x050: 0x0080_0018,
+    0x060: 0x0002_0043,
+    0x064: 0x0014_0401,
+    0x068: 0x0008_1002,
+    0x0C0: 0xFF1C_7C3C,
+    0x0C4: 0xFFFF_FFFF,
+    0x0C8: 0x0443_2001,
+    0x0CC: 0x0000_0040,
+}
+
+# reset values as listed in the register map of the interface specification
+INTERFACE_RESET = dict(RESET)
+INTERFACE_RESET.update({
+    0x020: 0x0860_A223,
+    0x024: 0x0000_8484,
+    0x028: 0x0000_3420,
+    0x02C: 0x2018_0450,
+    0x030: 0x0040_0A6F,
+    0x044: 0x0D0A_0604,
+    0x048: 0x0D10_1005,
+    0x064: 0x0014_0A01,
+    0x068: 0x0008_0804,
+})
+for tap in range(11):
+    RESET[0x080 + 4 * tap] = 0x4000 if tap == 5 else 0
+    INTERFACE_RESET[0x080 + 4 * tap] = 0x4000 if tap == 5 else 0
+
+BEAM_RESET = {0x010: 0x0080, 0x014: 0x0800}
+
+
+def field(value, low, width):
+    return (value >> low) & ((1 << width) - 1)
+
+
+class RegisterFile:
+    """Register values as the units of beam 0 see them."""
+
+    def __init__(self, beam=0, reset=None):
+        self.beam = beam
+        self.globals = dict(reset or RESET)
+        self.beam_regs = dict(BEAM_RESET)
+
+    def write(self, address, data):
+        """Applies one write; returns ('shadow', k, value), ('swap', cutoff) or None."""
+        window = address >> 12
+        offset = address & 0xFFF
+        if window == 0:
+            if offset in self.globals:
+                self.globals[offset] = data & 0xFFFFFFFF
+            return None
+        if window != self.beam + 1:
+            return None
+        if 0x100 <= offset <= 0x180 and offset % 4 == 0:
+            return ("shadow", (offset - 0x100) // 4, data & 0x3FF)
+        if offset == 0x014:
+            self.beam_regs[0x014] = data & 0xF00
+            if data & 1:
+                return ("swap", field(data, 8, 4))
+            return None
+        if offset in (0x008, 0x010):
+            self.beam_regs[offset] = data
+        return None
+
+    def g(self, offset):
+        return self.globals[offset]
+
+    @property
+    def mode(self):
+        return field(self.g(0x008), 0, 1)
+
+    @property
+    def beam_enable(self):
+        return field(self.g(0x008), 8 + self.beam, 1)
+
+    def fe(self):
+        ctrl, gain, drop, track, defect = (self.g(a) for a in (0x020, 0x024, 0x028, 0x02C, 0x030))
+        return FeCfg(
+            gain_en=field(ctrl, 0, 1), offset_en=field(ctrl, 1, 1), loop_decim=field(ctrl, 4, 3),
+            attack_shift=field(ctrl, 8, 4), decay_shift=field(ctrl, 12, 4),
+            agc_target=field(ctrl, 16, 8), lock_window=field(ctrl, 24, 8),
+            gain_acq_shift=field(gain, 0, 4), gain_trk_shift=field(gain, 4, 4),
+            offset_acq_shift=field(gain, 8, 4), offset_trk_shift=field(gain, 12, 4),
+            dropout_thr=field(drop, 0, 8), dropout_hyst=field(drop, 8, 4),
+            dropout_win_shift=field(drop, 12, 3),
+            offtrack_thr=field(track, 0, 8), offtrack_hyst=field(track, 8, 4),
+            centre_win=field(track, 16, 8), drift_win=field(track, 24, 8),
+            defect_mask=field(defect, 0, 4), snap_shift=field(defect, 4, 4),
+            slow_avg_shift=field(defect, 8, 4), drift_hold_limit=field(defect, 16, 8))
+
+    def fe_init(self):
+        value = self.beam_regs[0x010]
+        return field(value, 0, 8), signed(field(value, 8, 8), 8)
+
+    def peq(self):
+        value = self.g(0x050)
+        return field(value, 0, 6), field(value, 16, 10)
+
+    def timing(self):
+        ctrl, gain, lock = self.g(0x040), self.g(0x044), self.g(0x048)
+        return TimingCfg(
+            timing_en=field(ctrl, 0, 1), fd_en=field(ctrl, 1, 1), exp_phase=field(ctrl, 8, 8),
+            pd_amp_thr=field(ctrl, 16, 8),
+            kp_acq_shift=field(gain, 0, 5), kp_trk_shift=field(gain, 8, 5),
+            ki_acq_shift=field(gain, 16, 5), ki_trk_shift=field(gain, 24, 5),
+            fd_win_shift=field(lock, 0, 4), fd_lock_thr=field(lock, 8, 8),
+            ph_lock_thr=field(lock, 16, 8), favg_shift=field(lock, 24, 4))
+
+    def target(self):
+        value = self.g(0x060)
+        return Target(tap_a=field(value, 0, 4), tap_b=field(value, 4, 4), tap_c=field(value, 8, 4),
+                      five_tap=field(value, 16, 1), min_run3=field(value, 17, 1))
+
+    def lms(self):
+        value = self.g(0x064)
+        init = [field(self.g(0x080 + 4 * k), 0, 16) for k in range(11)]
+        return LmsCfg(lms_en=field(value, 0, 1), mu_shift=field(value, 8, 5),
+                      leak_shift=field(value, 16, 5), coef_init=init)
+
+    def sova(self):
+        value = self.g(0x068)
+        return SovaCfg(llr_scale=field(value, 0, 4), guard_pre=field(value, 8, 6),
+                       guard_post=field(value, 16, 6))
+
+    def frame(self):
+        ctrl = self.g(0x0C8)
+        return FrameCfg(enable=field(ctrl, 0, 1), sync_pattern=self.g(0x0C0),
+                        sync_mask=self.g(0x0C4), sync_len=field(ctrl, 8, 6),
+                        err_tol=field(ctrl, 16, 4), window=field(ctrl, 20, 3),
+                        loss_limit=field(ctrl, 24, 4), frame_beats=field(self.g(0x0CC), 0, 8))

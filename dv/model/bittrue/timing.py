@@ -1,0 +1,329 @@
+from collections import deque
+from dataclasses import dataclass
+
+from .common import clamp, signed
+
+ONE = 1 << 21
+NOMINAL_PERIOD = 4 * ONE
+NCO_W = 24
+INTERP_DELAY = 10
+PD_DELAY = 2
+
+PULL_IN = 0
+ACQUIRE = 1
+TRACK = 2
+
+
+@dataclass
+class TimingCfg:
+    timing_en: int = 1
+    fd_en: int = 1
+    exp_phase: int = 0
+    pd_amp_thr: int = 16
+    kp_acq_shift: int = 3
+    kp_trk_shift: int = 5
+    ki_acq_shift: int = 9
+    ki_trk_shift: int = 12
+    fd_win_shift: int = 7
+    fd_lock_thr: int = 128
+    ph_lock_thr: int = 64
+    favg_shift: int = 13
+
+
+@dataclass
+class Strobe:
+    sample: int
+    defect: int
+
+
+def interpolate(xm, x0, x1, x2, mu):
+    v3 = -xm + 3 * x0 - 3 * x1 + x2
+    v2 = 3 * xm - 6 * x0 + 3 * x1
+    v1 = -2 * xm - 3 * x0 + 6 * x1 - x2
+    g2 = 4 * v2 + ((mu * v3 + 32) >> 6)
+    g1 = 4 * v1 + ((mu * g2 + 128) >> 8)
+    t = (mu * g1 + 128) >> 8
+    return clamp(x0 + ((t * 10923 + 131072) >> 18), -512, 511)
+
+
+def crossing_error(a, b, offset, remainder, period, expected):
+    falling = a >= 0 and b < 0
+    values = [(16 - m) * a + m * b for m in range(1, 16, 2)]
+    if falling:
+        f = sum(1 for v in values if v >= 0)
+    else:
+        f = sum(1 for v in values if v <= 0)
+    tau = offset * ONE + f * (1 << 18)
+    for j in range(4):
+        error = tau - remainder - expected + j * period
+        if error + (period >> 1) >= 0:
+            return error
+    return error
+
+
+class Timing:
+    """NCO, interpolator and timing loop of one beam, cycle by cycle."""
+
+    def __init__(self):
+        self.period = NOMINAL_PERIOD
+        self.clear()
+
+    def clear(self):
+        self.remainder = 0
+        self.carry = 0
+        self.words = []
+        self.word_strobes = []
+        self.interp_out = {}
+        self.cycle_count = getattr(self, "cycle_count", 0)
+        self.pd_pipe = deque([None] * PD_DELAY)
+        self.prev_sample = None
+        self.clear_loop()
+
+    def clear_loop(self):
+        self.state = PULL_IN
+        self.acc = 0
+        self.avg = 0
+        self.snap_new = 0
+        self.snap_old = 0
+        self.sum = 0
+        self.window_count = 0
+        self.lock_count = 0
+        self.corr = 0
+        self.stage1 = None
+        self.e_prev = 0
+        self.prev_ok = 0
+        self.fd_close = None
+        self.diff = 0
+        self.tick_count = 0
+        self.step_shift = 0
+        self.step_count = 0
+        self.snap_ticks = 0
+        self.hold_q = 0
+        self.hold_prev = 0
+        self.locks_prev = (0, 0)
+        self.pd_first = True
+        self.freq_next_for_period = 0
+
+    @property
+    def freq(self):
+        return self.acc >> 12
+
+    def status(self):
+        return {"freq": self.freq, "freq_avg": self.avg >> 16,
+                "freq_lock": int(self.state != PULL_IN), "phase_lock": int(self.state == TRACK),
+                "coasting": self.hold_prev}
+
+    def step(self, lanes, hold_defect=0, hold_settle=0, flush=0, cfg=None):
+        """lanes: preeq Lanes of this cycle. Returns (strobe_o or None, phase error or None,
+        remainder_q, mu of the NCO strobe or None) for this cycle."""
+        cfg = cfg or TimingCfg()
+        t = self.cycle_count
+        self.cycle_count += 1
+        strobe_out = self.interp_out.pop(t, None)
+        pd_out = self.pd_pipe.popleft()
+        remainder_now = self.remainder
+        status = self.status()
+        hold = int(bool(hold_defect or hold_settle))
+
+        if flush:
+            self.period = NOMINAL_PERIOD
+            self.clear()
+            self.pd_pipe = deque([None] * PD_DELAY)
+            return strobe_out, None, remainder_now, None, status
+
+        valid = lanes.valid
+        lane_count = (2 if lanes.mode == 0 else 1) if valid else 0
+
+        # nco
+        strobe = bool(valid and self.remainder < lane_count * ONE)
+        correction = clamp(self.corr, -(1 << 20), (1 << 20) - 1)
+        s = self.remainder - lane_count * ONE + (self.period if strobe else 0) + correction + self.carry
+        nco_mu = (self.remainder >> 13) & 255 if strobe else None
+        nco_base = ((self.remainder >> 21) & 1 if lanes.mode == 0 else 0) if strobe else 0
+        remainder_word = self.remainder
+        period_word = self.period
+
+        # interpolator window of words since the last clear
+        if valid:
+            samples = [lanes.sample0, lanes.sample1] if lanes.mode == 0 else [lanes.sample0]
+            self.words.append((samples, lanes.defect, lanes.mode, t))
+            self.word_strobes.append((nco_base, nco_mu) if strobe else None)
+            self.schedule_interp()
+
+        # phase detector on this word
+        error = None
+        if valid and cfg.timing_en:
+            if not self.pd_first:
+                pairs = [(self.prev_sample, lanes.sample0, -1)]
+                if lanes.mode == 0:
+                    pairs.append((lanes.sample0, lanes.sample1, 0))
+                qualified = []
+                for a, b, offset in pairs:
+                    crossing = (a >= 0 and b < 0) or (a < 0 and b >= 0)
+                    if crossing and abs(a - b) >= cfg.pd_amp_thr:
+                        qualified.append((a, b, offset))
+                if len(qualified) == 1:
+                    a, b, offset = qualified[0]
+                    error = signed(crossing_error(a, b, offset, remainder_word, period_word,
+                                                  cfg.exp_phase << 15), 24)
+            self.pd_first = False
+            self.prev_sample = lanes.sample1 if lanes.mode == 0 else lanes.sample0
+        elif not cfg.timing_en:
+            self.pd_first = True
+        self.pd_pipe.append(error)
+
+        # loop filter
+        self.loop(pd_out, strobe, hold, hold_defect, lanes.mode, cfg)
+
+        # nco registers
+        self.remainder = max(s, 0)
+        self.carry = min(s, 0)
+        self.period = NOMINAL_PERIOD + (self.freq_next_for_period if cfg.timing_en else 0)
+        phase_error = None if pd_out is None else pd_out >> 12
+        return strobe_out, phase_error, remainder_now, nco_mu, status
+
+    def schedule_interp(self):
+        # the strobe of word k leaves ten cycles after word k + 2 arrives
+        k = len(self.words) - 3
+        if k < 0:
+            return
+        strobe = self.word_strobes[k]
+        if strobe is None:
+            return
+        base, mu = strobe
+
+        def sample(word, lane):
+            if word < 0:
+                return 0
+            return self.words[word][0][lane]
+
+        mode = self.words[k][2]
+        if mode == 0:
+            if base == 0:
+                window = (sample(k - 1, 1), sample(k, 0), sample(k, 1), sample(k + 1, 0))
+            else:
+                window = (sample(k, 0), sample(k, 1), sample(k + 1, 0), sample(k + 1, 1))
+        else:
+            window = (sample(k - 1, 0), sample(k, 0), sample(k + 1, 0), sample(k + 2, 0))
+        arrival = self.words[k + 2][3]
+        self.interp_out[arrival + INTERP_DELAY] = Strobe(interpolate(*window, mu),
+                                                        self.words[k][1])
+
+    def loop(self, error, strobe, hold, hold_defect, mode, cfg):
+        freq_lock, phase_lock = self.state != PULL_IN, self.state == TRACK
+        self.freq_next_for_period = self.acc >> 12
+        if not cfg.timing_en:
+            self.clear_loop()
+            return
+
+        # stage 2 of the previous error
+        corr = 0
+        inc = None
+        rho = None
+        lock_count = self.lock_count
+        if self.stage1 is not None:
+            c_q, inc_q, rho_q, good_q, rho_ok_q = self.stage1
+            if self.state != PULL_IN and not hold:
+                corr = c_q
+                inc = inc_q
+                lock_count = min(lock_count + 1, 31) if good_q else max(lock_count - 2, 0)
+            if self.state == PULL_IN and not hold and rho_ok_q:
+                rho = rho_q
+
+        # stage 1 of this error
+        if error is not None:
+            kp = cfg.kp_trk_shift if phase_lock else cfg.kp_acq_shift
+            ki = cfg.ki_trk_shift if phase_lock else cfg.ki_acq_shift
+            rho_value = ((error - self.e_prev + (1 << 22)) % (1 << 23)) - (1 << 22)
+            threshold = cfg.ph_lock_thr << 14
+            self.stage1 = (error >> kp, (error << 12) >> ki, rho_value,
+                           -threshold < error < threshold, bool(self.prev_ok and not hold))
+            self.e_prev = error
+            self.prev_ok = int(not hold)
+        else:
+            self.stage1 = None
+        if hold:
+            self.prev_ok = 0
+
+        # frequency detector window
+        fd_close = None
+        total = self.sum
+        window_count = self.window_count
+        if self.state == PULL_IN and not hold:
+            if rho is not None:
+                total += rho
+            if strobe:
+                window_count += 1
+                if window_count == 1 << cfg.fd_win_shift:
+                    value = self.sum >> cfg.fd_win_shift
+                    threshold = cfg.fd_lock_thr << 6
+                    fd_close = (clamp(value, -(1 << 20), (1 << 20) - 1),
+                                -threshold < value < threshold)
+                    total = rho if rho is not None else 0
+                    window_count = 0
+        elif self.state != PULL_IN:
+            total = 0
+            window_count = 0
+
+        # loop state, frozen in a hold
+        state = self.state
+        if not hold:
+            if state == PULL_IN:
+                if not cfg.fd_en or (self.fd_close is not None and self.fd_close[1]):
+                    state = ACQUIRE
+            elif state == ACQUIRE and self.lock_count == 31:
+                state = TRACK
+            elif state == TRACK and self.lock_count == 0:
+                state = ACQUIRE
+
+        # frequency register
+        defect_start = hold_defect and not self.hold_q
+        if defect_start:
+            acc = self.snap_old >> 4
+        elif hold:
+            acc = self.avg >> 4
+        elif self.fd_close is not None:
+            acc = self.acc + (self.fd_close[0] << 12)
+        elif inc is not None:
+            acc = self.acc + inc
+        else:
+            acc = self.acc
+        acc = clamp(acc, -(1 << 31), (1 << 31) - 1)
+
+        # slow average and snapshots
+        restart = (freq_lock and not self.locks_prev[0]) or (phase_lock and not self.locks_prev[1])
+        tick = (self.tick_count & 1) == 1 if mode == 0 else self.tick_count == 3
+        avg, snap_new, snap_old = self.avg, self.snap_new, self.snap_old
+        step_shift, step_count, snap_ticks = self.step_shift, self.step_count, self.snap_ticks
+        tick_count = (self.tick_count + 1) & 3
+        if restart:
+            # assumed: a restart in the first cycle of a defect hold wins over the restore
+            avg = snap_new = snap_old = self.acc << 4
+            step_shift = step_count = snap_ticks = 0
+            tick_count = 0
+        elif defect_start:
+            avg = self.snap_old
+        elif tick and not hold:
+            avg = self.avg + (self.diff >> min(self.step_shift, cfg.favg_shift))
+            if self.step_shift < cfg.favg_shift:
+                if self.step_count + 1 == 1 << self.step_shift:
+                    step_shift, step_count = self.step_shift + 1, 0
+                else:
+                    step_count = self.step_count + 1
+            snap_ticks = (self.snap_ticks + 1) & 255
+            if snap_ticks == 0:
+                snap_old, snap_new = self.snap_new, self.avg
+
+        self.diff = (self.acc << 4) - self.avg
+        self.acc = acc
+        self.avg, self.snap_new, self.snap_old = avg, snap_new, snap_old
+        self.step_shift, self.step_count, self.snap_ticks = step_shift, step_count, snap_ticks
+        self.tick_count = tick_count
+        self.sum, self.window_count = total, window_count
+        self.fd_close = fd_close
+        self.lock_count = lock_count
+        self.state = state
+        self.corr = corr
+        self.locks_prev = (freq_lock, phase_lock)
+        self.hold_prev = hold
+        self.hold_q = int(bool(hold_defect))
