@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+import argparse
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from bittrue.beam import Beam  # noqa: E402
+from bittrue.regs import INTERFACE_RESET, RegisterFile  # noqa: E402
+
+
+def read_regs(path):
+    writes = {}
+    if path is None:
+        return writes
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) != 3:
+                raise ValueError(f"{path}:{number}: expected '<cycle> <addr> <data>'")
+            cycle, address, data = int(fields[0]), int(fields[1], 16), int(fields[2], 16)
+            writes.setdefault(cycle, []).append((address, data))
+    return writes
+
+
+def read_adc(path):
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) != 7:
+                raise ValueError(f"{path}:{number}: expected 7 fields")
+            rows.append([int(value) for value in fields])
+    return rows
+
+
+def read_ready(path, cycles):
+    if path is None:
+        return [1] * cycles
+    with open(path) as handle:
+        ready = [int(line.split()[1]) for line in handle if line.strip()]
+    return ready + [1] * (cycles - len(ready))
+
+
+def replay(regs_path, adc_path, ready_path=None, reset="unit"):
+    """Runs beam 0 over the traces; returns expected codes per cycle and accepted beats."""
+    registers = RegisterFile(reset=INTERFACE_RESET if reset == "interface" else None)
+    beam = Beam(registers)
+    writes = read_regs(regs_path)
+    adc = read_adc(adc_path)
+    ready = read_ready(ready_path, len(adc))
+    codes = []
+    beats = []
+    for index, row in enumerate(adc):
+        cycle = row[0]
+        result = beam.step((row[1] & 255, row[2] & 255), tready=ready[index],
+                           writes=writes.get(cycle, ()))
+        codes.append((cycle, result.gain_code, result.offset_code, result.cutoff_code, result.defect))
+        if result.accepted is not None:
+            beats.append(result.accepted)
+    return codes, beats
+
+
+def write_codes(path, codes):
+    with open(path, "w") as handle:
+        for cycle, gain, offset, cutoff, defect in codes:
+            handle.write(f"{cycle} {gain} {offset} {cutoff} {defect}\n")
+
+
+def write_beats(path, beats):
+    with open(path, "w") as handle:
+        for index, beat in enumerate(beats):
+            handle.write(f"{index} {beat.data:032x} {beat.user:02x} {beat.last}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="bit-true replay of testbench traces")
+    parser.add_argument("--regs", help="regs trace")
+    parser.add_argument("--adc", required=True, help="adc trace")
+    parser.add_argument("--ready", help="optional '<cycle> <tready>' trace, default always ready")
+    parser.add_argument("--reset", choices=("unit", "interface"), default="unit",
+                        help="register reset values to assume")
+    parser.add_argument("--out", required=True, help="output prefix")
+    args = parser.parse_args()
+    codes, beats = replay(args.regs, args.adc, args.ready, args.reset)
+    write_codes(f"{args.out}.codes", codes)
+    write_beats(f"{args.out}.beats", beats)
+    print(f"{len(codes)} cycles, {len(beats)} beats")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,34 @@
+from dataclasses import replace
+
+import numpy as np
+
+import channel
+import float_rx
+
+
+def run(snr_db, bits=9000, freq_offset=0.0):
+    params = channel.ChannelParams(bits=bits, seed=21, snr_db=snr_db, freq_offset=freq_offset)
+    return float_rx.ber_point(params, float_rx.ReceiverParams(), skip=3000)
+
+
+def test_clean_channel_is_error_free():
+    point = run(30.0, freq_offset=0.015)
+    assert point["lock_strobe"] >= 0
+    assert point["bits"] >= 4000
+    assert point["errors"] == 0
+    assert point["slips"] == 0
+
+
+def test_ber_degrades_with_noise():
+    good = run(22.0)
+    poor = run(13.0)
+    assert poor["bits"] >= 4000
+    assert poor["ber"] > 1e-3
+    assert poor["ber"] > 10 * max(good["ber"], 1e-5)
+
+
+def test_trellis_levels_and_pruning():
+    states, branches = float_rx.trellis(np.array([3, 4, 4, 3.0]), 3)
+    assert states == 8
+    levels = sorted({level for _, _, _, level in branches})
+    assert levels == [-56, -32, 0, 32, 56]
