@@ -198,8 +198,9 @@ no stage contains more than one carry chain.
      - first six 3:2 carry-save levels of each tree (86 rows to 8)
      - 8 rows of 23 bits per tree
    * - 3
-     - last four levels of each tree (8 rows to 2), and at 8x two more levels
-       merging the four rows of both trees into two
+     - rest of each tree, 8 rows to 2 in four levels for lane 1 and 16 rows
+       to 2 in six levels for lane 0, whose upper 8 rows are the lane 1 rows
+       at 8x and zero at 4x
      - 2 rows of 23 bits per lane
    * - 4
      - carry-propagate adder
@@ -208,7 +209,9 @@ no stage contains more than one carry chain.
      - shift, saturation and valid gating
      - ``lanes_o``
 
-Generators 0 to 16 feed the tree of lane 1 and always form ``c[g] * x[2t+1-g]``.
+The merge at 8x is placed after the first half of the trees, where it costs
+two levels in stage 3 and no extra stage. Generators 0 to 16 feed the tree of
+lane 1 and always form ``c[g] * x[2t+1-g]``.
 Generators 17 to 33 feed the tree of lane 0. At 4x generator 17 + *g* forms
 ``c[g] * x[2t-g]``. At 8x it forms ``c[17+g] * x[2t-16-g]`` for *g* = 0 to 15
 and zero for *g* = 16.
@@ -353,6 +356,9 @@ Reset
      - all zero
    * - ``lanes_o``
      - all zero (``valid`` low for the first five cycles after reset)
+
+A reset drops a pending swap, the settling span and any ``mode_flush_o``
+pulse still on its way, and the banks return to the pass-through values.
 
 Register defaults
 -----------------

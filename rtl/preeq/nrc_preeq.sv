@@ -244,4 +244,8 @@ module nrc_preeq
               clk_i, rst_ni)
   `NRC_ASSERT(flush_empties_pipeline, flush_i |=> !lanes_o.valid, clk_i, rst_ni)
 
+  `NRC_COVER(saturated_high, lanes_o.valid && (lanes_o.sample[0] == PEQ_W'(2 ** (PEQ_W - 1) - 1)),
+             clk_i, rst_ni)
+  `NRC_COVER(first_new_mode, mode_flush_o && lanes_o.valid, clk_i, rst_ni)
+
 endmodule
