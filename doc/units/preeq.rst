@@ -174,7 +174,7 @@ The result for the pair of cycle *t* is on ``lanes_o`` in cycle *t*\ +5
 
 Note that ``flush_i`` also removes the results still in the pipeline, so a
 one-cycle pulse on ``flush_i`` in cycle *f* gives five cycles with ``valid``
-low (*f* to *f*\ +4) and the first valid result in cycle *f*\ +6, taken from
+low (*f*\ +1 to *f*\ +5) and the first valid result in cycle *f*\ +6, taken from
 the pair of cycle *f*\ +1 with an all-zero history.
 
 Pipeline
