@@ -1,0 +1,87 @@
+import math
+
+from bittrue import fe_ctrl
+from bittrue.fe_ctrl import FeCfg, FeCtrl
+
+
+def square(t, amplitude, period=6):
+    value = amplitude if (t // (period // 2)) % 2 else -amplitude
+    return (value, value)
+
+
+def test_db_table():
+    assert fe_ctrl.DB[0] == 0 and fe_ctrl.DB[1] == 0
+    assert fe_ctrl.DB[255] == 474
+    assert fe_ctrl.DB[96] == math.floor(20 * math.log10(96) * 256 / 26 + 0.5) == 390
+    assert fe_ctrl.DB[2] == 59
+
+
+def test_tracker_attack_steps():
+    model = FeCtrl()
+    for _ in range(4):
+        model.step((40, -40), cfg=FeCfg(gain_en=0, offset_en=0))
+
+    # hi_q is 40 from cycle 1; with attack shift 2 the peak takes 2560, 4480, 5920
+    assert model.peak == 5920 and model.bottom == -5920
+
+
+def test_disabled_loop_follows_init_codes():
+    model = FeCtrl()
+    cfg = FeCfg(gain_en=0, offset_en=0)
+    out = [model.step((0, 0), cfg=cfg, gain_init=77, offset_init=-5) for _ in range(3)]
+    assert (out[0].gain_code, out[0].offset_code) == (128, 0)
+    assert (out[1].gain_code, out[1].offset_code) == (77, -5)
+
+
+def test_gain_step_on_first_tick():
+    model = FeCtrl()
+    cfg = FeCfg(offset_en=0)
+    codes = [model.step((0, 0), cfg=cfg).gain_code for _ in range(40)]
+
+    # silent input: env_db = 0, gain_err = DB[96] = 390 from cycle 3, step = 390 << 8 >> 2
+    # applied at the first tick (cycle 15, low 4 bits all 1) and shown from cycle 16
+    assert codes[15] == 128
+    assert codes[16] == (128 * 256 + (390 << 6)) >> 8
+    assert codes[31] == codes[16]
+    assert codes[32] == min(((128 * 256 + 2 * (390 << 6)) >> 8), 255)
+
+
+def test_dropout_detection_delay_bound():
+    cfg = FeCfg(gain_en=0, offset_en=0, defect_mask=1)
+    model = FeCtrl()
+    start = 300
+    defect = []
+    for t in range(400):
+        amplitude = 48 if t < start else 1
+        defect.append(model.step(square(t, amplitude), cfg=cfg).defect)
+    assert not any(defect[:start])
+
+    # W = 8 cycles at dropout_win_shift 1, bound 2W + 5
+    first = defect.index(1)
+    assert start + 8 <= first <= start + 2 * 8 + 5
+    assert all(defect[first:])
+
+
+def test_restore_on_defect_start():
+    cfg = FeCfg(offset_en=0, defect_mask=1)
+    model = FeCtrl()
+    gains = []
+    defects = []
+    gain = 128
+    for t in range(900):
+        # a VGA in front closes the loop
+        amplitude = 24 * 10 ** ((gain - 128) * 26 / 256 / 20) if t < 700 else 0
+        out = model.step(square(t, round(amplitude)), cfg=cfg)
+        gain = out.gain_code
+        gains.append(out.gain_code)
+        defects.append(out.defect)
+    first = defects.index(1)
+    assert 700 < first <= 700 + 21
+    assert abs(gains[650] - (128 + fe_ctrl.DB[96] - fe_ctrl.DB[48])) <= 4
+
+    # the restored code is the one the new snapshot took one S = 64 period before;
+    # the snapshot tick of the cycle that raises the flag is not taken
+    snapshot_cycles = [t for t in range(first - 1) if t % 64 == 63]
+    expected = gains[snapshot_cycles[-2]]
+    assert gains[first] == expected
+    assert len(set(gains[first:])) == 1
