@@ -1,0 +1,2 @@
+-f rtl/timing/nrc_timing.f
+dv/unit/nco_interp/tb_nco_interp.sv
