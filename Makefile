@@ -56,3 +56,21 @@ format:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# synthesis and post-synthesis timing at the slow corner (outside per-landing CI)
+SYN_TOP     ?= nrc_rdc1
+SYN_LIST    ?= rtl/$(SYN_TOP).f
+SYN_WORK     = $(BUILD_DIR)/syn/$(SYN_TOP)
+ORFS         = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+               SYN_TOP=$(SYN_TOP) SYN_FILES=$(CURDIR)/$(SYN_WORK)/files.txt SYN_ROOT=$(CURDIR)
+
+.PHONY: synth
+synth:
+	@mkdir -p $(SYN_WORK)
+	@grep -v '^[[:space:]]*[-+#]' $(SYN_LIST) | sed '/^[[:space:]]*$$/d; s|^|$(CURDIR)/|' > $(SYN_WORK)/files.txt
+	$(ORFS) synth
+	STA_TOP=$(SYN_TOP) STA_SDC=$(CURDIR)/syn/constraints.sdc \
+	STA_NETLIST=$$(ls $(SYN_WORK)/results/asap7/$(SYN_TOP)/base/1_synth.v* | head -1) \
+	STA_LIBS="$$($(ORFS) --no-print-directory print-WC_NLDM_LIB_FILES | sed 's/^WC_NLDM_LIB_FILES = //') \
+	  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib" \
+	  sta -exit syn/sta.tcl | tee $(SYN_WORK)/timing.rpt

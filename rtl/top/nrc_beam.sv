@@ -1,0 +1,243 @@
+`include "nrc_assert.svh"
+
+module nrc_beam
+  import nrc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+
+    // adc and analog front-end codes
+    input  adc_pair_t                adc_i,
+    output logic      [  GAIN_W-1:0] gain_code_o,
+    output logic      [OFFSET_W-1:0] offset_code_o,
+    output logic      [CUTOFF_W-1:0] cutoff_code_o,
+    output logic                     defect_o,
+
+    // output stream
+    output logic               m_axis_tvalid_o,
+    input  logic               m_axis_tready_i,
+    output logic [TDATA_W-1:0] m_axis_tdata_o,
+    output logic [TUSER_W-1:0] m_axis_tuser_o,
+    output logic               m_axis_tlast_o,
+
+    // settings
+    input osr_mode_e       mode_i,
+    input fe_cfg_t         fe_cfg_i,
+    input fe_beam_cfg_t    fe_beam_cfg_i,
+    input peq_cfg_t        peq_cfg_i,
+    input timing_cfg_t     timing_cfg_i,
+    input lms_cfg_t        lms_cfg_i,
+    input target_cfg_t     target_cfg_i,
+    input sova_cfg_t       sova_cfg_i,
+    input frame_cfg_t      frame_cfg_i,
+    input peq_coef_write_t peq_coef_write_i,
+    input peq_swap_t       peq_swap_i,
+
+    // status
+    output fe_status_t                       fe_status_o,
+    output peq_status_t                      peq_status_o,
+    output timing_status_t                   timing_status_o,
+    output frame_status_t                    frame_status_o,
+    output outbuf_status_t                   outbuf_status_o,
+    output peq_coef_t      [   PEQ_TAPS-1:0] peq_shadow_coef_o,
+    output peq_coef_t      [   PEQ_TAPS-1:0] peq_active_coef_o,
+    output posteq_coef_t   [POSTEQ_TAPS-1:0] posteq_coef_o,
+
+    // quality monitor taps
+    output phase_error_t phase_error_o,
+    output eq_sample_t   eq_sample_o,
+    output soft_bit_t    soft_bit_o
+);
+
+  adc_pair_t adc_q;
+  logic beam_flush_q;
+  logic datapath_flush;
+
+  logic fe_defect;
+  peq_lanes_t lanes;
+  logic peq_settle;
+  logic peq_mode_flush;
+  peq_coef_t peq_shadow_coef[PEQ_TAPS];
+  peq_coef_t peq_active_coef[PEQ_TAPS];
+  posteq_coef_t posteq_coef[POSTEQ_TAPS];
+  hold_t hold;
+
+  nrc_timing_pkg::nco_strobe_t nco_strobe;
+  logic [NCO_W-1:0] nco_remainder;
+  logic signed [FREQ_W-1:0] timing_freq;
+  logic signed [NCO_W-1:0] timing_corr;
+  strobe_t strobe;
+
+  eq_sample_t equalized;
+  tentative_t tentative;
+  nrc_detect_pkg::acs_step_t acs_step;
+  nrc_detect_pkg::best_state_t best_state;
+  soft_bit_t soft_bit;
+  beat_t beat;
+
+  // adc input register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adc_q <= '0;
+      beam_flush_q <= 1'b1;
+    end else begin
+      adc_q <= adc_i;
+      beam_flush_q <= !enable_i;
+    end
+  end
+
+  // a mode change flushes everything behind the pre-equalizer
+  assign datapath_flush = beam_flush_q || peq_mode_flush;
+
+  assign hold = '{defect: fe_defect, settle: peq_settle};
+
+  // front end
+  nrc_fe_ctrl u_fe_ctrl (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (beam_flush_q),
+      .cfg_i        (fe_cfg_i),
+      .beam_cfg_i   (fe_beam_cfg_i),
+      .mode_i       (peq_status_o.mode),
+      .adc_i        (adc_q),
+      .gain_code_o  (gain_code_o),
+      .offset_code_o(offset_code_o),
+      .defect_o     (fe_defect),
+      .status_o     (fe_status_o)
+  );
+
+  assign defect_o = fe_defect;
+
+  nrc_preeq u_preeq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (beam_flush_q),
+      .cfg_i        (peq_cfg_i),
+      .mode_req_i   (mode_i),
+      .coef_write_i (peq_coef_write_i),
+      .swap_i       (peq_swap_i),
+      .adc_i        (adc_q),
+      .defect_i     (fe_defect),
+      .lanes_o      (lanes),
+      .cutoff_code_o(cutoff_code_o),
+      .settle_o     (peq_settle),
+      .mode_flush_o (peq_mode_flush),
+      .shadow_coef_o(peq_shadow_coef),
+      .active_coef_o(peq_active_coef),
+      .status_o     (peq_status_o)
+  );
+
+  for (genvar tap = 0; tap < PEQ_TAPS; tap++) begin : g_peq_coef
+    assign peq_shadow_coef_o[tap] = peq_shadow_coef[tap];
+    assign peq_active_coef_o[tap] = peq_active_coef[tap];
+  end
+
+  // timing recovery
+  nrc_nco u_nco (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (datapath_flush),
+      .lanes_i    (lanes),
+      .freq_i     (timing_freq),
+      .corr_i     (timing_corr),
+      .strobe_o   (nco_strobe),
+      .remainder_o(nco_remainder)
+  );
+
+  nrc_interp u_interp (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .flush_i (datapath_flush),
+      .lanes_i (lanes),
+      .strobe_i(nco_strobe),
+      .strobe_o(strobe)
+  );
+
+  nrc_timing u_timing (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (datapath_flush),
+      .cfg_i        (timing_cfg_i),
+      .hold_i       (hold),
+      .lanes_i      (lanes),
+      .remainder_i  (nco_remainder),
+      .strobe_i     (nco_strobe),
+      .freq_o       (timing_freq),
+      .corr_o       (timing_corr),
+      .status_o     (timing_status_o),
+      .phase_error_o(phase_error_o)
+  );
+
+  // equalizer and detector
+  nrc_posteq u_posteq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (datapath_flush),
+      .cfg_i      (lms_cfg_i),
+      .target_i   (target_cfg_i),
+      .hold_i     (hold),
+      .strobe_i   (strobe),
+      .tentative_i(tentative),
+      .eq_o       (equalized),
+      .coef_o     (posteq_coef)
+  );
+
+  nrc_viterbi u_viterbi (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (datapath_flush),
+      .target_i   (target_cfg_i),
+      .eq_i       (equalized),
+      .tentative_o(tentative),
+      .step_o     (acs_step),
+      .best_o     (best_state)
+  );
+
+  nrc_sova u_sova (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .flush_i (datapath_flush),
+      .target_i(target_cfg_i),
+      .cfg_i   (sova_cfg_i),
+      .eq_i    (equalized),
+      .step_i  (acs_step),
+      .best_i  (best_state),
+      .bit_o   (soft_bit)
+  );
+
+  // framing and output
+  nrc_framer u_framer (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .flush_i (datapath_flush),
+      .cfg_i   (frame_cfg_i),
+      .bit_i   (soft_bit),
+      .beat_o  (beat),
+      .status_o(frame_status_o)
+  );
+
+  nrc_outbuf u_outbuf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .beat_i         (beat),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tuser_o (m_axis_tuser_o),
+      .m_axis_tlast_o (m_axis_tlast_o),
+      .status_o       (outbuf_status_o)
+  );
+
+  for (genvar tap = 0; tap < POSTEQ_TAPS; tap++) begin : g_posteq_coef
+    assign posteq_coef_o[tap] = posteq_coef[tap];
+  end
+
+  assign eq_sample_o = equalized;
+  assign soft_bit_o  = soft_bit;
+
+  `NRC_ASSERT_KNOWN(a_codes_known, {gain_code_o, offset_code_o, cutoff_code_o, defect_o}, clk_i,
+                    rst_ni)
+  `NRC_ASSERT_KNOWN(a_tvalid_known, m_axis_tvalid_o, clk_i, rst_ni)
+
+endmodule
