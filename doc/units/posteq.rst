@@ -155,7 +155,7 @@ must deliver the decision of every output sample while at most 32 output
 samples are waiting, which the detector specification meets with a wide
 margin. A read of an empty FIFO or a write into a full one is a contract
 violation, which an assertion reports. The read is then ignored, or the write
-is dropped.
+is dropped. A write into a full FIFO in a cycle with a read is accepted.
 
 Error
 -----
@@ -192,7 +192,7 @@ starts the error pipeline.
        ``bits_q`` shifts in b_k and ``ewin_q`` shifts in x_k.
    * - E2
      - ``e2_err``, ``e2_win[i]``, ``e2_defect``
-     - e_k = e1_y - e1_level (signed 10-bit) and the window ``ewin_q``, which
+     - e_k = e1_level - e1_y (signed 10-bit) and the window ``ewin_q``, which
        now holds x_k to x_{k-10}
    * - E3
      - ``eh[i]``, ``el[i]``
@@ -238,7 +238,8 @@ of every accumulator.
      - acc_q[i]
 
 In real terms the update is c += 2^-(mu_shift + 16) e x with e in level units
-and x in sample units, and c -= 2^-leak_shift c. The leak reads the
+and x in sample units, and c -= 2^-leak_shift c. The error is the target
+level less the output, so the update descends the squared error. The leak reads the
 accumulator of the previous cycle, which differs from the current one only
 when two updates follow each other.
 

@@ -1,0 +1,3 @@
+rtl/pkg/nrc_pkg.sv
++incdir+rtl/include
+rtl/detect/nrc_posteq.sv

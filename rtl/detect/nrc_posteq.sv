@@ -1,0 +1,451 @@
+`include "nrc_assert.svh"
+
+module nrc_posteq
+  import nrc_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         flush_i,
+    input  lms_cfg_t     cfg_i,
+    // min_run3 only prunes the trellis and plays no part in the levels
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  target_cfg_t  target_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  hold_t        hold_i,
+    input  strobe_t      strobe_i,
+    input  tentative_t   tentative_i,
+    output eq_sample_t   eq_o,
+    output posteq_coef_t coef_o     [POSTEQ_TAPS]
+);
+
+  localparam int unsigned TAPS = POSTEQ_TAPS;
+  localparam int unsigned X_W = STB_W;
+  localparam int unsigned C_W = POSTEQ_COEF_W;
+  localparam int unsigned COEF_FRAC = 14;
+  localparam int unsigned ACC_W = 32;
+  localparam int unsigned LOW_W = 5;
+  localparam int unsigned HIGH_W = X_W - LOW_W;
+  localparam int unsigned PART_W = C_W + LOW_W;
+  localparam int unsigned PROD_W = C_W + X_W;
+  localparam int unsigned SUM_W = PROD_W + 4;
+  localparam int unsigned ERR_W = 10;
+  localparam int unsigned LEVEL_W = 10;
+  localparam int unsigned EPART_W = ERR_W + LOW_W;
+  localparam int unsigned EPROD_W = ERR_W + X_W;
+  localparam int unsigned STEP_W = EPROD_W + COEF_FRAC;
+  localparam int unsigned UPD_W = STEP_W + 2;
+  localparam int unsigned FIFO_DEPTH = 32;
+  localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned SNAP_W = 7;
+  localparam logic signed [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
+  localparam logic signed [ACC_W-1:0] ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
+
+  typedef logic signed [X_W-1:0] sample_t;
+
+  typedef struct packed {
+    logic defect;
+    logic signed [EQ_W-1:0] y;
+    sample_t x;
+  } entry_t;
+
+  // coefficient state
+  logic signed [ACC_W-1:0] acc_q[TAPS];
+  logic signed [ACC_W-1:0] leak_q[TAPS];
+  logic signed [C_W-1:0] coef[TAPS];
+  logic signed [C_W-1:0] snap_new_q[TAPS];
+  logic signed [C_W-1:0] snap_old_q[TAPS];
+  logic [SNAP_W-1:0] snap_count_q;
+  logic init_q;
+  logic hold_q;
+
+  // filter pipeline
+  sample_t win_q[TAPS];
+  logic [8:1] f_valid_q;
+  logic [7:1] f_defect_q;
+  sample_t f_sample_q[7:1];
+  logic signed [PART_W-1:0] ph_q[TAPS];
+  logic signed [PART_W-1:0] pl_q[TAPS];
+  logic signed [PROD_W-1:0] p_q[TAPS];
+  logic signed [PROD_W:0] q_q[6];
+  logic signed [PROD_W+1:0] r_q[3];
+  logic signed [PROD_W+2:0] u_q[2];
+  logic signed [SUM_W-1:0] v_q;
+  logic signed [SUM_W-1:0] v_round;
+  eq_sample_t eq_q;
+
+  // pairing fifo
+  entry_t fifo_q[FIFO_DEPTH];
+  logic [PTR_W-1:0] write_ptr_q;
+  logic [PTR_W-1:0] read_ptr_q;
+  logic [PTR_W:0] count_q;
+  entry_t head;
+  logic push;
+  logic pop;
+  logic full;
+  logic write;
+
+  // error pipeline
+  logic [3:0] bits_q;
+  sample_t ewin_q[TAPS];
+  logic [4:1] e_valid_q;
+  logic [4:1] e_defect_q;
+  logic signed [EQ_W-1:0] e1_y_q;
+  logic signed [LEVEL_W-1:0] e1_level_q;
+  logic signed [ERR_W-1:0] e2_err_q;
+  sample_t e2_win_q[TAPS];
+  logic signed [EPART_W-1:0] eh_q[TAPS];
+  logic signed [EPART_W-1:0] el_q[TAPS];
+  logic signed [STEP_W-1:0] g_q[TAPS];
+  logic signed [LEVEL_W-1:0] level;
+  logic freeze;
+  logic restore;
+  logic snap_take;
+
+  for (genvar i = 0; i < TAPS; i++) begin : gen_coef
+    assign coef[i]   = acc_q[i][ACC_W-1-:C_W];
+    assign coef_o[i] = coef[i];
+  end
+
+  // sample window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < TAPS; i++) win_q[i] <= '0;
+    end else if (flush_i) begin
+      for (int i = 0; i < TAPS; i++) win_q[i] <= '0;
+    end else if (strobe_i.valid) begin
+      win_q[0] <= strobe_i.sample;
+      for (int i = 1; i < TAPS; i++) win_q[i] <= win_q[i-1];
+    end
+  end
+
+  // filter valid chain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f_valid_q <= '0;
+    end else if (flush_i) begin
+      f_valid_q <= '0;
+    end else begin
+      f_valid_q <= {f_valid_q[7:1], strobe_i.valid};
+    end
+  end
+
+  // filter datapath, one add per stage
+  assign v_round = v_q + SUM_W'(1 << (COEF_FRAC - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f_defect_q <= '0;
+      for (int s = 1; s <= 7; s++) f_sample_q[s] <= '0;
+      for (int i = 0; i < TAPS; i++) begin
+        ph_q[i] <= '0;
+        pl_q[i] <= '0;
+        p_q[i]  <= '0;
+      end
+      for (int i = 0; i < 6; i++) q_q[i] <= '0;
+      for (int i = 0; i < 3; i++) r_q[i] <= '0;
+      for (int i = 0; i < 2; i++) u_q[i] <= '0;
+      v_q  <= '0;
+      eq_q <= '0;
+    end else if (flush_i) begin
+      f_defect_q <= '0;
+      for (int s = 1; s <= 7; s++) f_sample_q[s] <= '0;
+      for (int i = 0; i < TAPS; i++) begin
+        ph_q[i] <= '0;
+        pl_q[i] <= '0;
+        p_q[i]  <= '0;
+      end
+      for (int i = 0; i < 6; i++) q_q[i] <= '0;
+      for (int i = 0; i < 3; i++) r_q[i] <= '0;
+      for (int i = 0; i < 2; i++) u_q[i] <= '0;
+      v_q  <= '0;
+      eq_q <= '0;
+    end else begin
+      if (strobe_i.valid) begin
+        f_defect_q[1] <= strobe_i.defect;
+        f_sample_q[1] <= strobe_i.sample;
+      end
+      for (int s = 2; s <= 7; s++) begin
+        if (f_valid_q[s-1]) begin
+          f_defect_q[s] <= f_defect_q[s-1];
+          f_sample_q[s] <= f_sample_q[s-1];
+        end
+      end
+
+      if (f_valid_q[1]) begin
+        for (int i = 0; i < TAPS; i++) begin
+          ph_q[i] <= coef[i] * $signed(win_q[i][X_W-1-:HIGH_W]);
+          pl_q[i] <= coef[i] * $signed({1'b0, win_q[i][LOW_W-1:0]});
+        end
+      end
+
+      if (f_valid_q[2]) begin
+        for (int i = 0; i < TAPS; i++) begin
+          p_q[i] <= (PROD_W'(ph_q[i]) <<< LOW_W) + PROD_W'(pl_q[i]);
+        end
+      end
+
+      if (f_valid_q[3]) begin
+        for (int i = 0; i < 5; i++) begin
+          q_q[i] <= (PROD_W + 1)'(p_q[2*i]) + (PROD_W + 1)'(p_q[2*i+1]);
+        end
+        q_q[5] <= (PROD_W + 1)'(p_q[10]);
+      end
+
+      if (f_valid_q[4]) begin
+        for (int i = 0; i < 3; i++) begin
+          r_q[i] <= (PROD_W + 2)'(q_q[2*i]) + (PROD_W + 2)'(q_q[2*i+1]);
+        end
+      end
+
+      if (f_valid_q[5]) begin
+        u_q[0] <= (PROD_W + 3)'(r_q[0]) + (PROD_W + 3)'(r_q[1]);
+        u_q[1] <= (PROD_W + 3)'(r_q[2]);
+      end
+
+      if (f_valid_q[6]) begin
+        v_q <= SUM_W'(u_q[0]) + SUM_W'(u_q[1]);
+      end
+
+      eq_q.valid <= f_valid_q[7];
+      if (f_valid_q[7]) begin
+        eq_q.defect <= f_defect_q[7];
+        eq_q.sample <= eq_sample(v_round);
+      end
+    end
+  end
+
+  assign eq_o  = eq_q;
+
+  // pairing fifo, written with each output and read with each decision
+  assign push  = f_valid_q[7];
+  assign pop   = tentative_i.valid && (count_q != '0);
+  assign full  = count_q == (PTR_W + 1)'(FIFO_DEPTH);
+  assign write = push && (!full || pop);
+  assign head  = fifo_q[read_ptr_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else if (flush_i) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (write) begin
+        write_ptr_q <= write_ptr_q + PTR_W'(1);
+      end
+      if (pop) begin
+        read_ptr_q <= read_ptr_q + PTR_W'(1);
+      end
+      if (write && !pop) begin
+        count_q <= count_q + (PTR_W + 1)'(1);
+      end else if (pop && !write) begin
+        count_q <= count_q - (PTR_W + 1)'(1);
+      end
+    end
+  end
+
+  // entries need no reset, the count guards every read
+  always_ff @(posedge clk_i) begin
+    if (write) begin
+      fifo_q[write_ptr_q] <= '{defect: f_defect_q[7], y: eq_sample(v_round), x: f_sample_q[7]};
+    end
+  end
+
+  // target level from the tentative decisions
+  always_comb begin
+    logic signed [7:0] term_a;
+    logic signed [7:0] term_b;
+    logic signed [7:0] term_c;
+    logic last_a;
+    logic last_b;
+    last_a = target_i.five_tap ? bits_q[3] : bits_q[2];
+    last_b = target_i.five_tap ? bits_q[2] : bits_q[1];
+    term_a = '0;
+    term_b = '0;
+    term_c = '0;
+    if (tentative_i.bit_value && last_a) begin
+      term_a = $signed({3'b000, target_i.tap_a, 1'b0});
+    end else if (!tentative_i.bit_value && !last_a) begin
+      term_a = -$signed({3'b000, target_i.tap_a, 1'b0});
+    end
+    if (bits_q[0] && last_b) begin
+      term_b = $signed({3'b000, target_i.tap_b, 1'b0});
+    end else if (!bits_q[0] && !last_b) begin
+      term_b = -$signed({3'b000, target_i.tap_b, 1'b0});
+    end
+    if (target_i.five_tap) begin
+      term_c = bits_q[1] ? $signed({4'h0, target_i.tap_c}) : -$signed({4'h0, target_i.tap_c});
+    end
+    level = {(term_a + term_b + term_c), 2'b00};
+  end
+
+  // error pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_valid_q <= '0;
+    end else if (flush_i) begin
+      e_valid_q <= '0;
+    end else begin
+      e_valid_q <= {e_valid_q[3:1], pop};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bits_q <= '0;
+      e_defect_q <= '0;
+      e1_y_q <= '0;
+      e1_level_q <= '0;
+      e2_err_q <= '0;
+      for (int i = 0; i < TAPS; i++) begin
+        ewin_q[i] <= '0;
+        e2_win_q[i] <= '0;
+        eh_q[i] <= '0;
+        el_q[i] <= '0;
+        g_q[i] <= '0;
+      end
+    end else if (flush_i) begin
+      bits_q <= '0;
+      e_defect_q <= '0;
+      e1_y_q <= '0;
+      e1_level_q <= '0;
+      e2_err_q <= '0;
+      for (int i = 0; i < TAPS; i++) begin
+        ewin_q[i] <= '0;
+        e2_win_q[i] <= '0;
+        eh_q[i] <= '0;
+        el_q[i] <= '0;
+        g_q[i] <= '0;
+      end
+    end else begin
+      if (pop) begin
+        bits_q <= {bits_q[2:0], tentative_i.bit_value};
+        e_defect_q[1] <= head.defect;
+        e1_y_q <= head.y;
+        e1_level_q <= level;
+        ewin_q[0] <= head.x;
+        for (int i = 1; i < TAPS; i++) ewin_q[i] <= ewin_q[i-1];
+      end
+
+      if (e_valid_q[1]) begin
+        e_defect_q[2] <= e_defect_q[1];
+        e2_err_q <= ERR_W'(e1_level_q - LEVEL_W'(e1_y_q));
+        for (int i = 0; i < TAPS; i++) e2_win_q[i] <= ewin_q[i];
+      end
+
+      if (e_valid_q[2]) begin
+        e_defect_q[3] <= e_defect_q[2];
+        for (int i = 0; i < TAPS; i++) begin
+          eh_q[i] <= e2_err_q * $signed(e2_win_q[i][X_W-1-:HIGH_W]);
+          el_q[i] <= e2_err_q * $signed({1'b0, e2_win_q[i][LOW_W-1:0]});
+        end
+      end
+
+      if (e_valid_q[3]) begin
+        e_defect_q[4] <= e_defect_q[3];
+        for (int i = 0; i < TAPS; i++) begin
+          g_q[i] <= ((STEP_W'(eh_q[i]) <<< (LOW_W + COEF_FRAC)) + (STEP_W'(el_q[i]) <<< COEF_FRAC))
+              >>> cfg_i.mu_shift;
+        end
+      end
+    end
+  end
+
+  // coefficient update with leakage, restore and freeze
+  assign freeze = !cfg_i.lms_en || hold_i.defect || hold_i.settle || e_defect_q[4];
+  assign restore = hold_i.defect && !hold_q;
+  assign snap_take = (snap_count_q == '1) && !hold_i.defect && !hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q <= 1'b1;
+      hold_q <= 1'b0;
+      snap_count_q <= '0;
+    end else if (flush_i) begin
+      init_q <= 1'b0;
+      hold_q <= 1'b0;
+      snap_count_q <= '0;
+    end else begin
+      init_q <= 1'b0;
+      hold_q <= hold_i.defect;
+      snap_count_q <= snap_count_q + SNAP_W'(1);
+    end
+  end
+
+  for (genvar i = 0; i < TAPS; i++) begin : gen_tap
+    logic signed [UPD_W-1:0] update;
+
+    assign update = UPD_W'(acc_q[i]) + UPD_W'(g_q[i]) - UPD_W'(leak_q[i]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        acc_q[i]  <= '0;
+        leak_q[i] <= '0;
+      end else begin
+        leak_q[i] <= (cfg_i.leak_shift == '0) ? '0 : acc_q[i] >>> cfg_i.leak_shift;
+        if (flush_i || init_q) begin
+          acc_q[i] <= {cfg_i.coef_init[i], 16'h0000};
+        end else if (restore) begin
+          acc_q[i] <= {snap_old_q[i], 16'h0000};
+        end else if (e_valid_q[4] && !freeze) begin
+          if (update > UPD_W'(ACC_MAX)) begin
+            acc_q[i] <= ACC_MAX;
+          end else if (update < UPD_W'(ACC_MIN)) begin
+            acc_q[i] <= ACC_MIN;
+          end else begin
+            acc_q[i] <= ACC_W'(update);
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        snap_new_q[i] <= '0;
+        snap_old_q[i] <= '0;
+      end else if (flush_i || init_q) begin
+        snap_new_q[i] <= cfg_i.coef_init[i];
+        snap_old_q[i] <= cfg_i.coef_init[i];
+      end else if (snap_take) begin
+        snap_new_q[i] <= coef[i];
+        snap_old_q[i] <= snap_new_q[i];
+      end
+    end
+
+`ifndef SYNTHESIS
+    // explicit previous values keep the check independent of assertion sampling order
+    logic signed [ACC_W-1:0] acc_prev_q;
+    logic frozen_prev_q;
+
+    always_ff @(posedge clk_i) begin
+      acc_prev_q <= acc_q[i];
+      frozen_prev_q <= (hold_i.settle || !cfg_i.lms_en || (hold_i.defect && hold_q)) && !flush_i
+          && !init_q;
+    end
+
+    `NRC_ASSERT(frozen_in_hold, !frozen_prev_q || (acc_q[i] == acc_prev_q), clk_i, rst_ni)
+`endif
+  end
+
+  function automatic logic signed [EQ_W-1:0] eq_sample(logic signed [SUM_W-1:0] rounded);
+    if ((rounded >>> COEF_FRAC) > SUM_W'(127)) begin
+      return 8'sd127;
+    end else if ((rounded >>> COEF_FRAC) < -SUM_W'(128)) begin
+      return -8'sd128;
+    end
+    return EQ_W'(rounded >>> COEF_FRAC);
+  endfunction
+
+  `NRC_ASSERT(fifo_no_overflow, !(push && !write), clk_i, rst_ni)
+  `NRC_ASSERT(fifo_no_underflow, !(tentative_i.valid && (count_q == '0)), clk_i, rst_ni)
+  `NRC_ASSERT(fifo_count_bounded, count_q <= (PTR_W + 1)'(FIFO_DEPTH), clk_i, rst_ni)
+  `NRC_ASSERT(output_follows_strobe, eq_o.valid == $past(f_valid_q[7]) || $past(flush_i), clk_i,
+              rst_ni)
+  `NRC_ASSERT_KNOWN(eq_valid_known, eq_o.valid, clk_i, rst_ni)
+  `NRC_ASSERT(eq_sample_known, !eq_o.valid || !$isunknown(eq_o.sample), clk_i, rst_ni)
+  `NRC_COVER(restore_seen, restore, clk_i, rst_ni)
+
+endmodule
