@@ -34,16 +34,35 @@ module nrc_viterbi_bm
     end
   end
 
+  typedef logic [LEVEL_W-3:0] quarter_t;
+
+  function automatic logic [2*(LEVEL_W-2)-1:0] carry_save(quarter_t a, quarter_t b, quarter_t c);
+    quarter_t sum_bits, carry_bits;
+    sum_bits = a ^ b ^ c;
+    carry_bits = {
+      (a[LEVEL_W-4:0] & b[LEVEL_W-4:0]) | (a[LEVEL_W-4:0] & c[LEVEL_W-4:0]) |
+                  (b[LEVEL_W-4:0] & c[LEVEL_W-4:0]),
+      1'b0
+    };
+    return {sum_bits, carry_bits};
+  endfunction
+
+  // a level over four is the sum of +t or ~t per tap plus one for every ~t, so the
+  // five operands and the constant go through a carry-save tree and a single adder
   always_comb begin
     for (int b = 0; b < NUM_BRANCHES; b++) begin
-      level_d[b] = '0;
+      quarter_t [NUM_TAPS-1:0] operand;
+      quarter_t ones, s1, c1, s2, c2, s3, c3, s4, c4;
+      ones = '0;
       for (int i = 0; i < NUM_TAPS; i++) begin
-        if (BRANCH_PATTERN[b][i]) begin
-          level_d[b] = level_d[b] + level_t'({tap[i], 2'b00});
-        end else begin
-          level_d[b] = level_d[b] - level_t'({tap[i], 2'b00});
-        end
+        operand[i] = BRANCH_PATTERN[b][i] ? quarter_t'(tap[i]) : ~quarter_t'(tap[i]);
+        if (!BRANCH_PATTERN[b][i]) ones = ones + 1'b1;
       end
+      {s1, c1}   = carry_save(operand[0], operand[1], operand[2]);
+      {s2, c2}   = carry_save(operand[3], operand[4], ones);
+      {s3, c3}   = carry_save(s1, c1, s2);
+      {s4, c4}   = carry_save(s3, c3, c2);
+      level_d[b] = level_t'({s4 + c4, 2'b00});
     end
   end
 

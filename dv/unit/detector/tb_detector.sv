@@ -51,6 +51,7 @@ module tb_detector;
   int gap_mode;
   int num_defects;
   int use_flush;
+  int use_reset;
   int uniform;
   int run_min;
   int run_extra;
@@ -190,7 +191,15 @@ module tb_detector;
   int tent_count[MAX_SEGMENTS];
   int erased_count = 0;
 
+  logic reset_seen = 1'b0;
+
   always @(posedge clk) begin
+    if (!rst_n && reset_seen) begin
+      segment_end[segment_now] = cycle - 1;
+      if (segment_now < MAX_SEGMENTS - 1) segment_now++;
+      reset_seen = 1'b0;
+    end
+    if (rst_n) reset_seen = 1'b1;
     if (rst_n) begin
       if (soft_bit.valid) check_soft();
       if (tentative.valid) check_tentative();
@@ -311,6 +320,7 @@ module tb_detector;
     if (!$value$plusargs("gap=%d", gap_mode)) gap_mode = 3;
     if (!$value$plusargs("defects=%d", num_defects)) num_defects = 0;
     if (!$value$plusargs("flush=%d", use_flush)) use_flush = 0;
+    if (!$value$plusargs("reset=%d", use_reset)) use_reset = 0;
     if (!$value$plusargs("uniform=%d", uniform)) uniform = 0;
     if (!$value$plusargs("run_min=%d", run_min)) run_min = target.min_run3 ? 3 : 2;
     if (!$value$plusargs("run_extra=%d", run_extra)) run_extra = 5;
@@ -319,7 +329,7 @@ module tb_detector;
     if (prng_state == 0) prng_state = 1;
 
     // stimulus and reference
-    num_segments = use_flush != 0 ? 2 : 1;
+    num_segments = (use_flush != 0 || use_reset != 0) ? 2 : 1;
     for (int s = 0; s < num_segments; s++) make_segment(s);
     stim_path = $sformatf("%s_%0d.stim", test_name, seed);
     exp_path  = $sformatf("%s_%0d.exp", test_name, seed);
@@ -346,7 +356,7 @@ module tb_detector;
     rst_n = 1'b1;
     idle(random_range(0, 4));
     send_segment(0);
-    if (num_segments == 2) begin
+    if (use_flush != 0) begin
       // a strobe in the flush cycle must be dropped
       flush = 1'b1;
       eq.valid = 1'b1;
@@ -354,6 +364,14 @@ module tb_detector;
       @(negedge clk);
       flush = 1'b0;
       idle(random_range(0, 2));
+      send_segment(1);
+    end else if (use_reset != 0) begin
+      // reset alone under traffic, then a strobe in the first cycle after it
+      rst_n = 1'b0;
+      eq.valid = 1'b1;
+      @(negedge clk);
+      @(negedge clk);
+      rst_n = 1'b1;
       send_segment(1);
     end
     idle(60);
