@@ -25,7 +25,6 @@ module nrc_preeq_ctrl
 
   localparam int unsigned LATENCY_W = $bits(cfg_i.afe_latency);
   localparam int unsigned SPAN_W = $bits(cfg_i.settle_span);
-  localparam int unsigned MARK_DEPTH = PEQ_LATENCY + 1;
 
   peq_coef_t [1:0][PEQ_TAPS-1:0] bank_q;
   logic bank_sel_q;
@@ -34,8 +33,8 @@ module nrc_preeq_ctrl
   logic pending_q;
   logic [LATENCY_W-1:0] count_q;
   logic [SPAN_W-1:0] settle_q;
-  logic [MARK_DEPTH-1:0] swap_mark_q;
-  logic [MARK_DEPTH-1:0] mode_mark_q;
+  logic [PEQ_LATENCY-1:0] swap_mark_q;
+  logic [PEQ_LATENCY:0] mode_mark_q;
 
   logic request;
   logic cutoff_change;
@@ -109,8 +108,8 @@ module nrc_preeq_ctrl
       mode_mark_q <= '0;
       settle_q <= '0;
     end else begin
-      swap_mark_q <= {swap_mark_q[MARK_DEPTH-2:0], swap_now};
-      mode_mark_q <= {mode_mark_q[MARK_DEPTH-2:0], mode_change};
+      swap_mark_q <= {swap_mark_q[PEQ_LATENCY-2:0], swap_now};
+      mode_mark_q <= {mode_mark_q[PEQ_LATENCY-1:0], mode_change};
       if (swap_mark_q[PEQ_LATENCY-1]) begin
         settle_q <= cfg_i.settle_span;
       end else if (settle_q != '0) begin
@@ -129,7 +128,7 @@ module nrc_preeq_ctrl
   assign mode_clear_o = mode_change;
   assign cutoff_code_o = cutoff_q;
   assign settle_o = settle_q != '0;
-  assign mode_flush_o = mode_mark_q[MARK_DEPTH-1];
+  assign mode_flush_o = mode_mark_q[PEQ_LATENCY];
 
   assign status_o.bank = bank_sel_q;
   assign status_o.mode = mode_q;
