@@ -73,7 +73,7 @@ module nrc_timing
       grid_q[1] <= GRID_W'(NCO_NOMINAL) + freq_ext;
       grid_q[2] <= GRID_W'(2 * NCO_NOMINAL) + (freq_ext <<< 1);
       grid_q[3] <= GRID_W'(3 * NCO_NOMINAL) + (freq_ext <<< 1) + freq_ext;
-      half_q    <= GRID_W'(NCO_NOMINAL / 2) + (freq_ext >>> 1);
+      half_q    <= $signed(GRID_W'(NCO_NOMINAL / 2)) + (freq_ext >>> 1);
     end
   end
 
@@ -247,6 +247,9 @@ module nrc_timing
 
   assign pd_update = freq_lock && lf_valid_q && !hold;
 
+  localparam logic signed [ACC_SUM_W-1:0] ACC_SUM_MAX = (ACC_SUM_W'(1) <<< (ACC_W - 1)) - 1;
+  localparam logic signed [ACC_SUM_W-1:0] ACC_SUM_MIN = -(ACC_SUM_W'(1) <<< (ACC_W - 1));
+
   always_comb begin
     if (fd_apply_q) acc_sum = ACC_SUM_W'(acc_q) + (ACC_SUM_W'(fd_step_q) <<< ACC_FRAC);
     else acc_sum = ACC_SUM_W'(acc_q) + ACC_SUM_W'(lf_inc_q);
@@ -259,9 +262,8 @@ module nrc_timing
     else if (defect_start) acc_d = ACC_W'(snap_old_q >>> (AVG_FRAC - ACC_FRAC));
     else if (hold) acc_d = ACC_W'(avg_q >>> (AVG_FRAC - ACC_FRAC));
     else if (fd_apply_q || pd_update) begin
-      if (acc_sum > ACC_SUM_W'({1'b0, {(ACC_W - 1) {1'b1}}})) acc_d = {1'b0, {(ACC_W - 1) {1'b1}}};
-      else if (acc_sum < -ACC_SUM_W'({1'b1, {(ACC_W - 1) {1'b0}}}))
-        acc_d = {1'b1, {(ACC_W - 1) {1'b0}}};
+      if (acc_sum > ACC_SUM_MAX) acc_d = ACC_W'(ACC_SUM_MAX);
+      else if (acc_sum < ACC_SUM_MIN) acc_d = ACC_W'(ACC_SUM_MIN);
       else acc_d = ACC_W'(acc_sum);
     end
   end
@@ -353,8 +355,8 @@ module nrc_timing
       fd_win_q   <= fd_win_d;
       fd_apply_q <= fd_close;
       fd_good_q  <= fd_close && fd_window_mean > -fd_thr && fd_window_mean < fd_thr;
-      if (fd_window_mean > FD_SUM_W'(CORR_MAX * 2 + 1)) fd_step_q <= FD_STEP_W'(CORR_MAX * 2 + 1);
-      else if (fd_window_mean < FD_SUM_W'(CORR_MIN * 2)) fd_step_q <= FD_STEP_W'(CORR_MIN * 2);
+      if (fd_window_mean > FD_SUM_W'(CORR_MAX)) fd_step_q <= FD_STEP_W'(CORR_MAX);
+      else if (fd_window_mean < FD_SUM_W'(CORR_MIN)) fd_step_q <= FD_STEP_W'(CORR_MIN);
       else fd_step_q <= FD_STEP_W'(fd_window_mean);
     end
   end
