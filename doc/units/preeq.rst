@@ -276,8 +276,9 @@ At the end of cycle *s*\ -1 the following happen together:
 starts with the first result of the new bank on ``lanes_o``. A
 ``settle_span`` of 0 gives no settling hold. Every swap starts a settling span,
 with or without a cutoff change, because new coefficients disturb the loops as
-much as a new cutoff does. A swap that takes effect during a span restarts it
-from its own *s*.
+much as a new cutoff does. When swaps follow each other closely, ``settle_o``
+in cycle *u* is decided by the latest swap with *s*\ +5 <= *u* alone, so a new
+swap restarts the span from its own *s* and may also shorten it.
 
 When the mode changed at the swap, ``mode_flush_o`` is high in cycle *s*\ +5,
 together with the first result of the new mode on ``lanes_o``
