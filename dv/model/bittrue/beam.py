@@ -111,38 +111,45 @@ class Beam:
         self.soft_bit = None
         self.beat = None
         self.strobe = None
+        self.settings = None
 
     def step(self, adc, tready=1, writes=()):
         """One core cycle with adc on the port; writes are (address, data) executed this cycle."""
         t = self.cycle
         regs = self.registers
-        flush = not regs.beam_enable
-        fe_cfg = regs.fe()
-        gain_init, offset_init = regs.fe_init()
-        afe_latency, settle_span = regs.peq()
+        if self.settings is None:
+            self.settings = {
+                "flush": not regs.beam_enable, "fe": regs.fe(), "fe_init": regs.fe_init(),
+                "peq": regs.peq(), "timing": regs.timing(), "target": regs.target(),
+                "lms": regs.lms(), "sova": regs.sova(), "frame": regs.frame(), "mode": regs.mode}
+        settings = self.settings
+        flush = settings["flush"]
+        fe_cfg = settings["fe"]
+        gain_init, offset_init = settings["fe_init"]
+        afe_latency, settle_span = settings["peq"]
         mode = self.preeq.mode
 
         fe_out = self.fe.step(self.adc_register, flush=flush, cfg=fe_cfg, gain_init=gain_init,
                               offset_init=offset_init, mode=mode)
         peq_out = self.preeq.step(self.adc_register, defect=fe_out.defect, flush=flush,
                                   afe_latency=afe_latency, settle_span=settle_span,
-                                  mode_req=regs.mode, coef_write=self.pending_write,
+                                  mode_req=settings["mode"], coef_write=self.pending_write,
                                   swap=self.pending_swap)
         downstream_flush = flush or peq_out.mode_flush
         hold_defect = fe_out.defect
         hold_settle = peq_out.settle
         strobe, _, _, _, _ = self.timing.step(peq_out.lanes, hold_defect=hold_defect,
                                               hold_settle=hold_settle, flush=downstream_flush,
-                                              cfg=regs.timing())
-        target = regs.target()
+                                              cfg=settings["timing"])
+        target = settings["target"]
         eq, _ = self.posteq.step(
             strobe=(strobe.sample, strobe.defect) if strobe is not None else None,
             tentative=self.tentative, hold_defect=hold_defect, hold_settle=hold_settle,
-            flush=downstream_flush, cfg=regs.lms(),
+            flush=downstream_flush, cfg=settings["lms"],
             taps=(target.tap_a, target.tap_b, target.tap_c), five_tap=target.five_tap)
-        soft_bit, self.tentative = self.detector.step(t, eq, downstream_flush, target, regs.sova())
+        soft_bit, self.tentative = self.detector.step(t, eq, downstream_flush, target, settings["sova"])
         beat = self.framer.output(t)
-        self.framer.step(t, soft_bit, downstream_flush, regs.frame())
+        self.framer.step(t, soft_bit, downstream_flush, settings["frame"])
         if beat is not None:
             beat = _beat_for_outbuf(beat)
         accepted, _ = self.outbuf.step(beat, tready)
@@ -151,6 +158,7 @@ class Beam:
         self.pending_write = None
         self.pending_swap = None
         for address, data in writes:
+            self.settings = None
             action = regs.write(address, data)
             if action and action[0] == "shadow":
                 self.pending_write = (action[1], action[2])

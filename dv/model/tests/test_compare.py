@@ -1,0 +1,91 @@
+import numpy as np
+import pytest
+
+import channel
+import compare
+import float_rx
+import replay
+from bittrue.beam import Beam
+
+
+@pytest.fixture(scope="module")
+def traces(tmp_path_factory):
+    """Closed-loop run of the model behind a plain VGA and ADC, written as testbench traces."""
+    folder = tmp_path_factory.mktemp("traces")
+    params = channel.ChannelParams(bits=3000, seed=8, snr_db=26, frame_len=512, first_sync=300)
+    case = channel.synthesize(params)
+    coef = float_rx.design_preeq(params, float_rx.ReceiverParams())
+    writes = {1: [(0x0C0, 0xF000FFF0)], 2: [(0x064, 0)], 3: [(0x040, 0x0004_0003)]}
+    for k, value in enumerate(coef):
+        writes[4 + k] = [(0x1100 + 4 * k, int(round(value * 256)) & 0x3FF)]
+    writes[30] = [(0x1014, 0x801)]
+
+    beam = Beam()
+    gain, offset = 128, 0
+    adc_rows = []
+    beats = []
+    for t, pair in enumerate(case.samples.reshape(-1, 2)):
+        scale = 10 ** ((gain - 128) * 26 / 256 / 20)
+        signed_offset = offset - 256 if offset > 127 else offset
+        adc = [int(np.clip(np.round(v * scale + 0.5 * signed_offset), -128, 127)) for v in pair]
+        result = beam.step((adc[0] & 255, adc[1] & 255), writes=writes.get(t, ()))
+        adc_rows.append((t, adc[0], adc[1], result.gain_code, result.offset_code,
+                         result.cutoff_code, result.defect))
+        gain, offset = result.gain_code, result.offset_code
+        if result.accepted is not None:
+            beats.append(result.accepted)
+
+    with open(folder / "regs.trace", "w") as handle:
+        for t in sorted(writes):
+            for address, data in writes[t]:
+                handle.write(f"{t} {address:x} {data:x}\n")
+    with open(folder / "adc.trace", "w") as handle:
+        for row in adc_rows:
+            handle.write(" ".join(str(v) for v in row) + "\n")
+    replay.write_beats(folder / "beats.trace", beats)
+    return folder, case, beats
+
+
+def run_compare(folder, beats_name, adc_name="adc.trace", monkeypatch=None):
+    import sys
+    argv = ["compare.py", "--regs", str(folder / "regs.trace"), "--adc", str(folder / adc_name),
+            "--beats", str(folder / beats_name)]
+    monkeypatch.setattr(sys, "argv", argv)
+    return compare.main()
+
+
+def test_stream_carries_the_sent_bits(traces):
+    folder, case, beats = traces
+    assert len(beats) >= 64
+    first = beats[0]
+    assert first.user & 1
+    bits = [(first.data >> i) & 1 for i in range(16)]
+    start = case.syncs[0]
+    assert bits == case.bits[start:start + 16].tolist()
+
+
+def test_matching_traces_pass(traces, monkeypatch, capsys):
+    folder, _, _ = traces
+    assert run_compare(folder, "beats.trace", monkeypatch=monkeypatch) == 0
+    assert "COMPARE PASSED" in capsys.readouterr().out
+
+
+def test_changed_llr_is_reported(traces, monkeypatch, capsys):
+    folder, _, _ = traces
+    lines = (folder / "beats.trace").read_text().splitlines()
+    index, data, user, last = lines[5].split()
+    lines[5] = f"{index} {int(data, 16) ^ (1 << 40):032x} {user} {last}"
+    (folder / "bad_beats.trace").write_text("\n".join(lines) + "\n")
+    assert run_compare(folder, "bad_beats.trace", monkeypatch=monkeypatch) == 1
+    assert "beat 5:" in capsys.readouterr().out
+
+
+def test_changed_gain_code_is_reported(traces, monkeypatch, capsys):
+    folder, _, _ = traces
+    lines = (folder / "adc.trace").read_text().splitlines()
+    fields = lines[1000].split()
+    fields[3] = str((int(fields[3]) + 1) % 256)
+    lines[1000] = " ".join(fields)
+    (folder / "bad_adc.trace").write_text("\n".join(lines) + "\n")
+    assert run_compare(folder, "beats.trace", "bad_adc.trace", monkeypatch=monkeypatch) == 1
+    assert "cycle 1000: gain_code" in capsys.readouterr().out
