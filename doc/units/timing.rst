@@ -566,14 +566,14 @@ Register defaults
      - 16
      - pre-equalized LSB
    * - ``kp_acq_shift``, ``kp_trk_shift``
-     - 3, 5
+     - 2, 5
      -
    * - ``ki_acq_shift``, ``ki_trk_shift``
      - 9, 12
      -
    * - ``fd_win_shift``
-     - 7
-     - 128 bits
+     - 6
+     - 64 bits
    * - ``fd_lock_thr``
      - 128
      - 2^-15 sample per bit
