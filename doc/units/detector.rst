@@ -309,6 +309,10 @@ one, in order.
 ``tentative_o.valid`` is high for one cycle per decision. The decision for an
 even strobe ``k`` leaves 12 cycles after strobe k + 9 arrives, and the decision
 for an odd strobe ``k`` leaves 13 cycles after strobe k + 8 arrives.
+With strobes at one per cycle the decision for strobe ``k`` leaves 21 cycles
+after strobe ``k`` itself, so at most 22 strobes (``k`` included) have arrived
+without their decision when it leaves. The post-equalizer's pairing FIFO of 32
+entries covers this.
 
 Soft-output path memory
 -----------------------
@@ -408,6 +412,39 @@ output registers in the flush cycle are still visible in that cycle. From the
 next cycle no result of the earlier strobes appears. The survivor registers are
 not cleared, because their old contents only reach positions that are never
 read out. Settings are not affected by a flush.
+
+Assertions
+----------
+
+The RTL carries these concurrent assertions, which run in every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - module
+     - property
+   * - ``metric_spread``
+     - ``nrc_viterbi_acs``
+     - the spread of the enabled path metrics is at most 3968
+   * - ``single_winner``
+     - ``nrc_viterbi_acs``
+     - every enabled state has exactly one winning slot
+   * - ``step_spacing``, ``pair_spacing``
+     - ``nrc_viterbi_acs``, ``nrc_viterbi_bm``
+     - radix-4 steps are at least two cycles apart
+   * - ``read_aligned``
+     - ``nrc_sova_memory``
+     - the best state is applied to the path memory of its own step
+   * - ``bit_ready``, ``no_overflow``
+     - ``nrc_sova_output``
+     - the re-serializer is never read empty or written full
+   * - ``bit_per_strobe``, ``constant_latency``
+     - ``nrc_sova_output``
+     - a bit leaves exactly 2 cycles after every strobe from strobe L on, and at no other time
+   * - ``run_two``, ``run_three``
+     - ``nrc_sova_output``
+     - no interior run at the output is shorter than the minimum run
 
 Register defaults
 -----------------

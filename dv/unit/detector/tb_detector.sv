@@ -276,12 +276,23 @@ module tb_detector;
     end
   endtask
 
+  int burst_left = 0;
+
   function automatic int gap_cycles();
     case (gap_mode)
       0: return 0;
       1: return 1;
       2: return 3;
-      default: return (random_range(0, 3) == 0) ? random_range(1, 5) : 0;
+      3: return (random_range(0, 3) == 0) ? random_range(1, 5) : 0;
+      default: begin
+        // long bursts at one strobe per cycle between long gaps
+        if (burst_left == 0) begin
+          burst_left = random_range(1, 60);
+          return random_range(1, 40);
+        end
+        burst_left--;
+        return 0;
+      end
     endcase
   endfunction
 
