@@ -1,11 +1,9 @@
-import numpy as np
 import pytest
 
 import channel
+import closed_loop
 import compare
-import float_rx
 import replay
-from bittrue.beam import Beam
 
 
 @pytest.fixture(scope="module")
@@ -14,26 +12,9 @@ def traces(tmp_path_factory):
     folder = tmp_path_factory.mktemp("traces")
     params = channel.ChannelParams(bits=3000, seed=8, snr_db=26, frame_len=512, first_sync=300)
     case = channel.synthesize(params)
-    coef = float_rx.design_preeq(params, float_rx.ReceiverParams())
     writes = {1: [(0x0C0, 0xF000FFF0)], 2: [(0x064, 0)], 3: [(0x040, 0x0004_0003)]}
-    for k, value in enumerate(coef):
-        writes[4 + k] = [(0x1100 + 4 * k, int(round(value * 256)) & 0x3FF)]
-    writes[30] = [(0x1014, 0x801)]
-
-    beam = Beam()
-    gain, offset = 128, 0
-    adc_rows = []
-    beats = []
-    for t, pair in enumerate(case.samples.reshape(-1, 2)):
-        scale = 10 ** ((gain - 128) * 26 / 256 / 20)
-        signed_offset = offset - 256 if offset > 127 else offset
-        adc = [int(np.clip(np.round(v * scale + 0.5 * signed_offset), -128, 127)) for v in pair]
-        result = beam.step((adc[0] & 255, adc[1] & 255), writes=writes.get(t, ()))
-        adc_rows.append((t, adc[0], adc[1], result.gain_code, result.offset_code,
-                         result.cutoff_code, result.defect))
-        gain, offset = result.gain_code, result.offset_code
-        if result.accepted is not None:
-            beats.append(result.accepted)
+    writes.update(closed_loop.preeq_writes(params, 4))
+    adc_rows, beats, _ = closed_loop.run(case, writes)
 
     with open(folder / "regs.trace", "w") as handle:
         for t in sorted(writes):

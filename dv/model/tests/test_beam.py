@@ -1,0 +1,36 @@
+import channel
+import closed_loop
+
+SYNC = [(0x0C0, 0xF000FFF0)]
+
+
+def test_lms_stays_bounded_on_clean_channel():
+    params = channel.ChannelParams(bits=10000, seed=12, snr_db=26, frame_len=512)
+    case = channel.synthesize(params)
+
+    # register defaults except the phase detector threshold, so that timing locks
+    writes = {1: SYNC, 2: [(0x040, 0x0004_0003)]}
+    writes.update(closed_loop.preeq_writes(params, 4))
+    _, beats, beam = closed_loop.run(case, writes)
+    coefficients = beam.posteq.coefficients()
+    assert all(abs(c) < 0x7000 for c in coefficients), coefficients
+    errors = closed_loop.errors_against(case.bits, closed_loop.stream_bits(beats))
+    assert errors == 0
+
+
+def test_timing_pulls_in_with_default_registers():
+    params = channel.ChannelParams(bits=10000, seed=13, snr_db=26, frame_len=512,
+                                   freq_offset=0.01)
+    case = channel.synthesize(params)
+
+    # register defaults with adaptation off, so that only the timing loop is judged
+    writes = {1: SYNC, 2: [(0x064, 0)]}
+    writes.update(closed_loop.preeq_writes(params, 4))
+    _, beats, beam = closed_loop.run(case, writes)
+
+    # a 1% faster channel needs a period of 4 / 1.01 samples
+    expected = (4 / 1.01 - 4) * (1 << 21)
+    freq = beam.timing.status()["freq"]
+    assert abs(freq - expected) < 0.1 * abs(expected), freq
+    errors = closed_loop.errors_against(case.bits, closed_loop.stream_bits(beats))
+    assert errors == 0
