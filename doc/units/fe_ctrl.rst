@@ -300,13 +300,28 @@ Snapshots and slow averages
 ---------------------------
 
 Each code has two snapshot registers, ``*_snap_new_q`` and ``*_snap_old_q``
-(8 bits, the offset signed). At a ``snap_tick`` in which ``defect_d`` and
-``defect_q`` are both 0, the old snapshot takes the new one and the new one
-takes the current code. After ``flush_i``, which loads the init code, a
-``disable_d`` (see below) loads the current code into both. A restore loads the old snapshot, which was taken at
-least S cycles before the defect flag rose. S must therefore be longer than
-the detection delay below, so that the restored code predates the start of
-the defect. The default S (64 cycles at 4x) is almost three times the dropout bound.
+(8 bits, the offset signed). The first row that applies sets their next
+values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - condition
+     - snap_new_q', snap_old_q'
+   * - ``flush_i``
+     - init code, init code
+   * - ``disable_d`` (see below)
+     - current code, current code
+   * - ``snap_tick`` with ``defect_d`` = 0 and ``defect_q`` = 0
+     - current code, snap_new_q
+   * - otherwise
+     - unchanged
+
+A restore loads the old snapshot, which was taken at least S cycles before the
+defect flag rose. S must therefore be longer than the detection delay below,
+so that the restored code predates the start of the defect. The default S (64
+cycles at 4x) is almost three times the dropout bound.
 
 Each code also has a slow average ``*_avg_q`` with the format of its
 accumulator, and a difference register that is updated in every cycle.
@@ -339,8 +354,9 @@ it starts from the locked code when they are armed.
 Defect detection
 ----------------
 
-Four flags feed the defect decision. Each is a register with hysteresis, and
-each is forced to 0 while ``warm_q`` is 0 and after ``flush_i``.
+Four flags feed the defect decision. Each is a register with hysteresis. A
+flag takes the next value 0 in every cycle in which ``warm_q`` is 0, and
+``flush_i`` clears it.
 
 Input-referred level
 ~~~~~~~~~~~~~~~~~~~~
@@ -415,7 +431,9 @@ deviation registers are signed 11-bit, in units of half an ADC LSB.
        If 1: cleared when drop_level_q >= ``drop_clear_q``
 
 The block amplitude is referred to the reference code at the end of the
-block, so a later gain change does not move its level.
+block, so a later gain change does not move its level. Note that an error of
+c LSB in the tracked centre adds up to 2c to the block amplitude, which delays
+the detection of a dropout whose remaining signal is close to the threshold.
 
 Off-track
 ~~~~~~~~~

@@ -385,7 +385,11 @@ module nrc_posteq
         acc_q[i]  <= '0;
         leak_q[i] <= '0;
       end else begin
-        leak_q[i] <= (cfg_i.leak_shift == '0) ? '0 : acc_q[i] >>> cfg_i.leak_shift;
+        if (cfg_i.leak_shift == '0) begin
+          leak_q[i] <= '0;
+        end else begin
+          leak_q[i] <= acc_q[i] >>> cfg_i.leak_shift;
+        end
         if (flush_i || init_q) begin
           acc_q[i] <= {cfg_i.coef_init[i], 16'h0000};
         end else if (restore) begin
