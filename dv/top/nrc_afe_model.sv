@@ -22,6 +22,11 @@ module nrc_afe_model (
   longint unsigned lines;
   bit exhausted;
 
+  // wave jumps for slips: recent lines kept for replay
+  real history[$];
+  real replay[$];
+  int skip_lines;
+
   // prbs source state
   logic [30:0] lfsr;
   int unsigned repeat_count;
@@ -33,9 +38,9 @@ module nrc_afe_model (
 
   // analog state
   real filtered;
-  logic [7:0] gain_pipe[16];
-  logic [7:0] offset_pipe[16];
-  logic [3:0] cutoff_pipe[16];
+  logic [7:0] gain_pipe[64];
+  logic [7:0] offset_pipe[64];
+  logic [3:0] cutoff_pipe[64];
 
   initial begin
     string path;
@@ -44,23 +49,55 @@ module nrc_afe_model (
     sine_period = nrc_tb_pkg::plusarg_real("afe_sine_period", 24.0);
     osr         = nrc_tb_pkg::plusarg_int("afe_osr", 4);
     latency     = nrc_tb_pkg::plusarg_int("afe_latency", 4);
-    if (latency < 1 || latency > 15) $fatal(1, "afe: latency %0d outside 1..15", latency);
+    if (latency < 1 || latency > 64) $fatal(1, "afe: latency %0d outside 1..64", latency);
     amp_scale   = 1.0;
     level_shift = 0.0;
     wave        = 0;
     lines       = 0;
+    skip_lines  = 0;
     exhausted   = 0;
     if ($value$plusargs("wave=%s", path)) open_wave(path);
     restart();
     adc = '0;
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < 64; i++) begin
       gain_pipe[i]   = 8'd128;
       offset_pipe[i] = 8'd0;
       cutoff_pipe[i] = 4'd8;
     end
   end
 
+  // positive skips wave lines ahead, negative replays the latest lines again
+  function automatic void jump(int count);
+    if (count > 0) skip_lines = count;
+    else
+      for (int i = history.size() + 2 * count; i < history.size(); i++)
+      replay.push_back(history[i]);
+  endfunction
+
+  function automatic bit read_line(output real first, output real second);
+    if (replay.size() >= 2) begin
+      first  = replay.pop_front();
+      second = replay.pop_front();
+      return 1;
+    end
+    while (skip_lines > 0) begin
+      if ($fscanf(wave, "%f %f", first, second) != 2) return 0;
+      skip_lines--;
+    end
+    if ($fscanf(wave, "%f %f", first, second) != 2) return 0;
+    history.push_back(first);
+    history.push_back(second);
+    while (history.size() > 256) void'(history.pop_front());
+    return 1;
+  endfunction
+
   function automatic void open_wave(string path);
+    if (wave != 0) $fclose(wave);
+    exhausted = 0;
+    lines = 0;
+    history.delete();
+    replay.delete();
+    skip_lines = 0;
     wave = $fopen(path, "r");
     if (wave == 0) $fatal(1, "afe: cannot read wave file %s", path);
     source = "wave";
@@ -134,7 +171,7 @@ module nrc_afe_model (
     real offset;
 
     // code path of the afe
-    for (int i = 15; i > 0; i--) begin
+    for (int i = 63; i > 0; i--) begin
       gain_pipe[i]   <= gain_pipe[i-1];
       offset_pipe[i] <= offset_pipe[i-1];
       cutoff_pipe[i] <= cutoff_pipe[i-1];
@@ -152,7 +189,7 @@ module nrc_afe_model (
     if (run) begin
       if (source == "wave") begin
         if (!exhausted) begin
-          if ($fscanf(wave, "%f %f", input_pair[0], input_pair[1]) == 2) lines++;
+          if (read_line(input_pair[0], input_pair[1])) lines++;
           else begin
             exhausted = 1;
             input_pair[0] = 0.0;

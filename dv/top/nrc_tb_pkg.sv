@@ -64,7 +64,7 @@ package nrc_tb_pkg;
   endfunction
 
 
-  // reset values and writable bits of nrc_rdc1 as specified
+  // reset values of nrc_rdc1, taken from the unit specification where it refines the interface
   localparam logic [31:0] IdValue = 32'h4E52_4443;
   localparam int unsigned DetectLatency = 64;
   localparam int unsigned FramerDelay = 40;
@@ -91,21 +91,21 @@ package nrc_tb_pkg;
     add_reg(entries, "BUILD", 0, 0, {8'h00, 8'(FramerDelay), 8'(DetectLatency), 8'h01}, '0, ACC_RO);
     add_reg(entries, "CTRL", 0, 0, 32'h0000_0100, 32'h0000_0101, ACC_RW);
     add_reg(entries, "IRQ_STATUS", 0, 0, 32'h0, '0, ACC_RO);
-    add_reg(entries, "FE_CTRL", 0, 0, 32'h0860_A223, 32'hFFFF_FF73, ACC_RW);
-    add_reg(entries, "FE_GAIN", 0, 0, 32'h0000_8484, 32'h0000_FFFF, ACC_RW);
-    add_reg(entries, "FE_DROPOUT", 0, 0, 32'h0000_3420, 32'h0000_7FFF, ACC_RW);
-    add_reg(entries, "FE_OFFTRACK", 0, 0, 32'h2018_0450, 32'hFFFF_0FFF, ACC_RW);
-    add_reg(entries, "FE_DEFECT", 0, 0, 32'h0040_0A6F, 32'h00FF_0FFF, ACC_RW);
+    add_reg(entries, "FE_CTRL", 0, 0, 32'h0860_8223, 32'hFFFF_FF73, ACC_RW);
+    add_reg(entries, "FE_GAIN", 0, 0, 32'h0000_4242, 32'h0000_FFFF, ACC_RW);
+    add_reg(entries, "FE_DROPOUT", 0, 0, 32'h0000_1482, 32'h0000_7FFF, ACC_RW);
+    add_reg(entries, "FE_OFFTRACK", 0, 0, 32'h2018_049B, 32'hFFFF_0FFF, ACC_RW);
+    add_reg(entries, "FE_DEFECT", 0, 0, 32'h0020_082F, 32'h00FF_0FFF, ACC_RW);
     add_reg(entries, "TIM_CTRL", 0, 0, 32'h0010_0003, 32'h00FF_FF03, ACC_RW);
-    add_reg(entries, "TIM_GAIN", 0, 0, 32'h0D0A_0604, 32'h1F1F_1F1F, ACC_RW);
-    add_reg(entries, "TIM_LOCK", 0, 0, 32'h0D10_1005, 32'h0FFF_FF0F, ACC_RW);
+    add_reg(entries, "TIM_GAIN", 0, 0, 32'h0C09_0503, 32'h1F1F_1F1F, ACC_RW);
+    add_reg(entries, "TIM_LOCK", 0, 0, 32'h0D40_8007, 32'h0FFF_FF0F, ACC_RW);
     add_reg(entries, "PEQ_CFG", 0, 0, 32'h0080_0018, 32'h03FF_003F, ACC_RW);
     add_reg(entries, "TARGET", 0, 0, 32'h0002_0043, 32'h0003_0FFF, ACC_RW);
-    add_reg(entries, "LMS", 0, 0, 32'h0014_0A01, 32'h001F_1F01, ACC_RW);
-    add_reg(entries, "SOVA", 0, 0, 32'h0008_0804, 32'h003F_3F0F, ACC_RW);
+    add_reg(entries, "LMS", 0, 0, 32'h0014_0401, 32'h001F_1F01, ACC_RW);
+    add_reg(entries, "SOVA", 0, 0, 32'h0008_1002, 32'h003F_3F0F, ACC_RW);
     for (int k = 0; k < 11; k++)
     add_reg(entries, "POSTEQ_INIT", k, 0, k == 5 ? 32'h4000 : 32'h0, 32'h0000_FFFF, ACC_RW);
-    add_reg(entries, "SYNC_PATTERN", 0, 0, 32'h0, 32'hFFFF_FFFF, ACC_RW);
+    add_reg(entries, "SYNC_PATTERN", 0, 0, 32'hFF1C_7C3C, 32'hFFFF_FFFF, ACC_RW);
     add_reg(entries, "SYNC_MASK", 0, 0, 32'hFFFF_FFFF, 32'hFFFF_FFFF, ACC_RW);
     add_reg(entries, "FRAME_CTRL", 0, 0, 32'h0443_2001, 32'h0F7F_3F01, ACC_RW);
     add_reg(entries, "FRAME_LEN", 0, 0, 32'h0000_0040, 32'h0000_00FF, ACC_RW);
@@ -296,7 +296,7 @@ package nrc_tb_pkg;
 
     local function void fail(string text);
       failures++;
-      $error("stream: %s", text);
+      if (failures <= 20) $display("ERROR: stream: %s", text);
     endfunction
 
     // the last packet may still be open when the test stops
@@ -363,6 +363,7 @@ package nrc_tb_pkg;
     int unsigned frames_aligned;
     int unsigned frames_unaligned;
     longint frame_position[$];
+    longint error_position[$];
     int search_span;
 
     function new();
@@ -426,6 +427,7 @@ package nrc_tb_pkg;
       frames_aligned = 0;
       frames_unaligned = 0;
       frame_position.delete();
+      error_position.delete();
       for (int f = 0; f < first_beat_of.size(); f++) begin
         byte rx[$];
         bit rx_erased[$];
@@ -456,11 +458,33 @@ package nrc_tb_pkg;
           if (rx_erased[i]) erased++;
           else begin
             compared++;
-            if (rx[i] != tx[position+i]) errors++;
+            if (rx[i] != tx[position+i]) begin
+              errors++;
+              error_position.push_back(position + i);
+            end
           end
         end
         guess = position + rx.size();
       end
+    endfunction
+
+    function int errors_between(longint first, longint last);
+      int count = 0;
+      foreach (error_position[i])
+      if (error_position[i] >= first && error_position[i] < last) count++;
+      return count;
+    endfunction
+
+    // transmitted range covered by aligned frames
+    function bit covered(const ref int first_beat_of[$], input int beats, input longint first,
+                         input longint last);
+      foreach (frame_position[f]) begin
+        int stop = f + 1 < first_beat_of.size() ? first_beat_of[f+1] : beats;
+        longint span = 16 * (stop - first_beat_of[f]);
+        if (frame_position[f] >= 0 && frame_position[f] <= first && frame_position[f] + span > first)
+          first = frame_position[f] + span;
+      end
+      return first >= last;
     endfunction
 
     function real ber();

@@ -6,13 +6,17 @@ int unsigned frame_beats;
 bit core_reset_seen;
 bit bus_reset_seen;
 
+// checks report and count, so that one run lists every mismatch
 function automatic void fail(string text);
   failures++;
-  $error("%s", text);
+  $display("[%0t] ERROR: %s", $time, text);
 endfunction
 
 task automatic finish_test();
-  if (failures != 0) $fatal(1, "TEST FAILED: %0d failures", failures);
+  if (failures != 0) begin
+    $error("%0d check failures", failures);
+    $fatal(1, "TEST FAILED");
+  end
   sink.close_trace();
   if (adc_trace != 0) $fclose(adc_trace);
   if (regs_trace != 0) $fclose(regs_trace);
@@ -81,7 +85,11 @@ task automatic release_bus_reset();
 endtask
 
 // both resets from power-up, then past the reset epoch
+// start from released resets so that the first assertion is an edge, as in hardware
 task automatic power_on();
+  rst_n   = 1'b1;
+  presetn = 1'b1;
+  #(ClkPeriod / 3);
   rst_n   = 1'b0;
   presetn = 1'b0;
   core_clocks(8);
@@ -141,20 +149,28 @@ end
 always @(posedge pclk) begin
   if (!presetn && (apb.pready !== 1'b0 || apb.pslverr !== 1'b0 || apb.prdata !== '0 ||
                    irq !== 1'b0))
-    fail("apb outputs or irq not low in bus reset");
+    fail($sformatf(
+         "in bus reset: pready %b pslverr %b prdata %h irq %b",
+         apb.pready,
+         apb.pslverr,
+         apb.prdata,
+         irq
+         ));
 end
 
 // traces and channel files
 task automatic open_traces();
-  adc_trace  = $fopen({run_dir, "/adc.trace"}, "w");
-  regs_trace = $fopen({run_dir, "/regs.trace"}, "w");
-  if (adc_trace == 0 || regs_trace == 0) $fatal(1, "cannot write traces in %s", run_dir);
+  adc_trace   = $fopen({run_dir, "/adc.trace"}, "w");
+  regs_trace  = $fopen({run_dir, "/regs.trace"}, "w");
+  ready_trace = $fopen({run_dir, "/ready.trace"}, "w");
+  if (adc_trace == 0 || regs_trace == 0 || ready_trace == 0)
+    $fatal(1, "cannot write traces in %s", run_dir);
   sink.open_trace({run_dir, "/beats.trace"});
 endtask
 
 task automatic make_channel(string case_name, string prefix);
   string command = $sformatf(
-      "python3 %s/dv/model/channel.py %s/dv/tests/cases/%s.json --out %s/%s --seed %0d",
+      "python3 %s/dv/model/channel.py %s/dv/tests/cases/top_%s.json --out %s/%s --seed %0d",
       root_dir,
       root_dir,
       case_name,
@@ -173,9 +189,15 @@ task automatic bittrue_compare();
   sink.close_trace();
   $fflush(adc_trace);
   $fflush(regs_trace);
+  $fflush(ready_trace);
+  if (regs_trace_missing) begin
+    fail("bit-true compare cannot run: no observation point for executed register writes");
+    return;
+  end
   command = $sformatf(
-      "python3 %s/dv/model/bittrue/compare.py --regs %s/regs.trace --adc %s/adc.trace --beats %s/beats.trace",
+      "python3 %s/dv/model/compare.py --regs %s/regs.trace --adc %s/adc.trace --beats %s/beats.trace --ready %s/ready.trace",
       root_dir,
+      run_dir,
       run_dir,
       run_dir,
       run_dir
@@ -298,6 +320,14 @@ endtask
 task automatic read_reg_at(logic [15:0] addr, output logic [31:0] data);
   bus.read_ok(addr, data);
 endtask
+
+function automatic logic [31:0] reset_of(string name, int index = 0);
+  reg_desc_t entries[$];
+  register_table(entries);
+  foreach (entries[i])
+  if (entries[i].name == name && entries[i].index == index) return entries[i].reset;
+  $fatal(1, "no reset value for %s", name);
+endfunction
 
 function automatic bit is_mapped(logic [15:0] addr);
   foreach (registers[i]) if (entry_addr(registers[i]) == {addr[15:2], 2'b00}) return 1;
@@ -504,11 +534,11 @@ task automatic check_read_end(nrc_stream_checker frames, nrc_ber_meter meter);
 endtask
 
 // normal reads
-task automatic test_read(bit mode);
-  string case_name = plusarg_string("case", mode ? "read_8x" : "read_4x");
+task automatic test_read(bit mode, string case_name = "", int unsigned beats = 64);
   nrc_stream_checker frames;
   nrc_ber_meter meter;
-  start_read_traffic(case_name, mode, plusarg_int("frame_beats", 64));
+  if (case_name == "") case_name = mode ? "read_8x" : "read_4x";
+  start_read_traffic(case_name, mode, beats);
   wait_channel_end();
   frames = check_stream();
   if (frames.truncated != 0 || frames.overflows != 0)
@@ -658,7 +688,7 @@ task automatic test_reset_core_short();
       core_clocks(8);
       bus.read(addr, value, status);
       if (status != APB_OKAY) fail($sformatf("read after the short reset ended %s", status.name()));
-      else if (value !== 32'h0000_8484)
+      else if (value !== reset_of("FE_GAIN"))
         fail($sformatf(
              "%s at offset %0d ended, register holds %h after the reset",
              kind == 0 ? "write" : "read",
@@ -716,59 +746,42 @@ task automatic test_overflow();
   if (!value[0]) fail("EVENT.overflow not set");
 endtask
 
-// detection latency in strobes
-longint unsigned strobe_cycle[$];
-int latency_min;
-int latency_max;
-longint unsigned latency_samples;
-
-always @(posedge clk) begin
-  if (!rst_n) strobe_cycle.delete();
-  else if (`NRC_TB_STROBE_VALID(u_dut) === 1'b1) strobe_cycle.push_back(cycle);
-end
-
-// bit k leaves two cycles after strobe k + L
-always @(posedge clk) begin
-  if (rst_n && `NRC_TB_SOFT_VALID(u_dut) === 1'b1) begin
-    int index = -1;
-    for (int s = strobe_cycle.size() - 1; s >= 0 && s >= strobe_cycle.size() - 4; s--)
-    if (strobe_cycle[s] == cycle - 2) index = s;
-    if (index < 0) latency_min = -1;
-    else begin
-      int latency = index - int'(soft_count);
-      if (latency_samples == 0 || latency < latency_min) latency_min = latency;
-      if (latency_samples == 0 || latency > latency_max) latency_max = latency;
-      latency_samples++;
-    end
-  end
-end
-
+// detection latency in strobes, measured by the probe on nrc_sova
 task automatic test_detect_latency(bit mode);
   logic [31:0] build;
-  latency_samples = 0;
+  int low;
+  int high;
   start_read_traffic(mode ? "read_8x" : "read_4x", mode, 64);
   read_reg("BUILD", build);
   wait_channel_end();
+  low  = nrc_tb_probe_pkg::detect_latency_min[0];
+  high = nrc_tb_probe_pkg::detect_latency_max[0];
   $display("detect_latency: mode %0dx, %0d bits, L from %0d to %0d strobes, BUILD says %0d",
-           mode ? 8 : 4, latency_samples, latency_min, latency_max, build[15:8]);
-  if (latency_samples == 0) fail("no detected bit observed");
-  if (latency_min < 0) fail("a bit left with no strobe two cycles previous it");
-  if (latency_min != latency_max) fail("detection latency is not constant");
-  if (latency_max != int'(build[15:8])) fail("detection latency differs from BUILD.detect_latency");
-  if (latency_max > 96) fail("detection latency above 96 strobes");
+           mode ? 8 : 4, nrc_tb_probe_pkg::detect_bits[0], low, high, build[15:8]);
+  if (nrc_tb_probe_pkg::detect_bits[0] == 0) fail("no detected bit observed");
+  if (nrc_tb_probe_pkg::detect_orphans[0] != 0)
+    fail($sformatf(
+         "%0d bits left with no strobe two cycles before them", nrc_tb_probe_pkg::detect_orphans[0]
+         ));
+  if (low != high) fail("detection latency is not constant");
+  if (high != int'(build[15:8])) fail("detection latency differs from BUILD.detect_latency");
+  if (high > 96) fail("detection latency above 96 strobes");
 endtask
 
 // timing loop latency with two instances
-task automatic test_timing_latency(bit mode);
+task automatic test_timing_latency(bit mode, string case_name);
   int clocks_per_bit = mode ? 4 : 2;
   int warmup = plusarg_int("warmup", 3000);
   int worst = 0;
   int results[$];
   twin_enable = 1'b1;
+  u_afe.osr   = mode ? 8 : 4;
+  if (case_name != "") make_channel(case_name, "channel");
   for (int alignment = 0; alignment < 2 * clocks_per_bit; alignment++) begin
     int latency = -1;
-    u_afe.restart();
     afe_run = 1'b0;
+    u_afe.restart();
+    if (case_name != "") u_afe.open_wave({run_dir, "/channel.wave"});
     power_on();
     write_reg("CTRL", 32'h0000_0000 | mode);
     write_beam("PEQ_SWAP", 32'h0000_0801);
@@ -776,22 +789,14 @@ task automatic test_timing_latency(bit mode);
     write_reg("CTRL", 32'h0000_0100 | mode);
     afe_run = 1'b1;
     core_clocks(warmup + alignment / 2);
+    #1;
     perturb_lane  = alignment % 2;
     perturb_cycle = cycle + 1;
-    perturb_value = adc[perturb_lane][7] ? 8'd100 : 8'h9C;
     for (int c = 0; c < 40; c++) begin
       @(posedge clk);
       #1;
-      if (
-          `NRC_TB_NCO_REMAINDER(u_dut)
-          !==
-          `NRC_TB_NCO_REMAINDER(u_twin)
-          ||
-          `NRC_TB_NCO_MU(u_dut)
-          !==
-          `NRC_TB_NCO_MU(u_twin)
-          ) begin
-        latency = int'(cycle - 1 - perturb_cycle);
+      if (nrc_tb_probe_pkg::remainder[0] !== nrc_tb_probe_pkg::remainder[1]) begin
+        latency = int'(cycle - perturb_cycle);
         break;
       end
     end
@@ -808,6 +813,286 @@ task automatic test_timing_latency(bit mode);
   $display("timing_latency: worst %0d cycles", worst);
 endtask
 
+// grid, flags and recovery around one defect span of the transmitted bits
+function automatic int check_recovery(nrc_stream_checker frames, nrc_ber_meter meter,
+                                      longint defect_end, bit report);
+  int misses = 0;
+  int errors = meter.errors_between(defect_end + 100, defect_end + 1100);
+  bit seen_after = 0;
+  for (int f = 0; f < meter.frame_position.size(); f++) begin
+    int beat = frames.first_beat_of[f];
+    if (meter.frame_position[f] < defect_end + 100) continue;
+    if (meter.frame_position[f] > defect_end + 1100) break;
+    seen_after = 1;
+    if (sink.beats[beat].user[1]) begin
+      misses++;
+      if (report) $display("recovery: slip flag on the frame at bit %0d", meter.frame_position[f]);
+    end
+  end
+  if (!seen_after) misses++;
+  if (errors != 0) misses++;
+  if (report || misses != 0)
+    $display(
+        "recovery: defect ending at bit %0d, %0d bit errors in the 1,000 bits after 100, %0s",
+        defect_end,
+        errors,
+        seen_after ? "frames aligned" : "no aligned frame"
+    );
+  return misses;
+endfunction
+
+// sync grid across defects: misses excused, no loss
+task automatic check_defect_run(nrc_stream_checker frames, nrc_ber_meter meter);
+  logic [31:0] value;
+  if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
+  read_beam("EVENT", value);
+  $display("defect: EVENT %h", value);
+  if (value[1]) fail("sync lost during a defect");
+  if (value[2]) fail("realignment after a defect");
+  read_beam("CNT_DEFECTS", value);
+  if (value == 0) fail("CNT_DEFECTS did not count the defect");
+  read_beam("CNT_SYNC_MISSED", value);
+  $display("defect: %0d syncs missed", value);
+endtask
+
+int unsigned defect_cycles;
+always @(posedge clk) if (rst_n && defect === 1'b1) defect_cycles++;
+
+task automatic test_dropout(string case_name, int unsigned beats, longint defect_end);
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  start_read_traffic(case_name, 0, beats);
+  wait_channel_end();
+  frames = check_stream();
+  meter  = measure_ber(frames);
+  $display("dropout: defect_o high for %0d cycles", defect_cycles);
+  if (defect_cycles == 0) fail("defect_o never rose");
+  check_defect_run(frames, meter);
+  if (check_recovery(frames, meter, defect_end, 1) != 0) fail("no recovery after the dropout");
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
+// early and late slips from a jump in the waveform, d bits at the window edge
+task automatic test_slip(int bits);
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  logic [31:0] value;
+  int slip_frames = 0;
+  start_read_traffic("slip", 0, 64);
+  wait (u_afe.lines >= 2 * (700 + 3 * 1024 + 500));
+  u_afe.jump(2 * bits);
+  wait_channel_end();
+  frames = check_stream();
+  meter  = measure_ber(frames);
+  for (int f = 1; f < meter.frame_position.size(); f++) begin
+    int beat = frames.first_beat_of[f];
+    if (!sink.beats[beat].user[1]) continue;
+    slip_frames++;
+    if (meter.frame_position[f] < 0 || meter.frame_position[f-1] < 0) continue;
+
+    // the shift seen on the transmitted bits, one frame plus the jump
+    begin
+      longint shift = meter.frame_position[f] - meter.frame_position[f-1] - 1024;
+      int erased_tail = 0;
+      int last_beat = beat - 1;
+      $display("slip: frame %0d at bit %0d, %0d bits after the frame before it", f,
+               meter.frame_position[f], meter.frame_position[f] - meter.frame_position[f-1]);
+      if (shift != bits) fail($sformatf("slip frame moved by %0d bits, jump was %0d", shift, bits));
+      for (int b = 15; b >= 0 && sink.beats[last_beat].data[112+b]; b--) erased_tail++;
+      if (bits < 0 && erased_tail != -bits)
+        fail($sformatf("early slip by %0d left %0d erased fill bits", -bits, erased_tail));
+      if (bits > 0 && erased_tail != 0) fail("late slip frame ends with erased fill");
+    end
+  end
+  if (slip_frames != 1) fail($sformatf("%0d frames flagged as slips, expected 1", slip_frames));
+  read_beam("CNT_SLIPS", value);
+  if (value != 1) fail($sformatf("CNT_SLIPS %0d", value));
+  read_beam("CNT_DROPPED_BITS", value);
+  if (value != (bits > 0 ? bits : 0))
+    fail($sformatf("CNT_DROPPED_BITS %0d after a slip of %0d", value, bits));
+  read_beam("EVENT", value);
+  if (!value[3]) fail("EVENT.slip not set");
+endtask
+
+// bank swap under traffic, with or without a cutoff change
+task automatic test_swap(bit new_cutoff);
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  logic [31:0] status_before;
+  logic [31:0] value;
+  logic [3:0] code = new_cutoff ? 4'd9 : 4'd8;
+  start_read_traffic("read_4x", 0, 64);
+  core_clocks(plusarg_int("swap_at", 10000));
+  read_beam("STATUS", status_before);
+  write_beam("PEQ_SWAP", {20'h0, code, 8'h01});
+  core_clocks(200);
+  read_beam("STATUS", value);
+  if (value[13] == status_before[13]) fail("active bank did not change");
+  if (value[14]) fail("swap still pending after 200 cycles");
+  if (cutoff_code !== code)
+    fail($sformatf("cutoff code %0d after a swap with %0d", cutoff_code, code));
+  wait_channel_end();
+  frames = check_stream();
+  if (frames.truncated != 0 || frames.overflows != 0 || frames.slips != 0)
+    fail("the swap disturbed the frames");
+  meter = measure_ber(frames);
+  if (check_grid(frames, meter) != 0) fail("frames left the sync grid at the swap");
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
+// nominal period with the loop off, so every strobe falls on a whole sample
+task automatic test_nco_wrap();
+  longint unsigned strobes_before;
+  longint unsigned strobes_after;
+  longint unsigned start;
+  int off_grid = 0;
+  power_on();
+  open_traces();
+  configure_read(0, 64);
+  write_reg("TIM_CTRL", reset_of("TIM_CTRL") & ~32'h3);
+  start_channel("nco_wrap");
+  core_clocks(2000);
+  strobes_before = nrc_tb_probe_pkg::detect_strobes[0];
+  start = cycle;
+  repeat (4000) begin
+    @(posedge clk);
+    #1;
+    if (nrc_tb_probe_pkg::remainder[0][20:0] != 0) off_grid++;
+  end
+  strobes_after = nrc_tb_probe_pkg::detect_strobes[0];
+  $display("nco_wrap: %0d strobes in %0d cycles, %0d cycles with a fractional remainder",
+           strobes_after - strobes_before, cycle - start, off_grid);
+  if (strobes_after - strobes_before < 1999 || strobes_after - strobes_before > 2001)
+    fail("strobe count differs from one per two cycles at the nominal period");
+  if (off_grid != 0) fail("remainder left the whole-sample grid at the nominal period");
+  wait_channel_end();
+  void'(check_stream());
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
+// 4x to 8x with the channel rate switching at the same point
+task automatic test_mode_change();
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  logic [31:0] value;
+  string command;
+  longint unsigned switch_line;
+  int fd;
+  int lines_4x = 0;
+  real a;
+  real b;
+  power_on();
+  open_traces();
+  configure_read(0, 64);
+  make_channel("mode_4x", "part_4x");
+  make_channel("mode_8x", "part_8x");
+  command = $sformatf(
+      "cat %s/part_4x.wave %s/part_8x.wave > %s/channel.wave && cat %s/part_4x.bits %s/part_8x.bits > %s/channel.bits",
+      run_dir,
+      run_dir,
+      run_dir,
+      run_dir,
+      run_dir,
+      run_dir
+  );
+  if ($system(command) != 0) $fatal(1, "cannot join the channel parts");
+  fd = $fopen({run_dir, "/part_4x.wave"}, "r");
+  while ($fscanf(fd, "%f %f", a, b) == 2) lines_4x++;
+  $fclose(fd);
+  u_afe.open_wave({run_dir, "/channel.wave"});
+  afe_run = 1'b1;
+
+  // request the mode so that the swap lands where the channel changes rate
+  switch_line = lines_4x - 40;
+  wait (u_afe.lines >= switch_line);
+  write_reg("CTRL", 32'h0000_0101);
+  write_beam("PEQ_SWAP", 32'h0000_0801);
+  core_clocks(100);
+  read_beam("STATUS", value);
+  if (!value[12]) fail($sformatf("STATUS %h, active mode not 8x after the swap", value));
+  wait_channel_end();
+  frames = check_stream();
+  meter  = measure_ber(frames);
+  begin
+    int frames_8x = 0;
+    foreach (meter.frame_position[f]) if (meter.frame_position[f] >= 6000) frames_8x++;
+    $display("mode_change: %0d frames aligned in the 8x part", frames_8x);
+    if (frames_8x == 0) fail("no frame found after the change to 8x");
+  end
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
+// dropout campaign, length by plusarg
+task automatic test_dropout_campaign();
+  int count = plusarg_int("dropouts", 3);
+  int fd;
+  int misses = 0;
+  int listed = 0;
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  longint starts[$];
+  longint ends[$];
+  int bits = 6000 + count * 9000;
+  string line;
+  fd = $fopen({run_dir, "/campaign.json"}, "w");
+  $fdisplay(
+      fd,
+      "{\"bits\": %0d, \"osr\": 4, \"frame_len\": 1024, \"snr_db\": 30.0, \"freq_offset\": 0.01,",
+      bits);
+  $fdisplay(
+      fd,
+      " \"random_dropouts\": {\"count\": %0d, \"min_length\": 200, \"max_length\": 5000, \"depth\": 0.1, \"start_after\": 4000, \"min_gap\": 2000}}",
+      count);
+  $fclose(fd);
+  max_cycles = 64'(bits) * 2 + 20000;
+  power_on();
+  open_traces();
+  configure_read(0, 64);
+  begin
+    string command = $sformatf(
+        "python3 %s/dv/model/channel.py %s/campaign.json --out %s/channel --seed %0d",
+        root_dir,
+        run_dir,
+        run_dir,
+        seed
+    );
+    if ($system(command) != 0) $fatal(1, "channel model failed for the campaign");
+  end
+  u_afe.open_wave({run_dir, "/channel.wave"});
+  afe_run = 1'b1;
+  wait_channel_end();
+  frames = check_stream();
+  meter = measure_ber(frames);
+
+  // defect list written by the channel model: type start end ...
+  fd = $fopen({run_dir, "/channel.defects"}, "r");
+  while ($fgets(
+      line, fd
+  )) begin
+    string  kind;
+    longint first;
+    longint last;
+    if ($sscanf(line, "%s %d %d", kind, first, last) == 3) begin
+      starts.push_back(first);
+      ends.push_back(last);
+    end
+  end
+  $fclose(fd);
+  foreach (ends[i]) begin
+    int result = check_recovery(frames, meter, ends[i], 0);
+    if (result != 0) begin
+      misses++;
+      $display("campaign: miss on dropout %0d, bits %0d to %0d", i, starts[i], ends[i]);
+    end
+  end
+  listed = ends.size();
+  $display("campaign: %0d dropouts, %0d recovered within 100 bits with no slip, %0d missed",
+           listed, listed - misses, misses);
+  if (listed == 0) fail("the channel model placed no dropout");
+  if (misses * 20 > listed) fail("fewer than 95% of the dropouts recovered");
+  if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
+endtask
+
 task automatic run_test(string name);
   seed = plusarg_int("seed", 1);
   frame_beats = 64;
@@ -819,9 +1104,25 @@ task automatic run_test(string name);
     "reset_bus_mid": test_reset_bus_mid();
     "reset_core_short": test_reset_core_short();
     "read_4x", "read_8x": test_read(name == "read_8x");
+    "acq_plus2", "acq_minus2", "long_run": test_read(0, name, plusarg_int("frame_beats", 64));
+    "dropout_sync": test_dropout("dropout_sync", 64, 3684 + 400);
+    "dropout_5000": test_dropout("dropout_5000", 32, 4000 + 5000);
+    "dropout_campaign": test_dropout_campaign();
+    "slip_early": test_slip(-4);
+    "slip_late": test_slip(4);
+    "swap_traffic": test_swap(0);
+    "swap_cutoff": test_swap(1);
+    "nco_wrap": test_nco_wrap();
+    "mode_change": test_mode_change();
     "overflow": test_overflow();
     "detect_latency_4x", "detect_latency_8x": test_detect_latency(name == "detect_latency_8x");
-    "timing_latency_4x", "timing_latency_8x": test_timing_latency(name == "timing_latency_8x");
+    "timing_latency_4x": test_timing_latency(0, "");
+    "timing_latency_8x": test_timing_latency(1, "");
+    "timing_latency_4x_plus2": test_timing_latency(0, "acq_plus2");
+    "timing_latency_4x_minus2": test_timing_latency(0, "acq_minus2");
+    "timing_latency_8x_plus2": test_timing_latency(1, "latency_8x_plus2");
+    "timing_latency_8x_minus2": test_timing_latency(1, "latency_8x_minus2");
+    "reg_access_slow", "reg_access_fast": test_reg_access();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -46,7 +46,6 @@ module tb_nrc_rdc1;
   // perturbation of one twin sample
   longint unsigned perturb_cycle;
   int perturb_lane;
-  logic [7:0] perturb_value;
 
   nrc_apb_if apb (
       .pclk   (pclk),
@@ -128,7 +127,7 @@ module tb_nrc_rdc1;
 
   always_comb begin
     twin_adc = adc;
-    if (cycle == perturb_cycle) twin_adc[perturb_lane] = perturb_value;
+    if (cycle == perturb_cycle) twin_adc[perturb_lane] = adc[perturb_lane][7] ? 8'sd100 : -8'sd100;
   end
 
   nrc_axis_checker u_axis_checker (
@@ -201,28 +200,20 @@ module tb_nrc_rdc1;
 
   // regs trace from the register write port of the core
   int regs_trace;
+  bit regs_trace_missing;
   initial regs_trace = 0;
 
+`ifndef NRC_TB_REG_WRITE
+  initial regs_trace_missing = 1'b1;
+`else
+  initial regs_trace_missing = 1'b0;
   always @(posedge clk) begin
     if (regs_trace != 0 && rst_n === 1'b1 && `NRC_TB_REG_WRITE(u_dut) === 1'b1)
       $fdisplay(
           regs_trace, "%0d %04h %08h", cycle, `NRC_TB_REG_ADDR(u_dut), `NRC_TB_REG_DATA(u_dut)
       );
   end
-
-  // strobe and soft-bit counts for the detection latency
-  longint unsigned strobe_count;
-  longint unsigned soft_count;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      strobe_count <= 0;
-      soft_count   <= 0;
-    end else begin
-      if (`NRC_TB_STROBE_VALID(u_dut) === 1'b1) strobe_count <= strobe_count + 1;
-      if (`NRC_TB_SOFT_VALID(u_dut) === 1'b1) soft_count <= soft_count + 1;
-    end
-  end
+`endif
 
   nrc_apb_driver bus;
   nrc_axis_sink sink;
@@ -234,12 +225,11 @@ module tb_nrc_rdc1;
   `include "nrc_tb_tests.svh"
 
   initial begin
-    rst_n = 1'b0;
-    presetn = 1'b0;
+    rst_n = 1'b1;
+    presetn = 1'b1;
     afe_run = 1'b0;
     perturb_cycle = '1;
     perturb_lane = 0;
-    perturb_value = '0;
     failures = 0;
     bus = new(apb);
     sink = new(axis);

@@ -1,0 +1,223 @@
+Top-level test plan
+===================
+
+The top-level testbench ``tb_nrc_rdc1`` (``dv/top``) runs one ``nrc_rdc1`` in a
+closed loop with a behavioural analog front end. The AFE model turns the gain,
+offset and cutoff codes of the design into a VGA gain, an offset and a one-pole
+low-pass, delays the codes by ``+afe_latency`` core cycles (4 by default) and
+quantizes to 8-bit ADC samples with clipping. Its input is either the
+waveform written by the channel model (``dv/model/channel.py``, one line per
+core clock with the pre-AFE signal of both lanes) or an internal source, a
+run-length-limited PRBS or a sine, for tests that need no channel model.
+
+Registers are reached through an APB4 driver whose addresses come from the
+software header ``nrc_regs.h``, read through DPI-C (``dv/top/nrc_regs_dpi.c``),
+so the testbench and the software use one map. The stream is taken by an
+AXI4-Stream sink with random and long backpressure. Concurrent assertions check
+the stability rules, and every accepted beat is recorded. Reset values and
+access types are typed into the testbench from the interface specification,
+and from the unit specification where it refines a register default.
+
+Every test has a cycle watchdog (``+max_cycles``, 200,000 core cycles unless
+the test sets its own bound) and starts from random initial state
+(``+verilator+rand+reset+2``). A test passes only when the binary exits 0 and
+prints ``TEST PASSED``.
+
+Running
+-------
+
+The Makefile target ``make test-top`` builds the testbench once from
+``dv/top/tb.f`` and runs every line of ``dv/top/tests.txt``. A single test is
+run as ``build/test/top/sim +test=<name> +root=<repository> +rundir=<folder>``.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - plusarg
+     - default
+     - meaning
+   * - ``+test``
+     -
+     - test name from ``tests.txt``
+   * - ``+seed``
+     - 1
+     - seed of the channel model
+   * - ``+max_cycles``
+     - 200000
+     - watchdog bound in core cycles
+   * - ``+pclk_ratio``
+     - 3.0
+     - ``pclk_i`` period over ``clk_i`` period
+   * - ``+bp_ready_pct``
+     - 100
+     - probability in percent of ``tready`` in a cycle
+   * - ``+bp_stall_period``, ``+bp_stall_len``
+     - 0, 0
+     - mean spacing and length of long ``tready`` stalls in core cycles
+   * - ``+afe_latency``
+     - 4
+     - AFE code latency in core cycles (1 to 64)
+   * - ``+afe_src``, ``+afe_amp``, ``+afe_osr``
+     - prbs, 48, 4
+     - internal source, amplitude in ADC LSB, samples per bit
+   * - ``+wave``
+     -
+     - waveform file for the AFE instead of the internal source
+   * - ``+compare``
+     - 1
+     - 0 skips the bit-true replay in tests that run it
+   * - ``+dropouts``
+     - 3
+     - number of dropouts in ``dropout_campaign``
+
+Files written
+-------------
+
+Each test writes into its run folder (``+rundir``). The traces follow the
+formats agreed with the Python models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - content
+   * - ``adc.trace``
+     - ``<cycle> <adc0> <adc1> <gain_code> <offset_code> <cutoff_code> <defect>``
+       per core clock after the reset release, values as sampled at the rising
+       edge (``adc`` and ``offset_code`` signed)
+   * - ``regs.trace``
+     - ``<cycle> <addr hex> <data hex>`` per executed register write
+   * - ``beats.trace``
+     - ``<beat index> <tdata hex> <tuser hex> <tlast>`` per accepted beat
+   * - ``channel.*``
+     - waveform, transmitted bits, sync and defect lists from the channel model
+
+Checks common to every test
+---------------------------
+
+The stream is checked on every accepted beat: ``tvalid`` is never dropped and
+the payload never changes while stalled, nothing is unknown on a valid beat,
+and ``tvalid`` is low during a core reset and in the first cycle after it.
+Every APB access outside a reset must finish within 5 ``pclk_i`` plus 8
+``clk_i`` cycles. While a core reset is asserted the DAC codes must be 128, 0
+and 8 and ``defect_o`` low, and while a bus reset is asserted ``pready_o``,
+``pslverr_o``, ``prdata_o`` and ``irq_o`` must be low.
+
+Recorded frames are checked for structure: each packet starts with a frame
+start, has ``frame_beats`` beats unless truncated, carries no frame start or
+overflow flag inside, keeps its slip and unsynchronized flags on every beat,
+and every bit obeys the LLR sign rule (bit 1 gives an LLR of 0 or below), no
+LLR is -32 and every erased bit has LLR 0. The BER meter aligns each frame to
+the transmitted bits within 96 bits (at most one mismatch in eight) and counts
+errors on bits that are not erased.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - test
+     - checks
+     - requirement or review case
+   * - ``reg_reset``
+     - every register of the global window and of beam 0 reads its reset value,
+       status registers read 0 in undefined bits, mode, bank and swap pending
+       are 0 and the cutoff code 8
+     - register map
+   * - ``reg_access``, ``reg_access_slow``, ``reg_access_fast``
+     - every RW register written with random data and random strobes reads
+       back the strobed bytes of its writable bits; RO registers, unmapped
+       addresses, beam windows that are not built, the calibration, quality
+       monitor and preset ranges end with PSLVERR and read data 0 and change
+       nothing; a swap moves the shadow bank into the active bank with its new
+       cutoff code. Bus clock 3, 11 and 0.37 times the core clock period.
+     - APB access outcomes
+   * - ``reg_swap_pending``
+     - with the longest AFE latency and a fast bus, a shadow write and a swap
+       request while a swap is pending end with PSLVERR and change nothing
+     - APB access outcomes, "bank swap with cutoff change"
+   * - ``reset_core_mid``
+     - core reset alone during stream and register traffic: accesses in reset
+       end with PSLVERR and data 0, a write in the first bus cycle after the
+       release is either executed (OKAY) or not (PSLVERR), every RW register
+       is back at its reset value, frames resume after reconfiguration
+     - each reset alone, "reset-epoch rule"
+   * - ``reset_bus_mid``
+     - bus reset alone during traffic: the stream keeps its grid with no
+       truncation or overflow, core registers keep their values, an access
+       started in the first bus cycle after the release completes with OKAY and
+       correct data, an abandoned write leaves the old or the written value
+     - each reset alone
+   * - ``reset_core_short``
+     - with ``pclk_i`` 16 times slower, a core reset of 1 to 3 core cycles is
+       placed at every core cycle of a write and of a read; every access ends
+       with OKAY or PSLVERR, a PSLVERR read returns 0, and afterwards the
+       register holds its reset value, so no access was executed after the
+       reset
+     - "reset-epoch rule" (short core reset at each handshake phase)
+   * - ``read_4x``, ``read_8x``
+     - 12,000 and 8,000 bits at 30 dB SNR: frame structure, frames on the sync
+       grid, first frame within 3,000 bits, BER reported, bit-true replay
+     - normal read, first sync within 3,000 bits
+   * - ``acq_plus2``, ``acq_minus2``
+     - 2,048-bit frames at +2 % and -2 % frequency offset and random phase:
+       first sync within 3,000 bits, grid kept
+     - "acquisition budget", first sync within 3,000 bits
+   * - ``long_run``
+     - +2 % offset with runs up to 9 bits: no slip, grid kept
+     - longest allowed run at the largest offset
+   * - ``nco_wrap``
+     - timing loop off, period exactly 4.0 samples: one strobe every two
+       cycles and a remainder that stays on whole samples, so the NCO wraps
+       exactly at strobe boundaries; bit-true replay
+     - NCO wraps at a strobe boundary
+   * - ``detect_latency_4x``, ``detect_latency_8x``
+     - the probe on ``nrc_sova`` measures, for every bit, the strobe index two
+       cycles before it leaves minus the bit index; the value must be constant,
+       equal ``BUILD.detect_latency`` and at most 96
+     - detection latency, "re-serializer sized at the clamp rate"
+   * - ``timing_latency_4x``, ``timing_latency_8x`` and the ``_plus2``,
+       ``_minus2`` variants
+     - two instances see the same samples except one perturbed sample; the
+       first cycle in which ``remainder_q`` of ``nrc_nco`` differs gives the
+       latency, swept over every lane and cycle of one bit, at most 12 cycles
+     - timing loop latency, "phase correction through the remainder"
+   * - ``overflow``
+     - the stream is held until the output buffer overflows: ``OUTBUF_LEVEL``
+       reaches 256, the overflow flag follows the cut, the lost beats counted
+       from the transmitted bit positions equal ``CNT_LOST_BEATS``, and
+       ``EVENT.overflow`` is set
+     - output backpressure until overflow, "truncated frame keeps tlast"
+   * - ``swap_traffic``, ``swap_cutoff``
+     - a swap during a read, with the same cutoff and with cutoff 9 (AFE
+       latency equal to ``PEQ_CFG.afe_latency``): the bank changes, the code
+       goes out, no slip, truncation or grid break; bit-true replay
+     - bank swap under traffic, "cutoff and coefficients swap apart"
+   * - ``mode_change``
+     - the channel changes from 4x to 8x at the point of a mode swap: the
+       active mode becomes 8x, frames continue in the 8x part, the frame cut
+       by the flush is well formed; bit-true replay
+     - 4x to 8x mode change
+   * - ``dropout_sync``
+     - a 400-bit dropout starting inside a sync mark: ``defect_o`` rises, the
+       miss is excused (no sync loss or realignment), grid kept, no slip and no
+       bit error from 100 to 1,100 bits after the dropout
+     - dropout starting inside a sync mark, "excused flywheel misses"
+   * - ``dropout_5000``
+     - a 5,000-bit dropout at 512-bit frames: the same checks
+     - "excused flywheel misses", "coasting on the slow frequency average"
+   * - ``slip_early``, ``slip_late``
+     - the waveform jumps by 4 bits, the window edge: exactly one frame has the
+       slip flag, it sits 1,024 plus or minus 4 bits after the frame before it,
+       an early slip ends the frame before with 4 erased fill bits, a late slip
+       adds 4 to ``CNT_DROPPED_BITS``, ``CNT_SLIPS`` is 1 and ``EVENT.slip`` set
+     - early and late slips, "framer delay line"
+   * - ``dropout_campaign``
+     - seeded dropouts of 200 to 5,000 bits falling to 10 % amplitude at 1 %
+       frequency offset: per dropout, an aligned frame with no slip flag and no
+       bit error between 100 and 1,100 bits after the end; at least 95 % must
+       recover, misses are listed. CI runs 2 dropouts, ``+dropouts=200`` runs
+       the full campaign.
+     - defect recovery within 100 bits, "soft-onset snapshot"

@@ -1,0 +1,99 @@
+package nrc_tb_probe_pkg;
+
+  // index 0 is the main instance, 1 the twin
+  logic [23:0] remainder[2];
+  longint unsigned detect_bits[2];
+  longint unsigned detect_strobes[2];
+  int detect_latency_min[2];
+  int detect_latency_max[2];
+  longint unsigned detect_orphans[2];
+
+  function automatic int instance_of(string path);
+    for (int i = 0; i + 6 <= path.len(); i++) if (path.substr(i, i + 5) == "u_twin") return 1;
+    return 0;
+  endfunction
+
+endpackage
+
+module nrc_tb_nco_probe (
+    input logic        clk_i,
+    input logic [23:0] remainder_o
+);
+  int which;
+  initial which = nrc_tb_probe_pkg::instance_of($sformatf("%m"));
+
+  always_comb begin
+    if (which == 1) nrc_tb_probe_pkg::remainder[1] = remainder_o;
+    else nrc_tb_probe_pkg::remainder[0] = remainder_o;
+  end
+endmodule
+
+// bit k leaves two cycles after strobe k + L
+module nrc_tb_sova_probe (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+    input logic strobe,
+    input logic bit_valid
+);
+  int which;
+  longint unsigned strobes;
+  longint unsigned bits;
+  logic [1:0] strobe_seen;
+  longint unsigned strobe_index[2];
+
+  initial begin
+    which = nrc_tb_probe_pkg::instance_of($sformatf("%m"));
+    nrc_tb_probe_pkg::detect_bits[which] = 0;
+    nrc_tb_probe_pkg::detect_orphans[which] = 0;
+    nrc_tb_probe_pkg::detect_strobes[which] = 0;
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobes <= 0;
+      bits <= 0;
+      strobe_seen <= '0;
+    end else begin
+      if (bit_valid === 1'b1) begin
+        if (!strobe_seen[1]) nrc_tb_probe_pkg::detect_orphans[which]++;
+        else begin
+          int latency = int'(strobe_index[1]) - int'(bits);
+          if (nrc_tb_probe_pkg::detect_bits[which] == 0 ||
+              latency < nrc_tb_probe_pkg::detect_latency_min[which])
+            nrc_tb_probe_pkg::detect_latency_min[which] = latency;
+          if (nrc_tb_probe_pkg::detect_bits[which] == 0 ||
+              latency > nrc_tb_probe_pkg::detect_latency_max[which])
+            nrc_tb_probe_pkg::detect_latency_max[which] = latency;
+          nrc_tb_probe_pkg::detect_bits[which]++;
+        end
+        bits <= bits + 1;
+      end
+      strobe_seen[1]  <= strobe_seen[0];
+      strobe_index[1] <= strobe_index[0];
+      strobe_seen[0]  <= strobe === 1'b1 && flush_i === 1'b0;
+      strobe_index[0] <= strobes;
+      if (strobe === 1'b1 && flush_i === 1'b0) begin
+        strobes <= strobes + 1;
+        nrc_tb_probe_pkg::detect_strobes[which]++;
+      end
+      if (flush_i === 1'b1) begin
+        strobes <= 0;
+        bits <= 0;
+      end
+    end
+  end
+endmodule
+
+bind nrc_nco nrc_tb_nco_probe u_tb_nco_probe (
+    .clk_i      (clk_i),
+    .remainder_o(remainder_o)
+);
+
+bind nrc_sova nrc_tb_sova_probe u_tb_sova_probe (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .flush_i  (flush_i),
+    .strobe   (eq_i.valid),
+    .bit_valid(bit_o.valid)
+);
