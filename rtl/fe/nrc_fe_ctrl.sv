@@ -84,6 +84,10 @@ module nrc_fe_ctrl
   logic [CYC_W-1:0] snap_mask;
   logic block_first;
   logic signed [DEV_W-1:0] pair_dev;
+  logic signed [DEV_W-1:0] block_max;
+  logic hi_over_lo;
+  logic hi_over_block;
+  logic lo_over_block;
   logic tick;
   logic snap_tick;
   logic warm_next;
@@ -222,7 +226,19 @@ module nrc_fe_ctrl
   end
 
   // dropout block measure
-  assign pair_dev = (dev_hi_q > dev_lo_q) ? dev_hi_q : dev_lo_q;
+  // three compares side by side keep the running maximum to one carry chain
+  assign hi_over_lo = dev_hi_q > dev_lo_q;
+  assign hi_over_block = dev_hi_q > block_dev_q;
+  assign lo_over_block = dev_lo_q > block_dev_q;
+  assign pair_dev = hi_over_lo ? dev_hi_q : dev_lo_q;
+
+  always_comb begin
+    if (hi_over_lo) begin
+      block_max = hi_over_block ? dev_hi_q : block_dev_q;
+    end else begin
+      block_max = lo_over_block ? dev_lo_q : block_dev_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -255,7 +271,7 @@ module nrc_fe_ctrl
         drop_dev_q  <= block_dev_q;
         drop_gain_q <= gain_ref_q;
       end else begin
-        block_dev_q <= (pair_dev > block_dev_q) ? pair_dev : block_dev_q;
+        block_dev_q <= block_max;
       end
       if (drop_dev_q[DEV_W-1]) begin
         drop_amp_q <= '0;
