@@ -74,6 +74,8 @@ module tb_preeq;
   int need_writes_ignored;
   int need_requests_ignored;
   int need_flush_pending;
+  int need_write_with_request;
+  int need_back_to_back;
   int need_saturated;
   int need_resets;
   int need_settle;
@@ -140,6 +142,8 @@ module tb_preeq;
     need_writes_ignored = 0;
     need_requests_ignored = 0;
     need_flush_pending = 0;
+    need_write_with_request = 0;
+    need_back_to_back = 0;
     need_saturated = 0;
     need_resets = 0;
     need_settle = 0;
@@ -169,6 +173,7 @@ module tb_preeq;
         rate_cfg = 20;
         need_swaps = 100;
         need_settle = 100;
+        need_back_to_back = 3;
       end
       "swap_cutoff": begin
         rate_swap = 20;
@@ -212,6 +217,7 @@ module tb_preeq;
         need_writes_ignored = 200;
         need_requests_ignored = 100;
         need_flush_pending = 10;
+        need_write_with_request = 50;
         need_mode_changes = 20;
       end
       "flush": begin
@@ -404,6 +410,8 @@ module tb_preeq;
     require("writes while pending", model.writes_ignored, need_writes_ignored);
     require("requests while pending", model.requests_ignored, need_requests_ignored);
     require("flushes while pending", model.flush_while_pending, need_flush_pending);
+    require("writes with an accepted request", model.write_with_request, need_write_with_request);
+    require("requests right after a swap", model.back_to_back, need_back_to_back);
     require("saturated high", model.saturated_high, need_saturated);
     require("saturated low", model.saturated_low, need_saturated);
     require("resets", resets, need_resets);

@@ -42,6 +42,9 @@ package tb_preeq_pkg;
     int writes_ignored;
     int requests_ignored;
     int flush_while_pending;
+    int write_with_request;
+    int back_to_back;
+    longint last_swap_cycle;
     int saturated_high;
     int saturated_low;
 
@@ -53,6 +56,8 @@ package tb_preeq_pkg;
       writes_ignored = 0;
       requests_ignored = 0;
       flush_while_pending = 0;
+      write_with_request = 0;
+      back_to_back = 0;
       saturated_high = 0;
       saturated_low = 0;
     endfunction
@@ -63,6 +68,7 @@ package tb_preeq_pkg;
       mode8 = 0;
       cutoff = 8;
       have_pending = 0;
+      last_swap_cycle = -10;
       request_cycle = 0;
       swap_cycle = 0;
       foreach (history[j]) history[j] = 0;
@@ -151,6 +157,8 @@ package tb_preeq_pkg;
           requests_ignored++;
         end else begin
           int delay = (request_cutoff != cutoff) ? afe_latency : 0;
+          if (write && write_index < TAPS) write_with_request++;
+          if (last_swap_cycle == t - 1) back_to_back++;
           cutoff = request_cutoff;
           request_cycle = t;
           swap_cycle = t + delay;
@@ -172,6 +180,7 @@ package tb_preeq_pkg;
         swap.mode_change = changed;
         swaps.push_back(swap);
         swaps_done++;
+        last_swap_cycle = t;
         if (changed) mode_changes++;
       end
 
