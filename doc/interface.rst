@@ -443,23 +443,23 @@ Global window
    * - 0x020
      - FE_CTRL
      - RW
-     - 0x0860_A223
+     - 0x0860_8223
    * - 0x024
      - FE_GAIN
      - RW
-     - 0x0000_8484
+     - 0x0000_4242
    * - 0x028
      - FE_DROPOUT
      - RW
-     - 0x0000_3420
+     - 0x0000_148C
    * - 0x02C
      - FE_OFFTRACK
      - RW
-     - 0x2018_0450
+     - 0x2018_04AA
    * - 0x030
      - FE_DEFECT
      - RW
-     - 0x0040_0A6F
+     - 0x0020_082F
    * - 0x040
      - TIM_CTRL
      - RW
@@ -467,11 +467,11 @@ Global window
    * - 0x044
      - TIM_GAIN
      - RW
-     - 0x0D0A_0604
+     - 0x0C09_0503
    * - 0x048
      - TIM_LOCK
      - RW
-     - 0x0D10_1005
+     - 0x0D40_8007
    * - 0x050
      - PEQ_CFG
      - RW
@@ -483,11 +483,11 @@ Global window
    * - 0x064
      - LMS
      - RW
-     - 0x0014_0A01
+     - 0x0014_0401
    * - 0x068
      - SOVA
      - RW
-     - 0x0008_0804
+     - 0x0008_1002
    * - 0x080 + 4k
      - POSTEQ_INIT[k], k = 0 to 10
      - RW

@@ -9,7 +9,7 @@ package nrc_reg_pkg;
   localparam int unsigned WINDOW_OFFSET_W = WINDOW_SHIFT;
 
   // build figures reported in BUILD, set from the unit specifications
-  localparam int unsigned DETECT_LATENCY = 0;
+  localparam int unsigned DETECT_LATENCY = 64;
   localparam int unsigned FRAMER_DELAY = 40;
 
   // global window addresses
@@ -308,18 +308,18 @@ package nrc_reg_pkg;
   localparam int unsigned CNT_CLEAR_W = COUNTERS;
 
   // reset values
-  localparam logic [REG_W-1:0] FE_CTRL_RESET = 32'h0860_A223;
-  localparam logic [REG_W-1:0] FE_GAIN_RESET = 32'h0000_8484;
-  localparam logic [REG_W-1:0] FE_DROPOUT_RESET = 32'h0000_3420;
-  localparam logic [REG_W-1:0] FE_OFFTRACK_RESET = 32'h2018_0450;
-  localparam logic [REG_W-1:0] FE_DEFECT_RESET = 32'h0040_0A6F;
+  localparam logic [REG_W-1:0] FE_CTRL_RESET = 32'h0860_8223;
+  localparam logic [REG_W-1:0] FE_GAIN_RESET = 32'h0000_4242;
+  localparam logic [REG_W-1:0] FE_DROPOUT_RESET = 32'h0000_148C;
+  localparam logic [REG_W-1:0] FE_OFFTRACK_RESET = 32'h2018_04AA;
+  localparam logic [REG_W-1:0] FE_DEFECT_RESET = 32'h0020_082F;
   localparam logic [REG_W-1:0] TIM_CTRL_RESET = 32'h0010_0003;
-  localparam logic [REG_W-1:0] TIM_GAIN_RESET = 32'h0D0A_0604;
-  localparam logic [REG_W-1:0] TIM_LOCK_RESET = 32'h0D10_1005;
+  localparam logic [REG_W-1:0] TIM_GAIN_RESET = 32'h0C09_0503;
+  localparam logic [REG_W-1:0] TIM_LOCK_RESET = 32'h0D40_8007;
   localparam logic [REG_W-1:0] PEQ_CFG_RESET = 32'h0080_0018;
   localparam logic [REG_W-1:0] TARGET_RESET = 32'h0002_0043;
-  localparam logic [REG_W-1:0] LMS_RESET = 32'h0014_0A01;
-  localparam logic [REG_W-1:0] SOVA_RESET = 32'h0008_0804;
+  localparam logic [REG_W-1:0] LMS_RESET = 32'h0014_0401;
+  localparam logic [REG_W-1:0] SOVA_RESET = 32'h0008_1002;
   localparam logic [REG_W-1:0] POSTEQ_INIT_RESET = 32'h0000_0000;
   localparam logic [REG_W-1:0] POSTEQ_INIT_CENTRE_RESET = 32'h0000_4000;
   localparam int unsigned POSTEQ_INIT_CENTRE = 5;

@@ -32,6 +32,7 @@ module nrc_apb_bridge
     input logic                  idle_ack_i,
     input logic [APB_DATA_W-1:0] rdata_i,
     input logic                  error_i,
+    input logic                  reject_i,
     input logic                  irq_i
 );
 
@@ -141,18 +142,14 @@ module nrc_apb_bridge
             req_q   <= 1'b1;
           end
         end
+        // a core reset during the wait is answered by the core with a reject
         BUS_WAIT: begin
           if (ack_sync) begin
             state_q <= BUS_RESPOND;
             req_q <= 1'b0;
             pready_q <= 1'b1;
-            pslverr_q <= error_i;
-            prdata_q <= error_i ? '0 : rdata_i;
-          end else if (epoch_sync) begin
-            state_q <= BUS_RESPOND;
-            req_q <= 1'b0;
-            pready_q <= 1'b1;
-            pslverr_q <= 1'b1;
+            pslverr_q <= error_i || reject_i;
+            prdata_q <= (error_i || reject_i) ? '0 : rdata_i;
           end
         end
         default: state_q <= BUS_IDLE;
@@ -186,7 +183,7 @@ module nrc_apb_bridge
   assign pslverr_o = pslverr_q;
   assign irq_o = irq_sync;
 
-  `NRC_ASSERT(a_req_held, req_q && !ack_sync && !epoch_sync |=> req_q, pclk_i, prst_ni)
+  `NRC_ASSERT(a_req_held, req_q && !ack_sync |=> req_q, pclk_i, prst_ni)
   `NRC_ASSERT(a_payload_stable, req_q && $past(req_q) |-> $stable
                                 ({write_q, addr_q, wdata_q, strb_q}), pclk_i, prst_ni)
   `NRC_ASSERT(a_req_after_flush, req_q |-> flush_q == FLUSH_DONE, pclk_i, prst_ni)

@@ -20,6 +20,7 @@ module nrc_apb_receiver
     output logic                  idle_ack_o,
     output logic [APB_DATA_W-1:0] rdata_o,
     output logic                  error_o,
+    output logic                  reject_o,
 
     // register bank
     output logic                  access_o,
@@ -54,15 +55,37 @@ module nrc_apb_receiver
       .q_o   (idle_req_sync)
   );
 
+  // the request synchronizer holds its reset value until it has refilled
+  logic [1:0] settle_q;
+  logic settled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else begin
+      settle_q <= {settle_q[0], 1'b1};
+    end
+  end
+
+  assign settled = settle_q[1];
+
   // handshake state
+  //
+  // Every request gets an acknowledge. A request seen while the reset epoch is open was raised
+  // before the core saw the request low after its reset, so it is rejected rather than executed.
   logic epoch_q;
   logic busy_q;
   logic ack_q;
+  logic reject_q;
   logic idle_ack_q;
   logic access_q;
+  logic start;
   logic execute;
+  logic reject;
 
-  assign execute = req_sync && !epoch_q && !busy_q && !ack_q;
+  assign start   = settled && req_sync && !busy_q && !ack_q;
+  assign execute = start && !epoch_q;
+  assign reject  = start && epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,7 +95,7 @@ module nrc_apb_receiver
       idle_ack_q <= 1'b0;
       access_q <= 1'b0;
     end else begin
-      if (!req_sync) begin
+      if (settled && !req_sync) begin
         epoch_q <= 1'b0;
       end
 
@@ -83,7 +106,7 @@ module nrc_apb_receiver
         busy_q <= 1'b0;
       end
 
-      if (done_i) begin
+      if (done_i || reject) begin
         ack_q <= 1'b1;
       end else if (!req_sync) begin
         ack_q <= 1'b0;
@@ -91,7 +114,7 @@ module nrc_apb_receiver
 
       if (!idle_req_sync) begin
         idle_ack_q <= 1'b0;
-      end else if (!req_sync && !busy_q && !ack_q) begin
+      end else if (settled && !req_sync && !busy_q && !ack_q) begin
         idle_ack_q <= 1'b1;
       end
     end
@@ -118,16 +141,21 @@ module nrc_apb_receiver
   end
 
   // response, held while ack is up
+  //
+  // A core reset clears ack, but an ack already inside the bus synchronizer is still taken, so
+  // the response is kept out of reset and changes only when the core answers a request. The
+  // reject flag can change while such a stale ack is sampled, and either value it gives is a
+  // correct outcome of that access.
   logic [APB_DATA_W-1:0] rdata_q;
   logic error_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_q <= '0;
-      error_q <= 1'b0;
-    end else if (done_i) begin
-      rdata_q <= rdata_i;
-      error_q <= error_i;
+  always_ff @(posedge clk_i) begin
+    if (done_i) begin
+      rdata_q  <= rdata_i;
+      error_q  <= error_i;
+      reject_q <= 1'b0;
+    end else if (reject) begin
+      reject_q <= 1'b1;
     end
   end
 
@@ -136,6 +164,7 @@ module nrc_apb_receiver
   assign idle_ack_o = idle_ack_q;
   assign rdata_o = rdata_q;
   assign error_o = error_q;
+  assign reject_o = reject_q;
   assign access_o = access_q;
   assign write_o = write_q;
   assign addr_o = addr_q;
@@ -159,11 +188,12 @@ module nrc_apb_receiver
   `NRC_ASSERT(a_no_execution_in_epoch, execute |-> !epoch_q, clk_i, rst_ni)
   `NRC_ASSERT(a_done_only_when_busy, done_i |-> busy_q, clk_i, rst_ni)
   `NRC_ASSERT(a_ack_held, ack_q && req_sync |=> ack_q, clk_i, rst_ni)
-  `NRC_ASSERT(a_response_stable, ack_q && $past(ack_q) |-> $stable({rdata_q, error_q}), clk_i,
-              rst_ni)
+  `NRC_ASSERT(a_response_stable, ack_q && $past(ack_q) |-> $stable({rdata_q, error_q, reject_q}),
+              clk_i, rst_ni)
+  `NRC_ASSERT(a_reject_in_epoch, reject |-> epoch_q, clk_i, rst_ni)
   `NRC_ASSERT(a_payload_stable, !epoch_q && req_sync && $past(req_sync) |-> $stable
                                 ({write_i, addr_i, wdata_i, strb_i}), clk_i, rst_ni)
-  `NRC_ASSERT(a_idle_ack_when_idle, idle_ack_q && $rose(idle_ack_q) |-> !$past(busy_q), clk_i,
+  `NRC_ASSERT(a_idle_ack_when_idle, $rose(idle_ack_q) |-> !$past(busy_q) && !$past(ack_q), clk_i,
               rst_ni)
   `NRC_ASSERT_KNOWN(a_payload_known, execute ? {write_i, addr_i} : '0, clk_i, rst_ni)
 

@@ -65,6 +65,7 @@ module nrc_rdc_core
   logic                  idle_ack;
   logic [APB_DATA_W-1:0] ack_rdata;
   logic                  ack_error;
+  logic                  ack_reject;
   logic                  core_irq;
 
   nrc_apb_bridge u_bridge (
@@ -91,6 +92,7 @@ module nrc_rdc_core
       .idle_ack_i(idle_ack),
       .rdata_i   (ack_rdata),
       .error_i   (ack_error),
+      .reject_i  (ack_reject),
       .irq_i     (core_irq)
   );
 
@@ -117,6 +119,7 @@ module nrc_rdc_core
       .idle_ack_o(idle_ack),
       .rdata_o   (ack_rdata),
       .error_o   (ack_error),
+      .reject_o  (ack_reject),
       .access_o  (reg_access),
       .write_o   (reg_write),
       .addr_o    (reg_addr),
@@ -150,7 +153,9 @@ module nrc_rdc_core
   posteq_coef_t    [NUM_BEAMS-1:0][POSTEQ_TAPS-1:0] posteq_coef;
 
   nrc_regbank #(
-      .NUM_BEAMS(NUM_BEAMS)
+      .NUM_BEAMS           (NUM_BEAMS),
+      .DETECT_LATENCY_VALUE(nrc_detect_pkg::DETECT_LATENCY),
+      .FRAMER_DELAY_VALUE  (nrc_frame_pkg::FRAME_DELAY_BITS)
   ) u_regbank (
       .clk_i            (clk_i),
       .rst_ni           (core_rst_n),
