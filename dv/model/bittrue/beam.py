@@ -54,16 +54,17 @@ class FramerCycles:
             self.model = framer_model.Framer(cfg)
         model = self.model
         model.cfg = cfg
-        if flush or not cfg.enable:
-            self.pipeline.clear()
-            model.clear(t)
-        else:
-            while self.pipeline and self.pipeline[0][0] == t:
-                _, item = self.pipeline.popleft()
+        while self.pipeline and self.pipeline[0][0] == t:
+            _, item = self.pipeline.popleft()
+            if item is None:
+                model.clear(t)
+            else:
                 model.step(*item, cycle=t)
-            if soft_bit is not None:
-                self.pipeline.append((t + framer_model.DETECT_CYCLES,
-                                      (soft_bit.bit, soft_bit.llr, soft_bit.erasure, soft_bit.defect)))
+        if flush or not cfg.enable:
+            self.pipeline.append((t + framer_model.DETECT_CYCLES, None))
+        elif soft_bit is not None:
+            self.pipeline.append((t + framer_model.DETECT_CYCLES,
+                                  (soft_bit.bit, soft_bit.llr, soft_bit.erasure, soft_bit.defect)))
         while self.sent < len(model.beats):
             beat = model.beats[self.sent]
             appear = beat.cycle + framer_model.SEND_CYCLES

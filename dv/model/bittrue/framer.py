@@ -173,13 +173,14 @@ class Framer:
                 events.sync_missed = 1
                 if not excused:
                     self.misses += 1
-                if not excused and self.misses >= limit:
+                lost = not excused and self.misses >= limit
+                if lost:
                     self.state = LOST
                     events.sync_lost = 1
                 else:
                     self.state = FLYWHEEL
                 self.position = window
-                self.mark(index - window - (length - 1), 0, 1)
+                self.mark(index - window - (length - 1), 0, int(lost))
         else:
             if match:
                 self.state = LOCKED
@@ -206,7 +207,7 @@ class Framer:
         self.history = ((self.history << 1) | (bit & 1)) & 0xFFFFFFFF
         self.received += 1
         events = self.detect(index, int(bool(defect)))
-        self.events.append((cycle, events))
+        self.events.append((cycle + 1, events))
         self.line.append((bit, llr, erasure))
         if len(self.line) > DELAY:
             packed_index = index - DELAY
@@ -216,21 +217,21 @@ class Framer:
 
 def run_cycles(cycles, cfg=None):
     """cycles: list of (valid, bit, llr, erasure, defect, flush) on bit_i per cycle.
-    Returns the beats with the cycle each appears on beat_o."""
+    Returns the beats with the cycle each appears on beat_o, and the status events."""
     framer = Framer(cfg)
-    enable = framer.cfg.enable
     pending = []
     for t, (valid, bit, llr, erasure, defect, flush) in enumerate(cycles):
-        clear = flush or not enable
-        if clear:
-            # bits still in the detection pipeline are lost with the clear
-            pending = []
-            framer.clear(t)
-        else:
-            while pending and pending[0][0] == t:
-                _, item = pending.pop(0)
+        while pending and pending[0][0] == t:
+            _, item = pending.pop(0)
+            if item is None:
+                framer.clear(t)
+            else:
                 framer.step(*item, cycle=t)
-        if valid and not clear:
+
+        # a clear travels through the detection pipeline behind the bits before it
+        if flush or not framer.cfg.enable:
+            pending.append((t + DETECT_CYCLES, None))
+        elif valid:
             pending.append((t + DETECT_CYCLES, (bit, llr, erasure, defect)))
 
     # two-entry queue releasing at most one beat every 8 cycles

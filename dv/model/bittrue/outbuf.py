@@ -15,7 +15,8 @@ class StreamBeat:
 
 class Outbuf:
     """Cycle model of the output buffer. step() takes the beat of this cycle (or None) and
-    tready, and returns the accepted beat of this cycle (or None) and the status pulses."""
+    tready, and returns the accepted beat of this cycle (or None) and this cycle's status
+    pulses."""
 
     def __init__(self):
         self.ram = deque()
@@ -25,6 +26,7 @@ class Outbuf:
         self.cycle_count = 0
         self.overflows = 0
         self.lost_beats = 0
+        self.pulses = {"overflow": 0, "lost_beat": 0}
 
     @property
     def level(self):
@@ -79,7 +81,11 @@ class Outbuf:
         self.overflows += overflow
         self.lost_beats += lost
         self.cycle_count += 1
-        return accepted, {"overflow": overflow, "lost_beat": lost}
+
+        # status pulses come from registers, one cycle after the beat
+        pulses = self.pulses
+        self.pulses = {"overflow": overflow, "lost_beat": lost}
+        return accepted, pulses
 
 
 def run(beats_by_cycle, ready, cycles):

@@ -102,7 +102,7 @@ class Posteq:
             level = target_level(tentative, self.bits, taps, five_tap)
             self.bits = [tentative] + self.bits[:3]
             self.error_window = [sample_k] + self.error_window[:TAPS - 1]
-            error = y_k - level
+            error = level - y_k
             read = (error, list(self.error_window), defect_k)
         if read is not None:
             error, window, defect_k = read

@@ -114,7 +114,7 @@ class Preeq:
             if changed:
                 self.history = [0] * (2 * TAPS)
                 self.flush_at = t + 1 + LATENCY
-            # assumed: a later swap cuts the running span where its own span begins
+            # the latest swap alone decides settle_o from its own s + 5 on
             if self.settle_from is not None and self.settle_to is not None:
                 self.old_settle_to = min(self.settle_to, t + LATENCY)
             self.settle_from = t + 1 + LATENCY

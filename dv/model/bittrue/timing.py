@@ -20,11 +20,11 @@ class TimingCfg:
     fd_en: int = 1
     exp_phase: int = 0
     pd_amp_thr: int = 16
-    kp_acq_shift: int = 3
+    kp_acq_shift: int = 2
     kp_trk_shift: int = 5
     ki_acq_shift: int = 9
     ki_trk_shift: int = 12
-    fd_win_shift: int = 7
+    fd_win_shift: int = 6
     fd_lock_thr: int = 128
     ph_lock_thr: int = 64
     favg_shift: int = 13
@@ -278,7 +278,10 @@ class Timing:
 
         # frequency register
         defect_start = hold_defect and not self.hold_q
-        if defect_start:
+        restart = (freq_lock and not self.locks_prev[0]) or (phase_lock and not self.locks_prev[1])
+        if restart:
+            acc = self.acc
+        elif defect_start:
             acc = self.snap_old >> 4
         elif hold:
             acc = self.avg >> 4
@@ -291,13 +294,11 @@ class Timing:
         acc = clamp(acc, -(1 << 31), (1 << 31) - 1)
 
         # slow average and snapshots
-        restart = (freq_lock and not self.locks_prev[0]) or (phase_lock and not self.locks_prev[1])
         tick = (self.tick_count & 1) == 1 if mode == 0 else self.tick_count == 3
         avg, snap_new, snap_old = self.avg, self.snap_new, self.snap_old
         step_shift, step_count, snap_ticks = self.step_shift, self.step_count, self.snap_ticks
         tick_count = (self.tick_count + 1) & 3
         if restart:
-            # assumed: a restart in the first cycle of a defect hold wins over the restore
             avg = snap_new = snap_old = self.acc << 4
             step_shift = step_count = snap_ticks = 0
             tick_count = 0

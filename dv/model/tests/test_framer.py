@@ -74,7 +74,8 @@ def test_flywheel_loss_and_realign():
                       ("data", 600)], seed=2)
     beats, events = beats_of(bits, cfg)
     frames = [i for i, b in enumerate(beats) if b.user & 1]
-    assert [beats[i].user for i in frames[:4]] == [1, 1 | 4, 1 | 4, 1 | 4]
+    # the flywheel frame of the first miss is not flagged, those from the loss on are
+    assert [beats[i].user for i in frames[:4]] == [1, 1, 1 | 4, 1 | 4]
     lost = [c for c, e in events if e.sync_lost]
     assert len(lost) == 1
 
@@ -111,15 +112,13 @@ def test_flush_closes_frame():
     cfg = f.FrameCfg(frame_beats=32)
     bits, _ = stream([("data", 20), ("mark",), ("data", 600)], seed=4)
 
-    # the last step before the clear (cycle 149) is bit 145 and packs bit 105, so the frame
-    # from bit 20 holds five full beats and six bits
+    # the clear follows bit 149 through the pipeline and acts in cycle 154; bit 149 packed
+    # bit 109, so the frame from bit 20 holds five full beats and ten bits
     beats, events = beats_of(bits, cfg, flush_at=150)
     assert len(beats) == 6
     closing = beats[-1]
     assert closing.last == 1 and closing.user == 8
-    assert closing.bits[:6] == bits[100:106]
-    assert closing.erasures == [0] * 6 + [1] * 10
-
-    # the fifth beat left in cycle 145, so the queue holds the closing beat to 153
+    assert closing.bits[:10] == bits[100:110]
+    assert closing.erasures == [0] * 10 + [1] * 6
     assert beats[4].cycle == 145
-    assert closing.cycle == 153
+    assert closing.cycle == 156

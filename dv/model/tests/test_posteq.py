@@ -42,11 +42,11 @@ def test_one_lms_update_by_hand():
     out = run(Posteq(), cycles, cfg)
 
     # y = 0 leaves in cycle 9, the decision arrives in cycle 9 with b_k-1..4 = 0:
-    # level = 4 (3 (1 - 1) + 4 (-1 - 1)) = -32, e = 0 - (-32) = 32,
-    # g[0] = ((32 x 50) << 14) >> 4 = 1638400, applied at the end of cycle 13
+    # level = 4 (3 (1 - 1) + 4 (-1 - 1)) = -32, e = level - y = -32,
+    # g[0] = ((-32 x 50) << 14) >> 4 = -1638400, applied at the end of cycle 13
     assert out[9][0].valid == 1 and out[9][0].sample == 0
     assert out[13][1][0] == 0
-    assert out[14][1][0] == 1638400 >> 16
+    assert out[14][1][0] == -1638400 >> 16 == -25
     assert out[14][1][1:] == [0] * 10
 
 
