@@ -70,7 +70,7 @@ synth:
 	@grep -v '^[[:space:]]*[-+#]' $(SYN_LIST) | sed '/^[[:space:]]*$$/d; s|^|$(CURDIR)/|' > $(SYN_WORK)/files.txt
 	$(ORFS) synth
 	STA_TOP=$(SYN_TOP) STA_SDC=$(CURDIR)/syn/constraints.sdc \
-	STA_NETLIST=$$(ls $(SYN_WORK)/results/asap7/$(SYN_TOP)/base/1_synth.v* | head -1) \
-	STA_LIBS="$$($(ORFS) --no-print-directory print-WC_NLDM_LIB_FILES | sed 's/^WC_NLDM_LIB_FILES = //') \
+	STA_NETLIST=$(SYN_WORK)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v \
+	STA_LIBS="$$($(ORFS) --no-print-directory print-WC_NLDM_LIB_FILES | sed 's/^WC_NLDM_LIB_FILES: *//') \
 	  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib" \
 	  sta -exit syn/sta.tcl | tee $(SYN_WORK)/timing.rpt

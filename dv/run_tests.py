@@ -35,7 +35,15 @@ def read_tests(suite_dir):
         if line:
             name, *plusargs = line.split()
             tests.append((name, plusargs))
-    return tests
+    names = [name for name, _ in tests]
+    labelled = []
+    for name, plusargs in tests:
+        label = name
+        if names.count(name) > 1:
+            extras = [arg.lstrip("+").replace("=", "-") for arg in plusargs]
+            label = "_".join([name, *extras])
+        labelled.append((name, label, plusargs))
+    return labelled
 
 
 def read_known_failures():
@@ -65,12 +73,12 @@ def compile_suite(suite_dir, build_root, extra_flags):
     return name, result.returncode == 0, obj_dir / "sim", log
 
 
-def run_test(suite, binary, test, plusargs, timeout, build_root):
-    seed = zlib.crc32(f"{suite}/{test}".encode()) % 100000 + 1
+def run_test(suite, binary, test, label, plusargs, timeout, build_root):
+    seed = zlib.crc32(f"{suite}/{label}".encode()) % 100000 + 1
     for arg in plusargs:
         if arg.startswith("+seed="):
             seed = int(arg.split("=", 1)[1])
-    run_dir = build_root / suite / "runs" / test
+    run_dir = build_root / suite / "runs" / label
     run_dir.mkdir(parents=True, exist_ok=True)
     command = [str(binary), f"+test={test}", f"+seed={seed}",
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
@@ -86,7 +94,7 @@ def run_test(suite, binary, test, plusargs, timeout, build_root):
         detail = "" if passed else f"exit {result.returncode}, see {log}"
     except subprocess.TimeoutExpired:
         passed, detail = False, f"wall-clock limit of {timeout} s, see {log}"
-    return f"{suite}/{test}", passed, detail, time.time() - start
+    return f"{suite}/{label}", passed, detail, time.time() - start
 
 
 def run_pytest(build_root):
@@ -134,11 +142,11 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
         for suite_dir in selected:
             ok, binary, log = compiled[suite_dir.name]
-            for test, plusargs in read_tests(suite_dir):
+            for test, label, plusargs in read_tests(suite_dir):
                 if not ok:
-                    results.append((f"{suite_dir.name}/{test}", False, f"build failed, see {log}", 0.0))
+                    results.append((f"{suite_dir.name}/{label}", False, f"build failed, see {log}", 0.0))
                     continue
-                jobs.append(pool.submit(run_test, suite_dir.name, binary, test, plusargs,
+                jobs.append(pool.submit(run_test, suite_dir.name, binary, test, label, plusargs,
                                         args.timeout, build_root))
         for job in jobs:
             results.append(job.result())
