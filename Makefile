@@ -4,7 +4,7 @@ PYTHON      ?= python3
 RTL_SOURCES  = $(shell git ls-files 'rtl/*.sv' 'rtl/*.svh')
 DV_SOURCES   = $(shell git ls-files 'dv/*.sv' 'dv/*.svh')
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top format clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top format clean synth
 
 all: lint elab test
 
@@ -29,17 +29,17 @@ lint-format:
 	  { verible-verilog-format --verify $(RTL_SOURCES) $(DV_SOURCES); \
 	    echo "files above need verible-verilog-format"; exit 1; }
 
-elab:
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	@for top in $(BUILDS); do \
-	  echo "yosys elab $$top"; \
-	  TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/$$top.log -p \
-	    "read_slang -Irtl/include -f rtl/$$top.f --top $$top; hierarchy -check -top $$top; \
-	     proc; flatten; opt_clean; check -assert" >/dev/null || \
-	  { tail -30 $(BUILD_DIR)/elab/$$top.log; exit 1; }; \
-	  if grep -q "Latch inferred" $(BUILD_DIR)/elab/$$top.log; then \
-	    grep "Latch inferred" $(BUILD_DIR)/elab/$$top.log; exit 1; fi; \
-	done
+	@echo "yosys elab $*"
+	@TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/$*.log -p \
+	  "read_slang -Irtl/include -f rtl/$*.f --top $*; hierarchy -check -top $*; \
+	   proc; flatten; opt_clean; check -assert" >/dev/null || \
+	  { tail -30 $(BUILD_DIR)/elab/$*.log; exit 1; }
+	@if grep -q "Latch inferred" $(BUILD_DIR)/elab/$*.log; then \
+	  grep "Latch inferred" $(BUILD_DIR)/elab/$*.log; exit 1; fi
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test
@@ -64,7 +64,6 @@ SYN_WORK     = $(BUILD_DIR)/syn/$(SYN_TOP)
 ORFS         = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                SYN_TOP=$(SYN_TOP) SYN_FILES=$(CURDIR)/$(SYN_WORK)/files.txt SYN_ROOT=$(CURDIR)
 
-.PHONY: synth
 synth:
 	@mkdir -p $(SYN_WORK)
 	@grep -v '^[[:space:]]*[-+#]' $(SYN_LIST) | sed '/^[[:space:]]*$$/d; s|^|$(CURDIR)/|' > $(SYN_WORK)/files.txt

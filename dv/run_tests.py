@@ -132,11 +132,14 @@ def main():
     results = []
 
     compiled = {}
-    for suite_dir in selected:
-        name, ok, binary, log = compile_suite(suite_dir, build_root, args.verilator_flag)
-        compiled[name] = (ok, binary, log)
-        print(f"{'built' if ok else 'BUILD FAILED'} {name}" + ("" if ok else f" ({log})"),
-              flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=3) as pool:
+        builds = [pool.submit(compile_suite, suite_dir, build_root, args.verilator_flag)
+                  for suite_dir in selected]
+        for build in builds:
+            name, ok, binary, log = build.result()
+            compiled[name] = (ok, binary, log)
+            print(f"{'built' if ok else 'BUILD FAILED'} {name}" + ("" if ok else f" ({log})"),
+                  flush=True)
 
     jobs = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
