@@ -426,7 +426,7 @@ module nrc_posteq
 
     always_ff @(posedge clk_i) begin
       acc_prev_q <= acc_q[i];
-      frozen_prev_q <= (hold_i.settle || !cfg_i.lms_en || (hold_i.defect && hold_q)) && !flush_i
+      frozen_prev_q <= (hold_i.settle || !cfg_i.lms_en || hold_i.defect) && !restore && !flush_i
           && !init_q;
     end
 
