@@ -115,7 +115,8 @@ class Beam:
         self.settings = None
 
     def step(self, adc, tready=1, writes=()):
-        """One core cycle with adc on the port; writes are (address, data) executed this cycle."""
+        """One core cycle with adc on the port; writes are (address, data) executed this cycle.
+        The wiring between the units is a reading of the unit port lists, not a specification."""
         t = self.cycle
         regs = self.registers
         if self.settings is None:

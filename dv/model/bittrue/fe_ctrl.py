@@ -76,6 +76,7 @@ class FeCtrl:
         self.hold_limit = 0
 
     def clear_registers(self):
+        # reading chosen: cyc_q is one of the registers that flush to 0
         self.cycle = 0
         self.warm = 0
         self.hi = self.lo = 0

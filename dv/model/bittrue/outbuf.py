@@ -65,7 +65,8 @@ class Outbuf:
                 self.ram.append([beat.data, beat.user, beat.last])
                 write = True
 
-        # read issued only when the output register has room for the returning word
+        # read issued only when the output register has room for the returning word;
+        # reading chosen: the word is on the stream two cycles after its read
         read = None
         owned = len(self.output) + (self.in_flight is not None) - int(handshake)
         ram_before = len(self.ram) - int(write)

@@ -54,6 +54,7 @@ def crossing_error(a, b, offset, remainder, period, expected):
     else:
         f = sum(1 for v in values if v <= 0)
     tau = offset * ONE + f * (1 << 18)
+    # past grid points remainder - j P, as in the formula of the text
     for j in range(4):
         error = tau - remainder - expected + j * period
         if error + (period >> 1) >= 0:
@@ -169,6 +170,7 @@ class Timing:
             self.pd_first = False
             self.prev_sample = lanes.sample1 if lanes.mode == 0 else lanes.sample0
         elif not cfg.timing_en:
+            # reading chosen: no phase error while timing_en is low
             self.pd_first = True
         self.pd_pipe.append(error)
 
@@ -183,7 +185,7 @@ class Timing:
         return strobe_out, phase_error, remainder_now, nco_mu, status
 
     def schedule_interp(self):
-        # the strobe of word k leaves ten cycles after word k + 2 arrives
+        # reading chosen: with gaps, the strobe of word k leaves ten cycles after word k + 2
         k = len(self.words) - 3
         if k < 0:
             return
@@ -265,7 +267,7 @@ class Timing:
             total = 0
             window_count = 0
 
-        # loop state, frozen in a hold
+        # loop state, frozen in a hold; reading chosen: the move follows lock_count_q
         state = self.state
         if not hold:
             if state == PULL_IN:

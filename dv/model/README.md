@@ -1,0 +1,78 @@
+# Python models
+
+The models in this folder produce the stimulus of the top-level testbench and the expected values it is checked against. The channel model writes the pre-AFE waveform, the floating-point receiver sets the accuracy bound, and the bit-true model replays the testbench traces and must reproduce every DAC code, defect flag and stream beat. Everything runs on Python 3.11 with NumPy and SciPy (`pip install numpy scipy pytest`).
+
+## Channel model
+
+`channel.py` draws run-length-limited NRZ data from the maxentropic run distribution between `min_run` and `max_run`, with the sync mark at the head of every frame of `frame_len` bits. The mark may hold runs longer than `max_run`, so the data cannot imitate it. The read-out step response is Gaussian (width `pw50_bits`) or the Braat-Hopkins response of a circular pupil (optical cutoff `cutoff_per_bit` times the bit rate). Transitions carry Gaussian jitter, the bit period carries the frequency offset, and the first bit starts at a random phase unless `phase` is given.
+
+Noise is white. Its level is set by `snr_db`, which is the long-run amplitude over the noise rms in a band of half the bit rate, so the same SNR gives the same in-band noise at 4x and 8x. Defects multiply the data signal and can add a centre shift.
+
+| defect | fields | effect |
+|---|---|---|
+| `dropout` | `start`, `length` (bits), `depth`, `onset` | amplitude falls to `depth` with a raised-cosine edge of `onset` bits |
+| `fade` | as dropout, plus `centre` (LSB) | slower off-track fade with a centre shift |
+| `drift` | `start`, `length`, `gain_db`, `centre` | linear change over the span that then stays |
+
+`random_dropouts` places `count` dropouts of `min_length` to `max_length` bits with gaps of `min_gap` to twice that. Every random draw comes from `seed`.
+
+```
+python3 dv/model/channel.py dv/tests/cases/pr3443_nominal.json --out build/<tag>/pr3443
+```
+
+The run writes these files beside the prefix.
+
+| file | content |
+|---|---|
+| `.wave` | one line per core clock, lane 0 and lane 1 in ADC LSB at 0 dB gain |
+| `.bits` | transmitted bits, one per line |
+| `.sync` | frame index, first and last-plus-one bit of the mark, core clock of its first bit |
+| `.defects` | type, first and last-plus-one bit, first and last core clock, depth |
+| `.json` | parameters, samples per bit, time of bit 0, noise sigma |
+
+## Floating-point receiver
+
+`float_rx.py` is the same receiver at the algorithm level. It applies an 8-bit ADC, a peak and bottom tracking AGC, a pre-equalizer fitted to the channel by a Wiener solution (17 taps at 4x, 33 at 8x decimating), a cubic Lagrange interpolator under an NCO with a run-length frequency detector for pull-in and a zero-crossing PI loop, an 11-tap LMS post-equalizer driven by decisions at depth 8, and a register-exchange Viterbi detector with Hagenauer reliabilities on the pruned memory-4 trellis. Holds use the defect spans of the channel case. Errors are counted after the lock with the alignment found again in every block of 4,000 bits, so a slip costs one block.
+
+```
+python3 dv/model/float_rx.py dv/tests/cases/pr3443_nominal.json --snr 15 16 17 18 19 --bits 200000
+```
+
+| SNR (dB) | BER | slips |
+|---|---|---|
+| 15 | 3.8e-2 | 11 |
+| 16 | 1.2e-2 | 4 |
+| 17 | 1.8e-3 | 2 |
+| 18 | 3.3e-4 | 0 |
+| 19 | 7.3e-5 | 0 |
+
+The figures are for PR(3,4,4,3), minimum run 3, Gaussian PW50 of 2.5 bits, at 4x, over 192,000 counted bits per point, from the command above. No make target runs it yet. BER 1e-3 falls near 17.3 dB.
+
+## Bit-true model
+
+`bittrue/` holds one module per unit, written from the unit specifications and the interface specification. Each can be run alone, and `bittrue/beam.py` chains them from the ADC input register to the stream.
+
+| module | unit | level |
+|---|---|---|
+| `fe_ctrl.py` | front-end control | cycle |
+| `preeq.py` | pre-equalizer | cycle |
+| `timing.py` | NCO, interpolator and timing loop | cycle |
+| `posteq.py` | adaptive post-equalizer | cycle |
+| `detector.py` | Viterbi detector and soft-output unit | strobe, with cycle timing |
+| `framer.py` | sync and framing | step, with cycle timing |
+| `outbuf.py` | output buffer | cycle |
+| `regs.py` | register fields as the units see them | |
+
+The wiring between the units is not specified in a document. `beam.py` assumes that the ADC input register delays the pair by one cycle, that `defect_o` of the front end is the defect input of the pre-equalizer and the defect hold in the same cycle, that the units after the pre-equalizer flush on `mode_flush_o`, and that a register write reaches its unit one cycle after the cycle in the regs trace. The reset values of the registers are those of the unit specifications, which differ from the register map of the interface specification for several loop settings (`--reset interface` takes the map instead). The testbench should write every setting at the start of a test so that the trace does not depend on either.
+
+`replay.py` runs beam 0 over a regs trace and an adc trace and writes the expected DAC codes per cycle and the accepted beats. `compare.py` takes the same traces and the beat trace of the testbench and prints the first mismatch, with the bits, LLRs and erasure flags of both beats. It exits with 1 on a mismatch and also when the model produced no beat. The trace formats carry no `tready`, so an overflow case needs the optional `--ready` file of `<cycle> <tready>` lines.
+
+```
+python3 dv/model/compare.py --regs build/<tag>/regs.trace --adc build/<tag>/adc.trace --beats build/<tag>/beats.trace
+```
+
+## Self-checks
+
+`make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The receiver checks require an error-free clean channel at 1.5% offset and a BER above 1e-3 at 13 dB that is ten times the one at 22 dB. The unit checks use values worked by hand from the specification text. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces.
+
+`test_timing_pulls_in_with_default_registers` fails on the current specification because the default `pd_amp_thr` of 16 rejects almost every zero crossing of the pre-equalized signal, and it is listed in `dv/known_failures.txt`.
