@@ -167,7 +167,8 @@ a = ``attack_shift`` and d = max(``decay_shift``, 3) + m.
 
 Both trackers attack towards a new extreme and decay towards each other. The
 decay shift is at least 3 because the decay reads the span of the previous
-cycle. With 3 or more the span never becomes negative.
+cycle. With 3 or more the span never becomes negative, and both trackers stay
+between the extremes of the samples seen, so they never leave their range.
 
    span_q' = peak_q - bottom_q (unsigned 16-bit, 8 fraction bits)
 
@@ -617,7 +618,8 @@ Reset and flush
 A reset sets every register to the value in the reset column. ``flush_i``
 sets the same registers to the flush column at the edge that closes the cycle
 in which it is high, and the registers stay there while it stays high.
-Registers not listed reset and flush to 0.
+Registers not listed, ``cyc_q`` and ``warm_q`` among them, reset and flush to
+0.
 
 .. list-table::
    :header-rows: 1
