@@ -113,19 +113,19 @@ class Beam:
         self.beat = None
         self.strobe = None
         self.settings = None
+        self.beam_flush = True
 
     def step(self, adc, tready=1, writes=()):
-        """One core cycle with adc on the port; writes are (address, data) executed this cycle.
-        The wiring between the units is a reading of the unit port lists, not a specification."""
+        """One core cycle with adc on the port; writes are (address, data) executed this cycle."""
         t = self.cycle
         regs = self.registers
         if self.settings is None:
             self.settings = {
-                "flush": not regs.beam_enable, "fe": regs.fe(), "fe_init": regs.fe_init(),
+                "enable": regs.beam_enable, "fe": regs.fe(), "fe_init": regs.fe_init(),
                 "peq": regs.peq(), "timing": regs.timing(), "target": regs.target(),
                 "lms": regs.lms(), "sova": regs.sova(), "frame": regs.frame(), "mode": regs.mode}
         settings = self.settings
-        flush = settings["flush"]
+        flush = self.beam_flush
         fe_cfg = settings["fe"]
         gain_init, offset_init = settings["fe_init"]
         afe_latency, settle_span = settings["peq"]
@@ -167,6 +167,7 @@ class Beam:
             elif action and action[0] == "swap":
                 self.pending_swap = action[1]
         self.adc_register = adc
+        self.beam_flush = not settings["enable"]
         self.cycle += 1
         return CycleResult(fe_out.gain_code & 255, fe_out.offset_code & 255, peq_out.cutoff,
                            fe_out.defect, accepted)
