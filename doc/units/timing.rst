@@ -296,7 +296,8 @@ for the smallest ``j`` in 0 to 3 with ``e + (P >>> 1) >= 0``. So ``e`` lies in
 24-bit signed value. The word of cycle *t* gives ``e`` in cycle *t*\ +2
 (register ``pd_error_q``). In the same cycle ``phase_error_o.valid`` is high
 and ``phase_error_o.error`` is ``e >>> 12`` (12 bits, 2^-9 sample per LSB),
-whatever the loop state.
+whatever the loop state. No error is given while ``flush_i`` is high or
+``timing_en`` is low in the cycle of the word or the next one.
 
 Loop filter
 -----------
@@ -375,7 +376,8 @@ of cycle *u*:
 
 .. code-block:: text
 
-   c_q      <= e >>> kp_shift                       (24 bits)
+   corr_o   <= e >>> kp_shift   when the state is ACQUIRE or TRACK,
+                                hold is low and timing_en is high, else 0
    inc_q    <= (e * 2^12) >>> ki_shift              (36 bits)
    rho_q    <= e - e_prev_q, reduced modulo 2^23 into [-2^22, 2^22)
    good_q   <= -T_ph < e < T_ph,   T_ph = ph_lock_thr * 2^14
@@ -387,16 +389,16 @@ of cycle *u*:
 
 Cycle *u*\ +1 (second stage), with the state and ``hold`` of that cycle:
 
-* ``corr_o`` in cycle *u*\ +2 is ``c_q`` when the state is ``ACQUIRE`` or
-  ``TRACK``, ``hold`` is low and ``timing_en`` is high, else 0.
 * In ``ACQUIRE`` or ``TRACK`` without a hold, ``acc_q`` gains ``inc_q`` and the
   lock counter moves: plus 1 (up to 31) when ``good_q`` is set, otherwise
   minus 2 (down to 0).
 * In ``PULL_IN`` without a hold, ``rho_q`` joins ``sum_q`` when ``rho_ok_q`` is
   set.
 
-The NCO adds ``corr_o`` in cycle *u*\ +2, so ``remainder_q`` changes in cycle
-*u*\ +3.
+``corr_o`` is 0 in every cycle that does not follow such an error. The NCO
+adds ``corr_o`` in cycle *u*\ +1, so ``remainder_q`` changes in cycle *u*\ +2.
+The correction leaves the loop filter after one stage and the integral path
+after two.
 
 Frequency detector
 ~~~~~~~~~~~~~~~~~~
@@ -438,7 +440,7 @@ a hold (``s_q`` and ``k_q`` are the step shift and step count):
        else:                 k_q <= k_q + 1
 
 so the shift is 0 for the first tick, 1 for the next two, 2 for the next four,
-and so on up to ``favg_shift``. Every 256th tick without a hold (an 8-bit tick
+and so on up to ``favg_shift``. Every 64th tick without a hold (a 6-bit tick
 counter wrapping to 0) refreshes the snapshots:
 ``snap_old_q <= snap_new_q``, ``snap_new_q <= avg_q`` (the value before that
 tick).
@@ -458,8 +460,8 @@ Holds and coasting
 During a hold the correction is 0, the lock counter, the state, the window and
 the average are frozen, and the NCO coasts on the average. In the first cycle
 of ``hold_i.defect`` (high, and low in the previous cycle) the average is
-restored from the older snapshot, which was taken at least 256 bits before the
-defect was flagged:
+restored from the older snapshot, which was taken at least 64 bits before the
+defect was flagged (the dropout detection delay is shorter):
 
 .. code-block:: text
 
@@ -499,10 +501,13 @@ Status
 Latency
 -------
 
-The timing loop latency from the ADC port to the first change of
-``remainder_q`` or ``mu`` is 11 cycles in both modes, at every strobe
-alignment (``TIMING_LOOP_LATENCY``, limit 12). A sample on ``lanes_i`` in
-cycle *t* changes ``remainder_q`` in cycle *t*\ +5.
+A crossing is judged in the cycle of its later sample. A sample on
+``lanes_i`` in cycle *t* changes ``remainder_q`` in cycle *t*\ +4 when it is
+the later sample of the crossing, and in cycle *t*\ +5 when it is the earlier
+sample of a crossing that spans two words (``prev`` in the next word). The
+timing loop latency from the ADC port to the first change of ``remainder_q``
+or ``mu`` is therefore at most 11 cycles in both modes and at every strobe
+alignment (``TIMING_LOOP_LATENCY``, limit 12).
 
 .. list-table::
    :header-rows: 1
@@ -522,15 +527,15 @@ cycle *t* changes ``remainder_q`` in cycle *t*\ +5.
    * - phase detector, grid selection
      - 1
      - ``pd_error_q``
-   * - loop filter, shifts and compares
-     - 1
-     - ``c_q``, ``inc_q``, ``rho_q``
-   * - loop filter, gating
+   * - loop filter, shift and gating
      - 1
      - ``corr_o``
    * - NCO update
      - 1
      - ``remainder_q``
+   * - crossing across a word boundary
+     - 1
+     -
    * - total
      - 11
      -

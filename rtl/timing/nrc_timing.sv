@@ -192,7 +192,6 @@ module nrc_timing
 
   // loop filter, stage 1: shifts and compares
   logic [4:0] kp_shift, ki_shift;
-  logic signed [NCO_W-1:0] lf_corr_q;
   logic signed [INC_W-1:0] lf_inc_q;
   logic signed [RHO_W-1:0] lf_rho_q;
   logic lf_valid_q, lf_good_q, lf_rho_ok_q;
@@ -230,9 +229,8 @@ module nrc_timing
   end
 
   always_ff @(posedge clk_i) begin
-    lf_corr_q <= pd_error_q >>> kp_shift;
-    lf_inc_q  <= (INC_W'(pd_error_q) <<< ACC_FRAC) >>> ki_shift;
-    lf_rho_q  <= rho_diff;
+    lf_inc_q <= (INC_W'(pd_error_q) <<< ACC_FRAC) >>> ki_shift;
+    lf_rho_q <= rho_diff;
   end
 
   // loop filter, stage 2: correction and integrator
@@ -244,8 +242,14 @@ module nrc_timing
   logic fd_apply_q, fd_good_q;
   logic [LOCK_COUNT_W-1:0] lock_count_q, lock_count_d;
   logic pd_update;
+  logic pd_correct;
+  logic signed [NCO_W-1:0] corr_shifted;
 
   assign pd_update = freq_lock && lf_valid_q && !hold;
+
+  // the correction skips the second filter stage to keep a cycle of margin in the loop latency
+  assign pd_correct = freq_lock && pd_valid_q && !hold && !clear;
+  assign corr_shifted = pd_error_q >>> kp_shift;
 
   localparam logic signed [ACC_SUM_W-1:0] ACC_SUM_MAX = (ACC_SUM_W'(1) <<< (ACC_W - 1)) - 1;
   localparam logic signed [ACC_SUM_W-1:0] ACC_SUM_MIN = -(ACC_SUM_W'(1) <<< (ACC_W - 1));
@@ -303,7 +307,7 @@ module nrc_timing
       defect_q          <= 1'b0;
       hold_q            <= 1'b0;
     end else begin
-      corr_q            <= (pd_update && !clear) ? lf_corr_q : '0;
+      corr_q            <= pd_correct ? corr_shifted : '0;
       acc_q             <= acc_d;
       lock_count_q      <= lock_count_d;
       state_q           <= state_d;

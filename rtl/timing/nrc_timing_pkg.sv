@@ -22,7 +22,7 @@ package nrc_timing_pkg;
   localparam int unsigned AVG_FRAC = 16;
   localparam int unsigned FD_SUM_W = 42;
   localparam int unsigned LOCK_COUNT_W = 5;
-  localparam int unsigned SNAP_TICK_W = 8;
+  localparam int unsigned SNAP_TICK_W = 6;
   localparam int unsigned TIMING_LOOP_LATENCY = 11;
 
   typedef struct packed {
