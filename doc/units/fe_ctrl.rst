@@ -653,6 +653,10 @@ Registers not listed, ``cyc_q`` and ``warm_q`` among them, reset and flush to
 Register defaults
 -----------------
 
+The thresholds are input-referred, so their defaults assume a signal that
+locks at gain code 128 with the default envelope target of 96, which is the
+level 390.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 15 55
@@ -685,8 +689,9 @@ Register defaults
      - 130, 4, 1
      - level 260, about 13 dB below a signal of 96 at nominal gain
    * - ``offtrack_thr``, ``offtrack_hyst``
-     - 155, 4
-     - level 310, about 8 dB below
+     - 160, 4
+     - level 320, about 7 dB below, so a fade to 40 % is flagged and a track
+       6 dB weaker is not
    * - ``centre_win``, ``drift_win``
      - 24, 32
      -
