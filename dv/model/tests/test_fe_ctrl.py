@@ -85,3 +85,37 @@ def test_restore_on_defect_start():
     expected = gains[snapshot_cycles[-2]]
     assert gains[first] == expected
     assert len(set(gains[first:])) == 1
+
+
+def false_defect_cycles(cfg, **channel_fields):
+    import numpy as np
+
+    import channel
+
+    case = channel.synthesize(channel.ChannelParams(bits=6000, seed=31, **channel_fields))
+    model = FeCtrl()
+    gain, offset = 128, 0
+    count = 0
+    for t, pair in enumerate(case.samples.reshape(-1, 2)):
+        scale = 10 ** ((gain - 128) * 26 / 256 / 20)
+        adc = [int(np.clip(np.round(v * scale + 0.5 * offset), -128, 127)) for v in pair]
+        out = model.step(adc, cfg=cfg)
+        gain, offset = out.gain_code, out.offset_code
+        count += t > 2000 and out.defect
+    return count
+
+
+SHORT_RUNS = {"max_run": 5, "sync_pattern": "111110000011111000001111100000"}
+
+
+def test_no_dropout_on_clean_channel_with_short_runs():
+    assert false_defect_cycles(FeCfg(defect_mask=1), snr_db=26, **SHORT_RUNS) == 0
+
+
+def test_no_dropout_on_clean_channel_with_long_runs():
+    # runs of up to 9 bits in the data and 12 in the mark
+    assert false_defect_cycles(FeCfg(defect_mask=1), snr_db=26, max_run=9) == 0
+
+
+def test_no_defect_on_clean_channel_with_register_defaults():
+    assert false_defect_cycles(FeCfg(), snr_db=26, **SHORT_RUNS) == 0
