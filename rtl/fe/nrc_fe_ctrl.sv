@@ -199,7 +199,7 @@ module nrc_fe_ctrl
     end
   end
 
-  // The ADC sees a new gain code only after the AFE and tracker delays, so levels are referred to
+  // the ADC sees a new gain code only after the AFE and tracker delays, so levels are referred to
   // the lowest code of the last two loop periods to avoid a false defect while the gain climbs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,7 +367,7 @@ module nrc_fe_ctrl
     end
   end
 
-  // The trackers need a few runs to find the centre again after a defect, so the steered tests
+  // the trackers need a few runs to find the centre again after a defect, so the steered tests
   // stay blanked until the second snapshot tick after it to avoid a false centre flag.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
