@@ -177,7 +177,8 @@ the entries already read in ``ewin_q``, element 0 the newest. Let s_j =
      - 4 (a (s_0 + s_4) + b (s_1 + s_3) + c s_2)
 
 This is the target level of the bit alignment convention. A read in cycle t
-starts the error pipeline.
+starts the error pipeline, whose valid bits and data registers follow the
+rules of the filter pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -239,13 +240,13 @@ of every accumulator.
 
 In real terms the update is c += 2^-(mu_shift + 16) e x with e in level units
 and x in sample units, and c -= 2^-leak_shift c. The error is the target
-level less the output, so the update descends the squared error. The leak reads the
-accumulator of the previous cycle, which differs from the current one only
-when two updates follow each other.
+level less the output, so the update descends the squared error. The leak reads
+the accumulator of the previous cycle, which differs from the current one only
+when the accumulator changed at the edge between them.
 
 ``init_q`` is 1 after reset and 0 from the first edge after it, so the
-coefficients take ``coef_init`` in the first cycle after reset and after every
-flush. A disabled beam is held in flush, so its coefficients follow
+accumulators load ``coef_init`` at the first edge after reset and at the edge
+that closes every cycle with ``flush_i``. A disabled beam is held in flush, so its coefficients follow
 ``coef_init`` until it is enabled.
 
 Snapshots
