@@ -268,7 +268,8 @@ earlier) are:
 
 A pair is a falling crossing when ``a >= 0`` and ``b < 0`` and a rising
 crossing when ``a < 0`` and ``b >= 0``. It qualifies when its swing
-``|a - b|`` is at least ``pd_amp_thr``. A word gives a phase error when exactly
+``|a - b|`` (the sum of the magnitudes of the two samples around the crossing)
+is at least ``pd_amp_thr``. A word gives a phase error when exactly
 one pair qualifies. At 4x two qualified pairs in one word are both ignored.
 
 The crossing point is found without a divider by eight comparisons, for the
@@ -283,9 +284,10 @@ odd ``m`` from 1 to 15:
 
 ``f`` (0 to 8) is ``8*a/(a-b)`` rounded to the nearest eighth of a sample,
 halves up. The expected crossing lies ``E = exp_phase * 2^15`` after each grid
-point, that is ``exp_phase``/256 of a nominal bit. The grid points are
-``remainder_q + j*P`` for the remainder and the period register ``P`` of the
-NCO in the cycle of the word. The error is
+point, that is ``exp_phase``/256 of a nominal bit. The grid points are the
+next strobe (``remainder_q``) and the strobes before it (``remainder_q - j*P``)
+for the remainder and the period register ``P`` of the NCO in the cycle of the
+word. The error is
 
 .. code-block:: text
 
@@ -332,8 +334,10 @@ Loop state
 The state is ``PULL_IN`` after reset, a flush, or while ``timing_en`` is low.
 It moves to ``ACQUIRE`` in the cycle after a pull-in window that met the lock
 threshold, or in the cycle after any cycle of ``PULL_IN`` with ``fd_en`` low.
-``ACQUIRE`` moves to ``TRACK`` when the lock counter reaches 31, and ``TRACK``
-returns to ``ACQUIRE`` when it reaches 0. There is no way back to ``PULL_IN``
+``ACQUIRE`` moves to ``TRACK`` at the end of the update that takes the lock
+counter to 31, so the state reads ``TRACK`` in the first cycle in which
+``lock_count_q`` reads 31. ``TRACK`` returns to ``ACQUIRE`` in the same way
+when an update takes the counter to 0. There is no way back to ``PULL_IN``
 other than a flush or ``timing_en`` low. Nothing changes state during a hold.
 
 Registers
@@ -414,13 +418,17 @@ window. The strobe that completes the window closes it in that cycle:
 
    v          = sum_q >>> fd_win_shift
    fd_step_q <= clamp(v, -2^20, 2^20 - 1)
-   fd_good_q <= -T_fd < v < T_fd,   T_fd = fd_lock_thr * 2^6
+   fd_good_q <= -T_fd < v < T_fd  and  n >= max(1, 2^fd_win_shift >> 4)
+                T_fd = fd_lock_thr * 2^6
    sum_q     <= rho of this cycle (or 0), a new window starts
+   n         <= 1 if rho of this cycle joined, else 0
 
-In the next cycle ``acc_q`` gains ``fd_step_q * 2^12``, and the state becomes
+``n`` counts the residuals that joined ``sum_q`` in the window (saturating at
+2^16 - 1), so a window with fewer than one used crossing per 16 bits never
+declares lock. In the next cycle ``acc_q`` gains ``fd_step_q * 2^12``, and the state becomes
 ``ACQUIRE`` when ``fd_good_q`` is set. ``fd_lock_thr`` is therefore the
-residual frequency error in units of 2^-15 sample per bit. The window counter
-and ``sum_q`` are cleared outside ``PULL_IN``.
+residual frequency error in units of 2^-15 sample per bit. The window counter,
+``n`` and ``sum_q`` are cleared outside ``PULL_IN``.
 
 Frequency average
 ~~~~~~~~~~~~~~~~~
@@ -568,8 +576,8 @@ Register defaults
      - 0
      - 1/256 bit (128 for a 5-tap target)
    * - ``pd_amp_thr``
-     - 16
-     - pre-equalized LSB
+     - 4
+     - pre-equalized LSB (swing ``|a - b|``)
    * - ``kp_acq_shift``, ``kp_trk_shift``
      - 2, 5
      -

@@ -38,6 +38,7 @@ module nrc_timing
   localparam int unsigned PH_THR_SHIFT = NCO_FRAC - 7;
   localparam int unsigned FD_THR_SHIFT = 6;
   localparam int unsigned RHO_W = NCO_FRAC + 2;
+  localparam int unsigned FD_MIN_USED_SHIFT = 4;
 
   typedef logic signed [PEQ_W-1:0] sample_t;
   typedef logic signed [GRID_W-1:0] grid_t;
@@ -325,6 +326,8 @@ module nrc_timing
   logic signed [FD_SUM_W-1:0] fd_rho_add;
   logic signed [FD_SUM_W-1:0] fd_window_mean;
   logic [WIN_W-1:0] fd_win_q, fd_win_d;
+  logic [WIN_W-1:0] fd_used_q, fd_used_d;
+  logic fd_enough;
   logic fd_count, fd_close;
   logic signed [FD_SUM_W-1:0] fd_thr;
 
@@ -334,14 +337,21 @@ module nrc_timing
   assign fd_window_mean = fd_sum_q >>> cfg_i.fd_win_shift;
   assign fd_thr = FD_SUM_W'({cfg_i.fd_lock_thr, FD_THR_SHIFT'(0)});
 
+  // a window without enough crossings must not declare lock
+  assign fd_enough = fd_used_q != '0 && fd_used_q >= (WIN_W'(1) << cfg_i.fd_win_shift) >> FD_MIN_USED_SHIFT;
+
   always_comb begin
-    fd_sum_d = fd_sum_q;
-    fd_win_d = fd_win_q;
+    fd_sum_d  = fd_sum_q;
+    fd_win_d  = fd_win_q;
+    fd_used_d = fd_used_q;
     if (clear || state_q != LOOP_PULL_IN) begin
-      fd_sum_d = '0;
-      fd_win_d = '0;
+      fd_sum_d  = '0;
+      fd_win_d  = '0;
+      fd_used_d = '0;
     end else if (!hold) begin
       fd_sum_d = fd_close ? fd_rho_add : fd_sum_q + fd_rho_add;
+      if (fd_close) fd_used_d = WIN_W'(lf_rho_ok_q);
+      else if (lf_rho_ok_q && fd_used_q != '1) fd_used_d = fd_used_q + 1'b1;
       if (fd_close) fd_win_d = '0;
       else if (fd_count) fd_win_d = fd_win_q + 1'b1;
     end
@@ -351,14 +361,16 @@ module nrc_timing
     if (!rst_ni) begin
       fd_sum_q   <= '0;
       fd_win_q   <= '0;
+      fd_used_q  <= '0;
       fd_apply_q <= 1'b0;
       fd_good_q  <= 1'b0;
       fd_step_q  <= '0;
     end else begin
       fd_sum_q   <= fd_sum_d;
       fd_win_q   <= fd_win_d;
+      fd_used_q  <= fd_used_d;
       fd_apply_q <= fd_close;
-      fd_good_q  <= fd_close && fd_window_mean > -fd_thr && fd_window_mean < fd_thr;
+      fd_good_q  <= fd_close && fd_enough && fd_window_mean > -fd_thr && fd_window_mean < fd_thr;
       if (fd_window_mean > FD_SUM_W'(CORR_MAX)) fd_step_q <= FD_STEP_W'(CORR_MAX);
       else if (fd_window_mean < FD_SUM_W'(CORR_MIN)) fd_step_q <= FD_STEP_W'(CORR_MIN);
       else fd_step_q <= FD_STEP_W'(fd_window_mean);
