@@ -106,22 +106,39 @@ module nrc_sova_memory
   logic [NUM_STATES-1:0][PATH_DEPTH-1:0] bits_q, bits_d;
   rel_t [NUM_STATES-1:0][PATH_DEPTH-1:0] rel_q, rel_d;
 
+  // winner survivors through a three-way select on the decision
+  logic [NUM_STATES-1:0][PATH_DEPTH-1:0] win_bits;
+  rel_t [NUM_STATES-1:0][PATH_DEPTH-1:0] win_rel;
+
   always_comb begin
     for (int s = 0; s < NUM_STATES; s++) begin
-      int unsigned winner;
-      winner = PRED[s][update_decision_q[s]];
+      win_bits[s] = bits_q[PRED[s][0]];
+      win_rel[s]  = rel_q[PRED[s][0]];
+      if (update_decision_q[s] == 2'd1) begin
+        win_bits[s] = bits_q[PRED[s][1]];
+        win_rel[s]  = rel_q[PRED[s][1]];
+      end
+      if (update_decision_q[s] == 2'd2) begin
+        win_bits[s] = bits_q[PRED[s][2]];
+        win_rel[s]  = rel_q[PRED[s][2]];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_STATES; s++) begin
       bits_d[s][0] = STATE_VALUE[s][0];
       bits_d[s][1] = STATE_VALUE[s][1];
-      rel_d[s][0] = REL_MAX;
-      rel_d[s][1] = REL_MAX;
+      rel_d[s][0]  = REL_MAX;
+      rel_d[s][1]  = REL_MAX;
       for (int n = 2; n < PATH_DEPTH; n++) begin
         logic [NUM_SLOTS-1:0] differ;
         rel_t delta;
-        bits_d[s][n] = bits_q[winner][n-2];
-        rel_d[s][n]  = rel_q[winner][n-2];
+        bits_d[s][n] = win_bits[s][n-2];
+        rel_d[s][n]  = win_rel[s][n-2];
         if (n < SOVA_WR) begin
           for (int l = 0; l < NUM_SLOTS; l++) begin
-            differ[l] = bits_q[PRED[s][l]][n-2] ^ bits_q[winner][n-2];
+            differ[l] = bits_q[PRED[s][l]][n-2] ^ win_bits[s][n-2];
           end
           case (differ)
             3'b001:  delta = delta_q[s][0];
@@ -132,7 +149,7 @@ module nrc_sova_memory
             3'b110:  delta = delta_min_q[s][2];
             default: delta = REL_MAX;
           endcase
-          if (delta < rel_q[winner][n-2]) rel_d[s][n] = delta;
+          if (delta < win_rel[s][n-2]) rel_d[s][n] = delta;
         end
       end
     end
@@ -147,6 +164,16 @@ module nrc_sova_memory
   end
 
   // read out at depth D from the best state, older bit first
+  logic [NUM_STATES-1:0][1:0] tail_bits;
+  rel_t [NUM_STATES-1:0][1:0] tail_rel;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STATES; s++) begin
+      tail_bits[s] = bits_q[s][PATH_DEPTH-1-:2];
+      tail_rel[s]  = rel_q[s][PATH_DEPTH-1-:2];
+    end
+  end
+
   logic [$clog2(PATH_STEP_FILL+1)-1:0] step_count_q;
   logic out_valid_q, out_bit_q, pending_valid_q, pending_bit_q;
   rel_t out_rel_q, pending_rel_q;
@@ -174,11 +201,11 @@ module nrc_sova_memory
           step_count_q <= step_count_q + 1'b1;
         end else begin
           out_valid_q     <= 1'b1;
-          out_bit_q       <= bits_q[best_i.index][PATH_DEPTH-1];
-          out_rel_q       <= rel_q[best_i.index][PATH_DEPTH-1];
+          out_bit_q       <= tail_bits[best_i.index][1];
+          out_rel_q       <= tail_rel[best_i.index][1];
           pending_valid_q <= 1'b1;
-          pending_bit_q   <= bits_q[best_i.index][PATH_DEPTH-2];
-          pending_rel_q   <= rel_q[best_i.index][PATH_DEPTH-2];
+          pending_bit_q   <= tail_bits[best_i.index][0];
+          pending_rel_q   <= tail_rel[best_i.index][0];
         end
       end
     end

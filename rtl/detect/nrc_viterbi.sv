@@ -90,17 +90,33 @@ module nrc_viterbi
   end
 
   // survivors need no reset, stale bits never reach depth 8 of a counted step
+  logic [NUM_STATES-1:0][TENT_MEM_DEPTH-1:0] win_survivor;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STATES; s++) begin
+      win_survivor[s] = survivor_q[PRED[s][0]];
+      if (delay_decision_q[1][s] == 2'd1) win_survivor[s] = survivor_q[PRED[s][1]];
+      if (delay_decision_q[1][s] == 2'd2) win_survivor[s] = survivor_q[PRED[s][2]];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (delay_valid_q[1]) begin
       for (int s = 0; s < NUM_STATES; s++) begin
-        survivor_q[s] <= {
-          survivor_q[PRED[s][delay_decision_q[1][s]]][TENT_MEM_DEPTH-3:0], STATE_VALUE[s][1:0]
-        };
+        survivor_q[s] <= {win_survivor[s][TENT_MEM_DEPTH-3:0], STATE_VALUE[s][1:0]};
       end
     end
   end
 
   // tentative output, older bit first
+  logic [NUM_STATES-1:0][1:0] tail_bits;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STATES; s++) begin
+      tail_bits[s] = survivor_q[s][TENTATIVE_DEPTH+1-:2];
+    end
+  end
+
   logic [$clog2(TENT_STEP_FILL+1)-1:0] step_count_q;
   tentative_t tentative_q, pending_q;
 
@@ -121,9 +137,9 @@ module nrc_viterbi
           step_count_q <= step_count_q + 1'b1;
         end else begin
           tentative_q.valid     <= 1'b1;
-          tentative_q.bit_value <= survivor_q[best.index][TENTATIVE_DEPTH+1];
+          tentative_q.bit_value <= tail_bits[best.index][1];
           pending_q.valid       <= 1'b1;
-          pending_q.bit_value   <= survivor_q[best.index][TENTATIVE_DEPTH];
+          pending_q.bit_value   <= tail_bits[best.index][0];
         end
       end
     end
