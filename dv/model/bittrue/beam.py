@@ -6,7 +6,7 @@ from . import framer as framer_model
 from .fe_ctrl import FeCtrl
 from .outbuf import Outbuf
 from .posteq import Posteq
-from .preeq import Lanes, Preeq
+from .preeq import Preeq
 from .regs import RegisterFile
 from .timing import Timing
 

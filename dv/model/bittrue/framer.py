@@ -1,4 +1,4 @@
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 DELAY = 40
 DETECT_CYCLES = 4

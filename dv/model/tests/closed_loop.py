@@ -1,6 +1,5 @@
 import numpy as np
 
-import channel
 import float_rx
 from bittrue.beam import Beam
 

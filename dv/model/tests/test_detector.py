@@ -1,5 +1,4 @@
 import numpy as np
-import pytest
 
 from bittrue import detector as d
 

@@ -1,5 +1,3 @@
-from dataclasses import replace
-
 import numpy as np
 
 import channel
