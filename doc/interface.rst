@@ -303,9 +303,11 @@ Core reset
 A core reset returns every register, loop, coefficient bank, counter and
 buffer of every beam to its reset value. While it lasts, ``tvalid`` is low, the
 DAC outputs carry their reset values and ``defect_o`` is low. Beats in the
-output buffer are lost. The bus side stays up and answers every access with
-PSLVERR while the core is in reset (see APB transfers). ``irq_o`` falls within
-three bus clocks because every event register is cleared.
+output buffer are lost. The bus side stays up. It answers an access that
+starts during the reset with PSLVERR, and an access already pending waits for
+the end of the reset and then ends with PSLVERR (see Reset epoch). ``irq_o``
+falls within one core clock plus three bus clocks because every event register
+is cleared.
 
 Bus reset
 ~~~~~~~~~
@@ -334,7 +336,8 @@ Whether an access ends with PSLVERR does not depend on ``pstrb_i``.
 
 Every access crosses into the core domain once. An access takes at most 5
 ``pclk_i`` cycles plus 8 ``clk_i`` cycles from the start of its access phase to
-``pready_o``, as long as neither reset is asserted.
+``pready_o``, as long as neither reset is asserted during it or shortly before
+(the first access after a bus reset also waits for the idle confirmation).
 
 .. list-table:: Access outcomes
    :header-rows: 1
@@ -357,41 +360,43 @@ Every access crosses into the core domain once. An access takes at most 5
    * - any access to the calibration sequencer, quality monitor or preset table
        ranges
      - PSLVERR, read data 0, nothing changes (these units are not built)
-   * - any access while the bus side sees the core in reset
-     - PSLVERR, read data 0, nothing changes
-   * - an access during which the bus side sees a core reset before the
-       core's acknowledge
-     - PSLVERR, read data 0 (see Reset epoch)
+   * - an access that starts while the bus side sees the reset-epoch flag set
+     - PSLVERR at once, read data 0, nothing changes
+   * - an access whose request the core sees while its reset-epoch flag is set
+     - PSLVERR, read data 0, nothing changes (see Reset epoch)
 
 Reset epoch
 ~~~~~~~~~~~
 
-The core side leaves reset with a reset-epoch flag set. The flag is cleared
-once the core has seen the bus request low, and no access is executed while it
-is set. The bus side sees the flag through a synchronizer. When it sees the
-flag set, it ends the pending access with PSLVERR and read data 0 and drops its
-request, or ends an access that has not yet been sent with PSLVERR at once.
-Because the flag stays set for as long as a request stays up, a core reset of
-any length, even shorter than one bus clock, is always seen by an access in
-flight.
+The core side leaves reset with a reset-epoch flag set. It clears the flag
+once it has seen the bus request low, and it never executes a request while
+the flag is set. Instead, it answers such a request at once with a reject,
+which the bus side returns as PSLVERR with read data 0. Every request is
+therefore answered by the core once it is out of reset, and the bus side never
+ends a pending access on its own.
 
-The result is that an access is never executed twice. An access ends with
-PSLVERR in exactly these reset cases:
+The following rules result, for a core reset of any length, including one
+shorter than a bus clock:
 
-* the bus side sees the flag set when the access phase starts,
-* the bus side sees the flag set before the core's acknowledge.
+* An access is never executed twice.
+* An access that starts while the bus side sees the flag set (through a
+  two-stage synchronizer) ends with PSLVERR at once. Its request is not sent.
+* A request that was up during a core reset, or that the core first sees
+  before it has seen the request low after that reset, is rejected with
+  PSLVERR and not executed. A write that the core executed before such a reset
+  is cleared by the reset, like every other register.
+* A request raised after the core has cleared the flag is executed normally,
+  even if the bus side sees the flag from that reset later.
+* The acknowledge of an access that the core executed just before a reset can
+  already be inside the bus-side synchronizer. The access then ends with OKAY
+  and its read data, and the reset clears the write afterwards.
+* While the core is held in reset, a pending access waits with ``pready_o``
+  low and ends with PSLVERR after the core leaves reset.
 
-An access that the core executed before a short reset can have its
-acknowledge reach the bus side before the flag. It then ends with OKAY, and the
-reset afterwards returns the written register to its reset value like every
-other register. An access that ends with PSLVERR was either never executed or
-was executed before the reset, whose effect the reset cleared. No access is
-executed after a core reset unless the bus side raised its request after that
-reset.
-
-The flag is visible on the bus side for at most 6 ``clk_i`` cycles plus 3
-``pclk_i`` cycles after ``rst_ni`` rises. An access whose access phase starts
-later than that ends normally.
+The flag is visible to the bus side for at most 6 ``clk_i`` cycles plus 3
+``pclk_i`` cycles after the later of two events, the release of ``rst_ni``
+and the end of an access that was pending during the reset. An access whose
+access phase starts later than that is executed normally.
 
 Interrupt
 ~~~~~~~~~

@@ -759,8 +759,26 @@ module tb_apb;
   always @(rst_ni) if (verbose) $display("%0t rst_ni %0b", $realtime, rst_ni);
   always @(presetn_i) if (verbose) $display("%0t presetn_i %0b", $realtime, presetn_i);
 
+  // in collide mode every source pulses exactly in the cycles that execute a write
+  bit collide = 1'b0;
+
   always @(negedge clk_i) begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
+      if (collide) begin
+        bit hit;
+        hit = reg_access && reg_write;
+        frame_status[b].sync_found <= hit;
+        frame_status[b].sync_missed <= hit;
+        frame_status[b].sync_lost <= hit;
+        frame_status[b].realign <= hit;
+        frame_status[b].slip <= hit;
+        frame_status[b].dropped_bits <= hit ? 5'd5 : 5'd0;
+        outbuf_status[b].overflow <= hit;
+        outbuf_status[b].lost_beat <= hit;
+        fe_status[b].defect_start <= hit;
+        fe_status[b].drift_disable <= hit;
+        continue;
+      end
       frame_status[b].sync_found <= ($urandom_range(pulse_rate) == 0);
       frame_status[b].sync_missed <= ($urandom_range(pulse_rate) == 0);
       frame_status[b].sync_lost <= ($urandom_range(4 * pulse_rate) == 0);
@@ -1134,6 +1152,20 @@ module tb_apb;
         endcase
       end
     end
+
+    // clears that meet a new event or count in the same cycle
+    collide = 1'b1;
+    for (int i = 0; i < 40; i++) begin
+      int b;
+      logic [15:0] base;
+      b = $urandom_range(NUM_BEAMS - 1);
+      base = 16'(32'h1000 * (b + 1));
+      apb_access(1'b1, base + 16'(($urandom_range(1) == 0) ? 'h004 : 'h03C), $urandom, 4'hF, t);
+      apb_read(base + 16'h004, rdata);
+      if (rdata[5:0] != 6'h3F) fail($sformatf("EVENT %h after a clear that met new events", rdata));
+      apb_read(base + 16'h020 + 16'(4 * $urandom_range(5)), rdata);
+    end
+    collide = 1'b0;
     if (stat_irq_rise < 3 || stat_irq_fall < 3) fail("interrupt did not toggle");
     if (stat_clear_collision == 0) fail("no counter clear met an increment");
     if (stat_w1c_collision == 0) fail("no event clear met a new event");
