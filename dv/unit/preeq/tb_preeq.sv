@@ -87,6 +87,7 @@ module tb_preeq;
   int resets;
 
   preeq_ref model;
+  int trace_file;
 
   function automatic bit chance(int rate);
     return $urandom_range(999) < rate;
@@ -312,9 +313,12 @@ module tb_preeq;
     int afe;
     int span;
     bit releasing;
+    string trace_path;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "rand_4x";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace_file = 0;
+    if ($value$plusargs("trace=%s", trace_path)) trace_file = $fopen(trace_path, "w");
     void'($urandom(seed));
     configure();
     model = new();
@@ -396,6 +400,22 @@ module tb_preeq;
       adc[0] = ADC_W'(random_sample());
       adc[1] = ADC_W'(random_sample());
       if (chance(rate_defect)) defect = !defect;
+
+      // one line per cycle, inputs of the cycle followed by the outputs seen in it
+      if (trace_file != 0) begin
+        int write_value;
+        int sample0;
+        int sample1;
+        write_value = int'($signed(coef_write.value));
+        sample0 = int'($signed(adc[0]));
+        sample1 = int'($signed(adc[1]));
+        $fwrite(trace_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", t,
+                releasing, flush, afe, span, mode_req, coef_write.write, coef_write.index,
+                write_value, swap.request, swap.cutoff, sample0, sample1, defect);
+        $fwrite(trace_file, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", lanes.valid, lanes.defect,
+                lanes.mode, signed_value(lanes.sample[0]), signed_value(lanes.sample[1]),
+                cutoff_code, settle, mode_flush, status.bank, status.swap_pending);
+      end
 
       model.step(t, flush, afe, span, mode_req == MODE_8X, coef_write.write, int'(coef_write.index),
                  int'($signed(coef_write.value)), swap.request, int'(swap.cutoff), int'($signed(
