@@ -25,9 +25,9 @@ lint-slang:
 
 lint-format:
 	@echo "verible format check"
-	@verible-verilog-format --verify $(RTL_SOURCES) $(DV_SOURCES) >/dev/null 2>&1 || \
-	  { verible-verilog-format --verify $(RTL_SOURCES) $(DV_SOURCES); \
-	    echo "files above need verible-verilog-format"; exit 1; }
+	@bad=0; for f in $(RTL_SOURCES) $(DV_SOURCES); do \
+	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "needs verible-verilog-format: $$f"; bad=1; }; \
+	done; exit $$bad
 
 elab: $(addprefix elab-,$(BUILDS))
 
@@ -52,7 +52,7 @@ test-top:
 	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test --suite top
 
 format:
-	verible-verilog-format --inplace $(RTL_SOURCES) $(DV_SOURCES)
+	for f in $(RTL_SOURCES) $(DV_SOURCES); do verible-verilog-format --inplace $$f; done
 
 clean:
 	rm -rf $(BUILD_DIR)
