@@ -300,9 +300,10 @@ Tentative decisions
 -------------------
 
 The survivor of a state is the bit sequence of the winning path that ends in
-it. After step ``j`` the newest survivor bit is b_{2j+1}. The tentative
-decisions of step ``j`` are the survivor bits of the best state at depth 9 and
-depth 8, which are b_{2j-8} and b_{2j-7}. Steps 0 to 3 give none, so the first
+it. Survivor positions are counted from the newest bit at position 0, which
+after step ``j`` is b_{2j+1}. The tentative decisions of step ``j`` are the
+bits at positions 9 and 8 of the best state's survivor, which are b_{2j-8} and
+b_{2j-7}, in that order. Steps 0 to 3 give none, so the first
 tentative decision after a flush is for strobe 0, and every strobe gets exactly
 one, in order.
 
