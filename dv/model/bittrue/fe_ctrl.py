@@ -19,10 +19,10 @@ class FeCfg:
     gain_trk_shift: int = 4
     offset_acq_shift: int = 2
     offset_trk_shift: int = 4
-    dropout_thr: int = 140
+    dropout_thr: int = 130
     dropout_hyst: int = 4
     dropout_win_shift: int = 1
-    offtrack_thr: int = 170
+    offtrack_thr: int = 160
     offtrack_hyst: int = 4
     centre_win: int = 24
     drift_win: int = 32

@@ -8,6 +8,7 @@ NOMINAL_PERIOD = 4 * ONE
 NCO_W = 24
 INTERP_DELAY = 10
 PD_DELAY = 2
+SNAP_TICKS = 64
 
 PULL_IN = 0
 ACQUIRE = 1
@@ -19,7 +20,7 @@ class TimingCfg:
     timing_en: int = 1
     fd_en: int = 1
     exp_phase: int = 0
-    pd_amp_thr: int = 16
+    pd_amp_thr: int = 4
     kp_acq_shift: int = 2
     kp_trk_shift: int = 5
     ki_acq_shift: int = 9
@@ -88,6 +89,7 @@ class Timing:
         self.snap_old = 0
         self.sum = 0
         self.window_count = 0
+        self.used = 0
         self.lock_count = 0
         self.corr = 0
         self.stage1 = None
@@ -170,8 +172,9 @@ class Timing:
             self.pd_first = False
             self.prev_sample = lanes.sample1 if lanes.mode == 0 else lanes.sample0
         elif not cfg.timing_en:
-            # reading chosen: no phase error while timing_en is low
             self.pd_first = True
+        if not cfg.timing_en:
+            self.pd_pipe = deque([None] * (PD_DELAY - 1))
         self.pd_pipe.append(error)
 
         # loop filter
@@ -218,28 +221,34 @@ class Timing:
             self.clear_loop()
             return
 
-        # stage 2 of the previous error
-        corr = 0
+        # second stage of the previous error
         inc = None
         rho = None
         lock_count = self.lock_count
+        state = self.state
         if self.stage1 is not None:
-            c_q, inc_q, rho_q, good_q, rho_ok_q = self.stage1
+            inc_q, rho_q, good_q, rho_ok_q = self.stage1
             if self.state != PULL_IN and not hold:
-                corr = c_q
                 inc = inc_q
                 lock_count = min(lock_count + 1, 31) if good_q else max(lock_count - 2, 0)
+                if state == ACQUIRE and lock_count == 31:
+                    state = TRACK
+                elif state == TRACK and lock_count == 0:
+                    state = ACQUIRE
             if self.state == PULL_IN and not hold and rho_ok_q:
                 rho = rho_q
 
-        # stage 1 of this error
+        # first stage of this error, the correction leaves here
+        corr = 0
         if error is not None:
             kp = cfg.kp_trk_shift if phase_lock else cfg.kp_acq_shift
             ki = cfg.ki_trk_shift if phase_lock else cfg.ki_acq_shift
+            if self.state != PULL_IN and not hold:
+                corr = error >> kp
             rho_value = ((error - self.e_prev + (1 << 22)) % (1 << 23)) - (1 << 22)
             threshold = cfg.ph_lock_thr << 14
-            self.stage1 = (error >> kp, (error << 12) >> ki, rho_value,
-                           -threshold < error < threshold, bool(self.prev_ok and not hold))
+            self.stage1 = ((error << 12) >> ki, rho_value, -threshold < error < threshold,
+                           bool(self.prev_ok and not hold))
             self.e_prev = error
             self.prev_ok = int(not hold)
         else:
@@ -251,31 +260,30 @@ class Timing:
         fd_close = None
         total = self.sum
         window_count = self.window_count
+        used = self.used
         if self.state == PULL_IN and not hold:
             if rho is not None:
                 total += rho
+                used = min(used + 1, (1 << 16) - 1)
             if strobe:
                 window_count += 1
                 if window_count == 1 << cfg.fd_win_shift:
                     value = self.sum >> cfg.fd_win_shift
                     threshold = cfg.fd_lock_thr << 6
+                    enough = self.used >= max(1, (1 << cfg.fd_win_shift) >> 4)
                     fd_close = (clamp(value, -(1 << 20), (1 << 20) - 1),
-                                -threshold < value < threshold)
+                                -threshold < value < threshold and enough)
                     total = rho if rho is not None else 0
+                    used = 1 if rho is not None else 0
                     window_count = 0
         elif self.state != PULL_IN:
             total = 0
             window_count = 0
+            used = 0
 
-        # loop state, frozen in a hold; reading chosen: the move follows lock_count_q
-        state = self.state
-        if not hold:
-            if state == PULL_IN:
-                if not cfg.fd_en or (self.fd_close is not None and self.fd_close[1]):
-                    state = ACQUIRE
-            elif state == ACQUIRE and self.lock_count == 31:
-                state = TRACK
-            elif state == TRACK and self.lock_count == 0:
+        # pull-in ends after a good window or at once without the detector
+        if not hold and self.state == PULL_IN:
+            if not cfg.fd_en or (self.fd_close is not None and self.fd_close[1]):
                 state = ACQUIRE
 
         # frequency register
@@ -313,7 +321,7 @@ class Timing:
                     step_shift, step_count = self.step_shift + 1, 0
                 else:
                     step_count = self.step_count + 1
-            snap_ticks = (self.snap_ticks + 1) & 255
+            snap_ticks = (self.snap_ticks + 1) & (SNAP_TICKS - 1)
             if snap_ticks == 0:
                 snap_old, snap_new = self.snap_new, self.avg
 
@@ -322,7 +330,7 @@ class Timing:
         self.avg, self.snap_new, self.snap_old = avg, snap_new, snap_old
         self.step_shift, self.step_count, self.snap_ticks = step_shift, step_count, snap_ticks
         self.tick_count = tick_count
-        self.sum, self.window_count = total, window_count
+        self.sum, self.window_count, self.used = total, window_count, used
         self.fd_close = fd_close
         self.lock_count = lock_count
         self.state = state

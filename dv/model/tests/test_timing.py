@@ -49,23 +49,37 @@ def test_strobe_rate_at_4x_and_8x():
         assert strobes == cycles * lanes_per_word // 4
 
 
-def ramp_lanes(t, delta=0):
-    phase = 2 * math.pi * (2 * t) / 24.0
-    sample0 = int(round(60 * math.sin(phase))) + delta
-    sample1 = int(round(60 * math.sin(phase + 2 * math.pi / 24.0)))
+def sine_lanes(t, phase=0.0, delta0=0, delta1=0):
+    angle = 2 * math.pi * (2 * t + phase) / 24.0
+    sample0 = int(round(60 * math.sin(angle))) + delta0
+    sample1 = int(round(60 * math.sin(angle + 2 * math.pi / 24.0))) + delta1
     return Lanes(valid=1, mode=0, sample0=sample0, sample1=sample1)
 
 
-def test_loop_latency_five_cycles_from_lanes():
-    cfg = tm.TimingCfg(fd_en=0, pd_amp_thr=4)
+def first_difference(phase, word, delta0=0, delta1=0, cycles=520):
+    cfg = tm.TimingCfg(fd_en=0)
     first, second = tm.Timing(), tm.Timing()
-    changed = None
-    for t in range(600):
-        # sample 0 of word 498 sits on a zero crossing, moving it moves the crossing
-        perturbed = t == 498
-        a = first.step(ramp_lanes(t), cfg=cfg)
-        b = second.step(ramp_lanes(t, delta=-20 if perturbed else 0), cfg=cfg)
-        if t >= 498 and changed is None and a[2] != b[2]:
-            changed = t
-    assert first.state != tm.PULL_IN
+    for t in range(cycles):
+        a = first.step(sine_lanes(t, phase), cfg=cfg)
+        perturbed = sine_lanes(t, phase, delta0, delta1) if t == word else sine_lanes(t, phase)
+        b = second.step(perturbed, cfg=cfg)
+        if t >= word and (a[2] != b[2] or a[3] != b[3]):
+            return t, first
+    return None, first
+
+
+def test_loop_latency_from_lanes():
+    # a word whose two samples straddle zero; a larger sample 1 moves the crossing earlier
+    word = next(t for t in range(496, 520)
+                if sine_lanes(t, 1.37).sample0 * sine_lanes(t, 1.37).sample1 < 0)
+    delta = 30 if sine_lanes(word, 1.37).sample1 > 0 else -30
+    changed, model = first_difference(1.37, word, delta1=delta)
+    assert model.state == tm.TRACK
+    assert changed == word + 4
+
+
+def test_split_correction_delays_the_remainder():
+    # with the phase at 0 every word starts on a lane boundary (remainder 2.0, then 0), so a
+    # negative correction in cycle 501 only reaches carry_q and the remainder moves in 503
+    changed, _ = first_difference(0.0, 498, delta0=-20)
     assert changed == 498 + 5
