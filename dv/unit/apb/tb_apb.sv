@@ -761,12 +761,13 @@ module tb_apb;
 
   // in collide mode every source pulses exactly in the cycles that execute a write
   bit collide = 1'b0;
+  bit quiet = 1'b0;
 
   always @(negedge clk_i) begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      if (collide) begin
+      if (collide || quiet) begin
         bit hit;
-        hit = reg_access && reg_write;
+        hit = reg_access && reg_write && !quiet;
         frame_status[b].sync_found <= hit;
         frame_status[b].sync_missed <= hit;
         frame_status[b].sync_lost <= hit;
@@ -1166,6 +1167,58 @@ module tb_apb;
       apb_read(base + 16'h020 + 16'(4 * $urandom_range(5)), rdata);
     end
     collide = 1'b0;
+
+    // interrupt raised by a new event and lowered by its clear
+    for (int i = 0; i < 6; i++) begin
+      int b;
+      logic [15:0] base;
+      b = $urandom_range(NUM_BEAMS - 1);
+      base = 16'(32'h1000 * (b + 1));
+      quiet = 1'b1;
+      for (int c = 0; c < NUM_BEAMS; c++) begin
+        apb_write(16'(32'h1000 * (c + 1) + 'h004), 32'h3F);
+        apb_write(16'(32'h1000 * (c + 1) + 'h008), 32'h0);
+      end
+      apb_write(base + 16'h008, 32'h1 << $urandom_range(5));
+      repeat (2 * pclk_ps / clk_ps + 12) @(posedge clk_i);
+      repeat (4) @(posedge pclk_i);
+      if (irq_o !== 1'b0) fail("irq_o high with every event clear");
+      quiet   = 1'b0;
+      collide = 1'b1;
+      apb_write(base + 16'h03C, 32'h0);
+      collide = 1'b0;
+      quiet   = 1'b1;
+      apb_read(16'h000C, rdata);
+      if (rdata !== 32'(1 << b)) fail($sformatf("IRQ_STATUS %h, expected beam %0d", rdata, b));
+      repeat (4) @(posedge pclk_i);
+      if (irq_o !== 1'b1) fail("irq_o low with an enabled event");
+      apb_write(base + 16'h004, 32'h3F);
+      repeat (2 * pclk_ps / clk_ps + 12) @(posedge clk_i);
+      repeat (4) @(posedge pclk_i);
+      if (irq_o !== 1'b0) fail("irq_o high after the clear");
+    end
+    quiet = 1'b0;
+
+    // counters preset near the top saturate, the preset is placed in the design and the model
+    quiet = 1'b1;
+    @(negedge clk_i);
+    force u_regbank.g_beam[0].u_beam.count_q = {COUNTER_REGS{32'hFFFF_FFFC}};
+    for (int i = 0; i < COUNTER_REGS; i++) model_count[0][i] = 32'hFFFF_FFFC;
+    #1;
+    release u_regbank.g_beam[0].u_beam.count_q;
+    for (int i = 0; i < 3; i++) begin
+      quiet   = 1'b0;
+      collide = 1'b1;
+      apb_write(16'h1008, 32'h0);
+      collide = 1'b0;
+      quiet   = 1'b1;
+      for (int k = 0; k < COUNTER_REGS; k++) apb_read(16'h1020 + 16'(4 * k), rdata);
+    end
+    apb_read(16'h1020, rdata);
+    if (rdata !== 32'hFFFF_FFFF) fail($sformatf("CNT_SYNC_FOUND %h did not saturate", rdata));
+    apb_read(16'h102C, rdata);
+    if (rdata !== 32'hFFFF_FFFF) fail($sformatf("CNT_DROPPED_BITS %h did not saturate", rdata));
+    quiet = 1'b0;
     if (stat_irq_rise < 3 || stat_irq_fall < 3) fail("interrupt did not toggle");
     if (stat_clear_collision == 0) fail("no counter clear met an increment");
     if (stat_w1c_collision == 0) fail("no event clear met a new event");
