@@ -1,5 +1,5 @@
 import channel
-import closed_loop
+import afe_loop as closed_loop
 
 SYNC = [(0x0C0, 0xF000FFF0)]
 

@@ -1,7 +1,7 @@
 import pytest
 
 import channel
-import closed_loop
+import afe_loop as closed_loop
 import compare
 import replay
 
