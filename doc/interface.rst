@@ -237,7 +237,9 @@ Each beam has one AXI4-Stream master without ``tkeep``, ``tstrb``, ``tid`` or
    * - ``tuser[2]``
      - unsynchronized, the frame was placed by the flywheel after sync loss
    * - ``tuser[3]``
-     - truncated, the frame was cut short by an output buffer overflow
+     - truncated, the frame was cut short by an output buffer overflow, by a
+       realignment after sync loss or by a clear of the framer (beam disabled,
+       framer disabled or mode change)
    * - ``tuser[4]``
      - overflow, beats before this frame were dropped
    * - ``tlast``
@@ -456,11 +458,11 @@ Global window
    * - 0x028
      - FE_DROPOUT
      - RW
-     - 0x0000_148C
+     - 0x0000_1482
    * - 0x02C
      - FE_OFFTRACK
      - RW
-     - 0x2018_04AA
+     - 0x2018_04A0
    * - 0x030
      - FE_DEFECT
      - RW
@@ -468,15 +470,15 @@ Global window
    * - 0x040
      - TIM_CTRL
      - RW
-     - 0x0010_0003
+     - 0x0004_0003
    * - 0x044
      - TIM_GAIN
      - RW
-     - 0x0C09_0503
+     - 0x0C09_0502
    * - 0x048
      - TIM_LOCK
      - RW
-     - 0x0D40_8007
+     - 0x0D40_8006
    * - 0x050
      - PEQ_CFG
      - RW
@@ -856,6 +858,30 @@ write, or the stored code when byte 1 is not strobed. The swap itself (the
 delay for a cutoff change, the mode change and the settling hold) is specified
 in the pre-equalizer unit specification. ``PEQ_ACTIVE`` changes only at a
 swap.
+
+Register write timing
+~~~~~~~~~~~~~~~~~~~~~
+
+The core executes an access in one core cycle *t*, the cycle in which the
+register bank (``u_core.u_regbank`` in both builds) has ``access_i`` high.
+``write_i``, ``addr_i``, ``wdata_i`` and ``strb_i`` of that cycle give the
+access, with the data before the strobes are applied, and ``done_o`` in cycle
+*t* + 2 comes with ``error_o`` set when the access was refused. This port is
+the observation point for executed writes. A write that is not refused
+behaves as follows.
+
+* A register changes at the end of cycle *t*, so a read executed in cycle
+  *t* + 1 or later returns the new value, and the settings outputs
+  (``fe_cfg_t``, ``peq_cfg_t`` and the other settings structs, the mode and
+  the beam enables) carry it from cycle *t* + 1.
+* A write of ``PEQ_SHADOW[k]`` gives ``peq_coef_write_t`` with ``write`` high
+  in cycle *t* + 1 only, with index *k* and the coefficient after the strobes.
+* A write of ``PEQ_SWAP`` with bit 0 set gives ``peq_swap_t`` with
+  ``request`` high in cycle *t* + 1 only, with the cutoff code of the write.
+* ``EVENT`` and ``CNT_CLEAR`` act at the end of cycle *t*.
+
+A read returns the register and status values of cycle *t*. Accesses are at
+least 8 core cycles apart.
 
 Events and counters
 ~~~~~~~~~~~~~~~~~~~

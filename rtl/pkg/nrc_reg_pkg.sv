@@ -310,12 +310,12 @@ package nrc_reg_pkg;
   // reset values
   localparam logic [REG_W-1:0] FE_CTRL_RESET = 32'h0860_8223;
   localparam logic [REG_W-1:0] FE_GAIN_RESET = 32'h0000_4242;
-  localparam logic [REG_W-1:0] FE_DROPOUT_RESET = 32'h0000_148C;
-  localparam logic [REG_W-1:0] FE_OFFTRACK_RESET = 32'h2018_04AA;
+  localparam logic [REG_W-1:0] FE_DROPOUT_RESET = 32'h0000_1482;
+  localparam logic [REG_W-1:0] FE_OFFTRACK_RESET = 32'h2018_04A0;
   localparam logic [REG_W-1:0] FE_DEFECT_RESET = 32'h0020_082F;
-  localparam logic [REG_W-1:0] TIM_CTRL_RESET = 32'h0010_0003;
-  localparam logic [REG_W-1:0] TIM_GAIN_RESET = 32'h0C09_0503;
-  localparam logic [REG_W-1:0] TIM_LOCK_RESET = 32'h0D40_8007;
+  localparam logic [REG_W-1:0] TIM_CTRL_RESET = 32'h0004_0003;
+  localparam logic [REG_W-1:0] TIM_GAIN_RESET = 32'h0C09_0502;
+  localparam logic [REG_W-1:0] TIM_LOCK_RESET = 32'h0D40_8006;
   localparam logic [REG_W-1:0] PEQ_CFG_RESET = 32'h0080_0018;
   localparam logic [REG_W-1:0] TARGET_RESET = 32'h0002_0043;
   localparam logic [REG_W-1:0] LMS_RESET = 32'h0014_0401;

@@ -236,11 +236,11 @@ module tb_apb;
       end
       12'h028: begin
         writable = field(0, 8) | field(8, 4) | field(12, 3);
-        reset_value = 140 | (4 << 8) | (1 << 12);
+        reset_value = 130 | (4 << 8) | (1 << 12);
       end
       12'h02C: begin
         writable = field(0, 8) | field(8, 4) | field(16, 8) | field(24, 8);
-        reset_value = 170 | (4 << 8) | (24 << 16) | (32 << 24);
+        reset_value = 160 | (4 << 8) | (24 << 16) | (32 << 24);
       end
       12'h030: begin
         writable = field(0, 4) | field(4, 4) | field(8, 4) | field(16, 8);
@@ -248,15 +248,15 @@ module tb_apb;
       end
       12'h040: begin
         writable = field(0, 1) | field(1, 1) | field(8, 8) | field(16, 8);
-        reset_value = 1 | (1 << 1) | (0 << 8) | (16 << 16);
+        reset_value = 1 | (1 << 1) | (0 << 8) | (4 << 16);
       end
       12'h044: begin
         writable = field(0, 5) | field(8, 5) | field(16, 5) | field(24, 5);
-        reset_value = 3 | (5 << 8) | (9 << 16) | (12 << 24);
+        reset_value = 2 | (5 << 8) | (9 << 16) | (12 << 24);
       end
       12'h048: begin
         writable = field(0, 4) | field(8, 8) | field(16, 8) | field(24, 4);
-        reset_value = 7 | (128 << 8) | (64 << 16) | (13 << 24);
+        reset_value = 6 | (128 << 8) | (64 << 16) | (13 << 24);
       end
       12'h050: begin
         writable = field(0, 6) | field(16, 10);
