@@ -1,0 +1,29 @@
+[options]
+mode prove
+timeout 300
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS -Irtl/include -f rtl/detect/nrc_detect.f dv/formal/sova_run/nrc_sova_run_formal.sv --top nrc_sova_run_formal
+hierarchy -top nrc_sova_run_formal
+proc
+cutpoint w:dut_sova.u_memory.bit_o w:dut_sova.u_memory.rel_o
+prep -top nrc_sova_run_formal
+async2sync
+
+[files]
+rtl/include/nrc_assert.svh rtl/include/nrc_assert.svh
+rtl/pkg/nrc_pkg.sv rtl/pkg/nrc_pkg.sv
+rtl/detect/nrc_detect.f rtl/detect/nrc_detect.f
+rtl/detect/nrc_detect_pkg.sv rtl/detect/nrc_detect_pkg.sv
+rtl/detect/nrc_viterbi_bm.sv rtl/detect/nrc_viterbi_bm.sv
+rtl/detect/nrc_viterbi_acs.sv rtl/detect/nrc_viterbi_acs.sv
+rtl/detect/nrc_viterbi_best.sv rtl/detect/nrc_viterbi_best.sv
+rtl/detect/nrc_viterbi.sv rtl/detect/nrc_viterbi.sv
+rtl/detect/nrc_sova_memory.sv rtl/detect/nrc_sova_memory.sv
+rtl/detect/nrc_sova_output.sv rtl/detect/nrc_sova_output.sv
+rtl/detect/nrc_sova.sv rtl/detect/nrc_sova.sv
+dv/formal/sova_run/nrc_sova_run_formal.sv dv/formal/sova_run/nrc_sova_run_formal.sv
