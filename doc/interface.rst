@@ -208,7 +208,7 @@ only on rising edges of ``clk_i``.
        holds its loops.
 
 The loop arithmetic behind the codes, and the detection delay of
-``defect_o``, are given in the front-end control unit specification.
+``defect_o``, are given in the document *Front-end control*.
 
 Output stream
 -------------
@@ -269,8 +269,8 @@ found in the bit stream is the first ``FRAME_CTRL.sync_len`` bits of a frame
 and is delivered like any other bits. Frames found off-centre in the search
 window keep their length (missing bits are erased, surplus bits are dropped and
 counted in ``CNT_DROPPED_BITS``) and carry ``tuser[1]``. The sync search, the
-flywheel, sync loss and realignment are specified in the sync and framing unit
-specification.
+flywheel, sync loss and realignment are specified in the document *Sync and
+framing*.
 
 Clocks and resets
 -----------------
@@ -405,8 +405,9 @@ Interrupt
 
 ``irq_o`` is high while any beam has an event bit set whose enable bit in
 ``EVENT_EN`` is set. It is a level synchronized into the bus domain through a
-two-stage synchronizer, so it follows the registers by two or three bus clocks.
-Writing 1 to the event bit (or disabling it) is the only way to lower it.
+two-stage synchronizer, so it follows the event registers by one core clock
+plus up to three bus clocks. It falls when the event bits are cleared or
+disabled, or at a core reset.
 
 Register map
 ------------
@@ -856,7 +857,7 @@ The pre-equalizer banks live in the pre-equalizer, and a write of
 requests a swap that carries the cutoff code in bits [11:8] of the same
 write, or the stored code when byte 1 is not strobed. The swap itself (the
 delay for a cutoff change, the mode change and the settling hold) is specified
-in the pre-equalizer unit specification. ``PEQ_ACTIVE`` changes only at a
+in the document *Pre-equalizer*, section Swap timing. ``PEQ_ACTIVE`` changes only at a
 swap.
 
 Register write timing
@@ -1069,16 +1070,16 @@ Latencies
        or mu
      - 12 cycles
      - ``TIMING_LOOP_LATENCY``
-     - timing loop unit specification
+     - *NCO, interpolator and timing loop*, section Latency
    * - detection latency L = D + F + 1, strobe of a bit to the bit leaving
        the soft-output unit
      - 96 strobes
      - ``DETECT_LATENCY``, also in ``BUILD.detect_latency``
-     - Viterbi and soft-output unit specification
+     - *Viterbi detector and soft-output unit*, section Latency and output timing
    * - framer look-ahead delay
      -
      - ``FRAMER_DELAY``, also in ``BUILD.framer_delay``
-     - sync and framing unit specification
+     - *Sync and framing*, section Delay line
    * - APB access, start of the access phase to ``pready_o``
      -
      - at most 5 ``pclk_i`` + 8 ``clk_i`` cycles
