@@ -211,10 +211,36 @@ module tb_detector;
     cycle++;
   end
 
+  // output run lengths, the first run of a segment may be short
+  int run_bit[MAX_SEGMENTS];
+  int run_length[MAX_SEGMENTS];
+  int run_count[MAX_SEGMENTS];
+
+  task automatic check_run(int s, int value);
+    int min_run = target.min_run3 ? 3 : 2;
+    if (soft_count[s] == 0) begin
+      run_bit[s] = value;
+      run_length[s] = 1;
+      run_count[s] = 1;
+    end else if (value == run_bit[s]) begin
+      run_length[s]++;
+    end else begin
+      if (run_count[s] > 1 && run_length[s] < min_run) begin
+        $error("segment %0d: output run of %0d bits before soft bit %0d", s, run_length[s],
+               soft_count[s]);
+        errors++;
+      end
+      run_bit[s] = value;
+      run_length[s] = 1;
+      run_count[s]++;
+    end
+  endtask
+
   task automatic check_soft();
     int s = segment_now;
     int k = soft_count[s];
     int llr_value = int'(signed'(soft_bit.llr));
+    check_run(s, int'(soft_bit.bit_value));
     if (k >= exp_bit_q[s].size() || k + int'(LATENCY) >= arrival_q[s].size()) begin
       $error("segment %0d: soft_bit bit %0d appears without its strobe", s, k);
       errors++;
