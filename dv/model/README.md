@@ -71,8 +71,25 @@ The figures are for PR(3,4,4,3), minimum run 3, Gaussian PW50 of 2.5 bits, at 4x
 python3 dv/model/compare.py --regs build/<tag>/regs.trace --adc build/<tag>/adc.trace --beats build/<tag>/beats.trace
 ```
 
+## Accuracy bound
+
+`bound.py` runs one channel case through the floating-point receiver and through the bit-true beam behind a plain VGA and 8-bit ADC (`afe_loop.py`, no cutoff filter and no AFE delay), and reports the BER of both and the SNR at which each crosses 1e-3. `--write ADDR=DATA` adds a register write before the run. The figures below were taken with the front-end dropout window and defect mask changed (`--write 28=2482 --write 30=200823`), because the default dropout window flags false defects inside long runs.
+
+```
+python3 dv/model/bound.py dv/tests/cases/pr3443_nominal.json --snr 16 --bits 200000 --write 28=2482 --write 30=200823
+```
+
+| SNR (dB) | floating-point BER | bit-true BER |
+|---|---|---|
+| 16 | 1.2e-2 | 3.3e-2 |
+| 18 | 3.3e-4 | 7.6e-3 |
+| 19 | 7.3e-5 | 4.0e-3 |
+| 20 | 1.6e-5 | 1.3e-3 |
+
+The bit-true model of the specification crosses 1e-3 near 20.2 dB, about 2.9 dB after the floating-point receiver, against the required 0.3 dB. The detector is not the cause. Fed with the floating-point receiver's equalized samples at 18 dB, rounded to 8 bits, it makes exactly the errors of the floating-point Viterbi detector over 48,000 bits. The timing loop stays in acquisition at these SNRs and its phase jitter accounts for most of the loss. The bit-true run at 17 dB produced too short a stream to count and is not in the table. No make target runs these figures yet.
+
 ## Self-checks
 
 `make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The receiver checks require an error-free clean channel at 1.5% offset and a BER above 1e-3 at 13 dB that is ten times the one at 22 dB. The unit checks use values worked by hand from the specification text. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces.
 
-`test_timing_pulls_in_with_default_registers` fails on the current specification because the default `pd_amp_thr` of 16 rejects almost every zero crossing of the pre-equalized signal, and it is listed in `dv/known_failures.txt`.
+Two front-end checks fail on the current specification and are listed in `dv/known_failures.txt`. The default dropout window of 4 bits is shorter than the longest runs, so a block inside a run measures only noise (`test_no_dropout_on_clean_channel_with_long_runs`), and a single noise peak at 26 dB moves the tracked centre out of the default window (`test_no_defect_on_clean_channel_with_register_defaults`).
