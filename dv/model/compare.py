@@ -63,7 +63,7 @@ def main():
     parser.add_argument("--reset", choices=("unit", "interface"), default="unit")
     args = parser.parse_args()
 
-    codes, beats = replay.replay(args.regs, args.adc, args.ready, args.reset)
+    codes, beats, _ = replay.replay(args.regs, args.adc, args.ready, args.reset)
     adc_rows = replay.read_adc(args.adc)
     failures = []
     mismatch = compare_codes(codes, adc_rows)

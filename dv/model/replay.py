@@ -47,7 +47,8 @@ def read_ready(path, cycles):
 
 
 def replay(regs_path, adc_path, ready_path=None, reset="unit"):
-    """Runs beam 0 over the traces; returns expected codes per cycle and accepted beats."""
+    """Runs beam 0 over the traces; returns the expected codes per cycle, the accepted beats and
+    the interpolator strobes."""
     registers = RegisterFile(reset=INTERFACE_RESET if reset == "interface" else None)
     beam = Beam(registers)
     writes = read_regs(regs_path)
@@ -55,6 +56,7 @@ def replay(regs_path, adc_path, ready_path=None, reset="unit"):
     ready = read_ready(ready_path, len(adc))
     codes = []
     beats = []
+    strobes = []
     for index, row in enumerate(adc):
         cycle = row[0]
         result = beam.step((row[1] & 255, row[2] & 255), tready=ready[index],
@@ -62,7 +64,9 @@ def replay(regs_path, adc_path, ready_path=None, reset="unit"):
         codes.append((cycle, result.gain_code, result.offset_code, result.cutoff_code, result.defect))
         if result.accepted is not None:
             beats.append(result.accepted)
-    return codes, beats
+        if result.strobe is not None:
+            strobes.append((cycle, result.strobe.sample, result.strobe.defect))
+    return codes, beats, strobes
 
 
 def write_codes(path, codes):
@@ -86,9 +90,12 @@ def main():
                         help="register reset values to assume")
     parser.add_argument("--out", required=True, help="output prefix")
     args = parser.parse_args()
-    codes, beats = replay(args.regs, args.adc, args.ready, args.reset)
+    codes, beats, strobes = replay(args.regs, args.adc, args.ready, args.reset)
     write_codes(f"{args.out}.codes", codes)
     write_beats(f"{args.out}.beats", beats)
+    with open(f"{args.out}.strobes", "w") as handle:
+        for cycle, sample, defect in strobes:
+            handle.write(f"{cycle} {sample} {defect}\n")
     print(f"{len(codes)} cycles, {len(beats)} beats")
 
 

@@ -89,6 +89,8 @@ class CycleResult:
     cutoff_code: int
     defect: int
     accepted: object
+    strobe: object = None
+    eq: object = None
 
 
 class Beam:
@@ -170,7 +172,7 @@ class Beam:
         self.beam_flush = not settings["enable"]
         self.cycle += 1
         return CycleResult(fe_out.gain_code & 255, fe_out.offset_code & 255, peq_out.cutoff,
-                           fe_out.defect, accepted)
+                           fe_out.defect, accepted, strobe, eq)
 
 
 @dataclass
