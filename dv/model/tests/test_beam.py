@@ -34,3 +34,20 @@ def test_timing_pulls_in_with_default_registers():
     assert abs(freq - expected) < 0.1 * abs(expected), freq
     errors = closed_loop.errors_against(case.bits, closed_loop.stream_bits(beats))
     assert errors == 0
+
+
+def test_8x_after_mode_swap():
+    params = channel.ChannelParams(bits=6000, seed=17, snr_db=26, osr=8, frame_len=512,
+                                   freq_offset=0.01)
+    case = channel.synthesize(params)
+
+    # 8x requested before the swap that loads the 33 taps; a longer dropout window and no
+    # centre or drift test, so that no false defect interferes
+    writes = {1: SYNC, 2: [(0x008, 0x101)], 3: [(0x028, 0x2482)], 4: [(0x030, 0x0020_0823)]}
+    writes.update(closed_loop.preeq_writes(params, 10))
+    _, beats, beam = closed_loop.run(case, writes)
+    assert beam.preeq.mode == 1
+    expected = (4 / 1.01 - 4) * (1 << 21)
+    assert abs(beam.timing.status()["freq"] - expected) < 0.05 * abs(expected)
+    errors = closed_loop.errors_against(case.bits, closed_loop.stream_bits(beats))
+    assert errors == 0
