@@ -73,3 +73,11 @@ synth:
 	STA_LIBS="$$($(ORFS) --no-print-directory print-WC_NLDM_LIB_FILES | sed 's/^WC_NLDM_LIB_FILES: *//') \
 	  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib" \
 	  sta -exit syn/sta.tcl | tee $(SYN_WORK)/timing.rpt
+
+# mutants of the units whose own tests pass
+MUTANT_SUITES ?= preeq nco_interp detector outbuf
+
+.PHONY: mutants
+
+mutants:
+	$(PYTHON) dv/mutants/run.py $(addprefix --suite ,$(MUTANT_SUITES))
