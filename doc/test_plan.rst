@@ -92,6 +92,30 @@ formats agreed with the Python models.
    * - ``channel.*``
      - waveform, transmitted bits, sync and defect lists from the channel model
 
+Observation points
+------------------
+
+Three internal points are used, each named in a specification. The first two
+are reached by ``bind`` to the module, so no instance path is assumed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - use
+   * - ``nrc_nco.remainder_o`` (the remainder register ``remainder_q``)
+     - timing loop latency, strobe grid in ``nco_wrap``
+   * - ``nrc_sova`` ports ``eq_i.valid``, ``bit_o.valid`` and ``flush_i``
+     - detection latency and strobe count
+   * - ``u_core.u_regbank`` ports ``access_i``, ``write_i``, ``addr_i``,
+       ``wdata_i``, ``strb_i``, ``done_o`` and ``error_o``
+     - regs trace, a write is logged in its execution cycle when ``done_o``
+       comes without ``error_o``
+
+The bit-true replay (``dv/model/compare.py``) is called by the tests marked
+below with the adc, regs, beat and tready traces of the run. A mismatch, or a
+replay that cannot run, fails the test.
+
 Checks common to every test
 ---------------------------
 

@@ -94,11 +94,11 @@ package nrc_tb_pkg;
     add_reg(entries, "FE_CTRL", 0, 0, 32'h0860_8223, 32'hFFFF_FF73, ACC_RW);
     add_reg(entries, "FE_GAIN", 0, 0, 32'h0000_4242, 32'h0000_FFFF, ACC_RW);
     add_reg(entries, "FE_DROPOUT", 0, 0, 32'h0000_1482, 32'h0000_7FFF, ACC_RW);
-    add_reg(entries, "FE_OFFTRACK", 0, 0, 32'h2018_049B, 32'hFFFF_0FFF, ACC_RW);
+    add_reg(entries, "FE_OFFTRACK", 0, 0, 32'h2018_04A0, 32'hFFFF_0FFF, ACC_RW);
     add_reg(entries, "FE_DEFECT", 0, 0, 32'h0020_082F, 32'h00FF_0FFF, ACC_RW);
-    add_reg(entries, "TIM_CTRL", 0, 0, 32'h0010_0003, 32'h00FF_FF03, ACC_RW);
-    add_reg(entries, "TIM_GAIN", 0, 0, 32'h0C09_0503, 32'h1F1F_1F1F, ACC_RW);
-    add_reg(entries, "TIM_LOCK", 0, 0, 32'h0D40_8007, 32'h0FFF_FF0F, ACC_RW);
+    add_reg(entries, "TIM_CTRL", 0, 0, 32'h0004_0003, 32'h00FF_FF03, ACC_RW);
+    add_reg(entries, "TIM_GAIN", 0, 0, 32'h0C09_0502, 32'h1F1F_1F1F, ACC_RW);
+    add_reg(entries, "TIM_LOCK", 0, 0, 32'h0D40_8006, 32'h0FFF_FF0F, ACC_RW);
     add_reg(entries, "PEQ_CFG", 0, 0, 32'h0080_0018, 32'h03FF_003F, ACC_RW);
     add_reg(entries, "TARGET", 0, 0, 32'h0002_0043, 32'h0003_0FFF, ACC_RW);
     add_reg(entries, "LMS", 0, 0, 32'h0014_0401, 32'h001F_1F01, ACC_RW);
@@ -387,13 +387,19 @@ package nrc_tb_pkg;
       foreach (bits[i]) tx[i] = bits[i];
     endfunction
 
+    // erased bits are not compared, and a window with fewer than 48 compared bits never fits
     local function int mismatches(const ref byte rx[$], const ref bit rx_erased[$],
                                   input longint position, input int count);
       int result = 0;
+      int compared_bits = 0;
       for (int i = 0; i < count; i++) begin
         if (position + i < 0 || position + i >= tx.size()) return count + 1;
-        if (!rx_erased[i] && rx[i] != tx[position+i]) result++;
+        if (!rx_erased[i]) begin
+          compared_bits++;
+          if (rx[i] != tx[position+i]) result++;
+        end
       end
+      if (compared_bits < 48) return count + 1;
       return result;
     endfunction
 

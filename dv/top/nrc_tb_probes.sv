@@ -58,7 +58,8 @@ module nrc_tb_sova_probe (
       if (bit_valid === 1'b1) begin
         if (!strobe_seen[1]) nrc_tb_probe_pkg::detect_orphans[which]++;
         else begin
-          int latency = int'(strobe_index[1]) - int'(bits);
+          int latency;
+          latency = int'(strobe_index[1]) - int'(bits);
           if (nrc_tb_probe_pkg::detect_bits[which] == 0 ||
               latency < nrc_tb_probe_pkg::detect_latency_min[which])
             nrc_tb_probe_pkg::detect_latency_min[which] = latency;

@@ -46,6 +46,7 @@ module tb_nrc_rdc1;
   // perturbation of one twin sample
   longint unsigned perturb_cycle;
   int perturb_lane;
+  logic [7:0] perturb_delta;
 
   nrc_apb_if apb (
       .pclk   (pclk),
@@ -83,10 +84,6 @@ module tb_nrc_rdc1;
       .pslverr_o      (apb.pslverr),
       .irq_o          (irq)
   );
-
-  // the twin stays unclocked unless a test needs it
-  assign twin_clk  = clk & twin_enable;
-  assign twin_pclk = pclk & twin_enable;
 
   nrc_rdc1 u_twin (
       .clk_i          (twin_clk),
@@ -127,7 +124,9 @@ module tb_nrc_rdc1;
 
   always_comb begin
     twin_adc = adc;
-    if (cycle == perturb_cycle) twin_adc[perturb_lane] = adc[perturb_lane][7] ? 8'sd100 : -8'sd100;
+    if (cycle == perturb_cycle)
+      twin_adc[perturb_lane] = perturb_delta != 0 ? adc[perturb_lane] + perturb_delta :
+          adc[perturb_lane][7] ? 8'sd100 : -8'sd100;
   end
 
   nrc_axis_checker u_axis_checker (
@@ -140,7 +139,8 @@ module tb_nrc_rdc1;
       .tlast (axis.tlast)
   );
 
-  // clocks
+  // clocks; the twin clocks are set in the same step as their masters to avoid a race
+  // with the registers of the testbench, and stay low unless a test needs the twin
   initial begin
     real ratio = plusarg_real("pclk_ratio", 3.0);
     pclk_period = int'(real'(ClkPeriod) * ratio);
@@ -149,11 +149,21 @@ module tb_nrc_rdc1;
     twin_enable = 1'b0;
     clk = 1'b0;
     pclk = 1'b0;
+    twin_clk = 1'b0;
+    twin_pclk = 1'b0;
     fork
-      forever #(ClkPeriod / 2) clk = ~clk;
+      forever begin
+        #(ClkPeriod / 2);
+        clk = ~clk;
+        twin_clk = clk & twin_enable;
+      end
       begin
         #($urandom_range(pclk_period - 1) + 1);
-        forever #(pclk_period / 2) pclk = ~pclk;
+        forever begin
+          #(pclk_period / 2);
+          pclk = ~pclk;
+          twin_pclk = pclk & twin_enable;
+        end
       end
     join_none
   end
@@ -173,47 +183,70 @@ module tb_nrc_rdc1;
     end
   end
 
-  // adc trace
+  // adc and tready traces, one row per core cycle
   int adc_trace;
+  int ready_trace;
   initial adc_trace = 0;
+  initial ready_trace = 0;
 
   always @(posedge clk) begin
+    int lane0;
+    int lane1;
+    int offset;
+    lane0  = int'($signed(adc[0]));
+    lane1  = int'($signed(adc[1]));
+    offset = int'($signed(offset_code));
+    if (ready_trace != 0 && rst_n === 1'b1) $fdisplay(ready_trace, "%0d %0d", cycle, axis.tready);
     if (adc_trace != 0 && rst_n === 1'b1)
       $fdisplay(
           adc_trace,
           "%0d %0d %0d %0d %0d %0d %0d",
           cycle,
-          $signed(
-              adc[0]
-          ),
-          $signed(
-              adc[1]
-          ),
+          lane0,
+          lane1,
           gain_code,
-          $signed(
-              offset_code
-          ),
+          offset,
           cutoff_code,
           defect
       );
   end
 
-  // regs trace from the register write port of the core
+  // regs trace: a write is logged in the cycle it was executed once done_o two
+  // cycles later shows that it was not refused
+  typedef struct {
+    longint unsigned cycle;
+    bit write;
+    logic [15:0] addr;
+    logic [31:0] data;
+  } access_rec_t;
+
   int regs_trace;
-  bit regs_trace_missing;
+  access_rec_t accesses[$];
   initial regs_trace = 0;
 
-`ifndef NRC_TB_REG_WRITE
-  initial regs_trace_missing = 1'b1;
-`else
-  initial regs_trace_missing = 1'b0;
   always @(posedge clk) begin
-    if (regs_trace != 0 && rst_n === 1'b1 && `NRC_TB_REG_WRITE(u_dut) === 1'b1)
-      $fdisplay(
-          regs_trace, "%0d %04h %08h", cycle, `NRC_TB_REG_ADDR(u_dut), `NRC_TB_REG_DATA(u_dut)
-      );
+    if (rst_n !== 1'b1) accesses.delete();
+    else begin
+      if (`NRC_TB_REGBANK(u_dut).access_i === 1'b1) begin
+        access_rec_t entry;
+        logic [3:0] strobes;
+        strobes = `NRC_TB_REGBANK(u_dut).strb_i;
+        entry.cycle = cycle;
+        entry.write = `NRC_TB_REGBANK(u_dut).write_i;
+        entry.addr = 16'(`NRC_TB_REGBANK(u_dut).addr_i);
+        entry.data =
+        `NRC_TB_REGBANK(u_dut).wdata_i
+        & {{8{strobes[3]}}, {8{strobes[2]}}, {8{strobes[1]}}, {8{strobes[0]}}};
+        accesses.push_back(entry);
+      end
+      if (`NRC_TB_REGBANK(u_dut).done_o === 1'b1 && accesses.size() > 0) begin
+        access_rec_t entry;
+        entry = accesses.pop_front();
+        if (regs_trace != 0 && entry.write && `NRC_TB_REGBANK(u_dut).error_o !== 1'b1)
+          $fdisplay(regs_trace, "%0d %04h %08h", entry.cycle, entry.addr, entry.data);
+      end
+    end
   end
-`endif
 
   nrc_apb_driver bus;
   nrc_axis_sink sink;
@@ -230,6 +263,7 @@ module tb_nrc_rdc1;
     afe_run = 1'b0;
     perturb_cycle = '1;
     perturb_lane = 0;
+    perturb_delta = 8'd24;
     failures = 0;
     bus = new(apb);
     sink = new(axis);

@@ -1,0 +1,9 @@
+-f rtl/nrc_rdc1.f
++incdir+dv/top
+dv/top/nrc_tb_if.sv
+dv/top/nrc_tb_pkg.sv
+dv/top/nrc_tb_probes.sv
+dv/top/nrc_axis_checker.sv
+dv/top/nrc_afe_model.sv
+dv/top/nrc_regs_dpi.c
+dv/top/tb_nrc_rdc1.sv
