@@ -39,6 +39,7 @@ module nrc_apb_bridge
   typedef enum logic [1:0] {
     BUS_IDLE,
     BUS_WAIT,
+    BUS_SETTLE,
     BUS_RESPOND
   } bus_state_e;
 
@@ -107,8 +108,20 @@ module nrc_apb_bridge
     end
   end
 
-  // access control
+  // the reject flag can still move when an ack from before a core reset is taken, so it gets a
+  // flop of its own and a full cycle to settle before it steers the response
   bus_state_e state_q;
+  logic reject_q;
+
+  always_ff @(posedge pclk_i or negedge prst_ni) begin
+    if (!prst_ni) begin
+      reject_q <= 1'b0;
+    end else if (state_q == BUS_WAIT) begin
+      reject_q <= reject_i;
+    end
+  end
+
+  // access control
   logic req_q;
   logic pready_q;
   logic pslverr_q;
@@ -142,16 +155,22 @@ module nrc_apb_bridge
             req_q   <= 1'b1;
           end
         end
+
         // a core reset during the wait is answered by the core with a reject
         BUS_WAIT: begin
           if (ack_sync) begin
-            state_q <= BUS_RESPOND;
-            req_q <= 1'b0;
-            pready_q <= 1'b1;
-            pslverr_q <= error_i || reject_i;
-            prdata_q <= (error_i || reject_i) ? '0 : rdata_i;
+            state_q <= BUS_SETTLE;
+            req_q   <= 1'b0;
           end
         end
+
+        BUS_SETTLE: begin
+          state_q   <= BUS_RESPOND;
+          pready_q  <= 1'b1;
+          pslverr_q <= error_i || reject_q;
+          prdata_q  <= (error_i || reject_q) ? '0 : rdata_i;
+        end
+
         default: state_q <= BUS_IDLE;
       endcase
     end

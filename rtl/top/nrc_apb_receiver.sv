@@ -70,9 +70,8 @@ module nrc_apb_receiver
   assign settled = settle_q[1];
 
   // handshake state
-  //
-  // Every request gets an acknowledge. A request seen while the reset epoch is open was raised
-  // before the core saw the request low after its reset, so it is rejected rather than executed.
+  // every request gets an acknowledge. A request seen while the reset epoch is open was raised
+  // before the core saw the request low after its reset, so it is rejected, not executed.
   logic epoch_q;
   logic busy_q;
   logic ack_q;
@@ -141,11 +140,10 @@ module nrc_apb_receiver
   end
 
   // response, held while ack is up
-  //
-  // A core reset clears ack, but an ack already inside the bus synchronizer is still taken, so
+  // a core reset clears ack, but an ack already inside the bus synchronizer is still taken, so
   // the response is kept out of reset and changes only when the core answers a request. The
-  // reject flag can change while such a stale ack is sampled, and either value it gives is a
-  // correct outcome of that access.
+  // reject flag can change while such a stale ack is sampled, and either value gives a correct
+  // outcome of that access.
   logic [APB_DATA_W-1:0] rdata_q;
   logic error_q;
 
