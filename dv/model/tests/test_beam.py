@@ -51,3 +51,29 @@ def test_8x_after_mode_swap():
     assert abs(beam.timing.status()["freq"] - expected) < 0.05 * abs(expected)
     errors = closed_loop.errors_against(case.bits, closed_loop.stream_bits(beats))
     assert errors == 0
+
+
+def test_dropout_recovery_without_slip():
+    import numpy as np
+
+    start, length = 4000, 1000
+    params = channel.ChannelParams(bits=9000, seed=19, snr_db=22, frame_len=512,
+                                   freq_offset=0.01, defects=[
+                                       {"type": "dropout", "start": start, "length": length,
+                                        "depth": 0.1, "onset": 16}])
+    case = channel.synthesize(params)
+    writes = {1: SYNC, 3: [(0x028, 0x2482)], 4: [(0x030, 0x0020_0823)]}
+    writes.update(closed_loop.preeq_writes(params, 10))
+    flagged = []
+    _, beats, _ = closed_loop.run(case, writes,
+                                  lambda t, beam: flagged.append(t) if beam.fe.defect else None)
+    assert flagged and flagged[0] >= case.bit_cycle(start)
+    assert all(beat.user & 2 == 0 for beat in beats)
+
+    # no error outside the dropout, widened by the detection guard and 100 recovery bits
+    received = closed_loop.stream_bits(beats)
+    head = received[:1500]
+    first = min(case.syncs[:8], key=lambda s: int((case.bits[s:s + 1500] != head).sum()))
+    count = min(received.size, case.bits.size - first)
+    wrong = np.flatnonzero(case.bits[first:first + count] != received[:count]) + first
+    assert all(start - 64 <= bit < start + length + 100 for bit in wrong)
