@@ -988,15 +988,22 @@ every access in this range ends with PSLVERR, read data 0.
    * - 0x120 + 4b
      - CAL_RESULT[b], b = 0 to 7
      - RO
-     - [2:0] chosen preset, [3] valid, [11:8] chosen cutoff code,
-       [31:16] jitter at the chosen point
+     - [2:0] chosen preset, [3] valid, [6:4] failed step (0 none, 1 to 5
+       acquisition step, 6 sweep), [11:8] chosen cutoff code, [31:16] jitter
+       at the chosen point
 
 While ``CAL_STATUS.busy`` is set, the sequencer owns these fields, and a write
 to a register that contains one of them ends with PSLVERR and changes nothing:
 ``CTRL.mode``, ``CTRL.beam_en``, ``FE_CTRL.gain_en`` and ``offset_en``,
 ``TIM_CTRL.timing_en`` and ``fd_en``, ``LMS.lms_en``, ``PEQ_SWAP``,
-``PEQ_SHADOW[k]``, the preset table and ``QM_CTRL.select``. ``CAL_CTRL.abort``
-is always accepted, and it returns every owned field to its register value.
+``PEQ_SHADOW[k]``, the preset table and ``QM_CTRL.select``. Writes of
+``CAL_TMO_GAIN``, ``CAL_TMO_TIMING``, ``CAL_TMO_LMS``, ``CAL_SETTLE`` and
+``CAL_SWEEP`` are refused in the same way, because the sequencer reads them
+live. A write of ``CAL_CTRL`` while busy ends with OKAY and changes nothing
+but through its abort bit. ``CAL_CTRL.abort`` is always accepted, and it
+returns every owned field to its register value. The steps, waits, sweep
+order, reset values and the effect of an abort are given in the calibration
+sequencer unit specification.
 
 Quality monitor (0x140 to 0x17F)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1032,7 +1039,7 @@ access in this range ends with PSLVERR, read data 0.
    * - 0x150
      - QM_HIST_DATA
      - RO
-     - count of the selected bin
+     - [23:0] count of the selected bin, saturating
    * - 0x154
      - QM_BIT_ERRORS
      - RO
@@ -1045,6 +1052,10 @@ access in this range ends with PSLVERR, read data 0.
      - QM_BITS
      - RO
      - bits compared
+
+``QM_CTRL`` resets to 0x0000_0A00. The window, the jitter arithmetic, the
+histogram binning and the test pattern are given in the quality monitor unit
+specification.
 
 Preset table (0x800 to 0xFFF)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

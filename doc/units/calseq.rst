@@ -1,0 +1,339 @@
+Calibration sequencer (nrc_calseq)
+==================================
+
+The calibration sequencer brings the beams named in ``CAL_CTRL.beam_mask``
+from reset state to lock and then picks, for each of them, the pre-equalizer
+preset and anti-alias cutoff code that give the lowest jitter. Acquisition
+runs on all masked beams in parallel and its steps start in the order gain,
+offset, frequency, phase and LMS. An earlier loop keeps running when the next
+step starts, and the frequency detector is started together with the gain
+loop because summed run lengths do not depend on amplitude or offset. The
+sweep that follows works on one beam at a time. Every point is loaded into the
+shadow bank and swapped in as one step, and the quality monitor measures it
+after a settling time. Every wait has a limit, so a beam that never locks or a
+defect during a measurement can only cost time.
+
+While it runs, the sequencer owns the fields that could disturb it, and the
+register bank refuses APB writes to them. The preset table
+(``nrc_preset_table``) holds eight coefficient sets with a cutoff code each.
+
+Ports
+-----
+
+All ports are in the core clock domain. The sequencer has no ``flush_i``.
+Register values of the owned fields enter as inputs and leave as effective
+values, equal to the inputs whenever the sequencer does not own them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - core clock, asynchronous reset, active low
+   * - ``start_i``, ``abort_i``
+     - in
+     - logic
+     - ``CAL_CTRL.start`` and ``abort``, one-cycle pulses
+   * - ``ctrl_i``
+     - in
+     - ``cal_ctrl_t``
+     - ``CAL_CTRL.acquire``, ``sweep`` and ``beam_mask``
+   * - ``cfg_i``
+     - in
+     - ``cal_cfg_t``
+     - timeouts, settling time and sweep grid
+   * - ``mode_i``
+     - in
+     - ``osr_mode_e``
+     - ``CTRL.mode``, sets the bit length for waits
+   * - ``beam_enable_i``, ``beam_enable_o``
+     - in, out
+     - logic [NUM_BEAMS]
+     - ``CTRL.beam_en``, effective beam enables
+   * - ``loop_en_i``, ``loop_en_o``
+     - in, out
+     - ``cal_loop_en_t``, ``cal_loop_en_t [NUM_BEAMS]``
+     - ``gain_en``, ``offset_en``, ``timing_en``, ``fd_en``, ``lms_en`` of
+       the registers, effective per beam
+   * - ``peq_coef_write_i``, ``peq_coef_write_o``
+     - in, out
+     - ``peq_coef_write_t [NUM_BEAMS]``
+     - shadow writes from the register bank, effective
+   * - ``peq_swap_i``, ``peq_swap_o``
+     - in, out
+     - ``peq_swap_t [NUM_BEAMS]``
+     - swap requests from the register bank, effective
+   * - ``qm_select_i``, ``qm_select_o``
+     - in, out
+     - logic [2:0]
+     - ``QM_CTRL.select``, effective monitor selector
+   * - ``qm_start_i``, ``qm_start_o``
+     - in, out
+     - logic
+     - ``QM_CTRL`` clear and start, effective
+   * - ``qm_status_i``, ``qm_jitter_i``
+     - in
+     - ``qm_status_t``, logic [15:0]
+     - quality monitor status and jitter
+   * - ``fe_status_i``, ``timing_status_i``, ``frame_status_i``,
+       ``peq_status_i``
+     - in
+     - per beam
+     - lock indications, sync state and ``swap_pending``
+   * - ``preset_index_o``, ``coef_index_o``
+     - out
+     - logic [2:0], logic [5:0]
+     - preset table read address
+   * - ``preset_coef_i``, ``preset_cutoff_i``
+     - in
+     - ``peq_coef_t``, logic [3:0]
+     - preset table read data, same cycle
+   * - ``status_o``
+     - out
+     - ``cal_status_t``
+     - ``CAL_STATUS``
+   * - ``result_o``
+     - out
+     - ``cal_result_t [NUM_BEAMS]``
+     - ``CAL_RESULT[b]``
+
+Bits and waits
+--------------
+
+Waits are counted in channel bits of ``c`` cycles each, with ``c`` = 2 when
+``CTRL.mode`` is 4x and 4 when it is 8x. A wait entered in cycle *t* with a
+limit of ``T`` bits checks its condition in every cycle from *t* on. It ends
+in the first cycle in which the condition holds, and otherwise times out at
+the end of cycle *t* + ``c``\ ·\ ``T``. A settling wait has no condition and
+ends at the end of cycle *t* + ``c``\ ·\ ``T``. The swap waits are counted in
+cycles and time out at the end of cycle *t* + 127.
+
+Run
+---
+
+A run starts in a cycle with ``start_i`` high, ``abort_i`` low and the
+sequencer idle. ``beam_mask`` (bits of beams that are not built are dropped),
+``acquire`` and ``sweep`` are taken at that edge, every ``CAL_RESULT`` is
+cleared, and ``busy`` rises in the next cycle. A start while busy is ignored.
+With ``acquire`` set the run begins with acquisition, then the sweep follows
+if ``sweep`` is set. With neither set the run ends at once. With an empty
+mask every step ends in its first cycle.
+
+Acquisition
+~~~~~~~~~~~
+
+The masked beams are first held in flush for 4 cycles with every loop
+disabled, so all of them start from their reset codes, ``PULL_IN`` and the
+initial post-equalizer taps. Then the steps follow. A beam is active while it
+is masked and has not failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step (``CAL_STATUS.step``)
+     - loops enabled on masked beams
+     - lock indication
+     - limit (reset default)
+   * - 1 gain (also during the flush)
+     - ``gain_en``, ``timing_en``, ``fd_en``
+     - ``fe_status.gain_lock``
+     - ``CAL_TMO_GAIN[15:0]`` (192 bits)
+   * - 2 offset
+     - as above and ``offset_en``
+     - ``fe_status.offset_lock``
+     - ``CAL_TMO_GAIN[31:16]`` (128 bits)
+   * - 3 frequency
+     - as above
+     - ``timing_status.freq_lock``
+     - ``CAL_TMO_TIMING[15:0]`` (320 bits)
+   * - 4 phase
+     - as above
+     - ``timing_status.phase_lock``
+     - ``CAL_TMO_TIMING[31:16]`` (180 bits)
+   * - 5 LMS
+     - as above and ``lms_en``
+     - ``frame_status.state`` is ``SYNC_LOCKED``
+     - ``CAL_TMO_LMS[15:0]`` (2,180 bits)
+
+A beam has passed a step once its lock indication has been high in any cycle
+of the step. The step ends in the first cycle in which every active beam has
+passed it. When the limit is reached first, every active beam that has not
+passed is marked failed with that step, and the next step starts. Failed beams
+keep the loop enables of the steps, but they no longer hold up a step and they
+are not swept.
+
+The default limits of the four lock steps sum to 820 bits, the acquisition
+budget for a first sync within 3,000 bits at 2,048-bit frames from a ±2%
+frequency offset. The timing loop leaves ``PULL_IN`` and acquires phase on its
+own, so the frequency and phase steps often end at once. The LMS step lasts
+until the framer has found its first sync, because sync search starts at phase
+lock and is not held up by the LMS. Its default limit covers the first frame
+of 2,048 bits and the mark, so the five limits sum to 3,000 bits.
+
+Sweep
+~~~~~
+
+The grid is set by ``CAL_SWEEP``. A point is a preset *p* and a cutoff code
+*c*, numbered ``16*p + c``. When ``cutoff_mask`` is not zero the points are
+every *p* with ``preset_mask[p]`` set combined with every *c* with
+``cutoff_mask[c]`` set. When ``cutoff_mask`` is zero there is one point per
+masked preset, with the preset's own cutoff code. Beams are swept in index
+order and points in increasing number. The sequencer steps through beams and
+point numbers at one per cycle.
+
+For every point of beam *b*, with ``QM_CTRL.select`` replaced by *b*:
+
+1. Wait until ``swap_pending`` of beam *b* is low (swap wait).
+2. Write coefficients 0 to 32 of preset *p* into the shadow bank of beam *b*,
+   one per cycle, and request a swap with cutoff code *c* in the next cycle.
+3. Wait until ``swap_pending`` is low, starting two cycles after the request
+   (swap wait).
+4. Wait ``CAL_SETTLE`` bits (512 by default).
+5. Start the quality monitor, and wait for ``done``, starting two cycles
+   later, under the limit ``CAL_TMO_LMS[31:16]`` (16,384 bits).
+
+A measurement is valid when ``done`` arrives with ``invalid`` low. An invalid
+measurement or a timeout is retried from step 4 while fewer than
+``CAL_SWEEP.retries`` retries (2 by default) have been made for the point.
+After that the point has no result. A valid jitter replaces the best point
+only when it is strictly smaller, so of two equal jitters the point with the
+lower number is kept.
+
+After the last point, the best point is applied through steps 1 to 3 and
+``CAL_RESULT[b]`` is written with ``valid`` set, the preset, the cutoff code
+and the jitter of that point. When no point was valid, beam *b* is marked
+failed with step 6 and the banks keep the last point swept. A swap wait that
+times out marks beam *b* failed with step 6 and ends its sweep.
+
+End of a run
+~~~~~~~~~~~~
+
+In the cycle after the last step, ``busy`` falls, ``done`` rises and ``fail``
+shows whether any beam failed. Every owned field returns to its register
+value in the same cycle. The loops of a beam then run with the register
+enables, so firmware should leave the enables set (their reset values) to keep
+the lock. The monitor selector also returns to ``QM_CTRL.select``, which
+restarts the monitor when the value differs.
+
+Ownership
+---------
+
+From the cycle after a start until the cycle in which ``busy`` falls, the
+sequencer drives these effective values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - effective value while busy
+   * - beam enable of a masked beam
+     - 0 in the flush, 1 afterwards
+   * - loop enables of a masked beam
+     - as in the acquisition table, all 1 during the sweep and in a run
+       without acquisition
+   * - shadow writes and swap requests of every beam
+     - those of the sequencer only
+   * - monitor selector
+     - the beam being swept, otherwise ``QM_CTRL.select``
+   * - monitor start
+     - the sequencer's only
+   * - ``CTRL.mode``, the preset table, unmasked beam enables and loop enables
+     - register values, which cannot change
+
+The register bank refuses (PSLVERR, nothing changes) every write to a register
+that contains an owned field while ``CAL_STATUS.busy`` is set: ``CTRL``,
+``FE_CTRL``, ``TIM_CTRL``, ``LMS``, ``PEQ_SWAP`` and ``PEQ_SHADOW[k]`` of every
+beam, ``QM_CTRL``, the preset table, and the sequencer's own settings
+``CAL_TMO_GAIN``, ``CAL_TMO_TIMING``, ``CAL_TMO_LMS``, ``CAL_SETTLE`` and
+``CAL_SWEEP``, which are read live. A write of ``CAL_CTRL`` while busy is
+accepted, but it changes nothing except through its abort bit. A beam
+therefore cannot be disabled and the mode cannot change in the middle of a
+run.
+
+Abort
+-----
+
+A write of ``CAL_CTRL`` with the abort bit set raises ``abort_i`` and is
+always accepted. When the sequencer is busy, it is idle from the next cycle,
+``busy`` and ``done`` are low and ``fail`` is set. Every owned field takes its
+register value in that cycle, and no further write, swap or monitor start is
+issued. An abort never leaves a half-written bank active, because the swap
+comes only after the last coefficient. The pre-equalizer banks and cutoff code
+are state of the pre-equalizer and not register fields. After an abort they
+hold the last swap that took effect, and a partly loaded shadow bank can be
+read through ``PEQ_SHADOW``. A swap that is already pending completes. Results
+of beams already finished are kept. An abort while idle has no effect, and an
+abort together with a start starts nothing.
+
+Special cases
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - ``CTRL.mode`` written before the run without a swap
+     - the first sweep swap applies it, the beam flushes and re-acquires
+       during the settling wait and its first measurements are likely invalid
+       or late. Firmware should swap after a mode change.
+   * - defect during a measurement
+     - the window is invalid and the point is retried after a new settling
+       wait
+   * - beam that never locks
+     - each step ends at its limit, the beam is marked failed at the first of
+       them and is not swept
+   * - beam that loses lock during the sweep
+     - measurements time out or are invalid, the points are retried, and the
+       beam fails when no point is valid
+   * - core reset
+     - the sequencer and its results return to reset
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - field
+     - meaning
+   * - ``CAL_STATUS``
+     - [0] busy, [1] done, [2] fail, [6:4] step, [15:8] failed beams
+     - ``done`` and ``fail`` are cleared by a start. ``step`` reads 0 when
+       idle
+   * - ``CAL_RESULT[b]``
+     - [2:0] preset, [3] valid, [6:4] failed step, [11:8] cutoff code,
+       [31:16] jitter
+     - failed step is 0, or 1 to 5 for an acquisition step, or 6 for the
+       sweep
+
+Reset values: ``CAL_TMO_GAIN`` 0x0080_00C0, ``CAL_TMO_TIMING`` 0x00B4_0140,
+``CAL_TMO_LMS`` 0x4000_0884, ``CAL_SETTLE`` 0x0000_0200, ``CAL_SWEEP``
+0x0200_0001 (preset 0 at its own cutoff, two retries), ``CAL_CTRL``
+0x0000_0000. Every preset resets to coefficient 0 = 0x100, the others 0 and
+cutoff code 8, the reset contents of a pre-equalizer bank.
+
+Preset table
+------------
+
+``nrc_preset_table`` holds 8 x 33 coefficients of 10 bits and 8 cutoff codes
+of 4 bits in flops (2,672 bits). The register bank reads and writes it through
+one port addressed by preset and word, where words 0 to 32 are coefficients
+and word 36 (offset 0x90) is the cutoff code, and the sequencer reads it
+through a second port. Writes take effect at the end of the cycle and reads
+are combinational.
+
+Assertions
+----------
+
+The RTL checks that owned outputs equal the register values while idle, that
+at most one shadow write or swap request is issued per cycle, that no shadow
+write is issued while ``swap_pending`` is high, that no monitor start is
+issued while a swap is pending, that every wait ends within its limit, and
+that ``busy`` and ``done`` are never set together.
