@@ -60,10 +60,9 @@ def main():
     parser.add_argument("--adc", required=True, help="adc trace")
     parser.add_argument("--beats", required=True, help="beat trace of the testbench")
     parser.add_argument("--ready", help="optional '<cycle> <tready>' trace")
-    parser.add_argument("--reset", choices=("unit", "interface"), default="unit")
     args = parser.parse_args()
 
-    codes, beats, _ = replay.replay(args.regs, args.adc, args.ready, args.reset)
+    codes, beats, _ = replay.replay(args.regs, args.adc, args.ready)
     adc_rows = replay.read_adc(args.adc)
     failures = []
     mismatch = compare_codes(codes, adc_rows)

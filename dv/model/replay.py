@@ -6,7 +6,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from bittrue.beam import Beam  # noqa: E402
-from bittrue.regs import INTERFACE_RESET, RegisterFile  # noqa: E402
+from bittrue.regs import RegisterFile  # noqa: E402
 
 
 def read_regs(path):
@@ -46,11 +46,10 @@ def read_ready(path, cycles):
     return ready + [1] * (cycles - len(ready))
 
 
-def replay(regs_path, adc_path, ready_path=None, reset="unit"):
+def replay(regs_path, adc_path, ready_path=None):
     """Runs beam 0 over the traces; returns the expected codes per cycle, the accepted beats and
     the interpolator strobes."""
-    registers = RegisterFile(reset=INTERFACE_RESET if reset == "interface" else None)
-    beam = Beam(registers)
+    beam = Beam(RegisterFile())
     writes = read_regs(regs_path)
     adc = read_adc(adc_path)
     ready = read_ready(ready_path, len(adc))
@@ -86,11 +85,9 @@ def main():
     parser.add_argument("--regs", help="regs trace")
     parser.add_argument("--adc", required=True, help="adc trace")
     parser.add_argument("--ready", help="optional '<cycle> <tready>' trace, default always ready")
-    parser.add_argument("--reset", choices=("unit", "interface"), default="unit",
-                        help="register reset values to assume")
     parser.add_argument("--out", required=True, help="output prefix")
     args = parser.parse_args()
-    codes, beats, strobes = replay(args.regs, args.adc, args.ready, args.reset)
+    codes, beats, strobes = replay(args.regs, args.adc, args.ready)
     write_codes(f"{args.out}.codes", codes)
     write_beats(f"{args.out}.beats", beats)
     with open(f"{args.out}.strobes", "w") as handle:

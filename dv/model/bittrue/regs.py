@@ -5,7 +5,6 @@ from .framer import FrameCfg
 from .posteq import LmsCfg
 from .timing import TimingCfg
 
-# reset values from the register defaults of the unit specifications
 RESET = {
     0x008: 0x0000_0100,
     0x020: 0x0860_8223,
@@ -26,18 +25,8 @@ RESET = {
     0x0CC: 0x0000_0040,
 }
 
-# reset values as listed in the register map of the interface specification
-INTERFACE_RESET = dict(RESET)
-INTERFACE_RESET.update({
-    0x028: 0x0000_148C,
-    0x02C: 0x2018_04AA,
-    0x040: 0x0010_0003,
-    0x044: 0x0C09_0503,
-    0x048: 0x0D40_8007,
-})
 for tap in range(11):
     RESET[0x080 + 4 * tap] = 0x4000 if tap == 5 else 0
-    INTERFACE_RESET[0x080 + 4 * tap] = 0x4000 if tap == 5 else 0
 
 BEAM_RESET = {0x010: 0x0080, 0x014: 0x0800}
 
@@ -49,9 +38,9 @@ def field(value, low, width):
 class RegisterFile:
     """Register values as the units of beam 0 see them."""
 
-    def __init__(self, beam=0, reset=None):
+    def __init__(self, beam=0):
         self.beam = beam
-        self.globals = dict(reset or RESET)
+        self.globals = dict(RESET)
         self.beam_regs = dict(BEAM_RESET)
 
     def write(self, address, data):

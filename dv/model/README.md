@@ -63,7 +63,7 @@ The figures are for PR(3,4,4,3), minimum run 3, Gaussian PW50 of 2.5 bits, at 4x
 | `outbuf.py` | output buffer | cycle |
 | `regs.py` | register fields as the units see them | |
 
-`beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The reset values of the registers are those of the unit specifications, which differ from the register map of the interface specification for several loop settings (`--reset interface` takes the map instead). The testbench should write every setting at the start of a test so that the trace does not depend on either.
+`beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The registers start from the reset values of the interface specification. The trace holds the write data before the byte strobes, so the testbench should write whole registers.
 
 `replay.py` runs beam 0 over a regs trace and an adc trace and writes the expected DAC codes per cycle, the accepted beats and the interpolator strobes (`<cycle> <sample> <defect>`) for debugging. `compare.py` takes the same traces and the beat trace of the testbench and prints the first mismatch, with the bits, LLRs and erasure flags of both beats. It exits with 1 on a mismatch and also when the model produced no beat. The trace formats carry no `tready`, so an overflow case needs the optional `--ready` file of `<cycle> <tready>` lines.
 
