@@ -75,7 +75,7 @@ synth:
 	  sta -exit syn/sta.tcl | tee $(SYN_WORK)/timing.rpt
 
 # mutants of the units whose own tests pass
-MUTANT_SUITES ?= preeq nco_interp detector outbuf
+MUTANT_SUITES ?= preeq nco_interp detector outbuf apb
 
 .PHONY: mutants
 

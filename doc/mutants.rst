@@ -1,0 +1,252 @@
+Mutation testing
+================
+
+The mutation run plants one-line faults in a copy of the RTL and checks that
+the test named for each fault fails. The faults are deliberate test bugs. They
+are never switches in the product, and the RTL in the repository is never
+changed to make one of them visible.
+
+Draw
+----
+
+``dv/mutants/draw.sh`` draws the lines. It lists every candidate line of the
+units' RTL (``rtl/**/*.sv`` without the package files and the wrappers in
+``rtl/lib``), read from the committed tree. Comments, declarations, port lists,
+port connections, ``for`` headers, reset conditions, system tasks and the
+lines of assertion macros are not candidates. A line is a candidate only when
+at least one operator of the list below changes it.
+
+Each candidate is classed as control or datapath. A line is control when it
+holds an ``if`` or ``case`` condition, updates a counter from its own value,
+assigns a one-bit constant, or names a control signal (state, valid, ready,
+enable, count, flag, pending, flush, hold, strobe, mode, swap and similar).
+Every other line is datapath.
+
+The script draws 15 lines of each class with ``shuf``, whose random source is
+an AES-CTR stream keyed by the committed seed in ``dv/mutants/seed``, so the
+draw is reproducible. For each line it picks one operator among those that
+apply, again with ``shuf`` on a stream keyed by the file and line, and applies
+it to the first matching token. A later draw only tops each class up to 15. It
+appends rows, never rewrites one, and never draws a line that is already in
+the table or in ``dv/mutants/removed.tsv``.
+
+Operators
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - operator
+     - change
+   * - ``eq_to_ne``, ``ne_to_eq``
+     - ``==`` and ``!=`` exchanged
+   * - ``lt_to_le``, ``gt_to_ge``, ``ge_to_gt``
+     - ``<`` to ``<=``, ``>`` to ``>=``, ``>=`` to ``>``
+   * - ``add_to_sub``, ``sub_to_add``
+     - ``+`` and ``-`` exchanged
+   * - ``and_to_or``, ``or_to_and``
+     - ``&`` and ``|`` exchanged
+   * - ``land_to_lor``, ``lor_to_land``
+     - ``&&`` and ``||`` exchanged
+   * - ``xor_to_or``
+     - ``^`` to ``|``
+   * - ``ashr_to_shr``
+     - ``>>>`` to ``>>``
+   * - ``shift_swap``
+     - ``<<`` and ``>>`` exchanged
+   * - ``not_dropped``
+     - a ``!`` or ``~`` removed
+   * - ``if_inverted``
+     - ``if (c)`` to ``if (!(c))``
+   * - ``const_plus_one``
+     - a sized literal, or an unsized number outside a bit select, plus one
+   * - ``index_shifted``
+     - a constant bit index ``[n]`` to ``[n ^ 1]``
+   * - ``reset_flipped``
+     - ``'0`` and ``'1``, ``1'b0`` and ``1'b1`` exchanged
+
+Binary operators are matched only where Verible places spaces around them, so
+a part-select such as ``[W-1:0]`` is never changed by ``sub_to_add``.
+
+Table
+-----
+
+``dv/mutants/mutants.tsv`` holds one row per mutant. It was committed before
+the first run. A row leaves it only when its mutant does not build or its line
+is gone, and then moves to ``dv/mutants/removed.tsv`` with the reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - column
+     - content
+   * - ``id``
+     - ``m01`` upwards, never reused
+   * - ``file``, ``line``
+     - the line in the committed tree at the time of the draw
+   * - ``kind``
+     - ``control`` or ``datapath``
+   * - ``operator``
+     - the operator applied
+   * - ``old``, ``new``
+     - the line without its indentation, before and after
+   * - ``test``
+     - the catching test as ``suite/label``, with the label of ``dv/run_tests.py``
+   * - ``waiver``
+     - empty, or the reason a survivor is accepted
+
+The catching test is taken from the unit's own testbench where there is one
+(``preeq``, ``nco_interp`` for ``nrc_nco`` and ``nrc_interp``, ``detector``
+for the Viterbi and SOVA modules, ``outbuf``, and ``apb`` for the APB bridge,
+receiver and register banks). The other units (front end, timing loop,
+post-equalizer, framer, beam) get a top-level test from ``dv/top/tests.txt``.
+
+Run
+---
+
+``dv/mutants/run.py`` copies ``rtl/``, ``dv/`` and the ``Makefile`` into
+``build/mutants/<id>/``, replaces the line in the copy and runs the catching
+test there with ``dv/run_tests.py``, four mutants at a time. The copy's test
+list is cut down to the catching test, so only that test is built and run.
+When the line has moved, the row is applied where its old text is unique in
+the file, and otherwise the row is reported as ``line gone``.
+
+Before the mutants, every catching test is run once on an unmodified copy. A
+test that fails there kills nothing, and its rows are reported as not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - meaning
+   * - ``killed``
+     - the test failed with ``%Error`` or ``%Fatal`` (a check, an assertion
+       or the cycle watchdog)
+   * - ``survived``
+     - the test passed
+   * - ``does not build``
+     - Verilator rejected the copy; the row must leave the table
+   * - ``line gone``
+     - the old text is no longer in the file; the row must leave the table
+   * - ``timeout``, ``unclear``, ``not run``
+     - no verdict; the run fails
+
+A build error or a wall-clock time-out is never counted as a kill. Results go
+to ``build/mutants/results.tsv`` and never into the table.
+
+``make mutants`` runs the rows whose catching test lies in a suite of
+``MUTANT_SUITES`` and fails unless every one of them is killed or is a waived
+survivor. A unit joins ``MUTANT_SUITES`` in the landing where its own tests
+first pass. The set is now ``preeq``, ``nco_interp``, ``detector``, ``outbuf``
+and ``apb``. The rows with top-level tests are left out until the top-level
+tests pass.
+
+Results
+-------
+
+The results below were measured with ``python3 dv/mutants/run.py --suite
+preeq --suite nco_interp --suite detector --suite outbuf --suite apb``, which
+is what ``make mutants`` runs. The ``apb`` suite passed in full only after that
+run and has since joined the CI set. The rows with top-level tests were not
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - unit
+     - kind
+     - catching test
+     - result
+   * - m03
+     - ``nrc_sova_memory``
+     - control
+     - ``detector/pr3443_run3_mixed_noisy``
+     - killed
+   * - m07
+     - ``nrc_preeq_ctrl``
+     - control
+     - ``preeq/swap_traffic``
+     - killed
+   * - m08
+     - ``nrc_outbuf``
+     - control
+     - ``outbuf/overflow``
+     - killed
+   * - m09
+     - ``nrc_viterbi_acs``
+     - control
+     - ``detector/pr3443_run3_mixed_noisy``
+     - killed
+   * - m20
+     - ``nrc_interp``
+     - datapath
+     - ``nco_interp/random_mode-0``
+     - killed
+   * - m21
+     - ``nrc_preeq``
+     - datapath
+     - ``preeq/reset_traffic``
+     - killed
+   * - m26
+     - ``nrc_interp``
+     - datapath
+     - ``nco_interp/random_mode-0``
+     - killed
+   * - m30
+     - ``nrc_sova_output``
+     - datapath
+     - ``detector/burst_latency``
+     - killed
+   * - m10
+     - ``nrc_regbank``
+     - control
+     - ``apb/first_access_fast``
+     - killed
+   * - m13
+     - ``nrc_apb_bridge``
+     - control
+     - ``apb/rw_random_near``
+     - killed
+   * - m12
+     - ``nrc_apb_receiver``
+     - control
+     - ``apb/core_reset_fast``
+     - survived
+   * - m22
+     - ``nrc_apb_bridge``
+     - datapath
+     - ``apb/first_access_fast``
+     - survived
+
+Ten of the twelve rows are killed. The 18 rows of the front end,
+timing loop, post-equalizer and framer wait for the top-level tests.
+
+Survivors
+---------
+
+Two mutants survive, so ``make mutants`` fails until each gets a test. Neither
+is waived and no equivalence proof was attempted, because both change what is
+seen at a port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - fault
+     - why it survives
+   * - m12
+     - the settle counter of ``nrc_apb_receiver`` resets to ``'1``, so the
+       receiver acts on the reset value of the request synchronizer and
+       rejects a request that was never raised
+     - ``apb/core_reset_fast`` passes. An extra run of the whole ``apb``
+       suite on this mutant, taken before the bridge gained its settle state,
+       failed ``apb/short_core_reset_near``
+   * - m22
+     - ``prdata_q`` of ``nrc_apb_bridge`` resets to all ones, so
+       ``prdata_o`` is not low during a bus reset as the interface
+       specification requires
+     - no ``apb`` test checks ``prdata_o`` outside a completed read; all 18
+       pass with the mutant
+
+Each needs a new check in the ``apb`` testbench.
