@@ -60,9 +60,11 @@ def main():
     parser.add_argument("--adc", required=True, help="adc trace")
     parser.add_argument("--beats", required=True, help="beat trace of the testbench")
     parser.add_argument("--ready", help="optional '<cycle> <tready>' trace")
+    parser.add_argument("--reset-rows", type=int, default=replay.RESET_ROWS,
+                        help="leading adc rows still in reset")
     args = parser.parse_args()
 
-    codes, beats, _ = replay.replay(args.regs, args.adc, args.ready)
+    codes, beats, _ = replay.replay(args.regs, args.adc, args.ready, args.reset_rows)
     adc_rows = replay.read_adc(args.adc)
     failures = []
     mismatch = compare_codes(codes, adc_rows)

@@ -8,6 +8,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from bittrue.beam import Beam  # noqa: E402
 from bittrue.regs import RegisterFile  # noqa: E402
 
+# rows of the adc trace that are written while the reset synchronizer still holds the core;
+# the core leaves reset on the second edge after rst_ni rises, and the row written at an edge
+# shows the cycle that ends there
+RESET_ROWS = 2
+
 
 def read_regs(path):
     writes = {}
@@ -46,7 +51,7 @@ def read_ready(path, cycles):
     return ready + [1] * (cycles - len(ready))
 
 
-def replay(regs_path, adc_path, ready_path=None):
+def replay(regs_path, adc_path, ready_path=None, reset_rows=RESET_ROWS):
     """Runs beam 0 over the traces; returns the expected codes per cycle, the accepted beats and
     the interpolator strobes."""
     beam = Beam(RegisterFile())
@@ -58,6 +63,9 @@ def replay(regs_path, adc_path, ready_path=None):
     strobes = []
     for index, row in enumerate(adc):
         cycle = row[0]
+        if index < reset_rows:
+            codes.append((cycle, 128, 0, 8, 0))
+            continue
         result = beam.step((row[1] & 255, row[2] & 255), tready=ready[index],
                            writes=writes.get(cycle, ()))
         codes.append((cycle, result.gain_code, result.offset_code, result.cutoff_code, result.defect))
@@ -85,9 +93,11 @@ def main():
     parser.add_argument("--regs", help="regs trace")
     parser.add_argument("--adc", required=True, help="adc trace")
     parser.add_argument("--ready", help="optional '<cycle> <tready>' trace, default always ready")
+    parser.add_argument("--reset-rows", type=int, default=RESET_ROWS,
+                        help="leading adc rows still in reset")
     parser.add_argument("--out", required=True, help="output prefix")
     args = parser.parse_args()
-    codes, beats, strobes = replay(args.regs, args.adc, args.ready)
+    codes, beats, strobes = replay(args.regs, args.adc, args.ready, args.reset_rows)
     write_codes(f"{args.out}.codes", codes)
     write_beats(f"{args.out}.beats", beats)
     with open(f"{args.out}.strobes", "w") as handle:

@@ -16,13 +16,17 @@ def traces(tmp_path_factory):
     writes.update(closed_loop.preeq_writes(params, 4))
     adc_rows, beats, _ = closed_loop.run(case, writes)
 
+    # the testbench writes two rows while the reset synchronizer still holds the core
+    shift = replay.RESET_ROWS
     with open(folder / "regs.trace", "w") as handle:
         for t in sorted(writes):
             for address, data in writes[t]:
-                handle.write(f"{t} {address:x} {data:x}\n")
+                handle.write(f"{t + shift} {address:x} {data:x}\n")
     with open(folder / "adc.trace", "w") as handle:
+        for cycle in range(shift):
+            handle.write(f"{cycle} 0 0 128 0 8 0\n")
         for row in adc_rows:
-            handle.write(" ".join(str(v) for v in row) + "\n")
+            handle.write(" ".join(str(v) for v in (row[0] + shift,) + tuple(row[1:])) + "\n")
     replay.write_beats(folder / "beats.trace", beats)
     return folder, case, beats
 
@@ -64,9 +68,9 @@ def test_changed_llr_is_reported(traces, monkeypatch, capsys):
 def test_changed_gain_code_is_reported(traces, monkeypatch, capsys):
     folder, _, _ = traces
     lines = (folder / "adc.trace").read_text().splitlines()
-    fields = lines[1000].split()
+    fields = lines[1002].split()
     fields[3] = str((int(fields[3]) + 1) % 256)
-    lines[1000] = " ".join(fields)
+    lines[1002] = " ".join(fields)
     (folder / "bad_adc.trace").write_text("\n".join(lines) + "\n")
     assert run_compare(folder, "beats.trace", "bad_adc.trace", monkeypatch=monkeypatch) == 1
-    assert "cycle 1000: gain_code" in capsys.readouterr().out
+    assert "cycle 1002: gain_code" in capsys.readouterr().out

@@ -65,7 +65,7 @@ The figures are for PR(3,4,4,3), minimum run 3, Gaussian PW50 of 2.5 bits, at 4x
 
 `beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The registers start from the reset values of the interface specification. The trace holds the write data before the byte strobes, so the testbench should write whole registers.
 
-`replay.py` runs beam 0 over a regs trace and an adc trace and writes the expected DAC codes per cycle, the accepted beats and the interpolator strobes (`<cycle> <sample> <defect>`) for debugging. `compare.py` takes the same traces and the beat trace of the testbench and prints the first mismatch, with the bits, LLRs and erasure flags of both beats. It exits with 1 on a mismatch and also when the model produced no beat. The trace formats carry no `tready`, so an overflow case needs the optional `--ready` file of `<cycle> <tready>` lines.
+`replay.py` runs beam 0 over a regs trace and an adc trace and writes the expected DAC codes per cycle, the accepted beats and the interpolator strobes (`<cycle> <sample> <defect>`) for debugging. `compare.py` takes the same traces and the beat trace of the testbench and prints the first mismatch, with the bits, LLRs and erasure flags of both beats. It exits with 1 on a mismatch and also when the model produced no beat. The first two rows of the adc trace are taken as reset cycles (`--reset-rows`), because the core leaves reset on the second edge after `rst_ni` rises and the testbench writes a row from the first edge that sees it high. The trace formats carry no `tready`, so an overflow case needs the optional `--ready` file of `<cycle> <tready>` lines.
 
 ```
 python3 dv/model/compare.py --regs build/<tag>/regs.trace --adc build/<tag>/adc.trace --beats build/<tag>/beats.trace
