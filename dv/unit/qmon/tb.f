@@ -1,0 +1,2 @@
+-f rtl/shared/nrc_shared.f
+dv/unit/qmon/tb_qmon.sv
