@@ -1,0 +1,2 @@
+-f rtl/shared/nrc_shared.f
+dv/unit/calseq/tb_calseq.sv

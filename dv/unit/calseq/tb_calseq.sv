@@ -1,0 +1,445 @@
+`timescale 1ns / 1ps
+module tb_calseq;
+  import nrc_pkg::*;
+  import nrc_shared_pkg::*;
+
+  localparam int NB = 2;
+  logic clk = 0, rst_n = 0;
+  always #1 clk = ~clk;
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic start = 0, abort = 0;
+  cal_ctrl_t ctrl = '0;
+  cal_cfg_t  cfg;
+  osr_mode_e mode = MODE_4X;
+  logic [NB-1:0] beam_en_reg = 2'b01, beam_en;
+  cal_loop_en_t loop_reg = '{gain_en: 1, offset_en: 1, timing_en: 1, fd_en: 0, lms_en: 1};
+  cal_loop_en_t [NB-1:0] loop_en;
+  peq_coef_write_t [NB-1:0] wr_reg = '0, wr;
+  peq_swap_t [NB-1:0] swap_reg = '0, swap;
+  logic [2:0] sel_reg = 3'd1, sel;
+  logic qm_start_reg = 0, qm_start;
+  qm_status_t qm_status = '0;
+  logic [15:0] qm_jitter = 0;
+  fe_status_t [NB-1:0] fe_st = '0;
+  timing_status_t [NB-1:0] tim_st = '0;
+  frame_status_t [NB-1:0] frm_st = '0;
+  peq_status_t [NB-1:0] peq_st = '0;
+  logic [2:0] preset_index;
+  logic [5:0] coef_index;
+  peq_coef_t preset_coef;
+  logic [3:0] preset_cutoff;
+  cal_status_t status;
+  cal_result_t [NB-1:0] result;
+
+  // preset table, loaded through its register port
+  logic tw = 0;
+  logic [2:0] tp = 0;
+  logic [5:0] tword = 0;
+  logic [9:0] twd = 0;
+  logic tmapped;
+  logic [9:0] trd;
+  nrc_preset_table u_table (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .write_i(tw),
+      .preset_i(tp),
+      .word_i(tword),
+      .wdata_i(twd),
+      .mapped_o(tmapped),
+      .rdata_o(trd),
+      .cal_preset_i(preset_index),
+      .cal_index_i(coef_index),
+      .cal_coef_o(preset_coef),
+      .cal_cutoff_o(preset_cutoff)
+  );
+
+  nrc_calseq #(
+      .NUM_BEAMS(NB)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .start_i(start),
+      .abort_i(abort),
+      .ctrl_i(ctrl),
+      .cfg_i(cfg),
+      .mode_i(mode),
+      .beam_enable_i(beam_en_reg),
+      .beam_enable_o(beam_en),
+      .loop_en_i(loop_reg),
+      .loop_en_o(loop_en),
+      .peq_coef_write_i(wr_reg),
+      .peq_coef_write_o(wr),
+      .peq_swap_i(swap_reg),
+      .peq_swap_o(swap),
+      .qm_select_i(sel_reg),
+      .qm_select_o(sel),
+      .qm_start_i(qm_start_reg),
+      .qm_start_o(qm_start),
+      .qm_status_i(qm_status),
+      .qm_jitter_i(qm_jitter),
+      .fe_status_i(fe_st),
+      .timing_status_i(tim_st),
+      .frame_status_i(frm_st),
+      .peq_status_i(peq_st),
+      .preset_index_o(preset_index),
+      .coef_index_o(coef_index),
+      .preset_coef_i(preset_coef),
+      .preset_cutoff_i(preset_cutoff),
+      .status_o(status),
+      .result_o(result)
+  );
+
+  int failures = 0;
+  task automatic check(string what, longint got, longint exp);
+    if (got != exp) begin
+      $error("%s: got %0d expected %0d", what, got, exp);
+      failures++;
+    end
+
+  endtask
+
+  // fake beams: lock after a delay from the enable, never when the delay is negative
+  int gain_delay[NB], offset_delay[NB], freq_delay[NB], phase_delay[NB], sync_delay[NB];
+  int gain_t[NB], offset_t[NB], freq_t[NB], phase_t[NB], sync_t[NB];
+  int gain_rise[NB], offset_rise[NB], timing_rise[NB], fd_rise[NB], lms_rise[NB];
+  logic [9:0] shadow[NB][33];
+  int active_id[NB], active_cutoff[NB], pending_left[NB];
+  int writes_while_pending = 0;
+
+  always @(posedge clk) begin
+    for (int b = 0; b < NB; b++) begin
+      if (!beam_en[b] || !loop_en[b].gain_en) gain_t[b] <= 0;
+      else gain_t[b] <= gain_t[b] + 1;
+      if (!beam_en[b] || !loop_en[b].offset_en) offset_t[b] <= 0;
+      else offset_t[b] <= offset_t[b] + 1;
+      if (!beam_en[b] || !loop_en[b].fd_en) freq_t[b] <= 0;
+      else freq_t[b] <= freq_t[b] + 1;
+      if (!tim_st[b].freq_lock) phase_t[b] <= 0;
+      else phase_t[b] <= phase_t[b] + 1;
+      if (!tim_st[b].phase_lock) sync_t[b] <= 0;
+      else sync_t[b] <= sync_t[b] + 1;
+      fe_st[b].gain_lock <= gain_delay[b] >= 0 && gain_t[b] >= gain_delay[b] && beam_en[b] && loop_en[b].gain_en;
+      fe_st[b].offset_lock <= offset_delay[b] >= 0 && offset_t[b] >= offset_delay[b] && beam_en[b] && loop_en[b].offset_en;
+      tim_st[b].freq_lock <= freq_delay[b] >= 0 && freq_t[b] >= freq_delay[b] && beam_en[b] && loop_en[b].fd_en;
+      tim_st[b].phase_lock <= phase_delay[b] >= 0 && phase_t[b] >= phase_delay[b] && tim_st[b].freq_lock;
+      frm_st[b].state <= (sync_delay[b] >= 0 && sync_t[b] >= sync_delay[b] && tim_st[b].phase_lock) ? SYNC_LOCKED : SYNC_SEARCH;
+      // first rise of each enable in the run
+      if (loop_en[b].gain_en && beam_en[b] && gain_rise[b] < 0) gain_rise[b] <= cycle;
+      if (loop_en[b].offset_en && beam_en[b] && offset_rise[b] < 0) offset_rise[b] <= cycle;
+      if (loop_en[b].timing_en && beam_en[b] && timing_rise[b] < 0) timing_rise[b] <= cycle;
+      if (loop_en[b].fd_en && beam_en[b] && fd_rise[b] < 0) fd_rise[b] <= cycle;
+      if (loop_en[b].lms_en && beam_en[b] && lms_rise[b] < 0) lms_rise[b] <= cycle;
+      // pre-equalizer bank model
+      if (wr[b].write) begin
+        if (peq_st[b].swap_pending) writes_while_pending++;
+        else shadow[b][wr[b].index] <= wr[b].value;
+      end
+      if (pending_left[b] > 0) begin
+        pending_left[b] <= pending_left[b] - 1;
+        if (pending_left[b] == 1) begin
+          peq_st[b].swap_pending <= 0;
+          active_id[b] <= int'(shadow[b][1]);
+        end
+      end else if (swap[b].request) begin
+        active_cutoff[b] <= int'(swap[b].cutoff);
+        if (int'(swap[b].cutoff) != active_cutoff[b]) begin
+          pending_left[b] <= 10;
+          peq_st[b].swap_pending <= 1;
+        end else active_id[b] <= int'(shadow[b][1]);
+      end
+    end
+  end
+
+  // fake monitor: jitter from a table of (beam, preset, cutoff), done after a delay
+  int jit_table[NB][8][16];
+  int invalid_left[NB][8][16];
+  int never_done[NB][8][16];
+  int qm_starts = 0, qm_wait = -1;
+  int started_beam, started_id, started_cutoff;
+  int select_errors = 0;
+  always @(posedge clk) begin
+    if (qm_start) begin
+      qm_starts++;
+      qm_status <= '{busy: 1, done: 0, invalid: 0};
+      qm_wait   <= 40;
+      started_beam = int'(sel);
+      started_id = active_id[started_beam];
+      started_cutoff = active_cutoff[started_beam];
+      if (peq_st[started_beam].swap_pending) select_errors++;
+    end else if (qm_wait > 0) qm_wait <= qm_wait - 1;
+    else if (qm_wait == 0) begin
+      qm_wait <= -1;
+      if (never_done[started_beam][started_id][started_cutoff] == 0) begin
+        qm_status.busy <= 0;
+        qm_status.done <= 1;
+        qm_jitter <= 16'(jit_table[started_beam][started_id][started_cutoff]);
+        if (invalid_left[started_beam][started_id][started_cutoff] > 0) begin
+          qm_status.invalid <= 1;
+          invalid_left[started_beam][started_id][started_cutoff]--;
+        end
+      end
+    end
+  end
+
+  task automatic reset_beams();
+    for (int b = 0; b < NB; b++) begin
+      gain_rise[b] = -1;
+      offset_rise[b] = -1;
+      timing_rise[b] = -1;
+      fd_rise[b] = -1;
+      lms_rise[b] = -1;
+    end
+  endtask
+
+  task automatic run(logic acquire, logic sweep, logic [7:0] mask);
+    ctrl = '{acquire: acquire, sweep: sweep, beam_mask: mask};
+    @(negedge clk) start = 1;
+    @(negedge clk) start = 0;
+    reset_beams();
+  endtask
+
+  int step_enter[8];
+  logic [2:0] last_step = 0;
+  always @(posedge clk) begin
+    if (status.step != last_step) step_enter[status.step] <= cycle;
+    last_step <= status.step;
+  end
+
+  // reference of the sweep choice
+  task automatic ref_best(int b, logic [7:0] pmask, logic [15:0] cmask, int retries,
+                          output int best_p, output int best_c, output int best_j,
+                          output int starts);
+    best_j = -1;
+    starts = 0;
+    for (int p = 0; p < 8; p++) begin
+      for (int c = 0; c < 16; c++) begin
+        int cut, inv;
+        if (!pmask[p]) continue;
+        if (cmask == 0 && c != 0) continue;
+        if (cmask != 0 && !cmask[c]) continue;
+        cut = (cmask == 0) ? p : c;
+        inv = invalid_left[b][p][cut];
+        if (never_done[b][p][cut] != 0) begin
+          starts += retries + 1;
+          continue;
+        end
+        if (inv > retries) begin
+          starts += retries + 1;
+          continue;
+        end
+        starts += inv + 1;
+        if (best_j < 0 || jit_table[b][p][cut] < best_j) begin
+          best_j = jit_table[b][p][cut];
+          best_p = p;
+          best_c = cut;
+        end
+      end
+    end
+  endtask
+
+  // presets: coefficient 1 names the preset, cutoff code p
+  task automatic load_presets();
+    for (int p = 0; p < 8; p++) begin
+      for (int k = 0; k < 37; k++) begin
+        if (k > 32 && k != 36) continue;
+        @(negedge clk) tw = 1;
+        tp = 3'(p);
+        tword = 6'(k);
+        twd = (k == 36) ? 10'(p) : (k == 1) ? 10'(p) : 10'(p * 40 + k);
+      end
+    end
+    @(negedge clk) tw = 0;
+  endtask
+
+  int bp, bc, bj, bs;
+  string test;
+  int seed;
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "acquire";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cfg = '{
+        tmo_gain: 16'd50,
+        tmo_offset: 16'd40,
+        tmo_freq: 16'd60,
+        tmo_phase: 16'd30,
+        tmo_lms: 16'd100,
+        tmo_measure: 16'd60,
+        settle: 16'd5,
+        preset_mask: 8'h01,
+        cutoff_mask: 16'h0,
+        retries: 4'd2
+    };
+    for (int b = 0; b < NB; b++) begin
+      active_id[b] = 0;
+      active_cutoff[b] = 8;
+      pending_left[b] = 0;
+      for (int k = 0; k < 33; k++) shadow[b][k] = 0;
+      gain_delay[b]   = 30;
+      offset_delay[b] = 20;
+      freq_delay[b]   = 70;
+      phase_delay[b]  = 25;
+      sync_delay[b]   = 60;
+    end
+    foreach (jit_table[b, p, c]) begin
+      jit_table[b][p][c] = 1000 + ((b * 37 + p * 11 + c * 7) % 53) * 13;
+      invalid_left[b][p][c] = 0;
+      never_done[b][p][c] = 0;
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    load_presets();
+
+    case (test)
+      "acquire": begin
+        // idle: owned fields pass through
+        @(negedge clk);
+        check("idle beam enable", beam_en, beam_en_reg);
+        check("idle select", sel, sel_reg);
+
+        // acquisition on two beams, beam 1 never reaches phase lock
+        phase_delay[1] = -1;
+        run(1, 0, 8'h03);
+        wait (status.done || !status.busy);
+        @(negedge clk);
+        check("acq done", status.done, 1);
+        check("acq fail", status.fail, 1);
+        check("acq failed beams", status.failed, 2);
+        check("beam 1 failed step", result[1].failed_step, 4);
+        check("beam 0 failed step", result[0].failed_step, 0);
+        check("fd with gain", fd_rise[0], gain_rise[0]);
+        check("timing with gain", timing_rise[0], gain_rise[0]);
+        check("offset after gain lock", offset_rise[0] > gain_rise[0], 1);
+        check("lms after offset", lms_rise[0] > offset_rise[0], 1);
+        check("phase step length (4x, 30 bits)", step_enter[5] - step_enter[4], 2 * 30 + 1);
+        check("returns to register enable", beam_en, beam_en_reg);
+        phase_delay[1] = 25;
+
+      end
+      "sweep_presets": begin
+        // sweep only, presets 0, 1, 3, 6 at their own cutoff, one beam, ties
+        cfg.preset_mask = 8'b0100_1011;
+        cfg.cutoff_mask = 16'h0;
+        jit_table[0][1][1] = 500;
+        jit_table[0][3][3] = 500;
+        invalid_left[0][3][3] = 1;
+        jit_table[0][6][6] = 400;
+        invalid_left[0][6][6] = 3;
+        ref_best(0, cfg.preset_mask, cfg.cutoff_mask, 2, bp, bc, bj, bs);
+        qm_starts = 0;
+        run(0, 1, 8'h01);
+        wait (!status.busy);
+        @(negedge clk);
+        check("sweep valid", result[0].valid, 1);
+        check("sweep preset", result[0].preset, bp);
+        check("sweep cutoff", result[0].cutoff, bc);
+        check("sweep jitter", result[0].jitter, bj);
+        check("monitor starts with retries", qm_starts, bs);
+        check("applied preset", active_id[0], bp);
+        check("applied cutoff", active_cutoff[0], bc);
+
+      end
+      "sweep_grid": begin
+        // acquisition and a sweep of cutoff codes on both beams, timeouts on beam 1
+        cfg.preset_mask = 8'b0000_0110;
+        cfg.cutoff_mask = 16'h0110;
+        for (int p = 0; p < 8; p++) for (int c = 0; c < 16; c++) never_done[1][p][c] = 1;
+        never_done[1][2][8]   = 0;
+        invalid_left[0][2][4] = 2;
+        run(1, 1, 8'h03);
+        wait (!status.busy);
+        @(negedge clk);
+        for (int b = 0; b < NB; b++) begin
+          ref_best(b, cfg.preset_mask, cfg.cutoff_mask, 2, bp, bc, bj, bs);
+          check($sformatf("grid beam %0d preset", b), result[b].preset, bp);
+          check($sformatf("grid beam %0d cutoff", b), result[b].cutoff, bc);
+          check($sformatf("grid beam %0d jitter", b), result[b].jitter, bj);
+          check($sformatf("grid beam %0d applied", b), active_id[b] * 16 + active_cutoff[b],
+                bp * 16 + bc);
+        end
+        check("grid fail", status.fail, 0);
+
+      end
+      "no_valid_point": begin
+        // no valid point: beam fails in the sweep
+        for (int p = 0; p < 8; p++) for (int c = 0; c < 16; c++) never_done[1][p][c] = 1;
+        cfg.preset_mask = 8'b0000_0110;
+        cfg.cutoff_mask = 16'h0110;
+        run(0, 1, 8'h02);
+        wait (!status.busy);
+        @(negedge clk);
+        check("no point valid", result[1].valid, 0);
+        check("no point failed step", result[1].failed_step, 6);
+        check("no point fail", status.fail, 1);
+
+      end
+      "abort": begin
+        // abort in the middle of a load
+        cfg.preset_mask = 8'b0000_0110;
+        cfg.cutoff_mask = 16'h0110;
+        run(0, 1, 8'h02);
+        wait (status.busy && wr[1].write && wr[1].index == 10);
+        @(negedge clk) abort = 1;
+        @(negedge clk) abort = 0;
+        check("abort busy", status.busy, 0);
+        check("abort fail", status.fail, 1);
+        check("abort done", status.done, 0);
+        check("abort enable", beam_en, beam_en_reg);
+        check("abort loops", loop_en[1], loop_reg);
+        check("abort select", sel, sel_reg);
+        repeat (50) @(negedge clk);
+        check("no write after abort", wr[1].write, 0);
+
+      end
+      "mode_8x": begin
+        // 8x waits are four cycles per bit
+        mode = MODE_8X;
+        cfg.tmo_gain = 16'd20;
+        gain_delay[0] = -1;
+        run(1, 0, 8'h01);
+        wait (!status.busy);
+        check("gain step length (8x, 20 bits)", step_enter[2] - step_enter[1], 4 + 4 * 20 + 1);
+        check("gain failure", result[0].failed_step, 1);
+
+      end
+      "reset_traffic": begin
+        // core reset in the middle of a sweep
+        cfg.preset_mask = 8'b0000_0011;
+        run(1, 1, 8'h03);
+        wait (status.step == CAL_STEP_SWEEP && qm_status.busy);
+        @(negedge clk) rst_n = 0;
+        @(negedge clk);
+        check("busy in reset", status.busy, 0);
+        check("results in reset", result, 0);
+        rst_n = 1;
+        @(negedge clk);
+        check("enable after reset", beam_en, beam_en_reg);
+        check("select after reset", sel, sel_reg);
+        for (int b = 0; b < NB; b++) begin
+          pending_left[b] = 0;
+          peq_st[b].swap_pending = 0;
+        end
+        load_presets();
+        run(0, 1, 8'h01);
+        wait (!status.busy);
+        @(negedge clk);
+        ref_best(0, cfg.preset_mask, cfg.cutoff_mask, 2, bp, bc, bj, bs);
+        check("sweep after reset preset", result[0].preset, bp);
+        check("sweep after reset jitter", result[0].jitter, bj);
+      end
+      default: $fatal(1, "unknown test %s", test);
+    endcase
+    check("writes while pending", writes_while_pending, 0);
+    check("monitor start while pending", select_errors, 0);
+    if (failures != 0) $fatal(1, "TEST FAILED with %0d errors", failures);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > 200000) $fatal(1, "watchdog: test ran past 200000 cycles");
+  end
+endmodule
