@@ -197,7 +197,8 @@ last generator bit of a frame is cut short.
 
 A processed beat with ``valid`` set is taken into a shift register and its 16
 positions are checked in time order, two per cycle, in the 8 cycles after it
-is processed. Beats are at least 8 cycles apart, so they never overlap. For
+is processed, and the counts include a position one cycle after it is
+checked. Beats are at least 8 cycles apart, so they never overlap. For
 each position with bit ``d = data[i]`` and erasure ``x = data[112 + i]``, in
 order:
 

@@ -108,6 +108,10 @@ module nrc_qmon_pattern
   logic [QM_COUNT_W-1:0] errors_q;
   logic [QM_COUNT_W-1:0] events_q;
 
+  logic [1:0] compared_add_q;
+  logic [1:0] errors_add_q;
+  logic [1:0] events_add_q;
+
   logic [PATTERN_POS_W-1:0] mark_len;
   step_t first;
   step_t second;
@@ -135,6 +139,9 @@ module nrc_qmon_pattern
       compared_q <= '0;
       errors_q <= '0;
       events_q <= '0;
+      compared_add_q <= '0;
+      errors_add_q <= '0;
+      events_add_q <= '0;
     end else if (clear_i) begin
       beat_bits_q <= '0;
       beat_erasures_q <= '0;
@@ -144,22 +151,25 @@ module nrc_qmon_pattern
       compared_q <= '0;
       errors_q <= '0;
       events_q <= '0;
+      compared_add_q <= '0;
+      errors_add_q <= '0;
+      events_add_q <= '0;
     end else begin
+      // counts add a cycle later to keep the position chain and the wide add apart
+      compared_add_q <= '0;
+      errors_add_q   <= '0;
+      events_add_q   <= '0;
       if (active) begin
         track_q <= second.track;
-        compared_q <= add_saturate(
-            compared_q, {first.compared & second.compared, first.compared ^ second.compared}
-        );
-        errors_q <= add_saturate(
-            errors_q, {first.error & second.error, first.error ^ second.error}
-        );
-        events_q <= add_saturate(
-            events_q,
-            {
-              first.event_start & second.event_start, first.event_start ^ second.event_start
-            }
-        );
+        compared_add_q <= {first.compared & second.compared, first.compared ^ second.compared};
+        errors_add_q <= {first.error & second.error, first.error ^ second.error};
+        events_add_q <= {
+          first.event_start & second.event_start, first.event_start ^ second.event_start
+        };
       end
+      compared_q <= add_saturate(compared_q, compared_add_q);
+      errors_q   <= add_saturate(errors_q, errors_add_q);
+      events_q   <= add_saturate(events_q, events_add_q);
 
       if (load_i) begin
         beat_bits_q <= bits_i;
@@ -175,7 +185,7 @@ module nrc_qmon_pattern
     end
   end
 
-  assign busy_o   = active;
+  assign busy_o   = active || (compared_add_q != '0);
   assign bits_o   = compared_q;
   assign errors_o = errors_q;
   assign events_o = events_q;
