@@ -305,9 +305,9 @@ Core reset
 A core reset returns every register, loop, coefficient bank, counter and
 buffer of every beam to its reset value. While it lasts, ``tvalid`` is low, the
 DAC outputs carry their reset values and ``defect_o`` is low. Beats in the
-output buffer are lost. The bus side stays up. It answers an access that
-starts during the reset with PSLVERR, and an access already pending waits for
-the end of the reset and then ends with PSLVERR (see Reset epoch). ``irq_o``
+output buffer are lost. The bus side stays up and ends every access that starts
+or is pending during the reset with PSLVERR, without waiting for the reset to
+end (see Reset epoch). ``irq_o``
 falls within one core clock plus three bus clocks because every event register
 is cleared.
 
@@ -373,9 +373,12 @@ Reset epoch
 The core side leaves reset with a reset-epoch flag set. It clears the flag
 once it has seen the bus request low, and it never executes a request while
 the flag is set. Instead, it answers such a request at once with a reject,
-which the bus side returns as PSLVERR with read data 0. Every request is
-therefore answered by the core once it is out of reset, and the bus side never
-ends a pending access on its own.
+which the bus side returns as PSLVERR with read data 0. While the core is in
+reset it cannot answer, so the bus side also watches a core-in-reset level
+through a synchronizer. It ends a pending access on that level only once the
+request has been up for three bus clocks, because only then was the level
+sampled after the request rose, and a request that was up during a core reset
+is never executed after it.
 
 The following rules result, for a core reset of any length, including one
 shorter than a bus clock:
@@ -392,8 +395,9 @@ shorter than a bus clock:
 * The acknowledge of an access that the core executed just before a reset can
   already be inside the bus-side synchronizer. The access then ends with OKAY
   and its read data, and the reset clears the write afterwards.
-* While the core is held in reset, a pending access waits with ``pready_o``
-  low and ends with PSLVERR after the core leaves reset.
+* While the core is held in reset, a pending access ends with PSLVERR at most
+  7 ``pclk_i`` cycles after the later of the reset assertion and the start of
+  its access phase.
 
 The flag is visible to the bus side for at most 6 ``clk_i`` cycles plus 3
 ``pclk_i`` cycles after the later of two events, the release of ``rst_ni``

@@ -29,6 +29,7 @@ module nrc_apb_bridge
     // from the core domain
     input logic                  ack_i,
     input logic                  epoch_i,
+    input logic                  in_reset_i,
     input logic                  idle_ack_i,
     input logic [APB_DATA_W-1:0] rdata_i,
     input logic                  error_i,
@@ -52,6 +53,7 @@ module nrc_apb_bridge
   // core status into the bus domain
   logic ack_sync;
   logic epoch_sync;
+  logic in_reset_sync;
   logic idle_ack_sync;
   logic irq_sync;
 
@@ -73,6 +75,15 @@ module nrc_apb_bridge
       .rst_ni(prst_ni),
       .d_i   (epoch_i),
       .q_o   (epoch_sync)
+  );
+
+  nrc_sync #(
+      .RESET_VALUE(1'b0)
+  ) u_in_reset_sync (
+      .clk_i (pclk_i),
+      .rst_ni(prst_ni),
+      .d_i   (in_reset_i),
+      .q_o   (in_reset_sync)
   );
 
   nrc_sync #(
@@ -121,6 +132,23 @@ module nrc_apb_bridge
     end
   end
 
+  // a core reset seen here was sampled after the request rose once the request has been up
+  // for three cycles, so the core can no longer execute that request and the access may end
+  logic [1:0] wait_count_q;
+  logic reset_seen;
+
+  always_ff @(posedge pclk_i or negedge prst_ni) begin
+    if (!prst_ni) begin
+      wait_count_q <= '0;
+    end else if (state_q != BUS_WAIT) begin
+      wait_count_q <= '0;
+    end else if (wait_count_q != 2'd3) begin
+      wait_count_q <= wait_count_q + 2'd1;
+    end
+  end
+
+  assign reset_seen = (wait_count_q == 2'd3) && in_reset_sync;
+
   // access control
   logic req_q;
   logic pready_q;
@@ -156,11 +184,16 @@ module nrc_apb_bridge
           end
         end
 
-        // a core reset during the wait is answered by the core with a reject
+        // a core reset during the wait ends it, or the core answers with a reject
         BUS_WAIT: begin
           if (ack_sync) begin
             state_q <= BUS_SETTLE;
             req_q   <= 1'b0;
+          end else if (reset_seen) begin
+            state_q   <= BUS_RESPOND;
+            req_q     <= 1'b0;
+            pready_q  <= 1'b1;
+            pslverr_q <= 1'b1;
           end
         end
 
@@ -202,7 +235,7 @@ module nrc_apb_bridge
   assign pslverr_o = pslverr_q;
   assign irq_o = irq_sync;
 
-  `NRC_ASSERT(a_req_held, req_q && !ack_sync |=> req_q, pclk_i, prst_ni)
+  `NRC_ASSERT(a_req_held, req_q && !ack_sync && !reset_seen |=> req_q, pclk_i, prst_ni)
   `NRC_ASSERT(a_payload_stable, req_q && $past(req_q) |-> $stable
                                 ({write_q, addr_q, wdata_q, strb_q}), pclk_i, prst_ni)
   `NRC_ASSERT(a_req_after_flush, req_q |-> flush_q == FLUSH_DONE, pclk_i, prst_ni)

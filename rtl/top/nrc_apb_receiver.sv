@@ -17,6 +17,7 @@ module nrc_apb_receiver
     // towards the bus domain
     output logic                  ack_o,
     output logic                  epoch_o,
+    output logic                  in_reset_o,
     output logic                  idle_ack_o,
     output logic [APB_DATA_W-1:0] rdata_o,
     output logic                  error_o,
@@ -159,6 +160,7 @@ module nrc_apb_receiver
 
   assign ack_o = ack_q;
   assign epoch_o = epoch_q;
+  assign in_reset_o = !settled;
   assign idle_ack_o = idle_ack_q;
   assign rdata_o = rdata_q;
   assign error_o = error_q;

@@ -62,6 +62,7 @@ module nrc_rdc_core
   logic [APB_STRB_W-1:0] req_strb;
   logic                  ack;
   logic                  epoch;
+  logic                  core_in_reset;
   logic                  idle_ack;
   logic [APB_DATA_W-1:0] ack_rdata;
   logic                  ack_error;
@@ -89,6 +90,7 @@ module nrc_rdc_core
       .strb_o    (req_strb),
       .ack_i     (ack),
       .epoch_i   (epoch),
+      .in_reset_i(core_in_reset),
       .idle_ack_i(idle_ack),
       .rdata_i   (ack_rdata),
       .error_i   (ack_error),
@@ -116,6 +118,7 @@ module nrc_rdc_core
       .strb_i    (req_strb),
       .ack_o     (ack),
       .epoch_o   (epoch),
+      .in_reset_o(core_in_reset),
       .idle_ack_o(idle_ack),
       .rdata_o   (ack_rdata),
       .error_o   (ack_error),

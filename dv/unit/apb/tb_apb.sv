@@ -74,6 +74,7 @@ module tb_apb;
   logic [APB_STRB_W-1:0] req_strb;
   logic ack;
   logic epoch;
+  logic core_in_reset;
   logic idle_ack;
   logic [APB_DATA_W-1:0] ack_rdata;
   logic ack_error;
@@ -101,6 +102,7 @@ module tb_apb;
       .strb_o    (req_strb),
       .ack_i     (ack),
       .epoch_i   (epoch),
+      .in_reset_i(core_in_reset),
       .idle_ack_i(idle_ack),
       .rdata_i   (ack_rdata),
       .error_i   (ack_error),
@@ -128,6 +130,7 @@ module tb_apb;
       .strb_i    (req_strb),
       .ack_o     (ack),
       .epoch_o   (epoch),
+      .in_reset_o(core_in_reset),
       .idle_ack_o(idle_ack),
       .rdata_o   (ack_rdata),
       .error_o   (ack_error),
@@ -757,6 +760,22 @@ module tb_apb;
 
   initial verbose = $test$plusargs("verbose");
   always @(rst_ni) if (verbose) $display("%0t rst_ni %0b", $realtime, rst_ni);
+
+  int unsigned trace_from = 0;
+  int unsigned trace_to = 0;
+
+  initial begin
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+  end
+
+  always @(posedge pclk_i) begin
+    if ($realtime >= trace_from && $realtime <= trace_to) begin
+      $display("%0t bus state %0d req %0b ack %0b epoch %0b in_reset %0b psel %0b penable %0b",
+               $realtime, u_bridge.state_q, req, u_bridge.ack_sync, u_bridge.epoch_sync,
+               u_bridge.in_reset_sync, psel_i, penable_i);
+    end
+  end
   always @(presetn_i) if (verbose) $display("%0t presetn_i %0b", $realtime, presetn_i);
 
   // in collide mode every source pulses exactly in the cycles that execute a write
@@ -1250,6 +1269,44 @@ module tb_apb;
     if (stat_abandoned == 0) fail("no access was cut by a bus reset");
   endtask
 
+  // a long core reset must end a pending access while the reset is still held
+  task automatic test_long_core_reset();
+    Txn t;
+    logic [31:0] rdata;
+    for (int round = 0; round < 40; round++) begin
+      realtime fall;
+      fork
+        apb_access(round % 2 == 0, mapped[$urandom_range(mapped.size()-1)], $urandom, 4'hF, t);
+        begin
+          wait (on_bus != null);
+          #($urandom_range(8 * pclk_ps + 8 * clk_ps));
+          rst_ni = 1'b0;
+          fall   = $realtime;
+        end
+      join
+      if (rst_ni) wait (!rst_ni);
+      if (t.end_time > fall) begin
+        realtime start;
+        start = (fall > t.access_time) ? fall : t.access_time;
+        if (t.end_time - start > real'(7 * pclk_ps)) begin
+          fail($sformatf("access %0d ended %0t after the core reset", t.id, t.end_time - start));
+        end
+      end
+
+      // accesses while the reset is held
+      apb_access(1'b0, 16'h0000, '0, 4'h0, t);
+      if (!t.error) fail("read in core reset ended OKAY");
+      apb_access(1'b1, 16'h0024, $urandom, 4'hF, t);
+      if (!t.error) fail("write in core reset ended OKAY");
+      repeat ($urandom_range(4, 1)) @(posedge pclk_i);
+      rst_ni = 1'b1;
+      repeat (6 * clk_ps / pclk_ps + 4) @(posedge pclk_i);
+      apb_read(16'h0024, rdata);
+      if (rdata !== 32'h0000_4242) fail($sformatf("FE_GAIN %h after a core reset", rdata));
+    end
+    if (stat_reset_error == 0) fail("no pending access met the core reset");
+  endtask
+
   // a core reset shorter than one bus clock swept over the handshake of a write and a read
   task automatic test_short_core_reset();
     Txn t;
@@ -1384,6 +1441,7 @@ module tb_apb;
       "core_reset": test_core_reset_traffic(600);
       "bus_reset": test_bus_reset_traffic(600);
       "short_core_reset": test_short_core_reset();
+      "long_core_reset": test_long_core_reset();
       "bus_reset_write": test_bus_reset_write();
       "first_access": test_first_access();
       default: begin
