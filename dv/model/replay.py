@@ -64,6 +64,8 @@ def replay(regs_path, adc_path, ready_path=None, reset_rows=RESET_ROWS):
     for index, row in enumerate(adc):
         cycle = row[0]
         if index < reset_rows:
+            if cycle in writes:
+                raise ValueError(f"write in cycle {cycle}, inside the {reset_rows} reset rows")
             codes.append((cycle, 128, 0, 8, 0))
             continue
         result = beam.step((row[1] & 255, row[2] & 255), tready=ready[index],
