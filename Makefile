@@ -103,3 +103,14 @@ formal:
 	  fi; \
 	done; \
 	exit $$failed
+
+# accuracy bound of the bit-true chain against the floating-point receiver (outside per-landing CI)
+ACCURACY_CASE ?= dv/tests/cases/pr3443_nominal.json
+ACCURACY_SNR  ?= 16 17 18 19 20
+ACCURACY_BITS ?= 200000
+
+.PHONY: accuracy
+accuracy:
+	@mkdir -p $(BUILD_DIR)/accuracy
+	$(PYTHON) dv/model/bound.py $(ACCURACY_CASE) --snr $(ACCURACY_SNR) --bits $(ACCURACY_BITS) \
+	  | tee $(BUILD_DIR)/accuracy/bound.txt
