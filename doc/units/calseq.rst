@@ -22,7 +22,10 @@ Ports
 
 All ports are in the core clock domain. The sequencer has no ``flush_i``.
 Register values of the owned fields enter as inputs and leave as effective
-values, equal to the inputs whenever the sequencer does not own them.
+values, equal to the inputs whenever the sequencer does not own them. The
+effective values go to the beams and the monitor without further registers,
+because the waits are counted from them. The shadow writes, swap requests and
+monitor start leave the sequencer from registers.
 
 .. list-table::
    :header-rows: 1
@@ -191,11 +194,12 @@ For every point of beam *b*, with ``QM_CTRL.select`` replaced by *b*:
 1. Wait until ``swap_pending`` of beam *b* is low (swap wait).
 2. Write coefficients 0 to 32 of preset *p* into the shadow bank of beam *b*,
    one per cycle, and request a swap with cutoff code *c* in the next cycle.
-3. Wait until ``swap_pending`` is low, starting two cycles after the request
-   (swap wait).
+3. Wait until ``swap_pending`` is low, starting in the cycle after the request
+   reaches the beam (swap wait).
 4. Wait ``CAL_SETTLE`` bits (512 by default).
-5. Start the quality monitor, and wait for ``done``, starting two cycles
-   later, under the limit ``CAL_TMO_LMS[31:16]`` (16,384 bits).
+5. Start the quality monitor, and wait for ``done`` from the cycle after the
+   start reaches the monitor, under the limit ``CAL_TMO_LMS[31:16]`` (16,384
+   bits).
 
 A measurement is valid when ``done`` arrives with ``invalid`` low. An invalid
 measurement or a timeout is retried from step 4 while fewer than

@@ -98,5 +98,33 @@ package nrc_shared_pkg;
     logic [PRESET_INDEX_W-1:0] preset;
   } cal_result_t;
 
+  // register bank side of the shared units
+  typedef struct packed {
+    logic cal_start;
+    logic cal_abort;
+    cal_ctrl_t cal_ctrl;
+    cal_cfg_t cal_cfg;
+    logic qm_start;
+    logic [QM_SELECT_W-1:0] qm_select;
+    logic [QM_SHIFT_W-1:0] qm_shift;
+    logic qm_pattern_en;
+    logic [QM_HIST_BIN_W-1:0] qm_hist_bin;
+    peq_coef_t preset_coef;
+    logic [CUTOFF_W-1:0] preset_cutoff;
+  } shared_settings_t;
+
+  typedef struct packed {
+    cal_status_t cal_status;
+    cal_result_t [MAX_BEAMS-1:0] cal_result;
+    qm_status_t qm_status;
+    logic [QM_JITTER_W-1:0] qm_jitter;
+    logic [QM_HIST_W-1:0] qm_hist_count;
+    logic [QM_COUNT_W-1:0] qm_bits;
+    logic [QM_COUNT_W-1:0] qm_bit_errors;
+    logic [QM_COUNT_W-1:0] qm_error_events;
+    logic [PRESET_INDEX_W-1:0] preset_index;
+    logic [PEQ_TAP_IDX_W-1:0] coef_index;
+  } shared_status_t;
+
 endpackage
 /* verilator lint_on UNUSEDPARAM */
