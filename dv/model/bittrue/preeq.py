@@ -48,18 +48,16 @@ class Preeq:
         self.pipe_flush = deque(False for _ in range(LATENCY))
         self.swap_cycle = None
         self.swap_pending = 0
-        self.settle_from = None
-        self.settle_to = None
-        self.old_settle_to = -1
-        self.flush_at = None
+        self.swaps = []
+        self.settle_end = None
+        self.flush_cycles = set()
         self.cycle_count = 0
 
     def settling(self, t):
-        if t <= self.old_settle_to:
-            return True
-        if self.settle_from is None or t < self.settle_from:
-            return False
-        return self.settle_to is not None and t <= self.settle_to
+        # the latest swap with s + 5 <= t decides alone, even when it shortens the span
+        while self.swaps and self.swaps[0][0] + LATENCY <= t:
+            self.settle_end = self.swaps.pop(0)[1]
+        return self.settle_end is not None and t <= self.settle_end
 
     def window(self, samples, mode):
         coef = self.banks[self.bank]
@@ -82,7 +80,7 @@ class Preeq:
         out = PreeqOut(
             lanes=lanes, cutoff=self.cutoff,
             settle=int(self.settling(t)),
-            mode_flush=int(self.flush_at == t), bank=self.bank, mode=self.mode,
+            mode_flush=int(t in self.flush_cycles), bank=self.bank, mode=self.mode,
             swap_pending=self.swap_pending,
             shadow=list(self.banks[1 - self.bank]), active=list(self.banks[self.bank]))
 
@@ -93,9 +91,12 @@ class Preeq:
                       sample0=sample0, sample1=sample1)
         self.history = (pair + self.history)[:2 * TAPS]
 
-        # settling span length is read four cycles after the swap
-        if self.settle_from is not None and t == self.settle_from - 1:
-            self.settle_to = t + settle_span
+        self.flush_cycles.discard(t)
+
+        # span length is read in cycle s + 4
+        for swap_entry in self.swaps:
+            if swap_entry[0] + LATENCY - 1 == t:
+                swap_entry[1] = t + settle_span
 
         # shadow write and swap request
         pending = self.swap_pending
@@ -113,12 +114,8 @@ class Preeq:
             self.mode = mode_req
             if changed:
                 self.history = [0] * (2 * TAPS)
-                self.flush_at = t + 1 + LATENCY
-            # the latest swap alone decides settle_o from its own s + 5 on
-            if self.settle_from is not None and self.settle_to is not None:
-                self.old_settle_to = min(self.settle_to, t + LATENCY)
-            self.settle_from = t + 1 + LATENCY
-            self.settle_to = None
+                self.flush_cycles.add(t + 1 + LATENCY)
+            self.swaps.append([t + 1, None])
             self.swap_cycle = None
         self.swap_pending = int(self.swap_cycle is not None and self.swap_cycle >= t + 1)
 

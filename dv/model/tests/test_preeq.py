@@ -95,3 +95,57 @@ def test_mode_change_clears_history_and_pulses():
     assert out[s + 5].mode_flush == 1 and out[s + 4].mode_flush == 0
     assert out[s + 5].lanes.mode == preeq.MODE_8X and out[s + 4].lanes.mode == preeq.MODE_4X
     assert (out[s + 5].lanes.sample0, out[s + 5].lanes.sample1) == (pairs[s][0], 0)
+
+
+def test_back_to_back_swaps_keep_the_hold():
+    # requests in 2 and 6 with the reset cutoff, so s = 3 and s = 7
+    model = Preeq()
+    changes = {2: {"swap": 8}, 6: {"swap": 8}}
+    for t in range(40):
+        changes.setdefault(t, {})["settle_span"] = 40 if t < 11 else 2
+    out = run(model, [(0, 0)] * 40, changes)
+
+    # s = 3 reads 40 in cycle 7 (high 8 to 47) and decides 8 to 11; s = 7 reads 2 in cycle 11
+    # (high 12 to 13) and decides from 12 on, which cuts the first span short
+    settle = [out[t].settle for t in range(40)]
+    assert settle[:8] == [0] * 8
+    assert settle[8:14] == [1] * 6
+    assert settle[14:] == [0] * 26
+
+
+def test_back_to_back_swaps_restart_the_span():
+    model = Preeq()
+    changes = {2: {"swap": 8}, 6: {"swap": 8}}
+    for t in range(60):
+        changes.setdefault(t, {})["settle_span"] = 40
+    out = run(model, [(0, 0)] * 60, changes)
+    assert [t for t in range(60) if out[t].settle] == list(range(8, 52))
+
+
+def test_two_mode_changes_five_cycles_apart():
+    # bank 1 and then bank 0 get c[0] = c[1] = 1.0 before their swaps
+    model = Preeq()
+    changes = {0: {"coef_write": (1, 256)}, 2: {"swap": 8}, 3: {"coef_write": (1, 256)},
+               7: {"swap": 8}}
+    for t in range(20):
+        changes.setdefault(t, {})["mode_req"] = preeq.MODE_8X if 2 <= t < 7 else preeq.MODE_4X
+    pairs = [(t + 1, 10 * (t + 1)) for t in range(20)]
+    out = run(model, pairs, changes)
+
+    # swaps take effect at the end of 2 and 7, so s = 3 (to 8x) and s = 8 (back to 4x)
+    assert [t for t in range(20) if out[t].mode_flush] == [8, 13]
+    assert [out[t].lanes.mode for t in range(5, 16)] == [0] * 3 + [1] * 5 + [0] * 3
+    assert all(out[t].lanes.valid for t in range(5, 20))
+
+    # 4x pass-through before the first swap, pair 2 is (3, 30)
+    assert (out[7].lanes.sample0, out[7].lanes.sample1) == (3, 30)
+
+    # 8x, A0 = x[2t+1] + x[2t] from a cleared history: pair 3 (4, 40) gives 44, pair 7 gives 88
+    assert (out[8].lanes.sample0, out[8].lanes.sample1) == (44, 0)
+    assert (out[12].lanes.sample0, out[12].lanes.sample1) == (88, 0)
+
+    # back at 4x with a cleared history: pair 8 (9, 90) gives A0 = 9 + 0, A1 = 90 + 9
+    assert (out[13].lanes.sample0, out[13].lanes.sample1) == (9, 99)
+
+    # pair 9 (10, 100): A0 = 10 + x[17] = 10 + 90
+    assert (out[14].lanes.sample0, out[14].lanes.sample1) == (100, 110)
