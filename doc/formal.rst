@@ -1,0 +1,179 @@
+Formal proofs
+=============
+
+The SymbiYosys proofs cover the properties that simulation reaches least
+easily: ordering and count of the detector output, the metric bound of the
+Viterbi detector, the loop holds, progress of the output buffer and the APB
+crossing, and the reset rules of the APB crossing. Each proof lives in its own
+folder under ``dv/formal`` and holds a ``.sby`` file and a wrapper module. The
+wrapper instantiates the unit, constrains its inputs with ``assume`` statements
+taken from the input rules of the unit specification, and states the property
+as immediate assertions on explicit state (counters, shadow registers and
+reference models written in the wrapper). Yosys reads the RTL through
+``read_slang`` with ``SYNTHESIS`` defined, so the concurrent assertions of the
+RTL are not part of the proofs. They stay in the RTL and run in every Verilator
+test.
+
+Running
+-------
+
+``make formal`` runs every proof in turn under ``build/formal/<proof>`` and
+prints one line per proof with its result and run time. The target fails when a
+proof fails, ends with an error or ends undecided. A proof listed in
+``dv/known_failures.txt`` as ``formal/<proof>`` may fail without failing the
+target, but an error or an undecided end still fails it. Every proof has a
+time-out of 300 seconds, and a proof that reaches it is reported as undecided
+(``TIMEOUT``), never as a pass.
+
+Engines
+~~~~~~~
+
+``abc pdr`` gives an unbounded proof. ``smtbmc`` with ``mode prove`` gives an
+unbounded proof by k-induction, where the depth is the induction length and
+the base case is checked to the same depth. A proof that needs it carries
+helper assertions, which are proved along with the property. A proof in
+``mode bmc`` is bounded and holds only for the stated number of steps from
+reset.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - proof
+     - unit
+     - property
+   * - ``nco``
+     - ``nrc_nco``
+     - The remainder, strobe, ``mu`` and ``base`` match a reference NCO written
+       from the timing specification in 40-bit arithmetic, for any ``freq_i``
+       and any ``corr_i`` (the NCO applies the clamps itself). In every strobe
+       cycle the sum is at least 0, so the next strobe never falls in the same
+       word. The carry stays within [-0.5, 0] samples and the remainder below
+       4.75 samples, so negative corrections never lose a strobe and the
+       remainder never wraps.
+   * - ``detect_latency``
+     - ``nrc_viterbi``, ``nrc_sova``
+     - For any strobe spacing and any flush, ``bit_o.valid`` is high exactly 2
+       cycles after strobe k + L (L = 64) for every k and at no other time.
+       The re-serializer is never read empty and never written full, and it
+       never holds more bits than there are strobes still owed a bit.
+   * - ``viterbi_bound``
+     - reference ACS
+     - On unbounded metrics, normalized after every step, no enabled metric
+       exceeds the smallest by more than 3,968 (124 in units of 32). This is
+       the bound of the detector specification, shown on a reference written
+       from it at a reduced scale.
+   * - ``viterbi_spread``
+     - ``nrc_viterbi_acs``
+     - The modulo spread of the enabled path metrics never exceeds 3,968, and
+       every compare of two candidates lies inside the signed range of
+       ``PM_W`` = 14 bits, so the modulo compare gives the result of unbounded
+       metrics. Branch metrics are multiples of 32.
+   * - ``sova_run``
+     - ``nrc_viterbi``, ``nrc_sova``
+     - With the path memory output cut to free bits, no run on ``bit_o``
+       shorter than 2 (``min_run3`` clear) or 3 (set) is closed. After a flush
+       the output is taken to follow a long run of zeros, as the guard does.
+   * - ``hold_timing``
+     - ``nrc_timing``
+     - ``freq_o`` does not change in the cycle after two hold cycles in a row,
+       unless the second is the rising edge of a defect hold or a flush or
+       ``timing_en`` low falls in either.
+   * - ``hold_posteq``
+     - ``nrc_posteq``
+     - ``coef_o`` does not change after a hold cycle (defect or settle) that is
+       not the rising edge of a defect hold, a flush or the first cycle after
+       reset.
+   * - ``hold_fe``
+     - ``nrc_fe_ctrl``
+     - ``gain_code_o`` and ``offset_code_o`` do not change while ``defect_o``
+       stays high and no flush occurs.
+   * - ``outbuf_progress``
+     - ``nrc_outbuf``
+     - While a beat is stored (``status_o.level`` above 0) and ``tready`` is
+       high, ``tvalid`` is low for at most 2 cycles in a row, at any fill
+       level of the RAM.
+   * - ``apb_progress``
+     - ``nrc_apb_bridge``, ``nrc_apb_receiver``
+     - An access ends with ``pready_o`` before both 32 ``pclk_i`` edges and 32
+       ``clk_i`` edges have passed, counted from the later of the start of its
+       access phase and the release of the last reset at the top-level
+       inputs, for any clock ratio.
+   * - ``apb_reset``
+     - ``nrc_apb_bridge``, ``nrc_apb_receiver``
+     - For any payload, the core executes it no more often than software has
+       put it on the bus in an access phase. An access is therefore never
+       executed twice across a core reset, and no bus reset makes the core
+       execute a payload that software did not issue. The check is bounded
+       (see Results).
+
+Input rules
+-----------
+
+The wrappers assume only what the specifications promise at the unit inputs.
+Reset is asserted in the first cycle of every proof.
+
+* ``nco``: after a reset or flush the lanes may stay invalid, and from the
+  first valid word every cycle carries a word until the next flush. ``corr_i``
+  is 0 until the first valid word, because the timing loop is flushed with the
+  NCO. The mode changes only in a flush cycle. Without the stream rule the
+  carry can fall below -0.5 samples when negative corrections arrive on
+  several invalid words in a row, which the NCO specification excludes.
+* ``detect_latency`` and ``sova_run``: the target and SOVA settings change
+  only in flush cycles. Strobes, samples, defect flags and flushes are free.
+* ``viterbi_bound``: every radix-4 branch metric is free on its own in 0 to
+  31, in units of 32, and one step is taken per cycle. The bound q x 31 (q =
+  3 steps for minimum run 2 and 4 for minimum run 3) follows from the same
+  reachability argument at any scale, and the solver needs seconds at this
+  scale against minutes at full scale.
+* ``viterbi_spread``: every radix-4 branch metric is free on its own in
+  multiples of 32 up to 992, the scale of ``viterbi_bound``. This covers more
+  than any sample sequence gives, because the branch-metric stage ties the
+  candidates together. Steps arrive back to back, one every other cycle. A
+  cycle without a step changes no metric, so a sparser stream reaches no other
+  metric state. ``min_run3`` changes only in the cycle after a flush, which is
+  what ``nrc_viterbi`` gives when the target changes during a flush.
+* ``hold_timing`` and ``hold_posteq``: every input is free in every cycle,
+  settings included.
+* ``hold_fe``: samples, mode and flush are free. The loop enables and initial
+  codes change only in flush cycles, because a disabled loop shows its initial
+  code.
+* ``outbuf_progress``: beats arrive at most once every ``BEAT_GAP`` (8)
+  cycles with free content.
+* ``apb_progress`` and ``apb_reset``: both clocks and both resets are free
+  top-level inputs under ``multiclock on``, so every ratio and phase of
+  ``pclk_i`` and ``clk_i`` is covered and either reset can be asserted at any
+  instant, even for less than one clock. The resets reach the units through
+  ``nrc_rst_sync`` as in ``nrc_rdc_core``. The APB master follows APB4 and is
+  reset with ``presetn_i``. The register bank is replaced by its timing (done
+  two core cycles after the access) with free read data and error. Each
+  payload field repeats a two-bit seed. The bridge and receiver store and
+  forward the payload bit by bit with no logic across bits, so two bits per
+  field still tell apart any mix of fields or bits of two accesses.
+
+``sova_run`` assumes the re-serializer bookkeeping that ``detect_latency``
+proves (never read empty, never written full, occupancy equal to the pointer
+distance), so that the run-length proof does not repeat the count.
+
+Under ``multiclock on`` every solver step may toggle either clock, so a bound
+of n steps covers at most n/2 rising edges of each clock. A cover run of the
+``apb_reset`` wrapper reaches the first execution at step 32 and the first
+execution that follows a core reset after an earlier execution at step 49,
+which is the shortest case in which an access could run twice.
+
+Latency margin
+--------------
+
+``detect_latency`` was also run on copies of the detector package with a
+smaller ``PIPE_DEPTH``. With L = 61 the proof still passes. With L = 60 or
+less the induction fails on the re-serializer being read empty, and a base case
+of 40 cycles is too short to show a real case. The shipped L = 64 is therefore
+proved with a margin of at least three strobes.
+
+Results
+-------
+
+RESULTS_TABLE

@@ -1,0 +1,20 @@
+[options]
+mode prove
+timeout 300
+multiclock on
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DSYNTHESIS -Irtl/include rtl/pkg/nrc_pkg.sv rtl/lib/nrc_sync.sv rtl/lib/nrc_rst_sync.sv rtl/top/nrc_apb_bridge.sv rtl/top/nrc_apb_receiver.sv dv/formal/apb_progress/nrc_apb_progress_formal.sv --top nrc_apb_progress_formal
+prep -top nrc_apb_progress_formal
+
+[files]
+rtl/include/nrc_assert.svh rtl/include/nrc_assert.svh
+rtl/pkg/nrc_pkg.sv rtl/pkg/nrc_pkg.sv
+rtl/lib/nrc_sync.sv rtl/lib/nrc_sync.sv
+rtl/lib/nrc_rst_sync.sv rtl/lib/nrc_rst_sync.sv
+rtl/top/nrc_apb_bridge.sv rtl/top/nrc_apb_bridge.sv
+rtl/top/nrc_apb_receiver.sv rtl/top/nrc_apb_receiver.sv
+dv/formal/apb_progress/nrc_apb_progress_formal.sv dv/formal/apb_progress/nrc_apb_progress_formal.sv
