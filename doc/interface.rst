@@ -467,7 +467,7 @@ Global window
    * - 0x02C
      - FE_OFFTRACK
      - RW
-     - 0x2018_04A0
+     - 0x2030_04A0
    * - 0x030
      - FE_DEFECT
      - RW

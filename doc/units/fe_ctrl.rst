@@ -116,7 +116,7 @@ when they are all 1.
      - ``block_first`` in the first cycle of each block
    * - loop update
      - P = 2^(loop_decim + 2 + m)
-     - ``tick`` in the last cycle of each period
+     - ``tick`` in the last cycle of each period while ``warm_q`` is 1
    * - snapshot
      - S = 2^(snap_shift + 4 + m)
      - ``snap_tick`` in the last cycle of each period
@@ -126,6 +126,17 @@ cycle in which ``cyc_q >> (6 + m)`` is not 0. It stays 1 until the next reset
 or flush. Every defect flag below is held at 0 while ``warm_q`` is 0, so
 detection starts 64 cycles (128 at 8x) after a reset or flush, once the
 trackers have seen the signal.
+
+The loops do not update before ``warm_q`` is 1 either, because ``tick`` is
+gated by it. The envelope of the first cycles is that of trackers starting
+from 0, and it would read as silence and drive the gain code to its maximum
+within two updates. The first update after a reset or flush is therefore made
+in the cycle in which ``cyc_q`` is 64 + P - 1 (128 + P - 1 at 8x), and the codes keep their reset or
+flush values until it. An input that stays silent has a dropout and an
+off-track level from the cycle in which ``warm_q`` is 1, so the defect flag
+rises before the first update and the codes hold their reset or flush values.
+Only with both amplitude sources masked does the gain code rise to 255 at the
+acquisition rate on silence.
 
 Constant table
 ~~~~~~~~~~~~~~
@@ -615,7 +626,9 @@ Status
 Reset and flush
 ---------------
 
-A reset sets every register to the value in the reset column. ``flush_i``
+A reset sets every register to the value in the reset column, so
+``gain_code_o`` is 128 and ``offset_code_o`` is 0 while ``rst_ni`` is low and
+until the first ``tick`` after ``warm_q`` rises. ``flush_i``
 sets the same registers to the flush column at the edge that closes the cycle
 in which it is high, and the registers stay there while it stays high.
 Registers not listed, ``cyc_q`` and ``warm_q`` among them, reset and flush to
@@ -693,8 +706,9 @@ level 390.
      - level 320, about 7 dB below, so a fade to 40 % is flagged and a track
        6 dB weaker is not
    * - ``centre_win``, ``drift_win``
-     - 24, 32
-     -
+     - 48, 32
+     - the centre of a clean channel wanders by up to about 33 half-LSB with
+       long runs and noise peaks
    * - ``defect_mask``
      - 0xF
      - every source enabled

@@ -118,7 +118,9 @@ module nrc_fe_ctrl
   assign tick_mask = ~({CYC_W{1'b1}} << (5'(cfg_i.loop_decim) + 5'd2 + 5'(mode_shift)));
   assign snap_mask = ~({CYC_W{1'b1}} << (5'(cfg_i.snap_shift) + 5'd4 + 5'(mode_shift)));
   assign block_first = (cyc_q & block_mask) == '0;
-  assign tick = (cyc_q & tick_mask) == tick_mask;
+  // the loops wait for warm_q because trackers starting from 0 read as silence and would drive
+  // the gain code to full scale within two updates
+  assign tick = warm_q && ((cyc_q & tick_mask) == tick_mask);
   assign snap_tick = (cyc_q & snap_mask) == snap_mask;
   assign warm_next = mode_shift ? (cyc_q[CYC_W-1:7] != '0) : (cyc_q[CYC_W-1:6] != '0);
 

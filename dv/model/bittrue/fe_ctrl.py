@@ -24,7 +24,7 @@ class FeCfg:
     dropout_win_shift: int = 1
     offtrack_thr: int = 160
     offtrack_hyst: int = 4
-    centre_win: int = 24
+    centre_win: int = 48
     drift_win: int = 32
     defect_mask: int = 0xF
     snap_shift: int = 2
@@ -74,6 +74,7 @@ class FeCtrl:
         self.centre_clear = 0
         self.drift_clear = 0
         self.hold_limit = 0
+        self.gain_lag1 = self.gain_lag2 = self.gain_ref = 128
 
     def clear_registers(self):
         # reading chosen: cyc_q is one of the registers that flush to 0
@@ -85,10 +86,10 @@ class FeCtrl:
         self.sum = 0
         self.env_db = 0
         self.gain_err = 0
-        self.block_max = self.block_min = 0
-        self.drop_max = self.drop_min = 0
+        self.dev_hi = self.dev_lo = 0
+        self.block_dev = self.drop_dev = 0
         self.drop_gain = self.drop_gain1 = self.drop_gain2 = 128
-        self.drop_range = 0
+        self.drop_amp = 0
         self.drop_db = 0
         self.drop_level = 0
         self.env_level = 0
@@ -98,6 +99,7 @@ class FeCtrl:
         self.disable = 0
         self.arm = 0
         self.hold_count = 0
+        self.blank = 0
 
     def outputs(self):
         return FeOut(
@@ -121,7 +123,7 @@ class FeCtrl:
 
         block_first = low_bits(cfg.dropout_win_shift + 2 + m) == 0
         k = cfg.loop_decim + 2 + m
-        tick = low_bits(k) == (1 << k) - 1
+        tick = bool(self.warm) and low_bits(k) == (1 << k) - 1
         k = cfg.snap_shift + 4 + m
         snap_tick = low_bits(k) == (1 << k) - 1
 
@@ -154,17 +156,26 @@ class FeCtrl:
         o = cfg.offset_trk_shift if offset.lock else cfg.offset_acq_shift
         offset_step = (centre << 8) >> o
 
-        # dropout block measure
-        block_max = self.hi if block_first else max(self.block_max, self.hi)
-        block_min = self.lo if block_first else min(self.block_min, self.lo)
-        if block_first:
-            drop_max, drop_min, drop_gain = self.block_max, self.block_min, gain.code
+        # reference gain code
+        if tick:
+            gain_lag1, gain_lag2 = gain.code, self.gain_lag1
         else:
-            drop_max, drop_min, drop_gain = self.drop_max, self.drop_min, self.drop_gain
-        drop_range = clamp(self.drop_max - self.drop_min, 0, 255)
-        drop_db = DB[self.drop_range]
+            gain_lag1, gain_lag2 = self.gain_lag1, self.gain_lag2
+        gain_ref = min(gain.code, self.gain_lag1, self.gain_lag2)
+
+        # dropout block measure
+        dev_hi = 2 * self.hi - centre
+        dev_lo = centre - 2 * self.lo
+        if block_first:
+            block_dev = max(self.dev_hi, self.dev_lo)
+            drop_dev, drop_gain = self.block_dev, self.gain_ref
+        else:
+            block_dev = max(self.block_dev, self.dev_hi, self.dev_lo)
+            drop_dev, drop_gain = self.drop_dev, self.drop_gain
+        drop_amp = clamp(self.drop_dev, 0, 255)
+        drop_db = DB[self.drop_amp]
         drop_level = self.drop_db + 128 - self.drop_gain2
-        env_level = self.env_db + 128 - gain.code
+        env_level = self.env_db + 128 - self.gain_ref
 
         # arming and disable
         steered = (self.centre_flag and mask & 4) or (self.drift and mask & 8)
@@ -187,7 +198,7 @@ class FeCtrl:
                 track = int(not self.env_level >= self.track_clear)
             else:
                 track = int(self.env_level < 2 * cfg.offtrack_thr)
-            if not self.arm or disable_d:
+            if not self.arm or self.blank or disable_d:
                 centre_flag = drift = 0
             else:
                 if self.centre_flag:
@@ -267,6 +278,14 @@ class FeCtrl:
         else:
             arm, hold_count = self.arm, self.hold_count
 
+        # blanking of the steered tests
+        if self.defect and not defect_d:
+            blank = 2
+        elif snap_tick and self.blank:
+            blank = self.blank - 1
+        else:
+            blank = self.blank
+
         # commit
         for loop, step, magnitude in ((gain, gain_step, gain_mag), (offset, offset_step, centre_mag)):
             (loop.acc, loop.lock, loop.count, loop.snap_new, loop.snap_old, loop.avg, loop.diff,
@@ -283,6 +302,7 @@ class FeCtrl:
 
         if flush:
             self.clear_registers()
+            self.gain_lag1 = self.gain_lag2 = self.gain_ref = gain_init
             return out
 
         self.cycle = (self.cycle + 1) & 0xFFFFF
@@ -291,9 +311,11 @@ class FeCtrl:
         self.peak, self.bottom = signed(peak, 16), signed(bottom, 16)
         self.span, self.sum = span, total
         self.env_db, self.gain_err = env_db, gain_err
-        self.block_max, self.block_min = block_max, block_min
-        self.drop_max, self.drop_min, self.drop_gain = drop_max, drop_min, drop_gain
-        self.drop_range, self.drop_gain1 = drop_range, self.drop_gain
+        self.gain_lag1, self.gain_lag2, self.gain_ref = gain_lag1, gain_lag2, gain_ref
+        self.dev_hi, self.dev_lo = dev_hi, dev_lo
+        self.block_dev = block_dev
+        self.drop_dev, self.drop_gain = drop_dev, drop_gain
+        self.drop_amp, self.drop_gain1 = drop_amp, self.drop_gain
         self.drop_db, self.drop_gain2 = drop_db, self.drop_gain1
         self.drop_level = drop_level
         self.env_level = env_level
@@ -302,5 +324,6 @@ class FeCtrl:
         self.defect = defect_d
         self.disable = int(bool(disable_d))
         self.arm, self.hold_count = int(bool(arm)), hold_count
+        self.blank = blank
         return out
 

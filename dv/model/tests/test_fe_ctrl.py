@@ -35,15 +35,27 @@ def test_disabled_loop_follows_init_codes():
 
 def test_gain_step_on_first_tick():
     model = FeCtrl()
-    cfg = FeCfg(offset_en=0)
-    codes = [model.step((0, 0), cfg=cfg).gain_code for _ in range(40)]
+    cfg = FeCfg(offset_en=0, defect_mask=0)
+    codes = [model.step((0, 0), cfg=cfg).gain_code for _ in range(120)]
 
-    # silent input: env_db = 0, gain_err = DB[96] = 390 from cycle 3, step = 390 << 8 >> 2
-    # applied at the first tick (cycle 15, low 4 bits all 1) and shown from cycle 16
-    assert codes[15] == 128
-    assert codes[16] == (128 * 256 + (390 << 6)) >> 8
-    assert codes[31] == codes[16]
-    assert codes[32] == min(((128 * 256 + 2 * (390 << 6)) >> 8), 255)
+    # silent input: env_db = 0, gain_err = DB[96] = 390 from cycle 3, step = 390 << 8 >> 2;
+    # warm_q rises after cycle 64, so the first tick is cycle 79 (low 4 bits all 1) and the
+    # code moves from cycle 80
+    assert set(codes[:80]) == {128}
+    assert codes[80] == (128 * 256 + (390 << 6)) >> 8 == 225
+    assert codes[95] == codes[80]
+    assert codes[96] == 255
+
+
+def test_silence_after_reset_holds_the_codes():
+    model = FeCtrl()
+    out = [model.step((0, 0)) for _ in range(200)]
+
+    # drop_level_q = DB[0] + 128 - 128 = 128 < 260 once warm_q is 1 (cycle 65), so the
+    # dropout flag and defect_o rise at the edge closing cycle 65, before the first tick
+    defect = [o.defect for o in out]
+    assert defect.index(1) == 66 and all(defect[66:])
+    assert {(o.gain_code, o.offset_code) for o in out} == {(128, 0)}
 
 
 def test_dropout_detection_delay_bound():
@@ -56,9 +68,9 @@ def test_dropout_detection_delay_bound():
         defect.append(model.step(square(t, amplitude), cfg=cfg).defect)
     assert not any(defect[:start])
 
-    # W = 8 cycles at dropout_win_shift 1, bound 2W + 5
+    # W = 8 cycles at dropout_win_shift 1, bound 2W + 6
     first = defect.index(1)
-    assert start + 8 <= first <= start + 2 * 8 + 5
+    assert start + 8 <= first <= start + 2 * 8 + 6
     assert all(defect[first:])
 
 
