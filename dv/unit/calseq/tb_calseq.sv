@@ -22,6 +22,44 @@ module tb_calseq;
   logic qm_start_reg = 0, qm_start;
   qm_status_t qm_status = '0;
   logic [15:0] qm_jitter = 0;
+
+  // the real monitor, fed with synthetic phase errors, replaces the fake one on request
+  bit use_real_monitor = 0;
+  qm_status_t real_status;
+  logic [15:0] real_jitter;
+  qm_status_t monitor_status;
+  logic [15:0] monitor_jitter;
+  phase_error_t [NB-1:0] phase_error = '0;
+  logic [NB-1:0] defect = '0;
+  logic [23:0] unused_hist;
+  logic [31:0] unused_bits, unused_errors, unused_events;
+
+  assign monitor_status = use_real_monitor ? real_status : qm_status;
+  assign monitor_jitter = use_real_monitor ? real_jitter : qm_jitter;
+
+  nrc_qmon #(
+      .NUM_BEAMS(NB)
+  ) u_monitor (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .start_i(qm_start),
+      .select_i(sel),
+      .window_shift_i(4'd8),
+      .pattern_en_i(1'b0),
+      .sync_len_i(6'd32),
+      .min_run3_i(1'b1),
+      .phase_error_i(phase_error),
+      .eq_sample_i('0),
+      .beat_i('0),
+      .defect_i(defect),
+      .hist_bin_i(6'd0),
+      .status_o(real_status),
+      .jitter_o(real_jitter),
+      .hist_count_o(unused_hist),
+      .bits_o(unused_bits),
+      .bit_errors_o(unused_errors),
+      .error_events_o(unused_events)
+  );
   fe_status_t [NB-1:0] fe_st = '0;
   timing_status_t [NB-1:0] tim_st = '0;
   frame_status_t [NB-1:0] frm_st = '0;
@@ -77,8 +115,8 @@ module tb_calseq;
       .qm_select_o(sel),
       .qm_start_i(qm_start_reg),
       .qm_start_o(qm_start),
-      .qm_status_i(qm_status),
-      .qm_jitter_i(qm_jitter),
+      .qm_status_i(monitor_status),
+      .qm_jitter_i(monitor_jitter),
       .fe_status_i(fe_st),
       .timing_status_i(tim_st),
       .frame_status_i(frm_st),
@@ -403,6 +441,52 @@ module tb_calseq;
         check("gain step length (8x, 20 bits)", step_enter[2] - step_enter[1], 4 + 4 * 20 + 1);
         check("gain failure", result[0].failed_step, 1);
 
+      end
+      "with_monitor": begin
+        // noise grows with the distance from preset 5 and cutoff 9
+        int sigma_of[NB][8][16];
+        int chosen_sigma;
+        int defect_clock = 0;
+        use_real_monitor = 1;
+        cfg.preset_mask  = 8'b0110_0110;
+        cfg.cutoff_mask  = 16'h0300;
+        cfg.tmo_measure  = 16'd2000;
+        foreach (sigma_of[b, p, c]) begin
+          sigma_of[b][p][c] = 30 + 40 * ((p > 5) ? p - 5 : 5 - p) + 25 * ((c > 9) ? c - 9 : 9 - c);
+        end
+        fork
+          forever begin
+            @(negedge clk);
+            for (int b = 0; b < NB; b++) begin
+              phase_error[b].valid = (cycle % 3 == b);
+              phase_error[b].error =
+                  12'($dist_normal(seed, 0, sigma_of[b][active_id[b]][active_cutoff[b]]));
+            end
+            // one short defect on beam 1 during its first measurement of preset 5 at cutoff 9
+            if ((active_id[1] == 5) && (active_cutoff[1] == 9) && real_status.busy && (sel == 1))
+              defect_clock++;
+            defect[1] = (defect_clock >= 100) && (defect_clock < 105);
+          end
+        join_none
+        qm_starts = 0;
+        run(1, 1, 8'h03);
+        wait (!status.busy);
+        @(negedge clk);
+        for (int b = 0; b < NB; b++) begin
+          check($sformatf("monitor beam %0d valid", b), result[b].valid, 1);
+          check($sformatf("monitor beam %0d preset", b), result[b].preset, 5);
+          check($sformatf("monitor beam %0d cutoff", b), result[b].cutoff, 9);
+          // 256 crossings give the rms within a few percent
+          chosen_sigma = sigma_of[b][5][9];
+          if (result[b].jitter < chosen_sigma * 25 / 2 * 8 / 10 ||
+              result[b].jitter > chosen_sigma * 25 / 2 * 12 / 10) begin
+            $error("beam %0d jitter %0d far from sigma %0d", b, result[b].jitter, chosen_sigma);
+            failures++;
+          end
+        end
+        // eight points per beam and one retry after the defect
+        check("monitor starts", qm_starts, 2 * 8 + 1);
+        disable fork;
       end
       "reset_traffic": begin
         // core reset in the middle of a sweep
