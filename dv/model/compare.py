@@ -7,50 +7,104 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import replay  # noqa: E402
 
-CODE_FIELDS = ("gain_code", "offset_code", "cutoff_code", "defect")
+CODE_SIGNALS = ("gain_code_o", "offset_code_o", "cutoff_code_o", "defect_o")
 
 
 def read_beats(path):
     beats = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            fields = line.split()
-            if not fields:
-                continue
-            if len(fields) != 4:
-                raise ValueError(f"{path}:{number}: expected '<index> <tdata> <tuser> <tlast>'")
-            beats.append((int(fields[0]), int(fields[1], 16), int(fields[2], 16), int(fields[3])))
+    for number, fields in replay._rows(path, 4, "beat"):
+        try:
+            beat = (int(fields[0]), int(fields[1], 16), int(fields[2], 16), int(fields[3]))
+        except ValueError as error:
+            raise replay.TraceError(
+                f"{path}:{number}: expected '<index> <tdata> <tuser> <tlast>'") from error
+        if beat[0] != len(beats):
+            raise replay.TraceError(f"{path}:{number}: beat index {beat[0]}, expected {len(beats)}")
+        beats.append(beat)
     return beats
+
+
+def llrs(data):
+    return [((data >> (16 + 6 * i)) & 63) - (64 if (data >> (21 + 6 * i)) & 1 else 0)
+            for i in range(16)]
 
 
 def describe_beat(data, user, last):
     bits = "".join(str((data >> i) & 1) for i in range(16))
-    llrs = [((data >> (16 + 6 * i)) & 63) - (64 if (data >> (21 + 6 * i)) & 1 else 0)
-            for i in range(16)]
     erasures = "".join(str((data >> (112 + i)) & 1) for i in range(16))
-    return f"bits {bits} llr {llrs} erasures {erasures} tuser {user:02x} tlast {last}"
+    return f"bits {bits} llr {llrs(data)} erasures {erasures} tuser {user:02x} tlast {last}"
+
+
+def beat_differences(want, got):
+    """Names the first differing fields of two beats as (signal, expected, seen)."""
+    (want_data, want_user, want_last), (got_data, got_user, got_last) = want, got
+    found = []
+    for i in range(16):
+        if (want_data >> i) & 1 != (got_data >> i) & 1:
+            found.append((f"tdata[{i}] bit {i}", (want_data >> i) & 1, (got_data >> i) & 1))
+    for i, (a, b) in enumerate(zip(llrs(want_data), llrs(got_data))):
+        if a != b:
+            found.append((f"tdata[{16 + 6 * i + 5}:{16 + 6 * i}] llr {i}", a, b))
+    for i in range(16):
+        a, b = (want_data >> (112 + i)) & 1, (got_data >> (112 + i)) & 1
+        if a != b:
+            found.append((f"tdata[{112 + i}] erasure {i}", a, b))
+    for i in range(5):
+        if (want_user >> i) & 1 != (got_user >> i) & 1:
+            found.append((f"tuser[{i}]", (want_user >> i) & 1, (got_user >> i) & 1))
+    if want_last != got_last:
+        found.append(("tlast", want_last, got_last))
+    return found
 
 
 def compare_codes(expected, adc_rows):
     """First cycle whose DAC codes or defect flag differ from the model."""
     for (cycle, *want), row in zip(expected, adc_rows):
         seen = [row[3] & 255, row[4] & 255, row[5], row[6]]
-        for name, a, b in zip(CODE_FIELDS, want, seen):
+        for name, a, b in zip(CODE_SIGNALS, want, seen):
             if a != b:
+                if name == "offset_code_o":
+                    a, b = a - 256 * (a >> 7), b - 256 * (b >> 7)
                 return f"cycle {cycle}: {name} expected {a}, seen {b}"
     return None
 
 
 def compare_beats(expected, seen):
-    for index, (want, got) in enumerate(zip(expected, seen)):
+    """expected holds (model cycle, beat); seen holds the rows of the beat trace."""
+    for index, ((cycle, want), got) in enumerate(zip(expected, seen)):
         want_fields = (want.data, want.user, want.last)
         got_fields = got[1:]
         if want_fields != got_fields:
-            return (f"beat {index}:\n  expected {describe_beat(*want_fields)}\n"
-                    f"  seen     {describe_beat(*got_fields)}")
-    if len(expected) != len(seen):
+            differences = beat_differences(want_fields, got_fields)
+            signal, a, b = differences[0]
+            lines = [f"beat {index} (accepted in cycle {cycle} by the model): {signal} "
+                     f"expected {a}, seen {b} ({len(differences)} fields differ)",
+                     f"  expected {describe_beat(*want_fields)}",
+                     f"  seen     {describe_beat(*got_fields)}"]
+            return "\n".join(lines)
+    if len(expected) > len(seen):
+        cycle = expected[len(seen)][0]
+        return (f"beat count: expected {len(expected)}, seen {len(seen)} (the model accepted "
+                f"beat {len(seen)} in cycle {cycle})")
+    if len(expected) < len(seen):
         return f"beat count: expected {len(expected)}, seen {len(seen)}"
     return None
+
+
+def run(regs, adc, beats_path, ready=None, reset_rows=replay.RESET_ROWS):
+    seen = read_beats(beats_path)
+    codes, beats, _ = replay.replay(regs, adc, ready, reset_rows)
+    adc_rows = replay.read_adc(adc)
+    failures = []
+    mismatch = compare_codes(codes, adc_rows)
+    if mismatch:
+        failures.append("dac codes: " + mismatch)
+    mismatch = compare_beats(beats, seen)
+    if mismatch:
+        failures.append("stream: " + mismatch)
+    if not beats:
+        failures.append("stream: the model produced no beat, so nothing was compared")
+    return failures, len(codes), len(beats)
 
 
 def main():
@@ -64,24 +118,20 @@ def main():
                         help="leading adc rows still in reset")
     args = parser.parse_args()
 
-    codes, beats, _ = replay.replay(args.regs, args.adc, args.ready, args.reset_rows)
-    adc_rows = replay.read_adc(args.adc)
-    failures = []
-    mismatch = compare_codes(codes, adc_rows)
-    if mismatch:
-        failures.append("dac codes: " + mismatch)
-    mismatch = compare_beats(beats, read_beats(args.beats))
-    if mismatch:
-        failures.append("stream: " + mismatch)
-    if not beats:
-        failures.append("stream: the model produced no beat, so nothing was compared")
+    # a trace that cannot be read or replayed is a failure, never a pass
+    try:
+        failures, cycles, beats = run(args.regs, args.adc, args.beats, args.ready,
+                                      args.reset_rows)
+    except replay.TraceError as error:
+        print(f"COMPARE FAILED: cannot run: {error}")
+        return 2
 
     for failure in failures:
         print(failure)
     if failures:
         print("COMPARE FAILED")
         return 1
-    print(f"COMPARE PASSED: {len(codes)} cycles, {len(beats)} beats")
+    print(f"COMPARE PASSED: {cycles} cycles, {beats} beats")
     return 0
 
 

@@ -14,67 +14,106 @@ from bittrue.regs import RegisterFile  # noqa: E402
 RESET_ROWS = 2
 
 
-def read_regs(path):
-    writes = {}
-    if path is None:
-        return writes
-    with open(path) as handle:
+class TraceError(Exception):
+    pass
+
+
+def _rows(path, width, what):
+    try:
+        handle = open(path)
+    except OSError as error:
+        raise TraceError(f"cannot read the {what} trace: {error}") from error
+    rows = []
+    with handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
             if not fields:
                 continue
-            if len(fields) != 3:
-                raise ValueError(f"{path}:{number}: expected '<cycle> <addr> <data>'")
+            if len(fields) != width:
+                raise TraceError(f"{path}:{number}: expected {width} fields, found {len(fields)}")
+            rows.append((number, fields))
+    return rows
+
+
+def read_regs(path):
+    writes = {}
+    if path is None:
+        return writes
+    for number, fields in _rows(path, 3, "regs"):
+        try:
             cycle, address, data = int(fields[0]), int(fields[1], 16), int(fields[2], 16)
-            writes.setdefault(cycle, []).append((address, data))
+        except ValueError as error:
+            raise TraceError(f"{path}:{number}: expected '<cycle> <addr> <data>'") from error
+        writes.setdefault(cycle, []).append((address, data))
     return writes
 
 
 def read_adc(path):
     rows = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            fields = line.split()
-            if not fields:
-                continue
-            if len(fields) != 7:
-                raise ValueError(f"{path}:{number}: expected 7 fields")
-            rows.append([int(value) for value in fields])
+    for number, fields in _rows(path, 7, "adc"):
+        try:
+            row = [int(value) for value in fields]
+        except ValueError as error:
+            raise TraceError(f"{path}:{number}: expected seven decimal integers") from error
+        if rows and row[0] != rows[-1][0] + 1:
+            # a gap is a reset or a missed row, and the model cannot replay either
+            raise TraceError(f"{path}:{number}: cycle {row[0]} follows cycle {rows[-1][0]}")
+        rows.append(row)
+    if not rows:
+        raise TraceError(f"{path}: the adc trace is empty")
     return rows
 
 
-def read_ready(path, cycles):
+def read_ready(path, adc):
+    """tready per adc row, matched by cycle; always ready without a file."""
     if path is None:
-        return [1] * cycles
-    with open(path) as handle:
-        ready = [int(line.split()[1]) for line in handle if line.strip()]
-    return ready + [1] * (cycles - len(ready))
+        return [1] * len(adc)
+    ready = {}
+    for number, fields in _rows(path, 2, "ready"):
+        try:
+            ready[int(fields[0])] = int(fields[1])
+        except ValueError as error:
+            raise TraceError(f"{path}:{number}: expected '<cycle> <tready>'") from error
+    missing = [row[0] for row in adc if row[0] not in ready]
+    if missing:
+        raise TraceError(f"{path}: no tready for cycle {missing[0]} of the adc trace "
+                         f"({len(missing)} cycles missing)")
+    return [ready[row[0]] for row in adc]
 
 
 def replay(regs_path, adc_path, ready_path=None, reset_rows=RESET_ROWS):
-    """Runs beam 0 over the traces; returns the expected codes per cycle, the accepted beats and
-    the interpolator strobes."""
+    """Runs beam 0 over the traces; returns the expected codes per cycle, the accepted beats
+    with their cycles, and the interpolator strobes."""
     beam = Beam(RegisterFile())
     writes = read_regs(regs_path)
     adc = read_adc(adc_path)
-    ready = read_ready(ready_path, len(adc))
+    ready = read_ready(ready_path, adc)
+    if len(adc) <= reset_rows:
+        raise TraceError(f"{adc_path}: {len(adc)} rows, no cycle after the {reset_rows} reset rows")
+    first, last = adc[reset_rows][0], adc[-1][0]
+    outside = sorted(cycle for cycle in writes if cycle < first)
+    if outside:
+        raise TraceError(f"register write in cycle {outside[0]}, before the first cycle out of "
+                         f"reset ({first})")
+
     codes = []
     beats = []
     strobes = []
     for index, row in enumerate(adc):
         cycle = row[0]
         if index < reset_rows:
-            if cycle in writes:
-                raise ValueError(f"write in cycle {cycle}, inside the {reset_rows} reset rows")
             codes.append((cycle, 128, 0, 8, 0))
             continue
         result = beam.step((row[1] & 255, row[2] & 255), tready=ready[index],
                            writes=writes.get(cycle, ()))
         codes.append((cycle, result.gain_code, result.offset_code, result.cutoff_code, result.defect))
         if result.accepted is not None:
-            beats.append(result.accepted)
+            beats.append((cycle, result.accepted))
         if result.strobe is not None:
             strobes.append((cycle, result.strobe.sample, result.strobe.defect))
+    late = sorted(cycle for cycle in writes if cycle > last)
+    if late:
+        print(f"note: {len(late)} register writes after the last adc row ({last}) not replayed")
     return codes, beats, strobes
 
 
@@ -99,14 +138,19 @@ def main():
                         help="leading adc rows still in reset")
     parser.add_argument("--out", required=True, help="output prefix")
     args = parser.parse_args()
-    codes, beats, strobes = replay(args.regs, args.adc, args.ready, args.reset_rows)
+    try:
+        codes, beats, strobes = replay(args.regs, args.adc, args.ready, args.reset_rows)
+    except TraceError as error:
+        print(f"REPLAY FAILED: {error}")
+        return 2
     write_codes(f"{args.out}.codes", codes)
-    write_beats(f"{args.out}.beats", beats)
+    write_beats(f"{args.out}.beats", [beat for _, beat in beats])
     with open(f"{args.out}.strobes", "w") as handle:
         for cycle, sample, defect in strobes:
             handle.write(f"{cycle} {sample} {defect}\n")
     print(f"{len(codes)} cycles, {len(beats)} beats")
+    return 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

@@ -31,10 +31,10 @@ def traces(tmp_path_factory):
     return folder, case, beats
 
 
-def run_compare(folder, beats_name, adc_name="adc.trace", monkeypatch=None):
+def run_compare(folder, beats_name, adc_name="adc.trace", monkeypatch=None, extra=()):
     import sys
     argv = ["compare.py", "--regs", str(folder / "regs.trace"), "--adc", str(folder / adc_name),
-            "--beats", str(folder / beats_name)]
+            "--beats", str(folder / beats_name), *extra]
     monkeypatch.setattr(sys, "argv", argv)
     return compare.main()
 
@@ -62,7 +62,9 @@ def test_changed_llr_is_reported(traces, monkeypatch, capsys):
     lines[5] = f"{index} {int(data, 16) ^ (1 << 40):032x} {user} {last}"
     (folder / "bad_beats.trace").write_text("\n".join(lines) + "\n")
     assert run_compare(folder, "bad_beats.trace", monkeypatch=monkeypatch) == 1
-    assert "beat 5:" in capsys.readouterr().out
+    out = capsys.readouterr().out
+    assert "beat 5 (accepted in cycle" in out
+    assert "tdata[45:40] llr 4 expected" in out
 
 
 def test_changed_gain_code_is_reported(traces, monkeypatch, capsys):
@@ -73,4 +75,36 @@ def test_changed_gain_code_is_reported(traces, monkeypatch, capsys):
     lines[1002] = " ".join(fields)
     (folder / "bad_adc.trace").write_text("\n".join(lines) + "\n")
     assert run_compare(folder, "beats.trace", "bad_adc.trace", monkeypatch=monkeypatch) == 1
-    assert "cycle 1002: gain_code" in capsys.readouterr().out
+    assert "cycle 1002: gain_code_o expected" in capsys.readouterr().out
+
+
+def test_missing_trace_fails_to_run(traces, monkeypatch, capsys):
+    folder, _, _ = traces
+    assert run_compare(folder, "no_such.trace", monkeypatch=monkeypatch) == 2
+    assert "COMPARE FAILED: cannot run" in capsys.readouterr().out
+
+
+def test_gap_in_adc_trace_fails_to_run(traces, monkeypatch, capsys):
+    folder, _, _ = traces
+    lines = (folder / "adc.trace").read_text().splitlines()
+    del lines[700]
+    (folder / "gap_adc.trace").write_text("\n".join(lines) + "\n")
+    assert run_compare(folder, "beats.trace", "gap_adc.trace", monkeypatch=monkeypatch) == 2
+    assert "cycle 701 follows cycle 699" in capsys.readouterr().out
+
+
+def test_short_ready_trace_fails_to_run(traces, monkeypatch, capsys):
+    folder, _, _ = traces
+    (folder / "short_ready.trace").write_text("".join(f"{t} 1\n" for t in range(100)))
+    extra = ("--ready", str(folder / "short_ready.trace"))
+    assert run_compare(folder, "beats.trace", monkeypatch=monkeypatch, extra=extra) == 2
+    assert "no tready for cycle 100" in capsys.readouterr().out
+
+
+def test_lost_beat_row_fails_to_run(traces, monkeypatch, capsys):
+    folder, _, _ = traces
+    lines = (folder / "beats.trace").read_text().splitlines()
+    del lines[3]
+    (folder / "lost_beats.trace").write_text("\n".join(lines) + "\n")
+    assert run_compare(folder, "lost_beats.trace", monkeypatch=monkeypatch) == 2
+    assert "beat index 4, expected 3" in capsys.readouterr().out
