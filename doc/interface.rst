@@ -1089,11 +1089,12 @@ Latencies
    * - detection latency L = D + F + 1, strobe of a bit to the bit leaving
        the soft-output unit
      - 96 strobes
-     - ``DETECT_LATENCY``, also in ``BUILD.detect_latency``
+     - 64 strobes (D = 48, F = 15), ``DETECT_LATENCY``, also in
+       ``BUILD.detect_latency``
      - *Viterbi detector and soft-output unit*, section Latency and output timing
    * - framer look-ahead delay
-     -
-     - ``FRAMER_DELAY``, also in ``BUILD.framer_delay``
+     - at least the sync length plus the window
+     - 40 bits, ``FRAMER_DELAY``, also in ``BUILD.framer_delay``
      - *Sync and framing*, section Delay line
    * - APB access, start of the access phase to ``pready_o``
      -
