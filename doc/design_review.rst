@@ -122,10 +122,14 @@ current release is given in the known-issues list where the test is missing or f
      - A core reset shorter than one bus clock cleared the acknowledge before the bus side saw
        it, and the core then executed the same write again.
      - medium
-     - The core leaves reset with a reset-epoch flag that holds until the bus side has seen it,
-       and takes no request until it has seen the request low. The bus side ends any access
-       spanning a core reset with PSLVERR.
-     - ``apb`` unit tests, ``top/reset_core_short``
+     - The core leaves reset with a reset-epoch flag and rejects, with PSLVERR and no effect,
+       every request it sees while the flag is set. It takes no request until it has seen the
+       request low. A core-in-reset level ends a pending access with PSLVERR, and the response
+       flops are not cleared by a core reset, so an acknowledge already in flight keeps its
+       data. The fix first planned, in which the bus side aborts on the flag, was found to report
+       PSLVERR for a write that had taken effect.
+     - ``apb/short_core_reset_*``, ``apb/core_reset_*``, ``apb/long_core_reset_*``,
+       ``apb/first_access_*``, ``top/reset_core_short``
    * - DR-15
      - A negative phase correction added while the remainder is just above the lane count takes
        it below zero. The strobe due in the word just passed is lost, and the wrapped remainder
@@ -165,7 +169,7 @@ current release is given in the known-issues list where the test is missing or f
      - medium
      - The payload is held in flops that the bus reset does not clear, unchanged until the core
        is idle. After a bus reset no new request is raised until the core has confirmed idle.
-     - ``apb`` unit tests (bus reset during a write)
+     - ``apb/bus_reset_write_*``, ``apb/bus_reset_*``
    * - DR-20
      - An overflow whose first dropped beat is a frame start marked the preceding complete frame
        as truncated.
