@@ -1,0 +1,139 @@
+from bittrue.calseq import BeamStatus, CalConfig, CalInputs, Calseq
+
+
+def acquisition_run(cycles, cfg, lock_from):
+    model = Calseq()
+    outputs = []
+    for t in range(cycles):
+        status = BeamStatus(gain_lock=int(t >= lock_from["gain"]), offset_lock=1, freq_lock=1,
+                            phase_lock=0)
+        inputs = CalInputs(start=int(t == 0), acquire=1, beam_mask=1, cfg=cfg, status=[status])
+        outputs.append(model.step(inputs))
+    return outputs
+
+
+def test_acquisition_steps_and_timeout():
+    # 4x, so a bit is 2 cycles; phase step limit 5 bits
+    out = acquisition_run(30, CalConfig(tmo_phase=5), {"gain": 8})
+
+    # flush 1 to 4, gain step 5 to 8, offset 9, frequency 10, phase 11 to 11 + 10, LMS 22
+    steps = [out[t].step for t in range(25)]
+    assert steps == [0] + [1] * 8 + [2, 3] + [4] * 11 + [5, 0, 0]
+    assert [out[t].busy for t in (0, 1, 22, 23)] == [0, 1, 1, 0]
+    assert out[23].done == 1 and out[23].fail == 1 and out[23].failed_beams == 1
+    assert out[23].results[0].failed_step == 4 and out[23].results[0].valid == 0
+    assert out[22].failed_beams == 1 and out[21].failed_beams == 0
+
+    assert [out[t].beam_enable[0] for t in range(7)] == [1, 0, 0, 0, 0, 1, 1]
+    loops = [(out[t].loop_enable[0].offset, out[t].loop_enable[0].lms) for t in (8, 9, 21, 22)]
+    assert loops == [(0, 0), (1, 0), (1, 0), (1, 1)]
+    assert out[1].loop_enable[0].gain == 1 and out[1].loop_enable[0].timing == 1
+
+
+def test_empty_mask_ends_every_step_at_once():
+    model = Calseq()
+    out = [model.step(CalInputs(start=int(t == 0), acquire=1, beam_mask=0,
+                                status=[BeamStatus()])) for t in range(14)]
+    assert [o.step for o in out[:12]] == [0, 1, 1, 1, 1, 1, 2, 3, 4, 5, 0, 0]
+    assert out[10].done == 1 and out[10].fail == 0
+
+
+class Bench:
+    """Beam and monitor stand-ins for the sweep: swaps never pend, and done rises five
+    cycles after a start with the jitter of the active cutoff."""
+
+    def __init__(self, cfg, presets, jitter, invalid=()):
+        self.model = Calseq()
+        self.cfg = cfg
+        self.presets = presets
+        self.jitter = jitter
+        self.invalid = list(invalid)
+        self.cutoff = 8
+        self.done_at = None
+        self.outputs = []
+        self.writes = []
+        self.swaps = []
+        self.starts = []
+
+    def run(self, cycles, start=0, abort_at=None):
+        for t in range(cycles):
+            done = int(self.done_at is not None and t >= self.done_at)
+            invalid = self.invalid[len(self.starts) - 1] if done and len(self.starts) <= len(self.invalid) else 0
+            inputs = CalInputs(start=int(t == start), abort=int(t == abort_at), sweep=1,
+                               beam_mask=1, cfg=self.cfg, status=[BeamStatus()],
+                               qm_done=done, qm_invalid=invalid,
+                               qm_jitter=self.jitter[self.cutoff] if done else 0,
+                               presets=self.presets)
+            out = self.model.step(inputs)
+            self.outputs.append(out)
+            if out.coef_write[0] is not None:
+                self.writes.append((t, out.coef_write[0]))
+            if out.swap[0] is not None:
+                self.swaps.append((t, out.swap[0]))
+                self.cutoff = out.swap[0]
+            if out.qm_start:
+                self.starts.append(t)
+                self.done_at = t + 5
+        return self.outputs
+
+
+def presets_with(cutoffs):
+    return [([16 * p + k for k in range(33)], cutoffs.get(p, 8)) for p in range(8)]
+
+
+def test_sweep_picks_the_lowest_jitter():
+    cfg = CalConfig(preset_mask=0b101, settle=2, tmo_measure=100)
+    bench = Bench(cfg, presets_with({2: 3}), {8: 300, 3: 200})
+    out = bench.run(600)
+
+    # points 8 (preset 0 at cutoff 8) and 35 (preset 2 at cutoff 3), then preset 2 again
+    assert [cutoff for _, cutoff in bench.swaps] == [8, 3, 3]
+    assert [value for _, (_, value) in bench.writes[:33]] == list(range(33))
+    assert [value for _, (_, value) in bench.writes[33:66]] == [32 + k for k in range(33)]
+    assert [index for _, (index, _) in bench.writes[66:]] == list(range(33))
+
+    # beam in 1, numbers 0 to 7 in 2 to 9, swap wait in 10, writes issued 11 to 43 and seen
+    # a cycle later, swap seen in 45, swap wait 46, settling 47 to 51, start issued in 52
+    assert bench.writes[0][0] == 12 and bench.writes[32][0] == 44
+    assert bench.swaps[0][0] == 45
+    assert bench.starts[0] == 53
+    assert out[60].qm_select == 0 and out[60].step == 6
+
+    final = out[-1]
+    assert final.done == 1 and final.fail == 0 and final.busy == 0
+    result = final.results[0]
+    assert (result.valid, result.preset, result.cutoff, result.jitter) == (1, 2, 3, 200)
+    assert result.word == 2 | 1 << 3 | 3 << 8 | 200 << 16
+
+
+def test_equal_jitter_keeps_the_lower_point_and_invalid_window_retries():
+    cfg = CalConfig(preset_mask=0b11, settle=1, tmo_measure=100)
+    bench = Bench(cfg, presets_with({}), {8: 250}, invalid=[1, 0, 0])
+    out = bench.run(700)
+
+    # point 8 is measured twice (the first window is invalid), point 24 once
+    assert len(bench.starts) == 3
+    # done 5 cycles after the start, settling of 2 cycles per bit plus one, start registered
+    assert bench.starts[1] - bench.starts[0] == 5 + (2 * 1 + 1) + 2
+    result = out[-1].results[0]
+    assert (result.valid, result.preset, result.cutoff, result.jitter) == (1, 0, 8, 250)
+
+
+def test_no_valid_point_fails_the_sweep():
+    cfg = CalConfig(preset_mask=0b1, settle=1, tmo_measure=100, retries=2)
+    bench = Bench(cfg, presets_with({}), {8: 250}, invalid=[1, 1, 1])
+    out = bench.run(400)
+    assert len(bench.starts) == 3
+    assert len(bench.swaps) == 1
+    assert out[-1].fail == 1 and out[-1].failed_beams == 1
+    assert out[-1].results[0].failed_step == 6 and out[-1].results[0].valid == 0
+
+
+def test_abort_returns_the_owned_fields():
+    cfg = CalConfig(preset_mask=0b1, settle=50, tmo_measure=100)
+    bench = Bench(cfg, presets_with({}), {8: 250})
+    out = bench.run(200, abort_at=60)
+    assert out[60].busy == 1 and out[61].busy == 0
+    assert out[61].fail == 1 and out[61].done == 0 and out[61].step == 0
+    assert bench.starts == [] and len(bench.swaps) == 1
+    assert all(o.coef_write[0] is None and o.swap[0] is None for o in out[61:])
