@@ -131,3 +131,27 @@ def test_no_dropout_on_clean_channel_with_long_runs():
 
 def test_no_defect_on_clean_channel_with_register_defaults():
     assert false_defect_cycles(FeCfg(), snr_db=26, **SHORT_RUNS) == 0
+
+
+def test_no_repeated_holds_after_a_6db_level_drop():
+    import numpy as np
+
+    import channel
+
+    params = channel.ChannelParams(bits=9000, seed=3, snr_db=26, defects=[
+        {"type": "drift", "start": 3000, "length": 200, "gain_db": -6.0, "centre": 0.0}])
+    case = channel.synthesize(params)
+    model = FeCtrl()
+    gain, offset = 128, 0
+    defect = []
+    for pair in case.samples.reshape(-1, 2):
+        scale = 10 ** ((gain - 128) * 26 / 256 / 20)
+        adc = [int(np.clip(np.round(v * scale + 0.5 * offset), -128, 127)) for v in pair]
+        out = model.step(adc)
+        gain, offset = out.gain_code, out.offset_code
+        defect.append(out.defect)
+
+    # a track 6 dB weaker is not an off-track condition, so once the loop has followed the
+    # change no defect remains
+    settled = case.bit_cycle(3200) + 4000
+    assert sum(defect[settled:]) == 0
