@@ -245,3 +245,52 @@ Tests
        recover, misses are listed. CI runs 2 dropouts, ``+dropouts=200`` runs
        the full campaign.
      - defect recovery within 100 bits, "soft-onset snapshot"
+
+Status
+------
+
+The table gives the result of the last run of every test, built from
+``dv/top/tb.f`` with assertions on and run with the plusargs of
+``dv/top/tests.txt``. A failing test stays in the list and is named in
+``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - test
+     - result
+     - note
+   * - ``reg_reset``, ``reg_access``, ``reg_access_slow``, ``reg_access_fast``,
+       ``reg_swap_pending``
+     - pass
+     -
+   * - ``reset_core_mid``, ``reset_bus_mid``
+     - pass
+     -
+   * - ``reset_core_short``
+     - fail
+     - every access ends with OKAY or PSLVERR and none runs again after the reset, but ``defect_o`` is high at a clock edge inside a core reset
+   * - ``read_4x``, ``read_8x``, ``acq_plus2``, ``acq_minus2``, ``long_run``,
+       ``nco_wrap``, ``swap_traffic``, ``swap_cutoff``, ``mode_change``,
+       ``dropout_sync``, ``dropout_5000``
+     - fail
+     - every stream, grid, latency and recovery check passes, and the DAC codes
+       match the bit-true model in every cycle, but the replay differs in a few
+       LLR magnitudes (by 1 to 6) from the model
+   * - ``detect_latency_4x``, ``detect_latency_8x``
+     - pass
+     - L = 64 strobes in both modes, equal to ``BUILD.detect_latency``
+   * - ``timing_latency_*`` (six tests)
+     - fail
+     - a perturbed lane-1 sample changes ``remainder_q`` after 10 cycles at every
+       alignment tried, but no lane-0 perturbation changes it within 40 cycles
+   * - ``overflow``
+     - pass
+     - lost beats from the transmitted bits equal ``CNT_LOST_BEATS``
+   * - ``slip_early``, ``slip_late``
+     - pass
+     -
+   * - ``dropout_campaign`` (2 dropouts in CI)
+     - pass
+     - the 200-dropout campaign was not run

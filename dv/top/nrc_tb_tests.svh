@@ -103,6 +103,7 @@ task automatic power_on();
 endtask
 
 // apb access time limit, checked on every access made outside resets
+realtime penable_rise;
 realtime access_start;
 realtime bus_release;
 bit access_open;
@@ -129,6 +130,7 @@ always @(posedge pclk) begin
 end
 
 always @(negedge rst_n) access_disturbed = 1'b1;
+always @(posedge apb.penable) penable_rise = $realtime;
 
 // outputs while a reset is asserted
 always @(posedge clk) begin
@@ -173,16 +175,17 @@ task automatic open_traces();
   sink.open_trace({run_dir, "/beats.trace"});
 endtask
 
-task automatic make_channel(string case_name, string prefix);
-  string command = $sformatf(
-      "python3 %s/dv/model/channel.py %s/dv/tests/cases/top_%s.json --out %s/%s --seed %0d",
+task automatic make_channel(string case_name, string prefix, int seed_offset = 0);
+  string command;
+  command = $sformatf(
+      "python3 %s/dv/model/channel.py %s/dv/tests/cases/top_%s.json --out %s/%s",
       root_dir,
       root_dir,
       case_name,
       run_dir,
-      prefix,
-      seed
+      prefix
   );
+  command = $sformatf("%s --seed %0d", command, seed + seed_offset);
   $display("channel: %s", command);
   if ($system(command) != 0) $fatal(1, "channel model failed for case %s", case_name);
 endtask
@@ -264,7 +267,10 @@ function automatic int check_grid(nrc_stream_checker frames, nrc_ber_meter meter
   int bits = frame_beats * 16;
   for (int f = 0; f < meter.frame_position.size(); f++) begin
     bit slip = sink.beats[frames.first_beat_of[f]].user[1];
-    if (meter.frame_position[f] < 0) continue;
+    int stop = f + 1 < frames.first_beat_of.size() ? frames.first_beat_of[f+1] : sink.beats.size();
+
+    // the packet still open when the channel ended is not on the grid check
+    if (meter.frame_position[f] < 0 || stop - frames.first_beat_of[f] < frame_beats) continue;
     if (last >= 0 && !slip) begin
       longint distance = meter.frame_position[f] - meter.frame_position[last];
       if (distance != longint'(f - last) * bits) begin
@@ -361,15 +367,16 @@ task automatic test_reg_access();
   power_on();
   register_table(registers);
 
-  // rw: random data with random strobes, then restore
+  // rw: random data with random strobes, then restore, with the beam disabled
+  // because settings may only change while it is held in flush
+  write_reg("CTRL", 32'h0000_0000);
   foreach (registers[i]) begin
     reg_desc_t entry = registers[i];
     logic [15:0] addr = entry_addr(entry);
     logic [31:0] data = $urandom;
     logic [3:0] strb = 4'($urandom);
     logic [31:0] byte_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
-    if (entry.access != ACC_RW) continue;
-    if (entry.name == "CTRL") data[15:8] = 8'h00;
+    if (entry.access != ACC_RW || entry.name == "CTRL") continue;
     bus.write(addr, data, status, strb);
     if (status != APB_OKAY) fail($sformatf("write to %s ended %s", entry.name, status.name()));
     expect_value = ((entry.reset & ~byte_mask) | (data & byte_mask)) & entry.writable;
@@ -403,13 +410,24 @@ task automatic test_reg_access();
       fail($sformatf("%s changed to %h by a refused write", entry.name, value));
   end
 
-  // action registers read 0
+  write_reg("CTRL", 32'h0000_0101);
+  read_reg("CTRL", value);
+  if (value !== 32'h0000_0101) fail($sformatf("CTRL reads %h after writing 0x101", value));
+  write_reg("CTRL", reset_of("CTRL"));
+
+  // action registers read 0, events clear on a write of 1 once no source is enabled
+  write_reg("FE_DEFECT", reset_of("FE_DEFECT") & ~32'hF);
+  write_reg("FRAME_CTRL", reset_of("FRAME_CTRL") & ~32'h1);
+  core_clocks(20);
+  write_beam("EVENT", 32'h3F);
   read_beam("CNT_CLEAR", value);
   if (value !== 0) fail($sformatf("CNT_CLEAR reads %h", value));
   write_beam("CNT_CLEAR", 32'h3F);
   read_beam("EVENT", value);
   if (value !== 0) fail($sformatf("EVENT reads %h with no event", value));
   write_beam("EVENT", 32'h3F);
+  write_reg("FE_DEFECT", reset_of("FE_DEFECT"));
+  write_reg("FRAME_CTRL", reset_of("FRAME_CTRL"));
 
   // unmapped addresses, unbuilt units and beam windows of other beams
   for (int i = 0; i < 24; i++) begin
@@ -460,10 +478,11 @@ task automatic test_reg_access();
     fail($sformatf("STATUS %h, active bank wrong after the swaps", value));
   if (cutoff_code != (second_swap ? 4'd13 : 4'd12))
     fail($sformatf("cutoff code %0d after the swaps", cutoff_code));
+  // the accepted shadow write went into the bank that was shadow after the first swap
   for (int k = 0; k < 33; k++) begin
     logic [31:0] written = 32'(10'(k * 7 + 1));
     logic [31:0] initial_value = k == 0 ? 32'h100 : 32'h0;
-    if (k == 3 && !shadow_refused) written = 32'h155;
+    if (k == 3 && !shadow_refused) initial_value = 32'h155;
     read_beam("PEQ_ACTIVE", value, k);
     expect_value = second_swap ? initial_value : written;
     if (value !== expect_value)
@@ -533,8 +552,8 @@ task automatic apb_traffic(logic [15:0] addr);
 endtask
 
 task automatic start_read_traffic(string case_name, bit mode, int unsigned beats);
-  power_on();
   open_traces();
+  power_on();
   configure_read(mode, beats);
   start_channel(case_name);
 endtask
@@ -664,14 +683,20 @@ task automatic test_reset_core_short();
   int unsigned span;
   int unsigned okay_count = 0;
   int unsigned error_count = 0;
+  bit after_request;
   logic [15:0] addr;
   power_on();
   addr = global_addr("FE_GAIN");
   if (pclk_period < 8 * ClkPeriod) fail("reset_core_short needs pclk at least 8 times slower");
 
-  // undisturbed access length in core cycles
-  start_cycle = cycle;
-  bus.write(addr, 32'h1111, status);
+  // undisturbed access length in core cycles, from the setup phase
+  fork
+    bus.write(addr, 32'h1111, status);
+    begin
+      wait (apb.psel === 1'b1 && apb.penable === 1'b0);
+      start_cycle = cycle;
+    end
+  join
   span = int'(cycle - start_cycle) + 4;
   $display("reset_core_short: write takes %0d core cycles", span);
 
@@ -684,7 +709,9 @@ task automatic test_reset_core_short();
           else bus.read(addr, value, status);
         end
         begin
+          wait (apb.psel === 1'b1 && apb.penable === 1'b0);
           core_clocks(offset);
+          after_request = apb.penable === 1'b1 && $realtime - penable_rise >= 2 * pclk_period;
           assert_core_reset();
           core_clocks(1 + $urandom_range(2));
           release_core_reset();
@@ -696,18 +723,27 @@ task automatic test_reset_core_short();
       if (kind == 1 && status == APB_SLVERR && value !== '0)
         fail($sformatf("PSLVERR read returned %h", value));
 
-      // after the reset nothing may have been executed again
-      bus_clocks(4);
-      core_clocks(8);
-      bus.read(addr, value, status);
-      if (status != APB_OKAY) fail($sformatf("read after the short reset ended %s", status.name()));
-      else if (value !== reset_of("FE_GAIN"))
-        fail($sformatf(
-             "%s at offset %0d ended, register holds %h after the reset",
-             kind == 0 ? "write" : "read",
-             offset,
-             value
-             ));
+      // A write may run after the reset only if the bridge raised its request after it,
+      // so with OKAY. The request is taken to be up two bus clocks into the access phase.
+      begin
+        apb_status_e access_status = status;
+        bus_clocks(4);
+        core_clocks(8);
+        bus.read(addr, value, status);
+        if (status != APB_OKAY)
+          fail($sformatf("read after the short reset ended %s", status.name()));
+        else if (value !== reset_of(
+                "FE_GAIN"
+            ) && (kind == 1 || after_request || access_status != APB_OKAY || value !== data))
+          fail($sformatf(
+               "%s at offset %0d (%s) ended %s, register holds %h after the reset",
+               kind == 0 ? "write" : "read",
+               offset,
+               after_request ? "request up" : "request not yet up",
+               access_status.name(),
+               value
+               ));
+      end
       bus.write(addr, 32'h1111, status);
     end
   end
@@ -812,6 +848,12 @@ task automatic test_timing_latency(bit mode, string case_name);
     if (case_name != "") u_afe.open_wave({run_dir, "/channel.wave"});
     power_on();
     write_reg("CTRL", 32'h0000_0000 | mode);
+
+    // at 8x the pass-through bank keeps only lane 1, so both samples get half weight
+    if (mode) begin
+      write_beam("PEQ_SHADOW", 32'h80, 0);
+      write_beam("PEQ_SHADOW", 32'h80, 1);
+    end
     write_beam("PEQ_SWAP", 32'h0000_0801);
     core_clocks(4);
     write_reg("CTRL", 32'h0000_0100 | mode);
@@ -995,8 +1037,8 @@ task automatic test_nco_wrap();
   longint unsigned strobes_after;
   longint unsigned start;
   int off_grid = 0;
-  power_on();
   open_traces();
+  power_on();
   configure_read(0, 64);
   write_reg("TIM_CTRL", reset_of("TIM_CTRL") & ~32'h3);
   start_channel("nco_wrap");
@@ -1030,11 +1072,11 @@ task automatic test_mode_change();
   int lines_4x = 0;
   real a;
   real b;
-  power_on();
   open_traces();
+  power_on();
   configure_read(0, 64);
   make_channel("mode_4x", "part_4x");
-  make_channel("mode_8x", "part_8x");
+  make_channel("mode_8x", "part_8x", 1);
   command = $sformatf(
       "cat %s/part_4x.wave %s/part_8x.wave > %s/channel.wave && cat %s/part_4x.bits %s/part_8x.bits > %s/channel.bits",
       run_dir,
@@ -1094,8 +1136,8 @@ task automatic test_dropout_campaign();
       count);
   $fclose(fd);
   max_cycles = 64'(bits) * 2 + 20000;
-  power_on();
   open_traces();
+  power_on();
   configure_read(0, 64);
   begin
     string command = $sformatf(
