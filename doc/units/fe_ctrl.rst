@@ -128,12 +128,12 @@ detection starts 64 cycles (128 at 8x) after a reset or flush, once the
 trackers have seen the signal.
 
 The loops do not update before ``warm_q`` is 1 either, because ``tick`` is
-gated by it. The envelope of the first cycles is that of trackers starting
-from 0, and it would read as silence and drive the gain code to its maximum
-within two updates. The first update after a reset or flush is therefore made
-in the cycle in which ``cyc_q`` is 64 + P - 1 (128 + P - 1 at 8x), and the codes keep their reset or
-flush values until it. An input that stays silent has a dropout and an
-off-track level from the cycle in which ``warm_q`` is 1, so the defect flag
+gated by it. Before then the trackers may not yet have seen the signal, and an
+envelope near 0 would drive the gain code to its maximum within two updates.
+The first update after a reset or flush is therefore made in the cycle in
+which ``cyc_q`` is 64 + P - 1 (128 + P - 1 at 8x), and the codes keep their
+reset or flush values until it. An input that stays silent has a dropout and
+an off-track level from the cycle in which ``warm_q`` is 1, so the defect flag
 rises before the first update and the codes hold their reset or flush values.
 Only with both amplitude sources masked does the gain code rise to 255 at the
 acquisition rate on silence.
