@@ -176,4 +176,90 @@ proved with a margin of at least three strobes.
 Results
 -------
 
-RESULTS_TABLE
+The table gives the result of ``make formal`` on the committed RTL, with every
+proof run alone in turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 22 14 32
+
+   * - proof
+     - engine
+     - depth
+     - result
+     - run time (s)
+   * - ``nco``
+     - abc pdr
+     - unbounded
+     - pass
+     - 11
+   * - ``detect_latency``
+     - smtbmc yices
+     - unbounded, induction 24
+     - pass
+     - 9
+   * - ``viterbi_bound``
+     - smtbmc yices
+     - unbounded, induction 6
+     - pass
+     - 7
+   * - ``viterbi_spread``
+     - smtbmc yices
+     - bounded, 12 cycles
+     - pass
+     - 19
+   * - ``sova_run``
+     - smtbmc yices
+     - unbounded, induction 6
+     - pass
+     - 8
+   * - ``hold_timing``
+     - smtbmc yices
+     - unbounded, induction 4
+     - pass
+     - 2
+   * - ``hold_posteq``
+     - smtbmc yices
+     - unbounded, induction 4
+     - pass
+     - 4
+   * - ``hold_fe``
+     - smtbmc yices
+     - unbounded, induction 4
+     - pass
+     - 1
+   * - ``outbuf_progress``
+     - smtbmc yices
+     - unbounded, induction 8
+     - pass
+     - 2
+   * - ``apb_progress``
+     - abc pdr
+     - unbounded
+     - undecided (time-out)
+     - 302
+   * - ``apb_reset``
+     - abc bmc3
+     - bounded, 44 steps
+     - pass
+     - 40
+
+``apb_progress`` ends undecided, so ``make formal`` fails. It also ran for 15
+minutes without an end, with resets anywhere and with resets only at the
+start. With a bound of 16 edges of each clock the property fails, on the first
+access after reset and on an access that waits for the idle handshake after a
+bus reset. Both cases are allowed by the interface specification, which bounds
+an access at 5 ``pclk_i`` plus 8 ``clk_i`` cycles only while neither reset is
+asserted and lets an access wait after a bus reset until the core has
+confirmed idle. The bound of 32 edges is therefore neither proved nor refuted.
+
+``apb_reset`` is bounded at 44 steps, and the shortest case of a core reset
+between two executions needs 49 (see Input rules), so this run does not show
+that an access is never executed twice across a core reset. A run at 56 steps
+reached step 49 in 5 minutes. An unbounded run (``abc pdr``) ran for 15 minutes
+without an end.
+
+An unbounded ``viterbi_spread``, by induction over the ACS in lockstep with the
+``viterbi_bound`` reference, ran for 10 minutes without an end, so the bound is
+shown on the reference without limit and on the RTL for five steps after
+reset.
