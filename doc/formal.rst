@@ -244,9 +244,9 @@ proof run alone in turn.
      - pass
      - 40
 
-``apb_progress`` ends undecided, so ``make formal`` fails. It also ran for 15
-minutes without an end, with resets anywhere and with resets only at the
-start. With a bound of 16 edges of each clock the property fails, on the first
+``apb_progress`` ends undecided, so ``make formal`` fails. Longer runs also
+ended without a result, 15 minutes with resets anywhere and 10 minutes with
+resets only at the start. With a bound of 16 edges of each clock the property fails, on the first
 access after reset and on an access that waits for the idle handshake after a
 bus reset. Both cases are allowed by the interface specification, which bounds
 an access at 5 ``pclk_i`` plus 8 ``clk_i`` cycles only while neither reset is
@@ -260,6 +260,7 @@ reached step 49 in 5 minutes. An unbounded run (``abc pdr``) ran for 15 minutes
 without an end.
 
 An unbounded ``viterbi_spread``, by induction over the ACS in lockstep with the
-``viterbi_bound`` reference, ran for 10 minutes without an end, so the bound is
-shown on the reference without limit and on the RTL for five steps after
-reset.
+``viterbi_bound`` reference, did not end: yices reached its 5-minute time-out,
+and runs with bitwuzla and boolector were stopped after 3 minutes. The bound is
+therefore shown on the reference without limit and on the RTL for five steps
+after reset.

@@ -7,7 +7,7 @@
 //
 // The check is bounded at 12 cycles (five steps after reset, one more than the
 // four steps in which every state reaches every other). An unbounded induction
-// that ran the ACS in lockstep with the reference did not end within 10 minutes.
+// that ran the ACS in lockstep with the reference did not end within 5 minutes.
 module nrc_viterbi_spread_formal
   import nrc_pkg::*;
   import nrc_detect_pkg::*;
