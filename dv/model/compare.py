@@ -57,16 +57,31 @@ def beat_differences(want, got):
     return found
 
 
+def signed_code(name, value):
+    return value - 256 * (value >> 7) if name == "offset_code_o" else value
+
+
 def compare_codes(expected, adc_rows):
-    """First cycle whose DAC codes or defect flag differ from the model."""
+    """First cycle whose DAC codes or defect flag differ from the model, then the first
+    mismatch and the count of differing cycles of every signal."""
+    first = {}
+    counts = dict.fromkeys(CODE_SIGNALS, 0)
     for (cycle, *want), row in zip(expected, adc_rows):
         seen = [row[3] & 255, row[4] & 255, row[5], row[6]]
         for name, a, b in zip(CODE_SIGNALS, want, seen):
             if a != b:
-                if name == "offset_code_o":
-                    a, b = a - 256 * (a >> 7), b - 256 * (b >> 7)
-                return f"cycle {cycle}: {name} expected {a}, seen {b}"
-    return None
+                counts[name] += 1
+                first.setdefault(name, (cycle, signed_code(name, a), signed_code(name, b)))
+    if not first:
+        return None
+    order = sorted(first, key=lambda name: first[name][0])
+    cycle, a, b = first[order[0]]
+    lines = [f"cycle {cycle}: {order[0]} expected {a}, seen {b}"]
+    for name in order:
+        cycle, a, b = first[name]
+        lines.append(f"  {name}: {counts[name]} of {len(expected)} cycles differ, first in cycle "
+                     f"{cycle} (expected {a}, seen {b})")
+    return "\n".join(lines)
 
 
 def compare_beats(expected, seen):

@@ -1,3 +1,5 @@
+import pytest
+
 import channel
 import afe_loop as closed_loop
 
@@ -36,6 +38,7 @@ def test_timing_pulls_in_with_default_registers():
     assert errors == 0
 
 
+@pytest.mark.long
 def test_8x_after_mode_swap():
     params = channel.ChannelParams(bits=6000, seed=17, snr_db=26, osr=8, frame_len=512,
                                    freq_offset=0.01)
@@ -53,6 +56,7 @@ def test_8x_after_mode_swap():
     assert errors == 0
 
 
+@pytest.mark.long
 def test_dropout_recovery_without_slip():
     import numpy as np
 

@@ -61,11 +61,17 @@ The figures are for PR(3,4,4,3), minimum run 3, Gaussian PW50 of 2.5 bits, at 4x
 | `detector.py` | Viterbi detector and soft-output unit | strobe, with cycle timing |
 | `framer.py` | sync and framing | step, with cycle timing |
 | `outbuf.py` | output buffer | cycle |
+| `qmon.py` | quality monitor | cycle |
+| `calseq.py` | calibration sequencer | cycle |
 | `regs.py` | register fields as the units see them | |
 
 `beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The registers start from the reset values of the interface specification. The trace holds the write data before the byte strobes, so the testbench should write whole registers.
 
-`replay.py` runs beam 0 over a regs trace and an adc trace and writes the expected DAC codes per cycle, the accepted beats and the interpolator strobes (`<cycle> <sample> <defect>`) for debugging. `compare.py` takes the same traces and the beat trace of the testbench and prints the first mismatch, with the bits, LLRs and erasure flags of both beats. It exits with 1 on a mismatch and also when the model produced no beat. The first two rows of the adc trace are taken as reset cycles (`--reset-rows`), because the core leaves reset on the second edge after `rst_ni` rises and the testbench writes a row from the first edge that sees it high. The trace formats carry no `tready`, so an overflow case needs the optional `--ready` file of `<cycle> <tready>` lines.
+`replay.py` runs beam 0 over a regs trace and an adc trace and writes the expected DAC codes per cycle, the accepted beats and the interpolator strobes (`<cycle> <sample> <defect>`) for debugging. `compare.py` takes the same traces and the beat trace of the testbench. For the DAC codes and the defect flag it prints the first differing cycle with the signal, the expected and the seen value, then the first mismatch and the number of differing cycles of each signal. For the stream it prints the first differing beat with the cycle in which the model accepted it, the first differing field (bit, LLR, erasure, `tuser` bit or `tlast`) and both beats in full.
+
+The exit status is 0 when everything agrees, 1 on a mismatch or when the model produced no beat, and 2 when the replay cannot run. A missing or unreadable trace, a line with the wrong number of fields, a gap in the cycles of the adc trace (a reset in mid-run cannot be replayed), a `tready` file that does not cover every adc cycle, a beat index out of sequence and a register write before the first cycle out of reset all end the run with `COMPARE FAILED: cannot run` and the reason. Writes after the last adc row are reported and not replayed.
+
+The first two rows of the adc trace are taken as reset cycles (`--reset-rows`), because the core leaves reset on the second edge after `rst_ni` rises and the testbench writes a row from the first edge that sees it high. The trace formats carry no `tready`, so an overflow case needs the optional `--ready` file of `<cycle> <tready>` lines, matched to the adc rows by cycle.
 
 ```
 python3 dv/model/compare.py --regs build/<tag>/regs.trace --adc build/<tag>/adc.trace --beats build/<tag>/beats.trace
@@ -91,6 +97,12 @@ The bit-true model of the specification crosses 1e-3 near 20.2 dB, about 2.9 dB 
 
 ## Self-checks
 
-`make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The receiver checks require an error-free clean channel at 1.5% offset and a BER above 1e-3 at 13 dB that is ten times the one at 22 dB. The unit checks use values worked by hand from the specification text. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces.
+`make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The receiver checks require an error-free clean channel at 1.5% offset and a BER above 1e-3 at 13 dB that is ten times the one at 22 dB. The unit checks use values worked by hand from the specification text. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces and check that broken traces stop the replay.
 
-Two front-end checks fail on the current specification and are listed in `dv/known_failures.txt`. The default dropout window of 4 bits is shorter than the longest runs, so a block inside a run measures only noise (`test_no_dropout_on_clean_channel_with_long_runs`), and a single noise peak at 26 dB moves the tracked centre out of the default window (`test_no_defect_on_clean_channel_with_register_defaults`).
+Two closed-loop checks take more than ten seconds each (`test_8x_after_mode_swap` and `test_dropout_recovery_without_slip`). They carry the `long` marker and are deselected unless pytest gets `--long`, so that the CI run stays near one minute.
+
+```
+python3 -m pytest dv/model/tests --long
+```
+
+Checks that fail on the current specification stay in the suite and are listed with their reasons in `dv/known_failures.txt`.
