@@ -204,9 +204,12 @@ Tests
      - detection latency, "re-serializer sized at the clamp rate"
    * - ``timing_latency_4x``, ``timing_latency_8x`` and the ``_plus2``,
        ``_minus2`` variants
-     - two instances see the same samples except one perturbed sample; the
-       first cycle in which ``remainder_q`` of ``nrc_nco`` differs gives the
-       latency, swept over every lane and cycle of one bit, at most 12 cycles
+     - two instances see the same samples except one sample flipped to the
+       opposite full swing; the first cycle in which ``remainder_q`` of
+       ``nrc_nco`` differs gives the latency, binned by lane and by cycle after
+       the last strobe, every bin must respond and stay within 12 cycles. The
+       phase detector threshold is set to 4, and at 8x the bank weights both
+       samples of a pair by one half.
      - timing loop latency, "phase correction through the remainder"
    * - ``overflow``
      - the stream is held until the output buffer overflows: ``OUTBUF_LEVEL``
@@ -281,10 +284,15 @@ The table gives the result of the last run of every test, built from
    * - ``detect_latency_4x``, ``detect_latency_8x``
      - pass
      - L = 64 strobes in both modes, equal to ``BUILD.detect_latency``
-   * - ``timing_latency_*`` (six tests)
+   * - ``timing_latency_8x``, ``timing_latency_8x_plus2``,
+       ``timing_latency_8x_minus2``
+     - pass
+     - 10 cycles at all eight alignments
+   * - ``timing_latency_4x``, ``timing_latency_4x_plus2``,
+       ``timing_latency_4x_minus2``
      - fail
-     - a perturbed lane-1 sample changes ``remainder_q`` after 10 cycles at every
-       alignment tried, but no lane-0 perturbation changes it within 40 cycles
+     - a perturbed lane-1 sample changes ``remainder_q`` after 10 cycles, but no
+       lane-0 perturbation changes it within 40 cycles
    * - ``overflow``
      - pass
      - lost beats from the transmitted bits equal ``CNT_LOST_BEATS``
@@ -293,4 +301,5 @@ The table gives the result of the last run of every test, built from
      -
    * - ``dropout_campaign`` (2 dropouts in CI)
      - pass
-     - the 200-dropout campaign was not run
+     - a run with ``+dropouts=20`` also passed (20 of 20 recovered); the
+       200-dropout campaign was not run
