@@ -483,7 +483,7 @@ Global window
    * - 0x048
      - TIM_LOCK
      - RW
-     - 0x0D40_8006
+     - 0x0D80_8006
    * - 0x050
      - PEQ_CFG
      - RW

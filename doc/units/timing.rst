@@ -143,9 +143,9 @@ NCO
 
 The remainder register ``remainder_q`` (24 bits, unsigned, 3 integer and 21
 fractional bits) is the time from sample 0 of the current word to the next
-strobe. It is the observation point of the timing loop latency. The period
-register is ``period_q = 8388608 + freq_i`` of the previous cycle, with
-``freq_i`` sign-extended. Its 20-bit range is the period clamp, so the period
+strobe. With ``carry_q`` it is the observation point of the timing loop
+latency. The period register is ``period_q = 8388608 + freq_i`` of the
+previous cycle, with ``freq_i`` sign-extended. Its 20-bit range is the period clamp, so the period
 always lies in [3.75, 4.25) samples.
 
 In every cycle, with ``L`` taken as 0 when ``lanes_i.valid`` is low:
@@ -340,6 +340,16 @@ counter to 31, so the state reads ``TRACK`` in the first cycle in which
 when an update takes the counter to 0. There is no way back to ``PULL_IN``
 other than a flush or ``timing_en`` low. Nothing changes state during a hold.
 
+The counter rises by 1 and falls by 2, so it climbs only while more than two
+thirds of the errors lie inside ``ph_lock_thr``. The threshold must therefore
+sit above the spread of the detector error at the working SNR, not at the
+wanted phase accuracy. At 4 samples per bit and BER 1e-3 on PR(3,4,4,3) the
+error has a standard deviation of about 0.6 sample, and the default of 1 sample
+(128) passes about 90 % of the errors when locked. Without lock the error is
+spread evenly over one bit and half of it passes, so the counter falls. With a
+threshold of 0.5 sample the loop never leaves ``ACQUIRE`` at that SNR and keeps
+the acquisition gains.
+
 Registers
 ~~~~~~~~~
 
@@ -509,13 +519,28 @@ Status
 Latency
 -------
 
-A crossing is judged in the cycle of its later sample. A sample on
-``lanes_i`` in cycle *t* changes ``remainder_q`` in cycle *t*\ +4 when it is
-the later sample of the crossing, and in cycle *t*\ +5 when it is the earlier
-sample of a crossing that spans two words (``prev`` in the next word). The
-timing loop latency from the ADC port to the first change of ``remainder_q``
-or ``mu`` is therefore at most 11 cycles in both modes and at every strobe
-alignment (``TIMING_LOOP_LATENCY``, limit 12).
+The NCO phase is ``remainder_q + carry_q``, and the observation point of the
+timing loop latency is this pair together with ``mu``. A negative correction
+that takes ``s`` below zero leaves ``remainder_q`` at 0 and shows first in
+``carry_q``, and ``remainder_q`` follows one cycle later. ``carry_q`` is
+therefore part of the observation point (a testbench reads it inside
+``nrc_nco``).
+
+A crossing is judged in the cycle of its later sample. A sample on ``lanes_i``
+in cycle *t* that is one of the two samples of a used crossing changes the NCO
+phase in cycle *t*\ +4 when it is the later sample or both samples lie in one
+word, and in cycle *t*\ +5 when it is the earlier sample of a crossing that
+spans two words (``prev`` in the next word). From the ADC port this is 10 and
+11 cycles. The timing loop latency is therefore at most 11 cycles in both modes
+and at every strobe alignment (``TIMING_LOOP_LATENCY``, limit 12).
+
+A sample that is not next to a crossing moves the loop only where changing it
+creates a crossing. A single sample of the opposite sign inside a run creates
+two crossings. In lane 0 of a 4x word both lie in one word and are dropped, and
+in lane 1 they fall in two words and both are used. A latency measurement must
+therefore perturb a sample next to a crossing, and in the pass-through
+configuration of the pre-equalizer a lane 0 sample inside a run changes
+nothing.
 
 .. list-table::
    :header-rows: 1
@@ -540,7 +565,7 @@ alignment (``TIMING_LOOP_LATENCY``, limit 12).
      - ``corr_o``
    * - NCO update
      - 1
-     - ``remainder_q``
+     - ``remainder_q``, ``carry_q``
    * - crossing across a word boundary
      - 1
      -
@@ -591,7 +616,7 @@ Register defaults
      - 128
      - 2^-15 sample per bit
    * - ``ph_lock_thr``
-     - 64
+     - 128
      - 2^-7 sample
    * - ``favg_shift``
      - 13

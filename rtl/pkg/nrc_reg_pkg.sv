@@ -315,7 +315,7 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] FE_DEFECT_RESET = 32'h0020_082F;
   localparam logic [REG_W-1:0] TIM_CTRL_RESET = 32'h0004_0003;
   localparam logic [REG_W-1:0] TIM_GAIN_RESET = 32'h0C09_0502;
-  localparam logic [REG_W-1:0] TIM_LOCK_RESET = 32'h0D40_8006;
+  localparam logic [REG_W-1:0] TIM_LOCK_RESET = 32'h0D80_8006;
   localparam logic [REG_W-1:0] PEQ_CFG_RESET = 32'h0080_0018;
   localparam logic [REG_W-1:0] TARGET_RESET = 32'h0002_0043;
   localparam logic [REG_W-1:0] LMS_RESET = 32'h0014_0401;

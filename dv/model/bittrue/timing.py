@@ -27,7 +27,7 @@ class TimingCfg:
     ki_trk_shift: int = 12
     fd_win_shift: int = 6
     fd_lock_thr: int = 128
-    ph_lock_thr: int = 64
+    ph_lock_thr: int = 128
     favg_shift: int = 13
 
 

@@ -56,15 +56,20 @@ def sine_lanes(t, phase=0.0, delta0=0, delta1=0):
     return Lanes(valid=1, mode=0, sample0=sample0, sample1=sample1)
 
 
-def first_difference(phase, word, delta0=0, delta1=0, cycles=520):
+def first_difference(phase, word, delta0=0, delta1=0, cycles=520, with_carry=False):
     cfg = tm.TimingCfg(fd_en=0)
     first, second = tm.Timing(), tm.Timing()
     for t in range(cycles):
         a = first.step(sine_lanes(t, phase), cfg=cfg)
+        carry_a = first.carry
         perturbed = sine_lanes(t, phase, delta0, delta1) if t == word else sine_lanes(t, phase)
         b = second.step(perturbed, cfg=cfg)
+        carry_b = second.carry
         if t >= word and (a[2] != b[2] or a[3] != b[3]):
             return t, first
+        # carry_q as registered in this cycle is seen in the next one
+        if with_carry and t >= word and carry_a != carry_b:
+            return t + 1, first
     return None, first
 
 
@@ -80,6 +85,8 @@ def test_loop_latency_from_lanes():
 
 def test_split_correction_delays_the_remainder():
     # with the phase at 0 every word starts on a lane boundary (remainder 2.0, then 0), so a
-    # negative correction in cycle 501 only reaches carry_q and the remainder moves in 503
+    # negative correction in cycle 501 only reaches carry_q in 502 and the remainder moves in 503
     changed, _ = first_difference(0.0, 498, delta0=-20)
     assert changed == 498 + 5
+    changed, _ = first_difference(0.0, 498, delta0=-20, with_carry=True)
+    assert changed == 498 + 4
