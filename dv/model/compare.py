@@ -108,7 +108,7 @@ def compare_beats(expected, seen):
 
 def run(regs, adc, beats_path, ready=None, reset_rows=replay.RESET_ROWS):
     seen = read_beats(beats_path)
-    codes, beats, _ = replay.replay(regs, adc, ready, reset_rows)
+    codes, beats, _, _ = replay.replay(regs, adc, ready, reset_rows)
     adc_rows = replay.read_adc(adc)
     failures = []
     mismatch = compare_codes(codes, adc_rows)

@@ -83,7 +83,7 @@ def read_ready(path, adc):
 
 def replay(regs_path, adc_path, ready_path=None, reset_rows=RESET_ROWS):
     """Runs beam 0 over the traces; returns the expected codes per cycle, the accepted beats
-    with their cycles, and the interpolator strobes."""
+    with their cycles, the interpolator strobes and the post-equalized samples."""
     beam = Beam(RegisterFile())
     writes = read_regs(regs_path)
     adc = read_adc(adc_path)
@@ -99,6 +99,7 @@ def replay(regs_path, adc_path, ready_path=None, reset_rows=RESET_ROWS):
     codes = []
     beats = []
     strobes = []
+    equalized = []
     for index, row in enumerate(adc):
         cycle = row[0]
         if index < reset_rows:
@@ -111,10 +112,12 @@ def replay(regs_path, adc_path, ready_path=None, reset_rows=RESET_ROWS):
             beats.append((cycle, result.accepted))
         if result.strobe is not None:
             strobes.append((cycle, result.strobe.sample, result.strobe.defect))
+        if result.eq is not None and result.eq.valid:
+            equalized.append((cycle, result.eq.sample, result.eq.defect))
     late = sorted(cycle for cycle in writes if cycle > last)
     if late:
         print(f"note: {len(late)} register writes after the last adc row ({last}) not replayed")
-    return codes, beats, strobes
+    return codes, beats, strobes, equalized
 
 
 def write_codes(path, codes):
@@ -139,15 +142,16 @@ def main():
     parser.add_argument("--out", required=True, help="output prefix")
     args = parser.parse_args()
     try:
-        codes, beats, strobes = replay(args.regs, args.adc, args.ready, args.reset_rows)
+        codes, beats, strobes, equalized = replay(args.regs, args.adc, args.ready, args.reset_rows)
     except TraceError as error:
         print(f"REPLAY FAILED: {error}")
         return 2
     write_codes(f"{args.out}.codes", codes)
     write_beats(f"{args.out}.beats", [beat for _, beat in beats])
-    with open(f"{args.out}.strobes", "w") as handle:
-        for cycle, sample, defect in strobes:
-            handle.write(f"{cycle} {sample} {defect}\n")
+    for suffix, rows in (("strobes", strobes), ("eq", equalized)):
+        with open(f"{args.out}.{suffix}", "w") as handle:
+            for cycle, sample, defect in rows:
+                handle.write(f"{cycle} {sample} {defect}\n")
     print(f"{len(codes)} cycles, {len(beats)} beats")
     return 0
 

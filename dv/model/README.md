@@ -67,7 +67,7 @@ The figures are for PR(3,4,4,3), minimum run 3, Gaussian PW50 of 2.5 bits, at 4x
 
 `beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The registers start from the reset values of the interface specification. The trace holds the write data before the byte strobes, so the testbench should write whole registers.
 
-`replay.py` runs beam 0 over a regs trace and an adc trace and writes the expected DAC codes per cycle, the accepted beats and the interpolator strobes (`<cycle> <sample> <defect>`) for debugging. `compare.py` takes the same traces and the beat trace of the testbench. For the DAC codes and the defect flag it prints the first differing cycle with the signal, the expected and the seen value, then the first mismatch and the number of differing cycles of each signal. For the stream it prints the first differing beat with the cycle in which the model accepted it, the first differing field (bit, LLR, erasure, `tuser` bit or `tlast`) and both beats in full.
+`replay.py` runs beam 0 over a regs trace and an adc trace and writes the expected DAC codes per cycle, the accepted beats the interpolator strobes and the post-equalized samples at the detector input (`.strobes` and `.eq`, both `<cycle> <sample> <defect>`) for debugging. `compare.py` takes the same traces and the beat trace of the testbench. For the DAC codes and the defect flag it prints the first differing cycle with the signal, the expected and the seen value, then the first mismatch and the number of differing cycles of each signal. For the stream it prints the first differing beat with the cycle in which the model accepted it, the first differing field (bit, LLR, erasure, `tuser` bit or `tlast`) and both beats in full.
 
 The exit status is 0 when everything agrees, 1 on a mismatch or when the model produced no beat, and 2 when the replay cannot run. A missing or unreadable trace, a line with the wrong number of fields, a gap in the cycles of the adc trace (a reset in mid-run cannot be replayed), a `tready` file that does not cover every adc cycle, a beat index out of sequence and a register write before the first cycle out of reset all end the run with `COMPARE FAILED: cannot run` and the reason. Writes after the last adc row are reported and not replayed.
 
