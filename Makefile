@@ -114,3 +114,26 @@ accuracy:
 	@mkdir -p $(BUILD_DIR)/accuracy
 	$(PYTHON) dv/model/bound.py $(ACCURACY_CASE) --snr $(ACCURACY_SNR) --bits $(ACCURACY_BITS) \
 	  | tee $(BUILD_DIR)/accuracy/bound.txt
+
+# line, branch and cover point coverage of the RTL (outside per-landing CI)
+COVERAGE_DIR   = $(BUILD_DIR)/coverage
+COVERAGE_FLAGS = --coverage-line --coverage-user
+COVERAGE_RTL   = $(shell git ls-files 'rtl/pkg/*.sv') \
+                 $(filter-out rtl/pkg/%,$(shell git ls-files 'rtl/*_pkg.sv')) \
+                 $(filter-out %_pkg.sv,$(shell git ls-files 'rtl/*.sv'))
+
+.PHONY: coverage
+
+# a failing test aborts before it writes its data file and report.py fails on the missing file,
+# so the exit status of the test run is not used here. the whole RTL is also built once, every
+# uninstantiated module as a top, and its zero-cycle run is counted as all missed, so code that no
+# testbench reaches still counts.
+coverage:
+	rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	-$(PYTHON) dv/run_tests.py --build $(COVERAGE_DIR)/tests --no-pytest --coverage --jobs 4 \
+	  --timeout 3600 $(addprefix --verilator-flag=,$(COVERAGE_FLAGS))
+	verilator --binary $(COVERAGE_FLAGS) -Wno-fatal -Wno-MULTITOP -j 4 -Irtl/include $(COVERAGE_RTL) \
+	  -Mdir $(COVERAGE_DIR)/inventory -o sim > $(COVERAGE_DIR)/inventory.log
+	$(COVERAGE_DIR)/inventory/sim +verilator+coverage+file+$(COVERAGE_DIR)/inventory/coverage.dat \
+	  >> $(COVERAGE_DIR)/inventory.log
+	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)

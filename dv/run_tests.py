@@ -73,7 +73,7 @@ def compile_suite(suite_dir, build_root, extra_flags):
     return name, result.returncode == 0, obj_dir / "sim", log
 
 
-def run_test(suite, binary, test, label, plusargs, timeout, build_root):
+def run_test(suite, binary, test, label, plusargs, timeout, build_root, coverage=False):
     seed = zlib.crc32(f"{suite}/{label}".encode()) % 100000 + 1
     for arg in plusargs:
         if arg.startswith("+seed="):
@@ -83,6 +83,9 @@ def run_test(suite, binary, test, label, plusargs, timeout, build_root):
     command = [str(binary), f"+test={test}", f"+seed={seed}",
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
                f"+root={ROOT}", f"+rundir={run_dir}", *plusargs]
+    if coverage:
+        (run_dir / "coverage.dat").unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{run_dir / 'coverage.dat'}")
     log = run_dir / "sim.log"
     start = time.time()
     try:
@@ -124,6 +127,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--no-pytest", action="store_true")
     parser.add_argument("--verilator-flag", action="append", default=[])
+    parser.add_argument("--coverage", action="store_true", help="write coverage.dat per test")
+    parser.add_argument("--jobs", type=int, help="build one suite at a time and run this many tests")
     args = parser.parse_args()
 
     build_root = (ROOT / args.build).resolve()
@@ -132,8 +137,9 @@ def main():
     results = []
 
     compiled = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=3) as pool:
-        builds = [pool.submit(compile_suite, suite_dir, build_root, args.verilator_flag)
+    flags = args.verilator_flag + (["-j", str(args.jobs)] if args.jobs else [])
+    with concurrent.futures.ThreadPoolExecutor(max_workers=1 if args.jobs else 3) as pool:
+        builds = [pool.submit(compile_suite, suite_dir, build_root, flags)
                   for suite_dir in selected]
         for build in builds:
             name, ok, binary, log = build.result()
@@ -142,7 +148,7 @@ def main():
                   flush=True)
 
     jobs = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs or os.cpu_count() or 2) as pool:
         for suite_dir in selected:
             ok, binary, log = compiled[suite_dir.name]
             for test, label, plusargs in read_tests(suite_dir):
@@ -150,7 +156,7 @@ def main():
                     results.append((f"{suite_dir.name}/{label}", False, f"build failed, see {log}", 0.0))
                     continue
                 jobs.append(pool.submit(run_test, suite_dir.name, binary, test, label, plusargs,
-                                        args.timeout, build_root))
+                                        args.timeout, build_root, args.coverage))
         for job in jobs:
             results.append(job.result())
 
