@@ -12,7 +12,7 @@ loop.
 Defects are judged on the input-referred amplitude, which is the measured
 amplitude in dB less the gain in dB. The gain loop therefore cannot hide a slow
 fade from the detector. A dropout is flagged from a short-window amplitude
-measure and an off-track from the input-referred envelope, the centre level and
+measure and an off-track from the smoothed input-referred envelope, the centre level and
 the drift of the codes away from their slow averages. The defect flag drives
 ``defect_o``, which holds the gain, offset, timing and LMS loops. The codes are
 kept in snapshots, and the first cycle of a defect restores the snapshot taken
@@ -454,8 +454,43 @@ The envelope level uses the reference code.
 
    env_level_q' = env_db_q + 128 - gain_ref_q
 
-``track_q`` is set when env_level_q < 2 x ``offtrack_thr`` and cleared when
-env_level_q >= ``track_clear_q``.
+The envelope level moves by about 6 steps rms at SNR 26 dB, because the
+trackers follow noise peaks, and a track 6 dB weaker (level 331 at the
+default target) would toggle a flag set at 320. The off-track test therefore
+judges a first-order average of the level with a time constant of 2^(10 + m)
+cycles. ``track_diff_q`` is signed 25-bit and ``track_avg_q`` signed 24-bit,
+both with 12 fraction bits.
+
+   track_diff_q' = (env_level_q << 12) - track_avg_q
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - condition
+     - track_avg_q'
+   * - ``warm_q`` = 0
+     - env_level_q << 12
+   * - dropout_q & mask[0]
+     - track_avg_q
+   * - otherwise
+     - track_avg_q + (track_diff_q >> (10 + m))
+
+The average is frozen while an enabled dropout flag is set, so a dropout does
+not pull it down and the off-track test does not outlast the dropout. The
+smoothed level is track_level = track_avg_q >> 12. ``track_q`` is set when
+track_level < 2 x ``offtrack_thr`` and cleared when track_level >=
+``track_clear_q``. It takes the next value 0 while ``track_mute_q`` is 1 and in
+a cycle in which ``mute_d`` is 1 (see below).
+
+After a step of the level from 390 to 300 the average crosses the default set
+level 320 about 1,540 cycles later (770 bits at 4x and at 8x). The model
+channel of PR(3,4,4,3) class (Gaussian PW50 of 2.5 bits) locks at level 377
+at 4x and SNR 26 dB. On it the smoothed level of a track 6 dB weaker stays
+within 324 to 329 and that of a track at 40 % within 309 to 314. The trackers
+see more noise peaks per bit at 8x and at lower SNR, which lifts the level of
+a weak track by up to 20 steps, so a fade to 40 % then needs a higher
+``offtrack_thr``.
 
 Two further off-track tests watch quantities that the loops steer, the centre
 level and the drift of the codes away from their slow averages. These steered
@@ -531,7 +566,7 @@ Both are within the target of 16 bits. The envelope tests are slower because
 the trackers decay slowly, and they exist for fades and off-track conditions
 rather than dropouts.
 
-Drift arming and disable
+Hold budgets and disable
 ------------------------
 
 A genuine change of level moves the gain code away from its slow average,
@@ -559,7 +594,7 @@ defined in every cycle.
    * - ``count_d``
      - arm_q & defect_q & steered & ~amplitude & (start_q \| tick)
    * - ``disable_d``
-     - count_d and hold_count_q >= hold_limit_q
+     - (count_d and hold_count_q >= hold_limit_q) or ``mute_d`` (see below)
 
 The next state is set by the first row that applies.
 
@@ -590,6 +625,49 @@ tests are disarmed. The tests stay off until both loops lock again, and they
 then start from averages equal to the locked codes, so a level change that has
 been absorbed does not trigger them again.
 
+The off-track envelope test has a budget of its own. It is not steered by the
+loops, but a level that sits at the set level would otherwise hold the loops
+for as long as it lasts, and the framer would not count the sync misses that
+follow. A hold in which the off-track flag is set and an enabled dropout flag
+is not is counted in ``track_count_q`` (8 bits). When the count reaches the
+limit the same disable actions are taken, and ``track_mute_q`` then keeps the
+off-track flag at 0 until the smoothed level is back at or above the clear
+level. A genuine off-track is thus flagged and restored once, and then
+reported by ``drift_disable`` while the loops follow the weaker signal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - signal
+     - definition
+   * - ``track_count_d``
+     - defect_q & track_q & mask[1] & ~(dropout_q & mask[0]) & (start_q \|
+       tick)
+   * - ``mute_d``
+     - track_count_d and track_count_q >= hold_limit_q
+   * - ``track_back``
+     - track_level >= track_clear_q
+
+The first row that applies sets the next state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - condition
+     - next state
+   * - ``flush_i``
+     - track_count_q' = 0, track_mute_q' = 0
+   * - ``mute_d``
+     - track_count_q' = 0, track_mute_q' = 1
+   * - ``track_back``
+     - track_count_q' = 0, track_mute_q' = 0
+   * - ``track_count_d``
+     - track_count_q' = track_count_q + 1
+   * - otherwise
+     - unchanged
+
 Every steered-only hold adds at least 1 to ``hold_count_q`` at its start and 1
 at every ``tick`` it spans. Between two arming events the steered tests can
 therefore cause at most ``drift_hold_limit`` counted events. The hold time
@@ -597,7 +675,9 @@ they cause is at most ``drift_hold_limit`` x P cycles plus 8 cycles for each
 hold. A hold whose restored code stays outside the clear window ends after at
 most ``drift_hold_limit`` loop periods, and a restored code inside it ends the
 hold within 8 cycles, after which the loop either locks the new level or loses
-lock within four updates and disarms the tests.
+lock within four updates and disarms the tests. In the same way, the
+off-track holds between two crossings of the clear level last at most
+``drift_hold_limit`` x P cycles plus 8 cycles for each hold.
 
 Status
 ------
@@ -703,8 +783,9 @@ level 390.
      - level 260, about 13 dB below a signal of 96 at nominal gain
    * - ``offtrack_thr``, ``offtrack_hyst``
      - 160, 4
-     - level 320, about 7 dB below, so a fade to 40 % is flagged and a track
-       6 dB weaker is not
+     - level 320, about 7 dB below, so a fade to 40 % (level 312) is flagged
+       and a track 6 dB weaker (331) is not. The hysteresis of 8 steps exceeds
+       the peak-to-peak noise of the smoothed level at SNR 26 dB (about 5).
    * - ``centre_win``, ``drift_win``
      - 48, 32
      - the centre of a clean channel wanders by up to about 33 half-LSB with

@@ -23,6 +23,9 @@ module nrc_fe_ctrl
   localparam int unsigned ERR_W = 10;
   localparam int unsigned MAG_W = 9;
   localparam int unsigned DEV_W = 11;
+  localparam int unsigned LEVEL_FRAC = 12;
+  localparam int unsigned AVG_W = LEVEL_W + LEVEL_FRAC;
+  localparam int unsigned AVG_SHIFT = 10;
 
   typedef enum logic {
     DRIFT_IDLE  = 1'b0,
@@ -48,6 +51,10 @@ module nrc_fe_ctrl
   logic [GAIN_W-1:0] gain_lag1_q;
   logic [GAIN_W-1:0] gain_lag2_q;
   logic [GAIN_W-1:0] gain_ref_q;
+  logic signed [AVG_W:0] track_diff_q;
+  logic signed [AVG_W-1:0] track_avg_q;
+  logic [7:0] track_count_q;
+  logic track_mute_q;
 
   logic signed [DEV_W-1:0] dev_hi_q;
   logic signed [DEV_W-1:0] dev_lo_q;
@@ -111,6 +118,11 @@ module nrc_fe_ctrl
   logic arm_d;
   logic steered_run;
   logic [3:0] mask;
+  logic signed [LEVEL_W-1:0] track_level;
+  logic track_alone;
+  logic track_count_d;
+  logic mute_d;
+  logic track_back;
 
   // period events
   assign mode_shift = (mode_i == MODE_8X);
@@ -227,6 +239,30 @@ module nrc_fe_ctrl
     end
   end
 
+  // smoothed envelope level
+  // the average is frozen while the dropout flag holds the loops, so a dropout does not drag it
+  // down and the off-track test clears as soon as the dropout ends.
+  assign track_level = LEVEL_W'(track_avg_q >>> LEVEL_FRAC);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_diff_q <= '0;
+      track_avg_q  <= '0;
+    end else if (flush_i) begin
+      track_diff_q <= '0;
+      track_avg_q  <= '0;
+    end else begin
+      track_diff_q <= (AVG_W + 1)'($signed(
+          {env_level_q, LEVEL_FRAC'(0)}
+      )) - (AVG_W + 1)'(track_avg_q);
+      if (!warm_q) begin
+        track_avg_q <= {env_level_q, LEVEL_FRAC'(0)};
+      end else if (!(dropout_q && mask[0])) begin
+        track_avg_q <= track_avg_q + AVG_W'(track_diff_q >>> (AVG_SHIFT + 32'(mode_shift)));
+      end
+    end
+  end
+
   // dropout block measure
   // three compares side by side keep the running maximum to one carry chain
   assign hi_over_lo = dev_hi_q > dev_lo_q;
@@ -315,7 +351,11 @@ module nrc_fe_ctrl
   assign steered = (centre_q && mask[2]) || (drift_q && mask[3]);
   assign amplitude = (dropout_q && mask[0]) || (track_q && mask[1]);
   assign count_d = (arm_q == DRIFT_ARMED) && defect_q && steered && !amplitude && (start_q || tick);
-  assign disable_d = count_d && (hold_count_q >= hold_limit_q);
+  assign track_alone = track_q && mask[1] && !(dropout_q && mask[0]);
+  assign track_count_d = defect_q && track_alone && (start_q || tick);
+  assign mute_d = track_count_d && (track_count_q >= hold_limit_q);
+  assign track_back = track_level >= $signed({2'b00, track_clear_q});
+  assign disable_d = (count_d && (hold_count_q >= hold_limit_q)) || mute_d;
   assign arm_d = (arm_q == DRIFT_IDLE) && gain_lock && offset_lock && !defect_q && !flush_i;
   assign steered_run = warm_q && (arm_q == DRIFT_ARMED) && !disable_d && (blank_q == '0);
 
@@ -327,8 +367,9 @@ module nrc_fe_ctrl
     if (warm_q) begin
       dropout_d = dropout_q ?
           (drop_level_q < $signed({2'b00, drop_clear_q})) : (drop_level_q < drop_set_level);
-      track_d = track_q ?
-          (env_level_q < $signed({2'b00, track_clear_q})) : (env_level_q < track_set_level);
+      if (!track_mute_q && !mute_d) begin
+        track_d = track_q ? !track_back : (track_level < track_set_level);
+      end
     end
     if (steered_run) begin
       centre_d = centre_q ? (centre_mag_q > MAG_W'(centre_clear_q))
@@ -399,6 +440,25 @@ module nrc_fe_ctrl
       hold_count_q <= '0;
     end else if (count_d) begin
       hold_count_q <= hold_count_q + 8'd1;
+    end
+  end
+
+  // off-track hold budget
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_count_q <= '0;
+      track_mute_q  <= 1'b0;
+    end else if (flush_i) begin
+      track_count_q <= '0;
+      track_mute_q  <= 1'b0;
+    end else if (mute_d) begin
+      track_count_q <= '0;
+      track_mute_q  <= 1'b1;
+    end else if (track_back) begin
+      track_count_q <= '0;
+      track_mute_q  <= 1'b0;
+    end else if (track_count_d) begin
+      track_count_q <= track_count_q + 8'd1;
     end
   end
 
@@ -473,10 +533,13 @@ module nrc_fe_ctrl
   `NRC_ASSERT(count_only_when_armed, (hold_count_q == '0) || (arm_q == DRIFT_ARMED), clk_i, rst_ni)
   `NRC_ASSERT(count_only_in_hold, !count_d || defect_q, clk_i, rst_ni)
   `NRC_ASSERT(disable_clears_locks, !disable_q || (!gain_lock && !offset_lock), clk_i, rst_ni)
+  `NRC_ASSERT(no_track_when_muted, !(track_mute_q && track_q), clk_i, rst_ni)
+  `NRC_ASSERT(track_count_in_hold, !track_count_d || defect_q, clk_i, rst_ni)
   `NRC_ASSERT(no_flag_when_cold, warm_q || !defect_q, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(defect_known, defect_o, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(codes_known, {gain_code_o, offset_code_o}, clk_i, rst_ni)
   `NRC_COVER(drift_disable_seen, disable_q, clk_i, rst_ni)
   `NRC_COVER(defect_seen, start_q, clk_i, rst_ni)
+  `NRC_COVER(track_mute_seen, mute_d, clk_i, rst_ni)
 
 endmodule

@@ -3,6 +3,9 @@ from dataclasses import dataclass
 
 from .common import clamp, signed
 
+LEVEL_FRAC = 12
+LEVEL_SHIFT = 10
+
 DB = [0] + [int(math.floor(20.0 * math.log10(n) * 256.0 / 26.0 + 0.5)) for n in range(1, 256)]
 
 
@@ -93,6 +96,10 @@ class FeCtrl:
         self.drop_db = 0
         self.drop_level = 0
         self.env_level = 0
+        self.track_diff = 0
+        self.track_avg = 0
+        self.track_count = 0
+        self.track_mute = 0
         self.dropout = self.track = self.centre_flag = self.drift = 0
         self.defect = 0
         self.start = 0
@@ -177,12 +184,26 @@ class FeCtrl:
         drop_level = self.drop_db + 128 - self.drop_gain2
         env_level = self.env_db + 128 - self.gain_ref
 
+        # smoothed envelope level
+        track_diff = signed((self.env_level << LEVEL_FRAC) - self.track_avg, 25)
+        if not self.warm:
+            track_avg = self.env_level << LEVEL_FRAC
+        elif self.dropout and mask & 1:
+            track_avg = self.track_avg
+        else:
+            track_avg = self.track_avg + (self.track_diff >> (LEVEL_SHIFT + m))
+        track_level = self.track_avg >> LEVEL_FRAC
+
         # arming and disable
         steered = (self.centre_flag and mask & 4) or (self.drift and mask & 8)
         amplitude = (self.dropout and mask & 1) or (self.track and mask & 2)
         count_d = bool(self.arm and self.defect and steered and not amplitude
                        and (self.start or tick))
-        disable_d = count_d and self.hold_count >= self.hold_limit
+        track_alone = bool(self.track and mask & 2 and not (self.dropout and mask & 1))
+        track_count_d = bool(self.defect and track_alone and (self.start or tick))
+        mute_d = track_count_d and self.track_count >= self.hold_limit
+        disable_d = (count_d and self.hold_count >= self.hold_limit) or mute_d
+        track_back = track_level >= self.track_clear
         arm_d = (not self.arm and gain.lock and offset.lock and not self.defect and not flush)
 
         # flags, held at 0 until warm
@@ -194,10 +215,12 @@ class FeCtrl:
                 dropout = int(not self.drop_level >= self.drop_clear)
             else:
                 dropout = int(self.drop_level < 2 * cfg.dropout_thr)
-            if self.track:
-                track = int(not self.env_level >= self.track_clear)
+            if self.track_mute or mute_d:
+                track = 0
+            elif self.track:
+                track = int(not track_level >= self.track_clear)
             else:
-                track = int(self.env_level < 2 * cfg.offtrack_thr)
+                track = int(track_level < 2 * cfg.offtrack_thr)
             if not self.arm or self.blank or disable_d:
                 centre_flag = drift = 0
             else:
@@ -278,6 +301,18 @@ class FeCtrl:
         else:
             arm, hold_count = self.arm, self.hold_count
 
+        # off-track hold budget
+        if flush:
+            track_count, track_mute = 0, 0
+        elif mute_d:
+            track_count, track_mute = 0, 1
+        elif track_back:
+            track_count, track_mute = 0, 0
+        elif track_count_d:
+            track_count, track_mute = self.track_count + 1, self.track_mute
+        else:
+            track_count, track_mute = self.track_count, self.track_mute
+
         # blanking of the steered tests
         if self.defect and not defect_d:
             blank = 2
@@ -319,11 +354,13 @@ class FeCtrl:
         self.drop_db, self.drop_gain2 = drop_db, self.drop_gain1
         self.drop_level = drop_level
         self.env_level = env_level
+        self.track_diff, self.track_avg = track_diff, track_avg
         self.dropout, self.track, self.centre_flag, self.drift = dropout, track, centre_flag, drift
         self.start = int(bool(defect_d and not self.defect))
         self.defect = defect_d
         self.disable = int(bool(disable_d))
         self.arm, self.hold_count = int(bool(arm)), hold_count
         self.blank = blank
+        self.track_count, self.track_mute = track_count, track_mute
         return out
 

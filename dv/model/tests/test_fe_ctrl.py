@@ -133,25 +133,112 @@ def test_no_defect_on_clean_channel_with_register_defaults():
     assert false_defect_cycles(FeCfg(), snr_db=26, **SHORT_RUNS) == 0
 
 
-def test_no_repeated_holds_after_a_6db_level_drop():
+def closed_loop(params, mode=0, cfg=None):
     import numpy as np
 
     import channel
 
-    params = channel.ChannelParams(bits=9000, seed=3, snr_db=26, defects=[
-        {"type": "drift", "start": 3000, "length": 200, "gain_db": -6.0, "centre": 0.0}])
     case = channel.synthesize(params)
     model = FeCtrl()
     gain, offset = 128, 0
-    defect = []
+    outs = []
     for pair in case.samples.reshape(-1, 2):
         scale = 10 ** ((gain - 128) * 26 / 256 / 20)
         adc = [int(np.clip(np.round(v * scale + 0.5 * offset), -128, 127)) for v in pair]
-        out = model.step(adc)
+        out = model.step(adc, cfg=cfg, mode=mode)
         gain, offset = out.gain_code, out.offset_code
-        defect.append(out.defect)
+        outs.append(out)
+    return case, outs
+
+
+def test_no_repeated_holds_after_a_6db_level_drop():
+    import channel
+
+    params = channel.ChannelParams(bits=9000, seed=3, snr_db=26, defects=[
+        {"type": "drift", "start": 3000, "length": 200, "gain_db": -6.0, "centre": 0.0}])
+    case, outs = closed_loop(params)
+    defect = [o.defect for o in outs]
 
     # a track 6 dB weaker is not an off-track condition, so once the loop has followed the
     # change no defect remains
     settled = case.bit_cycle(3200) + 4000
     assert sum(defect[settled:]) == 0
+
+
+def test_track_level_average_steps():
+    model = FeCtrl()
+    model.warm = 1
+    model.env_level = 300
+    model.track_avg = 390 << 12
+    model.track_diff = 0
+    model.step((0, 0), cfg=FeCfg(defect_mask=0))
+
+    # the difference is registered first, so the average moves one cycle later:
+    # diff = (300 - 390) << 12 = -368640, then avg = 1597440 + (-368640 >> 10) = 1597080
+    assert model.track_avg == 390 << 12 and model.track_diff == -368640
+    model.env_level = 300
+    model.step((0, 0), cfg=FeCfg(defect_mask=0))
+    assert model.track_avg == 1597080
+
+
+def test_track_level_reaches_set_level_after_a_step():
+    model = FeCtrl()
+    cfg = FeCfg(defect_mask=0)
+    model.warm = 1
+    model.track_avg = 390 << 12
+    model.env_level = 390
+    count = 0
+    while (model.track_avg >> 12) >= 320:
+        model.env_level = 300
+        model.step((0, 0), cfg=cfg)
+        count += 1
+
+    # the average closes the distance to 300 with a time constant of 1024 cycles and a
+    # one-cycle late difference, so it crosses 320 after about 1 + 1024 x ln(90 / 20) = 1541
+    # cycles; flooring the negative steps makes it a few cycles sooner
+    assert 1541 - 16 <= count <= 1541
+
+
+def fade_to_40_percent(mode):
+    import channel
+
+    return channel.ChannelParams(bits=10000, seed=3, snr_db=26, osr=4 << mode, defects=[
+        {"type": "fade", "start": 2000, "length": 6000, "depth": 0.4, "onset": 2000}])
+
+
+def check_fade_flags_offtrack(mode):
+    case, outs = closed_loop(fade_to_40_percent(mode), mode=mode)
+    start, plateau, end = case.bit_cycle(2000), case.bit_cycle(4000), case.bit_cycle(8000)
+    spans = [t for t in range(1, len(outs)) if outs[t].defect and not outs[t - 1].defect]
+    assert not any(o.defect for o in outs[:start])
+    assert spans and start < spans[0] < plateau + 2000
+    assert outs[spans[0]].offtrack and not outs[spans[0]].dropout
+
+    # every off-track hold is counted, so the beam leaves the hold once within
+    # drift_hold_limit x P cycles (P = 16 << mode) plus the restore, and reports it
+    held = sum(o.defect for o in outs[start:end])
+    assert held <= 32 * (16 << mode) + (16 << mode)
+    assert sum(o.drift_disable for o in outs[start:end]) == 1
+    assert not any(o.defect for o in outs[end + (2000 << mode):])
+
+
+def test_slow_fade_to_40_percent_flags_offtrack():
+    check_fade_flags_offtrack(0)
+
+
+def test_slow_fade_to_40_percent_flags_offtrack_at_8x():
+    check_fade_flags_offtrack(1)
+
+
+def test_offtrack_holds_are_bounded_at_the_threshold():
+    import channel
+
+    # at SNR 30 dB a track 6 dB weaker reads close to the set level 320, so the smoothed
+    # level may cross it, and the hold budget must then end the hold
+    params = channel.ChannelParams(bits=9000, seed=3, snr_db=30, defects=[
+        {"type": "drift", "start": 3000, "length": 200, "gain_db": -6.0, "centre": 0.0}])
+    case, outs = closed_loop(params)
+    after = case.bit_cycle(3000)
+    held = sum(o.defect for o in outs[after:])
+    assert held <= 32 * 16 + 16
+    assert sum(o.defect_start for o in outs[after:]) <= 1
