@@ -33,9 +33,17 @@ module nrc_axis_checker (
   ))
   else $error("axis: payload unknown on a valid beat");
 
-  // tvalid must be low for the whole reset, including the first edge
+  // tvalid must be low for the whole reset. an edge is checked once the reset was low at the
+  // previous falling edge, and after power-up once one rising edge has passed in reset,
+  // because a synchronized reset that starts low from random state clears its flops only at
+  // that edge
+  logic reset_low_at_fall;
+  logic reset_edge_seen;
+  always @(negedge clk) reset_low_at_fall = !rst_n;
   always @(posedge clk) begin
-    if (!rst_n && tvalid !== 1'b0) $error("axis: tvalid not low in reset");
+    if (!rst_n && reset_low_at_fall && reset_edge_seen === 1'b1 && tvalid !== 1'b0)
+      $error("axis: tvalid not low in reset");
+    if (!rst_n) reset_edge_seen <= 1'b1;
   end
 
 endmodule

@@ -133,8 +133,16 @@ always @(negedge rst_n) access_disturbed = 1'b1;
 always @(posedge apb.penable) penable_rise = $realtime;
 
 // outputs while a reset is asserted
+// an edge is checked once the reset was low at the previous falling edge, and after power-up
+// once one rising edge has passed in reset, because a synchronized reset that starts low from
+// random state clears its flops only at that edge
+logic rst_low_at_fall;
+logic core_reset_edge_seen;
+always @(negedge clk) rst_low_at_fall = !rst_n;
+
 always @(posedge clk) begin
-  if (!rst_n) begin
+  if (!rst_n) core_reset_edge_seen <= 1'b1;
+  if (!rst_n && rst_low_at_fall && core_reset_edge_seen === 1'b1) begin
     if (gain_code !== 8'd128 || offset_code !== 8'd0 || cutoff_code !== 4'd8 || defect !== 1'b0)
       fail($sformatf(
            "dac codes %0d %0d %0d defect %b in core reset",
@@ -153,9 +161,14 @@ always @(posedge clk) begin
   rst_n_last <= rst_n;
 end
 
+logic presetn_low_at_fall;
+logic bus_reset_edge_seen;
+always @(negedge pclk) presetn_low_at_fall = !presetn;
+
 always @(posedge pclk) begin
-  if (!presetn && (apb.pready !== 1'b0 || apb.pslverr !== 1'b0 || apb.prdata !== '0 ||
-                   irq !== 1'b0))
+  if (!presetn) bus_reset_edge_seen <= 1'b1;
+  if (!presetn && presetn_low_at_fall && bus_reset_edge_seen === 1'b1 &&
+      (apb.pready !== 1'b0 || apb.pslverr !== 1'b0 || apb.prdata !== '0 || irq !== 1'b0))
     fail($sformatf(
          "in bus reset: pready %b pslverr %b prdata %h irq %b",
          apb.pready,
