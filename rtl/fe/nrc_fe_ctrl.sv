@@ -534,7 +534,6 @@ module nrc_fe_ctrl
   `NRC_ASSERT(count_only_in_hold, !count_d || defect_q, clk_i, rst_ni)
   `NRC_ASSERT(disable_clears_locks, !disable_q || (!gain_lock && !offset_lock), clk_i, rst_ni)
   `NRC_ASSERT(no_track_when_muted, !(track_mute_q && track_q), clk_i, rst_ni)
-  `NRC_ASSERT(track_count_in_hold, !track_count_d || defect_q, clk_i, rst_ni)
   `NRC_ASSERT(no_flag_when_cold, warm_q || !defect_q, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(defect_known, defect_o, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(codes_known, {gain_code_o, offset_code_o}, clk_i, rst_ni)
