@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/pkg/nrc_pkg.sv
 rtl/pkg/nrc_reg_pkg.sv
+rtl/shared/nrc_shared_pkg.sv
 rtl/fe/nrc_fe_db_pkg.sv
 rtl/fe/nrc_fe_env.sv
 rtl/fe/nrc_fe_loop.sv
@@ -34,5 +35,11 @@ rtl/top/nrc_apb_bridge.sv
 rtl/top/nrc_apb_receiver.sv
 rtl/top/nrc_regbank.sv
 rtl/top/nrc_regbank_beam.sv
+rtl/top/nrc_regbank_cal.sv
+rtl/shared/nrc_preset_table.sv
+rtl/shared/nrc_qmon_hist.sv
+rtl/shared/nrc_qmon_pattern.sv
+rtl/shared/nrc_qmon.sv
+rtl/shared/nrc_calseq.sv
 rtl/top/nrc_rdc_core.sv
 rtl/top/nrc_rdc1.sv

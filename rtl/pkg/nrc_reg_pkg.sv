@@ -35,7 +35,7 @@ package nrc_reg_pkg;
   localparam logic [ADDR_W-1:0] ADDR_FRAME_CTRL = 16'h00C8;
   localparam logic [ADDR_W-1:0] ADDR_FRAME_LEN = 16'h00CC;
 
-  // reserved ranges, answered with an error until their units exist
+  // shared unit ranges
   localparam logic [ADDR_W-1:0] ADDR_CAL_BASE = 16'h0100;
   localparam logic [ADDR_W-1:0] ADDR_CAL_LAST = 16'h013F;
   localparam logic [ADDR_W-1:0] ADDR_QM_BASE = 16'h0140;
@@ -354,6 +354,73 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] PEQ_SWAP_MASK = 32'h0000_0F01;
 
   // every built beam enabled, 4x
+  // calibration sequencer
+  localparam int unsigned CAL_CTRL_START_LSB = 0;
+  localparam int unsigned CAL_CTRL_ABORT_LSB = 1;
+  localparam int unsigned CAL_CTRL_ACQUIRE_LSB = 2;
+  localparam int unsigned CAL_CTRL_SWEEP_LSB = 3;
+  localparam int unsigned CAL_CTRL_BEAM_MASK_LSB = 8;
+  localparam int unsigned CAL_CTRL_BEAM_MASK_W = 8;
+  localparam int unsigned CAL_STATUS_BUSY_LSB = 0;
+  localparam int unsigned CAL_STATUS_DONE_LSB = 1;
+  localparam int unsigned CAL_STATUS_FAIL_LSB = 2;
+  localparam int unsigned CAL_STATUS_STEP_LSB = 4;
+  localparam int unsigned CAL_STATUS_STEP_W = 3;
+  localparam int unsigned CAL_STATUS_FAILED_LSB = 8;
+  localparam int unsigned CAL_STATUS_FAILED_W = 8;
+  localparam int unsigned CAL_TMO_LOW_LSB = 0;
+  localparam int unsigned CAL_TMO_HIGH_LSB = 16;
+  localparam int unsigned CAL_TMO_W = 16;
+  localparam int unsigned CAL_SWEEP_PRESET_MASK_LSB = 0;
+  localparam int unsigned CAL_SWEEP_PRESET_MASK_W = 8;
+  localparam int unsigned CAL_SWEEP_CUTOFF_MASK_LSB = 8;
+  localparam int unsigned CAL_SWEEP_CUTOFF_MASK_W = 16;
+  localparam int unsigned CAL_SWEEP_RETRIES_LSB = 24;
+  localparam int unsigned CAL_SWEEP_RETRIES_W = 4;
+  localparam int unsigned CAL_RESULT_PRESET_LSB = 0;
+  localparam int unsigned CAL_RESULT_PRESET_W = 3;
+  localparam int unsigned CAL_RESULT_VALID_LSB = 3;
+  localparam int unsigned CAL_RESULT_FAILED_STEP_LSB = 4;
+  localparam int unsigned CAL_RESULT_FAILED_STEP_W = 3;
+  localparam int unsigned CAL_RESULT_CUTOFF_LSB = 8;
+  localparam int unsigned CAL_RESULT_CUTOFF_W = 4;
+  localparam int unsigned CAL_RESULT_JITTER_LSB = 16;
+  localparam int unsigned CAL_RESULT_JITTER_W = 16;
+  localparam int unsigned CAL_RESULTS = 8;
+
+  localparam logic [REG_W-1:0] CAL_TMO_MASK = 32'hFFFF_FFFF;
+  localparam logic [REG_W-1:0] CAL_SETTLE_MASK = 32'h0000_FFFF;
+  localparam logic [REG_W-1:0] CAL_SWEEP_MASK = 32'h0FFF_FFFF;
+  localparam logic [REG_W-1:0] CAL_CTRL_RESET = 32'h0000_0000;
+  localparam logic [REG_W-1:0] CAL_TMO_GAIN_RESET = 32'h0080_00C0;
+  localparam logic [REG_W-1:0] CAL_TMO_TIMING_RESET = 32'h00B4_0140;
+  localparam logic [REG_W-1:0] CAL_TMO_LMS_RESET = 32'h4000_0884;
+  localparam logic [REG_W-1:0] CAL_SETTLE_RESET = 32'h0000_0200;
+  localparam logic [REG_W-1:0] CAL_SWEEP_RESET = 32'h0200_0001;
+
+  // quality monitor
+  localparam int unsigned QM_CTRL_START_LSB = 0;
+  localparam int unsigned QM_CTRL_SELECT_LSB = 4;
+  localparam int unsigned QM_CTRL_SELECT_W = 3;
+  localparam int unsigned QM_CTRL_SHIFT_LSB = 8;
+  localparam int unsigned QM_CTRL_SHIFT_W = 4;
+  localparam int unsigned QM_CTRL_PATTERN_EN_LSB = 16;
+  localparam int unsigned QM_STATUS_DONE_LSB = 0;
+  localparam int unsigned QM_STATUS_INVALID_LSB = 1;
+  localparam int unsigned QM_STATUS_BUSY_LSB = 2;
+  localparam int unsigned QM_HIST_SEL_BIN_LSB = 0;
+  localparam int unsigned QM_HIST_SEL_W = 6;
+  localparam logic [REG_W-1:0] QM_CTRL_MASK = 32'h0001_0F70;
+  localparam logic [REG_W-1:0] QM_HIST_SEL_MASK = 32'h0000_003F;
+  localparam logic [REG_W-1:0] QM_CTRL_RESET = 32'h0000_0A00;
+  localparam logic [REG_W-1:0] QM_HIST_SEL_RESET = 32'h0000_0000;
+
+  // preset table
+  localparam int unsigned PRESET_COEF_WORDS = 33;
+  localparam logic [REG_W-1:0] PRESET_COEF0_RESET = 32'h0000_0100;
+  localparam logic [REG_W-1:0] PRESET_CUTOFF_RESET = 32'h0000_0008;
+  localparam int unsigned PRESET_CUTOFF_WORD = PRESET_CUTOFF_OFFSET / 4;
+
   function automatic logic [REG_W-1:0] ctrl_reset(input int unsigned beams);
     logic [REG_W-1:0] value;
     value = '0;

@@ -134,26 +134,29 @@ module nrc_rdc_core
   );
 
   // register bank
-  osr_mode_e                                        mode;
-  logic            [NUM_BEAMS-1:0]                  beam_enable;
-  fe_cfg_t                                          fe_cfg;
-  peq_cfg_t                                         peq_cfg;
-  timing_cfg_t                                      timing_cfg;
-  lms_cfg_t                                         lms_cfg;
-  target_cfg_t                                      target_cfg;
-  sova_cfg_t                                        sova_cfg;
-  frame_cfg_t                                       frame_cfg;
-  fe_beam_cfg_t    [NUM_BEAMS-1:0]                  fe_beam_cfg;
-  peq_coef_write_t [NUM_BEAMS-1:0]                  peq_coef_write;
-  peq_swap_t       [NUM_BEAMS-1:0]                  peq_swap;
-  fe_status_t      [NUM_BEAMS-1:0]                  fe_status;
-  peq_status_t     [NUM_BEAMS-1:0]                  peq_status;
-  timing_status_t  [NUM_BEAMS-1:0]                  timing_status;
-  frame_status_t   [NUM_BEAMS-1:0]                  frame_status;
-  outbuf_status_t  [NUM_BEAMS-1:0]                  outbuf_status;
-  peq_coef_t       [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_shadow_coef;
-  peq_coef_t       [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_active_coef;
-  posteq_coef_t    [NUM_BEAMS-1:0][POSTEQ_TAPS-1:0] posteq_coef;
+  osr_mode_e                                                         mode;
+  logic                             [NUM_BEAMS-1:0]                  beam_enable;
+  fe_cfg_t                                                           fe_cfg;
+  peq_cfg_t                                                          peq_cfg;
+  timing_cfg_t                                                       timing_cfg;
+  lms_cfg_t                                                          lms_cfg;
+  target_cfg_t                                                       target_cfg;
+  sova_cfg_t                                                         sova_cfg;
+  frame_cfg_t                                                        frame_cfg;
+  fe_beam_cfg_t                     [NUM_BEAMS-1:0]                  fe_beam_cfg;
+  peq_coef_write_t                  [NUM_BEAMS-1:0]                  peq_coef_write;
+  peq_swap_t                        [NUM_BEAMS-1:0]                  peq_swap;
+  fe_status_t                       [NUM_BEAMS-1:0]                  fe_status;
+  peq_status_t                      [NUM_BEAMS-1:0]                  peq_status;
+  timing_status_t                   [NUM_BEAMS-1:0]                  timing_status;
+  frame_status_t                    [NUM_BEAMS-1:0]                  frame_status;
+  outbuf_status_t                   [NUM_BEAMS-1:0]                  outbuf_status;
+  peq_coef_t                        [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_shadow_coef;
+  peq_coef_t                        [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_active_coef;
+  posteq_coef_t                     [NUM_BEAMS-1:0][POSTEQ_TAPS-1:0] posteq_coef;
+
+  nrc_shared_pkg::shared_settings_t                                  shared_settings;
+  nrc_shared_pkg::shared_status_t                                    shared_status;
 
   nrc_regbank #(
       .NUM_BEAMS           (NUM_BEAMS),
@@ -190,22 +193,148 @@ module nrc_rdc_core
       .peq_shadow_coef_i(peq_shadow_coef),
       .peq_active_coef_i(peq_active_coef),
       .posteq_coef_i    (posteq_coef),
+      .shared_o         (shared_settings),
+      .shared_i         (shared_status),
       .irq_o            (core_irq)
   );
 
+  // calibration sequencer
+  nrc_shared_pkg::cal_loop_en_t [                     NUM_BEAMS-1:0] loop_en;
+  nrc_shared_pkg::cal_result_t  [                     NUM_BEAMS-1:0] cal_result;
+  nrc_shared_pkg::cal_status_t                                       cal_status;
+  nrc_shared_pkg::qm_status_t                                        qm_status;
+  logic                         [                     NUM_BEAMS-1:0] cal_beam_enable;
+  peq_coef_write_t              [                     NUM_BEAMS-1:0] cal_coef_write;
+  peq_swap_t                    [                     NUM_BEAMS-1:0] cal_swap;
+  fe_cfg_t                      [                     NUM_BEAMS-1:0] beam_fe_cfg;
+  timing_cfg_t                  [                     NUM_BEAMS-1:0] beam_timing_cfg;
+  lms_cfg_t                     [                     NUM_BEAMS-1:0] beam_lms_cfg;
+  logic                         [   nrc_shared_pkg::QM_SELECT_W-1:0] qm_select;
+  logic                                                              qm_start;
+  logic                         [   nrc_shared_pkg::QM_JITTER_W-1:0] qm_jitter;
+  logic                         [     nrc_shared_pkg::QM_HIST_W-1:0] qm_hist_count;
+  logic                         [    nrc_shared_pkg::QM_COUNT_W-1:0] qm_bits;
+  logic                         [    nrc_shared_pkg::QM_COUNT_W-1:0] qm_bit_errors;
+  logic                         [    nrc_shared_pkg::QM_COUNT_W-1:0] qm_error_events;
+  logic                         [nrc_shared_pkg::PRESET_INDEX_W-1:0] preset_index;
+  logic                         [                 PEQ_TAP_IDX_W-1:0] coef_index;
+  phase_error_t                 [                     NUM_BEAMS-1:0] phase_error;
+  eq_sample_t                   [                     NUM_BEAMS-1:0] eq_sample;
+  beat_t                        [                     NUM_BEAMS-1:0] beat;
+
+  nrc_calseq #(
+      .NUM_BEAMS(NUM_BEAMS)
+  ) u_calseq (
+      .clk_i(clk_i),
+      .rst_ni(core_rst_n),
+      .start_i(shared_settings.cal_start),
+      .abort_i(shared_settings.cal_abort),
+      .ctrl_i(shared_settings.cal_ctrl),
+      .cfg_i(shared_settings.cal_cfg),
+      .mode_i(mode),
+      .beam_enable_i(beam_enable),
+      .beam_enable_o(cal_beam_enable),
+      .loop_en_i(
+      '{
+          gain_en: fe_cfg.gain_en,
+          offset_en: fe_cfg.offset_en,
+          timing_en: timing_cfg.timing_en,
+          fd_en: timing_cfg.fd_en,
+          lms_en: lms_cfg.lms_en
+      }
+      ),
+      .loop_en_o(loop_en),
+      .peq_coef_write_i(peq_coef_write),
+      .peq_coef_write_o(cal_coef_write),
+      .peq_swap_i(peq_swap),
+      .peq_swap_o(cal_swap),
+      .qm_select_i(shared_settings.qm_select),
+      .qm_select_o(qm_select),
+      .qm_start_i(shared_settings.qm_start),
+      .qm_start_o(qm_start),
+      .qm_status_i(qm_status),
+      .qm_jitter_i(qm_jitter),
+      .fe_status_i(fe_status),
+      .timing_status_i(timing_status),
+      .frame_status_i(frame_status),
+      .peq_status_i(peq_status),
+      .preset_index_o(preset_index),
+      .coef_index_o(coef_index),
+      .preset_coef_i(shared_settings.preset_coef),
+      .preset_cutoff_i(shared_settings.preset_cutoff),
+      .status_o(cal_status),
+      .result_o(cal_result)
+  );
+
+  // effective loop enables per beam
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam_cfg
+    always_comb begin
+      beam_fe_cfg[b] = fe_cfg;
+      beam_fe_cfg[b].gain_en = loop_en[b].gain_en;
+      beam_fe_cfg[b].offset_en = loop_en[b].offset_en;
+      beam_timing_cfg[b] = timing_cfg;
+      beam_timing_cfg[b].timing_en = loop_en[b].timing_en;
+      beam_timing_cfg[b].fd_en = loop_en[b].fd_en;
+      beam_lms_cfg[b] = lms_cfg;
+      beam_lms_cfg[b].lms_en = loop_en[b].lms_en;
+    end
+  end
+
+  // quality monitor
+  nrc_qmon #(
+      .NUM_BEAMS(NUM_BEAMS)
+  ) u_qmon (
+      .clk_i         (clk_i),
+      .rst_ni        (core_rst_n),
+      .start_i       (qm_start),
+      .select_i      (qm_select),
+      .window_shift_i(shared_settings.qm_shift),
+      .pattern_en_i  (shared_settings.qm_pattern_en),
+      .sync_len_i    (frame_cfg.sync_len),
+      .min_run3_i    (target_cfg.min_run3),
+      .phase_error_i (phase_error),
+      .eq_sample_i   (eq_sample),
+      .beat_i        (beat),
+      .defect_i      (defect_o),
+      .hist_bin_i    (shared_settings.qm_hist_bin),
+      .status_o      (qm_status),
+      .jitter_o      (qm_jitter),
+      .hist_count_o  (qm_hist_count),
+      .bits_o        (qm_bits),
+      .bit_errors_o  (qm_bit_errors),
+      .error_events_o(qm_error_events)
+  );
+
+  // the beam does not offer its framer beats yet, so the pattern check sees none
+  assign beat = '0;
+
+  always_comb begin
+    shared_status = '0;
+    shared_status.cal_status = cal_status;
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      shared_status.cal_result[b] = cal_result[b];
+    end
+    shared_status.qm_status = qm_status;
+    shared_status.qm_jitter = qm_jitter;
+    shared_status.qm_hist_count = qm_hist_count;
+    shared_status.qm_bits = qm_bits;
+    shared_status.qm_bit_errors = qm_bit_errors;
+    shared_status.qm_error_events = qm_error_events;
+    shared_status.preset_index = preset_index;
+    shared_status.coef_index = coef_index;
+  end
+
   // beams
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
-    // quality monitor taps, left open until the monitor is built
+    // the monitor checks the pattern on framer beats, not on detected bits
     /* verilator lint_off UNUSEDSIGNAL */
-    phase_error_t phase_error;
-    eq_sample_t   eq_sample;
-    soft_bit_t    soft_bit;
+    soft_bit_t soft_bit;
     /* verilator lint_on UNUSEDSIGNAL */
 
     nrc_beam u_beam (
         .clk_i            (clk_i),
         .rst_ni           (core_rst_n),
-        .enable_i         (beam_enable[b]),
+        .enable_i         (cal_beam_enable[b]),
         .adc_i            (adc_i[b]),
         .gain_code_o      (gain_code_o[b]),
         .offset_code_o    (offset_code_o[b]),
@@ -217,16 +346,16 @@ module nrc_rdc_core
         .m_axis_tuser_o   (m_axis_tuser_o[b]),
         .m_axis_tlast_o   (m_axis_tlast_o[b]),
         .mode_i           (mode),
-        .fe_cfg_i         (fe_cfg),
+        .fe_cfg_i         (beam_fe_cfg[b]),
         .fe_beam_cfg_i    (fe_beam_cfg[b]),
         .peq_cfg_i        (peq_cfg),
-        .timing_cfg_i     (timing_cfg),
-        .lms_cfg_i        (lms_cfg),
+        .timing_cfg_i     (beam_timing_cfg[b]),
+        .lms_cfg_i        (beam_lms_cfg[b]),
         .target_cfg_i     (target_cfg),
         .sova_cfg_i       (sova_cfg),
         .frame_cfg_i      (frame_cfg),
-        .peq_coef_write_i (peq_coef_write[b]),
-        .peq_swap_i       (peq_swap[b]),
+        .peq_coef_write_i (cal_coef_write[b]),
+        .peq_swap_i       (cal_swap[b]),
         .fe_status_o      (fe_status[b]),
         .peq_status_o     (peq_status[b]),
         .timing_status_o  (timing_status[b]),
@@ -235,8 +364,8 @@ module nrc_rdc_core
         .peq_shadow_coef_o(peq_shadow_coef[b]),
         .peq_active_coef_o(peq_active_coef[b]),
         .posteq_coef_o    (posteq_coef[b]),
-        .phase_error_o    (phase_error),
-        .eq_sample_o      (eq_sample),
+        .phase_error_o    (phase_error[b]),
+        .eq_sample_o      (eq_sample[b]),
         .soft_bit_o       (soft_bit)
     );
   end

@@ -46,6 +46,10 @@ module nrc_regbank
     input peq_coef_t      [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_active_coef_i,
     input posteq_coef_t   [NUM_BEAMS-1:0][POSTEQ_TAPS-1:0] posteq_coef_i,
 
+    // shared units
+    output nrc_shared_pkg::shared_settings_t shared_o,
+    input  nrc_shared_pkg::shared_status_t   shared_i,
+
     output logic irq_o
 );
 
@@ -162,11 +166,43 @@ module nrc_regbank
     end
   end
 
+  // calibration, quality monitor and preset table
+  logic cal_hit;
+  logic [REG_W-1:0] cal_rdata;
+  logic cal_error;
+  logic cal_busy;
+  logic global_owned;
+
+  assign cal_busy = shared_i.cal_status.busy;
+
+  nrc_regbank_cal #(
+      .NUM_BEAMS(NUM_BEAMS)
+  ) u_cal (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .access_i(access_i && global_hit),
+      .write_i (write_i),
+      .word_i  (word),
+      .wdata_i (wdata_i),
+      .strb_i  (strb_i),
+      .hit_o   (cal_hit),
+      .rdata_o (cal_rdata),
+      .error_o (cal_error),
+      .shared_o(shared_o),
+      .shared_i(shared_i)
+  );
+
+  // registers holding fields that the running sequencer owns
+  assign global_owned = (word == ADDR_CTRL[WINDOW_OFFSET_W-1:2]) ||
+      (word == ADDR_FE_CTRL[WINDOW_OFFSET_W-1:2]) || (word == ADDR_TIM_CTRL[WINDOW_OFFSET_W-1:2]) ||
+      (word == ADDR_LMS[WINDOW_OFFSET_W-1:2]);
+
   logic global_error;
   logic global_write;
 
-  assign global_error = !global_mapped || (write_i && global_read_only);
-  assign global_write = access_i && global_hit && write_i && !global_error;
+  assign global_error = cal_hit ? cal_error :
+      (!global_mapped || (write_i && global_read_only) || (write_i && global_owned && cal_busy));
+  assign global_write = access_i && global_hit && write_i && !global_error && !cal_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,6 +300,7 @@ module nrc_regbank
         .strb_i           (strb_i),
         .rdata_o          (beam_rdata[b]),
         .error_o          (beam_error[b]),
+        .owned_i          (cal_busy),
         .fe_beam_cfg_o    (fe_beam_cfg_o[b]),
         .peq_coef_write_o (peq_coef_write_o[b]),
         .peq_swap_o       (peq_swap_o[b]),
@@ -301,7 +338,7 @@ module nrc_regbank
         global_hit_q   <= global_hit;
         beam_valid_q   <= |beam_hit;
         beam_index_q   <= BEAM_INDEX_W'(window - WINDOW_W'(1));
-        global_rdata_q <= global_error ? '0 : global_value;
+        global_rdata_q <= global_error ? '0 : (cal_hit ? cal_rdata : global_value);
         global_error_q <= global_error;
       end
     end

@@ -15,6 +15,7 @@ module nrc_regbank_beam
     input  logic [                     REG_W/8-1:0] strb_i,
     output logic [                       REG_W-1:0] rdata_o,
     output logic                                    error_o,
+    input  logic                                    owned_i,
 
     // settings
     output fe_beam_cfg_t    fe_beam_cfg_o,
@@ -161,7 +162,7 @@ module nrc_regbank_beam
   logic write_ok;
 
   assign error = !mapped || (write_i && read_only) ||
-      (write_i && swap_locked && peq_status_i.swap_pending);
+      (write_i && swap_locked && (peq_status_i.swap_pending || owned_i));
   assign write_ok = access_i && write_i && !error;
 
   // write decode

@@ -145,26 +145,35 @@ module tb_apb;
       .error_i   (reg_error)
   );
 
-  osr_mode_e                                        mode;
-  logic            [NUM_BEAMS-1:0]                  beam_enable;
-  fe_cfg_t                                          fe_cfg;
-  peq_cfg_t                                         peq_cfg;
-  timing_cfg_t                                      timing_cfg;
-  lms_cfg_t                                         lms_cfg;
-  target_cfg_t                                      target_cfg;
-  sova_cfg_t                                        sova_cfg;
-  frame_cfg_t                                       frame_cfg;
-  fe_beam_cfg_t    [NUM_BEAMS-1:0]                  fe_beam_cfg;
-  peq_coef_write_t [NUM_BEAMS-1:0]                  peq_coef_write;
-  peq_swap_t       [NUM_BEAMS-1:0]                  peq_swap;
-  fe_status_t      [NUM_BEAMS-1:0]                  fe_status;
-  peq_status_t     [NUM_BEAMS-1:0]                  peq_status;
-  timing_status_t  [NUM_BEAMS-1:0]                  timing_status;
-  frame_status_t   [NUM_BEAMS-1:0]                  frame_status;
-  outbuf_status_t  [NUM_BEAMS-1:0]                  outbuf_status;
-  peq_coef_t       [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_shadow_coef;
-  peq_coef_t       [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_active_coef;
-  posteq_coef_t    [NUM_BEAMS-1:0][POSTEQ_TAPS-1:0] posteq_coef;
+  osr_mode_e                                                         mode;
+  logic                             [NUM_BEAMS-1:0]                  beam_enable;
+  fe_cfg_t                                                           fe_cfg;
+  peq_cfg_t                                                          peq_cfg;
+  timing_cfg_t                                                       timing_cfg;
+  lms_cfg_t                                                          lms_cfg;
+  target_cfg_t                                                       target_cfg;
+  sova_cfg_t                                                         sova_cfg;
+  frame_cfg_t                                                        frame_cfg;
+  fe_beam_cfg_t                     [NUM_BEAMS-1:0]                  fe_beam_cfg;
+  peq_coef_write_t                  [NUM_BEAMS-1:0]                  peq_coef_write;
+  peq_swap_t                        [NUM_BEAMS-1:0]                  peq_swap;
+  fe_status_t                       [NUM_BEAMS-1:0]                  fe_status;
+  peq_status_t                      [NUM_BEAMS-1:0]                  peq_status;
+  timing_status_t                   [NUM_BEAMS-1:0]                  timing_status;
+  frame_status_t                    [NUM_BEAMS-1:0]                  frame_status;
+  outbuf_status_t                   [NUM_BEAMS-1:0]                  outbuf_status;
+  peq_coef_t                        [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_shadow_coef;
+  peq_coef_t                        [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_active_coef;
+  posteq_coef_t                     [NUM_BEAMS-1:0][POSTEQ_TAPS-1:0] posteq_coef;
+  nrc_shared_pkg::shared_settings_t                                  shared_settings;
+  nrc_shared_pkg::shared_status_t                                    shared_status;
+  bit                                                                model_cal_busy = 1'b0;
+
+  // the shared units are not in this bench, only the sequencer's busy flag
+  always_comb begin
+    shared_status = '0;
+    shared_status.cal_status.busy = model_cal_busy;
+  end
 
   nrc_regbank #(
       .NUM_BEAMS(NUM_BEAMS)
@@ -199,6 +208,8 @@ module tb_apb;
       .peq_shadow_coef_i(peq_shadow_coef),
       .peq_active_coef_i(peq_active_coef),
       .posteq_coef_i    (posteq_coef),
+      .shared_o         (shared_settings),
+      .shared_i         (shared_status),
       .irq_o            (core_irq)
   );
 
@@ -211,7 +222,8 @@ module tb_apb;
     KIND_EVENT,
     KIND_SWAP,
     KIND_CLEAR,
-    KIND_SHADOW
+    KIND_SHADOW,
+    KIND_ACTION
   } kind_e;
 
   function automatic logic [31:0] field(input int lsb, input int width);
@@ -243,7 +255,7 @@ module tb_apb;
       end
       12'h02C: begin
         writable = field(0, 8) | field(8, 4) | field(16, 8) | field(24, 8);
-        reset_value = 160 | (4 << 8) | (24 << 16) | (32 << 24);
+        reset_value = 160 | (4 << 8) | (48 << 16) | (32 << 24);
       end
       12'h030: begin
         writable = field(0, 4) | field(4, 4) | field(8, 4) | field(16, 8);
@@ -259,7 +271,7 @@ module tb_apb;
       end
       12'h048: begin
         writable = field(0, 4) | field(8, 8) | field(16, 8) | field(24, 4);
-        reset_value = 6 | (128 << 8) | (64 << 16) | (13 << 24);
+        reset_value = 6 | (128 << 8) | (128 << 16) | (13 << 24);
       end
       12'h050: begin
         writable = field(0, 6) | field(16, 10);
@@ -293,10 +305,48 @@ module tb_apb;
         writable = field(0, 8);
         reset_value = 64;
       end
+      12'h100: begin
+        writable = field(2, 1) | field(3, 1) | field(8, NUM_BEAMS);
+        reset_value = 0;
+      end
+      12'h108: begin
+        writable = 32'hFFFF_FFFF;
+        reset_value = 32'h0080_00C0;
+      end
+      12'h10C: begin
+        writable = 32'hFFFF_FFFF;
+        reset_value = 32'h00B4_0140;
+      end
+      12'h110: begin
+        writable = 32'hFFFF_FFFF;
+        reset_value = 32'h4000_0884;
+      end
+      12'h114: begin
+        writable = field(0, 16);
+        reset_value = 32'h0000_0200;
+      end
+      12'h118: begin
+        writable = field(0, 28);
+        reset_value = 32'h0200_0001;
+      end
+      12'h140: begin
+        writable = field(4, 3) | field(8, 4) | field(16, 1);
+        reset_value = 32'h0000_0A00;
+      end
+      12'h14C: begin
+        writable = field(0, 6);
+        reset_value = 0;
+      end
       default: begin
         if (offset >= 12'h080 && offset <= 12'h0A8) begin
           writable = field(0, 16);
           reset_value = (offset == 12'h094) ? 32'h4000 : 0;
+        end else if (offset >= 12'h800 && offset[7:0] <= 8'h80) begin
+          writable = field(0, 10);
+          reset_value = (offset[7:0] == 8'h00) ? 32'h100 : 0;
+        end else if (offset >= 12'h800 && offset[7:0] == 8'h90) begin
+          writable = field(0, 4);
+          reset_value = 8;
         end else begin
           return 1'b0;
         end
@@ -317,7 +367,7 @@ module tb_apb;
     logic [31:0] reset_value;
     logic [31:0] writable;
     model_global.delete();
-    for (int offset = 0; offset < 'h100; offset += 4) begin
+    for (int offset = 0; offset < 'h1000; offset += 4) begin
       if (global_rw(12'(offset), reset_value, writable)) model_global[12'(offset)] = reset_value;
     end
     for (int b = 0; b < NUM_BEAMS; b++) begin
@@ -365,6 +415,14 @@ module tb_apb;
     bit write;
   } execution_t;
 
+  // fields owned by a running calibration sequencer
+  function automatic bit cal_owned(input int window, input logic [11:0] offset, input int kind);
+    if (window != 0) return (kind == KIND_SWAP) || (kind == KIND_SHADOW);
+    if (offset >= 12'h800) return kind == KIND_RW;
+    return offset inside {12'h008, 12'h020, 12'h040, 12'h064, 12'h108, 12'h10C, 12'h110, 12'h114,
+                          12'h118, 12'h140};
+  endfunction
+
   function automatic execution_t model_execute(input bit write, input logic [15:0] addr,
                                                input logic [31:0] wdata, input logic [3:0] strb);
     execution_t result;
@@ -396,7 +454,15 @@ module tb_apb;
       end else if (offset == 12'h00C) begin
         result.kind = KIND_RO;
         for (int b = 0; b < NUM_BEAMS; b++) result.rdata[b] = |(model_event[b] & model_event_en[b]);
+      end else if (offset == 12'h104) begin
+        result.kind  = KIND_RO;
+        result.rdata = 32'(model_cal_busy);
+      end else if ((offset >= 12'h120 && offset <= 12'h13C) || offset == 12'h144 ||
+                   offset == 12'h148 || (offset >= 12'h150 && offset <= 12'h15C)) begin
+        result.kind = KIND_RO;
       end
+      // while the sequencer runs a write of CAL_CTRL acts through its abort bit only
+      if (write && model_cal_busy && offset == 12'h100) result.kind = KIND_ACTION;
     end else if (window <= NUM_BEAMS) begin
       int b;
       int index;
@@ -482,6 +548,7 @@ module tb_apb;
         peq_status[result.beam].swap_pending) begin
       result.error = 1'b1;
     end
+    if (write && model_cal_busy && cal_owned(window, offset, result.kind)) result.error = 1'b1;
     if (result.error) result.rdata = '0;
     return result;
   endfunction
@@ -1008,7 +1075,7 @@ module tb_apb;
     logic [31:0] reset_value;
     logic [31:0] writable;
     mapped.delete();
-    for (int offset = 0; offset < 'h100; offset += 4) begin
+    for (int offset = 0; offset < 'h1000; offset += 4) begin
       if (global_rw(12'(offset), reset_value, writable)) mapped.push_back(16'(offset));
     end
     mapped.push_back(16'h0000);
@@ -1093,6 +1160,58 @@ module tb_apb;
 
   // tests
 
+  // holes in the calibration, monitor and preset ranges
+  logic [15:0] cal_holes[] = '{
+      16'h011C,
+      16'h0160,
+      16'h017C,
+      16'h0884,
+      16'h088C,
+      16'h0894,
+      16'h08FC,
+      16'h0F84,
+      16'h0FFC
+  };
+
+  // owned fields refuse writes while the sequencer is busy
+  task automatic test_owned();
+    Txn t;
+    logic [15:0] owned[$];
+    owned = '{
+        16'h0008,
+        16'h0020,
+        16'h0040,
+        16'h0064,
+        16'h0108,
+        16'h010C,
+        16'h0110,
+        16'h0114,
+        16'h0118,
+        16'h0140,
+        16'h0800,
+        16'h0890,
+        16'h0F80,
+        16'h1014,
+        16'h1100,
+        16'h2180
+    };
+    random_traffic(100);
+    model_cal_busy = 1'b1;
+    repeat (4) @(posedge clk_i);
+    foreach (owned[i]) begin
+      apb_access(1'b1, owned[i], 32'($urandom), 4'hF, t);
+      if (!t.error) fail($sformatf("owned %h written while busy", owned[i]));
+    end
+    apb_access(1'b1, 16'h0100, 32'h0000_FF0E, 4'hF, t);
+    if (t.error) fail("CAL_CTRL refused while busy");
+    apb_access(1'b1, 16'h0024, 32'h0000_1234, 4'hF, t);
+    if (t.error) fail("FE_GAIN refused while busy");
+    random_traffic(400);
+    model_cal_busy = 1'b0;
+    repeat (4) @(posedge clk_i);
+    random_traffic(200);
+  endtask
+
   task automatic test_reset_values();
     logic [31:0] rdata;
     Txn t;
@@ -1101,17 +1220,14 @@ module tb_apb;
     if (32'(rdata[3:0]) != NUM_BEAMS || 32'(rdata[23:16]) != FRAMER_DELAY_EXPECTED) begin
       fail($sformatf("BUILD %h", rdata));
     end
-    for (int offset = 'h100; offset < 'h180; offset += 4) begin
-      apb_access(1'b0, 16'(offset), '0, 4'h0, t);
-      if (!t.error) fail($sformatf("reserved %h answered OKAY", offset));
-      apb_access(1'b1, 16'(offset), 32'hFFFF_FFFF, 4'hF, t);
-      if (!t.error) fail($sformatf("reserved %h write answered OKAY", offset));
+    foreach (cal_holes[i]) begin
+      apb_access(1'b0, cal_holes[i], '0, 4'h0, t);
+      if (!t.error) fail($sformatf("unmapped %h answered OKAY", cal_holes[i]));
+      apb_access(1'b1, cal_holes[i], 32'hFFFF_FFFF, 4'hF, t);
+      if (!t.error) fail($sformatf("unmapped %h write answered OKAY", cal_holes[i]));
     end
-    for (int p = 0; p < 8; p++) begin
-      apb_access(1'b1, 16'(16'h0800 + 16'h100 * p), 32'h3FF, 4'hF, t);
-      if (!t.error) fail("preset table answered OKAY");
-      apb_access(1'b0, 16'(16'h0890 + 16'h100 * p), '0, 4'h0, t);
-      if (!t.error) fail("preset cutoff answered OKAY");
+    for (int offset = 'h104; offset < 'h160; offset += 4) begin
+      apb_access(1'b1, 16'(offset), 32'hFFFF_FFFF, 4'hF, t);
     end
     apb_access(1'b0, 16'(32'h1000 * (NUM_BEAMS + 1)), '0, 4'h0, t);
     if (!t.error) fail("window of a missing beam answered OKAY");
@@ -1435,6 +1551,7 @@ module tb_apb;
 
     case (base_name)
       "reset_values": test_reset_values();
+      "owned": test_owned();
       "rw_random": random_traffic(1500);
       "errors": test_errors();
       "events": test_events();

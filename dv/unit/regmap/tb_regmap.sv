@@ -98,6 +98,47 @@ module tb_regmap;
                  ADDR_PRESET_BASE + 2 * PRESET_STRIDE + PRESET_CUTOFF_OFFSET);
     expect_value("NRC_PRESET_COUNT", PRESETS);
 
+    expect_bit("NRC_CAL_CTRL_START_MASK", CAL_CTRL_START_LSB);
+    expect_bit("NRC_CAL_CTRL_ABORT_MASK", CAL_CTRL_ABORT_LSB);
+    expect_bit("NRC_CAL_CTRL_ACQUIRE_MASK", CAL_CTRL_ACQUIRE_LSB);
+    expect_bit("NRC_CAL_CTRL_SWEEP_MASK", CAL_CTRL_SWEEP_LSB);
+    expect_field("NRC_CAL_CTRL_BEAM_MASK", CAL_CTRL_BEAM_MASK_LSB, CAL_CTRL_BEAM_MASK_W);
+    expect_value("NRC_CAL_CTRL_RESET", CAL_CTRL_RESET);
+    expect_bit("NRC_CAL_STATUS_BUSY_MASK", CAL_STATUS_BUSY_LSB);
+    expect_bit("NRC_CAL_STATUS_DONE_MASK", CAL_STATUS_DONE_LSB);
+    expect_bit("NRC_CAL_STATUS_FAIL_MASK", CAL_STATUS_FAIL_LSB);
+    expect_field("NRC_CAL_STATUS_STEP", CAL_STATUS_STEP_LSB, CAL_STATUS_STEP_W);
+    expect_field("NRC_CAL_STATUS_FAILED", CAL_STATUS_FAILED_LSB, CAL_STATUS_FAILED_W);
+    expect_field("NRC_CAL_TMO_LOW", CAL_TMO_LOW_LSB, CAL_TMO_W);
+    expect_field("NRC_CAL_TMO_HIGH", CAL_TMO_HIGH_LSB, CAL_TMO_W);
+    expect_value("NRC_CAL_TMO_GAIN_RESET", CAL_TMO_GAIN_RESET);
+    expect_value("NRC_CAL_TMO_TIMING_RESET", CAL_TMO_TIMING_RESET);
+    expect_value("NRC_CAL_TMO_LMS_RESET", CAL_TMO_LMS_RESET);
+    expect_value("NRC_CAL_SETTLE_RESET", CAL_SETTLE_RESET);
+    expect_field("NRC_CAL_SWEEP_PRESET_MASK", CAL_SWEEP_PRESET_MASK_LSB, CAL_SWEEP_PRESET_MASK_W);
+    expect_field("NRC_CAL_SWEEP_CUTOFF_MASK", CAL_SWEEP_CUTOFF_MASK_LSB, CAL_SWEEP_CUTOFF_MASK_W);
+    expect_field("NRC_CAL_SWEEP_RETRIES", CAL_SWEEP_RETRIES_LSB, CAL_SWEEP_RETRIES_W);
+    expect_value("NRC_CAL_SWEEP_RESET", CAL_SWEEP_RESET);
+    expect_field("NRC_CAL_RESULT_PRESET", CAL_RESULT_PRESET_LSB, CAL_RESULT_PRESET_W);
+    expect_bit("NRC_CAL_RESULT_VALID_MASK", CAL_RESULT_VALID_LSB);
+    expect_field("NRC_CAL_RESULT_FAILED_STEP", CAL_RESULT_FAILED_STEP_LSB,
+                 CAL_RESULT_FAILED_STEP_W);
+    expect_field("NRC_CAL_RESULT_CUTOFF", CAL_RESULT_CUTOFF_LSB, CAL_RESULT_CUTOFF_W);
+    expect_field("NRC_CAL_RESULT_JITTER", CAL_RESULT_JITTER_LSB, CAL_RESULT_JITTER_W);
+    expect_bit("NRC_QM_CTRL_START_MASK", QM_CTRL_START_LSB);
+    expect_field("NRC_QM_CTRL_SELECT", QM_CTRL_SELECT_LSB, QM_CTRL_SELECT_W);
+    expect_field("NRC_QM_CTRL_SHIFT", QM_CTRL_SHIFT_LSB, QM_CTRL_SHIFT_W);
+    expect_bit("NRC_QM_CTRL_PATTERN_EN_MASK", QM_CTRL_PATTERN_EN_LSB);
+    expect_value("NRC_QM_CTRL_RESET", QM_CTRL_RESET);
+    expect_bit("NRC_QM_STATUS_DONE_MASK", QM_STATUS_DONE_LSB);
+    expect_bit("NRC_QM_STATUS_INVALID_MASK", QM_STATUS_INVALID_LSB);
+    expect_bit("NRC_QM_STATUS_BUSY_MASK", QM_STATUS_BUSY_LSB);
+    expect_field("NRC_QM_HIST_SEL_BIN", QM_HIST_SEL_BIN_LSB, QM_HIST_SEL_W);
+    expect_value("NRC_QM_HIST_SEL_RESET", QM_HIST_SEL_RESET);
+    expect_value("NRC_PRESET_COEF_RESET(0)", PRESET_COEF0_RESET);
+    expect_value("NRC_PRESET_COEF_RESET(5)", 0);
+    expect_value("NRC_PRESET_CUTOFF_RESET", PRESET_CUTOFF_RESET);
+
     expect_value("NRC_BEAM_STATUS", BEAM_STATUS);
     expect_value("NRC_BEAM_EVENT", BEAM_EVENT);
     expect_value("NRC_BEAM_EVENT_EN", BEAM_EVENT_EN);
@@ -275,35 +316,37 @@ module tb_regmap;
 
   always #5 clk_i = ~clk_i;
 
-  logic                                             access;
-  logic                                             write;
-  logic            [         15:0]                  addr;
-  logic            [         31:0]                  wdata;
-  logic            [          3:0]                  strb;
-  logic                                             done;
-  logic            [         31:0]                  rdata;
-  logic                                             error;
-  osr_mode_e                                        mode;
-  logic            [NUM_BEAMS-1:0]                  beam_enable;
-  fe_cfg_t                                          fe_cfg;
-  peq_cfg_t                                         peq_cfg;
-  timing_cfg_t                                      timing_cfg;
-  lms_cfg_t                                         lms_cfg;
-  target_cfg_t                                      target_cfg;
-  sova_cfg_t                                        sova_cfg;
-  frame_cfg_t                                       frame_cfg;
-  fe_beam_cfg_t    [NUM_BEAMS-1:0]                  fe_beam_cfg;
-  peq_coef_write_t [NUM_BEAMS-1:0]                  peq_coef_write;
-  peq_swap_t       [NUM_BEAMS-1:0]                  peq_swap;
-  fe_status_t      [NUM_BEAMS-1:0]                  fe_status;
-  peq_status_t     [NUM_BEAMS-1:0]                  peq_status;
-  timing_status_t  [NUM_BEAMS-1:0]                  timing_status;
-  frame_status_t   [NUM_BEAMS-1:0]                  frame_status;
-  outbuf_status_t  [NUM_BEAMS-1:0]                  outbuf_status;
-  peq_coef_t       [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_shadow_coef;
-  peq_coef_t       [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_active_coef;
-  posteq_coef_t    [NUM_BEAMS-1:0][POSTEQ_TAPS-1:0] posteq_coef;
-  logic                                             irq;
+  logic                                                              access;
+  logic                                                              write;
+  logic                             [         15:0]                  addr;
+  logic                             [         31:0]                  wdata;
+  logic                             [          3:0]                  strb;
+  logic                                                              done;
+  logic                             [         31:0]                  rdata;
+  logic                                                              error;
+  osr_mode_e                                                         mode;
+  logic                             [NUM_BEAMS-1:0]                  beam_enable;
+  fe_cfg_t                                                           fe_cfg;
+  peq_cfg_t                                                          peq_cfg;
+  timing_cfg_t                                                       timing_cfg;
+  lms_cfg_t                                                          lms_cfg;
+  target_cfg_t                                                       target_cfg;
+  sova_cfg_t                                                         sova_cfg;
+  frame_cfg_t                                                        frame_cfg;
+  fe_beam_cfg_t                     [NUM_BEAMS-1:0]                  fe_beam_cfg;
+  peq_coef_write_t                  [NUM_BEAMS-1:0]                  peq_coef_write;
+  peq_swap_t                        [NUM_BEAMS-1:0]                  peq_swap;
+  fe_status_t                       [NUM_BEAMS-1:0]                  fe_status;
+  peq_status_t                      [NUM_BEAMS-1:0]                  peq_status;
+  timing_status_t                   [NUM_BEAMS-1:0]                  timing_status;
+  frame_status_t                    [NUM_BEAMS-1:0]                  frame_status;
+  outbuf_status_t                   [NUM_BEAMS-1:0]                  outbuf_status;
+  peq_coef_t                        [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_shadow_coef;
+  peq_coef_t                        [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_active_coef;
+  posteq_coef_t                     [NUM_BEAMS-1:0][POSTEQ_TAPS-1:0] posteq_coef;
+  logic                                                              irq;
+  nrc_shared_pkg::shared_settings_t                                  shared_settings;
+  nrc_shared_pkg::shared_status_t                                    shared_status;
 
   nrc_regbank #(
       .NUM_BEAMS(NUM_BEAMS)
@@ -338,6 +381,8 @@ module tb_regmap;
       .peq_shadow_coef_i(peq_shadow_coef),
       .peq_active_coef_i(peq_active_coef),
       .posteq_coef_i    (posteq_coef),
+      .shared_o         (shared_settings),
+      .shared_i         (shared_status),
       .irq_o            (irq)
   );
 
@@ -391,7 +436,15 @@ module tb_regmap;
         '{"NRC_FRAME_CTRL_ADDR", "NRC_FRAME_CTRL_RESET"},
         '{"NRC_FRAME_LEN_ADDR", "NRC_FRAME_LEN_RESET"},
         '{"NRC_ID_ADDR", "NRC_ID_VALUE"},
-        '{"NRC_CTRL_ADDR", "NRC_CTRL_RESET(4)"}
+        '{"NRC_CTRL_ADDR", "NRC_CTRL_RESET(4)"},
+        '{"NRC_CAL_CTRL_ADDR", "NRC_CAL_CTRL_RESET"},
+        '{"NRC_CAL_TMO_GAIN_ADDR", "NRC_CAL_TMO_GAIN_RESET"},
+        '{"NRC_CAL_TMO_TIMING_ADDR", "NRC_CAL_TMO_TIMING_RESET"},
+        '{"NRC_CAL_TMO_LMS_ADDR", "NRC_CAL_TMO_LMS_RESET"},
+        '{"NRC_CAL_SETTLE_ADDR", "NRC_CAL_SETTLE_RESET"},
+        '{"NRC_CAL_SWEEP_ADDR", "NRC_CAL_SWEEP_RESET"},
+        '{"NRC_QM_CTRL_ADDR", "NRC_QM_CTRL_RESET"},
+        '{"NRC_QM_HIST_SEL_ADDR", "NRC_QM_HIST_SEL_RESET"}
     };
     foreach (pairs[i]) begin
       bank_access(1'b0, 16'(header(pairs[i][0])), '0, value, is_error);
@@ -450,6 +503,13 @@ module tb_regmap;
       "NRC_FE_DEFECT_SNAP_SHIFT": return fe_cfg.snap_shift;
       "NRC_FE_DEFECT_SLOW_AVG_SHIFT": return fe_cfg.slow_avg_shift;
       "NRC_FE_DEFECT_DRIFT_HOLD_LIMIT": return fe_cfg.drift_hold_limit;
+      "NRC_CAL_CTRL_BEAM_MASK": return shared_settings.cal_ctrl.beam_mask;
+      "NRC_CAL_SWEEP_PRESET_MASK": return shared_settings.cal_cfg.preset_mask;
+      "NRC_CAL_SWEEP_CUTOFF_MASK": return shared_settings.cal_cfg.cutoff_mask;
+      "NRC_CAL_SWEEP_RETRIES": return shared_settings.cal_cfg.retries;
+      "NRC_QM_CTRL_SELECT": return shared_settings.qm_select;
+      "NRC_QM_CTRL_SHIFT": return shared_settings.qm_shift;
+      "NRC_QM_HIST_SEL_BIN": return shared_settings.qm_hist_bin;
       "NRC_TIM_CTRL_TIMING_EN": return timing_cfg.timing_en;
       "NRC_TIM_CTRL_FD_EN": return timing_cfg.fd_en;
       "NRC_TIM_CTRL_EXP_PHASE": return timing_cfg.exp_phase;
@@ -546,7 +606,14 @@ module tb_regmap;
         '{"NRC_FRAME_CTRL_ADDR", "NRC_FRAME_CTRL_ERR_TOL"},
         '{"NRC_FRAME_CTRL_ADDR", "NRC_FRAME_CTRL_WINDOW"},
         '{"NRC_FRAME_CTRL_ADDR", "NRC_FRAME_CTRL_LOSS_LIMIT"},
-        '{"NRC_FRAME_LEN_ADDR", "NRC_FRAME_LEN_FRAME_BEATS"}
+        '{"NRC_FRAME_LEN_ADDR", "NRC_FRAME_LEN_FRAME_BEATS"},
+        '{"NRC_CAL_CTRL_ADDR", "NRC_CAL_CTRL_BEAM_MASK"},
+        '{"NRC_CAL_SWEEP_ADDR", "NRC_CAL_SWEEP_PRESET_MASK"},
+        '{"NRC_CAL_SWEEP_ADDR", "NRC_CAL_SWEEP_CUTOFF_MASK"},
+        '{"NRC_CAL_SWEEP_ADDR", "NRC_CAL_SWEEP_RETRIES"},
+        '{"NRC_QM_CTRL_ADDR", "NRC_QM_CTRL_SELECT"},
+        '{"NRC_QM_CTRL_ADDR", "NRC_QM_CTRL_SHIFT"},
+        '{"NRC_QM_HIST_SEL_ADDR", "NRC_QM_HIST_SEL_BIN"}
     };
     foreach (fields[i]) begin
       int unsigned mask;
@@ -557,7 +624,9 @@ module tb_regmap;
       mask = header({fields[i][1], "_MASK"});
       shift = header({fields[i][1], "_SHIFT"});
       ones = 64'(mask >> shift);
-      if (fields[i][1] == "NRC_CTRL_BEAM_EN") ones = (64'd1 << NUM_BEAMS) - 1;
+      if (fields[i][1] == "NRC_CTRL_BEAM_EN" || fields[i][1] == "NRC_CAL_CTRL_BEAM_MASK") begin
+        ones = (64'd1 << NUM_BEAMS) - 1;
+      end
       bank_access(1'b1, address, mask, value, is_error);
       @(negedge clk_i);
       if (is_error || struct_field(fields[i][1]) != ones) begin
@@ -596,6 +665,7 @@ module tb_regmap;
     peq_shadow_coef = '0;
     peq_active_coef = '0;
     posteq_coef = '0;
+    shared_status = '0;
     #1 rst_ni = 1'b0;
     #20 rst_ni = 1'b1;
     fork
