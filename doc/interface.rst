@@ -359,9 +359,9 @@ Every access crosses into the core domain once. An access takes at most 5
    * - write of ``PEQ_SHADOW[k]`` or ``PEQ_SWAP`` while ``STATUS.swap_pending``
        of that beam is set
      - PSLVERR, nothing changes
-   * - any access to the calibration sequencer, quality monitor or preset table
-       ranges
-     - PSLVERR, read data 0, nothing changes (these units are not built)
+   * - write of a register that holds a field owned by the running
+       calibration sequencer
+     - PSLVERR, nothing changes (see Calibration sequencer)
    * - an access that starts while the bus side sees the reset-epoch flag set
      - PSLVERR at once, read data 0, nothing changes
    * - an access whose request the core sees while its reset-epoch flag is set
@@ -523,15 +523,15 @@ Global window
    * - 0x100 to 0x13F
      - calibration sequencer
      - see below
-     - not built, PSLVERR
+     - see below
    * - 0x140 to 0x17F
      - quality monitor
      - see below
-     - not built, PSLVERR
+     - see below
    * - 0x800 to 0xFFF
      - preset table
      - see below
-     - not built, PSLVERR
+     - see below
 
 With these values a beam reads a PR(3,4,4,3) channel with minimum run 3 at 4x
 after reset once ``SYNC_PATTERN`` holds the format's sync mark. Unit
@@ -948,8 +948,8 @@ follows.
 Calibration sequencer (0x100 to 0x13F)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These registers are reserved for the calibration sequencer. Until it is built,
-every access in this range ends with PSLVERR, read data 0.
+The calibration sequencer is controlled and observed through these registers.
+Offsets in the range that are not listed are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -1012,8 +1012,8 @@ sequencer unit specification.
 Quality monitor (0x140 to 0x17F)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These registers are reserved for the quality monitor. Until it is built, every
-access in this range ends with PSLVERR, read data 0.
+The quality monitor is controlled and read through these registers. Offsets in
+the range that are not listed are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -1067,8 +1067,8 @@ Preset table (0x800 to 0xFFF)
 Preset *p* (0 to 7) holds a pre-equalizer coefficient set at
 0x800 + 0x100\ *p* + 4\ *k* for *k* = 0 to 32 ([9:0], RW, format of
 ``PEQ_SHADOW``) and its cutoff code at 0x800 + 0x100\ *p* + 0x90 ([3:0], RW).
-Other addresses in the range are unmapped. Until the calibration sequencer is
-built, every access in the range ends with PSLVERR, read data 0.
+Other addresses in the range are unmapped. Coefficient *k* resets to 0x100 for
+*k* = 0 and to 0 otherwise, and the cutoff code resets to 8.
 
 Latencies
 ---------
