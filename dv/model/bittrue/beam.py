@@ -40,6 +40,10 @@ class DetectorCycles:
                 self.scheduled_bits[t + detector_model.OUTPUT_DELAY] = bits[count - 1 - detector_model.DETECT_LATENCY]
         return bit, tentative
 
+    def tentative(self, t):
+        """Decision on tentative_o in cycle t, which the post-equalizer takes in the same cycle."""
+        return self.scheduled_tentative.get(t)
+
 
 class FramerCycles:
     def __init__(self):
@@ -109,7 +113,6 @@ class Beam:
         self.cycle = 0
         self.pending_write = None
         self.pending_swap = None
-        self.tentative = None
         self.eq = None
         self.soft_bit = None
         self.beat = None
@@ -148,10 +151,10 @@ class Beam:
         target = settings["target"]
         eq, _ = self.posteq.step(
             strobe=(strobe.sample, strobe.defect) if strobe is not None else None,
-            tentative=self.tentative, hold_defect=hold_defect, hold_settle=hold_settle,
+            tentative=self.detector.tentative(t), hold_defect=hold_defect, hold_settle=hold_settle,
             flush=downstream_flush, cfg=settings["lms"],
             taps=(target.tap_a, target.tap_b, target.tap_c), five_tap=target.five_tap)
-        soft_bit, self.tentative = self.detector.step(t, eq, downstream_flush, target, settings["sova"])
+        soft_bit, _ = self.detector.step(t, eq, downstream_flush, target, settings["sova"])
         beat = self.framer.output(t)
         self.framer.step(t, soft_bit, downstream_flush, settings["frame"])
         if beat is not None:

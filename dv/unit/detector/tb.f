@@ -1,2 +1,3 @@
 -f rtl/detect/nrc_detect.f
 dv/unit/detector/tb_detector.sv
+rtl/detect/nrc_posteq.sv

@@ -19,12 +19,37 @@ module tb_detector;
 
   always #1 clk = ~clk;
 
+  // post-equalizer closed through the tentative decisions
+  int loop_mode = 0;
+  lms_cfg_t lms_cfg;
+  strobe_t strobe;
+  eq_sample_t posteq_eq;
+  eq_sample_t detector_eq;
+  tentative_t posteq_tentative;
+  posteq_coef_t posteq_coef[POSTEQ_TAPS];
+
+  assign detector_eq      = (loop_mode != 0) ? posteq_eq : eq;
+  assign posteq_tentative = (loop_mode != 0) ? tentative : '0;
+
+  nrc_posteq u_posteq (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .flush_i    (flush),
+      .cfg_i      (lms_cfg),
+      .target_i   (target),
+      .hold_i     ('0),
+      .strobe_i   (strobe),
+      .tentative_i(posteq_tentative),
+      .eq_o       (posteq_eq),
+      .coef_o     (posteq_coef)
+  );
+
   nrc_viterbi u_viterbi (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .flush_i    (flush),
       .target_i   (target),
-      .eq_i       (eq),
+      .eq_i       (detector_eq),
       .tentative_o(tentative),
       .step_o     (step),
       .best_o     (best)
@@ -36,7 +61,7 @@ module tb_detector;
       .flush_i (flush),
       .target_i(target),
       .cfg_i   (sova_cfg),
-      .eq_i    (eq),
+      .eq_i    (detector_eq),
       .step_i  (step),
       .best_i  (best),
       .bit_o   (soft_bit)
@@ -200,7 +225,7 @@ module tb_detector;
       reset_seen = 1'b0;
     end
     if (rst_n) reset_seen = 1'b1;
-    if (rst_n) begin
+    if (rst_n && loop_mode == 0) begin
       if (soft_bit.valid) check_soft();
       if (tentative.valid) check_tentative();
       if (flush) begin
@@ -333,6 +358,113 @@ module tb_detector;
     end
   endtask
 
+  // every cycle of eq_o and bit_o against the chained models
+  task automatic run_loop();
+    string stim_path, exp_path, command, kind;
+    int fd, t, valid, sample, has_bit, bit_value, llr, count, checked, bits_checked, lines;
+    int strobe_valid[$];
+    int strobe_sample[$];
+    int strobe_defect[$];
+    int exp_line[$];
+    int exp_valid[$];
+    int exp_sample[$];
+    int exp_bit[$];
+    int exp_llr[$];
+    int exp_has_bit[$];
+
+    for (int n = 0; n < num_strobes; n++) begin
+      int gap = gap_cycles();
+      strobe_valid.push_back(1);
+      strobe_sample.push_back(sample_q[0][n]);
+      strobe_defect.push_back(int'(defect_q[0][n]));
+      repeat (gap) begin
+        strobe_valid.push_back(0);
+        strobe_sample.push_back(int'(next_random() % 1024) - 512);
+        strobe_defect.push_back(int'(next_random() & 1));
+      end
+    end
+    repeat (120) begin
+      strobe_valid.push_back(0);
+      strobe_sample.push_back(0);
+      strobe_defect.push_back(0);
+    end
+
+    stim_path = $sformatf("%s_%0d.stim", test_name, seed);
+    exp_path = $sformatf("%s_%0d.exp", test_name, seed);
+    fd = $fopen(stim_path, "w");
+    if (fd == 0) $fatal(1, "cannot write %s", stim_path);
+    $fdisplay(fd, "cfg %0d %0d %0d %0d %0d %0d %0d %0d", target.tap_a, target.tap_b, target.tap_c,
+              target.five_tap, target.min_run3, sova_cfg.llr_scale, sova_cfg.guard_pre,
+              sova_cfg.guard_post);
+    $fdisplay(fd, "lms %0d %0d %0d", lms_cfg.lms_en, lms_cfg.mu_shift, lms_cfg.leak_shift);
+    foreach (strobe_valid[n]) begin
+      $fdisplay(fd, "c %0d %0d %0d", strobe_valid[n], strobe_sample[n], strobe_defect[n]);
+    end
+    $fclose(fd);
+    command =
+        $sformatf("python3 %s/dv/unit/detector/loop_model.py %s %s", root, stim_path, exp_path);
+    if ($system(command) != 0) $fatal(1, "reference model failed: %s", command);
+
+    fd = $fopen(exp_path, "r");
+    if (fd == 0) $fatal(1, "cannot read %s", exp_path);
+    lines = 0;
+    while ($fgets(
+        kind, fd
+    ) != 0) begin
+      count = $sscanf(kind, "e %d %d %d %d %d %d", t, valid, sample, has_bit, bit_value, llr);
+      if (count != 6) $fatal(1, "unparsed line '%s' in %s", kind, exp_path);
+      if (t != lines) $fatal(1, "cycle %0d out of order in %s", t, exp_path);
+      exp_valid.push_back(valid);
+      exp_sample.push_back(sample);
+      exp_has_bit.push_back(has_bit);
+      exp_bit.push_back(bit_value);
+      exp_llr.push_back(llr);
+      lines++;
+    end
+    $fclose(fd);
+    if (lines != strobe_valid.size())
+      $fatal(1, "%0d expected cycles, %0d driven", lines, strobe_valid.size());
+
+    // reset, then one stimulus cycle per clock from the first cycle out of reset
+    rst_n  = 1'b0;
+    flush  = 1'b0;
+    strobe = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    checked = 0;
+    bits_checked = 0;
+    foreach (strobe_valid[n]) begin
+      strobe.valid  = strobe_valid[n] != 0;
+      strobe.sample = STB_W'(strobe_sample[n]);
+      strobe.defect = strobe_defect[n] != 0;
+      @(posedge clk);
+      if (int'(posteq_eq.valid) != exp_valid[n] ||
+          (exp_valid[n] != 0 && int'(signed'(posteq_eq.sample)) != exp_sample[n])) begin
+        $error("cycle %0d: eq_o (%0d %0d), expected (%0d %0d)", n, posteq_eq.valid,
+               signed'(posteq_eq.sample), exp_valid[n], exp_sample[n]);
+        errors++;
+      end
+      if (int'(soft_bit.valid) != exp_has_bit[n] || (exp_has_bit[n] != 0 &&
+          (int'(soft_bit.bit_value) != exp_bit[n] || int'(signed'(soft_bit.llr)) != exp_llr[n]))) begin
+        $error("cycle %0d: bit_o (%0d %0d %0d), expected (%0d %0d %0d)", n, soft_bit.valid,
+               soft_bit.bit_value, signed'(soft_bit.llr), exp_has_bit[n], exp_bit[n], exp_llr[n]);
+        errors++;
+      end
+      if (exp_valid[n] != 0) checked++;
+      if (exp_has_bit[n] != 0) bits_checked++;
+      @(negedge clk);
+    end
+    if (checked != num_strobes || bits_checked == 0) begin
+      $error("%0d equalized samples and %0d bits checked for %0d strobes", checked, bits_checked,
+             num_strobes);
+      errors++;
+    end
+    $display("loop: %0d equalized samples and %0d soft bits checked", checked, bits_checked);
+    if (errors != 0) $fatal(1, "%0d check(s) failed", errors);
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
   initial begin
     string stim_path, exp_path, command;
     int value;
@@ -364,6 +496,11 @@ module tb_detector;
     if (!$value$plusargs("expect_flips=%d", expect_flips)) expect_flips = 0;
     prng_state = 32'h9E37_79B9 ^ 32'(seed);
     if (prng_state == 0) prng_state = 1;
+    strobe = '0;
+    lms_cfg = '{lms_en: 1'b1, mu_shift: 5'd4, leak_shift: 5'd20, coef_init: '0};
+    lms_cfg.coef_init[5] = 16'h4000;
+    if ($value$plusargs("mu_shift=%d", value)) lms_cfg.mu_shift = 5'(value);
+    if (!$value$plusargs("posteq=%d", loop_mode)) loop_mode = 0;
 
     // stimulus and reference
     num_segments = (use_flush != 0 || use_reset != 0) ? 2 : 1;
@@ -384,6 +521,7 @@ module tb_detector;
         $fatal(1, "watchdog: test ran past %0d cycles", limit);
       end
     join_none
+    if (loop_mode != 0) run_loop();
 
     // reset, traffic, optional flush under traffic
     rst_n = 1'b0;
