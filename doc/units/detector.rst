@@ -467,7 +467,7 @@ Register defaults
      - minimum run 3
    * - SOVA.llr_scale
      - 2
-     - reliability 124 and above saturates
+     - reliability 248 and above saturates
    * - SOVA.guard_pre
      - 16
      - covers the defect detection delay
