@@ -144,10 +144,14 @@ current release is given in the known-issues list where the test is missing or f
        code-drift test flags off-track, restores an older code and holds the loop. Recovery may
        repeat or never end, and start-up from a distant code fails the same way.
      - high
-     - The code-drift test runs only after gain and offset lock. The time spent in holds it
-       causes is bounded, after which it is disabled, gain and offset reacquire, their averages
-       and snapshots are reseeded and the event is reported.
-     - ``top/level_step``
+     - The centre and code-drift tests run only after gain and offset lock. The off-track
+       amplitude test judges a smoothed input-referred level, so noise cannot toggle it. Every
+       hold that these tests cause counts against one budget, after which they are disabled,
+       gain and offset reacquire, averages and snapshots are reseeded and the event is
+       reported.
+     - ``model/test_no_repeated_holds_after_a_6db_level_drop``, bounded-hold and fade tests in
+       ``dv/model/tests/test_fe_ctrl.py`` (bit-true model, which matches the RTL cycle for
+       cycle on the replayed top-level traces)
    * - DR-17
      - A dropout soon after lock coasts on a frequency average that has not settled. At 2%
        offset an average started at nominal is still wrong by over 1% 3,000 bits after lock.
