@@ -1,4 +1,11 @@
 import math
+from dataclasses import replace
+from pathlib import Path
+
+import pytest
+
+import afe_loop
+import channel
 
 from bittrue import timing as tm
 from bittrue.preeq import Lanes
@@ -90,3 +97,25 @@ def test_split_correction_delays_the_remainder():
     assert changed == 498 + 5
     changed, _ = first_difference(0.0, 498, delta0=-20, with_carry=True)
     assert changed == 498 + 4
+
+
+@pytest.mark.long
+def test_timing_locks_within_the_acquisition_budget():
+    # phase lock within 820 bits (1,640 cycles at 4x) from +-2 % and random phase; the front-end
+    # dropout window and defect mask are widened so that no false hold is judged here
+    case_file = Path(__file__).resolve().parents[2] / "tests/cases/acquire_plus2.json"
+    lock_cycles = {}
+    for offset in (0.02, -0.02):
+        params = replace(channel.load_params(case_file), freq_offset=offset, seed=4, bits=4000)
+        case = channel.synthesize(params)
+        writes = {1: [(0x0C0, 0xF000FFF0)], 2: [(0x028, 0x2482)], 3: [(0x030, 0x0020_0823)]}
+        writes.update(afe_loop.preeq_writes(params, 40))
+        first_track = []
+
+        def probe(t, beam):
+            if not first_track and beam.timing.state == tm.TRACK:
+                first_track.append(t)
+
+        afe_loop.run(case, writes, probe=probe)
+        lock_cycles[offset] = first_track[0] if first_track else None
+    assert all(c is not None and c <= 1640 for c in lock_cycles.values()), lock_cycles
