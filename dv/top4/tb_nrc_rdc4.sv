@@ -1,0 +1,1133 @@
+`timescale 1ps / 1ps
+
+module tb_top4;
+  import nrc_tb_pkg::*;
+
+  localparam int unsigned ClkPeriod = 1666;
+  localparam int Beams = 4;
+  localparam logic [31:0] SyncPattern = 32'hF000_FFF0;
+  localparam int unsigned DetectLatency = 64;
+  localparam int unsigned FramerDelay = 40;
+  localparam logic [7:0] GainInit = 8'd128;
+  localparam logic [7:0] OffsetInit = 8'd0;
+
+  // clocks and resets
+  logic clk;
+  logic pclk;
+  logic rst_n;
+  logic presetn;
+  int unsigned pclk_period;
+  longint unsigned cycle;
+  longint unsigned max_cycles;
+
+  // dut ports
+  logic [Beams-1:0][1:0][7:0] adc;
+  logic [Beams-1:0][7:0] gain_code;
+  logic [Beams-1:0][7:0] offset_code;
+  logic [Beams-1:0][3:0] cutoff_code;
+  logic [Beams-1:0] defect;
+  logic [Beams-1:0] tvalid;
+  logic [Beams-1:0] tready;
+  logic [Beams-1:0][127:0] tdata;
+  logic [Beams-1:0][4:0] tuser;
+  logic [Beams-1:0] tlast;
+  logic irq;
+  logic [Beams-1:0] afe_run;
+
+  // The stream checkers skip the first clock edge of the power-on reset. A reset synchronizer
+  // that starts at 0 from random initial state gives its flops no reset edge, so in simulation
+  // they clear only at that clock edge.
+  logic power_on_edge;
+
+  initial begin
+    power_on_edge = 1'b1;
+    @(negedge rst_n);
+    @(posedge clk);
+    #1 power_on_edge = 1'b0;
+  end
+
+  nrc_apb_if apb (
+      .pclk   (pclk),
+      .presetn(presetn)
+  );
+
+  nrc_rdc4 u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .pclk_i         (pclk),
+      .presetn_i      (presetn),
+      .adc_i          (adc),
+      .gain_code_o    (gain_code),
+      .offset_code_o  (offset_code),
+      .cutoff_code_o  (cutoff_code),
+      .defect_o       (defect),
+      .m_axis_tvalid_o(tvalid),
+      .m_axis_tready_i(tready),
+      .m_axis_tdata_o (tdata),
+      .m_axis_tuser_o (tuser),
+      .m_axis_tlast_o (tlast),
+      .psel_i         (apb.psel),
+      .penable_i      (apb.penable),
+      .pwrite_i       (apb.pwrite),
+      .paddr_i        (apb.paddr),
+      .pwdata_i       (apb.pwdata),
+      .pstrb_i        (apb.pstrb),
+      .pprot_i        (apb.pprot),
+      .prdata_o       (apb.prdata),
+      .pready_o       (apb.pready),
+      .pslverr_o      (apb.pslverr),
+      .irq_o          (irq)
+  );
+
+  // one afe, stream interface and checker per beam
+  for (genvar b = 0; b < Beams; b++) begin : g_beam
+    logic [1:0][7:0] afe_adc;
+
+    nrc_axis_if u_axis (
+        .clk  (clk),
+        .rst_n(rst_n)
+    );
+
+    assign u_axis.tvalid = tvalid[b];
+    assign u_axis.tdata  = tdata[b];
+    assign u_axis.tuser  = tuser[b];
+    assign u_axis.tlast  = tlast[b];
+    assign tready[b]     = u_axis.tready;
+    assign adc[b]        = afe_adc;
+
+    nrc_afe_model u_afe (
+        .clk        (clk),
+        .run        (afe_run[b]),
+        .gain_code  (gain_code[b]),
+        .offset_code(offset_code[b]),
+        .cutoff_code(cutoff_code[b]),
+        .adc        (afe_adc)
+    );
+
+    nrc_axis_checker u_axis_checker (
+        .clk   (clk),
+        .rst_n (rst_n | power_on_edge),
+        .tvalid(tvalid[b]),
+        .tready(tready[b]),
+        .tdata (tdata[b]),
+        .tuser (tuser[b]),
+        .tlast (tlast[b])
+    );
+  end
+
+  // clocks
+  initial begin
+    real ratio;
+    ratio = plusarg_real("pclk_ratio", 3.0);
+    pclk_period = int'(real'(ClkPeriod) * ratio);
+    if (pclk_period < 200) pclk_period = 200;
+    pclk_period += pclk_period % 2;
+    clk  = 1'b0;
+    pclk = 1'b0;
+    fork
+      forever #(ClkPeriod / 2) clk = ~clk;
+      begin
+        #($urandom_range(pclk_period - 1) + 1);
+        forever #(pclk_period / 2) pclk = ~pclk;
+      end
+    join_none
+  end
+
+  // watchdog
+  initial begin
+    cycle = 0;
+    max_cycles = plusarg_int("max_cycles", 200000);
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= max_cycles) begin
+      $display("watchdog: %0d core cycles reached", max_cycles);
+      $fatal(1, "TEST FAILED: watchdog");
+    end
+  end
+
+  nrc_apb_driver bus;
+  nrc_axis_sink sink[Beams];
+  string test_name;
+  string run_dir;
+  string root_dir;
+  int unsigned seed;
+  int unsigned failures;
+  int unsigned frame_beats;
+
+  function automatic void fail(string text);
+    failures++;
+    $display("[%0t] ERROR: %s", $time, text);
+  endfunction
+
+  task automatic finish_test();
+    if (failures != 0) begin
+      $error("%0d check failures", failures);
+      $fatal(1, "TEST FAILED");
+    end
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
+  task automatic core_clocks(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic bus_clocks(int unsigned count);
+    repeat (count) @(posedge pclk);
+  endtask
+
+  task automatic power_on();
+    rst_n   = 1'b1;
+    presetn = 1'b1;
+    #(ClkPeriod / 3);
+    rst_n   = 1'b0;
+    presetn = 1'b0;
+    core_clocks(8);
+    bus_clocks(3);
+    fork
+      #($urandom_range(ClkPeriod - 1)) rst_n = 1'b1;
+      #($urandom_range(pclk_period - 1)) presetn = 1'b1;
+    join
+    core_clocks(8);
+    bus_clocks(6);
+  endtask
+
+  // afe access by beam index
+  task automatic afe_open(int beam, string path);
+    case (beam)
+      0: g_beam[0].u_afe.open_wave(path);
+      1: g_beam[1].u_afe.open_wave(path);
+      2: g_beam[2].u_afe.open_wave(path);
+      default: g_beam[3].u_afe.open_wave(path);
+    endcase
+  endtask
+
+  task automatic afe_silence(int beam);
+    case (beam)
+      0: g_beam[0].u_afe.source = "off";
+      1: g_beam[1].u_afe.source = "off";
+      2: g_beam[2].u_afe.source = "off";
+      default: g_beam[3].u_afe.source = "off";
+    endcase
+  endtask
+
+  function automatic bit afe_exhausted(int beam);
+    case (beam)
+      0: return g_beam[0].u_afe.exhausted;
+      1: return g_beam[1].u_afe.exhausted;
+      2: return g_beam[2].u_afe.exhausted;
+      default: return g_beam[3].u_afe.exhausted;
+    endcase
+  endfunction
+
+  // register access
+  function automatic logic [15:0] global_addr(string name, int index = 0);
+    return 16'(reg_addr(name, index));
+  endfunction
+
+  function automatic logic [15:0] beam_addr(int beam, string name, int index = 0);
+    return 16'(reg_addr(name, index, beam));
+  endfunction
+
+  task automatic write_reg(string name, logic [31:0] data, int index = 0);
+    bus.write_ok(global_addr(name, index), data);
+  endtask
+
+  task automatic read_reg(string name, output logic [31:0] data, input int index = 0);
+    bus.read_ok(global_addr(name, index), data);
+  endtask
+
+  task automatic write_beam(int beam, string name, logic [31:0] data, int index = 0);
+    bus.write_ok(beam_addr(beam, name, index), data);
+  endtask
+
+  task automatic read_beam(int beam, string name, output logic [31:0] data, input int index = 0);
+    bus.read_ok(beam_addr(beam, name, index), data);
+  endtask
+
+  task automatic expect_slverr_read(logic [15:0] addr);
+    logic [31:0] data;
+    apb_status_e status;
+    bus.read(addr, data, status);
+    if (status != APB_SLVERR || data !== '0)
+      fail($sformatf(
+           "read of %h ended %s with %h, expected PSLVERR and 0", addr, status.name(), data));
+  endtask
+
+  task automatic expect_slverr_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hf);
+    apb_status_e status;
+    bus.write(addr, data, status, strb);
+    if (status != APB_SLVERR)
+      fail($sformatf("write of %h to %h ended %s, expected PSLVERR", data, addr, status.name()));
+  endtask
+
+  // beam window from the interface specification; live entries give their defined bits
+  reg_desc_t beam_regs[$];
+
+  task automatic build_beam_table();
+    beam_regs.delete();
+    add_reg(beam_regs, "STATUS", 0, 1, 32'h0, 32'h0000_73FF, ACC_RO, 1);
+    add_reg(beam_regs, "EVENT", 0, 1, 32'h0, 32'h0000_003F, ACC_W1C);
+    add_reg(beam_regs, "EVENT_EN", 0, 1, 32'h0, 32'h0000_003F, ACC_RW);
+    add_reg(beam_regs, "CODES", 0, 1, 32'h0, 32'h000F_FFFF, ACC_RO, 1);
+    add_reg(beam_regs, "FE_INIT", 0, 1, 32'h0000_0080, 32'h0000_FFFF, ACC_RW);
+    add_reg(beam_regs, "PEQ_SWAP", 0, 1, 32'h0000_0800, 32'h0000_0F00, ACC_RW);
+    add_reg(beam_regs, "FREQ", 0, 1, 32'h0, 32'h000F_FFFF, ACC_RO, 1);
+    add_reg(beam_regs, "FREQ_AVG", 0, 1, 32'h0, 32'h000F_FFFF, ACC_RO, 1);
+    add_reg(beam_regs, "CNT_SYNC_FOUND", 0, 1, 32'h0, '0, ACC_RO);
+    add_reg(beam_regs, "CNT_SYNC_MISSED", 0, 1, 32'h0, '0, ACC_RO);
+    add_reg(beam_regs, "CNT_SLIPS", 0, 1, 32'h0, '0, ACC_RO);
+    add_reg(beam_regs, "CNT_DROPPED_BITS", 0, 1, 32'h0, '0, ACC_RO);
+    add_reg(beam_regs, "CNT_LOST_BEATS", 0, 1, 32'h0, '0, ACC_RO);
+    add_reg(beam_regs, "CNT_DEFECTS", 0, 1, 32'h0, '0, ACC_RO);
+    add_reg(beam_regs, "CNT_CLEAR", 0, 1, 32'h0, '0, ACC_WO);
+    add_reg(beam_regs, "OUTBUF_LEVEL", 0, 1, 32'h0, '0, ACC_RO);
+    for (int k = 0; k < 33; k++)
+      add_reg(beam_regs, "PEQ_SHADOW", k, 1, k == 0 ? 32'h100 : 32'h0, 32'h0000_03FF, ACC_RW);
+    for (int k = 0; k < 33; k++)
+      add_reg(beam_regs, "PEQ_ACTIVE", k, 1, k == 0 ? 32'h100 : 32'h0, '0, ACC_RO);
+    for (int k = 0; k < 11; k++)
+      add_reg(beam_regs, "POSTEQ_COEF", k, 1, 32'h0, 32'h0000_FFFF, ACC_RO, 1);
+  endtask
+
+  // expected contents of the rw beam registers, per beam and table entry
+  logic [31:0] rw_model[Beams][$];
+
+  task automatic reset_rw_model();
+    for (int b = 0; b < Beams; b++) begin
+      rw_model[b].delete();
+      foreach (beam_regs[i]) rw_model[b].push_back(beam_regs[i].reset);
+    end
+  endtask
+
+  task automatic check_rw_model(string when);
+    logic [31:0] value;
+    for (int b = 0; b < Beams; b++) begin
+      foreach (beam_regs[i]) begin
+        if (beam_regs[i].access != ACC_RW) continue;
+        read_beam(b, beam_regs[i].name, value, beam_regs[i].index);
+        if (value !== rw_model[b][i])
+          fail($sformatf(
+               "%s: beam %0d %s[%0d] reads %h, expected %h",
+               when,
+               b,
+               beam_regs[i].name,
+               beam_regs[i].index,
+               value,
+               rw_model[b][i]
+               ));
+      end
+    end
+  endtask
+
+  function automatic int entry_of(string name, int index = 0);
+    foreach (beam_regs[i]) if (beam_regs[i].name == name && beam_regs[i].index == index) return i;
+    $fatal(1, "no beam register %s[%0d]", name, index);
+  endfunction
+
+  // poll a status bit of one beam with a bound in core cycles
+  task automatic wait_status(int beam, int bit_index, bit level, int unsigned limit,
+                             output bit reached);
+    logic [31:0] value;
+    longint unsigned start = cycle;
+    reached = 1'b0;
+    while (cycle - start < limit) begin
+      read_beam(beam, "STATUS", value);
+      if (value[bit_index] == level) begin
+        reached = 1'b1;
+        return;
+      end
+      core_clocks(50);
+    end
+  endtask
+
+  //
+  // regs4
+  //
+  task automatic check_reset_values();
+    logic [31:0] value;
+    read_reg("ID", value);
+    if (value !== 32'h4E52_4443) fail($sformatf("ID reads %h", value));
+    read_reg("BUILD", value);
+    if (value !== {8'h00, 8'(FramerDelay), 8'(DetectLatency), 8'h04})
+      fail($sformatf(
+           "BUILD reads %h, expected 4 beams, L = %0d, framer delay %0d",
+           value,
+           DetectLatency,
+           FramerDelay
+           ));
+    read_reg("CTRL", value);
+    if (value !== 32'h0000_0F00) fail($sformatf("CTRL resets to %h, expected 0x0F00", value));
+    read_reg("IRQ_STATUS", value);
+    if (value !== 32'h0) fail($sformatf("IRQ_STATUS resets to %h", value));
+
+    for (int b = 0; b < Beams; b++) begin
+      foreach (beam_regs[i]) begin
+        reg_desc_t entry = beam_regs[i];
+        read_beam(b, entry.name, value, entry.index);
+        if (entry.status) begin
+          if ((value & ~entry.writable) != 0)
+            fail($sformatf(
+                 "beam %0d %s[%0d] reads %h, undefined bits set", b, entry.name, entry.index, value
+                 ));
+        end else if (value !== entry.reset) begin
+          fail($sformatf(
+               "beam %0d %s[%0d] resets to %h, expected %h",
+               b,
+               entry.name,
+               entry.index,
+               value,
+               entry.reset
+               ));
+        end
+      end
+      read_beam(b, "STATUS", value);
+      if (value[14:12] != 3'b000)
+        fail($sformatf("beam %0d STATUS %h after reset, mode, bank or pending set", b, value));
+      read_beam(b, "CODES", value);
+      if (value[19:16] != 4'd8) fail($sformatf("beam %0d CODES %h after reset", b, value));
+    end
+  endtask
+
+  // silence one beam until its defect starts, then walk its event and interrupt paths
+  task automatic check_events(int beam);
+    logic [31:0] value;
+    logic [31:0] counts[Beams];
+    bit reached;
+    int other = (beam + 1) % Beams;
+
+    for (int b = 0; b < Beams; b++) begin
+      write_beam(b, "EVENT", 32'h3F);
+      write_beam(b, "CNT_CLEAR", 32'h3F);
+    end
+    afe_run[beam] = 1'b0;
+    wait_status(beam, 6, 1'b1, 6000, reached);
+    if (!reached) begin
+      fail($sformatf("beam %0d: no defect within 6,000 cycles of silence", beam));
+      afe_run[beam] = 1'b1;
+      return;
+    end
+
+    for (int b = 0; b < Beams; b++) begin
+      read_beam(b, "EVENT", value);
+      if (b == beam && value !== 32'h10)
+        fail($sformatf("beam %0d: EVENT %h after a defect start, expected 0x10", b, value));
+      if (b != beam && value !== 32'h0)
+        fail($sformatf("beam %0d: EVENT %h while beam %0d has the defect", b, value, beam));
+      read_beam(b, "CNT_DEFECTS", counts[b]);
+      if (b == beam && counts[b] != 1)
+        fail($sformatf("beam %0d: CNT_DEFECTS %0d after one defect", b, counts[b]));
+      if (b != beam && counts[b] != 0)
+        fail($sformatf("beam %0d: CNT_DEFECTS %0d while beam %0d has the defect", b, counts[b], beam
+             ));
+      read_beam(b, "STATUS", value);
+      if (b != beam && value[6]) fail($sformatf("beam %0d: STATUS %h shows a defect", b, value));
+    end
+    if (defect !== Beams'(1 << beam))
+      fail($sformatf("defect_o %b while only beam %0d is silent", defect, beam));
+
+    // interrupt needs the enable, follows it both ways
+    read_reg("IRQ_STATUS", value);
+    bus_clocks(6);
+    if (value !== 32'h0 || irq !== 1'b0)
+      fail($sformatf("IRQ_STATUS %h irq %b with no event enabled", value, irq));
+    write_beam(other, "EVENT_EN", 32'h10);
+    bus_clocks(6);
+    read_reg("IRQ_STATUS", value);
+    if (value !== 32'h0 || irq !== 1'b0)
+      fail($sformatf(
+           "IRQ_STATUS %h irq %b with the event enabled in beam %0d only", value, irq, other));
+    write_beam(other, "EVENT_EN", 32'h0);
+    write_beam(beam, "EVENT_EN", 32'h10);
+    core_clocks(2);
+    bus_clocks(6);
+    read_reg("IRQ_STATUS", value);
+    if (value !== 32'(1 << beam) || irq !== 1'b1)
+      fail($sformatf("IRQ_STATUS %h irq %b with beam %0d event enabled", value, irq, beam));
+    write_beam(beam, "EVENT_EN", 32'h2F);
+    core_clocks(2);
+    bus_clocks(6);
+    read_reg("IRQ_STATUS", value);
+    if (value !== 32'h0 || irq !== 1'b0)
+      fail($sformatf("IRQ_STATUS %h irq %b after disabling defect_start", value, irq));
+    write_beam(beam, "EVENT_EN", 32'h10);
+
+    // w1c only clears its own beam and its own bits
+    write_beam(other, "EVENT", 32'h3F);
+    write_beam(beam, "EVENT", 32'h2F);
+    read_beam(beam, "EVENT", value);
+    if (value !== 32'h10)
+      fail($sformatf("beam %0d: EVENT %h after clearing other bits and beams", beam, value));
+    write_beam(beam, "EVENT", 32'h10);
+    read_beam(beam, "EVENT", value);
+    if (value !== 32'h0) fail($sformatf("beam %0d: EVENT %h after W1C", beam, value));
+    core_clocks(2);
+    bus_clocks(6);
+    read_reg("IRQ_STATUS", value);
+    if (value !== 32'h0 || irq !== 1'b0)
+      fail($sformatf("IRQ_STATUS %h irq %b after the event was cleared", value, irq));
+    write_beam(beam, "EVENT_EN", 32'h0);
+
+    // counter clear is per beam
+    write_beam(other, "CNT_CLEAR", 32'h20);
+    read_beam(beam, "CNT_DEFECTS", value);
+    if (value != counts[beam])
+      fail($sformatf("beam %0d: CNT_DEFECTS %0d after a clear in beam %0d", beam, value, other));
+    write_beam(beam, "CNT_CLEAR", 32'h20);
+    read_beam(beam, "CNT_DEFECTS", value);
+    if (value != 0) fail($sformatf("beam %0d: CNT_DEFECTS %0d after CNT_CLEAR", beam, value));
+
+    afe_run[beam] = 1'b1;
+    wait_status(beam, 6, 1'b0, 8000, reached);
+    if (!reached) fail($sformatf("beam %0d: defect still set 8,000 cycles after the signal", beam));
+  endtask
+
+  // rw registers with random data and strobes in every beam, then one model compare
+  task automatic check_rw_access();
+    apb_status_e status;
+    logic [31:0] value;
+    for (int b = 0; b < Beams; b++) begin
+      foreach (beam_regs[i]) begin
+        reg_desc_t entry = beam_regs[i];
+        logic [31:0] data = $urandom;
+        logic [3:0] strb = 4'($urandom);
+        logic [31:0] byte_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+        if (entry.access != ACC_RW) continue;
+
+        // bit 0 of PEQ_SWAP would request a swap
+        if (entry.name == "PEQ_SWAP") data[0] = 1'b0;
+        bus.write(beam_addr(b, entry.name, entry.index), data, status, strb);
+        if (status != APB_OKAY)
+          fail($sformatf(
+               "beam %0d: write to %s[%0d] ended %s", b, entry.name, entry.index, status.name()));
+        rw_model[b][i] = ((rw_model[b][i] & ~byte_mask) | (data & byte_mask)) & entry.writable;
+      end
+    end
+    check_rw_model("random rw");
+
+    // one beam at a time: FE_INIT and a shadow coefficient
+    for (int b = 0; b < Beams; b++) begin
+      int k = $urandom_range(32);
+      int fe_entry = entry_of("FE_INIT");
+      int coef_entry = entry_of("PEQ_SHADOW", k);
+      logic [31:0] fe_value = 32'($urandom) & 32'hFFFF;
+      logic [31:0] coef_value = 32'($urandom) & 32'h3FF;
+      write_beam(b, "FE_INIT", fe_value);
+      write_beam(b, "PEQ_SHADOW", coef_value, k);
+      rw_model[b][fe_entry]   = fe_value;
+      rw_model[b][coef_entry] = coef_value;
+      for (int r = 0; r < Beams; r++) begin
+        read_beam(r, "FE_INIT", value);
+        if (value !== rw_model[r][fe_entry])
+          fail($sformatf(
+               "beam %0d FE_INIT reads %h after a write to beam %0d, expected %h",
+               r,
+               value,
+               b,
+               rw_model[r][fe_entry]
+               ));
+        read_beam(r, "PEQ_SHADOW", value, k);
+        if (value !== rw_model[r][coef_entry])
+          fail($sformatf(
+               "beam %0d PEQ_SHADOW[%0d] reads %h after a write to beam %0d, expected %h",
+               r,
+               k,
+               value,
+               b,
+               rw_model[r][coef_entry]
+               ));
+      end
+    end
+
+    // ro and action registers
+    for (int b = 0; b < Beams; b++) begin
+      foreach (beam_regs[i]) begin
+        reg_desc_t entry = beam_regs[i];
+        logic [15:0] addr = beam_addr(b, entry.name, entry.index);
+        case (entry.access)
+          ACC_RO: begin
+            expect_slverr_write(addr, $urandom, 4'($urandom));
+            if (entry.name == "PEQ_ACTIVE") begin
+              bus.read_ok(addr, value);
+              if (value !== entry.reset)
+                fail($sformatf(
+                     "beam %0d PEQ_ACTIVE[%0d] changed to %h by a refused write",
+                     b,
+                     entry.index,
+                     value
+                     ));
+            end
+          end
+          ACC_WO: begin
+            bus.write_ok(addr, 32'h3F);
+            bus.read_ok(addr, value);
+            if (value !== 32'h0) fail($sformatf("beam %0d %s reads %h", b, entry.name, value));
+          end
+          ACC_W1C: begin
+            bus.write_ok(addr, 32'h0);
+            bus.read_ok(addr, value);
+            if (value !== 32'h0) fail($sformatf("beam %0d EVENT reads %h", b, value));
+          end
+          default: ;
+        endcase
+      end
+    end
+  endtask
+
+  // beam windows above the build, and holes inside the built ones
+  task automatic check_unmapped();
+    for (int window = 5; window < 16; window++) begin
+      logic [15:0] base = 16'(window * 16'h1000);
+      int k = $urandom_range(32);
+      expect_slverr_read(base);
+      expect_slverr_read(base + 16'h010);
+      expect_slverr_read(base + 16'h200 + 16'(4 * k));
+      expect_slverr_write(base + 16'h008, 32'h3F);
+      expect_slverr_write(base + 16'h010, $urandom);
+      expect_slverr_write(base + 16'h014, 32'h0000_0E00);
+      expect_slverr_write(base + 16'h100 + 16'(4 * k), $urandom);
+    end
+    for (int b = 0; b < Beams; b++) begin
+      logic [15:0] base = beam_addr(b, "STATUS");
+      expect_slverr_read(base + 16'h038);
+      expect_slverr_write(base + 16'h044, $urandom);
+      expect_slverr_read(base + 16'h184);
+      expect_slverr_write(base + 16'h184, $urandom);
+      expect_slverr_read(base + 16'h32C);
+      expect_slverr_read(base + 16'h800 + 16'(4 * $urandom_range(511)));
+    end
+    check_rw_model("after unmapped writes");
+  endtask
+
+  // the global mode reaches a beam only at that beam's own swap
+  task automatic check_shared_mode();
+    logic [31:0] value;
+    bit reached;
+    int swapped = 3;
+
+    write_reg("CTRL", 32'h0000_FF01);
+    read_reg("CTRL", value);
+    if (value !== 32'h0000_0F01)
+      fail($sformatf("CTRL reads %h after writing 0xFF01, expected 0x0F01", value));
+
+    for (int b = 0; b < swapped; b++) begin
+      write_beam(b, "PEQ_SWAP", {20'h0, 4'(b + 3), 8'h01});
+      wait_status(b, 14, 1'b0, 2000, reached);
+      if (!reached) fail($sformatf("beam %0d: swap still pending after 2,000 cycles", b));
+    end
+    core_clocks(20);
+
+    for (int b = 0; b < Beams; b++) begin
+      logic [3:0] code = b < swapped ? 4'(b + 3) : 4'd8;
+      bit swap_done = b < swapped;
+      read_beam(b, "STATUS", value);
+      if (value[12] != swap_done || value[13] != swap_done)
+        fail($sformatf(
+             "beam %0d: STATUS %h, active mode and bank should be %0d", b, value, swap_done));
+      read_beam(b, "CODES", value);
+      if (value[19:16] != code || cutoff_code[b] != code)
+        fail($sformatf(
+             "beam %0d: cutoff %0d in CODES, %0d at the port, expected %0d",
+             b,
+             value[19:16],
+             cutoff_code[b],
+             code
+             ));
+      read_beam(b, "PEQ_SWAP", value);
+      if (value !== {20'h0, code, 8'h00} && swap_done)
+        fail($sformatf("beam %0d: PEQ_SWAP reads %h after the swap", b, value));
+
+      // banks exchanged only in the beams that swapped
+      for (int k = 0; k < 33; k++) begin
+        int entry = entry_of("PEQ_SHADOW", k);
+        logic [31:0] reset_coef = k == 0 ? 32'h100 : 32'h0;
+        read_beam(b, "PEQ_ACTIVE", value, k);
+        if (value !== (swap_done ? rw_model[b][entry] : reset_coef))
+          fail($sformatf("beam %0d: PEQ_ACTIVE[%0d] reads %h", b, k, value));
+        read_beam(b, "PEQ_SHADOW", value, k);
+        if (value !== (swap_done ? reset_coef : rw_model[b][entry]))
+          fail($sformatf("beam %0d: PEQ_SHADOW[%0d] reads %h", b, k, value));
+      end
+    end
+  endtask
+
+  task automatic test_regs4();
+    afe_run = '1;
+    power_on();
+    build_beam_table();
+    reset_rw_model();
+    check_reset_values();
+
+    // no sync events from the prbs, so the event bits move only with the defects made here
+    write_reg("FRAME_CTRL", 32'h0443_2000);
+    for (int b = 0; b < Beams; b++) check_events(b);
+    check_rw_access();
+    check_unmapped();
+    check_shared_mode();
+  endtask
+
+  //
+  // streams
+  //
+  task automatic make_channel(string case_name, int beam);
+    string command;
+    command = $sformatf(
+        "python3 %s/dv/model/channel.py %s/dv/tests/cases/%s.json --out %s/beam%0d --seed %0d",
+        root_dir,
+        root_dir,
+        case_name,
+        run_dir,
+        beam,
+        seed + 101 * beam
+    );
+    $display("channel: %s", command);
+    if ($system(command) != 0) $fatal(1, "channel model failed for beam %0d", beam);
+  endtask
+
+  // every beam enabled, 4x, the channel's sync mark
+  task automatic configure_read(int unsigned beats);
+    frame_beats = beats;
+    write_reg("CTRL", 32'h0000_0000);
+    write_reg("SYNC_PATTERN", SyncPattern);
+    write_reg("FRAME_LEN", beats);
+    for (int b = 0; b < Beams; b++) write_beam(b, "EVENT_EN", 32'h3F);
+    write_reg("CTRL", 32'h0000_0F00);
+  endtask
+
+  task automatic start_beams(string case_name, logic [Beams-1:0] silent);
+    for (int b = 0; b < Beams; b++) begin
+      if (silent[b]) afe_silence(b);
+      else begin
+        make_channel(case_name, b);
+        afe_open(b, $sformatf("%s/beam%0d.wave", run_dir, b));
+      end
+    end
+    afe_run = '1;
+  endtask
+
+  task automatic wait_beams_end(logic [Beams-1:0] silent, int unsigned drain = 600);
+    for (int b = 0; b < Beams; b++) while (!silent[b] && !afe_exhausted(b)) core_clocks(1);
+    core_clocks(drain);
+  endtask
+
+  function automatic nrc_stream_checker check_stream(int beam);
+    nrc_stream_checker frames = new(frame_beats);
+    frames.check(sink[beam].beats);
+    if (frames.failures != 0)
+      fail($sformatf("beam %0d: %0d frame format failures", beam, frames.failures));
+    $display(
+        "beam %0d stream: %0d beats, %0d packets, %0d full, %0d truncated, %0d overflow, %0d slip, %0d unsynchronized",
+        beam, sink[beam].beats.size(), frames.packets, frames.full_frames, frames.truncated,
+        frames.overflows, frames.slips, frames.unsynced);
+    return frames;
+  endfunction
+
+  function automatic nrc_ber_meter measure_against(int beam, int source, nrc_stream_checker frames);
+    nrc_ber_meter meter = new();
+    if (!meter.load($sformatf("%s/beam%0d.bits", run_dir, source))) begin
+      fail($sformatf("transmitted bits of beam %0d not readable", source));
+      return meter;
+    end
+    meter.measure(sink[beam].beats, frames.first_beat_of);
+    return meter;
+  endfunction
+
+  // frames on a grid of N bits, counted from the first aligned one
+  function automatic int grid_breaks(int beam, nrc_stream_checker frames, nrc_ber_meter meter,
+                                     int first_frame = 0);
+    int last = -1;
+    int breaks = 0;
+    int bits = frame_beats * 16;
+    for (int f = first_frame; f < meter.frame_position.size(); f++) begin
+      int stop = f + 1 < frames.first_beat_of.size() ? frames.first_beat_of[f+1] :
+          sink[beam].beats.size();
+      bit slip = sink[beam].beats[frames.first_beat_of[f]].user[1];
+      if (meter.frame_position[f] < 0 || stop - frames.first_beat_of[f] < frame_beats) continue;
+      if (last >= 0 && !slip &&
+          meter.frame_position[f] - meter.frame_position[last] != longint'(f - last) * bits) begin
+        breaks++;
+        $display("beam %0d grid: frame %0d at bit %0d, frame %0d at bit %0d", beam, f,
+                 meter.frame_position[f], last, meter.frame_position[last]);
+      end
+      last = f;
+    end
+    return breaks;
+  endfunction
+
+  // every sync start of a source, from the channel model
+  function automatic void read_syncs(int source, ref longint starts[$]);
+    int fd = $fopen($sformatf("%s/beam%0d.sync", run_dir, source), "r");
+    longint frame;
+    longint start;
+    longint stop;
+    longint start_cycle;
+    starts.delete();
+    if (fd == 0) begin
+      fail($sformatf("sync list of beam %0d not readable", source));
+      return;
+    end
+    while ($fscanf(
+        fd, "%d %d %d %d", frame, start, stop, start_cycle
+    ) == 4)
+    starts.push_back(start);
+    $fclose(fd);
+  endfunction
+
+  // a full frame that fits its own source must sit far from every frame of another source;
+  // whole frames are compared because every frame of every source opens with the same mark
+  task automatic check_foreign(int beam, int other, nrc_stream_checker frames, nrc_ber_meter own);
+    nrc_ber_meter foreign = new();
+    longint starts[$];
+    int close_frames = 0;
+    if (!foreign.load($sformatf("%s/beam%0d.bits", run_dir, other))) begin
+      fail($sformatf("transmitted bits of beam %0d not readable", other));
+      return;
+    end
+    read_syncs(other, starts);
+    foreach (frames.first_beat_of[f]) begin
+      int first = frames.first_beat_of[f];
+      int stop = f + 1 < frames.first_beat_of.size() ? frames.first_beat_of[f+1] :
+          sink[beam].beats.size();
+      int fewest = -1;
+      int compared = 0;
+      if (stop - first != int'(frame_beats) || own.frame_position[f] < 0) continue;
+      foreach (starts[j]) begin
+        int errors = 0;
+        compared = 0;
+        if (starts[j] + 16 * frame_beats > foreign.tx.size()) continue;
+        for (int i = 0; i < 16 * int'(frame_beats); i++) begin
+          logic [127:0] data = sink[beam].beats[first+i/16].data;
+          if (data[112+i%16]) continue;
+          compared++;
+          if (byte'(data[i%16]) != foreign.tx[starts[j]+i]) errors++;
+        end
+        if (fewest < 0 || errors < fewest) fewest = errors;
+      end
+      if (fewest >= 0 && fewest * 8 <= compared) close_frames++;
+    end
+    if (close_frames != 0)
+      fail($sformatf(
+           "beam %0d: %0d frames within 1/8 of a frame of beam %0d", beam, close_frames, other));
+  endtask
+
+  // frame table for the log
+  function automatic void print_frames(int beam, nrc_stream_checker frames, nrc_ber_meter meter);
+    foreach (frames.first_beat_of[f]) begin
+      int first = frames.first_beat_of[f];
+      int stop = f + 1 < frames.first_beat_of.size() ? frames.first_beat_of[f+1] :
+          sink[beam].beats.size();
+      $display("beam %0d frame %0d: cycle %0d, %0d beats, tuser %b, source bit %0d", beam, f,
+               sink[beam].beats[first].cycle, stop - first, sink[beam].beats[first].user,
+               f < meter.frame_position.size() ? meter.frame_position[f] : -1);
+    end
+  endfunction
+
+  // a reading beam: clean frames of its own source only
+  task automatic check_reading_beam(int beam, logic [Beams-1:0] silent, nrc_stream_checker frames,
+                                    int unsigned min_frames);
+    nrc_ber_meter meter;
+    int first = -1;
+    int unsigned failures_before = failures;
+    if (frames.truncated != 0 || frames.overflows != 0)
+      fail($sformatf("beam %0d: truncation or overflow with a free stream", beam));
+    if (frames.full_frames < min_frames)
+      fail($sformatf(
+           "beam %0d: %0d full frames, expected at least %0d", beam, frames.full_frames, min_frames
+           ));
+    meter = measure_against(beam, beam, frames);
+    $display("beam %0d ber: %0d errors in %0d bits, %0d erased, %0d frames aligned, %0d not", beam,
+             meter.errors, meter.compared, meter.erased, meter.frames_aligned,
+             meter.frames_unaligned);
+    foreach (meter.frame_position[f]) if (meter.frame_position[f] >= 0 && first < 0) first = f;
+    if (first < 0) fail($sformatf("beam %0d: no frame matches its own source", beam));
+    else if (meter.frame_position[first] > 3000)
+      fail($sformatf(
+           "beam %0d: first frame at bit %0d, limit 3,000", beam, meter.frame_position[first]));
+
+    // only the packet open when the source ended may miss
+    if (meter.frames_unaligned > 1)
+      fail($sformatf(
+           "beam %0d: %0d frames do not match its own source", beam, meter.frames_unaligned));
+    if (grid_breaks(beam, frames, meter) != 0)
+      fail($sformatf("beam %0d: frames left the sync grid", beam));
+
+    for (int other = 0; other < Beams; other++)
+      if (other != beam && !silent[other]) check_foreign(beam, other, frames, meter);
+    if (failures != failures_before || plusarg_int("frame_table", 0))
+      print_frames(beam, frames, meter);
+  endtask
+
+  // a silent beam holds its init codes and flags the defect from warm-up on
+  logic [Beams-1:0] code_watch;
+  always @(posedge clk) begin
+    for (int b = 0; b < Beams; b++) begin
+      if (code_watch[b] && rst_n && (gain_code[b] !== GainInit || offset_code[b] !== OffsetInit))
+        fail($sformatf(
+             "beam %0d: codes %0d %0d while watched, expected %0d %0d",
+             b,
+             gain_code[b],
+             $signed(
+                 offset_code[b]
+             ),
+             GainInit,
+             $signed(
+                 OffsetInit
+             )
+             ));
+    end
+  end
+
+  task automatic check_silent_beam(int beam);
+    logic [31:0] value;
+    int erased_beats = 0;
+    if (defect[beam] !== 1'b1) fail($sformatf("silent beam %0d: defect_o low", beam));
+    read_beam(beam, "STATUS", value);
+    if (!value[6] || !value[7])
+      fail($sformatf("silent beam %0d: STATUS %h without defect and dropout", beam, value));
+    read_beam(beam, "EVENT", value);
+    if (!value[4]) fail($sformatf("silent beam %0d: EVENT %h without defect_start", beam, value));
+    read_beam(beam, "CNT_DEFECTS", value);
+    if (value == 0) fail($sformatf("silent beam %0d: CNT_DEFECTS 0", beam));
+    foreach (sink[beam].beats[i]) begin
+      if (sink[beam].beats[i].data[127:112] !== 16'hFFFF ||
+          sink[beam].beats[i].data[111:16] !== '0) begin
+        fail($sformatf(
+             "silent beam %0d: beat %0d carries unerased bits %h",
+             beam,
+             i,
+             sink[beam].beats[i].data[127:112]
+             ));
+        break;
+      end
+      erased_beats++;
+    end
+    $display("silent beam %0d: %0d beats, all erased", beam, erased_beats);
+  endtask
+
+  task automatic test_stream4();
+    logic [Beams-1:0] silent = 4'b0100;
+    nrc_stream_checker frames[Beams];
+    logic [31:0] value;
+    afe_run = '0;
+    power_on();
+    configure_read(plusarg_int("frame_beats", 32));
+
+    // backpressure differs per beam
+    sink[0].ready_percent = 100;
+    sink[1].ready_percent = 60;
+    sink[2].ready_percent = 80;
+    sink[3].ready_percent = 45;
+    start_beams("top4_stream", silent);
+    code_watch = silent;
+    wait_beams_end(silent);
+    code_watch = '0;
+
+    for (int b = 0; b < Beams; b++) frames[b] = check_stream(b);
+    for (int b = 0; b < Beams; b++) begin
+      if (silent[b]) check_silent_beam(b);
+      else begin
+        check_reading_beam(b, silent, frames[b], 4);
+        if (defect[b] === 1'b1 && !afe_exhausted(b))
+          fail($sformatf("beam %0d: defect_o high while reading", b));
+        read_beam(b, "CNT_SYNC_FOUND", value);
+        if (value == 0) fail($sformatf("beam %0d: CNT_SYNC_FOUND 0", b));
+      end
+    end
+  endtask
+
+  //
+  // beam_enable4
+  //
+  int unsigned disable_beat_count;
+  longint unsigned disable_cycle;
+  bit watch_disabled;
+  int watched_beam;
+
+  // a disabled beam keeps its init codes, no defect and a closed stream
+  always @(posedge clk) begin
+    if (watch_disabled && rst_n) begin
+      if (gain_code[watched_beam] !== GainInit || offset_code[watched_beam] !== OffsetInit ||
+          cutoff_code[watched_beam] !== 4'd8 || defect[watched_beam] !== 1'b0)
+        fail($sformatf(
+             "disabled beam %0d: codes %0d %0d %0d defect %b",
+             watched_beam,
+             gain_code[watched_beam],
+             $signed(
+                 offset_code[watched_beam]
+             ),
+             cutoff_code[watched_beam],
+             defect[watched_beam]
+             ));
+      if (tvalid[watched_beam] && tready[watched_beam] && cycle > disable_cycle + 64)
+        fail($sformatf(
+             "disabled beam %0d: beat accepted %0d cycles after the disable",
+             watched_beam,
+             cycle - disable_cycle
+             ));
+    end
+  end
+
+  task automatic test_beam_enable4();
+    logic [Beams-1:0] silent = '0;
+    int beam = plusarg_int("disable_beam", 1);
+    nrc_stream_checker frames[Beams];
+    logic [31:0] value;
+    int unsigned closing;
+    int unsigned reenable_beat;
+    int unsigned packets_before;
+    int unsigned disable_after;
+    int length;
+
+    afe_run = '0;
+    power_on();
+    configure_read(plusarg_int("frame_beats", 32));
+    sink[beam].ready_percent = 100;
+    for (int b = 0; b < Beams; b++) if (b != beam) sink[b].ready_percent = 50 + 15 * b;
+    start_beams("top4_enable", silent);
+
+    // disable in mid-frame once the beam has delivered frames
+    disable_after = 3 * frame_beats + 1 + $urandom_range(frame_beats - 2);
+    while (sink[beam].beats.size() < disable_after) core_clocks(1);
+    core_clocks($urandom_range(31));
+    packets_before = 0;
+    foreach (sink[beam].beats[i]) if (sink[beam].beats[i].last) packets_before++;
+    write_reg("CTRL", 32'h0000_0F00 & ~(32'h100 << beam));
+    disable_cycle = cycle;
+    $display("beam %0d disabled at cycle %0d", beam, disable_cycle);
+    core_clocks(20);
+    watched_beam   = beam;
+    watch_disabled = 1'b1;
+    core_clocks(64);
+    disable_beat_count = sink[beam].beats.size();
+
+    // registers stay accessible, the framer is back in search
+    read_beam(beam, "FE_INIT", value);
+    if (value !== 32'h0080) fail($sformatf("disabled beam %0d: FE_INIT reads %h", beam, value));
+    read_beam(beam, "STATUS", value);
+    if (value[5:4] != 2'd0)
+      fail($sformatf("disabled beam %0d: sync state %0d, expected search", beam, value[5:4]));
+    read_reg("CTRL", value);
+    if (value !== (32'h0000_0F00 & ~(32'h100 << beam)))
+      fail($sformatf("CTRL reads %h after disabling beam %0d", value, beam));
+
+    // closing beat of the open frame
+    if (disable_beat_count == 0 || !sink[beam].beats[disable_beat_count-1].last)
+      fail($sformatf("beam %0d: stream left open after the disable", beam));
+    else begin
+      beat_rec_t last_beat = sink[beam].beats[disable_beat_count-1];
+      closing = disable_beat_count - 1;
+      length  = 0;
+      for (int i = int'(closing); i >= 0; i--) begin
+        length++;
+        if (sink[beam].beats[i].user[0]) break;
+      end
+      $display("beam %0d: frame closed after %0d beats, tuser %b", beam, length, last_beat.user);
+      if (!last_beat.data[127] || last_beat.data[111:106] != 0 || last_beat.data[15])
+        fail($sformatf(
+             "beam %0d: closing beat does not end with an erased bit (%h)", beam, last_beat.data));
+      if (last_beat.user[3] != (length < int'(frame_beats)))
+        fail($sformatf(
+             "beam %0d: closing frame of %0d beats has truncated flag %b",
+             beam,
+             length,
+             last_beat.user[3]
+             ));
+    end
+
+    core_clocks(2000 + $urandom_range(500));
+    if (sink[beam].beats.size() != disable_beat_count)
+      fail($sformatf(
+           "disabled beam %0d: %0d beats while disabled",
+           beam,
+           sink[beam].beats.size() - disable_beat_count
+           ));
+    watch_disabled = 1'b0;
+
+    // enable again, the beam must find sync again on its own source
+    reenable_beat  = sink[beam].beats.size();
+    write_reg("CTRL", 32'h0000_0F00);
+    $display("beam %0d enabled again at cycle %0d", beam, cycle);
+    wait_beams_end(silent);
+
+    for (int b = 0; b < Beams; b++) frames[b] = check_stream(b);
+    for (int b = 0; b < Beams; b++) begin
+      if (b != beam) check_reading_beam(b, silent, frames[b], 8);
+    end
+
+    begin
+      nrc_ber_meter meter = measure_against(beam, beam, frames[beam]);
+      int after = 0;
+      int after_aligned = 0;
+      int first_after = -1;
+      if (frames[beam].overflows != 0) fail($sformatf("beam %0d: overflow", beam));
+      if (frames[beam].truncated > 1)
+        fail($sformatf(
+             "beam %0d: %0d truncated frames, expected at most the closing one",
+             beam,
+             frames[beam].truncated
+             ));
+      foreach (frames[beam].first_beat_of[f]) begin
+        if (frames[beam].first_beat_of[f] < int'(reenable_beat)) begin
+          if (f < int'(packets_before) && meter.frame_position[f] < 0)
+            fail($sformatf(
+                 "beam %0d: frame %0d before the disable does not match its source", beam, f));
+          continue;
+        end
+        after++;
+        if (first_after < 0) first_after = f;
+        if (meter.frame_position[f] >= 0) after_aligned++;
+      end
+      $display("beam %0d: %0d frames after the enable, %0d match its source", beam, after,
+               after_aligned);
+      if (after < 2 || after_aligned < after - 1)
+        fail($sformatf(
+             "beam %0d: %0d of %0d frames after the enable match its source",
+             beam,
+             after_aligned,
+             after
+             ));
+      if (first_after >= 0 && sink[beam].beats[frames[beam].first_beat_of[first_after]].user[2:1] != 0)
+        fail($sformatf("beam %0d: first frame after the enable flagged slip or unsynchronized", beam
+             ));
+      if (grid_breaks(beam, frames[beam], meter, first_after < 0 ? 0 : first_after) != 0)
+        fail($sformatf("beam %0d: frames after the enable left the grid", beam));
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b1;
+    presetn = 1'b1;
+    afe_run = '0;
+    code_watch = '0;
+    watch_disabled = 1'b0;
+    watched_beam = 0;
+    failures = 0;
+    frame_beats = 64;
+    bus = new(apb);
+    sink[0] = new(g_beam[0].u_axis);
+    sink[1] = new(g_beam[1].u_axis);
+    sink[2] = new(g_beam[2].u_axis);
+    sink[3] = new(g_beam[3].u_axis);
+    bus.idle();
+    root_dir = plusarg_string("root", ".");
+    run_dir = plusarg_string("rundir", ".");
+    seed = plusarg_int("seed", 1);
+    if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test given");
+    for (int b = 0; b < Beams; b++) begin
+      automatic int beam = b;
+      fork
+        sink[beam].run();
+      join_none
+    end
+    case (test_name)
+      "regs4": test_regs4();
+      "stream4": test_stream4();
+      "beam_enable4": test_beam_enable4();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    finish_test();
+  end
+
+endmodule
