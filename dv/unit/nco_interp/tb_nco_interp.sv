@@ -361,7 +361,7 @@ module tb_nco_interp;
         -(64'sd1 << 22)
     };
     idle_words(6);
-    repeat (2000) begin
+    repeat (4000) begin
       longint c;
       c = ($urandom_range(3) == 0) ? pull[$urandom_range(5)] : 0;
       step(1, rand_sample(400), rand_sample(400), $urandom_range(15) == 0, ($urandom_range(1
