@@ -341,3 +341,35 @@ at most one shadow write or swap request is issued per cycle, that no shadow
 write is issued while ``swap_pending`` is high, that no monitor start is
 issued while a swap is pending, that every wait ends within its limit, and
 that ``busy`` and ``done`` are never set together.
+
+Test plan
+---------
+
+The unit testbench (``dv/unit/calseq``) models the beams' lock indications,
+the pre-equalizer banks and the quality monitor, and takes the expected
+choice from a reference of the sweep written from this page. The ownership
+refusals are tested in the APB testbench (``owned`` tests).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - check
+   * - ``acquire``
+     - enable order, a beam that never reaches phase lock fails with step 4,
+       the step length at its limit, owned fields after the run
+   * - ``sweep_presets``, ``sweep_grid``
+     - chosen preset, cutoff code and jitter, the tie rule, retries after
+       invalid windows and timeouts, the applied bank
+   * - ``no_valid_point``
+     - a beam whose measurements never finish fails with step 6
+   * - ``abort``
+     - abort during a load returns every owned field and issues no further write
+   * - ``mode_8x``
+     - waits of four cycles per bit
+   * - ``with_monitor``
+     - a sweep against the real monitor on synthetic phase errors, with one
+       defect and its retry
+   * - ``reset_traffic``
+     - a core reset in the middle of a sweep
+

@@ -268,3 +268,28 @@ The RTL checks that ``busy`` and ``done`` are never set together, that the
 crossing count never passes 2^n, that the root runs exactly 20 iterations, that
 no beat arrives while the shift register still holds positions, and that the
 inputs are known.
+
+Test plan
+---------
+
+The unit testbench (``dv/unit/qmon``) takes its expected values from a
+reference in the testbench written from this page.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - check
+   * - ``jitter``, ``jitter_extreme``
+     - jitter of Gaussian and constant errors for *n* from 0 to 15, including
+       -2,048 over 2^15 crossings, and ``done`` 26 cycles after the end cycle
+   * - ``defect``
+     - ``invalid`` after a defect inside the window
+   * - ``histogram``
+     - all 64 bins after 3,000 samples with gaps and repeated bins
+   * - ``pattern``
+     - bits, bit errors and error events with planted errors, bursts and
+       erasures at minimum run 2 and 3 and mark lengths 0, 20 and 32
+   * - ``restart``, ``reset_traffic``
+     - a selector change and a reset in the middle of a window
+
