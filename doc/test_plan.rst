@@ -303,3 +303,93 @@ The table gives the result of the last run of every test, built from
      - pass
      - a run with ``+dropouts=20`` also passed (20 of 20 recovered); the
        200-dropout campaign was not run
+
+Four-beam build
+---------------
+
+The testbench ``tb_top4`` (``dv/top4``) runs one ``nrc_rdc4`` with four AFE
+models, four AXI4-Stream sinks and four stream checkers, one of each per beam.
+It reuses the AFE model, the APB driver, the header lookup, the stream sink and
+the stream checker of ``dv/top``. Each beam that reads gets its own waveform
+from the channel model, run with seed ``+seed`` + 101 *b* for beam *b*
+(``dv/tests/cases/top4_stream.json`` and ``top4_enable.json``, 512-bit frames
+at 4x and an SNR of 30 dB). The three tests are listed in
+``dv/top4/tests.txt``. Each has the watchdog of 200,000 core cycles and starts
+from random initial state.
+
+The stream checkers ignore the first clock edge of the power-on reset. A reset
+synchronizer that starts at 0 from random initial state gives the flops behind
+it no reset edge, so in simulation they clear only at that edge. Every later
+edge in reset is checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - test
+     - stimulus and checks
+   * - ``regs4``
+     - Every beam window register of every beam is read after reset and
+       compared with its reset value in the interface specification (live
+       fields are checked for undefined bits only). ``BUILD`` must show 4
+       beams, L = 64 and a framer delay of 40, and ``CTRL`` must reset to
+       0x0F00 and read 0 in the enable bits of beams that are not built. Each
+       beam in turn is silenced until its defect starts. Its ``EVENT``
+       shows ``defect_start`` and its ``CNT_DEFECTS`` counts 1, while the other
+       beams show neither. ``IRQ_STATUS`` and ``irq_o`` follow the beam's own
+       ``EVENT_EN`` and ignore the other beams' enables, a W1C write clears
+       only its own bits in its own beam, and ``CNT_CLEAR`` acts on its own
+       beam only. The RW registers of all beams are written with random data
+       and strobes and read back against a model of all four windows, and
+       ``FE_INIT`` and one ``PEQ_SHADOW[k]`` are written in one beam at a time
+       and read in all four. RO registers answer a write with PSLVERR. Windows
+       0x5000 to 0xF000 and holes in the built windows answer PSLVERR with read
+       data 0 and change no register of any beam. Finally ``CTRL.mode`` is set
+       to 8x and beams 0 to 2 swap with their own cutoff codes. Only those
+       beams show the 8x mode, the new bank, the new cutoff code at the port
+       and in ``CODES``, and exchanged coefficient banks. Beam 3 keeps 4x, bank
+       0 and cutoff 8. The framer is disabled after the reset check, so the
+       internal PRBS source raises no sync events.
+   * - ``stream4``
+     - Beams 0, 1 and 3 read their own channel with ``tready`` high 100, 60
+       and 45 percent of the time, and beam 2 gets no signal (80 percent).
+       Every reading beam must deliver at least 4 full frames with no
+       truncation or overflow, its first frame within 3,000 bits, every frame
+       but the one open when the source ends matching its own transmitted bits
+       (at most 1 error in 8 over the first 96 bits), frames on the sync grid,
+       a non-zero ``CNT_SYNC_FOUND`` and ``defect_o`` low. No full frame may
+       come within 1 error in 8 of any frame of another beam's source. The
+       silent beam must hold gain 128 and offset 0 throughout, show
+       ``defect_o``, the defect and dropout status, ``defect_start`` and a
+       non-zero ``CNT_DEFECTS``, and every beat it sends must be fully erased.
+   * - ``beam_enable4``
+     - All four beams read. Beam ``+disable_beam`` (1 by default) is disabled
+       in ``CTRL.beam_en`` in mid-frame once it has sent 3 frames, and enabled
+       again about 2,000 cycles later. While it is disabled its gain, offset
+       and cutoff codes must be 128, 0 and 8 and ``defect_o`` low in every
+       cycle, its registers stay readable and its sync state is search. Its
+       open frame must be closed by a beat with ``tlast`` and an erased last
+       bit, flagged truncated exactly when the frame is short, and no beat may
+       follow more than 64 cycles after the disable. After the enable it must
+       find sync again with a frame that has neither the slip nor the
+       unsynchronized flag, and its frames must match its own source on the
+       sync grid. The other beams must pass the checks of ``stream4``
+       throughout, with at least 8 full frames each.
+
+.. list-table:: Results of ``tb_top4``
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - test
+     - result
+     - seeds run
+   * - ``regs4``
+     - pass
+     - 1, 3, 7, 21 to 24 and the runner's seed 19945, with ``+pclk_ratio=1.3``
+   * - ``stream4``
+     - pass
+     - 1, 5, 21 to 24 and the runner's seed 73970
+   * - ``beam_enable4``
+     - pass
+     - 1, 7, 21 to 24 and the runner's seed 52044, seed 3 with each beam
+       disabled in turn, and seed 5 with beam 2 disabled

@@ -263,7 +263,7 @@ module tb_top4;
       fail($sformatf("write of %h to %h ended %s, expected PSLVERR", data, addr, status.name()));
   endtask
 
-  // beam window from the interface specification; live entries give their defined bits
+  // beam window, live entries give their defined bits
   reg_desc_t beam_regs[$];
 
   task automatic build_beam_table();
@@ -343,9 +343,7 @@ module tb_top4;
     end
   endtask
 
-  //
   // regs4
-  //
   task automatic check_reset_values();
     logic [31:0] value;
     read_reg("ID", value);
@@ -668,9 +666,7 @@ module tb_top4;
     check_shared_mode();
   endtask
 
-  //
-  // streams
-  //
+  // stream4
   task automatic make_channel(string case_name, int beam);
     string command;
     command = $sformatf(
@@ -775,8 +771,8 @@ module tb_top4;
     $fclose(fd);
   endfunction
 
-  // a full frame that fits its own source must sit far from every frame of another source;
-  // whole frames are compared because every frame of every source opens with the same mark
+  // A full frame that fits its own source must sit far from every frame of another source.
+  // Whole frames are compared, because every frame of every source opens with the same mark.
   task automatic check_foreign(int beam, int other, nrc_stream_checker frames, nrc_ber_meter own);
     nrc_ber_meter foreign = new();
     longint starts[$];
@@ -937,9 +933,7 @@ module tb_top4;
     end
   endtask
 
-  //
   // beam_enable4
-  //
   int unsigned disable_beat_count;
   longint unsigned disable_cycle;
   bit watch_disabled;
@@ -960,6 +954,9 @@ module tb_top4;
              cutoff_code[watched_beam],
              defect[watched_beam]
              ));
+
+      // the clear reaches the framer a few cycles after the write, so 64 cycles cover the
+      // closing beat with tready held high
       if (tvalid[watched_beam] && tready[watched_beam] && cycle > disable_cycle + 64)
         fail($sformatf(
              "disabled beam %0d: beat accepted %0d cycles after the disable",
