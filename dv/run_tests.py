@@ -22,7 +22,8 @@ VERILATOR_FLAGS = [
 
 def suites():
     found = []
-    for tests in sorted(ROOT.glob("dv/unit/*/tests.txt")) + [ROOT / "dv/top/tests.txt"]:
+    tops = [ROOT / "dv/top/tests.txt", ROOT / "dv/top4/tests.txt"]
+    for tests in sorted(ROOT.glob("dv/unit/*/tests.txt")) + tops:
         if tests.exists() and (tests.parent / "tb.f").exists():
             found.append(tests.parent)
     return found
