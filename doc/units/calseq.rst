@@ -217,12 +217,79 @@ times out marks beam *b* failed with step 6 and ends its sweep.
 End of a run
 ~~~~~~~~~~~~
 
-In the cycle after the last step, ``busy`` falls, ``done`` rises and ``fail``
+A run ends when the beam scan (see Cycle timing) reaches index
+``NUM_BEAMS``. In the next cycle ``busy`` falls, ``done`` rises and ``fail``
 shows whether any beam failed. Every owned field returns to its register
 value in the same cycle. The loops of a beam then run with the register
 enables, so firmware should leave the enables set (their reset values) to keep
 the lock. The monitor selector also returns to ``QM_CTRL.select``, which
 restarts the monitor when the value differs.
+
+Cycle timing
+~~~~~~~~~~~~
+
+The sequencer is one state machine, and the beams see its effective outputs in
+the cycle it is in. Each state below lasts the cycles given, and the next
+state starts in the following cycle. A wait state follows Bits and waits, and
+every wait restarts its counts when it is entered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - cycles and outcome
+   * - start
+     - a start in cycle *t* makes ``busy`` and ``step`` show from *t* + 1
+   * - flush
+     - 4 cycles, *t* + 1 to *t* + 4, with acquisition
+   * - acquisition step
+     - a wait, the first step entered in *t* + 5. Each step ends in its own
+       cycle and a beam that fails shows in ``CAL_STATUS`` and ``CAL_RESULT``
+       from the next cycle
+   * - beam scan at index *i*
+     - 1 cycle. It is entered at *i* = 0 after the LMS step, or at the start
+       without acquisition, and at *i* = ``NUM_BEAMS`` when ``sweep`` is not
+       set. An active beam goes on to the point scan at number 0, any other
+       index to *i* + 1, and ``NUM_BEAMS`` ends the run
+   * - point scan at number *m*
+     - 1 cycle. A point goes on to the first swap wait with no retries made,
+       number 127 to the apply, any other number to *m* + 1
+   * - swap wait
+     - a cycle wait for ``swap_pending`` low
+   * - load
+     - 33 cycles. Coefficient *k* is read from the table in the *k*-th cycle
+       and is on ``peq_coef_write_o`` in the next cycle
+   * - swap
+     - 1 cycle. The request is on ``peq_swap_o`` in the next cycle, which is a
+       1-cycle hold, and the second swap wait starts after the hold
+   * - settling
+     - ``c``\ ·\ ``CAL_SETTLE`` + 1 cycles
+   * - monitor start
+     - 1 cycle. The start is on ``qm_start_o`` in the next cycle, a 1-cycle
+       hold, and the measurement wait starts after the hold
+   * - measurement wait
+     - a bit wait for ``done``. The jitter is ``qm_jitter_i`` in the first
+       cycle with ``done``. A retry goes to the settling wait, and anything
+       else to the next-point state
+   * - next point
+     - 1 cycle, to the apply after number 127, otherwise to the point scan at
+       *m* + 1
+   * - apply
+     - 1 cycle, to the first swap wait with the best point, or, with no valid
+       point, to the beam scan at *i* + 1 with the beam failed
+   * - end of the apply
+     - the second swap wait of the best point ends in cycle *u*.
+       ``CAL_RESULT[b]`` shows the result from *u* + 1, when the beam scan is
+       at *i* + 1
+
+A swap wait that times out in cycle *u* fails the beam from *u* + 1 and goes to
+the beam scan at *i* + 1. ``step`` reads 6 in every sweep state.
+``qm_select_o`` is the beam scan index whenever ``step`` is 6 and the index is
+below ``NUM_BEAMS``, and ``QM_CTRL.select`` otherwise, so it also passes over
+unmasked beams. With an empty mask, acquisition and no sweep, a run started
+in *t* is busy from *t* + 1 to *t* + 10, and a sweep adds ``NUM_BEAMS``
+cycles of the beam scan. A run without acquisition and sweep is busy in
+*t* + 1 only.
 
 Ownership
 ---------
@@ -263,10 +330,11 @@ Abort
 -----
 
 A write of ``CAL_CTRL`` with the abort bit set raises ``abort_i`` and is
-always accepted. When the sequencer is busy, it is idle from the next cycle,
+always accepted. When the sequencer is busy in cycle *t*, it is idle from *t* + 1,
 ``busy`` and ``done`` are low and ``fail`` is set. Every owned field takes its
-register value in that cycle, and no further write, swap or monitor start is
-issued. An abort never leaves a half-written bank active, because the swap
+register value from *t* + 1, so a shadow write, swap request or monitor start
+issued in *t*, which would be on the outputs in *t* + 1, is dropped, and none
+is issued later. An abort never leaves a half-written bank active, because the swap
 comes only after the last coefficient. The pre-equalizer banks and cutoff code
 are state of the pre-equalizer and not register fields. After an abort they
 hold the last swap that took effect, and a partly loaded shadow bank can be

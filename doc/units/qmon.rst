@@ -102,8 +102,8 @@ Taps and window
 ---------------
 
 In every cycle the taps of beam ``select_i`` (all zero for a beam that is not
-built) are registered as one set. The set registered from cycle *t* is
-processed in cycle *t* + 1.
+built) are registered as one set, ``defect_i`` included. The set registered
+from cycle *t* is processed in cycle *t* + 1.
 
 A start happens in a cycle in which ``start_i`` is high or ``select_i``
 differs from its value in the previous cycle (reset value 0). At the end of
@@ -119,9 +119,10 @@ that processes the 2^n-th crossing of the window. Taps processed after it are
 ignored. The histogram and the defect check take the taps of the end cycle,
 and a beat processed in the end cycle is checked in full.
 
-The window is invalid when, in any cycle from the first processed tap to the
-end cycle, the selected beam's ``defect_i`` was high or a processed
-``eq_sample`` had both ``valid`` and ``defect`` set.
+The window is invalid when a set processed in any cycle from the first cycle
+of the window to the end cycle has ``defect_i`` high, or ``eq_sample`` with
+both ``valid`` and ``defect`` set. ``invalid`` is a register and shows such a
+set from the cycle after the one that processed it.
 
 ``done`` is set 26 cycles after the end cycle and stays set until the next
 start. ``busy`` is high from the cycle after a start until ``done`` is set.
@@ -173,8 +174,9 @@ Every processed ``eq_sample`` with ``valid`` set adds one to bin
 sample is 8-bit two's complement. Bin 0 holds -128 to -125 and bin 63 holds
 124 to 127. Each bin is a 24-bit counter that saturates at 2^24 - 1.
 Samples with ``defect`` set are counted too. ``hist_count_o`` shows bin
-``hist_bin_i`` of the current cycle. An update is complete two cycles after
-its tap is processed.
+``hist_bin_i`` of the current cycle. A sample processed in cycle *p* is
+counted on ``hist_count_o`` from cycle *p* + 2, and a start in cycle *t* drops
+the samples processed in *t* - 1 and *t*.
 
 Pattern check
 -------------
@@ -197,8 +199,10 @@ last generator bit of a frame is cut short.
 
 A processed beat with ``valid`` set is taken into a shift register and its 16
 positions are checked in time order, two per cycle, in the 8 cycles after it
-is processed, and the counts include a position one cycle after it is
-checked. Beats are at least 8 cycles apart, so they never overlap. For
+is processed. Positions 2\ *k* and 2\ *k* + 1 of a beat processed in cycle
+*p* are checked in cycle *p* + 1 + *k* and are counted on the outputs from
+cycle *p* + 3 + *k*. Beats are at least 8 cycles apart, so they never
+overlap. For
 each position with bit ``d = data[i]`` and erasure ``x = data[112 + i]``, in
 order:
 
@@ -222,7 +226,8 @@ therefore a group of bit errors in which no two consecutive errors are
 separated by 8 or more compared correct bits, and the first error of every
 frame starts a new event. Counts are 32 bits wide and saturate at
 2^32 - 1. ``pattern_en_i``, ``sync_len_i`` and ``min_run3_i`` are read at
-every position and should be kept constant during a window.
+every position in its checking cycle and should be kept constant during a
+window.
 
 The pattern check does not limit the window. Beats that arrive after the end
 cycle are not checked.

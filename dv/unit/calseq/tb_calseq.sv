@@ -442,6 +442,29 @@ module tb_calseq;
         check("gain failure", result[0].failed_step, 1);
 
       end
+      "empty_mask": begin
+        // flush, five steps of one cycle and the beam scan
+        for (int sweep = 0; sweep < 2; sweep++) begin
+          int busy_cycles;
+          @(negedge clk) start = 1;
+          ctrl = '{acquire: 1, sweep: 1'(sweep), beam_mask: 8'h00};
+          @(negedge clk) start = 0;
+          busy_cycles = 0;
+          while (status.busy) begin
+            busy_cycles++;
+            @(negedge clk);
+          end
+          check($sformatf("busy cycles of an empty run, sweep %0d", sweep), busy_cycles,
+                10 + sweep * NB);
+          check("empty run done", status.done, 1);
+        end
+        @(negedge clk) start = 1;
+        ctrl = '{acquire: 0, sweep: 0, beam_mask: 8'h03};
+        @(negedge clk) start = 0;
+        check("busy in the cycle after a start with nothing to do", status.busy, 1);
+        @(negedge clk);
+        check("idle in the second cycle", status.busy, 0);
+      end
       "with_monitor": begin
         // noise grows with the distance from preset 5 and cutoff 9
         int sigma_of[NB][8][16];
