@@ -53,6 +53,10 @@ Connections
    * - detected bits
      - ``nrc_sova.bit_o`` feeds ``nrc_framer``, and ``nrc_framer.beat_o``
        feeds ``nrc_outbuf``
+   * - monitor taps
+     - ``phase_error_o`` is ``nrc_timing.phase_error_o``, ``eq_sample_o`` is
+       ``nrc_posteq.eq_o`` and ``beat_o`` is ``nrc_framer.beat_o``, each of the
+       same cycle, for the quality monitor
    * - DAC codes
      - ``gain_code_o`` and ``offset_code_o`` come from ``nrc_fe_ctrl`` and
        ``cutoff_code_o`` from ``nrc_preeq``, without further registers

@@ -47,7 +47,7 @@ module nrc_beam
     // quality monitor taps
     output phase_error_t phase_error_o,
     output eq_sample_t   eq_sample_o,
-    output soft_bit_t    soft_bit_o
+    output beat_t        beat_o
 );
 
   adc_pair_t adc_q;
@@ -234,7 +234,7 @@ module nrc_beam
   end
 
   assign eq_sample_o = equalized;
-  assign soft_bit_o  = soft_bit;
+  assign beat_o      = beat;
 
   `NRC_ASSERT_KNOWN(a_codes_known, {gain_code_o, offset_code_o, cutoff_code_o, defect_o}, clk_i,
                     rst_ni)

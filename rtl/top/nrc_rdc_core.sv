@@ -305,8 +305,6 @@ module nrc_rdc_core
       .error_events_o(qm_error_events)
   );
 
-  // the beam does not offer its framer beats yet, so the pattern check sees none
-  assign beat = '0;
 
   always_comb begin
     shared_status = '0;
@@ -326,11 +324,6 @@ module nrc_rdc_core
 
   // beams
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
-    // the monitor checks the pattern on framer beats, not on detected bits
-    /* verilator lint_off UNUSEDSIGNAL */
-    soft_bit_t soft_bit;
-    /* verilator lint_on UNUSEDSIGNAL */
-
     nrc_beam u_beam (
         .clk_i            (clk_i),
         .rst_ni           (core_rst_n),
@@ -366,7 +359,7 @@ module nrc_rdc_core
         .posteq_coef_o    (posteq_coef[b]),
         .phase_error_o    (phase_error[b]),
         .eq_sample_o      (eq_sample[b]),
-        .soft_bit_o       (soft_bit)
+        .beat_o           (beat[b])
     );
   end
 
