@@ -393,13 +393,24 @@ of cycle *u*:
    corr_o   <= e >>> kp_shift   when the state is ACQUIRE or TRACK,
                                 hold is low and timing_en is high, else 0
    inc_q    <= (e * 2^12) >>> ki_shift              (36 bits)
-   rho_q    <= e - e_prev_q, reduced modulo 2^23 into [-2^22, 2^22)
+   rho_q    <= e - e_prev_q + k*P,   k in {-1, 0, 1}
    good_q   <= -T_ph < e < T_ph,   T_ph = ph_lock_thr * 2^14
    rho_ok_q <= prev_ok_q and not hold
    e_prev_q <= e,   prev_ok_q <= not hold
 
 ``prev_ok_q`` is also cleared in every cycle of a hold and by a flush, reset or
-``timing_en`` low.
+``timing_en`` low. ``P`` is the NCO period register in cycle *u*, and ``k`` is
+chosen so that ``rho_q`` lies in [-floor(P/2), ceil(P/2)):
+
+.. code-block:: text
+
+   d = e - e_prev_q
+   k = 1    when d + (P >>> 1) < 0
+   k = -1   when d + (P >>> 1) - P >= 0
+   k = 0    otherwise
+
+Each of the three candidates and each test is a sum of three terms, so the stage
+holds one carry chain. ``rho_q`` is 24 bits, signed.
 
 Cycle *u*\ +1 (second stage), with the state and ``hold`` of that cycle:
 
@@ -418,10 +429,14 @@ Frequency detector
 ~~~~~~~~~~~~~~~~~~
 
 ``rho`` is the run between two used crossings measured in NCO bits, minus its
-value rounded to whole bits, expressed in samples. Their sum over a window of
-``2^fd_win_shift`` strobes is the phase drift of the window, so it does not
-depend on the signal amplitude or offset and can run alongside the gain and
-offset loops. In ``PULL_IN`` without a hold, every strobe counts towards the
+value rounded to the nearest whole number of bits, expressed in samples. The
+rounding is done against the period ``P`` and not against the nominal 4
+samples. Otherwise every run whose crossing errors fall on different sides of a
+grid point would carry an extra ``P - 4`` samples, which at 2 % offset is about
+0.08 sample per such run and keeps the window mean from settling. The sum of
+the residuals over a window of ``2^fd_win_shift`` strobes is the phase drift of
+the window, so it does not depend on the signal amplitude or offset and can run
+alongside the gain and offset loops. In ``PULL_IN`` without a hold, every strobe counts towards the
 window. The strobe that completes the window closes it in that cycle:
 
 .. code-block:: text
@@ -429,16 +444,26 @@ window. The strobe that completes the window closes it in that cycle:
    v          = sum_q >>> fd_win_shift
    fd_step_q <= clamp(v, -2^20, 2^20 - 1)
    fd_good_q <= -T_fd < v < T_fd  and  n >= max(1, 2^fd_win_shift >> 4)
-                T_fd = fd_lock_thr * 2^6
+                T_fd = fd_lock_thr * 2^8
    sum_q     <= rho of this cycle (or 0), a new window starts
    n         <= 1 if rho of this cycle joined, else 0
 
 ``n`` counts the residuals that joined ``sum_q`` in the window (saturating at
 2^16 - 1), so a window with fewer than one used crossing per 16 bits never
-declares lock. In the next cycle ``acc_q`` gains ``fd_step_q * 2^12``, and the state becomes
-``ACQUIRE`` when ``fd_good_q`` is set. ``fd_lock_thr`` is therefore the
-residual frequency error in units of 2^-15 sample per bit. The window counter,
+declares lock. In the next cycle ``acc_q`` gains ``fd_step_q * 2^12``, and the
+state becomes ``ACQUIRE`` when ``fd_good_q`` is set. ``fd_lock_thr`` is therefore the
+residual frequency error in units of 2^-13 sample per bit. The window counter,
 ``n`` and ``sum_q`` are cleared outside ``PULL_IN``.
+
+Like the phase lock threshold, ``T_fd`` must sit above the spread of the
+window mean and not at the wanted frequency accuracy. The residuals of a window
+sum to the difference of its last and first crossing errors, so with a phase
+detector error of about 0.6 sample the mean of a 64-bit window has a standard
+deviation of about 0.6 * sqrt(2) / 64 = 0.013 sample per bit (0.3 %). The
+window that declares lock also applies its own mean, so the frequency error
+handed to ``ACQUIRE`` is that scatter whatever the threshold, and the integral
+path removes it. The default of 128 (0.4 %) lets most windows near the right
+frequency declare lock.
 
 Frequency average
 ~~~~~~~~~~~~~~~~~
@@ -614,7 +639,7 @@ Register defaults
      - 64 bits
    * - ``fd_lock_thr``
      - 128
-     - 2^-15 sample per bit
+     - 2^-13 sample per bit
    * - ``ph_lock_thr``
      - 128
      - 2^-7 sample

@@ -36,8 +36,8 @@ module nrc_timing
   localparam int unsigned STEP_COUNT_W = 15;
   localparam int unsigned FD_STEP_W = NCO_FRAC;
   localparam int unsigned PH_THR_SHIFT = NCO_FRAC - 7;
-  localparam int unsigned FD_THR_SHIFT = 6;
-  localparam int unsigned RHO_W = NCO_FRAC + 2;
+  localparam int unsigned FD_THR_SHIFT = 8;
+  localparam int unsigned RHO_W = NCO_W;
   localparam int unsigned FD_MIN_USED_SHIFT = 4;
 
   typedef logic signed [PEQ_W-1:0] sample_t;
@@ -57,6 +57,7 @@ module nrc_timing
   logic signed [ACC_W-1:0] acc_q;
   grid_t [GRIDS-1:0] grid_q;
   grid_t half_q;
+  grid_t half_less_period_q;
   grid_t freq_ext;
 
   assign freq_o   = acc_q[ACC_W-1-:FREQ_W];
@@ -69,12 +70,14 @@ module nrc_timing
       grid_q[2] <= GRID_W'(2 * NCO_NOMINAL);
       grid_q[3] <= GRID_W'(3 * NCO_NOMINAL);
       half_q    <= GRID_W'(NCO_NOMINAL / 2);
+      half_less_period_q <= -GRID_W'(NCO_NOMINAL / 2);
     end else begin
       grid_q[0] <= '0;
       grid_q[1] <= GRID_W'(NCO_NOMINAL) + freq_ext;
       grid_q[2] <= GRID_W'(2 * NCO_NOMINAL) + (freq_ext <<< 1);
       grid_q[3] <= GRID_W'(3 * NCO_NOMINAL) + (freq_ext <<< 1) + freq_ext;
       half_q    <= $signed(GRID_W'(NCO_NOMINAL / 2)) + (freq_ext >>> 1);
+      half_less_period_q <= (freq_ext >>> 1) - freq_ext - $signed(GRID_W'(NCO_NOMINAL / 2));
     end
   end
 
@@ -196,18 +199,30 @@ module nrc_timing
   logic signed [INC_W-1:0] lf_inc_q;
   logic signed [RHO_W-1:0] lf_rho_q;
   logic lf_valid_q, lf_good_q, lf_rho_ok_q;
-  // the residual is taken modulo 4 samples, so the top bit of the previous error is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [NCO_W-1:0] e_prev_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic e_prev_ok_q;
-  logic signed [RHO_W-1:0] rho_diff;
+  logic signed [RHO_W-1:0] rho_diff, rho_low, rho_high;
+  grid_t rho_test_low, rho_test_high;
+  logic signed [RHO_W-1:0] rho_wrapped;
   logic signed [NCO_W-1:0] ph_thr;
 
   assign kp_shift = phase_lock ? cfg_i.kp_trk_shift : cfg_i.kp_acq_shift;
   assign ki_shift = phase_lock ? cfg_i.ki_trk_shift : cfg_i.ki_acq_shift;
-  assign rho_diff = pd_error_q[RHO_W-1:0] - e_prev_q[RHO_W-1:0];
-  assign ph_thr   = NCO_W'({cfg_i.ph_lock_thr, PH_THR_SHIFT'(0)});
+
+  // run residual against the nearest whole number of periods, three-input sums only
+  assign rho_diff = pd_error_q - e_prev_q;
+  assign rho_low = pd_error_q - e_prev_q + RHO_W'(grid_q[1]);
+  assign rho_high = pd_error_q - e_prev_q - RHO_W'(grid_q[1]);
+  assign rho_test_low = GRID_W'(pd_error_q) - GRID_W'(e_prev_q) + half_q;
+  assign rho_test_high = GRID_W'(pd_error_q) - GRID_W'(e_prev_q) + half_less_period_q;
+
+  always_comb begin
+    if (rho_test_low[GRID_W-1]) rho_wrapped = rho_low;
+    else if (!rho_test_high[GRID_W-1]) rho_wrapped = rho_high;
+    else rho_wrapped = rho_diff;
+  end
+
+  assign ph_thr = NCO_W'({cfg_i.ph_lock_thr, PH_THR_SHIFT'(0)});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,7 +246,7 @@ module nrc_timing
 
   always_ff @(posedge clk_i) begin
     lf_inc_q <= (INC_W'(pd_error_q) <<< ACC_FRAC) >>> ki_shift;
-    lf_rho_q <= rho_diff;
+    lf_rho_q <= rho_wrapped;
   end
 
   // loop filter, stage 2: correction and integrator

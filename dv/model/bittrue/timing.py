@@ -245,7 +245,12 @@ class Timing:
             ki = cfg.ki_trk_shift if phase_lock else cfg.ki_acq_shift
             if self.state != PULL_IN and not hold:
                 corr = error >> kp
-            rho_value = ((error - self.e_prev + (1 << 22)) % (1 << 23)) - (1 << 22)
+            # run residual against the nearest whole number of periods of this cycle
+            rho_value = error - self.e_prev
+            if rho_value + (self.period >> 1) < 0:
+                rho_value += self.period
+            elif rho_value + (self.period >> 1) - self.period >= 0:
+                rho_value -= self.period
             threshold = cfg.ph_lock_thr << 14
             self.stage1 = ((error << 12) >> ki, rho_value, -threshold < error < threshold,
                            bool(self.prev_ok and not hold))
@@ -269,7 +274,7 @@ class Timing:
                 window_count += 1
                 if window_count == 1 << cfg.fd_win_shift:
                     value = self.sum >> cfg.fd_win_shift
-                    threshold = cfg.fd_lock_thr << 6
+                    threshold = cfg.fd_lock_thr << 8
                     enough = self.used >= max(1, (1 << cfg.fd_win_shift) >> 4)
                     fd_close = (clamp(value, -(1 << 20), (1 << 20) - 1),
                                 -threshold < value < threshold and enough)

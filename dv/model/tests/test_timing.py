@@ -99,23 +99,34 @@ def test_split_correction_delays_the_remainder():
     assert changed == 498 + 4
 
 
+class Locked(Exception):
+    pass
+
+
 @pytest.mark.long
 def test_timing_locks_within_the_acquisition_budget():
-    # phase lock within 820 bits (1,640 cycles at 4x) from +-2 % and random phase; the front-end
-    # dropout window and defect mask are widened so that no false hold is judged here
+    # phase lock within 820 bits (1,640 cycles at 4x) from +-2 % and random phase over seeds 3
+    # to 7; the front-end dropout window and defect mask are widened so that no false hold is
+    # judged here, and each run stops at its first cycle in TRACK
     case_file = Path(__file__).resolve().parents[2] / "tests/cases/acquire_plus2.json"
     lock_cycles = {}
     for offset in (0.02, -0.02):
-        params = replace(channel.load_params(case_file), freq_offset=offset, seed=4, bits=4000)
-        case = channel.synthesize(params)
-        writes = {1: [(0x0C0, 0xF000FFF0)], 2: [(0x028, 0x2482)], 3: [(0x030, 0x0020_0823)]}
-        writes.update(afe_loop.preeq_writes(params, 40))
-        first_track = []
+        for seed in range(3, 8):
+            params = replace(channel.load_params(case_file), freq_offset=offset, seed=seed,
+                             bits=4000)
+            case = channel.synthesize(params)
+            writes = {1: [(0x0C0, 0xF000FFF0)], 2: [(0x028, 0x2482)], 3: [(0x030, 0x0020_0823)]}
+            writes.update(afe_loop.preeq_writes(params, 40))
+            first_track = []
 
-        def probe(t, beam):
-            if not first_track and beam.timing.state == tm.TRACK:
-                first_track.append(t)
+            def probe(t, beam):
+                if beam.timing.state == tm.TRACK:
+                    first_track.append(t)
+                    raise Locked
 
-        afe_loop.run(case, writes, probe=probe)
-        lock_cycles[offset] = first_track[0] if first_track else None
+            try:
+                afe_loop.run(case, writes, probe=probe)
+            except Locked:
+                pass
+            lock_cycles[(offset, seed)] = first_track[0] if first_track else None
     assert all(c is not None and c <= 1640 for c in lock_cycles.values()), lock_cycles
