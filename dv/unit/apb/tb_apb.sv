@@ -915,6 +915,47 @@ module tb_apb;
   always @(posedge irq_o) stat_irq_rise++;
   always @(negedge irq_o) stat_irq_fall++;
 
+  // slave outputs in a bus reset and between responses
+  // A reset that starts while the synchronized reset is already low (random initial state)
+  // reaches the flops only at the next bus clock edge, so the reset check waits for that edge
+  // unless the bus side has left reset before.
+  bit bus_left_reset = 1'b0;
+  bit bus_reset_cleared = 1'b0;
+  int stat_bus_reset_checks = 0;
+
+  always @(posedge bus_rst_n) bus_left_reset = 1'b1;
+  always @(posedge presetn_i) bus_reset_cleared = 1'b0;
+  always @(posedge pclk_i) if (!presetn_i) bus_reset_cleared <= 1'b1;
+
+  function automatic void check_bus_reset_outputs();
+    stat_bus_reset_checks++;
+    if (pready_o !== 1'b0 || pslverr_o !== 1'b0 || prdata_o !== '0 || irq_o !== 1'b0) begin
+      fail($sformatf(
+           "in bus reset pready_o %b pslverr_o %b prdata_o %h irq_o %b",
+           pready_o,
+           pslverr_o,
+           prdata_o,
+           irq_o
+           ));
+    end
+  endfunction
+
+  always @(negedge presetn_i) begin
+    if (bus_left_reset) begin
+      bus_reset_cleared = 1'b1;
+      #1;
+      if (!presetn_i) check_bus_reset_outputs();
+    end
+  end
+
+  always @(negedge pclk_i) begin
+    if (!presetn_i && bus_reset_cleared) begin
+      check_bus_reset_outputs();
+    end else if (bus_left_reset && pready_o === 1'b0 && (pslverr_o !== 1'b0 || prdata_o !== '0)) begin
+      fail($sformatf("pslverr_o %b prdata_o %h without pready_o", pslverr_o, prdata_o));
+    end
+  end
+
   // apb master and access checks
 
   // a core reset counts for an access while the epoch flag can still be seen, which is until a
@@ -1032,6 +1073,18 @@ module tb_apb;
         break;
       end
       if (pready_o === 1'b1) break;
+
+      // pending access under a held core reset
+      if (!rst_ni && core_reset_fall.size() > 0) begin
+        realtime start;
+        start = (core_reset_fall[$] > t.access_time) ? core_reset_fall[$] : t.access_time;
+        if ($realtime - start > real'(7 * pclk_ps)) begin
+          fail($sformatf(
+               "access %0d still pending %0t into a held core reset", t.id, $realtime - start));
+          $fatal(1, "apb watchdog");
+        end
+      end
+
       cycles = rst_ni ? cycles + 1 : 1;
       if (cycles > 200 + 200 * clk_ps / pclk_ps) begin
         fail($sformatf("access %0d to %h got no pready", t.id, addr));
@@ -1574,6 +1627,7 @@ module tb_apb;
     $display("longest access without reset %0t ps, limit %0d ps", max_latency,
              5 * pclk_ps + 8 * clk_ps);
     if (all_txns.size() == 0) fail("no access ran");
+    if (stat_bus_reset_checks == 0) fail("outputs never checked in a bus reset");
     if (error_count != 0) $fatal(1, "TEST FAILED with %0d errors", error_count);
     $display("TEST PASSED");
     $finish;
