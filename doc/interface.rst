@@ -1093,8 +1093,8 @@ Latencies
        ``BUILD.detect_latency``
      - *Viterbi detector and soft-output unit*, section Latency and output timing
    * - framer look-ahead delay
-     - at least the sync length plus the window
-     - 40 bits, ``FRAMER_DELAY``, also in ``BUILD.framer_delay``
+     - at least the sync length plus twice the window, plus one bit
+     - 47 bits, ``FRAMER_DELAY``, also in ``BUILD.framer_delay``
      - *Sync and framing*, section Delay line
    * - APB access, start of the access phase to ``pready_o``
      -

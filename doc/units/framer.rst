@@ -126,15 +126,36 @@ flywheel replacement. ``p`` is 0 at the reference bit and counts up by one per
 step. A mark centred on the grid matches at ``p = N``.
 
 In the locked and flywheel states the window is the set of steps with
-``N - W <= p <= N + W``. Matches before the window are ignored. The first
-match in the window is accepted, with offset ``d = p - N``. The matching bit
-becomes the new reference. Its frame starts at the bit ``L - 1`` steps back,
-which is ``N + d`` bits after the start of the previous frame.
+``N - W <= p <= N + W``, and a match in it is a candidate with offset
+``d = p - N``. Matches outside the window are ignored. The decision is taken
+at the step with ``p = N + W``, when every candidate has been seen. The best
+candidate is accepted. It is the one with the smallest ``M``, and among equal
+``M`` the one with the smallest ``|d|``, and among those the earlier one
+(``d < 0``). Equivalently, candidates are ranked by the key ``(M, r)`` with
+``r = 2d`` for ``d >= 0`` and ``r = -2d - 1`` for ``d < 0``, and the smallest
+key wins. The first match is not taken at once because a mark shifted by one
+bit differs from the pattern in only a few bits (its transitions), so with a
+detector error near a transition the shifted position can pass ``E`` ahead of
+the true one.
 
-If the step with ``p = N + W`` is reached without a match, the sync is missed.
+The accepted step becomes the new reference, so at the deciding step ``p``
+is set to ``W - d``. The accepted frame starts at the bit ``L - 1`` steps
+before the accepted step, which is ``N + d`` bits after the start of the
+previous frame.
+
+If there is no candidate by the step with ``p = N + W``, the sync is missed.
 The flywheel places the next frame start exactly ``N`` bits after the
 previous one and moves the reference to the step where ``p`` was ``N``, so
 ``p`` becomes ``W`` at the missing step and counts on from there.
+
+In ``SYNC_SEARCH`` and ``SYNC_LOST`` there is no expected position. The first
+match opens a search span of ``2W + 1`` steps, that match included, and the
+decision is taken at the last step of the span. Every match in the span is a
+candidate, ranked by ``M`` alone with ties to the earlier step, and the best
+one is accepted as above. The span has the length of the window, so the
+decision is never later than in the locked states and the same delay line
+covers it. A true mark more than ``2W`` steps after the first match is not
+considered. With ``W = 0`` the first match is accepted at once.
 
 A miss is excused when a bit with ``defect`` set was received in the last
 ``2W + L`` steps up to and including the missing step. These steps cover every
@@ -154,10 +175,10 @@ encoding. A clear and reset both enter ``SYNC_SEARCH``.
      - event
      - next state and action
    * - ``SYNC_SEARCH``
-     - any match
+     - end of a search span
      - ``SYNC_LOCKED``, first frame starts, ``sync_found``
    * - ``SYNC_LOCKED`` or ``SYNC_FLYWHEEL``
-     - match in window
+     - ``p = N + W`` with a candidate
      - ``SYNC_LOCKED``, miss count cleared, ``sync_found``, and ``slip`` when ``d`` is not 0
    * - ``SYNC_LOCKED`` or ``SYNC_FLYWHEEL``
      - miss, excused
@@ -169,28 +190,29 @@ encoding. A clear and reset both enter ``SYNC_SEARCH``.
      - miss, counted, miss count + 1 reaches ``K``
      - ``SYNC_LOST``, flywheel frame starts, ``sync_missed`` and ``sync_lost``
    * - ``SYNC_LOST``
-     - ``p = N`` without a match
+     - ``p = N``, not at the end of a search span
      - stays, flywheel frame starts, ``p`` becomes 0
    * - ``SYNC_LOST``
-     - any match
+     - end of a search span
      - ``SYNC_LOCKED``, realignment frame starts, miss count cleared, ``sync_found`` and ``realign``
 
 The miss count is the number of counted misses since the last accepted match.
 An excused miss neither increments nor clears it. In ``SYNC_LOST`` there is
-no window, the flywheel keeps the grid at ``N`` bits, and a match at any
-position (including ``p = N``) realigns.
+no window, the flywheel keeps the grid at ``N`` bits, and a search span
+opened at any position (including ``p = N``) realigns.
 
 Delay line
 ----------
 
-Every bit passes a delay line of exactly 40 bits (the framer delay reported in
+Every bit passes a delay line of exactly 47 bits (the framer delay reported in
 BUILD[23:16]) between the sync detector and the beat packer. Bit ``k`` enters
-the packer at the step of bit ``k + 40``. The line is long enough for the
-latest decision to be made before it is needed. A flywheel start is decided
-``W + L - 1 <= 38`` steps after its first bit, an accepted match ``L - 1 <= 31``
-steps after, and the packer needs to know whether the bit after the one it
-packs is a frame start. Frame starts are therefore marked on bits that are
-still in the line, and the packer never waits.
+the packer at the step of bit ``k + 47``. The line is long enough for the
+latest decision to be made before it is needed. An accepted mark is decided
+up to ``2W`` steps after its last bit, so up to ``L - 1 + 2W <= 45`` steps
+after its first bit, and a flywheel start ``W + L - 1 <= 38`` steps after.
+The packer also needs to know whether the bit after the one it packs is a
+frame start, which takes two more bits. Frame starts are therefore marked on
+bits that are still in the line, and the packer never waits.
 
 A clear discards the bits in the line and in the detection pipeline.
 
@@ -231,8 +253,10 @@ Realignment after loss
 ----------------------
 
 In ``SYNC_LOST`` the open frame is a flywheel frame and the realigning mark can
-fall anywhere in it. The realignment frame starts at its mark. The open frame
-is then ended by step 1 at the beat being filled, or, when the mark falls on a
+fall anywhere in it. The realignment frame starts at its mark. A flywheel
+start placed during the search span on a bit after the mark's first bit is
+removed, because it belongs to the old grid and would cut the new frame. The
+open frame is then ended by step 1 at the beat being filled, or, when the mark falls on a
 beat boundary, at the beat just completed. It carries ``tlast`` and, if it has
 fewer than ``frame_beats`` beats, the truncated flag. Truncation is the only
 case where a frame is shorter than ``N`` bits. The framer never writes more
@@ -309,7 +333,9 @@ Status
 
 ``status_o`` is driven from a register. Event fields are pulses of one cycle,
 one cycle after the step that causes them, and ``state`` changes in the same
-cycle.
+cycle. An accepted mark causes its events at the deciding step, which is the
+step with ``p = N + W`` or the last step of a search span, not the step of the
+mark.
 
 .. list-table::
    :header-rows: 1
@@ -317,24 +343,27 @@ cycle.
    * - field
      - pulse
    * - ``sync_found``
-     - every accepted match (first sync, in window, realignment)
+     - every accepted mark (first sync, in window, realignment)
    * - ``sync_missed``
      - every miss in ``SYNC_LOCKED`` or ``SYNC_FLYWHEEL``, excused or not
    * - ``sync_lost``
      - entry to ``SYNC_LOST``
    * - ``realign``
-     - a match in ``SYNC_LOST``
+     - a mark accepted in ``SYNC_LOST``
    * - ``slip``
-     - a match in window with ``d`` not 0
+     - a mark accepted in the window with ``d`` not 0
    * - ``dropped_bits``
      - ``d`` (1 to 7) at a late slip, 0 otherwise
 
 Latency
 -------
 
-The detection pipeline takes 4 cycles from ``bit_i`` to the step. A beat is
+The detection pipeline takes 4 cycles from ``bit_i`` to the step. The
+history is updated in the first, the mismatches of each 8-bit group are
+counted in the second, the group counts are added in pairs in the third, and
+``M`` is formed in the fourth. A beat is
 sent at the step of the bit that completes it (the step of its last bit plus
-40 bits, or the step of the next frame start for a fill beat) and, when the
+47 bits, or the step of the next frame start for a fill beat) and, when the
 queue does not hold it back, appears on ``beat_o`` 2 cycles after that step,
 which is 6 cycles after that bit was on ``bit_i``. A clear takes effect 4 cycles
 after the ``flush_i`` cycle, and its closing beat appears 2 cycles after that
@@ -358,6 +387,12 @@ Test plan
      - check
    * - early and late slips at ``d = -W`` and ``d = +W`` with ``W = 7`` and ``L = 32``
      - frame length, fill positions, ``dropped_bits``, slip flags
+   * - two candidates in the window, the earlier with more mismatches
+     - the later one is accepted
+   * - candidates at ``d = -1``, 0 and +1 with equal ``M``, then at ``d = -1`` and +1 only
+     - ``d = 0`` is accepted, then ``d = -1``
+   * - a match with errors opening a search span and the clean mark later in the span
+     - the first frame starts at the clean mark
    * - sync loss after ``K`` counted misses, then a mark found 160 bits into a flywheel frame at 2,048-bit frames
      - flywheel frames flagged unsynchronized, the open frame truncated at its current beat, the new frame complete, beat spacing of at least 8 cycles
    * - 5,000-bit defect at 512-bit frames

@@ -5,7 +5,7 @@ package nrc_frame_pkg;
   import nrc_pkg::*;
 
   // delay line between sync detection and packing, in bits
-  localparam int unsigned FRAME_DELAY_BITS = 40;
+  localparam int unsigned FRAME_DELAY_BITS = 47;
 
   // smallest spacing of beats from the framer, in cycles
   localparam int unsigned BEAT_GAP = 8;

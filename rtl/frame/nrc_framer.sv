@@ -5,10 +5,7 @@ module nrc_framer
   import nrc_frame_pkg::*;
 (
     input  logic          clk_i,
-    // disable iff in the assertion macros reads the reset synchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic          rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic          flush_i,
     input  frame_cfg_t    cfg_i,
     input  soft_bit_t     bit_i,
@@ -19,6 +16,11 @@ module nrc_framer
   localparam int unsigned DEPTH = FRAME_DELAY_BITS;
   localparam int unsigned GROUPS = SYNC_W / 8;
   localparam int unsigned GROUP_W = 4;
+  localparam int unsigned PAIRS = GROUPS / 2;
+  localparam int unsigned PAIR_W = GROUP_W + 1;
+  localparam int unsigned MISMATCH_W = PAIR_W + 1;
+  localparam int unsigned RANK_W = 4;
+  localparam int unsigned KEY_W = MISMATCH_W + RANK_W;
   localparam int unsigned SINCE_W = 6;
   localparam int unsigned GAP_W = $clog2(BEAT_GAP);
   localparam logic [FRAME_BEATS_W-1:0] BEATS_MIN = FRAME_BEATS_W'(FRAME_BEATS_MIN);
@@ -49,6 +51,7 @@ module nrc_framer
   logic [SYNC_LEN_W-1:0] sync_index_q;
   logic [SYNC_LEN_W-1:0] flywheel_index_q;
   logic [SINCE_W-1:0] defect_span_q;
+  logic [SYNC_LEN_W-1:0] hunt_span_q;
   logic [SYNC_LEN_W-1:0] len_d;
   logic [FRAME_BEATS_W-1:0] beats_d;
   logic [SYNC_W-1:0] len_mask;
@@ -60,14 +63,16 @@ module nrc_framer
   logic stage1_long_q;
   soft_bit_t stage2_q;
   logic stage2_long_q;
-  logic [SYNC_W-1:0] mismatch_q;
-  soft_bit_t stage3_q;
-  logic stage3_long_q;
+  logic [SYNC_W-1:0] mismatch;
   logic [GROUPS-1:0][GROUP_W-1:0] group_count_q;
   logic [GROUPS-1:0][GROUP_W-1:0] group_count_d;
+  soft_bit_t stage3_q;
+  logic stage3_long_q;
+  logic [PAIRS-1:0][PAIR_W-1:0] pair_count_q;
   soft_bit_t stage4_q;
-  logic match_q;
-  logic [SYNC_LEN_W-1:0] mismatches;
+  logic stage4_long_q;
+  logic [MISMATCH_W-1:0] mismatches_q;
+  logic match;
 
   // grid and state
   sync_state_e state_q;
@@ -83,6 +88,34 @@ module nrc_framer
   logic window_end;
   logic grid_point;
   logic excused;
+  logic hunting;
+  logic hunt_now;
+  logic hunt_close;
+  logic [SYNC_LEN_W-1:0] hunt_age;
+  logic hunt_q;
+  logic hunt_d;
+  logic [SYNC_LEN_W-1:0] hunt_age_q;
+  logic [SYNC_LEN_W-1:0] hunt_age_d;
+  logic candidate;
+  logic record;
+  logic decide;
+  logic [RANK_W-1:0] rank;
+  logic [KEY_W-1:0] key;
+  logic best_valid_q;
+  logic best_valid_d;
+  logic [KEY_W-1:0] best_key_q;
+  logic [KEY_W-1:0] best_key_d;
+  logic [SYNC_LEN_W-1:0] best_index_q;
+  logic [SYNC_LEN_W-1:0] best_index_d;
+  logic [SYNC_LEN_W-1:0] best_age_q;
+  logic [SYNC_LEN_W-1:0] best_age_d;
+  logic [3:0] best_low_q;
+  logic [3:0] best_low_d;
+  logic [SYNC_LEN_W-1:0] accept_index;
+  logic [SYNC_LEN_W-1:0] accept_age;
+  logic [3:0] accept_low;
+  logic tag_clear_newer;
+  logic [SYNC_LEN_W-1:0] tag_index;
   logic tag_sync;
   logic tag_flywheel;
   frame_tag_t tag;
@@ -158,6 +191,7 @@ module nrc_framer
       sync_index_q <= '0;
       flywheel_index_q <= '0;
       defect_span_q <= '0;
+      hunt_span_q <= '0;
     end else begin
       len_q <= len_d;
       pattern_q <= cfg_i.sync_pattern;
@@ -171,20 +205,28 @@ module nrc_framer
       sync_index_q <= (len_d == '0) ? '0 : len_d - 1'b1;
       flywheel_index_q <= (len_d == '0) ? '0 : len_d + SYNC_LEN_W'(cfg_i.window) - 1'b1;
       defect_span_q <= len_d + {2'b00, cfg_i.window, 1'b0};
+      hunt_span_q <= {2'b00, cfg_i.window, 1'b0};
     end
   end
 
   // history and mismatch count
+  function automatic logic [GROUP_W-1:0] popcount8(input logic [7:0] value);
+    logic [1:0] two [4];
+    logic [2:0] four[2];
+    for (int i = 0; i < 4; i++) begin
+      two[i] = {1'b0, value[2*i]} + {1'b0, value[2*i+1]};
+    end
+    for (int i = 0; i < 2; i++) begin
+      four[i] = {1'b0, two[2*i]} + {1'b0, two[2*i+1]};
+    end
+    return {1'b0, four[0]} + {1'b0, four[1]};
+  endfunction
+
+  assign mismatch = (history_q ^ pattern_q) & mask_q;
+
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      group_count_d[g] = '0;
-      for (int i = 0; i < 8; i++) begin
-        group_count_d[g] = group_count_d[g] + GROUP_W'(mismatch_q[8*g+i]);
-      end
-    end
-    mismatches = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      mismatches = mismatches + SYNC_LEN_W'(group_count_q[g]);
+      group_count_d[g] = popcount8(mismatch[8*g+:8]);
     end
   end
 
@@ -196,12 +238,13 @@ module nrc_framer
       stage1_long_q <= 1'b0;
       stage2_q <= '0;
       stage2_long_q <= 1'b0;
-      mismatch_q <= '0;
+      group_count_q <= '0;
       stage3_q <= '0;
       stage3_long_q <= 1'b0;
-      group_count_q <= '0;
+      pair_count_q <= '0;
       stage4_q <= '0;
-      match_q <= 1'b0;
+      stage4_long_q <= 1'b0;
+      mismatches_q <= '0;
       clear_q <= '0;
     end else begin
       clear_q  <= {clear_q[2:0], clear};
@@ -221,19 +264,23 @@ module nrc_framer
 
       stage2_q <= stage1_q;
       stage2_long_q <= stage1_long_q;
-      mismatch_q <= (history_q ^ pattern_q) & mask_q;
+      group_count_q <= group_count_d;
 
       stage3_q <= stage2_q;
       stage3_long_q <= stage2_long_q;
-      group_count_q <= group_count_d;
+      for (int i = 0; i < PAIRS; i++) begin
+        pair_count_q[i] <= {1'b0, group_count_q[2*i]} + {1'b0, group_count_q[2*i+1]};
+      end
 
       stage4_q <= stage3_q;
-      match_q <= stage3_long_q && (len_q != '0) && (mismatches <= SYNC_LEN_W'(tol_q));
+      stage4_long_q <= stage3_long_q;
+      mismatches_q <= {1'b0, pair_count_q[0]} + {1'b0, pair_count_q[1]};
     end
   end
 
   // grid and state
   assign step = stage4_q.valid && !clear_step;
+  assign match = stage4_long_q && (len_q != '0) && (mismatches_q <= MISMATCH_W'(tol_q));
   assign in_window = (pos_q >= window_low_q) && (pos_q <= window_high_q);
   assign window_end = (pos_q == window_high_q);
   assign grid_point = (pos_q == frame_bits_q);
@@ -241,41 +288,84 @@ module nrc_framer
       (since_defect_q == '1) ? since_defect_q : since_defect_q + 1'b1;
   assign excused = (since_defect < defect_span_q);
 
+  // best match, ranked by mismatches, then distance from the centre, early side first
+  assign hunting = (state_q == SYNC_SEARCH) || (state_q == SYNC_LOST);
+  assign hunt_now = hunt_q || match;
+  assign hunt_age = hunt_q ? hunt_age_q : '0;
+  assign hunt_close = hunt_now && (hunt_age == hunt_span_q);
+  assign hunt_age_d = hunt_age + 1'b1;
+
+  // the grid is a multiple of 16 bits, so the low position bits give the offset
+  always_comb begin
+    rank = '0;
+    if (!hunting) begin
+      rank = pos_q[3] ? {~pos_q[2:0], 1'b1} : {pos_q[2:0], 1'b0};
+    end
+  end
+
+  assign key = {mismatches_q, rank};
+  assign candidate = match && (hunting || in_window);
+  assign record = candidate && (!best_valid_q || (key < best_key_q));
+  assign decide = hunting ? hunt_close : window_end;
+
+  assign accept_index = record ? sync_index_q : best_index_q;
+  assign accept_age = record ? SYNC_LEN_W'(1) : best_age_q;
+  assign accept_low = record ? pos_q[3:0] : best_low_q;
+
+  always_comb begin
+    best_valid_d = best_valid_q;
+    best_key_d   = best_key_q;
+    best_index_d = best_index_q + 1'b1;
+    best_age_d   = best_age_q + 1'b1;
+    best_low_d   = best_low_q;
+    if (decide) begin
+      best_valid_d = 1'b0;
+    end else if (record) begin
+      best_valid_d = 1'b1;
+      best_key_d   = key;
+      best_index_d = len_q;
+      best_age_d   = SYNC_LEN_W'(2);
+      best_low_d   = pos_q[3:0];
+    end
+  end
+
   always_comb begin
     state_d = state_q;
     pos_d = pos_q + 1'b1;
     misses_d = misses_q;
+    hunt_d = 1'b0;
     tag_sync = 1'b0;
     tag_flywheel = 1'b0;
+    tag_clear_newer = 1'b0;
+    tag_index = accept_index;
     tag = '0;
     tag.start = 1'b1;
     status_d = '0;
 
     unique case (state_q)
       SYNC_SEARCH: begin
-        pos_d = '0;
-        if (match_q) begin
+        pos_d  = '0;
+        hunt_d = hunt_now && !hunt_close;
+        if (hunt_close) begin
           tag_sync = 1'b1;
           state_d = SYNC_LOCKED;
-          pos_d = FRAME_POS_W'(1);
+          pos_d = FRAME_POS_W'(accept_age);
           status_d.sync_found = 1'b1;
         end
       end
 
       SYNC_LOCKED, SYNC_FLYWHEEL: begin
-        if (match_q && in_window) begin
+        if (window_end && (record || best_valid_q)) begin
           tag_sync = 1'b1;
           state_d = SYNC_LOCKED;
-          pos_d = FRAME_POS_W'(1);
+          pos_d = FRAME_POS_W'(accept_age);
           misses_d = '0;
           status_d.sync_found = 1'b1;
-
-          // the frame length is a multiple of 16 and the window below 8
-          if (pos_q[3:0] != '0) begin
+          if (accept_low != '0) begin
             tag.slip = 1'b1;
             status_d.slip = 1'b1;
-            if (!pos_q[3]) begin
-              status_d.dropped_bits = {1'b0, pos_q[3:0]};
+            if (!accept_low[3]) begin
+              status_d.dropped_bits = {1'b0, accept_low};
             end
           end
         end else if (window_end) begin
@@ -295,16 +385,20 @@ module nrc_framer
       end
 
       SYNC_LOST: begin
-        if (match_q) begin
+        hunt_d = hunt_now && !hunt_close;
+        if (hunt_close) begin
+          // flywheel starts placed after the new mark belong to the old grid
           tag_sync = 1'b1;
+          tag_clear_newer = 1'b1;
           tag.slip = 1'b1;
           state_d = SYNC_LOCKED;
-          pos_d = FRAME_POS_W'(1);
+          pos_d = FRAME_POS_W'(accept_age);
           misses_d = '0;
           status_d.sync_found = 1'b1;
           status_d.realign = 1'b1;
         end else if (grid_point) begin
           tag_sync = 1'b1;
+          tag_index = sync_index_q;
           tag.unsync = 1'b1;
           pos_d = FRAME_POS_W'(1);
         end
@@ -324,18 +418,34 @@ module nrc_framer
       misses_q <= '0;
       since_defect_q <= '1;
       status_q <= '0;
+      hunt_q <= 1'b0;
+      hunt_age_q <= '0;
+      best_valid_q <= 1'b0;
+      best_key_q <= '0;
+      best_index_q <= '0;
+      best_age_q <= '0;
+      best_low_q <= '0;
     end else if (clear_step) begin
       state_q <= SYNC_SEARCH;
       pos_q <= '0;
       misses_q <= '0;
       since_defect_q <= '1;
       status_q <= '0;
+      hunt_q <= 1'b0;
+      best_valid_q <= 1'b0;
     end else if (step) begin
       state_q <= state_d;
       pos_q <= pos_d;
       misses_q <= misses_d;
       since_defect_q <= since_defect;
       status_q <= status_d;
+      hunt_q <= hunt_d;
+      hunt_age_q <= hunt_age_d;
+      best_valid_q <= best_valid_d;
+      best_key_q <= best_key_d;
+      best_index_q <= best_index_d;
+      best_age_q <= best_age_d;
+      best_low_q <= best_low_d;
     end else begin
       status_q.sync_found <= 1'b0;
       status_q.sync_missed <= 1'b0;
@@ -356,7 +466,10 @@ module nrc_framer
   always_comb begin
     for (int j = 0; j < DEPTH; j++) begin
       line_tag_d[j] = (j == 0) ? '0 : line_tag_q[j-1];
-      if (tag_sync && (SYNC_LEN_W'(j) == sync_index_q)) begin
+      if (tag_clear_newer && (SYNC_LEN_W'(j) < accept_index)) begin
+        line_tag_d[j] = '0;
+      end
+      if (tag_sync && (SYNC_LEN_W'(j) == tag_index)) begin
         line_tag_d[j] = tag;
       end
       if (tag_flywheel && (SYNC_LEN_W'(j) == flywheel_index_q)) begin
@@ -555,6 +668,10 @@ module nrc_framer
   `NRC_ASSERT(a_fill_in_beat, step && leaving_tag.start && open_q |-> fill_q != '0, clk_i, rst_ni)
   `NRC_ASSERT(a_single_tag, !(tag_sync && tag_flywheel), clk_i, rst_ni)
 
+  // a start must be marked before the packer looks at its bit
+  `NRC_ASSERT(a_tag_in_line, step && tag_sync |-> 32'(tag_index) <= DEPTH - 2, clk_i, rst_ni)
+  `NRC_ASSERT(a_hunt_state, hunt_q |-> hunting, clk_i, rst_ni)
+
   // frame length invariant on the output
 `ifndef SYNTHESIS
   logic [FRAME_BEATS_W:0] out_beats_q;
@@ -584,9 +701,10 @@ module nrc_framer
       clk_i, rst_ni)
 `endif
 
-  `NRC_COVER(c_early_slip, step && status_d.slip && pos_q[3], clk_i, rst_ni)
+  `NRC_COVER(c_early_slip, step && status_d.slip && accept_low[3], clk_i, rst_ni)
   `NRC_COVER(c_late_slip, step && status_d.dropped_bits != '0, clk_i, rst_ni)
   `NRC_COVER(c_truncate, emit && emit_beat.user[TUSER_TRUNCATED], clk_i, rst_ni)
+  `NRC_COVER(c_later_better, step && record && best_valid_q, clk_i, rst_ni)
   `NRC_COVER(c_excused_miss, step && status_d.sync_missed && excused, clk_i, rst_ni)
 
 endmodule

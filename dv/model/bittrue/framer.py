@@ -1,6 +1,6 @@
 from dataclasses import dataclass
 
-DELAY = 40
+DELAY = 47
 DETECT_CYCLES = 4
 SEND_CYCLES = 2
 QUEUE_SPACING = 8
@@ -86,6 +86,8 @@ class Framer:
         self.starts = {}
         self.defect_steps = []
         self.index = 0
+        self.best = None
+        self.hunt_start = None
 
     # packer
 
@@ -137,6 +139,21 @@ class Framer:
     def mark(self, first_bit, slip, unsync):
         self.starts[first_bit] = FrameStart(slip=slip, unsync=unsync)
 
+    def offer(self, index, mismatches, rank, offset):
+        key = (mismatches, rank)
+        if self.best is None or key < self.best[0]:
+            self.best = (key, index, offset)
+
+    def accept(self, index, slip):
+        _, best_index, offset = self.best
+        self.best = None
+        self.hunt_start = None
+        self.state = LOCKED
+        self.misses = 0
+        self.position = index - best_index
+        self.mark(best_index - (self.cfg.length - 1), slip, 0)
+        return offset
+
     def detect(self, index, defect):
         cfg = self.cfg
         length = cfg.length
@@ -151,47 +168,53 @@ class Framer:
         match = length > 0 and self.received >= length and mismatches <= cfg.err_tol
         self.position += 1
 
-        if self.state == SEARCH:
-            if match:
-                self.state = LOCKED
-                self.position = 0
-                self.mark(index - (length - 1), 0, 0)
-                events.sync_found = 1
-        elif self.state in (LOCKED, FLYWHEEL):
+        if self.state in (LOCKED, FLYWHEEL):
             offset = self.position - frame
             if match and -window <= offset <= window:
-                self.state = LOCKED
-                self.misses = 0
-                self.position = 0
-                self.mark(index - (length - 1), int(offset != 0), 0)
-                events.sync_found = 1
-                events.slip = int(offset != 0)
-                events.dropped_bits = max(offset, 0)
-            elif offset == window:
-                span = 2 * window + length
-                excused = any(self.defect_steps[-span:])
-                events.sync_missed = 1
-                if not excused:
-                    self.misses += 1
-                lost = not excused and self.misses >= limit
-                if lost:
-                    self.state = LOST
-                    events.sync_lost = 1
+                rank = 2 * offset if offset >= 0 else -2 * offset - 1
+                self.offer(index, mismatches, rank, offset)
+            if offset == window:
+                if self.best is not None:
+                    offset = self.best[2]
+                    self.accept(index, int(offset != 0))
+                    events.sync_found = 1
+                    events.slip = int(offset != 0)
+                    events.dropped_bits = max(offset, 0)
                 else:
-                    self.state = FLYWHEEL
-                self.position = window
-                self.mark(index - window - (length - 1), 0, int(lost))
-        else:
-            if match:
-                self.state = LOCKED
-                self.misses = 0
-                self.position = 0
-                self.mark(index - (length - 1), 1, 0)
-                events.sync_found = 1
-                events.realign = 1
-            elif self.position == frame:
-                self.position = 0
-                self.mark(index - (length - 1), 0, 1)
+                    span = 2 * window + length
+                    excused = any(self.defect_steps[-span:])
+                    events.sync_missed = 1
+                    if not excused:
+                        self.misses += 1
+                    lost = not excused and self.misses >= limit
+                    if lost:
+                        self.state = LOST
+                        events.sync_lost = 1
+                    else:
+                        self.state = FLYWHEEL
+                    self.position = window
+                    self.mark(index - window - (length - 1), 0, int(lost))
+            return events
+
+        # search and realignment take the best match of 2W + 1 steps from the first
+        if match:
+            if self.hunt_start is None:
+                self.hunt_start = index
+            self.offer(index, mismatches, 0, 0)
+        if self.hunt_start is not None and index - self.hunt_start == 2 * window:
+            realign = self.state == LOST
+            first_bit = self.best[1] - (length - 1)
+            if realign:
+                for later in [k for k in self.starts if k > first_bit]:
+                    del self.starts[later]
+            self.accept(index, int(realign))
+            events.sync_found = 1
+            events.realign = int(realign)
+        elif self.state == SEARCH:
+            self.position = 0
+        elif self.position == frame:
+            self.position = 0
+            self.mark(index - (length - 1), 0, 1)
         return events
 
     # per cycle

@@ -38,8 +38,8 @@ def test_first_frame_and_beat_timing():
     assert beats[0].user == 1 and beats[0].last == 0
     assert beats[0].llrs == [5 if b == 0 else -5 for b in bits[300:316]]
 
-    # bit 315 on bit_i in cycle 315, packed at the step of bit 355 (cycle 359), out 2 later
-    assert beats[0].cycle == 315 + 40 + 4 + 2
+    # bit 315 on bit_i in cycle 315, packed at the step of bit 362 (cycle 366), out 2 later
+    assert beats[0].cycle == 315 + 47 + 4 + 2
     assert beats[31].last == 1 and beats[31].user == 0
     assert beats[32].user == 1 and beats[32].bits == bits[812:828]
     found = [c for c, e in events if e.sync_found]
@@ -113,12 +113,73 @@ def test_flush_closes_frame():
     bits, _ = stream([("data", 20), ("mark",), ("data", 600)], seed=4)
 
     # the clear follows bit 149 through the pipeline and acts in cycle 154; bit 149 packed
-    # bit 109, so the frame from bit 20 holds five full beats and ten bits
+    # bit 102, so the frame from bit 20 holds five full beats and three bits
     beats, events = beats_of(bits, cfg, flush_at=150)
     assert len(beats) == 6
     closing = beats[-1]
     assert closing.last == 1 and closing.user == 8
-    assert closing.bits[:10] == bits[100:110]
-    assert closing.erasures == [0] * 10 + [1] * 6
-    assert beats[4].cycle == 145
-    assert closing.cycle == 156
+    assert closing.bits[:3] == bits[100:103]
+    assert closing.erasures == [0] * 3 + [1] * 13
+
+    # bit 99 is packed at the step of bit 146 (cycle 150), the closing beat waits 8 cycles
+    assert beats[4].cycle == 152
+    assert closing.cycle == 160
+
+
+def sparse(ones, length):
+    bits = [0] * length
+    for i in ones:
+        bits[i] = 1
+    return bits
+
+
+# an 8-bit mark that compares only its first and last bit, so that over zero data the
+# mismatch count of every step is set by hand
+SPARSE = dict(sync_pattern=0xFF, sync_mask=0x81, sync_len=8, frame_beats=32)
+
+
+def frame_starts(beats):
+    return [(i, b.user) for i, b in enumerate(beats) if b.user & 1]
+
+
+def test_window_prefers_fewest_errors():
+    cfg = f.FrameCfg(err_tol=1, window=1, **SPARSE)
+
+    # bit 100 alone locks with one error (frame start 93), then in the window around step 612
+    # step 611 (d = -1) has one error, 612 two and 613 (d = +1) none
+    bits = sparse([100, 604, 606, 613], 1300)
+    beats, events = beats_of(bits, cfg)
+    assert frame_starts(beats)[:2] == [(0, 1), (32, 1 | 2)]
+    assert beats[0].bits[7] == 1
+    assert beats[32].bits == [1, 0, 0, 0, 0, 0, 0, 1] + [0] * 8
+    assert beats[31].last == 1 and beats[31].erasures == [0] * 16
+    assert [e.dropped_bits for _, e in events if e.slip] == [1]
+
+
+def test_window_ties_to_centre_then_earlier():
+    cfg = f.FrameCfg(err_tol=0, window=1, **SPARSE)
+
+    # steps 618 and 620 match without error, and 619 too once bits 612 and 619 are set
+    bits = sparse([100, 107, 611, 613, 618, 620], 1300)
+    beats, events = beats_of(bits, cfg)
+    assert [e.dropped_bits for _, e in events if e.slip] == [0]
+    assert beats[31].erasures == [0] * 15 + [1]
+    assert beats[32].user == 1 | 2 and beats[32].bits[:3] == [1, 0, 1]
+
+    bits = sparse([100, 107, 611, 612, 613, 618, 619, 620], 1300)
+    beats, events = beats_of(bits, cfg)
+    assert not any(e.slip for _, e in events)
+    assert beats[32].user == 1 and beats[32].bits[:3] == [1, 1, 0]
+
+
+def test_search_takes_best_of_window():
+    cfg = f.FrameCfg(err_tol=1, window=4, **SPARSE)
+
+    # bit 100 alone matches with one error, bits 100 and 107 without, four steps later
+    bits = sparse([100, 107], 700)
+    beats, events = beats_of(bits, cfg)
+    assert beats[0].user == 1 and beats[0].bits[:8] == [1, 0, 0, 0, 0, 0, 0, 1]
+    found = [c for c, e in events if e.sync_found]
+
+    # step 108 closes the window (bit 108 on bit_i in cycle 108, step in cycle 112)
+    assert found[0] == 112 + 1
