@@ -38,7 +38,7 @@ module nrc_axis_checker (
   // because a synchronized reset that starts low from random state clears its flops only at
   // that edge
   logic reset_low_at_fall;
-  logic reset_edge_seen;
+  logic reset_edge_seen = 1'b0;
   always @(negedge clk) reset_low_at_fall = !rst_n;
   always @(posedge clk) begin
     if (!rst_n && reset_low_at_fall && reset_edge_seen === 1'b1 && tvalid !== 1'b0)

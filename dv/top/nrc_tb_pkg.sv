@@ -67,7 +67,7 @@ package nrc_tb_pkg;
   // reset values of nrc_rdc1, taken from the unit specification where it refines the interface
   localparam logic [31:0] IdValue = 32'h4E52_4443;
   localparam int unsigned DetectLatency = 64;
-  localparam int unsigned FramerDelay = 40;
+  localparam int unsigned FramerDelay = 47;
 
   function automatic void add_reg(ref reg_desc_t entries[$], input string name, input int index,
                                   input bit beam, input logic [31:0] reset,
@@ -94,11 +94,11 @@ package nrc_tb_pkg;
     add_reg(entries, "FE_CTRL", 0, 0, 32'h0860_8223, 32'hFFFF_FF73, ACC_RW);
     add_reg(entries, "FE_GAIN", 0, 0, 32'h0000_4242, 32'h0000_FFFF, ACC_RW);
     add_reg(entries, "FE_DROPOUT", 0, 0, 32'h0000_1482, 32'h0000_7FFF, ACC_RW);
-    add_reg(entries, "FE_OFFTRACK", 0, 0, 32'h2018_04A0, 32'hFFFF_0FFF, ACC_RW);
+    add_reg(entries, "FE_OFFTRACK", 0, 0, 32'h2030_04A0, 32'hFFFF_0FFF, ACC_RW);
     add_reg(entries, "FE_DEFECT", 0, 0, 32'h0020_082F, 32'h00FF_0FFF, ACC_RW);
     add_reg(entries, "TIM_CTRL", 0, 0, 32'h0004_0003, 32'h00FF_FF03, ACC_RW);
     add_reg(entries, "TIM_GAIN", 0, 0, 32'h0C09_0502, 32'h1F1F_1F1F, ACC_RW);
-    add_reg(entries, "TIM_LOCK", 0, 0, 32'h0D40_8006, 32'h0FFF_FF0F, ACC_RW);
+    add_reg(entries, "TIM_LOCK", 0, 0, 32'h0D80_8006, 32'h0FFF_FF0F, ACC_RW);
     add_reg(entries, "PEQ_CFG", 0, 0, 32'h0080_0018, 32'h03FF_003F, ACC_RW);
     add_reg(entries, "TARGET", 0, 0, 32'h0002_0043, 32'h0003_0FFF, ACC_RW);
     add_reg(entries, "LMS", 0, 0, 32'h0014_0401, 32'h001F_1F01, ACC_RW);
@@ -360,11 +360,15 @@ package nrc_tb_pkg;
     longint unsigned compared;
     longint unsigned errors;
     longint unsigned erased;
+    longint unsigned excluded;
     int unsigned frames_aligned;
     int unsigned frames_unaligned;
     longint frame_position[$];
     longint error_position[$];
     int search_span;
+    longint seam_position[$];
+    int seam_skip[$];
+    int seam_guard[$];
 
     function new();
       search_span = 256;
@@ -387,13 +391,26 @@ package nrc_tb_pkg;
       foreach (bits[i]) tx[i] = bits[i];
     endfunction
 
-    // erased bits are not compared, and a window with fewer than 48 compared bits never fits
+    // A test that skips (skip > 0) or replays (skip < 0) transmitted bits at tx position
+    // `position` declares it here. Bits received after the seam are compared with the
+    // transmitted bit `skip` further on, and the bits within `guard` of the seam are not
+    // compared, because the received waveform mixes both sides there.
+    function void add_seam(longint position, int skip, int guard);
+      seam_position.push_back(position);
+      seam_skip.push_back(skip);
+      seam_guard.push_back(guard);
+    endfunction
+
+    // erased bits and bits past the end of the transmitted ones are not compared, and a window
+    // with fewer than 48 compared bits never fits
     local function int mismatches(const ref byte rx[$], const ref bit rx_erased[$],
-                                  input longint position, input int count);
+                                  input longint position, input int count,
+                                  output int compared_bits);
       int result = 0;
-      int compared_bits = 0;
+      compared_bits = 0;
       for (int i = 0; i < count; i++) begin
-        if (position + i < 0 || position + i >= tx.size()) return count + 1;
+        if (position + i < 0) return count + 1;
+        if (position + i >= tx.size()) break;
         if (!rx_erased[i]) begin
           compared_bits++;
           if (rx[i] != tx[position+i]) result++;
@@ -408,20 +425,23 @@ package nrc_tb_pkg;
                                  input longint guess, input longint span);
       int count = rx.size() < 96 ? rx.size() : 96;
       int best = count + 1;
+      int best_compared = 0;
       longint best_position = -1;
       longint low = guess - span;
       longint high = guess + span;
       if (low < 0) low = 0;
-      if (high > tx.size() - count) high = tx.size() - count;
+      if (high > tx.size() - 48) high = tx.size() - 48;
       for (longint p = low; p <= high; p++) begin
-        int errors_here = mismatches(rx, rx_erased, p, count);
+        int compared_here;
+        int errors_here = mismatches(rx, rx_erased, p, count, compared_here);
         if (errors_here < best) begin
           best = errors_here;
+          best_compared = compared_here;
           best_position = p;
           if (best == 0) break;
         end
       end
-      if (best > count / 8) return -1;
+      if (best > best_compared / 8) return -1;
       return best_position;
     endfunction
 
@@ -430,6 +450,7 @@ package nrc_tb_pkg;
       compared = 0;
       errors = 0;
       erased = 0;
+      excluded = 0;
       frames_aligned = 0;
       frames_unaligned = 0;
       frame_position.delete();
@@ -438,6 +459,7 @@ package nrc_tb_pkg;
         byte rx[$];
         bit rx_erased[$];
         longint position;
+        longint skip = 0;
         int stop = f + 1 < first_beat_of.size() ? first_beat_of[f+1] : beats.size();
         for (int i = first_beat_of[f]; i < stop; i++) begin
           for (int b = 0; b < 16; b++) begin
@@ -460,17 +482,26 @@ package nrc_tb_pkg;
         end
         frames_aligned++;
         foreach (rx[i]) begin
-          if (position + i >= tx.size()) break;
-          if (rx_erased[i]) erased++;
+          longint nominal = position + i;
+          bit near_seam = 0;
+          foreach (seam_position[s]) begin
+            if (nominal >= seam_position[s] - seam_guard[s] &&
+                nominal < seam_position[s] + seam_guard[s])
+              near_seam = 1;
+            if (position < seam_position[s] && nominal >= seam_position[s]) skip = seam_skip[s];
+          end
+          if (nominal + skip >= tx.size()) break;
+          if (near_seam) excluded++;
+          else if (rx_erased[i]) erased++;
           else begin
             compared++;
-            if (rx[i] != tx[position+i]) begin
+            if (rx[i] != tx[nominal+skip]) begin
               errors++;
-              error_position.push_back(position + i);
+              error_position.push_back(nominal + skip);
             end
           end
         end
-        guess = position + rx.size();
+        guess = position + rx.size() + skip;
       end
     endfunction
 

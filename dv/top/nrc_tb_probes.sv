@@ -2,6 +2,7 @@ package nrc_tb_probe_pkg;
 
   // index 0 is the main instance, 1 the twin
   logic [23:0] remainder[2];
+  logic [31:0] carry[2];
   longint unsigned detect_bits[2];
   longint unsigned detect_strobes[2];
   int detect_latency_min[2];
@@ -17,14 +18,15 @@ endpackage
 
 module nrc_tb_nco_probe (
     input logic        clk_i,
-    input logic [23:0] remainder_o
+    input logic [23:0] remainder_o,
+    input logic [31:0] carry_q
 );
   int which;
   initial which = nrc_tb_probe_pkg::instance_of($sformatf("%m"));
 
   always_comb begin
-    if (which == 1) nrc_tb_probe_pkg::remainder[1] = remainder_o;
-    else nrc_tb_probe_pkg::remainder[0] = remainder_o;
+    nrc_tb_probe_pkg::remainder[which] = remainder_o;
+    nrc_tb_probe_pkg::carry[which] = carry_q;
   end
 endmodule
 
@@ -86,9 +88,11 @@ module nrc_tb_sova_probe (
   end
 endmodule
 
+// carry_q is internal, the timing unit specification names it as part of the NCO phase
 bind nrc_nco nrc_tb_nco_probe u_tb_nco_probe (
     .clk_i      (clk_i),
-    .remainder_o(remainder_o)
+    .remainder_o(remainder_o),
+    .carry_q    (carry_q)
 );
 
 bind nrc_sova nrc_tb_sova_probe u_tb_sova_probe (

@@ -137,7 +137,7 @@ always @(posedge apb.penable) penable_rise = $realtime;
 // once one rising edge has passed in reset, because a synchronized reset that starts low from
 // random state clears its flops only at that edge
 logic rst_low_at_fall;
-logic core_reset_edge_seen;
+logic core_reset_edge_seen = 1'b0;
 always @(negedge clk) rst_low_at_fall = !rst_n;
 
 always @(posedge clk) begin
@@ -162,7 +162,7 @@ always @(posedge clk) begin
 end
 
 logic presetn_low_at_fall;
-logic bus_reset_edge_seen;
+logic bus_reset_edge_seen = 1'b0;
 always @(negedge pclk) presetn_low_at_fall = !presetn;
 
 always @(posedge pclk) begin
@@ -260,16 +260,20 @@ function automatic nrc_stream_checker check_stream(int first = 0);
   return frames;
 endfunction
 
-function automatic nrc_ber_meter measure_ber(nrc_stream_checker frames);
+// a seam is a jump of the test waveform by `skip` transmitted bits at bit `seam`
+function automatic nrc_ber_meter measure_ber(nrc_stream_checker frames, longint seam = -1,
+                                             int skip = 0);
   nrc_ber_meter meter = new();
   if (!meter.load({run_dir, "/channel.bits"})) begin
     fail("transmitted bits not readable");
     return meter;
   end
+  if (seam >= 0) meter.add_seam(seam, skip, 8);
   meter.measure(sink.beats, frames.first_beat_of);
-  $display("ber: %0d errors in %0d bits (%e), %0d erased, %0d frames aligned, %0d not",
-           meter.errors, meter.compared, meter.ber(), meter.erased, meter.frames_aligned,
-           meter.frames_unaligned);
+  $display(
+      "ber: %0d errors in %0d bits (%e), %0d erased, %0d excluded at seams, %0d frames aligned, %0d not",
+      meter.errors, meter.compared, meter.ber(), meter.erased, meter.excluded,
+      meter.frames_aligned, meter.frames_unaligned);
   return meter;
 endfunction
 
@@ -350,8 +354,15 @@ function automatic logic [31:0] reset_of(string name, int index = 0);
   $fatal(1, "no reset value for %s", name);
 endfunction
 
+// the calibration, monitor and preset registers are mapped but not in the register table
 function automatic bit is_mapped(logic [15:0] addr);
-  foreach (registers[i]) if (entry_addr(registers[i]) == {addr[15:2], 2'b00}) return 1;
+  logic [15:0] word = {addr[15:2], 2'b00};
+  logic [ 7:0] preset_offset = word[7:0];
+  foreach (registers[i]) if (entry_addr(registers[i]) == word) return 1;
+  if (word >= global_addr("CAL_CTRL") && word <= global_addr("CAL_SWEEP")) return 1;
+  if (word >= global_addr("CAL_RESULT", 0) && word <= global_addr("CAL_RESULT", 7)) return 1;
+  if (word >= global_addr("QM_CTRL") && word <= global_addr("QM_BITS")) return 1;
+  if (word >= 16'h0800 && word <= 16'h0FFF) return preset_offset <= 8'h80 || preset_offset == 8'h90;
   return 0;
 endfunction
 
@@ -830,34 +841,63 @@ task automatic test_detect_latency(bit mode);
   if (high > 96) fail("detection latency above 96 strobes");
 endtask
 
+// zero crossing between two pre-equalized samples, with margin over pd_amp_thr
+function automatic bit is_crossing(int early, int late, int swing);
+  return (early >= 0) != (late >= 0) && (early - late >= swing || late - early >= swing);
+endfunction
+
+function automatic bit sign_change(int early, int late);
+  return (early >= 0) != (late >= 0);
+endfunction
+
+// New value for one sample of a pre-equalized sample `word` (the pair sum at 8x, where
+// `partner` is the other sample of the pair). The word keeps its sign and moves away from or
+// towards zero, so its crossing moves but is neither removed nor joined by a new one.
+function automatic logic [7:0] moved_sample(int word, int partner);
+  if (word >= 0) return word < 50 ? 8'sd100 : 8'(2 - partner);
+  return word > -50 ? -8'sd100 : 8'(-2 - partner);
+endfunction
+
 // timing loop latency with two instances
-// Each trial restarts both instances and perturbs one sample of the twin by
-// +delta, or flips it to the opposite full swing when delta is 0. The phase
-// detector threshold is lowered to 4 so that most crossings are used. The bin of a trial is the lane and the cycle of the sample counted
-// from the last strobe of the main instance when the sample reaches the NCO, six
-// cycles after the port. Trials whose sample changes nothing are skipped, and
-// every bin must see at least one change.
+// Each trial restarts both instances and moves one twin sample that sits next to a zero crossing
+// of the pass-through pre-equalizer output. Trials cycle through the lane, the sample's place in
+// the crossing (later or earlier sample) and exp_phase in steps of one sample, so that the
+// strobes take every alignment to the crossings. At 8x the bank averages the two samples of a
+// word, and the pair sum stands for the pre-equalized sample.
 task automatic test_timing_latency(bit mode, string case_name);
   int lanes = mode ? 1 : 2;
   int clocks_per_bit = mode ? 4 : 2;
-  int bin_count = 2 * clocks_per_bit;
+  int phase_steps = 2 * clocks_per_bit;
   int warmup = plusarg_int("warmup", 3000);
-  int trials = plusarg_int("trials", 3 * bin_count);
-  int delta = plusarg_int("perturb", 0);
+  int trials = plusarg_int("trials", 4 * phase_steps);
   int pd_threshold = plusarg_int("pd_amp_thr", 4);
+  int swing = mode ? 4 * pd_threshold : 2 * pd_threshold;
   int worst = -1;
-  int bin_latency[] = new[bin_count];
-  foreach (bin_latency[i]) bin_latency[i] = -1;
+  int unchanged = 0;
+  int unplaced = 0;
+  int role_latency[4] = '{-1, -1, -1, -1};
+  int alignment_latency[] = new[clocks_per_bit];
+  foreach (alignment_latency[i]) alignment_latency[i] = -1;
   twin_enable = 1'b1;
-  perturb_delta = 8'(delta);
+  adc_lookahead = 1'b1;
+  u_afe.latency = u_afe.latency - 1;
   u_afe.osr = mode ? 8 : 4;
   if (case_name != "") make_channel(case_name, "channel");
   for (int trial = 0; trial < trials; trial++) begin
+    int lane = trial % 2;
+    bit earlier = (trial / 2) % 2;
+    int exp_phase = 256 / phase_steps * ((trial / 4) % phase_steps);
     int latency = -1;
     int since_strobe = -1;
-    int bin;
+    int role = lane + 2 * earlier;
+    int previous[2];
+    bit found = 0;
     afe_run = 1'b0;
     u_afe.restart();
+
+    // The prbs source is locked to the sample clock, so a shifted bit phase is needed to place
+    // its crossings on the other sample boundaries.
+    u_afe.sample_in_bit = (trial + trial / 4) % u_afe.osr;
     if (case_name != "") u_afe.open_wave({run_dir, "/channel.wave"});
     power_on();
     write_reg("CTRL", 32'h0000_0000 | mode);
@@ -870,12 +910,52 @@ task automatic test_timing_latency(bit mode, string case_name);
     write_beam("PEQ_SWAP", 32'h0000_0801);
     core_clocks(4);
     write_reg("CTRL", 32'h0000_0100 | mode);
-    write_reg("TIM_CTRL", (reset_of("TIM_CTRL") & ~32'h00FF_0000) | (pd_threshold << 16));
+    write_reg("TIM_CTRL", (reset_of("TIM_CTRL"
+              ) & ~32'h00FF_FF00) | (pd_threshold << 16) | (exp_phase << 8));
     afe_run = 1'b1;
-    core_clocks(warmup + trial / 2);
-    #1;
-    perturb_lane  = trial % 2;
-    perturb_cycle = cycle + 1;
+    core_clocks(warmup + 7 * trial);
+
+    // wanted sample in the pair on adc_i, with the next pair already known
+    for (int c = 0; c < 1000 && !found; c++) begin
+      int now [2];
+      int next[2];
+      @(posedge clk);
+      #1;
+      foreach (now[i]) begin
+        now[i]  = int'($signed(adc[i]));
+        next[i] = int'($signed(afe_adc[i]));
+      end
+      if (c > 0) begin
+        if (mode) begin
+          int word_before = previous[0] + previous[1];
+          int word = now[0] + now[1];
+          int word_after = next[0] + next[1];
+          found = earlier ? is_crossing(word, word_after, swing) &&
+              !sign_change(word_before, word) : is_crossing(word_before, word, swing);
+        end else if (lane == 0) begin
+          found = earlier ? is_crossing(now[0], now[1], swing) && !sign_change(previous[1], now[0])
+              : is_crossing(previous[1], now[0], swing) && !sign_change(now[0], now[1]);
+        end else begin
+          found = earlier ? is_crossing(now[1], next[0], swing) && !sign_change(now[0], now[1]) :
+              is_crossing(now[0], now[1], swing) && !sign_change(previous[1], now[0]);
+        end
+      end
+      if (found) begin
+        perturb_lane = lane;
+        perturb_value = mode ? moved_sample(now[0] + now[1], now[1-lane]) :
+            moved_sample(now[lane], 0);
+        perturb_cycle = cycle;
+      end
+      previous = now;
+    end
+    if (!found) begin
+      $display("timing_latency: trial %0d, no lane %0d %0s sample of a crossing in 1000 cycles",
+               trial, lane, earlier ? "earlier" : "later");
+      unplaced++;
+      continue;
+    end
+
+    // compare the nco phase of both instances
     for (int c = 1; c <= 40; c++) begin
       @(posedge clk);
       #1;
@@ -885,27 +965,42 @@ task automatic test_timing_latency(bit mode, string case_name);
         if (nrc_tb_probe_pkg::remainder[0] < 24'(lanes) << 21) since_strobe = 0;
         else if (since_strobe >= 0) since_strobe++;
       end
-      if (latency < 0 && nrc_tb_probe_pkg::remainder[0] !== nrc_tb_probe_pkg::remainder[1])
+      if (latency < 0 && (nrc_tb_probe_pkg::remainder[0] !== nrc_tb_probe_pkg::remainder[1] ||
+                          nrc_tb_probe_pkg::carry[0] !== nrc_tb_probe_pkg::carry[1]))
         latency = int'(cycle - perturb_cycle);
     end
     perturb_cycle = '1;
     if (since_strobe < 0) since_strobe = 0;
-    bin = (since_strobe % clocks_per_bit) * 2 + trial % 2;
-    $display("timing_latency: trial %0d, lane %0d, %0d cycles after a strobe: %0d cycles", trial,
-             trial % 2, since_strobe, latency);
-    if (latency < 0) continue;
-    if (latency > bin_latency[bin]) bin_latency[bin] = latency;
+    $display(
+        "timing_latency: trial %0d, lane %0d, %0s sample, exp_phase %0d, %0d cycles after a strobe: %0d cycles",
+        trial, lane, earlier ? "earlier" : "later", exp_phase, since_strobe, latency);
+    if (latency < 0) begin
+      unchanged++;
+      continue;
+    end
+    if (latency > role_latency[role]) role_latency[role] = latency;
+    if (latency > alignment_latency[since_strobe%clocks_per_bit])
+      alignment_latency[since_strobe%clocks_per_bit] = latency;
     if (latency > worst) worst = latency;
+    if (latency > 12) fail($sformatf("trial %0d: %0d cycles, limit 12", trial, latency));
   end
-  foreach (bin_latency[i]) begin
-    $display("timing_latency: mode %0dx, lane %0d, cycle %0d after a strobe: worst %0d cycles",
-             mode ? 8 : 4, i % 2, i / 2, bin_latency[i]);
-    if (bin_latency[i] < 0) fail($sformatf("alignment bin %0d never changed the remainder", i));
-    else if (bin_latency[i] > 12)
-      fail($sformatf("alignment bin %0d: %0d cycles, limit 12", i, bin_latency[i]));
+
+  // every lane, place and alignment must have moved the phase
+  foreach (role_latency[i]) begin
+    $display("timing_latency: mode %0dx, lane %0d, %0s sample: worst %0d cycles", mode ? 8 : 4,
+             i % 2, i / 2 ? "earlier" : "later", role_latency[i]);
+    if (role_latency[i] < 0)
+      fail($sformatf(
+           "lane %0d %0s sample never changed the nco phase", i % 2, i / 2 ? "earlier" : "later"));
   end
-  $display("timing_latency: mode %0dx, worst %0d cycles over %0d trials", mode ? 8 : 4, worst,
-           trials);
+  foreach (alignment_latency[i]) begin
+    $display("timing_latency: mode %0dx, %0d cycles after a strobe: worst %0d cycles",
+             mode ? 8 : 4, i, alignment_latency[i]);
+    if (alignment_latency[i] < 0) fail($sformatf("no change at %0d cycles after a strobe", i));
+  end
+  $display(
+      "timing_latency: mode %0dx, worst %0d cycles over %0d trials, %0d without a change, %0d not placed",
+      mode ? 8 : 4, worst, trials, unchanged, unplaced);
 endtask
 
 
@@ -985,7 +1080,11 @@ task automatic test_slip(int bits);
   u_afe.jump(-2 * bits);
   wait_channel_end();
   frames = check_stream();
-  meter  = measure_ber(frames);
+  meter  = measure_ber(frames, jump_bit, -bits);
+
+  // the channel runs at 30 dB, so every bit away from the jump must arrive
+  if (meter.errors != 0)
+    fail($sformatf("%0d bit errors away from the jump at bit %0d", meter.errors, jump_bit));
   for (int f = 1; f < meter.frame_position.size(); f++) begin
     int beat = frames.first_beat_of[f];
     int erased_tail = 0;

@@ -21,6 +21,9 @@ module tb_nrc_rdc1;
 
   // dut ports
   logic [1:0][7:0] adc;
+  logic [1:0][7:0] afe_adc;
+  logic [1:0][7:0] afe_adc_q;
+  bit adc_lookahead;
   logic [1:0][7:0] twin_adc;
   logic [7:0] gain_code;
   logic [7:0] offset_code;
@@ -46,7 +49,7 @@ module tb_nrc_rdc1;
   // perturbation of one twin sample
   longint unsigned perturb_cycle;
   int perturb_lane;
-  logic [7:0] perturb_delta;
+  logic [7:0] perturb_value;
 
   nrc_apb_if apb (
       .pclk   (pclk),
@@ -119,14 +122,17 @@ module tb_nrc_rdc1;
       .gain_code  (gain_code),
       .offset_code(offset_code),
       .cutoff_code(cutoff_code),
-      .adc        (adc)
+      .adc        (afe_adc)
   );
+
+  // The latency tests delay the afe output by one cycle, so the testbench knows the pair that
+  // follows the one on adc_i. They shorten the afe code latency by one cycle to keep the loop.
+  always @(posedge clk) afe_adc_q <= afe_adc;
+  assign adc = adc_lookahead ? afe_adc_q : afe_adc;
 
   always_comb begin
     twin_adc = adc;
-    if (cycle == perturb_cycle)
-      twin_adc[perturb_lane] = perturb_delta != 0 ? adc[perturb_lane] + perturb_delta :
-          adc[perturb_lane][7] ? 8'sd100 : -8'sd100;
+    if (cycle == perturb_cycle) twin_adc[perturb_lane] = perturb_value;
   end
 
   nrc_axis_checker u_axis_checker (
@@ -263,7 +269,8 @@ module tb_nrc_rdc1;
     afe_run = 1'b0;
     perturb_cycle = '1;
     perturb_lane = 0;
-    perturb_delta = 8'd24;
+    perturb_value = 8'd0;
+    adc_lookahead = 1'b0;
     failures = 0;
     bus = new(apb);
     sink = new(axis);
