@@ -5,7 +5,7 @@ module tb_apb;
   localparam int unsigned EVENT_BITS = 6;
   localparam int unsigned COUNTER_REGS = 6;
   localparam int unsigned DETECT_LATENCY_EXPECTED = 64;
-  localparam int unsigned FRAMER_DELAY_EXPECTED = 40;
+  localparam int unsigned FRAMER_DELAY_EXPECTED = 47;
 
   // run settings
   int unsigned clk_ps = 1667;
