@@ -393,3 +393,63 @@ edge in reset is checked.
      - pass
      - 1, 7, 21 to 24 and the runner's seed 52044, seed 3 with each beam
        disabled in turn, and seed 5 with beam 2 disabled
+
+Calibration tests
+~~~~~~~~~~~~~~~~~
+
+Three tests run the calibration sequencer through ``CAL_CTRL`` on the
+four-beam build. They read ``CAL_STATUS``, ``CAL_RESULT[b]`` and the quality
+monitor registers over APB, so their view of the steps is as fine as the
+polling (one read takes about 10 to 20 core cycles). Register addresses of the
+sequencer, the monitor and the preset table are taken from the interface
+specification in the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - test
+     - stimulus and checks
+   * - ``cal_acquire``
+     - Beams 0 and 1 read a channel at +2 % frequency offset and beams 2 and
+       3 one at -2 % (``top4_cal_plus2.json``, ``top4_cal_minus2.json``,
+       2,048-bit frames, random phase and first sync). Acquisition of all
+       four beams is started with the first sample. ``CAL_STATUS.step`` must
+       start at 1, never go back and reach 5, the run must end within 3,200
+       bits with ``done`` set, ``fail`` clear and no failed beam, and every
+       ``CAL_RESULT`` must read 0. Every beam must then show gain, offset,
+       frequency and phase lock and sync locked in ``STATUS``. The first
+       frame of each beam that matches its own source must start within 3,000
+       bits of the first sample, and the figure is printed per beam.
+   * - ``cal_ownership``
+     - ``CTRL`` disables beam 3, the register loop enables are cleared, the
+       monitor selector is 2, and every shadow coefficient, ``PEQ_SWAP`` code
+       and preset word holds random data. A sweep without acquisition is
+       started on all four beams with a measurement limit of 65,535 bits.
+       While the first point of beam 0 is measured, writes to ``CTRL``,
+       ``FE_CTRL``, ``TIM_CTRL``, ``LMS``, ``QM_CTRL``, the five sequencer
+       settings, ``PEQ_SWAP`` and every ``PEQ_SHADOW[k]`` of every beam and
+       every preset word must end with PSLVERR. A ``CAL_CTRL`` write without
+       abort must end with OKAY and leave the run going. Every register must
+       read back unchanged, beam 0 must hold preset 0 in its active bank, its
+       cutoff code and the reset bank in its shadow, and the other beams their
+       own banks. An abort must end the run with ``fail`` set. Afterwards beam
+       3 must keep its initial codes, cutoff 8, no defect and no stream, the
+       codes of beams 0 to 2 must stay frozen for 3,000 cycles, and every
+       register must still read back unchanged. An abort while idle changes
+       nothing, and ``CTRL`` and the preset table are writable again.
+   * - ``cal_sweep``
+     - Beam 0 reads a channel at +1 % offset with 512-bit frames
+       (``top4_cal_sweep.json``), and beams 1 to 3 are silent. Acquisition and
+       a sweep run on beams 0 and 1 over presets 0 and 1 and cutoff codes 7
+       and 8, with two retries, a settling time of 128 bits and a window of
+       128 crossings. The amplitude of beam 0 drops to 5 % for 600 cycles
+       early in the second window. Every finished measurement is read from
+       ``QM_STATUS`` and ``QM_JITTER``, and a reference of the sweep walks the
+       points in order with their retries and picks the smallest valid
+       jitter, keeping the lower point on a tie. The measurements must match
+       the grid and retries exactly, at least one must be invalid,
+       ``CAL_RESULT[0]`` must equal the reference choice and the cutoff code
+       of beam 0 the chosen one. Beam 1 must fail in step 1 with no valid
+       result, ``CAL_STATUS`` must show ``done``, ``fail`` and beam 1 failed,
+       and the run must end within the watchdog of 60,000 cycles.

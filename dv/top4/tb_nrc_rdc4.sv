@@ -7,7 +7,7 @@ module tb_top4;
   localparam int Beams = 4;
   localparam logic [31:0] SyncPattern = 32'hF000_FFF0;
   localparam int unsigned DetectLatency = 64;
-  localparam int unsigned FramerDelay = 40;
+  localparam int unsigned FramerDelay = 47;
   localparam logic [7:0] GainInit = 8'd128;
   localparam logic [7:0] OffsetInit = 8'd0;
 
@@ -1093,6 +1093,449 @@ module tb_top4;
     end
   endtask
 
+  // calibration sequencer, monitor and preset table
+  localparam logic [15:0] CalCtrlAddr = 16'h0100;
+  localparam logic [15:0] CalStatusAddr = 16'h0104;
+  localparam logic [15:0] CalTmoGainAddr = 16'h0108;
+  localparam logic [15:0] CalTmoTimingAddr = 16'h010C;
+  localparam logic [15:0] CalTmoLmsAddr = 16'h0110;
+  localparam logic [15:0] CalSettleAddr = 16'h0114;
+  localparam logic [15:0] CalSweepAddr = 16'h0118;
+  localparam logic [15:0] CalResultAddr = 16'h0120;
+  localparam logic [15:0] QmCtrlAddr = 16'h0140;
+  localparam logic [15:0] QmStatusAddr = 16'h0144;
+  localparam logic [15:0] QmJitterAddr = 16'h0148;
+  localparam logic [15:0] PresetAddr = 16'h0800;
+  localparam logic [31:0] FeCtrlReset = 32'h0860_8223;
+  localparam logic [31:0] TimCtrlReset = 32'h0004_0003;
+  localparam logic [31:0] LmsReset = 32'h0014_0401;
+  localparam int PresetWords = 34;
+  localparam int CalRetries = 2;
+
+  function automatic logic [15:0] preset_addr(int preset, int word);
+    return PresetAddr + 16'(16'h100 * preset) + (word == 33 ? 16'h90 : 16'(4 * word));
+  endfunction
+
+  function automatic logic [31:0] cal_ctrl(logic [7:0] mask, bit acquire, bit sweep);
+    return {16'h0, mask, 4'h0, sweep, acquire, 2'b01};
+  endfunction
+
+  task automatic afe_scale(int beam, real scale);
+    case (beam)
+      0: g_beam[0].u_afe.amp_scale = scale;
+      1: g_beam[1].u_afe.amp_scale = scale;
+      2: g_beam[2].u_afe.amp_scale = scale;
+      default: g_beam[3].u_afe.amp_scale = scale;
+    endcase
+  endtask
+
+  task automatic expect_result(int beam, logic [31:0] expected);
+    logic [31:0] value;
+    bus.read_ok(CalResultAddr + 16'(4 * beam), value);
+    if (value !== expected)
+      fail($sformatf("CAL_RESULT[%0d] reads %h, expected %h", beam, value, expected));
+  endtask
+
+  // cal_acquire
+  task automatic test_cal_acquire();
+    logic [31:0] status;
+    logic [31:0] value;
+    longint unsigned data_start;
+    longint unsigned run_end;
+    int step;
+    int last_step = 0;
+    int steps_seen[$];
+    nrc_stream_checker frames[Beams];
+
+    afe_run = '0;
+    power_on();
+    configure_read(128);
+    for (int b = 0; b < Beams; b++) begin
+      make_channel(b < 2 ? "top4_cal_plus2" : "top4_cal_minus2", b);
+      afe_open(b, $sformatf("%s/beam%0d.wave", run_dir, b));
+    end
+
+    afe_run = '1;
+    data_start = cycle;
+    bus.write_ok(CalCtrlAddr, cal_ctrl(8'h0F, 1'b1, 1'b0));
+
+    // follow the steps until busy falls
+    forever begin
+      bus.read_ok(CalStatusAddr, status);
+      if (!status[0]) break;
+      step = int'(status[6:4]);
+      if (status[1]) fail($sformatf("CAL_STATUS %h: busy and done together", status));
+      if (step < 1 || step > 5)
+        fail($sformatf("CAL_STATUS %h: step %0d in acquisition", status, step));
+      if (step < last_step) fail($sformatf("step went back from %0d to %0d", last_step, step));
+      if (step != last_step) begin
+        steps_seen.push_back(step);
+        $display("cycle %0d, bit %0d: step %0d", cycle, (cycle - data_start) / 2, step);
+      end
+      last_step = step;
+      if (cycle - data_start > 6400) begin
+        fail($sformatf("still busy %0d bits after the start", (cycle - data_start) / 2));
+        break;
+      end
+    end
+    run_end = cycle;
+    $display("acquisition ended by bit %0d", (run_end - data_start) / 2);
+
+    if (status[2:0] !== 3'b010 || status[15:4] !== '0)
+      fail($sformatf("CAL_STATUS %h after the run, expected done without fail", status));
+    if (steps_seen.size() == 0 || steps_seen[0] != 1 || steps_seen[$] != 5)
+      fail($sformatf("steps seen %p, expected 1 first and 5 last", steps_seen));
+    for (int b = 0; b < Beams; b++) begin
+      expect_result(b, 32'h0);
+      read_beam(b, "STATUS", value);
+      $display("beam %0d STATUS %h after the run", b, value);
+      if (value[3:0] !== 4'hF || value[5:4] !== 2'd1)
+        fail($sformatf("beam %0d: STATUS %h, expected every lock bit and sync locked", b, value));
+    end
+
+    // first frame of every beam against its source
+    wait_beams_end('0);
+    for (int b = 0; b < Beams; b++) frames[b] = check_stream(b);
+    for (int b = 0; b < Beams; b++) begin
+      nrc_ber_meter meter = measure_against(b, b, frames[b]);
+      int first = -1;
+      foreach (meter.frame_position[f]) if (meter.frame_position[f] >= 0 && first < 0) first = f;
+      if (first < 0) fail($sformatf("beam %0d: no frame matches its own source", b));
+      else begin
+        $display("beam %0d (%s2%%): first frame at source bit %0d, limit 3000", b,
+                 b < 2 ? "+" : "-", meter.frame_position[first]);
+        if (meter.frame_position[first] > 3000)
+          fail($sformatf("beam %0d: first frame at bit %0d", b, meter.frame_position[first]));
+      end
+      if (meter.frames_unaligned > 1)
+        fail($sformatf("beam %0d: %0d frames do not match its source", b, meter.frames_unaligned));
+    end
+  endtask
+
+  // cal_ownership
+  logic [31:0] shadow_model[Beams][33];
+  logic [31:0] preset_model[8][PresetWords];
+
+  task automatic check_owned_readback(string when, logic [31:0] global_model[string],
+                                      int swept_beam);
+    logic [31:0] value;
+    foreach (global_model[name]) begin
+      read_reg(name, value);
+      if (value !== global_model[name])
+        fail($sformatf("%s: %s reads %h, expected %h", when, name, value, global_model[name]));
+    end
+    for (int b = 0; b < Beams; b++) begin
+      for (int k = 0; k < 33; k++) begin
+        logic [31:0] expected = shadow_model[b][k];
+        logic [31:0] active = k == 0 ? 32'h100 : 32'h0;
+        if (b == swept_beam) begin
+          expected = k == 0 ? 32'h100 : 32'h0;
+          active   = preset_model[0][k];
+        end
+        read_beam(b, "PEQ_SHADOW", value, k);
+        if (value !== expected)
+          fail($sformatf(
+               "%s: beam %0d PEQ_SHADOW[%0d] reads %h, expected %h", when, b, k, value, expected));
+        read_beam(b, "PEQ_ACTIVE", value, k);
+        if (value !== active)
+          fail($sformatf(
+               "%s: beam %0d PEQ_ACTIVE[%0d] reads %h, expected %h", when, b, k, value, active));
+      end
+      read_beam(b, "PEQ_SWAP", value);
+      if (value !== {20'h0, 4'(b + 3), 8'h00})
+        fail($sformatf("%s: beam %0d PEQ_SWAP reads %h", when, b, value));
+      read_beam(b, "CODES", value);
+      if (value[19:16] !== (b == swept_beam ? preset_model[0][33][3:0] : 4'd8))
+        fail($sformatf("%s: beam %0d CODES %h, wrong cutoff", when, b, value));
+    end
+    for (int p = 0; p < 8; p++) begin
+      for (int k = 0; k < PresetWords; k++) begin
+        bus.read_ok(preset_addr(p, k), value);
+        if (value !== preset_model[p][k])
+          fail(
+              $sformatf(
+              "%s: preset %0d word %0d reads %h, expected %h", when, p, k, value, preset_model[p][k]
+              ));
+      end
+    end
+  endtask
+
+  task automatic test_cal_ownership();
+    logic [31:0] global_model[string];
+    logic [31:0] status;
+    logic [31:0] value;
+    logic [7:0] codes_before[Beams];
+    logic [7:0] offsets_before[Beams];
+    apb_status_e bus_status;
+    bit measuring = 1'b0;
+    longint unsigned start_cycle;
+
+    afe_run = '0;
+    power_on();
+    configure_read(32);
+
+    // register values that differ from what the sequencer drives
+    global_model["CTRL"] = 32'h0000_0700;
+    global_model["FE_CTRL"] = FeCtrlReset & ~32'h3;
+    global_model["TIM_CTRL"] = TimCtrlReset & ~32'h3;
+    global_model["LMS"] = LmsReset & ~32'h1;
+    global_model["QM_CTRL"] = 32'h0000_0F20;
+    foreach (global_model[name]) write_reg(name, global_model[name]);
+    for (int b = 0; b < Beams; b++) begin
+      write_beam(b, "PEQ_SWAP", {20'h0, 4'(b + 3), 8'h00});
+      for (int k = 0; k < 33; k++) begin
+        shadow_model[b][k] = 32'($urandom) & 32'h3FF;
+        write_beam(b, "PEQ_SHADOW", shadow_model[b][k], k);
+      end
+    end
+    for (int p = 0; p < 8; p++) begin
+      for (int k = 0; k < PresetWords; k++) begin
+        preset_model[p][k] = 32'($urandom) & (k == 33 ? 32'hF : 32'h3FF);
+        bus.write_ok(preset_addr(p, k), preset_model[p][k]);
+      end
+    end
+    bus.write_ok(CalTmoLmsAddr, 32'hFFFF_0884);
+    bus.write_ok(CalSweepAddr, 32'h0200_00FF);
+
+    // abort while idle does nothing
+    bus.write_ok(CalCtrlAddr, 32'h0000_0002);
+    bus.read_ok(CalStatusAddr, status);
+    if (status !== 32'h0) fail($sformatf("CAL_STATUS %h after an abort while idle", status));
+
+    // sweep without acquisition, the first point's window is 2^15 crossings long
+    afe_run = '1;
+    start_cycle = cycle;
+    bus.write_ok(CalCtrlAddr, cal_ctrl(8'h0F, 1'b0, 1'b1));
+    while (!measuring && cycle - start_cycle < 6000) begin
+      bus.read_ok(CalStatusAddr, status);
+      bus.read_ok(QmStatusAddr, value);
+      measuring = status[0] && status[6:4] == 3'd6 && value[2];
+    end
+    if (!measuring) begin
+      fail($sformatf("no measurement of the first point within 6000 cycles (CAL_STATUS %h)", status
+           ));
+      return;
+    end
+    $display("first measurement running at cycle %0d", cycle);
+    for (int b = 0; b < Beams; b++)
+      $display(
+          "beam %0d while busy: gain %0d offset %0d cutoff %0d",
+          b,
+          gain_code[b],
+          $signed(
+              offset_code[b]
+          ),
+          cutoff_code[b]
+      );
+
+    // every owned register refuses a write
+    expect_slverr_write(global_addr("CTRL"), 32'h0000_0F01);
+    expect_slverr_write(global_addr("FE_CTRL"), FeCtrlReset);
+    expect_slverr_write(global_addr("TIM_CTRL"), TimCtrlReset);
+    expect_slverr_write(global_addr("LMS"), LmsReset);
+    expect_slverr_write(global_addr("QM_CTRL"), 32'h0000_0F11);
+    expect_slverr_write(CalTmoGainAddr, 32'h0001_0001);
+    expect_slverr_write(CalTmoTimingAddr, 32'h0001_0001);
+    expect_slverr_write(CalTmoLmsAddr, 32'h0001_0001);
+    expect_slverr_write(CalSettleAddr, 32'h0000_0001);
+    expect_slverr_write(CalSweepAddr, 32'h0000_0101);
+    for (int b = 0; b < Beams; b++) begin
+      expect_slverr_write(beam_addr(b, "PEQ_SWAP"), 32'h0000_0E01);
+      for (int k = 0; k < 33; k++)
+      expect_slverr_write(beam_addr(b, "PEQ_SHADOW", k), ~shadow_model[b][k] & 32'h3FF);
+    end
+    for (int p = 0; p < 8; p++)
+      for (int k = 0; k < PresetWords; k++)
+        expect_slverr_write(preset_addr(p, k), ~preset_model[p][k] & (k == 33 ? 32'hF : 32'h3FF));
+
+    // CAL_CTRL without abort is taken and changes nothing
+    bus.write(CalCtrlAddr, cal_ctrl(8'h01, 1'b1, 1'b0), bus_status);
+    if (bus_status != APB_OKAY)
+      fail($sformatf("CAL_CTRL write while busy ended %s", bus_status.name()));
+    bus.read_ok(CalStatusAddr, status);
+    bus.read_ok(QmStatusAddr, value);
+    if (status[0] !== 1'b1 || status[6:4] !== 3'd6 || value[2] !== 1'b1)
+      fail($sformatf(
+           "CAL_STATUS %h QM_STATUS %h, the first measurement should still run", status, value));
+    check_owned_readback("while busy", global_model, 0);
+
+    // abort returns every owned field
+    bus.read_ok(CalStatusAddr, status);
+    if (!status[0]) fail($sformatf("CAL_STATUS %h, run ended before the abort", status));
+    bus.write(CalCtrlAddr, 32'h0000_0002, bus_status);
+    if (bus_status != APB_OKAY) fail($sformatf("abort ended %s", bus_status.name()));
+    disable_cycle = cycle;
+    bus.read_ok(CalStatusAddr, status);
+    if (status[2:0] !== 3'b100 || status[6:4] !== 3'd0)
+      fail($sformatf("CAL_STATUS %h after the abort, expected idle with fail", status));
+
+    // beam 3 is off again, the other loops are frozen
+    core_clocks(200);
+    watched_beam   = 3;
+    watch_disabled = 1'b1;
+    for (int b = 0; b < 3; b++) begin
+      codes_before[b]   = gain_code[b];
+      offsets_before[b] = offset_code[b];
+    end
+    core_clocks(3000);
+    watch_disabled = 1'b0;
+    for (int b = 0; b < 3; b++)
+      if (gain_code[b] !== codes_before[b] || offset_code[b] !== offsets_before[b])
+        fail($sformatf(
+             "beam %0d: codes moved from %0d %0d to %0d %0d with the loops off",
+             b,
+             codes_before[b],
+             $signed(
+                 offsets_before[b]
+             ),
+             gain_code[b],
+             $signed(
+                 offset_code[b]
+             )
+             ));
+    check_owned_readback("after the abort", global_model, 0);
+
+    // second abort while idle, then the fields are writable again
+    bus.write_ok(CalCtrlAddr, 32'h0000_0002);
+    bus.read_ok(CalStatusAddr, value);
+    if (value !== status)
+      fail($sformatf("CAL_STATUS %h after an idle abort, was %h", value, status));
+    write_reg("CTRL", 32'h0000_0F00);
+    read_reg("CTRL", value);
+    if (value !== 32'h0000_0F00) fail($sformatf("CTRL reads %h after the run", value));
+    bus.write_ok(preset_addr(7, 33), 32'h5);
+    bus.read_ok(preset_addr(7, 33), value);
+    if (value !== 32'h5) fail($sformatf("preset 7 cutoff reads %h after the run", value));
+  endtask
+
+  // cal_sweep
+  typedef struct {
+    logic [15:0] jitter;
+    bit invalid;
+  } measure_t;
+
+  task automatic test_cal_sweep();
+    int presets[2] = '{0, 1};
+    int cutoffs[2] = '{7, 8};
+    measure_t found[$];
+    logic [31:0] status;
+    logic [31:0] qm;
+    logic [31:0] value;
+    bit prev_done = 1'b0;
+    bit injected = 1'b0;
+    longint unsigned start_cycle;
+    int next = 0;
+    bit best_valid = 1'b0;
+    int best_preset = 0;
+    int best_cutoff = 0;
+    logic [15:0] best_jitter = '0;
+    int invalid_count = 0;
+
+    afe_run = '0;
+    power_on();
+    configure_read(32);
+    bus.write_ok(CalSettleAddr, 32'd128);
+    bus.write_ok(CalTmoLmsAddr, {16'd3000, 16'd4000});
+    bus.write_ok(CalSweepAddr, {4'h0, 4'(CalRetries), 16'h0180, 8'h03});
+    write_reg("QM_CTRL", 32'h0000_0700);
+    make_channel("top4_cal_sweep", 0);
+    afe_open(0, $sformatf("%s/beam0.wave", run_dir));
+    for (int b = 1; b < Beams; b++) afe_silence(b);
+
+    afe_run = '1;
+    start_cycle = cycle;
+    bus.write_ok(CalCtrlAddr, cal_ctrl(8'h03, 1'b1, 1'b1));
+
+    // collect every finished measurement while the run lasts
+    forever begin
+      bus.read_ok(CalStatusAddr, status);
+      if (!status[0] || cycle - start_cycle > 50000) break;
+      if (status[6:4] != 3'd6) continue;
+      bus.read_ok(QmStatusAddr, qm);
+      if (qm[0] && !prev_done) begin
+        measure_t entry;
+        bus.read_ok(QmJitterAddr, value);
+        entry.jitter  = value[15:0];
+        entry.invalid = qm[1];
+        found.push_back(entry);
+        $display("cycle %0d: measurement %0d, jitter %0d/256 %%, invalid %b", cycle,
+                 found.size() - 1, entry.jitter, entry.invalid);
+      end
+      prev_done = qm[0];
+
+      // dropout inside the second window
+      if (qm[2] && found.size() == 1 && !injected) begin
+        injected = 1'b1;
+        $display("cycle %0d: dropout on beam 0", cycle);
+        fork
+          begin
+            core_clocks(150);
+            afe_scale(0, 0.05);
+            core_clocks(600);
+            afe_scale(0, 1.0);
+          end
+        join_none
+      end
+    end
+    if (status[0])
+      fail($sformatf("run still busy %0d cycles after the start", cycle - start_cycle));
+    $display("run ended at cycle %0d, CAL_STATUS %h", cycle, status);
+
+    // expected choice from the reported measurements
+    foreach (presets[i]) begin
+      foreach (cutoffs[j]) begin
+        for (int attempt = 0; attempt <= CalRetries; attempt++) begin
+          if (next >= found.size()) begin
+            fail($sformatf("no measurement for preset %0d cutoff %0d", presets[i], cutoffs[j]));
+            break;
+          end
+          if (found[next].invalid) begin
+            invalid_count++;
+            next++;
+            continue;
+          end
+          if (!best_valid || found[next].jitter < best_jitter) begin
+            best_valid  = 1'b1;
+            best_jitter = found[next].jitter;
+            best_preset = presets[i];
+            best_cutoff = cutoffs[j];
+          end
+          next++;
+          break;
+        end
+      end
+    end
+    if (next != found.size())
+      fail($sformatf(
+           "%0d measurements seen, the grid and retries account for %0d", found.size(), next));
+    if (invalid_count == 0) fail("no window was invalid, the dropout missed the measurement");
+
+    if (status[2:0] !== 3'b110 || status[15:8] !== 8'h02)
+      fail($sformatf("CAL_STATUS %h, expected done, fail and beam 1 failed", status));
+    expect_result(
+        0,
+        best_valid ? {best_jitter, 4'h0, 4'(best_cutoff), 5'h01, 3'(best_preset)} : 32'h0000_0060);
+    bus.read_ok(CalResultAddr + 16'h4, value);
+    $display("CAL_RESULT[1] %h", value);
+    if (value[3] !== 1'b0 || value[6:4] < 3'd1 || value[6:4] > 3'd5)
+      fail($sformatf("CAL_RESULT[1] %h, expected invalid with an acquisition step failed", value));
+    else if (value[6:4] !== 3'd1)
+      fail($sformatf("CAL_RESULT[1] %h, a silent beam should fail its first step", value));
+    for (int b = 2; b < Beams; b++) expect_result(b, 32'h0);
+
+    // the best point is active
+    read_beam(0, "CODES", value);
+    if (best_valid && (value[19:16] !== 4'(best_cutoff) || cutoff_code[0] !== 4'(best_cutoff)))
+      fail($sformatf(
+           "beam 0: cutoff %0d in CODES, %0d at the port, expected %0d",
+           value[19:16],
+           cutoff_code[0],
+           best_cutoff
+           ));
+    read_beam(0, "CNT_DEFECTS", value);
+    if (value == 0) fail("beam 0: CNT_DEFECTS 0 after the dropout");
+  endtask
+
   initial begin
     rst_n = 1'b1;
     presetn = 1'b1;
@@ -1122,6 +1565,9 @@ module tb_top4;
       "regs4": test_regs4();
       "stream4": test_stream4();
       "beam_enable4": test_beam_enable4();
+      "cal_acquire": test_cal_acquire();
+      "cal_ownership": test_cal_ownership();
+      "cal_sweep": test_cal_sweep();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
