@@ -375,7 +375,8 @@ Assertions
 The RTL checks that ``beat_o`` beats are at least 8 cycles apart, that the
 output queue never overflows, that every frame sent without the truncated flag
 has exactly ``frame_beats`` beats, that a beat following a last beat is a
-frame start, and that a fill never spans more than the current beat.
+frame start, that a fill never spans more than the current beat, and that
+every frame start is marked at most 45 bits back in the delay line.
 
 Test plan
 ---------
