@@ -443,7 +443,9 @@ specification in the testbench.
        (``top4_cal_sweep.json``), and beams 1 to 3 are silent. Acquisition and
        a sweep run on beams 0 and 1 over presets 0 and 1 and cutoff codes 7
        and 8, with two retries, a settling time of 128 bits and a window of
-       128 crossings. The amplitude of beam 0 drops to 5 % for 600 cycles
+       128 crossings. The gain and offset step limits are raised to 1,024
+       bits, so that beam 0 always reaches the sweep, and beam 0 must not
+       fail in acquisition. The amplitude of beam 0 drops to 5 % for 600 cycles
        early in the second window. Every finished measurement is read from
        ``QM_STATUS`` and ``QM_JITTER``, and a reference of the sweep walks the
        points in order with their retries and picks the smallest valid
@@ -453,3 +455,11 @@ specification in the testbench.
        of beam 0 the chosen one. Beam 1 must fail in step 1 with no valid
        result, ``CAL_STATUS`` must show ``done``, ``fail`` and beam 1 failed,
        and the run must end within the watchdog of 60,000 cycles.
+
+``cal_ownership`` and ``cal_sweep`` pass with the runner's seeds and with seeds
+2 and 3. ``cal_acquire`` fails with the runner's seed and with seeds 2 and 3,
+because the gain or offset step of one to three beams runs to its default
+limit (192 or 128 bits) and those beams are reported failed. It is listed in
+the known failures. In the same runs every beam found its first frame between
+source bits 1,349 and 1,935 (``make test``, ``runs/cal_acquire/sim.log``),
+within the limit of 3,000 bits.

@@ -1434,6 +1434,9 @@ module tb_top4;
     afe_run = '0;
     power_on();
     configure_read(32);
+    // Give the acquisition steps room, so that the sweep always runs. The default limits are
+    // exercised by cal_acquire.
+    bus.write_ok(CalTmoGainAddr, {16'd1024, 16'd1024});
     bus.write_ok(CalSettleAddr, 32'd128);
     bus.write_ok(CalTmoLmsAddr, {16'd3000, 16'd4000});
     bus.write_ok(CalSweepAddr, {4'h0, 4'(CalRetries), 16'h0180, 8'h03});
@@ -1480,6 +1483,12 @@ module tb_top4;
     if (status[0])
       fail($sformatf("run still busy %0d cycles after the start", cycle - start_cycle));
     $display("run ended at cycle %0d, CAL_STATUS %h", cycle, status);
+
+    bus.read_ok(CalResultAddr, value);
+    if (value[6:4] inside {[3'd1 : 3'd5]}) begin
+      fail($sformatf("CAL_RESULT[0] %h, beam 0 failed in acquisition and was not swept", value));
+      return;
+    end
 
     // expected choice from the reported measurements
     foreach (presets[i]) begin
