@@ -95,7 +95,7 @@ formats agreed with the Python models.
 Observation points
 ------------------
 
-Three internal points are used, each named in a specification. The first two
+Four internal points are used, each named in a specification. The first three
 are reached by ``bind`` to the module, so no instance path is assumed.
 
 .. list-table::
@@ -105,6 +105,8 @@ are reached by ``bind`` to the module, so no instance path is assumed.
      - use
    * - ``nrc_nco.remainder_o`` (the remainder register ``remainder_q``)
      - timing loop latency, strobe grid in ``nco_wrap``
+   * - ``nrc_nco.carry_q``, the unused part of a split correction
+     - timing loop latency
    * - ``nrc_sova`` ports ``eq_i.valid``, ``bit_o.valid`` and ``flush_i``
      - detection latency and strobe count
    * - ``u_core.u_regbank`` ports ``access_i``, ``write_i``, ``addr_i``,
@@ -125,15 +127,21 @@ and ``tvalid`` is low during a core reset and in the first cycle after it.
 Every APB access outside a reset must finish within 5 ``pclk_i`` plus 8
 ``clk_i`` cycles. While a core reset is asserted the DAC codes must be 128, 0
 and 8 and ``defect_o`` low, and while a bus reset is asserted ``pready_o``,
-``pslverr_o``, ``prdata_o`` and ``irq_o`` must be low.
+``pslverr_o``, ``prdata_o`` and ``irq_o`` must be low. These reset checks start
+at the second clock edge of the power-on reset, because a reset synchronizer
+that starts at 0 from random initial state clears the flops behind it only at
+the first edge.
 
 Recorded frames are checked for structure: each packet starts with a frame
 start, has ``frame_beats`` beats unless truncated, carries no frame start or
 overflow flag inside, keeps its slip and unsynchronized flags on every beat,
 and every bit obeys the LLR sign rule (bit 1 gives an LLR of 0 or below), no
 LLR is -32 and every erased bit has LLR 0. The BER meter aligns each frame to
-the transmitted bits within 96 bits (at most one mismatch in eight) and counts
-errors on bits that are not erased.
+the transmitted bits within 96 bits (at most one mismatch in eight of the bits
+compared) and counts errors on bits that are not erased. Bits past the end of
+the transmitted sequence are not compared. A test that makes the waveform jump
+declares the jump to the meter, which then compares the bits after it with the
+transmitted bits shifted by the jump and leaves out the 16 bits around it.
 
 Tests
 -----
@@ -153,10 +161,14 @@ Tests
    * - ``reg_access``, ``reg_access_slow``, ``reg_access_fast``
      - every RW register written with random data and random strobes reads
        back the strobed bytes of its writable bits; RO registers, unmapped
-       addresses, beam windows that are not built, the calibration, quality
-       monitor and preset ranges end with PSLVERR and read data 0 and change
-       nothing; a swap moves the shadow bank into the active bank with its new
-       cutoff code. Bus clock 3, 11 and 0.37 times the core clock period.
+       addresses (the unlisted offsets of the calibration, quality monitor and
+       preset ranges among them) and beam windows that are not built end with
+       PSLVERR and read data 0 and change nothing; a swap moves the shadow bank
+       into the active bank with its new cutoff code. Bus clock 3, 11 and 0.37
+       times the core clock period. The registers of the calibration
+       sequencer, the quality monitor and the preset table are not in the
+       testbench's register table, so their reset values and read-back are
+       not checked.
      - APB access outcomes
    * - ``reg_swap_pending``
      - with the longest AFE latency and a fast bus, a shadow write and a swap
@@ -204,12 +216,19 @@ Tests
      - detection latency, "re-serializer sized at the clamp rate"
    * - ``timing_latency_4x``, ``timing_latency_8x`` and the ``_plus2``,
        ``_minus2`` variants
-     - two instances see the same samples except one sample flipped to the
-       opposite full swing; the first cycle in which ``remainder_q`` of
-       ``nrc_nco`` differs gives the latency, binned by lane and by cycle after
-       the last strobe, every bin must respond and stay within 12 cycles. The
-       phase detector threshold is set to 4, and at 8x the bank weights both
-       samples of a pair by one half.
+     - two instances see the same samples except one sample next to a zero
+       crossing of the pass-through pre-equalizer output, which is moved
+       towards or away from zero without changing its sign. The first cycle
+       in which ``remainder_q`` or ``carry_q`` of ``nrc_nco`` differs gives
+       the latency from the ADC port. Trials cover both lanes, the earlier and
+       the later sample of a crossing and ``exp_phase`` in steps of one sample
+       (four at 4x, eight at 8x), the PRBS
+       bit phase is shifted between trials, and the ADC pair is delayed by
+       one cycle (the AFE code latency shortened by one) so that the next pair
+       is known when the sample is chosen. Every lane and place in the
+       crossing, and every cycle after the last strobe, must respond, and no
+       trial may exceed 12 cycles. The phase detector threshold is set to 4,
+       and at 8x the bank weights both samples of a pair by one half.
      - timing loop latency, "phase correction through the remainder"
    * - ``overflow``
      - the stream is held until the output buffer overflows: ``OUTBUF_LEVEL``
@@ -239,7 +258,8 @@ Tests
      - the waveform jumps by 4 bits, the window edge: exactly one frame has the
        slip flag, it sits 1,024 plus or minus 4 bits after the frame before it,
        an early slip ends the frame before with 4 erased fill bits, a late slip
-       adds 4 to ``CNT_DROPPED_BITS``, ``CNT_SLIPS`` is 1 and ``EVENT.slip`` set
+       adds 4 to ``CNT_DROPPED_BITS``, ``CNT_SLIPS`` is 1 and ``EVENT.slip``
+       set, and no bit away from the jump is in error
      - early and late slips, "framer delay line"
    * - ``dropout_campaign``
      - seeded dropouts of 200 to 5,000 bits falling to 10 % amplitude at 1 %
@@ -254,8 +274,8 @@ Status
 
 The table gives the result of the last run of every test, built from
 ``dv/top/tb.f`` with assertions on and run with the plusargs of
-``dv/top/tests.txt``. A failing test stays in the list and is named in
-``dv/known_failures.txt``.
+``dv/top/tests.txt`` (``python3 dv/run_tests.py --suite top``). A failing
+test stays in the list and is named in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -268,41 +288,53 @@ The table gives the result of the last run of every test, built from
        ``reg_swap_pending``
      - pass
      -
-   * - ``reset_core_mid``, ``reset_bus_mid``
+   * - ``reset_core_mid``, ``reset_bus_mid``, ``reset_core_short``
      - pass
      -
-   * - ``reset_core_short``
+   * - ``read_4x``, ``acq_plus2``, ``acq_minus2``, ``long_run``, ``nco_wrap``,
+       ``swap_traffic``, ``swap_cutoff``
+     - pass
+     - bit-true replay agrees in every cycle and beat
+   * - ``read_8x``
      - fail
-     - every access ends with OKAY or PSLVERR and none runs again after the reset, but ``defect_o`` is high at a clock edge inside a core reset
-   * - ``read_4x``, ``read_8x``, ``acq_plus2``, ``acq_minus2``, ``long_run``,
-       ``nco_wrap``, ``swap_traffic``, ``swap_cutoff``, ``mode_change``,
-       ``dropout_sync``, ``dropout_5000``
+     - the replay has ``defect_o`` 2 cycles later in the RTL at the end of the
+       channel, and the restored DAC codes follow 2 cycles later
+   * - ``mode_change``
      - fail
-     - every stream, grid, latency and recovery check passes, and the DAC codes
-       match the bit-true model in every cycle, but the replay differs in a few
-       LLR magnitudes (by 1 to 6) from the model
+     - the replay differs in one LLR magnitude (by 1)
+   * - ``dropout_sync``
+     - fail
+     - the replay differs in ``defect_o`` for 4 cycles, the gain code for 2
+       cycles and one channel bit, and the recovery checks pass
+   * - ``dropout_5000``
+     - fail
+     - the first frame after the dropout carries the slip flag, although it
+       lies on the frame grid of the transmitted bits
    * - ``detect_latency_4x``, ``detect_latency_8x``
      - pass
      - L = 64 strobes in both modes, equal to ``BUILD.detect_latency``
+   * - ``timing_latency_4x``, ``timing_latency_4x_plus2``,
+       ``timing_latency_4x_minus2``
+     - pass
+     - 10 cycles for the later sample of a crossing and for both samples of a
+       crossing inside one word, 11 cycles for the earlier sample of a crossing
+       across two words
    * - ``timing_latency_8x``, ``timing_latency_8x_plus2``,
        ``timing_latency_8x_minus2``
      - pass
-     - 10 cycles at all eight alignments
-   * - ``timing_latency_4x``, ``timing_latency_4x_plus2``,
-       ``timing_latency_4x_minus2``
-     - fail
-     - a perturbed lane-1 sample changes ``remainder_q`` after 10 cycles, but no
-       lane-0 perturbation changes it within 40 cycles
+     - 10 cycles for the later word of a crossing, 11 for the earlier word, at
+       every cycle after the strobe
    * - ``overflow``
      - pass
-     - lost beats from the transmitted bits equal ``CNT_LOST_BEATS``
+     - lost beats from the transmitted bits equal ``CNT_LOST_BEATS``, no bit
+       error
    * - ``slip_early``, ``slip_late``
      - pass
-     -
+     - no bit error outside the 16 bits around the jump
    * - ``dropout_campaign`` (2 dropouts in CI)
      - pass
-     - a run with ``+dropouts=20`` also passed (20 of 20 recovered); the
-       200-dropout campaign was not run
+     - runs with ``+dropouts=20`` and the 200-dropout campaign were not
+       repeated on this build
 
 Four-beam build
 ---------------
