@@ -25,12 +25,15 @@ def read_exclusions():
         line = line.split("#", 1)[0].strip()
         if not line:
             continue
-        match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?\s+(\S.*)", line)
+        match = re.fullmatch(r'(rtl/\S+):(\d+)(?:-(\d+))?\s+"([^"]+)"\s+(\S.*)', line)
         if not match:
-            sys.exit(f"exclusions.txt:{number}: expected '<rtl file>:<line>[-<line>] <reason>'")
+            sys.exit(f"exclusions.txt:{number}: expected '<rtl file>:<line>[-<line>] \"<text>\" <reason>'")
         path, first, last = match[1], int(match[2]), int(match[3] or match[2])
-        if last < first or last > len((ROOT / path).read_text().splitlines()):
-            sys.exit(f"exclusions.txt:{number}: lines {first}-{last} are not in {path}")
+        source = (ROOT / path).read_text().splitlines()
+
+        # a stale line number fails here rather than excluding other code
+        if last < first or last > len(source) or source[first - 1].strip() != match[4]:
+            sys.exit(f"exclusions.txt:{number}: line {first} of {path} is not '{match[4]}'")
         excluded[path].update(range(first, last + 1))
     return excluded
 
