@@ -119,7 +119,9 @@ tests that were not listed as known failures at that commit (``reg_reset``,
 ``reset_core_mid``). These five read new reset values of ``FE_OFFTRACK`` and
 ``TIM_LOCK`` and expect PSLVERR in the calibration window, which the register
 bank now maps. The figures therefore leave out whatever only those twelve tests
-reach. Three cover points were also never hit.
+reach. Three cover points were also never hit. The four-beam testbench in
+``dv/top4`` is not a suite of ``dv/run_tests.py``, so ``nrc_rdc4`` was counted
+only through step 2.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -194,7 +196,7 @@ The files with the lowest branch coverage, and what was not reached:
        truncated frame (``c_truncate``)
    * - ``nrc_preset_table``
      - 12 of 13
-     - the cutoff write arm of the preset table
+     - a write that is neither a coefficient nor the cutoff code
    * - ``nrc_fe_ctrl``
      - 84 of 90
      - a negative or above-255 dropout deviation, the off-track hold budget
