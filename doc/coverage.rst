@@ -119,9 +119,10 @@ tests that were not listed as known failures at that commit (``reg_reset``,
 ``reset_core_mid``). These five read new reset values of ``FE_OFFTRACK`` and
 ``TIM_LOCK`` and expect PSLVERR in the calibration window, which the register
 bank now maps. The figures therefore leave out whatever only those twelve tests
-reach. Three cover points were also never hit. The four-beam testbench in
-``dv/top4`` is not a suite of ``dv/run_tests.py``, so ``nrc_rdc4`` was counted
-only through step 2.
+reach. Three cover points were also never hit. At that commit the four-beam
+testbench in ``dv/top4`` was not yet a suite of ``dv/run_tests.py``, so
+``nrc_rdc4`` was counted only through step 2. The target picks up every suite
+that ``dv/run_tests.py`` runs.
 
 .. list-table:: Cover points
    :header-rows: 1
