@@ -10,7 +10,7 @@ package nrc_reg_pkg;
 
   // build figures reported in BUILD, set from the unit specifications
   localparam int unsigned DETECT_LATENCY = 64;
-  localparam int unsigned FRAMER_DELAY = 40;
+  localparam int unsigned FRAMER_DELAY = 47;
 
   // global window addresses
   localparam logic [ADDR_W-1:0] ADDR_ID = 16'h0000;
