@@ -24,8 +24,8 @@ current release is given in the known-issues list where the test is missing or f
      - high
      - The proportional correction is added once into the NCO remainder in the cycle it
        arrives. Frequency stays in the period, and one clamp covers both.
-     - ``top/timing_latency_4x``, ``top/timing_latency_8x`` (two instances, one perturbed
-       sample, every strobe alignment)
+     - ``top/timing_latency_4x``, ``top/timing_latency_8x`` and their +-2 % variants (two
+       instances, one perturbed sample, every strobe alignment)
    * - DR-02
      - The radix-4 ACS put a metric add and a compare in one cycle, about 2.0 ns of carry chains
        against 1.667 ns, and extra stages would break the two-cycle recursion.
@@ -34,19 +34,22 @@ current release is given in the known-issues list where the test is missing or f
        differences formed in the feed-forward pipeline. A compare is one carry-save level and
        one carry chain, and the select follows in the second cycle.
      - ``detector`` unit tests against the reference model; ``make synth`` timing of the ACS
+       (post-synthesis, slow corner)
    * - DR-03
      - The metric width rule bounded only the metric spread. Candidates add a radix-4 branch
        metric, so a width that met the rule could still flip a compare.
      - medium
      - The width W satisfies (largest spread) + (largest radix-4 branch metric) < 2^(W-1),
        with branch metrics scaled and clipped. The detector document derives the bound.
-     - spread assertion in ``nrc_viterbi`` run in every detector and top-level test
+     - spread assertion in ``nrc_viterbi_acs`` run in every detector and top-level test;
+       ``make formal`` proofs ``viterbi_bound`` and ``viterbi_spread``
    * - DR-04
      - The output re-serializer was sized for the nominal strobe rate. At one strobe per cycle
        a fixed pipeline of F cycles holds F strobes, so a strobe could find no bit ready.
      - medium
      - L = D + F + 1 strobes, sized for one strobe per cycle, at most 96.
-     - ``detector/burst_latency`` and ``top/detect_latency_4x``, ``top/detect_latency_8x``
+     - ``detector/burst_latency``, ``top/detect_latency_4x``, ``top/detect_latency_8x``; the
+       ``detect_latency`` proof of ``make formal``
    * - DR-05
      - With 2,048-bit frames and a random start the first sync can come 2,080 bits after lock,
        which leaves about 820 bits for acquisition. A serial gain, offset, frequency, phase and
@@ -54,7 +57,8 @@ current release is given in the known-issues list where the test is missing or f
      - high
      - Frequency detection runs alongside gain and offset, and sync search starts at phase lock
        without waiting for LMS. The per-step budget sums to at most 820 bits.
-     - acquisition test from +2% and -2% offset (calibration sequencer, not built yet)
+     - ``top/acq_plus2``, ``top/acq_minus2``, ``top4/cal_acquire``, and the bit-true model's
+       ``test_timing_locks_within_the_acquisition_budget`` (run with ``pytest --long``)
    * - DR-06
      - The gain and offset loops steer the samples used to find defects, so a slow fade is
        cancelled by the gain loop and never flagged. On a soft dropout onset the gain climbs
@@ -63,14 +67,15 @@ current release is given in the known-issues list where the test is missing or f
      - Defects are judged on the input-referred amplitude (envelope in dB plus the gain code).
        Code drift from a slow average also flags off-track. Gain, offset, LMS and frequency
        return to a snapshot taken before the defect began.
-     - ``top/slow_fade``, ``top/soft_dropout``, ``top/dropout_campaign``
+     - ``model/test_slow_fade_to_40_percent_flags_offtrack_at_8x`` and the 4x fade test of
+       ``dv/model/tests/test_fe_ctrl.py``, ``top/dropout_campaign``, ``top/dropout_5000``
    * - DR-07
      - Coasting through 5,000 bits with no slip needs a frequency error below about 4e-5, and
        the integrator's instantaneous value is noisier than that.
      - high
      - The loop coasts on a slow frequency average over at least 2^13 bits, from the snapshot
        taken before the defect began.
-     - ``top/dropout_campaign`` (5,000-bit cases reported apart)
+     - ``top/dropout_5000``, ``top/dropout_campaign``
    * - DR-08
      - The flywheel counted every miss. A 5,000-bit dropout at 512-bit frames lost sync, and
        frames vanished from the stream with no flag.
@@ -78,7 +83,7 @@ current release is given in the known-issues list where the test is missing or f
      - Misses whose window overlaps a defect span do not count. After sync loss the stream goes
        on at the flywheel grid with frames flagged unsynchronized, and realigns on the next
        sync found.
-     - ``top/long_dropout_512``
+     - ``top/dropout_5000`` (512-bit frames)
    * - DR-09
      - A sync found late in its window was seen after beats of the next frame had been packed,
        and the length of the frame after a late slip was undefined.
@@ -86,14 +91,14 @@ current release is given in the known-issues list where the test is missing or f
      - The framer holds the bits in a constant look-ahead delay of at least the sync length
        plus the window. Every frame keeps its programmed length: an early slip is padded with
        erased bits and a late slip drops and counts the surplus.
-     - ``top/slip_early``, ``top/slip_late``, ``top/dropout_in_sync``
+     - ``top/slip_early``, ``top/slip_late``, ``top/dropout_sync``
    * - DR-10
      - On output FIFO overflow the rest of the frame was dropped but its last stored beat had no
        ``tlast``, so a consumer splitting on ``tlast`` saw an over-long packet.
      - medium
      - The last written entry of the cut frame gets ``tlast`` and the truncated flag, and the
        next written beat is a frame start with the overflow flag.
-     - ``outbuf`` unit tests, ``top/overflow``
+     - ``outbuf/overflow``, ``outbuf/overflow_repeat``, ``top/overflow``
    * - DR-11
      - The cutoff code and the coefficients switched together, but the new cutoff reaches the
        samples only after the AFE and ADC delay, so new coefficients equalized old-cutoff
@@ -102,7 +107,8 @@ current release is given in the known-issues list where the test is missing or f
      - The code goes out first and the coefficients swap when a programmable AFE-latency
        counter expires. Timing and LMS hold for a settling span. A mode change takes effect
        with a swap.
-     - ``preeq`` unit tests, ``top/swap_traffic``, ``top/swap_cutoff``, ``top/mode_change``
+     - ``preeq/swap_cutoff``, ``preeq/swap_traffic``, ``preeq/mode_change``,
+       ``top/swap_traffic``, ``top/swap_cutoff``, ``top/mode_change``
    * - DR-12
      - Calibration ownership left out the swap, the active bank and the preset table, so a
        firmware swap during a sweep could attribute one preset's jitter to another.
@@ -110,14 +116,15 @@ current release is given in the known-issues list where the test is missing or f
      - The sequencer owns loop enables, cutoff codes, shadow banks, swap, preset table, mode,
        beam enables and monitor selector while it runs. APB writes to them get PSLVERR.
        Load and swap is one step, and an abort bit is always writable.
-     - calibration sweep test (calibration sequencer, not built yet)
+     - ``top4/cal_ownership``, ``apb/owned_*``
    * - DR-13
      - Sequencer waits had no timeout, so a beam off track during a measurement stalled the
        sweep while it owned the fields above. A jitter read could belong to the previous point.
      - high
      - Every wait has a timeout and a failure status. The quality monitor restarts on clear or
        selector change, raises done and marks a window touched by a defect invalid.
-     - calibration sweep test with a defect and with a beam that never locks (not built yet)
+     - ``top4/cal_sweep`` (a dropout in one window and a beam that never locks), ``calseq``
+       unit tests
    * - DR-14
      - A core reset shorter than one bus clock cleared the acknowledge before the bus side saw
        it, and the core then executed the same write again.
@@ -137,8 +144,8 @@ current release is given in the known-issues list where the test is missing or f
      - high
      - A negative correction is limited so that the remainder stays at or above zero, and the
        unused part is added in the next cycle together with the period.
-     - ``nco_interp`` unit tests with large negative corrections; remainder assertion in
-       ``nrc_nco``
+     - ``nco_interp/neg_corr_*``, ``nco_interp/large_corr_*``, the ``nco`` proof of ``make
+       formal``
    * - DR-16
      - A real level change after lock moves the gain code away from its slow average, so the
        code-drift test flags off-track, restores an older code and holds the loop. Recovery may
@@ -158,14 +165,15 @@ current release is given in the known-issues list where the test is missing or f
      - high
      - At every lock the average restarts from the frequency register as a running mean whose
        length grows to 2^13 bits, and its snapshots are refreshed from that point.
-     - ``top/dropout_after_lock``
+     - no test yet, listed in the known issues
    * - DR-18
      - Realignment after sync loss could need up to a frame of fill beats, whose bits arrive
        faster than the output buffer's rate assumption allows and overrun the delay line.
      - medium
      - On realignment outside the normal window only the current beat is padded, and the open
        frame ends there with ``tlast`` and the truncated flag.
-     - ``top/realign_after_loss``
+     - ``model/test_flywheel_loss_and_realign`` on the bit-true model only; no RTL test yet,
+       listed in the known issues
    * - DR-19
      - A bus reset during a write clears the bus-side payload while the request is still in the
        core's synchronizer, so the core could capture cleared bits and write a register that
@@ -180,4 +188,4 @@ current release is given in the known-issues list where the test is missing or f
      - medium
      - The last written entry gets ``tlast`` and the truncated flag only when the dropped beat
        belongs to the same frame.
-     - ``outbuf`` unit tests (overflow at a frame boundary)
+     - ``outbuf/boundary_overflow``
