@@ -211,42 +211,39 @@ run.
    * - m12
      - ``nrc_apb_receiver``
      - control
-     - ``apb/core_reset_fast``
-     - survived
+     - ``apb/long_core_reset_fast``
+     - killed
    * - m22
      - ``nrc_apb_bridge``
      - datapath
      - ``apb/first_access_fast``
-     - survived
+     - killed
 
-Ten of the twelve rows are killed. The 18 rows of the front end,
-timing loop, post-equalizer and framer wait for the top-level tests.
+All twelve rows are killed. The 18 rows of the front end, timing loop,
+post-equalizer and framer wait for the top-level tests.
 
-Survivors
----------
-
-Two mutants survive, so ``make mutants`` fails until each gets a test. Neither
-is waived and no equivalence proof was attempted, because both change what is
-seen at a port.
+The two ``apb`` rows m12 and m22 survived the first run and were measured
+again with ``python3 dv/mutants/run.py --suite apb`` after the ``apb``
+testbench gained the checks below. Neither is waived.
 
 .. list-table::
    :header-rows: 1
 
    * - id
      - fault
-     - why it survives
+     - check that kills it
    * - m12
      - the settle counter of ``nrc_apb_receiver`` resets to ``'1``, so the
-       receiver acts on the reset value of the request synchronizer and
-       rejects a request that was never raised
-     - ``apb/core_reset_fast`` passes. An extra run of the whole ``apb``
-       suite on this mutant, taken before the bridge gained its settle state,
-       failed ``apb/short_core_reset_near``
+       core-in-reset level stays low during a core reset and the receiver
+       acts on the reset value of the request synchronizer
+     - the APB master fails an access that is still pending more than 7
+       ``pclk_i`` cycles after the later of the core reset assertion and the
+       start of its access phase while the reset is held. Before this check
+       ``apb/long_core_reset_fast`` ran for minutes without ending such an
+       access and was stopped, and ``apb/core_reset_fast`` passed
    * - m22
      - ``prdata_q`` of ``nrc_apb_bridge`` resets to all ones, so
-       ``prdata_o`` is not low during a bus reset as the interface
-       specification requires
-     - no ``apb`` test checks ``prdata_o`` outside a completed read; all 18
-       pass with the mutant
-
-Each needs a new check in the ``apb`` testbench.
+       ``prdata_o`` is not low during a bus reset
+     - ``pready_o``, ``pslverr_o``, ``prdata_o`` and ``irq_o`` are checked to
+       be low at every falling ``pclk_i`` edge of a bus reset, and
+       ``pslverr_o`` and ``prdata_o`` to be zero whenever ``pready_o`` is low
