@@ -345,9 +345,9 @@ It reuses the AFE model, the APB driver, the header lookup, the stream sink and
 the stream checker of ``dv/top``. Each beam that reads gets its own waveform
 from the channel model, run with seed ``+seed`` + 101 *b* for beam *b*
 (``dv/tests/cases/top4_stream.json`` and ``top4_enable.json``, 512-bit frames
-at 4x and an SNR of 30 dB). The three tests are listed in
-``dv/top4/tests.txt``. Each has the watchdog of 200,000 core cycles and starts
-from random initial state.
+at 4x and an SNR of 30 dB). The tests are listed in ``dv/top4/tests.txt``.
+Each has a cycle watchdog (200,000 core cycles unless the test sets its own
+bound) and starts from random initial state.
 
 The stream checkers ignore the first clock edge of the power-on reset. A reset
 synchronizer that starts at 0 from random initial state gives the flops behind
@@ -364,7 +364,7 @@ edge in reset is checked.
      - Every beam window register of every beam is read after reset and
        compared with its reset value in the interface specification (live
        fields are checked for undefined bits only). ``BUILD`` must show 4
-       beams, L = 64 and a framer delay of 40, and ``CTRL`` must reset to
+       beams, L = 64 and a framer delay of 47, and ``CTRL`` must reset to
        0x0F00 and read 0 in the enable bits of beams that are not built. Each
        beam in turn is silenced until its defect starts. Its ``EVENT``
        shows ``defect_start`` and its ``CNT_DEFECTS`` counts 1, while the other
