@@ -76,7 +76,8 @@ Targets missed or not measured
        ``top4/cal_acquire``. The calibration sequencer's gain and offset steps still time out on
        some beams with the default limits (``top4/cal_acquire`` fails).
    * - 600 MHz on ASAP7
-     - Met after synthesis only (``make synth``, slow corner, no placement). Place and route
+     - Met after synthesis only (``make synth``, slow corner, no placement, worst slack
+       +365 ps). Place and route
        (``make pnr``) and the gate-level check are not built, so neither routed timing nor hold
        has been measured.
    * - coverage, 90 % of lines and branches
@@ -95,7 +96,7 @@ Targets missed or not measured
      - The 18 rows whose catching tests are top-level tests have not been run. ``make mutants``
        runs the rows of the units with their own testbenches.
    * - cell count
-     - ``nrc_rdc1`` synthesizes to about 215,000 cells, against the plan's estimate of about
+     - ``nrc_rdc1`` synthesizes to about 254,000 cells (``make synth``), against the plan's estimate of about
        60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
        post-equalizer (about 48,000) dominate. Place and route of ``nrc_rdc4`` can only be run
        unit by unit.

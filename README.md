@@ -53,12 +53,12 @@ or is not built yet is listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Running
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, Verible, Python 3 with NumPy, SciPy
-and pytest, and for `make synth` the OpenROAD flow scripts with the ASAP7 platform. The test
-command, as CI runs it, is
+The tools are Verilator 5, slang, Yosys with `read_slang`, Verible, SymbiYosys, Python 3 with
+NumPy, SciPy and pytest, and for `make synth` the OpenROAD flow scripts with the ASAP7 platform.
+The test command, as CI runs it, is
 
 ```
-make lint && make -j2 elab && make test
+make lint && make -j2 elab && make test && make mutants
 ```
 
 | target | what it does |
@@ -66,8 +66,24 @@ make lint && make -j2 elab && make test
 | `make lint` | Verilator `-Wall` and slang on both builds, Verible format check |
 | `make elab` | Yosys reads each build and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test on fixed seeds with assertions on, and the model self-checks |
+| `make mutants` | the planted one-line faults of the units with their own testbenches, each run against its test |
+| `make formal` | the SymbiYosys proofs (outside CI) |
+| `make coverage` | line, branch and cover-point coverage of the RTL over every test (outside CI) |
+| `make accuracy` | BER of the bit-true chain against the floating-point receiver (outside CI) |
 | `make synth` | synthesis on ASAP7 and slow-corner timing of `SYN_TOP` (default `nrc_rdc1`) |
 
 ## Measured results
 
-Results are filled in from the make targets that measured them.
+| figure | requirement | measured | make target |
+|---|---|---|---|
+| timing-loop latency, ADC port to the first change of the NCO phase or mu | at most 12 cycles | 11 cycles worst case, 4x and 8x, 0 and +-2 % offset, every strobe alignment | `make test` (`top/timing_latency_*`) |
+| detection latency | constant, at most 96 bits | 64 strobes, constant at 4x and 8x | `make test` (`top/detect_latency_4x`, `_8x`) |
+| first frame from +-2 % offset and random phase, 2,048-bit frames | within 3,000 bits | bit 1,745 at +2 % and bit 1,765 at -2 % (one seed each) | `make test` (`top/acq_plus2`, `top/acq_minus2`) |
+| bit errors, PR(3,4,4,3) channel at 30 dB | | 0 errors in 11,264 bits at 4x and in 7,411 bits at 8x | `make test` (`top/read_4x`, `top/read_8x`) |
+| bit-true chain against the floating-point model at BER 1e-3 | within 0.3 dB | crosses 1e-3 at 16.9 dB against 17.3 dB for the floating-point receiver, which loses whole blocks to its own slips near 17 dB; 4.2e-4 against 3.3e-4 at 18 dB (192,000 counted bits of 2e5 per point) | `make accuracy` |
+| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | after synthesis only: worst slack +365 ps at 1,667 ps on the slow corner (no placement, ideal clocks), 254,000 cells for `nrc_rdc1`; routing not run | `make synth` |
+| mutants | every planted fault caught | 12 of 12 caught in the units with their own testbenches; the 18 rows of top-level units not run | `make mutants` |
+| formal | proofs first | 10 of 11 proofs pass, `apb_progress` undecided (see [doc/formal.rst](doc/formal.rst)) | `make formal` |
+
+Place and route, the 200-dropout campaign and the coverage figure of the current tree have not
+been measured; [doc/known_issues.rst](doc/known_issues.rst) lists these with every failing test.
