@@ -77,11 +77,10 @@ Targets missed or not measured
        some beams with the default limits (``top4/cal_acquire`` fails).
    * - 600 MHz on ASAP7
      - Met after synthesis only (``make synth``, slow corner, no placement, worst slack
-       +365 ps). Place and route
-       (``make pnr``) and the gate-level check are not built, so neither routed timing nor hold
-       has been measured.
+       +365 ps). Place and route (``make pnr``) and the gate-level check are not built, so
+       neither routed timing nor hold has been measured.
    * - coverage, 90 % of lines and branches
-     - ``make coverage`` reached 99.0 % of lines and 97.1 % of branches on an earlier tree, but
+     - ``make coverage`` reached 99.0 % of lines and 97.1 % of branches at commit 8f557db, but
        the target fails while any test fails, because a failing Verilator test writes no
        coverage file. Three cover points were never hit (``drift_disable_seen`` and
        ``track_mute_seen`` in ``nrc_fe_ctrl``, ``c_truncate`` in ``nrc_framer``). The target is
@@ -96,8 +95,8 @@ Targets missed or not measured
      - The 18 rows whose catching tests are top-level tests have not been run. ``make mutants``
        runs the rows of the units with their own testbenches.
    * - cell count
-     - ``nrc_rdc1`` synthesizes to about 254,000 cells (``make synth``), against the plan's estimate of about
-       60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
+     - ``nrc_rdc1`` synthesizes to about 254,000 cells (``make synth``), against the plan's
+       estimate of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
        post-equalizer (about 48,000) dominate. Place and route of ``nrc_rdc4`` can only be run
        unit by unit.
 
