@@ -92,10 +92,10 @@ Filter
 ------
 
 A strobe that arrives in cycle s (``strobe_i.valid`` = 1) enters the sample
-window ``win_q``, whose element 0 is the newest sample. Tap ``i`` multiplies
+window ``window_q``, whose element 0 is the newest sample. Tap ``i`` multiplies
 the sample that arrived ``i`` strobes earlier.
 
-   win_q[0]' = strobe_i.sample, win_q[i]' = win_q[i-1] for i = 1 to 10
+   window_q[0]' = strobe_i.sample, window_q[i]' = window_q[i-1] for i = 1 to 10
 
 The window shifts only on valid strobes. The pipeline below has one valid bit
 per stage, which moves one stage in every cycle. The data registers of a stage
@@ -110,32 +110,32 @@ values otherwise. The sample and defect flag of the strobe travel with it.
      - register
      - value loaded
    * - F1
-     - ``f1_sample``, ``f1_defect``
+     - ``filter_sample_q[1]``, ``filter_defect_q[1]``
      - the strobe (in cycle s, together with the window shift)
    * - F2
-     - ``ph[i]``, ``pl[i]``
-     - c_i x xh and c_i x xl of win_q[i], with c_i of cycle s + 1
+     - ``partial_high_q[i]``, ``partial_low_q[i]``
+     - c_i x xh and c_i x xl of window_q[i], with c_i of cycle s + 1
    * - F3
-     - ``p[i]``
-     - (ph[i] << 5) + pl[i]
+     - ``product_q[i]``
+     - (partial_high_q[i] << 5) + partial_low_q[i]
    * - F4
-     - ``q[0..5]``
-     - p0 + p1, p2 + p3, p4 + p5, p6 + p7, p8 + p9, p10
+     - ``pair_sum_q[0..5]``
+     - p0 + p1, p2 + p3, p4 + p5, p6 + p7, p8 + p9, p10 (p = ``product_q``)
    * - F5
-     - ``r[0..2]``
-     - q0 + q1, q2 + q3, q4 + q5
+     - ``quad_sum_q[0..2]``
+     - pair sums 0 + 1, 2 + 3, 4 + 5
    * - F6
-     - ``u[0..1]``
-     - r0 + r1, r2
+     - ``octet_sum_q[0..1]``
+     - quad sums 0 + 1, quad sum 2
    * - F7
-     - ``v``
-     - u0 + u1
+     - ``filter_sum_q``
+     - octet sums 0 + 1
    * - F8
      - ``eq_o``
-     - sample = clamp((v + 8192) >> 14, -128, 127), the strobe's defect
+     - sample = clamp((filter_sum_q + 8192) >> 14, -128, 127), the strobe's defect
        flag, valid 1
 
-The sums are exact (``v`` fits 30 bits), so
+The sums are exact (``filter_sum_q`` fits 30 bits), so
 
    y_k = clamp(floor((sum over i of c_i x_{k-i}) / 2^14 + 1/2), -128, 127)
 
@@ -162,7 +162,7 @@ Error
 
 The tentative decision for output sample k is b_k. The unit keeps the
 four previous decisions in ``bits_q`` (b_{k-1} to b_{k-4}) and the samples of
-the entries already read in ``ewin_q``, element 0 the newest. Let s_j =
+the entries already read in ``decision_window_q``, element 0 the newest. Let s_j =
 2 b_{k-j} - 1, and a, b, c the unsigned target taps.
 
 .. list-table::
@@ -188,24 +188,24 @@ rules of the filter pipeline.
      - register
      - value loaded
    * - E1
-     - ``e1_y``, ``e1_defect``, ``e1_level``
+     - ``paired_sample_q``, ``error_defect_q[1]``, ``paired_level_q``
      - y_k, d_k and the level above (in cycle t). In the same cycle
-       ``bits_q`` shifts in b_k and ``ewin_q`` shifts in x_k.
+       ``bits_q`` shifts in b_k and ``decision_window_q`` shifts in x_k.
    * - E2
-     - ``e2_err``, ``e2_win[i]``, ``e2_defect``
-     - e_k = e1_level - e1_y (signed 10-bit) and the window ``ewin_q``, which
+     - ``error_q``, ``error_window_q[i]``, ``error_defect_q[2]``
+     - e_k = paired_level_q - paired_sample_q (signed 10-bit) and the window ``decision_window_q``, which
        now holds x_k to x_{k-10}
    * - E3
-     - ``eh[i]``, ``el[i]``
-     - e_k x xh and e_k x xl of e2_win[i]
+     - ``error_partial_high_q[i]``, ``error_partial_low_q[i]``
+     - e_k x xh and e_k x xl of error_window_q[i]
    * - E4
-     - ``g[i]``
-     - (((eh[i] << 5) + el[i]) << 14) >> ``mu_shift``
+     - ``update_term_q[i]``
+     - (((error_partial_high_q[i] << 5) + error_partial_low_q[i]) << 14) >> ``mu_shift``
    * - E5
      - ``acc_q[i]``
      - the update below, in cycle t + 4
 
-Because ``ewin_q`` and the filter window shift in the same order, the window
+Because ``decision_window_q`` and the filter window shift in the same order, the window
 in stage E2 is the one that produced y_k, and the error is independent of
 the spacing of strobes and decisions.
 
@@ -218,7 +218,7 @@ A leak register ``leak_q[i]`` is loaded in every cycle.
    when it is 0
 
 The update is frozen in a cycle when ``freeze`` = ~lms_en | hold_i.defect |
-hold_i.settle | e4_defect is 1, where ``e4_defect`` is the defect flag of the
+hold_i.settle | error_defect_q[4] is 1, where ``error_defect_q[4]`` is the defect flag of the
 sample in stage E4. The previous defect hold is kept in ``hold_q``
 (``hold_q'`` = hold_i.defect). The first row that applies sets the next value
 of every accumulator.
@@ -234,7 +234,7 @@ of every accumulator.
    * - hold_i.defect = 1 and hold_q = 0 (restore)
      - snap_old_q[i] << 16
    * - E4 valid and ``freeze`` = 0
-     - clamp(acc_q[i] + g[i] - leak_q[i], -2^31, 2^31 - 1)
+     - clamp(acc_q[i] + update_term_q[i] - leak_q[i], -2^31, 2^31 - 1)
    * - otherwise
      - acc_q[i]
 
@@ -253,7 +253,7 @@ Snapshots
 ---------
 
 ``snap_new_q[i]`` and ``snap_old_q[i]`` are 16-bit coefficients. A 7-bit
-counter ``snap_cnt_q`` adds 1 in every cycle. In a cycle in which it is 127
+counter ``snap_count_q`` adds 1 in every cycle. In a cycle in which it is 127
 and hold_i.defect and hold_q are both 0, snap_old_q takes snap_new_q and
 snap_new_q takes c_i. ``flush_i`` and ``init_q`` load both with
 ``coef_init``. The restored snapshot was therefore taken at least 128 cycles
@@ -265,7 +265,7 @@ Reset and flush
 
 A reset clears every register to 0, except ``init_q``, which is set to 1.
 ``flush_i`` clears the windows, ``bits_q``, the FIFO, every valid bit,
-``hold_q``, ``snap_cnt_q`` and every pipeline data register, and loads the
+``hold_q``, ``snap_count_q`` and every pipeline data register, and loads the
 accumulators and snapshots as above. The outputs are therefore 0 with
 ``eq_o.valid`` low during and after a flush, until the next strobe has passed
 the pipeline.

@@ -59,18 +59,18 @@ module nrc_posteq
   logic hold_q;
 
   // filter pipeline
-  sample_t win_q[TAPS];
-  logic [8:1] f_valid_q;
-  logic [7:1] f_defect_q;
-  sample_t f_sample_q[7:1];
-  logic signed [PART_W-1:0] ph_q[TAPS];
-  logic signed [PART_W-1:0] pl_q[TAPS];
-  logic signed [PROD_W-1:0] p_q[TAPS];
-  logic signed [PROD_W:0] q_q[6];
-  logic signed [PROD_W+1:0] r_q[3];
-  logic signed [PROD_W+2:0] u_q[2];
-  logic signed [SUM_W-1:0] v_q;
-  logic signed [SUM_W-1:0] v_round;
+  sample_t window_q[TAPS];
+  logic [8:1] filter_valid_q;
+  logic [7:1] filter_defect_q;
+  sample_t filter_sample_q[7:1];
+  logic signed [PART_W-1:0] partial_high_q[TAPS];
+  logic signed [PART_W-1:0] partial_low_q[TAPS];
+  logic signed [PROD_W-1:0] product_q[TAPS];
+  logic signed [PROD_W:0] pair_sum_q[6];
+  logic signed [PROD_W+1:0] quad_sum_q[3];
+  logic signed [PROD_W+2:0] octet_sum_q[2];
+  logic signed [SUM_W-1:0] filter_sum_q;
+  logic signed [SUM_W-1:0] filter_rounded;
   eq_sample_t eq_q;
 
   // pairing fifo
@@ -86,16 +86,16 @@ module nrc_posteq
 
   // error pipeline
   logic [3:0] bits_q;
-  sample_t ewin_q[TAPS];
-  logic [4:1] e_valid_q;
-  logic [4:1] e_defect_q;
-  logic signed [EQ_W-1:0] e1_y_q;
-  logic signed [LEVEL_W-1:0] e1_level_q;
-  logic signed [ERR_W-1:0] e2_err_q;
-  sample_t e2_win_q[TAPS];
-  logic signed [EPART_W-1:0] eh_q[TAPS];
-  logic signed [EPART_W-1:0] el_q[TAPS];
-  logic signed [STEP_W-1:0] g_q[TAPS];
+  sample_t decision_window_q[TAPS];
+  logic [4:1] error_valid_q;
+  logic [4:1] error_defect_q;
+  logic signed [EQ_W-1:0] paired_sample_q;
+  logic signed [LEVEL_W-1:0] paired_level_q;
+  logic signed [ERR_W-1:0] error_q;
+  sample_t error_window_q[TAPS];
+  logic signed [EPART_W-1:0] error_partial_high_q[TAPS];
+  logic signed [EPART_W-1:0] error_partial_low_q[TAPS];
+  logic signed [STEP_W-1:0] update_term_q[TAPS];
   logic signed [LEVEL_W-1:0] level;
   logic freeze;
   logic restore;
@@ -109,107 +109,107 @@ module nrc_posteq
   // sample window
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < TAPS; i++) win_q[i] <= '0;
+      for (int i = 0; i < TAPS; i++) window_q[i] <= '0;
     end else if (flush_i) begin
-      for (int i = 0; i < TAPS; i++) win_q[i] <= '0;
+      for (int i = 0; i < TAPS; i++) window_q[i] <= '0;
     end else if (strobe_i.valid) begin
-      win_q[0] <= strobe_i.sample;
-      for (int i = 1; i < TAPS; i++) win_q[i] <= win_q[i-1];
+      window_q[0] <= strobe_i.sample;
+      for (int i = 1; i < TAPS; i++) window_q[i] <= window_q[i-1];
     end
   end
 
   // filter valid chain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f_valid_q <= '0;
+      filter_valid_q <= '0;
     end else if (flush_i) begin
-      f_valid_q <= '0;
+      filter_valid_q <= '0;
     end else begin
-      f_valid_q <= {f_valid_q[7:1], strobe_i.valid};
+      filter_valid_q <= {filter_valid_q[7:1], strobe_i.valid};
     end
   end
 
   // filter datapath, one add per stage
-  assign v_round = v_q + SUM_W'(1 << (COEF_FRAC - 1));
+  assign filter_rounded = filter_sum_q + SUM_W'(1 << (COEF_FRAC - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f_defect_q <= '0;
-      for (int s = 1; s <= 7; s++) f_sample_q[s] <= '0;
+      filter_defect_q <= '0;
+      for (int s = 1; s <= 7; s++) filter_sample_q[s] <= '0;
       for (int i = 0; i < TAPS; i++) begin
-        ph_q[i] <= '0;
-        pl_q[i] <= '0;
-        p_q[i]  <= '0;
+        partial_high_q[i] <= '0;
+        partial_low_q[i] <= '0;
+        product_q[i] <= '0;
       end
-      for (int i = 0; i < 6; i++) q_q[i] <= '0;
-      for (int i = 0; i < 3; i++) r_q[i] <= '0;
-      for (int i = 0; i < 2; i++) u_q[i] <= '0;
-      v_q  <= '0;
+      for (int i = 0; i < 6; i++) pair_sum_q[i] <= '0;
+      for (int i = 0; i < 3; i++) quad_sum_q[i] <= '0;
+      for (int i = 0; i < 2; i++) octet_sum_q[i] <= '0;
+      filter_sum_q <= '0;
       eq_q <= '0;
     end else if (flush_i) begin
-      f_defect_q <= '0;
-      for (int s = 1; s <= 7; s++) f_sample_q[s] <= '0;
+      filter_defect_q <= '0;
+      for (int s = 1; s <= 7; s++) filter_sample_q[s] <= '0;
       for (int i = 0; i < TAPS; i++) begin
-        ph_q[i] <= '0;
-        pl_q[i] <= '0;
-        p_q[i]  <= '0;
+        partial_high_q[i] <= '0;
+        partial_low_q[i] <= '0;
+        product_q[i] <= '0;
       end
-      for (int i = 0; i < 6; i++) q_q[i] <= '0;
-      for (int i = 0; i < 3; i++) r_q[i] <= '0;
-      for (int i = 0; i < 2; i++) u_q[i] <= '0;
-      v_q  <= '0;
+      for (int i = 0; i < 6; i++) pair_sum_q[i] <= '0;
+      for (int i = 0; i < 3; i++) quad_sum_q[i] <= '0;
+      for (int i = 0; i < 2; i++) octet_sum_q[i] <= '0;
+      filter_sum_q <= '0;
       eq_q <= '0;
     end else begin
       if (strobe_i.valid) begin
-        f_defect_q[1] <= strobe_i.defect;
-        f_sample_q[1] <= strobe_i.sample;
+        filter_defect_q[1] <= strobe_i.defect;
+        filter_sample_q[1] <= strobe_i.sample;
       end
       for (int s = 2; s <= 7; s++) begin
-        if (f_valid_q[s-1]) begin
-          f_defect_q[s] <= f_defect_q[s-1];
-          f_sample_q[s] <= f_sample_q[s-1];
+        if (filter_valid_q[s-1]) begin
+          filter_defect_q[s] <= filter_defect_q[s-1];
+          filter_sample_q[s] <= filter_sample_q[s-1];
         end
       end
 
-      if (f_valid_q[1]) begin
+      if (filter_valid_q[1]) begin
         for (int i = 0; i < TAPS; i++) begin
-          ph_q[i] <= coef[i] * $signed(win_q[i][X_W-1-:HIGH_W]);
-          pl_q[i] <= coef[i] * $signed({1'b0, win_q[i][LOW_W-1:0]});
+          partial_high_q[i] <= coef[i] * $signed(window_q[i][X_W-1-:HIGH_W]);
+          partial_low_q[i]  <= coef[i] * $signed({1'b0, window_q[i][LOW_W-1:0]});
         end
       end
 
-      if (f_valid_q[2]) begin
+      if (filter_valid_q[2]) begin
         for (int i = 0; i < TAPS; i++) begin
-          p_q[i] <= (PROD_W'(ph_q[i]) <<< LOW_W) + PROD_W'(pl_q[i]);
+          product_q[i] <= (PROD_W'(partial_high_q[i]) <<< LOW_W) + PROD_W'(partial_low_q[i]);
         end
       end
 
-      if (f_valid_q[3]) begin
+      if (filter_valid_q[3]) begin
         for (int i = 0; i < 5; i++) begin
-          q_q[i] <= (PROD_W + 1)'(p_q[2*i]) + (PROD_W + 1)'(p_q[2*i+1]);
+          pair_sum_q[i] <= (PROD_W + 1)'(product_q[2*i]) + (PROD_W + 1)'(product_q[2*i+1]);
         end
-        q_q[5] <= (PROD_W + 1)'(p_q[10]);
+        pair_sum_q[5] <= (PROD_W + 1)'(product_q[10]);
       end
 
-      if (f_valid_q[4]) begin
+      if (filter_valid_q[4]) begin
         for (int i = 0; i < 3; i++) begin
-          r_q[i] <= (PROD_W + 2)'(q_q[2*i]) + (PROD_W + 2)'(q_q[2*i+1]);
+          quad_sum_q[i] <= (PROD_W + 2)'(pair_sum_q[2*i]) + (PROD_W + 2)'(pair_sum_q[2*i+1]);
         end
       end
 
-      if (f_valid_q[5]) begin
-        u_q[0] <= (PROD_W + 3)'(r_q[0]) + (PROD_W + 3)'(r_q[1]);
-        u_q[1] <= (PROD_W + 3)'(r_q[2]);
+      if (filter_valid_q[5]) begin
+        octet_sum_q[0] <= (PROD_W + 3)'(quad_sum_q[0]) + (PROD_W + 3)'(quad_sum_q[1]);
+        octet_sum_q[1] <= (PROD_W + 3)'(quad_sum_q[2]);
       end
 
-      if (f_valid_q[6]) begin
-        v_q <= SUM_W'(u_q[0]) + SUM_W'(u_q[1]);
+      if (filter_valid_q[6]) begin
+        filter_sum_q <= SUM_W'(octet_sum_q[0]) + SUM_W'(octet_sum_q[1]);
       end
 
-      eq_q.valid <= f_valid_q[7];
-      if (f_valid_q[7]) begin
-        eq_q.defect <= f_defect_q[7];
-        eq_q.sample <= eq_sample(v_round);
+      eq_q.valid <= filter_valid_q[7];
+      if (filter_valid_q[7]) begin
+        eq_q.defect <= filter_defect_q[7];
+        eq_q.sample <= eq_sample(filter_rounded);
       end
     end
   end
@@ -217,7 +217,7 @@ module nrc_posteq
   assign eq_o  = eq_q;
 
   // pairing fifo, written with each output and read with each decision
-  assign push  = f_valid_q[7];
+  assign push  = filter_valid_q[7];
   assign pop   = tentative_i.valid && (count_q != '0);
   assign full  = count_q == (PTR_W + 1)'(FIFO_DEPTH);
   assign write = push && (!full || pop);
@@ -250,7 +250,11 @@ module nrc_posteq
   // entries need no reset, the count guards every read
   always_ff @(posedge clk_i) begin
     if (write) begin
-      fifo_q[write_ptr_q] <= '{defect: f_defect_q[7], y: eq_sample(v_round), x: f_sample_q[7]};
+      fifo_q[write_ptr_q] <= '{
+          defect: filter_defect_q[7],
+          y: eq_sample(filter_rounded),
+          x: filter_sample_q[7]
+      };
     end
   end
 
@@ -285,69 +289,69 @@ module nrc_posteq
   // error pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      e_valid_q <= '0;
+      error_valid_q <= '0;
     end else if (flush_i) begin
-      e_valid_q <= '0;
+      error_valid_q <= '0;
     end else begin
-      e_valid_q <= {e_valid_q[3:1], pop};
+      error_valid_q <= {error_valid_q[3:1], pop};
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bits_q <= '0;
-      e_defect_q <= '0;
-      e1_y_q <= '0;
-      e1_level_q <= '0;
-      e2_err_q <= '0;
+      error_defect_q <= '0;
+      paired_sample_q <= '0;
+      paired_level_q <= '0;
+      error_q <= '0;
       for (int i = 0; i < TAPS; i++) begin
-        ewin_q[i] <= '0;
-        e2_win_q[i] <= '0;
-        eh_q[i] <= '0;
-        el_q[i] <= '0;
-        g_q[i] <= '0;
+        decision_window_q[i] <= '0;
+        error_window_q[i] <= '0;
+        error_partial_high_q[i] <= '0;
+        error_partial_low_q[i] <= '0;
+        update_term_q[i] <= '0;
       end
     end else if (flush_i) begin
       bits_q <= '0;
-      e_defect_q <= '0;
-      e1_y_q <= '0;
-      e1_level_q <= '0;
-      e2_err_q <= '0;
+      error_defect_q <= '0;
+      paired_sample_q <= '0;
+      paired_level_q <= '0;
+      error_q <= '0;
       for (int i = 0; i < TAPS; i++) begin
-        ewin_q[i] <= '0;
-        e2_win_q[i] <= '0;
-        eh_q[i] <= '0;
-        el_q[i] <= '0;
-        g_q[i] <= '0;
+        decision_window_q[i] <= '0;
+        error_window_q[i] <= '0;
+        error_partial_high_q[i] <= '0;
+        error_partial_low_q[i] <= '0;
+        update_term_q[i] <= '0;
       end
     end else begin
       if (pop) begin
         bits_q <= {bits_q[2:0], tentative_i.bit_value};
-        e_defect_q[1] <= head.defect;
-        e1_y_q <= head.y;
-        e1_level_q <= level;
-        ewin_q[0] <= head.x;
-        for (int i = 1; i < TAPS; i++) ewin_q[i] <= ewin_q[i-1];
+        error_defect_q[1] <= head.defect;
+        paired_sample_q <= head.y;
+        paired_level_q <= level;
+        decision_window_q[0] <= head.x;
+        for (int i = 1; i < TAPS; i++) decision_window_q[i] <= decision_window_q[i-1];
       end
 
-      if (e_valid_q[1]) begin
-        e_defect_q[2] <= e_defect_q[1];
-        e2_err_q <= ERR_W'(e1_level_q - LEVEL_W'(e1_y_q));
-        for (int i = 0; i < TAPS; i++) e2_win_q[i] <= ewin_q[i];
+      if (error_valid_q[1]) begin
+        error_defect_q[2] <= error_defect_q[1];
+        error_q <= ERR_W'(paired_level_q - LEVEL_W'(paired_sample_q));
+        for (int i = 0; i < TAPS; i++) error_window_q[i] <= decision_window_q[i];
       end
 
-      if (e_valid_q[2]) begin
-        e_defect_q[3] <= e_defect_q[2];
+      if (error_valid_q[2]) begin
+        error_defect_q[3] <= error_defect_q[2];
         for (int i = 0; i < TAPS; i++) begin
-          eh_q[i] <= e2_err_q * $signed(e2_win_q[i][X_W-1-:HIGH_W]);
-          el_q[i] <= e2_err_q * $signed({1'b0, e2_win_q[i][LOW_W-1:0]});
+          error_partial_high_q[i] <= error_q * $signed(error_window_q[i][X_W-1-:HIGH_W]);
+          error_partial_low_q[i]  <= error_q * $signed({1'b0, error_window_q[i][LOW_W-1:0]});
         end
       end
 
-      if (e_valid_q[3]) begin
-        e_defect_q[4] <= e_defect_q[3];
+      if (error_valid_q[3]) begin
+        error_defect_q[4] <= error_defect_q[3];
         for (int i = 0; i < TAPS; i++) begin
-          g_q[i] <= ((STEP_W'(eh_q[i]) <<< (LOW_W + COEF_FRAC)) + (STEP_W'(el_q[i]) <<< COEF_FRAC))
+          update_term_q[i] <= ((STEP_W'(error_partial_high_q[i]) <<< (LOW_W + COEF_FRAC)) + (STEP_W'(error_partial_low_q[i]) <<< COEF_FRAC))
               >>> cfg_i.mu_shift;
         end
       end
@@ -355,7 +359,7 @@ module nrc_posteq
   end
 
   // coefficient update with leakage, restore and freeze
-  assign freeze = !cfg_i.lms_en || hold_i.defect || hold_i.settle || e_defect_q[4];
+  assign freeze = !cfg_i.lms_en || hold_i.defect || hold_i.settle || error_defect_q[4];
   assign restore = hold_i.defect && !hold_q;
   assign snap_take = (snap_count_q == '1) && !hold_i.defect && !hold_q;
 
@@ -378,7 +382,7 @@ module nrc_posteq
   for (genvar i = 0; i < TAPS; i++) begin : gen_tap
     logic signed [UPD_W-1:0] update;
 
-    assign update = UPD_W'(acc_q[i]) + UPD_W'(g_q[i]) - UPD_W'(leak_q[i]);
+    assign update = UPD_W'(acc_q[i]) + UPD_W'(update_term_q[i]) - UPD_W'(leak_q[i]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -394,7 +398,7 @@ module nrc_posteq
           acc_q[i] <= {cfg_i.coef_init[i], 16'h0000};
         end else if (restore) begin
           acc_q[i] <= {snap_old_q[i], 16'h0000};
-        end else if (e_valid_q[4] && !freeze) begin
+        end else if (error_valid_q[4] && !freeze) begin
           if (update > UPD_W'(ACC_MAX)) begin
             acc_q[i] <= ACC_MAX;
           end else if (update < UPD_W'(ACC_MIN)) begin
@@ -446,8 +450,8 @@ module nrc_posteq
   `NRC_ASSERT(fifo_no_overflow, !(push && !write), clk_i, rst_ni)
   `NRC_ASSERT(fifo_no_underflow, !(tentative_i.valid && (count_q == '0)), clk_i, rst_ni)
   `NRC_ASSERT(fifo_count_bounded, count_q <= (PTR_W + 1)'(FIFO_DEPTH), clk_i, rst_ni)
-  `NRC_ASSERT(output_follows_strobe, eq_o.valid == $past(f_valid_q[7]) || $past(flush_i), clk_i,
-              rst_ni)
+  `NRC_ASSERT(output_follows_strobe, eq_o.valid == $past(filter_valid_q[7]) || $past(flush_i),
+              clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(eq_valid_known, eq_o.valid, clk_i, rst_ni)
   `NRC_ASSERT(eq_sample_known, !eq_o.valid || !$isunknown(eq_o.sample), clk_i, rst_ni)
   `NRC_COVER(restore_seen, restore, clk_i, rst_ni)
