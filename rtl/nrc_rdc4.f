@@ -25,6 +25,9 @@ rtl/detect/nrc_sova_memory.sv
 rtl/detect/nrc_sova_output.sv
 rtl/detect/nrc_sova.sv
 rtl/frame/nrc_frame_pkg.sv
+rtl/frame/nrc_framer_search.sv
+rtl/frame/nrc_framer_grid.sv
+rtl/frame/nrc_framer_packer.sv
 rtl/frame/nrc_framer.sv
 rtl/frame/nrc_outbuf.sv
 rtl/lib/nrc_ram_1p.sv

@@ -100,6 +100,77 @@ in mid-frame has no defined effect on the grid.
      - clamped to 32 to 128, frame length ``N = 16 * frame_beats`` bits
      - 64
 
+Structure
+---------
+
+``nrc_framer`` holds the settings registers and three stages, each in a module
+of its own. ``nrc_framer_search`` keeps the history, counts the mismatches and
+carries every bit and every clear through the detection pipeline.
+``nrc_framer_grid`` keeps the grid position, the sync state, the miss count
+and the best candidate, decides where frames start and drives ``status_o``.
+``nrc_framer_packer`` contains the delay line, the beat packer and the output
+queue, and drives ``beat_o``. The grid and the packer change state only in a
+step or in the cycle in which a clear takes effect, which the search stage
+signals, so all three stay aligned with the bit in the last pipeline stage.
+
+The signals between the stages are listed below. All are combinational
+outputs of the driving stage, valid in the cycle of the step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - to
+     - meaning
+   * - ``clear_step``
+     - search
+     - grid, packer
+     - a clear takes effect in this cycle in place of a step
+   * - ``step``
+     - search
+     - grid, packer
+     - the bit in the last pipeline stage is processed
+   * - ``line_bit`` (``line_bit_t``)
+     - search
+     - packer
+     - bit, LLR and erasure flag of the step, entering the delay line
+   * - ``defect``
+     - search
+     - grid
+     - defect flag of the step
+   * - ``match``
+     - search
+     - grid
+     - the step is a match as defined below
+   * - ``mismatches``
+     - search
+     - grid
+     - ``M`` of the step
+   * - ``mark_valid``
+     - grid
+     - packer
+     - a frame start is placed in this step
+   * - ``mark_index``
+     - grid
+     - packer
+     - position of the start in the delay line, in steps before the current bit (0 is the current bit)
+   * - ``mark_tag`` (``frame_tag_t``)
+     - grid
+     - packer
+     - start, slip and unsynchronized flags of the new frame
+   * - ``mark_clear_newer``
+     - grid
+     - packer
+     - also removes every start at a position below ``mark_index`` (realignment)
+
+The settings registers are loaded from ``cfg_i`` in every cycle and feed the
+stages directly. The search stage takes ``L``, the pattern, the mask limited to
+``L`` bits and ``E``. The grid takes ``L``, ``K``, ``N``, the window bounds
+``N - W`` and ``N + W``, the mark offsets ``L - 1`` and ``L - 1 + W``, the
+defect span ``2W + L`` and the search span ``2W``. The packer takes
+``frame_beats``.
+
 Sync detection
 --------------
 
@@ -376,7 +447,9 @@ The RTL checks that ``beat_o`` beats are at least 8 cycles apart, that the
 output queue never overflows, that every frame sent without the truncated flag
 has exactly ``frame_beats`` beats, that a beat following a last beat is a
 frame start, that a fill never spans more than the current beat, and that
-every frame start is marked at most 45 bits back in the delay line.
+every frame start is marked at most 45 bits back in the delay line. A
+realignment mark is checked to sit on the accepted start, which is what lets
+one ``mark_index`` serve both the new start and the removal of newer ones.
 
 Test plan
 ---------

@@ -13,6 +13,8 @@ package nrc_frame_pkg;
   localparam int unsigned FRAME_POS_W = 12;
   localparam int unsigned FILL_W = $clog2(BEAT_BITS);
   localparam int unsigned SYNC_LEN_W = 6;
+  localparam int unsigned MISMATCH_W = $clog2(SYNC_W + 1);
+  localparam int unsigned SINCE_W = 6;
 
   // start mark carried with a bit through the delay line
   typedef struct packed {
