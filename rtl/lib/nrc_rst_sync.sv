@@ -8,18 +8,23 @@ module nrc_rst_sync #(
     output logic rst_no
 );
 
-  logic [STAGES-1:0] sync_q;
+  // the last stage is a separate register, because Verilator reports a vector whose bits
+  // serve both as data and as a reset (SYNCASYNCNET)
+  logic [STAGES-2:0] sync_q;
+  logic release_q;
 
   // asynchronous assert, synchronous release
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_q <= '0;
+      release_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+      sync_q <= (STAGES - 1)'({sync_q, 1'b1});
+      release_q <= sync_q[STAGES-2];
     end
   end
 
-  assign rst_no = sync_q[STAGES-1];
+  assign rst_no = release_q;
 
   initial begin
     if (STAGES < 2) $fatal(1, "nrc_rst_sync needs at least two stages");
