@@ -1,8 +1,5 @@
 `include "nrc_assert.svh"
 
-// the assertion macros also sample the reset, in disable iff
-/* verilator lint_off SYNCASYNCNET */
-
 module nrc_sova_output
   import nrc_pkg::*;
   import nrc_detect_pkg::*;

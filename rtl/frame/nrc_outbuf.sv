@@ -5,10 +5,7 @@ module nrc_outbuf
   import nrc_frame_pkg::*;
 (
     input  logic                         clk_i,
-    // disable iff in the assertion macros reads the reset synchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                         rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  beat_t                        beat_i,
     output logic                         m_axis_tvalid_o,
     input  logic                         m_axis_tready_i,

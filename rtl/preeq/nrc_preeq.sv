@@ -5,10 +5,7 @@ module nrc_preeq
   import nrc_preeq_pkg::*;
 (
     input  logic                           clk_i,
-    // disable iff in the assertion macros reads the reset synchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                           rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                           flush_i,
     input  peq_cfg_t                       cfg_i,
     input  osr_mode_e                      mode_req_i,
