@@ -73,13 +73,14 @@ module nrc_nco
       carry_q     <= '0;
       period_q    <= NCO_W'(NCO_NOMINAL);
     end else begin
-      period_q <= NCO_W'(NCO_NOMINAL) + NCO_W'(freq_i);
       if (flush_i) begin
         remainder_q <= '0;
         carry_q     <= '0;
+        period_q    <= NCO_W'(NCO_NOMINAL);
       end else begin
         remainder_q <= remainder_d;
         carry_q     <= carry_d;
+        period_q    <= NCO_W'(NCO_NOMINAL) + NCO_W'(freq_i);
       end
     end
   end

@@ -92,13 +92,14 @@ module nrc_nco_formal
       carry_q     <= '0;
       period_q    <= WIDE'(NCO_NOMINAL);
     end else begin
-      period_q <= WIDE'(NCO_NOMINAL) + WIDE'(freq_i);
       if (flush_i) begin
         remainder_q <= '0;
         carry_q     <= '0;
+        period_q    <= WIDE'(NCO_NOMINAL);
       end else begin
         remainder_q <= (sum < 0) ? '0 : sum;
         carry_q     <= (sum < 0) ? sum : '0;
+        period_q    <= WIDE'(NCO_NOMINAL) + WIDE'(freq_i);
       end
     end
   end

@@ -205,14 +205,15 @@ module tb_nco_interp;
       errors++;
     end
     if (do_flush) begin
-      ref_rem   = 0;
-      ref_carry = 0;
+      ref_rem    = 0;
+      ref_carry  = 0;
+      ref_period = NOMINAL;
     end else begin
-      ref_rem   = s < 0 ? 0 : s;
-      ref_carry = s < 0 ? s : 0;
+      ref_rem    = s < 0 ? 0 : s;
+      ref_carry  = s < 0 ? s : 0;
+      ref_period = NOMINAL + f;
       if (s < 0) carries++;
     end
-    ref_period = NOMINAL + f;
 
     @(posedge clk);
     #1;
