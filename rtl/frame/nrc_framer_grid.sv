@@ -80,6 +80,7 @@ module nrc_framer_grid
   frame_status_t status_d;
   frame_status_t status_q;
 
+  // window and excused misses
   assign in_window = (pos_q >= window_low_i) && (pos_q <= window_high_i);
   assign window_end = (pos_q == window_high_i);
   assign grid_point = (pos_q == frame_bits_i);
