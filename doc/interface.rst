@@ -359,6 +359,9 @@ Every access crosses into the core domain once. An access takes at most 5
    * - write of ``PEQ_SHADOW[k]`` or ``PEQ_SWAP`` while ``STATUS.swap_pending``
        of that beam is set
      - PSLVERR, nothing changes
+   * - write of an RW-I register while a built beam is enabled in
+       ``CTRL.beam_en`` or ``CAL_STATUS.busy`` is set
+     - PSLVERR, nothing changes (see Settings held while beams run)
    * - write of a register that holds a field owned by the running
        calibration sequencer
      - PSLVERR, nothing changes (see Calibration sequencer)
@@ -422,7 +425,8 @@ Addresses are byte addresses of 32-bit registers. The global window starts at
 is not built, and every address not listed here, is unmapped. Reserved bits
 read 0 and ignore writes.
 
-Access types are RW (read and write), RO (read only, a write ends with
+Access types are RW (read and write), RW-I (read and write while the beams
+are idle, see Settings held while beams run), RO (read only, a write ends with
 PSLVERR), W1C (write 1 to clear), and WO-A (an action bit that reads 0).
 
 Global window
@@ -455,7 +459,7 @@ Global window
    * - 0x020
      - FE_CTRL
      - RW
-     - 0x0860_8223
+     - 0x1860_8223
    * - 0x024
      - FE_GAIN
      - RW
@@ -490,7 +494,7 @@ Global window
      - 0x0080_0018
    * - 0x060
      - TARGET
-     - RW
+     - RW-I
      - 0x0002_0043
    * - 0x064
      - LMS
@@ -498,7 +502,7 @@ Global window
      - 0x0014_0401
    * - 0x068
      - SOVA
-     - RW
+     - RW-I
      - 0x0008_1002
    * - 0x080 + 4k
      - POSTEQ_INIT[k], k = 0 to 10
@@ -506,19 +510,19 @@ Global window
      - 0x0000_4000 for k = 5, else 0
    * - 0x0C0
      - SYNC_PATTERN
-     - RW
+     - RW-I
      - 0xFF1C_7C3C
    * - 0x0C4
      - SYNC_MASK
-     - RW
+     - RW-I
      - 0xFFFF_FFFF
    * - 0x0C8
      - FRAME_CTRL
-     - RW
+     - RW-I
      - 0x0443_2001
    * - 0x0CC
      - FRAME_LEN
-     - RW
+     - RW-I
      - 0x0000_0040
    * - 0x100 to 0x13F
      - calibration sequencer
@@ -534,7 +538,9 @@ Global window
      - see below
 
 With these values a beam reads a PR(3,4,4,3) channel with minimum run 3 at 4x
-after reset once ``SYNC_PATTERN`` holds the format's sync mark. Unit
+after reset once ``SYNC_PATTERN`` holds the format's sync mark. Because every
+built beam is enabled after reset, the mark is written between a ``CTRL`` write
+that disables the beams and one that enables them again. Unit
 specifications can refine the loop defaults, and ``nrc_reg_pkg`` and the C
 register header carry the values in force.
 
@@ -742,6 +748,27 @@ Every field resets to the value given by its register's reset value above.
 The scaling and use of each loop, detector and framer field is defined in the
 specification of the unit that reads it.
 
+Settings held while beams run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The detector, the soft-output unit and the framer read ``TARGET``, ``SOVA``,
+``SYNC_PATTERN``, ``SYNC_MASK``, ``FRAME_CTRL`` and ``FRAME_LEN`` at every
+strobe or bit, and a change would corrupt the bits, LLRs and frames already in
+flight. These registers have access type RW-I. A write of one of them that the
+core executes in cycle *t* (see Register write timing) ends with PSLVERR and
+changes nothing when, in cycle *t*, ``CTRL.beam_en`` has the bit of a built
+beam set or ``CAL_STATUS.busy`` is set. Otherwise it is written like an RW
+register. Reads are always accepted.
+
+The settings are shared by all beams, so in ``nrc_rdc4`` every beam must be
+disabled. The outcome depends neither on ``pstrb_i`` nor on the value written,
+so a write of the value already held is refused as well. ``CTRL.beam_en`` is
+taken as it is in cycle *t*, including a ``CTRL`` write executed before. The
+sequence is therefore a ``CTRL`` write that clears ``beam_en``, the settings,
+and a ``CTRL`` write that sets ``beam_en`` again. The beams are held in flush
+while disabled, so they restart from their flush state with the new settings.
+The framer enable sits in ``FRAME_CTRL`` and follows the same rule.
+
 Beam window
 ~~~~~~~~~~~
 
@@ -931,11 +958,13 @@ follows.
      - the swap applies the new mode, and the beam flushes its datapath
    * - ``CTRL.mode`` written with no swap following
      - no effect until the next swap
-   * - write of a setting whose unit is in the middle of an update (for
-       example ``FRAME_LEN`` within a frame)
+   * - write of a loop setting (``FE_*``, ``TIM_*``, ``PEQ_CFG``, ``LMS``,
+       ``POSTEQ_INIT[k]``) while its unit is in the middle of an update
      - the new value reaches the unit one core cycle after the write, and the
-       unit specification states when it is taken. Firmware should change
-       format, target and loop settings while the beam is disabled.
+       unit specification states when it is taken
+   * - write of an RW-I register while a built beam is enabled or the
+       calibration sequencer is busy
+     - PSLVERR, nothing changes (see Settings held while beams run)
    * - firmware and calibration sequencer swap in the same cycle
      - cannot happen. While the sequencer runs it owns the swap and a firmware
        swap ends with PSLVERR.
@@ -1005,9 +1034,13 @@ to a register that contains one of them ends with PSLVERR and changes nothing:
 ``CAL_SWEEP`` are refused in the same way, because the sequencer reads them
 live. A write of ``CAL_CTRL`` while busy ends with OKAY and changes nothing
 but through its abort bit. ``CAL_CTRL.abort`` is always accepted, and it
-returns every owned field to its register value. The steps, waits, sweep
-order, reset values and the effect of an abort are given in the calibration
-sequencer unit specification.
+returns every owned field to its register value. When a sweep swap has already
+reached the beam under sweep, the abort also restores that beam's active
+pre-equalizer bank contents and cutoff code from before its sweep, and
+``busy`` stays set until the restoring swap has taken effect. Beams whose
+sweep had ended keep their result and the point applied to them. The steps,
+waits, sweep order, reset values and the exact effect of an abort are given in
+the calibration sequencer unit specification.
 
 Quality monitor (0x140 to 0x17F)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -88,6 +88,10 @@ monitor start leave the sequencer from registers.
      - in
      - per beam
      - lock indications, sync state and ``swap_pending``
+   * - ``peq_active_coef_i``
+     - in
+     - ``peq_coef_t [NUM_BEAMS][33]``
+     - active bank of every beam, saved for an abort
    * - ``preset_index_o``, ``coef_index_o``
      - out
      - logic [2:0], logic [5:0]
@@ -172,7 +176,11 @@ are not swept.
 
 The default limits of the four lock steps sum to 820 bits, the acquisition
 budget for a first sync within 3,000 bits at 2,048-bit frames from a ±2%
-frequency offset. The timing loop leaves ``PULL_IN`` and acquires phase on its
+frequency offset. The front end tests its lock on single tracker readings, so
+``FE_CTRL.lock_window`` must be wider than their spread on a settled loop. At
+the default of 24 the gain and centre errors of a settled loop stay inside the
+window, while at 8 the centre error left it at about half of the updates and
+the offset step could run out of time. The timing loop leaves ``PULL_IN`` and acquires phase on its
 own, so the frequency and phase steps often end at once. The LMS step lasts
 until the framer has found its first sync, because sync search starts at phase
 lock and is not held up by the LMS. Its default limit covers the first frame
@@ -330,17 +338,49 @@ Abort
 -----
 
 A write of ``CAL_CTRL`` with the abort bit set raises ``abort_i`` and is
-always accepted. When the sequencer is busy in cycle *t*, it is idle from *t* + 1,
-``busy`` and ``done`` are low and ``fail`` is set. Every owned field takes its
-register value from *t* + 1, so a shadow write, swap request or monitor start
-issued in *t*, which would be on the outputs in *t* + 1, is dropped, and none
-is issued later. An abort never leaves a half-written bank active, because the swap
-comes only after the last coefficient. The pre-equalizer banks and cutoff code
-are state of the pre-equalizer and not register fields. After an abort they
-hold the last swap that took effect, and a partly loaded shadow bank can be
-read through ``PEQ_SHADOW``. A swap that is already pending completes. Results
-of beams already finished are kept. An abort while idle has no effect, and an
-abort together with a start starts nothing.
+always accepted. Firmware that aborts expects the beams as they were before the
+run, so the sequencer gives back the owned fields and, for the beam under
+sweep, the active bank and cutoff code.
+
+When the sweep of beam *b* reaches its first load, in the cycle in which the
+sequencer leaves the first swap wait, it saves ``peq_active_coef_i[b]`` and the
+cutoff code of ``peq_status_i[b]``. Swaps are owned, so these are the active
+bank and code from before the run. A restore flag is set at the end of every
+cycle in the swap state of beam *b* without an abort, so it marks that a sweep
+swap has reached the beam. It is cleared when the beam scan moves on and at a
+start.
+
+Let the abort come in cycle *t* while the sequencer is busy and not restoring.
+
+* Without a restore, which is when the flag is clear or the sequencer moves to
+  the beam scan in *t* + 1 (the sweep of beam *b* ends in *t*), the sequencer
+  is idle from *t* + 1. ``busy`` and ``done`` are low and ``fail`` is set.
+* With the flag set and the sweep of beam *b* not ending in *t*, the sequencer
+  restores the beam. From *t* + 1 it runs the swap wait, load, swap and
+  second swap wait of Cycle timing as for a point, with the saved coefficients
+  in place of the preset and the saved cutoff code in place of *c*. ``busy``
+  stays high, ``step`` reads 6, ``done`` is low and ``fail`` is set from
+  *t* + 1. In the cycle after the second swap wait ends, ``busy`` falls.
+  A swap wait of the restore that times out ends it in the same way, in the
+  next cycle, with the banks as they are.
+
+In both cases a shadow write, swap request or monitor start issued in *t*,
+which would be on the outputs in *t* + 1, is dropped, and no monitor start is
+issued later. Every owned field keeps the values of the sweep while the
+sequencer restores and takes its register value from the cycle in which
+``busy`` is low. An abort during the restore has no effect.
+
+After a restore, the active bank of beam *b* holds the saved coefficients, its
+cutoff code is the saved code, and its shadow bank holds the bank that was
+active at the abort, because a swap exchanges the banks. ``STATUS.active
+bank`` therefore differs from its value before the run when the sweep made an
+odd number of swaps. Without a restore the banks and code are left as they
+are, and a partly loaded shadow bank can be read through ``PEQ_SHADOW``. An
+abort never leaves a half-written bank active, because a swap comes only after
+the last coefficient. Beams whose sweep had ended keep their result, and their
+banks and code hold the point applied to them. Acquisition issues no swaps and
+leaves nothing to restore. An abort while idle has no effect, and an abort
+together with a start starts nothing.
 
 Special cases
 -------------
@@ -433,6 +473,10 @@ refusals are tested in the APB testbench (``owned`` tests).
      - a beam whose measurements never finish fails with step 6
    * - ``abort``
      - abort during a load returns every owned field and issues no further write
+   * - ``abort_restore``
+     - abort in mid-sweep after the first swap restores the saved bank and
+       cutoff code with the timing of a point, and an abort during the restore
+       has no effect
    * - ``mode_8x``
      - waits of four cycles per bit
    * - ``with_monitor``
