@@ -35,10 +35,11 @@ module nrc_calseq
     input logic       [QM_JITTER_W-1:0] qm_jitter_i,
 
     // beam status
-    input fe_status_t     [NUM_BEAMS-1:0] fe_status_i,
-    input timing_status_t [NUM_BEAMS-1:0] timing_status_i,
-    input frame_status_t  [NUM_BEAMS-1:0] frame_status_i,
-    input peq_status_t    [NUM_BEAMS-1:0] peq_status_i,
+    input fe_status_t     [NUM_BEAMS-1:0]               fe_status_i,
+    input timing_status_t [NUM_BEAMS-1:0]               timing_status_i,
+    input frame_status_t  [NUM_BEAMS-1:0]               frame_status_i,
+    input peq_status_t    [NUM_BEAMS-1:0]               peq_status_i,
+    input peq_coef_t      [NUM_BEAMS-1:0][PEQ_TAPS-1:0] peq_active_coef_i,
 
     // preset table
     output logic      [PRESET_INDEX_W-1:0] preset_index_o,
@@ -101,6 +102,13 @@ module nrc_calseq
   peq_swap_t [NUM_BEAMS-1:0] swap_q, swap_d;
   logic qm_start_q, qm_start_d;
 
+  // pre-sweep bank of the beam under sweep, put back by an abort
+  logic swapped_q, swapped_d;
+  logic restoring_q, restoring_d;
+  peq_coef_t [PEQ_TAPS-1:0] saved_coef_q;
+  logic [CUTOFF_W-1:0] saved_cutoff_q;
+  logic save_bank;
+
   logic busy;
   assign busy = (state_q != CS_IDLE);
 
@@ -162,13 +170,20 @@ module nrc_calseq
   logic [CUTOFF_W-1:0] point_cutoff;
   logic point_valid;
 
+  peq_coef_t [PEQ_TAPS-1:0] beam_active_coef;
+  logic [CUTOFF_W-1:0] beam_cutoff;
+
   always_comb begin
     beam_selected = 1'b0;
-    swap_pending  = 1'b0;
+    swap_pending = 1'b0;
+    beam_active_coef = '0;
+    beam_cutoff = '0;
     for (int beam = 0; beam < NUM_BEAMS; beam++) begin
       if (beam_q == BEAM_W'(beam)) begin
         beam_selected = active[beam];
-        swap_pending  = peq_status_i[beam].swap_pending;
+        swap_pending = peq_status_i[beam].swap_pending;
+        beam_active_coef = peq_active_coef_i[beam];
+        beam_cutoff = peq_status_i[beam].cutoff;
       end
     end
   end
@@ -205,18 +220,22 @@ module nrc_calseq
     write_d = '0;
     swap_d = '0;
     qm_start_d = 1'b0;
+    swapped_d = swapped_q;
+    restoring_d = restoring_q;
 
     unique case (state_q)
       CS_IDLE: begin
         if (start_i && !abort_i) begin
-          mask_d   = ctrl_i.beam_mask[NUM_BEAMS-1:0];
-          sweep_d  = ctrl_i.sweep;
-          done_d   = 1'b0;
-          fail_d   = 1'b0;
+          mask_d = ctrl_i.beam_mask[NUM_BEAMS-1:0];
+          sweep_d = ctrl_i.sweep;
+          done_d = 1'b0;
+          fail_d = 1'b0;
           failed_d = '0;
           passed_d = '0;
           result_d = '0;
-          beam_d   = '0;
+          beam_d = '0;
+          swapped_d = 1'b0;
+          restoring_d = 1'b0;
           if (ctrl_i.acquire) begin
             state_d = CS_FLUSH;
             step_d  = CAL_STEP_GAIN;
@@ -297,7 +316,11 @@ module nrc_calseq
       CS_LOAD: begin
         for (int beam = 0; beam < NUM_BEAMS; beam++) begin
           if (beam_q == BEAM_W'(beam)) begin
-            write_d[beam] = '{write: 1'b1, index: coef_q, value: preset_coef_i};
+            write_d[beam] = '{
+                write: 1'b1,
+                index: coef_q,
+                value: restoring_q ? saved_coef_q[coef_q] : preset_coef_i
+            };
           end
         end
         coef_d = coef_q + 1'b1;
@@ -309,17 +332,21 @@ module nrc_calseq
       CS_SWAP: begin
         for (int beam = 0; beam < NUM_BEAMS; beam++) begin
           if (beam_q == BEAM_W'(beam)) begin
-            swap_d[beam] = '{request: 1'b1, cutoff: point_cutoff};
+            swap_d[beam] = '{request: 1'b1, cutoff: restoring_q ? saved_cutoff_q : point_cutoff};
           end
         end
-        state_d = CS_SWAP_HOLD;
+        swapped_d = 1'b1;
+        state_d   = CS_SWAP_HOLD;
       end
 
       CS_SWAP_HOLD: state_d = CS_SWAP_WAIT;
 
       CS_SWAP_WAIT: begin
         if (!swap_pending) begin
-          if (applying_q) begin
+          if (restoring_q) begin
+            state_d = CS_IDLE;
+            step_d  = CAL_STEP_IDLE;
+          end else if (applying_q) begin
             for (int beam = 0; beam < NUM_BEAMS; beam++) begin
               if (beam_q == BEAM_W'(beam)) begin
                 result_d[beam] = '{
@@ -399,28 +426,61 @@ module nrc_calseq
       default: state_d = CS_IDLE;
     endcase
 
-    // a swap that never completes ends the sweep of this beam
+    // a swap that never completes ends the sweep of this beam, or the restore
     if (((state_q == CS_PRELOAD) || (state_q == CS_SWAP_WAIT)) && swap_pending &&
         cycle_limit_reached) begin
-      for (int beam = 0; beam < NUM_BEAMS; beam++) begin
-        if (beam_q == BEAM_W'(beam)) begin
-          failed_d[beam] = 1'b1;
-          result_d[beam] = '0;
-          result_d[beam].failed_step = CAL_STEP_SWEEP;
+      if (restoring_q) begin
+        state_d = CS_IDLE;
+        step_d  = CAL_STEP_IDLE;
+      end else begin
+        for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+          if (beam_q == BEAM_W'(beam)) begin
+            failed_d[beam] = 1'b1;
+            result_d[beam] = '0;
+            result_d[beam].failed_step = CAL_STEP_SWEEP;
+          end
         end
+        state_d = CS_BEAM;
+        beam_d  = beam_q + 1'b1;
       end
-      state_d = CS_BEAM;
-      beam_d  = beam_q + 1'b1;
     end
 
-    if (abort_i && busy) begin
-      state_d = CS_IDLE;
-      step_d = CAL_STEP_IDLE;
+    if (state_d == CS_BEAM) begin
+      swapped_d = 1'b0;
+    end
+
+    // a swept beam whose sweep has not ended gets its saved bank back
+    if (abort_i && busy && !restoring_q) begin
+      if (swapped_q && (state_d != CS_BEAM)) begin
+        state_d = CS_PRELOAD;
+        restoring_d = 1'b1;
+      end else begin
+        state_d = CS_IDLE;
+        step_d  = CAL_STEP_IDLE;
+      end
+      swapped_d = swapped_q;
       done_d = 1'b0;
       fail_d = 1'b1;
       write_d = '0;
       swap_d = '0;
       qm_start_d = 1'b0;
+    end
+
+    if (state_d == CS_IDLE) begin
+      restoring_d = 1'b0;
+    end
+  end
+
+  assign save_bank = (state_q == CS_PRELOAD) && !swap_pending && !swapped_q && !restoring_q &&
+      !abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saved_coef_q   <= '0;
+      saved_cutoff_q <= '0;
+    end else if (save_bank) begin
+      saved_coef_q   <= beam_active_coef;
+      saved_cutoff_q <= beam_cutoff;
     end
   end
 
@@ -446,6 +506,8 @@ module nrc_calseq
       write_q <= '0;
       swap_q <= '0;
       qm_start_q <= 1'b0;
+      swapped_q <= 1'b0;
+      restoring_q <= 1'b0;
     end else begin
       state_q <= state_d;
       step_q <= step_d;
@@ -467,16 +529,18 @@ module nrc_calseq
       write_q <= write_d;
       swap_q <= swap_d;
       qm_start_q <= qm_start_d;
+      swapped_q <= swapped_d;
+      restoring_q <= restoring_d;
     end
   end
 
-  // wait counters restart with every state or step
+  // wait counters restart with every state, step or restore
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q  <= '0;
       bits_q   <= '0;
       cycles_q <= '0;
-    end else if ((state_d != state_q) || (step_d != step_q)) begin
+    end else if ((state_d != state_q) || (step_d != step_q) || (restoring_d != restoring_q)) begin
       phase_q  <= '0;
       bits_q   <= '0;
       cycles_q <= '0;
@@ -560,6 +624,8 @@ module nrc_calseq
   `NRC_ASSERT(a_one_swap, $onehot0(swap_requests), clk_i, rst_ni)
   `NRC_ASSERT(a_write_or_swap, !((|write_requests) && (|swap_requests)), clk_i, rst_ni)
   `NRC_ASSERT(a_busy_done, !(busy && done_q), clk_i, rst_ni)
+  `NRC_ASSERT(a_restore_in_sweep,
+              restoring_q |-> (busy && (step_q == CAL_STEP_SWEEP) && swapped_q), clk_i, rst_ni)
   `NRC_ASSERT(
       a_bit_wait_bounded,
       ((state_q == CS_ACQUIRE) || (state_q == CS_SETTLE) || (state_q == CS_MEASURE_WAIT)) |-> (bits_q <= bit_limit),

@@ -258,6 +258,7 @@ module nrc_rdc_core
       .timing_status_i(timing_status),
       .frame_status_i(frame_status),
       .peq_status_i(peq_status),
+      .peq_active_coef_i(peq_active_coef),
       .preset_index_o(preset_index),
       .coef_index_o(coef_index),
       .preset_coef_i(shared_settings.preset_coef),

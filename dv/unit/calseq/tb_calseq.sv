@@ -121,6 +121,7 @@ module tb_calseq;
       .timing_status_i(tim_st),
       .frame_status_i(frm_st),
       .peq_status_i(peq_st),
+      .peq_active_coef_i(active_bank),
       .preset_index_o(preset_index),
       .coef_index_o(coef_index),
       .preset_coef_i(preset_coef),
@@ -143,6 +144,7 @@ module tb_calseq;
   int gain_t[NB], offset_t[NB], freq_t[NB], phase_t[NB], sync_t[NB];
   int gain_rise[NB], offset_rise[NB], timing_rise[NB], fd_rise[NB], lms_rise[NB];
   logic [9:0] shadow[NB][33];
+  peq_coef_t [NB-1:0][32:0] active_bank = '0;
   int active_id[NB], active_cutoff[NB], pending_left[NB];
   int writes_while_pending = 0;
 
@@ -179,13 +181,18 @@ module tb_calseq;
         if (pending_left[b] == 1) begin
           peq_st[b].swap_pending <= 0;
           active_id[b] <= int'(shadow[b][1]);
+          for (int k = 0; k < 33; k++) active_bank[b][k] <= shadow[b][k];
         end
       end else if (swap[b].request) begin
         active_cutoff[b] <= int'(swap[b].cutoff);
+        peq_st[b].cutoff <= swap[b].cutoff;
         if (int'(swap[b].cutoff) != active_cutoff[b]) begin
           pending_left[b] <= 10;
           peq_st[b].swap_pending <= 1;
-        end else active_id[b] <= int'(shadow[b][1]);
+        end else begin
+          active_id[b] <= int'(shadow[b][1]);
+          for (int k = 0; k < 33; k++) active_bank[b][k] <= shadow[b][k];
+        end
       end
     end
   end
@@ -429,6 +436,63 @@ module tb_calseq;
         check("abort select", sel, sel_reg);
         repeat (50) @(negedge clk);
         check("no write after abort", wr[1].write, 0);
+
+      end
+      "abort_restore": begin
+        // abort in the second load of beam 1: the bank and code from before the sweep return
+        int writes = 0;
+        int starts_at_abort;
+        int abort_cycle;
+        cfg.preset_mask = 8'b0000_0110;
+        cfg.cutoff_mask = 16'h0110;
+        for (int k = 0; k < 33; k++) active_bank[1][k] = 10'(300 + k);
+        active_cutoff[1] = 5;
+        peq_st[1].cutoff = 4'd5;
+        run(0, 1, 8'h02);
+        wait (qm_starts == 1);
+        wait (wr[1].write && wr[1].index == 6);
+        @(negedge clk) abort = 1;
+        abort_cycle = cycle;
+        starts_at_abort = qm_starts;
+        fork
+          begin
+            @(posedge clk);
+            do begin
+              @(posedge clk);
+              if (wr[1].write) begin
+                check("restore index", wr[1].index, writes);
+                check("restore coefficient", wr[1].value, 10'(300 + writes));
+                writes++;
+              end
+            end while (status.busy);
+          end
+        join_none
+        @(negedge clk) abort = 0;
+        check("restore busy", status.busy, 1);
+        check("restore fail", status.fail, 1);
+        check("restore done", status.done, 0);
+        check("restore step", status.step, 6);
+        check("restore write dropped", wr[1].write, 0);
+
+        // a second abort does not cut the restore short
+        repeat (3) @(negedge clk);
+        abort = 1;
+        @(negedge clk) abort = 0;
+        check("abort during restore", status.busy, 1);
+        while (status.busy) begin
+          check("restore enable", beam_en[1], 1);
+          @(negedge clk);
+        end
+        check("restore writes", writes, 33);
+        check("restore length", cycle - abort_cycle < 64, 1);
+        check("no start after abort", qm_starts, starts_at_abort);
+        repeat (20) @(negedge clk);
+        for (int k = 0; k < 33; k++)
+        check($sformatf("restored active %0d", k), active_bank[1][k], 300 + k);
+        check("restored cutoff", active_cutoff[1], 5);
+        check("restored result", result[1].valid, 0);
+        check("after restore enable", beam_en, beam_en_reg);
+        check("after restore select", sel, sel_reg);
 
       end
       "mode_8x": begin
