@@ -441,7 +441,9 @@ task automatic test_reg_access();
 
   // action registers read 0, events clear on a write of 1 once no source is enabled
   write_reg("FE_DEFECT", reset_of("FE_DEFECT") & ~32'hF);
+  write_reg("CTRL", 32'h0000_0000);
   write_reg("FRAME_CTRL", reset_of("FRAME_CTRL") & ~32'h1);
+  write_reg("CTRL", reset_of("CTRL"));
   core_clocks(20);
   write_beam("EVENT", 32'h3F);
   read_beam("CNT_CLEAR", value);
@@ -451,7 +453,9 @@ task automatic test_reg_access();
   if (value !== 0) fail($sformatf("EVENT reads %h with no event", value));
   write_beam("EVENT", 32'h3F);
   write_reg("FE_DEFECT", reset_of("FE_DEFECT"));
+  write_reg("CTRL", 32'h0000_0000);
   write_reg("FRAME_CTRL", reset_of("FRAME_CTRL"));
+  write_reg("CTRL", reset_of("CTRL"));
 
   // unmapped addresses, unbuilt units and beam windows of other beams
   for (int i = 0; i < 24; i++) begin

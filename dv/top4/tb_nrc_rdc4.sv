@@ -659,7 +659,9 @@ module tb_top4;
     check_reset_values();
 
     // no sync events from the prbs, so the event bits move only with the defects made here
+    write_reg("CTRL", 32'h0000_0000);
     write_reg("FRAME_CTRL", 32'h0443_2000);
+    write_reg("CTRL", 32'h0000_0F00);
     for (int b = 0; b < Beams; b++) check_events(b);
     check_rw_access();
     check_unmapped();
@@ -1106,7 +1108,7 @@ module tb_top4;
   localparam logic [15:0] QmStatusAddr = 16'h0144;
   localparam logic [15:0] QmJitterAddr = 16'h0148;
   localparam logic [15:0] PresetAddr = 16'h0800;
-  localparam logic [31:0] FeCtrlReset = 32'h0860_8223;
+  localparam logic [31:0] FeCtrlReset = 32'h1860_8223;
   localparam logic [31:0] TimCtrlReset = 32'h0004_0003;
   localparam logic [31:0] LmsReset = 32'h0014_0401;
   localparam int PresetWords = 34;

@@ -197,11 +197,22 @@ module nrc_regbank
       (word == ADDR_FE_CTRL[WINDOW_OFFSET_W-1:2]) || (word == ADDR_TIM_CTRL[WINDOW_OFFSET_W-1:2]) ||
       (word == ADDR_LMS[WINDOW_OFFSET_W-1:2]);
 
+  // detector and framer settings, refused while a beam runs
+  logic held_setting;
+  logic beams_running;
+
+  assign held_setting = (word == ADDR_TARGET[WINDOW_OFFSET_W-1:2]) ||
+      (word == ADDR_SOVA[WINDOW_OFFSET_W-1:2]) || (word == ADDR_SYNC_PATTERN[WINDOW_OFFSET_W-1:2]) ||
+      (word == ADDR_SYNC_MASK[WINDOW_OFFSET_W-1:2]) ||
+      (word == ADDR_FRAME_CTRL[WINDOW_OFFSET_W-1:2]) || (word == ADDR_FRAME_LEN[WINDOW_OFFSET_W-1:2]);
+  assign beams_running = (|ctrl_q[CTRL_BEAM_EN_LSB+:NUM_BEAMS]) || cal_busy;
+
   logic global_error;
   logic global_write;
 
   assign global_error = cal_hit ? cal_error :
-      (!global_mapped || (write_i && global_read_only) || (write_i && global_owned && cal_busy));
+      (!global_mapped || (write_i && global_read_only) || (write_i && global_owned && cal_busy) ||
+       (write_i && held_setting && beams_running));
   assign global_write = access_i && global_hit && write_i && !global_error && !cal_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -20,6 +20,9 @@
 #define NRC_TIM_GAIN_ADDR 0x044u
 #define NRC_TIM_LOCK_ADDR 0x048u
 #define NRC_PEQ_CFG_ADDR 0x050u
+/* TARGET, SOVA, SYNC_PATTERN, SYNC_MASK, FRAME_CTRL and FRAME_LEN end with
+   PSLVERR and keep their value while any beam is enabled in CTRL or the
+   calibration sequencer is busy. Clear CTRL.beam_en before writing them. */
 #define NRC_TARGET_ADDR 0x060u
 #define NRC_LMS_ADDR 0x064u
 #define NRC_SOVA_ADDR 0x068u
@@ -179,7 +182,7 @@
 #define NRC_FE_CTRL_AGC_TARGET_MASK 0x00FF0000u
 #define NRC_FE_CTRL_LOCK_WINDOW_SHIFT 24u
 #define NRC_FE_CTRL_LOCK_WINDOW_MASK 0xFF000000u
-#define NRC_FE_CTRL_RESET 0x08608223u
+#define NRC_FE_CTRL_RESET 0x18608223u
 
 /* FE_GAIN */
 #define NRC_FE_GAIN_GAIN_ACQ_SHIFT_SHIFT 0u

@@ -243,7 +243,7 @@ module tb_apb;
       12'h020: begin
         writable = field(0, 1) | field(1, 1) | field(4, 3) | field(8, 4) | field(12, 4) |
             field(16, 8) | field(24, 8);
-        reset_value = 1 | (1 << 1) | (2 << 4) | (2 << 8) | (8 << 12) | (96 << 16) | (8 << 24);
+        reset_value = 1 | (1 << 1) | (2 << 4) | (2 << 8) | (8 << 12) | (96 << 16) | (24 << 24);
       end
       12'h024: begin
         writable = field(0, 4) | field(4, 4) | field(8, 4) | field(12, 4);
@@ -423,6 +423,11 @@ module tb_apb;
                           12'h118, 12'h140};
   endfunction
 
+  // detector and framer settings, refused while a beam is enabled or the sequencer runs
+  function automatic bit held_setting(input int window, input logic [11:0] offset);
+    return (window == 0) && (offset inside {12'h060, 12'h068, 12'h0C0, 12'h0C4, 12'h0C8, 12'h0CC});
+  endfunction
+
   function automatic execution_t model_execute(input bit write, input logic [15:0] addr,
                                                input logic [31:0] wdata, input logic [3:0] strb);
     execution_t result;
@@ -549,6 +554,11 @@ module tb_apb;
       result.error = 1'b1;
     end
     if (write && model_cal_busy && cal_owned(window, offset, result.kind)) result.error = 1'b1;
+    if (write && held_setting(
+            window, offset
+        ) && ((model_global[12'h008][8+:NUM_BEAMS] != '0) || model_cal_busy)) begin
+      result.error = 1'b1;
+    end
     if (result.error) result.rdata = '0;
     return result;
   endfunction
@@ -1265,6 +1275,39 @@ module tb_apb;
     random_traffic(200);
   endtask
 
+  // detector and framer settings refuse writes while a beam is enabled or the sequencer runs
+  task automatic test_held();
+    Txn t;
+    logic [31:0] rdata;
+    logic [15:0] held[$];
+    logic [31:0] value;
+    held = '{16'h0060, 16'h0068, 16'h00C0, 16'h00C4, 16'h00C8, 16'h00CC};
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      apb_access(1'b1, 16'h0008, 32'h100 << b, 4'hF, t);
+      foreach (held[i]) begin
+        apb_read(held[i], value);
+        apb_access(1'b1, held[i], ~value, 4'(1 << (i % 4)), t);
+        if (!t.error) fail($sformatf("%h written with beam %0d enabled", held[i], b));
+        apb_read(held[i], rdata);
+        if (rdata !== value) fail($sformatf("refused write changed %h to %h", held[i], rdata));
+      end
+    end
+    apb_access(1'b1, 16'h0008, 32'h0, 4'hF, t);
+    foreach (held[i]) begin
+      apb_access(1'b1, held[i], 32'($urandom), 4'hF, t);
+      if (t.error) fail($sformatf("%h refused with every beam disabled", held[i]));
+    end
+    model_cal_busy = 1'b1;
+    repeat (4) @(posedge clk_i);
+    foreach (held[i]) begin
+      apb_access(1'b1, held[i], 32'($urandom), 4'hF, t);
+      if (!t.error) fail($sformatf("%h written while the sequencer is busy", held[i]));
+    end
+    model_cal_busy = 1'b0;
+    repeat (4) @(posedge clk_i);
+    random_traffic(300);
+  endtask
+
   task automatic test_reset_values();
     logic [31:0] rdata;
     Txn t;
@@ -1542,6 +1585,9 @@ module tb_apb;
   // an access in the first bus cycle after each reset ends
   task automatic test_first_access();
     Txn t;
+
+    // SYNC_PATTERN is only written while every beam is disabled
+    apb_access(1'b1, 16'h0008, 32'h0, 4'hF, t);
     for (int round = 0; round < 20; round++) begin
       // bus reset
       presetn_i = 1'b0;
@@ -1560,6 +1606,7 @@ module tb_apb;
       rst_ni = 1'b1;
       apb_access(1'b1, 16'h00C0, $urandom, 4'hF, t);
       apb_access(1'b0, 16'h00C0, '0, 4'h0, t);
+      apb_access(1'b1, 16'h0008, 32'h0, 4'hF, t);
     end
   endtask
 
@@ -1605,6 +1652,7 @@ module tb_apb;
     case (base_name)
       "reset_values": test_reset_values();
       "owned": test_owned();
+      "held": test_held();
       "rw_random": random_traffic(1500);
       "errors": test_errors();
       "events": test_events();
