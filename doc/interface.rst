@@ -1038,9 +1038,11 @@ returns every owned field to its register value. When a sweep swap has already
 reached the beam under sweep, the abort also restores that beam's active
 pre-equalizer bank contents and cutoff code from before its sweep, and
 ``busy`` stays set until the restoring swap has taken effect. Beams whose
-sweep had ended keep their result and the point applied to them. The steps,
-waits, sweep order, reset values and the exact effect of an abort are given in
-the calibration sequencer unit specification.
+sweep had ended keep their result and the point applied to them. The five
+acquisition timeouts add up over the steps, so a step can use the time that
+the steps before it left unused. The steps, waits, sweep order, reset values
+and the exact effect of an abort are given in the calibration sequencer unit
+specification.
 
 Quality monitor (0x140 to 0x17F)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

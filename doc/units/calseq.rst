@@ -120,6 +120,14 @@ the end of cycle *t* + ``c``\ ·\ ``T``. A settling wait has no condition and
 ends at the end of cycle *t* + ``c``\ ·\ ``T``. The swap waits are counted in
 cycles and time out at the end of cycle *t* + 127.
 
+The acquisition steps share one count instead. It is 0 in the first cycle of
+step 1 (cycle *t*\ :sub:`0`) and reads floor((*u* - *t*\ :sub:`0`) / ``c``)
+in cycle *u*. Step *k* times out at the end of the first of its cycles in
+which the count is at least ``S``\ :sub:`k`, the sum of the limits of steps 1
+to *k*. Time that a step leaves unused therefore passes to the steps after it.
+A step whose sum has already been reached when it is entered times out in its
+first cycle.
+
 Run
 ---
 
@@ -169,14 +177,20 @@ is masked and has not failed.
 
 A beam has passed a step once its lock indication has been high in any cycle
 of the step. The step ends in the first cycle in which every active beam has
-passed it. When the limit is reached first, every active beam that has not
+passed it. When the step times out first, every active beam that has not
 passed is marked failed with that step, and the next step starts. Failed beams
 keep the loop enables of the steps, but they no longer hold up a step and they
 are not swept.
 
-The default limits of the four lock steps sum to 820 bits, the acquisition
-budget for a first sync within 3,000 bits at 2,048-bit frames from a ±2%
-frequency offset. The front end tests its lock on single tracker readings, so
+At the defaults the four lock steps must therefore have passed by bit 820 of
+the count, the acquisition budget for a first sync within 3,000 bits at
+2,048-bit frames from a ±2% frequency offset. The limits add up because the
+loops do not wait for their steps. The timing loop starts to acquire phase as
+soon as its frequency detector locks, often while the gain step still runs,
+and it needs at least 31 crossings inside ``ph_lock_thr`` after that, about
+140 bits at minimum run 3. Counted from the start of the phase step alone,
+180 bits was sometimes too short on the ±2% cases, although the earlier steps
+had left most of their limits unused. The front end tests its lock on single tracker readings, so
 ``FE_CTRL.lock_window`` must be wider than their spread on a settled loop. At
 the default of 24 the gain and centre errors of a settled loop stay inside the
 window, while at 8 the centre error left it at about half of the updates and
@@ -184,7 +198,8 @@ the offset step could run out of time. The timing loop leaves ``PULL_IN`` and ac
 own, so the frequency and phase steps often end at once. The LMS step lasts
 until the framer has found its first sync, because sync search starts at phase
 lock and is not held up by the LMS. Its default limit covers the first frame
-of 2,048 bits and the mark, so the five limits sum to 3,000 bits.
+of 2,048 bits and the mark, so the five limits sum to 3,000 bits and the LMS
+step ends by bit 3,000 of the count.
 
 Sweep
 ~~~~~
@@ -447,8 +462,9 @@ Assertions
 The RTL checks that owned outputs equal the register values while idle, that
 at most one shadow write or swap request is issued per cycle, that no shadow
 write is issued while ``swap_pending`` is high, that no monitor start is
-issued while a swap is pending, that every wait ends within its limit, and
-that ``busy`` and ``done`` are never set together.
+issued while a swap is pending, that every wait ends within its limit, that
+``busy`` and ``done`` are never set together, and that a restore runs only in
+the sweep after a sweep swap.
 
 Test plan
 ---------
