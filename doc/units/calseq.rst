@@ -188,18 +188,19 @@ the count, the acquisition budget for a first sync within 3,000 bits at
 loops do not wait for their steps. The timing loop starts to acquire phase as
 soon as its frequency detector locks, often while the gain step still runs,
 and it needs at least 31 crossings inside ``ph_lock_thr`` after that, about
-140 bits at minimum run 3. Counted from the start of the phase step alone,
-180 bits was sometimes too short on the ±2% cases, although the earlier steps
-had left most of their limits unused. The front end tests its lock on single tracker readings, so
-``FE_CTRL.lock_window`` must be wider than their spread on a settled loop. At
-the default of 24 the gain and centre errors of a settled loop stay inside the
-window, while at 8 the centre error left it at about half of the updates and
-the offset step could run out of time. The timing loop leaves ``PULL_IN`` and acquires phase on its
-own, so the frequency and phase steps often end at once. The LMS step lasts
-until the framer has found its first sync, because sync search starts at phase
-lock and is not held up by the LMS. Its default limit covers the first frame
-of 2,048 bits and the mark, so the five limits sum to 3,000 bits and the LMS
-step ends by bit 3,000 of the count.
+140 bits at minimum run 3. Counted from the start of the phase step alone, 180
+bits was sometimes too short on the ±2% cases, although the earlier steps had
+left most of their limits unused. The front end tests its lock on single
+tracker readings, so ``FE_CTRL.lock_window`` must be wider than their spread
+on a settled loop. At the default of 24 the gain and centre errors of a
+settled loop stay inside the window, while at 8 the centre error left it at
+about half of the updates and the offset step could run out of time. The
+timing loop leaves ``PULL_IN`` and acquires phase on its own, so the frequency
+and phase steps often end at once. The LMS step lasts until the framer has
+found its first sync, because sync search starts at phase lock and is not held
+up by the LMS. Its default limit covers the first frame of 2,048 bits and the
+mark, so the five limits sum to 3,000 bits and the LMS step ends by bit 3,000
+of the count.
 
 Sweep
 ~~~~~
