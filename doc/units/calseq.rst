@@ -188,11 +188,11 @@ the count, the acquisition budget for a first sync within 3,000 bits at
 loops do not wait for their steps. The timing loop starts to acquire phase as
 soon as its frequency detector locks, often while the gain step still runs,
 and it needs at least 31 crossings inside ``ph_lock_thr`` after that, about
-140 bits at minimum run 3. Counted from the start of the phase step alone, 180
-bits was sometimes too short on the ±2% cases, although the earlier steps had
-left most of their limits unused. The front end tests its lock on single
-tracker readings, so ``FE_CTRL.lock_window`` must be wider than their spread
-on a settled loop. At the default of 24 the gain and centre errors of a
+more than 100 bits at minimum run 3. Counted from the start of the phase step
+alone, 180 bits was sometimes too short on the ±2% cases, although the earlier
+steps had left most of their limits unused. The front end tests its lock on
+single tracker readings, so ``FE_CTRL.lock_window`` must be wider than their
+spread on a settled loop. At the default of 24 the gain and centre errors of a
 settled loop stay inside the window, while at 8 the centre error left it at
 about half of the updates and the offset step could run out of time. The
 timing loop leaves ``PULL_IN`` and acquires phase on its own, so the frequency

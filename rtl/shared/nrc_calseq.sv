@@ -54,6 +54,7 @@ module nrc_calseq
 
   localparam int unsigned BEAM_W = QM_SELECT_W + 1;
   localparam int unsigned CYCLE_W = $clog2(CAL_SWAP_TIMEOUT + 1);
+  localparam int unsigned ACQ_W = CAL_TMO_W + 3;
   localparam logic [CAL_POINT_W-1:0] LAST_POINT = '1;
 
   typedef enum logic [3:0] {
@@ -114,8 +115,11 @@ module nrc_calseq
 
   // bit length and wait limits
   logic [1:0] last_phase;
-  logic [CAL_TMO_W-1:0] step_limit;
+  logic [CAL_TMO_W-1:0] next_step_limit;
   logic [CAL_TMO_W-1:0] bit_limit;
+  logic [1:0] acq_phase_q;
+  logic [ACQ_W-1:0] acq_bits_q;
+  logic [ACQ_W-1:0] deadline_q;
   logic bit_limit_reached;
   logic cycle_limit_reached;
 
@@ -123,20 +127,17 @@ module nrc_calseq
 
   always_comb begin
     unique case (step_q)
-      CAL_STEP_GAIN:   step_limit = cfg_i.tmo_gain;
-      CAL_STEP_OFFSET: step_limit = cfg_i.tmo_offset;
-      CAL_STEP_FREQ:   step_limit = cfg_i.tmo_freq;
-      CAL_STEP_PHASE:  step_limit = cfg_i.tmo_phase;
-      default:         step_limit = cfg_i.tmo_lms;
+      CAL_STEP_GAIN:   next_step_limit = cfg_i.tmo_offset;
+      CAL_STEP_OFFSET: next_step_limit = cfg_i.tmo_freq;
+      CAL_STEP_FREQ:   next_step_limit = cfg_i.tmo_phase;
+      default:         next_step_limit = cfg_i.tmo_lms;
     endcase
-    unique case (state_q)
-      CS_SETTLE:       bit_limit = cfg_i.settle;
-      CS_MEASURE_WAIT: bit_limit = cfg_i.tmo_measure;
-      default:         bit_limit = step_limit;
-    endcase
+    bit_limit = (state_q == CS_MEASURE_WAIT) ? cfg_i.tmo_measure : cfg_i.settle;
   end
 
-  assign bit_limit_reached   = (bits_q == bit_limit);
+  // acquisition steps time out on the sum of their limits, counted from the first step
+  assign bit_limit_reached = (state_q == CS_ACQUIRE) ? (acq_bits_q >= deadline_q) :
+      (bits_q == bit_limit);
   assign cycle_limit_reached = (cycles_q == CYCLE_W'(CAL_SWAP_TIMEOUT));
 
   // lock indication of the current step
@@ -557,6 +558,31 @@ module nrc_calseq
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_phase_q <= '0;
+      acq_bits_q  <= '0;
+    end else if (state_q != CS_ACQUIRE) begin
+      acq_phase_q <= '0;
+      acq_bits_q  <= '0;
+    end else if (acq_phase_q == last_phase) begin
+      acq_phase_q <= '0;
+      acq_bits_q  <= acq_bits_q + 1'b1;
+    end else begin
+      acq_phase_q <= acq_phase_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deadline_q <= '0;
+    end else if (state_q == CS_IDLE) begin
+      deadline_q <= ACQ_W'(cfg_i.tmo_gain);
+    end else if ((state_q == CS_ACQUIRE) && (step_d != step_q)) begin
+      deadline_q <= deadline_q + ACQ_W'(next_step_limit);
+    end
+  end
+
   // effective owned fields
   cal_loop_en_t loop_on;
 
@@ -626,10 +652,11 @@ module nrc_calseq
   `NRC_ASSERT(a_busy_done, !(busy && done_q), clk_i, rst_ni)
   `NRC_ASSERT(a_restore_in_sweep,
               restoring_q |-> (busy && (step_q == CAL_STEP_SWEEP) && swapped_q), clk_i, rst_ni)
-  `NRC_ASSERT(
-      a_bit_wait_bounded,
-      ((state_q == CS_ACQUIRE) || (state_q == CS_SETTLE) || (state_q == CS_MEASURE_WAIT)) |-> (bits_q <= bit_limit),
-      clk_i, rst_ni)
+  `NRC_ASSERT(a_bit_wait_bounded,
+              ((state_q == CS_SETTLE) || (state_q == CS_MEASURE_WAIT)) |-> (bits_q <= bit_limit),
+              clk_i, rst_ni)
+  `NRC_ASSERT(a_step_deadline, (state_q == CS_ACQUIRE) |-> (acq_bits_q <= deadline_q), clk_i,
+              rst_ni)
   `NRC_ASSERT(a_preload_bounded, $rose(state_q == CS_PRELOAD)
                                  |-> ##[1:CAL_SWAP_TIMEOUT+1] (state_q != CS_PRELOAD), clk_i,
               rst_ni)

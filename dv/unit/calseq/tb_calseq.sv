@@ -358,7 +358,8 @@ module tb_calseq;
         check("timing with gain", timing_rise[0], gain_rise[0]);
         check("offset after gain lock", offset_rise[0] > gain_rise[0], 1);
         check("lms after offset", lms_rise[0] > offset_rise[0], 1);
-        check("phase step length (4x, 30 bits)", step_enter[5] - step_enter[4], 2 * 30 + 1);
+        check("phase step end (4x, limits 50 + 40 + 60 + 30 bits)", step_enter[5] - step_enter[1],
+              4 + 2 * 180 + 1);
         check("returns to register enable", beam_en, beam_en_reg);
         phase_delay[1] = 25;
 
