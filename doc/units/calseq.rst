@@ -388,15 +388,16 @@ sequencer restores and takes its register value from the cycle in which
 
 After a restore, the active bank of beam *b* holds the saved coefficients, its
 cutoff code is the saved code, and its shadow bank holds the bank that was
-active at the abort, because a swap exchanges the banks. The restore is
-one more swap, so ``STATUS.active bank`` differs from its value before the run
-when the sweep had made an even number of swaps. Without a restore the banks and code are left as they
-are, and a partly loaded shadow bank can be read through ``PEQ_SHADOW``. An
-abort never leaves a half-written bank active, because a swap comes only after
-the last coefficient. Beams whose sweep had ended keep their result, and their
-banks and code hold the point applied to them. Acquisition issues no swaps and
-leaves nothing to restore. An abort while idle has no effect, and an abort
-together with a start starts nothing.
+active before the restoring swap, because a swap exchanges the banks. The
+restore is one more swap, so ``STATUS.active bank`` differs from its value
+before the run when the sweep had made an even number of swaps. Without a
+restore the banks and code are left as they are, and a partly loaded shadow
+bank can be read through ``PEQ_SHADOW``. An abort never leaves a half-written
+bank active, because a swap comes only after the last coefficient. Beams whose
+sweep had ended keep their result, and their banks and code hold the point
+applied to them. Acquisition issues no swaps and leaves nothing to restore. An
+abort while idle has no effect, and an abort together with a start starts
+nothing.
 
 Special cases
 -------------
