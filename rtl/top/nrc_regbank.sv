@@ -472,6 +472,9 @@ module nrc_regbank
   assign frame_cfg_o.loss_limit = frame_ctrl_q[FRAME_CTRL_LOSS_LIMIT_LSB+:FRAME_CTRL_LOSS_LIMIT_W];
 
   `NRC_ASSERT(a_done_follows_access, access_q |=> done_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_held_while_running, beams_running |=> $stable({target_q, sova_q, sync_pattern_q,
+                                                               sync_mask_q, frame_ctrl_q,
+                                                               frame_len_q}), clk_i, rst_ni)
   `NRC_ASSERT(a_one_window, $onehot0({global_hit, beam_hit}), clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_access_known, access_i, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_payload_known, access_i ? {write_i, addr_i} : '0, clk_i, rst_ni)
