@@ -197,11 +197,22 @@ module nrc_regbank
       (word == ADDR_FE_CTRL[WINDOW_OFFSET_W-1:2]) || (word == ADDR_TIM_CTRL[WINDOW_OFFSET_W-1:2]) ||
       (word == ADDR_LMS[WINDOW_OFFSET_W-1:2]);
 
+  // detector and framer settings, refused while a beam runs
+  logic held_setting;
+  logic beams_running;
+
+  assign held_setting = (word == ADDR_TARGET[WINDOW_OFFSET_W-1:2]) ||
+      (word == ADDR_SOVA[WINDOW_OFFSET_W-1:2]) || (word == ADDR_SYNC_PATTERN[WINDOW_OFFSET_W-1:2]) ||
+      (word == ADDR_SYNC_MASK[WINDOW_OFFSET_W-1:2]) ||
+      (word == ADDR_FRAME_CTRL[WINDOW_OFFSET_W-1:2]) || (word == ADDR_FRAME_LEN[WINDOW_OFFSET_W-1:2]);
+  assign beams_running = (|ctrl_q[CTRL_BEAM_EN_LSB+:NUM_BEAMS]) || cal_busy;
+
   logic global_error;
   logic global_write;
 
   assign global_error = cal_hit ? cal_error :
-      (!global_mapped || (write_i && global_read_only) || (write_i && global_owned && cal_busy));
+      (!global_mapped || (write_i && global_read_only) || (write_i && global_owned && cal_busy) ||
+       (write_i && held_setting && beams_running));
   assign global_write = access_i && global_hit && write_i && !global_error && !cal_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -461,6 +472,9 @@ module nrc_regbank
   assign frame_cfg_o.loss_limit = frame_ctrl_q[FRAME_CTRL_LOSS_LIMIT_LSB+:FRAME_CTRL_LOSS_LIMIT_W];
 
   `NRC_ASSERT(a_done_follows_access, access_q |=> done_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_held_while_running, beams_running |=> $stable({target_q, sova_q, sync_pattern_q,
+                                                               sync_mask_q, frame_ctrl_q,
+                                                               frame_len_q}), clk_i, rst_ni)
   `NRC_ASSERT(a_one_window, $onehot0({global_hit, beam_hit}), clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_access_known, access_i, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_payload_known, access_i ? {write_i, addr_i} : '0, clk_i, rst_ni)
