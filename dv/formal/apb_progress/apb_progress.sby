@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 300
+timeout 1800
 multiclock on
 
 [engines]

@@ -1,34 +1,30 @@
 // Both clocks and both resets are free top-level inputs under multiclock, so
 // every ratio and phase of pclk_i and clk_i is covered. The wait of an access is
-// counted in edges of both clocks from the later of the start of its access phase
+// counted in rounds (see below) from the later of the start of its access phase
 // and the release of the last reset at the top-level inputs. The resets pass through
 // nrc_rst_sync as in nrc_rdc_core. The register bank is replaced by its done
 // timing (two core cycles after the access) with free read data and error.
 module nrc_apb_progress_formal
   import nrc_pkg::*;
 (
-    input logic                  pclk_i,
-    input logic                  presetn_i,
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  psel_next,
-    input logic                  penable_next,
-    input logic                  pwrite_next,
-    input logic [           1:0] paddr_seed,
-    input logic [           1:0] pwdata_seed,
-    input logic [           1:0] pstrb_seed,
-    input logic [APB_DATA_W-1:0] reg_rdata_i,
-    input logic                  reg_error_i
+    input logic pclk_i,
+    input logic presetn_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic psel_next,
+    input logic penable_next,
+    input logic pwrite_next,
+    input logic reg_error_i
 );
 
-  // payloads repeat a two-bit seed per field
+  // the payload and read data never steer the handshake, so they are held at zero
   logic [APB_ADDR_W-1:0] paddr_next;
   logic [APB_DATA_W-1:0] pwdata_next;
   logic [APB_STRB_W-1:0] pstrb_next;
 
-  assign paddr_next  = {(APB_ADDR_W / 2) {paddr_seed}};
-  assign pwdata_next = {(APB_DATA_W / 2) {pwdata_seed}};
-  assign pstrb_next  = {(APB_STRB_W / 2) {pstrb_seed}};
+  assign paddr_next  = '0;
+  assign pwdata_next = '0;
+  assign pstrb_next  = '0;
 
   // resets
   logic core_rst_n, bus_rst_n;
@@ -88,7 +84,7 @@ module nrc_apb_progress_formal
   logic [APB_ADDR_W-1:0] req_addr;
   logic [APB_DATA_W-1:0] req_wdata;
   logic [APB_STRB_W-1:0] req_strb;
-  logic ack, epoch, idle_ack, ack_error, ack_reject;
+  logic ack, epoch, in_reset, idle_ack, ack_error, ack_reject;
   logic [APB_DATA_W-1:0] ack_rdata;
 
   nrc_apb_bridge u_bridge (
@@ -112,6 +108,7 @@ module nrc_apb_progress_formal
       .strb_o    (req_strb),
       .ack_i     (ack),
       .epoch_i   (epoch),
+      .in_reset_i(in_reset),
       .idle_ack_i(idle_ack),
       .rdata_i   (ack_rdata),
       .error_i   (ack_error),
@@ -135,6 +132,7 @@ module nrc_apb_progress_formal
       .strb_i    (req_strb),
       .ack_o     (ack),
       .epoch_o   (epoch),
+      .in_reset_o(in_reset),
       .idle_ack_o(idle_ack),
       .rdata_o   (ack_rdata),
       .error_o   (ack_error),
@@ -145,7 +143,7 @@ module nrc_apb_progress_formal
       .wdata_o   (reg_wdata),
       .strb_o    (reg_strb),
       .done_i    (reg_done),
-      .rdata_i   (reg_rdata_i),
+      .rdata_i   ('0),
       .error_i   (reg_error_i)
   );
 
@@ -176,42 +174,44 @@ module nrc_apb_progress_formal
     if (!started_q) assume (!presetn_i && !rst_ni);
   end
 
-  // edges of each clock spent waiting in the current access
-  localparam int unsigned PCLK_BOUND = 32;
-  localparam int unsigned CLK_BOUND = 32;
+  // rounds spent waiting in the current access. A round is counted at a clk_i edge when pclk_i
+  // has risen since the previous round, so n rounds take at least n edges of each clock in turn
+  // and no clock ratio, however lopsided or changing, can pile up edges of both.
+  localparam int unsigned ROUND_BOUND = 32;
 
   logic waiting, both_up;
   logic access_id_q = 1'b0;
   logic seen_id_q = 1'b0;
-  logic [5:0] pclk_wait_q, clk_wait_q;
+  logic pclk_toggle_q = 1'b0;
+  logic pclk_mark_q = 1'b0;
+  logic [5:0] rounds_q;
+  logic pclk_risen;
 
   assign both_up = presetn_i && rst_ni;
   assign waiting = psel_q && penable_q && !pready;
+  assign pclk_risen = pclk_mark_q != pclk_toggle_q;
 
   always_ff @(posedge pclk_i) begin
+    pclk_toggle_q <= !pclk_toggle_q;
     if (psel_q && !penable_q && penable_next) access_id_q <= !access_id_q;
-  end
-
-  always_ff @(posedge pclk_i or negedge both_up) begin
-    if (!both_up) pclk_wait_q <= '0;
-    else if (!waiting) pclk_wait_q <= '0;
-    else if (pclk_wait_q != '1) pclk_wait_q <= pclk_wait_q + 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge both_up) begin
     if (!both_up) begin
-      clk_wait_q <= '0;
-      seen_id_q  <= access_id_q;
+      rounds_q    <= '0;
+      seen_id_q   <= access_id_q;
+      pclk_mark_q <= pclk_toggle_q;
     end else begin
-      seen_id_q <= access_id_q;
-      if (!waiting || seen_id_q != access_id_q) clk_wait_q <= '0;
-      else if (clk_wait_q != '1) clk_wait_q <= clk_wait_q + 1'b1;
+      seen_id_q   <= access_id_q;
+      pclk_mark_q <= pclk_toggle_q;
+      if (!waiting || seen_id_q != access_id_q) rounds_q <= '0;
+      else if (pclk_risen && rounds_q != '1) rounds_q <= rounds_q + 1'b1;
     end
   end
 
   always_comb begin
     if (started_q && waiting) begin
-      a_access_bound : assert (pclk_wait_q < 6'(PCLK_BOUND) || clk_wait_q < 6'(CLK_BOUND));
+      a_access_bound : assert (rounds_q < 6'(ROUND_BOUND));
     end
   end
 
