@@ -1,7 +1,7 @@
 [options]
 mode bmc
-timeout 300
-depth 44
+timeout 1200
+depth 52
 multiclock on
 
 [engines]

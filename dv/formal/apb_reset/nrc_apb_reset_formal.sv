@@ -4,15 +4,15 @@
 // nrc_rst_sync as in nrc_rdc_core. The register bank is replaced by its done
 // timing (two core cycles after the access) with free read data and error.
 //
-// The check is bounded at 44 solver steps, in each of which either clock may
-// toggle, because an unbounded run (abc pdr) did not end within 15 minutes. A core
-// reset between two executions needs at least 49 steps, so that case lies beyond
-// the bound.
+// The check is bounded at 52 solver steps, in each of which either clock may
+// toggle, because an unbounded run (abc pdr) did not end within 15 minutes. The
+// cover c_execute_after_core_reset marks the shortest case in which an access could
+// run twice, an execution that follows a core reset after an earlier execution.
 //
-// Each payload field repeats a two-bit seed. The bridge and receiver store and
-// forward the payload bit by bit with no logic across bits, so two bits per field
-// still tell apart any mix of fields or bits of two accesses, and the proof stays
-// small.
+// Each payload field carries a two-bit seed in its low bits and zeros above. The
+// bridge and receiver store and forward the payload bit by bit with no logic across
+// bits, so two bits per field still tell apart any mix of fields or bits of two
+// accesses, and the proof stays small.
 module nrc_apb_reset_formal
   import nrc_pkg::*;
 (
@@ -34,14 +34,14 @@ module nrc_apb_reset_formal
     input logic [           1:0] watch_strb_seed
 );
 
-  // payloads repeat a two-bit seed per field
+  // payloads carry a two-bit seed per field in their low bits
   logic [APB_ADDR_W-1:0] paddr_next;
   logic [APB_DATA_W-1:0] pwdata_next;
   logic [APB_STRB_W-1:0] pstrb_next;
 
-  assign paddr_next  = {(APB_ADDR_W / 2) {paddr_seed}};
-  assign pwdata_next = {(APB_DATA_W / 2) {pwdata_seed}};
-  assign pstrb_next  = {(APB_STRB_W / 2) {pstrb_seed}};
+  assign paddr_next  = APB_ADDR_W'(paddr_seed);
+  assign pwdata_next = APB_DATA_W'(pwdata_seed);
+  assign pstrb_next  = APB_STRB_W'(pstrb_seed);
 
   // resets
   logic core_rst_n, bus_rst_n;
@@ -101,7 +101,7 @@ module nrc_apb_reset_formal
   logic [APB_ADDR_W-1:0] req_addr;
   logic [APB_DATA_W-1:0] req_wdata;
   logic [APB_STRB_W-1:0] req_strb;
-  logic ack, epoch, idle_ack, ack_error, ack_reject;
+  logic ack, epoch, in_reset, idle_ack, ack_error, ack_reject;
   logic [APB_DATA_W-1:0] ack_rdata;
 
   nrc_apb_bridge u_bridge (
@@ -125,6 +125,7 @@ module nrc_apb_reset_formal
       .strb_o    (req_strb),
       .ack_i     (ack),
       .epoch_i   (epoch),
+      .in_reset_i(in_reset),
       .idle_ack_i(idle_ack),
       .rdata_i   (ack_rdata),
       .error_i   (ack_error),
@@ -148,6 +149,7 @@ module nrc_apb_reset_formal
       .strb_i    (req_strb),
       .ack_o     (ack),
       .epoch_o   (epoch),
+      .in_reset_o(in_reset),
       .idle_ack_o(idle_ack),
       .rdata_o   (ack_rdata),
       .error_o   (ack_error),
@@ -194,9 +196,9 @@ module nrc_apb_reset_formal
   logic [APB_DATA_W-1:0] watch_wdata_i;
   logic [APB_STRB_W-1:0] watch_strb_i;
 
-  assign watch_addr_i  = {(APB_ADDR_W / 2) {watch_addr_seed}};
-  assign watch_wdata_i = {(APB_DATA_W / 2) {watch_wdata_seed}};
-  assign watch_strb_i  = {(APB_STRB_W / 2) {watch_strb_seed}};
+  assign watch_addr_i  = APB_ADDR_W'(watch_addr_seed);
+  assign watch_wdata_i = APB_DATA_W'(watch_wdata_seed);
+  assign watch_strb_i  = APB_STRB_W'(watch_strb_seed);
 
   logic                  watch_write_q;
   logic [APB_ADDR_W-1:0] watch_addr_q;
@@ -238,6 +240,22 @@ module nrc_apb_reset_formal
     if (started_q && issued_q != 2'd3) begin
       a_executed_as_issued : assert (executed_q <= issued_q);
     end
+  end
+
+  // reach of the bound
+  logic executed_any_q = 1'b0;
+  logic reset_after_execution_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    if (reg_access) executed_any_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!core_rst_n && executed_any_q) reset_after_execution_q <= 1'b1;
+  end
+
+  always_comb begin
+    c_execute_after_core_reset : cover (started_q && reset_after_execution_q && reg_access);
   end
 
 endmodule
