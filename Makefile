@@ -82,20 +82,22 @@ MUTANT_SUITES ?= preeq nco_interp detector outbuf apb
 mutants:
 	$(PYTHON) dv/mutants/run.py $(addprefix --suite ,$(MUTANT_SUITES))
 
-# formal proofs (outside per-landing CI); a proof listed in dv/known_failures.txt may fail,
+# formal proofs, run side by side; a proof listed in dv/known_failures.txt may fail,
 # but an error or an undecided proof always fails the target
 FORMAL_PROOFS = $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/formal/*/*.sby)))))
+FORMAL_JOBS  ?= $(shell nproc)
 
 .PHONY: formal
 formal:
-	@mkdir -p $(BUILD_DIR)/formal
+	@rm -rf $(BUILD_DIR)/formal && mkdir -p $(BUILD_DIR)/formal
+	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
+	  'start=$$(date +%s); sby -f -d $(BUILD_DIR)/formal/{} dv/formal/{}/{}.sby >/dev/null 2>&1; \
+	   echo $$(( $$(date +%s) - start )) > $(BUILD_DIR)/formal/{}.seconds'
 	@failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
-	  start=$$(date +%s); \
-	  sby -f -d $(BUILD_DIR)/formal/$$proof dv/formal/$$proof/$$proof.sby >/dev/null 2>&1; \
 	  result=$$(sed -n 's/.*\] DONE (\([A-Z]*\).*/\1/p' $(BUILD_DIR)/formal/$$proof/logfile.txt 2>/dev/null | tail -1); \
 	  result=$${result:-ERROR}; \
-	  printf '%-16s %-8s %5ss\n' $$proof $$result $$(( $$(date +%s) - start )); \
+	  printf '%-16s %-8s %5ss\n' $$proof $$result $$(cat $(BUILD_DIR)/formal/$$proof.seconds 2>/dev/null); \
 	  if [ "$$result" = FAIL ] && grep -q "^formal/$$proof " dv/known_failures.txt 2>/dev/null; then \
 	    echo "  known failure, see dv/known_failures.txt"; \
 	  elif [ "$$result" != PASS ]; then \
