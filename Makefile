@@ -87,18 +87,25 @@ mutants:
 FORMAL_PROOFS = $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/formal/*/*.sby)))))
 FORMAL_JOBS  ?= $(shell nproc)
 
+# a proof whose .sby file lists tasks runs once per task, as <proof>_<task>
+FORMAL_RUNS = $(foreach proof,$(FORMAL_PROOFS),$(or $(addprefix $(proof):,$(shell \
+                sed -n '/^\[tasks\]/,/^$$/{/^\[/d;/^$$/d;p}' dv/formal/$(proof)/$(proof).sby)),$(proof)))
+
 .PHONY: formal
 formal:
 	@rm -rf $(BUILD_DIR)/formal && mkdir -p $(BUILD_DIR)/formal
-	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
-	  'start=$$(date +%s); sby -f -d $(BUILD_DIR)/formal/{} dv/formal/{}/{}.sby >/dev/null 2>&1; \
-	   echo $$(( $$(date +%s) - start )) > $(BUILD_DIR)/formal/{}.seconds'
+	@printf '%s\n' $(FORMAL_RUNS) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
+	  'run={}; proof=$${run%%:*}; task=$${run#*:}; [ "$$task" = "$$run" ] && task=; \
+	   name=$$proof$${task:+_$$task}; start=$$(date +%s); \
+	   sby -f -d $(BUILD_DIR)/formal/$$name dv/formal/$$proof/$$proof.sby $$task >/dev/null 2>&1; \
+	   echo $$(( $$(date +%s) - start )) > $(BUILD_DIR)/formal/$$name.seconds'
 	@failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  result=$$(sed -n 's/.*\] DONE (\([A-Z]*\).*/\1/p' $(BUILD_DIR)/formal/$$proof/logfile.txt 2>/dev/null | tail -1); \
+	for run in $(FORMAL_RUNS); do \
+	  name=$$(echo $$run | tr : _); \
+	  result=$$(sed -n 's/.*\] DONE (\([A-Z]*\).*/\1/p' $(BUILD_DIR)/formal/$$name/logfile.txt 2>/dev/null | tail -1); \
 	  result=$${result:-ERROR}; \
-	  printf '%-16s %-8s %5ss\n' $$proof $$result $$(cat $(BUILD_DIR)/formal/$$proof.seconds 2>/dev/null); \
-	  if [ "$$result" = FAIL ] && grep -q "^formal/$$proof " dv/known_failures.txt 2>/dev/null; then \
+	  printf '%-22s %-8s %5ss\n' $$name $$result $$(cat $(BUILD_DIR)/formal/$$name.seconds 2>/dev/null); \
+	  if [ "$$result" = FAIL ] && grep -q "^formal/$$name " dv/known_failures.txt 2>/dev/null; then \
 	    echo "  known failure, see dv/known_failures.txt"; \
 	  elif [ "$$result" != PASS ]; then \
 	    failed=1; \

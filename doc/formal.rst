@@ -17,12 +17,14 @@ test.
 Running
 -------
 
-``make formal`` runs every proof in turn under ``build/formal/<proof>`` and
-prints one line per proof with its result and run time. The target fails when a
+``make formal`` runs the proofs side by side, one per core, each under
+``build/formal/<proof>``, and prints one line per proof with its result and run
+time. The target fails when a
 proof fails, ends with an error or ends undecided. A proof listed in
 ``dv/known_failures.txt`` as ``formal/<proof>`` may fail without failing the
 target, but an error or an undecided end still fails it. Every proof has a
-time-out of 300 seconds, and a proof that reaches it is reported as undecided
+time-out in its ``.sby`` file (300 seconds, or 1,200 to 1,800 seconds for the
+APB proofs), and a proof that reaches it is reported as undecided
 (``TIMEOUT``), never as a pass.
 
 Engines
@@ -68,10 +70,16 @@ Properties
        from it at a reduced scale.
    * - ``viterbi_spread``
      - ``nrc_viterbi_acs``
-     - The modulo spread of the enabled path metrics never exceeds 3,968, and
-       every compare of two candidates lies inside the signed range of
-       ``PM_W`` = 14 bits, so the modulo compare gives the result of unbounded
-       metrics. Branch metrics are multiples of 32.
+     - One step of the RTL from any metric state whose enabled spread is at
+       most 3,968 gives the exact minimum of every enabled state: the new
+       metric is one of its enabled candidates and no enabled candidate lies
+       below it in the signed order modulo 2^14. The candidates of one state lie
+       within 3,968 + 992 of each other, less than 2^13, so that order is the
+       order of unbounded metrics. With ``viterbi_bound`` this shows by
+       induction over steps, without a bound, that the RTL metrics follow the
+       unbounded metrics modulo 2^14, so their spread never exceeds 3,968 and
+       no compare overflows. The proof runs once per state (tasks ``state0``
+       to ``state9``).
    * - ``sova_run``
      - ``nrc_viterbi``, ``nrc_sova``
      - With the path memory output cut to free bits, no run on ``bit_o``
@@ -98,17 +106,26 @@ Properties
        level of the RAM.
    * - ``apb_progress``
      - ``nrc_apb_bridge``, ``nrc_apb_receiver``
-     - An access ends with ``pready_o`` before both 32 ``pclk_i`` edges and 32
-       ``clk_i`` edges have passed, counted from the later of the start of its
-       access phase and the release of the last reset at the top-level
-       inputs, for any clock ratio.
+     - An access ends with ``pready_o`` within 32 rounds, counted from the
+       later of the start of its access phase and the release of the last
+       reset at the top-level inputs, for any clock ratio. A round is counted
+       at a ``clk_i`` edge when ``pclk_i`` has risen since the previous round,
+       so 32 rounds take at least 32 edges of each clock in turn. The bound
+       covers the longest wait allowed by the interface specification, an
+       access that starts after a bus reset while the core still executes the
+       access the reset cut off and then confirms idle.
    * - ``apb_reset``
      - ``nrc_apb_bridge``, ``nrc_apb_receiver``
      - For any payload, the core executes it no more often than software has
        put it on the bus in an access phase. An access is therefore never
        executed twice across a core reset, and no bus reset makes the core
        execute a payload that software did not issue. The check is bounded
-       (see Results).
+       at 52 steps.
+   * - ``apb_reset_reach``
+     - ``nrc_apb_bridge``, ``nrc_apb_receiver``
+     - Cover of the ``apb_reset`` wrapper: an execution that follows a core
+       reset after an earlier execution, the shortest case in which an access
+       could run twice, is reached within the 52 steps of ``apb_reset``.
 
 Input rules
 -----------
@@ -129,13 +146,12 @@ Reset is asserted in the first cycle of every proof.
   3 steps for minimum run 2 and 4 for minimum run 3) follows from the same
   reachability argument at any scale, and the solver needs seconds at this
   scale against minutes at full scale.
-* ``viterbi_spread``: every radix-4 branch metric is free on its own in
-  multiples of 32 up to 992, the scale of ``viterbi_bound``. This covers more
-  than any sample sequence gives, because the branch-metric stage ties the
-  candidates together. Steps arrive back to back, one every other cycle. A
-  cycle without a step changes no metric, so a sparser stream reaches no other
-  metric state. ``min_run3`` changes only in the cycle after a flush, which is
-  what ``nrc_viterbi`` gives when the target changes during a flush.
+* ``viterbi_spread``: every flop of the ACS starts free, constrained only by
+  the spread of the enabled metrics and by no step being in flight when the
+  step enters. Every radix-4 branch metric is free on its own in multiples of
+  32 up to 992, the scale of ``viterbi_bound``. ``min_run3`` is free and holds
+  through the step. After a reset or flush every metric is zero, which is the
+  state of the reference.
 * ``hold_timing`` and ``hold_posteq``: every input is free in every cycle,
   settings included.
 * ``hold_fe``: samples, mode and flush are free. The loop enables and initial
@@ -150,9 +166,13 @@ Reset is asserted in the first cycle of every proof.
   ``nrc_rst_sync`` as in ``nrc_rdc_core``. The APB master follows APB4 and is
   reset with ``presetn_i``. The register bank is replaced by its timing (done
   two core cycles after the access) with free read data and error. Each
-  payload field repeats a two-bit seed. The bridge and receiver store and
-  forward the payload bit by bit with no logic across bits, so two bits per
-  field still tell apart any mix of fields or bits of two accesses.
+  payload field carries a two-bit seed in its low bits and zeros above (in
+  ``apb_progress`` the payload and read data are zero, because they never
+  steer the handshake). The bridge and receiver store and forward the payload
+  bit by bit with no logic across bits, so two bits per field still tell apart
+  any mix of fields or bits of two accesses. The core reset status
+  (``in_reset``) passes from the receiver to the bridge as in
+  ``nrc_rdc_core``.
 
 ``sova_run`` assumes the re-serializer bookkeeping that ``detect_latency``
 proves (never read empty, never written full, occupancy equal to the pointer

@@ -2,6 +2,7 @@
 dv/top/nrc_tb_if.sv
 dv/top/nrc_tb_pkg.sv
 dv/top/nrc_axis_checker.sv
+dv/top/nrc_apb_progress_checker.sv
 dv/top/nrc_afe_model.sv
 dv/top/nrc_regs_dpi.c
 dv/top4/tb_nrc_rdc4.sv

@@ -128,7 +128,9 @@ module nrc_viterbi_acs
     for (int i = 0; i < NUM_STATES; i++) begin
       for (int j = 0; j < NUM_STATES; j++) begin
         gap = signed'(pm[i] - pm[j]);
-        if (state_on[i] && state_on[j] && gap > signed'(PM_W'(SPREAD_MAX))) ok = 1'b0;
+        if (state_on[i] && state_on[j] &&
+            (gap > signed'(PM_W'(SPREAD_MAX)) || gap < -signed'(PM_W'(SPREAD_MAX))))
+          ok = 1'b0;
       end
     end
     return ok;

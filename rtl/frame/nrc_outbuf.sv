@@ -219,6 +219,9 @@ module nrc_outbuf
   `NRC_ASSERT(a_mark_unread, mark |-> ram_count_q == RAM_FULL && last_addr_q == wr_addr_q - 1'b1,
               clk_i, rst_ni)
   `NRC_ASSERT(a_level_bound, level_q <= LEVEL_W'(OUTBUF_DEPTH + 2), clk_i, rst_ni)
+  `NRC_ASSERT(a_output_progress,
+              (m_axis_tready_i && (level_q != '0) && !m_axis_tvalid_o) [* 3] |-> 1'b0, clk_i,
+              rst_ni)
 
   // upstream rate
   `NRC_ASSERT(a_beat_rate, beat_i.valid |=> !beat_i.valid [* (BEAT_GAP - 1)], clk_i, rst_ni)
