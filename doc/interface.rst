@@ -664,7 +664,7 @@ Every field resets to the value given by its register's reset value above.
    * -
      - [27:24]
      - favg_shift
-     - frequency average time constant
+     - longest span of the coast frequency estimate, 2^m strobes
    * - PEQ_CFG
      - [5:0]
      - afe_latency
@@ -797,7 +797,7 @@ Beam window
      - FREQ_AVG
      - RO
      - live
-     - [19:0] slow frequency average
+     - [19:0] coast frequency estimate
    * - 0x020
      - CNT_SYNC_FOUND
      - RO

@@ -132,7 +132,7 @@ keeps settings. The local types are in ``nrc_timing_pkg``.
    * - ``status_o``
      - out
      - ``timing_status_t``
-     - frequency, average, locks, coasting
+     - frequency, estimate, locks, coasting
    * - ``phase_error_o``
      - out
      - ``phase_error_t``
@@ -332,8 +332,8 @@ Loop state
      - ``kp_trk_shift``
 
 The state is ``PULL_IN`` after reset, a flush, or while ``timing_en`` is low.
-It moves to ``ACQUIRE`` in the cycle after a pull-in window that met the lock
-threshold, or in the cycle after any cycle of ``PULL_IN`` with ``fd_en`` low.
+It moves to ``ACQUIRE`` in the cycle after a pull-in window that passed the
+lock test, or in the cycle after any cycle of ``PULL_IN`` with ``fd_en`` low.
 ``ACQUIRE`` moves to ``TRACK`` at the end of the update that takes the lock
 counter to 31, so the state reads ``TRACK`` in the first cycle in which
 ``lock_count_q`` reads 31. ``TRACK`` returns to ``ACQUIRE`` in the same way
@@ -363,12 +363,12 @@ Registers
      - 32, signed
      - frequency integrator, 12 bits below the NCO LSB;
        ``freq_o = acc_q >>> 12``
-   * - ``avg_q``
-     - 36, signed
-     - slow frequency average, 16 bits below the NCO LSB
-   * - ``snap_new_q``, ``snap_old_q``
-     - 36, signed
-     - snapshots of ``avg_q``
+   * - ``est_q``, ``est_prev_q``
+     - 32, signed
+     - frequency estimate and the one before it, in the format of ``acc_q``
+   * - ``phase_q``
+     - 38, signed
+     - NCO phase advance in the current estimate span
    * - ``sum_q``
      - 42, signed
      - frequency detector residual sum
@@ -434,93 +434,158 @@ rounding is done against the period ``P`` and not against the nominal 4
 samples. Otherwise every run whose crossing errors fall on different sides of a
 grid point would carry an extra ``P - 4`` samples, which at 2 % offset is about
 0.08 sample per such run and keeps the window mean from settling. The sum of
-the residuals over a window of ``2^fd_win_shift`` strobes is the phase drift of
-the window, so it does not depend on the signal amplitude or offset and can run
-alongside the gain and offset loops. In ``PULL_IN`` without a hold, every strobe counts towards the
-window. The strobe that completes the window closes it in that cycle:
+the residuals over a window of ``W = 2^fd_win_shift`` strobes is the phase
+drift of the window, so it does not depend on the signal amplitude or offset
+and can run alongside the gain and offset loops.
+
+In ``PULL_IN`` without a hold, every strobe counts towards the window. Every
+residual that joins ``sum_q`` is counted in ``n``, and also in ``x`` when it
+lies off the grid (``rho <= -T_ph`` or ``rho >= T_ph``, with ``T_ph`` the phase
+lock threshold above). Both counts are 16 bits and saturate. The strobe that
+completes the window closes it in that cycle:
 
 .. code-block:: text
 
    v          = sum_q >>> fd_win_shift
+   clean      = max(1, W >> 4) <= n <= (W >> 2) + (W >> 3)  and  x <= (n >> 1)
    fd_step_q <= clamp(v, -2^20, 2^20 - 1)
-   fd_good_q <= -T_fd < v < T_fd  and  n >= max(1, 2^fd_win_shift >> 4)
+   fd_good_q <= clean  and  streak_q >= 5  and  -T_fd < v < T_fd
                 T_fd = fd_lock_thr * 2^8
+   streak_q  <= clean ? min(streak_q + 1, 6) : 0
    sum_q     <= rho of this cycle (or 0), a new window starts
-   n         <= 1 if rho of this cycle joined, else 0
+   n, x      <= counts of the rho of this cycle alone (0 or 1 each)
 
-``n`` counts the residuals that joined ``sum_q`` in the window (saturating at
-2^16 - 1), so a window with fewer than one used crossing per 16 bits never
-declares lock. In the next cycle ``acc_q`` gains ``fd_step_q * 2^12``, and the
-state becomes ``ACQUIRE`` when ``fd_good_q`` is set. ``fd_lock_thr`` is therefore the
+In the next cycle ``acc_q`` gains ``fd_step_q * 2^12``, and the state becomes
+``ACQUIRE`` when ``fd_good_q`` is set. ``fd_lock_thr`` is therefore the
 residual frequency error in units of 2^-13 sample per bit. The window counter,
-``n`` and ``sum_q`` are cleared outside ``PULL_IN``.
+``n``, ``x``, ``sum_q`` and ``streak_q`` (3 bits) are cleared outside
+``PULL_IN``. Every window applies its mean, whether it is clean or not.
+
+Frequency lock is thus declared at the close of a window whose mean lies inside
+``T_fd`` when that window and the five before it are clean. A clean window has
+at least one used crossing per 16 bits, at most three per 8 bits, and no more
+than half of its residuals off the grid. The mean test alone cannot tell noise
+from data. The crossings of a noise-only input fall anywhere on the bit grid,
+the residual sum of a window is a random walk through zero, and about one
+64-bit window of noise in ten has a mean inside the default ``T_fd``. Noise
+shaped by the AFE and the default pre-equalizer gives about 37 used crossings
+per 64-bit window (standard deviation 6), and about half of its residuals lie
+off the grid, so roughly one noise window in a hundred is clean. Six clean
+windows in a row and a mean inside ``T_fd`` then occur with a probability near
+1e-13 per window, and white noise is rarer still. Data with a minimum run of
+three bits gives about 13 used crossings per 64-bit window, and 98 % of its
+windows are clean at 30 dB SNR and 76 % at 16 dB. Data with a minimum run of
+two bits has about 17 and more residuals off the grid, and locks more slowly.
+The streak makes frequency lock take at least six windows (384 bits with the
+default window). These figures were measured on the bit-true chain with the
+window statistics logged.
 
 Like the phase lock threshold, ``T_fd`` must sit above the spread of the
 window mean and not at the wanted frequency accuracy. The residuals of a window
-sum to the difference of its last and first crossing errors, so with a phase
-detector error of about 0.6 sample the mean of a 64-bit window has a standard
-deviation of about 0.6 * sqrt(2) / 64 = 0.013 sample per bit (0.3 %). The
-window that declares lock also applies its own mean, so the frequency error
+sum to the difference of its last and first crossing errors, except where a
+residual wraps past half a bit. The mean of a 64-bit window near the right
+frequency scatters by about 0.02 sample per bit at 30 dB SNR and 0.06 at 16 dB.
+The window that declares lock also applies its own mean, so the frequency error
 handed to ``ACQUIRE`` is that scatter whatever the threshold, and the integral
-path removes it. The default of 128 (0.4 %) lets most windows near the right
-frequency declare lock.
+path removes it. The default of 128 (0.4 %) lets most clean windows near the
+right frequency declare lock at the nominal SNR.
 
-Frequency average
-~~~~~~~~~~~~~~~~~
+Frequency estimate
+~~~~~~~~~~~~~~~~~~
 
-The average is a running mean restarted from the frequency register at every
-lock, whose length grows to ``2^favg_shift`` bits. It advances on a tick once
-per nominal bit. A free-running 2-bit counter ``tick_count_q`` gives a tick when
-it is odd (4x) or 3 (8x), and it is cleared by every restart. The registers
-``diff_q <= acc_q * 2^4 - avg_q`` are formed in every cycle. On a tick without
-a hold (``s_q`` and ``k_q`` are the step shift and step count):
+The loop coasts on a frequency measured from its own strobes. Over a span of
+``2^s`` strobes the NCO advances by the sum of its periods and of every
+correction it applied, which is the time from the first strobe of the span to
+the strobe after its last. Every proportional correction is part of that time,
+so the estimate is not biased by the proportional path. The time less 4.0
+samples per strobe, shifted right by ``s``, is the mean frequency in the format
+of ``acc_q``. Its error is the difference of the phase errors at the two ends
+divided by the span. With the default span of 2^13 strobes a difference of 0.5
+sample gives 6e-5 sample per bit (1.5e-5 of the frequency), well inside the 4e-5
+that a 5,000-bit coast allows.
+
+The estimator works one cycle behind the NCO. In cycle *k*\ +1 it takes from
+registered copies the lane count ``L`` of the word of cycle *k* (0 when it is
+not valid), ``strobe_i.valid`` (``strobe``), ``remainder_i`` (``r``) and the
+hold ``h`` of cycle *k*. Its registers are the origin flag ``origin_q``, the
+strobe count ``count_q`` (16 bits), the span exponent ``span_q`` (4 bits), the
+phase register ``phase_q`` (38 bits, signed, NCO LSB) and the age ``age_q`` (7
+bits). In cycle *k*\ +1:
 
 .. code-block:: text
 
-   avg_q <= avg_q + (diff_q >>> min(s_q, favg_shift))
-   if s_q < favg_shift:
-       if k_q + 1 == 2^s_q:  s_q <= s_q + 1,  k_q <= 0
-       else:                 k_q <= k_q + 1
+   if h:
+       origin_q <= 1
+   elif strobe and origin_q:
+       phase_q <= L*2^21 - 2^23 - r,  count_q <= 1,  origin_q <= 0
+   elif strobe and count_q == 2^span_q:
+       dev_q <= phase_q + r,  dev_shift_q <= span_q,  dev_valid_q <= 1
+       if span_q < favg_shift:
+           span_q <= span_q + 1,  count_q <= count_q + 1
+           phase_q <= phase_q + L*2^21 - 2^23
+       else:
+           span_q <= favg_shift,  count_q <= 1
+           phase_q <= L*2^21 - 2^23 - r
+   elif strobe:
+       count_q <= count_q + 1,  phase_q <= phase_q + L*2^21 - 2^23
+   elif not origin_q:
+       phase_q <= phase_q + L*2^21
+   if strobe and not h:
+       age_q <= min(age_q + 1, 64)
 
-so the shift is 0 for the first tick, 1 for the next two, 2 for the next four,
-and so on up to ``favg_shift``. Every 64th tick without a hold (a 6-bit tick
-counter wrapping to 0) refreshes the snapshots:
-``snap_old_q <= snap_new_q``, ``snap_new_q <= avg_q`` (the value before that
-tick).
+``dev_valid_q`` is 0 after every other cycle. ``dev_q`` is the time from the
+origin strobe to the strobe that ends the span, less 4.0 samples for each of the
+``2^span_q`` strobes in between, counting the origin. In every cycle in which
+``dev_valid_q`` is set, whatever the hold:
 
-Reset, a flush and ``timing_en`` low set ``avg_q``, both snapshots, ``s_q``,
-``k_q``, the snapshot tick counter and ``tick_count_q`` to 0. A lock restart
-happens in the first cycle in which ``freq_lock`` or ``phase_lock`` reads 1
-after reading 0. It sets ``avg_q``, ``snap_new_q`` and ``snap_old_q`` to
-``acc_q * 2^4`` of that cycle and the counters to 0, and ``acc_q`` keeps its
-value in that cycle even when a defect starts in it. The snapshots from before
-the lock are discarded, so a dropout soon after lock coasts on the locked
-frequency and not on an average that has not settled.
+.. code-block:: text
+
+   est_q      <= clamp((dev_q * 2^12) >>> dev_shift_q, -2^31, 2^31 - 1)
+   est_prev_q <= est_q
+   age_q      <= 0
+
+This ``age_q`` takes precedence over the strobe count in the same cycle.
+``est_q`` and ``est_prev_q`` are 32 bits, signed, in the format of ``acc_q``.
+
+After a lock restart the first span is ``2^min(6, favg_shift)`` strobes. Each
+span end with ``span_q`` below ``favg_shift`` keeps the origin and doubles the
+span, so the estimate always covers every strobe since the restart, up to
+``2^favg_shift`` strobes. Later spans follow each other with
+``2^favg_shift`` strobes each. Before the first span ends, ``est_q`` holds the
+frequency register at the restart. A dropout at 3,000 bits after lock therefore
+coasts on a span of 2,048 strobes. A hold abandons the span in progress, and
+the first strobe without a hold becomes a new origin with the same ``span_q``.
+
+The coast value is ``est_q`` when ``age_q`` is 64 and ``est_prev_q`` otherwise.
+An estimate younger than 64 strobes can include the detection delay of a
+dropout, in which the loop ran open on bad samples. ``est_prev_q`` always ended
+at least one span earlier.
+
+A clear (reset, flush or ``timing_en`` low) sets ``est_q``, ``est_prev_q``,
+``phase_q``, ``count_q``, ``age_q`` and ``dev_valid_q`` to 0, ``origin_q`` to 1
+and ``span_q`` to ``min(6, favg_shift)``. A lock restart happens in the first
+cycle in which ``freq_lock`` or ``phase_lock`` reads 1 after reading 0. It sets
+``est_q`` and ``est_prev_q`` to ``acc_q`` of that cycle and the other estimator
+registers as a clear does. In a cycle with a clear or a restart nothing else in
+the estimator changes, so the copies of the previous cycle and a result due in
+that cycle are dropped.
 
 Holds and coasting
 ~~~~~~~~~~~~~~~~~~
 
-During a hold the correction is 0, the lock counter, the state, the window and
-the average are frozen, and the NCO coasts on the average. In the first cycle
-of ``hold_i.defect`` (high, and low in the previous cycle) the average is
-restored from the older snapshot, which was taken at least 64 bits before the
-defect was flagged (the dropout detection delay is shorter):
-
-.. code-block:: text
-
-   avg_q <= snap_old_q
-   acc_q <= snap_old_q >>> 4
-
-In every other cycle of a hold ``acc_q <= avg_q >>> 4``. A settling hold does
-not restore. When the hold ends the loop resumes from these values.
-``status_o.coasting`` is the hold of the previous cycle.
+During a hold the correction is 0, and the lock counter, the state, the window
+and the estimator spans are frozen. In ``ACQUIRE`` and ``TRACK`` the frequency
+register loads the coast value at the start of a hold, which is the first cycle
+of a hold (high, and low in the previous cycle) or the first cycle of
+``hold_i.defect``. It keeps that value for the rest of the hold, and the loop
+resumes from it when the hold ends. In ``PULL_IN`` a hold leaves ``acc_q`` as it
+is. ``status_o.coasting`` is the hold of the previous cycle.
 
 ``acc_q`` takes the first matching rule of each cycle, in this order: flush,
-reset or ``timing_en`` low (0), lock restart (unchanged), defect start
-(restore), hold (average), window close of the previous cycle (``fd_step_q``),
-integral update (``inc_q``). ``avg_q`` uses the same order with clear (0),
-lock restart (``acc_q * 2^4``), defect start (``snap_old_q``), hold (unchanged)
-and tick (update).
+reset or ``timing_en`` low (0), lock restart (unchanged), start of a hold in
+``ACQUIRE`` or ``TRACK`` (coast value), hold (unchanged), window close of the
+previous cycle (``fd_step_q``), integral update (``inc_q``). A hold that starts
+in the cycle of a lock restart therefore coasts on the frequency register.
 
 Status
 ~~~~~~
@@ -533,7 +598,7 @@ Status
    * - ``freq``
      - ``acc_q >>> 12`` (= ``freq_o``, register FREQ)
    * - ``freq_avg``
-     - ``avg_q >>> 16`` (register FREQ_AVG)
+     - ``est_q >>> 12`` (register FREQ_AVG)
    * - ``freq_lock``
      - state is ``ACQUIRE`` or ``TRACK``
    * - ``phase_lock``
@@ -606,9 +671,9 @@ Reset and flush
 
 Reset and ``flush_i`` set ``remainder_q`` and ``carry_q`` to 0 (the first valid
 word strobes at 0), clear the interpolator history and pipeline, and return
-the loop to ``PULL_IN`` with ``acc_q``, ``avg_q``, both snapshots, ``sum_q``,
-the counters and ``corr_o`` at 0. ``period_q`` resets to 4.0 samples.
-``timing_en`` low acts on the loop as a flush held for as long as it is low.
+the loop to ``PULL_IN`` with ``acc_q``, ``sum_q``, the counters and
+``corr_o`` at 0 and the estimator cleared as described under Frequency
+estimate. ``period_q`` resets to 4.0 samples. ``timing_en`` low acts on the loop as a flush held for as long as it is low.
 
 Register defaults
 -----------------
@@ -645,7 +710,7 @@ Register defaults
      - 2^-7 sample
    * - ``favg_shift``
      - 13
-     -
+     - longest estimate span, 2^m strobes
 
 Assertions
 ----------
@@ -653,6 +718,8 @@ Assertions
 The modules check that no strobe cycle ends with ``s < 0`` (two strobes in one
 word) while ``carry_q`` is at least -0.5 samples, that ``s`` stays below 8
 samples so ``remainder_q`` never wraps, that the remainder and carry together
-keep ``s`` (nothing is lost), that
-``mu`` and ``base`` are known at every strobe, that the applied correction
-stays inside the clamp, and that ``freq_o`` stays in its range.
+keep ``s`` (nothing is lost), that ``mu`` and ``base`` are known at every
+strobe, that the applied correction stays inside the clamp, and that ``freq_o``
+stays in its range. The loop checks that ``acc_q`` does not change in a hold
+after the cycle in which the hold started, that no span ends while ``origin_q``
+is set, and that the lock streak never exceeds 6.
