@@ -382,8 +382,8 @@ All additions to ``acc_q`` saturate to its 32-bit range, so ``freq_o`` stays in
 Pipeline
 ~~~~~~~~
 
-Let ``hold`` be ``hold_i.defect or hold_i.settle`` in the cycle of the step.
-An error ``e`` in ``pd_error_q`` in cycle *u* is used as follows.
+Let ``hold`` be the loop hold of the cycle of the step, defined under Holds and
+coasting. An error ``e`` in ``pd_error_q`` in cycle *u* is used as follows.
 
 Cycle *u* (first loop-filter stage), with the shifts chosen by ``phase_lock``
 of cycle *u*:
@@ -467,18 +467,19 @@ at least one used crossing per 16 bits, at most three per 8 bits, and no more
 than half of its residuals off the grid. The mean test alone cannot tell noise
 from data. The crossings of a noise-only input fall anywhere on the bit grid,
 the residual sum of a window is a random walk through zero, and about one
-64-bit window of noise in ten has a mean inside the default ``T_fd``. Noise
-shaped by the AFE and the default pre-equalizer gives about 37 used crossings
-per 64-bit window (standard deviation 6), and about half of its residuals lie
-off the grid, so roughly one noise window in a hundred is clean. Six clean
-windows in a row and a mean inside ``T_fd`` then occur with a probability near
-1e-13 per window, and white noise is rarer still. Data with a minimum run of
-three bits gives about 13 used crossings per 64-bit window, and 98 % of its
-windows are clean at 30 dB SNR and 76 % at 16 dB. Data with a minimum run of
-two bits has about 17 and more residuals off the grid, and locks more slowly.
-The streak makes frequency lock take at least six windows (384 bits with the
-default window). These figures were measured on the bit-true chain with the
-window statistics logged.
+64-bit window of noise in ten has a mean inside the default ``T_fd``. A
+noise-only input gave 37 to 60 used crossings per 64-bit window (standard
+deviation about 6), depending on the AFE and pre-equalizer, and about half of
+its residuals lie off the grid. At 37 roughly one noise window in a hundred is
+clean, so six clean windows in a row and a mean inside ``T_fd`` occur with a
+probability near 1e-13 per window. At 60 no window of 1,900 was clean. Data
+with a minimum run of three bits gives about 13 used crossings per 64-bit
+window, and 98 % of its windows are clean at 30 dB SNR and 76 % at 16 dB. Data
+with a minimum run of two bits has about 17 and more residuals off the grid,
+and locks more slowly. The streak makes frequency lock take at least six
+windows (384 bits with the default window). These figures were measured with
+the window statistics logged, on the bit-true chain (37 crossings) and on the
+top-level testbench with its AFE model (60 crossings).
 
 Like the phase lock threshold, ``T_fd`` must sit above the spread of the
 window mean and not at the wanted frequency accuracy. The residuals of a window
@@ -573,13 +574,21 @@ that cycle are dropped.
 Holds and coasting
 ~~~~~~~~~~~~~~~~~~
 
+The loop hold of a cycle is ``hold_i.settle`` or ``hold_i.defect`` or
+``tail_q`` not 0. The tail counter ``tail_q`` (7 bits) is set to 32 at 4x and
+64 at 8x (``lanes_i.mode`` of the cycle) in every cycle in which
+``hold_i.defect`` is high, and otherwise counts down to 0. Reset and a clear
+set it to 0. A defect hold therefore lasts 16 nominal bits longer than the
+defect flag. The dropout flag can fall for a block or two inside a deep
+dropout, and a loop that runs on those samples can walk its phase by a whole
+bit over a long dropout.
+
 During a hold the correction is 0, and the lock counter, the state, the window
 and the estimator spans are frozen. In ``ACQUIRE`` and ``TRACK`` the frequency
-register loads the coast value at the start of a hold, which is the first cycle
-of a hold (high, and low in the previous cycle) or the first cycle of
-``hold_i.defect``. It keeps that value for the rest of the hold, and the loop
-resumes from it when the hold ends. In ``PULL_IN`` a hold leaves ``acc_q`` as it
-is. ``status_o.coasting`` is the hold of the previous cycle.
+register loads the coast value in the first cycle of a hold (high, and low in
+the previous cycle). It keeps that value for the rest of the hold, and the loop
+resumes from it when the hold ends. In ``PULL_IN`` a hold leaves ``acc_q`` as
+it is. ``status_o.coasting`` is the hold of the previous cycle.
 
 ``acc_q`` takes the first matching rule of each cycle, in this order: flush,
 reset or ``timing_en`` low (0), lock restart (unchanged), start of a hold in
@@ -721,5 +730,6 @@ samples so ``remainder_q`` never wraps, that the remainder and carry together
 keep ``s`` (nothing is lost), that ``mu`` and ``base`` are known at every
 strobe, that the applied correction stays inside the clamp, and that ``freq_o``
 stays in its range. The loop checks that ``acc_q`` does not change in a hold
-after the cycle in which the hold started, that no span ends while ``origin_q``
-is set, and that the lock streak never exceeds 6.
+after the cycle in which the hold started, that ``est_q`` changes only on a
+span result, a restart or a clear, that ``count_q`` never passes
+``2^span_q``, and that the lock streak never exceeds 6.

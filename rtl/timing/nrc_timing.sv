@@ -31,27 +31,30 @@ module nrc_timing
   localparam int unsigned EXP_SHIFT = NCO_FRAC - 6;
   localparam int unsigned INC_W = NCO_W + ACC_FRAC;
   localparam int unsigned ACC_SUM_W = INC_W + 1;
-  localparam int unsigned DIFF_W = AVG_W + 1;
   localparam int unsigned WIN_W = 16;
-  localparam int unsigned STEP_COUNT_W = 15;
   localparam int unsigned FD_STEP_W = NCO_FRAC;
   localparam int unsigned PH_THR_SHIFT = NCO_FRAC - 7;
   localparam int unsigned FD_THR_SHIFT = 8;
   localparam int unsigned RHO_W = NCO_W;
   localparam int unsigned FD_MIN_USED_SHIFT = 4;
+  localparam int unsigned STREAK_W = $clog2(FD_CLEAN_WINDOWS + 1);
+  localparam int unsigned SPAN_W = 4;
+  localparam int unsigned AGE_W = $clog2(EST_SETTLED + 1);
+  localparam int unsigned EST_SHIFTED_W = EST_PHASE_W + ACC_FRAC;
+  localparam int unsigned TAIL_W = $clog2(2 * DEFECT_TAIL + 1);
 
   typedef logic signed [PEQ_W-1:0] sample_t;
   typedef logic signed [GRID_W-1:0] grid_t;
 
   logic clear;
   logic hold;
-  logic defect_q;
-  logic defect_start;
+  logic [TAIL_W-1:0] tail_q;
+  logic defect_hold;
   logic hold_q;
 
   assign clear = flush_i || !cfg_i.timing_en;
-  assign hold = hold_i.defect || hold_i.settle;
-  assign defect_start = hold_i.defect && !defect_q;
+  assign defect_hold = hold_i.defect || tail_q != '0;
+  assign hold = defect_hold || hold_i.settle;
 
   // period multiples, registered with the nco period
   logic signed [ACC_W-1:0] acc_q;
@@ -251,7 +254,10 @@ module nrc_timing
 
   // loop filter, stage 2: correction and integrator
   logic signed [NCO_W-1:0] corr_q;
-  logic signed [AVG_W-1:0] avg_q, snap_new_q, snap_old_q;
+  logic signed [ACC_W-1:0] est_q, est_prev_q;
+  logic [AGE_W-1:0] age_q;
+  logic signed [ACC_W-1:0] coast;
+  logic coast_start;
   logic signed [ACC_W-1:0] acc_d;
   logic signed [ACC_SUM_W-1:0] acc_sum;
   logic signed [FD_STEP_W-1:0] fd_step_q;
@@ -267,6 +273,19 @@ module nrc_timing
   assign pd_correct = freq_lock && pd_valid_q && !hold && !clear;
   assign corr_shifted = pd_error_q >>> kp_shift;
 
+  // the dropout flag can fall for a block inside a deep dropout, so the loop holds a little longer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tail_q <= '0;
+    else if (clear) tail_q <= '0;
+    else if (hold_i.defect)
+      tail_q <= (lanes_i.mode == MODE_8X) ? TAIL_W'(2 * DEFECT_TAIL) : TAIL_W'(DEFECT_TAIL);
+    else if (tail_q != '0) tail_q <= tail_q - 1'b1;
+  end
+
+  // coast value, loaded once at the start of a hold
+  assign coast = (age_q == AGE_W'(EST_SETTLED)) ? est_q : est_prev_q;
+  assign coast_start = freq_lock && hold && !hold_q;
+
   localparam logic signed [ACC_SUM_W-1:0] ACC_SUM_MAX = (ACC_SUM_W'(1) <<< (ACC_W - 1)) - 1;
   localparam logic signed [ACC_SUM_W-1:0] ACC_SUM_MIN = -(ACC_SUM_W'(1) <<< (ACC_W - 1));
 
@@ -279,8 +298,8 @@ module nrc_timing
     acc_d = acc_q;
     if (clear) acc_d = '0;
     else if (lock_restart) acc_d = acc_q;
-    else if (defect_start) acc_d = ACC_W'(snap_old_q >>> (AVG_FRAC - ACC_FRAC));
-    else if (hold) acc_d = ACC_W'(avg_q >>> (AVG_FRAC - ACC_FRAC));
+    else if (coast_start) acc_d = coast;
+    else if (hold) acc_d = acc_q;
     else if (fd_apply_q || pd_update) begin
       if (acc_sum > ACC_SUM_MAX) acc_d = ACC_W'(ACC_SUM_MAX);
       else if (acc_sum < ACC_SUM_MIN) acc_d = ACC_W'(ACC_SUM_MIN);
@@ -320,7 +339,6 @@ module nrc_timing
       state_q           <= LOOP_PULL_IN;
       freq_lock_prev_q  <= 1'b0;
       phase_lock_prev_q <= 1'b0;
-      defect_q          <= 1'b0;
       hold_q            <= 1'b0;
     end else begin
       corr_q            <= pd_correct ? corr_shifted : '0;
@@ -329,7 +347,6 @@ module nrc_timing
       state_q           <= state_d;
       freq_lock_prev_q  <= freq_lock;
       phase_lock_prev_q <= phase_lock;
-      defect_q          <= hold_i.defect;
       hold_q            <= hold;
     end
   end
@@ -342,117 +359,198 @@ module nrc_timing
   logic signed [FD_SUM_W-1:0] fd_window_mean;
   logic [WIN_W-1:0] fd_win_q, fd_win_d;
   logic [WIN_W-1:0] fd_used_q, fd_used_d;
-  logic fd_enough;
+  logic [WIN_W-1:0] fd_off_q, fd_off_d;
+  logic [WIN_W-1:0] fd_window, fd_cap;
+  logic [STREAK_W-1:0] fd_streak_q, fd_streak_d;
+  logic fd_enough, fd_clean, fd_rho_off, fd_lock;
   logic fd_count, fd_close;
   logic signed [FD_SUM_W-1:0] fd_thr;
 
   assign fd_count = !clear && state_q == LOOP_PULL_IN && !hold && strobe_i.valid;
-  assign fd_close = fd_count && fd_win_q == WIN_W'((1 << cfg_i.fd_win_shift) - 1);
+  assign fd_window = WIN_W'(1) << cfg_i.fd_win_shift;
+  assign fd_close = fd_count && fd_win_q == fd_window - 1'b1;
   assign fd_rho_add = (lf_rho_ok_q && !hold) ? FD_SUM_W'(lf_rho_q) : '0;
+  assign fd_rho_off = lf_rho_ok_q && !(lf_rho_q > -ph_thr && lf_rho_q < ph_thr);
   assign fd_window_mean = fd_sum_q >>> cfg_i.fd_win_shift;
   assign fd_thr = FD_SUM_W'({cfg_i.fd_lock_thr, FD_THR_SHIFT'(0)});
 
-  // a window without enough crossings must not declare lock
-  assign fd_enough = fd_used_q != '0 && fd_used_q >= (WIN_W'(1) << cfg_i.fd_win_shift) >> FD_MIN_USED_SHIFT;
+  // clean window, as many crossings as data gives and most of them on the grid
+  assign fd_cap = (fd_window >> 2) + (fd_window >> 3);
+  assign fd_enough = fd_used_q != '0 && fd_used_q >= fd_window >> FD_MIN_USED_SHIFT;
+  assign fd_clean = fd_enough && fd_used_q <= fd_cap && fd_off_q <= (fd_used_q >> 1);
+  assign fd_lock = fd_clean && fd_streak_q >= STREAK_W'(FD_CLEAN_WINDOWS - 1) &&
+      fd_window_mean > -fd_thr && fd_window_mean < fd_thr;
 
   always_comb begin
-    fd_sum_d  = fd_sum_q;
-    fd_win_d  = fd_win_q;
-    fd_used_d = fd_used_q;
+    fd_sum_d    = fd_sum_q;
+    fd_win_d    = fd_win_q;
+    fd_used_d   = fd_used_q;
+    fd_off_d    = fd_off_q;
+    fd_streak_d = fd_streak_q;
     if (clear || state_q != LOOP_PULL_IN) begin
-      fd_sum_d  = '0;
-      fd_win_d  = '0;
-      fd_used_d = '0;
+      fd_sum_d    = '0;
+      fd_win_d    = '0;
+      fd_used_d   = '0;
+      fd_off_d    = '0;
+      fd_streak_d = '0;
     end else if (!hold) begin
       fd_sum_d = fd_close ? fd_rho_add : fd_sum_q + fd_rho_add;
       if (fd_close) fd_used_d = WIN_W'(lf_rho_ok_q);
       else if (lf_rho_ok_q && fd_used_q != '1) fd_used_d = fd_used_q + 1'b1;
+      if (fd_close) fd_off_d = WIN_W'(fd_rho_off);
+      else if (fd_rho_off && fd_off_q != '1) fd_off_d = fd_off_q + 1'b1;
       if (fd_close) fd_win_d = '0;
       else if (fd_count) fd_win_d = fd_win_q + 1'b1;
+      if (fd_close && !fd_clean) fd_streak_d = '0;
+      else if (fd_close && fd_streak_q != STREAK_W'(FD_CLEAN_WINDOWS))
+        fd_streak_d = fd_streak_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fd_sum_q   <= '0;
-      fd_win_q   <= '0;
-      fd_used_q  <= '0;
-      fd_apply_q <= 1'b0;
-      fd_good_q  <= 1'b0;
-      fd_step_q  <= '0;
+      fd_sum_q    <= '0;
+      fd_win_q    <= '0;
+      fd_used_q   <= '0;
+      fd_off_q    <= '0;
+      fd_streak_q <= '0;
+      fd_apply_q  <= 1'b0;
+      fd_good_q   <= 1'b0;
+      fd_step_q   <= '0;
     end else begin
-      fd_sum_q   <= fd_sum_d;
-      fd_win_q   <= fd_win_d;
-      fd_used_q  <= fd_used_d;
-      fd_apply_q <= fd_close;
-      fd_good_q  <= fd_close && fd_enough && fd_window_mean > -fd_thr && fd_window_mean < fd_thr;
+      fd_sum_q    <= fd_sum_d;
+      fd_win_q    <= fd_win_d;
+      fd_used_q   <= fd_used_d;
+      fd_off_q    <= fd_off_d;
+      fd_streak_q <= fd_streak_d;
+      fd_apply_q  <= fd_close;
+      fd_good_q   <= fd_close && fd_lock;
       if (fd_window_mean > FD_SUM_W'(CORR_MAX)) fd_step_q <= FD_STEP_W'(CORR_MAX);
       else if (fd_window_mean < FD_SUM_W'(CORR_MIN)) fd_step_q <= FD_STEP_W'(CORR_MIN);
       else fd_step_q <= FD_STEP_W'(fd_window_mean);
     end
   end
 
-  // frequency average, running mean restarted at every lock
-  logic signed [DIFF_W-1:0] diff_q;
-  logic [1:0] tick_count_q;
-  logic tick, avg_step;
-  logic [3:0] step_shift_q, step_shift;
-  logic [STEP_COUNT_W-1:0] step_count_q;
-  logic [SNAP_TICK_W-1:0] snap_tick_q;
-  logic signed [AVG_W-1:0] acc_scaled;
-
-  assign acc_scaled = AVG_W'(acc_q) <<< (AVG_FRAC - ACC_FRAC);
-  assign tick = (lanes_i.mode == MODE_4X) ? tick_count_q[0] : tick_count_q == 2'd3;
-  assign avg_step = tick && !hold && !clear && !lock_restart;
-  assign step_shift = (step_shift_q < cfg_i.favg_shift) ? step_shift_q : cfg_i.favg_shift;
+  // frequency estimate, nco strobe copies one cycle late
+  logic [1:0] est_lanes_q;
+  logic est_strobe_q, est_hold_q;
+  logic [NCO_W-1:0] est_remainder_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      diff_q       <= '0;
-      tick_count_q <= '0;
-      avg_q        <= '0;
-      snap_new_q   <= '0;
-      snap_old_q   <= '0;
-      step_shift_q <= '0;
-      step_count_q <= '0;
-      snap_tick_q  <= '0;
+      est_lanes_q     <= '0;
+      est_strobe_q    <= 1'b0;
+      est_hold_q      <= 1'b0;
+      est_remainder_q <= '0;
     end else begin
-      diff_q <= DIFF_W'(acc_scaled) - DIFF_W'(avg_q);
-      if (clear || lock_restart) begin
-        tick_count_q <= '0;
-        avg_q        <= clear ? '0 : acc_scaled;
-        snap_new_q   <= clear ? '0 : acc_scaled;
-        snap_old_q   <= clear ? '0 : acc_scaled;
-        step_shift_q <= '0;
-        step_count_q <= '0;
-        snap_tick_q  <= '0;
-      end else begin
-        tick_count_q <= tick_count_q + 1'b1;
-        if (defect_start) begin
-          avg_q <= snap_old_q;
-        end else if (avg_step) begin
-          avg_q <= avg_q + AVG_W'(diff_q >>> step_shift);
-          if (step_shift_q < cfg_i.favg_shift) begin
-            if (STEP_COUNT_W'(step_count_q + 1'b1) == STEP_COUNT_W'(1 << step_shift_q)) begin
-              step_shift_q <= step_shift_q + 1'b1;
-              step_count_q <= '0;
-            end else begin
-              step_count_q <= step_count_q + 1'b1;
-            end
-          end
-          snap_tick_q <= snap_tick_q + 1'b1;
-          if (snap_tick_q == '1) begin
-            snap_old_q <= snap_new_q;
-            snap_new_q <= avg_q;
-          end
+      if (!lanes_i.valid) est_lanes_q <= 2'd0;
+      else est_lanes_q <= (lanes_i.mode == MODE_4X) ? 2'd2 : 2'd1;
+      est_strobe_q    <= strobe_i.valid;
+      est_hold_q      <= hold;
+      est_remainder_q <= remainder_i;
+    end
+  end
+
+  // span phase, four samples taken off per strobe
+  typedef logic signed [EST_PHASE_W-1:0] phase_t;
+  phase_t phase_q, phase_step, phase_origin;
+  phase_t dev_q;
+  logic [EST_COUNT_W-1:0] count_q;
+  logic [SPAN_W-1:0] span_q, span_first, dev_shift_q;
+  logic origin_q, dev_valid_q, span_end;
+  logic signed [3:0] bit_advance;
+
+  assign span_first = (cfg_i.favg_shift < SPAN_W'(EST_FIRST_SHIFT)) ? cfg_i.favg_shift :
+      SPAN_W'(EST_FIRST_SHIFT);
+  assign bit_advance = $signed({2'b00, est_lanes_q}) - (est_strobe_q ? 4'sd4 : 4'sd0);
+  assign phase_step = phase_q + (phase_t'(bit_advance) <<< NCO_FRAC);
+  assign phase_origin = (phase_t'($signed(
+      {2'b00, est_lanes_q}
+  )) <<< NCO_FRAC) - phase_t'(NCO_NOMINAL) - phase_t'({1'b0, est_remainder_q});
+  assign span_end = est_strobe_q && !est_hold_q && !origin_q &&
+      count_q == EST_COUNT_W'(1) << span_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q     <= '0;
+      count_q     <= '0;
+      span_q      <= SPAN_W'(EST_FIRST_SHIFT);
+      origin_q    <= 1'b1;
+      dev_q       <= '0;
+      dev_shift_q <= '0;
+      dev_valid_q <= 1'b0;
+    end else if (clear || lock_restart) begin
+      phase_q     <= '0;
+      count_q     <= '0;
+      span_q      <= span_first;
+      origin_q    <= 1'b1;
+      dev_valid_q <= 1'b0;
+    end else begin
+      dev_valid_q <= span_end;
+      if (est_hold_q) begin
+        origin_q <= 1'b1;
+      end else if (est_strobe_q && origin_q) begin
+        phase_q  <= phase_origin;
+        count_q  <= EST_COUNT_W'(1);
+        origin_q <= 1'b0;
+      end else if (span_end) begin
+        dev_q       <= phase_q + phase_t'({1'b0, est_remainder_q});
+        dev_shift_q <= span_q;
+        if (span_q < cfg_i.favg_shift) begin
+          span_q  <= span_q + 1'b1;
+          count_q <= count_q + 1'b1;
+          phase_q <= phase_step;
+        end else begin
+          span_q  <= cfg_i.favg_shift;
+          count_q <= EST_COUNT_W'(1);
+          phase_q <= phase_origin;
         end
+      end else if (est_strobe_q) begin
+        count_q <= count_q + 1'b1;
+        phase_q <= phase_step;
+      end else if (!origin_q) begin
+        phase_q <= phase_step;
       end
+    end
+  end
+
+  // span mean in integrator units
+  logic signed [EST_SHIFTED_W-1:0] est_shifted;
+  logic signed [ACC_W-1:0] est_new;
+
+  assign est_shifted = (EST_SHIFTED_W'(dev_q) <<< ACC_FRAC) >>> dev_shift_q;
+
+  always_comb begin
+    if (est_shifted > EST_SHIFTED_W'(ACC_SUM_MAX)) est_new = ACC_W'(ACC_SUM_MAX);
+    else if (est_shifted < EST_SHIFTED_W'(ACC_SUM_MIN)) est_new = ACC_W'(ACC_SUM_MIN);
+    else est_new = ACC_W'(est_shifted);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_q      <= '0;
+      est_prev_q <= '0;
+      age_q      <= '0;
+    end else if (clear) begin
+      est_q      <= '0;
+      est_prev_q <= '0;
+      age_q      <= '0;
+    end else if (lock_restart) begin
+      est_q      <= acc_q;
+      est_prev_q <= acc_q;
+      age_q      <= '0;
+    end else if (dev_valid_q) begin
+      est_q      <= est_new;
+      est_prev_q <= est_q;
+      age_q      <= '0;
+    end else if (est_strobe_q && !est_hold_q && age_q != AGE_W'(EST_SETTLED)) begin
+      age_q <= age_q + 1'b1;
     end
   end
 
   // status
   assign status_o.freq = freq_o;
-  assign status_o.freq_avg = avg_q[AVG_W-1-:FREQ_W];
+  assign status_o.freq_avg = est_q[ACC_W-1-:FREQ_W];
   assign status_o.freq_lock = freq_lock;
   assign status_o.phase_lock = phase_lock;
   assign status_o.coasting = hold_q;
@@ -463,6 +561,11 @@ module nrc_timing
   `NRC_ASSERT(a_no_corr_in_hold, hold |=> corr_o == '0, clk_i, rst_ni)
   `NRC_ASSERT(a_freq_frozen_in_hold,
               (hold && hold_q && !clear && !lock_restart) |=> $stable(acc_q), clk_i, rst_ni)
+  `NRC_ASSERT(a_estimate_on_result_only,
+              !(dev_valid_q || lock_restart || clear) |=> $stable(est_q), clk_i, rst_ni)
+  `NRC_ASSERT(a_span_count_in_range, !origin_q |-> count_q <= EST_COUNT_W'(1) << span_q, clk_i,
+              rst_ni)
+  `NRC_ASSERT(a_streak_in_range, fd_streak_q <= STREAK_W'(FD_CLEAN_WINDOWS), clk_i, rst_ni)
   `NRC_ASSERT(a_error_in_range,
               pd_one_cross |-> (pd_err_sel >= -pd1_half_q - 1 && pd_err_sel <= pd1_half_q + 1),
               clk_i, rst_ni)

@@ -18,11 +18,14 @@ package nrc_timing_pkg;
   // timing loop
   localparam int unsigned ACC_W = 32;
   localparam int unsigned ACC_FRAC = 12;
-  localparam int unsigned AVG_W = 36;
-  localparam int unsigned AVG_FRAC = 16;
   localparam int unsigned FD_SUM_W = 42;
+  localparam int unsigned FD_CLEAN_WINDOWS = 6;
   localparam int unsigned LOCK_COUNT_W = 5;
-  localparam int unsigned SNAP_TICK_W = 6;
+  localparam int unsigned EST_PHASE_W = 38;
+  localparam int unsigned EST_COUNT_W = 16;
+  localparam int unsigned EST_FIRST_SHIFT = 6;
+  localparam int unsigned EST_SETTLED = 64;
+  localparam int unsigned DEFECT_TAIL = 32;
   localparam int unsigned TIMING_LOOP_LATENCY = 11;
 
   typedef struct packed {
