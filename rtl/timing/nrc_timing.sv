@@ -453,7 +453,7 @@ module nrc_timing
 
   // span phase, four samples taken off per strobe
   typedef logic signed [EST_PHASE_W-1:0] phase_t;
-  phase_t phase_q, phase_step, phase_origin;
+  phase_t phase_q, phase_step, phase_origin, lane_advance;
   phase_t dev_q;
   logic [EST_COUNT_W-1:0] count_q;
   logic [SPAN_W-1:0] span_q, span_first, dev_shift_q;
@@ -463,10 +463,9 @@ module nrc_timing
   assign span_first = (cfg_i.favg_shift < SPAN_W'(EST_FIRST_SHIFT)) ? cfg_i.favg_shift :
       SPAN_W'(EST_FIRST_SHIFT);
   assign bit_advance = $signed({2'b00, est_lanes_q}) - (est_strobe_q ? 4'sd4 : 4'sd0);
+  assign lane_advance = phase_t'(est_lanes_q) <<< NCO_FRAC;
   assign phase_step = phase_q + (phase_t'(bit_advance) <<< NCO_FRAC);
-  assign phase_origin = (phase_t'($signed(
-      {2'b00, est_lanes_q}
-  )) <<< NCO_FRAC) - phase_t'(NCO_NOMINAL) - phase_t'({1'b0, est_remainder_q});
+  assign phase_origin = lane_advance - phase_t'(NCO_NOMINAL) - phase_t'({1'b0, est_remainder_q});
   assign span_end = est_strobe_q && !est_hold_q && !origin_q &&
       count_q == EST_COUNT_W'(1) << span_q;
 
