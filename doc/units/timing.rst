@@ -449,9 +449,9 @@ completes the window closes it in that cycle:
    v          = sum_q >>> fd_win_shift
    clean      = max(1, W >> 4) <= n <= (W >> 2) + (W >> 3)  and  x <= (n >> 1)
    fd_step_q <= clamp(v, -2^20, 2^20 - 1)
-   fd_good_q <= clean  and  streak_q >= 5  and  -T_fd < v < T_fd
+   fd_good_q <= clean  and  streak_q >= 3  and  -T_fd < v < T_fd
                 T_fd = fd_lock_thr * 2^8
-   streak_q  <= clean ? min(streak_q + 1, 6) : 0
+   streak_q  <= clean ? min(streak_q + 1, 4) : 0
    sum_q     <= rho of this cycle (or 0), a new window starts
    n, x      <= counts of the rho of this cycle alone (0 or 1 each)
 
@@ -462,7 +462,7 @@ residual frequency error in units of 2^-13 sample per bit. The window counter,
 ``PULL_IN``. Every window applies its mean, whether it is clean or not.
 
 Frequency lock is thus declared at the close of a window whose mean lies inside
-``T_fd`` when that window and the five before it are clean. A clean window has
+``T_fd`` when that window and the three before it are clean. A clean window has
 at least one used crossing per 16 bits, at most three per 8 bits, and no more
 than half of its residuals off the grid. The mean test alone cannot tell noise
 from data. The crossings of a noise-only input fall anywhere on the bit grid,
@@ -471,15 +471,16 @@ the residual sum of a window is a random walk through zero, and about one
 noise-only input gave 37 to 60 used crossings per 64-bit window (standard
 deviation about 6), depending on the AFE and pre-equalizer, and about half of
 its residuals lie off the grid. At 37 roughly one noise window in a hundred is
-clean, so six clean windows in a row and a mean inside ``T_fd`` occur with a
-probability near 1e-13 per window. At 60 no window of 1,900 was clean. Data
-with a minimum run of three bits gives about 13 used crossings per 64-bit
-window, and 98 % of its windows are clean at 30 dB SNR and 76 % at 16 dB. Data
-with a minimum run of two bits has about 17 and more residuals off the grid,
-and locks more slowly. The streak makes frequency lock take at least six
-windows (384 bits with the default window). These figures were measured with
-the window statistics logged, on the bit-true chain (37 crossings) and on the
-top-level testbench with its AFE model (60 crossings).
+clean, so four clean windows in a row and a mean inside ``T_fd`` occur with a
+probability near 1e-9 per window. At 60 no window of 1,900 was clean. Data with
+a minimum run of three bits gives about 13 used crossings per 64-bit window,
+and 98 % of its windows are clean at 30 dB SNR and 76 % at 16 dB. Data with a
+minimum run of two bits has about 17 and more residuals off the grid, and locks
+more slowly. The streak makes frequency lock take at least four windows (256
+bits with the default window), which the acquisition budget of the calibration
+sequencer allows. These figures were measured with the window statistics
+logged, on the bit-true chain (37 crossings) and on the top-level testbench
+with its AFE model (60 crossings).
 
 Like the phase lock threshold, ``T_fd`` must sit above the spread of the
 window mean and not at the wanted frequency accuracy. The residuals of a window
@@ -569,7 +570,8 @@ cycle in which ``freq_lock`` or ``phase_lock`` reads 1 after reading 0. It sets
 ``est_q`` and ``est_prev_q`` to ``acc_q`` of that cycle and the other estimator
 registers as a clear does. In a cycle with a clear or a restart nothing else in
 the estimator changes, so the copies of the previous cycle and a result due in
-that cycle are dropped.
+that cycle are dropped. The copy of a cycle with a clear carries no strobe. The
+copies of a restart cycle are used in the next cycle.
 
 Holds and coasting
 ~~~~~~~~~~~~~~~~~~
@@ -732,4 +734,4 @@ strobe, that the applied correction stays inside the clamp, and that ``freq_o``
 stays in its range. The loop checks that ``acc_q`` does not change in a hold
 after the cycle in which the hold started, that ``est_q`` changes only on a
 span result, a restart or a clear, that ``count_q`` never passes
-``2^span_q``, and that the lock streak never exceeds 6.
+``2^span_q``, and that the lock streak never exceeds 4.

@@ -445,7 +445,7 @@ module nrc_timing
     end else begin
       if (!lanes_i.valid) est_lanes_q <= 2'd0;
       else est_lanes_q <= (lanes_i.mode == MODE_4X) ? 2'd2 : 2'd1;
-      est_strobe_q    <= strobe_i.valid;
+      est_strobe_q    <= strobe_i.valid && !clear;
       est_hold_q      <= hold;
       est_remainder_q <= remainder_i;
     end

@@ -44,33 +44,32 @@ module nrc_hold_timing_formal
   end
 
   // a hold that has already passed its first cycle, with the loop enabled and not flushed
-  logic hold, clear, defect_rise;
-  logic hold_q, clear_q, defect_q;
+  logic hold, clear;
+  logic hold_q, clear_q;
   logic signed [FREQ_W-1:0] freq_q;
   logic frozen_q;
 
-  assign hold = hold_i.defect || hold_i.settle;
+  assign hold  = hold_i.defect || hold_i.settle;
   assign clear = flush_i || !cfg_i.timing_en;
-  assign defect_rise = hold_i.defect && !defect_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q   <= 1'b0;
       clear_q  <= 1'b1;
-      defect_q <= 1'b0;
       frozen_q <= 1'b0;
       freq_q   <= '0;
     end else begin
       hold_q   <= hold;
       clear_q  <= clear;
-      defect_q <= hold_i.defect;
-      frozen_q <= hold && hold_q && !clear && !clear_q && !defect_rise;
+      frozen_q <= hold && hold_q && !clear && !clear_q;
       freq_q   <= freq;
     end
   end
 
+  // the correction of a hold cycle reaches the nco in the next cycle
   always_comb begin
     if (started_q && rst_ni && frozen_q) a_freq_frozen : assert (freq == freq_q);
+    if (started_q && rst_ni && hold_q) a_no_phase_step : assert (corr == '0);
   end
 
 endmodule
