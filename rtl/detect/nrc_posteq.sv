@@ -2,7 +2,9 @@
 
 module nrc_posteq
   import nrc_pkg::*;
-(
+#(
+    parameter int unsigned TAPS = POSTEQ_TAPS
+) (
     input  logic         clk_i,
     input  logic         rst_ni,
     input  logic         flush_i,
@@ -15,10 +17,9 @@ module nrc_posteq
     input  strobe_t      strobe_i,
     input  tentative_t   tentative_i,
     output eq_sample_t   eq_o,
-    output posteq_coef_t coef_o     [POSTEQ_TAPS]
+    output posteq_coef_t coef_o     [TAPS]
 );
 
-  localparam int unsigned TAPS = POSTEQ_TAPS;
   localparam int unsigned X_W = STB_W;
   localparam int unsigned C_W = POSTEQ_COEF_W;
   localparam int unsigned COEF_FRAC = 14;
@@ -37,6 +38,9 @@ module nrc_posteq
   localparam int unsigned FIFO_DEPTH = 32;
   localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned SNAP_W = 7;
+  localparam int unsigned PAIRS = (TAPS + 1) / 2;
+  localparam int unsigned QUADS = (PAIRS + 1) / 2;
+  localparam int unsigned OCTETS = (QUADS + 1) / 2;
   localparam logic signed [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
   localparam logic signed [ACC_W-1:0] ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
 
@@ -66,9 +70,13 @@ module nrc_posteq
   logic signed [PART_W-1:0] partial_high_q[TAPS];
   logic signed [PART_W-1:0] partial_low_q[TAPS];
   logic signed [PROD_W-1:0] product_q[TAPS];
-  logic signed [PROD_W:0] pair_sum_q[6];
-  logic signed [PROD_W+1:0] quad_sum_q[3];
-  logic signed [PROD_W+2:0] octet_sum_q[2];
+  logic signed [PROD_W:0] pair_sum_q[PAIRS];
+  logic signed [PROD_W+1:0] quad_sum_q[QUADS];
+  logic signed [PROD_W+2:0] octet_sum_q[OCTETS];
+  logic signed [PROD_W-1:0] product_term[2*PAIRS];
+  logic signed [PROD_W:0] pair_term[2*QUADS];
+  logic signed [PROD_W+1:0] quad_term[2*OCTETS];
+  logic signed [PROD_W+2:0] octet_term[2];
   logic signed [SUM_W-1:0] filter_sum_q;
   logic signed [SUM_W-1:0] filter_rounded;
   eq_sample_t eq_q;
@@ -129,6 +137,39 @@ module nrc_posteq
     end
   end
 
+  // adder tree inputs, odd levels padded with zero
+  for (genvar i = 0; i < 2 * PAIRS; i++) begin : gen_product_term
+    if (i < TAPS) begin : gen_used
+      assign product_term[i] = product_q[i];
+    end else begin : gen_pad
+      assign product_term[i] = '0;
+    end
+  end
+
+  for (genvar i = 0; i < 2 * QUADS; i++) begin : gen_pair_term
+    if (i < PAIRS) begin : gen_used
+      assign pair_term[i] = pair_sum_q[i];
+    end else begin : gen_pad
+      assign pair_term[i] = '0;
+    end
+  end
+
+  for (genvar i = 0; i < 2 * OCTETS; i++) begin : gen_quad_term
+    if (i < QUADS) begin : gen_used
+      assign quad_term[i] = quad_sum_q[i];
+    end else begin : gen_pad
+      assign quad_term[i] = '0;
+    end
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : gen_octet_term
+    if (i < OCTETS) begin : gen_used
+      assign octet_term[i] = octet_sum_q[i];
+    end else begin : gen_pad
+      assign octet_term[i] = '0;
+    end
+  end
+
   // filter datapath, one add per stage
   assign filter_rounded = filter_sum_q + SUM_W'(1 << (COEF_FRAC - 1));
 
@@ -141,9 +182,9 @@ module nrc_posteq
         partial_low_q[i] <= '0;
         product_q[i] <= '0;
       end
-      for (int i = 0; i < 6; i++) pair_sum_q[i] <= '0;
-      for (int i = 0; i < 3; i++) quad_sum_q[i] <= '0;
-      for (int i = 0; i < 2; i++) octet_sum_q[i] <= '0;
+      for (int i = 0; i < PAIRS; i++) pair_sum_q[i] <= '0;
+      for (int i = 0; i < QUADS; i++) quad_sum_q[i] <= '0;
+      for (int i = 0; i < OCTETS; i++) octet_sum_q[i] <= '0;
       filter_sum_q <= '0;
       eq_q <= '0;
     end else if (flush_i) begin
@@ -154,9 +195,9 @@ module nrc_posteq
         partial_low_q[i] <= '0;
         product_q[i] <= '0;
       end
-      for (int i = 0; i < 6; i++) pair_sum_q[i] <= '0;
-      for (int i = 0; i < 3; i++) quad_sum_q[i] <= '0;
-      for (int i = 0; i < 2; i++) octet_sum_q[i] <= '0;
+      for (int i = 0; i < PAIRS; i++) pair_sum_q[i] <= '0;
+      for (int i = 0; i < QUADS; i++) quad_sum_q[i] <= '0;
+      for (int i = 0; i < OCTETS; i++) octet_sum_q[i] <= '0;
       filter_sum_q <= '0;
       eq_q <= '0;
     end else begin
@@ -185,25 +226,25 @@ module nrc_posteq
       end
 
       if (filter_valid_q[3]) begin
-        for (int i = 0; i < 5; i++) begin
-          pair_sum_q[i] <= (PROD_W + 1)'(product_q[2*i]) + (PROD_W + 1)'(product_q[2*i+1]);
+        for (int i = 0; i < PAIRS; i++) begin
+          pair_sum_q[i] <= (PROD_W + 1)'(product_term[2*i]) + (PROD_W + 1)'(product_term[2*i+1]);
         end
-        pair_sum_q[5] <= (PROD_W + 1)'(product_q[10]);
       end
 
       if (filter_valid_q[4]) begin
-        for (int i = 0; i < 3; i++) begin
-          quad_sum_q[i] <= (PROD_W + 2)'(pair_sum_q[2*i]) + (PROD_W + 2)'(pair_sum_q[2*i+1]);
+        for (int i = 0; i < QUADS; i++) begin
+          quad_sum_q[i] <= (PROD_W + 2)'(pair_term[2*i]) + (PROD_W + 2)'(pair_term[2*i+1]);
         end
       end
 
       if (filter_valid_q[5]) begin
-        octet_sum_q[0] <= (PROD_W + 3)'(quad_sum_q[0]) + (PROD_W + 3)'(quad_sum_q[1]);
-        octet_sum_q[1] <= (PROD_W + 3)'(quad_sum_q[2]);
+        for (int i = 0; i < OCTETS; i++) begin
+          octet_sum_q[i] <= (PROD_W + 3)'(quad_term[2*i]) + (PROD_W + 3)'(quad_term[2*i+1]);
+        end
       end
 
       if (filter_valid_q[6]) begin
-        filter_sum_q <= SUM_W'(octet_sum_q[0]) + SUM_W'(octet_sum_q[1]);
+        filter_sum_q <= SUM_W'(octet_term[0]) + SUM_W'(octet_term[1]);
       end
 
       eq_q.valid <= filter_valid_q[7];
@@ -446,6 +487,11 @@ module nrc_posteq
     end
     return EQ_W'(rounded >>> COEF_FRAC);
   endfunction
+
+  // the pipeline has three tree levels and the initial values come from the package table
+  if (TAPS < 1 || TAPS > POSTEQ_TAPS || OCTETS > 2) begin : gen_taps_check
+    $fatal(1, "nrc_posteq: TAPS out of range");
+  end
 
   `NRC_ASSERT(fifo_no_overflow, !(push && !write), clk_i, rst_ni)
   `NRC_ASSERT(fifo_no_underflow, !(tentative_i.valid && (count_q == '0)), clk_i, rst_ni)

@@ -3,7 +3,9 @@
 module nrc_sova_memory
   import nrc_pkg::*;
   import nrc_detect_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH = PATH_DEPTH
+) (
     input  logic        clk_i,
     input  logic        rst_ni,
     input  logic        flush_i,
@@ -14,6 +16,8 @@ module nrc_sova_memory
     output logic        bit_o,
     output rel_t        rel_o
 );
+
+  localparam int unsigned STEP_FILL = DEPTH / 2 - 1;
 
   logic [NUM_STATES-1:0][NUM_SLOTS-1:0] enable;
 
@@ -100,12 +104,12 @@ module nrc_sova_memory
   end
 
   // register exchange with the reliability update
-  logic [NUM_STATES-1:0][PATH_DEPTH-1:0] bits_q, bits_d;
-  rel_t [NUM_STATES-1:0][PATH_DEPTH-1:0] rel_q, rel_d;
+  logic [NUM_STATES-1:0][DEPTH-1:0] bits_q, bits_d;
+  rel_t [NUM_STATES-1:0][DEPTH-1:0] rel_q, rel_d;
 
   // winner survivors through a three-way select on the decision
-  logic [NUM_STATES-1:0][PATH_DEPTH-1:0] win_bits;
-  rel_t [NUM_STATES-1:0][PATH_DEPTH-1:0] win_rel;
+  logic [NUM_STATES-1:0][DEPTH-1:0] win_bits;
+  rel_t [NUM_STATES-1:0][DEPTH-1:0] win_rel;
 
   always_comb begin
     for (int s = 0; s < NUM_STATES; s++) begin
@@ -128,7 +132,7 @@ module nrc_sova_memory
       bits_d[s][1] = STATE_VALUE[s][1];
       rel_d[s][0]  = REL_MAX;
       rel_d[s][1]  = REL_MAX;
-      for (int n = 2; n < PATH_DEPTH; n++) begin
+      for (int n = 2; n < DEPTH; n++) begin
         logic [NUM_SLOTS-1:0] differ;
         rel_t delta;
         bits_d[s][n] = win_bits[s][n-2];
@@ -166,12 +170,12 @@ module nrc_sova_memory
 
   always_comb begin
     for (int s = 0; s < NUM_STATES; s++) begin
-      tail_bits[s] = bits_q[s][PATH_DEPTH-1-:2];
-      tail_rel[s]  = rel_q[s][PATH_DEPTH-1-:2];
+      tail_bits[s] = bits_q[s][DEPTH-1-:2];
+      tail_rel[s]  = rel_q[s][DEPTH-1-:2];
     end
   end
 
-  logic [$clog2(PATH_STEP_FILL+1)-1:0] step_count_q;
+  logic [$clog2(STEP_FILL+1)-1:0] step_count_q;
   logic out_valid_q, out_bit_q, pending_valid_q, pending_bit_q;
   rel_t out_rel_q, pending_rel_q;
 
@@ -194,7 +198,7 @@ module nrc_sova_memory
       out_rel_q       <= pending_rel_q;
       pending_valid_q <= 1'b0;
       if (best_i.valid) begin
-        if (step_count_q != $bits(step_count_q)'(PATH_STEP_FILL)) begin
+        if (step_count_q != $bits(step_count_q)'(STEP_FILL)) begin
           step_count_q <= step_count_q + 1'b1;
         end else begin
           out_valid_q     <= 1'b1;
@@ -211,6 +215,11 @@ module nrc_sova_memory
   assign valid_o = out_valid_q;
   assign bit_o   = out_bit_q;
   assign rel_o   = out_rel_q;
+
+  // two bits move per radix-4 step, the depth must be even
+  if (DEPTH < 4 || DEPTH % 2 != 0) begin : gen_depth_check
+    $fatal(1, "nrc_sova_memory: DEPTH must be even and at least 4");
+  end
 
   // checks
 `ifndef SYNTHESIS
