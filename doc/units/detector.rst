@@ -64,6 +64,12 @@ The values are localparams of ``nrc_detect_pkg``.
      - 8
      - tentative decision depth (from ``nrc_pkg``)
 
+The path memory ``nrc_sova_memory`` takes its depth from the parameter
+``DEPTH``, which defaults to ``PATH_DEPTH``. An even depth of at least 4 can be
+set when the path memory is laid out on its own at a reduced size. ``nrc_sova``
+always builds it at the default, because the output stage and the latency L
+assume D.
+
 Ports
 -----
 

@@ -20,6 +20,16 @@ A name with the suffix ``_q`` is a register, and its value in a cycle is the
 value it took at the edge that opened that cycle. A primed name (``x'``) is
 the value it takes at the edge that closes the cycle.
 
+Parameter
+---------
+
+The tap count ``TAPS`` defaults to ``POSTEQ_TAPS`` (11), and the rest of this
+document describes that value. A smaller count, from 1 to 10, is set only when
+the unit is laid out on its own at a reduced size. The width of ``coef_o``
+follows it, taps 0 to TAPS - 1 take their initial values from
+``cfg_i.coef_init``, and the adder tree keeps its three levels and its latency,
+with missing terms taken as zero.
+
 Ports
 -----
 
