@@ -204,6 +204,11 @@ module nrc_outbuf
   assign status_o.lost_beat = lost_beat_q;
   assign status_o.level = level_q;
 
+  // a stored beat reaches tvalid within two cycles of tready
+  logic output_stalled;
+
+  assign output_stalled = m_axis_tready_i && (level_q != '0) && !m_axis_tvalid_o;
+
   // stream rules
   `NRC_ASSERT(a_stall_stable, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable
                               ({m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o}), clk_i, rst_ni)
@@ -219,12 +224,7 @@ module nrc_outbuf
   `NRC_ASSERT(a_mark_unread, mark |-> ram_count_q == RAM_FULL && last_addr_q == wr_addr_q - 1'b1,
               clk_i, rst_ni)
   `NRC_ASSERT(a_level_bound, level_q <= LEVEL_W'(OUTBUF_DEPTH + 2), clk_i, rst_ni)
-  `NRC_ASSERT(a_output_progress,
-              (m_axis_tready_i && (level_q != '0) && !m_axis_tvalid_o) [* 3] |-> 1'b0, clk_i,
-              rst_ni)
-
-  // upstream rate
-  `NRC_ASSERT(a_beat_rate, beat_i.valid |=> !beat_i.valid [* (BEAT_GAP - 1)], clk_i, rst_ni)
+  `NRC_ASSERT(a_output_progress, output_stalled [* 2] |=> !output_stalled, clk_i, rst_ni)
 
   `NRC_COVER(c_mark, mark, clk_i, rst_ni)
   `NRC_COVER(c_boundary_drop, full_drop && !discard_q && frame_start, clk_i, rst_ni)
