@@ -349,9 +349,9 @@ class FeCtrl:
         self.gain_lag1, self.gain_lag2, self.gain_ref = gain_lag1, gain_lag2, gain_ref
         self.dev_hi, self.dev_lo = dev_hi, dev_lo
         self.block_dev = block_dev
+        self.drop_gain2, self.drop_gain1 = self.drop_gain1, self.drop_gain
         self.drop_dev, self.drop_gain = drop_dev, drop_gain
-        self.drop_amp, self.drop_gain1 = drop_amp, self.drop_gain
-        self.drop_db, self.drop_gain2 = drop_db, self.drop_gain1
+        self.drop_amp, self.drop_db = drop_amp, drop_db
         self.drop_level = drop_level
         self.env_level = env_level
         self.track_diff, self.track_avg = track_diff, track_avg

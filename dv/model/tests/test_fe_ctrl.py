@@ -74,6 +74,23 @@ def test_dropout_detection_delay_bound():
     assert all(defect[first:])
 
 
+def test_dropout_level_pairs_each_block_with_its_own_gain():
+    cfg = FeCfg(gain_en=0, offset_en=0, defect_mask=0)
+    model = FeCtrl()
+    history = []
+    for t in range(400):
+        gain_init = 128 if t < 203 else 100
+        amplitude = 40 if t < 250 else 12
+        model.step(square(t, amplitude), cfg=cfg, gain_init=gain_init)
+        history.append((model.drop_dev, model.drop_gain, model.drop_level))
+
+    # drop_level three edges after drop_dev_q and drop_gain_q, both through two stages
+    for t in range(100, len(history) - 3):
+        dev, gain, _ = history[t]
+        assert history[t + 3][2] == fe_ctrl.DB[min(max(dev, 0), 255)] + 128 - gain
+    assert {gain for _, gain, _ in history[210:]} == {100}
+
+
 def test_restore_on_defect_start():
     cfg = FeCfg(offset_en=0, defect_mask=1)
     model = FeCtrl()
