@@ -13,6 +13,15 @@ def preeq_writes(params, first_cycle):
     return writes
 
 
+def idle_writes(settings, first_cycle, ctrl=0x100):
+    """Writes of RW-I settings, wrapped in the CTRL writes that stop and restart the beam."""
+    writes = {first_cycle: [(0x008, ctrl & ~0xF00)]}
+    for k, item in enumerate(settings):
+        writes[first_cycle + 1 + k] = [item]
+    writes[first_cycle + 1 + len(settings)] = [(0x008, ctrl)]
+    return writes
+
+
 def run(case, writes, probe=None):
     """Closes the gain and offset loops of the beam model through a plain VGA and ADC.
     Returns the ADC trace rows and the accepted beats."""

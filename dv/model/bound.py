@@ -11,7 +11,7 @@ import float_rx
 
 def bittrue_point(params, writes):
     case = channel.synthesize(params)
-    all_writes = {1: [(0x0C0, sync_register(params.sync_pattern))]}
+    all_writes = afe_loop.idle_writes([(0x0C0, sync_register(params.sync_pattern))], 1)
     for cycle, items in writes.items():
         all_writes.setdefault(cycle, []).extend(items)
     all_writes.update(afe_loop.preeq_writes(params, 40))
@@ -51,7 +51,7 @@ def main():
                         help="register write before the run, hex, may repeat")
     args = parser.parse_args()
     params = channel.load_params(args.case)
-    writes = {2 + i: [tuple(int(v, 16) for v in item.split("="))] for i, item in enumerate(args.write)}
+    writes = {4 + i: [tuple(int(v, 16) for v in item.split("="))] for i, item in enumerate(args.write)}
 
     results = {"float": [], "bittrue": []}
     for snr in args.snr:

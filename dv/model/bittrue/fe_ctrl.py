@@ -17,7 +17,7 @@ class FeCfg:
     attack_shift: int = 2
     decay_shift: int = 8
     agc_target: int = 96
-    lock_window: int = 8
+    lock_window: int = 24
     gain_acq_shift: int = 2
     gain_trk_shift: int = 4
     offset_acq_shift: int = 2

@@ -7,7 +7,7 @@ from .timing import TimingCfg
 
 RESET = {
     0x008: 0x0000_0100,
-    0x020: 0x0860_8223,
+    0x020: 0x1860_8223,
     0x024: 0x0000_4242,
     0x028: 0x0000_1482,
     0x02C: 0x2030_04A0,
@@ -30,6 +30,8 @@ for tap in range(11):
 
 BEAM_RESET = {0x010: 0x0080, 0x014: 0x0800}
 
+IDLE_ONLY = (0x060, 0x068, 0x0C0, 0x0C4, 0x0C8, 0x0CC)
+
 
 def field(value, low, width):
     return (value >> low) & ((1 << width) - 1)
@@ -38,15 +40,27 @@ def field(value, low, width):
 class RegisterFile:
     """Register values as the units of beam 0 see them."""
 
-    def __init__(self, beam=0):
+    def __init__(self, beam=0, built_beams=1):
         self.beam = beam
+        self.built_mask = (1 << built_beams) - 1
+        self.cal_busy = 0
         self.globals = dict(RESET)
         self.beam_regs = dict(BEAM_RESET)
 
+    def refused(self, address):
+        """True for an RW-I write while a built beam is enabled or calibration is busy."""
+        if address >> 12 or (address & 0xFFF) not in IDLE_ONLY:
+            return False
+        running = field(self.g(0x008), 8, 4) & self.built_mask
+        return bool(running or self.cal_busy)
+
     def write(self, address, data):
-        """Applies one write; returns ('shadow', k, value), ('swap', cutoff) or None."""
+        """Applies one write; returns ('shadow', k, value), ('swap', cutoff), ('refused',)
+        or None."""
         window = address >> 12
         offset = address & 0xFFF
+        if self.refused(address):
+            return ("refused",)
         if window == 0:
             if offset in self.globals:
                 self.globals[offset] = data & 0xFFFFFFFF

@@ -3,7 +3,7 @@ import pytest
 import channel
 import afe_loop as closed_loop
 
-SYNC = [(0x0C0, 0xF000FFF0)]
+SYNC = closed_loop.idle_writes([(0x0C0, 0xF000FFF0)], 1)
 
 
 def test_lms_stays_bounded_on_clean_channel():
@@ -11,7 +11,7 @@ def test_lms_stays_bounded_on_clean_channel():
     case = channel.synthesize(params)
 
     # register defaults except the phase detector threshold, so that timing locks
-    writes = {1: SYNC, 2: [(0x040, 0x0004_0003)]}
+    writes = {**SYNC, 4: [(0x040, 0x0004_0003)]}
     writes.update(closed_loop.preeq_writes(params, 4))
     _, beats, beam = closed_loop.run(case, writes)
     coefficients = beam.posteq.coefficients()
@@ -26,7 +26,7 @@ def test_timing_pulls_in_with_default_registers():
     case = channel.synthesize(params)
 
     # register defaults with adaptation off, so that only the timing loop is judged
-    writes = {1: SYNC, 2: [(0x064, 0)]}
+    writes = {**SYNC, 4: [(0x064, 0)]}
     writes.update(closed_loop.preeq_writes(params, 4))
     _, beats, beam = closed_loop.run(case, writes)
 
@@ -46,7 +46,8 @@ def test_8x_after_mode_swap():
 
     # 8x requested before the swap that loads the 33 taps; a longer dropout window and no
     # centre or drift test, so that no false defect interferes
-    writes = {1: SYNC, 2: [(0x008, 0x101)], 3: [(0x028, 0x2482)], 4: [(0x030, 0x0020_0823)]}
+    writes = {**closed_loop.idle_writes([(0x0C0, 0xF000FFF0)], 1, ctrl=0x101),
+              4: [(0x028, 0x2482)], 5: [(0x030, 0x0020_0823)]}
     writes.update(closed_loop.preeq_writes(params, 10))
     _, beats, beam = closed_loop.run(case, writes)
     assert beam.preeq.mode == 1
@@ -66,7 +67,7 @@ def test_dropout_recovery_without_slip():
                                        {"type": "dropout", "start": start, "length": length,
                                         "depth": 0.1, "onset": 16}])
     case = channel.synthesize(params)
-    writes = {1: SYNC, 3: [(0x028, 0x2482)], 4: [(0x030, 0x0020_0823)]}
+    writes = {**SYNC, 4: [(0x028, 0x2482)], 5: [(0x030, 0x0020_0823)]}
     writes.update(closed_loop.preeq_writes(params, 10))
     flagged = []
     _, beats, _ = closed_loop.run(case, writes,

@@ -12,7 +12,8 @@ def traces(tmp_path_factory):
     folder = tmp_path_factory.mktemp("traces")
     params = channel.ChannelParams(bits=3000, seed=8, snr_db=26, frame_len=512, first_sync=300)
     case = channel.synthesize(params)
-    writes = {1: [(0x0C0, 0xF000FFF0)], 2: [(0x064, 0)], 3: [(0x040, 0x0004_0003)]}
+    writes = closed_loop.idle_writes([(0x0C0, 0xF000FFF0)], 1)
+    writes.update({4: [(0x064, 0)], 5: [(0x040, 0x0004_0003)]})
     writes.update(closed_loop.preeq_writes(params, 4))
     adc_rows, beats, _ = closed_loop.run(case, writes)
 

@@ -115,7 +115,8 @@ def test_timing_locks_within_the_acquisition_budget():
             params = replace(channel.load_params(case_file), freq_offset=offset, seed=seed,
                              bits=4000)
             case = channel.synthesize(params)
-            writes = {1: [(0x0C0, 0xF000FFF0)], 2: [(0x028, 0x2482)], 3: [(0x030, 0x0020_0823)]}
+            writes = afe_loop.idle_writes([(0x0C0, 0xF000FFF0)], 1)
+            writes.update({4: [(0x028, 0x2482)], 5: [(0x030, 0x0020_0823)]})
             writes.update(afe_loop.preeq_writes(params, 40))
             first_track = []
 
