@@ -9,6 +9,9 @@ import numpy as np
 import channel
 
 LEVEL_SHIFT = 2
+PULL_IN = 0
+ACQUIRE = 1
+TRACK = 2
 
 
 @dataclass
@@ -17,22 +20,30 @@ class ReceiverParams:
     min_run: int = 3
     adc_bits: int | None = 8
     agc_target: float = 48.0
-    agc_block: int = 32
-    agc_step: float = 0.02
-    offset_step: float = 0.02
-    track_decay: float = 0.02
+    attack_shift: int = 2
+    decay_shift: int = 8
+    loop_decim: int = 2
+    gain_acq_shift: int = 2
+    gain_trk_shift: int = 4
+    offset_acq_shift: int = 2
+    offset_trk_shift: int = 4
+    lock_window: float = 24.0
     preeq_taps: int | None = None
     preeq_coef: list | None = None
     exp_phase: float | None = None
-    pd_amp_thr: float = 2.0
-    kp: float = 0.08
-    ki: float = 0.002
-    fd_window: int = 32
-    fd_gain: float = 0.5
-    fd_lock: float = 0.02
+    pd_amp_thr: float = 4.0
+    kp_acq_shift: int = 2
+    kp_trk_shift: int = 5
+    ki_acq_shift: int = 9
+    ki_trk_shift: int = 12
+    fd_win_shift: int = 6
+    fd_lock_thr: float = 128 / 2 ** 13
+    ph_lock_thr: float = 1.0
+    favg_shift: int = 13
     lms_taps: int = 11
-    lms_mu: float = 2.0 ** -18
-    lms_settle: int = 1000
+    lms_mu: float = 2.0 ** -20
+    lms_leak: float = 2.0 ** -20
+    lms_settle: int = 0
     lms_depth: int = 8
     path_depth: int = 48
     sova_window: int = 28
@@ -134,28 +145,47 @@ def adc(samples, gain_db, offset, bits):
     return np.clip(np.round(value), -top, top - 1)
 
 
-def agc(samples, params, hold):
-    """Peak and bottom trackers driving a dB-linear gain and an offset, updated per block."""
-    out = np.empty_like(samples)
-    gain_db = 0.0
+def agc(samples, params, hold, osr):
+    """Peak and bottom trackers with the dB gain loop and the offset loop of the front end,
+    one pair per cycle, closed through the VGA and offset DAC."""
+    pairs = samples.reshape(-1, 2)
+    out = np.empty_like(pairs)
+    m = 1 if osr == 8 else 0
+    period = 1 << (params.loop_decim + 2 + m)
+    attack = 2.0 ** -params.attack_shift
+    decay = 2.0 ** -(max(params.decay_shift, 3) + m)
+    target = 2.0 * params.agc_target
+    code_db = 26.0 / 256.0
+    gain = 0.0
     offset = 0.0
-    peak = params.agc_target
-    bottom = -params.agc_target
-    block = params.agc_block
-    decay = params.track_decay
-    for start in range(0, samples.size, block):
-        chunk = adc(samples[start:start + block], gain_db, offset, params.adc_bits)
-        out[start:start + block] = chunk
-        for value in chunk:
-            peak = value if value > peak else peak - decay
-            bottom = value if value < bottom else bottom + decay
-        if hold[start]:
+    peak = bottom = 0.0
+    locks = {"gain": [0, 0], "offset": [0, 0]}
+    warm = 64 << m
+    for t, pair in enumerate(pairs):
+        chunk = adc(pair, gain * code_db, offset / 2.0, params.adc_bits)
+        out[t] = chunk
+        span = peak - bottom
+        high, low = max(chunk), min(chunk)
+        peak = peak + (high - peak) * attack if high > peak else peak - span * decay
+        bottom = bottom + (low - bottom) * attack if low < bottom else bottom + span * decay
+        if t < warm or (t + 1) % period or hold[2 * t]:
             continue
-        envelope = max(peak - bottom, 1.0)
-        gain_db += params.agc_step * 20.0 * math.log10(2.0 * params.agc_target / envelope)
-        gain_db = min(max(gain_db, -13.0), 12.9)
-        offset -= params.offset_step * (peak + bottom) / 2.0
-    return out
+
+        # one update per loop period, in gain code steps and half-LSB offset steps
+        error = 20.0 * math.log10(target / max(peak - bottom, 1.0)) / code_db
+        centre = peak + bottom
+        for name, value in (("gain", error), ("offset", centre)):
+            lock, count = locks[name]
+            if (abs(value) <= params.lock_window) != bool(lock):
+                lock, count = (1 - lock, 0) if count == 3 else (lock, count + 1)
+            else:
+                count = 0
+            locks[name] = [lock, count]
+        shift = params.gain_trk_shift if locks["gain"][0] else params.gain_acq_shift
+        gain = min(max(gain + error * 2.0 ** -shift, -128.0), 127.996)
+        shift = params.offset_trk_shift if locks["offset"][0] else params.offset_acq_shift
+        offset = min(max(offset - centre * 2.0 ** -shift, -128.0), 127.996)
+    return out.reshape(-1)
 
 
 def preequalize(samples, coef, osr):
@@ -174,71 +204,130 @@ def cubic(z, base, mu):
     return ((c3 * mu + c2) * mu + c1) * mu + c0
 
 
-def recover_timing(z, params, hold, exp_phase):
-    """NCO at nominal 4 samples per bit with a run-length frequency detector for pull-in,
-    then a zero-crossing phase detector and a PI loop."""
+def recover_timing(z, params, hold, exp_phase, lanes):
+    """NCO, zero-crossing phase detector, run-length frequency detector and second-order
+    loop of the timing unit, one word of lanes samples per cycle, in samples."""
     z = z.tolist()
     hold = hold.tolist()
-    tau = 2.0
-    period = 4.0
-    integral = 0.0
-    locked = False
+    fd_window = 1 << params.fd_win_shift
+    expected = exp_phase * 4.0
+    remainder = 0.0
+    carry = 0.0
+    freq = 0.0
+    state = last_state = PULL_IN
+    lock_count = 0
     lock_strobe = -1
     fd_sum = 0.0
-    fd_count = 0
-    last_cross = None
-    scan = 1
+    fd_used = 0
+    fd_strobes = 0
+    e_prev = 0.0
+    prev_ok = False
+    average = snap_new = snap_old = 0.0
+    step_shift = step_count = snap_ticks = 0
+    hold_prev = False
+    corrections = [0.0, 0.0, 0.0]
+    increments = [0.0, 0.0, 0.0, 0.0]
     strobes = []
     times = []
     periods = []
-    average = 4.0
-    while tau + period + 3 < len(z):
-        tau += period
-        base = int(tau)
-        strobes.append(cubic(z, base, tau - base))
-        times.append(tau)
-        periods.append(period)
+    words = (len(z) - 4) // lanes
+    for word in range(1, words):
+        first = word * lanes
+        period = 4.0 + freq
+        now_hold = bool(hold[first])
+        defect_start = now_hold and not hold_prev
+        hold_prev = now_hold
 
-        # crossings up to the new strobe
-        error = 0.0
-        crossings = 0
-        while scan <= base:
-            a, b = z[scan - 1], z[scan]
-            if (a < 0.0) != (b < 0.0) and max(abs(a), abs(b)) >= params.pd_amp_thr:
-                cross = scan - 1 + a / (a - b)
-                grid = (cross - tau) / period - exp_phase
-                error += grid - round(grid)
-                crossings += 1
-                if last_cross is not None:
-                    run = (cross - last_cross) / period
-                    whole = round(run)
-                    if whole >= 1:
-                        fd_sum += (run - whole) / whole
-                        fd_count += 1
-                last_cross = cross
-            scan += 1
+        # nco
+        correction = corrections.pop(0)
+        remainder += carry
+        carry = 0.0
+        strobe = remainder < lanes
+        if strobe:
+            position = first + remainder
+            base = int(position)
+            strobes.append(cubic(z, base, position - base))
+            times.append(position)
+            periods.append(period)
+        grid = remainder
+        remainder = remainder - lanes + (period if strobe else 0.0) + correction
+        if remainder < 0.0:
+            carry, remainder = remainder, 0.0
 
-        if hold[min(base, len(hold) - 1)]:
-            period = average
-            continue
+        # phase detector on the word
+        qualified = []
+        for offset in range(-1, lanes - 1):
+            a, b = z[first + offset], z[first + offset + 1]
+            if (a >= 0.0) != (b >= 0.0) and abs(a - b) >= params.pd_amp_thr:
+                qualified.append(offset + a / (a - b))
+        error = None
+        if len(qualified) == 1:
+            error = qualified[0] - grid - expected
+            for _ in range(4):
+                if error + period / 2.0 >= 0.0:
+                    break
+                error += period
 
-        # pull-in then phase tracking
-        if not locked:
-            if fd_count >= params.fd_window:
-                residual = fd_sum / fd_count
-                period *= 1.0 + params.fd_gain * residual
+        # loop filter
+        correction = 0.0
+        increment = 0.0
+        if error is not None:
+            tracking = state == TRACK
+            if state != PULL_IN and not now_hold:
+                correction = error * 2.0 ** -(params.kp_trk_shift if tracking else params.kp_acq_shift)
+                increment = error * 2.0 ** -(params.ki_trk_shift if tracking else params.ki_acq_shift)
+                lock_count = min(lock_count + 1, 31) if abs(error) < params.ph_lock_thr else max(lock_count - 2, 0)
+            elif state == PULL_IN and not now_hold and prev_ok:
+                residual = error - e_prev
+                if residual + period / 2.0 < 0.0:
+                    residual += period
+                elif residual - period / 2.0 >= 0.0:
+                    residual -= period
+                fd_sum += residual
+                fd_used += 1
+            e_prev = error
+            prev_ok = not now_hold
+        if now_hold:
+            prev_ok = False
+        corrections.append(max(min(correction, 0.5), -0.5))
+        increments.append(increment)
+        freq += increments.pop(0)
+
+        if state == PULL_IN and not now_hold and strobe:
+            fd_strobes += 1
+            if fd_strobes == fd_window:
+                value = fd_sum / fd_window
+                freq += value
+                if abs(value) < params.fd_lock_thr and fd_used >= max(1, fd_window >> 4):
+                    state = ACQUIRE
                 fd_sum = 0.0
-                fd_count = 0
-                if abs(residual) < params.fd_lock:
-                    locked = True
-                    lock_strobe = len(strobes)
-                    integral = period - 4.0
-        elif crossings:
-            error /= crossings
-            integral += params.ki * error * 4.0
-            period = 4.0 + integral
-            tau += params.kp * error * 4.0
-        average += (period - average) / 8192.0 if locked else (period - average)
+                fd_used = fd_strobes = 0
+        elif state == ACQUIRE and lock_count == 31:
+            state = TRACK
+        elif state == TRACK and lock_count == 0:
+            state = ACQUIRE
+        if state > last_state:
+            lock_strobe = len(strobes) if lock_strobe < 0 else lock_strobe
+            average = snap_new = snap_old = freq
+            step_shift = step_count = snap_ticks = 0
+        last_state = state
+
+        # slow average, snapshots and coasting
+        if defect_start:
+            average = snap_old
+            freq = snap_old
+        elif now_hold:
+            freq = average
+        elif state != PULL_IN and word % (2 if lanes == 2 else 4) == 0:
+            average += (freq - average) * 2.0 ** -min(step_shift, params.favg_shift)
+            if step_shift < params.favg_shift:
+                step_count += 1
+                if step_count == 1 << step_shift:
+                    step_shift, step_count = step_shift + 1, 0
+            snap_ticks = (snap_ticks + 1) % 64
+            if snap_ticks == 0:
+                snap_old, snap_new = snap_new, average
+        freq = max(min(freq, 0.25), -0.25)
     return (np.array(strobes), np.array(times), np.array(periods), lock_strobe)
 
 
@@ -327,7 +416,7 @@ def detect(samples, params, hold):
             bits_window = [(paths[best] >> (params.lms_depth + i)) & 1 for i in range(len(taps))]
             error = old_y - target_levels(taps, bits_window)
             if not hold[k - params.lms_depth]:
-                lms -= params.lms_mu * error * old_history
+                lms -= params.lms_mu * error * old_history + params.lms_leak * lms
         if len(pending) > params.lms_depth + 1:
             pending.pop(0)
 
@@ -354,15 +443,14 @@ def receive(case, params):
             end = case.bit_time(item["start"] + item["length"]) + 16 * case.samples_per_bit
             hold_samples |= (times >= start) & (times < end)
 
-    raw = agc(case.samples, params, hold_samples)
+    raw = agc(case.samples, params, hold_samples, osr)
     z = preequalize(raw, coef, osr)
     hold_z = hold_samples[::osr // 4][:z.size]
-    strobes, times, periods, lock = recover_timing(z, params, hold_z, params.exp_phase)
+    strobes, times, periods, lock = recover_timing(z, params, hold_z, params.exp_phase,
+                                                   2 if osr == 4 else 1)
     hold_strobes = hold_z[np.minimum(times.astype(int), hold_z.size - 1)]
 
-    # adaptation starts after phase lock
-    settle = strobes.size if lock < 0 else lock + params.lms_settle
-    hold_strobes[:settle] = True
+    hold_strobes[:params.lms_settle] = True
     bits, rel, lms = detect(strobes, params, hold_strobes)
     usable = max(strobes.size - params.path_depth, 0)
     return ReceiverResult(bits=bits[:usable], reliability=rel[:usable], samples=strobes,
@@ -386,22 +474,53 @@ def align(sent, detected, start, length=2000, search=400):
     return best
 
 
-def count_errors(sent, detected, skip, block=4000):
-    """Errors after skip, with the alignment re-found per block so a slip is counted once."""
-    errors = 0
-    total = 0
-    slips = 0
-    offset = None
-    for start in range(skip, detected.size - block, block):
-        found = align(sent, detected, start, length=block, search=40 if offset is not None else 400)
-        if found is None:
-            break
-        if offset is not None and found[0] != offset:
-            slips += 1
-        offset = found[0]
-        errors += found[1]
-        total += block
+def count_errors(sent, detected, skip, chunk=128, search=16):
+    """Errors after skip against one alignment found once. A slip of either side moves the
+    alignment by the bits gained or lost, which count as errors together with the wrong
+    bits of the chunk in which it is found."""
+    found = align(sent, detected, skip)
+    if found is None:
+        return 0, 0, 0
+    offset = found[0]
+    errors = total = slips = 0
+    position = skip
+    while position + chunk <= detected.size and 0 <= position + offset <= sent.size - chunk:
+        got = detected[position:position + chunk]
+        wrong = sent[position + offset:position + offset + chunk] != got
+        count = int(np.count_nonzero(wrong))
+        if count > chunk // 8:
+            shift = refind(sent, detected, position, offset, chunk, search)
+            if shift:
+                moved = sent[position + offset + shift:position + offset + shift + chunk] != got
+                before = np.concatenate(([0], np.cumsum(wrong)))
+                after = np.concatenate((np.cumsum(moved[::-1])[::-1], [0]))
+                count = int((before + after).min()) + abs(shift)
+                offset += shift
+                slips += 1
+        errors += count
+        total += chunk
+        position += chunk
     return errors, total, slips
+
+
+def refind(sent, detected, position, offset, chunk, search):
+    """Shift of the alignment that fits the next two chunks clearly better, or 0."""
+    length = 2 * chunk
+    start = position + chunk // 2
+    if start + length > detected.size:
+        return 0
+    got = detected[start:start + length]
+    scores = {}
+    for shift in range(-search, search + 1):
+        lo = start + offset + shift
+        if 0 <= lo and lo + length <= sent.size:
+            scores[shift] = int(np.count_nonzero(sent[lo:lo + length] != got))
+    if not scores:
+        return 0
+    best = min(scores, key=lambda shift: (scores[shift], abs(shift)))
+    if best and scores[best] <= length // 16 and scores[best] < scores.get(0, length) // 2:
+        return best
+    return 0
 
 
 def ber_point(channel_params, receiver_params, skip=6000):
