@@ -8,7 +8,8 @@ NOMINAL_PERIOD = 4 * ONE
 NCO_W = 24
 INTERP_DELAY = 10
 PD_DELAY = 2
-SNAP_TICKS = 64
+ESTIMATE_AGE = 64
+FIRST_SPAN = 6
 
 PULL_IN = 0
 ACQUIRE = 1
@@ -84,35 +85,41 @@ class Timing:
     def clear_loop(self):
         self.state = PULL_IN
         self.acc = 0
-        self.avg = 0
-        self.snap_new = 0
-        self.snap_old = 0
         self.sum = 0
         self.window_count = 0
         self.used = 0
+        self.off_grid = 0
+        self.streak = 0
         self.lock_count = 0
         self.corr = 0
         self.stage1 = None
         self.e_prev = 0
         self.prev_ok = 0
         self.fd_close = None
-        self.diff = 0
-        self.tick_count = 0
-        self.step_shift = 0
-        self.step_count = 0
-        self.snap_ticks = 0
         self.hold_q = 0
         self.hold_prev = 0
         self.locks_prev = (0, 0)
         self.pd_first = True
         self.freq_next_for_period = 0
+        self.est = 0
+        self.est_prev = 0
+        self.clear_estimator(FIRST_SPAN)
+
+    def clear_estimator(self, span):
+        self.origin = 1
+        self.count = 0
+        self.span = span
+        self.phase = 0
+        self.age = 0
+        self.dev = None
+        self.copies = None
 
     @property
     def freq(self):
         return self.acc >> 12
 
     def status(self):
-        return {"freq": self.freq, "freq_avg": self.avg >> 16,
+        return {"freq": self.freq, "freq_avg": self.est >> 12,
                 "freq_lock": int(self.state != PULL_IN), "phase_lock": int(self.state == TRACK),
                 "coasting": self.hold_prev}
 
@@ -131,6 +138,7 @@ class Timing:
         if flush:
             self.period = NOMINAL_PERIOD
             self.clear()
+            self.span = min(FIRST_SPAN, cfg.favg_shift)
             self.pd_pipe = deque([None] * PD_DELAY)
             return strobe_out, None, remainder_now, None, status
 
@@ -178,7 +186,7 @@ class Timing:
         self.pd_pipe.append(error)
 
         # loop filter
-        self.loop(pd_out, strobe, hold, hold_defect, lanes.mode, cfg)
+        self.loop(pd_out, strobe, hold, hold_defect, cfg, (lane_count, strobe, remainder_word))
 
         # nco registers
         self.remainder = max(s, 0)
@@ -214,11 +222,12 @@ class Timing:
         self.interp_out[arrival + INTERP_DELAY] = Strobe(interpolate(*window, mu),
                                                         self.words[k][1])
 
-    def loop(self, error, strobe, hold, hold_defect, mode, cfg):
+    def loop(self, error, strobe, hold, hold_defect, cfg, nco):
         freq_lock, phase_lock = self.state != PULL_IN, self.state == TRACK
         self.freq_next_for_period = self.acc >> 12
         if not cfg.timing_en:
             self.clear_loop()
+            self.span = min(FIRST_SPAN, cfg.favg_shift)
             return
 
         # second stage of the previous error
@@ -266,25 +275,37 @@ class Timing:
         total = self.sum
         window_count = self.window_count
         used = self.used
+        off_grid = self.off_grid
+        streak = self.streak
         if self.state == PULL_IN and not hold:
+            off = None
             if rho is not None:
+                threshold = cfg.ph_lock_thr << 14
+                off = int(rho <= -threshold or rho >= threshold)
                 total += rho
                 used = min(used + 1, (1 << 16) - 1)
+                off_grid = min(off_grid + off, (1 << 16) - 1)
             if strobe:
                 window_count += 1
-                if window_count == 1 << cfg.fd_win_shift:
+                window = 1 << cfg.fd_win_shift
+                if window_count == window:
                     value = self.sum >> cfg.fd_win_shift
                     threshold = cfg.fd_lock_thr << 8
-                    enough = self.used >= max(1, (1 << cfg.fd_win_shift) >> 4)
-                    fd_close = (clamp(value, -(1 << 20), (1 << 20) - 1),
-                                -threshold < value < threshold and enough)
+                    clean = (max(1, window >> 4) <= self.used <= (window >> 2) + (window >> 3)
+                             and self.off_grid <= self.used >> 1)
+                    good = clean and self.streak >= 5 and -threshold < value < threshold
+                    fd_close = (clamp(value, -(1 << 20), (1 << 20) - 1), good)
+                    streak = min(self.streak + 1, 6) if clean else 0
                     total = rho if rho is not None else 0
                     used = 1 if rho is not None else 0
+                    off_grid = off if off is not None else 0
                     window_count = 0
         elif self.state != PULL_IN:
             total = 0
             window_count = 0
             used = 0
+            off_grid = 0
+            streak = 0
 
         # pull-in ends after a good window or at once without the detector
         if not hold and self.state == PULL_IN:
@@ -292,14 +313,14 @@ class Timing:
                 state = ACQUIRE
 
         # frequency register
-        defect_start = hold_defect and not self.hold_q
+        hold_start = hold and (not self.hold_prev or (hold_defect and not self.hold_q))
         restart = (freq_lock and not self.locks_prev[0]) or (phase_lock and not self.locks_prev[1])
         if restart:
             acc = self.acc
-        elif defect_start:
-            acc = self.snap_old >> 4
+        elif hold_start and self.state != PULL_IN:
+            acc = self.est if self.age == ESTIMATE_AGE else self.est_prev
         elif hold:
-            acc = self.avg >> 4
+            acc = self.acc
         elif self.fd_close is not None:
             acc = self.acc + (self.fd_close[0] << 12)
         elif inc is not None:
@@ -308,34 +329,17 @@ class Timing:
             acc = self.acc
         acc = clamp(acc, -(1 << 31), (1 << 31) - 1)
 
-        # slow average and snapshots
-        tick = (self.tick_count & 1) == 1 if mode == 0 else self.tick_count == 3
-        avg, snap_new, snap_old = self.avg, self.snap_new, self.snap_old
-        step_shift, step_count, snap_ticks = self.step_shift, self.step_count, self.snap_ticks
-        tick_count = (self.tick_count + 1) & 3
+        # frequency estimate
         if restart:
-            avg = snap_new = snap_old = self.acc << 4
-            step_shift = step_count = snap_ticks = 0
-            tick_count = 0
-        elif defect_start:
-            avg = self.snap_old
-        elif tick and not hold:
-            avg = self.avg + (self.diff >> min(self.step_shift, cfg.favg_shift))
-            if self.step_shift < cfg.favg_shift:
-                if self.step_count + 1 == 1 << self.step_shift:
-                    step_shift, step_count = self.step_shift + 1, 0
-                else:
-                    step_count = self.step_count + 1
-            snap_ticks = (self.snap_ticks + 1) & (SNAP_TICKS - 1)
-            if snap_ticks == 0:
-                snap_old, snap_new = self.snap_new, self.avg
+            self.est = self.est_prev = self.acc
+            self.clear_estimator(min(FIRST_SPAN, cfg.favg_shift))
+        else:
+            self.estimate(cfg)
+        self.copies = (nco[0], int(bool(nco[1])), nco[2], hold)
 
-        self.diff = (self.acc << 4) - self.avg
         self.acc = acc
-        self.avg, self.snap_new, self.snap_old = avg, snap_new, snap_old
-        self.step_shift, self.step_count, self.snap_ticks = step_shift, step_count, snap_ticks
-        self.tick_count = tick_count
         self.sum, self.window_count, self.used = total, window_count, used
+        self.off_grid, self.streak = off_grid, streak
         self.fd_close = fd_close
         self.lock_count = lock_count
         self.state = state
@@ -343,3 +347,39 @@ class Timing:
         self.locks_prev = (freq_lock, phase_lock)
         self.hold_prev = hold
         self.hold_q = int(bool(hold_defect))
+
+    def estimate(self, cfg):
+        finished = self.dev
+        self.dev = None
+        if finished is not None:
+            dev, shift = finished
+            self.est_prev = self.est
+            self.est = clamp((dev << 12) >> shift, -(1 << 31), (1 << 31) - 1)
+            self.age = 0
+        if self.copies is None:
+            return
+        lanes, strobe, remainder, hold = self.copies
+        step = lanes * ONE
+        if hold:
+            self.origin = 1
+        elif strobe and self.origin:
+            self.phase = step - NOMINAL_PERIOD - remainder
+            self.count = 1
+            self.origin = 0
+        elif strobe and self.count == 1 << self.span:
+            self.dev = (self.phase + remainder, self.span)
+            if self.span < cfg.favg_shift:
+                self.span += 1
+                self.count += 1
+                self.phase += step - NOMINAL_PERIOD
+            else:
+                self.span = cfg.favg_shift
+                self.count = 1
+                self.phase = step - NOMINAL_PERIOD - remainder
+        elif strobe:
+            self.count += 1
+            self.phase += step - NOMINAL_PERIOD
+        elif not self.origin:
+            self.phase += step
+        if strobe and not hold and finished is None:
+            self.age = min(self.age + 1, ESTIMATE_AGE)

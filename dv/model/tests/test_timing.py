@@ -131,3 +131,79 @@ def test_timing_locks_within_the_acquisition_budget():
                 pass
             lock_cycles[(offset, seed)] = first_track[0] if first_track else None
     assert all(c is not None and c <= 1640 for c in lock_cycles.values()), lock_cycles
+
+
+def test_estimate_measures_the_period_over_the_first_span():
+    model = tm.Timing()
+    model.acc = 1000 << 12
+    model.period = 4 * ONE + 1000
+    cfg = tm.TimingCfg(fd_en=1)
+    strobe_cycles = []
+    seen = []
+    for t in range(400):
+        _, _, _, mu, status = model.step(Lanes(valid=1, mode=0), cfg=cfg)
+        seen.append(status["freq_avg"])
+        if mu is not None:
+            strobe_cycles.append(t)
+    assert model.acc == 1000 << 12
+
+    # origin at the strobe of cycle 0; the span of 2^6 strobes ends at strobe 64, is taken one
+    # cycle behind the NCO and registered in est_q one cycle later
+    end = strobe_cycles[64]
+    assert set(seen[:end + 3]) == {0}
+    assert seen[end + 3] == 1000
+    # the next span doubles from the same origin and ends at strobe 128
+    assert model.span == 8 and model.est == model.est_prev == 1000 << 12
+
+
+def test_estimate_age_chooses_the_coast_value():
+    model = tm.Timing()
+    model.state = tm.ACQUIRE
+    model.locks_prev = (1, 0)
+    model.est, model.est_prev, model.age = 5 << 12, 3 << 12, 63
+    lanes = Lanes(valid=1, mode=0)
+    model.step(lanes, hold_defect=1)
+    assert model.acc == 3 << 12
+
+    # later cycles of the hold keep the coast value
+    model.est = 9 << 12
+    model.step(lanes, hold_defect=1)
+    assert model.acc == 3 << 12
+
+    model = tm.Timing()
+    model.state = tm.TRACK
+    model.locks_prev = (1, 1)
+    model.est, model.est_prev, model.age = 5 << 12, 3 << 12, 64
+    model.step(lanes, hold_settle=1)
+    assert model.acc == 5 << 12
+
+
+def test_hold_in_pull_in_keeps_the_frequency():
+    model = tm.Timing()
+    model.acc = 7 << 12
+    model.est, model.est_prev, model.age = 5 << 12, 3 << 12, 64
+    model.step(Lanes(valid=1, mode=0), hold_defect=1)
+    assert model.acc == 7 << 12
+
+
+def close_window(streak, used, off_grid, mean):
+    model = tm.Timing()
+    cfg = tm.TimingCfg()
+    model.window_count = (1 << cfg.fd_win_shift) - 1
+    model.used, model.off_grid, model.streak = used, off_grid, streak
+    model.sum = mean << cfg.fd_win_shift
+    model.loop(None, True, 0, 0, cfg, (2, True, 0))
+    return model
+
+
+def test_frequency_lock_needs_six_clean_windows():
+    # 64-strobe window: clean with 4 to 24 used residuals and at most half of them off the grid
+    assert close_window(5, 13, 6, 100).fd_close == (100, True)
+    assert close_window(4, 13, 6, 100).fd_close == (100, False)
+    assert close_window(5, 13, 7, 100).fd_close == (100, False)
+    assert close_window(5, 25, 0, 100).fd_close == (100, False)
+    assert close_window(5, 3, 0, 100).fd_close == (100, False)
+    assert close_window(5, 13, 0, 128 << 8).fd_close == (128 << 8, False)
+    assert close_window(4, 13, 6, 100).streak == 5
+    assert close_window(6, 13, 6, 100).streak == 6
+    assert close_window(6, 30, 6, 100).streak == 0
