@@ -4,9 +4,15 @@ from dataclasses import dataclass
 from .common import clamp, signed
 
 LEVEL_FRAC = 12
-LEVEL_SHIFT = 10
+LEVEL_SHIFT = 9
+SHORT_OFFSET = 53
 
 DB = [0] + [int(math.floor(20.0 * math.log10(n) * 256.0 / 26.0 + 0.5)) for n in range(1, 256)]
+
+
+def log_level(value):
+    octave = 3 if value >= 1024 else 2 if value >= 512 else 1 if value >= 256 else 0
+    return DB[value >> octave] + 59 * octave
 
 
 @dataclass
@@ -22,7 +28,7 @@ class FeCfg:
     gain_trk_shift: int = 4
     offset_acq_shift: int = 2
     offset_trk_shift: int = 4
-    dropout_thr: int = 130
+    dropout_thr: int = 43
     dropout_hyst: int = 4
     dropout_win_shift: int = 1
     offtrack_thr: int = 160
@@ -89,13 +95,13 @@ class FeCtrl:
         self.sum = 0
         self.env_db = 0
         self.gain_err = 0
-        self.dev_hi = self.dev_lo = 0
-        self.block_dev = self.drop_dev = 0
-        self.drop_gain = self.drop_gain1 = self.drop_gain2 = 128
-        self.drop_amp = 0
-        self.drop_db = 0
-        self.drop_level = 0
-        self.env_level = 0
+        self.pair = [0, 0, 0, 0]
+        self.bit = 0
+        self.amp = 0
+        self.short = 0
+        self.short_log = 0
+        self.short_level = 0
+        self.drop_rel = 0
         self.track_diff = 0
         self.track_avg = 0
         self.track_count = 0
@@ -128,7 +134,6 @@ class FeCtrl:
         def low_bits(k):
             return self.cycle & ((1 << k) - 1)
 
-        block_first = low_bits(cfg.dropout_win_shift + 2 + m) == 0
         k = cfg.loop_decim + 2 + m
         tick = bool(self.warm) and low_bits(k) == (1 << k) - 1
         k = cfg.snap_shift + 4 + m
@@ -170,29 +175,28 @@ class FeCtrl:
             gain_lag1, gain_lag2 = self.gain_lag1, self.gain_lag2
         gain_ref = min(gain.code, self.gain_lag1, self.gain_lag2)
 
-        # dropout block measure
-        dev_hi = 2 * self.hi - centre
-        dev_lo = centre - 2 * self.lo
-        if block_first:
-            block_dev = max(self.dev_hi, self.dev_lo)
-            drop_dev, drop_gain = self.block_dev, self.gain_ref
+        # bit-averaged amplitude measure
+        pair = self.hi + self.lo
+        if m:
+            bit = sum(self.pair)
         else:
-            block_dev = max(self.block_dev, self.dev_hi, self.dev_lo)
-            drop_dev, drop_gain = self.drop_dev, self.drop_gain
-        drop_amp = clamp(self.drop_dev, 0, 255)
-        drop_db = DB[self.drop_amp]
-        drop_level = self.drop_db + 128 - self.drop_gain2
-        env_level = self.env_db + 128 - self.gain_ref
+            bit = 2 * (self.pair[0] + self.pair[1])
+        amp = min(abs(self.bit - 4 * centre), 2047)
+        k = cfg.dropout_win_shift + 2 + m
+        short = self.short + (signed((self.amp << 4) - self.short, 16) >> k)
+        short_log = log_level(self.short >> 4)
+        short_level = signed(self.short_log + SHORT_OFFSET - self.gain_ref, 12)
 
-        # smoothed envelope level
-        track_diff = signed((self.env_level << LEVEL_FRAC) - self.track_avg, 25)
+        # smoothed level
+        track_level = self.track_avg >> LEVEL_FRAC
+        drop_rel = signed(self.short_level - track_level, 12)
+        track_diff = signed((self.short_level << LEVEL_FRAC) - self.track_avg, 25)
         if not self.warm:
-            track_avg = self.env_level << LEVEL_FRAC
+            track_avg = self.track_clear << LEVEL_FRAC
         elif self.dropout and mask & 1:
             track_avg = self.track_avg
         else:
             track_avg = self.track_avg + (self.track_diff >> (LEVEL_SHIFT + m))
-        track_level = self.track_avg >> LEVEL_FRAC
 
         # arming and disable
         steered = (self.centre_flag and mask & 4) or (self.drift and mask & 8)
@@ -212,9 +216,9 @@ class FeCtrl:
             dropout = track = centre_flag = drift = 0
         else:
             if self.dropout:
-                dropout = int(not self.drop_level >= self.drop_clear)
+                dropout = int(not self.drop_rel >= -self.drop_clear)
             else:
-                dropout = int(self.drop_level < 2 * cfg.dropout_thr)
+                dropout = int(self.drop_rel < -2 * cfg.dropout_thr)
             if self.track_mute or mute_d:
                 track = 0
             elif self.track:
@@ -329,7 +333,7 @@ class FeCtrl:
             loop.mag = 0 if flush else magnitude
         warm = self.warm or (self.cycle >> (6 + m)) != 0
         self.target_db = target_db
-        self.drop_clear = 2 * (cfg.dropout_thr + cfg.dropout_hyst)
+        self.drop_clear = 2 * max(cfg.dropout_thr - cfg.dropout_hyst, 0)
         self.track_clear = 2 * (cfg.offtrack_thr + cfg.offtrack_hyst)
         self.centre_clear = max(cfg.centre_win - cfg.offtrack_hyst, 0)
         self.drift_clear = max(cfg.drift_win - cfg.offtrack_hyst, 0)
@@ -347,13 +351,9 @@ class FeCtrl:
         self.span, self.sum = span, total
         self.env_db, self.gain_err = env_db, gain_err
         self.gain_lag1, self.gain_lag2, self.gain_ref = gain_lag1, gain_lag2, gain_ref
-        self.dev_hi, self.dev_lo = dev_hi, dev_lo
-        self.block_dev = block_dev
-        self.drop_gain2, self.drop_gain1 = self.drop_gain1, self.drop_gain
-        self.drop_dev, self.drop_gain = drop_dev, drop_gain
-        self.drop_amp, self.drop_db = drop_amp, drop_db
-        self.drop_level = drop_level
-        self.env_level = env_level
+        self.pair = [pair] + self.pair[:3]
+        self.bit, self.amp, self.short = bit, amp, short
+        self.short_log, self.short_level, self.drop_rel = short_log, short_level, drop_rel
         self.track_diff, self.track_avg = track_diff, track_avg
         self.dropout, self.track, self.centre_flag, self.drift = dropout, track, centre_flag, drift
         self.start = int(bool(defect_d and not self.defect))

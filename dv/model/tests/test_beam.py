@@ -44,10 +44,10 @@ def test_8x_after_mode_swap():
                                    freq_offset=0.01)
     case = channel.synthesize(params)
 
-    # 8x requested before the swap that loads the 33 taps; a longer dropout window and no
-    # centre or drift test, so that no false defect interferes
+    # 8x requested before the swap that loads the 33 taps; no centre or drift test, so that
+    # no false defect interferes
     writes = {**closed_loop.idle_writes([(0x0C0, 0xF000FFF0)], 1, ctrl=0x101),
-              4: [(0x028, 0x2482)], 5: [(0x030, 0x0020_0823)]}
+              4: [(0x030, 0x0020_0823)]}
     writes.update(closed_loop.preeq_writes(params, 10))
     _, beats, beam = closed_loop.run(case, writes)
     assert beam.preeq.mode == 1
@@ -67,7 +67,7 @@ def test_dropout_recovery_without_slip():
                                        {"type": "dropout", "start": start, "length": length,
                                         "depth": 0.1, "onset": 16}])
     case = channel.synthesize(params)
-    writes = {**SYNC, 4: [(0x028, 0x2482)], 5: [(0x030, 0x0020_0823)]}
+    writes = {**SYNC, 4: [(0x030, 0x0020_0823)]}
     writes.update(closed_loop.preeq_writes(params, 10))
     flagged = []
     _, beats, _ = closed_loop.run(case, writes,

@@ -1,5 +1,7 @@
 import math
 
+import pytest
+
 from bittrue import fe_ctrl
 from bittrue.fe_ctrl import FeCfg, FeCtrl
 
@@ -51,30 +53,49 @@ def test_silence_after_reset_holds_the_codes():
     model = FeCtrl()
     out = [model.step((0, 0)) for _ in range(200)]
 
-    # drop_level_q = DB[0] + 128 - 128 = 128 < 260 once warm_q is 1 (cycle 65), so the
-    # dropout flag and defect_o rise at the edge closing cycle 65, before the first tick
+    # short_level_q = LOG(0) + 53 - 128 = -75 against the smoothed level that starts at the
+    # clear level 328, so the dropout flag and defect_o rise at the edge closing cycle 65,
+    # once warm_q is 1 and before the first tick
     defect = [o.defect for o in out]
     assert defect.index(1) == 66 and all(defect[66:])
     assert {(o.gain_code, o.offset_code) for o in out} == {(128, 0)}
 
 
-def test_dropout_detection_delay_bound():
+def test_dropout_reaches_defect_after_the_pipeline():
     cfg = FeCfg(gain_en=0, offset_en=0, defect_mask=1)
     model = FeCtrl()
-    start = 300
+    start = 800
     defect = []
-    for t in range(400):
-        amplitude = 48 if t < start else 1
+    for t in range(1000):
+        amplitude = 48 if t < start else 0
         defect.append(model.step(square(t, amplitude), cfg=cfg).defect)
     assert not any(defect[:start])
 
-    # W = 8 cycles at dropout_win_shift 1, bound 2W + 6
+    # adc_i to short_q 5 cycles and to defect_o 9, then the short filter falls by the depth
     first = defect.index(1)
-    assert start + 8 <= first <= start + 2 * 8 + 6
+    assert start + 9 <= first <= start + 32
     assert all(defect[first:])
 
 
-def test_dropout_level_pairs_each_block_with_its_own_gain():
+def dropout_delay(mode, snr_db, seed):
+    import channel
+
+    start = 3000
+    params = channel.ChannelParams(bits=4500, seed=seed, snr_db=snr_db, osr=4 << mode, defects=[
+        {"type": "dropout", "start": start, "length": 1000, "depth": 0.1, "onset": 1}])
+    case, outs = closed_loop(params, mode=mode)
+    full_depth = case.bit_cycle(start + 1)
+    assert not any(o.defect for o in outs[case.bit_cycle(1000):full_depth - 40])
+    return [t for t in range(full_depth - 40, len(outs)) if outs[t].defect][0] - full_depth
+
+
+@pytest.mark.parametrize("mode", [0, 1])
+def test_dropout_to_10_percent_within_16_bits(mode):
+    for snr_db, seed in ((20, 41), (26, 42), (32, 43)):
+        assert dropout_delay(mode, snr_db, seed) <= 32 << mode
+
+
+def test_short_level_pairs_each_measure_with_the_reference_of_its_cycle():
     cfg = FeCfg(gain_en=0, offset_en=0, defect_mask=0)
     model = FeCtrl()
     history = []
@@ -82,13 +103,20 @@ def test_dropout_level_pairs_each_block_with_its_own_gain():
         gain_init = 128 if t < 203 else 100
         amplitude = 40 if t < 250 else 12
         model.step(square(t, amplitude), cfg=cfg, gain_init=gain_init)
-        history.append((model.drop_dev, model.drop_gain, model.drop_level))
+        history.append((model.short, model.gain_ref, model.short_level))
 
-    # drop_level three edges after drop_dev_q and drop_gain_q, both through two stages
-    for t in range(100, len(history) - 3):
-        dev, gain, _ = history[t]
-        assert history[t + 3][2] == fe_ctrl.DB[min(max(dev, 0), 255)] + 128 - gain
-    assert {gain for _, gain, _ in history[210:]} == {100}
+    # short_log_q one edge after short_q, short_level_q one edge later with gain_ref_q
+    for t in range(100, len(history) - 2):
+        short, _, _ = history[t]
+        _, reference, _ = history[t + 1]
+        assert history[t + 2][2] == fe_ctrl.log_level(short >> 4) + 53 - reference
+    assert {reference for _, reference, _ in history[210:]} == {100}
+
+
+def test_log_table_octaves():
+    assert fe_ctrl.log_level(255) == fe_ctrl.DB[255]
+    assert fe_ctrl.log_level(256) == fe_ctrl.DB[128] + 59
+    assert fe_ctrl.log_level(1500) == fe_ctrl.DB[187] + 177
 
 
 def test_restore_on_defect_start():
@@ -185,35 +213,35 @@ def test_no_repeated_holds_after_a_6db_level_drop():
 def test_track_level_average_steps():
     model = FeCtrl()
     model.warm = 1
-    model.env_level = 300
+    model.short_level = 300
     model.track_avg = 390 << 12
     model.track_diff = 0
     model.step((0, 0), cfg=FeCfg(defect_mask=0))
 
     # the difference is registered first, so the average moves one cycle later:
-    # diff = (300 - 390) << 12 = -368640, then avg = 1597440 + (-368640 >> 10) = 1597080
+    # diff = (300 - 390) << 12 = -368640, then avg = 1597440 + (-368640 >> 9) = 1596720
     assert model.track_avg == 390 << 12 and model.track_diff == -368640
-    model.env_level = 300
+    model.short_level = 300
     model.step((0, 0), cfg=FeCfg(defect_mask=0))
-    assert model.track_avg == 1597080
+    assert model.track_avg == 1596720
 
 
 def test_track_level_reaches_set_level_after_a_step():
     model = FeCtrl()
     cfg = FeCfg(defect_mask=0)
     model.warm = 1
-    model.track_avg = 390 << 12
-    model.env_level = 390
+    model.track_avg = 389 << 12
+    model.short_level = 389
     count = 0
     while (model.track_avg >> 12) >= 320:
-        model.env_level = 300
+        model.short_level = 300
         model.step((0, 0), cfg=cfg)
         count += 1
 
-    # the average closes the distance to 300 with a time constant of 1024 cycles and a
-    # one-cycle late difference, so it crosses 320 after about 1 + 1024 x ln(90 / 20) = 1541
+    # the average closes the distance to 300 with a time constant of 512 cycles and a
+    # one-cycle late difference, so it crosses 320 after about 1 + 512 x ln(89 / 20) = 765
     # cycles; flooring the negative steps makes it a few cycles sooner
-    assert 1541 - 16 <= count <= 1541
+    assert 765 - 8 <= count <= 765
 
 
 def fade_to_40_percent(mode):

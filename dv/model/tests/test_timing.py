@@ -106,8 +106,8 @@ class Locked(Exception):
 @pytest.mark.long
 def test_timing_locks_within_the_acquisition_budget():
     # phase lock within 820 bits (1,640 cycles at 4x) from +-2 % and random phase over seeds 3
-    # to 7; the front-end dropout window and defect mask are widened so that no false hold is
-    # judged here, and each run stops at its first cycle in TRACK
+    # to 7; the centre and drift tests are masked so that no false hold is judged here, and
+    # each run stops at its first cycle in TRACK
     case_file = Path(__file__).resolve().parents[2] / "tests/cases/acquire_plus2.json"
     lock_cycles = {}
     for offset in (0.02, -0.02):
@@ -116,7 +116,7 @@ def test_timing_locks_within_the_acquisition_budget():
                              bits=4000)
             case = channel.synthesize(params)
             writes = afe_loop.idle_writes([(0x0C0, 0xF000FFF0)], 1)
-            writes.update({4: [(0x028, 0x2482)], 5: [(0x030, 0x0020_0823)]})
+            writes[4] = [(0x030, 0x0020_0823)]
             writes.update(afe_loop.preeq_writes(params, 40))
             first_track = []
 
