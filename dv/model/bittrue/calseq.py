@@ -75,6 +75,8 @@ class CalInputs:
     qm_jitter: int = 0
     status: list = None
     presets: list = None
+    active_coef: list = None
+    cutoffs: list = None
 
 
 @dataclass
@@ -132,6 +134,8 @@ class Calseq:
         self.failed = 0
         self.process = None
         self.inputs = CalInputs()
+        self.restore_flag = False
+        self.saved = None
         self._idle_state()
 
     def _idle_state(self):
@@ -143,6 +147,7 @@ class Calseq:
         self.write_q = [None] * self.num_beams
         self.swap_q = [None] * self.num_beams
         self.start_q = 0
+        self.restoring = False
 
     def _outputs(self, inputs):
         beam_enable = list(inputs.beam_enable or [1] * self.num_beams)
@@ -173,12 +178,8 @@ class Calseq:
         self.inputs = inputs
         out = self._outputs(inputs)
 
-        if self.busy and inputs.abort:
-            self.process = None
-            self.busy = 0
-            self.done = 0
-            self.fail = 1
-            self._idle_state()
+        if self.busy and inputs.abort and not self.restoring:
+            self._abort()
         elif self.busy:
             self.write_q = [None] * self.num_beams
             self.swap_q = [None] * self.num_beams
@@ -188,10 +189,11 @@ class Calseq:
             except StopIteration:
                 self.process = None
                 self.busy = 0
-                self.done = 1
-                self.fail = int(self.failed != 0)
+                self.done = 0 if self.restoring else 1
+                self.fail = 1 if self.restoring else int(self.failed != 0)
                 self._idle_state()
         elif inputs.start and not inputs.abort:
+            self.restore_flag = False
             self.mask = inputs.beam_mask & ((1 << self.num_beams) - 1)
             self.results = [CalResult() for _ in range(self.num_beams)]
             self.failed = 0
@@ -203,6 +205,29 @@ class Calseq:
             self.sweep_loops = bool(inputs.sweep and not inputs.acquire)
             self.process = self._run(inputs.acquire, inputs.sweep)
         return out
+
+    def _abort(self):
+        # the next state decides: a sweep that ends in this cycle leaves nothing to restore
+        beam = self.select
+        restore = self.restore_flag and beam is not None and self.saved is not None
+        if restore:
+            try:
+                next(self.process)
+                restore = self.select is not None
+            except StopIteration:
+                restore = False
+        self.busy = 0
+        self.done = 0
+        self.fail = 1
+        self._idle_state()
+        self.process = None
+        if restore:
+            coefficients, cutoff = self.saved
+            self.busy = 1
+            self.sweep_loops = True
+            self.select = beam
+            self.restoring = True
+            self.process = self._load(beam, coefficients, cutoff)
 
     def _bit_cycles(self):
         return 4 if self.inputs.mode else 2
@@ -270,15 +295,19 @@ class Calseq:
     def _swap_wait(self, beam):
         return self._wait(lambda: not self.inputs.status[beam].swap_pending, SWAP_WAIT_CYCLES)
 
-    def _load(self, beam, preset, cutoff):
+    def _load(self, beam, coefficients, cutoff):
         """Steps 1 to 3 of a point; False when a swap wait timed out."""
         if not (yield from self._swap_wait(beam)):
             return False
+        if not self.restore_flag and not self.restoring:
+            self.saved = (list(self.inputs.active_coef[beam]) if self.inputs.active_coef else None,
+                          self.inputs.cutoffs[beam] if self.inputs.cutoffs else None)
         yield
         for index in range(TAPS):
-            self.write_q[beam] = (index, self.inputs.presets[preset][0][index])
+            self.write_q[beam] = (index, coefficients[index])
             yield
         self.swap_q[beam] = cutoff
+        self.restore_flag = True
         yield
 
         # the request is on the swap output in this cycle and the wait starts in the next
@@ -300,7 +329,7 @@ class Calseq:
                 for _ in range(number - last_number - 1):
                     yield
                 last_number = number
-                if not (yield from self._load(beam, preset, cutoff)):
+                if not (yield from self._load(beam, self.inputs.presets[preset][0], cutoff)):
                     failed = True
                     break
                 yield
@@ -314,13 +343,15 @@ class Calseq:
                     yield
                 if best is None:
                     self._mark_failed(beam, SWEEP_STEP)
-                elif (yield from self._load(beam, best[1], best[2])):
+                elif (yield from self._load(beam, self.inputs.presets[best[1]][0], best[2])):
                     self.results[beam] = CalResult(best[1], 1, 0, best[2], best[0])
                 else:
                     failed = True
             if failed:
                 self._mark_failed(beam, SWEEP_STEP)
             self.select = None
+            self.restore_flag = False
+            self.saved = None
             if beam < self.num_beams - 1:
                 yield
 

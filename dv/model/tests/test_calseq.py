@@ -48,29 +48,36 @@ class Bench:
         self.presets = presets
         self.jitter = jitter
         self.invalid = list(invalid)
-        self.cutoff = 8
+        self.cutoff = 5
+        self.active = [1000 + k for k in range(33)]
+        self.shadow = [0] * 33
         self.done_at = None
         self.outputs = []
         self.writes = []
         self.swaps = []
         self.starts = []
 
-    def run(self, cycles, start=0, abort_at=None):
+    def run(self, cycles, start=0, abort_at=()):
+        aborts = {abort_at} if isinstance(abort_at, int) else set(abort_at)
         for t in range(cycles):
             done = int(self.done_at is not None and t >= self.done_at)
             invalid = self.invalid[len(self.starts) - 1] if done and len(self.starts) <= len(self.invalid) else 0
-            inputs = CalInputs(start=int(t == start), abort=int(t == abort_at), sweep=1,
+            inputs = CalInputs(start=int(t == start), abort=int(t in aborts), sweep=1,
                                beam_mask=1, cfg=self.cfg, status=[BeamStatus()],
                                qm_done=done, qm_invalid=invalid,
-                               qm_jitter=self.jitter[self.cutoff] if done else 0,
-                               presets=self.presets)
+                               qm_jitter=self.jitter.get(self.cutoff, 999) if done else 0,
+                               presets=self.presets, active_coef=[list(self.active)],
+                               cutoffs=[self.cutoff])
             out = self.model.step(inputs)
             self.outputs.append(out)
             if out.coef_write[0] is not None:
                 self.writes.append((t, out.coef_write[0]))
+                index, value = out.coef_write[0]
+                self.shadow[index] = value
             if out.swap[0] is not None:
                 self.swaps.append((t, out.swap[0]))
                 self.cutoff = out.swap[0]
+                self.active, self.shadow = self.shadow, self.active
             if out.qm_start:
                 self.starts.append(t)
                 self.done_at = t + 5
@@ -129,11 +136,52 @@ def test_no_valid_point_fails_the_sweep():
     assert out[-1].results[0].failed_step == 6 and out[-1].results[0].valid == 0
 
 
-def test_abort_returns_the_owned_fields():
+def test_abort_before_the_first_swap_returns_the_owned_fields():
+    cfg = CalConfig(preset_mask=0b1, settle=50, tmo_measure=100)
+    bench = Bench(cfg, presets_with({}), {8: 250})
+    out = bench.run(200, abort_at=30)
+    assert out[30].busy == 1 and out[31].busy == 0
+    assert out[31].fail == 1 and out[31].done == 0 and out[31].step == 0
+    assert bench.starts == [] and bench.swaps == []
+    assert all(o.coef_write[0] is None and o.swap[0] is None for o in out[31:])
+    assert bench.active == [1000 + k for k in range(33)] and bench.cutoff == 5
+
+
+def test_abort_after_a_sweep_swap_restores_the_bank():
     cfg = CalConfig(preset_mask=0b1, settle=50, tmo_measure=100)
     bench = Bench(cfg, presets_with({}), {8: 250})
     out = bench.run(200, abort_at=60)
-    assert out[60].busy == 1 and out[61].busy == 0
-    assert out[61].fail == 1 and out[61].done == 0 and out[61].step == 0
-    assert bench.starts == [] and len(bench.swaps) == 1
-    assert all(o.coef_write[0] is None and o.swap[0] is None for o in out[61:])
+
+    # swap wait in 61, saved bank seen 63 to 95, saved cutoff 96, second wait 97, idle from 98
+    assert [o.busy for o in out[60:99]] == [1] * 38 + [0]
+    assert all(o.step == 6 and o.fail == 1 and o.done == 0 for o in out[61:98])
+    assert out[98].fail == 1 and out[98].done == 0
+    restored = [(t, write) for t, write in bench.writes if t > 60]
+    assert [t for t, _ in restored] == list(range(63, 96))
+    assert [value for _, (_, value) in restored] == [1000 + k for k in range(33)]
+    assert bench.swaps == [(45, 8), (96, 5)]
+    assert bench.active == [1000 + k for k in range(33)] and bench.cutoff == 5
+    assert bench.shadow == list(range(33))
+    assert bench.starts == []
+    assert all(o.qm_select == 0 and o.beam_enable[0] == 1 for o in out[61:98])
+
+
+def test_abort_during_the_restore_has_no_effect():
+    cfg = CalConfig(preset_mask=0b1, settle=50, tmo_measure=100)
+    plain = Bench(cfg, presets_with({}), {8: 250})
+    plain.run(200, abort_at=60)
+    bench = Bench(cfg, presets_with({}), {8: 250})
+    bench.run(200, abort_at=(60, 61, 75, 96, 97))
+    assert bench.writes == plain.writes and bench.swaps == plain.swaps
+    assert [o.busy for o in bench.outputs] == [o.busy for o in plain.outputs]
+
+
+def test_abort_as_the_sweep_ends_leaves_the_applied_point():
+    cfg = CalConfig(preset_mask=0b1, settle=2, tmo_measure=100)
+    plain = Bench(cfg, presets_with({}), {8: 250})
+    out = plain.run(600)
+    last = max(t for t, o in enumerate(out) if o.busy)
+    bench = Bench(cfg, presets_with({}), {8: 250})
+    out = bench.run(600, abort_at=last)
+    assert out[last + 1].busy == 0 and out[last + 1].fail == 1 and out[last + 1].done == 0
+    assert bench.swaps == plain.swaps and bench.writes == plain.writes
