@@ -219,11 +219,16 @@ def recover_timing(z, params, hold, exp_phase, lanes):
     lock_strobe = -1
     fd_sum = 0.0
     fd_used = 0
+    off_grid = 0
+    streak = 0
     fd_strobes = 0
     e_prev = 0.0
     prev_ok = False
-    average = snap_new = snap_old = 0.0
-    step_shift = step_count = snap_ticks = 0
+    estimate = estimate_prev = 0.0
+    origin = None
+    count = age = 0
+    first_span = min(6, params.favg_shift)
+    span = first_span
     hold_prev = False
     corrections = [0.0, 0.0, 0.0]
     increments = [0.0, 0.0, 0.0, 0.0]
@@ -235,7 +240,7 @@ def recover_timing(z, params, hold, exp_phase, lanes):
         first = word * lanes
         period = 4.0 + freq
         now_hold = bool(hold[first])
-        defect_start = now_hold and not hold_prev
+        hold_start = now_hold and not hold_prev
         hold_prev = now_hold
 
         # nco
@@ -285,48 +290,60 @@ def recover_timing(z, params, hold, exp_phase, lanes):
                     residual -= period
                 fd_sum += residual
                 fd_used += 1
+                off_grid += abs(residual) >= params.ph_lock_thr
             e_prev = error
             prev_ok = not now_hold
         if now_hold:
             prev_ok = False
         corrections.append(max(min(correction, 0.5), -0.5))
         increments.append(increment)
-        freq += increments.pop(0)
+        increment = increments.pop(0)
+        if not now_hold:
+            freq += increment
 
         if state == PULL_IN and not now_hold and strobe:
             fd_strobes += 1
             if fd_strobes == fd_window:
                 value = fd_sum / fd_window
                 freq += value
-                if abs(value) < params.fd_lock_thr and fd_used >= max(1, fd_window >> 4):
+                clean = (max(1, fd_window >> 4) <= fd_used <= (fd_window >> 2) + (fd_window >> 3)
+                         and off_grid <= fd_used // 2)
+                if clean and streak >= 5 and abs(value) < params.fd_lock_thr:
                     state = ACQUIRE
+                streak = min(streak + 1, 6) if clean else 0
                 fd_sum = 0.0
-                fd_used = fd_strobes = 0
+                fd_used = fd_strobes = off_grid = 0
         elif state == ACQUIRE and lock_count == 31:
             state = TRACK
         elif state == TRACK and lock_count == 0:
             state = ACQUIRE
         if state > last_state:
             lock_strobe = len(strobes) if lock_strobe < 0 else lock_strobe
-            average = snap_new = snap_old = freq
-            step_shift = step_count = snap_ticks = 0
+            estimate = estimate_prev = freq
+            origin = None
+            count = age = 0
+            span = first_span
         last_state = state
 
-        # slow average, snapshots and coasting
-        if defect_start:
-            average = snap_old
-            freq = snap_old
-        elif now_hold:
-            freq = average
-        elif state != PULL_IN and word % (2 if lanes == 2 else 4) == 0:
-            average += (freq - average) * 2.0 ** -min(step_shift, params.favg_shift)
-            if step_shift < params.favg_shift:
-                step_count += 1
-                if step_count == 1 << step_shift:
-                    step_shift, step_count = step_shift + 1, 0
-            snap_ticks = (snap_ticks + 1) % 64
-            if snap_ticks == 0:
-                snap_old, snap_new = snap_new, average
+        # coast frequency measured over spans of strobes since the last origin
+        if now_hold:
+            origin = None
+            if hold_start and state != PULL_IN:
+                freq = estimate if age == 64 else estimate_prev
+        elif strobe:
+            if origin is None:
+                origin, count = position, 1
+            elif count == 1 << span:
+                estimate_prev, estimate = estimate, (position - origin) / count - 4.0
+                age = -1
+                if span < params.favg_shift:
+                    span += 1
+                    count += 1
+                else:
+                    origin, count = position, 1
+            else:
+                count += 1
+            age = min(age + 1, 64)
         freq = max(min(freq, 0.25), -0.25)
     return (np.array(strobes), np.array(times), np.array(periods), lock_strobe)
 
@@ -477,28 +494,35 @@ def align(sent, detected, start, length=2000, search=400):
 def count_errors(sent, detected, skip, chunk=128, search=16):
     """Errors after skip against one alignment found once. A slip of either side moves the
     alignment by the bits gained or lost, which count as errors together with the wrong
-    bits of the chunk in which it is found."""
+    bits around it."""
     found = align(sent, detected, skip)
     if found is None:
         return 0, 0, 0
     offset = found[0]
     errors = total = slips = 0
     position = skip
+    last = 0
     while position + chunk <= detected.size and 0 <= position + offset <= sent.size - chunk:
         got = detected[position:position + chunk]
-        wrong = sent[position + offset:position + offset + chunk] != got
-        count = int(np.count_nonzero(wrong))
+        count = int(np.count_nonzero(sent[position + offset:position + offset + chunk] != got))
         if count > chunk // 8:
             shift = refind(sent, detected, position, offset, chunk, search)
             if shift:
-                moved = sent[position + offset + shift:position + offset + shift + chunk] != got
-                before = np.concatenate(([0], np.cumsum(wrong)))
-                after = np.concatenate((np.cumsum(moved[::-1])[::-1], [0]))
+                # the slip can sit late in the chunk before, so both are split again
+                start = max(position - chunk, skip)
+                end = position + chunk
+                errors -= last if start < position else 0
+                span = detected[start:end]
+                old = sent[start + offset:end + offset] != span
+                new = sent[start + offset + shift:end + offset + shift] != span
+                before = np.concatenate(([0], np.cumsum(old)))
+                after = np.concatenate((np.cumsum(new[::-1])[::-1], [0]))
                 count = int((before + after).min()) + abs(shift)
                 offset += shift
                 slips += 1
         errors += count
         total += chunk
+        last = count
         position += chunk
     return errors, total, slips
 
