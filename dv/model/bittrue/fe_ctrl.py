@@ -192,7 +192,7 @@ class FeCtrl:
         drop_rel = signed(self.short_level - track_level, 12)
         track_diff = signed((self.short_level << LEVEL_FRAC) - self.track_avg, 25)
         if not self.warm:
-            track_avg = self.track_clear << LEVEL_FRAC
+            track_avg = self.short_level << LEVEL_FRAC
         elif self.dropout and mask & 1:
             track_avg = self.track_avg
         else:
@@ -242,9 +242,13 @@ class FeCtrl:
 
         # accumulators, locks, snapshots and averages
         updates = {}
-        for loop, enable, init, step, magnitude, low_limit, high_limit, sign in (
-                (gain, cfg.gain_en, gain_init, gain.step, gain.mag, 0, 65535, 1),
-                (offset, cfg.offset_en, offset_init, offset.step, offset.mag, -32768, 32767, -1)):
+        # the gain drift is net of the smoothed input level, so a level change the loop follows
+        # leaves it in place
+        gain_drift = signed(gain.acc + (self.track_avg >> 4), 20)
+        for loop, enable, init, step, magnitude, low_limit, high_limit, sign, drift in (
+                (gain, cfg.gain_en, gain_init, gain.step, gain.mag, 0, 65535, 1, gain_drift),
+                (offset, cfg.offset_en, offset_init, offset.step, offset.mag, -32768, 32767, -1,
+                 offset.acc)):
             if flush or not enable:
                 acc = init << 8
             elif restore:
@@ -282,13 +286,13 @@ class FeCtrl:
             if flush:
                 avg = init << 8
             elif not self.arm:
-                avg = loop.acc
+                avg = drift
             elif tick and not defect_d and not self.defect:
                 avg = loop.avg + (loop.diff >> cfg.slow_avg_shift)
             else:
                 avg = loop.avg
-            diff = 0 if flush else signed(loop.acc - loop.avg, 17)
-            dev = 0 if flush else abs(loop.diff) >> 8
+            diff = 0 if flush else signed(drift - loop.avg, 21)
+            dev = 0 if flush else min(abs(loop.diff) >> 8, 255)
             updates[id(loop)] = (acc, lock, count, snap_new, snap_old, avg, diff, dev)
 
         # arming state

@@ -287,3 +287,22 @@ def test_offtrack_holds_are_bounded_at_the_threshold():
     held = sum(o.defect for o in outs[after:])
     assert held <= 32 * 16 + 16
     assert sum(o.defect_start for o in outs[after:]) <= 1
+
+
+def test_gain_drift_is_net_of_the_smoothed_level():
+    model = FeCtrl()
+    model.warm = 1
+    model.gain.acc = 150 << 8
+    model.track_avg = 300 << 12
+    model.step((0, 0), cfg=FeCfg(defect_mask=0))
+
+    # disarmed, the average takes the drift quantity of the cycle
+    assert model.gain.avg == (150 << 8) + (300 << 8)
+
+    # a level 10 steps lower with a gain code 10 steps higher is no drift
+    model.arm = 1
+    model.gain.acc = 160 << 8
+    model.track_avg = 290 << 12
+    model.step((0, 0), cfg=FeCfg(defect_mask=0))
+    model.step((0, 0), cfg=FeCfg(defect_mask=0))
+    assert model.gain.dev == 0

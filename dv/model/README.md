@@ -32,21 +32,33 @@ The run writes these files beside the prefix.
 
 ## Floating-point receiver
 
-`float_rx.py` is the same receiver at the algorithm level. It applies an 8-bit ADC, a peak and bottom tracking AGC, a pre-equalizer fitted to the channel by a Wiener solution (17 taps at 4x, 33 at 8x decimating), a cubic Lagrange interpolator under an NCO with a run-length frequency detector for pull-in and a zero-crossing PI loop, an 11-tap LMS post-equalizer driven by decisions at depth 8, and a register-exchange Viterbi detector with Hagenauer reliabilities on the pruned memory-4 trellis. Holds use the defect spans of the channel case. Errors are counted after the lock with the alignment found again in every block of 4,000 bits, so a slip costs one block.
+`float_rx.py` is the receiver of the bit-true model in unrounded arithmetic, with the same loop structure and the register defaults as its gains. The channel's 8-bit ADC is kept, because it belongs to the channel and both receivers see it.
+
+| stage | floating-point form |
+|---|---|
+| front end | peak and bottom trackers on each sample pair, gain loop on the envelope error in dB and offset loop on the centre, one update per loop period with the acquisition shifts until four updates in a row fall inside the lock window |
+| pre-equalizer | Wiener fit to the target (17 taps at 4x, 33 at 8x decimating), unquantized |
+| timing | NCO with the proportional correction added once to the remainder, crossing detector against the NCO grid, run-length frequency detector with the clean-window lock test, `ACQUIRE` and `TRACK` gains and lock counter, and a coast value measured over spans of strobes |
+| post-equalizer | 11-tap LMS with step 2^-20 and leakage 2^-20, error from decisions at depth 8 |
+| detector | register-exchange Viterbi on the pruned memory-4 trellis with unclipped metrics and Hagenauer reliabilities over 28 positions |
+
+Holds come from the defect spans of the channel case, widened by 16 bits on each side. The front end freezes in a hold, the timing loop coasts and the LMS stops.
+
+Errors are counted against one alignment, found once after lock by searching 400 bits either way. The count runs in chunks of 128 bits. A chunk with more than 16 wrong bits triggers a search for a new alignment within 16 bits that fits the following 256 bits with at most 16 wrong bits and under half the wrong bits of the old one. When one is found the slip is placed where the old and new alignments together give the fewest wrong bits over the chunk and the one before it, and the bits gained or lost are added as errors. A slip of either receiver therefore costs the errors it causes and no more, and never a whole block.
 
 ```
-python3 dv/model/float_rx.py dv/tests/cases/pr3443_nominal.json --snr 15 16 17 18 19 --bits 200000
+python3 dv/model/float_rx.py CASE --snr SNR [SNR ...] [--bits N] [--receiver PARAMS.json] [--out RESULT.json]
 ```
 
-| SNR (dB) | BER | slips |
-|---|---|---|
-| 15 | 3.8e-2 | 11 |
-| 16 | 1.2e-2 | 4 |
-| 17 | 1.8e-3 | 2 |
-| 18 | 3.3e-4 | 0 |
-| 19 | 7.3e-5 | 0 |
+| option | meaning |
+|---|---|
+| `CASE` | channel parameter file, as for `channel.py` |
+| `--snr` | one or more SNR points in dB, each run on a fresh channel with the case's seed |
+| `--bits` | channel bits per point (default 200,000) |
+| `--receiver` | JSON object of `ReceiverParams` fields that replace the defaults |
+| `--out` | JSON list with one object per point: `snr_db`, `errors`, `bits`, `ber`, `slips`, `lock_strobe` |
 
-The figures are for PR(3,4,4,3), minimum run 3, Gaussian PW50 of 2.5 bits, at 4x, over 192,000 counted bits per point, from the command above. No make target runs it yet. BER 1e-3 falls near 17.3 dB.
+Each point prints one line with the same fields. Counting starts at bit 6,000 or 2,000 bits after frequency lock, whichever is later. `ber_point(channel_params, receiver_params)` returns the same object to other scripts, and `count_errors(sent, detected, skip)` can be used alone on any pair of bit streams.
 
 ## Bit-true model
 
@@ -65,7 +77,7 @@ The figures are for PR(3,4,4,3), minimum run 3, Gaussian PW50 of 2.5 bits, at 4x
 | `calseq.py` | calibration sequencer | cycle |
 | `regs.py` | register fields as the units see them | |
 
-`beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The registers start from the reset values of the interface specification. The trace holds the write data before the byte strobes, so the testbench should write whole registers.
+`beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The registers start from the reset values of the interface specification. The trace holds the write data before the byte strobes, so the testbench should write whole registers. A write of `TARGET`, `SOVA`, `SYNC_PATTERN`, `SYNC_MASK`, `FRAME_CTRL` or `FRAME_LEN` while beam 0 is enabled in `CTRL` is refused and changes nothing, as in the register bank. The calibration sequencer is not part of the replay, so its busy flag never refuses a write there. `afe_loop.idle_writes` wraps such settings in the `CTRL` writes that stop and restart the beam.
 
 `replay.py` runs beam 0 over a regs trace and an adc trace and writes the expected DAC codes per cycle, the accepted beats the interpolator strobes and the post-equalized samples at the detector input (`.strobes` and `.eq`, both `<cycle> <sample> <defect>`) for debugging. `compare.py` takes the same traces and the beat trace of the testbench. For the DAC codes and the defect flag it prints the first differing cycle with the signal, the expected and the seen value, then the first mismatch and the number of differing cycles of each signal. For the stream it prints the first differing beat with the cycle in which the model accepted it, the first differing field (bit, LLR, erasure, `tuser` bit or `tlast`) and both beats in full.
 
@@ -93,9 +105,9 @@ The bit-true chain crosses 1e-3 near 16.9 dB and the floating-point receiver nea
 
 ## Self-checks
 
-`make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The receiver checks require an error-free clean channel at 1.5% offset and a BER above 1e-3 at 13 dB that is ten times the one at 22 dB. The unit checks use values worked by hand from the specification text. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces and check that broken traces stop the replay.
+`make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The receiver checks require an error-free clean channel at 1.5% offset, a BER above 1e-3 at 13 dB that is ten times the one at 22 dB, and a coast through a 1,000-bit dropout at 1% offset without a slip. The error count is checked on a stream with one lost bit, which must cost one to three errors, and on one with 40 flipped bits. The unit checks use values worked by hand from the specification text. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces and check that broken traces stop the replay.
 
-Two closed-loop checks take more than ten seconds each (`test_8x_after_mode_swap` and `test_dropout_recovery_without_slip`). They carry the `long` marker and are deselected unless pytest gets `--long`, so that the CI run stays near one minute.
+Three closed-loop checks take more than ten seconds each (`test_8x_after_mode_swap`, `test_dropout_recovery_without_slip` and `test_timing_locks_within_the_acquisition_budget`). They carry the `long` marker and are deselected unless pytest gets `--long`, so that the CI run stays near one minute.
 
 ```
 python3 -m pytest dv/model/tests --long
