@@ -260,6 +260,7 @@ class Calseq:
             yield
 
         limits = ("tmo_gain", "tmo_offset", "tmo_freq", "tmo_phase", "tmo_lms")
+        self.elapsed = 0
         for step in range(1, 6):
             lock = LOCKS[step - 1]
             passed = set()
@@ -271,14 +272,28 @@ class Calseq:
                         passed.add(b)
                 return all(b in passed for b in active)
 
-            limit = self._bit_cycles() * getattr(self.inputs.cfg, limits[step - 1])
-            if not (yield from self._wait(all_passed, limit)):
+            def used_up():
+                total = sum(getattr(self.inputs.cfg, name) for name in limits[:step])
+                return self.elapsed // self._bit_cycles() >= total
+
+            if not (yield from self._shared_wait(all_passed, used_up)):
                 for b in self._active():
                     if b not in passed:
                         self._mark_failed(b, step)
             if step < 5:
                 self.step_number = step + 1
+                self.elapsed += 1
                 yield
+
+    def _shared_wait(self, condition, used_up):
+        """Acquisition wait on the one count that runs from the first cycle of step 1."""
+        while True:
+            if condition():
+                return True
+            if used_up():
+                return False
+            self.elapsed += 1
+            yield
 
     def _wait(self, condition, limit):
         """Checks from the current cycle on; True when the condition held, False when the

@@ -13,21 +13,32 @@ def acquisition_run(cycles, cfg, lock_from):
 
 
 def test_acquisition_steps_and_timeout():
-    # 4x, so a bit is 2 cycles; phase step limit 5 bits
-    out = acquisition_run(30, CalConfig(tmo_phase=5), {"gain": 8})
+    # 4x, so a bit is 2 cycles; the shared count starts at 0 in cycle 5 and the phase step
+    # times out once it reads 4 + 1 + 1 + 5 = 11 bits
+    cfg = CalConfig(tmo_gain=4, tmo_offset=1, tmo_freq=1, tmo_phase=5)
+    out = acquisition_run(32, cfg, {"gain": 8})
 
-    # flush 1 to 4, gain step 5 to 8, offset 9, frequency 10, phase 11 to 11 + 10, LMS 22
-    steps = [out[t].step for t in range(25)]
-    assert steps == [0] + [1] * 8 + [2, 3] + [4] * 11 + [5, 0, 0]
-    assert [out[t].busy for t in (0, 1, 22, 23)] == [0, 1, 1, 0]
-    assert out[23].done == 1 and out[23].fail == 1 and out[23].failed_beams == 1
-    assert out[23].results[0].failed_step == 4 and out[23].results[0].valid == 0
-    assert out[22].failed_beams == 1 and out[21].failed_beams == 0
+    # flush 1 to 4, gain step 5 to 8, offset 9, frequency 10, phase 11 to 27, LMS 28
+    steps = [out[t].step for t in range(31)]
+    assert steps == [0] + [1] * 8 + [2, 3] + [4] * 17 + [5, 0, 0]
+    assert [out[t].busy for t in (0, 1, 28, 29)] == [0, 1, 1, 0]
+    assert out[29].done == 1 and out[29].fail == 1 and out[29].failed_beams == 1
+    assert out[29].results[0].failed_step == 4 and out[29].results[0].valid == 0
+    assert out[28].failed_beams == 1 and out[27].failed_beams == 0
 
     assert [out[t].beam_enable[0] for t in range(7)] == [1, 0, 0, 0, 0, 1, 1]
-    loops = [(out[t].loop_enable[0].offset, out[t].loop_enable[0].lms) for t in (8, 9, 21, 22)]
+    loops = [(out[t].loop_enable[0].offset, out[t].loop_enable[0].lms) for t in (8, 9, 27, 28)]
     assert loops == [(0, 0), (1, 0), (1, 0), (1, 1)]
     assert out[1].loop_enable[0].gain == 1 and out[1].loop_enable[0].timing == 1
+
+
+def test_acquisition_step_entered_past_its_sum_times_out_at_once():
+    # the gain step uses its 2 bits (cycles 5 to 9); offset and frequency pass at once, and
+    # the phase step entered in 12 finds the count at floor(7 / 2) = 3 = 2 + 0 + 0 + 1
+    cfg = CalConfig(tmo_gain=2, tmo_offset=0, tmo_freq=0, tmo_phase=1)
+    out = acquisition_run(16, cfg, {"gain": 40})
+    assert [o.step for o in out[:15]] == [0] + [1] * 9 + [2, 3, 4, 5, 0]
+    assert out[14].results[0].failed_step == 1 and out[14].failed_beams == 1
 
 
 def test_empty_mask_ends_every_step_at_once():
