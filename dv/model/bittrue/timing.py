@@ -96,7 +96,7 @@ class Timing:
         self.e_prev = 0
         self.prev_ok = 0
         self.fd_close = None
-        self.hold_q = 0
+        self.tail = 0
         self.hold_prev = 0
         self.locks_prev = (0, 0)
         self.pd_first = True
@@ -133,7 +133,7 @@ class Timing:
         pd_out = self.pd_pipe.popleft()
         remainder_now = self.remainder
         status = self.status()
-        hold = int(bool(hold_defect or hold_settle))
+        hold = int(bool(hold_defect or hold_settle or self.tail))
 
         if flush:
             self.period = NOMINAL_PERIOD
@@ -186,7 +186,8 @@ class Timing:
         self.pd_pipe.append(error)
 
         # loop filter
-        self.loop(pd_out, strobe, hold, hold_defect, cfg, (lane_count, strobe, remainder_word))
+        self.loop(pd_out, strobe, hold, cfg, (lane_count, strobe, remainder_word))
+        self.tail = (64 if lanes.mode else 32) if hold_defect and cfg.timing_en else max(self.tail - 1, 0)
 
         # nco registers
         self.remainder = max(s, 0)
@@ -222,7 +223,7 @@ class Timing:
         self.interp_out[arrival + INTERP_DELAY] = Strobe(interpolate(*window, mu),
                                                         self.words[k][1])
 
-    def loop(self, error, strobe, hold, hold_defect, cfg, nco):
+    def loop(self, error, strobe, hold, cfg, nco):
         freq_lock, phase_lock = self.state != PULL_IN, self.state == TRACK
         self.freq_next_for_period = self.acc >> 12
         if not cfg.timing_en:
@@ -313,7 +314,7 @@ class Timing:
                 state = ACQUIRE
 
         # frequency register
-        hold_start = hold and (not self.hold_prev or (hold_defect and not self.hold_q))
+        hold_start = hold and not self.hold_prev
         restart = (freq_lock and not self.locks_prev[0]) or (phase_lock and not self.locks_prev[1])
         if restart:
             acc = self.acc
@@ -346,7 +347,6 @@ class Timing:
         self.corr = corr
         self.locks_prev = (freq_lock, phase_lock)
         self.hold_prev = hold
-        self.hold_q = int(bool(hold_defect))
 
     def estimate(self, cfg):
         finished = self.dev

@@ -192,7 +192,7 @@ def close_window(streak, used, off_grid, mean):
     model.window_count = (1 << cfg.fd_win_shift) - 1
     model.used, model.off_grid, model.streak = used, off_grid, streak
     model.sum = mean << cfg.fd_win_shift
-    model.loop(None, True, 0, 0, cfg, (2, True, 0))
+    model.loop(None, True, 0, cfg, (2, True, 0))
     return model
 
 
@@ -207,3 +207,35 @@ def test_frequency_lock_needs_six_clean_windows():
     assert close_window(4, 13, 6, 100).streak == 5
     assert close_window(6, 13, 6, 100).streak == 6
     assert close_window(6, 30, 6, 100).streak == 0
+
+
+def test_defect_hold_is_stretched_by_16_bits():
+    model = tm.Timing()
+    model.state = tm.TRACK
+    model.locks_prev = (1, 1)
+    model.est, model.est_prev, model.age = 5 << 12, 3 << 12, 64
+    coasting = []
+    for t in range(60):
+        _, _, _, _, status = model.step(Lanes(valid=1, mode=0), hold_defect=int(t < 4))
+        coasting.append(status["coasting"])
+
+    # hold from cycle 0 to 3 plus a tail of 32 cycles, seen by coasting one cycle late
+    assert coasting == [0] + [1] * 36 + [0] * 23
+    assert model.acc == 5 << 12
+
+    # a defect that rises inside the tail does not load the coast value again
+    model = tm.Timing()
+    model.state = tm.TRACK
+    model.locks_prev = (1, 1)
+    model.est, model.est_prev, model.age = 5 << 12, 3 << 12, 64
+    for t in range(20):
+        if t == 2:
+            model.est = 9 << 12
+        model.step(Lanes(valid=1, mode=0), hold_defect=int(t in (0, 10)))
+    assert model.acc == 5 << 12
+
+
+def test_tail_is_64_cycles_at_8x():
+    model = tm.Timing()
+    model.step(Lanes(valid=1, mode=1), hold_defect=1)
+    assert model.tail == 64
