@@ -91,17 +91,24 @@ python3 dv/model/compare.py --regs build/<tag>/regs.trace --adc build/<tag>/adc.
 
 ## Accuracy bound
 
-`bound.py` runs one channel case through the floating-point receiver and through the bit-true beam behind a plain VGA and 8-bit ADC (`afe_loop.py`, no cutoff filter and no AFE delay), and reports the BER of both and the SNR at which each crosses 1e-3. `--write ADDR=DATA` adds a register write before the run. `make accuracy` runs it on `dv/tests/cases/pr3443_nominal.json` at 16 to 20 dB with register defaults.
+`bound.py` runs one channel case through the floating-point receiver and through the bit-true beam behind a plain VGA and 8-bit ADC (`afe_loop.py`, no cutoff filter and no AFE delay), and reports the BER of both and the SNR at which each crosses 1e-3. Both streams are scored by the error count above. `--write ADDR=DATA` adds a register write before the run. `make accuracy` runs it on `dv/tests/cases/pr3443_nominal.json` with register defaults.
+
+```
+python3 dv/model/bound.py dv/tests/cases/pr3443_nominal.json --snr 15 15.5 16 16.5 17 18 --bits 200000
+```
 
 | SNR (dB) | floating-point BER | bit-true BER |
 |---|---|---|
-| 16 | 1.2e-2 | 1.8e-3 |
-| 17 | 1.8e-3 | 9.2e-4 |
-| 18 | 3.3e-4 | 4.2e-4 |
-| 19 | 7.3e-5 | 1.3e-4 |
-| 20 | 1.6e-5 | 8.9e-5 |
+| 15 | 2.0e-3 | 2.1e-3 |
+| 15.5 | 1.2e-3 | 1.3e-3 |
+| 16 | 7.5e-4 | 7.9e-4 |
+| 16.5 | 4.5e-4 | 4.3e-4 |
+| 17 | 2.4e-4 | 2.8e-4 |
+| 18 | 9.8e-5 | 8.7e-5 |
 
-The bit-true chain crosses 1e-3 near 16.9 dB and the floating-point receiver near 17.3 dB, because the floating-point receiver loses whole 4,000-bit blocks to its own slips at 16 and 17 dB. Above 18 dB the bit-true chain makes more errors. The detector is not a cause of loss. Fed with the floating-point receiver's equalized samples at 18 dB, rounded to 8 bits, it makes exactly the errors of the floating-point Viterbi detector over 48,000 bits.
+Each point counts about 194,000 bits, and neither receiver slipped. BER 1e-3 falls at 15.72 dB for the floating-point receiver and at 15.77 dB for the bit-true chain, a gap of 0.05 dB against the limit of 0.3 dB. The crossing lies below the 16 to 20 dB that `make accuracy` sweeps by default, so the sweep must start at 15 dB to report it.
+
+An earlier form of the floating-point receiver crossed 1e-3 near 17.3 dB, above the bit-true chain, because its own timing loop slipped at 16 and 17 dB and every slip cost a whole block of 4,000 bits. Its proportional and integral gains were about 2.6 and 8 times the tracking gains of the timing loop, so its noise bandwidth was far wider. With only those two gains set to the tracking defaults the same receiver made no slip at 16 and 17 dB (BER 1.5e-3 and 5.4e-4).
 
 ## Self-checks
 
