@@ -24,9 +24,9 @@ class ReceiverParams:
     decay_shift: int = 8
     loop_decim: int = 2
     gain_acq_shift: int = 2
-    gain_trk_shift: int = 4
+    gain_trk_shift: int = 6
     offset_acq_shift: int = 2
-    offset_trk_shift: int = 4
+    offset_trk_shift: int = 7
     lock_window: float = 24.0
     preeq_taps: int | None = None
     preeq_coef: list | None = None
@@ -308,9 +308,9 @@ def recover_timing(z, params, hold, exp_phase, lanes):
                 freq += value
                 clean = (max(1, fd_window >> 4) <= fd_used <= (fd_window >> 2) + (fd_window >> 3)
                          and off_grid <= fd_used // 2)
-                if clean and streak >= 5 and abs(value) < params.fd_lock_thr:
+                if clean and streak >= 3 and abs(value) < params.fd_lock_thr:
                     state = ACQUIRE
-                streak = min(streak + 1, 6) if clean else 0
+                streak = min(streak + 1, 4) if clean else 0
                 fd_sum = 0.0
                 fd_used = fd_strobes = off_grid = 0
         elif state == ACQUIRE and lock_count == 31:

@@ -25,11 +25,11 @@ class FeCfg:
     agc_target: int = 96
     lock_window: int = 24
     gain_acq_shift: int = 2
-    gain_trk_shift: int = 4
+    gain_trk_shift: int = 6
     offset_acq_shift: int = 2
-    offset_trk_shift: int = 4
+    offset_trk_shift: int = 7
     dropout_thr: int = 43
-    dropout_hyst: int = 4
+    dropout_hyst: int = 12
     dropout_win_shift: int = 1
     offtrack_thr: int = 160
     offtrack_hyst: int = 4

@@ -294,9 +294,9 @@ class Timing:
                     threshold = cfg.fd_lock_thr << 8
                     clean = (max(1, window >> 4) <= self.used <= (window >> 2) + (window >> 3)
                              and self.off_grid <= self.used >> 1)
-                    good = clean and self.streak >= 5 and -threshold < value < threshold
+                    good = clean and self.streak >= 3 and -threshold < value < threshold
                     fd_close = (clamp(value, -(1 << 20), (1 << 20) - 1), good)
-                    streak = min(self.streak + 1, 6) if clean else 0
+                    streak = min(self.streak + 1, 4) if clean else 0
                     total = rho if rho is not None else 0
                     used = 1 if rho is not None else 0
                     off_grid = off if off is not None else 0

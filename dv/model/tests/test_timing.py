@@ -196,17 +196,17 @@ def close_window(streak, used, off_grid, mean):
     return model
 
 
-def test_frequency_lock_needs_six_clean_windows():
+def test_frequency_lock_needs_four_clean_windows():
     # 64-strobe window: clean with 4 to 24 used residuals and at most half of them off the grid
-    assert close_window(5, 13, 6, 100).fd_close == (100, True)
-    assert close_window(4, 13, 6, 100).fd_close == (100, False)
-    assert close_window(5, 13, 7, 100).fd_close == (100, False)
-    assert close_window(5, 25, 0, 100).fd_close == (100, False)
-    assert close_window(5, 3, 0, 100).fd_close == (100, False)
-    assert close_window(5, 13, 0, 128 << 8).fd_close == (128 << 8, False)
-    assert close_window(4, 13, 6, 100).streak == 5
-    assert close_window(6, 13, 6, 100).streak == 6
-    assert close_window(6, 30, 6, 100).streak == 0
+    assert close_window(3, 13, 6, 100).fd_close == (100, True)
+    assert close_window(2, 13, 6, 100).fd_close == (100, False)
+    assert close_window(3, 13, 7, 100).fd_close == (100, False)
+    assert close_window(3, 25, 0, 100).fd_close == (100, False)
+    assert close_window(3, 3, 0, 100).fd_close == (100, False)
+    assert close_window(3, 13, 0, 128 << 8).fd_close == (128 << 8, False)
+    assert close_window(2, 13, 6, 100).streak == 3
+    assert close_window(4, 13, 6, 100).streak == 4
+    assert close_window(4, 30, 6, 100).streak == 0
 
 
 def test_defect_hold_is_stretched_by_16_bits():
