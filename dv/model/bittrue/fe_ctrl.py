@@ -245,7 +245,7 @@ class FeCtrl:
         # the gain drift is net of the smoothed input level, so a level change the loop follows
         # leaves it in place
         gain_drift = signed(gain.acc + (self.track_avg >> 4), 20)
-        for loop, enable, init, step, magnitude, low_limit, high_limit, sign, drift in (
+        for loop, enable, init, step, magnitude, low_limit, high_limit, sign, quantity in (
                 (gain, cfg.gain_en, gain_init, gain.step, gain.mag, 0, 65535, 1, gain_drift),
                 (offset, cfg.offset_en, offset_init, offset.step, offset.mag, -32768, 32767, -1,
                  offset.acc)):
@@ -286,12 +286,12 @@ class FeCtrl:
             if flush:
                 avg = init << 8
             elif not self.arm:
-                avg = drift
+                avg = quantity
             elif tick and not defect_d and not self.defect:
                 avg = loop.avg + (loop.diff >> cfg.slow_avg_shift)
             else:
                 avg = loop.avg
-            diff = 0 if flush else signed(drift - loop.avg, 21)
+            diff = 0 if flush else signed(quantity - loop.avg, 21)
             dev = 0 if flush else min(abs(loop.diff) >> 8, 255)
             updates[id(loop)] = (acc, lock, count, snap_new, snap_old, avg, diff, dev)
 

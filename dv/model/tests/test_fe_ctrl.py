@@ -293,11 +293,13 @@ def test_gain_drift_is_net_of_the_smoothed_level():
     model = FeCtrl()
     model.warm = 1
     model.gain.acc = 150 << 8
+    model.offset.acc = -1024
     model.track_avg = 300 << 12
-    model.step((0, 0), cfg=FeCfg(defect_mask=0))
+    out = model.step((0, 0), cfg=FeCfg(defect_mask=0))
 
-    # disarmed, the average takes the drift quantity of the cycle
-    assert model.gain.avg == (150 << 8) + (300 << 8)
+    # disarmed, the average takes the drift quantity of the cycle and the flags stay clear
+    assert model.gain.avg == (150 << 8) + (300 << 8) and model.offset.avg == -1024
+    assert model.drift == 0 and out.offtrack == 0
 
     # a level 10 steps lower with a gain code 10 steps higher is no drift
     model.arm = 1
