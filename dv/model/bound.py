@@ -18,9 +18,9 @@ def bittrue_point(params, writes):
     _, beats, _ = afe_loop.run(case, all_writes)
     received = afe_loop.stream_bits(beats)
 
-    # the stream starts with a frame, that is at one of the first marks
+    # the stream starts with a frame, that is at a mark, which at low SNR can be a late one
     head = received[:2000]
-    candidates = [s for s in case.syncs[:8] if s + head.size <= case.bits.size]
+    candidates = [s for s in case.syncs if s + head.size <= case.bits.size]
     start = min(candidates, key=lambda s: int((case.bits[s:s + head.size] != head).sum()))
     errors, total, slips = float_rx.count_errors(case.bits[start:], received, 4000)
     return {"snr_db": params.snr_db, "errors": errors, "bits": total,

@@ -491,7 +491,7 @@ def align(sent, detected, start, length=2000, search=400):
     return best
 
 
-def count_errors(sent, detected, skip, chunk=128, search=16):
+def count_errors(sent, detected, skip, chunk=128, search=16, reach=2048):
     """Errors after skip against one alignment found once. A slip of either side moves the
     alignment by the bits gained or lost, which count as errors together with the wrong
     bits around it."""
@@ -506,7 +506,9 @@ def count_errors(sent, detected, skip, chunk=128, search=16):
         got = detected[position:position + chunk]
         count = int(np.count_nonzero(sent[position + offset:position + offset + chunk] != got))
         if count > chunk // 8:
-            shift = refind(sent, detected, position, offset, chunk, search)
+            # a framer realignment can move the stream by up to a frame
+            shift = (refind(sent, detected, position, offset, chunk, search)
+                     or refind(sent, detected, position, offset, chunk, reach))
             if shift:
                 # the slip can sit late in the chunk before, so both are split again
                 start = max(position - chunk, skip)

@@ -58,3 +58,12 @@ def test_coasts_through_a_dropout_without_slip():
     point = float_rx.ber_point(params, float_rx.ReceiverParams(), skip=3000)
     assert point["slips"] == 0
     assert point["errors"] < 600
+
+
+def test_realignment_by_a_frame_is_found():
+    rng = np.random.default_rng(7)
+    sent = np.repeat(rng.integers(0, 2, 6000), 3)
+    detected = np.delete(sent, np.arange(6000, 6700))
+    errors, total, slips = float_rx.count_errors(sent, detected, 1000)
+    assert slips == 1
+    assert 700 <= errors <= 700 + 40

@@ -44,7 +44,7 @@ The run writes these files beside the prefix.
 
 Holds come from the defect spans of the channel case, widened by 16 bits on each side. The front end freezes in a hold, the timing loop coasts and the LMS stops.
 
-Errors are counted against one alignment, found once after lock by searching 400 bits either way. The count runs in chunks of 128 bits. A chunk with more than 16 wrong bits triggers a search for a new alignment within 16 bits that fits the following 256 bits with at most 16 wrong bits and under half the wrong bits of the old one. When one is found the slip is placed where the old and new alignments together give the fewest wrong bits over the chunk and the one before it, and the bits gained or lost are added as errors. A slip of either receiver therefore costs the errors it causes and no more, and never a whole block.
+Errors are counted against one alignment, found once after lock by searching 400 bits either way. The count runs in chunks of 128 bits. A chunk with more than 16 wrong bits triggers a search for a new alignment within 16 bits, and then within 2,048 bits for a framer realignment, that fits the following 256 bits with at most 16 wrong bits and under half the wrong bits of the old one. When one is found the slip is placed where the old and new alignments together give the fewest wrong bits over the chunk and the one before it, and the bits gained or lost are added as errors. A slip of either receiver therefore costs the errors it causes and no more, and never a whole block.
 
 ```
 python3 dv/model/float_rx.py CASE --snr SNR [SNR ...] [--bits N] [--receiver PARAMS.json] [--out RESULT.json]
