@@ -91,7 +91,7 @@ python3 dv/model/compare.py --regs build/<tag>/regs.trace --adc build/<tag>/adc.
 
 ## Accuracy bound
 
-`bound.py` runs one channel case through the floating-point receiver and through the bit-true beam behind a plain VGA and 8-bit ADC (`afe_loop.py`, no cutoff filter and no AFE delay), and reports the BER of both and the SNR at which each crosses 1e-3. Both streams are scored by the error count above. `--write ADDR=DATA` adds a register write before the run. `make accuracy` runs it on `dv/tests/cases/pr3443_nominal.json` with register defaults.
+`bound.py` runs one channel case through the floating-point receiver and through the bit-true beam behind a plain VGA and 8-bit ADC (`afe_loop.py`, no cutoff filter and no AFE delay), and reports the BER of both and the SNR at which each crosses 1e-3. Both streams are scored by the error count above. `--write ADDR=DATA` adds a register write before the run. It compares the two models alone, without the RTL. The accuracy run of the RTL (`make accuracy`) uses `float_rx.receive` and `float_rx.count_errors` in the same way on the samples of the top-level testbench.
 
 ```
 python3 dv/model/bound.py dv/tests/cases/pr3443_nominal.json --snr 15 15.5 16 16.5 17 18 --bits 200000
@@ -106,9 +106,7 @@ python3 dv/model/bound.py dv/tests/cases/pr3443_nominal.json --snr 15 15.5 16 16
 | 17 | 2.4e-4 | 2.8e-4 |
 | 18 | 9.8e-5 | 8.7e-5 |
 
-Each point counts about 194,000 bits, and neither receiver slipped. BER 1e-3 falls at 15.72 dB for the floating-point receiver and at 15.77 dB for the bit-true chain, a gap of 0.05 dB against the limit of 0.3 dB. The crossing lies below the 16 to 20 dB that `make accuracy` sweeps by default, so the sweep must start at 15 dB to report it.
-
-An earlier form of the floating-point receiver crossed 1e-3 near 17.3 dB, above the bit-true chain, because its own timing loop slipped at 16 and 17 dB and every slip cost a whole block of 4,000 bits. Its proportional and integral gains were about 2.6 and 8 times the tracking gains of the timing loop, so its noise bandwidth was far wider. With only those two gains set to the tracking defaults the same receiver made no slip at 16 and 17 dB (BER 1.5e-3 and 5.4e-4).
+Each point counts about 194,000 bits, and neither receiver slipped. BER 1e-3 falls at 15.72 dB for the floating-point receiver and at 15.77 dB for the bit-true chain, a gap of 0.05 dB against the limit of 0.3 dB. An earlier form of the floating-point receiver crossed 1e-3 near 17.3 dB, above the bit-true chain, because its own timing loop slipped at 16 and 17 dB and every slip cost a whole block of 4,000 bits. Its proportional and integral gains were about 2.6 and 8 times the tracking gains of the timing loop, so its noise bandwidth was far wider. With only those two gains set to the tracking defaults the same receiver made no slip at 16 and 17 dB (BER 1.5e-3 and 5.4e-4).
 
 ## Self-checks
 
