@@ -4,9 +4,13 @@ import json
 import math
 from dataclasses import replace
 
+import numpy as np
+
 import afe_loop
 import channel
 import float_rx
+
+SKIP = 4000
 
 
 def bittrue_point(params, writes):
@@ -18,11 +22,13 @@ def bittrue_point(params, writes):
     _, beats, _ = afe_loop.run(case, all_writes)
     received = afe_loop.stream_bits(beats)
 
-    # the stream starts with a frame, that is at a mark, which at low SNR can be a late one
-    head = received[:2000]
-    candidates = [s for s in case.syncs if s + head.size <= case.bits.size]
-    start = min(candidates, key=lambda s: int((case.bits[s:s + head.size] != head).sum()))
-    errors, total, slips = float_rx.count_errors(case.bits[start:], received, 4000)
+    # a false sync at low SNR can open the stream off the marks, so a later stretch of it is
+    # placed by correlation over the whole transmitted sequence
+    probe = received[SKIP:SKIP + 2000]
+    correlation = np.correlate(2.0 * case.bits - 1.0, 2.0 * probe - 1.0, "valid")
+    start = int(np.argmax(correlation)) - SKIP
+    sent = case.bits[start:] if start >= 0 else np.concatenate((np.zeros(-start, int), case.bits))
+    errors, total, slips = float_rx.count_errors(sent, received, SKIP)
     return {"snr_db": params.snr_db, "errors": errors, "bits": total,
             "ber": errors / total if total else float("nan"), "slips": slips}
 
