@@ -94,19 +94,18 @@ python3 dv/model/compare.py --regs build/<tag>/regs.trace --adc build/<tag>/adc.
 `bound.py` runs one channel case through the floating-point receiver and through the bit-true beam behind a plain VGA and 8-bit ADC (`afe_loop.py`, no cutoff filter and no AFE delay), and reports the BER of both and the SNR at which each crosses 1e-3. Both streams are scored by the error count above. `--write ADDR=DATA` adds a register write before the run. It compares the two models alone, without the RTL. The accuracy run of the RTL (`make accuracy`) uses `float_rx.receive` and `float_rx.count_errors` in the same way on the samples of the top-level testbench.
 
 ```
-python3 dv/model/bound.py dv/tests/cases/pr3443_nominal.json --snr 15 15.5 16 16.5 17 18 --bits 200000
+python3 dv/model/bound.py dv/tests/cases/pr3443_nominal.json --snr 15 15.5 16 --bits 200000
 ```
 
 | SNR (dB) | floating-point BER | bit-true BER |
 |---|---|---|
-| 15 | 2.0e-3 | 2.1e-3 |
-| 15.5 | 1.2e-3 | 1.3e-3 |
-| 16 | 7.5e-4 | 7.9e-4 |
-| 16.5 | 4.5e-4 | 4.3e-4 |
-| 17 | 2.4e-4 | 2.8e-4 |
-| 18 | 9.8e-5 | 8.7e-5 |
+| 15 | 1.18e-3 | 1.20e-3 |
+| 15.5 | 7.4e-4 | 1.00e-3 |
+| 16 | 4.18e-4 | 4.15e-4 |
 
-Each point counts about 194,000 bits, and neither receiver slipped. BER 1e-3 falls at 15.72 dB for the floating-point receiver and at 15.77 dB for the bit-true chain, a gap of 0.05 dB against the limit of 0.3 dB. An earlier form of the floating-point receiver crossed 1e-3 near 17.3 dB, above the bit-true chain, because its own timing loop slipped at 16 and 17 dB and every slip cost a whole block of 4,000 bits. Its proportional and integral gains were about 2.6 and 8 times the tracking gains of the timing loop, so its noise bandwidth was far wider. With only those two gains set to the tracking defaults the same receiver made no slip at 16 and 17 dB (BER 1.5e-3 and 5.4e-4).
+Each point counts about 194,000 bits, and neither receiver slipped. The figures are for the register defaults of this branch (front-end tracking shifts 6 and 7). Interpolated in log BER, 1e-3 falls at 15.18 dB for the floating-point receiver and at 15.50 dB for the bit-true chain, a gap of 0.32 dB against the limit of 0.3 dB. The gap rests on the 15.5 dB point alone (143 against 196 errors), while the points at 15 and 16 dB agree within 2 %, so more bits or seeds are needed before it is read as a miss. With the earlier tracking shifts of 4 both receivers crossed near 15.75 dB, 0.05 dB apart.
+
+An earlier form of the floating-point receiver crossed 1e-3 near 17.3 dB, above the bit-true chain, because its own timing loop slipped at 16 and 17 dB and every slip cost a whole block of 4,000 bits. Its proportional and integral gains were about 2.6 and 8 times the tracking gains of the timing loop, so its noise bandwidth was far wider. With only those two gains set to the tracking defaults the same receiver made no slip at 16 and 17 dB (BER 1.5e-3 and 5.4e-4).
 
 ## Self-checks
 
