@@ -75,6 +75,8 @@ class CalInputs:
     qm_jitter: int = 0
     status: list = None
     presets: list = None
+    active_coef: list = None
+    cutoffs: list = None
 
 
 @dataclass
@@ -132,6 +134,8 @@ class Calseq:
         self.failed = 0
         self.process = None
         self.inputs = CalInputs()
+        self.restore_flag = False
+        self.saved = None
         self._idle_state()
 
     def _idle_state(self):
@@ -143,6 +147,7 @@ class Calseq:
         self.write_q = [None] * self.num_beams
         self.swap_q = [None] * self.num_beams
         self.start_q = 0
+        self.restoring = False
 
     def _outputs(self, inputs):
         beam_enable = list(inputs.beam_enable or [1] * self.num_beams)
@@ -173,12 +178,8 @@ class Calseq:
         self.inputs = inputs
         out = self._outputs(inputs)
 
-        if self.busy and inputs.abort:
-            self.process = None
-            self.busy = 0
-            self.done = 0
-            self.fail = 1
-            self._idle_state()
+        if self.busy and inputs.abort and not self.restoring:
+            self._abort()
         elif self.busy:
             self.write_q = [None] * self.num_beams
             self.swap_q = [None] * self.num_beams
@@ -188,10 +189,11 @@ class Calseq:
             except StopIteration:
                 self.process = None
                 self.busy = 0
-                self.done = 1
-                self.fail = int(self.failed != 0)
+                self.done = 0 if self.restoring else 1
+                self.fail = 1 if self.restoring else int(self.failed != 0)
                 self._idle_state()
         elif inputs.start and not inputs.abort:
+            self.restore_flag = False
             self.mask = inputs.beam_mask & ((1 << self.num_beams) - 1)
             self.results = [CalResult() for _ in range(self.num_beams)]
             self.failed = 0
@@ -203,6 +205,29 @@ class Calseq:
             self.sweep_loops = bool(inputs.sweep and not inputs.acquire)
             self.process = self._run(inputs.acquire, inputs.sweep)
         return out
+
+    def _abort(self):
+        # the next state decides: a sweep that ends in this cycle leaves nothing to restore
+        beam = self.select
+        restore = self.restore_flag and beam is not None and self.saved is not None
+        if restore:
+            try:
+                next(self.process)
+                restore = self.select is not None
+            except StopIteration:
+                restore = False
+        self.busy = 0
+        self.done = 0
+        self.fail = 1
+        self._idle_state()
+        self.process = None
+        if restore:
+            coefficients, cutoff = self.saved
+            self.busy = 1
+            self.sweep_loops = True
+            self.select = beam
+            self.restoring = True
+            self.process = self._load(beam, coefficients, cutoff)
 
     def _bit_cycles(self):
         return 4 if self.inputs.mode else 2
@@ -235,6 +260,7 @@ class Calseq:
             yield
 
         limits = ("tmo_gain", "tmo_offset", "tmo_freq", "tmo_phase", "tmo_lms")
+        self.elapsed = 0
         for step in range(1, 6):
             lock = LOCKS[step - 1]
             passed = set()
@@ -246,14 +272,28 @@ class Calseq:
                         passed.add(b)
                 return all(b in passed for b in active)
 
-            limit = self._bit_cycles() * getattr(self.inputs.cfg, limits[step - 1])
-            if not (yield from self._wait(all_passed, limit)):
+            def used_up():
+                total = sum(getattr(self.inputs.cfg, name) for name in limits[:step])
+                return self.elapsed // self._bit_cycles() >= total
+
+            if not (yield from self._shared_wait(all_passed, used_up)):
                 for b in self._active():
                     if b not in passed:
                         self._mark_failed(b, step)
             if step < 5:
                 self.step_number = step + 1
+                self.elapsed += 1
                 yield
+
+    def _shared_wait(self, condition, used_up):
+        """Acquisition wait on the one count that runs from the first cycle of step 1."""
+        while True:
+            if condition():
+                return True
+            if used_up():
+                return False
+            self.elapsed += 1
+            yield
 
     def _wait(self, condition, limit):
         """Checks from the current cycle on; True when the condition held, False when the
@@ -270,15 +310,19 @@ class Calseq:
     def _swap_wait(self, beam):
         return self._wait(lambda: not self.inputs.status[beam].swap_pending, SWAP_WAIT_CYCLES)
 
-    def _load(self, beam, preset, cutoff):
+    def _load(self, beam, coefficients, cutoff):
         """Steps 1 to 3 of a point; False when a swap wait timed out."""
         if not (yield from self._swap_wait(beam)):
             return False
+        if not self.restore_flag and not self.restoring:
+            self.saved = (list(self.inputs.active_coef[beam]) if self.inputs.active_coef else None,
+                          self.inputs.cutoffs[beam] if self.inputs.cutoffs else None)
         yield
         for index in range(TAPS):
-            self.write_q[beam] = (index, self.inputs.presets[preset][0][index])
+            self.write_q[beam] = (index, coefficients[index])
             yield
         self.swap_q[beam] = cutoff
+        self.restore_flag = True
         yield
 
         # the request is on the swap output in this cycle and the wait starts in the next
@@ -300,7 +344,7 @@ class Calseq:
                 for _ in range(number - last_number - 1):
                     yield
                 last_number = number
-                if not (yield from self._load(beam, preset, cutoff)):
+                if not (yield from self._load(beam, self.inputs.presets[preset][0], cutoff)):
                     failed = True
                     break
                 yield
@@ -314,13 +358,15 @@ class Calseq:
                     yield
                 if best is None:
                     self._mark_failed(beam, SWEEP_STEP)
-                elif (yield from self._load(beam, best[1], best[2])):
+                elif (yield from self._load(beam, self.inputs.presets[best[1]][0], best[2])):
                     self.results[beam] = CalResult(best[1], 1, 0, best[2], best[0])
                 else:
                     failed = True
             if failed:
                 self._mark_failed(beam, SWEEP_STEP)
             self.select = None
+            self.restore_flag = False
+            self.saved = None
             if beam < self.num_beams - 1:
                 yield
 

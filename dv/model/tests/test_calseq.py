@@ -13,21 +13,32 @@ def acquisition_run(cycles, cfg, lock_from):
 
 
 def test_acquisition_steps_and_timeout():
-    # 4x, so a bit is 2 cycles; phase step limit 5 bits
-    out = acquisition_run(30, CalConfig(tmo_phase=5), {"gain": 8})
+    # 4x, so a bit is 2 cycles; the shared count starts at 0 in cycle 5 and the phase step
+    # times out once it reads 4 + 1 + 1 + 5 = 11 bits
+    cfg = CalConfig(tmo_gain=4, tmo_offset=1, tmo_freq=1, tmo_phase=5)
+    out = acquisition_run(32, cfg, {"gain": 8})
 
-    # flush 1 to 4, gain step 5 to 8, offset 9, frequency 10, phase 11 to 11 + 10, LMS 22
-    steps = [out[t].step for t in range(25)]
-    assert steps == [0] + [1] * 8 + [2, 3] + [4] * 11 + [5, 0, 0]
-    assert [out[t].busy for t in (0, 1, 22, 23)] == [0, 1, 1, 0]
-    assert out[23].done == 1 and out[23].fail == 1 and out[23].failed_beams == 1
-    assert out[23].results[0].failed_step == 4 and out[23].results[0].valid == 0
-    assert out[22].failed_beams == 1 and out[21].failed_beams == 0
+    # flush 1 to 4, gain step 5 to 8, offset 9, frequency 10, phase 11 to 27, LMS 28
+    steps = [out[t].step for t in range(31)]
+    assert steps == [0] + [1] * 8 + [2, 3] + [4] * 17 + [5, 0, 0]
+    assert [out[t].busy for t in (0, 1, 28, 29)] == [0, 1, 1, 0]
+    assert out[29].done == 1 and out[29].fail == 1 and out[29].failed_beams == 1
+    assert out[29].results[0].failed_step == 4 and out[29].results[0].valid == 0
+    assert out[28].failed_beams == 1 and out[27].failed_beams == 0
 
     assert [out[t].beam_enable[0] for t in range(7)] == [1, 0, 0, 0, 0, 1, 1]
-    loops = [(out[t].loop_enable[0].offset, out[t].loop_enable[0].lms) for t in (8, 9, 21, 22)]
+    loops = [(out[t].loop_enable[0].offset, out[t].loop_enable[0].lms) for t in (8, 9, 27, 28)]
     assert loops == [(0, 0), (1, 0), (1, 0), (1, 1)]
     assert out[1].loop_enable[0].gain == 1 and out[1].loop_enable[0].timing == 1
+
+
+def test_acquisition_step_entered_past_its_sum_times_out_at_once():
+    # the gain step uses its 2 bits (cycles 5 to 9); offset and frequency pass at once, and
+    # the phase step entered in 12 finds the count at floor(7 / 2) = 3 = 2 + 0 + 0 + 1
+    cfg = CalConfig(tmo_gain=2, tmo_offset=0, tmo_freq=0, tmo_phase=1)
+    out = acquisition_run(16, cfg, {"gain": 40})
+    assert [o.step for o in out[:15]] == [0] + [1] * 9 + [2, 3, 4, 5, 0]
+    assert out[14].results[0].failed_step == 1 and out[14].failed_beams == 1
 
 
 def test_empty_mask_ends_every_step_at_once():
@@ -48,29 +59,36 @@ class Bench:
         self.presets = presets
         self.jitter = jitter
         self.invalid = list(invalid)
-        self.cutoff = 8
+        self.cutoff = 5
+        self.active = [1000 + k for k in range(33)]
+        self.shadow = [0] * 33
         self.done_at = None
         self.outputs = []
         self.writes = []
         self.swaps = []
         self.starts = []
 
-    def run(self, cycles, start=0, abort_at=None):
+    def run(self, cycles, start=0, abort_at=()):
+        aborts = {abort_at} if isinstance(abort_at, int) else set(abort_at)
         for t in range(cycles):
             done = int(self.done_at is not None and t >= self.done_at)
             invalid = self.invalid[len(self.starts) - 1] if done and len(self.starts) <= len(self.invalid) else 0
-            inputs = CalInputs(start=int(t == start), abort=int(t == abort_at), sweep=1,
+            inputs = CalInputs(start=int(t == start), abort=int(t in aborts), sweep=1,
                                beam_mask=1, cfg=self.cfg, status=[BeamStatus()],
                                qm_done=done, qm_invalid=invalid,
-                               qm_jitter=self.jitter[self.cutoff] if done else 0,
-                               presets=self.presets)
+                               qm_jitter=self.jitter.get(self.cutoff, 999) if done else 0,
+                               presets=self.presets, active_coef=[list(self.active)],
+                               cutoffs=[self.cutoff])
             out = self.model.step(inputs)
             self.outputs.append(out)
             if out.coef_write[0] is not None:
                 self.writes.append((t, out.coef_write[0]))
+                index, value = out.coef_write[0]
+                self.shadow[index] = value
             if out.swap[0] is not None:
                 self.swaps.append((t, out.swap[0]))
                 self.cutoff = out.swap[0]
+                self.active, self.shadow = self.shadow, self.active
             if out.qm_start:
                 self.starts.append(t)
                 self.done_at = t + 5
@@ -129,11 +147,52 @@ def test_no_valid_point_fails_the_sweep():
     assert out[-1].results[0].failed_step == 6 and out[-1].results[0].valid == 0
 
 
-def test_abort_returns_the_owned_fields():
+def test_abort_before_the_first_swap_returns_the_owned_fields():
+    cfg = CalConfig(preset_mask=0b1, settle=50, tmo_measure=100)
+    bench = Bench(cfg, presets_with({}), {8: 250})
+    out = bench.run(200, abort_at=30)
+    assert out[30].busy == 1 and out[31].busy == 0
+    assert out[31].fail == 1 and out[31].done == 0 and out[31].step == 0
+    assert bench.starts == [] and bench.swaps == []
+    assert all(o.coef_write[0] is None and o.swap[0] is None for o in out[31:])
+    assert bench.active == [1000 + k for k in range(33)] and bench.cutoff == 5
+
+
+def test_abort_after_a_sweep_swap_restores_the_bank():
     cfg = CalConfig(preset_mask=0b1, settle=50, tmo_measure=100)
     bench = Bench(cfg, presets_with({}), {8: 250})
     out = bench.run(200, abort_at=60)
-    assert out[60].busy == 1 and out[61].busy == 0
-    assert out[61].fail == 1 and out[61].done == 0 and out[61].step == 0
-    assert bench.starts == [] and len(bench.swaps) == 1
-    assert all(o.coef_write[0] is None and o.swap[0] is None for o in out[61:])
+
+    # swap wait in 61, saved bank seen 63 to 95, saved cutoff 96, second wait 97, idle from 98
+    assert [o.busy for o in out[60:99]] == [1] * 38 + [0]
+    assert all(o.step == 6 and o.fail == 1 and o.done == 0 for o in out[61:98])
+    assert out[98].fail == 1 and out[98].done == 0
+    restored = [(t, write) for t, write in bench.writes if t > 60]
+    assert [t for t, _ in restored] == list(range(63, 96))
+    assert [value for _, (_, value) in restored] == [1000 + k for k in range(33)]
+    assert bench.swaps == [(45, 8), (96, 5)]
+    assert bench.active == [1000 + k for k in range(33)] and bench.cutoff == 5
+    assert bench.shadow == list(range(33))
+    assert bench.starts == []
+    assert all(o.qm_select == 0 and o.beam_enable[0] == 1 for o in out[61:98])
+
+
+def test_abort_during_the_restore_has_no_effect():
+    cfg = CalConfig(preset_mask=0b1, settle=50, tmo_measure=100)
+    plain = Bench(cfg, presets_with({}), {8: 250})
+    plain.run(200, abort_at=60)
+    bench = Bench(cfg, presets_with({}), {8: 250})
+    bench.run(200, abort_at=(60, 61, 75, 96, 97))
+    assert bench.writes == plain.writes and bench.swaps == plain.swaps
+    assert [o.busy for o in bench.outputs] == [o.busy for o in plain.outputs]
+
+
+def test_abort_as_the_sweep_ends_leaves_the_applied_point():
+    cfg = CalConfig(preset_mask=0b1, settle=2, tmo_measure=100)
+    plain = Bench(cfg, presets_with({}), {8: 250})
+    out = plain.run(600)
+    last = max(t for t, o in enumerate(out) if o.busy)
+    bench = Bench(cfg, presets_with({}), {8: 250})
+    out = bench.run(600, abort_at=last)
+    assert out[last + 1].busy == 0 and out[last + 1].fail == 1 and out[last + 1].done == 0
+    assert bench.swaps == plain.swaps and bench.writes == plain.writes
