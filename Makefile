@@ -104,16 +104,27 @@ formal:
 	done; \
 	exit $$failed
 
-# accuracy bound of the bit-true chain against the floating-point receiver (outside per-landing CI)
+# RTL against the floating-point receiver on the same channel waveforms (outside per-landing CI)
 ACCURACY_CASE ?= dv/tests/cases/pr3443_nominal.json
-ACCURACY_SNR  ?= 16 17 18 19 20
+ACCURACY_SNR  ?= 14 15 16 17 18 19
+ACCURACY_OSR  ?= 4 8
 ACCURACY_BITS ?= 200000
+ACCURACY_JOBS ?= $(shell nproc)
+ACCURACY_DIR   = $(BUILD_DIR)/accuracy
+ACCURACY_SIM   = $(ACCURACY_DIR)/obj/sim
 
 .PHONY: accuracy
-accuracy:
-	@mkdir -p $(BUILD_DIR)/accuracy
-	$(PYTHON) dv/model/bound.py $(ACCURACY_CASE) --snr $(ACCURACY_SNR) --bits $(ACCURACY_BITS) \
-	  | tee $(BUILD_DIR)/accuracy/bound.txt
+accuracy: $(ACCURACY_SIM)
+	$(PYTHON) dv/accuracy/run.py $(ACCURACY_CASE) --sim $(ACCURACY_SIM) \
+	  --work $(ACCURACY_DIR)/points --snr $(ACCURACY_SNR) --osr $(ACCURACY_OSR) \
+	  --bits $(ACCURACY_BITS) --jobs $(ACCURACY_JOBS) --report $(ACCURACY_DIR)/accuracy.txt
+
+$(ACCURACY_SIM): $(RTL_SOURCES) $(DV_SOURCES) dv/accuracy/tb.f dv/top/nrc_regs_dpi.c
+	@mkdir -p $(ACCURACY_DIR)
+	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	  -Irtl/include -j $(ACCURACY_JOBS) \
+	  -CFLAGS "-I$(CURDIR)/sw/include -I$(CURDIR)/dv/top" --top-module tb_accuracy \
+	  -f dv/accuracy/tb.f -Mdir $(ACCURACY_DIR)/obj -o sim > $(ACCURACY_DIR)/build.log
 
 # line, branch and cover point coverage of the RTL (outside per-landing CI)
 COVERAGE_DIR   = $(BUILD_DIR)/coverage
