@@ -124,7 +124,7 @@ $(ACCURACY_SIM): $(RTL_SOURCES) $(DV_SOURCES) dv/accuracy/tb.f dv/top/nrc_regs_d
 	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 	  -Irtl/include -j $(ACCURACY_JOBS) \
 	  -CFLAGS "-I$(CURDIR)/sw/include -I$(CURDIR)/dv/top" --top-module tb_accuracy \
-	  -f dv/accuracy/tb.f -Mdir $(ACCURACY_DIR)/obj -o sim > $(ACCURACY_DIR)/build.log
+	  -f dv/accuracy/tb.f -Mdir $(ACCURACY_DIR)/obj -o sim > $(ACCURACY_DIR)/build.log 2>&1
 
 # line, branch and cover point coverage of the RTL (outside per-landing CI)
 COVERAGE_DIR   = $(BUILD_DIR)/coverage

@@ -1,5 +1,7 @@
 `timescale 1ps / 1ps
 
+`include "nrc_tb_paths.svh"
+
 module tb_accuracy;
   import nrc_tb_pkg::*;
 
@@ -97,6 +99,76 @@ module tb_accuracy;
     if (cycle >= max_cycles) $fatal(1, "watchdog: %0d core cycles reached", max_cycles);
   end
 
+  // optional adc and regs traces for a bit-true replay, in the formats of the top-level testbench
+  int adc_trace;
+  int regs_trace;
+
+  initial begin
+    string run_dir;
+    adc_trace  = 0;
+    regs_trace = 0;
+    if ($value$plusargs("traces=%s", run_dir)) begin
+      adc_trace  = $fopen({run_dir, "/adc.trace"}, "w");
+      regs_trace = $fopen({run_dir, "/regs.trace"}, "w");
+      if (adc_trace == 0 || regs_trace == 0) $fatal(1, "cannot write traces in %s", run_dir);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adc_trace != 0 && rst_n === 1'b1)
+      $fdisplay(
+          adc_trace,
+          "%0d %0d %0d %0d %0d %0d %0d",
+          cycle,
+          int'($signed(
+              adc[0]
+          )),
+          int'($signed(
+              adc[1]
+          )),
+          gain_code,
+          int'($signed(
+              offset_code
+          )),
+          cutoff_code,
+          defect
+      );
+  end
+
+  // a write is logged in the cycle it was executed, once done_o shows it was not refused
+  typedef struct {
+    longint unsigned cycle;
+    bit write;
+    logic [15:0] addr;
+    logic [31:0] data;
+  } access_rec_t;
+
+  access_rec_t accesses[$];
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) accesses.delete();
+    else begin
+      if (`NRC_TB_REGBANK(u_dut).access_i === 1'b1) begin
+        access_rec_t entry;
+        logic [3:0] strobes;
+        strobes = `NRC_TB_REGBANK(u_dut).strb_i;
+        entry.cycle = cycle;
+        entry.write = `NRC_TB_REGBANK(u_dut).write_i;
+        entry.addr = 16'(`NRC_TB_REGBANK(u_dut).addr_i);
+        entry.data =
+        `NRC_TB_REGBANK(u_dut).wdata_i
+        & {{8{strobes[3]}}, {8{strobes[2]}}, {8{strobes[1]}}, {8{strobes[0]}}};
+        accesses.push_back(entry);
+      end
+      if (`NRC_TB_REGBANK(u_dut).done_o === 1'b1 && accesses.size() > 0) begin
+        access_rec_t entry;
+        entry = accesses.pop_front();
+        if (regs_trace != 0 && entry.write && `NRC_TB_REGBANK(u_dut).error_o !== 1'b1)
+          $fdisplay(regs_trace, "%0d %04h %08h", entry.cycle, entry.addr, entry.data);
+      end
+    end
+  end
+
   nrc_apb_driver bus;
   nrc_axis_sink  sink;
 
@@ -157,10 +229,21 @@ module tb_accuracy;
     repeat (4) @(posedge clk);
     write_reg("CTRL", 32'h0000_0100 | mode);
 
+    // active bank after the swap
+    repeat (200) @(posedge clk);
+    foreach (taps[k]) begin
+      logic [31:0] value;
+      bus.read_ok(16'(reg_addr("PEQ_ACTIVE", k, 0)), value);
+      if (value[9:0] !== taps[k])
+        $fatal(1, "PEQ_ACTIVE[%0d] reads %h, %h was written", k, value[9:0], taps[k]);
+    end
+
     afe_run = 1'b1;
     wait (u_afe.exhausted);
     repeat (600) @(posedge clk);
     sink.close_trace();
+    if (adc_trace != 0) $fclose(adc_trace);
+    if (regs_trace != 0) $fclose(regs_trace);
     $display("accuracy: %0d wave lines, %0d beats, cutoff code %0d", u_afe.lines,
              sink.beats.size(), cutoff_code);
     $finish;
