@@ -216,6 +216,9 @@ module tb_accuracy;
     rst_n   = 1'b0;
     presetn = 1'b0;
     repeat (8) @(posedge clk);
+
+    // release between edges, so the first trace row and the core agree on the first cycle
+    #(ClkPeriod / 3);
     rst_n   = 1'b1;
     presetn = 1'b1;
     repeat (16) @(posedge clk);
@@ -228,6 +231,7 @@ module tb_accuracy;
     write_reg("PEQ_SWAP", {20'h0, cutoff, 8'h01}, 0, 0);
     repeat (4) @(posedge clk);
     write_reg("CTRL", 32'h0000_0100 | mode);
+    afe_run = 1'b1;
 
     // active bank after the swap
     repeat (200) @(posedge clk);
@@ -238,7 +242,6 @@ module tb_accuracy;
         $fatal(1, "PEQ_ACTIVE[%0d] reads %h, %h was written", k, value[9:0], taps[k]);
     end
 
-    afe_run = 1'b1;
     wait (u_afe.exhausted);
     repeat (600) @(posedge clk);
     sink.close_trace();
