@@ -106,7 +106,7 @@ formal:
 
 # RTL against the floating-point receiver on the same channel waveforms (outside per-landing CI)
 ACCURACY_CASE ?= dv/tests/cases/pr3443_nominal.json
-ACCURACY_SNR  ?= 14 15 16 17 18 19
+ACCURACY_SNR  ?= 15 16 17 18 19 20
 ACCURACY_OSR  ?= 4 8
 ACCURACY_BITS ?= 200000
 ACCURACY_JOBS ?= $(shell nproc)

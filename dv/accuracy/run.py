@@ -117,7 +117,9 @@ def main():
         for job in as_completed(jobs):
             osr, snr, name = jobs[job]
             results[(osr, snr)][name] = job.result()
-            print(f"done: {osr}x {snr:g} dB {name}", file=sys.stderr, flush=True)
+            point = results[(osr, snr)][name]
+            print(f"done: {osr}x {snr:g} dB {name}, {point['errors']} errors in {point['bits']} bits, "
+                  f"{point['slips']} slips", file=sys.stderr, flush=True)
 
     lines = []
 
