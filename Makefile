@@ -119,12 +119,13 @@ accuracy: $(ACCURACY_SIM)
 	  --work $(ACCURACY_DIR)/points --snr $(ACCURACY_SNR) --osr $(ACCURACY_OSR) \
 	  --bits $(ACCURACY_BITS) --jobs $(ACCURACY_JOBS) --report $(ACCURACY_DIR)/accuracy.txt
 
-$(ACCURACY_SIM): $(RTL_SOURCES) $(DV_SOURCES) dv/accuracy/tb.f dv/top/nrc_regs_dpi.c
+$(ACCURACY_SIM): $(RTL_SOURCES) $(DV_SOURCES) dv/accuracy/tb.f dv/top/nrc_regs_dpi.c $(wildcard sw/include/*.h)
 	@mkdir -p $(ACCURACY_DIR)
 	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 	  -Irtl/include -j $(ACCURACY_JOBS) \
 	  -CFLAGS "-I$(CURDIR)/sw/include -I$(CURDIR)/dv/top" --top-module tb_accuracy \
-	  -f dv/accuracy/tb.f -Mdir $(ACCURACY_DIR)/obj -o sim > $(ACCURACY_DIR)/build.log 2>&1
+	  -f dv/accuracy/tb.f -Mdir $(ACCURACY_DIR)/obj -o sim > $(ACCURACY_DIR)/build.log 2>&1 || \
+	  { tail -30 $(ACCURACY_DIR)/build.log; exit 1; }
 
 # line, branch and cover point coverage of the RTL (outside per-landing CI)
 COVERAGE_DIR   = $(BUILD_DIR)/coverage
