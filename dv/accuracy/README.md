@@ -40,3 +40,25 @@ Each channel carries 12,000 bits more than the counted ones, to cover acquisitio
 ## Error count
 
 Both receivers are scored by `float_rx.count_errors`. Counting starts at transmitted bit 6,000 or 2,000 bits after lock, whichever is later. The RTL stream starts on a sync mark, so its first streamed bit is taken as the lock point, and that mark is found by matching the first 256 streamed bits against the first eight marks. From there every bit is compared in chunks of 128. A chunk with more than 16 wrong bits starts a search for a new alignment within one frame (1,024 bits), so that a slip, or a frame the framer cuts short, costs the bits gained or lost and the wrong bits around it instead of the rest of the run. Erased bits are compared like any other.
+
+## Results
+
+Measured with `make accuracy ACCURACY_JOBS=8` on the default case and points. Every point counted 205,824 or 205,952 bits for each receiver.
+
+| SNR (dB) | 4x floating point | 4x RTL | 8x floating point | 8x RTL |
+|---|---|---|---|---|
+| 15 | 2.05e-3 | 4.47e-3 (4 slips) | 2.33e-3 | 5.19e-3 |
+| 16 | 8.50e-4 | 2.35e-3 (2 slips) | 9.18e-4 | 2.17e-3 |
+| 17 | 2.86e-4 | 1.18e-3 | 3.64e-4 | 1.05e-3 |
+| 18 | 6.32e-5 | 5.24e-4 | 1.31e-4 | 4.90e-4 |
+| 19 | 1.46e-5 | 2.28e-4 | 2.92e-5 | 2.43e-4 |
+| 20 | 4.86e-6 | 1.02e-4 | 4.86e-6 | 1.02e-4 |
+
+| OSR | BER | floating point | RTL | gap |
+|---|---|---|---|---|
+| 4x | 1e-3 | 15.82 dB | 17.21 dB | 1.39 dB |
+| 8x | 1e-3 | 15.91 dB | 17.06 dB | 1.15 dB |
+| 4x | 1e-4 | 17.70 dB | above 20 dB | over 2.3 dB |
+| 8x | 1e-4 | 18.18 dB | above 20 dB | over 1.8 dB |
+
+The RTL misses the 0.3 dB bound at both ratios, so the target fails. The RTL errors are single-bit shifts of run edges spread over the whole run, and most of them recur at the same transmitted bits from one SNR to the next. On a 32,000-bit run at 4x and 17 dB, the bit-true beam replayed on the RTL's own ADC samples (`+traces` and `dv/model/replay.py`) makes 19 errors where the RTL makes 20, while the bit-true beam closed through a plain VGA on the same channel makes 5, as does the floating-point receiver. The loss therefore comes with the ADC samples that the RTL front-end loops produce (the RTL holds the gain code near 125 and the offset code near 0) and not from the datapath behind them. The front-end model's code latency and cutoff filter do not explain it, because a latency of one cycle and a cutoff code of 8 give 19 and 20 errors on that run.
