@@ -88,6 +88,17 @@ def rtl_point(params, osr, snr, bits, sim, work):
     return {"errors": errors, "bits": total, "slips": slips, "note": f"stream from bit {start}"}
 
 
+def gap_bound(curves, at, target):
+    """What an unbracketed RTL crossing still says about the gap."""
+    rtl = [point["ber"] for point in curves["rtl"]]
+    highest = max(point["snr_db"] for point in curves["rtl"])
+    if at["float"] is not None and all(ber > target for ber in rtl):
+        gap = highest - at["float"]
+        verdict = "EXCEEDS" if gap > LIMIT_DB else "may exceed"
+        return f"RTL above {highest:g} dB, gap over {gap:.2f} dB, {verdict} {LIMIT_DB} dB"
+    return f"whether the gap exceeds {LIMIT_DB} dB is not known"
+
+
 def crossing_text(value):
     return "not bracketed" if value is None else f"{value:.2f} dB"
 
@@ -150,7 +161,7 @@ def main():
             line = (f"{osr}x BER {target:.0e}: floating point {crossing_text(at['float'])}, "
                     f"RTL {crossing_text(at['rtl'])}")
             if None in at.values():
-                say(f"{line}, the SNR points do not bracket it")
+                say(f"{line}, the SNR points do not bracket it, {gap_bound(curves, at, target)}")
                 failed |= binding
                 continue
             gap = at["rtl"] - at["float"]
