@@ -1100,3 +1100,104 @@ Latencies
      -
      - at most 5 ``pclk_i`` + 8 ``clk_i`` cycles
      - this document, APB transfers
+
+Defect recovery
+---------------
+
+A defect holds the gain, offset, timing and LMS loops, and each loop resumes
+from the state it had before the defect began (see the unit documents
+*Front-end control*, *NCO, interpolator and timing loop* and *Adaptive
+post-equalizer*). After a dropout of 200 to 5,000 bits that falls to 10 % of
+the signal amplitude, every loop must have recovered within 100 channel bits
+of the defect's end, with no slip, in at least 95 % of cases. The rule applies
+at 4x and at 8x, at frequency offsets up to ±2 % and at the nominal SNR of
+26 dB, and it is measured at the ports as follows.
+
+SNR is 20 log10(A / s), where A is the signal amplitude of a long run measured
+from the centre level at nominal gain, and s is the rms noise in the band up to
+half the channel bit rate. The defect detector must work with its register
+defaults from 20 dB to 32 dB SNR, as stated in the document *Front-end
+control*.
+
+Reference points
+~~~~~~~~~~~~~~~~
+
+Bits are counted in transmitted channel bits. The defect's start is the first
+transmitted bit of the defect span, and the defect's end is the first
+transmitted bit after it, where the signal is back at full amplitude. Bit
+*n* after the end is transmitted bit end + *n*. The reference value of a
+loop is taken over the 1,000 transmitted bits before the defect's start. For a
+change of level that is not followed by a return (a level step), the reference
+is instead taken over the last 1,000 bits of the observation, once the gain
+loop has settled.
+
+The testbench times every strobe from the NCO remainder in the cycle of the
+strobe (see *NCO, interpolator and timing loop*, section NCO). The strobe's
+instant is the start of its word plus ``base`` + ``mu``/256 pre-equalized
+samples, converted to ADC samples. Strobes are counted from the reference
+bits, so that strobe *m* decides transmitted bit *m* + *k* with *k* fixed
+there. A strobe's phase is its instant less the transmission time of that bit,
+in bits. A slip of the timing loop therefore shows as a phase error of a whole
+bit. Constant pipeline delays drop out because only differences from the
+reference are judged.
+
+Recovery criteria
+~~~~~~~~~~~~~~~~~
+
+A loop has recovered within 100 bits when every measurement of it from bit
+100 to bit 1,100 after the defect's end is inside its tolerance. Block
+measurements tile that span, as 40 blocks of 25 strobes for the timing loop
+and 4 blocks of 250 strobes for the LMS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - loop
+     - measurement
+     - tolerance
+   * - gain
+     - ``gain_code_o`` at every transmitted bit
+     - within 4 codes of the reference, the median code over the reference
+       bits
+   * - offset
+     - ``offset_code_o`` at every transmitted bit
+     - within 4 codes of the reference median
+   * - timing
+     - mean strobe phase over each block
+     - within 0.15 bit of the reference, the mean strobe phase over the
+       reference bits
+   * - LMS
+     - mean squared equalized error over each block. The error
+       of a strobe is the post-equalizer output less the target level that
+       the transmitted bits give at that strobe (the level of the *Adaptive
+       post-equalizer* document, section Error, with the transmitted bits in
+       place of the tentative decisions).
+     - at most 1.5 times the reference, the mean squared error over the
+       reference bits
+
+In addition, the output stream must be free of errors from bit 100 to bit
+1,100 after the end. Every bit matches the transmitted bit at the stream's
+alignment and no bit in that span is erased. ``defect_o`` must have been
+asserted for the defect, and the framer must not lose sync
+(``EVENT.sync_lost`` stays clear).
+
+Slips
+~~~~~
+
+The received stream is aligned to the transmitted bits by the sync marks, as
+the ECC's frame alignment sees it. A slip is a bit gained or lost in the
+received stream against the transmitted bits, so that the output bit that
+follows transmitted bit *k* is no longer transmitted bit *k* + 1. A defect
+caused a slip if any of the following holds for the frames that start between
+the defect's start and bit 1,100 after its end:
+
+* the frame does not start on the grid of the last frame before the defect,
+  at a whole number of frame lengths from it;
+* the frame carries ``tuser[1]`` (slip), ``tuser[2]`` (unsynchronized) or
+  ``tuser[3]`` (truncated);
+* the strobe phase after the end differs from the reference by a whole bit or
+  more (see Reference points).
+
+A slip that the framer corrects at the next sync mark is still a slip, because
+the ECC has already lost the frame in between.
