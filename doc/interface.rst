@@ -1137,8 +1137,8 @@ instant is the start of its word plus ``base`` + ``mu``/256 pre-equalized
 samples, converted to ADC samples. Strobes are counted from the reference
 bits, so that strobe *m* decides transmitted bit *m* + *k* with *k* fixed
 there. A strobe's phase is its instant less the transmission time of that bit,
-in bits. A slip of the timing loop therefore shows as a phase error of a whole
-bit. Constant pipeline delays drop out because only differences from the
+in bits. A bit gained or lost by the timing loop therefore shows as a phase
+error of about one bit. Constant pipeline delays drop out because only differences from the
 reference are judged.
 
 Recovery criteria
@@ -1196,8 +1196,9 @@ the defect's start and bit 1,100 after its end:
   at a whole number of frame lengths from it;
 * the frame carries ``tuser[1]`` (slip), ``tuser[2]`` (unsynchronized) or
   ``tuser[3]`` (truncated);
-* the strobe phase after the end differs from the reference by a whole bit or
-  more (see Reference points).
+* a block of the timing measurement differs from the reference phase by half
+  a bit or more, so that its strobes lie nearer a neighbouring bit (see
+  Reference points).
 
 A slip that the framer corrects at the next sync mark is still a slip, because
 the ECC has already lost the frame in between.
