@@ -365,6 +365,7 @@ package nrc_tb_pkg;
     int unsigned frames_unaligned;
     longint frame_position[$];
     longint error_position[$];
+    longint erased_position[$];
     int search_span;
     longint seam_position[$];
     int seam_skip[$];
@@ -455,6 +456,7 @@ package nrc_tb_pkg;
       frames_unaligned = 0;
       frame_position.delete();
       error_position.delete();
+      erased_position.delete();
       for (int f = 0; f < first_beat_of.size(); f++) begin
         byte rx[$];
         bit rx_erased[$];
@@ -492,8 +494,10 @@ package nrc_tb_pkg;
           end
           if (nominal + skip >= tx.size()) break;
           if (near_seam) excluded++;
-          else if (rx_erased[i]) erased++;
-          else begin
+          else if (rx_erased[i]) begin
+            erased++;
+            erased_position.push_back(nominal + skip);
+          end else begin
             compared++;
             if (rx[i] != tx[nominal+skip]) begin
               errors++;
@@ -509,6 +513,13 @@ package nrc_tb_pkg;
       int count = 0;
       foreach (error_position[i])
       if (error_position[i] >= first && error_position[i] < last) count++;
+      return count;
+    endfunction
+
+    function int erased_between(longint first, longint last);
+      int count = 0;
+      foreach (erased_position[i])
+      if (erased_position[i] >= first && erased_position[i] < last) count++;
       return count;
     endfunction
 

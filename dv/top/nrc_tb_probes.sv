@@ -8,6 +8,11 @@ package nrc_tb_probe_pkg;
   int detect_latency_min[2];
   int detect_latency_max[2];
   longint unsigned detect_orphans[2];
+  logic strobe_valid[2];
+  logic strobe_base[2];
+  logic [7:0] strobe_mu[2];
+  logic eq_valid[2];
+  logic signed [7:0] eq_sample[2];
 
   function automatic int instance_of(string path);
     for (int i = 0; i + 6 <= path.len(); i++) if (path.substr(i, i + 5) == "u_twin") return 1;
@@ -19,7 +24,10 @@ endpackage
 module nrc_tb_nco_probe (
     input logic        clk_i,
     input logic [23:0] remainder_o,
-    input logic [31:0] carry_q
+    input logic [31:0] carry_q,
+    input logic        strobe_valid,
+    input logic        strobe_base,
+    input logic [ 7:0] strobe_mu
 );
   int which;
   initial which = nrc_tb_probe_pkg::instance_of($sformatf("%m"));
@@ -27,6 +35,23 @@ module nrc_tb_nco_probe (
   always_comb begin
     nrc_tb_probe_pkg::remainder[which] = remainder_o;
     nrc_tb_probe_pkg::carry[which] = carry_q;
+    nrc_tb_probe_pkg::strobe_valid[which] = strobe_valid;
+    nrc_tb_probe_pkg::strobe_base[which] = strobe_base;
+    nrc_tb_probe_pkg::strobe_mu[which] = strobe_mu;
+  end
+endmodule
+
+module nrc_tb_posteq_probe (
+    input logic       clk_i,
+    input logic       eq_valid,
+    input logic [7:0] eq_sample
+);
+  int which;
+  initial which = nrc_tb_probe_pkg::instance_of($sformatf("%m"));
+
+  always_comb begin
+    nrc_tb_probe_pkg::eq_valid[which]  = eq_valid;
+    nrc_tb_probe_pkg::eq_sample[which] = eq_sample;
   end
 endmodule
 
@@ -90,9 +115,18 @@ endmodule
 
 // carry_q is internal, the timing unit specification names it as part of the NCO phase
 bind nrc_nco nrc_tb_nco_probe u_tb_nco_probe (
-    .clk_i      (clk_i),
-    .remainder_o(remainder_o),
-    .carry_q    (carry_q)
+    .clk_i       (clk_i),
+    .remainder_o (remainder_o),
+    .carry_q     (carry_q),
+    .strobe_valid(strobe_o.valid),
+    .strobe_base (strobe_o.base),
+    .strobe_mu   (strobe_o.mu)
+);
+
+bind nrc_posteq nrc_tb_posteq_probe u_tb_posteq_probe (
+    .clk_i    (clk_i),
+    .eq_valid (eq_o.valid),
+    .eq_sample(eq_o.sample)
 );
 
 bind nrc_sova nrc_tb_sova_probe u_tb_sova_probe (

@@ -188,19 +188,38 @@ task automatic open_traces();
   sink.open_trace({run_dir, "/beats.trace"});
 endtask
 
-task automatic make_channel(string case_name, string prefix, int seed_offset = 0);
+task automatic make_channel_from(string json_path, string prefix, int seed_offset = 0);
   string command;
   command = $sformatf(
-      "python3 %s/dv/model/channel.py %s/dv/tests/cases/top_%s.json --out %s/%s",
+      "python3 %s/dv/model/channel.py %s --out %s/%s --seed %0d",
       root_dir,
-      root_dir,
-      case_name,
+      json_path,
       run_dir,
-      prefix
+      prefix,
+      seed + seed_offset
   );
-  command = $sformatf("%s --seed %0d", command, seed + seed_offset);
   $display("channel: %s", command);
-  if ($system(command) != 0) $fatal(1, "channel model failed for case %s", case_name);
+  if ($system(command) != 0) $fatal(1, "channel model failed for %s", json_path);
+endtask
+
+task automatic make_channel(string case_name, string prefix, int seed_offset = 0);
+  make_channel_from($sformatf("%s/dv/tests/cases/top_%s.json", root_dir, case_name), prefix,
+                    seed_offset);
+endtask
+
+// channel parameters written by the test itself
+task automatic write_channel_json(string text);
+  int fd = $fopen({run_dir, "/case.json"}, "w");
+  if (fd == 0) $fatal(1, "cannot write %s/case.json", run_dir);
+  $fdisplay(fd, "%s", text);
+  $fclose(fd);
+endtask
+
+task automatic start_channel_json();
+  make_channel_from({run_dir, "/case.json"}, "channel");
+  clear_traces();
+  u_afe.open_wave({run_dir, "/channel.wave"});
+  afe_run = 1'b1;
 endtask
 
 // replay of the traces in the bit-true model
@@ -236,10 +255,12 @@ task automatic configure_read(bit mode, int unsigned beats);
   write_beam("PEQ_SWAP", 32'h0000_0801);
   core_clocks(4);
   write_reg("CTRL", 32'h0000_0100 | mode);
+  record_mode = mode;
 endtask
 
 task automatic start_channel(string case_name);
   make_channel(case_name, "channel");
+  clear_traces();
   u_afe.open_wave({run_dir, "/channel.wave"});
   afe_run = 1'b1;
 endtask
@@ -1004,33 +1025,22 @@ task automatic test_timing_latency(bit mode, string case_name);
 endtask
 
 
-// grid, flags and recovery around one defect span of the transmitted bits
-function automatic int check_recovery(nrc_stream_checker frames, nrc_ber_meter meter,
-                                      longint defect_start, longint defect_end, bit report);
-  int misses = 0;
-  int errors = meter.errors_between(defect_end + 100, defect_end + 1100);
-  bit seen_after = 0;
-  for (int f = 0; f < meter.frame_position.size(); f++) begin
-    int beat = frames.first_beat_of[f];
-    longint position = meter.frame_position[f];
-    if (position < 0 || position < defect_start) continue;
-    if (position > defect_end + 1100) break;
-    if (position >= defect_end + 100) seen_after = 1;
-    if (sink.beats[beat].user[1]) begin
-      misses++;
-      if (report) $display("recovery: slip flag on the frame at bit %0d", position);
-    end
+// every defect span of the channel against the recovery rules
+function automatic int check_recoveries(nrc_stream_checker frames, nrc_ber_meter meter, bit report,
+                                        ref defect_span_t spans[$], ref string missed[$]);
+  real samples_per_bit = read_samples_per_bit({run_dir, "/channel.json"});
+  int  misses = 0;
+  read_defects({run_dir, "/channel.defects"}, spans);
+  missed.delete();
+  if (spans.size() == 0 || samples_per_bit <= 0.0) begin
+    fail("defect list or channel timing not readable");
+    return 1;
   end
-  if (!seen_after) misses++;
-  if (errors != 0) misses++;
-  if (report || misses != 0)
-    $display(
-        "recovery: defect from bit %0d to %0d, %0d bit errors in the 1,000 bits after 100, %0s",
-        defect_start,
-        defect_end,
-        errors,
-        seen_after ? "frames aligned" : "no aligned frame"
-    );
+  foreach (spans[i]) begin
+    missed.push_back(judge_recovery(
+                     frames, meter, spans[i], samples_per_bit, frame_beats * 16, report));
+    if (missed[i] != "") misses++;
+  end
   return misses;
 endfunction
 
@@ -1051,10 +1061,11 @@ endtask
 int unsigned defect_cycles;
 always @(posedge clk) if (rst_n && defect === 1'b1) defect_cycles++;
 
-task automatic test_dropout(string case_name, int unsigned beats, longint defect_start,
-                            longint defect_end);
+task automatic test_dropout(string case_name, int unsigned beats);
   nrc_stream_checker frames;
   nrc_ber_meter meter;
+  defect_span_t spans[$];
+  string missed[$];
   start_read_traffic(case_name, 0, beats);
   wait_channel_end();
   frames = check_stream();
@@ -1062,7 +1073,7 @@ task automatic test_dropout(string case_name, int unsigned beats, longint defect
   $display("dropout: defect_o high for %0d cycles", defect_cycles);
   if (defect_cycles == 0) fail("defect_o never rose");
   check_defect_run(frames, meter);
-  if (check_recovery(frames, meter, defect_start, defect_end, 1) != 0)
+  if (check_recoveries(frames, meter, 1, spans, missed) != 0)
     fail("no recovery within 100 bits without a slip after the dropout");
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
@@ -1225,32 +1236,34 @@ task automatic test_mode_change();
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
-// dropout campaign, length by plusarg
+// seeded dropouts at one frequency offset; a chunk of the campaign that make campaign runs
 task automatic test_dropout_campaign();
   int count = plusarg_int("dropouts", 3);
+  bit mode = plusarg_int("mode", 0) != 0;
+  real snr_db = plusarg_real("snr_db", 26.0);
+  real offset = plusarg_real("freq_offset", 0.01);
   int fd;
   int misses = 0;
-  int listed = 0;
   nrc_stream_checker frames;
   nrc_ber_meter meter;
-  longint starts[$];
-  longint ends[$];
+  defect_span_t spans[$];
+  string missed[$];
+  logic [31:0] value;
   int bits = 6000 + count * 9000;
-  string line;
   fd = $fopen({run_dir, "/campaign.json"}, "w");
   $fdisplay(
       fd,
-      "{\"bits\": %0d, \"osr\": 4, \"frame_len\": 1024, \"snr_db\": 30.0, \"freq_offset\": 0.01,",
-      bits);
+      "{\"bits\": %0d, \"osr\": %0d, \"frame_len\": 1024, \"snr_db\": %.2f, \"freq_offset\": %.6f,",
+      bits, mode ? 8 : 4, snr_db, offset);
   $fdisplay(
       fd,
       " \"random_dropouts\": {\"count\": %0d, \"min_length\": 200, \"max_length\": 5000, \"depth\": 0.1, \"start_after\": 4000, \"min_gap\": 2000}}",
       count);
   $fclose(fd);
-  max_cycles = 64'(bits) * 2 + 20000;
+  max_cycles = 64'(bits) * (mode ? 4 : 2) + 20000;
   open_traces();
   power_on();
-  configure_read(0, 64);
+  configure_read(mode, 64);
   begin
     string command = $sformatf(
         "python3 %s/dv/model/channel.py %s/campaign.json --out %s/channel --seed %0d",
@@ -1261,45 +1274,291 @@ task automatic test_dropout_campaign();
     );
     if ($system(command) != 0) $fatal(1, "channel model failed for the campaign");
   end
+  clear_traces();
   u_afe.open_wave({run_dir, "/channel.wave"});
   afe_run = 1'b1;
   wait_channel_end();
   frames = check_stream();
-  meter = measure_ber(frames);
-
-  // defect list written by the channel model: type start end ...
-  fd = $fopen({run_dir, "/channel.defects"}, "r");
-  while ($fgets(
-      line, fd
-  )) begin
-    string  kind;
-    longint first;
-    longint last;
-    if ($sscanf(line, "%s %d %d", kind, first, last) == 3) begin
-      starts.push_back(first);
-      ends.push_back(last);
-    end
+  meter  = measure_ber(frames);
+  misses = check_recoveries(frames, meter, plusarg_int("report", 0) != 0, spans, missed);
+  foreach (spans[i]) begin
+    if (missed[i] == "") continue;
+    $display("campaign: miss seed %0d start %0d length %0d offset %.4f:%s", seed,
+             spans[i].start_bit, spans[i].end_bit - spans[i].start_bit, offset, missed[i]);
   end
-  $fclose(fd);
-  foreach (ends[i]) begin
-    int result;
-    result = check_recovery(frames, meter, starts[i], ends[i], 0);
-    if (result != 0) begin
-      misses++;
-      $display("campaign: miss on dropout %0d, bits %0d to %0d", i, starts[i], ends[i]);
-    end
-  end
-  listed = ends.size();
   $display("campaign: %0d dropouts, %0d recovered within 100 bits with no slip, %0d missed",
-           listed, listed - misses, misses);
-  if (listed == 0) fail("the channel model placed no dropout");
-  if (misses * 20 > listed) fail("fewer than 95% of the dropouts recovered");
+           spans.size(), spans.size() - misses, misses);
   if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
+  read_beam("EVENT", value);
+  if (value[1]) fail("sync lost during the campaign");
+  if (!plusarg_int("report_only", 0) && misses * 20 > spans.size())
+    fail("fewer than 95% of the dropouts recovered");
+endtask
+
+// first sync from a frequency offset and random phase, at 2,048-bit frames
+task automatic test_acquire();
+  bit mode = plusarg_int("mode", 0) != 0;
+  real offset = plusarg_real("freq_offset", 0.02);
+  int bits = 8000;
+  int first;
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  write_channel_json($sformatf(
+                     "{\"bits\": %0d, \"osr\": %0d, \"frame_len\": 2048, \"snr_db\": %.2f, \"freq_offset\": %.6f}",
+                     bits,
+                     mode ? 8 : 4,
+                     plusarg_real(
+                         "snr_db", 26.0
+                     ),
+                     offset
+                     ));
+  max_cycles = 64'(bits) * (mode ? 4 : 2) + 20000;
+  open_traces();
+  power_on();
+  configure_read(mode, 128);
+  start_channel_json();
+  wait_channel_end();
+  frames = check_stream();
+  meter  = measure_ber(frames);
+  first  = first_frame_position(meter);
+  $display("acquire: seed %0d offset %.4f mode %0dx first sync at bit %0d", seed, offset,
+           mode ? 8 : 4, first);
+  if (first < 0 || first > 3000) fail($sformatf("first sync at bit %0d, limit 3,000", first));
+  if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
+  if (plusarg_int("compare", 0)) bittrue_compare();
+endtask
+
+// a 6 dB fall of the level after lock, which the gain loop must follow with at most one hold
+task automatic test_level_step();
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  real samples_per_bit;
+  int step_bit = plusarg_int("step_bit", 8000);
+  longint step_line;
+  int codes_before[$];
+  int codes_after[$];
+  int gain_before;
+  int gain_after;
+  int holds = 0;
+  longint settle_line = -1;
+  longint settle_bit;
+  int errors;
+  start_read_traffic("level_step", 0, 64);
+  samples_per_bit = read_samples_per_bit({run_dir, "/channel.json"});
+  if (samples_per_bit <= 0.0) $fatal(1, "channel timing not readable");
+  step_line = longint'(real'(step_bit) * samples_per_bit / 2.0);
+  wait (u_afe.lines >= step_line);
+  u_afe.amp_scale = 0.5;
+  wait_channel_end();
+  frames = check_stream();
+  meter  = measure_ber(frames);
+
+  // gain code before the step and over the last 1,000 bits
+  for (longint line = step_line - 1000; line < step_line; line++)
+    codes_before.push_back(int'(gain_trace[line]));
+  for (longint line = gain_trace.size() - 2000; line < gain_trace.size(); line++)
+    codes_after.push_back(int'(gain_trace[line]));
+  gain_before = median_of(codes_before);
+  gain_after  = median_of(codes_after);
+  for (longint line = gain_trace.size() - 1; line >= step_line; line--) begin
+    int deviation = int'(gain_trace[line]) - gain_after;
+    if (deviation > 4 || deviation < -4) break;
+    settle_line = line;
+  end
+  for (longint line = step_line + 1; line < defect_trace.size(); line++)
+    if (defect_trace[line] && !defect_trace[line-1]) holds++;
+  settle_bit = settle_line < 0 ? meter.tx.size() : longint'(real'(settle_line) * 2.0 / samples_per_bit);
+  errors = meter.errors_between(settle_bit, meter.tx.size()) +
+      meter.erased_between(settle_bit, meter.tx.size());
+  $display(
+      "level_step: gain %0d before, %0d after, settled at bit %0d (step at %0d), %0d holds, %0d errors or erasures after settling",
+      gain_before, gain_after, settle_bit, step_bit, holds, errors);
+
+  // 6.02 dB is 59.3 gain code steps
+  if (gain_after - gain_before < 53 || gain_after - gain_before > 66)
+    fail($sformatf("gain code moved by %0d for a 6 dB step", gain_after - gain_before));
+  if (settle_line < 0 || settle_bit > step_bit + 4000) fail("gain loop did not settle");
+  if (holds > 1) fail($sformatf("%0d holds after the level step", holds));
+  if (errors != 0) fail("bit errors or erasures after the gain loop settled");
+  if (frames.slips != 0 || frames.unsynced != 0 || frames.truncated != 0)
+    fail("slip, unsynchronized or truncated frames around the level step");
+  if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
+// the waveform jumps by more than the window, so sync is lost and then found on the new grid
+task automatic test_sync_loss();
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  logic [31:0] value;
+  int skip = plusarg_int("skip_bits", 300);
+  int jump_bit = 700 + 2 * 1024 + 500;
+  int realigned = -1;
+  start_read_traffic("sync_loss", 0, 64);
+  wait (u_afe.lines >= 2 * jump_bit);
+  u_afe.jump(2 * skip);
+  wait_channel_end();
+  frames = check_stream();
+  meter  = measure_ber(frames, jump_bit, skip);
+  if (meter.errors != 0) fail($sformatf("%0d bit errors away from the jump", meter.errors));
+
+  // the realignment frame and the one it cuts
+  for (int f = 1; f < frames.first_beat_of.size(); f++) begin
+    int beat = frames.first_beat_of[f];
+    if (meter.frame_position[f] < jump_bit || !sink.beats[beat].user[1]) continue;
+    realigned = f;
+    break;
+  end
+  if (realigned < 0) fail("no realignment frame after the jump");
+  else begin
+    int beat = frames.first_beat_of[realigned];
+    int cut_beats = beat - frames.first_beat_of[realigned-1];
+    int stop = realigned + 1 < frames.first_beat_of.size() ? frames.first_beat_of[realigned+1] :
+        sink.beats.size();
+    int erased_bits = 0;
+    $display("sync_loss: realignment frame %0d at bit %0d, the frame before it has %0d beats",
+             realigned, meter.frame_position[realigned], cut_beats);
+    if (!sink.beats[beat-1].last || !sink.beats[beat-1].user[3])
+      fail("the frame open at the realignment does not end with tlast and the truncated flag");
+    if (cut_beats >= frame_beats) fail("the frame cut by the realignment is not shorter");
+    if (!sink.beats[beat-1].user[2]) fail("the cut frame is not flagged unsynchronized");
+    if (stop - beat != frame_beats) fail($sformatf("realignment frame has %0d beats", stop - beat));
+    for (int i = beat; i < stop; i++)
+    for (int b = 0; b < 16; b++) erased_bits += sink.beats[i].data[112+b];
+    if (erased_bits != 0) fail($sformatf("%0d erased bits in the realignment frame", erased_bits));
+    if (sink.beats[stop-1].user[3]) fail("realignment frame flagged truncated");
+    if (meter.frame_position[realigned] < 0 || (meter.frame_position[realigned] - 700) % 1024 != 0)
+      fail("realignment frame does not start at a sync mark");
+    for (int f = realigned + 1; f < frames.first_beat_of.size(); f++)
+    if (sink.beats[frames.first_beat_of[f]].user[2:1] != 0)
+      fail($sformatf("frame %0d after the realignment is flagged", f));
+  end
+  read_beam("EVENT", value);
+  $display("sync_loss: EVENT %h", value);
+  if (!value[1] || !value[2]) fail("sync_lost or realign event missing");
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
+// a dropout that ends inside a run of the longest allowed length, at +2 %
+task automatic test_dropout_long_run();
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  defect_span_t spans[$];
+  string missed[$];
+  string base_case;
+  nrc_ber_meter plain = new();
+  int end_bit = -1;
+  int length = plusarg_int("dropout_len", 1000);
+  base_case = "\"bits\": 12000, \"osr\": 4, \"frame_len\": 1024, \"snr_db\": 26.0, \"freq_offset\": 0.02, \"max_run\": 9";
+  write_channel_json({"{", base_case, "}"});
+  make_channel_from({run_dir, "/case.json"}, "plain");
+  if (!plain.load({run_dir, "/plain.bits"})) $fatal(1, "no bits from the channel model");
+
+  // the first run of 9 after bit 5,000 holds the end of the dropout in its middle
+  for (int n = 5000, run = 1; n < plain.tx.size(); n++) begin
+    run = plain.tx[n] == plain.tx[n-1] ? run + 1 : 1;
+    if (run == 9 && (n + 1 >= plain.tx.size() || plain.tx[n+1] != plain.tx[n])) begin
+      end_bit = n - 4;
+      break;
+    end
+  end
+  if (end_bit < 0) $fatal(1, "no run of 9 bits in the channel");
+  $display("dropout_long_run: dropout from bit %0d to %0d", end_bit - length, end_bit);
+  write_channel_json($sformatf(
+                     "{%s, \"defects\": [{\"type\": \"dropout\", \"start\": %0d, \"length\": %0d, \"depth\": 0.1}]}",
+                     base_case,
+                     end_bit - length,
+                     length
+                     ));
+  open_traces();
+  power_on();
+  configure_read(0, 64);
+  start_channel_json();
+  wait_channel_end();
+  frames = check_stream();
+  meter  = measure_ber(frames);
+  foreach (plain.tx[n])
+    if (n >= meter.tx.size() || plain.tx[n] != meter.tx[n]) begin
+      $fatal(1, "the channel with the dropout has other bits at %0d", n);
+    end
+  check_defect_run(frames, meter);
+  if (check_recoveries(frames, meter, 1, spans, missed) != 0)
+    fail("no recovery within 100 bits without a slip after the dropout");
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
+// format, target, detector and framer settings refuse writes while the beam runs
+function automatic reg_desc_t register_entry(string name);
+  foreach (registers[i]) if (registers[i].name == name && !registers[i].beam) return registers[i];
+  $fatal(1, "register %s is not in the table", name);
+endfunction
+
+task automatic test_settings_held();
+  string held_names[6] = '{
+      "TARGET",
+      "SOVA",
+      "SYNC_PATTERN",
+      "SYNC_MASK",
+      "FRAME_CTRL",
+      "FRAME_LEN"
+  };
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  logic [31:0] value;
+  logic [31:0] held;
+  logic [31:0] other;
+  apb_status_e status;
+  start_read_traffic("read_4x", 0, 64);
+  core_clocks(plusarg_int("write_at", 8000));
+
+  // beam enabled: a new value, the held value and a single byte are all refused
+  foreach (held_names[i]) begin
+    reg_desc_t entry = register_entry(held_names[i]);
+    read_reg(entry.name, held);
+    other = held ^ entry.writable;
+    bus.write(global_addr(entry.name), other, status);
+    if (status != APB_SLVERR)
+      fail($sformatf("%s written with the beam enabled ended %s", entry.name, status.name()));
+    bus.write(global_addr(entry.name), held, status);
+    if (status != APB_SLVERR)
+      fail($sformatf("%s rewritten with its own value ended %s", entry.name, status.name()));
+    bus.write(global_addr(entry.name), other, status, 4'b0001);
+    if (status != APB_SLVERR) fail($sformatf("%s byte write ended %s", entry.name, status.name()));
+    read_reg(entry.name, value);
+    if (value !== held)
+      fail($sformatf("%s reads %h after refused writes, expected %h", entry.name, value, held));
+  end
+  wait_channel_end();
+  frames = check_stream();
+  meter  = measure_ber(frames);
+  check_read_end(frames, meter);
+  if (frames.slips != 0 || frames.truncated != 0 || frames.unsynced != 0)
+    fail("frames disturbed by the refused writes");
+  if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
+
+  // beam disabled: accepted, then put back
+  write_reg("CTRL", 32'h0000_0000);
+  foreach (held_names[i]) begin
+    reg_desc_t entry = register_entry(held_names[i]);
+    read_reg(entry.name, held);
+    other = held ^ entry.writable;
+    bus.write(global_addr(entry.name), other, status);
+    if (status != APB_OKAY)
+      fail($sformatf("%s written with the beam disabled ended %s", entry.name, status.name()));
+    read_reg(entry.name, value);
+    if (value !== other) fail($sformatf("%s reads %h, expected %h", entry.name, value, other));
+    write_reg(entry.name, held);
+  end
+  write_reg("CTRL", 32'h0000_0100);
+  core_clocks(200);
+  if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
 task automatic run_test(string name);
   seed = plusarg_int("seed", 1);
   frame_beats = 64;
+  register_table(registers);
+  target_value = reset_of("TARGET");
   case (name)
     "reg_reset": test_reg_reset();
     "reg_access": test_reg_access();
@@ -1309,9 +1568,15 @@ task automatic run_test(string name);
     "reset_core_short": test_reset_core_short();
     "read_4x", "read_8x": test_read(name == "read_8x");
     "acq_plus2", "acq_minus2", "long_run": test_read(0, name, plusarg_int("frame_beats", 64));
-    "dropout_sync": test_dropout("dropout_sync", 64, 3684, 3684 + 400);
-    "dropout_5000": test_dropout("dropout_5000", 32, 4000, 4000 + 5000);
+    "dropout_sync": test_dropout("dropout_sync", 64);
+    "dropout_5000": test_dropout("dropout_5000", 32);
     "dropout_campaign": test_dropout_campaign();
+    "dropout_lock": test_dropout("dropout_lock", 64);
+    "dropout_long_run": test_dropout_long_run();
+    "acquire": test_acquire();
+    "level_step": test_level_step();
+    "sync_loss": test_sync_loss();
+    "settings_held": test_settings_held();
     "slip_early": test_slip(-4);
     "slip_late": test_slip(4);
     "swap_traffic": test_swap(0);

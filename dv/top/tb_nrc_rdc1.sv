@@ -261,6 +261,7 @@ module tb_nrc_rdc1;
   string root_dir;
   int unsigned failures;
 
+  `include "nrc_tb_recovery.svh"
   `include "nrc_tb_tests.svh"
 
   initial begin
