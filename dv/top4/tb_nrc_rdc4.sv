@@ -1151,7 +1151,7 @@ module tb_top4;
     power_on();
     configure_read(128);
     for (int b = 0; b < Beams; b++) begin
-      make_channel(b < 2 ? "top4_cal_plus2" : "top4_cal_minus2", b);
+      make_channel({plusarg_string("cal_cases", "top4_cal"), b < 2 ? "_plus2" : "_minus2"}, b);
       afe_open(b, $sformatf("%s/beam%0d.wave", run_dir, b));
     end
 
@@ -1217,7 +1217,7 @@ module tb_top4;
   logic [31:0] preset_model[8][PresetWords];
 
   task automatic check_owned_readback(string when, logic [31:0] global_model[string],
-                                      int swept_beam);
+                                      int swept_beam, bit restored = 1'b0);
     logic [31:0] value;
     foreach (global_model[name]) begin
       read_reg(name, value);
@@ -1228,7 +1228,8 @@ module tb_top4;
       for (int k = 0; k < 33; k++) begin
         logic [31:0] expected = shadow_model[b][k];
         logic [31:0] active = k == 0 ? 32'h100 : 32'h0;
-        if (b == swept_beam) begin
+        if (b == swept_beam && restored) expected = preset_model[0][k];
+        else if (b == swept_beam) begin
           expected = k == 0 ? 32'h100 : 32'h0;
           active   = preset_model[0][k];
         end
@@ -1245,7 +1246,7 @@ module tb_top4;
       if (value !== {20'h0, 4'(b + 3), 8'h00})
         fail($sformatf("%s: beam %0d PEQ_SWAP reads %h", when, b, value));
       read_beam(b, "CODES", value);
-      if (value[19:16] !== (b == swept_beam ? preset_model[0][33][3:0] : 4'd8))
+      if (value[19:16] !== (b == swept_beam && !restored ? preset_model[0][33][3:0] : 4'd8))
         fail($sformatf("%s: beam %0d CODES %h, wrong cutoff", when, b, value));
     end
     for (int p = 0; p < 8; p++) begin
@@ -1362,11 +1363,13 @@ module tb_top4;
     // abort returns every owned field
     bus.read_ok(CalStatusAddr, status);
     if (!status[0]) fail($sformatf("CAL_STATUS %h, run ended before the abort", status));
+    // the abort comes after the first sweep swap of beam 0, so its bank is restored first
     bus.write(CalCtrlAddr, 32'h0000_0002, bus_status);
     if (bus_status != APB_OKAY) fail($sformatf("abort ended %s", bus_status.name()));
+    start_cycle = cycle;
+    do bus.read_ok(CalStatusAddr, status); while (status[0] && cycle - start_cycle < 2000);
     disable_cycle = cycle;
-    bus.read_ok(CalStatusAddr, status);
-    if (status[2:0] !== 3'b100 || status[6:4] !== 3'd0)
+    if (status !== 32'h0000_0004)
       fail($sformatf("CAL_STATUS %h after the abort, expected idle with fail", status));
 
     // beam 3 is off again, the other loops are frozen
@@ -1393,7 +1396,7 @@ module tb_top4;
                  offset_code[b]
              )
              ));
-    check_owned_readback("after the abort", global_model, 0);
+    check_owned_readback("after the abort", global_model, 0, 1'b1);
 
     // second abort while idle, then the fields are writable again
     bus.write_ok(CalCtrlAddr, 32'h0000_0002);
@@ -1545,6 +1548,195 @@ module tb_top4;
     if (value == 0) fail("beam 0: CNT_DEFECTS 0 after the dropout");
   endtask
 
+  // settings_held4
+  task automatic test_settings_held4();
+    string held_names[6] = '{
+        "TARGET",
+        "SOVA",
+        "SYNC_PATTERN",
+        "SYNC_MASK",
+        "FRAME_CTRL",
+        "FRAME_LEN"
+    };
+    reg_desc_t table_entries[$];
+    reg_desc_t entries[$];
+    nrc_stream_checker frames[Beams];
+    logic [31:0] value;
+    logic [31:0] held;
+    logic [31:0] other;
+    apb_status_e status;
+
+    register_table(table_entries);
+    foreach (held_names[i])
+      foreach (table_entries[j])
+        if (table_entries[j].name == held_names[i] && !table_entries[j].beam)
+          entries.push_back(table_entries[j]);
+    if (entries.size() != 6) $fatal(1, "held settings missing from the register table");
+
+    afe_run = '0;
+    power_on();
+    configure_read(32);
+    start_beams("top4_stream", '0);
+    core_clocks(8000);
+
+    // every beam reading, then each beam enabled alone
+    for (int enabled = -1; enabled < Beams; enabled++) begin
+      if (enabled >= 0) write_reg("CTRL", 32'h100 << enabled);
+      foreach (entries[i]) begin
+        read_reg(entries[i].name, held);
+        other = held ^ entries[i].writable;
+        bus.write(global_addr(entries[i].name), other, status);
+        if (status != APB_SLVERR)
+          fail($sformatf(
+               "%s written with beam mask %h ended %s",
+               entries[i].name,
+               enabled < 0 ? 4'hF : 4'(1 << enabled),
+               status.name()
+               ));
+        bus.write(global_addr(entries[i].name), held, status, 4'b0010);
+        if (status != APB_SLVERR)
+          fail($sformatf("%s rewritten with its own value ended %s", entries[i].name, status.name()
+               ));
+        read_reg(entries[i].name, value);
+        if (value !== held)
+          fail($sformatf(
+               "%s reads %h after refused writes, expected %h", entries[i].name, value, held));
+      end
+      if (enabled < 0) begin
+        wait_beams_end('0);
+        for (int b = 0; b < Beams; b++) begin
+          frames[b] = check_stream(b);
+          check_reading_beam(b, '0, frames[b], 4);
+          if (frames[b].slips != 0 || frames[b].truncated != 0 || frames[b].unsynced != 0)
+            fail($sformatf("beam %0d: frames disturbed by the refused writes", b));
+        end
+      end
+    end
+
+    // every beam disabled: accepted, then put back
+    write_reg("CTRL", 32'h0000_0000);
+    foreach (entries[i]) begin
+      read_reg(entries[i].name, held);
+      other = held ^ entries[i].writable;
+      bus.write(global_addr(entries[i].name), other, status);
+      if (status != APB_OKAY)
+        fail($sformatf(
+             "%s written with every beam disabled ended %s", entries[i].name, status.name()));
+      read_reg(entries[i].name, value);
+      if (value !== other)
+        fail($sformatf("%s reads %h, expected %h", entries[i].name, value, other));
+      write_reg(entries[i].name, held);
+    end
+    write_reg("CTRL", 32'h0000_0F00);
+  endtask
+
+  // cal_abort
+  task automatic test_cal_abort();
+    logic [31:0] start_bank[33];
+    logic [31:0] preset_coef[2][33];
+    logic [31:0] status;
+    logic [31:0] value;
+    logic start_flag;
+    logic flag;
+    int swaps = 0;
+    int abort_preset = -1;
+    longint unsigned start_cycle;
+    longint unsigned abort_cycle;
+
+    afe_run = '0;
+    power_on();
+    configure_read(32);
+
+    // banks near the identity, told apart by their main tap
+    foreach (start_bank[k]) start_bank[k] = k == 0 ? 32'h0F8 : (k == 1 ? 32'h008 : 32'h0);
+    for (int p = 0; p < 2; p++) begin
+      foreach (preset_coef[p][k])
+      preset_coef[p][k] = k == 0 ? 32'h100 - 32'(16 * p) : (k == 1 ? 32'(16 * p) : 32'h0);
+      for (int k = 0; k < 33; k++) bus.write_ok(preset_addr(p, k), preset_coef[p][k]);
+      bus.write_ok(preset_addr(p, 33), 32'(7 + p));
+    end
+    for (int k = 0; k < 33; k++) write_beam(0, "PEQ_SHADOW", start_bank[k], k);
+    write_beam(0, "PEQ_SWAP", 32'h0000_0901);
+    core_clocks(200);
+    for (int k = 0; k < 33; k++) begin
+      read_beam(0, "PEQ_ACTIVE", value, k);
+      if (value !== start_bank[k]) fail($sformatf("PEQ_ACTIVE[%0d] %h before the run", k, value));
+    end
+    read_beam(0, "STATUS", value);
+    start_flag = value[13];
+
+    bus.write_ok(CalTmoGainAddr, {16'd1024, 16'd1024});
+    bus.write_ok(CalSettleAddr, 32'd128);
+    bus.write_ok(CalTmoLmsAddr, {16'd3000, 16'd4000});
+    bus.write_ok(CalSweepAddr, {4'h0, 4'(CalRetries), 16'h0180, 8'h03});
+    write_reg("QM_CTRL", 32'h0000_0700);
+    make_channel("top4_cal_sweep", 0);
+    afe_open(0, $sformatf("%s/beam0.wave", run_dir));
+    for (int b = 1; b < Beams; b++) afe_silence(b);
+    afe_run = '1;
+    start_cycle = cycle;
+    bus.write_ok(CalCtrlAddr, cal_ctrl(8'h01, 1'b1, 1'b1));
+
+    // count sweep swaps on the bank flag and abort right after the second
+    flag = start_flag;
+    forever begin
+      bus.read_ok(CalStatusAddr, status);
+      if (!status[0] || cycle - start_cycle > 50000) break;
+      if (status[6:4] != 3'd6) continue;
+      read_beam(0, "STATUS", value);
+      if (value[13] == flag) continue;
+      flag = value[13];
+      swaps++;
+      if (swaps < 2) continue;
+      read_beam(0, "PEQ_ACTIVE", value, 0);
+      foreach (preset_coef[p]) if (value == preset_coef[p][0]) abort_preset = p;
+      abort_cycle = cycle;
+      bus.write_ok(CalCtrlAddr, 32'h0000_0002);
+      break;
+    end
+    if (swaps < 2) begin
+      fail($sformatf("the sweep made %0d swaps, CAL_STATUS %h", swaps, status));
+      return;
+    end
+    $display("cycle %0d: abort after %0d sweep swaps, preset %0d active", abort_cycle, swaps,
+             abort_preset);
+    if (abort_preset < 0) fail("the bank active at the abort is not a preset");
+
+    // restore, then idle with fail set
+    do bus.read_ok(CalStatusAddr, status); while (status[0] && cycle - abort_cycle < 4000);
+    $display("CAL_STATUS %h %0d cycles after the abort", status, cycle - abort_cycle);
+    if (status[0]) fail("still busy 4,000 cycles after the abort");
+    if (status[1] || !status[2])
+      fail($sformatf("CAL_STATUS %h, expected fail and not done", status));
+    for (int k = 0; k < 33; k++) begin
+      read_beam(0, "PEQ_ACTIVE", value, k);
+      if (value !== start_bank[k])
+        fail($sformatf("PEQ_ACTIVE[%0d] %h after the abort, expected %h", k, value, start_bank[k]));
+      read_beam(0, "PEQ_SHADOW", value, k);
+      if (abort_preset >= 0 && value !== preset_coef[abort_preset][k])
+        fail($sformatf(
+             "PEQ_SHADOW[%0d] %h after the abort, expected %h",
+             k,
+             value,
+             preset_coef[abort_preset][k]
+             ));
+    end
+    read_beam(0, "CODES", value);
+    if (value[19:16] !== 4'd9 || cutoff_code[0] !== 4'd9)
+      fail($sformatf(
+           "cutoff %0d in CODES, %0d at the port, expected 9", value[19:16], cutoff_code[0]));
+    read_beam(0, "STATUS", value);
+    if (value[13] !== (start_flag ^ 1'((swaps + 1) % 2)))
+      fail($sformatf(
+           "STATUS active bank %b after %0d sweep swaps and the restore, %b before",
+           value[13],
+           swaps,
+           start_flag
+           ));
+    read_reg("CTRL", value);
+    if (value !== 32'h0000_0F00) fail($sformatf("CTRL %h after the abort", value));
+  endtask
+
   initial begin
     rst_n = 1'b1;
     presetn = 1'b1;
@@ -1577,6 +1769,8 @@ module tb_top4;
       "cal_acquire": test_cal_acquire();
       "cal_ownership": test_cal_ownership();
       "cal_sweep": test_cal_sweep();
+      "cal_abort": test_cal_abort();
+      "settings_held4": test_settings_held4();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
