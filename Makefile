@@ -137,3 +137,23 @@ coverage:
 	$(COVERAGE_DIR)/inventory/sim +verilator+coverage+file+$(COVERAGE_DIR)/inventory/coverage.dat \
 	  >> $(COVERAGE_DIR)/inventory.log
 	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)
+
+# seeded dropout campaign on the rdc1 testbench (outside per-landing CI), CAMPAIGN_MODE=8x for 8x
+CAMPAIGN_DROPOUTS ?= 200
+CAMPAIGN_CHUNK    ?= 8
+CAMPAIGN_MODE     ?= 4x
+CAMPAIGN_SEED     ?= 1
+CAMPAIGN_JOBS     ?= 4
+
+.PHONY: campaign
+campaign:
+	$(PYTHON) dv/top/campaign.py --build $(BUILD_DIR)/test --dropouts $(CAMPAIGN_DROPOUTS) \
+	  --chunk $(CAMPAIGN_CHUNK) --mode $(CAMPAIGN_MODE) --seed $(CAMPAIGN_SEED) --jobs $(CAMPAIGN_JOBS)
+
+# first sync from +-2 % on rdc1 at 4x and 8x and on rdc4 under calibration (outside per-landing CI)
+ACQUIRE_SEEDS ?= 20
+ACQUIRE_JOBS  ?= 4
+
+.PHONY: acquire
+acquire:
+	$(PYTHON) dv/top/acquire.py --build $(BUILD_DIR)/test --seeds $(ACQUIRE_SEEDS) --jobs $(ACQUIRE_JOBS)

@@ -1,0 +1,114 @@
+#!/usr/bin/env python3
+"""First sync from +-2 % and random phase on rdc1 (4x, 8x) and on rdc4 under calibration."""
+
+import argparse
+import concurrent.futures
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
+LIMIT = 3000
+
+
+def run(binary, run_dir, plusargs, seed, timeout):
+    run_dir.mkdir(parents=True, exist_ok=True)
+    command = [str(binary), f"+seed={seed}", "+verilator+rand+reset+2",
+               f"+verilator+seed+{seed}", f"+root={ROOT}", f"+rundir={run_dir}", *plusargs]
+    log = run_dir / "sim.log"
+    try:
+        with log.open("w") as handle:
+            result = subprocess.run(command, cwd=run_dir, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+        status = result.returncode
+    except subprocess.TimeoutExpired:
+        status = "time-out"
+    return log.read_text(errors="replace"), status == 0, log
+
+
+def rdc1_case(binary, run_root, mode, sign, seed, timeout):
+    offset = 0.02 if sign == "+" else -0.02
+    run_dir = run_root / f"rdc1_{mode}_{'plus' if sign == '+' else 'minus'}2_{seed}"
+    text, passed, log = run(binary, run_dir, ["+test=acquire", f"+mode={int(mode == '8x')}",
+                                              f"+freq_offset={offset}"], seed, timeout)
+    found = re.search(r"acquire: .* first sync at bit (-?\d+)", text)
+    bits = [("rdc1 " + mode, sign, int(found.group(1)))] if found else []
+    return bits, 1, passed, seed, log
+
+
+def rdc4_case(binary, run_root, seed, timeout):
+    run_dir = run_root / f"rdc4_cal_{seed}"
+    text, passed, log = run(binary, run_dir, ["+test=cal_acquire", "+cal_cases=top4_acq",
+                                              "+max_cycles=40000"], seed, timeout)
+    bits = [("rdc4 cal", sign, int(first))
+            for sign, first in re.findall(r"beam \d \(([+-])2%\): first frame at source bit (-?\d+)",
+                                          text)]
+    return bits, 4, passed, seed, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--seeds", type=int, default=20)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    build_root = (ROOT / args.build).resolve()
+    binaries = {}
+    for suite in ("top", "top4"):
+        _, ok, binary, log = run_tests.compile_suite(ROOT / "dv" / suite, build_root, [])
+        if not ok:
+            print(f"acquire: build of {suite} failed, see {log}")
+            return 1
+        binaries[suite] = binary
+
+    run_root = build_root / "acquire"
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = []
+        for seed in range(1, args.seeds + 1):
+            for mode in ("4x", "8x"):
+                for sign in "+-":
+                    jobs.append(pool.submit(rdc1_case, binaries["top"], run_root, mode, sign,
+                                            seed, args.timeout))
+            jobs.append(pool.submit(rdc4_case, binaries["top4"], run_root, seed, args.timeout))
+        results = [job.result() for job in jobs]
+
+    figures = {}
+    missing = []
+    failed_checks = []
+    for bits, expected, passed, seed, log in results:
+        if len(bits) != expected:
+            missing.append(f"seed {seed}: {len(bits)} of {expected} first-sync figures, see {log}")
+        if not passed:
+            failed_checks.append(f"seed {seed}: other checks failed, see {log}")
+        for build, sign, first in bits:
+            figures.setdefault((build, sign), []).append((first, seed))
+
+    print(f"{'build':10} {'offset':>6} {'runs':>5} {'worst':>6} {'seed':>5} {'mean':>7}")
+    worst = -1
+    for (build, sign), values in sorted(figures.items()):
+        high, seed = max(values)
+        bad = any(first < 0 for first, _ in values)
+        mean = sum(first for first, _ in values) / len(values)
+        print(f"{build:10} {sign + '2 %':>6} {len(values):>5} {high:>6} {seed:>5} {mean:>7.0f}"
+              + ("  (no frame in some runs)" if bad else ""))
+        worst = max(worst, LIMIT + 1 if bad else high)
+    for line in failed_checks:
+        print(f"note: {line}")
+    for line in missing:
+        print(f"error: {line}")
+    print(f"acquire: worst first sync at bit {worst}, limit {LIMIT}")
+    if missing or worst > LIMIT or worst < 0:
+        print("acquire: FAILED")
+        return 1
+    print("acquire: PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
