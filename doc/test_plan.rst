@@ -69,6 +69,19 @@ run as ``build/test/top/sim +test=<name> +root=<repository> +rundir=<folder>``.
    * - ``+dropouts``
      - 3
      - number of dropouts in ``dropout_campaign``
+   * - ``+mode``
+     - 0
+     - 1 runs ``dropout_campaign`` and ``acquire`` at 8x
+   * - ``+freq_offset``, ``+snr_db``
+     - 0.01 and 26 in ``dropout_campaign``, 0.02 and 26 in ``acquire``
+     - channel frequency offset and SNR of the tests that write their own
+       channel parameters
+   * - ``+report_only``
+     - 0
+     - 1 lets ``dropout_campaign`` list its misses without failing on them
+   * - ``+report``
+     - 0
+     - 1 prints the recovery figures of every dropout in ``dropout_campaign``
 
 Files written
 -------------
@@ -95,8 +108,9 @@ formats agreed with the Python models.
 Observation points
 ------------------
 
-Four internal points are used, each named in a specification. The first three
-are reached by ``bind`` to the module, so no instance path is assumed.
+Six internal points are used, each named in a specification. All but the
+register bank port are reached by ``bind`` to the module, so no instance path
+is assumed.
 
 .. list-table::
    :header-rows: 1
@@ -109,6 +123,10 @@ are reached by ``bind`` to the module, so no instance path is assumed.
      - timing loop latency
    * - ``nrc_sova`` ports ``eq_i.valid``, ``bit_o.valid`` and ``flush_i``
      - detection latency and strobe count
+   * - ``nrc_nco.strobe_o`` (``valid``, ``base`` and ``mu``)
+     - strobe instants for the timing recovery measurement
+   * - ``nrc_posteq.eq_o`` (``valid`` and ``sample``)
+     - equalized error for the LMS recovery measurement
    * - ``u_core.u_regbank`` ports ``access_i``, ``write_i``, ``addr_i``,
        ``wdata_i``, ``strb_i``, ``done_o`` and ``error_o``
      - regs trace, a write is logged in its execution cycle when ``done_o``
@@ -142,6 +160,51 @@ compared) and counts errors on bits that are not erased. Bits past the end of
 the transmitted sequence are not compared. A test that makes the waveform jump
 declares the jump to the meter, which then compares the bits after it with the
 transmitted bits shifted by the jump and leaves out the 16 bits around it.
+
+Recovery measurement
+--------------------
+
+Tests with dropouts judge every defect span of the channel model by the rules
+of the interface specification, section Defect recovery. The channel model
+lists each span with its first and last transmitted bit and the core cycles of
+both, and writes the samples per bit of its bit clock. From the moment the AFE
+model starts reading the waveform, the testbench records, once per waveform
+line, the gain code, the offset code and ``defect_o``. It also records the
+instant of every strobe (twice the line index plus ``base`` and ``mu``/256 in
+ADC samples at 4x, twice the line index plus twice ``mu``/256 at 8x) and every
+post-equalized sample. The values are taken at the falling clock edge, when
+the outputs of the rising edge have settled.
+
+For each span the testbench forms the reference over the 1,000 bits before
+the start. The gain and offset medians, the strobe-to-bit offset *k* from the
+first strobe of the reference, the mean strobe phase and the equalized error
+power are taken there. For the error power the post-equalized samples are
+aligned to the target levels of the transmitted bits by the shift of smallest
+error power within 64 bits of *k*. It then checks bits 100 to 1,100 after the
+end against the tolerances of the specification and the transmitted bits.
+The names of the failed checks are printed with the figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - name
+     - meaning
+   * - ``gain``, ``offset``
+     - a code more than 4 away from its reference median
+   * - ``timing``
+     - a 25-strobe block mean more than 0.15 bit from the reference phase
+   * - ``lms``
+     - a 250-strobe block with more than 1.5 times the reference error power
+   * - ``slip``
+     - a block phase off by more than half a bit, a frame off the grid of the
+       last frame before the defect, or a frame with the slip, unsynchronized
+       or truncated flag
+   * - ``errors``
+     - a bit error or an erased bit
+   * - ``no-frame``, ``no-defect``, ``no-data``
+     - no aligned frame after bit 100, ``defect_o`` never high over the span,
+       or the run ended before bit 1,100
 
 Tests
 -----
@@ -248,12 +311,50 @@ Tests
      - 4x to 8x mode change
    * - ``dropout_sync``
      - a 400-bit dropout starting inside a sync mark: ``defect_o`` rises, the
-       miss is excused (no sync loss or realignment), grid kept, no slip and no
-       bit error from 100 to 1,100 bits after the dropout
+       miss is excused (no sync loss or realignment), grid kept, and the span
+       recovers by every rule of the recovery measurement
      - dropout starting inside a sync mark, "excused flywheel misses"
    * - ``dropout_5000``
      - a 5,000-bit dropout at 512-bit frames: the same checks
      - "excused flywheel misses", "coasting on the slow frequency average"
+   * - ``dropout_lock``
+     - a 1,000-bit dropout at bit 4,000 of a channel at +2 % offset and 26 dB,
+       so the loop coasts soon after lock: the checks of ``dropout_sync``;
+       bit-true replay
+     - defect recovery within 100 bits with no slip
+   * - ``dropout_long_run``
+     - the channel (+2 %, 26 dB, runs up to 9 bits) is made once without a
+       defect, and a 1,000-bit dropout is then placed so that it ends in the
+       middle of the first 9-bit run after bit 5,000. The second channel must
+       carry the same bits. The checks of ``dropout_sync``; bit-true replay
+     - longest allowed run at the largest offset, defect recovery
+   * - ``level_step``
+     - the AFE input falls by 6 dB at bit 8,000 of a 20,000-bit channel at
+       +1 % and 26 dB. The gain code must rise by 53 to 66 codes (59.3 for
+       6.02 dB), settle within 4 codes of its final median within 4,000 bits,
+       and ``defect_o`` may rise at most once after the step. From the bit at
+       which the gain code has settled, no bit may be in error or erased, and
+       no frame may carry the slip, unsynchronized or truncated flag; grid
+       kept; bit-true replay
+     - level changes in *Front-end control*, "hold budgets"
+   * - ``sync_loss``
+     - the waveform skips 300 bits at 30 dB, more than the window: ``EVENT``
+       shows ``sync_lost`` and ``realign``. The frame open at the realignment
+       ends with ``tlast`` and the truncated and unsynchronized flags and is
+       shorter than a frame. The realignment frame has the slip flag, exactly
+       ``frame_beats`` beats, no erased bit, starts at a sync mark of the
+       transmitted bits, and the frames after it carry no flag. No bit away
+       from the jump is in error; bit-true replay
+     - realignment after sync loss (*Sync and framing*)
+   * - ``settings_held``
+     - during a read, each of ``TARGET``, ``SOVA``, ``SYNC_PATTERN``,
+       ``SYNC_MASK``, ``FRAME_CTRL`` and ``FRAME_LEN`` is written with every
+       writable bit inverted, with its own value and with one byte strobe. All
+       three writes must end with PSLVERR and leave the register unchanged,
+       and the stream must keep its grid with no flag. With the beam disabled
+       the same inverted write must end with OKAY and read back, and the value
+       is then put back; bit-true replay
+     - settings held while beams run
    * - ``slip_early``, ``slip_late``
      - the waveform jumps by 4 bits, the window edge: exactly one frame has the
        slip flag, it sits 1,024 plus or minus 4 bits after the frame before it,
@@ -262,12 +363,42 @@ Tests
        set, and no bit away from the jump is in error
      - early and late slips, "framer delay line"
    * - ``dropout_campaign``
-     - seeded dropouts of 200 to 5,000 bits falling to 10 % amplitude at 1 %
-       frequency offset: per dropout, an aligned frame with no slip flag and no
-       bit error between 100 and 1,100 bits after the end; at least 95 % must
-       recover, misses are listed. CI runs 2 dropouts, ``+dropouts=200`` runs
-       the full campaign.
+     - seeded dropouts of 200 to 5,000 bits falling to 10 % amplitude, at
+       26 dB and 1 % frequency offset unless the plusargs say otherwise: every
+       dropout is judged by the recovery measurement, the misses are listed
+       with seed, start, length, offset and the failed checks, at least 95 %
+       must recover, the frames keep the sync grid and sync is never lost. CI
+       runs 2 dropouts, and ``make campaign`` runs the full campaign.
      - defect recovery within 100 bits, "soft-onset snapshot"
+   * - ``acquire``
+     - a channel at ``+freq_offset`` (2 % by default), 26 dB, random phase and
+       2,048-bit frames at 4x or 8x (``+mode``): the first frame that matches
+       the transmitted bits must start within 3,000 bits and the grid must
+       hold. Run by ``make acquire`` only.
+     - first sync within 3,000 bits
+
+Campaign and acquisition runs
+-----------------------------
+
+Two Makefile targets run outside CI on the compiled testbenches, which they
+build first if needed.
+
+``make campaign`` runs ``dropout_campaign`` in chunks of
+``CAMPAIGN_CHUNK`` dropouts (8 by default), each chunk a separate run of the
+binary with its own seed and a frequency offset drawn uniformly from -2 % to
++2 %, ``CAMPAIGN_JOBS`` runs at a time, until ``CAMPAIGN_DROPOUTS`` (200)
+dropouts have been placed. ``CAMPAIGN_MODE=8x`` runs at 8x. It prints every
+miss and the totals, and it fails when more than 5 % of the dropouts miss,
+when fewer dropouts were placed than asked for, or when a chunk gives no
+summary or fails a check other than recovery.
+
+``make acquire`` runs ``acquire`` for ``ACQUIRE_SEEDS`` seeds (20) at +2 %
+and -2 %, at 4x and at 8x, and ``cal_acquire`` of the four-beam testbench for
+the same seeds with the 26 dB channels ``top4_acq_plus2.json`` and
+``top4_acq_minus2.json`` (``+cal_cases=top4_acq``), which give two beams per
+sign and seed. It prints the worst and mean first-sync bit per build, mode and
+sign, and it fails when any run is above 3,000 bits or gives no figure. Runs
+that fail other checks are named as notes.
 
 Status
 ------
@@ -407,6 +538,15 @@ edge in reset is checked.
        unsynchronized flag, and its frames must match its own source on the
        sync grid. The other beams must pass the checks of ``stream4``
        throughout, with at least 8 full frames each.
+   * - ``settings_held4``
+     - All four beams read. While they read, and then with each beam enabled
+       alone, ``TARGET``, ``SOVA``, ``SYNC_PATTERN``, ``SYNC_MASK``,
+       ``FRAME_CTRL`` and ``FRAME_LEN`` are written with every writable bit
+       inverted and with their own value in one byte. Every write must end
+       with PSLVERR and leave the register unchanged, and the reading beams
+       must pass the checks of ``stream4`` with no slip, unsynchronized or
+       truncated frame. With every beam disabled the inverted write must end
+       with OKAY and read back, and the value is then put back.
 
 .. list-table:: Results of ``tb_top4``
    :header-rows: 1
@@ -429,7 +569,7 @@ edge in reset is checked.
 Calibration tests
 ~~~~~~~~~~~~~~~~~
 
-Three tests run the calibration sequencer through ``CAL_CTRL`` on the
+Four tests run the calibration sequencer through ``CAL_CTRL`` on the
 four-beam build. They read ``CAL_STATUS``, ``CAL_RESULT[b]`` and the quality
 monitor registers over APB, so their view of the steps is as fine as the
 polling (one read takes about 10 to 20 core cycles). Register addresses of the
@@ -487,6 +627,20 @@ specification in the testbench.
        of beam 0 the chosen one. Beam 1 must fail in step 1 with no valid
        result, ``CAL_STATUS`` must show ``done``, ``fail`` and beam 1 failed,
        and the run must end within the watchdog of 60,000 cycles.
+   * - ``cal_abort``
+     - Beam 0 first swaps in a bank of its own (main tap 0xF8, next tap 8)
+       with cutoff code 9, and presets 0 and 1 hold banks told apart by their
+       main tap, with cutoff codes 7 and 8. Acquisition and a sweep run on beam
+       0 with the settings of ``cal_sweep``. The testbench counts the sweep
+       swaps from ``STATUS.active bank`` and, right after the second, reads
+       the main tap of the active bank to know the preset in force and writes
+       the abort. The run must end within 4,000 cycles with ``fail`` set and
+       ``done`` clear. Beam 0 must then hold its own bank in ``PEQ_ACTIVE``,
+       the preset in force at the abort in ``PEQ_SHADOW``, cutoff code 9 in
+       ``CODES`` and at the port, and a bank flag that has toggled once per
+       sweep swap and once for the restore. ``CTRL`` must read its register
+       value. The expected values come from the abort rule of the calibration
+       sequencer unit specification, typed into the testbench.
 
 ``cal_ownership`` and ``cal_sweep`` pass with the runner's seeds and with seeds
 2 and 3. ``cal_acquire`` fails with the runner's seed and with seeds 2 and 3,
