@@ -380,8 +380,10 @@ Tests
 Campaign and acquisition runs
 -----------------------------
 
-Two Makefile targets run outside CI on the compiled testbenches, which they
-build first if needed.
+Two Makefile targets run outside CI on the compiled testbenches in
+``build/test``. They build a testbench that is missing, and they use one that
+is already built as it is, so it must be rebuilt after a change of the RTL or
+the testbench.
 
 ``make campaign`` runs ``dropout_campaign`` in chunks of
 ``CAMPAIGN_CHUNK`` dropouts (8 by default), each chunk a separate run of the

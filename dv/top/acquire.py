@@ -61,10 +61,12 @@ def main():
     build_root = (ROOT / args.build).resolve()
     binaries = {}
     for suite in ("top", "top4"):
-        _, ok, binary, log = run_tests.compile_suite(ROOT / "dv" / suite, build_root, [])
-        if not ok:
-            print(f"acquire: build of {suite} failed, see {log}")
-            return 1
+        binary = build_root / suite / "sim"
+        if not binary.exists():
+            _, ok, binary, log = run_tests.compile_suite(ROOT / "dv" / suite, build_root, [])
+            if not ok:
+                print(f"acquire: build of {suite} failed, see {log}")
+                return 1
         binaries[suite] = binary
 
     run_root = build_root / "acquire"

@@ -49,10 +49,12 @@ def main():
     args = parser.parse_args()
 
     build_root = (ROOT / args.build).resolve()
-    _, ok, binary, log = run_tests.compile_suite(ROOT / "dv/top", build_root, [])
-    if not ok:
-        print(f"campaign: build failed, see {log}")
-        return 1
+    binary = build_root / "top" / "sim"
+    if not binary.exists():
+        _, ok, binary, log = run_tests.compile_suite(ROOT / "dv/top", build_root, [])
+        if not ok:
+            print(f"campaign: build failed, see {log}")
+            return 1
 
     # one offset per chunk, drawn across +-2 %
     draw = random.Random(args.seed)
