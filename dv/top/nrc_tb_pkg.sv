@@ -93,7 +93,7 @@ package nrc_tb_pkg;
     add_reg(entries, "IRQ_STATUS", 0, 0, 32'h0, '0, ACC_RO);
     add_reg(entries, "FE_CTRL", 0, 0, 32'h0860_8223, 32'hFFFF_FF73, ACC_RW);
     add_reg(entries, "FE_GAIN", 0, 0, 32'h0000_4242, 32'h0000_FFFF, ACC_RW);
-    add_reg(entries, "FE_DROPOUT", 0, 0, 32'h0000_1482, 32'h0000_7FFF, ACC_RW);
+    add_reg(entries, "FE_DROPOUT", 0, 0, 32'h0000_142B, 32'h0000_7FFF, ACC_RW);
     add_reg(entries, "FE_OFFTRACK", 0, 0, 32'h2030_04A0, 32'hFFFF_0FFF, ACC_RW);
     add_reg(entries, "FE_DEFECT", 0, 0, 32'h0020_082F, 32'h00FF_0FFF, ACC_RW);
     add_reg(entries, "TIM_CTRL", 0, 0, 32'h0004_0003, 32'h00FF_FF03, ACC_RW);
