@@ -647,26 +647,28 @@ task automatic test_reset_core_mid();
   // access during the reset, then one in the first bus cycle after it
   traffic_stop = 1;
   wait (traffic_done);
-  bus.read(global_addr("FRAME_LEN"), value, status);
+  bus.read(global_addr("POSTEQ_INIT"), value, status);
   if (status != APB_SLVERR || value !== '0)
     fail($sformatf("read in core reset ended %s with %h", status.name(), value));
   @(posedge pclk);
   fork
     release_core_reset();
-    bus.write(global_addr("FRAME_LEN"), 32'h55, status);
+    bus.write(global_addr("POSTEQ_INIT"), 32'h55, status);
   join
-  read_reg("FRAME_LEN", value);
-  $display("reset_core_mid: write at core reset release ended %s, FRAME_LEN %h", status.name(),
-           value);
+  read_reg("POSTEQ_INIT", value);
+  $display("reset_core_mid: write at core reset release ended %s, POSTEQ_INIT[0] %h",
+           status.name(), value);
   if (status == APB_OKAY && value !== 32'h55) fail("OKAY write at reset release not executed");
-  if (status == APB_SLVERR && value !== 32'h40)
-    fail("refused write at reset release changed FRAME_LEN");
+  if (status == APB_SLVERR && value !== 32'h0)
+    fail("refused write at reset release changed POSTEQ_INIT[0]");
   if (status != APB_OKAY && status != APB_SLVERR) fail("write at reset release did not complete");
 
   // the core is back to reset values and the stream restarts with a frame
   register_table(registers);
   foreach (registers[i]) begin
-    if (registers[i].access != ACC_RW || registers[i].name == "FRAME_LEN") continue;
+    if (registers[i].access != ACC_RW ||
+        (registers[i].name == "POSTEQ_INIT" && registers[i].index == 0))
+      continue;
     read_reg_at(entry_addr(registers[i]), value);
     if (value !== registers[i].reset)
       fail($sformatf(
