@@ -286,3 +286,19 @@ function automatic string judge_recovery(nrc_stream_checker frames, nrc_ber_mete
     );
   return missed;
 endfunction
+
+// per-line codes, strobe instants and equalized samples for a look after the run
+function automatic void dump_traces();
+  int fd;
+  if (!plusarg_int("dump_traces", 0)) return;
+  fd = $fopen({run_dir, "/codes.trace"}, "w");
+  foreach (gain_trace[line])
+  $fdisplay(fd, "%0d %0d %0d %0d", line, gain_trace[line], offset_trace[line], defect_trace[line]);
+  $fclose(fd);
+  fd = $fopen({run_dir, "/strobes.trace"}, "w");
+  foreach (strobe_time[m]) $fdisplay(fd, "%0d %.4f", m, strobe_time[m]);
+  $fclose(fd);
+  fd = $fopen({run_dir, "/eq.trace"}, "w");
+  foreach (eq_trace[i]) $fdisplay(fd, "%0d %0d", i, eq_trace[i]);
+  $fclose(fd);
+endfunction
