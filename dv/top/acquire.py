@@ -73,10 +73,9 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = []
         for seed in range(1, args.seeds + 1):
-            for mode in ("4x", "8x"):
-                for sign in "+-":
-                    jobs.append(pool.submit(rdc1_case, binaries["top"], run_root, mode, sign,
-                                            seed, args.timeout))
+            for index, (mode, sign) in enumerate((m, s) for m in ("4x", "8x") for s in "+-"):
+                jobs.append(pool.submit(rdc1_case, binaries["top"], run_root, mode, sign,
+                                        10 * seed + index, args.timeout))
             jobs.append(pool.submit(rdc4_case, binaries["top4"], run_root, seed, args.timeout))
         results = [job.result() for job in jobs]
 

@@ -1306,10 +1306,14 @@ task automatic test_acquire();
   int first;
   nrc_stream_checker frames;
   nrc_ber_meter meter;
+  // The first mark is drawn over the whole first frame, because a mark that comes just
+  // before lock is missed and the next one is a frame later.
+  int first_mark = $urandom_range(2047, 32);
   write_channel_json($sformatf(
-                     "{\"bits\": %0d, \"osr\": %0d, \"frame_len\": 2048, \"snr_db\": %.2f, \"freq_offset\": %.6f}",
+                     "{\"bits\": %0d, \"osr\": %0d, \"frame_len\": 2048, \"first_sync\": %0d, \"snr_db\": %.2f, \"freq_offset\": %.6f}",
                      bits,
                      mode ? 8 : 4,
+                     first_mark,
                      plusarg_real(
                          "snr_db", 26.0
                      ),
@@ -1324,8 +1328,8 @@ task automatic test_acquire();
   frames = check_stream();
   meter  = measure_ber(frames);
   first  = first_frame_position(meter);
-  $display("acquire: seed %0d offset %.4f mode %0dx first sync at bit %0d", seed, offset,
-           mode ? 8 : 4, first);
+  $display("acquire: seed %0d offset %.4f mode %0dx first mark at bit %0d, first sync at bit %0d",
+           seed, offset, mode ? 8 : 4, first_mark, first);
   if (first < 0 || first > 3000) fail($sformatf("first sync at bit %0d, limit 3,000", first));
   if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
   if (plusarg_int("compare", 0)) bittrue_compare();
