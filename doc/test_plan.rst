@@ -372,9 +372,10 @@ Tests
      - defect recovery within 100 bits, "soft-onset snapshot"
    * - ``acquire``
      - a channel at ``+freq_offset`` (2 % by default), 26 dB, random phase and
-       2,048-bit frames at 4x or 8x (``+mode``): the first frame that matches
-       the transmitted bits must start within 3,000 bits and the grid must
-       hold. Run by ``make acquire`` only.
+       2,048-bit frames at 4x or 8x (``+mode``), with its first sync mark
+       drawn from bits 32 to 2,047, so that some seeds place it just after
+       lock: the first frame that matches the transmitted bits must start
+       within 3,000 bits and the grid must hold. Run by ``make acquire`` only.
      - first sync within 3,000 bits
 
 Campaign and acquisition runs
@@ -395,10 +396,12 @@ when fewer dropouts were placed than asked for, or when a chunk gives no
 summary or fails a check other than recovery.
 
 ``make acquire`` runs ``acquire`` for ``ACQUIRE_SEEDS`` seeds (20) at +2 %
-and -2 %, at 4x and at 8x, and ``cal_acquire`` of the four-beam testbench for
-the same seeds with the 26 dB channels ``top4_acq_plus2.json`` and
-``top4_acq_minus2.json`` (``+cal_cases=top4_acq``), which give two beams per
-sign and seed. It prints the worst and mean first-sync bit per build, mode and
+and -2 %, at 4x and at 8x, each configuration with seeds of its own, and
+``cal_acquire`` of the four-beam testbench for the same seeds with the 26 dB
+channels ``top4_acq_plus2.json`` and ``top4_acq_minus2.json``
+(``+cal_cases=top4_acq``), which give two beams per sign and seed. The
+four-beam channels keep the channel model's placement of the first mark in
+the second half of the first frame. It prints the worst and mean first-sync bit per build, mode and
 sign, and it fails when any run is above 3,000 bits or gives no figure. Runs
 that fail other checks are named as notes.
 
