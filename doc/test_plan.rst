@@ -420,11 +420,10 @@ test stays in the list and is named in ``dv/known_failures.txt``.
    * - test
      - result
      - note
-   * - ``reg_reset``, ``reg_access``, ``reg_access_slow``, ``reg_access_fast``,
-       ``reg_swap_pending``
+   * - ``reg_swap_pending``
      - pass
      -
-   * - ``reset_core_mid``, ``reset_bus_mid``, ``reset_core_short``
+   * - ``reset_bus_mid``, ``reset_core_short``
      - pass
      -
    * - ``read_4x``, ``acq_plus2``, ``acq_minus2``, ``long_run``, ``nco_wrap``,
@@ -440,12 +439,33 @@ test stays in the list and is named in ``dv/known_failures.txt``.
      - the replay differs in one LLR magnitude (by 1)
    * - ``dropout_sync``
      - fail
-     - the replay differs in ``defect_o`` for 4 cycles, the gain code for 2
-       cycles and one channel bit, and the recovery checks pass
+     - gain and offset codes 5 and 16 codes off their pre-defect medians after
+       the dropout, and the replay differs in ``defect_o`` for 4 cycles, the
+       gain code for 2 cycles and one channel bit. Timing and LMS recover.
    * - ``dropout_5000``
      - fail
-     - the first frame after the dropout carries the slip flag, although it
-       lies on the frame grid of the transmitted bits
+     - the strobe phase ends 1.11 bits off (one bit gained), gain and offset
+       5 and 19 codes off, error power 28.6 times the reference
+   * - ``dropout_lock``, ``dropout_long_run``, ``dropout_campaign``
+     - fail
+     - ``defect_o`` falls inside the dropout, the loops run open on the faded
+       signal, and gain, offset and LMS miss (up to 89 gain codes). The phase
+       ends 2.04 bits off in ``dropout_lock`` and within 0.12 bit in
+       ``dropout_long_run``.
+   * - ``sync_loss``
+     - pass
+     - realignment frame complete at a mark, cut frame truncated
+   * - ``level_step``
+     - fail
+     - the gain code follows the step (144 to 201) with one hold, but bits
+       after it are in error
+   * - ``settings_held``
+     - fail
+     - the held-settings rule is not in this RTL, the writes are accepted
+   * - ``reg_reset``, ``reg_access`` and its variants, ``reset_core_mid``
+     - fail
+     - they expect the revised ``FE_DROPOUT`` reset value, which is not in
+       this RTL
    * - ``detect_latency_4x``, ``detect_latency_8x``
      - pass
      - L = 64 strobes in both modes, equal to ``BUILD.detect_latency``
@@ -467,10 +487,12 @@ test stays in the list and is named in ``dv/known_failures.txt``.
    * - ``slip_early``, ``slip_late``
      - pass
      - no bit error outside the 16 bits around the jump
-   * - ``dropout_campaign`` (2 dropouts in CI)
-     - pass
-     - runs with ``+dropouts=20`` and the 200-dropout campaign were not
-       repeated on this build
+   * - ``make campaign`` and ``make acquire``
+     -
+     - run only as smoke tests on this RTL (4 dropouts, 2 seeds). Every
+       dropout missed. The worst first sync of the acquisition runs was at bit
+       1,881 before the first mark was drawn over the whole frame. The full
+       runs were not made.
 
 Four-beam build
 ---------------
