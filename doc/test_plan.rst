@@ -674,10 +674,11 @@ because the abort restore and the held-settings rule are not in it. With
 the RTL that adds them, ``cal_abort`` passes with seeds 1 to 3 and the other
 two with seed 1.
 
-``cal_sweep`` passes with the runner's seeds and with seeds
-2 and 3, and ``cal_ownership`` did so before its abort expectation changed.
-``cal_acquire`` fails with the runner's seed and with seeds 2 and 3, because the gain or offset step of one to three beams runs to its default
-limit (192 or 128 bits) and those beams are reported failed. It is listed in
+``cal_sweep`` passes with the runner's seeds and with seeds 2 and 3, and
+``cal_ownership`` did so before its abort expectation changed.
+``cal_acquire`` fails with the runner's seed and with seeds 2 and 3, because
+the gain or offset step of one to three beams runs to its default limit (192
+or 128 bits) and those beams are reported failed. It is listed in
 the known failures. In the same runs every beam found its first frame between
 source bits 1,349 and 1,935 (``make test``, ``runs/cal_acquire/sim.log``),
 within the limit of 3,000 bits.
