@@ -457,8 +457,9 @@ test stays in the list and is named in ``dv/known_failures.txt``.
      - realignment frame complete at a mark, cut frame truncated
    * - ``level_step``
      - fail
-     - the gain code follows the step (144 to 201) with one hold, but bits
-       after it are in error
+     - the gain code settles from 144 to 201 within about 100 bits, and the
+       one hold comes 1,400 bits later on the settled signal and erases about
+       270 bits. No bit is in error.
    * - ``settings_held``
      - fail
      - the held-settings rule is not in this RTL, the writes are accepted
@@ -487,6 +488,12 @@ test stays in the list and is named in ``dv/known_failures.txt``.
    * - ``slip_early``, ``slip_late``
      - pass
      - no bit error outside the 16 bits around the jump
+   * - steady state at 26 dB (``level_step`` before the step)
+     -
+     - over 1,100 bits after a 1,000-bit reference, with no defect, the gain
+       code strays up to 6 codes and the offset code up to 21 codes from
+       their reference medians, beyond the 4 codes of the recovery rule, so
+       every dropout misses on these two loops whatever its recovery
    * - ``make campaign`` and ``make acquire``
      -
      - run only as smoke tests on this RTL (4 dropouts, 2 seeds). Every
