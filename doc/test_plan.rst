@@ -496,10 +496,12 @@ test stays in the list and is named in ``dv/known_failures.txt``.
        every dropout misses on these two loops whatever its recovery
    * - ``make campaign`` and ``make acquire``
      -
-     - run only as smoke tests on this RTL (4 dropouts, 2 seeds). Every
-       dropout missed. The worst first sync of the acquisition runs was at bit
-       1,881 before the first mark was drawn over the whole frame. The full
-       runs were not made.
+     - run only as smoke tests on this RTL. Four dropouts at 4x (offsets
+       -1.46 % and +1.39 %) all missed on gain, offset and LMS, three also
+       slipped. Two dropouts at 8x missed as well, and that run lost sync
+       with a BER of 4.8e-2. Two acquisition seeds per configuration found
+       the first sync by bit 1,881 at the latest (rdc1 4x and 8x, rdc4 under
+       calibration). The full runs were not made.
 
 Four-beam build
 ---------------
