@@ -93,7 +93,7 @@ package nrc_tb_pkg;
     add_reg(entries, "IRQ_STATUS", 0, 0, 32'h0, '0, ACC_RO);
     add_reg(entries, "FE_CTRL", 0, 0, 32'h1860_8223, 32'hFFFF_FF73, ACC_RW);
     add_reg(entries, "FE_GAIN", 0, 0, 32'h0000_4242, 32'h0000_FFFF, ACC_RW);
-    add_reg(entries, "FE_DROPOUT", 0, 0, 32'h0000_1482, 32'h0000_7FFF, ACC_RW);
+    add_reg(entries, "FE_DROPOUT", 0, 0, 32'h0000_142B, 32'h0000_7FFF, ACC_RW);
     add_reg(entries, "FE_OFFTRACK", 0, 0, 32'h2030_04A0, 32'hFFFF_0FFF, ACC_RW);
     add_reg(entries, "FE_DEFECT", 0, 0, 32'h0020_082F, 32'h00FF_0FFF, ACC_RW);
     add_reg(entries, "TIM_CTRL", 0, 0, 32'h0004_0003, 32'h00FF_FF03, ACC_RW);
@@ -365,6 +365,7 @@ package nrc_tb_pkg;
     int unsigned frames_unaligned;
     longint frame_position[$];
     longint error_position[$];
+    longint erased_position[$];
     int search_span;
     longint seam_position[$];
     int seam_skip[$];
@@ -455,6 +456,7 @@ package nrc_tb_pkg;
       frames_unaligned = 0;
       frame_position.delete();
       error_position.delete();
+      erased_position.delete();
       for (int f = 0; f < first_beat_of.size(); f++) begin
         byte rx[$];
         bit rx_erased[$];
@@ -492,8 +494,10 @@ package nrc_tb_pkg;
           end
           if (nominal + skip >= tx.size()) break;
           if (near_seam) excluded++;
-          else if (rx_erased[i]) erased++;
-          else begin
+          else if (rx_erased[i]) begin
+            erased++;
+            erased_position.push_back(nominal + skip);
+          end else begin
             compared++;
             if (rx[i] != tx[nominal+skip]) begin
               errors++;
@@ -509,6 +513,13 @@ package nrc_tb_pkg;
       int count = 0;
       foreach (error_position[i])
       if (error_position[i] >= first && error_position[i] < last) count++;
+      return count;
+    endfunction
+
+    function int erased_between(longint first, longint last);
+      int count = 0;
+      foreach (erased_position[i])
+      if (erased_position[i] >= first && erased_position[i] < last) count++;
       return count;
     endfunction
 
