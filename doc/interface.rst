@@ -463,7 +463,7 @@ Global window
    * - 0x028
      - FE_DROPOUT
      - RW
-     - 0x0000_1482
+     - 0x0000_142B
    * - 0x02C
      - FE_OFFTRACK
      - RW
@@ -612,7 +612,7 @@ Every field resets to the value given by its register's reset value above.
    * - FE_DROPOUT
      - [7:0], [11:8], [14:12]
      - dropout_thr, dropout_hyst, dropout_win_shift
-     - dropout threshold, hysteresis and window
+     - dropout depth below the smoothed level, hysteresis and short filter
    * - FE_OFFTRACK
      - [7:0], [11:8]
      - offtrack_thr, offtrack_hyst

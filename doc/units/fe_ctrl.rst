@@ -11,9 +11,11 @@ loop.
 
 Defects are judged on the input-referred amplitude, which is the measured
 amplitude in dB less the gain in dB. The gain loop therefore cannot hide a slow
-fade from the detector. A dropout is flagged from a short-window amplitude
-measure and an off-track from the smoothed input-referred envelope, the centre level and
-the drift of the codes away from their slow averages. The defect flag drives
+fade from the detector. The amplitude is measured as the mean magnitude of
+the signal averaged over one channel bit, which is robust to noise. A dropout
+is flagged when a short-term amplitude falls fast below its smoothed level,
+and an off-track when the smoothed level stays low, the centre leaves a window
+or the codes drift away from their slow averages. The defect flag drives
 ``defect_o``, which holds the gain, offset, timing and LMS loops. The codes are
 kept in snapshots, and the first cycle of a defect restores the snapshot taken
 before the defect began.
@@ -99,7 +101,7 @@ The mode term ``m`` is 0 when ``mode_i`` is ``MODE_4X`` and 1 when it is
 Cycle counter and ticks
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``cyc_q`` is a 20-bit counter that adds 1 in every cycle and wraps. Three
+``cyc_q`` is a 20-bit counter that adds 1 in every cycle and wraps. Two
 periods are derived from it, each a power of two. A period of 2^k cycles has
 its first cycle when the low k bits of ``cyc_q`` are all 0, and its last cycle
 when they are all 1.
@@ -111,9 +113,6 @@ when they are all 1.
    * - period
      - length in cycles
      - event
-   * - dropout block
-     - W = 2^(dropout_win_shift + 2 + m)
-     - ``block_first`` in the first cycle of each block
    * - loop update
      - P = 2^(loop_decim + 2 + m)
      - ``tick`` in the last cycle of each period while ``warm_q`` is 1
@@ -132,11 +131,10 @@ gated by it. Before then the trackers may not yet have seen the signal, and an
 envelope near 0 would drive the gain code to its maximum within two updates.
 The first update after a reset or flush is therefore made in the cycle in
 which ``cyc_q`` is 64 + P - 1 (128 + P - 1 at 8x), and the codes keep their
-reset or flush values until it. An input that stays silent has a dropout and
-an off-track level from the cycle in which ``warm_q`` is 1, so the defect flag
-rises before the first update and the codes hold their reset or flush values.
-Only with both amplitude sources masked does the gain code rise to 255 at the
-acquisition rate on silence.
+reset or flush values until it. An input that stays silent is a dropout from
+the cycle in which ``warm_q`` is 1, so the defect flag rises before the first
+update and the codes hold their reset or flush values. With the dropout source
+masked the gain code rises to 255 at the acquisition rate on silence.
 
 Constant table
 ~~~~~~~~~~~~~~
@@ -370,28 +368,114 @@ Four flags feed the defect decision. Each is a register with hysteresis. A
 flag takes the next value 0 in every cycle in which ``warm_q`` is 0, and
 ``flush_i`` clears it.
 
+The two amplitude flags judge a noise-robust amplitude measure rather than the
+trackers, because the trackers follow noise peaks. The samples are first
+averaged over one channel bit, which removes most of the noise of an
+oversampled channel and little of the signal. The mean magnitude of the
+averaged signal about the tracked centre is then filtered twice: a short
+filter for the dropout test, and a smoothed level for the off-track test,
+which also serves as the reference of the dropout test.
+
+Amplitude measure
+~~~~~~~~~~~~~~~~~
+
+The following registers are updated in every cycle. ``centre`` is the tracked
+centre defined above, in units of half an ADC LSB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - register
+     - width
+     - next value
+   * - ``pair_q``
+     - signed 9
+     - hi_q + lo_q
+   * - ``pair1_q``, ``pair2_q``, ``pair3_q``
+     - signed 9
+     - pair_q, pair1_q, pair2_q
+   * - ``bit_q``
+     - signed 12
+     - 2 x (pair_q + pair1_q) at 4x, pair_q + pair1_q + pair2_q + pair3_q at
+       8x
+   * - ``amp_q``
+     - 11
+     - min(\|bit_q - 4 x centre\|, 2047)
+   * - ``short_q``
+     - 15
+     - short_q + (((amp_q << 4) - short_q) >> k), with k =
+       ``dropout_win_shift`` + 2 + m
+   * - ``short_log_q``
+     - 10
+     - LOG(short_q >> 4)
+   * - ``short_level_q``
+     - signed 12
+     - short_log_q + 53 - gain_ref_q
+
+``bit_q`` is eight times the mean of the samples of the last channel bit in
+both modes, so ``amp_q`` is the deviation of that mean from the centre in
+units of 1/8 ADC LSB. ``short_q`` carries 4 fraction bits, and the difference
+in its rule is a signed 16-bit value shifted arithmetically, so ``short_q``
+stays between 0 and 2047 x 16. Its time constant of 2^k cycles is 4 channel
+bits at the default ``dropout_win_shift`` of 1 in both modes.
+
+LOG converts an 11-bit magnitude v through the table. With o = 3 for v >=
+1024, o = 2 for v >= 512, o = 1 for v >= 256 and o = 0 otherwise,
+
+   LOG(v) = DB[v >> o] + 59 x o.
+
+``short_level_q`` is the input-referred level of the short measure. It is
+referred to ``gain_ref_q`` (see Input-referred level) in the same way as the
+peak-to-peak levels, and the constant 53 places the channel of the model
+(PR(3,4,4,3) class, Gaussian PW50 of 2.5 bits, runs of 3 to 9 bits, 48 LSB
+amplitude at gain code 128) at level 389, close to the level 390 of its
+peak-to-peak envelope at the default target.
+
+Smoothed level
+~~~~~~~~~~~~~~
+
+``track_avg_q`` is a first-order average of ``short_level_q`` with a time
+constant of 2^(9 + m) cycles. ``track_diff_q`` is signed 25-bit and
+``track_avg_q`` signed 24-bit, both with 12 fraction bits.
+
+   track_diff_q' = (short_level_q << 12) - track_avg_q
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - condition
+     - track_avg_q'
+   * - ``warm_q`` = 0
+     - track_clear_q << 12
+   * - dropout_q & mask[0]
+     - track_avg_q
+   * - otherwise
+     - track_avg_q + (track_diff_q >> (9 + m))
+
+The smoothed level is track_level = track_avg_q >> 12. It starts at the
+off-track clear level, so a good signal is not flagged while the average
+settles and a silent input reads as a dropout at once. The average is frozen
+while an enabled dropout flag is set, so a dropout does not pull it down and
+the dropout test keeps its reference until the signal returns.
+
 Input-referred level
 ~~~~~~~~~~~~~~~~~~~~
 
 The ADC sees a new gain code only after the delay of the analog front end,
-and the trackers follow it later still. Amplitudes are therefore referred to
-the lowest gain code of the last two loop periods, so that a rising gain code
+and the trackers follow it later still. Levels are therefore referred to the
+lowest gain code of the last two loop periods, so that a rising gain code
 does not make a good signal look weak. At every ``tick`` ``gain_lag1_q`` takes
 ``gain_code_o`` and ``gain_lag2_q`` takes gain_lag1_q, and in every cycle
 
    gain_ref_q' = min(gain_code_o, gain_lag1_q, gain_lag2_q).
 
-An amplitude ``A`` in ADC LSB, measured with the reference code ``G``, gives
-the input-referred level
-
-   level = DB[A] + 128 - G
-
-in gain code steps (signed 11-bit). It is the amplitude that the signal would
-have at the ADC with nominal gain. Thresholds are set in units of two steps
-(about 0.2 dB), so a threshold field ``thr`` compares with 2 x thr and a
-hysteresis field ``hyst`` adds 2 x hyst. The clear levels of every flag, and
-the hold limit of the drift test below, are kept in registers that follow
-their fields one cycle late.
+Levels are in gain code steps (26/256 dB). Thresholds are set in units of two
+steps (about 0.2 dB), so a threshold field ``thr`` compares with 2 x thr and a
+hysteresis field ``hyst`` adds or removes 2 x hyst. The clear levels of every
+flag, and the hold limit of the drift test below, are kept in registers that
+follow their fields one cycle late.
 
 .. list-table::
    :header-rows: 1
@@ -400,7 +484,7 @@ their fields one cycle late.
    * - register
      - next value
    * - ``drop_clear_q``
-     - 2 x (dropout_thr + dropout_hyst)
+     - 2 x max(dropout_thr - dropout_hyst, 0)
    * - ``track_clear_q``
      - 2 x (offtrack_thr + offtrack_hyst)
    * - ``centre_clear_q``
@@ -413,84 +497,37 @@ their fields one cycle late.
 Dropout
 ~~~~~~~
 
-The short-window amplitude is the largest deviation of the samples from the
-tracked centre within one dropout block, doubled so that it compares with a
-peak-to-peak amplitude. A run longer than the block still shows its full
-amplitude this way, so the block can be shorter than the longest run. The
-deviation registers are signed 11-bit, in units of half an ADC LSB.
+A dropout is a fast fall of the short level below the smoothed level.
+``dropout_thr`` is the depth of that fall, not an absolute level, because the
+data pattern alone moves the short level by about 5 dB and the noise of a
+weak signal lifts it, so no absolute level separates a dropout to 10 % from a
+track at 40 % over the specified SNR range.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
+   drop_rel_q' = short_level_q - track_level (signed 12-bit)
 
-   * - register
-     - next value
-   * - ``dev_hi_q``, ``dev_lo_q``
-     - 2 x hi_q - centre, centre - 2 x lo_q
-   * - ``block_dev_q``
-     - at ``block_first``: max(dev_hi_q, dev_lo_q), else
-       max(block_dev_q, dev_hi_q, dev_lo_q)
-   * - ``drop_dev_q``, ``drop_gain_q``
-     - at ``block_first``: block_dev_q and gain_ref_q, otherwise unchanged
-   * - ``drop_amp_q``, ``drop_gain1_q``
-     - clamp(drop_dev_q, 0, 255), drop_gain_q
-   * - ``drop_db_q``, ``drop_gain2_q``
-     - DB[drop_amp_q], drop_gain1_q
-   * - ``drop_level_q``
-     - drop_db_q + 128 - drop_gain2_q
-   * - ``dropout_q``
-     - if 0: set when drop_level_q < 2 x ``dropout_thr``.
-       If 1: cleared when drop_level_q >= ``drop_clear_q``
+``dropout_q`` is set when drop_rel_q < -2 x ``dropout_thr`` and cleared when
+drop_rel_q >= -drop_clear_q.
 
-The block amplitude is referred to the reference code at the end of the
-block, so a later gain change does not move its level. Note that an error of
-c LSB in the tracked centre adds up to 2c to the block amplitude, which delays
-the detection of a dropout whose remaining signal is close to the threshold.
+A slow fade moves the smoothed level with it and does not set the flag. A
+fall that spans a few hundred channel bits is judged by both tests, and
+either can flag it first.
 
 Off-track
 ~~~~~~~~~
 
-The envelope level uses the reference code.
+``track_q`` is set when track_level < 2 x ``offtrack_thr`` and cleared when
+track_level >= ``track_clear_q``. It takes the next value 0 while
+``track_mute_q`` is 1 and in a cycle in which ``mute_d`` is 1 (see below).
 
-   env_level_q' = env_db_q + 128 - gain_ref_q
-
-The envelope level moves by about 6 steps rms at SNR 26 dB, because the
-trackers follow noise peaks, and a track 6 dB weaker (level 331 at the
-default target) would toggle a flag set at 320. The off-track test therefore
-judges a first-order average of the level with a time constant of 2^(10 + m)
-cycles. ``track_diff_q`` is signed 25-bit and ``track_avg_q`` signed 24-bit,
-both with 12 fraction bits.
-
-   track_diff_q' = (env_level_q << 12) - track_avg_q
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - condition
-     - track_avg_q'
-   * - ``warm_q`` = 0
-     - env_level_q << 12
-   * - dropout_q & mask[0]
-     - track_avg_q
-   * - otherwise
-     - track_avg_q + (track_diff_q >> (10 + m))
-
-The average is frozen while an enabled dropout flag is set, so a dropout does
-not pull it down and the off-track test does not outlast the dropout. The
-smoothed level is track_level = track_avg_q >> 12. ``track_q`` is set when
-track_level < 2 x ``offtrack_thr`` and cleared when track_level >=
-``track_clear_q``. It takes the next value 0 while ``track_mute_q`` is 1 and in
-a cycle in which ``mute_d`` is 1 (see below).
-
-After a step of the level from 390 to 300 the average crosses the default set
-level 320 about 1,540 cycles later (770 bits at 4x and at 8x). The model
-channel of PR(3,4,4,3) class (Gaussian PW50 of 2.5 bits) locks at level 377
-at 4x and SNR 26 dB. On it the smoothed level of a track 6 dB weaker stays
-within 324 to 329 and that of a track at 40 % within 309 to 314. The trackers
-see more noise peaks per bit at 8x and at lower SNR, which lifts the level of
-a weak track by up to 20 steps, so a fade to 40 % then needs a higher
-``offtrack_thr``.
+On the model channel with the loops closed, the smoothed level of a good
+track reads 385 to 391, that of a track 6 dB weaker 325 to 336 and that of a
+track at 40 % 309 to 323, at 4x and 8x and over the SNR range of 20 to 32 dB.
+The channel's ``snr_db`` sets the noise in the band up to half the bit rate,
+so the noise per sample grows with the oversampling ratio. The default set
+level 320 lies between the last two, so a fade to 40 % is flagged and a
+genuine 6 dB change of level is followed by the gain loop without a hold.
+After a step of the level from 389 to 300 the smoothed level crosses 320
+after about 2^(9 + m) x ln(89 / 20) cycles.
 
 Two further off-track tests watch quantities that the loops steer, the centre
 level and the drift of the codes away from their slow averages. These steered
@@ -521,7 +558,7 @@ Defect flag
 ~~~~~~~~~~~
 
 ``defect_mask`` enables the sources. Bit 0 enables the dropout, bit 1 the
-off-track envelope, bit 2 the centre window and bit 3 the code drift. The
+off-track level, bit 2 the centre window and bit 3 the code drift. The
 decision is formed from the next values of the flags, so a flag and
 ``defect_o`` rise at the same edge.
 
@@ -538,33 +575,15 @@ until ``defect_o`` falls.
 Detection delay
 ~~~~~~~~~~~~~~~
 
-Let t0 be the first cycle in which ``adc_i`` carries a pair whose deviation
-from the centre is below the dropout threshold. The dropout flag needs one
-whole block of such pairs. In the worst case a block starts in cycle t0 + 1,
-when ``dev_hi_q`` and ``dev_lo_q`` still hold the last good pair, and then
-``defect_o`` is high from cycle t0 + 2W + 6 on. The bound is 2W + 6 cycles,
-counted from the ``adc_i`` port of this unit.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 25 25
-
-   * - mode
-     - ``dropout_win_shift``
-     - bound in cycles
-     - bound in channel bits
-   * - 4x
-     - 1 (W = 8)
-     - 22
-     - 11
-   * - 8x
-     - 1 (W = 16)
-     - 38
-     - 9.5
-
-Both are within the target of 16 bits. The envelope tests are slower because
-the trackers decay slowly, and they exist for fades and off-track conditions
-rather than dropouts.
+A pair on ``adc_i`` reaches ``short_q`` 5 cycles later and ``defect_o`` 9
+cycles later, and the short filter then needs a few time constants to fall by
+the dropout depth. Let t0 be the first cycle in which ``adc_i`` carries a pair
+of a dropout at its full depth. For a dropout to 10 % or less on the model
+channel, at 4x and 8x and an SNR of 20 to 32 dB, ``defect_o`` is high from
+cycle t0 + 32 at 4x and t0 + 64 at 8x on, which is 16 channel bits in both
+modes. Because the filter starts to fall with the signal, a dropout with a
+fall of 16 bits is usually flagged before it reaches its full depth. The
+smoothed level of a fade moves too slowly to flag a dropout.
 
 Hold budgets and disable
 ------------------------
@@ -625,7 +644,7 @@ tests are disarmed. The tests stay off until both loops lock again, and they
 then start from averages equal to the locked codes, so a level change that has
 been absorbed does not trigger them again.
 
-The off-track envelope test has a budget of its own. It is not steered by the
+The off-track level test has a budget of its own. It is not steered by the
 loops, but a level that sits at the set level would otherwise hold the loops
 for as long as it lasts, and the framer would not count the sync misses that
 follow. A hold in which the off-track flag is set and an enabled dropout flag
@@ -733,9 +752,6 @@ Registers not listed, ``cyc_q`` and ``warm_q`` among them, reset and flush to
    * - offset snapshots
      - 0
      - offset_init
-   * - ``drop_gain_q``, ``drop_gain1_q``, ``drop_gain2_q``
-     - 128
-     - 128
    * - ``gain_lag1_q``, ``gain_lag2_q``, ``gain_ref_q``
      - 128
      - gain_init
@@ -745,6 +761,13 @@ Registers not listed, ``cyc_q`` and ``warm_q`` among them, reset and flush to
 
 Register defaults
 -----------------
+
+The defaults of the defect detector must work on the model channel at 4x and
+8x over an SNR of 20 to 32 dB (``snr_db`` of the channel model). Over that
+range a fade to 40 % must be flagged as off-track, a dropout to 10 % must be
+flagged within the detection delay above, and a genuine 6 dB step of the level
+after lock must not cause repeated holds. The dropout campaign runs at the
+nominal SNR of 26 dB.
 
 The thresholds are input-referred, so their defaults assume a signal that
 locks at gain code 128 with the default envelope target of 96, which is the
@@ -779,13 +802,12 @@ level 390.
      - 2, 4
      -
    * - ``dropout_thr``, ``dropout_hyst``, ``dropout_win_shift``
-     - 130, 4, 1
-     - level 260, about 13 dB below a signal of 96 at nominal gain
+     - 43, 4, 1
+     - a fall of 86 steps (8.7 dB) below the smoothed level, cleared above
+       -78 steps, and a short filter of 4 bits
    * - ``offtrack_thr``, ``offtrack_hyst``
      - 160, 4
-     - level 320, about 7 dB below, so a fade to 40 % (level 312) is flagged
-       and a track 6 dB weaker (331) is not. The hysteresis of 8 steps exceeds
-       the peak-to-peak noise of the smoothed level at SNR 26 dB (about 5).
+     - level 320, about 7 dB below a good track of the model channel
    * - ``centre_win``, ``drift_win``
      - 48, 32
      - the centre of a clean channel wanders by up to about 33 half-LSB with
