@@ -22,10 +22,17 @@ module nrc_fe_ctrl
   localparam int unsigned STEP_W = 18;
   localparam int unsigned ERR_W = 10;
   localparam int unsigned MAG_W = 9;
-  localparam int unsigned DEV_W = 11;
+  localparam int unsigned PAIR_W = 9;
+  localparam int unsigned BIT_W = 12;
+  localparam int unsigned AMP_W = 11;
+  localparam int unsigned SHORT_FRAC = 4;
+  localparam int unsigned SHORT_W = AMP_W + SHORT_FRAC;
+  localparam int unsigned LOG_W = 10;
+  localparam int unsigned OCTAVE_DB = 59;
+  localparam int unsigned LEVEL_OFFSET = 53;
   localparam int unsigned LEVEL_FRAC = 12;
   localparam int unsigned AVG_W = LEVEL_W + LEVEL_FRAC;
-  localparam int unsigned AVG_SHIFT = 10;
+  localparam int unsigned AVG_SHIFT = 9;
 
   typedef enum logic {
     DRIFT_IDLE  = 1'b0,
@@ -47,7 +54,6 @@ module nrc_fe_ctrl
   logic signed [STEP_W-1:0] gain_step_q;
   logic [MAG_W-1:0] centre_mag_q;
   logic signed [STEP_W-1:0] offset_step_q;
-  logic signed [LEVEL_W-1:0] env_level_q;
   logic [GAIN_W-1:0] gain_lag1_q;
   logic [GAIN_W-1:0] gain_lag2_q;
   logic [GAIN_W-1:0] gain_ref_q;
@@ -56,16 +62,16 @@ module nrc_fe_ctrl
   logic [7:0] track_count_q;
   logic track_mute_q;
 
-  logic signed [DEV_W-1:0] dev_hi_q;
-  logic signed [DEV_W-1:0] dev_lo_q;
-  logic signed [DEV_W-1:0] block_dev_q;
-  logic signed [DEV_W-1:0] drop_dev_q;
-  logic [GAIN_W-1:0] drop_gain_q;
-  logic [7:0] drop_amp_q;
-  logic [GAIN_W-1:0] drop_gain1_q;
-  logic [DB_W-1:0] drop_db_q;
-  logic [GAIN_W-1:0] drop_gain2_q;
-  logic signed [LEVEL_W-1:0] drop_level_q;
+  logic signed [PAIR_W-1:0] pair_q;
+  logic signed [PAIR_W-1:0] pair1_q;
+  logic signed [PAIR_W-1:0] pair2_q;
+  logic signed [PAIR_W-1:0] pair3_q;
+  logic signed [BIT_W-1:0] bit_q;
+  logic [AMP_W-1:0] amp_q;
+  logic [SHORT_W-1:0] short_q;
+  logic [LOG_W-1:0] short_log_q;
+  logic signed [LEVEL_W-1:0] short_level_q;
+  logic signed [LEVEL_W-1:0] drop_rel_q;
 
   logic [9:0] drop_clear_q;
   logic [9:0] track_clear_q;
@@ -86,15 +92,15 @@ module nrc_fe_ctrl
 
   logic mode_shift;
   logic [4:0] decay_shift;
-  logic [CYC_W-1:0] block_mask;
   logic [CYC_W-1:0] tick_mask;
   logic [CYC_W-1:0] snap_mask;
-  logic block_first;
-  logic signed [DEV_W-1:0] pair_dev;
-  logic signed [DEV_W-1:0] block_max;
-  logic hi_over_lo;
-  logic hi_over_block;
-  logic lo_over_block;
+  logic signed [BIT_W-1:0] bit_sum;
+  logic signed [BIT_W:0] bit_dev;
+  logic [BIT_W:0] bit_mag;
+  logic signed [SHORT_W:0] short_diff;
+  logic [3:0] short_shift;
+  logic [AMP_W-1:0] short_int;
+  logic [LOG_W-1:0] short_log;
   logic tick;
   logic snap_tick;
   logic warm_next;
@@ -104,7 +110,6 @@ module nrc_fe_ctrl
   logic offset_lock;
   logic [7:0] gain_dev;
   logic [7:0] offset_dev;
-  logic signed [LEVEL_W-1:0] drop_set_level;
   logic signed [LEVEL_W-1:0] track_set_level;
   logic dropout_d;
   logic track_d;
@@ -126,10 +131,8 @@ module nrc_fe_ctrl
 
   // period events
   assign mode_shift = (mode_i == MODE_8X);
-  assign block_mask = ~({CYC_W{1'b1}} << (5'(cfg_i.dropout_win_shift) + 5'd2 + 5'(mode_shift)));
   assign tick_mask = ~({CYC_W{1'b1}} << (5'(cfg_i.loop_decim) + 5'd2 + 5'(mode_shift)));
   assign snap_mask = ~({CYC_W{1'b1}} << (5'(cfg_i.snap_shift) + 5'd4 + 5'(mode_shift)));
-  assign block_first = (cyc_q & block_mask) == '0;
   // the loops wait for warm_q because trackers starting from 0 read as silence and would drive
   // the gain code to full scale within two updates
   assign tick = warm_q && ((cyc_q & tick_mask) == tick_mask);
@@ -192,7 +195,6 @@ module nrc_fe_ctrl
       gain_step_q <= '0;
       centre_mag_q <= '0;
       offset_step_q <= '0;
-      env_level_q <= '0;
     end else if (flush_i) begin
       env_db_q <= '0;
       gain_err_q <= '0;
@@ -200,7 +202,6 @@ module nrc_fe_ctrl
       gain_step_q <= '0;
       centre_mag_q <= '0;
       offset_step_q <= '0;
-      env_level_q <= '0;
     end else begin
       env_db_q <= DB_TABLE[envelope];
       target_db_q <= DB_TABLE[cfg_i.agc_target];
@@ -209,7 +210,6 @@ module nrc_fe_ctrl
       gain_step_q <= $signed({gain_err_q, 8'h00}) >>> gain_shift;
       centre_mag_q <= centre[ERR_W-1] ? MAG_W'(-centre) : MAG_W'(centre);
       offset_step_q <= $signed({centre, 8'h00}) >>> offset_shift;
-      env_level_q <= $signed({3'b000, env_db_q}) + LEVEL_W'(128) - $signed({4'h0, gain_ref_q});
     end
   end
 
@@ -239,9 +239,9 @@ module nrc_fe_ctrl
     end
   end
 
-  // smoothed envelope level
+  // smoothed level
   // the average is frozen while the dropout flag holds the loops, so a dropout does not drag it
-  // down and the off-track test clears as soon as the dropout ends.
+  // down and the dropout keeps its reference until the signal returns.
   assign track_level = LEVEL_W'(track_avg_q >>> LEVEL_FRAC);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -253,75 +253,77 @@ module nrc_fe_ctrl
       track_avg_q  <= '0;
     end else begin
       track_diff_q <= (AVG_W + 1)'($signed(
-          {env_level_q, LEVEL_FRAC'(0)}
+          {short_level_q, LEVEL_FRAC'(0)}
       )) - (AVG_W + 1)'(track_avg_q);
       if (!warm_q) begin
-        track_avg_q <= {env_level_q, LEVEL_FRAC'(0)};
+        track_avg_q <= {2'b00, track_clear_q, LEVEL_FRAC'(0)};
       end else if (!(dropout_q && mask[0])) begin
         track_avg_q <= track_avg_q + AVG_W'(track_diff_q >>> (AVG_SHIFT + 32'(mode_shift)));
       end
     end
   end
 
-  // dropout block measure
-  // three compares side by side keep the running maximum to one carry chain
-  assign hi_over_lo = dev_hi_q > dev_lo_q;
-  assign hi_over_block = dev_hi_q > block_dev_q;
-  assign lo_over_block = dev_lo_q > block_dev_q;
-  assign pair_dev = hi_over_lo ? dev_hi_q : dev_lo_q;
+  // amplitude measure
+  assign bit_sum = mode_shift ?
+      BIT_W'(pair_q) + BIT_W'(pair1_q) + BIT_W'(pair2_q) + BIT_W'(pair3_q) :
+      (BIT_W'(pair_q) + BIT_W'(pair1_q)) <<< 1;
+  assign bit_dev = (BIT_W + 1)'(bit_q) - (BIT_W + 1)'($signed({centre, 2'b00}));
+  assign bit_mag = bit_dev[BIT_W] ? (BIT_W + 1)'(-bit_dev) : (BIT_W + 1)'(bit_dev);
+  assign short_shift = 4'(cfg_i.dropout_win_shift) + 4'd2 + 4'(mode_shift);
+  assign short_diff = $signed({1'b0, amp_q, SHORT_FRAC'(0)}) - $signed({1'b0, short_q});
+  assign short_int = short_q[SHORT_W-1:SHORT_FRAC];
 
+  // octave shift ahead of the table
   always_comb begin
-    if (hi_over_lo) begin
-      block_max = hi_over_block ? dev_hi_q : block_dev_q;
+    if (short_int[10]) begin
+      short_log = LOG_W'(DB_TABLE[short_int[10:3]]) + LOG_W'(3 * OCTAVE_DB);
+    end else if (short_int[9]) begin
+      short_log = LOG_W'(DB_TABLE[short_int[9:2]]) + LOG_W'(2 * OCTAVE_DB);
+    end else if (short_int[8]) begin
+      short_log = LOG_W'(DB_TABLE[short_int[8:1]]) + LOG_W'(OCTAVE_DB);
     end else begin
-      block_max = lo_over_block ? dev_lo_q : block_dev_q;
+      short_log = LOG_W'(DB_TABLE[short_int[7:0]]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dev_hi_q <= '0;
-      dev_lo_q <= '0;
-      block_dev_q <= '0;
-      drop_dev_q <= '0;
-      drop_gain_q <= GAIN_CODE_RESET;
-      drop_amp_q <= '0;
-      drop_gain1_q <= GAIN_CODE_RESET;
-      drop_db_q <= '0;
-      drop_gain2_q <= GAIN_CODE_RESET;
-      drop_level_q <= '0;
+      pair_q <= '0;
+      pair1_q <= '0;
+      pair2_q <= '0;
+      pair3_q <= '0;
+      bit_q <= '0;
+      amp_q <= '0;
+      short_q <= '0;
+      short_log_q <= '0;
+      short_level_q <= '0;
+      drop_rel_q <= '0;
     end else if (flush_i) begin
-      dev_hi_q <= '0;
-      dev_lo_q <= '0;
-      block_dev_q <= '0;
-      drop_dev_q <= '0;
-      drop_gain_q <= GAIN_CODE_RESET;
-      drop_amp_q <= '0;
-      drop_gain1_q <= GAIN_CODE_RESET;
-      drop_db_q <= '0;
-      drop_gain2_q <= GAIN_CODE_RESET;
-      drop_level_q <= '0;
+      pair_q <= '0;
+      pair1_q <= '0;
+      pair2_q <= '0;
+      pair3_q <= '0;
+      bit_q <= '0;
+      amp_q <= '0;
+      short_q <= '0;
+      short_log_q <= '0;
+      short_level_q <= '0;
+      drop_rel_q <= '0;
     end else begin
-      dev_hi_q <= $signed({hi_q[ADC_W-1], hi_q, 1'b0}) - DEV_W'(centre);
-      dev_lo_q <= DEV_W'(centre) - $signed({lo_q[ADC_W-1], lo_q, 1'b0});
-      if (block_first) begin
-        block_dev_q <= pair_dev;
-        drop_dev_q  <= block_dev_q;
-        drop_gain_q <= gain_ref_q;
-      end else begin
-        block_dev_q <= block_max;
-      end
-      if (drop_dev_q[DEV_W-1]) begin
-        drop_amp_q <= '0;
-      end else if (drop_dev_q > DEV_W'(255)) begin
-        drop_amp_q <= 8'd255;
-      end else begin
-        drop_amp_q <= drop_dev_q[7:0];
-      end
-      drop_gain1_q <= drop_gain_q;
-      drop_db_q <= DB_TABLE[drop_amp_q];
-      drop_gain2_q <= drop_gain1_q;
-      drop_level_q <= $signed({3'b000, drop_db_q}) + LEVEL_W'(128) - $signed({4'h0, drop_gain2_q});
+      pair_q <= PAIR_W'(hi_q) + PAIR_W'(lo_q);
+      pair1_q <= pair_q;
+      pair2_q <= pair1_q;
+      pair3_q <= pair2_q;
+      bit_q <= bit_sum;
+      amp_q <= (bit_mag > (BIT_W + 1)'(2047)) ? AMP_W'(2047) : AMP_W'(bit_mag);
+      short_q <= short_q + SHORT_W'(short_diff >>> short_shift);
+      short_log_q <= short_log;
+      short_level_q <= $signed(
+          {2'b00, short_log_q}
+      ) + LEVEL_W'(LEVEL_OFFSET) - $signed(
+          {4'h0, gain_ref_q}
+      );
+      drop_rel_q <= short_level_q - track_level;
     end
   end
 
@@ -334,7 +336,8 @@ module nrc_fe_ctrl
       drift_clear_q  <= '0;
       hold_limit_q   <= '0;
     end else begin
-      drop_clear_q <= {(9'(cfg_i.dropout_thr) + 9'(cfg_i.dropout_hyst)), 1'b0};
+      drop_clear_q <= (cfg_i.dropout_thr > 8'(cfg_i.dropout_hyst)) ?
+          {1'b0, cfg_i.dropout_thr - 8'(cfg_i.dropout_hyst), 1'b0} : '0;
       track_clear_q <= {(9'(cfg_i.offtrack_thr) + 9'(cfg_i.offtrack_hyst)), 1'b0};
       centre_clear_q <= (cfg_i.centre_win > 8'(cfg_i.offtrack_hyst)) ?
           cfg_i.centre_win - 8'(cfg_i.offtrack_hyst) : '0;
@@ -346,7 +349,6 @@ module nrc_fe_ctrl
 
   // defect flags
   assign mask = cfg_i.defect_mask;
-  assign drop_set_level = $signed({3'b000, cfg_i.dropout_thr, 1'b0});
   assign track_set_level = $signed({3'b000, cfg_i.offtrack_thr, 1'b0});
   assign steered = (centre_q && mask[2]) || (drift_q && mask[3]);
   assign amplitude = (dropout_q && mask[0]) || (track_q && mask[1]);
@@ -365,8 +367,8 @@ module nrc_fe_ctrl
     centre_d  = 1'b0;
     drift_d   = 1'b0;
     if (warm_q) begin
-      dropout_d = dropout_q ?
-          (drop_level_q < $signed({2'b00, drop_clear_q})) : (drop_level_q < drop_set_level);
+      dropout_d = dropout_q ? (drop_rel_q < -$signed({2'b00, drop_clear_q})) :
+          (drop_rel_q < -$signed({3'b000, cfg_i.dropout_thr, 1'b0}));
       if (!track_mute_q && !mute_d) begin
         track_d = track_q ? !track_back : (track_level < track_set_level);
       end
@@ -526,7 +528,7 @@ module nrc_fe_ctrl
     status_o.drift_disable = disable_q;
   end
 
-  `NRC_ASSERT(pair_deviation_sum, (dev_hi_q + dev_lo_q) >= 0, clk_i, rst_ni)
+  `NRC_ASSERT(short_in_range, short_q <= {AMP_W'(2047), SHORT_FRAC'(0)}, clk_i, rst_ni)
   `NRC_ASSERT(start_with_defect, !start_q || (defect_q && !$past(defect_q)), clk_i, rst_ni)
   `NRC_ASSERT(steered_only_when_armed, !(centre_q || drift_q) || $past(arm_q == DRIFT_ARMED),
               clk_i, rst_ni)
