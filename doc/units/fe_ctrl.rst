@@ -131,10 +131,11 @@ gated by it. Before then the trackers may not yet have seen the signal, and an
 envelope near 0 would drive the gain code to its maximum within two updates.
 The first update after a reset or flush is therefore made in the cycle in
 which ``cyc_q`` is 64 + P - 1 (128 + P - 1 at 8x), and the codes keep their
-reset or flush values until it. An input that stays silent is a dropout from
+reset or flush values until it. An input that stays silent is off-track from
 the cycle in which ``warm_q`` is 1, so the defect flag rises before the first
-update and the codes hold their reset or flush values. With the dropout source
-masked the gain code rises to 255 at the acquisition rate on silence.
+update and the codes hold their reset or flush values. The off-track hold
+budget (see Hold budgets and disable) then ends the hold, and the gain code
+rises to 255 at the acquisition rate on silence.
 
 Constant table
 ~~~~~~~~~~~~~~
@@ -333,15 +334,25 @@ defect flag rose. S must therefore be longer than the detection delay below,
 so that the restored code predates the start of the defect. The default S (64
 cycles at 4x) is almost three times the dropout bound.
 
-Each code also has a slow average ``*_avg_q`` with the format of its
-accumulator, and a difference register that is updated in every cycle.
+Each code also has a slow average of its drift quantity. For the offset code
+the drift quantity is offset_acc_q. For the gain code it is the sum of the
+accumulator and the smoothed input-referred level (see Smoothed level), both
+with 8 fraction bits.
 
-   gain_diff_q' = gain_acc_q - gain_avg_q (signed 17-bit)
+   gain_drift = gain_acc_q + (track_avg_q >> 4) (signed 20-bit)
 
-   gain_dev_q' = \|gain_diff_q\| >> 8 (0 to 255)
+A genuine change of the input level moves the gain code and the smoothed level
+by the same number of steps in opposite directions and leaves the sum in
+place, so only a gain change that the input level does not explain counts as
+drift. The averages ``*_avg_q`` are signed 20-bit with 8 fraction bits, and a
+difference register is updated in every cycle.
 
-The offset registers follow the same rules. The first row that applies sets
-the next average.
+   gain_diff_q' = gain_drift - gain_avg_q (signed 21-bit)
+
+   gain_dev_q' = min(\|gain_diff_q\| >> 8, 255)
+
+The offset registers follow the same rules with offset_acc_q in place of
+gain_drift. The first row that applies sets the next average.
 
 .. list-table::
    :header-rows: 1
@@ -352,14 +363,14 @@ the next average.
    * - ``flush_i``
      - gain_init << 8
    * - ``arm_q`` = 0 (see below)
-     - gain_acc_q
+     - gain_drift
    * - ``tick`` with ``defect_d`` = 0 and ``defect_q`` = 0
      - gain_avg_q + (gain_diff_q >> ``slow_avg_shift``)
    * - otherwise
      - gain_avg_q
 
-The average follows the code exactly while the steered tests are disarmed, so
-it starts from the locked code when they are armed.
+The average follows the drift quantity exactly while the steered tests are
+disarmed, so it starts from the locked value when they are armed.
 
 Defect detection
 ----------------
@@ -448,15 +459,14 @@ constant of 2^(9 + m) cycles. ``track_diff_q`` is signed 25-bit and
    * - condition
      - track_avg_q'
    * - ``warm_q`` = 0
-     - track_clear_q << 12
+     - short_level_q << 12
    * - dropout_q & mask[0]
      - track_avg_q
    * - otherwise
      - track_avg_q + (track_diff_q >> (9 + m))
 
-The smoothed level is track_level = track_avg_q >> 12. It starts at the
-off-track clear level, so a good signal is not flagged while the average
-settles and a silent input reads as a dropout at once. The average is frozen
+The smoothed level is track_level = track_avg_q >> 12. It starts from the
+short level, which has settled by the time ``warm_q`` rises. The average is frozen
 while an enabled dropout flag is set, so a dropout does not pull it down and
 the dropout test keeps its reference until the signal returns.
 
@@ -588,11 +598,12 @@ smoothed level of a fade moves too slowly to flag a dropout.
 Hold budgets and disable
 ------------------------
 
-A genuine change of level moves the gain code away from its slow average,
-flags a drift, restores an older code and holds the loop that would correct
-it. If the restored code lies outside the clear window and the average is
-frozen, the hold never ends. The steered tests are therefore armed only while
-both loops are locked, and the time spent in the holds they cause is bounded.
+A change of the gain code that the input level does not explain, or a move of
+the offset code, flags a drift, restores an older code and holds the loop that
+would correct it. If the restored code lies outside the clear window and the
+average is frozen, the hold never ends. The steered tests are therefore armed
+only while both loops are locked, and the time spent in the holds they cause
+is bounded.
 
 ``arm_q`` is 0 after reset and flush. The following combinational signals are
 defined in every cycle.
@@ -639,10 +650,10 @@ The next state is set by the first row that applies.
 A disable clears both lock bits and counts, so both loops reacquire with their
 acquisition shifts from the codes they hold. Both snapshot registers of each
 code take the current code, the steered flags are 0 at the same edge, and
-``disable_q`` pulses for one cycle. The averages follow the codes while the
-tests are disarmed. The tests stay off until both loops lock again, and they
-then start from averages equal to the locked codes, so a level change that has
-been absorbed does not trigger them again.
+``disable_q`` pulses for one cycle. The averages follow the drift quantities
+while the tests are disarmed. The tests stay off until both loops lock again,
+and they then start from averages equal to the locked values, so a change that
+has been absorbed does not trigger them again.
 
 The off-track level test has a budget of its own. It is not steered by the
 loops, but a level that sits at the set level would otherwise hold the loops
@@ -793,8 +804,8 @@ level 390.
      - 96
      - peak-to-peak ADC LSB
    * - ``lock_window``
-     - 8
-     -
+     - 24
+     - the centre of a settled loop reads up to about 32 half-LSB at ticks
    * - ``gain_acq_shift``, ``gain_trk_shift``
      - 2, 4
      -

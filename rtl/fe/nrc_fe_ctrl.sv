@@ -33,6 +33,7 @@ module nrc_fe_ctrl
   localparam int unsigned LEVEL_FRAC = 12;
   localparam int unsigned AVG_W = LEVEL_W + LEVEL_FRAC;
   localparam int unsigned AVG_SHIFT = 9;
+  localparam int unsigned DRIFT_W = 20;
 
   typedef enum logic {
     DRIFT_IDLE  = 1'b0,
@@ -128,6 +129,7 @@ module nrc_fe_ctrl
   logic track_count_d;
   logic mute_d;
   logic track_back;
+  logic signed [DRIFT_W-1:0] gain_drift_level;
 
   // period events
   assign mode_shift = (mode_i == MODE_8X);
@@ -256,7 +258,7 @@ module nrc_fe_ctrl
           {short_level_q, LEVEL_FRAC'(0)}
       )) - (AVG_W + 1)'(track_avg_q);
       if (!warm_q) begin
-        track_avg_q <= {2'b00, track_clear_q, LEVEL_FRAC'(0)};
+        track_avg_q <= {short_level_q, LEVEL_FRAC'(0)};
       end else if (!(dropout_q && mask[0])) begin
         track_avg_q <= track_avg_q + AVG_W'(track_diff_q >>> (AVG_SHIFT + 32'(mode_shift)));
       end
@@ -465,6 +467,10 @@ module nrc_fe_ctrl
   end
 
   // gain and offset loops
+  // a genuine change of the input level moves the gain code and the smoothed level by the same
+  // steps in opposite directions, so the gain drift is judged on their sum.
+  assign gain_drift_level = DRIFT_W'(track_avg_q >>> (LEVEL_FRAC - 8));
+
   nrc_fe_loop #(
       .SIGNED_CODE(1'b0),
       .SUBTRACT   (1'b0),
@@ -484,6 +490,7 @@ module nrc_fe_ctrl
       .armed_i    (arm_q == DRIFT_ARMED),
       .disable_i  (disable_d),
       .avg_shift_i(cfg_i.slow_avg_shift),
+      .level_i    (gain_drift_level),
       .code_o     (gain_code_o),
       .lock_o     (gain_lock),
       .dev_o      (gain_dev)
@@ -508,6 +515,7 @@ module nrc_fe_ctrl
       .armed_i    (arm_q == DRIFT_ARMED),
       .disable_i  (disable_d),
       .avg_shift_i(cfg_i.slow_avg_shift),
+      .level_i    ('0),
       .code_o     (offset_code_o),
       .lock_o     (offset_lock),
       .dev_o      (offset_dev)

@@ -19,6 +19,7 @@ module nrc_fe_loop #(
     input  logic               armed_i,
     input  logic               disable_i,
     input  logic        [ 3:0] avg_shift_i,
+    input  logic signed [19:0] level_i,
     output logic        [ 7:0] code_o,
     output logic               lock_o,
     output logic        [ 7:0] dev_o
@@ -26,13 +27,14 @@ module nrc_fe_loop #(
 
   localparam int unsigned ACC_W = 16;
   localparam int unsigned SUM_W = 19;
-  localparam int unsigned DIFF_W = 17;
+  localparam int unsigned DRIFT_W = 20;
+  localparam int unsigned DIFF_W = DRIFT_W + 1;
   localparam logic signed [SUM_W-1:0] ACC_MIN = SIGNED_CODE ? -(SUM_W'(1) <<< (ACC_W - 1)) : '0;
   localparam logic signed [SUM_W-1:0] ACC_MAX = SIGNED_CODE ?
       (SUM_W'(1) <<< (ACC_W - 1)) - SUM_W'(1) : (SUM_W'(1) <<< ACC_W) - SUM_W'(1);
 
   logic [ACC_W-1:0] acc_q;
-  logic [ACC_W-1:0] avg_q;
+  logic signed [DRIFT_W-1:0] avg_q;
   logic [7:0] snap_new_q;
   logic [7:0] snap_old_q;
   logic lock_q;
@@ -41,18 +43,19 @@ module nrc_fe_loop #(
   logic [7:0] dev_q;
 
   logic signed [SUM_W-1:0] acc_ext;
-  logic signed [SUM_W-1:0] avg_ext;
+  logic signed [DRIFT_W-1:0] drift;
+  logic signed [DRIFT_W-1:0] init_ext;
+  logic signed [DRIFT_W-1:0] reset_ext;
   logic signed [SUM_W-1:0] step_ext;
   logic signed [SUM_W-1:0] sum;
   logic [ACC_W-1:0] acc_step;
-  logic signed [SUM_W-1:0] avg_next;
-  logic [ACC_W-1:0] diff_mag;
+  logic signed [DRIFT_W-1:0] avg_next;
+  logic [DIFF_W-1:0] diff_mag;
   logic held;
   logic restore;
   logic run;
 
   assign acc_ext = SIGNED_CODE ? SUM_W'($signed(acc_q)) : $signed({3'b000, acc_q});
-  assign avg_ext = SIGNED_CODE ? SUM_W'($signed(avg_q)) : $signed({3'b000, avg_q});
   assign step_ext = SUM_W'(step_i);
   assign held = defect_d_i || defect_q_i;
   assign restore = defect_d_i && !defect_q_i;
@@ -120,19 +123,24 @@ module nrc_fe_loop #(
     end
   end
 
-  // slow average and deviation
-  assign avg_next = avg_ext + SUM_W'(diff_q >>> avg_shift_i);
-  assign diff_mag = diff_q[DIFF_W-1] ? ACC_W'(-diff_q) : ACC_W'(diff_q);
+  // slow average and deviation of the drift quantity
+  assign drift = DRIFT_W'(acc_ext) + level_i;
+  assign init_ext = SIGNED_CODE ? DRIFT_W'($signed({init_i, 8'h00})) : DRIFT_W'({init_i, 8'h00});
+  assign reset_ext = SIGNED_CODE ? DRIFT_W'($signed(
+      {RESET_CODE, 8'h00}
+  )) : DRIFT_W'({RESET_CODE, 8'h00});
+  assign avg_next = avg_q + DRIFT_W'(diff_q >>> avg_shift_i);
+  assign diff_mag = diff_q[DIFF_W-1] ? DIFF_W'(-diff_q) : DIFF_W'(diff_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      avg_q <= {RESET_CODE, 8'h00};
+      avg_q <= reset_ext;
     end else if (flush_i) begin
-      avg_q <= {init_i, 8'h00};
+      avg_q <= init_ext;
     end else if (!armed_i) begin
-      avg_q <= acc_q;
+      avg_q <= drift;
     end else if (run) begin
-      avg_q <= avg_next[ACC_W-1:0];
+      avg_q <= avg_next;
     end
   end
 
@@ -144,8 +152,8 @@ module nrc_fe_loop #(
       diff_q <= '0;
       dev_q  <= '0;
     end else begin
-      diff_q <= DIFF_W'(acc_ext - avg_ext);
-      dev_q  <= 8'(diff_mag >> 8);
+      diff_q <= DIFF_W'(drift) - DIFF_W'(avg_q);
+      dev_q  <= ((diff_mag >> 8) > DIFF_W'(255)) ? 8'hFF : 8'(diff_mag >> 8);
     end
   end
 
@@ -153,8 +161,8 @@ module nrc_fe_loop #(
   assign lock_o = lock_q;
   assign dev_o  = dev_q;
 
-  `NRC_ASSERT(avg_in_range, !armed_i || !run || (avg_next >= ACC_MIN && avg_next <= ACC_MAX),
-              clk_i, rst_ni)
+  `NRC_ASSERT(drift_avg_in_range,
+              (avg_q >= -(DRIFT_W'(1) <<< 18)) && (avg_q < (DRIFT_W'(1) <<< 18)), clk_i, rst_ni)
   `NRC_ASSERT(no_restore_when_held, !(restore && defect_q_i), clk_i, rst_ni)
   `NRC_ASSERT(hold_freezes_code, !($past(defect_q_i) && $past(enable_i) && !$past(flush_i)
               ) || $stable(acc_q), clk_i, rst_ni)
