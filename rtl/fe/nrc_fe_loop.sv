@@ -152,7 +152,7 @@ module nrc_fe_loop #(
       diff_q <= '0;
       dev_q  <= '0;
     end else begin
-      diff_q <= DIFF_W'(drift) - DIFF_W'(avg_q);
+      diff_q <= DIFF_W'(acc_ext) + DIFF_W'(level_i) - DIFF_W'(avg_q);
       dev_q  <= ((diff_mag >> 8) > DIFF_W'(255)) ? 8'hFF : 8'(diff_mag >> 8);
     end
   end
