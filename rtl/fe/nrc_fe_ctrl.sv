@@ -545,6 +545,9 @@ module nrc_fe_ctrl
   `NRC_ASSERT(disable_clears_locks, !disable_q || (!gain_lock && !offset_lock), clk_i, rst_ni)
   `NRC_ASSERT(no_track_when_muted, !(track_mute_q && track_q), clk_i, rst_ni)
   `NRC_ASSERT(no_flag_when_cold, warm_q || !defect_q, clk_i, rst_ni)
+  `NRC_ASSERT(codes_frozen_in_hold, !($past(defect_q) && defect_q && !$past(flush_i) && $stable
+              (beam_cfg_i) && $stable({cfg_i.gain_en, cfg_i.offset_en})) || ($stable(gain_code_o)
+              && $stable(offset_code_o)), clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(defect_known, defect_o, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(codes_known, {gain_code_o, offset_code_o}, clk_i, rst_ni)
   `NRC_COVER(drift_disable_seen, disable_q, clk_i, rst_ni)
