@@ -466,9 +466,9 @@ constant of 2^(9 + m) cycles. ``track_diff_q`` is signed 25-bit and
      - track_avg_q + (track_diff_q >> (9 + m))
 
 The smoothed level is track_level = track_avg_q >> 12. It starts from the
-short level, which has settled by the time ``warm_q`` rises. The average is frozen
-while an enabled dropout flag is set, so a dropout does not pull it down and
-the dropout test keeps its reference until the signal returns.
+short level, which has settled by the time ``warm_q`` rises. The average is
+frozen while an enabled dropout flag is set, so a dropout does not pull it down
+and the dropout test keeps its reference until the signal returns.
 
 Input-referred level
 ~~~~~~~~~~~~~~~~~~~~
@@ -532,8 +532,7 @@ track_level >= ``track_clear_q``. It takes the next value 0 while
 On the model channel with the loops closed, the smoothed level of a good
 track reads 385 to 391, that of a track 6 dB weaker 325 to 336 and that of a
 track at 40 % 309 to 323, at 4x and 8x and over the SNR range of 20 to 32 dB.
-The channel's ``snr_db`` sets the noise in the band up to half the bit rate,
-so the noise per sample grows with the oversampling ratio. The default set
+The default set
 level 320 lies between the last two, so a fade to 40 % is flagged and a
 genuine 6 dB change of level is followed by the gain loop without a hold.
 After a step of the level from 389 to 300 the smoothed level crosses 320
@@ -592,8 +591,7 @@ of a dropout at its full depth. For a dropout to 10 % or less on the model
 channel, at 4x and 8x and an SNR of 20 to 32 dB, ``defect_o`` is high from
 cycle t0 + 32 at 4x and t0 + 64 at 8x on, which is 16 channel bits in both
 modes. Because the filter starts to fall with the signal, a dropout with a
-fall of 16 bits is usually flagged before it reaches its full depth. The
-smoothed level of a fade moves too slowly to flag a dropout.
+fall of 16 bits is usually flagged before it reaches its full depth.
 
 Hold budgets and disable
 ------------------------
