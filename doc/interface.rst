@@ -459,11 +459,11 @@ Global window
    * - 0x024
      - FE_GAIN
      - RW
-     - 0x0000_4242
+     - 0x0000_7262
    * - 0x028
      - FE_DROPOUT
      - RW
-     - 0x0000_142B
+     - 0x0000_1C2B
    * - 0x02C
      - FE_OFFTRACK
      - RW

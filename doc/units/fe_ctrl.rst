@@ -805,15 +805,19 @@ level 390.
      - 24
      - the centre of a settled loop reads up to about 32 half-LSB at ticks
    * - ``gain_acq_shift``, ``gain_trk_shift``
-     - 2, 4
-     -
+     - 2, 6
+     - the tracking shifts keep the code noise of a settled loop within 3
+       codes of its median at SNR 26 dB, so the codes after a defect can be
+       checked to 4 codes
    * - ``offset_acq_shift``, ``offset_trk_shift``
-     - 2, 4
+     - 2, 7
      -
    * - ``dropout_thr``, ``dropout_hyst``, ``dropout_win_shift``
-     - 43, 4, 1
+     - 43, 12, 1
      - a fall of 86 steps (8.7 dB) below the smoothed level, cleared above
-       -78 steps, and a short filter of 4 bits
+       -62 steps, and a short filter of 4 bits. The wide hysteresis keeps the
+       flag from chattering while the level passes through the band at the
+       start and end of a dropout.
    * - ``offtrack_thr``, ``offtrack_hyst``
      - 160, 4
      - level 320, about 7 dB below a good track of the model channel

@@ -309,8 +309,8 @@ package nrc_reg_pkg;
 
   // reset values
   localparam logic [REG_W-1:0] FE_CTRL_RESET = 32'h0860_8223;
-  localparam logic [REG_W-1:0] FE_GAIN_RESET = 32'h0000_4242;
-  localparam logic [REG_W-1:0] FE_DROPOUT_RESET = 32'h0000_142B;
+  localparam logic [REG_W-1:0] FE_GAIN_RESET = 32'h0000_7262;
+  localparam logic [REG_W-1:0] FE_DROPOUT_RESET = 32'h0000_1C2B;
   localparam logic [REG_W-1:0] FE_OFFTRACK_RESET = 32'h2030_04A0;
   localparam logic [REG_W-1:0] FE_DEFECT_RESET = 32'h0020_082F;
   localparam logic [REG_W-1:0] TIM_CTRL_RESET = 32'h0004_0003;
