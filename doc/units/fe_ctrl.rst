@@ -332,7 +332,7 @@ values.
 A restore loads the old snapshot, which was taken at least S cycles before the
 defect flag rose. S must therefore be longer than the detection delay below,
 so that the restored code predates the start of the defect. The default S (64
-cycles at 4x) is almost three times the dropout bound.
+cycles at 4x, 128 at 8x) is twice the dropout bound.
 
 Each code also has a slow average of its drift quantity. For the offset code
 the drift quantity is offset_acc_q. For the gain code it is the sum of the
