@@ -463,11 +463,11 @@ Global window
    * - 0x024
      - FE_GAIN
      - RW
-     - 0x0000_4242
+     - 0x0000_7262
    * - 0x028
      - FE_DROPOUT
      - RW
-     - 0x0000_1482
+     - 0x0000_1C2B
    * - 0x02C
      - FE_OFFTRACK
      - RW
@@ -618,7 +618,7 @@ Every field resets to the value given by its register's reset value above.
    * - FE_DROPOUT
      - [7:0], [11:8], [14:12]
      - dropout_thr, dropout_hyst, dropout_win_shift
-     - dropout threshold, hysteresis and window
+     - dropout depth below the smoothed level, hysteresis and short filter
    * - FE_OFFTRACK
      - [7:0], [11:8]
      - offtrack_thr, offtrack_hyst
