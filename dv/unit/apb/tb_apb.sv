@@ -1514,7 +1514,7 @@ module tb_apb;
       rst_ni = 1'b1;
       repeat (6 * clk_ps / pclk_ps + 4) @(posedge pclk_i);
       apb_read(16'h0024, rdata);
-      if (rdata !== 32'h0000_4242) fail($sformatf("FE_GAIN %h after a core reset", rdata));
+      if (rdata !== 32'h0000_7262) fail($sformatf("FE_GAIN %h after a core reset", rdata));
     end
     if (stat_reset_error == 0) fail("no pending access met the core reset");
   endtask
