@@ -6,7 +6,7 @@ DV_SOURCES   = $(shell git ls-files 'dv/*.sv' 'dv/*.svh')
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top format clean synth
 
-all: lint elab test
+all: lint elab test coverage formal mutants
 
 lint: lint-verilator lint-slang lint-format
 
@@ -45,11 +45,11 @@ test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test
 
 test-unit:
-	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test --no-pytest \
+	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test-unit --no-pytest \
 	  $(foreach s,$(notdir $(wildcard dv/unit/*)),--suite $(s))
 
 test-top:
-	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test --suite top
+	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test-top --suite top
 
 format:
 	for f in $(RTL_SOURCES) $(DV_SOURCES); do verible-verilog-format --inplace $$f; done
@@ -74,13 +74,10 @@ synth:
 	  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib" \
 	  sta -exit syn/sta.tcl | tee $(SYN_WORK)/timing.rpt
 
-# mutants of the units whose own tests pass
-MUTANT_SUITES ?= preeq nco_interp detector outbuf apb
-
 .PHONY: mutants
 
 mutants:
-	$(PYTHON) dv/mutants/run.py $(addprefix --suite ,$(MUTANT_SUITES))
+	$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants
 
 # formal proofs (outside per-landing CI); a proof listed in dv/known_failures.txt may fail,
 # but an error or an undecided proof always fails the target
@@ -115,25 +112,8 @@ accuracy:
 	$(PYTHON) dv/model/bound.py $(ACCURACY_CASE) --snr $(ACCURACY_SNR) --bits $(ACCURACY_BITS) \
 	  | tee $(BUILD_DIR)/accuracy/bound.txt
 
-# line, branch and cover point coverage of the RTL (outside per-landing CI)
-COVERAGE_DIR   = $(BUILD_DIR)/coverage
-COVERAGE_FLAGS = --coverage-line --coverage-user
-COVERAGE_RTL   = $(shell git ls-files 'rtl/pkg/*.sv') \
-                 $(filter-out rtl/pkg/%,$(shell git ls-files 'rtl/*_pkg.sv')) \
-                 $(filter-out %_pkg.sv,$(shell git ls-files 'rtl/*.sv'))
-
+# line, branch and cover point coverage of the last make test
 .PHONY: coverage
 
-# a failing test aborts before it writes its data file and report.py fails on the missing file,
-# so the exit status of the test run is not used here. the whole RTL is also built once, every
-# uninstantiated module as a top, and its zero-cycle run is counted as all missed, so code that no
-# testbench reaches still counts.
 coverage:
-	rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
-	-$(PYTHON) dv/run_tests.py --build $(COVERAGE_DIR)/tests --no-pytest --coverage --jobs 4 \
-	  --timeout 3600 $(addprefix --verilator-flag=,$(COVERAGE_FLAGS))
-	verilator --binary $(COVERAGE_FLAGS) -Wno-fatal -Wno-MULTITOP -j 4 -Irtl/include $(COVERAGE_RTL) \
-	  -Mdir $(COVERAGE_DIR)/inventory -o sim > $(COVERAGE_DIR)/inventory.log
-	$(COVERAGE_DIR)/inventory/sim +verilator+coverage+file+$(COVERAGE_DIR)/inventory/coverage.dat \
-	  >> $(COVERAGE_DIR)/inventory.log
-	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)
+	$(PYTHON) dv/coverage/report.py $(BUILD_DIR)/test

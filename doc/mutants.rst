@@ -100,19 +100,36 @@ The catching test is taken from the unit's own testbench where there is one
 for the Viterbi and SOVA modules, ``outbuf``, and ``apb`` for the APB bridge,
 receiver and register banks). The other units (front end, timing loop,
 post-equalizer, framer, beam) get a top-level test from ``dv/top/tests.txt``.
+The draw names a default test for each file. A row whose default test fails
+on the unmutated design, or lets the mutant survive, is given another test
+that passes unmutated and fails with the mutant, and a new test is written
+where none exists.
 
 Run
 ---
 
-``dv/mutants/run.py`` copies ``rtl/``, ``dv/`` and the ``Makefile`` into
-``build/mutants/<id>/``, replaces the line in the copy and runs the catching
-test there with ``dv/run_tests.py``, four mutants at a time. The copy's test
-list is cut down to the catching test, so only that test is built and run.
-When the line has moved, the row is applied where its old text is unique in
-the file, and otherwise the row is reported as ``line gone``.
+``make mutants`` runs ``dv/mutants/run.py`` on every row of the table. For
+each row it copies ``rtl/``, ``dv/`` and ``sw/`` into
+``build/mutants/<id>/``, replaces the line in the copy, builds the catching
+test's testbench there once and runs that test alone. Each catching suite is
+also built from an unmutated copy, which runs every catching test of the
+suite, so a test that fails unmutated kills nothing and its rows are
+reported as not run.
 
-Before the mutants, every catching test is run once on an unmodified copy. A
-test that fails there kills nothing, and its rows are reported as not run.
+The line is found by its old text, because the RTL keeps changing after the
+draw. A row is applied on the line whose text, without indentation, equals
+``old``. Where several lines match, the one nearest to the drawn line number
+is taken. A row whose text is missing, or equally near on two lines, is
+reported as ``line gone`` and fails the run.
+
+Every copy is built without coverage and with ``-O0`` for the C++ compiler.
+A top-level build then takes about a quarter of the compile time of the
+optimized build and its tests run about half as fast, which is the cheaper
+trade for a build that runs one test. The copies are built and run as many at
+a time as there are cores, top-level rows first, each build with one compile
+job. A mutant that stops the design from making progress is ended by the
+testbench's own cycle watchdog, which counts as a kill. The wall-clock limit
+of 900 s per test is a safeguard only.
 
 .. list-table::
    :header-rows: 1
@@ -125,21 +142,15 @@ test that fails there kills nothing, and its rows are reported as not run.
    * - ``survived``
      - the test passed
    * - ``does not build``
-     - Verilator rejected the copy; the row must leave the table
+     - Verilator rejected the copy, and the row must leave the table
    * - ``line gone``
-     - the old text is no longer in the file; the row must leave the table
+     - the old text is no longer found, and the row must leave the table
    * - ``timeout``, ``unclear``, ``not run``
-     - no verdict; the run fails
+     - no verdict, and the run fails
 
 A build error or a wall-clock time-out is never counted as a kill. Results go
-to ``build/mutants/results.tsv`` and never into the table.
-
-``make mutants`` runs the rows whose catching test lies in a suite of
-``MUTANT_SUITES`` and fails unless every one of them is killed or is a waived
-survivor. A unit joins ``MUTANT_SUITES`` in the landing where its own tests
-first pass. The set is now ``preeq``, ``nco_interp``, ``detector``, ``outbuf``
-and ``apb``. The rows with top-level tests are left out until the top-level
-tests pass.
+to ``build/mutants/results.tsv`` and never into the table. The run fails
+unless every row is killed or is a waived survivor.
 
 Results
 -------

@@ -14,16 +14,24 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TOP_MODULES = {"top": "tb_nrc_rdc1"}
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-j", "0", "-Wno-fatal",
+    "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Irtl/include",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+FAST_BUILD_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+STOP_HOOK = "dv/coverage/write_on_stop.cpp"
+INVENTORY = "inventory"
 
 
-def suites():
+def cores():
+    return len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 2
+
+
+def suites(root=ROOT):
     found = []
-    tops = [ROOT / "dv/top/tests.txt", ROOT / "dv/top4/tests.txt"]
-    for tests in sorted(ROOT.glob("dv/unit/*/tests.txt")) + tops:
+    tops = [root / "dv/top/tests.txt", root / "dv/top4/tests.txt"]
+    for tests in sorted(root.glob("dv/unit/*/tests.txt")) + tops:
         if tests.exists() and (tests.parent / "tb.f").exists():
             found.append(tests.parent)
     return found
@@ -59,22 +67,52 @@ def read_known_failures():
     return known
 
 
-def compile_suite(suite_dir, build_root, extra_flags):
+def compile_suite(suite_dir, build_root, extra_flags, jobs, root=ROOT):
     name = suite_dir.name
     obj_dir = build_root / name
     obj_dir.mkdir(parents=True, exist_ok=True)
     top = TOP_MODULES.get(name, f"tb_{name}")
-    command = ["verilator", *VERILATOR_FLAGS, *extra_flags,
-               "-CFLAGS", f"-I{ROOT / 'sw/include'} -I{suite_dir}",
-               "--top-module", top, "-f", str(suite_dir.relative_to(ROOT) / "tb.f"),
+    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), *extra_flags,
+               "-CFLAGS", f"-DVL_USER_STOP -I{root / 'sw/include'} -I{suite_dir}",
+               "--top-module", top, "-f", str(suite_dir.relative_to(root) / "tb.f"), STOP_HOOK,
                "-Mdir", str(obj_dir), "-o", "sim"]
     log = obj_dir / "compile.log"
+    start = time.time()
     with log.open("w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    return name, result.returncode == 0, obj_dir / "sim", log
+        result = subprocess.run(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT)
+    return name, result.returncode == 0, obj_dir / "sim", log, time.time() - start
 
 
-def run_test(suite, binary, test, label, plusargs, timeout, build_root, coverage=False):
+def rtl_sources(root=ROOT):
+    listed = subprocess.run(["git", "ls-files", "rtl/*.sv"], cwd=root, capture_output=True,
+                            text=True, check=True).stdout.split()
+    packages = [path for path in listed if path.startswith("rtl/pkg/")]
+    packages += [path for path in listed if path.endswith("_pkg.sv") and path not in packages]
+    return packages + [path for path in listed if not path.endswith("_pkg.sv")]
+
+
+def build_inventory(build_root, jobs):
+    # every module of the RTL as a top, run for no cycle, so code that no testbench reaches
+    # still appears in the merged data with zero counts
+    obj_dir = build_root / INVENTORY
+    obj_dir.mkdir(parents=True, exist_ok=True)
+    log = obj_dir / "compile.log"
+    start = time.time()
+    command = ["verilator", "--binary", *COVERAGE_FLAGS, "-Wno-fatal", "-Wno-MULTITOP",
+               "-j", str(jobs), "-Irtl/include", *FAST_BUILD_FLAGS, *rtl_sources(),
+               "-Mdir", str(obj_dir), "-o", "sim"]
+    with log.open("w") as handle:
+        ok = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT).returncode == 0
+        if ok:
+            data = obj_dir / "coverage.dat"
+            data.unlink(missing_ok=True)
+            ok = subprocess.run([str(obj_dir / "sim"), f"+verilator+coverage+file+{data}"],
+                                cwd=obj_dir, stdout=handle, stderr=subprocess.STDOUT).returncode == 0
+            ok = ok and data.exists()
+    return INVENTORY, ok, None, log, time.time() - start
+
+
+def run_test(suite, binary, test, label, plusargs, timeout, build_root, coverage=True, root=ROOT):
     seed = zlib.crc32(f"{suite}/{label}".encode()) % 100000 + 1
     for arg in plusargs:
         if arg.startswith("+seed="):
@@ -83,10 +121,11 @@ def run_test(suite, binary, test, label, plusargs, timeout, build_root, coverage
     run_dir.mkdir(parents=True, exist_ok=True)
     command = [str(binary), f"+test={test}", f"+seed={seed}",
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-               f"+root={ROOT}", f"+rundir={run_dir}", *plusargs]
+               f"+root={root}", f"+rundir={run_dir}", *plusargs]
+    data = run_dir / "coverage.dat"
+    data.unlink(missing_ok=True)
     if coverage:
-        (run_dir / "coverage.dat").unlink(missing_ok=True)
-        command.append(f"+verilator+coverage+file+{run_dir / 'coverage.dat'}")
+        command.append(f"+verilator+coverage+file+{data}")
     log = run_dir / "sim.log"
     start = time.time()
     try:
@@ -125,64 +164,89 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--suite", action="append", help="run only these suites")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--test", action="append", help="run only these tests (suite/label)")
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--no-pytest", action="store_true")
+    parser.add_argument("--no-coverage", action="store_true",
+                        help="build without coverage and with -O0 for a quick run")
     parser.add_argument("--verilator-flag", action="append", default=[])
-    parser.add_argument("--coverage", action="store_true", help="write coverage.dat per test")
-    parser.add_argument("--jobs", type=int, help="build one suite at a time and run this many tests")
+    parser.add_argument("--jobs", type=int, default=cores(),
+                        help="tests run at once, and compile jobs per build")
     args = parser.parse_args()
 
     build_root = (ROOT / args.build).resolve()
     known = read_known_failures()
     selected = [s for s in suites() if not args.suite or s.name in args.suite]
+    if args.test:
+        wanted = {test.split("/")[0] for test in args.test}
+        selected = [s for s in selected if s.name in wanted]
+    coverage = not args.no_coverage
+    flags = args.verilator_flag + (COVERAGE_FLAGS if coverage else FAST_BUILD_FLAGS)
     results = []
 
-    compiled = {}
-    flags = args.verilator_flag + (["-j", str(args.jobs)] if args.jobs else [])
-    with concurrent.futures.ThreadPoolExecutor(max_workers=1 if args.jobs else 3) as pool:
-        builds = [pool.submit(compile_suite, suite_dir, build_root, flags)
-                  for suite_dir in selected]
-        for build in builds:
-            name, ok, binary, log = build.result()
-            compiled[name] = (ok, binary, log)
-            print(f"{'built' if ok else 'BUILD FAILED'} {name}" + ("" if ok else f" ({log})"),
-                  flush=True)
+    # the state left by an earlier run must not be reported as this one's
+    (build_root / "results.txt").unlink(missing_ok=True)
+    build_root.mkdir(parents=True, exist_ok=True)
 
+    # builds, largest first, each suite's tests as soon as its build is done
+    ordered = sorted(selected, key=lambda s: s.name not in ("top", "top4"))
+    builders = concurrent.futures.ThreadPoolExecutor(max_workers=min(3, len(ordered) + 1))
+    runners = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+    builds = [builders.submit(compile_suite, suite_dir, build_root, flags, args.jobs)
+              for suite_dir in ordered]
+    if coverage and not args.suite and not args.test:
+        builds.append(builders.submit(build_inventory, build_root, args.jobs))
+    by_name = {suite_dir.name: suite_dir for suite_dir in ordered}
     jobs = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs or os.cpu_count() or 2) as pool:
-        for suite_dir in selected:
-            ok, binary, log = compiled[suite_dir.name]
-            for test, label, plusargs in read_tests(suite_dir):
-                if not ok:
-                    results.append((f"{suite_dir.name}/{label}", False, f"build failed, see {log}", 0.0))
-                    continue
-                jobs.append(pool.submit(run_test, suite_dir.name, binary, test, label, plusargs,
-                                        args.timeout, build_root, args.coverage))
-        for job in jobs:
-            results.append(job.result())
+    for build in concurrent.futures.as_completed(builds):
+        name, ok, binary, log, seconds = build.result()
+        print(f"{'built' if ok else 'BUILD FAILED'} {name} in {seconds:.0f} s"
+              + ("" if ok else f" ({log})"), flush=True)
+        if name == INVENTORY:
+            if not ok:
+                results.append(("coverage/inventory", False, f"see {log}", seconds))
+            continue
+        for test, label, plusargs in read_tests(by_name[name]):
+            if args.test and f"{name}/{label}" not in args.test:
+                continue
+            if not ok:
+                results.append((f"{name}/{label}", False, f"build failed, see {log}", 0.0))
+                continue
+            jobs.append(runners.submit(run_test, name, binary, test, label, plusargs,
+                                       args.timeout, build_root, coverage))
+    builders.shutdown()
+    for job in jobs:
+        results.append(job.result())
+    runners.shutdown()
 
-    if not args.no_pytest and not args.suite:
+    if not args.no_pytest and not args.suite and not args.test:
         results.extend(run_pytest(build_root))
 
     passed = failed = 0
     expected_failures = []
+    lines = []
     for name, ok, detail, seconds in sorted(results):
         if ok:
             passed += 1
             note = "  (listed as a known failure, now passes)" if name in known else ""
-            print(f"PASS  {name}  {seconds:.1f} s{note}")
+            lines.append(f"PASS  {name}  {seconds:.1f} s{note}")
         elif name in known:
             expected_failures.append(name)
-            print(f"KNOWN {name}  {known[name]}  [{detail}]")
+            lines.append(f"KNOWN {name}  {known[name]}  [{detail}]")
         else:
             failed += 1
-            print(f"FAIL  {name}  {detail}")
+            lines.append(f"FAIL  {name}  {detail}")
     if expected_failures:
-        print(f"known failures, listed in doc/known_issues.rst: {len(expected_failures)}")
+        lines.append(f"known failures, listed in doc/known_issues.rst: {len(expected_failures)}")
     if passed + failed + len(expected_failures) == 0:
         print("no test ran")
         return 1
-    print(f"tests: {passed} passed, {failed} failed")
+    lines.append(f"tests: {passed} passed, {failed} failed")
+    print("\n".join(lines))
+
+    # a later coverage report reads this to know which data belongs to the run
+    if coverage:
+        (build_root / "results.txt").write_text("\n".join(lines) + "\n")
     return 1 if failed else 0
 
 

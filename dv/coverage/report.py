@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the per-test coverage data and write the RTL line, branch and cover point summary."""
+"""Merge the coverage data of the last test run and write the RTL line, branch and cover point summary."""
 
 import re
 import subprocess
@@ -92,24 +92,30 @@ def ranges(numbers):
 
 
 def main():
-    out = Path(sys.argv[1]).resolve()
+    runs = Path(sys.argv[1]).resolve()
+    out = runs / "coverage"
+    out.mkdir(parents=True, exist_ok=True)
     problems = []
     known = read_known_failures()
 
-    # data files
+    # data files of the last full run of dv/run_tests.py
+    if not (runs / "results.txt").exists():
+        sys.exit(f"no finished test run in {runs}: run make test first")
     data = []
     for suite_dir in suites():
         for _, label, _ in read_tests(suite_dir):
-            path = out / "tests" / suite_dir.name / "runs" / label / "coverage.dat"
+            path = runs / suite_dir.name / "runs" / label / "coverage.dat"
             if path.exists():
                 data.append(path)
             else:
                 name = f"{suite_dir.name}/{label}"
                 note = " (known failure)" if name in known else ""
                 problems.append(f"no coverage data from {name}{note}")
+    failing = [line.split()[1] for line in (runs / "results.txt").read_text().splitlines()
+               if line.startswith(("FAIL ", "KNOWN "))]
 
     # every RTL module with zero counts, so code no test reaches still counts
-    inventory = out / "inventory" / "coverage.dat"
+    inventory = runs / "inventory" / "coverage.dat"
     if not inventory.exists():
         sys.exit(f"missing {inventory}")
     zeroed = out / "inventory_zero.dat"
@@ -170,6 +176,8 @@ def main():
     if missed:
         problems.append(f"{missed} cover point(s) never hit")
 
+    if failing:
+        report += ["", "counted from failing tests: " + " ".join(failing)]
     report += [""] + problems + ["COVERAGE FAILED" if problems else "COVERAGE PASSED"]
     (out / "summary.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))

@@ -5,14 +5,16 @@ import argparse
 import concurrent.futures
 import re
 import shutil
-import subprocess
 import sys
 import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import FAST_BUILD_FLAGS, compile_suite, cores, read_tests, run_test  # noqa: E402
+
 TABLE = ROOT / "dv/mutants/mutants.tsv"
-COPIED = ["rtl", "dv", "Makefile"]
+COPIED = ["rtl", "dv", "sw"]
 
 
 def read_table():
@@ -29,108 +31,98 @@ def read_table():
     return rows
 
 
-def make_copy(target):
+def suite_dir(root, suite):
+    return root / ("dv/" + suite if suite in ("top", "top4") else f"dv/unit/{suite}")
+
+
+def find_line(lines, row):
+    # lines move while the RTL is edited, so the row is found by its text; of several equal
+    # lines the one nearest to the drawn line number is taken, and a tie is refused
+    stated = int(row["line"]) - 1
+    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if not matches:
+        return None, "old text not found"
+    distances = sorted(abs(index - stated) for index in matches)
+    if len(distances) > 1 and distances[0] == distances[1]:
+        return None, f"old text on {len(matches)} lines, none nearest to line {row['line']}"
+    return min(matches, key=lambda index: abs(index - stated)), ""
+
+
+def make_copy(target, row=None):
     if target.exists():
         shutil.rmtree(target)
     target.mkdir(parents=True)
     for name in COPIED:
-        source = ROOT / name
-        if source.is_dir():
-            shutil.copytree(source, target / name,
-                            ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
-        else:
-            shutil.copy2(source, target / name)
-
-
-def labels(entries):
-    names = [entry[0] for entry in entries]
-    return ["_".join([entry[0], *(arg.lstrip("+").replace("=", "-") for arg in entry[1:])])
-            if names.count(entry[0]) > 1 else entry[0] for entry in entries]
-
-
-def keep_tests(copy, tests):
-    # leave only the catching tests in each suite; returns the runner's new label of each
-    renamed = {}
-    for suite in {test.split("/")[0] for test in tests}:
-        listing = copy / ("dv/top" if suite == "top" else f"dv/unit/{suite}") / "tests.txt"
-        if not listing.exists():
-            continue
-        entries = [line.split("#", 1)[0].split() for line in listing.read_text().splitlines()]
-        entries = [entry for entry in entries if entry]
-        kept = [(entry, f"{suite}/{label}") for entry, label in zip(entries, labels(entries))
-                if f"{suite}/{label}" in tests]
-        for (entry, old), new in zip(kept, labels([entry for entry, _ in kept])):
-            renamed[old] = f"{suite}/{new}"
-        listing.write_text("".join(" ".join(entry) + "\n" for entry, _ in kept))
-    return renamed
-
-
-def apply_mutant(copy, row):
-    path = copy / row["file"]
+        shutil.copytree(ROOT / name, target / name,
+                        ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+    if row is None:
+        return ""
+    path = target / row["file"]
+    if not path.exists():
+        return "file not found"
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
-        # the line may have moved; take it only where its text is still unique
-        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone"
-        index = matches[0]
+    index, problem = find_line(lines, row)
+    if problem:
+        return problem
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return ""
 
 
-def run_tests(copy, suites, timeout):
-    command = [sys.executable, "dv/run_tests.py", "--build", "build/run", "--no-pytest",
-               "--timeout", str(timeout)]
-    for suite in sorted(suites):
-        command += ["--suite", suite]
-    result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
-    (copy / "run.log").write_text(result.stdout + result.stderr)
-    return result.stdout
+def test_entry(root, name):
+    suite, label = name.split("/", 1)
+    directory = suite_dir(root, suite)
+    if not (directory / "tests.txt").exists():
+        return None
+    for test, listed, plusargs in read_tests(directory):
+        if listed == label:
+            return test, plusargs
+    return None
 
 
-def outcome(copy, output, row):
-    suite = row["test"].split("/")[0]
-    if f"BUILD FAILED {suite}" in output:
-        return "does not build", f"see {copy}/build/run/{suite}/compile.log"
-    lines = [line for line in output.splitlines()
-             if re.match(r"(PASS|FAIL|KNOWN) ", line) and f" {suite}/" in f" {line.split()[1]}"]
-    if len(lines) != 1:
-        return "not run", f"runner reported {len(lines)} results, see {copy}/run.log"
-    verdict = lines[0].split()[0]
-    if verdict == "PASS":
-        return "survived", ""
-    if "wall-clock" in lines[0]:
-        return "timeout", lines[0]
-    logs = list((copy / "build/run" / suite / "runs").glob("*/sim.log"))
-    text = logs[0].read_text(errors="replace") if logs else ""
-    failure = re.search(r"^.*%(Error|Fatal).*$", text, re.M)
-    if verdict == "FAIL" and failure:
-        return "killed", failure.group(0).strip()[:160]
-    return "unclear", lines[0]
-
-
-def run_row(row, build, timeout):
+def run_copy(name, copy, tests, timeout, build_jobs, row=None):
+    # one build of the copy, then its catching tests one after the other
     start = time.time()
-    copy = build / row["id"]
-    make_copy(copy)
-    keep_tests(copy, {row["test"]})
-    problem = apply_mutant(copy, row)
+    problem = make_copy(copy, row)
     if problem:
-        return row["id"], problem, "", time.time() - start
-    output = run_tests(copy, {row["test"].split("/")[0]}, timeout)
-    status, detail = outcome(copy, output, row)
-    return row["id"], status, detail, time.time() - start
+        return name, {test: ("line gone", problem) for test in tests}, time.time() - start
+    suite = next(iter(tests)).split("/")[0]
+    _, ok, binary, log, _ = compile_suite(suite_dir(copy, suite), copy / "build", FAST_BUILD_FLAGS,
+                                          build_jobs, root=copy)
+    if not ok:
+        return name, {test: ("does not build", f"see {log}") for test in tests}, time.time() - start
+    outcomes = {}
+    for test in sorted(tests):
+        entry = test_entry(copy, test)
+        if entry is None:
+            outcomes[test] = ("not run", "catching test is not in the test list")
+            continue
+        label = test.split("/", 1)[1]
+        _, passed, detail, _ = run_test(suite, binary, entry[0], label, entry[1], timeout,
+                                        copy / "build", coverage=False, root=copy)
+        outcomes[test] = verdict(passed, detail, copy / "build" / suite / "runs" / label / "sim.log")
+    return name, outcomes, time.time() - start
+
+
+def verdict(passed, detail, log):
+    if passed:
+        return "survived", ""
+    if "wall-clock" in detail:
+        return "timeout", detail
+    text = log.read_text(errors="replace") if log.exists() else ""
+    failure = re.search(r"^.*%(Error|Fatal).*$", text, re.M)
+    if failure:
+        return "killed", failure.group(0).strip()[:160]
+    return "unclear", detail
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--suite", action="append", help="run only rows caught in these suites")
     parser.add_argument("--id", action="append", help="run only these rows")
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--jobs", type=int, default=cores(), help="copies built and run at once")
+    parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build", default="build/mutants")
     args = parser.parse_args()
 
@@ -141,49 +133,58 @@ def main():
     if not rows:
         print("no mutant selected")
         return 1
+    build.mkdir(parents=True, exist_ok=True)
+    (build / "results.tsv").unlink(missing_ok=True)
 
-    # clean run first, so a test that already fails is never counted as a kill
-    clean = build / "clean"
-    make_copy(clean)
-    tests = {row["test"] for row in rows}
-    renamed = keep_tests(clean, tests)
-    clean_output = run_tests(clean, {test.split("/")[0] for test in tests}, args.timeout)
-    passing = {line.split()[1] for line in clean_output.splitlines() if line.startswith("PASS ")}
-    broken = {test for test in tests if renamed.get(test) not in passing}
-    for test in sorted(broken):
-        print(f"catching test {test} does not pass unmutated, see {clean}/run.log")
+    # an unmutated copy per suite runs every catching test, so a test that already fails is
+    # never counted as a kill; top-level builds go first because they take longest
+    catching = {}
+    for row in rows:
+        catching.setdefault(row["test"].split("/")[0], set()).add(row["test"])
+    work = [(f"clean-{suite}", build / f"clean-{suite}", tests, None)
+            for suite, tests in catching.items()]
+    work += [(row["id"], build / row["id"], {row["test"]}, row) for row in rows]
+    work.sort(key=lambda item: next(iter(item[2])).split("/")[0] not in ("top", "top4"))
 
-    results = []
+    results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = {}
-        for row in rows:
-            if row["test"] in broken:
-                results.append((row["id"], "not run", "catching test fails unmutated", 0.0))
-            else:
-                jobs[pool.submit(run_row, row, build, args.timeout)] = row
+        jobs = [pool.submit(run_copy, name, copy, tests, args.timeout, 1, row)
+                for name, copy, tests, row in work]
         for job in concurrent.futures.as_completed(jobs):
-            results.append(job.result())
-            print(f"{job.result()[0]}  {job.result()[1]}", flush=True)
+            name, outcomes, seconds = job.result()
+            results[name] = (outcomes, seconds)
+            print(f"{name}  {', '.join(status for status, _ in outcomes.values())}  {seconds:.0f} s",
+                  flush=True)
 
-    by_id = {row["id"]: row for row in rows}
+    clean = {}
+    for suite in catching:
+        clean.update(results[f"clean-{suite}"][0])
+    broken = {test for test, (status, _) in clean.items() if status != "survived"}
+    for test in sorted(broken):
+        print(f"catching test {test} does not pass unmutated: {clean[test][1]}")
+
     failed = 0
     lines = ["id\tfile\tline\tkind\ttest\tstatus\twaiver\tseconds\tdetail"]
-    for name, status, detail, seconds in sorted(results):
-        row = by_id[name]
+    for row in sorted(rows, key=lambda row: row["id"]):
+        outcomes, seconds = results[row["id"]]
+        status, detail = outcomes[row["test"]]
+        if row["test"] in broken and status in ("killed", "survived"):
+            status, detail = "not run", "catching test fails unmutated"
         waived = status == "survived" and row["waiver"]
         if status != "killed" and not waived:
             failed += 1
-        lines.append("\t".join([name, row["file"], row["line"], row["kind"], row["test"], status,
-                                row["waiver"], f"{seconds:.0f}", detail]))
+        lines.append("\t".join([row["id"], row["file"], row["line"], row["kind"], row["test"],
+                                status, row["waiver"], f"{seconds:.0f}", detail]))
     (build / "results.tsv").write_text("\n".join(lines) + "\n")
 
     print()
     for line in lines[1:]:
-        name, _, _, kind, test, status, waiver, seconds, _ = line.split("\t")
+        name, _, _, kind, test, status, waiver, seconds, detail = line.split("\t")
         note = f"  waived: {waiver}" if waiver and status == "survived" else ""
+        note += f"  ({detail})" if status not in ("killed", "survived") else ""
         print(f"{name}  {kind:8}  {status:14}  {test}  {seconds} s{note}")
-    killed = sum(1 for result in results if result[1] == "killed")
-    print(f"mutants: {killed} killed of {len(results)}, {failed} open, see {build}/results.tsv")
+    killed = sum(1 for line in lines[1:] if line.split("\t")[5] == "killed")
+    print(f"mutants: {killed} killed of {len(rows)}, {failed} open, see {build}/results.tsv")
     return 1 if failed else 0
 
 
