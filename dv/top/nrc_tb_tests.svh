@@ -1327,6 +1327,74 @@ task automatic run_test(string name);
     "timing_latency_8x_plus2": test_timing_latency(1, "latency_8x_plus2");
     "timing_latency_8x_minus2": test_timing_latency(1, "latency_8x_minus2");
     "reg_access_slow", "reg_access_fast": test_reg_access();
+    "offtrack_mute": test_offtrack_mute();
+    "framer_clear": test_framer_clear();
     default: $fatal(1, "unknown test %s", name);
   endcase
+endtask
+
+// a fade to 30 % from bit 3,000 to 9,000 stays off-track past the hold budget, so the
+// front end mutes the flag; no hold may outlast drift_hold_limit loop periods (32 x 16
+// cycles) and 8 cycles, where an unmuted flag would hold the loops for the whole fade
+task automatic test_offtrack_mute();
+  nrc_stream_checker frames;
+  logic [31:0] value;
+  int unsigned held = 0;
+  int unsigned longest = 0;
+  int unsigned holds = 0;
+  start_read_traffic("offtrack_mute", 0, 64);
+
+  wait (u_afe.lines >= 2 * 3000);
+  while (u_afe.lines < 2 * 8500) begin
+    @(posedge clk);
+    if (defect === 1'b1) begin
+      if (held == 0) holds++;
+      held++;
+      if (held > longest) longest = held;
+    end else begin
+      held = 0;
+    end
+  end
+  wait_channel_end();
+
+  frames = check_stream();
+  $display("offtrack_mute: %0d holds in the fade, the longest %0d cycles", holds, longest);
+  if (holds == 0) fail("the fade never raised defect_o");
+  if (longest > 32 * 16 + 8) fail("a hold in the fade outlasted the hold budget");
+  read_beam("EVENT", value);
+  if (!value[4]) fail("EVENT.defect_start not set by the fade");
+  if (!value[5]) fail("EVENT.drift_disable not set by the muted off-track hold");
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
+// a framer disabled in mid-frame closes the open frame with a truncated beat,
+// and the framer searches again once it is enabled
+task automatic test_framer_clear();
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  int clear_beat;
+  int after = 0;
+  start_read_traffic("read_4x", 0, 64);
+
+  wait (u_afe.lines >= 2 * (3 * 1024 + 1500));
+  write_reg("FRAME_CTRL", 32'h0443_2000);
+  clear_beat = sink.beats.size();
+  core_clocks(400);
+  write_reg("FRAME_CTRL", 32'h0443_2001);
+  wait_channel_end();
+
+  frames = check_stream();
+  meter  = measure_ber(frames);
+  if (frames.truncated != 1)
+    fail($sformatf("%0d truncated frames, expected 1 from the clear", frames.truncated));
+  foreach (frames.first_beat_of[f]) begin
+    int beat = frames.first_beat_of[f];
+    if (beat <= clear_beat) continue;
+    after++;
+    if (sink.beats[beat].user[2:1] != 2'b00)
+      fail($sformatf("frame %0d after the clear has slip or unsynchronized set", f));
+  end
+  if (after == 0) fail("no frame after the framer was enabled again");
+  if (meter.frames_aligned == 0) fail("no frame matched the transmitted bits");
+  if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
