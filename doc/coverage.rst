@@ -15,28 +15,33 @@ exclusion with a reason, and every cover point hit.
 Measurement
 -----------
 
-``make coverage`` runs these steps into ``build/coverage``:
+Coverage comes from the one test run of ``make test``. ``dv/run_tests.py``
+builds every testbench (``dv/unit/*``, ``dv/top`` and ``dv/top4``) once with
+both coverage options and runs every line of its ``tests.txt``. Each test
+writes ``coverage.dat`` in its own run folder under ``build/test``. The same
+run builds the whole RTL once more with every uninstantiated module as a top
+and runs it for zero cycles (``build/test/inventory``). Its counts are
+cleared, so a module or file that no testbench reaches still counts as
+missed.
 
-1. ``dv/run_tests.py --coverage --jobs 4`` builds every testbench
-   (``dv/unit/*`` and ``dv/top``) once with both coverage options and runs every
-   line of its ``tests.txt``. Each test writes ``coverage.dat`` in its own run
-   folder.
-2. The whole RTL is built once with every uninstantiated module as a top and
-   run for zero cycles. Its counts are cleared, so a module or file that no
-   testbench reaches (``nrc_rdc4``, for example) still counts as missed.
-3. ``dv/coverage/report.py`` merges the data with ``verilator_coverage
-   --write``, writes ``line.info`` and ``branch.info`` with ``--filter-type``
-   and ``--write-info``, and writes annotated sources into
-   ``build/coverage/annotated``. It keeps the files under ``rtl/``, applies the
-   exclusions and writes ``summary.txt``.
+``make coverage`` runs no test. ``dv/coverage/report.py`` fails when
+``build/test`` holds no finished run. Otherwise it merges the data with
+``verilator_coverage --write``, writes ``line.info`` and ``branch.info`` with
+``--filter-type`` and ``--write-info``, writes annotated sources, keeps the
+files under ``rtl/``, applies the exclusions and writes
+``build/test/coverage/summary.txt``.
 
 A line or branch counts as hit when any instance in any test executed it.
 
-The target fails when line or branch coverage is under 90 %, when a cover point
-is never hit, or when a test left no data file. Verilator ends a test that
-fails with ``$fatal`` or ``$stop`` before it writes its data, so every failing
-test fails the target, including those listed as known failures, and its
-coverage is not counted.
+A test that fails still writes its data. Every testbench is linked with
+``dv/coverage/write_on_stop.cpp``, which replaces the Verilator library's
+``vl_stop`` (``-DVL_USER_STOP``). A ``$fatal``, a ``$stop``, a failed
+assertion or a watchdog then writes the coverage file before the simulation
+exits with an error. The data of failing tests, known failures among them, is
+counted, and the summary names those tests. The target fails when line or
+branch coverage is under 90 %, when a cover point is never hit, or when a test
+left no data file, which only a test stopped at the wall-clock limit or a
+crash can do.
 
 Exclusions
 ----------

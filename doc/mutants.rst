@@ -91,7 +91,9 @@ is gone, and then moves to ``dv/mutants/removed.tsv`` with the reason.
    * - ``old``, ``new``
      - the line without its indentation, before and after
    * - ``test``
-     - the catching test as ``suite/label``, with the label of ``dv/run_tests.py``
+     - the catching test as ``suite/label``, with the label of
+       ``dv/run_tests.py``, or ``eqy/<module>`` for a mutant proved
+       equivalent
    * - ``waiver``
      - empty, or the reason a survivor is accepted
 
@@ -148,9 +150,15 @@ of 900 s per test is a safeguard only.
    * - ``timeout``, ``unclear``, ``not run``
      - no verdict, and the run fails
 
+A row whose test is ``eqy/<module>`` is not simulated. Its copy is compared
+with the unmutated RTL by eqy, with ``<module>`` as the top of both designs
+read through ``read_slang`` and the ``sat`` strategy on every partition. The
+row is ``equivalent`` when eqy proves the designs equivalent, and open
+otherwise.
+
 A build error or a wall-clock time-out is never counted as a kill. Results go
 to ``build/mutants/results.tsv`` and never into the table. The run fails
-unless every row is killed or is a waived survivor.
+unless every row is killed, proved equivalent or a waived survivor.
 
 Results
 -------

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import re
 import shutil
+import subprocess
 import sys
 import time
 from pathlib import Path
@@ -105,6 +106,36 @@ def run_copy(name, copy, tests, timeout, build_jobs, row=None):
     return name, outcomes, time.time() - start
 
 
+def prove_equivalent(name, copy, module, jobs, row):
+    # eqy against the unmutated RTL, for a row whose fault cannot change the outputs
+    start = time.time()
+    problem = make_copy(copy, row)
+    if problem:
+        return name, {f"eqy/{module}": ("line gone", problem)}, time.time() - start
+    sources = [line.strip() for line in (ROOT / "rtl/nrc_rdc1.f").read_text().splitlines()
+               if line.strip() and not line.lstrip().startswith(("+", "-", "#"))]
+    sections = []
+    for side, root in (("gold", ROOT), ("gate", copy)):
+        files = " ".join(str(root / source) for source in sources)
+        sections.append(f"[{side}]\nread_slang -I{root / 'rtl/include'} {files} --top {module}\n"
+                        f"prep -top {module}\n")
+    sections.append("[strategy sat]\nuse sat\ndepth 5\n")
+    config = copy / f"{module}.eqy"
+    config.write_text("\n".join(sections))
+    log = copy / "eqy.log"
+    with log.open("w") as handle:
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(copy / "eqy"), str(config)],
+                                cwd=copy, stdout=handle, stderr=subprocess.STDOUT)
+    text = log.read_text(errors="replace")
+    if result.returncode == 0 and "Successfully proved designs equivalent" in text:
+        status = ("equivalent", "eqy proved the mutated module equivalent")
+    elif "failed" in text.lower() or "not equivalent" in text.lower():
+        status = ("survived", f"eqy found a difference, see {log}")
+    else:
+        status = ("unclear", f"eqy ended without a result, see {log}")
+    return name, {f"eqy/{module}": status}, time.time() - start
+
+
 def verdict(passed, detail, log):
     if passed:
         return "survived", ""
@@ -140,16 +171,23 @@ def main():
     # never counted as a kill; top-level builds go first because they take longest
     catching = {}
     for row in rows:
-        catching.setdefault(row["test"].split("/")[0], set()).add(row["test"])
+        if not row["test"].startswith("eqy/"):
+            catching.setdefault(row["test"].split("/")[0], set()).add(row["test"])
     work = [(f"clean-{suite}", build / f"clean-{suite}", tests, None)
             for suite, tests in catching.items()]
     work += [(row["id"], build / row["id"], {row["test"]}, row) for row in rows]
-    work.sort(key=lambda item: next(iter(item[2])).split("/")[0] not in ("top", "top4"))
+    work.sort(key=lambda item: next(iter(item[2])).split("/")[0] not in ("top", "top4", "eqy"))
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_copy, name, copy, tests, args.timeout, 1, row)
-                for name, copy, tests, row in work]
+        jobs = []
+        for name, copy, tests, row in work:
+            test = next(iter(tests))
+            if test.startswith("eqy/"):
+                jobs.append(pool.submit(prove_equivalent, name, copy, test.split("/", 1)[1],
+                                        max(1, args.jobs // 2), row))
+            else:
+                jobs.append(pool.submit(run_copy, name, copy, tests, args.timeout, 1, row))
         for job in concurrent.futures.as_completed(jobs):
             name, outcomes, seconds = job.result()
             results[name] = (outcomes, seconds)
@@ -171,7 +209,7 @@ def main():
         if row["test"] in broken and status in ("killed", "survived"):
             status, detail = "not run", "catching test fails unmutated"
         waived = status == "survived" and row["waiver"]
-        if status != "killed" and not waived:
+        if status not in ("killed", "equivalent") and not waived:
             failed += 1
         lines.append("\t".join([row["id"], row["file"], row["line"], row["kind"], row["test"],
                                 status, row["waiver"], f"{seconds:.0f}", detail]))
@@ -181,10 +219,11 @@ def main():
     for line in lines[1:]:
         name, _, _, kind, test, status, waiver, seconds, detail = line.split("\t")
         note = f"  waived: {waiver}" if waiver and status == "survived" else ""
-        note += f"  ({detail})" if status not in ("killed", "survived") else ""
+        note += f"  ({detail})" if status not in ("killed", "survived", "equivalent") else ""
         print(f"{name}  {kind:8}  {status:14}  {test}  {seconds} s{note}")
-    killed = sum(1 for line in lines[1:] if line.split("\t")[5] == "killed")
-    print(f"mutants: {killed} killed of {len(rows)}, {failed} open, see {build}/results.tsv")
+    statuses = [line.split("\t")[5] for line in lines[1:]]
+    print(f"mutants: {statuses.count('killed')} killed, {statuses.count('equivalent')} proved "
+          f"equivalent of {len(rows)}, {failed} open, see {build}/results.tsv")
     return 1 if failed else 0
 
 

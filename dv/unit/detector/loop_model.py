@@ -30,19 +30,20 @@ def main(stim_path, exp_path):
                 enable, mu_shift, leak_shift = (int(v) for v in fields[1:4])
                 lms = LmsCfg(lms_en=enable, mu_shift=mu_shift, leak_shift=leak_shift)
             elif fields[0] == "c":
-                cycles.append(tuple(int(v) for v in fields[1:4]))
+                values = [int(v) for v in fields[1:5]]
+                cycles.append(tuple(values + [0] * (4 - len(values))))
     if target is None or lms is None or not cycles:
         raise SystemExit(f"{stim_path}: no cfg, lms or cycle lines")
 
     posteq = Posteq()
     detector = DetectorCycles()
     with open(exp_path, "w") as out:
-        for t, (valid, sample, defect) in enumerate(cycles):
+        for t, (valid, sample, defect, flush) in enumerate(cycles):
             strobe = (sample, defect) if valid else None
-            eq, _ = posteq.step(strobe=strobe, tentative=detector.tentative(t), cfg=lms,
-                                taps=(target.tap_a, target.tap_b, target.tap_c),
+            eq, _ = posteq.step(strobe=strobe, tentative=detector.tentative(t), flush=flush,
+                                cfg=lms, taps=(target.tap_a, target.tap_b, target.tap_c),
                                 five_tap=target.five_tap)
-            soft_bit, _ = detector.step(t, eq, 0, target, sova)
+            soft_bit, _ = detector.step(t, eq, flush, target, sova)
             if soft_bit is None:
                 out.write(f"e {t} {eq.valid} {eq.sample} 0 0 0\n")
             else:

@@ -365,6 +365,7 @@ module tb_detector;
     int strobe_valid[$];
     int strobe_sample[$];
     int strobe_defect[$];
+    int strobe_flush[$];
     int exp_line[$];
     int exp_valid[$];
     int exp_sample[$];
@@ -377,17 +378,23 @@ module tb_detector;
       strobe_valid.push_back(1);
       strobe_sample.push_back(sample_q[0][n]);
       strobe_defect.push_back(int'(defect_q[0][n]));
+      strobe_flush.push_back(0);
       repeat (gap) begin
         strobe_valid.push_back(0);
         strobe_sample.push_back(int'(next_random() % 1024) - 512);
         strobe_defect.push_back(int'(next_random() & 1));
+        strobe_flush.push_back(0);
       end
     end
     repeat (120) begin
       strobe_valid.push_back(0);
       strobe_sample.push_back(0);
       strobe_defect.push_back(0);
+      strobe_flush.push_back(0);
     end
+
+    // one flush under traffic, its strobe dropped
+    if (use_flush != 0) strobe_flush[strobe_flush.size()/2] = 1;
 
     stim_path = $sformatf("%s_%0d.stim", test_name, seed);
     exp_path = $sformatf("%s_%0d.exp", test_name, seed);
@@ -398,7 +405,8 @@ module tb_detector;
               sova_cfg.guard_post);
     $fdisplay(fd, "lms %0d %0d %0d", lms_cfg.lms_en, lms_cfg.mu_shift, lms_cfg.leak_shift);
     foreach (strobe_valid[n]) begin
-      $fdisplay(fd, "c %0d %0d %0d", strobe_valid[n], strobe_sample[n], strobe_defect[n]);
+      $fdisplay(fd, "c %0d %0d %0d %0d", strobe_valid[n], strobe_sample[n], strobe_defect[n],
+                strobe_flush[n]);
     end
     $fclose(fd);
     command =
@@ -434,9 +442,10 @@ module tb_detector;
     checked = 0;
     bits_checked = 0;
     foreach (strobe_valid[n]) begin
-      strobe.valid  = strobe_valid[n] != 0;
+      strobe.valid = strobe_valid[n] != 0;
       strobe.sample = STB_W'(strobe_sample[n]);
       strobe.defect = strobe_defect[n] != 0;
+      flush = strobe_flush[n] != 0;
       @(posedge clk);
       if (int'(posteq_eq.valid) != exp_valid[n] ||
           (exp_valid[n] != 0 && int'(signed'(posteq_eq.sample)) != exp_sample[n])) begin
@@ -454,7 +463,8 @@ module tb_detector;
       if (exp_has_bit[n] != 0) bits_checked++;
       @(negedge clk);
     end
-    if (checked != num_strobes || bits_checked == 0) begin
+    if (bits_checked == 0 || checked > num_strobes ||
+        checked + (use_flush != 0 ? 64 : 0) < num_strobes) begin
       $error("%0d equalized samples and %0d bits checked for %0d strobes", checked, bits_checked,
              num_strobes);
       errors++;
