@@ -510,6 +510,7 @@ module tb_detector;
     lms_cfg = '{lms_en: 1'b1, mu_shift: 5'd4, leak_shift: 5'd20, coef_init: '0};
     lms_cfg.coef_init[5] = 16'h4000;
     if ($value$plusargs("mu_shift=%d", value)) lms_cfg.mu_shift = 5'(value);
+    if ($value$plusargs("leak_shift=%d", value)) lms_cfg.leak_shift = 5'(value);
     if (!$value$plusargs("posteq=%d", loop_mode)) loop_mode = 0;
 
     // stimulus and reference
