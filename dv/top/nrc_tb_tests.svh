@@ -1329,6 +1329,9 @@ task automatic run_test(string name);
     "reg_access_slow", "reg_access_fast": test_reg_access();
     "offtrack_mute": test_offtrack_mute();
     "framer_clear": test_framer_clear();
+    "framer_clear_sweep": test_framer_clear_sweep();
+    "dropout_loss_limit": test_dropout_loss_limit();
+    "centre_step": test_centre_step();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -1396,5 +1399,63 @@ task automatic test_framer_clear();
   end
   if (after == 0) fail("no frame after the framer was enabled again");
   if (meter.frames_aligned == 0) fail("no frame matched the transmitted bits");
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
+// framer clears swept over every cycle of the 32-cycle beat period, so that one closes its
+// frame in the cycle after a full beat, when the output queue pops the beat before it
+task automatic test_framer_clear_sweep();
+  nrc_stream_checker frames;
+  int clears = 0;
+  int seen;
+  start_read_traffic("clear_sweep", 0, 32);
+  while (sink.beats.size() < 40) @(posedge clk);
+
+  for (int offset = 0; offset < 32; offset++) begin
+    seen = sink.beats.size();
+    while (sink.beats.size() == seen) @(posedge clk);
+    core_clocks(offset);
+    write_reg("FRAME_CTRL", 32'h0443_2000);
+    clears++;
+    core_clocks(64);
+    write_reg("FRAME_CTRL", 32'h0443_2001);
+    seen = sink.beats.size();
+    while (sink.beats.size() < seen + 8) @(posedge clk);
+  end
+  wait_channel_end();
+
+  frames = check_stream();
+  if (frames.truncated != clears)
+    fail($sformatf("%0d truncated frames after %0d clears", frames.truncated, clears));
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
+// the dropout of dropout_sync with a loss limit of one miss: the mark lost in the
+// dropout must be excused, or sync is lost
+task automatic test_dropout_loss_limit();
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  start_read_traffic("dropout_sync", 0, 64);
+  write_reg("FRAME_CTRL", 32'h0143_2001);
+  wait_channel_end();
+  frames = check_stream();
+  meter  = measure_ber(frames);
+  if (defect_cycles == 0) fail("defect_o never rose");
+  check_defect_run(frames, meter);
+  if (frames.unsynced != 0) fail("unsynchronized frames with the miss excused");
+endtask
+
+// a centre step of 20 for 200 bits leaves the centre window and comes back, so the
+// centre flag is set and cleared through its hysteresis
+task automatic test_centre_step();
+  nrc_stream_checker frames;
+  logic [31:0] value;
+  start_read_traffic("centre_step", 0, 64);
+  wait_channel_end();
+  frames = check_stream();
+  $display("centre_step: defect_o high for %0d cycles", defect_cycles);
+  if (defect_cycles == 0) fail("the centre step never raised defect_o");
+  read_beam("EVENT", value);
+  if (!value[4]) fail("EVENT.defect_start not set by the centre step");
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
