@@ -1332,6 +1332,7 @@ task automatic run_test(string name);
     "framer_clear_sweep": test_framer_clear_sweep();
     "dropout_loss_limit": test_dropout_loss_limit();
     "centre_step": test_centre_step();
+    "dropout_low_centre": test_dropout_low_centre();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -1458,4 +1459,24 @@ task automatic test_centre_step();
   read_beam("EVENT", value);
   if (!value[4]) fail("EVENT.defect_start not set by the centre step");
   if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
+// a 1,000-bit dropout from bit 3,684 whose level sits 10 below the centre, so the peak
+// tracker follows samples that are all negative; defect_o must hold from the end of the
+// detection delay to the end of the dropout
+task automatic test_dropout_low_centre();
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  int unsigned low = 0;
+  start_read_traffic("dropout_low_centre", 0, 64);
+  wait (u_afe.lines >= 2 * (3684 + 100));
+  while (u_afe.lines < 2 * (4684 - 50)) begin
+    @(posedge clk);
+    if (defect !== 1'b1) low++;
+  end
+  wait_channel_end();
+  frames = check_stream();
+  meter  = measure_ber(frames);
+  if (low != 0) fail($sformatf("defect_o low for %0d cycles inside the dropout", low));
+  check_defect_run(frames, meter);
 endtask
