@@ -115,19 +115,27 @@ later tree.
      - 1,583 of 1,631
      - 97.1 %
 
-Line and branch coverage are above 90 %, but the target failed for two other
-reasons. Twelve tests left no data file because they failed: the known failures
-``read_8x``, ``long_run``, ``timing_latency_4x`` with its ``_plus2`` and
-``_minus2`` variants, ``mode_change`` and ``dropout_sync``, and five top-level
-tests that were not listed as known failures at that commit (``reg_reset``,
-``reg_access``, ``reg_access_slow``, ``reg_access_fast`` and
-``reset_core_mid``). These five read new reset values of ``FE_OFFTRACK`` and
-``TIM_LOCK`` and expect PSLVERR in the calibration window, which the register
-bank now maps. The figures therefore leave out whatever only those twelve tests
-reach. Three cover points were also never hit. At that commit the four-beam
-testbench in ``dv/top4`` was not yet a suite of ``dv/run_tests.py``, so
-``nrc_rdc4`` was counted only through step 2. The target picks up every suite
-that ``dv/run_tests.py`` runs.
+Line and branch coverage were above 90 %, but the target failed at that
+commit because twelve failing tests left no data file and three cover points
+were never hit. Failing tests now write their data, as described above. The
+three points are reached by top-level tests written for them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - test
+     - what reaches it
+   * - ``drift_disable_seen``, ``track_mute_seen`` (``nrc_fe_ctrl``)
+     - ``offtrack_mute``
+     - a fade to 30 % for 6,000 bits stays off-track past the hold budget,
+       so the flag is muted and the drift check disabled
+   * - ``c_truncate`` (``nrc_framer``)
+     - ``framer_clear``, ``framer_clear_sweep``
+     - the framer is disabled in mid-frame, and the open frame is closed with
+       a truncated beat
+
+The counts below are those of commit ``8f557db``.
 
 .. list-table:: Cover points
    :header-rows: 1

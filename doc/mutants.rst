@@ -147,6 +147,8 @@ of 900 s per test is a safeguard only.
      - Verilator rejected the copy, and the row must leave the table
    * - ``line gone``
      - the old text is no longer found, and the row must leave the table
+   * - ``equivalent``
+     - eqy proved the mutated module equivalent to the unmutated one
    * - ``timeout``, ``unclear``, ``not run``
      - no verdict, and the run fails
 
@@ -163,11 +165,17 @@ unless every row is killed, proved equivalent or a waived survivor.
 Results
 -------
 
-The results below were measured with ``python3 dv/mutants/run.py --suite
-preeq --suite nco_interp --suite detector --suite outbuf --suite apb``, which
-is what ``make mutants`` runs. The ``apb`` suite passed in full only after that
-run and has since joined the CI set. The rows with top-level tests were not
-run.
+Every row was run with ``dv/mutants/run.py`` on the tree of this table. The
+unit rows were run before and are unchanged. A top-level row was first run
+against the default test of the draw. Rows that survived it, or whose default
+test fails unmutated, were run again with the test now in the table, and the
+rows m04, m05, m06, m11, m15, m17, m18, m19, m25 and m27 are killed by those.
+The tests ``offtrack_mute``, ``framer_clear``, ``framer_clear_sweep``,
+``dropout_loss_limit``, ``centre_step`` and ``dropout_low_centre`` of
+``dv/top`` and ``posteq_loop_flush`` of ``dv/unit/detector`` were written for
+them, and ``dropout_sync`` and ``mode_change`` also run with ``+compare=0``,
+so that their directed checks count while their bit-true replay is a known
+failure.
 
 .. list-table::
    :header-rows: 1
@@ -177,10 +185,35 @@ run.
      - kind
      - catching test
      - result
+   * - m01
+     - ``nrc_posteq``
+     - control
+     - ``eqy/nrc_posteq``
+     - equivalent
+   * - m02
+     - ``nrc_framer``
+     - control
+     - ``top/read_4x``
+     - killed
    * - m03
      - ``nrc_sova_memory``
      - control
      - ``detector/pr3443_run3_mixed_noisy``
+     - killed
+   * - m04
+     - ``nrc_framer``
+     - control
+     - ``top/framer_clear``
+     - killed
+   * - m05
+     - ``nrc_framer``
+     - control
+     - ``top/dropout_loss_limit``
+     - killed
+   * - m06
+     - ``nrc_framer``
+     - control
+     - ``top/slip_late``
      - killed
    * - m07
      - ``nrc_preeq_ctrl``
@@ -197,6 +230,56 @@ run.
      - control
      - ``detector/pr3443_run3_mixed_noisy``
      - killed
+   * - m10
+     - ``nrc_regbank``
+     - control
+     - ``apb/first_access_fast``
+     - killed
+   * - m11
+     - ``nrc_posteq``
+     - control
+     - ``detector/posteq_loop_flush``
+     - killed
+   * - m12
+     - ``nrc_apb_receiver``
+     - control
+     - ``apb/long_core_reset_fast``
+     - killed
+   * - m13
+     - ``nrc_apb_bridge``
+     - control
+     - ``apb/rw_random_near``
+     - killed
+   * - m14
+     - ``nrc_framer``
+     - control
+     - ``top/read_4x``
+     - killed
+   * - m15
+     - ``nrc_framer``
+     - control
+     - ``top/dropout_loss_limit``
+     - killed
+   * - m16
+     - ``nrc_posteq``
+     - datapath
+     - ``top/read_4x``
+     - survived, waived
+   * - m17
+     - ``nrc_fe_ctrl``
+     - datapath
+     - ``top/centre_step``
+     - killed
+   * - m18
+     - ``nrc_framer``
+     - datapath
+     - ``top/framer_clear_sweep``
+     - killed
+   * - m19
+     - ``nrc_posteq``
+     - datapath
+     - ``detector/posteq_loop_mixed``
+     - killed
    * - m20
      - ``nrc_interp``
      - datapath
@@ -207,62 +290,81 @@ run.
      - datapath
      - ``preeq/reset_traffic``
      - killed
-   * - m26
-     - ``nrc_interp``
-     - datapath
-     - ``nco_interp/random_mode-0``
-     - killed
-   * - m30
-     - ``nrc_sova_output``
-     - datapath
-     - ``detector/burst_latency``
-     - killed
-   * - m10
-     - ``nrc_regbank``
-     - control
-     - ``apb/first_access_fast``
-     - killed
-   * - m13
-     - ``nrc_apb_bridge``
-     - control
-     - ``apb/rw_random_near``
-     - killed
-   * - m12
-     - ``nrc_apb_receiver``
-     - control
-     - ``apb/long_core_reset_fast``
-     - killed
    * - m22
      - ``nrc_apb_bridge``
      - datapath
      - ``apb/first_access_fast``
      - killed
+   * - m23
+     - ``nrc_framer``
+     - datapath
+     - ``top/read_4x``
+     - killed
+   * - m24
+     - ``nrc_timing``
+     - datapath
+     - ``top/timing_latency_4x``
+     - survived, open
+   * - m25
+     - ``nrc_posteq``
+     - datapath
+     - ``detector/posteq_loop_mixed``
+     - killed
+   * - m26
+     - ``nrc_interp``
+     - datapath
+     - ``nco_interp/random_mode-0``
+     - killed
+   * - m27
+     - ``nrc_fe_env``
+     - datapath
+     - ``top/dropout_low_centre``
+     - killed
+   * - m28
+     - ``nrc_fe_loop``
+     - datapath
+     - ``top/acq_plus2``
+     - killed
+   * - m29
+     - ``nrc_posteq``
+     - datapath
+     - ``top/dropout_sync_compare-0``
+     - survived, waived
+   * - m30
+     - ``nrc_sova_output``
+     - datapath
+     - ``detector/burst_latency``
+     - killed
 
-All twelve rows are killed. The 18 rows of the front end, timing loop,
-post-equalizer and framer wait for the top-level tests.
-
-The two ``apb`` rows m12 and m22 survived the first run and were measured
-again with ``python3 dv/mutants/run.py --suite apb`` after the ``apb``
-testbench gained the checks below. Neither is waived.
+Two survivors are waived and one is open:
 
 .. list-table::
    :header-rows: 1
 
    * - id
      - fault
-     - check that kills it
-   * - m12
-     - the settle counter of ``nrc_apb_receiver`` resets to ``'1``, so the
-       core-in-reset level stays low during a core reset and the receiver
-       acts on the reset value of the request synchronizer
-     - the APB master fails an access that is still pending more than 7
-       ``pclk_i`` cycles after the later of the core reset assertion and the
-       start of its access phase while the reset is held. Before this check
-       ``apb/long_core_reset_fast`` ran for minutes without ending such an
-       access and was stopped, and ``apb/core_reset_fast`` passed
-   * - m22
-     - ``prdata_q`` of ``nrc_apb_bridge`` resets to all ones, so
-       ``prdata_o`` is not low during a bus reset
-     - ``pready_o``, ``pslverr_o``, ``prdata_o`` and ``irq_o`` are checked to
-       be low at every falling ``pclk_i`` edge of a bus reset, and
-       ``pslverr_o`` and ``prdata_o`` to be zero whenever ``pready_o`` is low
+     - status
+   * - m01
+     - ``count_q`` of the error FIFO in ``nrc_posteq`` adds a one of
+       ``PTR_W + 2`` bits in place of ``PTR_W + 1`` bits. The sum is cut to
+       the width of ``count_q``, so the value is the same.
+     - proved equivalent by eqy
+   * - m16
+     - ``el_q`` of ``nrc_posteq`` resets to all ones. It is read into ``g_q``
+       only when ``e_valid_q[3]`` is set, one cycle after ``e_valid_q[2]``
+       has loaded it, and ``e_valid_q`` resets to zero, so the reset value is
+       never read.
+     - waived
+   * - m29
+     - ``snap_old_q`` of ``nrc_posteq`` resets to all ones. ``init_q`` resets
+       to one, so the first cycle after reset loads ``coef_init``, and in that
+       cycle ``acc_q`` takes ``coef_init`` ahead of a restore, so the reset
+       value is never read.
+     - waived
+   * - m24
+     - ``grid_q[2]`` of ``nrc_timing`` resets to three bit periods in place of
+       two. The value is read only by a crossing in the first cycle after
+       reset, and in the beam the pre-equalizer lanes are zero in that cycle.
+       The module alone can see it, but the timing loop has no testbench of
+       its own.
+     - open
