@@ -168,14 +168,14 @@ Results
 Every row was run with ``dv/mutants/run.py`` on the tree of this table. The
 unit rows were run before and are unchanged. A top-level row was first run
 against the default test of the draw. Rows that survived it, or whose default
-test fails unmutated, were run again with the test now in the table, and the
-rows m04, m05, m06, m11, m15, m17, m18, m19, m25 and m27 are killed by those.
-The tests ``offtrack_mute``, ``framer_clear``, ``framer_clear_sweep``,
+test fails unmutated, were run again with the test now in the table. The rows
+m04, m06, m11, m18, m19 and m25 are killed by those. The tests
+``offtrack_mute``, ``framer_clear``, ``framer_clear_sweep``,
 ``dropout_loss_limit``, ``centre_step`` and ``dropout_low_centre`` of
 ``dv/top`` and ``posteq_loop_flush`` of ``dv/unit/detector`` were written for
-them, and ``dropout_sync`` and ``mode_change`` also run with ``+compare=0``,
-so that their directed checks count while their bit-true replay is a known
-failure.
+them. ``dropout_sync``, ``mode_change`` and ``framer_clear_sweep`` also run
+with ``+compare=0``, so that their directed checks count while their bit-true
+replay is a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -209,7 +209,7 @@ failure.
      - ``nrc_framer``
      - control
      - ``top/dropout_loss_limit``
-     - killed
+     - not run, open
    * - m06
      - ``nrc_framer``
      - control
@@ -259,7 +259,7 @@ failure.
      - ``nrc_framer``
      - control
      - ``top/dropout_loss_limit``
-     - killed
+     - not run, open
    * - m16
      - ``nrc_posteq``
      - datapath
@@ -269,11 +269,11 @@ failure.
      - ``nrc_fe_ctrl``
      - datapath
      - ``top/centre_step``
-     - killed
+     - survived, open
    * - m18
      - ``nrc_framer``
      - datapath
-     - ``top/framer_clear_sweep``
+     - ``top/framer_clear_sweep_compare-0``
      - killed
    * - m19
      - ``nrc_posteq``
@@ -319,7 +319,7 @@ failure.
      - ``nrc_fe_env``
      - datapath
      - ``top/dropout_low_centre``
-     - killed
+     - not run, open
    * - m28
      - ``nrc_fe_loop``
      - datapath
@@ -336,7 +336,16 @@ failure.
      - ``detector/burst_latency``
      - killed
 
-Two survivors are waived and one is open:
+The rows m05 and m15 (the excused-miss span and the excuse test of
+``nrc_framer``) and m27 (the peak attack shift of ``nrc_fe_env``) are open
+because their new tests, ``dropout_loss_limit`` and ``dropout_low_centre``,
+fail on the unmutated design and are listed in ``dv/known_failures.txt``. Both
+mutants of the excuse logic survive ``dropout_sync`` with ``+compare=0`` and
+``dropout_campaign``. The row m17 (the clear level of the centre window in
+``nrc_fe_ctrl``) survives ``centre_step``, whose replay matches the RTL, so
+the centre flag of that test never sits between the two clear levels.
+
+The equivalent row, the waived rows and m24:
 
 .. list-table::
    :header-rows: 1
