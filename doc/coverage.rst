@@ -15,28 +15,33 @@ exclusion with a reason, and every cover point hit.
 Measurement
 -----------
 
-``make coverage`` runs these steps into ``build/coverage``:
+Coverage comes from the one test run of ``make test``. ``dv/run_tests.py``
+builds every testbench (``dv/unit/*``, ``dv/top`` and ``dv/top4``) once with
+both coverage options and runs every line of its ``tests.txt``. Each test
+writes ``coverage.dat`` in its own run folder under ``build/test``. The same
+run builds the whole RTL once more with every uninstantiated module as a top
+and runs it for zero cycles (``build/test/inventory``). Its counts are
+cleared, so a module or file that no testbench reaches still counts as
+missed.
 
-1. ``dv/run_tests.py --coverage --jobs 4`` builds every testbench
-   (``dv/unit/*`` and ``dv/top``) once with both coverage options and runs every
-   line of its ``tests.txt``. Each test writes ``coverage.dat`` in its own run
-   folder.
-2. The whole RTL is built once with every uninstantiated module as a top and
-   run for zero cycles. Its counts are cleared, so a module or file that no
-   testbench reaches (``nrc_rdc4``, for example) still counts as missed.
-3. ``dv/coverage/report.py`` merges the data with ``verilator_coverage
-   --write``, writes ``line.info`` and ``branch.info`` with ``--filter-type``
-   and ``--write-info``, and writes annotated sources into
-   ``build/coverage/annotated``. It keeps the files under ``rtl/``, applies the
-   exclusions and writes ``summary.txt``.
+``make coverage`` runs no test. ``dv/coverage/report.py`` fails when
+``build/test`` holds no finished run. Otherwise it merges the data with
+``verilator_coverage --write``, writes ``line.info`` and ``branch.info`` with
+``--filter-type`` and ``--write-info``, writes annotated sources, keeps the
+files under ``rtl/``, applies the exclusions and writes
+``build/test/coverage/summary.txt``.
 
 A line or branch counts as hit when any instance in any test executed it.
 
-The target fails when line or branch coverage is under 90 %, when a cover point
-is never hit, or when a test left no data file. Verilator ends a test that
-fails with ``$fatal`` or ``$stop`` before it writes its data, so every failing
-test fails the target, including those listed as known failures, and its
-coverage is not counted.
+A test that fails still writes its data. Every testbench is linked with
+``dv/coverage/write_on_stop.cpp``, which replaces the Verilator library's
+``vl_stop`` (``-DVL_USER_STOP``). A ``$fatal``, a ``$stop``, a failed
+assertion or a watchdog then writes the coverage file before the simulation
+exits with an error. The data of failing tests, known failures among them, is
+counted, and the summary names those tests. The target fails when line or
+branch coverage is under 90 %, when a cover point is never hit, or when a test
+left no data file, which only a test stopped at the wall-clock limit or a
+crash can do.
 
 Exclusions
 ----------
@@ -110,19 +115,27 @@ later tree.
      - 1,583 of 1,631
      - 97.1 %
 
-Line and branch coverage are above 90 %, but the target failed for two other
-reasons. Twelve tests left no data file because they failed: the known failures
-``read_8x``, ``long_run``, ``timing_latency_4x`` with its ``_plus2`` and
-``_minus2`` variants, ``mode_change`` and ``dropout_sync``, and five top-level
-tests that were not listed as known failures at that commit (``reg_reset``,
-``reg_access``, ``reg_access_slow``, ``reg_access_fast`` and
-``reset_core_mid``). These five read new reset values of ``FE_OFFTRACK`` and
-``TIM_LOCK`` and expect PSLVERR in the calibration window, which the register
-bank now maps. The figures therefore leave out whatever only those twelve tests
-reach. Three cover points were also never hit. At that commit the four-beam
-testbench in ``dv/top4`` was not yet a suite of ``dv/run_tests.py``, so
-``nrc_rdc4`` was counted only through step 2. The target picks up every suite
-that ``dv/run_tests.py`` runs.
+Line and branch coverage were above 90 %, but the target failed at that
+commit because twelve failing tests left no data file and three cover points
+were never hit. Failing tests now write their data, as described above. The
+three points are reached by top-level tests written for them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - test
+     - what reaches it
+   * - ``drift_disable_seen``, ``track_mute_seen`` (``nrc_fe_ctrl``)
+     - ``offtrack_mute``
+     - a fade to 30 % for 6,000 bits stays off-track past the hold budget,
+       so the flag is muted and the drift check disabled
+   * - ``c_truncate`` (``nrc_framer``)
+     - ``framer_clear``, ``framer_clear_sweep``
+     - the framer is disabled in mid-frame, and the open frame is closed with
+       a truncated beat
+
+The counts below are those of commit ``8f557db``.
 
 .. list-table:: Cover points
    :header-rows: 1

@@ -91,7 +91,9 @@ is gone, and then moves to ``dv/mutants/removed.tsv`` with the reason.
    * - ``old``, ``new``
      - the line without its indentation, before and after
    * - ``test``
-     - the catching test as ``suite/label``, with the label of ``dv/run_tests.py``
+     - the catching test as ``suite/label``, with the label of
+       ``dv/run_tests.py``, or ``eqy/<module>`` for a mutant proved
+       equivalent
    * - ``waiver``
      - empty, or the reason a survivor is accepted
 
@@ -100,19 +102,36 @@ The catching test is taken from the unit's own testbench where there is one
 for the Viterbi and SOVA modules, ``outbuf``, and ``apb`` for the APB bridge,
 receiver and register banks). The other units (front end, timing loop,
 post-equalizer, framer, beam) get a top-level test from ``dv/top/tests.txt``.
+The draw names a default test for each file. A row whose default test fails
+on the unmutated design, or lets the mutant survive, is given another test
+that passes unmutated and fails with the mutant, and a new test is written
+where none exists.
 
 Run
 ---
 
-``dv/mutants/run.py`` copies ``rtl/``, ``dv/`` and the ``Makefile`` into
-``build/mutants/<id>/``, replaces the line in the copy and runs the catching
-test there with ``dv/run_tests.py``, four mutants at a time. The copy's test
-list is cut down to the catching test, so only that test is built and run.
-When the line has moved, the row is applied where its old text is unique in
-the file, and otherwise the row is reported as ``line gone``.
+``make mutants`` runs ``dv/mutants/run.py`` on every row of the table. For
+each row it copies ``rtl/``, ``dv/`` and ``sw/`` into
+``build/mutants/<id>/``, replaces the line in the copy, builds the catching
+test's testbench there once and runs that test alone. Each catching suite is
+also built from an unmutated copy, which runs every catching test of the
+suite, so a test that fails unmutated kills nothing and its rows are
+reported as not run.
 
-Before the mutants, every catching test is run once on an unmodified copy. A
-test that fails there kills nothing, and its rows are reported as not run.
+The line is found by its old text, because the RTL keeps changing after the
+draw. A row is applied on the line whose text, without indentation, equals
+``old``. Where several lines match, the one nearest to the drawn line number
+is taken. A row whose text is missing, or equally near on two lines, is
+reported as ``line gone`` and fails the run.
+
+Every copy is built without coverage and with ``-O0`` for the C++ compiler.
+A top-level build then takes about a quarter of the compile time of the
+optimized build and its tests run about half as fast, which is the cheaper
+trade for a build that runs one test. The copies are built and run as many at
+a time as there are cores, top-level rows first, each build with one compile
+job. A mutant that stops the design from making progress is ended by the
+testbench's own cycle watchdog, which counts as a kill. The wall-clock limit
+of 900 s per test is a safeguard only.
 
 .. list-table::
    :header-rows: 1
@@ -125,30 +144,38 @@ test that fails there kills nothing, and its rows are reported as not run.
    * - ``survived``
      - the test passed
    * - ``does not build``
-     - Verilator rejected the copy; the row must leave the table
+     - Verilator rejected the copy, and the row must leave the table
    * - ``line gone``
-     - the old text is no longer in the file; the row must leave the table
+     - the old text is no longer found, and the row must leave the table
+   * - ``equivalent``
+     - eqy proved the mutated module equivalent to the unmutated one
    * - ``timeout``, ``unclear``, ``not run``
-     - no verdict; the run fails
+     - no verdict, and the run fails
+
+A row whose test is ``eqy/<module>`` is not simulated. Its copy is compared
+with the unmutated RTL by eqy, with ``<module>`` as the top of both designs
+read through ``read_slang`` and the ``sat`` strategy on every partition. The
+row is ``equivalent`` when eqy proves the designs equivalent, and open
+otherwise.
 
 A build error or a wall-clock time-out is never counted as a kill. Results go
-to ``build/mutants/results.tsv`` and never into the table.
-
-``make mutants`` runs the rows whose catching test lies in a suite of
-``MUTANT_SUITES`` and fails unless every one of them is killed or is a waived
-survivor. A unit joins ``MUTANT_SUITES`` in the landing where its own tests
-first pass. The set is now ``preeq``, ``nco_interp``, ``detector``, ``outbuf``
-and ``apb``. The rows with top-level tests are left out until the top-level
-tests pass.
+to ``build/mutants/results.tsv`` and never into the table. The run fails
+unless every row is killed, proved equivalent or a waived survivor.
 
 Results
 -------
 
-The results below were measured with ``python3 dv/mutants/run.py --suite
-preeq --suite nco_interp --suite detector --suite outbuf --suite apb``, which
-is what ``make mutants`` runs. The ``apb`` suite passed in full only after that
-run and has since joined the CI set. The rows with top-level tests were not
-run.
+Every row was run with ``dv/mutants/run.py`` on the tree of this table. The
+unit rows were run before and are unchanged. A top-level row was first run
+against the default test of the draw. Rows that survived it, or whose default
+test fails unmutated, were run again with the test now in the table. The rows
+m04, m06, m11, m18, m19 and m25 are killed by those. The tests
+``offtrack_mute``, ``framer_clear``, ``framer_clear_sweep``,
+``dropout_loss_limit``, ``centre_step`` and ``dropout_low_centre`` of
+``dv/top`` and ``posteq_loop_flush`` of ``dv/unit/detector`` were written for
+them. ``dropout_sync``, ``mode_change`` and ``framer_clear_sweep`` also run
+with ``+compare=0``, so that their directed checks count while their bit-true
+replay is a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -158,10 +185,35 @@ run.
      - kind
      - catching test
      - result
+   * - m01
+     - ``nrc_posteq``
+     - control
+     - ``eqy/nrc_posteq``
+     - equivalent
+   * - m02
+     - ``nrc_framer``
+     - control
+     - ``top/read_4x``
+     - killed
    * - m03
      - ``nrc_sova_memory``
      - control
      - ``detector/pr3443_run3_mixed_noisy``
+     - killed
+   * - m04
+     - ``nrc_framer``
+     - control
+     - ``top/framer_clear``
+     - killed
+   * - m05
+     - ``nrc_framer``
+     - control
+     - ``top/dropout_loss_limit``
+     - not run, open
+   * - m06
+     - ``nrc_framer``
+     - control
+     - ``top/slip_late``
      - killed
    * - m07
      - ``nrc_preeq_ctrl``
@@ -178,6 +230,56 @@ run.
      - control
      - ``detector/pr3443_run3_mixed_noisy``
      - killed
+   * - m10
+     - ``nrc_regbank``
+     - control
+     - ``apb/first_access_fast``
+     - killed
+   * - m11
+     - ``nrc_posteq``
+     - control
+     - ``detector/posteq_loop_flush``
+     - killed
+   * - m12
+     - ``nrc_apb_receiver``
+     - control
+     - ``apb/long_core_reset_fast``
+     - killed
+   * - m13
+     - ``nrc_apb_bridge``
+     - control
+     - ``apb/rw_random_near``
+     - killed
+   * - m14
+     - ``nrc_framer``
+     - control
+     - ``top/read_4x``
+     - killed
+   * - m15
+     - ``nrc_framer``
+     - control
+     - ``top/dropout_loss_limit``
+     - not run, open
+   * - m16
+     - ``nrc_posteq``
+     - datapath
+     - ``top/read_4x``
+     - survived, waived
+   * - m17
+     - ``nrc_fe_ctrl``
+     - datapath
+     - ``top/centre_step``
+     - survived, open
+   * - m18
+     - ``nrc_framer``
+     - datapath
+     - ``top/framer_clear_sweep_compare-0``
+     - killed
+   * - m19
+     - ``nrc_posteq``
+     - datapath
+     - ``detector/posteq_loop_mixed``
+     - killed
    * - m20
      - ``nrc_interp``
      - datapath
@@ -188,62 +290,90 @@ run.
      - datapath
      - ``preeq/reset_traffic``
      - killed
-   * - m26
-     - ``nrc_interp``
-     - datapath
-     - ``nco_interp/random_mode-0``
-     - killed
-   * - m30
-     - ``nrc_sova_output``
-     - datapath
-     - ``detector/burst_latency``
-     - killed
-   * - m10
-     - ``nrc_regbank``
-     - control
-     - ``apb/first_access_fast``
-     - killed
-   * - m13
-     - ``nrc_apb_bridge``
-     - control
-     - ``apb/rw_random_near``
-     - killed
-   * - m12
-     - ``nrc_apb_receiver``
-     - control
-     - ``apb/long_core_reset_fast``
-     - killed
    * - m22
      - ``nrc_apb_bridge``
      - datapath
      - ``apb/first_access_fast``
      - killed
+   * - m23
+     - ``nrc_framer``
+     - datapath
+     - ``top/read_4x``
+     - killed
+   * - m24
+     - ``nrc_timing``
+     - datapath
+     - ``top/timing_latency_4x``
+     - survived, open
+   * - m25
+     - ``nrc_posteq``
+     - datapath
+     - ``detector/posteq_loop_mixed``
+     - killed
+   * - m26
+     - ``nrc_interp``
+     - datapath
+     - ``nco_interp/random_mode-0``
+     - killed
+   * - m27
+     - ``nrc_fe_env``
+     - datapath
+     - ``top/dropout_low_centre``
+     - not run, open
+   * - m28
+     - ``nrc_fe_loop``
+     - datapath
+     - ``top/acq_plus2``
+     - killed
+   * - m29
+     - ``nrc_posteq``
+     - datapath
+     - ``top/dropout_sync_compare-0``
+     - survived, waived
+   * - m30
+     - ``nrc_sova_output``
+     - datapath
+     - ``detector/burst_latency``
+     - killed
 
-All twelve rows are killed. The 18 rows of the front end, timing loop,
-post-equalizer and framer wait for the top-level tests.
+The rows m05 and m15 (the excused-miss span and the excuse test of
+``nrc_framer``) and m27 (the peak attack shift of ``nrc_fe_env``) are open
+because their new tests, ``dropout_loss_limit`` and ``dropout_low_centre``,
+fail on the unmutated design and are listed in ``dv/known_failures.txt``. Both
+mutants of the excuse logic survive ``dropout_sync`` with ``+compare=0`` and
+``dropout_campaign``. The row m17 (the clear level of the centre window in
+``nrc_fe_ctrl``) survives ``centre_step``, whose replay matches the RTL, so
+the centre flag of that test never sits between the two clear levels.
 
-The two ``apb`` rows m12 and m22 survived the first run and were measured
-again with ``python3 dv/mutants/run.py --suite apb`` after the ``apb``
-testbench gained the checks below. Neither is waived.
+The equivalent row, the waived rows and m24:
 
 .. list-table::
    :header-rows: 1
 
    * - id
      - fault
-     - check that kills it
-   * - m12
-     - the settle counter of ``nrc_apb_receiver`` resets to ``'1``, so the
-       core-in-reset level stays low during a core reset and the receiver
-       acts on the reset value of the request synchronizer
-     - the APB master fails an access that is still pending more than 7
-       ``pclk_i`` cycles after the later of the core reset assertion and the
-       start of its access phase while the reset is held. Before this check
-       ``apb/long_core_reset_fast`` ran for minutes without ending such an
-       access and was stopped, and ``apb/core_reset_fast`` passed
-   * - m22
-     - ``prdata_q`` of ``nrc_apb_bridge`` resets to all ones, so
-       ``prdata_o`` is not low during a bus reset
-     - ``pready_o``, ``pslverr_o``, ``prdata_o`` and ``irq_o`` are checked to
-       be low at every falling ``pclk_i`` edge of a bus reset, and
-       ``pslverr_o`` and ``prdata_o`` to be zero whenever ``pready_o`` is low
+     - status
+   * - m01
+     - ``count_q`` of the error FIFO in ``nrc_posteq`` adds a one of
+       ``PTR_W + 2`` bits in place of ``PTR_W + 1`` bits. The sum is cut to
+       the width of ``count_q``, so the value is the same.
+     - proved equivalent by eqy
+   * - m16
+     - ``error_partial_low_q`` of ``nrc_posteq`` resets to all ones. It is read into ``update_term_q``
+       only when ``error_valid_q[3]`` is set, one cycle after ``error_valid_q[2]``
+       has loaded it, and ``error_valid_q`` resets to zero, so the reset value is
+       never read.
+     - waived
+   * - m29
+     - ``snap_old_q`` of ``nrc_posteq`` resets to all ones. ``init_q`` resets
+       to one, so the first cycle after reset loads ``coef_init``, and in that
+       cycle ``acc_q`` takes ``coef_init`` ahead of a restore, so the reset
+       value is never read.
+     - waived
+   * - m24
+     - ``grid_q[2]`` of ``nrc_timing`` resets to three bit periods in place of
+       two. The value is read only by a crossing in the first cycle after
+       reset, and in the beam the pre-equalizer lanes are zero in that cycle.
+       The module alone can see it, but the timing loop has no testbench of
+       its own.
+     - open
