@@ -137,9 +137,9 @@ three points are reached by top-level tests written for them:
 
 On a clone of commit ``0049a71`` in CI, ``make coverage`` measured 1,824 of
 1,830 lines (99.7 %) and 1,625 of 1,663 branches (97.7 %), with all 19 cover
-points hit and the data of the six failing tests counted (``read_8x``,
-``mode_change``, ``dropout_sync``, ``dropout_5000``, ``cal_acquire`` and one
-model test without data of its own). The target passed. The counts below are
+points hit and the data of the five failing simulations counted (``read_8x``,
+``mode_change``, ``dropout_sync``, ``dropout_5000`` and ``cal_acquire``). The
+target passed. The counts below are
 those of commit ``8f557db``.
 
 .. list-table:: Cover points
