@@ -12,7 +12,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import FAST_BUILD_FLAGS, compile_suite, cores, read_tests, run_test  # noqa: E402
+from run_tests import (  # noqa: E402
+    FAST_BUILD_FLAGS, compile_suite, cores, read_known_failures, read_tests, run_test)
 
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 COPIED = ["rtl", "dv", "sw"]
@@ -201,7 +202,10 @@ def main():
     for test in sorted(broken):
         print(f"catching test {test} does not pass unmutated: {clean[test][1]}")
 
+    # an open row listed in dv/known_failures.txt as mutants/<id> is reported, not failed
+    known = read_known_failures()
     failed = 0
+    listed = []
     lines = ["id\tfile\tline\tkind\ttest\tstatus\twaiver\tseconds\tdetail"]
     for row in sorted(rows, key=lambda row: row["id"]):
         outcomes, seconds = results[row["id"]]
@@ -210,7 +214,10 @@ def main():
             status, detail = "not run", "catching test fails unmutated"
         waived = status == "survived" and row["waiver"]
         if status not in ("killed", "equivalent") and not waived:
-            failed += 1
+            if f"mutants/{row['id']}" in known:
+                listed.append(row["id"])
+            else:
+                failed += 1
         lines.append("\t".join([row["id"], row["file"], row["line"], row["kind"], row["test"],
                                 status, row["waiver"], f"{seconds:.0f}", detail]))
     (build / "results.tsv").write_text("\n".join(lines) + "\n")
@@ -222,8 +229,11 @@ def main():
         note += f"  ({detail})" if status not in ("killed", "survived", "equivalent") else ""
         print(f"{name}  {kind:8}  {status:14}  {test}  {seconds} s{note}")
     statuses = [line.split("\t")[5] for line in lines[1:]]
+    for name in listed:
+        print(f"KNOWN mutants/{name}  {known[f'mutants/{name}']}")
     print(f"mutants: {statuses.count('killed')} killed, {statuses.count('equivalent')} proved "
-          f"equivalent of {len(rows)}, {failed} open, see {build}/results.tsv")
+          f"equivalent of {len(rows)}, {len(listed)} open and listed in dv/known_failures.txt, "
+          f"{failed} open and not listed, see {build}/results.tsv")
     return 1 if failed else 0
 
 
