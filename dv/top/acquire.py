@@ -63,7 +63,8 @@ def main():
     for suite in ("top", "top4"):
         binary = build_root / suite / "sim"
         if not binary.exists():
-            _, ok, binary, log = run_tests.compile_suite(ROOT / "dv" / suite, build_root, [])
+            _, ok, binary, log = run_tests.compile_suite(
+                ROOT / "dv" / suite, build_root, [], run_tests.cores())[:4]
             if not ok:
                 print(f"acquire: build of {suite} failed, see {log}")
                 return 1

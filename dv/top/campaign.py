@@ -51,7 +51,8 @@ def main():
     build_root = (ROOT / args.build).resolve()
     binary = build_root / "top" / "sim"
     if not binary.exists():
-        _, ok, binary, log = run_tests.compile_suite(ROOT / "dv/top", build_root, [])
+        _, ok, binary, log = run_tests.compile_suite(
+            ROOT / "dv/top", build_root, [], run_tests.cores())[:4]
         if not ok:
             print(f"campaign: build failed, see {log}")
             return 1
