@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had taken no part in it and who worked
 from the requirements and the plan alone. Each finding below was shown with a concrete failing
 case, and the plan was changed before the RTL was written. A second review of the plan added
-DR-15 to DR-20. The last column names the test or run that covers the case, and its state in the
+DR-15 to DR-20, and a review of the RTL added DR-21 to DR-25. The last column names the test or run that covers the case, and its state in the
 current release is given in the known-issues list where the test is missing or failing.
 
 .. list-table::
@@ -57,7 +57,8 @@ current release is given in the known-issues list where the test is missing or f
      - high
      - Frequency detection runs alongside gain and offset, and sync search starts at phase lock
        without waiting for LMS. The per-step budget sums to at most 820 bits.
-     - ``top/acq_plus2``, ``top/acq_minus2``, ``top4/cal_acquire``, and the bit-true model's
+     - ``top/acq_plus2``, ``top/acq_minus2``, ``top4/cal_acquire`` (the step limits add up
+       over the steps), ``make acquire``, and the bit-true model's
        ``test_timing_locks_within_the_acquisition_budget`` (run with ``pytest --long``)
    * - DR-06
      - The gain and offset loops steer the samples used to find defects, so a slow fade is
@@ -68,14 +69,17 @@ current release is given in the known-issues list where the test is missing or f
        Code drift from a slow average also flags off-track. Gain, offset, LMS and frequency
        return to a snapshot taken before the defect began.
      - ``model/test_slow_fade_to_40_percent_flags_offtrack_at_8x`` and the 4x fade test of
-       ``dv/model/tests/test_fe_ctrl.py``, ``top/dropout_campaign``, ``top/dropout_5000``
+       ``dv/model/tests/test_fe_ctrl.py``, ``top/dropout_campaign``, ``top/dropout_5000``,
+       ``top/dropout_lock``, ``top/level_step``
    * - DR-07
      - Coasting through 5,000 bits with no slip needs a frequency error below about 4e-5, and
        the integrator's instantaneous value is noisier than that.
      - high
-     - The loop coasts on a slow frequency average over at least 2^13 bits, from the snapshot
-       taken before the defect began.
-     - ``top/dropout_5000``, ``top/dropout_campaign``
+     - The loop coasts on a frequency measured from its own strobes, the whole NCO phase
+       advance over up to 2^13 strobes less the nominal period, which the proportional path
+       does not bias. The estimate used at the start of a hold is at least 64 strobes old, and
+       the timing hold lasts 16 bits longer than the defect flag.
+     - ``top/dropout_5000``, ``top/dropout_lock``, ``top/dropout_campaign``, ``make campaign``
    * - DR-08
      - The flywheel counted every miss. A 5,000-bit dropout at 512-bit frames lost sync, and
        frames vanished from the stream with no flag.
@@ -83,7 +87,7 @@ current release is given in the known-issues list where the test is missing or f
      - Misses whose window overlaps a defect span do not count. After sync loss the stream goes
        on at the flywheel grid with frames flagged unsynchronized, and realigns on the next
        sync found.
-     - ``top/dropout_5000`` (512-bit frames)
+     - ``top/dropout_5000`` (512-bit frames), ``top/dropout_loss_limit``
    * - DR-09
      - A sync found late in its window was seen after beats of the next frame had been packed,
        and the length of the frame after a late slip was undefined.
@@ -91,7 +95,7 @@ current release is given in the known-issues list where the test is missing or f
      - The framer holds the bits in a constant look-ahead delay of at least the sync length
        plus the window. Every frame keeps its programmed length: an early slip is padded with
        erased bits and a late slip drops and counts the surplus.
-     - ``top/slip_early``, ``top/slip_late``, ``top/dropout_sync``
+     - ``top/slip_early``, ``top/slip_late``, ``top/dropout_sync``, ``top/sync_loss``
    * - DR-10
      - On output FIFO overflow the rest of the frame was dropped but its last stored beat had no
        ``tlast``, so a consumer splitting on ``tlast`` saw an over-long packet.
@@ -116,7 +120,7 @@ current release is given in the known-issues list where the test is missing or f
      - The sequencer owns loop enables, cutoff codes, shadow banks, swap, preset table, mode,
        beam enables and monitor selector while it runs. APB writes to them get PSLVERR.
        Load and swap is one step, and an abort bit is always writable.
-     - ``top4/cal_ownership``, ``apb/owned_*``
+     - ``top4/cal_ownership``, ``top4/cal_abort``, ``calseq/abort_restore``, ``apb/owned_*``
    * - DR-13
      - Sequencer waits had no timeout, so a beam off track during a measurement stalled the
        sweep while it owned the fields above. A jitter read could belong to the previous point.
@@ -156,24 +160,23 @@ current release is given in the known-issues list where the test is missing or f
        hold that these tests cause counts against one budget, after which they are disabled,
        gain and offset reacquire, averages and snapshots are reseeded and the event is
        reported.
-     - ``model/test_no_repeated_holds_after_a_6db_level_drop``, bounded-hold and fade tests in
-       ``dv/model/tests/test_fe_ctrl.py`` (bit-true model, which matches the RTL cycle for
-       cycle on the replayed top-level traces)
+     - ``top/level_step``, ``model/test_no_repeated_holds_after_a_6db_level_drop``,
+       bounded-hold and fade tests in ``dv/model/tests/test_fe_ctrl.py``
    * - DR-17
      - A dropout soon after lock coasts on a frequency average that has not settled. At 2%
        offset an average started at nominal is still wrong by over 1% 3,000 bits after lock.
      - high
-     - At every lock the average restarts from the frequency register as a running mean whose
-       length grows to 2^13 bits, and its snapshots are refreshed from that point.
-     - no test yet, listed in the known issues
+     - At every lock the strobe-based estimate restarts. Its span starts at 64 strobes and
+       doubles up to 2^13, and before the first span ends the frequency register at the lock
+       is the coast value.
+     - ``top/dropout_lock`` (1,000-bit dropout at bit 4,000 after locking from +2 %)
    * - DR-18
      - Realignment after sync loss could need up to a frame of fill beats, whose bits arrive
        faster than the output buffer's rate assumption allows and overrun the delay line.
      - medium
      - On realignment outside the normal window only the current beat is padded, and the open
        frame ends there with ``tlast`` and the truncated flag.
-     - ``model/test_flywheel_loss_and_realign`` on the bit-true model only; no RTL test yet,
-       listed in the known issues
+     - ``top/sync_loss``, ``model/test_flywheel_loss_and_realign``
    * - DR-19
      - A bus reset during a write clears the bus-side payload while the request is still in the
        core's synchronizer, so the core could capture cleared bits and write a register that
@@ -189,3 +192,41 @@ current release is given in the known-issues list where the test is missing or f
      - The last written entry gets ``tlast`` and the truncated flag only when the dropped beat
        belongs to the same frame.
      - ``outbuf/boundary_overflow``
+   * - DR-21
+     - A write of the target, soft-output or framer settings while a beam runs gave undefined
+       bits for up to a detection latency, or an undefined frame, which an integrator cannot
+       verify.
+     - medium
+     - Those registers are held while any beam is enabled or the calibration sequencer runs.
+       A write then ends with PSLVERR and changes nothing.
+     - ``top/settings_held``, ``top4/settings_held4``, ``apb/held_*``
+   * - DR-22
+     - A calibration abort in mid-sweep restored the owned register fields but left the swept
+       beam on the bank and cutoff code of the last sweep point.
+     - medium
+     - The sequencer saves the swept beam's active bank and cutoff code before its first load
+       and restores them by one more load and swap on an abort.
+     - ``top4/cal_abort``, ``calseq/abort_restore``
+   * - DR-23
+     - Frequency lock could be declared on a noise-only input, because one window whose
+       residual sum passed through zero was enough.
+     - medium
+     - Lock needs the mean test and four clean windows in a row, each with a bounded crossing
+       density and at most half of its residuals off the bit grid.
+     - bit-true model tests of ``dv/model/tests/test_timing.py``; noise-only runs of the
+       top-level testbench (not committed as a test)
+   * - DR-24
+     - The peak trackers follow noise peaks, so a fade to 40 % at 8x or at 20 dB read above the
+       off-track level and was not flagged.
+     - high
+     - Defects are judged on a bit-averaged mean magnitude about the tracked centre, in dB and
+       input-referred. A dropout is a fall below the smoothed level, and the gain drift test
+       is judged net of the smoothed level.
+     - ``model/test_slow_fade_to_40_percent_flags_offtrack_at_8x``, ``top/level_step``,
+       ``top/dropout_campaign``
+   * - DR-25
+     - On a flush the NCO kept the loop's old period, so after a mode change the strobes came
+       one interpolation step early and one LLR differed from the specification.
+     - medium
+     - The period returns to 4.0 samples on a flush.
+     - ``top/mode_change``, ``nco_interp`` unit tests, the ``nco`` proof of ``make formal``
