@@ -213,8 +213,8 @@ current release is given in the known-issues list where the test is missing or f
      - medium
      - Lock needs the mean test and four clean windows in a row, each with a bounded crossing
        density and at most half of its residuals off the bit grid.
-     - bit-true model tests of ``dv/model/tests/test_timing.py``; noise-only runs of the
-       top-level testbench (not committed as a test)
+     - ``model/test_frequency_lock_needs_four_clean_windows`` (the rule, on the bit-true
+       model); no committed RTL test runs a noise-only input, listed in the known issues
    * - DR-24
      - The peak trackers follow noise peaks, so a fade to 40 % at 8x or at 20 dB read above the
        off-track level and was not flagged.
