@@ -184,6 +184,45 @@ of n steps covers at most n/2 rising edges of each clock. A cover run of the
 execution that follows a core reset after an earlier execution at step 49,
 which is the shortest case in which an access could run twice.
 
+Simulation form
+---------------
+
+Every property is also written as a concurrent assertion in the RTL, or in a
+checker bound into it, so Verilator checks it in every unit and top-level test
+with assertions on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - proof
+     - concurrent assertions
+   * - ``nco``
+     - ``a_one_strobe_per_word``, ``a_remainder_no_wrap``,
+       ``a_carry_only_negative`` and ``a_corr_clamp_held`` in ``nrc_nco``
+   * - ``detect_latency``
+     - ``bit_per_strobe``, ``constant_latency``, ``bit_ready`` and
+       ``no_overflow`` in ``nrc_sova_output``
+   * - ``viterbi_bound``, ``viterbi_spread``
+     - ``metric_spread`` and ``single_winner`` in ``nrc_viterbi_acs``
+   * - ``sova_run``
+     - ``run_two`` and ``run_three`` in ``nrc_sova_output``
+   * - ``hold_timing``
+     - ``a_no_corr_in_hold`` and ``a_freq_frozen_in_hold`` in ``nrc_timing``
+   * - ``hold_posteq``
+     - ``frozen_in_hold`` in ``nrc_posteq``
+   * - ``hold_fe``
+     - ``codes_frozen_in_hold`` in ``nrc_fe_ctrl``
+   * - ``outbuf_progress``
+     - ``a_output_progress`` and ``a_level_bound`` in ``nrc_outbuf``
+   * - ``apb_progress``
+     - ``a_access_bound`` in ``nrc_apb_progress_checker``
+       (``dv/top/nrc_apb_progress_checker.sv``), bound into every
+       ``nrc_rdc_core`` of the top-level testbenches
+   * - ``apb_reset``, ``apb_reset_reach``
+     - ``a_single_execution`` and ``a_no_execution_in_epoch`` in
+       ``nrc_apb_receiver``
+
 Latency margin
 --------------
 
