@@ -74,6 +74,28 @@ synth:
 	  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib" \
 	  sta -exit syn/sta.tcl | tee $(SYN_WORK)/timing.rpt
 
+# place and route of one unit at a time (outside per-landing CI)
+UNIT        ?= nrc_viterbi_acs
+UNIT_PARAMS ?=
+PNR_CORES   ?= 4
+PNR_WORK     = $(BUILD_DIR)/pnr/$(UNIT)
+PNR_FLOW     = $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+               SYN_TOP=$(UNIT) SYN_FILES=$(CURDIR)/$(PNR_WORK)/files.txt SYN_ROOT=$(CURDIR) \
+               VERILOG_TOP_PARAMS='$(UNIT_PARAMS)' NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-signoff
+pnr:
+	@mkdir -p $(PNR_WORK)
+	@grep -v '^[[:space:]]*[-+#]' rtl/nrc_rdc1.f | sed '/^[[:space:]]*$$/d; s|^|$(CURDIR)/|' > $(PNR_WORK)/files.txt
+	$(PNR_FLOW) finish
+	$(MAKE) --no-print-directory pnr-signoff UNIT=$(UNIT)
+
+pnr-signoff:
+	rm -f $(PNR_WORK)/signoff.rpt
+	SIGNOFF_REPORT=$(CURDIR)/$(PNR_WORK)/signoff.rpt SIGNOFF_SDC=$(CURDIR)/syn/constraints.sdc $(PNR_FLOW) --no-print-directory run \
+	  RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=7_signoff > /dev/null
+	$(PYTHON) syn/check_reports.py $(PNR_WORK) $(UNIT)
+
 # mutants of the units whose own tests pass
 MUTANT_SUITES ?= preeq nco_interp detector outbuf apb
 

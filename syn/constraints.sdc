@@ -1,30 +1,83 @@
-# core clock is the adc word clock, 600 MHz; the apb clock is asynchronous to it
+# core clock is the adc word clock, 600 MHz; the apb clock runs at 100 MHz and is asynchronous to it
 set clk_period 1667
 set pclk_period 10000
 set io_max_pct 0.30
 set io_min_pct 0.05
 
-create_clock -name core_clock -period $clk_period [get_ports clk_i]
+set core_clock_port [get_ports -quiet clk_i]
+set bus_clock_port [get_ports -quiet pclk_i]
+set clocks {}
 
-set_input_delay -max [expr {$clk_period * $io_max_pct}] -clock core_clock [all_inputs -no_clocks]
-set_input_delay -min [expr {$clk_period * $io_min_pct}] -clock core_clock [all_inputs -no_clocks]
-set_output_delay -max [expr {$clk_period * $io_max_pct}] -clock core_clock [all_outputs]
-set_output_delay -min [expr {$clk_period * $io_min_pct}] -clock core_clock [all_outputs]
-
-# apb ports belong to the bus clock, which is asynchronous to the core clock
-if {[llength [get_ports -quiet pclk_i]] > 0} {
-  create_clock -name bus_clock -period $pclk_period [get_ports pclk_i]
-  set_clock_groups -asynchronous -group core_clock -group bus_clock
-  set bus_inputs [get_ports {psel_i penable_i pwrite_i paddr_i[*] pwdata_i[*] pstrb_i[*] pprot_i[*]}]
-  set bus_outputs [get_ports {prdata_o[*] pready_o pslverr_o irq_o}]
-  set_input_delay -max [expr {$pclk_period * $io_max_pct}] -clock bus_clock $bus_inputs
-  set_input_delay -min [expr {$pclk_period * $io_min_pct}] -clock bus_clock $bus_inputs
-  set_output_delay -max [expr {$pclk_period * $io_max_pct}] -clock bus_clock $bus_outputs
-  set_output_delay -min [expr {$pclk_period * $io_min_pct}] -clock bus_clock $bus_outputs
+if {[llength $core_clock_port] > 0} {
+  create_clock -name core_clock -period $clk_period $core_clock_port
+  lappend clocks core_clock
+}
+if {[llength $bus_clock_port] > 0} {
+  create_clock -name bus_clock -period $pclk_period $bus_clock_port
+  lappend clocks bus_clock
 }
 
-# resets are asynchronous and released through synchronizers
-set_false_path -from [get_ports {rst_ni}]
-if {[llength [get_ports -quiet presetn_i]] > 0} {
-  set_false_path -from [get_ports {presetn_i}]
+# port delays
+proc constrain_ports {clock period inputs outputs} {
+  global io_max_pct io_min_pct
+  if {[llength $inputs] > 0} {
+    set_input_delay -max [expr {$period * $io_max_pct}] -clock $clock $inputs
+    set_input_delay -min [expr {$period * $io_min_pct}] -clock $clock $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max [expr {$period * $io_max_pct}] -clock $clock $outputs
+    set_output_delay -min [expr {$period * $io_min_pct}] -clock $clock $outputs
+  }
+}
+
+set bus_inputs {}
+set bus_outputs {}
+set other_inputs {}
+set other_outputs {}
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {[regexp {^(clk_i|pclk_i)$} $name]} {
+    continue
+  } elseif {[regexp {^(psel_i|penable_i|pwrite_i|paddr_i|pwdata_i|pstrb_i|pprot_i)(\[|$)} $name]} {
+    lappend bus_inputs $port
+  } else {
+    lappend other_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  if {[regexp {^(prdata_o|pready_o|pslverr_o|irq_o)(\[|$)} [get_full_name $port]]} {
+    lappend bus_outputs $port
+  } else {
+    lappend other_outputs $port
+  }
+}
+
+# a unit with the bus clock alone (the apb bridge) times its core-side ports against that clock
+if {[lsearch $clocks core_clock] >= 0} {
+  constrain_ports core_clock $clk_period $other_inputs $other_outputs
+  set bus_port_clock [expr {[lsearch $clocks bus_clock] >= 0 ? "bus_clock" : "core_clock"}]
+} else {
+  constrain_ports bus_clock $pclk_period $other_inputs $other_outputs
+  set bus_port_clock bus_clock
+}
+set bus_port_period [expr {$bus_port_clock eq "bus_clock" ? $pclk_period : $clk_period}]
+constrain_ports $bus_port_clock $bus_port_period $bus_inputs $bus_outputs
+
+# clock domain crossing
+if {[llength $clocks] == 2} {
+  # The request payload is held while its toggle passes a two-stage synchronizer, and the read
+  # data is held while the acknowledge returns, so each crossing path is bounded by the shorter
+  # period instead of being false. Hold between the unrelated clocks has no meaning.
+  set crossing_limit [expr {min($clk_period, $pclk_period)}]
+  set_max_delay -ignore_clock_latency -from [get_clocks bus_clock] -to [get_clocks core_clock] $crossing_limit
+  set_max_delay -ignore_clock_latency -from [get_clocks core_clock] -to [get_clocks bus_clock] $crossing_limit
+  set_false_path -hold -from [get_clocks bus_clock] -to [get_clocks core_clock]
+  set_false_path -hold -from [get_clocks core_clock] -to [get_clocks bus_clock]
+}
+
+# Top-level resets are asynchronous and enter through reset synchronizers, so their ports are
+# false paths there. A unit gets its reset already synchronized and keeps the timed port delay.
+set reset_ports [get_ports -quiet presetn_i]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from [get_ports {rst_ni presetn_i}]
 }
