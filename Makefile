@@ -96,6 +96,22 @@ pnr-signoff:
 	  RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=7_signoff > /dev/null
 	$(PYTHON) syn/check_reports.py $(PNR_WORK) $(UNIT)
 
+# gate-level reset and register check of the synthesized nrc_rdc1 in Icarus (outside per-landing CI)
+GATE_WORK    = $(BUILD_DIR)/gate
+GATE_NETLIST = $(BUILD_DIR)/syn/nrc_rdc1/results/asap7/nrc_rdc1/base/1_2_yosys.v
+GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+.PHONY: gate
+gate:
+	@test -f $(GATE_NETLIST) || $(MAKE) --no-print-directory synth SYN_TOP=nrc_rdc1
+	@mkdir -p $(GATE_WORK)
+	awk -f dv/gate/registers.awk sw/include/nrc_regs.h > $(GATE_WORK)/registers.txt
+	iverilog -g2012 -o $(GATE_WORK)/sim -s tb_nrc_rdc1_gate dv/gate/tb_nrc_rdc1_gate.sv \
+	  dv/gate/fakeram_256x128.sv $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
+	vvp -n $(GATE_WORK)/sim +registers=$(GATE_WORK)/registers.txt > $(GATE_WORK)/sim.log; \
+	  status=$$?; tail -5 $(GATE_WORK)/sim.log; \
+	  test $$status -eq 0 && grep -q '^TEST PASSED' $(GATE_WORK)/sim.log && ! grep -q ERROR $(GATE_WORK)/sim.log
+
 # mutants of the units whose own tests pass
 MUTANT_SUITES ?= preeq nco_interp detector outbuf apb
 
