@@ -157,10 +157,14 @@ module tb_nrc_rdc1_gate;
     #(ClkPeriod / 3) rst_n = 1'b1;
     repeat (8) @(posedge pclk);
     check_known = 1'b1;
+    $display("[%0t] out of reset", $time);
 
     // reset values
     read_expect("ID", 16'h0000, id_value);
-    for (int i = 0; i < count; i++) read_expect(names[i], addresses[i], resets[i]);
+    for (int i = 0; i < count; i++) begin
+      read_expect(names[i], addresses[i], resets[i]);
+      $display("[%0t] %0s read", $time, names[i]);
+    end
     repeat (16) @(posedge clk);
 
     $display("gate reg_reset: %0d registers read", count + 1);
