@@ -1,4 +1,4 @@
-# stock OpenROAD flow, ASAP7; SYN_TOP and SYN_FILES come from the project Makefile
+# stock OpenROAD flow on ASAP7, with SYN_TOP and SYN_FILES set by the project Makefile
 export PLATFORM = asap7
 export DESIGN_NAME = $(SYN_TOP)
 export DESIGN_NICKNAME = $(SYN_TOP)

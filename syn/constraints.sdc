@@ -1,4 +1,4 @@
-# core clock is the adc word clock, 600 MHz; the apb clock runs at 100 MHz and is asynchronous to it
+# the core clock is the 600 MHz adc word clock, and the apb clock runs at 100 MHz asynchronous to it
 set clk_period 1667
 set pclk_period 10000
 set io_max_pct 0.30
