@@ -74,6 +74,44 @@ synth:
 	  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib" \
 	  sta -exit syn/sta.tcl | tee $(SYN_WORK)/timing.rpt
 
+# place and route of one unit at a time (outside per-landing CI)
+UNIT        ?= nrc_viterbi_acs
+UNIT_PARAMS ?=
+PNR_CORES   ?= 4
+PNR_WORK     = $(BUILD_DIR)/pnr/$(UNIT)
+PNR_FLOW     = $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+               SYN_TOP=$(UNIT) SYN_FILES=$(CURDIR)/$(PNR_WORK)/files.txt SYN_ROOT=$(CURDIR) \
+               VERILOG_TOP_PARAMS='$(UNIT_PARAMS)' NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-signoff
+pnr:
+	@mkdir -p $(PNR_WORK)
+	@grep -v '^[[:space:]]*[-+#]' rtl/nrc_rdc1.f | sed '/^[[:space:]]*$$/d; s|^|$(CURDIR)/|' > $(PNR_WORK)/files.txt
+	$(PNR_FLOW) finish
+	$(MAKE) --no-print-directory pnr-signoff UNIT=$(UNIT)
+
+pnr-signoff:
+	rm -f $(PNR_WORK)/signoff.rpt
+	SIGNOFF_REPORT=$(CURDIR)/$(PNR_WORK)/signoff.rpt SIGNOFF_SDC=$(CURDIR)/syn/constraints.sdc $(PNR_FLOW) --no-print-directory run \
+	  RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=7_signoff > /dev/null
+	$(PYTHON) syn/check_reports.py $(PNR_WORK) $(UNIT)
+
+# gate-level reset and register check of the synthesized nrc_rdc1 in Icarus (outside per-landing CI)
+GATE_WORK    = $(BUILD_DIR)/gate
+GATE_NETLIST = $(BUILD_DIR)/syn/nrc_rdc1/results/asap7/nrc_rdc1/base/1_2_yosys.v
+GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+.PHONY: gate
+gate:
+	@test -f $(GATE_NETLIST) || $(MAKE) --no-print-directory synth SYN_TOP=nrc_rdc1
+	@mkdir -p $(GATE_WORK)
+	awk -f dv/gate/registers.awk sw/include/nrc_regs.h > $(GATE_WORK)/registers.txt
+	iverilog -g2012 -o $(GATE_WORK)/sim -s tb_nrc_rdc1_gate dv/gate/tb_nrc_rdc1_gate.sv \
+	  dv/gate/fakeram_256x128.sv $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
+	vvp -n $(GATE_WORK)/sim +registers=$(GATE_WORK)/registers.txt > $(GATE_WORK)/sim.log; \
+	  status=$$?; tail -5 $(GATE_WORK)/sim.log; \
+	  test $$status -eq 0 && grep -q '^TEST PASSED' $(GATE_WORK)/sim.log && ! grep -q ERROR $(GATE_WORK)/sim.log
+
 .PHONY: mutants
 
 mutants:
