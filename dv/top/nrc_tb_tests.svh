@@ -1657,6 +1657,15 @@ task automatic test_offtrack_mute();
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
+// settings held while the beam runs are written with the beam disabled for the write
+task automatic write_held(string name, logic [31:0] data);
+  logic [31:0] ctrl;
+  read_reg("CTRL", ctrl);
+  write_reg("CTRL", ctrl & ~32'h0000_0100);
+  write_reg(name, data);
+  write_reg("CTRL", ctrl);
+endtask
+
 // a framer disabled in mid-frame closes the open frame with a truncated beat,
 // and the framer searches again once it is enabled
 task automatic test_framer_clear();
@@ -1667,10 +1676,10 @@ task automatic test_framer_clear();
   start_read_traffic("read_4x", 0, 64);
 
   wait (u_afe.lines >= 2 * (3 * 1024 + 1500));
-  write_reg("FRAME_CTRL", 32'h0443_2000);
+  write_held("FRAME_CTRL", 32'h0443_2000);
   clear_beat = sink.beats.size();
   core_clocks(400);
-  write_reg("FRAME_CTRL", 32'h0443_2001);
+  write_held("FRAME_CTRL", 32'h0443_2001);
   wait_channel_end();
 
   frames = check_stream();
@@ -1702,10 +1711,10 @@ task automatic test_framer_clear_sweep();
     seen = sink.beats.size();
     while (sink.beats.size() == seen) @(posedge clk);
     core_clocks(offset);
-    write_reg("FRAME_CTRL", 32'h0443_2000);
+    write_held("FRAME_CTRL", 32'h0443_2000);
     clears++;
     core_clocks(64);
-    write_reg("FRAME_CTRL", 32'h0443_2001);
+    write_held("FRAME_CTRL", 32'h0443_2001);
     seen = sink.beats.size();
     while (sink.beats.size() < seen + 8) @(posedge clk);
   end
@@ -1723,7 +1732,7 @@ task automatic test_dropout_loss_limit();
   nrc_stream_checker frames;
   nrc_ber_meter meter;
   start_read_traffic("dropout_sync", 0, 64);
-  write_reg("FRAME_CTRL", 32'h0143_2001);
+  write_held("FRAME_CTRL", 32'h0143_2001);
   wait_channel_end();
   frames = check_stream();
   meter  = measure_ber(frames);

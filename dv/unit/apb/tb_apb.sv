@@ -247,11 +247,11 @@ module tb_apb;
       end
       12'h024: begin
         writable = field(0, 4) | field(4, 4) | field(8, 4) | field(12, 4);
-        reset_value = 2 | (4 << 4) | (2 << 8) | (4 << 12);
+        reset_value = 2 | (6 << 4) | (2 << 8) | (7 << 12);
       end
       12'h028: begin
         writable = field(0, 8) | field(8, 4) | field(12, 3);
-        reset_value = 130 | (4 << 8) | (1 << 12);
+        reset_value = 43 | (12 << 8) | (1 << 12);
       end
       12'h02C: begin
         writable = field(0, 8) | field(8, 4) | field(16, 8) | field(24, 8);
