@@ -179,9 +179,9 @@ proves (never read empty, never written full, occupancy equal to the pointer
 distance), so that the run-length proof does not repeat the count.
 
 Under ``multiclock on`` every solver step may toggle either clock, so a bound
-of n steps covers at most n/2 rising edges of each clock. A cover run of the
-``apb_reset`` wrapper reaches the first execution at step 32 and the first
-execution that follows a core reset after an earlier execution at step 49,
+of n steps covers at most n/2 rising edges of each clock. The cover
+``c_execute_after_core_reset`` of the ``apb_reset`` wrapper reaches the first
+execution that follows a core reset after an earlier execution at step 50,
 which is the shortest case in which an access could run twice.
 
 Simulation form
@@ -235,12 +235,13 @@ proved with a margin of at least three strobes.
 Results
 -------
 
-The table gives the result of ``make formal`` on the committed RTL, with every
-proof run alone in turn.
+The table gives the result of ``make formal`` on the committed RTL in a clean
+clone, with the proofs run side by side on 8 cores beside other jobs, so the
+times are wall-clock times under load.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 14 22 14 32
+   :widths: 22 14 30 10 24
 
    * - proof
      - engine
@@ -251,42 +252,43 @@ proof run alone in turn.
      - abc pdr
      - unbounded
      - pass
-     - 11
+     - 9
    * - ``detect_latency``
      - smtbmc yices
      - unbounded, induction 24
      - pass
-     - 9
+     - 7
    * - ``viterbi_bound``
      - smtbmc yices
      - unbounded, induction 6
      - pass
-     - 7
+     - 5
    * - ``viterbi_spread``
      - smtbmc yices
-     - bounded, 12 cycles
+     - one step from any bounded state, which with ``viterbi_bound`` is
+       unbounded
      - pass
-     - 19
+     - 2 to 16 per state
    * - ``sova_run``
      - smtbmc yices
      - unbounded, induction 6
      - pass
-     - 8
+     - 7
    * - ``hold_timing``
      - smtbmc yices
      - unbounded, induction 4
      - pass
-     - 2
+     - 1
    * - ``hold_posteq``
      - smtbmc yices
      - unbounded, induction 4
      - pass
-     - 4
+     - 2
    * - ``hold_fe``
      - smtbmc yices
      - unbounded, induction 4
      - pass
-     - 1
+     - 3
    * - ``outbuf_progress``
      - smtbmc yices
      - unbounded, induction 8
@@ -295,31 +297,30 @@ proof run alone in turn.
    * - ``apb_progress``
      - abc pdr
      - unbounded
-     - undecided (time-out)
-     - 302
+     - pass
+     - 479
    * - ``apb_reset``
      - abc bmc3
-     - bounded, 44 steps
+     - bounded, 52 steps
      - pass
-     - 40
+     - 199
+   * - ``apb_reset_reach``
+     - smtbmc yices
+     - cover within 52 steps
+     - reached at step 50
+     - 7
 
-``apb_progress`` ends undecided, so ``make formal`` fails. Longer runs also
-ended without a result, 15 minutes with resets anywhere and 10 minutes with
-resets only at the start. With a bound of 16 edges of each clock the property fails, on the first
-access after reset and on an access that waits for the idle handshake after a
-bus reset. Both cases are allowed by the interface specification, which bounds
-an access at 5 ``pclk_i`` plus 8 ``clk_i`` cycles only while neither reset is
-asserted and lets an access wait after a bus reset until the core has
-confirmed idle. The bound of 32 edges is therefore neither proved nor refuted.
+``apb_progress`` needs 32 rounds. With 12, 16, 20 and 24 rounds the solver
+finds a counterexample, the longest being an access that starts after a bus
+reset while the core still executes the access that the reset cut off, then
+waits for the idle handshake and its own execution. Earlier versions of the
+proof counted edges of each clock on their own, which a lopsided clock ratio
+can pile up without limit, and ended undecided.
 
-``apb_reset`` is bounded at 44 steps, and the shortest case of a core reset
-between two executions needs 49 (see Input rules), so this run does not show
-that an access is never executed twice across a core reset. A run at 56 steps
-reached step 49 in 5 minutes. An unbounded run (``abc pdr``) ran for 15 minutes
-without an end.
+``apb_reset`` is bounded at 52 steps, two beyond the shortest case in which an
+access could run twice (step 50, shown by ``apb_reset_reach``). An unbounded
+run with ``abc pdr`` did not end within 15 minutes.
 
-An unbounded ``viterbi_spread``, by induction over the ACS in lockstep with the
-``viterbi_bound`` reference, did not end: yices reached its 5-minute time-out,
-and runs with bitwuzla and boolector were stopped after 3 minutes. The bound is
-therefore shown on the reference without limit and on the RTL for five steps
-after reset.
+An unbounded ``viterbi_spread`` by induction over the whole ACS, alone or in
+lockstep with the reference, did not end within 15 minutes with yices, and
+``abc pdr`` did not end either. The one-step form per state ends in seconds.
