@@ -23,9 +23,9 @@ time. The target fails when a
 proof fails, ends with an error or ends undecided. A proof listed in
 ``dv/known_failures.txt`` as ``formal/<proof>`` may fail without failing the
 target, but an error or an undecided end still fails it. Every proof has a
-time-out in its ``.sby`` file (300 seconds, or 1,200 to 1,800 seconds for the
-APB proofs), and a proof that reaches it is reported as undecided
-(``TIMEOUT``), never as a pass.
+time-out in its ``.sby`` file (300 seconds, 900 for ``viterbi_spread`` and
+1,200 to 1,800 for the APB proofs), and a proof that reaches it is reported as
+undecided (``TIMEOUT``), never as a pass.
 
 Engines
 ~~~~~~~
