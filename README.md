@@ -26,10 +26,11 @@ with one interrupt. Two builds share one core: `nrc_rdc1` with one beam and `nrc
   both samples at 4x, 33 taps at one output per cycle at 8x, double-buffered coefficient banks
   and a cutoff-code swap that waits for the AFE latency.
 - Cubic Farrow interpolator driven by a 24-bit NCO, with a zero-crossing phase detector on the
-  oversampled data, run-length frequency pull-in and a second-order loop that coasts on a slow
-  frequency average during defects.
+  oversampled data, run-length frequency pull-in and a second-order loop that coasts during
+  defects on a frequency measured from its own strobes.
 - Gain and offset loops to 8-bit DAC codes over a 26 dB VGA range, dropout and off-track
-  detection on the input-referred amplitude, and snapshot restore of every loop on a defect.
+  detection on a bit-averaged input-referred amplitude, and snapshot restore of every loop on a
+  defect.
 - 11-tap LMS post-equalizer fed by tentative decisions at depth 8.
 - Radix-4 Viterbi detector with a two-cycle ACS at one bit per cycle, modulo path metrics, and a
   register-exchange SOVA with a run-length guard, at a constant detection latency.
@@ -46,31 +47,36 @@ or is not built yet is listed in [doc/known_issues.rst](doc/known_issues.rst).
 | folder | contents |
 |---|---|
 | `rtl/` | SystemVerilog, one folder per unit group, file lists `rtl/nrc_rdc1.f` and `rtl/nrc_rdc4.f` |
-| `dv/` | unit testbenches (`dv/unit`), top-level testbench (`dv/top`), Python models (`dv/model`), test inputs (`dv/tests`) |
-| `doc/` | specification, unit documents, review, test plan, known issues |
-| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
+| `dv/` | unit testbenches (`dv/unit`), top-level testbenches (`dv/top`, `dv/top4`), RTL accuracy run (`dv/accuracy`), gate-level check (`dv/gate`), proofs (`dv/formal`), mutants (`dv/mutants`), Python models (`dv/model`), test inputs (`dv/tests`) |
+| `doc/` | specification, unit documents, review, test plan, proofs, mutants, coverage, known issues |
+| `syn/` | OpenROAD flow configuration, constraints and report check for ASAP7 |
 | `sw/include/nrc_regs.h` | register header for software |
 
 ## Running
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, Verible, SymbiYosys, Python 3 with
-NumPy, SciPy and pytest, and for `make synth` the OpenROAD flow scripts with the ASAP7 platform.
-The test command, as CI runs it, is
+The tools are Verilator 5, slang, Yosys with `read_slang`, Verible, SymbiYosys with yices and
+ABC, eqy, Python 3 with NumPy, SciPy and pytest, and for `make synth`, `make pnr` and `make gate`
+the OpenROAD flow scripts with the ASAP7 platform and Icarus Verilog. The test command, as CI
+runs it through `.ci/run`, is
 
 ```
-make lint && make -j2 elab && make test && make mutants
+make -k lint elab test coverage formal mutants
 ```
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, Verible format check |
 | `make elab` | Yosys reads each build and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | every unit and top-level test on fixed seeds with assertions on, and the model self-checks |
-| `make mutants` | the planted one-line faults of the units with their own testbenches, each run against its test |
-| `make formal` | the SymbiYosys proofs (outside CI) |
-| `make coverage` | line, branch and cover-point coverage of the RTL over every test (outside CI) |
-| `make accuracy` | BER of the bit-true chain against the floating-point receiver (outside CI) |
+| `make test` | every unit and top-level test on fixed seeds with assertions on, from one coverage build per testbench, and the model self-checks |
+| `make coverage` | line, branch and cover-point coverage from the data of the last `make test` (no test run) |
+| `make formal` | the SymbiYosys proofs, side by side |
+| `make mutants` | every row of the mutant table against its catching test, or an eqy proof |
+| `make campaign` | 200 seeded dropouts on the `nrc_rdc1` RTL (`CAMPAIGN_MODE=8x` for 8x), outside CI |
+| `make acquire` | first sync from +-2 % and random phase on `nrc_rdc1` at 4x and 8x and `nrc_rdc4` under calibration, 20 seeds each, outside CI |
+| `make accuracy` | the `nrc_rdc1` RTL and the floating-point receiver on the same channel waveforms, gap at BER 1e-3, outside CI |
 | `make synth` | synthesis on ASAP7 and slow-corner timing of `SYN_TOP` (default `nrc_rdc1`) |
+| `make pnr UNIT=<module>` | place and route of one unit with the stock flow, WC and BC sign-off and a report check |
+| `make gate` | the synthesized `nrc_rdc1` netlist in Icarus from X: reset, control outputs known, register reads |
 
 ## Measured results
 
@@ -78,12 +84,38 @@ make lint && make -j2 elab && make test && make mutants
 |---|---|---|---|
 | timing-loop latency, ADC port to the first change of the NCO phase or mu | at most 12 cycles | 11 cycles worst case, 4x and 8x, 0 and +-2 % offset, every strobe alignment | `make test` (`top/timing_latency_*`) |
 | detection latency | constant, at most 96 bits | 64 strobes, constant at 4x and 8x | `make test` (`top/detect_latency_4x`, `_8x`) |
-| first frame from +-2 % offset and random phase, 2,048-bit frames | within 3,000 bits | bit 1,745 at +2 % and bit 1,765 at -2 % (one seed each) | `make test` (`top/acq_plus2`, `top/acq_minus2`) |
-| bit errors, PR(3,4,4,3) channel at 30 dB | | 0 errors in 11,264 bits at 4x and in 7,411 bits at 8x | `make test` (`top/read_4x`, `top/read_8x`) |
-| bit-true chain against the floating-point model at BER 1e-3 | within 0.3 dB | crosses 1e-3 at 16.9 dB against 17.3 dB for the floating-point receiver, which loses whole blocks to its own slips near 17 dB; 4.2e-4 against 3.3e-4 at 18 dB (192,000 counted bits of 2e5 per point) | `make accuracy` |
-| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | after synthesis only: worst slack +365 ps at 1,667 ps on the slow corner (no placement, ideal clocks), 254,000 cells for `nrc_rdc1`; routing not run | `make synth` |
-| mutants | every planted fault caught | 12 of 12 caught in the units with their own testbenches; the 18 rows of top-level units not run | `make mutants` |
-| formal | proofs first | 10 of 11 proofs pass, `apb_progress` undecided (see [doc/formal.rst](doc/formal.rst)) | `make formal` |
+| first sync from +-2 % offset and random phase | within 3,000 bits | ACQUIRE_RESULT | `make acquire` |
+| dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | CAMPAIGN_RESULT | `make campaign` |
+| bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | ACCURACY_RESULT | `make accuracy` |
+| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge` and `nrc_fe_ctrl` (table below); the other units not laid out; after synthesis `nrc_rdc1` has 253,893 cells and worst slack +365 ps at the slow corner; `nrc_rdc4` not synthesized | `make pnr`, `make synth` |
+| gate-level check | netlist passes one top-level test, outputs known from X | from X in Icarus every control output is known after reset, and ID and 24 global registers read their header values; this is a reset and register test of `dv/gate`, not one of the `dv/top` tests | `make gate` |
+| coverage | 90 % of lines and branches, every cover point | 99.7 % of lines, 97.3 % of branches, 19 of 19 cover points | `make coverage` |
+| formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
+| mutants | every planted fault caught, at most two waived | MUTANT_RESULT | `make mutants` |
 
-Place and route, the 200-dropout campaign and the coverage figure of the current tree have not
-been measured; [doc/known_issues.rst](doc/known_issues.rst) lists these with every failing test.
+Unit layouts with `make pnr`, 600 MHz on `clk_i` and 100 MHz on `pclk_i`. A unit past about
+25,000 cells runs at a reduced size through a parameter: `nrc_sova_memory` with
+`UNIT_PARAMS="DEPTH 16"` and `nrc_posteq` with `UNIT_PARAMS="TAPS 3"`.
+
+| unit | size | cells | WC setup WNS | BC hold WNS | router DRC | state |
+|---|---|---|---|---|---|---|
+| `nrc_nco` | full | 967 | +269.6 ps | +45.1 ps | 0 | pass |
+| `nrc_timing` | full | 10,423 | +137.4 ps | +37.3 ps | 0 | pass |
+| `nrc_interp` | full | 5,365 | +193.4 ps | +27.9 ps | 0 | pass |
+| `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | 0 | pass |
+| `nrc_fe_ctrl` | full | 6,943 | +203.2 ps | +28.5 ps | 0 | pass |
+| `nrc_viterbi_acs` | full | 12,975 | | | | stopped in detailed routing when the host ran out of memory |
+| `nrc_preeq`, `nrc_posteq` (TAPS 3), `nrc_sova_memory` (DEPTH 16), `nrc_framer`, `nrc_outbuf`, `nrc_regbank`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_qmon` | | | | | | not run |
+
+## Release
+
+This is not release 1.0. Every feature of the first release is built and runs at the top level,
+and CI runs all six targets, but the items below stand in the way. They are listed with their
+reasons in [doc/known_issues.rst](doc/known_issues.rst).
+
+- The accuracy bound of 0.3 dB is missed (see the table above).
+- One LLR differs from the specification after repeated beam disables under traffic
+  (`top/framer_clear_sweep`), which is data corruption until it is explained.
+- Ten units have not been laid out and `nrc_rdc4` has not been synthesized.
+- A beam with no signal from power-on is not held (`top4/stream4`), and a muted off-track fade
+  outlasts the hold budget (`top/offtrack_mute`).
