@@ -5,13 +5,13 @@ This list holds every test that fails, every target that is missed or not yet me
 feature of the first release that is not built, and every weakness found by a review, a probe or
 a test. Failing tests stay in the suite and are named with their reason in
 ``dv/known_failures.txt``, so ``make test`` reports them as known failures and does not count
-them as new ones. A known failure never hides a test that has passed before.
+them as new ones. An open mutant row is listed there as ``mutants/<id>`` in the same way. A known
+failure never hides a test that has passed before.
 
 Failing tests
 -------------
 
-The tests below fail on the current design. Their reasons are given in full in
-``dv/known_failures.txt``.
+The tests below fail on the current design.
 
 .. list-table::
    :header-rows: 1
@@ -19,36 +19,34 @@ The tests below fail on the current design. Their reasons are given in full in
 
    * - test
      - reason
-   * - ``top/read_8x``
-     - The bit-true replay differs from the RTL at the end of the channel, where defect_o rises
-       and falls 2 cycles later in the RTL than in the model (cycles 32,467 to 32,484) and the
-       restored gain and offset codes come 2 cycles later; every beat and every other check of
-       the test agree.
-   * - ``top/mode_change``
-     - The bit-true replay differs from the RTL in one LLR magnitude (beat 593, model 28, RTL
-       29); mode and 8x frame checks pass.
-   * - ``top/dropout_sync``
-     - The bit-true replay differs from the RTL in defect_o for 4 cycles from cycle 7,759 (RTL 1,
-       model 0), in the gain code for 2 cycles from cycle 7,887 and in one channel bit (beat 201,
-       bit 13); excused miss, grid and recovery checks pass.
-   * - ``top/dropout_5000``
-     - The receiver loses one bit after the 5,000-bit dropout: the frame on the mark at
-       transmitted bit 9,004 (just after the dropout) holds 511 received bits and the next mark,
-       at bit 9,516, is accepted one bit early with the slip flag, which the recovery check
-       counts; the bit-true compare passes. The first-match framer used to place the frame at
-       9,004 one bit early on a mark position with 3 mismatches against 1, which hid the slip
-       inside the frames the test does not align.
-   * - ``model/test_slow_fade_to_40_percent_flags_offtrack_at_8x``
-     - At 8x and SNR 26 dB the peak trackers pick up more noise peaks per bit, so the smoothed
-       off-track level of a fade to 40 % reads about 329 (4x: 312) and stays above the default
-       set level 320; the fade is not flagged with the default offtrack_thr, and at SNR 20 dB it
-       is not flagged at 4x either.
-   * - ``top4/cal_acquire``
-     - With the default step limits the gain step (192 bits) or the offset step (128 bits) times
-       out on some beams at +-2 % offset, so the run ends with fail and those beams marked failed
-       in step 1 or 2, and a front-end lock bit can still be low after the run (the runner's seed
-       and seeds 2 and 3 all show it); every beam still reaches sync lock and its first frame
-       within 3,000 bits.
+   * - ``top/framer_clear_sweep``
+     - The test writes ``FRAME_CTRL`` 64 times under traffic, each time with the beam disabled
+       for the write, because the setting is held while the beam runs. The stream matches the
+       bit-true replay until beat 259, where one LLR is 29 in the RTL and 26 in the model. Every
+       flush closes its frame as specified, and the same run without the replay
+       (``framer_clear_sweep +compare=0``) passes. Until the cause is found this counts as data
+       corruption after a beam disable under traffic.
+   * - ``top/offtrack_mute``
+     - A fade to 40 % with the off-track hold muted gives six holds, the longest 631 cycles,
+       longer than the hold budget that the test takes from the front-end specification. Not
+       yet analysed.
+   * - ``top4/stream4``
+     - Beam 2 has no signal from power-on. The dropout test is relative to the smoothed level,
+       so a beam that was never at full level is not flagged, its gain and offset loops leave
+       the initial codes, and the check of a silent beam fails. The test passed with the former
+       absolute dropout level.
+   * - ``model/test_timing_locks_within_the_acquisition_budget``
+     - Run only with ``pytest --long``. With the four-clean-window frequency lock, one of ten
+       +-2 % cases (+2 %, seed 6) reaches phase lock at cycle 3,804, over the 1,640-cycle
+       budget, because every pull-in window applies its whole noisy mean.
+   * - ``mutants/m05``
+     - The deliberate fault on the framer's excused span (``len_d`` less twice the window)
+       survives ``top/dropout_loss_limit``, whose missed mark still falls inside the shortened
+       span. No test yet places a missed mark near the end of a defect span.
+   * - ``mutants/m24``
+     - The deliberate fault on the reset value of ``grid_q[2]`` in ``nrc_timing`` survives,
+       because only a crossing in the first cycle after reset reads it and the lanes of a beam
+       are zero then. The timing loop has no testbench of its own.
 
 Targets missed or not measured
 ------------------------------
@@ -60,59 +58,59 @@ Targets missed or not measured
    * - target
      - state
    * - accuracy, within 0.3 dB of the floating-point model at BER 1e-3
-     - Met in ``make accuracy``: the bit-true chain crosses 1e-3 at 16.9 dB and the
-       floating-point receiver at 17.3 dB. The floating-point receiver loses whole blocks to its
-       own slips near 17 dB, which flatters the comparison, and above 18 dB the bit-true chain
-       makes more errors (1.3e-4 against 7.3e-5 at 19 dB). The figure comes from the bit-true
-       model, which matches the RTL on the replayed top-level traces, not from an RTL run over
-       2e5 bits.
+     - Met at 4x, missed at 8x, after two attempts. ``make accuracy`` on the
+       merged design (about 206,000 counted bits per point and receiver) finds BER 1e-3 at
+       15.22 dB for the RTL against 15.21 dB for the floating-point receiver at 4x (gap
+       +0.01 dB, and +0.23 dB at 1e-4). At 8x the RTL delivered no usable stream at 15 dB (BER
+       0.5 from bit 6,898), so the interpolated gap at 1e-3 is +0.77 dB, while from 16 dB up
+       the two curves agree within the counting noise (4.1e-4 against 4.3e-4 at 16 dB). The
+       first attempt, on the design before the front-end rework, gave gaps of 1.39 dB (4x) and
+       1.15 dB (8x). Why the 8x RTL fails to deliver a stream at 15 dB is not yet known.
    * - dropout recovery, 95 % of 200 seeded dropouts within 100 bits with no slip
-     - Not measured. CI runs ``top/dropout_campaign`` with 2 dropouts, which both recover. The
-       200-dropout run is ``dropout_campaign +dropouts=200`` of the top-level testbench and has
-       not been run. ``top/dropout_5000`` shows a one-bit slip after a 5,000-bit dropout, so the
-       frequency coast of the timing loop is not good enough for every long dropout.
+     - Met at 4x: ``make campaign`` recovered 195 of 200 seeded dropouts
+       (97.5 %) within 100 bits with no slip at 26 dB and offsets across +-2 %. The misses are
+       seed 1004 (bit 45,090, 4,854 bits, -0.02 %), 1013 (bit 13,491, 3,767 bits, -1.99 %,
+       offset code), 1014 (bit 7,581, 320 bits, -0.22 %), 1021 (bit 7,125, 2,318 bits,
+       +0.17 %) and 1023 (bit 43,922, 3,740 bits, -0.48 %). Four of them have no frame aligned
+       in the recovery window, and in the chunk of seed 1021 frames left the sync grid
+       (BER 9.4e-3), so the target reports a failure. The 8x campaign has not been run.
    * - acquisition, lock and first sync within 3,000 bits from a +-2 % offset
-     - The first frame is found within 3,000 bits in ``top/acq_plus2``, ``top/acq_minus2`` and
-       ``top4/cal_acquire``. The calibration sequencer's gain and offset steps still time out on
-       some beams with the default limits (``top4/cal_acquire`` fails).
-   * - 600 MHz on ASAP7
-     - Met after synthesis only (``make synth``, slow corner, no placement, worst slack
-       +365 ps). Place and route (``make pnr``) and the gate-level check are not built, so
-       neither routed timing nor hold has been measured.
-   * - coverage, 90 % of lines and branches
-     - ``make coverage`` reached 99.0 % of lines and 97.1 % of branches at commit 8f557db, but
-       the target fails while any test fails, because a failing Verilator test writes no
-       coverage file. Three cover points were never hit (``drift_disable_seen`` and
-       ``track_mute_seen`` in ``nrc_fe_ctrl``, ``c_truncate`` in ``nrc_framer``). The target is
-       not yet part of CI.
-   * - formal proofs
-     - ``apb_progress`` ends undecided, so ``make formal`` fails. ``apb_reset`` is bounded at 44
-       steps, short of the 49 steps at which a core reset between two executions first appears,
-       so the reset-epoch rule is not shown formally. ``viterbi_spread`` is bounded at 12 cycles
-       on the RTL (the bound itself is proved unbounded on a reference ACS). The target is not
-       yet part of CI.
-   * - mutants
-     - The 18 rows whose catching tests are top-level tests have not been run. ``make mutants``
-       runs the rows of the units with their own testbenches.
+     - Met: ``make acquire`` finds the worst first sync at bit 2,041 over 20
+       seeds at each of +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x and 40 on ``nrc_rdc4`` under
+       the calibration sequencer. Two runs failed other checks: ``nrc_rdc1`` at 4x, +2 %,
+       seed 200 left the sync grid with BER 0.11, and ``nrc_rdc4`` seed 20 showed
+       ``CAL_STATUS.step`` 6 during acquisition.
+   * - 600 MHz on ASAP7 after routing
+     - Routed with no router DRC violation and no negative setup or hold slack at WC and BC
+       for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge`` and
+       ``nrc_fe_ctrl`` (``make pnr``). The layout of ``nrc_viterbi_acs`` was stopped in
+       detailed routing when the host ran out of memory, with 221 violations left at its third
+       pass. ``nrc_preeq``, ``nrc_posteq`` (TAPS 3), ``nrc_sova_memory`` (DEPTH 16),
+       ``nrc_framer``, ``nrc_outbuf``, ``nrc_regbank``, ``nrc_apb_receiver``, ``nrc_calseq``
+       and ``nrc_qmon`` have not been laid out, for lack of time on a shared machine.
+   * - full-size synthesis of ``nrc_rdc4``
+     - ``make synth SYN_TOP=nrc_rdc4`` has not been run. Synthesis of ``nrc_rdc1`` alone took
+       62 minutes beside a running layout.
+   * - gate-level check, one top-level test on the netlist
+     - ``make gate`` runs the synthesized ``nrc_rdc1`` from X in Icarus, checks that every
+       control output is known after reset and reads ID and 24 global registers against the
+       header. It is a test of its own, not one of the ``dv/top`` tests.
+   * - mutants, every planted fault caught or proved equivalent, at most two waived
+     - Of the 30 deliberate test bugs, 25 are killed, one is proved
+       equivalent with eqy (m01) and two are waived (m16, m29), so two are open (m05, m24,
+       listed under Failing tests). The rows were run by ``make mutants`` in a clean clone,
+       and m04, m05, m10, m12, m13, m15, m18 and m22 again after their catching tests were
+       corrected.
    * - cell count
-     - ``nrc_rdc1`` synthesizes to about 254,000 cells (``make synth``), against the plan's
-       estimate of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
-       post-equalizer (about 48,000) dominate. Place and route of ``nrc_rdc4`` can only be run
-       unit by unit.
+     - ``nrc_rdc1`` synthesizes to 253,893 cells (``make synth``), against the plan's estimate
+       of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
+       post-equalizer (about 48,000) dominate.
 
 Features not built
 ------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - feature
-     - state
-   * - place and route, gate-level check
-     - ``make pnr`` and the gate-level run of the synthesized netlist in Icarus are not built.
-   * - coverage, formal and mutants of the top-level units in CI
-     - The targets exist and run outside CI. They join CI once they pass.
+Every feature of the first release is built and runs at the top level. The layouts listed above
+are not complete.
 
 Review cases without an RTL test
 --------------------------------
@@ -123,15 +121,9 @@ Review cases without an RTL test
 
    * - case
      - state
-   * - DR-17, coast after an early dropout
-     - The restart of the frequency average at lock is specified and built, but no test runs a
-       dropout soon after lock at +-2 % offset.
-   * - DR-18, realignment after sync loss
-     - Checked on the bit-true model only. No top-level test loses sync and realigns outside the
-       window.
-   * - DR-16, level change after lock
-     - Checked on the bit-true model, which matches the RTL on the replayed top-level traces,
-       but no top-level test steps the level by 6 dB.
+   * - DR-23, frequency lock on noise
+     - The lock rule is checked on the bit-true model. No committed RTL test runs a noise-only
+       input. Three runs of 40,000 bits of noise through the top-level testbench gave no lock.
 
 Weaknesses
 ----------
@@ -142,26 +134,30 @@ Weaknesses
 
    * - item
      - reason
-   * - off-track at 8x or low SNR
-     - The peak trackers pick up noise peaks, so a fade to 40 % at 8x (SNR 26 dB), or at 4x
-       with SNR 20 dB, reads above the default off-track level and is not flagged. Firmware has
-       to raise ``offtrack_thr`` for those cases.
-   * - absolute front-end thresholds
-     - The defect thresholds assume a signal that locks near gain code 128 with the default
-       envelope target.
+   * - frequency lock on noise
+     - Lock needs four clean windows in a row. Noise through the testbench's AFE model (about
+       60 crossings per 64 bits) gave no clean window in 1,900. Noise with about 37 crossings
+       per window, as the bit-true pre-equalizer alone gives, passes with a probability near
+       1e-9 per window.
+   * - acquisition margin
+     - Frequency lock takes at least 256 bits. At +2 % phase lock came at bit 791 against the
+       820-bit budget, and data with minimum run two or at 16 dB locks more slowly (about
+       1,000 bits).
+   * - absolute off-track level
+     - The off-track set level is an absolute input-referred level chosen for the model
+       channel (a good track reads about 389). A channel of another shape or amplitude needs
+       its own ``offtrack_thr``. The dropout test is relative to the smoothed level.
+   * - beam without signal
+     - A beam that never reaches full level is not flagged as a dropout (``top4/stream4``).
    * - post-equalizer snapshot period
      - The LMS snapshot is refreshed every 128 cycles, so the dropout detection bound must stay
-       below it. This limits ``dropout_win_shift`` to 3 at 4x and 2 at 8x.
-   * - frequency lock on noise
-     - With the default phase detector threshold, a noise-only input can still qualify crossings
-       and declare frequency lock (seen once in 3,000 bits).
-   * - settings that need a flush
-     - A TARGET or SOVA write under traffic gives undefined bits for up to L strobes, and
-       framer settings changed mid-frame are undefined. Firmware must change them with the beam
-       disabled.
-   * - calibration abort
-     - An abort restores every owned register field but not the pre-equalizer banks or cutoff
-       code, which keep the last completed swap.
-   * - timing of new shared units
-     - The quality monitor's pattern checker chains two 12-bit position steps per cycle and has
-       not been timed by synthesis on its own.
+       below it. Each step of ``dropout_win_shift`` doubles the bound, which limits it to 2 at
+       4x and 1 at 8x.
+   * - settings held after reset
+     - Every built beam is enabled after reset, so a write of a held setting right after reset
+       ends with PSLVERR until firmware disables the beams.
+   * - timing of new logic
+     - The front end's short amplitude filter does a subtract, a variable shift and an add in
+       one cycle (about 1.4 ns estimated), and the quality monitor's pattern checker chains two
+       12-bit position steps per cycle. ``nrc_fe_ctrl`` met 600 MHz in its layout, and the
+       quality monitor has not been timed on its own.
