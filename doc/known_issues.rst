@@ -73,7 +73,10 @@ Targets missed or not measured
        offset code), 1014 (bit 7,581, 320 bits, -0.22 %), 1021 (bit 7,125, 2,318 bits,
        +0.17 %) and 1023 (bit 43,922, 3,740 bits, -0.48 %). Four of them have no frame aligned
        in the recovery window, and in the chunk of seed 1021 frames left the sync grid
-       (BER 9.4e-3), so the target reports a failure. The 8x campaign has not been run.
+       (BER 9.4e-3), so the target reports a failure. At 8x (``CAMPAIGN_MODE=8x``, the same
+       seeds) 194 of 200 recovered (97.0 %), with the same five misses plus seed 1024 (bit
+       38,311, 3,284 bits, -1.13 %, offset code), and the chunk of seed 1021 again left the
+       sync grid.
    * - acquisition, lock and first sync within 3,000 bits from a +-2 % offset
      - Met: ``make acquire`` finds the worst first sync at bit 2,041 over 20
        seeds at each of +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x and 40 on ``nrc_rdc4`` under

@@ -85,7 +85,7 @@ make -k lint elab test coverage formal mutants
 | timing-loop latency, ADC port to the first change of the NCO phase or mu | at most 12 cycles | 11 cycles worst case, 4x and 8x, 0 and +-2 % offset, every strobe alignment | `make test` (`top/timing_latency_*`) |
 | detection latency | constant, at most 96 bits | 64 strobes, constant at 4x and 8x | `make test` (`top/detect_latency_4x`, `_8x`) |
 | first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,041 over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 seeds on `nrc_rdc4` under calibration; two runs failed other checks (see the known issues) | `make acquire` |
-| dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 195 of 200 (97.5 %) at 4x and offsets across +-2 %, misses listed in the known issues; one chunk left the sync grid, so the target reports a failure; 8x not run | `make campaign` |
+| dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 195 of 200 (97.5 %) at 4x and 194 of 200 (97.0 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues; in one chunk the frames left the sync grid, so the target reports a failure | `make campaign` |
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: +0.77 dB, missed, because the RTL gave no usable stream at 15 dB; about 206,000 counted bits per point | `make accuracy` |
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge` and `nrc_fe_ctrl` (table below); the other units not laid out; after synthesis `nrc_rdc1` has 253,893 cells and worst slack +365 ps at the slow corner; `nrc_rdc4` not synthesized | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | from X in Icarus every control output is known after reset, and ID and 24 global registers read their header values; this is a reset and register test of `dv/gate`, not one of the `dv/top` tests | `make gate` |
@@ -113,7 +113,7 @@ This is not release 1.0. Every feature of the first release is built and runs at
 and CI runs all six targets, but the items below stand in the way. They are listed with their
 reasons in [doc/known_issues.rst](doc/known_issues.rst).
 
-- The accuracy bound of 0.3 dB is missed at 8x, and the 8x dropout campaign has not been run.
+- The accuracy bound of 0.3 dB is missed at 8x.
 - In one campaign chunk and one acquisition run the frames left the sync grid.
 - One LLR differs from the specification after repeated beam disables under traffic
   (`top/framer_clear_sweep`), which is data corruption until it is explained.
