@@ -20,7 +20,9 @@ FIRST_COUNTED = 6000
 AFTER_LOCK = 2000
 MARGIN = 12000
 LIMIT_DB = 0.3
-HEAD = 256
+MATCH = 1024
+MATCH_SHIFT = 32
+MARKS = 8
 RULE = (f"Errors are counted from transmitted bit {FIRST_COUNTED:,} or {AFTER_LOCK:,} bits after lock, "
         "whichever is later, against one alignment found there (the RTL takes its first streamed bit "
         "as lock). Every later bit is compared in chunks of 128. A chunk with more than 16 wrong bits "
@@ -54,6 +56,23 @@ def stream_bits(path):
     return np.array(bits, dtype=np.int8)
 
 
+def stream_start(case, received):
+    # the framer can find a mark before the loops have settled, and the head of the stream is then
+    # mostly wrong. Each candidate mark is judged where counting starts, with room for an early slip.
+    best = None
+    for mark in case.syncs[:MARKS]:
+        skip = max(FIRST_COUNTED - mark, AFTER_LOCK)
+        got = received[skip:skip + MATCH]
+        for shift in range(-MATCH_SHIFT, MATCH_SHIFT + 1):
+            low = mark + skip + shift
+            if low < 0 or low + got.size > case.bits.size:
+                continue
+            wrong = int(np.count_nonzero(case.bits[low:low + got.size] != got))
+            if best is None or wrong < best[0]:
+                best = (wrong, mark)
+    return best[1]
+
+
 def rtl_point(params, osr, snr, bits, sim, work):
     case = point_case(params, osr, snr, bits)
     run_dir = work / f"{osr}x_{snr:g}"
@@ -78,10 +97,7 @@ def rtl_point(params, osr, snr, bits, sim, work):
     if received.size < FIRST_COUNTED:
         return {"errors": 0, "bits": 0, "slips": 0, "note": f"{received.size} bits streamed"}
 
-    # the stream opens at one of the first marks, and a short head keeps an early slip out of the match
-    head = received[:HEAD]
-    candidates = [s for s in case.syncs[:8] if s + head.size <= case.bits.size]
-    start = min(candidates, key=lambda s: int(np.count_nonzero(case.bits[s:s + head.size] != head)))
+    start = stream_start(case, received)
     skip = max(FIRST_COUNTED - start, AFTER_LOCK)
     errors, total, slips = float_rx.count_errors(case.bits[start:], received, skip,
                                                  search=case.params.frame_len)

@@ -39,7 +39,7 @@ Each channel carries 12,000 bits more than the counted ones, to cover acquisitio
 
 ## Error count
 
-Both receivers are scored by `float_rx.count_errors`. Counting starts at transmitted bit 6,000 or 2,000 bits after lock, whichever is later. The RTL stream starts on a sync mark, so its first streamed bit is taken as the lock point, and that mark is found by matching the first 256 streamed bits against the first eight marks. From there every bit is compared in chunks of 128. A chunk with more than 16 wrong bits starts a search for a new alignment within one frame (1,024 bits), so that a slip, or a frame the framer cuts short, costs the bits gained or lost and the wrong bits around it instead of the rest of the run. Erased bits are compared like any other.
+Both receivers are scored by `float_rx.count_errors`. Counting starts at transmitted bit 6,000 or 2,000 bits after lock, whichever is later. The RTL stream starts on a sync mark, so its first streamed bit is taken as the lock point. The framer can find that mark while the timing and LMS loops are still settling, and the head of the stream is then mostly wrong. The mark is therefore chosen among the first eight by matching 1,024 streamed bits at the point where counting starts, with a shift of up to 32 bits allowed for an early slip. From there every bit is compared in chunks of 128. A chunk with more than 16 wrong bits starts a search for a new alignment within one frame (1,024 bits), so that a slip, or a frame the framer cuts short, costs the bits gained or lost and the wrong bits around it instead of the rest of the run. Erased bits are compared like any other.
 
 ## Results
 
