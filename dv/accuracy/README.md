@@ -43,22 +43,20 @@ Both receivers are scored by `float_rx.count_errors`. Counting starts at transmi
 
 ## Results
 
-Measured with `make accuracy ACCURACY_JOBS=8` on the default case and points. Every point counted 205,824 or 205,952 bits for each receiver.
+Measured with `make accuracy ACCURACY_SNR="15 16 17 18" ACCURACY_JOBS=3` on the default case. Every point counted 205,824 or 205,952 bits for each receiver, and neither receiver slipped. The RTL stream opened at the mark of bit 754 in every run.
 
 | SNR (dB) | 4x floating point | 4x RTL | 8x floating point | 8x RTL |
 |---|---|---|---|---|
-| 15 | 2.05e-3 | 4.47e-3 (4 slips) | 2.33e-3 | 5.19e-3 |
-| 16 | 8.50e-4 | 2.35e-3 (2 slips) | 9.18e-4 | 2.17e-3 |
-| 17 | 2.86e-4 | 1.18e-3 | 3.64e-4 | 1.05e-3 |
-| 18 | 6.32e-5 | 5.24e-4 | 1.31e-4 | 4.90e-4 |
-| 19 | 1.46e-5 | 2.28e-4 | 2.92e-5 | 2.43e-4 |
-| 20 | 4.86e-6 | 1.02e-4 | 4.86e-6 | 1.02e-4 |
+| 15 | 1.24e-3 | 1.25e-3 | 1.11e-3 | 1.20e-3 |
+| 16 | 4.32e-4 | 4.42e-4 | 4.32e-4 | 4.08e-4 |
+| 17 | 8.26e-5 | 1.12e-4 | 1.21e-4 | 1.36e-4 |
+| 18 | 3.89e-5 | 4.37e-5 | 2.43e-5 | 1.94e-5 |
 
 | OSR | BER | floating point | RTL | gap |
 |---|---|---|---|---|
-| 4x | 1e-3 | 15.82 dB | 17.21 dB | 1.39 dB |
-| 8x | 1e-3 | 15.91 dB | 17.06 dB | 1.15 dB |
-| 4x | 1e-4 | 17.70 dB | above 20 dB | over 2.3 dB |
-| 8x | 1e-4 | 18.18 dB | above 20 dB | over 1.8 dB |
+| 4x | 1e-3 | 15.21 dB | 15.22 dB | +0.01 dB |
+| 8x | 1e-3 | 15.11 dB | 15.17 dB | +0.06 dB |
+| 4x | 1e-4 | 16.88 dB | 17.12 dB | +0.23 dB |
+| 8x | 1e-4 | 17.12 dB | 17.16 dB | +0.04 dB |
 
-The RTL misses the 0.3 dB bound at both ratios, so the target fails. The RTL errors are single-bit shifts of run edges spread over the whole run, and most of them recur at the same transmitted bits from one SNR to the next. On a 32,000-bit run at 4x and 17 dB, the bit-true beam replayed on the RTL's own ADC samples (`+traces` and `dv/model/replay.py`) makes 19 errors where the RTL makes 20, while the bit-true beam closed through a plain VGA on the same channel makes 5, as does the floating-point receiver. The loss therefore comes with the ADC samples that the RTL front-end loops produce (the RTL holds the gain code near 125 and the offset code near 0) and not from the datapath behind them. The front-end model's code latency and cutoff filter do not explain it, because a latency of one cycle and a cutoff code of 8 give 19 and 20 errors on that run.
+The RTL stays within 0.3 dB of the floating-point receiver at both ratios, so the target passes. The framer can find the first mark before the timing loop has locked, because the testbench enables the beam without the calibration sequencer, which would start the sync search at phase lock. At 8x and 15 dB the mark of bit 754 was found while the loop was still in pull-in, and the first frame of the stream was mostly wrong. That frame lies before the counted bits.
