@@ -246,8 +246,9 @@ Phase detector
 --------------
 
 The phase detector looks at every valid word together with the last sample of
-the previous valid word (``prev``). It is not used for the first valid word
-after reset, a flush or ``timing_en`` low. The candidate pairs ``(a, b)`` (a
+the previous valid word (``prev``). The first valid word after reset, a flush
+or ``timing_en`` low has no ``prev``, so its pair 0 is never a crossing, while
+its pair 1 is tested as in any other word. The candidate pairs ``(a, b)`` (a
 earlier) are:
 
 .. list-table::

@@ -164,19 +164,21 @@ class Timing:
         # phase detector on this word
         error = None
         if valid and cfg.timing_en:
+            # the first word after a clear has no prev, but its own pair still counts
+            pairs = []
             if not self.pd_first:
-                pairs = [(self.prev_sample, lanes.sample0, -1)]
-                if lanes.mode == 0:
-                    pairs.append((lanes.sample0, lanes.sample1, 0))
-                qualified = []
-                for a, b, offset in pairs:
-                    crossing = (a >= 0 and b < 0) or (a < 0 and b >= 0)
-                    if crossing and abs(a - b) >= cfg.pd_amp_thr:
-                        qualified.append((a, b, offset))
-                if len(qualified) == 1:
-                    a, b, offset = qualified[0]
-                    error = signed(crossing_error(a, b, offset, remainder_word, period_word,
-                                                  cfg.exp_phase << 15), 24)
+                pairs.append((self.prev_sample, lanes.sample0, -1))
+            if lanes.mode == 0:
+                pairs.append((lanes.sample0, lanes.sample1, 0))
+            qualified = []
+            for a, b, offset in pairs:
+                crossing = (a >= 0 and b < 0) or (a < 0 and b >= 0)
+                if crossing and abs(a - b) >= cfg.pd_amp_thr:
+                    qualified.append((a, b, offset))
+            if len(qualified) == 1:
+                a, b, offset = qualified[0]
+                error = signed(crossing_error(a, b, offset, remainder_word, period_word,
+                                              cfg.exp_phase << 15), 24)
             self.pd_first = False
             self.prev_sample = lanes.sample1 if lanes.mode == 0 else lanes.sample0
         elif not cfg.timing_en:

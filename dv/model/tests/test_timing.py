@@ -45,6 +45,25 @@ def test_nco_split_correction():
     assert model.remainder == 4 * ONE - 2 * ONE + carry
 
 
+def phase_errors_after_flush(first_word):
+    model = tm.Timing()
+    model.step(Lanes(valid=1, mode=0, sample0=40, sample1=40))
+    model.step(Lanes(valid=1, mode=0, sample0=40, sample1=40), flush=1)
+    errors = []
+    for lanes in (first_word, Lanes(valid=1, mode=0, sample0=-40, sample1=-40), Lanes()):
+        errors.append(model.step(lanes)[1])
+    return errors
+
+
+def test_first_word_after_flush_keeps_its_own_pair():
+    # a crossing between the two samples of the first word counts, two cycles later
+    errors = phase_errors_after_flush(Lanes(valid=1, mode=0, sample0=30, sample1=-30))
+    assert errors[:2] == [None, None] and errors[2] is not None
+    # the word before the flush is no prev, so a sign change across the flush never counts
+    errors = phase_errors_after_flush(Lanes(valid=1, mode=0, sample0=-30, sample1=-30))
+    assert errors == [None, None, None]
+
+
 def test_strobe_rate_at_4x_and_8x():
     for mode, lanes_per_word in ((0, 2), (1, 1)):
         model = tm.Timing()
