@@ -565,8 +565,10 @@ dropout, in which the loop ran open on bad samples. ``est_prev_q`` always ended
 at least one span earlier.
 
 A clear (reset, flush or ``timing_en`` low) sets ``est_q``, ``est_prev_q``,
-``phase_q``, ``count_q``, ``age_q`` and ``dev_valid_q`` to 0, ``origin_q`` to 1
-and ``span_q`` to ``min(6, favg_shift)``. A lock restart happens in the first
+``phase_q``, ``count_q``, ``age_q`` and ``dev_valid_q`` to 0 and ``origin_q``
+to 1. A flush or ``timing_en`` low sets ``span_q`` to ``min(6, favg_shift)``.
+Reset sets it to 6, because a reset value cannot depend on a setting, and with
+the default ``favg_shift`` of 13 the two agree. A lock restart happens in the first
 cycle in which ``freq_lock`` or ``phase_lock`` reads 1 after reading 0. It sets
 ``est_q`` and ``est_prev_q`` to ``acc_q`` of that cycle and the other estimator
 registers as a clear does. In a cycle with a clear or a restart nothing else in
@@ -685,7 +687,9 @@ Reset and ``flush_i`` set ``remainder_q`` and ``carry_q`` to 0 (the first valid
 word strobes at 0), clear the interpolator history and pipeline, and return
 the loop to ``PULL_IN`` with ``acc_q``, ``sum_q``, the counters and
 ``corr_o`` at 0 and the estimator cleared as described under Frequency
-estimate. ``period_q`` resets to 4.0 samples. ``timing_en`` low acts on the loop as a flush held for as long as it is low.
+estimate. Both also set ``period_q`` to 4.0 samples, so the first word after a
+flush is judged against the nominal period. ``timing_en`` low acts on the loop
+as a flush held for as long as it is low.
 
 Register defaults
 -----------------

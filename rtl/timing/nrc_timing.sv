@@ -62,9 +62,13 @@ module nrc_timing
   grid_t half_q;
   grid_t half_less_period_q;
   grid_t freq_ext;
+  grid_t grid_freq;
 
-  assign freq_o   = acc_q[ACC_W-1-:FREQ_W];
+  assign freq_o = acc_q[ACC_W-1-:FREQ_W];
   assign freq_ext = GRID_W'(freq_o);
+
+  // a flush puts the nco period back to nominal at once, and the grid must follow it
+  assign grid_freq = flush_i ? '0 : freq_ext;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,11 +80,11 @@ module nrc_timing
       half_less_period_q <= -GRID_W'(NCO_NOMINAL / 2);
     end else begin
       grid_q[0] <= '0;
-      grid_q[1] <= GRID_W'(NCO_NOMINAL) + freq_ext;
-      grid_q[2] <= GRID_W'(2 * NCO_NOMINAL) + (freq_ext <<< 1);
-      grid_q[3] <= GRID_W'(3 * NCO_NOMINAL) + (freq_ext <<< 1) + freq_ext;
-      half_q    <= $signed(GRID_W'(NCO_NOMINAL / 2)) + (freq_ext >>> 1);
-      half_less_period_q <= (freq_ext >>> 1) - freq_ext - $signed(GRID_W'(NCO_NOMINAL / 2));
+      grid_q[1] <= GRID_W'(NCO_NOMINAL) + grid_freq;
+      grid_q[2] <= GRID_W'(2 * NCO_NOMINAL) + (grid_freq <<< 1);
+      grid_q[3] <= GRID_W'(3 * NCO_NOMINAL) + (grid_freq <<< 1) + grid_freq;
+      half_q    <= $signed(GRID_W'(NCO_NOMINAL / 2)) + (grid_freq >>> 1);
+      half_less_period_q <= (grid_freq >>> 1) - grid_freq - $signed(GRID_W'(NCO_NOMINAL / 2));
     end
   end
 
