@@ -264,6 +264,11 @@ Tests
      - 2,048-bit frames at +2 % and -2 % frequency offset and random phase:
        first sync within 3,000 bits, grid kept
      - "acquisition budget", first sync within 3,000 bits
+   * - ``acq_early_mark``
+     - 2,048-bit frames at +2 % with the first mark at bit 40, before the
+       timing loop has phase lock (seed 200): the mark is ignored, the first
+       frame starts at the next mark, grid kept, bit-true replay
+     - sync search waits for phase lock
    * - ``long_run``
      - +2 % offset with runs up to 9 bits: no slip, grid kept
      - longest allowed run at the largest offset
@@ -412,7 +417,10 @@ The table gives the result of the last run of every test of ``dv/top``, built
 from ``dv/top/tb.f`` with assertions on and run with the plusargs of
 ``dv/top/tests.txt`` by ``make test`` in a clean clone. ``framer_clear``,
 ``framer_clear_sweep`` and ``dropout_loss_limit`` were run again after their
-``FRAME_CTRL`` writes were moved to a disabled beam. A failing test stays in
+``FRAME_CTRL`` writes were moved to a disabled beam. The tests that read or
+frame a channel were run again on the fast build (``--no-coverage``) after
+the sync search was made to wait for phase lock, and ``acq_early_mark`` was
+added then. A failing test stays in
 the list and is named in ``dv/known_failures.txt``.
 
 .. list-table::
@@ -426,8 +434,8 @@ the list and is named in ``dv/known_failures.txt``.
        ``reset_core_mid``, ``reset_bus_mid``, ``reset_core_short``
      - pass
      -
-   * - ``read_4x``, ``read_8x``, ``acq_plus2``, ``acq_minus2``, ``long_run``,
-       ``nco_wrap``, ``swap_traffic``, ``swap_cutoff``, ``mode_change``
+   * - ``read_4x``, ``read_8x``, ``acq_plus2``, ``acq_minus2``, ``acq_early_mark``,
+       ``long_run``, ``nco_wrap``, ``swap_traffic``, ``swap_cutoff``, ``mode_change``
      - pass
      - bit-true replay agrees in every cycle and beat
    * - ``dropout_sync``, ``dropout_5000``, ``dropout_lock``,
@@ -439,16 +447,15 @@ the list and is named in ``dv/known_failures.txt``.
        ``framer_clear``
      - pass
      -
+   * - ``framer_clear_sweep``
+     - pass
+     - 32 beam disables under traffic, each closing its frame, replay agrees
    * - ``detect_latency_4x``, ``detect_latency_8x``
      - pass
      - L = 64 strobes in both modes, equal to ``BUILD.detect_latency``
    * - ``timing_latency_*`` (six tests)
      - pass
      - at most 11 cycles at 4x and 8x, 0 and +-2 %, every strobe alignment
-   * - ``framer_clear_sweep``
-     - fail
-     - one LLR differs from the replay at beat 259 after repeated beam disables
-       under traffic; ``framer_clear_sweep +compare=0`` passes
    * - ``offtrack_mute``
      - fail
      - a muted off-track hold in a fade outlasts the hold budget

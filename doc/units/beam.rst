@@ -53,6 +53,9 @@ Connections
    * - detected bits
      - ``nrc_sova.bit_o`` feeds ``nrc_framer``, and ``nrc_framer.beat_o``
        feeds ``nrc_outbuf``
+   * - sync search enable
+     - ``nrc_framer.search_en_i`` is ``nrc_timing.status_o.phase_lock`` or
+       the inverse of ``timing_en`` of the same cycle
    * - monitor taps
      - ``phase_error_o`` is ``nrc_timing.phase_error_o``, ``eq_sample_o`` is
        ``nrc_posteq.eq_o`` and ``beat_o`` is ``nrc_framer.beat_o``, each of the

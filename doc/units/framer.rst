@@ -36,6 +36,10 @@ All ports are in the core clock domain. Types are from ``nrc_pkg``.
      - in
      - logic
      - closes the open frame and returns to search
+   * - ``search_en_i``
+     - in
+     - logic
+     - allows a match to open a search span (see Frame grid and window)
    * - ``cfg_i``
      - in
      - ``frame_cfg_t``
@@ -220,13 +224,24 @@ previous one and moves the reference to the step where ``p`` was ``N``, so
 ``p`` becomes ``W`` at the missing step and counts on from there.
 
 In ``SYNC_SEARCH`` and ``SYNC_LOST`` there is no expected position. The first
-match opens a search span of ``2W + 1`` steps, that match included, and the
-decision is taken at the last step of the span. Every match in the span is a
+match that finds the search enabled opens a search span of ``2W + 1`` steps,
+that match included, and the decision is taken at the last step of the span. Every match in the span is a
 candidate, ranked by ``M`` alone with ties to the earlier step, and the best
 one is accepted as above. The span has the length of the window, so the
 decision is never later than in the locked states and the same delay line
 covers it. A true mark more than ``2W`` steps after the first match is not
 considered. With ``W = 0`` the first match is accepted at once.
+
+The search is enabled in a step when ``search_en_i`` was high in the cycle
+before it (the input is registered with the settings). A match that finds it
+disabled is ignored, while a span that is already open runs to its end. The
+beam drives ``search_en_i`` high while its timing loop has phase lock
+(``TRACK``) or is disabled (``TIM_CTRL.timing_en`` low). During pull-in the
+strobes run at the wrong rate and bits are lost or repeated, so a mark found
+then would place the grid on bits that slip away before the next mark. Such a
+grid is off by the number of slipped bits, which is far outside the window,
+and the flywheel would keep it until ``K`` misses. The grid states do not
+depend on ``search_en_i``.
 
 A miss is excused when a bit with ``defect`` set was received in the last
 ``2W + L`` steps up to and including the missing step. These steps cover every
@@ -467,6 +482,8 @@ Test plan
      - ``d = 0`` is accepted, then ``d = -1``
    * - a match with errors opening a search span and the clean mark later in the span
      - the first frame starts at the clean mark
+   * - a mark at bit 40 of a +2 % channel, before phase lock, and 2,048-bit frames
+     - the first frame starts at the next mark, and the later frames stay on its grid
    * - sync loss after ``K`` counted misses, then a mark found 160 bits into a flywheel frame at 2,048-bit frames
      - flywheel frames flagged unsynchronized, the open frame truncated at its current beat, the new frame complete, beat spacing of at least 8 cycles
    * - 5,000-bit defect at 512-bit frames

@@ -7,6 +7,7 @@ module nrc_framer
     input  logic          clk_i,
     input  logic          rst_ni,
     input  logic          flush_i,
+    input  logic          search_en_i,
     input  frame_cfg_t    cfg_i,
     input  soft_bit_t     bit_i,
     output beat_t         beat_o,
@@ -35,6 +36,7 @@ module nrc_framer
   logic [SYNC_LEN_W-1:0] flywheel_index_q;
   logic [SINCE_W-1:0] defect_span_q;
   logic [SYNC_LEN_W-1:0] hunt_span_q;
+  logic search_en_q;
   logic [SYNC_LEN_W-1:0] len_d;
   logic [FRAME_BEATS_W-1:0] beats_d;
   logic [SYNC_W-1:0] len_mask;
@@ -80,6 +82,7 @@ module nrc_framer
       flywheel_index_q <= '0;
       defect_span_q <= '0;
       hunt_span_q <= '0;
+      search_en_q <= 1'b0;
     end else begin
       len_q <= len_d;
       pattern_q <= cfg_i.sync_pattern;
@@ -94,6 +97,7 @@ module nrc_framer
       flywheel_index_q <= (len_d == '0) ? '0 : len_d + SYNC_LEN_W'(cfg_i.window) - 1'b1;
       defect_span_q <= len_d + {2'b00, cfg_i.window, 1'b0};
       hunt_span_q <= {2'b00, cfg_i.window, 1'b0};
+      search_en_q <= search_en_i;
     end
   end
 
@@ -124,6 +128,7 @@ module nrc_framer
       .match_i           (match),
       .mismatches_i      (mismatches),
       .defect_i          (defect),
+      .search_en_i       (search_en_q),
       .len_i             (len_q),
       .loss_limit_i      (loss_limit_q),
       .frame_bits_i      (frame_bits_q),

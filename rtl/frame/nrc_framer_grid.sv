@@ -11,6 +11,7 @@ module nrc_framer_grid
     input  logic                            match_i,
     input  logic          [ MISMATCH_W-1:0] mismatches_i,
     input  logic                            defect_i,
+    input  logic                            search_en_i,
     input  logic          [ SYNC_LEN_W-1:0] len_i,
     input  logic          [            3:0] loss_limit_i,
     input  logic          [FRAME_POS_W-1:0] frame_bits_i,
@@ -90,7 +91,7 @@ module nrc_framer_grid
 
   // best match, ranked by mismatches, then distance from the centre, early side first
   assign hunting = (state_q == SYNC_SEARCH) || (state_q == SYNC_LOST);
-  assign hunt_now = hunt_q || match_i;
+  assign hunt_now = hunt_q || (match_i && search_en_i);
   assign hunt_age = hunt_q ? hunt_age_q : '0;
   assign hunt_close = hunt_now && (hunt_age == hunt_span_i);
   assign hunt_age_d = hunt_age + 1'b1;
@@ -104,7 +105,7 @@ module nrc_framer_grid
   end
 
   assign key = {mismatches_i, rank};
-  assign candidate = match_i && (hunting || in_window);
+  assign candidate = match_i && (hunting ? hunt_now : in_window);
   assign record = candidate && (!best_valid_q || (key < best_key_q));
   assign decide = hunting ? hunt_close : window_end;
 

@@ -74,6 +74,7 @@ module nrc_beam
   nrc_detect_pkg::acs_step_t acs_step;
   nrc_detect_pkg::best_state_t best_state;
   soft_bit_t soft_bit;
+  logic sync_search_en;
   beat_t beat;
 
   // adc input register
@@ -206,15 +207,19 @@ module nrc_beam
       .bit_o   (soft_bit)
   );
 
+  // sync search waits for phase lock, because bits slip while the loop pulls in
+  assign sync_search_en = timing_status_o.phase_lock || !timing_cfg_i.timing_en;
+
   // framing and output
   nrc_framer u_framer (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .flush_i (datapath_flush),
-      .cfg_i   (frame_cfg_i),
-      .bit_i   (soft_bit),
-      .beat_o  (beat),
-      .status_o(frame_status_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (datapath_flush),
+      .search_en_i(sync_search_en),
+      .cfg_i      (frame_cfg_i),
+      .bit_i      (soft_bit),
+      .beat_o     (beat),
+      .status_o   (frame_status_o)
   );
 
   nrc_outbuf u_outbuf (

@@ -52,8 +52,11 @@ class FramerCycles:
         self.queue = deque()
         self.last_out = None
         self.sent = 0
+        self.search_en = 0
 
-    def step(self, t, soft_bit, flush, cfg):
+    def step(self, t, soft_bit, flush, cfg, search_en=1):
+        """search_en is the sync search enable on the framer's port in cycle t, which the
+        framer registers, so a step in cycle t sees the value of cycle t - 1."""
         if self.model is None:
             self.model = framer_model.Framer(cfg)
         model = self.model
@@ -63,7 +66,8 @@ class FramerCycles:
             if item is None:
                 model.clear(t)
             else:
-                model.step(*item, cycle=t)
+                model.step(*item, cycle=t, search_en=self.search_en)
+        self.search_en = int(bool(search_en))
         if flush or not cfg.enable:
             self.pipeline.append((t + framer_model.DETECT_CYCLES, None))
         elif soft_bit is not None:
@@ -145,9 +149,9 @@ class Beam:
         downstream_flush = flush or peq_out.mode_flush
         hold_defect = fe_out.defect
         hold_settle = peq_out.settle
-        strobe, _, _, _, _ = self.timing.step(peq_out.lanes, hold_defect=hold_defect,
-                                              hold_settle=hold_settle, flush=downstream_flush,
-                                              cfg=settings["timing"])
+        strobe, _, _, _, timing_status = self.timing.step(
+            peq_out.lanes, hold_defect=hold_defect, hold_settle=hold_settle,
+            flush=downstream_flush, cfg=settings["timing"])
         target = settings["target"]
         eq, _ = self.posteq.step(
             strobe=(strobe.sample, strobe.defect) if strobe is not None else None,
@@ -156,7 +160,8 @@ class Beam:
             taps=(target.tap_a, target.tap_b, target.tap_c), five_tap=target.five_tap)
         soft_bit, _ = self.detector.step(t, eq, downstream_flush, target, settings["sova"])
         beat = self.framer.output(t)
-        self.framer.step(t, soft_bit, downstream_flush, settings["frame"])
+        search_en = timing_status["phase_lock"] or not settings["timing"].timing_en
+        self.framer.step(t, soft_bit, downstream_flush, settings["frame"], search_en)
         if beat is not None:
             beat = _beat_for_outbuf(beat)
         accepted, _ = self.outbuf.step(beat, tready)

@@ -154,7 +154,7 @@ class Framer:
         self.mark(best_index - (self.cfg.length - 1), slip, 0)
         return offset
 
-    def detect(self, index, defect):
+    def detect(self, index, defect, search_en=1):
         cfg = self.cfg
         length = cfg.length
         frame = 16 * cfg.beats
@@ -196,8 +196,9 @@ class Framer:
                     self.mark(index - window - (length - 1), 0, int(lost))
             return events
 
-        # search and realignment take the best match of 2W + 1 steps from the first
-        if match:
+        # search and realignment take the best match of 2W + 1 steps from the first, and
+        # only a match while search is enabled opens the span
+        if match and (self.hunt_start is not None or search_en):
             if self.hunt_start is None:
                 self.hunt_start = index
             self.offer(index, mismatches, 0, 0)
@@ -224,12 +225,13 @@ class Framer:
             self.send(True, cycle)
         self.clear_state()
 
-    def step(self, bit, llr, erasure, defect, cycle):
-        """One received bit, processed at the step in the given cycle."""
+    def step(self, bit, llr, erasure, defect, cycle, search_en=1):
+        """One received bit, processed at the step in the given cycle. search_en is the
+        registered sync search enable of that cycle."""
         index = self.index
         self.history = ((self.history << 1) | (bit & 1)) & 0xFFFFFFFF
         self.received += 1
-        events = self.detect(index, int(bool(defect)))
+        events = self.detect(index, int(bool(defect)), search_en)
         self.events.append((cycle + 1, events))
         self.line.append((bit, llr, erasure))
         if len(self.line) > DELAY:
@@ -238,18 +240,21 @@ class Framer:
         self.index += 1
 
 
-def run_cycles(cycles, cfg=None):
-    """cycles: list of (valid, bit, llr, erasure, defect, flush) on bit_i per cycle.
+def run_cycles(cycles, cfg=None, search=None):
+    """cycles: list of (valid, bit, llr, erasure, defect, flush) on bit_i per cycle, and
+    search the search_en_i of every cycle (always 1 when not given).
     Returns the beats with the cycle each appears on beat_o, and the status events."""
     framer = Framer(cfg)
     pending = []
+    search_en = 0
     for t, (valid, bit, llr, erasure, defect, flush) in enumerate(cycles):
         while pending and pending[0][0] == t:
             _, item = pending.pop(0)
             if item is None:
                 framer.clear(t)
             else:
-                framer.step(*item, cycle=t)
+                framer.step(*item, cycle=t, search_en=search_en)
+        search_en = 1 if search is None else search[t]
 
         # a clear travels through the detection pipeline behind the bits before it
         if flush or not framer.cfg.enable:

@@ -21,13 +21,14 @@ def stream(layout, seed=0):
     return bits, starts
 
 
-def beats_of(bits, cfg, defects=None, flush_at=None):
+def beats_of(bits, cfg, defects=None, flush_at=None, search_from=0):
     defects = defects or [0] * len(bits)
     cycles = [(1, b, 5 if b == 0 else -5, 0, d, 0) for b, d in zip(bits, defects)]
     if flush_at is not None:
         cycles[flush_at] = (0, 0, 0, 0, 0, 1)
     cycles += [(0, 0, 0, 0, 0, 0)] * 80
-    return f.run_cycles(cycles, cfg)
+    search = [int(t >= search_from) for t in range(len(cycles))]
+    return f.run_cycles(cycles, cfg, search)
 
 
 def test_first_frame_and_beat_timing():
@@ -183,3 +184,29 @@ def test_search_takes_best_of_window():
 
     # step 108 closes the window (bit 108 on bit_i in cycle 108, step in cycle 112)
     assert found[0] == 112 + 1
+
+
+def test_search_waits_for_enable():
+    cfg = f.FrameCfg(frame_beats=32)
+    bits, starts = stream([("data", 100), ("mark",), ("data", 480), ("mark",), ("data", 400)],
+                          seed=6)
+    # the first mark ends on bit_i in cycle 131 and is stepped in cycle 135, which sees the
+    # registered enable of cycle 134
+    beats, events = beats_of(bits, cfg, search_from=135)
+    assert beats[0].user == 1 and beats[2].bits == bits[starts[1] + 32:starts[1] + 48]
+    assert len([c for c, e in events if e.sync_found]) == 1
+
+    beats, events = beats_of(bits, cfg, search_from=134)
+    assert beats[0].user == 1 and beats[2].bits == bits[starts[0] + 32:starts[0] + 48]
+    assert len([c for c, e in events if e.sync_found]) == 2
+
+
+def test_open_span_outlives_the_enable():
+    cfg = f.FrameCfg(frame_beats=32, window=4)
+    framer = f.Framer(cfg)
+    bits, starts = stream([("data", 60), ("mark",), ("data", 400)], seed=7)
+    for index, bit in enumerate(bits):
+        # enabled only for the step of the mark's last bit, which opens the span
+        framer.step(bit, 0, 0, 0, cycle=index, search_en=int(index == starts[0] + 31))
+    assert framer.state == f.LOCKED
+    assert list(framer.starts) == [starts[0]]
