@@ -405,11 +405,11 @@ package nrc_tb_pkg;
     // erased bits and bits past the end of the transmitted ones are not compared, and a window
     // with fewer than 48 compared bits never fits
     local function int mismatches(const ref byte rx[$], const ref bit rx_erased[$],
-                                  input longint position, input int count,
+                                  input longint position, input int first, input int count,
                                   output int compared_bits);
       int result = 0;
       compared_bits = 0;
-      for (int i = 0; i < count; i++) begin
+      for (int i = first; i < first + count; i++) begin
         if (position + i < 0) return count + 1;
         if (position + i >= tx.size()) break;
         if (!rx_erased[i]) begin
@@ -421,20 +421,26 @@ package nrc_tb_pkg;
       return result;
     endfunction
 
-    // returns the best tx position of rx[0], or -1 when nothing fits
+    // returns the best tx position of rx[0], or -1 when nothing fits; the window starts at the
+    // first bit that is not erased, so a frame that starts inside a defect is placed by the
+    // bits after it
     local function longint align(const ref byte rx[$], const ref bit rx_erased[$],
                                  input longint guess, input longint span);
-      int count = rx.size() < 96 ? rx.size() : 96;
-      int best = count + 1;
+      int first = 0;
+      int count;
+      int best;
       int best_compared = 0;
       longint best_position = -1;
       longint low = guess - span;
       longint high = guess + span;
+      while (first < rx.size() && rx_erased[first]) first++;
+      count = rx.size() - first < 96 ? rx.size() - first : 96;
+      best  = count + 1;
       if (low < 0) low = 0;
-      if (high > tx.size() - 48) high = tx.size() - 48;
+      if (high > tx.size() - 48 - first) high = tx.size() - 48 - first;
       for (longint p = low; p <= high; p++) begin
         int compared_here;
-        int errors_here = mismatches(rx, rx_erased, p, count, compared_here);
+        int errors_here = mismatches(rx, rx_erased, p, first, count, compared_here);
         if (errors_here < best) begin
           best = errors_here;
           best_compared = compared_here;
@@ -469,8 +475,11 @@ package nrc_tb_pkg;
             rx_erased.push_back(beats[i].data[112+b]);
           end
         end
+        // the guess moves on past a frame that cannot be placed, because the search around
+        // a stale guess can fit a later frame onto an earlier frame with the same mark
         if (rx.size() < 32) begin
           frame_position.push_back(-1);
+          if (guess >= 0) guess += rx.size();
           continue;
         end
         position = -1;
@@ -480,6 +489,7 @@ package nrc_tb_pkg;
         frame_position.push_back(position);
         if (position < 0) begin
           frames_unaligned++;
+          if (guess >= 0) guess += rx.size();
           continue;
         end
         frames_aligned++;
