@@ -121,21 +121,20 @@ when they are all 1.
      - ``snap_tick`` in the last cycle of each period
 
 ``warm_q`` is 0 after reset and flush and becomes 1 at the end of the first
-cycle in which ``cyc_q >> (6 + m)`` is not 0. It stays 1 until the next reset
-or flush. Every defect flag below is held at 0 while ``warm_q`` is 0, so
-detection starts 64 cycles (128 at 8x) after a reset or flush, once the
-trackers have seen the signal.
+cycle in which ``cyc_q >> (6 + m)`` is not 0. It stays 1 until the next reset,
+flush or restart (see No signal). Every defect flag below is held at 0 while
+``warm_q`` is 0, so detection starts 64 cycles (128 at 8x) after a reset or
+flush, once the trackers have seen the signal.
 
 The loops do not update before ``warm_q`` is 1 either, because ``tick`` is
 gated by it. Before then the trackers may not yet have seen the signal, and an
 envelope near 0 would drive the gain code to its maximum within two updates.
 The first update after a reset or flush is therefore made in the cycle in
 which ``cyc_q`` is 64 + P - 1 (128 + P - 1 at 8x), and the codes keep their
-reset or flush values until it. An input that stays silent is off-track from
-the cycle in which ``warm_q`` is 1, so the defect flag rises before the first
-update and the codes hold their reset or flush values. The off-track hold
-budget (see Hold budgets and disable) then ends the hold, and the gain code
-rises to 255 at the acquisition rate on silence.
+reset or flush values until it. An input that is silent when ``warm_q`` rises
+is a dropout from that cycle on (see No signal), so the defect flag rises
+before the first update and the codes hold their reset or flush values for as
+long as the silence lasts.
 
 Constant table
 ~~~~~~~~~~~~~~
@@ -376,8 +375,8 @@ Defect detection
 ----------------
 
 Four flags feed the defect decision. Each is a register with hysteresis. A
-flag takes the next value 0 in every cycle in which ``warm_q`` is 0, and
-``flush_i`` clears it.
+flag takes the next value 0 in every cycle in which ``warm_q`` is 0 and in a
+restart cycle (see No signal), and ``flush_i`` clears it.
 
 The two amplitude flags judge a noise-robust amplitude measure rather than the
 trackers, because the trackers follow noise peaks. The samples are first
@@ -515,12 +514,39 @@ track at 40 % over the specified SNR range.
 
    drop_rel_q' = short_level_q - track_level (signed 12-bit)
 
-``dropout_q`` is set when drop_rel_q < -2 x ``dropout_thr`` and cleared when
-drop_rel_q >= -drop_clear_q.
+The relative test is 1 when drop_rel_q < -2 x ``dropout_thr``, and once
+``dropout_q`` is set it stays 1 until drop_rel_q >= -drop_clear_q. The flag
+also covers a beam with no signal.
+
+   dropout_q' = quiet_q' | (relative test)
 
 A slow fade moves the smoothed level with it and does not set the flag. A
 fall that spans a few hundred channel bits is judged by both tests, and
 either can flag it first.
+
+No signal
+~~~~~~~~~
+
+A short level below 128 counts as no signal. Silence reads -75 at gain code
+128, a dropout to 10 % of the model channel reads about 130 to 290 over the
+SNR range, and a good track 389. ``quiet_q`` is set when short_level_q < 128
+and cleared when short_level_q >= 160. Both levels are fixed. Because the
+off-track budget counts only holds without a dropout, a beam that stays
+silent stays in the hold with its codes unchanged.
+
+``signal_q`` is 0 after reset and flush. It becomes 1 at the end of the first
+cycle in which ``warm_q`` is 1, the cycle is not a restart and quiet_q' is 0,
+and it then stays 1. A beam that has had a signal keeps its smoothed level
+frozen through a loss to silence as through any other dropout.
+
+A beam that has had no signal since reset or flush has a smoothed level taken
+from silence, which would flag it off-track long after its signal arrives. Its
+detector is therefore warmed up again. A restart cycle is one in which
+``warm_q`` is 1, ``signal_q`` is 0, ``quiet_q`` is 1 and short_level_q >= 160.
+At the edge closing it, cyc_q' = 0, warm_q' = 0 and every flag takes the next
+value 0, so the defect ends there. The codes keep their values until the
+first tick after ``warm_q`` rises again, and the smoothed level then starts
+from the settled short level.
 
 Off-track
 ~~~~~~~~~

@@ -34,6 +34,8 @@ module nrc_fe_ctrl
   localparam int unsigned AVG_W = LEVEL_W + LEVEL_FRAC;
   localparam int unsigned AVG_SHIFT = 9;
   localparam int unsigned DRIFT_W = 20;
+  localparam int signed QUIET_SET_LEVEL = 128;
+  localparam int signed QUIET_CLEAR_LEVEL = 160;
 
   typedef enum logic {
     DRIFT_IDLE  = 1'b0,
@@ -42,6 +44,7 @@ module nrc_fe_ctrl
 
   logic [CYC_W-1:0] cyc_q;
   logic warm_q;
+  logic signal_q;
   logic signed [ADC_W-1:0] hi_q;
   logic signed [ADC_W-1:0] lo_q;
 
@@ -81,6 +84,7 @@ module nrc_fe_ctrl
   logic [7:0] hold_limit_q;
 
   logic dropout_q;
+  logic quiet_q;
   logic track_q;
   logic centre_q;
   logic drift_q;
@@ -105,6 +109,7 @@ module nrc_fe_ctrl
   logic tick;
   logic snap_tick;
   logic warm_next;
+  logic restart;
   logic [3:0] gain_shift;
   logic [3:0] offset_shift;
   logic gain_lock;
@@ -113,6 +118,7 @@ module nrc_fe_ctrl
   logic [7:0] offset_dev;
   logic signed [LEVEL_W-1:0] track_set_level;
   logic dropout_d;
+  logic quiet_d;
   logic track_d;
   logic centre_d;
   logic drift_d;
@@ -141,11 +147,15 @@ module nrc_fe_ctrl
   assign snap_tick = (cyc_q & snap_mask) == snap_mask;
   assign warm_next = mode_shift ? (cyc_q[CYC_W-1:7] != '0) : (cyc_q[CYC_W-1:6] != '0);
 
+  // a beam that had no signal since reset or flush warms up again when its signal arrives, so the
+  // smoothed level starts from the settled short level rather than from silence
+  assign restart = warm_q && !signal_q && quiet_q && (short_level_q >= LEVEL_W'(QUIET_CLEAR_LEVEL));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cyc_q  <= '0;
       warm_q <= 1'b0;
-    end else if (flush_i) begin
+    end else if (flush_i || restart) begin
       cyc_q  <= '0;
       warm_q <= 1'b0;
     end else begin
@@ -365,17 +375,20 @@ module nrc_fe_ctrl
 
   always_comb begin
     dropout_d = 1'b0;
+    quiet_d   = 1'b0;
     track_d   = 1'b0;
     centre_d  = 1'b0;
     drift_d   = 1'b0;
-    if (warm_q) begin
-      dropout_d = dropout_q ? (drop_rel_q < -$signed({2'b00, drop_clear_q})) :
-          (drop_rel_q < -$signed({3'b000, cfg_i.dropout_thr, 1'b0}));
+    if (warm_q && !restart) begin
+      quiet_d = quiet_q ? (short_level_q < LEVEL_W'(QUIET_CLEAR_LEVEL)) :
+          (short_level_q < LEVEL_W'(QUIET_SET_LEVEL));
+      dropout_d = quiet_d || (dropout_q ? (drop_rel_q < -$signed({2'b00, drop_clear_q})) :
+                              (drop_rel_q < -$signed({3'b000, cfg_i.dropout_thr, 1'b0})));
       if (!track_mute_q && !mute_d) begin
         track_d = track_q ? !track_back : (track_level < track_set_level);
       end
     end
-    if (steered_run) begin
+    if (steered_run && !restart) begin
       centre_d = centre_q ? (centre_mag_q > MAG_W'(centre_clear_q))
           : (centre_mag_q > MAG_W'(cfg_i.centre_win));
       drift_d = drift_q ? (gain_dev > drift_clear_q || offset_dev > drift_clear_q)
@@ -389,6 +402,8 @@ module nrc_fe_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dropout_q <= 1'b0;
+      quiet_q   <= 1'b0;
+      signal_q  <= 1'b0;
       track_q   <= 1'b0;
       centre_q  <= 1'b0;
       drift_q   <= 1'b0;
@@ -397,6 +412,8 @@ module nrc_fe_ctrl
       disable_q <= 1'b0;
     end else if (flush_i) begin
       dropout_q <= 1'b0;
+      quiet_q   <= 1'b0;
+      signal_q  <= 1'b0;
       track_q   <= 1'b0;
       centre_q  <= 1'b0;
       drift_q   <= 1'b0;
@@ -405,6 +422,8 @@ module nrc_fe_ctrl
       disable_q <= 1'b0;
     end else begin
       dropout_q <= dropout_d;
+      quiet_q   <= quiet_d;
+      signal_q  <= signal_q || (warm_q && !restart && !quiet_d);
       track_q   <= track_d;
       centre_q  <= centre_d;
       drift_q   <= drift_d;
@@ -553,5 +572,6 @@ module nrc_fe_ctrl
   `NRC_COVER(drift_disable_seen, disable_q, clk_i, rst_ni)
   `NRC_COVER(defect_seen, start_q, clk_i, rst_ni)
   `NRC_COVER(track_mute_seen, mute_d, clk_i, rst_ni)
+  `NRC_COVER(restart_seen, restart, clk_i, rst_ni)
 
 endmodule

@@ -6,6 +6,8 @@ from .common import clamp, signed
 LEVEL_FRAC = 12
 LEVEL_SHIFT = 9
 SHORT_OFFSET = 53
+QUIET_SET = 128
+QUIET_CLEAR = 160
 
 DB = [0] + [int(math.floor(20.0 * math.log10(n) * 256.0 / 26.0 + 0.5)) for n in range(1, 256)]
 
@@ -89,6 +91,8 @@ class FeCtrl:
         # reading chosen: cyc_q is one of the registers that flush to 0
         self.cycle = 0
         self.warm = 0
+        self.signal = 0
+        self.quiet = 0
         self.hi = self.lo = 0
         self.peak = self.bottom = 0
         self.span = 0
@@ -210,15 +214,24 @@ class FeCtrl:
         track_back = track_level >= self.track_clear
         arm_d = (not self.arm and gain.lock and offset.lock and not self.defect and not flush)
 
+        # a beam without a signal since reset or flush warms up again once the signal arrives
+        restart = bool(self.warm and not self.signal and self.quiet
+                       and self.short_level >= QUIET_CLEAR)
+
         # flags, held at 0 until warm
-        active = self.warm and not flush
+        active = self.warm and not flush and not restart
         if not active:
-            dropout = track = centre_flag = drift = 0
+            dropout = quiet = track = centre_flag = drift = 0
         else:
+            if self.quiet:
+                quiet = int(self.short_level < QUIET_CLEAR)
+            else:
+                quiet = int(self.short_level < QUIET_SET)
             if self.dropout:
                 dropout = int(not self.drop_rel >= -self.drop_clear)
             else:
                 dropout = int(self.drop_rel < -2 * cfg.dropout_thr)
+            dropout |= quiet
             if self.track_mute or mute_d:
                 track = 0
             elif self.track:
@@ -348,8 +361,13 @@ class FeCtrl:
             self.gain_lag1 = self.gain_lag2 = self.gain_ref = gain_init
             return out
 
-        self.cycle = (self.cycle + 1) & 0xFFFFF
-        self.warm = int(bool(warm))
+        self.signal = int(bool(self.signal or (active and not quiet)))
+        self.quiet = quiet
+        if restart:
+            self.cycle, self.warm = 0, 0
+        else:
+            self.cycle = (self.cycle + 1) & 0xFFFFF
+            self.warm = int(bool(warm))
         self.hi, self.lo = max(x0, x1), min(x0, x1)
         self.peak, self.bottom = signed(peak, 16), signed(bottom, 16)
         self.span, self.sum = span, total

@@ -51,14 +51,51 @@ def test_gain_step_on_first_tick():
 
 def test_silence_after_reset_holds_the_codes():
     model = FeCtrl()
-    out = [model.step((0, 0)) for _ in range(200)]
+    out = [model.step((0, 0)) for _ in range(3000)]
 
-    # short_level_q = LOG(0) + 53 - 128 = -75 against the smoothed level that starts at the
-    # clear level 328, so the dropout flag and defect_o rise at the edge closing cycle 65,
-    # once warm_q is 1 and before the first tick
+    # short_level_q = LOG(0) + 53 - 128 = -75 is below the no-signal level 128, so the dropout
+    # flag and defect_o rise at the edge closing cycle 65, once warm_q is 1 and before the
+    # first tick, and they stay up well past the off-track hold budget of 32 x 16 cycles
     defect = [o.defect for o in out]
     assert defect.index(1) == 66 and all(defect[66:])
+    assert all(o.dropout for o in out[66:])
     assert {(o.gain_code, o.offset_code) for o in out} == {(128, 0)}
+
+
+def test_signal_after_silence_warms_up_again():
+    cfg = FeCfg(gain_en=0, offset_en=0)
+    model = FeCtrl()
+    arrival = 1000
+    out = []
+    cycles = []
+    for t in range(arrival + 2000):
+        amplitude = 48 if t >= arrival else 0
+        out.append(model.step(square(t, amplitude), cfg=cfg))
+        cycles.append(model.cycle)
+
+    # the short level passes 160 a few cycles after the signal arrives; that cycle clears the
+    # flags and restarts the cycle counter, and warm-up then takes another 64 cycles
+    restart = [t for t in range(arrival, len(cycles)) if cycles[t] == 0][0]
+    assert arrival < restart < arrival + 16
+    assert all(o.defect for o in out[66:restart + 1])
+    assert not any(o.defect for o in out[restart + 1:])
+    assert model.warm and model.signal
+    assert abs((model.track_avg >> 12) - model.short_level) < 60
+
+
+def test_no_restart_after_a_total_loss():
+    cfg = FeCfg(gain_en=0, offset_en=0)
+    model = FeCtrl()
+    out = []
+    for t in range(3000):
+        amplitude = 0 if 1000 <= t < 1500 else 48
+        out.append(model.step(square(t, amplitude), cfg=cfg))
+        assert model.cycle == t + 1
+
+    # a beam that has had a signal keeps its smoothed level through a loss to silence
+    assert not any(o.defect for o in out[:1000])
+    assert all(o.dropout for o in out[1040:1500])
+    assert not any(o.defect for o in out[1600:])
 
 
 def test_dropout_reaches_defect_after_the_pipeline():
