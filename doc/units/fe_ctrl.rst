@@ -733,6 +733,13 @@ lock within four updates and disarms the tests. In the same way, the
 off-track holds between two crossings of the clear level last at most
 ``drift_hold_limit`` x P cycles plus 8 cycles for each hold.
 
+The two budgets are kept apart. In a hold without an enabled dropout flag,
+every update counts towards one of them, the off-track budget while the
+off-track level flag is set and the steered budget otherwise. A drift hold
+can therefore run into an off-track hold, as it does in a slow fade, and such
+a hold lasts at most 2 x ``drift_hold_limit`` x P cycles plus 8 cycles. A
+dropout adds its own span to a hold, without a limit.
+
 Status
 ------
 

@@ -1624,8 +1624,9 @@ task automatic run_test(string name);
 endtask
 
 // a fade to 30 % from bit 3,000 to 9,000 stays off-track past the hold budget, so the
-// front end mutes the flag; no hold may outlast drift_hold_limit loop periods (32 x 16
-// cycles) and 8 cycles, where an unmuted flag would hold the loops for the whole fade
+// front end mutes the flag. a drift hold can run into the off-track hold and each has its own
+// budget, so no hold may outlast 2 x drift_hold_limit loop periods (2 x 32 x 16 cycles) and 8
+// cycles, where an unmuted flag would hold the loops for the whole fade
 task automatic test_offtrack_mute();
   nrc_stream_checker frames;
   logic [31:0] value;
@@ -1650,7 +1651,7 @@ task automatic test_offtrack_mute();
   frames = check_stream();
   $display("offtrack_mute: %0d holds in the fade, the longest %0d cycles", holds, longest);
   if (holds == 0) fail("the fade never raised defect_o");
-  if (longest > 32 * 16 + 8) fail("a hold in the fade outlasted the hold budget");
+  if (longest > 2 * 32 * 16 + 8) fail("a hold in the fade outlasted the two hold budgets");
   read_beam("EVENT", value);
   if (!value[4]) fail("EVENT.defect_start not set by the fade");
   if (!value[5]) fail("EVENT.drift_disable not set by the muted off-track hold");
