@@ -208,10 +208,10 @@ only on rising edges of ``clk_i``.
        holds its loops.
 
 The loop arithmetic behind the codes, and the detection delay of
-``defect_o``, are given in the document *Front-end control*. A beam whose
-input-referred level is below the no-signal level given there flags a dropout
-(``defect_o`` and ``STATUS.dropout``) and holds its loops for as long as the
-silence lasts. A beam that has had no signal since reset or since it was
+``defect_o``, are given in the document *Front-end control*. With the
+dropout source enabled, as after reset, a beam whose input-referred level is
+below the no-signal level given there flags a dropout (``defect_o`` and
+``STATUS.dropout``) and holds its loops for as long as the silence lasts. A beam that has had no signal since reset or since it was
 enabled therefore keeps its reset or initial codes.
 
 Output stream

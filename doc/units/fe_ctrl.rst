@@ -531,8 +531,9 @@ A short level below 128 counts as no signal. Silence reads -75 at gain code
 128, a dropout to 10 % of the model channel reads about 130 to 290 over the
 SNR range, and a good track 389. ``quiet_q`` is set when short_level_q < 128
 and cleared when short_level_q >= 160. Both levels are fixed. Because the
-off-track budget counts only holds without a dropout, a beam that stays
-silent stays in the hold with its codes unchanged.
+off-track budget counts only holds without an enabled dropout flag, a silent
+beam with the dropout source enabled stays in the hold with its codes
+unchanged.
 
 ``signal_q`` is 0 after reset and flush. It becomes 1 at the end of the first
 cycle in which ``warm_q`` is 1, the cycle is not a restart and quiet_q' is 0,
@@ -544,7 +545,7 @@ from silence, which would flag it off-track long after its signal arrives. Its
 detector is therefore warmed up again. A restart cycle is one in which
 ``warm_q`` is 1, ``signal_q`` is 0, ``quiet_q`` is 1 and short_level_q >= 160.
 At the edge closing it, cyc_q' = 0, warm_q' = 0 and every flag takes the next
-value 0, so the defect ends there. The codes keep their values until the
+value 0, so the defect ends there. A held beam keeps its codes until the
 first tick after ``warm_q`` rises again, and the smoothed level then starts
 from the settled short level.
 
