@@ -547,7 +547,9 @@ detector is therefore warmed up again. A restart cycle is one in which
 At the edge closing it, cyc_q' = 0, warm_q' = 0 and every flag takes the next
 value 0, so the defect ends there. A held beam keeps its codes until the
 first tick after ``warm_q`` rises again, and the smoothed level then starts
-from the settled short level.
+from the settled short level. A signal at the level of a good track of the
+model channel causes the restart within 32 cycles of its first pair on
+``adc_i``, at 4x and 8x.
 
 Off-track
 ~~~~~~~~~

@@ -1614,6 +1614,7 @@ task automatic run_test(string name);
     "timing_latency_8x_minus2": test_timing_latency(1, "latency_8x_minus2");
     "reg_access_slow", "reg_access_fast": test_reg_access();
     "offtrack_mute": test_offtrack_mute();
+    "late_signal": test_late_signal();
     "framer_clear": test_framer_clear();
     "framer_clear_sweep": test_framer_clear_sweep();
     "dropout_loss_limit": test_dropout_loss_limit();
@@ -1655,6 +1656,58 @@ task automatic test_offtrack_mute();
   read_beam("EVENT", value);
   if (!value[4]) fail("EVENT.defect_start not set by the fade");
   if (!value[5]) fail("EVENT.drift_disable not set by the muted off-track hold");
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
+// a beam with no signal from power-on is a dropout and keeps its reset codes. once the
+// signal arrives its detector warms up again and the beam reads as it would from reset
+task automatic test_late_signal();
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  logic [31:0] value;
+  longint unsigned arrival;
+  longint unsigned fall = 0;
+  open_traces();
+  power_on();
+  configure_read(0, 64);
+
+  // silence
+  for (int i = 0; i < 4000; i++) begin
+    @(posedge clk);
+    if (gain_code !== 8'd128 || offset_code !== 8'd0) begin
+      fail($sformatf(
+           "codes %0d %0d during the silence, expected 128 0", gain_code, $signed(offset_code)));
+      break;
+    end
+    if (i >= 100 && defect !== 1'b1) begin
+      fail($sformatf("defect_o low %0d cycles into the silence", i));
+      break;
+    end
+  end
+  read_beam("STATUS", value);
+  if (!value[6] || !value[7]) fail($sformatf("STATUS %h without defect and dropout", value));
+
+  // signal. the detector restarts within 32 cycles of the first pair on adc_i, which comes
+  // two registers after run rises, and no hold follows
+  start_channel("read_4x");
+  arrival = cycle;
+  while (!u_afe.exhausted) begin
+    @(posedge clk);
+    if (defect === 1'b0 && fall == 0) fall = cycle;
+    if (defect !== 1'b0 && cycle > arrival + 34) begin
+      fail($sformatf("defect_o high %0d cycles after the signal arrived", cycle - arrival));
+      break;
+    end
+  end
+  wait_channel_end();
+  $display("late_signal: defect_o fell %0d cycles after the signal arrived", fall - arrival);
+
+  frames = check_stream();
+  if (frames.truncated != 0 || frames.overflows != 0)
+    fail("truncation or overflow with a free stream");
+  meter = measure_ber(frames);
+  check_read_end(frames, meter);
+  if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 

@@ -83,6 +83,35 @@ def test_signal_after_silence_warms_up_again():
     assert abs((model.track_avg >> 12) - model.short_level) < 60
 
 
+def restart_delay(mode, snr_db, seed):
+    import numpy as np
+
+    import channel
+
+    case = channel.synthesize(channel.ChannelParams(bits=600, seed=seed, snr_db=snr_db,
+                                                    osr=4 << mode))
+    silence = 2000 << mode
+    model = FeCtrl()
+    gain, offset = 128, 0
+    pairs = case.samples.reshape(-1, 2)
+    for t in range(silence + len(pairs)):
+        pair = pairs[t - silence] if t >= silence else (0.0, 0.0)
+        scale = 10 ** ((gain - 128) * 26 / 256 / 20)
+        adc = [int(np.clip(np.round(v * scale + 0.5 * offset), -128, 127)) for v in pair]
+        out = model.step(adc, mode=mode)
+        gain, offset = out.gain_code, out.offset_code
+        if t >= silence and model.cycle == 0:
+            return t - silence
+    return None
+
+
+@pytest.mark.parametrize("mode", [0, 1])
+def test_signal_after_silence_restarts_within_32_cycles(mode):
+    for snr_db, seed in ((20, 51), (26, 52), (32, 53)):
+        delay = restart_delay(mode, snr_db, seed)
+        assert delay is not None and delay < 32
+
+
 def test_no_restart_after_a_total_loss():
     cfg = FeCfg(gain_en=0, offset_en=0)
     model = FeCtrl()
