@@ -307,7 +307,10 @@ every wait restarts its counts when it is entered.
        at *i* + 1
 
 A swap wait that times out in cycle *u* fails the beam from *u* + 1 and goes to
-the beam scan at *i* + 1. ``step`` reads 6 in every sweep state.
+the beam scan at *i* + 1. In a run with ``sweep`` set, ``step`` reads 6 from
+the first beam scan cycle to the end of the run. A run without ``sweep`` never
+reads 6, because its one beam scan cycle keeps the step before it. That is 5
+after acquisition and 0 in a run with neither ``acquire`` nor ``sweep``.
 ``qm_select_o`` is the beam scan index whenever ``step`` is 6 and the index is
 below ``NUM_BEAMS``, and ``QM_CTRL.select`` otherwise, so it also passes over
 unmasked beams. With an empty mask, acquisition and no sweep, a run started
@@ -484,6 +487,9 @@ refusals are tested in the APB testbench (``owned`` tests).
    * - ``acquire``
      - enable order, a beam that never reaches phase lock fails with step 4,
        the step length at its limit, owned fields after the run
+   * - ``step_readout``
+     - ``step`` in every busy cycle of runs with an empty mask, and no step 6
+       in an acquisition without sweep
    * - ``sweep_presets``, ``sweep_grid``
      - chosen preset, cutoff code and jitter, the tie rule, retries after
        invalid windows and timeouts, the applied bank

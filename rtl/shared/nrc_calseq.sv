@@ -240,12 +240,12 @@ module nrc_calseq
           if (ctrl_i.acquire) begin
             state_d = CS_FLUSH;
             step_d  = CAL_STEP_GAIN;
-          end else begin
+          end else if (ctrl_i.sweep) begin
             state_d = CS_BEAM;
             step_d  = CAL_STEP_SWEEP;
-            if (!ctrl_i.sweep) begin
-              beam_d = BEAM_W'(NUM_BEAMS);
-            end
+          end else begin
+            state_d = CS_BEAM;
+            beam_d  = BEAM_W'(NUM_BEAMS);
           end
         end
       end
@@ -268,12 +268,13 @@ module nrc_calseq
             end
           end
           passed_d = '0;
-          if (step_q == CAL_STEP_LMS) begin
+          // a run without sweep keeps step 5 in its last beam scan cycle
+          if ((step_q == CAL_STEP_LMS) && sweep_q) begin
             state_d = CS_BEAM;
             step_d  = CAL_STEP_SWEEP;
-            if (!sweep_q) begin
-              beam_d = BEAM_W'(NUM_BEAMS);
-            end
+          end else if (step_q == CAL_STEP_LMS) begin
+            state_d = CS_BEAM;
+            beam_d  = BEAM_W'(NUM_BEAMS);
           end else begin
             step_d = cal_step_e'(step_q + 1'b1);
           end
@@ -650,6 +651,7 @@ module nrc_calseq
   `NRC_ASSERT(a_one_swap, $onehot0(swap_requests), clk_i, rst_ni)
   `NRC_ASSERT(a_write_or_swap, !((|write_requests) && (|swap_requests)), clk_i, rst_ni)
   `NRC_ASSERT(a_busy_done, !(busy && done_q), clk_i, rst_ni)
+  `NRC_ASSERT(a_sweep_step, (step_q == CAL_STEP_SWEEP) |-> (busy && sweep_q), clk_i, rst_ni)
   `NRC_ASSERT(a_restore_in_sweep,
               restoring_q |-> (busy && (step_q == CAL_STEP_SWEEP) && swapped_q), clk_i, rst_ni)
   `NRC_ASSERT(a_bit_wait_bounded,

@@ -247,6 +247,8 @@ class Calseq:
         if acquire:
             yield from self._acquire()
             if not sweep:
+                # beam scan at num_beams, still showing step 5
+                yield
                 return
             self.sweep_loops = True
             yield

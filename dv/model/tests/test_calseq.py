@@ -18,12 +18,13 @@ def test_acquisition_steps_and_timeout():
     cfg = CalConfig(tmo_gain=4, tmo_offset=1, tmo_freq=1, tmo_phase=5)
     out = acquisition_run(32, cfg, {"gain": 8})
 
-    # flush 1 to 4, gain step 5 to 8, offset 9, frequency 10, phase 11 to 27, LMS 28
+    # flush 1 to 4, gain step 5 to 8, offset 9, frequency 10, phase 11 to 27, LMS 28, beam
+    # scan 29
     steps = [out[t].step for t in range(31)]
-    assert steps == [0] + [1] * 8 + [2, 3] + [4] * 17 + [5, 0, 0]
-    assert [out[t].busy for t in (0, 1, 28, 29)] == [0, 1, 1, 0]
-    assert out[29].done == 1 and out[29].fail == 1 and out[29].failed_beams == 1
-    assert out[29].results[0].failed_step == 4 and out[29].results[0].valid == 0
+    assert steps == [0] + [1] * 8 + [2, 3] + [4] * 17 + [5, 5, 0]
+    assert [out[t].busy for t in (0, 1, 28, 29, 30)] == [0, 1, 1, 1, 0]
+    assert out[30].done == 1 and out[30].fail == 1 and out[30].failed_beams == 1
+    assert out[30].results[0].failed_step == 4 and out[30].results[0].valid == 0
     assert out[28].failed_beams == 1 and out[27].failed_beams == 0
 
     assert [out[t].beam_enable[0] for t in range(7)] == [1, 0, 0, 0, 0, 1, 1]
@@ -36,17 +37,31 @@ def test_acquisition_step_entered_past_its_sum_times_out_at_once():
     # the gain step uses its 2 bits (cycles 5 to 9); offset and frequency pass at once, and
     # the phase step entered in 12 finds the count at floor(7 / 2) = 3 = 2 + 0 + 0 + 1
     cfg = CalConfig(tmo_gain=2, tmo_offset=0, tmo_freq=0, tmo_phase=1)
-    out = acquisition_run(16, cfg, {"gain": 40})
-    assert [o.step for o in out[:15]] == [0] + [1] * 9 + [2, 3, 4, 5, 0]
-    assert out[14].results[0].failed_step == 1 and out[14].failed_beams == 1
+    out = acquisition_run(17, cfg, {"gain": 40})
+    assert [o.step for o in out[:16]] == [0] + [1] * 9 + [2, 3, 4, 5, 5, 0]
+    assert out[15].results[0].failed_step == 1 and out[15].failed_beams == 1
 
 
 def test_empty_mask_ends_every_step_at_once():
     model = Calseq()
     out = [model.step(CalInputs(start=int(t == 0), acquire=1, beam_mask=0,
                                 status=[BeamStatus()])) for t in range(14)]
-    assert [o.step for o in out[:12]] == [0, 1, 1, 1, 1, 1, 2, 3, 4, 5, 0, 0]
-    assert out[10].done == 1 and out[10].fail == 0
+    assert [o.step for o in out[:13]] == [0, 1, 1, 1, 1, 1, 2, 3, 4, 5, 5, 0, 0]
+    assert [o.busy for o in out[:12]] == [0] + [1] * 10 + [0]
+    assert out[11].done == 1 and out[11].fail == 0
+
+
+def test_run_without_sweep_never_shows_the_sweep_step():
+    model = Calseq(num_beams=2)
+    runs = {}
+    for acquire, sweep in ((1, 0), (0, 0), (0, 1)):
+        out = [model.step(CalInputs(start=int(t == 0), acquire=acquire, sweep=sweep,
+                                    beam_mask=0, status=[BeamStatus()] * 2))
+               for t in range(16)]
+        runs[acquire, sweep] = [o.step for o in out if o.busy]
+    assert runs[1, 0] == [1, 1, 1, 1, 1, 2, 3, 4, 5, 5]
+    assert runs[0, 0] == [0]
+    assert runs[0, 1] == [6, 6, 6]
 
 
 class Bench:

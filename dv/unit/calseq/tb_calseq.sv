@@ -530,6 +530,48 @@ module tb_calseq;
         @(negedge clk);
         check("idle in the second cycle", status.busy, 0);
       end
+      "step_readout": begin
+        // step of every busy cycle, empty mask: flush, five steps and the beam scan
+        int expected[4][$] = '{
+            '{1, 1, 1, 1, 1, 2, 3, 4, 5, 5},
+            '{1, 1, 1, 1, 1, 2, 3, 4, 5, 6, 6, 6},
+            '{0},
+            '{6, 6, 6}
+        };
+        for (int run_kind = 0; run_kind < 4; run_kind++) begin
+          int seen[$];
+          seen.delete();
+          @(negedge clk) start = 1;
+          ctrl = '{acquire: run_kind < 2, sweep: 1'(run_kind % 2), beam_mask: 8'h00};
+          @(negedge clk) start = 0;
+          while (status.busy) begin
+            seen.push_back(int'(status.step));
+            @(negedge clk);
+          end
+          check($sformatf("busy cycles, run %0d", run_kind), seen.size(),
+                expected[run_kind].size());
+          foreach (seen[k])
+          if (k < expected[run_kind].size())
+            check($sformatf("step in busy cycle %0d, run %0d", k + 1, run_kind), seen[k],
+                  expected[run_kind][k]);
+          check($sformatf("step when idle, run %0d", run_kind), status.step, 0);
+        end
+
+        // acquisition without sweep on a locking beam never reads 6
+        begin
+          int last;
+          last = 0;
+          run(1, 0, 8'h01);
+          while (status.busy) begin
+            if (status.step == CAL_STEP_SWEEP) check("step 6 without sweep", status.step, last);
+            if (int'(status.step) < last) check("step went back", status.step, last);
+            last = int'(status.step);
+            @(negedge clk);
+          end
+          check("last step of an acquisition without sweep", last, 5);
+          check("acquisition without sweep passes", status.fail, 0);
+        end
+      end
       "with_monitor": begin
         // noise grows with the distance from preset 5 and cutoff 9
         int sigma_of[NB][8][16];
