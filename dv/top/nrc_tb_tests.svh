@@ -1619,6 +1619,7 @@ task automatic run_test(string name);
     "dropout_loss_limit": test_dropout_loss_limit();
     "centre_step": test_centre_step();
     "dropout_low_centre": test_dropout_low_centre();
+    "noise_only": test_noise_only();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -1774,4 +1775,68 @@ task automatic test_dropout_low_centre();
   meter  = measure_ber(frames);
   if (low != 0) fail($sformatf("defect_o low for %0d cycles inside the dropout", low));
   check_defect_run(frames, meter);
+endtask
+
+// The case file scales the signal to zero over the whole record and keeps the noise. Only a
+// flush returns the timing loop to PULL_IN, and none is made here, so a lock declared at any
+// time would still read on STATUS at the end.
+longint unsigned unheld_cycles;
+bit unheld_counting;
+
+always @(posedge clk) begin
+  if (unheld_counting && afe_run && !u_afe.exhausted && defect === 1'b0) unheld_cycles++;
+end
+
+task automatic test_noise_only();
+  logic [31:0] status;
+  logic [31:0] value;
+  logic [19:0] last_freq = '0;
+  int unsigned polls = 0;
+  int unsigned freq_changes = 0;
+  bit lock_seen = 1'b0;
+  bit sync_seen = 1'b0;
+  unheld_cycles   = 0;
+  unheld_counting = 1'b1;
+  start_read_traffic("noise_only", 0, 64);
+
+  // poll lock, sync state and frequency while the noise lasts
+  while (!u_afe.exhausted) begin
+    core_clocks(1000);
+    read_beam("STATUS", status);
+    read_beam("FREQ", value);
+    polls++;
+    if ((status[2] || status[3]) && !lock_seen) begin
+      lock_seen = 1'b1;
+      fail($sformatf("STATUS %h: lock on noise at input line %0d", status, u_afe.lines));
+    end
+    if (status[5:4] != 2'd0 && !sync_seen) begin
+      sync_seen = 1'b1;
+      fail($sformatf(
+           "STATUS %h: sync state %0d on noise at input line %0d", status, status[5:4], u_afe.lines
+           ));
+    end
+    if (value[19:0] != last_freq) freq_changes++;
+    last_freq = value[19:0];
+  end
+  core_clocks(600);
+  unheld_counting = 1'b0;
+
+  // the loop must have run on the noise, not sat in a hold
+  $display("noise_only: %0d input lines, %0d without defect_o, FREQ changed at %0d of %0d polls",
+           u_afe.lines, unheld_cycles, freq_changes, polls);
+  if (unheld_cycles < 2 * 40000)
+    fail($sformatf("defect_o low for %0d cycles, under 40,000 bits at 4x", unheld_cycles));
+  if (freq_changes < polls / 2)
+    fail("the frequency register stood still, so the frequency detector did not run");
+
+  // no lock and no sync at the end
+  read_beam("STATUS", status);
+  if (status[3:2] != 2'b00) fail($sformatf("STATUS %h: lock bits set after the noise", status));
+  if (status[5:4] != 2'd0) fail($sformatf("STATUS %h: sync state left search", status));
+  read_beam("CNT_SYNC_FOUND", value);
+  if (value != 0) fail($sformatf("CNT_SYNC_FOUND reads %0d on noise", value));
+  read_beam("EVENT", value);
+  if (value[3:1] != 3'b000) fail($sformatf("EVENT %h: sync events on noise", value));
+  if (sink.beats.size() != 0)
+    fail($sformatf("%0d beats on the stream from noise", sink.beats.size()));
 endtask
