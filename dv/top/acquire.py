@@ -56,11 +56,14 @@ def main():
     parser.add_argument("--seeds", type=int, default=20)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--builds", choices=("all", "rdc1", "rdc4"), default="all",
+                        help="run the cases of one build only")
     args = parser.parse_args()
+    suites = {"all": ("top", "top4"), "rdc1": ("top",), "rdc4": ("top4",)}[args.builds]
 
     build_root = (ROOT / args.build).resolve()
     binaries = {}
-    for suite in ("top", "top4"):
+    for suite in suites:
         binary = build_root / suite / "sim"
         if not binary.exists():
             _, ok, binary, log = run_tests.compile_suite(
@@ -74,10 +77,13 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = []
         for seed in range(1, args.seeds + 1):
-            for index, (mode, sign) in enumerate((m, s) for m in ("4x", "8x") for s in "+-"):
-                jobs.append(pool.submit(rdc1_case, binaries["top"], run_root, mode, sign,
-                                        10 * seed + index, args.timeout))
-            jobs.append(pool.submit(rdc4_case, binaries["top4"], run_root, seed, args.timeout))
+            if "top" in binaries:
+                for index, (mode, sign) in enumerate((m, s) for m in ("4x", "8x") for s in "+-"):
+                    jobs.append(pool.submit(rdc1_case, binaries["top"], run_root, mode, sign,
+                                            10 * seed + index, args.timeout))
+            if "top4" in binaries:
+                jobs.append(pool.submit(rdc4_case, binaries["top4"], run_root, seed,
+                                        args.timeout))
         results = [job.result() for job in jobs]
 
     figures = {}
@@ -87,7 +93,9 @@ def main():
         if len(bits) != expected:
             missing.append(f"seed {seed}: {len(bits)} of {expected} first-sync figures, see {log}")
         if not passed:
-            failed_checks.append(f"seed {seed}: other checks failed, see {log}")
+            errors = re.findall(r"ERROR: (.*)", log.read_text(errors="replace"))
+            first_error = errors[0] if errors else "no ERROR line"
+            failed_checks.append(f"seed {seed}: other checks failed ({first_error}), see {log}")
         for build, sign, first in bits:
             figures.setdefault((build, sign), []).append((first, seed))
 
