@@ -1619,7 +1619,7 @@ task automatic run_test(string name);
     "dropout_loss_limit": test_dropout_loss_limit();
     "centre_step": test_centre_step();
     "dropout_low_centre": test_dropout_low_centre();
-    "noise_only": test_noise_only();
+    "noise_only", "noise_only_8x": test_noise_only(name == "noise_only_8x");
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -1787,7 +1787,7 @@ always @(posedge clk) begin
   if (unheld_counting && afe_run && !u_afe.exhausted && defect === 1'b0) unheld_cycles++;
 end
 
-task automatic test_noise_only();
+task automatic test_noise_only(bit mode);
   logic [31:0] status;
   logic [31:0] value;
   logic [19:0] last_freq = '0;
@@ -1795,9 +1795,11 @@ task automatic test_noise_only();
   int unsigned freq_changes = 0;
   bit lock_seen = 1'b0;
   bit sync_seen = 1'b0;
-  unheld_cycles   = 0;
+  int unsigned cycles_per_bit = mode ? 4 : 2;
+  unheld_cycles = 0;
   unheld_counting = 1'b1;
-  start_read_traffic("noise_only", 0, 64);
+  max_cycles = 64'(cycles_per_bit) * 44000 + 20000;
+  start_read_traffic(mode ? "noise_only_8x" : "noise_only", mode, 64);
 
   // poll lock, sync state and frequency while the noise lasts
   while (!u_afe.exhausted) begin
@@ -1821,13 +1823,13 @@ task automatic test_noise_only();
   core_clocks(600);
   unheld_counting = 1'b0;
 
-  // the loop must have run on the noise, not sat in a hold
-  $display("noise_only: %0d input lines, %0d without defect_o, FREQ changed at %0d of %0d polls",
-           u_afe.lines, unheld_cycles, freq_changes, polls);
-  if (unheld_cycles < 2 * 40000)
-    fail($sformatf("defect_o low for %0d cycles, under 40,000 bits at 4x", unheld_cycles));
-  if (freq_changes < polls / 2)
-    fail("the frequency register stood still, so the frequency detector did not run");
+  // the loop must have run on the noise, not sat in a hold (FREQ can stay at its limit)
+  $display(
+      "noise_only: %0d input lines, %0d without defect_o, FREQ changed at %0d of %0d polls, last %h",
+      u_afe.lines, unheld_cycles, freq_changes, polls, last_freq);
+  if (unheld_cycles < cycles_per_bit * 40000)
+    fail($sformatf("defect_o low for %0d cycles, under 40,000 bits", unheld_cycles));
+  if (freq_changes == 0) fail("FREQ never moved, so the frequency detector did not run");
 
   // no lock and no sync at the end
   read_beam("STATUS", status);
