@@ -1621,6 +1621,7 @@ task automatic run_test(string name);
     "dropout_loss_limit": test_dropout_loss_limit();
     "centre_step": test_centre_step();
     "dropout_low_centre": test_dropout_low_centre();
+    "noise_only", "noise_only_8x": test_noise_only(name == "noise_only_8x");
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -1829,4 +1830,70 @@ task automatic test_dropout_low_centre();
   meter  = measure_ber(frames);
   if (low != 0) fail($sformatf("defect_o low for %0d cycles inside the dropout", low));
   check_defect_run(frames, meter);
+endtask
+
+// The case file scales the signal to zero over the whole record and keeps the noise. Only a
+// flush returns the timing loop to PULL_IN, and none is made here, so a lock declared at any
+// time would still read on STATUS at the end.
+longint unsigned unheld_cycles;
+bit unheld_counting;
+
+always @(posedge clk) begin
+  if (unheld_counting && afe_run && !u_afe.exhausted && defect === 1'b0) unheld_cycles++;
+end
+
+task automatic test_noise_only(bit mode);
+  logic [31:0] status;
+  logic [31:0] value;
+  logic [19:0] last_freq = '0;
+  int unsigned polls = 0;
+  int unsigned freq_changes = 0;
+  bit lock_seen = 1'b0;
+  bit sync_seen = 1'b0;
+  int unsigned cycles_per_bit = mode ? 4 : 2;
+  unheld_cycles = 0;
+  unheld_counting = 1'b1;
+  max_cycles = 64'(cycles_per_bit) * 44000 + 20000;
+  start_read_traffic(mode ? "noise_only_8x" : "noise_only", mode, 64);
+
+  // poll lock, sync state and frequency while the noise lasts
+  while (!u_afe.exhausted) begin
+    core_clocks(1000);
+    read_beam("STATUS", status);
+    read_beam("FREQ", value);
+    polls++;
+    if ((status[2] || status[3]) && !lock_seen) begin
+      lock_seen = 1'b1;
+      fail($sformatf("STATUS %h: lock on noise at input line %0d", status, u_afe.lines));
+    end
+    if (status[5:4] != 2'd0 && !sync_seen) begin
+      sync_seen = 1'b1;
+      fail($sformatf(
+           "STATUS %h: sync state %0d on noise at input line %0d", status, status[5:4], u_afe.lines
+           ));
+    end
+    if (value[19:0] != last_freq) freq_changes++;
+    last_freq = value[19:0];
+  end
+  core_clocks(600);
+  unheld_counting = 1'b0;
+
+  // the loop must have run on the noise, not sat in a hold (FREQ can stay at its limit)
+  $display(
+      "noise_only: %0d input lines, %0d without defect_o, FREQ changed at %0d of %0d polls, last %h",
+      u_afe.lines, unheld_cycles, freq_changes, polls, last_freq);
+  if (unheld_cycles < cycles_per_bit * 40000)
+    fail($sformatf("defect_o low for %0d cycles, under 40,000 bits", unheld_cycles));
+  if (freq_changes == 0) fail("FREQ never moved, so the frequency detector did not run");
+
+  // no lock and no sync at the end
+  read_beam("STATUS", status);
+  if (status[3:2] != 2'b00) fail($sformatf("STATUS %h: lock bits set after the noise", status));
+  if (status[5:4] != 2'd0) fail($sformatf("STATUS %h: sync state left search", status));
+  read_beam("CNT_SYNC_FOUND", value);
+  if (value != 0) fail($sformatf("CNT_SYNC_FOUND reads %0d on noise", value));
+  read_beam("EVENT", value);
+  if (value[3:1] != 3'b000) fail($sformatf("EVENT %h: sync events on noise", value));
+  if (sink.beats.size() != 0)
+    fail($sformatf("%0d beats on the stream from noise", sink.beats.size()));
 endtask
