@@ -210,8 +210,8 @@ replay is a known failure.
    * - m05
      - ``nrc_framer``
      - control
-     - ``top/dropout_loss_limit``
-     - survived, open
+     - ``top/dropout_mark_end``
+     - killed
    * - m06
      - ``nrc_framer``
      - control

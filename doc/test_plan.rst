@@ -314,6 +314,16 @@ Tests
        miss is excused (no sync loss or realignment), grid kept, and the span
        recovers by every rule of the recovery measurement
      - dropout starting inside a sync mark, "excused flywheel misses"
+   * - ``dropout_mark_end``
+     - with a window of 7 bits and a loss limit of one miss, the mark of frame 4
+       is written inverted and a 400-bit dropout is placed so that its defect
+       flag ends within 7 bits of that mark's start, in the last two windows of
+       the ``2W + L`` steps that excuse its miss. The end of the flag is found
+       from the erased bits less ``SOVA.guard_post`` and must fall there. The
+       miss must be excused: one sync missed, no slip, sync loss, realignment
+       or flagged frame, a flywheel frame at the damaged mark and the next frame
+       one frame length later, the sync state locked at the end; bit-true replay
+     - "excused flywheel misses" at the end of a defect span
    * - ``dropout_5000``
      - a 5,000-bit dropout at 512-bit frames: the same checks
      - "excused flywheel misses", "coasting on the slow frequency average"

@@ -33,6 +33,7 @@ class ChannelParams:
     phase: float | None = None
     defects: list = field(default_factory=list)
     random_dropouts: dict | None = None
+    damaged_syncs: list = field(default_factory=list)
 
     @classmethod
     def from_dict(cls, values):
@@ -137,8 +138,10 @@ def make_bits(params, rng):
 
     # frames: sync then data, every junction at least a minimum run
     while len(bits) < params.bits:
+        # a damaged mark is written inverted, so no window position can match it
+        mark = 1 - sync if len(syncs) in params.damaged_syncs else sync
         syncs.append(len(bits))
-        bits.extend(sync.tolist())
+        bits.extend(mark.tolist())
         data_len = params.frame_len - sync.size
         start = 1 - int(sync[-1])
         end = 1 - int(sync[0])

@@ -1617,6 +1617,7 @@ task automatic run_test(string name);
     "framer_clear": test_framer_clear();
     "framer_clear_sweep": test_framer_clear_sweep();
     "dropout_loss_limit": test_dropout_loss_limit();
+    "dropout_mark_end": test_dropout_mark_end();
     "centre_step": test_centre_step();
     "dropout_low_centre": test_dropout_low_centre();
     default: $fatal(1, "unknown test %s", name);
@@ -1739,6 +1740,65 @@ task automatic test_dropout_loss_limit();
   if (defect_cycles == 0) fail("defect_o never rose");
   check_defect_run(frames, meter);
   if (frames.unsynced != 0) fail("unsynchronized frames with the miss excused");
+endtask
+
+// the inverted mark of frame 4 is missed just after the defect flag falls. Its miss is
+// decided at mark start + L - 1 + W and excused by a defect bit in the last 2W + L steps,
+// so a flag that ends within W bits of the mark start sits in the last two windows. The
+// dropout ends 5 bits into the mark because the flag falls a few bits before the signal
+// is back in full.
+task automatic test_dropout_mark_end();
+  localparam int Window = 7;
+  localparam int MarkStart = 700 + 4 * 1024;
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  logic [31:0] value;
+  longint last_erased = -1;
+  longint last_defect;
+  int guard_post;
+  int marked = -1;
+  open_traces();
+  power_on();
+  configure_read(0, 64);
+  write_held("FRAME_CTRL", 32'h0173_2001);
+  read_reg("SOVA", value);
+  guard_post = int'(value[21:16]);
+  start_channel("dropout_mark_end");
+  wait_channel_end();
+  frames = check_stream();
+  meter  = measure_ber(frames);
+  if (defect_cycles == 0) fail("defect_o never rose");
+  check_defect_run(frames, meter);
+
+  // where the defect flag ended, from the erasures and the guard after it
+  foreach (meter.erased_position[i])
+    if (meter.erased_position[i] < MarkStart + 200 && meter.erased_position[i] > last_erased)
+      last_erased = meter.erased_position[i];
+  last_defect = last_erased - guard_post;
+  $display("dropout_mark_end: last defect bit %0d, mark at bit %0d", last_defect, MarkStart);
+  if (last_erased < 0) fail("no erased bit before the damaged mark");
+  else if (last_defect < MarkStart - Window || last_defect > MarkStart + Window - 1)
+    fail($sformatf(
+         "the defect ended at bit %0d, outside bits %0d to %0d, so the miss is not near the end of its excused span",
+         last_defect,
+         MarkStart - Window,
+         MarkStart + Window - 1
+         ));
+
+  // the flywheel frame at the damaged mark and the frame after it, unflagged
+  foreach (meter.frame_position[f]) if (meter.frame_position[f] == MarkStart) marked = f;
+  if (marked < 0) fail("no frame starts at the damaged mark");
+  else if (marked + 1 >= meter.frame_position.size() || meter.frame_position[marked+1] != MarkStart + 1024)
+    fail("the frame after the damaged mark is not one frame length later");
+  if (frames.slips != 0 || frames.unsynced != 0 || frames.truncated != 0)
+    fail("slip, unsynchronized or truncated frames with the miss excused");
+  read_beam("CNT_SYNC_MISSED", value);
+  if (value != 1) fail($sformatf("CNT_SYNC_MISSED %0d, expected the damaged mark alone", value));
+  read_beam("CNT_SLIPS", value);
+  if (value != 0) fail($sformatf("CNT_SLIPS %0d", value));
+  read_beam("STATUS", value);
+  if (value[5:4] != 2'd1) fail($sformatf("sync state %0d at the end, expected locked", value[5:4]));
+  if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
 // a centre step of 20 for 200 bits leaves the centre window and comes back, so the

@@ -14,6 +14,8 @@ Noise is white. Its level is set by `snr_db`, which is the long-run amplitude ov
 | `fade` | as dropout, plus `centre` (LSB) | slower off-track fade with a centre shift |
 | `drift` | `start`, `length`, `gain_db`, `centre` | linear change over the span that then stays |
 
+`damaged_syncs` lists frame indices (0 is the first mark) whose mark is written inverted, so that no window position can match it and the framer must replace it by the flywheel.
+
 `random_dropouts` places `count` dropouts of `min_length` to `max_length` bits with gaps of `min_gap` to twice that. Every random draw comes from `seed`.
 
 ```
