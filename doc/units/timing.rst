@@ -735,3 +735,39 @@ stays in its range. The loop checks that ``acc_q`` does not change in a hold
 after the cycle in which the hold started, that ``est_q`` changes only on a
 span result, a restart or a clear, that ``count_q`` never passes
 ``2^span_q``, and that the lock streak never exceeds 4.
+
+Test plan
+---------
+
+The unit testbench (``dv/unit/timing``) drives the ports of ``nrc_timing``
+alone, including ``remainder_i`` and ``strobe_i``, and compares ``freq_o``,
+``corr_o``, ``status_o`` and ``phase_error_o`` in every cycle with the bit-true
+timing model. The script ``dv/unit/timing/timing_model.py`` writes the stimulus
+of each test and runs the model on it. The remainder follows the NCO of the
+model unless a test sets it, and the strobe flag, ``base`` and ``mu`` are
+formed from it as the NCO forms them. Every run starts with a reset from random
+initial state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``first_word``
+     - 160 resets and flushes after random traffic, each followed by words with
+       a qualified sign change from the first cycle on and random remainders
+       in the first three cycles, with random settings
+   * - ``random``
+     - 30,000 cycles of random lanes with gaps, holds, settling holds,
+       flushes, resets, ``timing_en`` low, random remainders and random
+       settings. The first valid word after a clear has no sign change inside
+       it, and holds are low in the cycles that clear the loop, where the
+       order of the two is not stated.
+   * - ``reset_span``
+     - resets with ``favg_shift`` 3 to 5 and holds right after some of them,
+       so that the first estimate span is shorter than 6
+   * - ``random_reset_span``
+     - ``random`` with the settings of its resets left as drawn
+   * - ``track``
+     - a run-length-limited read-back at +2 % or -2 % through pull-in,
+       ``ACQUIRE`` and ``TRACK``, with a defect hold and a settling hold

@@ -140,7 +140,11 @@ class Timing:
             self.clear()
             self.span = min(FIRST_SPAN, cfg.favg_shift)
             self.pd_pipe = deque([None] * PD_DELAY)
-            return strobe_out, None, remainder_now, None, status
+            # coasting shows the hold of the clear cycle itself, tail included, and the error
+            # register still shows the word of two cycles before
+            self.hold_prev = hold
+            phase_error = None if pd_out is None else pd_out >> 12
+            return strobe_out, phase_error, remainder_now, None, status
 
         valid = lanes.valid
         lane_count = (2 if lanes.mode == 0 else 1) if valid else 0
@@ -229,6 +233,7 @@ class Timing:
         if not cfg.timing_en:
             self.clear_loop()
             self.span = min(FIRST_SPAN, cfg.favg_shift)
+            self.hold_prev = hold
             return
 
         # second stage of the previous error

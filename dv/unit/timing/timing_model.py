@@ -1,0 +1,319 @@
+#!/usr/bin/env python3
+"""Stimulus for the timing loop testbench and the outputs the bit-true timing model gives for it,
+cycle by cycle."""
+
+import argparse
+import copy
+import math
+import random
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from bittrue.preeq import Lanes  # noqa: E402
+from bittrue.timing import ONE, Timing, TimingCfg  # noqa: E402
+
+CFG_FIELDS = ("timing_en", "fd_en", "exp_phase", "pd_amp_thr", "kp_acq_shift", "kp_trk_shift",
+              "ki_acq_shift", "ki_trk_shift", "fd_win_shift", "fd_lock_thr", "ph_lock_thr",
+              "favg_shift")
+REMAINDER_LIMIT = 4 * ONE + 3 * ONE // 4
+SAMPLE_LIMIT = 511
+
+
+class Cycle:
+    def __init__(self, mode, cfg):
+        self.rst_n = 1
+        self.flush = 0
+        self.valid = 1
+        self.mode = mode
+        self.sample0 = 0
+        self.sample1 = 0
+        self.defect = 0
+        self.hold_defect = 0
+        self.hold_settle = 0
+        self.remainder = None
+        self.cfg = cfg
+
+
+class Waveform:
+    """Oversampled run-length-limited NRZ read-back at 4 samples per bit."""
+
+    def __init__(self, rng, offset, amplitude, noise, min_run=3, max_run=9):
+        self.rng = rng
+        self.step = (1.0 + offset) / 4.0
+        self.amplitude = amplitude
+        self.noise = noise
+        self.min_run = min_run
+        self.max_run = max_run
+        self.sigma = 2.5 / (2.0 * math.sqrt(2.0 * math.log(2.0)))
+        self.time = rng.random() * 8.0
+        self.edges = []
+        self.base = -1
+        self.next_edge = 0.0
+
+    def sample(self):
+        t = self.time
+        self.time += self.step
+        while self.next_edge < t + 20.0:
+            self.next_edge += self.rng.randint(self.min_run, self.max_run)
+            self.edges.append(self.next_edge)
+        while self.edges and self.edges[0] < t - 20.0:
+            self.edges.pop(0)
+            self.base = -self.base
+        value = float(self.base)
+        level = self.base
+        for edge in self.edges:
+            value -= level * (1.0 + math.erf((t - edge) / (self.sigma * math.sqrt(2.0))))
+            level = -level
+        out = self.amplitude * value + self.rng.gauss(0.0, self.noise)
+        return max(-SAMPLE_LIMIT - 1, min(SAMPLE_LIMIT, int(round(out))))
+
+
+def default_cfg(**changes):
+    cfg = TimingCfg()
+    for name, value in changes.items():
+        setattr(cfg, name, value)
+    return cfg
+
+
+def random_cfg(rng):
+    return TimingCfg(timing_en=1, fd_en=rng.randint(0, 1), exp_phase=rng.randint(0, 255),
+                     pd_amp_thr=rng.choice([0, 1, 4, 16, 60]),
+                     kp_acq_shift=rng.randint(0, 6), kp_trk_shift=rng.randint(2, 8),
+                     ki_acq_shift=rng.randint(4, 12), ki_trk_shift=rng.randint(6, 14),
+                     fd_win_shift=rng.randint(3, 7), fd_lock_thr=rng.randint(0, 255),
+                     ph_lock_thr=rng.randint(0, 255), favg_shift=rng.randint(3, 9))
+
+
+def random_sample(rng):
+    return rng.randint(-SAMPLE_LIMIT - 1, SAMPLE_LIMIT)
+
+
+def fill_random(cycle, rng):
+    cycle.sample0 = random_sample(rng)
+    cycle.sample1 = random_sample(rng) if cycle.mode == 0 else 0
+    cycle.defect = rng.randint(0, 1)
+
+
+def crossing_word(cycle, rng, cfg):
+    # a qualified sign change inside the word at 4x, towards the next word at 8x
+    low = max(cfg.pd_amp_thr, 1)
+    a = rng.randint(0, SAMPLE_LIMIT)
+    b = -rng.randint(1, SAMPLE_LIMIT + 1)
+    if a - b < low:
+        a = SAMPLE_LIMIT
+    if rng.randint(0, 1):
+        a, b = b, a
+    cycle.sample0 = a
+    cycle.sample1 = b if cycle.mode == 0 else 0
+
+
+# tests
+
+def test_first_word(rng, mode):
+    cycles = []
+    for episode in range(160):
+        cfg = random_cfg(rng) if episode % 4 else default_cfg()
+        for _ in range(rng.randint(3, 30)):
+            cycle = Cycle(mode, cfg)
+            fill_random(cycle, rng)
+            cycle.valid = int(rng.random() < 0.9)
+            cycle.hold_defect = int(rng.random() < 0.05)
+            cycle.remainder = rng.randrange(REMAINDER_LIMIT) if rng.random() < 0.3 else None
+            cycles.append(cycle)
+
+        # reset or flush with random lanes, then a crossing in the first cycle after it
+        clear = "flush" if episode % 3 == 2 else "reset"
+        for _ in range(rng.randint(1, 3)):
+            cycle = Cycle(mode, cfg)
+            fill_random(cycle, rng)
+            cycle.valid = rng.randint(0, 1)
+            cycle.remainder = rng.randrange(REMAINDER_LIMIT)
+            if clear == "reset":
+                cycle.rst_n = 0
+                cycle.hold_defect = rng.randint(0, 1)
+                cycle.hold_settle = rng.randint(0, 1)
+            else:
+                cycle.flush = 1
+            cycles.append(cycle)
+        for position in range(rng.randint(4, 12)):
+            cycle = Cycle(mode, cfg)
+            crossing_word(cycle, rng, cfg)
+            cycle.remainder = rng.randrange(REMAINDER_LIMIT) if position < 3 else None
+            cycles.append(cycle)
+        for _ in range(rng.randint(10, 40)):
+            cycle = Cycle(mode, cfg)
+            fill_random(cycle, rng)
+            cycles.append(cycle)
+    return cycles
+
+
+def test_random(rng, mode):
+    cycles = []
+    cfg = random_cfg(rng)
+    hold = 0
+    first = True
+    for _ in range(30000):
+        if rng.random() < 0.002:
+            cfg = random_cfg(rng)
+            cfg.timing_en = int(rng.random() < 0.8)
+        cycle = Cycle(mode, cfg)
+        fill_random(cycle, rng)
+        cycle.valid = int(rng.random() < 0.95)
+        if hold == 0 and rng.random() < 0.004:
+            hold = rng.randint(1, 300)
+        if hold:
+            hold -= 1
+            cycle.hold_defect = 1
+        cycle.hold_settle = int(rng.random() < 0.003)
+        cycle.flush = int(rng.random() < 0.001)
+        cycle.rst_n = 0 if rng.random() < 0.0005 else 1
+        if rng.random() < 0.01:
+            cycle.remainder = rng.randrange(REMAINDER_LIMIT)
+
+        # holds are left low while the loop is cleared, where the specification gives no order
+        clear = cycle.flush or not cycle.rst_n or not cfg.timing_en
+        if clear:
+            cycle.hold_defect = 0
+            cycle.hold_settle = 0
+
+        # the first valid word after a clear is covered by first_word alone
+        if first and cycle.rst_n and not clear and cycle.valid:
+            cycle.sample0 = min(abs(cycle.sample0), SAMPLE_LIMIT)
+            cycle.sample1 = min(abs(cycle.sample1), SAMPLE_LIMIT)
+            first = False
+        if clear:
+            first = True
+        cycles.append(cycle)
+    return cycles
+
+
+def test_reset_span(rng, mode):
+    cycles = []
+    for episode in range(40):
+        cfg = default_cfg(favg_shift=rng.randint(3, 5), fd_en=rng.randint(0, 1))
+        for _ in range(rng.randint(2, 4)):
+            cycle = Cycle(mode, cfg)
+            fill_random(cycle, rng)
+            cycle.rst_n = 0
+            cycles.append(cycle)
+        held = rng.randint(0, 3) if episode % 2 else 0
+        for position in range(rng.randint(300, 900)):
+            cycle = Cycle(mode, cfg)
+            fill_random(cycle, rng)
+            cycle.hold_defect = int(position < held)
+            if position == 0 and cycle.mode == 0:
+                cycle.sample0 = min(abs(cycle.sample0), SAMPLE_LIMIT)
+                cycle.sample1 = min(abs(cycle.sample1), SAMPLE_LIMIT)
+            cycles.append(cycle)
+    return cycles
+
+
+def test_track(rng, mode, offset):
+    cycles = []
+    cfg = default_cfg(favg_shift=9)
+    wave = Waveform(rng, offset, amplitude=120.0, noise=4.0)
+    lanes = 2 if mode == 0 else 1
+    total = 24000 if mode == 0 else 48000
+    hold_start = total * 2 // 3
+    hold_length = 400 if mode == 0 else 800
+    for n in range(total):
+        cycle = Cycle(mode, cfg)
+        cycle.sample0 = wave.sample()
+        cycle.sample1 = wave.sample() if lanes == 2 else 0
+        if hold_start <= n < hold_start + hold_length:
+            cycle.hold_defect = 1
+        if n == hold_start + 3000:
+            cycle.hold_settle = 1
+        cycles.append(cycle)
+    return cycles
+
+
+# model run
+
+def lanes_of(cycle):
+    return Lanes(valid=cycle.valid, defect=cycle.defect, mode=cycle.mode,
+                 sample0=cycle.sample0, sample1=cycle.sample1 if cycle.mode == 0 else 0)
+
+
+def status_fields(model):
+    status = model.status()
+    return [model.corr, status["freq"], status["freq_avg"], status["freq_lock"],
+            status["phase_lock"], status["coasting"]]
+
+
+def fresh_model(cfg):
+    model = Timing()
+    model.span = min(model.span, cfg.favg_shift)
+    return model
+
+
+def run(cycles, stim_path, exp_path):
+    model = fresh_model(cycles[0].cfg)
+    with open(stim_path, "w") as stim, open(exp_path, "w") as exp:
+        for n, cycle in enumerate(cycles):
+            if not cycle.rst_n:
+                model = fresh_model(cycle.cfg)
+                remainder = cycle.remainder if cycle.remainder is not None else 0
+                outputs = status_fields(model) + [0, 0]
+            else:
+                if cycle.remainder is not None:
+                    model.remainder = cycle.remainder
+                    model.carry = 0
+                remainder = model.remainder
+                before = status_fields(model)
+                _, error, _, _, _ = model.step(lanes_of(cycle), hold_defect=cycle.hold_defect,
+                                               hold_settle=cycle.hold_settle, flush=cycle.flush,
+                                               cfg=cycle.cfg)
+                outputs = before + ([1, error] if error is not None else [0, 0])
+            lane_count = (2 if cycle.mode == 0 else 1) if cycle.valid else 0
+            strobe = int(bool(cycle.valid) and remainder < lane_count * ONE)
+            base = (remainder >> 21) & 1 if cycle.mode == 0 else 0
+            mu = (remainder >> 13) & 255
+            cfg = [getattr(cycle.cfg, name) for name in CFG_FIELDS]
+            fields = [n, cycle.rst_n, cycle.flush, cycle.valid, cycle.mode, cycle.sample0,
+                      cycle.sample1, cycle.defect, cycle.hold_defect, cycle.hold_settle,
+                      remainder, strobe, base, mu] + cfg
+            stim.write("c " + " ".join(str(v) for v in fields) + "\n")
+            exp.write("e " + " ".join(str(v) for v in [n] + outputs) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("test")
+    parser.add_argument("stim")
+    parser.add_argument("exp")
+    parser.add_argument("--mode", type=int, default=0)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--offset", type=float, default=0.0)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    if args.test == "first_word":
+        cycles = test_first_word(rng, args.mode)
+    elif args.test in ("random", "random_reset_span"):
+        cycles = test_random(rng, args.mode)
+    elif args.test == "reset_span":
+        cycles = test_reset_span(rng, args.mode)
+    elif args.test == "track":
+        cycles = test_track(rng, args.mode, args.offset)
+    else:
+        raise SystemExit(f"unknown test {args.test}")
+    # the reset that starts every test sees the settings of the first cycle
+    for _ in range(2):
+        cycle = Cycle(args.mode, cycles[0].cfg)
+        cycle.rst_n = 0
+        cycle.remainder = 0
+        cycles.insert(0, cycle)
+
+    # a reset with favg_shift below 6 is left to reset_span
+    if args.test not in ("reset_span", "random_reset_span"):
+        for cycle in cycles:
+            if not cycle.rst_n and cycle.cfg.favg_shift < 6:
+                cycle.cfg = copy.copy(cycle.cfg)
+                cycle.cfg.favg_shift = 6
+    run(cycles, args.stim, args.exp)
+
+
+if __name__ == "__main__":
+    main()
