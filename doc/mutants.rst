@@ -342,11 +342,13 @@ On the merged design ``dropout_loss_limit`` and ``dropout_low_centre`` pass
 unmutated, so m15 and m27 are killed by them, and m17 is killed by
 ``centre_step``. The row m05 (the excused-miss span of ``nrc_framer`` cut by
 twice the window) survives ``dropout_loss_limit``, whose missed mark still
-falls inside the shortened span, and is open. The rows m04, m05, m10, m12,
+falls inside the shortened span. It is killed by ``dropout_mark_end``, which
+ends the defect flag within the last two windows of the span that excuses a
+damaged mark. The rows m04, m05, m10, m12,
 m13, m15, m18 and m22 were run again after their catching tests were
 corrected, ``FRAME_CTRL`` being held while the beam runs and the front-end
-reset values having changed. Of the 30 rows, 25 are killed, one is proved
-equivalent and two are waived. The open rows are m05 and m24, listed in
+reset values having changed. Of the 30 rows, 26 are killed, one is proved
+equivalent and two are waived. The open row is m24, listed in
 ``dv/known_failures.txt``.
 
 The equivalent row, the waived rows and m24:
@@ -378,6 +380,8 @@ The equivalent row, the waived rows and m24:
      - ``grid_q[2]`` of ``nrc_timing`` resets to three bit periods in place of
        two. The value is read only by a crossing in the first cycle after
        reset, and in the beam the pre-equalizer lanes are zero in that cycle.
-       The module alone can see it, but the timing loop has no testbench of
-       its own.
+       The unit testbench ``dv/unit/timing`` drives that cycle. There the
+       design judges a sign change inside the first valid word after a reset,
+       which the specification excludes, so ``first_word_mode-0`` fails
+       unmutated, and every passing timing test lets the row survive.
      - open
