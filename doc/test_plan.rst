@@ -297,7 +297,7 @@ Tests
      - the stream is held until the output buffer overflows: ``OUTBUF_LEVEL``
        reaches 256, the overflow flag follows the cut, the lost beats counted
        from the transmitted bit positions equal ``CNT_LOST_BEATS``, and
-       ``EVENT.overflow`` is set
+       ``EVENT.overflow`` is set; bit-true replay with the tready trace
      - output backpressure until overflow, "truncated frame keeps tlast"
    * - ``swap_traffic``, ``swap_cutoff``
      - a swap during a read, with the same cutoff and with cutoff 9 (AFE

@@ -844,6 +844,7 @@ task automatic test_overflow();
   if (value != lost_expected) fail("CNT_LOST_BEATS differs from the beats missing in the stream");
   read_beam("EVENT", value);
   if (!value[0]) fail("EVENT.overflow not set");
+  if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
 // detection latency in strobes, measured by the probe on nrc_sova
