@@ -241,13 +241,16 @@ Tests
      - core reset alone during stream and register traffic: accesses in reset
        end with PSLVERR and data 0, a write in the first bus cycle after the
        release is either executed (OKAY) or not (PSLVERR), every RW register
-       is back at its reset value, frames resume after reconfiguration
+       is back at its reset value, frames resume after reconfiguration; the
+       traces restart during the reset, so the bit-true replay starts from
+       the model's reset state at the release and covers everything after it
      - each reset alone, "reset-epoch rule"
    * - ``reset_bus_mid``
      - bus reset alone during traffic: the stream keeps its grid with no
        truncation or overflow, core registers keep their values, an access
        started in the first bus cycle after the release completes with OKAY and
-       correct data, an abandoned write leaves the old or the written value
+       correct data, an abandoned write leaves the old or the written value;
+       bit-true replay of the whole run, with the writes that were executed
      - each reset alone
    * - ``reset_core_short``
      - with ``pclk_i`` 16 times slower, a core reset of 1 to 3 core cycles is

@@ -230,6 +230,7 @@ package nrc_tb_pkg;
     longint unsigned cycle;
     beat_rec_t beats[$];
     int trace;
+    int trace_base;
     local bit ready_q;
     local int unsigned stall_left;
 
@@ -241,7 +242,9 @@ package nrc_tb_pkg;
       trace         = 0;
     endfunction
 
+    // beats in a trace are numbered from the beat at which it was opened
     function void open_trace(string path);
+      trace_base = beats.size();
       trace = $fopen(path, "w");
       if (trace == 0) $fatal(1, "cannot write %s", path);
     endfunction
@@ -264,7 +267,14 @@ package nrc_tb_pkg;
           beat.user  = vif.cb.tuser;
           beat.last  = vif.cb.tlast;
           if (trace != 0)
-            $fdisplay(trace, "%0d %032h %02h %0d", beats.size(), beat.data, beat.user, beat.last);
+            $fdisplay(
+                trace,
+                "%0d %032h %02h %0d",
+                beats.size() - trace_base,
+                beat.data,
+                beat.user,
+                beat.last
+            );
           beats.push_back(beat);
         end
 

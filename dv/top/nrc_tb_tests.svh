@@ -188,6 +188,16 @@ task automatic open_traces();
   sink.open_trace({run_dir, "/beats.trace"});
 endtask
 
+// new traces while the core is in reset, so that the replay starts from its reset state
+task automatic restart_traces();
+  if (rst_n !== 1'b0) $fatal(1, "traces restarted outside a core reset");
+  $fclose(adc_trace);
+  $fclose(regs_trace);
+  $fclose(ready_trace);
+  sink.close_trace();
+  open_traces();
+endtask
+
 task automatic make_channel_from(string json_path, string prefix, int seed_offset = 0);
   string command;
   command = $sformatf(
@@ -646,7 +656,8 @@ task automatic test_reset_core_mid();
   core_clocks($urandom_range(40));
   assert_core_reset();
   core_clocks(20);
-  first_after  = sink.beats.size();
+  first_after = sink.beats.size();
+  restart_traces();
 
   // access during the reset, then one in the first bus cycle after it
   traffic_stop = 1;
@@ -684,6 +695,7 @@ task automatic test_reset_core_mid();
   if (frames.full_frames == 0) fail("no frame after the core reset");
   $display("reset_core_mid: %0d accesses OKAY, %0d PSLVERR during traffic", traffic_ok,
            traffic_errors);
+  if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
 // bus reset alone in mid-traffic
@@ -724,6 +736,7 @@ task automatic test_reset_bus_mid();
     fail("bus reset disturbed the stream");
   meter = measure_ber(frames);
   if (check_grid(frames, meter) != 0) fail("frames left the sync grid across a bus reset");
+  if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
 // core reset shorter than one bus clock, swept over the whole access
