@@ -305,8 +305,8 @@ replay is a known failure.
    * - m24
      - ``nrc_timing``
      - datapath
-     - ``top/timing_latency_4x``
-     - survived, open
+     - ``timing/first_word_mode-0``
+     - killed
    * - m25
      - ``nrc_posteq``
      - datapath
@@ -347,11 +347,15 @@ ends the defect flag within the last two windows of the span that excuses a
 damaged mark. The rows m04, m05, m10, m12,
 m13, m15, m18 and m22 were run again after their catching tests were
 corrected, ``FRAME_CTRL`` being held while the beam runs and the front-end
-reset values having changed. Of the 30 rows, 26 are killed, one is proved
-equivalent and two are waived. The open row is m24, listed in
-``dv/known_failures.txt``.
+reset values having changed. The row m24 survived ``timing_latency_4x``,
+because the lanes of a beam are zero in the first cycle after reset, and is
+killed by ``first_word_mode-0`` of the timing loop's unit testbench, which
+places a crossing in that cycle with random remainders. The run stops on the
+assertion of ``nrc_timing`` that keeps the phase error inside half a period,
+at cycle 354. Of the 30 rows, 27 are
+killed, one is proved equivalent and two are waived, and none is open.
 
-The equivalent row, the waived rows and m24:
+The equivalent row and the waived rows:
 
 .. list-table::
    :header-rows: 1
@@ -376,12 +380,3 @@ The equivalent row, the waived rows and m24:
        cycle ``acc_q`` takes ``coef_init`` ahead of a restore, so the reset
        value is never read.
      - waived
-   * - m24
-     - ``grid_q[2]`` of ``nrc_timing`` resets to three bit periods in place of
-       two. The value is read only by a crossing in the first cycle after
-       reset, and in the beam the pre-equalizer lanes are zero in that cycle.
-       The unit testbench ``dv/unit/timing`` drives that cycle. There the
-       design judges a sign change inside the first valid word after a reset,
-       which the specification excludes, so ``first_word_mode-0`` fails
-       unmutated, and every passing timing test lets the row survive.
-     - open

@@ -754,16 +754,16 @@ initial state.
 
    * - test
      - stimulus
-   * - ``first_word``
-     - 160 resets and flushes after random traffic, each followed by words with
-       a qualified sign change from the first cycle on and random remainders
-       in the first three cycles, with random settings
+   * - ``first_word``, ``first_word_flush``
+     - 160 resets, or 160 flushes, after random traffic, each followed by words
+       with a qualified sign change from the first cycle on and random
+       remainders in the first three cycles, with random settings
    * - ``random``
      - 30,000 cycles of random lanes with gaps, holds, settling holds,
        flushes, resets, ``timing_en`` low, random remainders and random
        settings. The first valid word after a clear has no sign change inside
-       it, and holds are low in the cycles that clear the loop, where the
-       order of the two is not stated.
+       it, which the ``first_word`` tests cover, and holds are low in the
+       cycles that clear the loop, where the order of the two is not stated.
    * - ``reset_span``
      - resets with ``favg_shift`` 3 to 5 and holds right after some of them,
        so that the first estimate span is shorter than 6

@@ -220,7 +220,7 @@ module tb_timing;
       $error("the loop never reached TRACK or never coasted");
       errors++;
     end
-    if (test_name == "first_word" && (resets == 0 || first_words == 0)) begin
+    if (test_name == "first_word" && (resets < 100 || first_words < 100)) begin
       $error("no valid word in the first cycle after a reset");
       errors++;
     end

@@ -111,7 +111,7 @@ def crossing_word(cycle, rng, cfg):
 
 # tests
 
-def test_first_word(rng, mode):
+def test_first_word(rng, mode, clear):
     cycles = []
     for episode in range(160):
         cfg = random_cfg(rng) if episode % 4 else default_cfg()
@@ -124,7 +124,6 @@ def test_first_word(rng, mode):
             cycles.append(cycle)
 
         # reset or flush with random lanes, then a crossing in the first cycle after it
-        clear = "flush" if episode % 3 == 2 else "reset"
         for _ in range(rng.randint(1, 3)):
             cycle = Cycle(mode, cfg)
             fill_random(cycle, rng)
@@ -290,7 +289,9 @@ def main():
     args = parser.parse_args()
     rng = random.Random(args.seed)
     if args.test == "first_word":
-        cycles = test_first_word(rng, args.mode)
+        cycles = test_first_word(rng, args.mode, "reset")
+    elif args.test == "first_word_flush":
+        cycles = test_first_word(rng, args.mode, "flush")
     elif args.test in ("random", "random_reset_span"):
         cycles = test_random(rng, args.mode)
     elif args.test == "reset_span":
