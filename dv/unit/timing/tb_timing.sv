@@ -55,7 +55,7 @@ module tb_timing;
 
   // stimulus and expected outputs come from the bit-true timing model, one line per cycle
   task automatic run_test(string root, string run_dir, string test_name, int seed);
-    string stim_path, exp_path, command, mode_arg, offset_arg, line;
+    string stim_path, exp_path, command, offset_arg, line;
     int stim_fd, exp_fd;
     int mode;
     bit was_reset = 1'b1;
