@@ -267,8 +267,9 @@ Tests
      - 2,048-bit frames at +2 % and -2 % frequency offset and random phase:
        first sync within 3,000 bits, grid kept
      - "acquisition budget", first sync within 3,000 bits
-   * - ``long_run``
-     - +2 % offset with runs up to 9 bits: no slip, grid kept
+   * - ``long_run``, ``long_run_minus2``
+     - +2 % and -2 % offset with runs up to 9 bits: no slip, grid kept;
+       bit-true replay
      - longest allowed run at the largest offset
    * - ``nco_wrap``
      - timing loop off, period exactly 4.0 samples: one strobe every two

@@ -1602,7 +1602,8 @@ task automatic run_test(string name);
     "reset_bus_mid": test_reset_bus_mid();
     "reset_core_short": test_reset_core_short();
     "read_4x", "read_8x": test_read(name == "read_8x");
-    "acq_plus2", "acq_minus2", "long_run": test_read(0, name, plusarg_int("frame_beats", 64));
+    "acq_plus2", "acq_minus2", "long_run", "long_run_minus2":
+    test_read(0, name, plusarg_int("frame_beats", 64));
     "dropout_sync": test_dropout("dropout_sync", 64);
     "dropout_5000": test_dropout("dropout_5000", 32);
     "dropout_campaign": test_dropout_campaign();
