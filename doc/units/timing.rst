@@ -761,9 +761,9 @@ initial state.
    * - ``random``
      - 30,000 cycles of random lanes with gaps, holds, settling holds,
        flushes, resets, ``timing_en`` low, random remainders and random
-       settings. The first valid word after a clear has no sign change inside
-       it, which the ``first_word`` tests cover, and holds are low in the
-       cycles that clear the loop, where the order of the two is not stated.
+       settings. The first valid word after a flush has no sign change inside
+       it, which ``first_word_flush`` covers, and holds are low in the cycles
+       that clear the loop, where the order of the two is not stated.
    * - ``reset_span``
      - resets with ``favg_shift`` 3 to 5 and holds right after some of them,
        so that the first estimate span is shorter than 6

@@ -152,7 +152,7 @@ def test_random(rng, mode):
     cycles = []
     cfg = random_cfg(rng)
     hold = 0
-    first = True
+    first = False
     for _ in range(30000):
         if rng.random() < 0.002:
             cfg = random_cfg(rng)
@@ -177,13 +177,15 @@ def test_random(rng, mode):
             cycle.hold_defect = 0
             cycle.hold_settle = 0
 
-        # the first valid word after a clear is covered by first_word alone
-        if first and cycle.rst_n and not clear and cycle.valid:
+        # the first valid word after a flush is left to first_word_flush
+        if first and not clear and cycle.valid:
             cycle.sample0 = min(abs(cycle.sample0), SAMPLE_LIMIT)
             cycle.sample1 = min(abs(cycle.sample1), SAMPLE_LIMIT)
             first = False
-        if clear:
+        if cycle.flush:
             first = True
+        elif clear:
+            first = False
         cycles.append(cycle)
     return cycles
 
