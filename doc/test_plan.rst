@@ -528,6 +528,17 @@ edge in reset is checked.
        silent beam must hold gain 128 and offset 0 throughout, show
        ``defect_o``, the defect and dropout status, ``defect_start`` and a
        non-zero ``CNT_DEFECTS``, and every beat it sends must be fully erased.
+   * - ``reset_core4``
+     - All four beams read their own channel (``top4_reset.json``, 14,000
+       bits). At cycle 8,000 the core reset alone is asserted for 20 cycles.
+       In the reset every beam must drive codes 128, 0 and 8, ``defect_o`` and
+       ``tvalid`` low, and a read must end with PSLVERR and data 0. A write to
+       beam 3's ``EVENT_EN`` in the first bus cycle of the release must either
+       complete with OKAY and read back or end with PSLVERR and leave the reset
+       value. ``SYNC_PATTERN``, ``FRAME_LEN`` and the other beams' ``EVENT_EN``
+       must read their reset values. After the settings are written again,
+       every beam must deliver at least 4 full frames with no truncation or
+       overflow, matching its own source on the sync grid.
    * - ``beam_enable4``
      - All four beams read. Beam ``+disable_beam`` (1 by default) is disabled
        in ``CTRL.beam_en`` in mid-frame once it has sent 3 frames, and enabled
@@ -566,6 +577,9 @@ edge in reset is checked.
      - the runner's seed 73970 in the merged design: the beam with no signal from
        power-on is not held (see the known issues); it passed seeds 1, 5, 21 to
        24 and 73970 with the former absolute dropout level
+   * - ``reset_core4``
+     - pass
+     - the runner's seed (the write at the release ended with PSLVERR)
    * - ``beam_enable4``
      - pass
      - 1, 7, 21 to 24 and the runner's seed 52044, seed 3 with each beam

@@ -904,6 +904,82 @@ module tb_top4;
     $display("silent beam %0d: %0d beats, all erased", beam, erased_beats);
   endtask
 
+  // core reset alone while all four beams stream, with an access in the reset and one in the
+  // first bus cycle after it; every beam must come back at its reset state and stream again
+  task automatic test_reset_core4();
+    nrc_stream_checker frames[Beams];
+    nrc_ber_meter meter;
+    int first_after[Beams];
+    logic [31:0] value;
+    apb_status_e status;
+    afe_run = '0;
+    power_on();
+    configure_read(32);
+    start_beams("top4_reset", '0);
+    core_clocks(plusarg_int("reset_at", 8000));
+    for (int b = 0; b < Beams; b++)
+      if (sink[b].beats.size() == 0) fail($sformatf("beam %0d: no beat before the reset", b));
+
+    #($urandom_range(ClkPeriod - 1));
+    rst_n = 1'b0;
+    core_clocks(20);
+    for (int b = 0; b < Beams; b++) begin
+      first_after[b] = sink[b].beats.size();
+      if (gain_code[b] !== GainInit || offset_code[b] !== OffsetInit || cutoff_code[b] !== 4'd8 ||
+          defect[b] !== 1'b0 || tvalid[b] !== 1'b0)
+        fail($sformatf("beam %0d: codes, defect or tvalid not at reset values in core reset", b));
+    end
+    bus.read(global_addr("SYNC_PATTERN"), value, status);
+    if (status != APB_SLVERR || value !== '0)
+      fail($sformatf("read in core reset ended %s with %h", status.name(), value));
+
+    // the write meets the release and is either executed or refused
+    @(posedge pclk);
+    fork
+      #($urandom_range(ClkPeriod - 1)) rst_n = 1'b1;
+      bus.write(beam_addr(3, "EVENT_EN"), 32'h15, status);
+    join
+    read_beam(3, "EVENT_EN", value);
+    $display("reset_core4: write at core reset release ended %s, EVENT_EN of beam 3 %h",
+             status.name(), value);
+    if (status == APB_OKAY && value !== 32'h15) fail("OKAY write at reset release not executed");
+    if (status == APB_SLVERR && value !== 32'h0) fail("refused write at reset release executed");
+    if (status != APB_OKAY && status != APB_SLVERR) fail("write at reset release did not complete");
+    for (int b = 0; b < Beams - 1; b++) begin
+      read_beam(b, "EVENT_EN", value);
+      if (value !== 32'h0) fail($sformatf("beam %0d: EVENT_EN %h after core reset", b, value));
+    end
+    read_reg("SYNC_PATTERN", value);
+    if (value !== 32'hFF1C_7C3C) fail($sformatf("SYNC_PATTERN %h after core reset", value));
+    read_reg("FRAME_LEN", value);
+    if (value !== 32'd64) fail($sformatf("FRAME_LEN %h after core reset", value));
+
+    // every beam acquires again and frames its own source on one grid
+    configure_read(32);
+    wait_beams_end('0);
+    for (int b = 0; b < Beams; b++) begin
+      frames[b] = new(frame_beats);
+      frames[b].check(sink[b].beats, first_after[b]);
+      $display("beam %0d after the reset: %0d packets, %0d full, %0d truncated, %0d failures", b,
+               frames[b].packets, frames[b].full_frames, frames[b].truncated, frames[b].failures);
+      if (frames[b].failures != 0) fail($sformatf("beam %0d: frame format failures", b));
+      if (frames[b].truncated != 0 || frames[b].overflows != 0)
+        fail($sformatf("beam %0d: truncation or overflow after the reset", b));
+      if (frames[b].full_frames < 4)
+        fail($sformatf("beam %0d: %0d full frames after the reset", b, frames[b].full_frames));
+      meter = measure_against(b, b, frames[b]);
+      if (meter.frames_aligned < 4 || meter.frames_unaligned > 1)
+        fail($sformatf(
+             "beam %0d: %0d frames match its source and %0d do not after the reset",
+             b,
+             meter.frames_aligned,
+             meter.frames_unaligned
+             ));
+      if (grid_breaks(b, frames[b], meter) != 0)
+        fail($sformatf("beam %0d: frames left the sync grid after the reset", b));
+    end
+  endtask
+
   task automatic test_stream4();
     logic [Beams-1:0] silent = 4'b0100;
     nrc_stream_checker frames[Beams];
@@ -1767,6 +1843,7 @@ module tb_top4;
     case (test_name)
       "regs4": test_regs4();
       "stream4": test_stream4();
+      "reset_core4": test_reset_core4();
       "beam_enable4": test_beam_enable4();
       "cal_acquire": test_cal_acquire();
       "cal_ownership": test_cal_ownership();
