@@ -579,7 +579,8 @@ edge in reset is checked.
        24 and 73970 with the former absolute dropout level
    * - ``reset_core4``
      - pass
-     - the runner's seed (the write at the release ended with PSLVERR)
+     - the runner's seed and seeds 3, 7 and 11 (the write at the release
+       ended with PSLVERR in each)
    * - ``beam_enable4``
      - pass
      - 1, 7, 21 to 24 and the runner's seed 52044, seed 3 with each beam
