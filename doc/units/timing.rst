@@ -765,14 +765,11 @@ initial state.
    * - ``random``
      - 30,000 cycles of random lanes with gaps, holds, settling holds,
        flushes, resets, ``timing_en`` low, random remainders and random
-       settings. The first valid word after a flush has no sign change inside
-       it, which ``first_word_flush`` covers, and holds are low in the cycles
-       that clear the loop, where the order of the two is not stated.
+       settings. Holds are low in the cycles that clear the loop, where the
+       order of the two is not stated.
    * - ``reset_span``
      - resets with ``favg_shift`` 3 to 5 and holds right after some of them,
-       so that the first estimate span is shorter than 6
-   * - ``random_reset_span``
-     - ``random`` with the settings of its resets left as drawn
+       so that the span of 6 set by the reset ends above ``favg_shift``
    * - ``track``
      - a run-length-limited read-back at +2 % or -2 % through pull-in,
        ``ACQUIRE`` and ``TRACK``, with a defect hold and a settling hold

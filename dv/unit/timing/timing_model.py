@@ -3,7 +3,6 @@
 cycle by cycle."""
 
 import argparse
-import copy
 import math
 import random
 import sys
@@ -152,7 +151,6 @@ def test_random(rng, mode):
     cycles = []
     cfg = random_cfg(rng)
     hold = 0
-    first = False
     for _ in range(30000):
         if rng.random() < 0.002:
             cfg = random_cfg(rng)
@@ -176,16 +174,6 @@ def test_random(rng, mode):
         if clear:
             cycle.hold_defect = 0
             cycle.hold_settle = 0
-
-        # the first valid word after a flush is left to first_word_flush
-        if first and not clear and cycle.valid:
-            cycle.sample0 = min(abs(cycle.sample0), SAMPLE_LIMIT)
-            cycle.sample1 = min(abs(cycle.sample1), SAMPLE_LIMIT)
-            first = False
-        if cycle.flush:
-            first = True
-        elif clear:
-            first = False
         cycles.append(cycle)
     return cycles
 
@@ -244,18 +232,12 @@ def status_fields(model):
             status["phase_lock"], status["coasting"]]
 
 
-def fresh_model(cfg):
-    model = Timing()
-    model.span = min(model.span, cfg.favg_shift)
-    return model
-
-
 def run(cycles, stim_path, exp_path):
-    model = fresh_model(cycles[0].cfg)
+    model = Timing()
     with open(stim_path, "w") as stim, open(exp_path, "w") as exp:
         for n, cycle in enumerate(cycles):
             if not cycle.rst_n:
-                model = fresh_model(cycle.cfg)
+                model = Timing()
                 remainder = cycle.remainder if cycle.remainder is not None else 0
                 outputs = status_fields(model) + [0, 0]
             else:
@@ -294,7 +276,7 @@ def main():
         cycles = test_first_word(rng, args.mode, "reset")
     elif args.test == "first_word_flush":
         cycles = test_first_word(rng, args.mode, "flush")
-    elif args.test in ("random", "random_reset_span"):
+    elif args.test == "random":
         cycles = test_random(rng, args.mode)
     elif args.test == "reset_span":
         cycles = test_reset_span(rng, args.mode)
@@ -309,12 +291,6 @@ def main():
         cycle.remainder = 0
         cycles.insert(0, cycle)
 
-    # a reset with favg_shift below 6 is left to reset_span
-    if args.test not in ("reset_span", "random_reset_span"):
-        for cycle in cycles:
-            if not cycle.rst_n and cycle.cfg.favg_shift < 6:
-                cycle.cfg = copy.copy(cycle.cfg)
-                cycle.cfg.favg_shift = 6
     run(cycles, args.stim, args.exp)
 
 
