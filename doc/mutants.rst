@@ -210,8 +210,8 @@ replay is a known failure.
    * - m05
      - ``nrc_framer``
      - control
-     - ``top/dropout_loss_limit``
-     - survived, open
+     - ``top/dropout_mark_end``
+     - killed
    * - m06
      - ``nrc_framer``
      - control
@@ -305,8 +305,8 @@ replay is a known failure.
    * - m24
      - ``nrc_timing``
      - datapath
-     - ``top/timing_latency_4x``
-     - survived, open
+     - ``timing/first_word_mode-0``
+     - killed
    * - m25
      - ``nrc_posteq``
      - datapath
@@ -342,14 +342,20 @@ On the merged design ``dropout_loss_limit`` and ``dropout_low_centre`` pass
 unmutated, so m15 and m27 are killed by them, and m17 is killed by
 ``centre_step``. The row m05 (the excused-miss span of ``nrc_framer`` cut by
 twice the window) survives ``dropout_loss_limit``, whose missed mark still
-falls inside the shortened span, and is open. The rows m04, m05, m10, m12,
+falls inside the shortened span. It is killed by ``dropout_mark_end``, which
+ends the defect flag within the last two windows of the span that excuses a
+damaged mark. The rows m04, m05, m10, m12,
 m13, m15, m18 and m22 were run again after their catching tests were
 corrected, ``FRAME_CTRL`` being held while the beam runs and the front-end
-reset values having changed. Of the 30 rows, 25 are killed, one is proved
-equivalent and two are waived. The open rows are m05 and m24, listed in
-``dv/known_failures.txt``.
+reset values having changed. The row m24 survived ``timing_latency_4x``,
+because the lanes of a beam are zero in the first cycle after reset, and is
+killed by ``first_word_mode-0`` of the timing loop's unit testbench, which
+places a crossing in that cycle with random remainders. The run stops on the
+assertion of ``nrc_timing`` that keeps the phase error inside half a period,
+at cycle 354. Of the 30 rows, 27 are
+killed, one is proved equivalent and two are waived, and none is open.
 
-The equivalent row, the waived rows and m24:
+The equivalent row and the waived rows:
 
 .. list-table::
    :header-rows: 1
@@ -374,10 +380,3 @@ The equivalent row, the waived rows and m24:
        cycle ``acc_q`` takes ``coef_init`` ahead of a restore, so the reset
        value is never read.
      - waived
-   * - m24
-     - ``grid_q[2]`` of ``nrc_timing`` resets to three bit periods in place of
-       two. The value is read only by a crossing in the first cycle after
-       reset, and in the beam the pre-equalizer lanes are zero in that cycle.
-       The module alone can see it, but the timing loop has no testbench of
-       its own.
-     - open

@@ -241,13 +241,16 @@ Tests
      - core reset alone during stream and register traffic: accesses in reset
        end with PSLVERR and data 0, a write in the first bus cycle after the
        release is either executed (OKAY) or not (PSLVERR), every RW register
-       is back at its reset value, frames resume after reconfiguration
+       is back at its reset value, frames resume after reconfiguration; the
+       traces restart during the reset, so the bit-true replay starts from
+       the model's reset state at the release and covers everything after it
      - each reset alone, "reset-epoch rule"
    * - ``reset_bus_mid``
      - bus reset alone during traffic: the stream keeps its grid with no
        truncation or overflow, core registers keep their values, an access
        started in the first bus cycle after the release completes with OKAY and
-       correct data, an abandoned write leaves the old or the written value
+       correct data, an abandoned write leaves the old or the written value;
+       bit-true replay of the whole run, with the writes that were executed
      - each reset alone
    * - ``reset_core_short``
      - with ``pclk_i`` 16 times slower, a core reset of 1 to 3 core cycles is
@@ -269,8 +272,9 @@ Tests
        timing loop has phase lock (seed 200): the mark is ignored, the first
        frame starts at the next mark, grid kept, bit-true replay
      - sync search waits for phase lock
-   * - ``long_run``
-     - +2 % offset with runs up to 9 bits: no slip, grid kept
+   * - ``long_run``, ``long_run_minus2``
+     - +2 % and -2 % offset with runs up to 9 bits: no slip, grid kept;
+       bit-true replay
      - longest allowed run at the largest offset
    * - ``nco_wrap``
      - timing loop off, period exactly 4.0 samples: one strobe every two
@@ -302,7 +306,7 @@ Tests
      - the stream is held until the output buffer overflows: ``OUTBUF_LEVEL``
        reaches 256, the overflow flag follows the cut, the lost beats counted
        from the transmitted bit positions equal ``CNT_LOST_BEATS``, and
-       ``EVENT.overflow`` is set
+       ``EVENT.overflow`` is set; bit-true replay with the tready trace
      - output backpressure until overflow, "truncated frame keeps tlast"
    * - ``swap_traffic``, ``swap_cutoff``
      - a swap during a read, with the same cutoff and with cutoff 9 (AFE
@@ -319,6 +323,16 @@ Tests
        miss is excused (no sync loss or realignment), grid kept, and the span
        recovers by every rule of the recovery measurement
      - dropout starting inside a sync mark, "excused flywheel misses"
+   * - ``dropout_mark_end``
+     - with a window of 7 bits and a loss limit of one miss, the mark of frame 4
+       is written inverted and a 400-bit dropout is placed so that its defect
+       flag ends within 7 bits of that mark's start, in the last two windows of
+       the ``2W + L`` steps that excuse its miss. The end of the flag is found
+       from the erased bits less ``SOVA.guard_post`` and must fall there. The
+       miss must be excused: one sync missed, no slip, sync loss, realignment
+       or flagged frame, a flywheel frame at the damaged mark and the next frame
+       one frame length later, the sync state locked at the end; bit-true replay
+     - "excused flywheel misses" at the end of a defect span
    * - ``dropout_5000``
      - a 5,000-bit dropout at 512-bit frames: the same checks
      - "excused flywheel misses", "coasting on the slow frequency average"
@@ -521,6 +535,17 @@ edge in reset is checked.
        silent beam must hold gain 128 and offset 0 throughout, show
        ``defect_o``, the defect and dropout status, ``defect_start`` and a
        non-zero ``CNT_DEFECTS``, and every beat it sends must be fully erased.
+   * - ``reset_core4``
+     - All four beams read their own channel (``top4_reset.json``, 14,000
+       bits). At cycle 8,000 the core reset alone is asserted for 20 cycles.
+       In the reset every beam must drive codes 128, 0 and 8, ``defect_o`` and
+       ``tvalid`` low, and a read must end with PSLVERR and data 0. A write to
+       beam 3's ``EVENT_EN`` in the first bus cycle of the release must either
+       complete with OKAY and read back or end with PSLVERR and leave the reset
+       value. ``SYNC_PATTERN``, ``FRAME_LEN`` and the other beams' ``EVENT_EN``
+       must read their reset values. After the settings are written again,
+       every beam must deliver at least 4 full frames with no truncation or
+       overflow, matching its own source on the sync grid.
    * - ``beam_enable4``
      - All four beams read. Beam ``+disable_beam`` (1 by default) is disabled
        in ``CTRL.beam_en`` in mid-frame once it has sent 3 frames, and enabled
@@ -559,6 +584,10 @@ edge in reset is checked.
      - the runner's seed 73970 in the merged design: the beam with no signal from
        power-on is not held (see the known issues); it passed seeds 1, 5, 21 to
        24 and 73970 with the former absolute dropout level
+   * - ``reset_core4``
+     - pass
+     - the runner's seed and seeds 3, 7 and 11 (the write at the release
+       ended with PSLVERR in each)
    * - ``beam_enable4``
      - pass
      - 1, 7, 21 to 24 and the runner's seed 52044, seed 3 with each beam
