@@ -14,12 +14,13 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TOP_MODULES = {"top": "tb_nrc_rdc1"}
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wno-fatal",
+    "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Irtl/include",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
-FAST_BUILD_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+FAST_BUILD_FLAGS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+LARGE_SOURCE = 8 << 20
 STOP_HOOK = "dv/coverage/write_on_stop.cpp"
 INVENTORY = "inventory"
 
@@ -67,7 +68,30 @@ def read_known_failures():
     return known
 
 
-def compile_suite(suite_dir, build_root, extra_flags, jobs, root=ROOT):
+def verilate(command, obj_dir, prefix, jobs, make_flags, handle, root=ROOT, prepare=None):
+    if subprocess.run(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT).returncode:
+        return False
+    if prepare:
+        prepare(obj_dir)
+
+    # compile a source past LARGE_SOURCE like the run-once code, without optimization. Verilator
+    # cannot split a coroutine, and g++ takes 25 minutes to optimize the 20 MB initial block
+    # that holds every top-level test.
+    rules = []
+    for source in sorted(obj_dir.glob(f"{prefix}*.cpp")):
+        if source.stat().st_size > LARGE_SOURCE and not source.stem.endswith("__Slow"):
+            target = f"{source.stem}.o"
+            rules += [f"{target}: $(VK_PCH_H).slow.gch",
+                      f"{target}: private OPT_FAST := $(OPT_SLOW)",
+                      f"{target}: private VK_PCH_I_FAST := $(VK_PCH_I_SLOW)"]
+    (obj_dir / "large_sources.mk").write_text("".join(rule + "\n" for rule in rules))
+
+    command = ["make", "-C", str(obj_dir), "-f", f"{prefix}.mk", "-f", "large_sources.mk",
+               "-j", str(jobs), *make_flags]
+    return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode == 0
+
+
+def compile_suite(suite_dir, build_root, extra_flags, jobs, root=ROOT, make_flags=(), prepare=None):
     name = suite_dir.name
     obj_dir = build_root / name
     obj_dir.mkdir(parents=True, exist_ok=True)
@@ -79,8 +103,8 @@ def compile_suite(suite_dir, build_root, extra_flags, jobs, root=ROOT):
     log = obj_dir / "compile.log"
     start = time.time()
     with log.open("w") as handle:
-        result = subprocess.run(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT)
-    return name, result.returncode == 0, obj_dir / "sim", log, time.time() - start
+        ok = verilate(command, obj_dir, f"V{top}", jobs, make_flags, handle, root, prepare)
+    return name, ok, obj_dir / "sim", log, time.time() - start
 
 
 def rtl_sources(root=ROOT):
@@ -98,11 +122,11 @@ def build_inventory(build_root, jobs):
     obj_dir.mkdir(parents=True, exist_ok=True)
     log = obj_dir / "compile.log"
     start = time.time()
-    command = ["verilator", "--binary", *COVERAGE_FLAGS, "-Wno-fatal", "-Wno-MULTITOP",
-               "-j", str(jobs), "-Irtl/include", *FAST_BUILD_FLAGS, *rtl_sources(),
-               "-Mdir", str(obj_dir), "-o", "sim"]
+    command = ["verilator", "--cc", "--exe", "--main", "--timing", *COVERAGE_FLAGS, "-Wno-fatal",
+               "-Wno-MULTITOP", "-j", str(jobs), "-Irtl/include", *rtl_sources(),
+               "--prefix", "Vinventory", "-Mdir", str(obj_dir), "-o", "sim"]
     with log.open("w") as handle:
-        ok = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT).returncode == 0
+        ok = verilate(command, obj_dir, "Vinventory", jobs, FAST_BUILD_FLAGS, handle)
         if ok:
             data = obj_dir / "coverage.dat"
             data.unlink(missing_ok=True)
@@ -181,7 +205,8 @@ def main():
         wanted = {test.split("/")[0] for test in args.test}
         selected = [s for s in selected if s.name in wanted]
     coverage = not args.no_coverage
-    flags = args.verilator_flag + (COVERAGE_FLAGS if coverage else FAST_BUILD_FLAGS)
+    flags = args.verilator_flag + (COVERAGE_FLAGS if coverage else [])
+    make_flags = [] if coverage else FAST_BUILD_FLAGS
     results = []
 
     # the state left by an earlier run must not be reported as this one's
@@ -192,7 +217,8 @@ def main():
     ordered = sorted(selected, key=lambda s: s.name not in ("top", "top4"))
     builders = concurrent.futures.ThreadPoolExecutor(max_workers=min(3, len(ordered) + 1))
     runners = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
-    builds = [builders.submit(compile_suite, suite_dir, build_root, flags, args.jobs)
+    builds = [builders.submit(compile_suite, suite_dir, build_root, flags, args.jobs,
+                              make_flags=make_flags)
               for suite_dir in ordered]
     if coverage and not args.suite and not args.test:
         builds.append(builders.submit(build_inventory, build_root, args.jobs))

@@ -90,8 +90,8 @@ def run_copy(name, copy, tests, timeout, build_jobs, row=None):
     if problem:
         return name, {test: ("line gone", problem) for test in tests}, time.time() - start
     suite = next(iter(tests)).split("/")[0]
-    _, ok, binary, log, _ = compile_suite(suite_dir(copy, suite), copy / "build", FAST_BUILD_FLAGS,
-                                          build_jobs, root=copy)
+    _, ok, binary, log, _ = compile_suite(suite_dir(copy, suite), copy / "build", [], build_jobs,
+                                          root=copy, make_flags=FAST_BUILD_FLAGS)
     if not ok:
         return name, {test: ("does not build", f"see {log}") for test in tests}, time.time() - start
     outcomes = {}
