@@ -3,10 +3,14 @@
 
 import argparse
 import concurrent.futures
+import filecmp
+import functools
+import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -17,6 +21,9 @@ from run_tests import (  # noqa: E402
 
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 COPIED = ["rtl", "dv", "sw"]
+
+# one Verilator output file per object, so that an unchanged file keeps its object
+SPLIT_FLAGS = ["--output-groups", "0"]
 
 
 def read_table():
@@ -83,15 +90,47 @@ def test_entry(root, name):
     return None
 
 
-def run_copy(name, copy, tests, timeout, build_jobs, row=None):
+def reuse_objects(reference, obj_dir):
+    # give the sources that came out identical the times of the unmutated build and copy its
+    # objects in, so that make compiles only what the mutant changed. Verilator rewrites every
+    # file, and nothing is reused when a header changed, because any object could then be stale.
+    def same(path):
+        old = reference / path.name
+        return old.is_file() and filecmp.cmp(path, old, shallow=False)
+
+    headers = sorted(obj_dir.glob("*.h"))
+    if not headers or not all(same(header) for header in headers):
+        return
+    sources = [source for source in sorted(obj_dir.glob("*.cpp")) if same(source)]
+    for path in headers + sources:
+        old = (reference / path.name).stat()
+        os.utime(path, ns=(old.st_atime_ns, old.st_mtime_ns))
+    built = [reference / f"{source.stem}{suffix}" for source in sources for suffix in (".o", ".d")]
+    built += sorted(reference.glob("*__pch.h.*"))
+    for path in built:
+        if path.is_file():
+            shutil.copy2(path, obj_dir / path.name)
+
+
+def run_copy(name, copy, tests, timeout, build_jobs, row=None, clean_built=None, reference=None):
     # one build of the copy, then its catching tests one after the other
     start = time.time()
-    problem = make_copy(copy, row)
-    if problem:
-        return name, {test: ("line gone", problem) for test in tests}, time.time() - start
-    suite = next(iter(tests)).split("/")[0]
-    _, ok, binary, log, _ = compile_suite(suite_dir(copy, suite), copy / "build", [], build_jobs,
-                                          root=copy, make_flags=FAST_BUILD_FLAGS)
+    try:
+        problem = make_copy(copy, row)
+        if problem:
+            return name, {test: ("line gone", problem) for test in tests}, time.time() - start
+        suite = next(iter(tests)).split("/")[0]
+        prepare = None
+        if reference:
+            clean_built.wait()
+            if (reference / "sim").exists():
+                prepare = functools.partial(reuse_objects, reference)
+        _, ok, binary, log, _ = compile_suite(suite_dir(copy, suite), copy / "build", SPLIT_FLAGS,
+                                              build_jobs, root=copy, make_flags=FAST_BUILD_FLAGS,
+                                              prepare=prepare)
+    finally:
+        if clean_built and not reference:
+            clean_built.set()
     if not ok:
         return name, {test: ("does not build", f"see {log}") for test in tests}, time.time() - start
     outcomes = {}
@@ -177,7 +216,16 @@ def main():
     work = [(f"clean-{suite}", build / f"clean-{suite}", tests, None)
             for suite, tests in catching.items()]
     work += [(row["id"], build / row["id"], {row["test"]}, row) for row in rows]
-    work.sort(key=lambda item: next(iter(item[2])).split("/")[0] not in ("top", "top4", "eqy"))
+
+    # clean copies first, top level ahead, and the top-level mutants last, because each of
+    # them waits for the clean build of its suite to reuse its objects
+    def order(item):
+        name, _, tests, _ = item
+        top = next(iter(tests)).split("/")[0] in ("top", "top4")
+        return (0, not top) if name.startswith("clean-") else (1, top)
+
+    work.sort(key=order)
+    clean_built = {suite: threading.Event() for suite in catching}
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -188,7 +236,10 @@ def main():
                 jobs.append(pool.submit(prove_equivalent, name, copy, test.split("/", 1)[1],
                                         max(1, args.jobs // 2), row))
             else:
-                jobs.append(pool.submit(run_copy, name, copy, tests, args.timeout, 1, row))
+                suite = test.split("/")[0]
+                reference = None if row is None else build / f"clean-{suite}" / "build" / suite
+                jobs.append(pool.submit(run_copy, name, copy, tests, args.timeout, 1, row,
+                                        clean_built[suite], reference))
         for job in concurrent.futures.as_completed(jobs):
             name, outcomes, seconds = job.result()
             results[name] = (outcomes, seconds)
