@@ -171,15 +171,20 @@ def run_pytest(build_root):
         return results
     report = build_root / "pytest.xml"
     build_root.mkdir(parents=True, exist_ok=True)
-    subprocess.run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
-                    f"--junitxml={report}", str(test_dir)], cwd=ROOT)
+    report.unlink(missing_ok=True)
+    log = build_root / "pytest.log"
+    with log.open("w") as handle:
+        subprocess.run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                        f"--junitxml={report}", str(test_dir)], cwd=ROOT, stdout=handle,
+                       stderr=subprocess.STDOUT)
+    print(log.read_text(errors="replace"), end="", flush=True)
     if not report.exists():
         return [("model/pytest", False, "pytest wrote no report", 0.0)]
     for case in ElementTree.parse(report).getroot().iter("testcase"):
         name = f"model/{case.get('name')}"
         bad = case.find("failure") is not None or case.find("error") is not None
         skipped = case.find("skipped") is not None
-        detail = "skipped by pytest" if skipped else ("" if not bad else "see pytest output")
+        detail = "skipped by pytest" if skipped else ("" if not bad else f"see {log}")
         results.append((name, not bad and not skipped, detail, float(case.get("time", 0))))
     return results
 
@@ -213,6 +218,12 @@ def main():
     (build_root / "results.txt").unlink(missing_ok=True)
     build_root.mkdir(parents=True, exist_ok=True)
 
+    # the model tests beside the builds
+    models = concurrent.futures.ThreadPoolExecutor(max_workers=1)
+    model_results = None
+    if not args.no_pytest and not args.suite and not args.test:
+        model_results = models.submit(run_pytest, build_root)
+
     # builds, largest first, each suite's tests as soon as its build is done
     ordered = sorted(selected, key=lambda s: s.name not in ("top", "top4"))
     builders = concurrent.futures.ThreadPoolExecutor(max_workers=min(3, len(ordered) + 1))
@@ -245,8 +256,9 @@ def main():
         results.append(job.result())
     runners.shutdown()
 
-    if not args.no_pytest and not args.suite and not args.test:
-        results.extend(run_pytest(build_root))
+    if model_results:
+        results.extend(model_results.result())
+    models.shutdown()
 
     passed = failed = 0
     expected_failures = []
