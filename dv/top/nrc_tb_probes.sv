@@ -113,6 +113,9 @@ module nrc_tb_sova_probe (
   end
 endmodule
 
+// a netlist has none of these modules
+`ifndef NRC_TB_GATE
+
 // carry_q is internal, the timing unit specification names it as part of the NCO phase
 bind nrc_nco nrc_tb_nco_probe u_tb_nco_probe (
     .clk_i       (clk_i),
@@ -136,3 +139,5 @@ bind nrc_sova nrc_tb_sova_probe u_tb_sova_probe (
     .strobe   (eq_i.valid),
     .bit_valid(bit_o.valid)
 );
+
+`endif

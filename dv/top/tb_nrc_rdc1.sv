@@ -88,6 +88,8 @@ module tb_nrc_rdc1;
       .irq_o          (irq)
   );
 
+  // the netlist runs without the twin, whose tests need the rtl probes
+`ifndef NRC_TB_GATE
   nrc_rdc1 u_twin (
       .clk_i          (twin_clk),
       .rst_ni         (rst_n),
@@ -115,6 +117,7 @@ module tb_nrc_rdc1;
       .pslverr_o      (twin_pslverr),
       .irq_o          (twin_irq)
   );
+`endif
 
   nrc_afe_model u_afe (
       .clk        (clk),
@@ -233,22 +236,22 @@ module tb_nrc_rdc1;
   always @(posedge clk) begin
     if (rst_n !== 1'b1) accesses.delete();
     else begin
-      if (`NRC_TB_REGBANK(u_dut).access_i === 1'b1) begin
+      if (`NRC_TB_REGBANK_PORT(u_dut, access_i) === 1'b1) begin
         access_rec_t entry;
         logic [3:0] strobes;
-        strobes = `NRC_TB_REGBANK(u_dut).strb_i;
+        strobes = `NRC_TB_REGBANK_PORT(u_dut, strb_i);
         entry.cycle = cycle;
-        entry.write = `NRC_TB_REGBANK(u_dut).write_i;
-        entry.addr = 16'(`NRC_TB_REGBANK(u_dut).addr_i);
+        entry.write = `NRC_TB_REGBANK_PORT(u_dut, write_i);
+        entry.addr = 16'(`NRC_TB_REGBANK_PORT(u_dut, addr_i));
         entry.data =
-        `NRC_TB_REGBANK(u_dut).wdata_i
+        `NRC_TB_REGBANK_PORT(u_dut, wdata_i)
         & {{8{strobes[3]}}, {8{strobes[2]}}, {8{strobes[1]}}, {8{strobes[0]}}};
         accesses.push_back(entry);
       end
-      if (`NRC_TB_REGBANK(u_dut).done_o === 1'b1 && accesses.size() > 0) begin
+      if (`NRC_TB_REGBANK_PORT(u_dut, done_o) === 1'b1 && accesses.size() > 0) begin
         access_rec_t entry;
         entry = accesses.pop_front();
-        if (regs_trace != 0 && entry.write && `NRC_TB_REGBANK(u_dut).error_o !== 1'b1)
+        if (regs_trace != 0 && entry.write && `NRC_TB_REGBANK_PORT(u_dut, error_o) !== 1'b1)
           $fdisplay(regs_trace, "%0d %04h %08h", entry.cycle, entry.addr, entry.data);
       end
     end
