@@ -96,10 +96,14 @@ pnr-signoff:
 	  RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=7_signoff > /dev/null
 	$(PYTHON) syn/check_reports.py $(PNR_WORK) $(UNIT)
 
-# gate-level reset and register check of the synthesized nrc_rdc1 in Icarus (outside per-landing CI)
+# gate-level checks of the synthesized nrc_rdc1 (outside per-landing CI): reset from X and
+# register reads in Icarus, then one top-level test in Verilator
 GATE_WORK    = $(BUILD_DIR)/gate
 GATE_NETLIST = $(BUILD_DIR)/syn/nrc_rdc1/results/asap7/nrc_rdc1/base/1_2_yosys.v
 GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_TEST    = read_4x
+GATE_TOP     = $(GATE_WORK)/top
+GATE_TIMEOUT = 7200
 
 .PHONY: gate
 gate:
@@ -111,6 +115,44 @@ gate:
 	vvp -n $(GATE_WORK)/sim +registers=$(GATE_WORK)/registers.txt > $(GATE_WORK)/sim.log; \
 	  status=$$?; tail -5 $(GATE_WORK)/sim.log; \
 	  test $$status -eq 0 && grep -q '^TEST PASSED' $(GATE_WORK)/sim.log && ! grep -q ERROR $(GATE_WORK)/sim.log
+	@$(MAKE) --no-print-directory $(GATE_TOP)/sim
+	@rm -rf $(GATE_TOP)/run && mkdir -p $(GATE_TOP)/run
+	@echo "top/$(GATE_TEST) on the netlist"
+	@seed=$$($(PYTHON) -c 'import zlib; print(zlib.crc32(b"top/$(GATE_TEST)") % 100000 + 1)'); \
+	  start=$$(date +%s); \
+	  cd $(GATE_TOP)/run && timeout $(GATE_TIMEOUT) ../sim +test=$(GATE_TEST) +seed=$$seed \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed +root=$(CURDIR) +rundir=$(CURDIR)/$(GATE_TOP)/run \
+	    > sim.log 2>&1; \
+	  status=$$?; tail -5 sim.log; echo "run time $$(($$(date +%s) - start)) s"; \
+	  test $$status -eq 0 && grep -q '^TEST PASSED' sim.log
+
+# The top-level testbench on the netlist, without its rtl probes. Verilator's module inlining
+# did not finish in 30 minutes on 250,000 cell instances, so Yosys first flattens the netlist
+# into the cell functions of the platform Liberty files. The register bank stays a module,
+# because the testbench reads its ports. The test gets the seed that dv/run_tests.py gives it,
+# so the netlist sees the stimulus of the rtl run.
+GATE_LIBS    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_LIBERTY = $(wildcard $(GATE_LIBS)/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
+
+$(GATE_TOP)/netlist.v: $(GATE_NETLIST)
+	@mkdir -p $(GATE_TOP)
+	@echo "yosys flattens $(GATE_NETLIST)"
+	@start=$$(date +%s); \
+	  yosys -q -l $(GATE_TOP)/flatten.log -p '$(foreach lib,$(GATE_LIBERTY),read_liberty -ignore_miss_func $(lib);) \
+	    read_liberty -lib $(GATE_LIBS)/fakeram_256x128.lib; read_verilog $<; hierarchy -check -top nrc_rdc1; \
+	    setattr -mod -unset keep_hierarchy *; setattr -mod -set keep_hierarchy 1 nrc_regbank$$*; \
+	    flatten; write_verilog -noattr $@' > /dev/null || { rm -f $@; exit 1; }; \
+	  echo "flatten time $$(($$(date +%s) - start)) s"
+
+$(GATE_TOP)/sim: $(GATE_TOP)/netlist.v dv/top/tb_gate.f $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.c dv/gate/*.sv)
+	@echo "verilator top-level testbench on the flattened netlist"
+	@start=$$(date +%s); \
+	  verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	    -Wno-TIMESCALEMOD -Wno-lint -Wno-style -j 2 \
+	    -CFLAGS "-I$(CURDIR)/sw/include -I$(CURDIR)/dv/top" --top-module tb_nrc_rdc1 \
+	    -f dv/top/tb_gate.f $(GATE_TOP)/netlist.v -Mdir $(GATE_TOP) -o sim > $(GATE_TOP)/compile.log 2>&1 || \
+	    { tail -30 $(GATE_TOP)/compile.log; rm -f $@; exit 1; }; \
+	  echo "build time $$(($$(date +%s) - start)) s"
 
 .PHONY: mutants
 
