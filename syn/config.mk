@@ -24,9 +24,10 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# the acs and the register bank carry more than a thousand ports each, so their die is sized for
-# pin access rather than for cell area
-ifneq ($(filter nrc_viterbi_acs nrc_regbank,$(DESIGN_NAME)),)
+# The acs and the register bank carry more than a thousand ports each, and the output buffer
+# memory stands 88 um tall with its halo, so these dies are sized for pins or the macro rather
+# than for cell area.
+ifneq ($(filter nrc_viterbi_acs nrc_regbank nrc_outbuf,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 25
 else
 export CORE_UTILIZATION = 40
