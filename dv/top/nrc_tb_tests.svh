@@ -309,11 +309,12 @@ function automatic nrc_ber_meter measure_ber(nrc_stream_checker frames, longint 
 endfunction
 
 // frames must sit on a grid of N bits, shifted only at slip frames
-function automatic int check_grid(nrc_stream_checker frames, nrc_ber_meter meter);
+function automatic int check_grid(nrc_stream_checker frames, nrc_ber_meter meter,
+                                  int first_frame = 0);
   int last = -1;
   int breaks = 0;
   int bits = frame_beats * 16;
-  for (int f = 0; f < meter.frame_position.size(); f++) begin
+  for (int f = first_frame; f < meter.frame_position.size(); f++) begin
     bit slip = sink.beats[frames.first_beat_of[f]].user[1];
     int stop = f + 1 < frames.first_beat_of.size() ? frames.first_beat_of[f+1] : sink.beats.size();
 
@@ -641,13 +642,13 @@ task automatic test_read(bit mode, string case_name = "", int unsigned beats = 6
 endtask
 
 // core reset alone in mid-traffic
-task automatic test_reset_core_mid();
+task automatic test_reset_core_mid(bit mode);
   logic [31:0] value;
   apb_status_e status;
   int first_after;
   nrc_stream_checker frames;
-  start_read_traffic("read_4x", 0, 64);
-  core_clocks(plusarg_int("reset_at", 12000));
+  start_read_traffic(mode ? "reset_8x" : "read_4x", mode, 64);
+  core_clocks(plusarg_int("reset_at", mode ? 20000 : 12000));
   write_beam("EVENT_EN", 32'h3F);
   traffic_stop = 0;
   fork
@@ -657,6 +658,7 @@ task automatic test_reset_core_mid();
   assert_core_reset();
   core_clocks(20);
   first_after = sink.beats.size();
+  if (first_after == 0) fail("no beat before the core reset");
   restart_traces();
 
   // access during the reset, then one in the first bus cycle after it
@@ -689,29 +691,34 @@ task automatic test_reset_core_mid();
       fail($sformatf(
            "%s[%0d] reads %h after core reset", registers[i].name, registers[i].index, value));
   end
-  configure_read(0, 64);
-  core_clocks(plusarg_int("after_reset", 15000));
+  configure_read(mode, 64);
+  core_clocks(plusarg_int("after_reset", mode ? 26000 : 15000));
   frames = check_stream(first_after);
   if (frames.full_frames == 0) fail("no frame after the core reset");
+  if (mode) begin
+    read_beam("STATUS", value);
+    if (!value[12]) fail($sformatf("STATUS %h, not back in 8x after the reconfiguration", value));
+  end
   $display("reset_core_mid: %0d accesses OKAY, %0d PSLVERR during traffic", traffic_ok,
            traffic_errors);
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
 // bus reset alone in mid-traffic
-task automatic test_reset_bus_mid();
+task automatic test_reset_bus_mid(bit mode);
   logic [31:0] value;
   apb_status_e status;
   nrc_stream_checker frames;
   nrc_ber_meter meter;
-  start_read_traffic("read_4x", 0, 64);
+  start_read_traffic(mode ? "reset_8x" : "read_4x", mode, 64);
   write_beam("EVENT_EN", 32'h15);
-  core_clocks(plusarg_int("reset_at", 12000));
+  core_clocks(plusarg_int("reset_at", mode ? 20000 : 12000));
   traffic_stop = 0;
   fork
     apb_traffic(beam_addr("FE_INIT"));
   join_none
   bus_clocks($urandom_range(6));
+  if (sink.beats.size() == 0) fail("no beat before the bus reset");
   assert_bus_reset();
   bus_clocks(2 + $urandom_range(4));
   traffic_stop = 1;
@@ -817,16 +824,17 @@ task automatic test_reset_core_short();
 endtask
 
 // output backpressure until overflow
-task automatic test_overflow();
+task automatic test_overflow(bit mode);
   logic [31:0] value;
   nrc_stream_checker frames;
   nrc_ber_meter meter;
   int unsigned lost_expected = 0;
   int unsigned truncated_at = 0;
-  start_read_traffic("overflow", 0, 32);
-  core_clocks(plusarg_int("hold_at", 10000));
+  int last_flagged = -1;
+  start_read_traffic(mode ? "overflow_8x" : "overflow", mode, 32);
+  core_clocks(plusarg_int("hold_at", mode ? 16000 : 10000));
   sink.hold = 1;
-  core_clocks(plusarg_int("hold_len", 12000));
+  core_clocks(plusarg_int("hold_len", mode ? 24000 : 12000));
   read_beam("OUTBUF_LEVEL", value);
   $display("overflow: level %0d while held", value);
   if (value < 256) fail($sformatf("OUTBUF_LEVEL %0d with the stream held", value));
@@ -849,7 +857,28 @@ task automatic test_overflow();
       int gap_bits = int'(meter.frame_position[f] - meter.frame_position[f-1]);
       lost_expected += gap_bits / 16 - previous_beats;
       if (sink.beats[beat-1].user[3]) truncated_at++;
+      if (gap_bits % (16 * frame_beats) != 0)
+        fail($sformatf(
+             "overflow frame %0d off the grid by %0d bits", f, gap_bits % (16 * frame_beats)));
     end
+    last_flagged = f;
+  end
+
+  // after the last overflow the stream runs on the grid again with no flag
+  if (last_flagged > 0) begin
+    int full_after = 0;
+    for (int f = last_flagged; f < frames.first_beat_of.size(); f++) begin
+      int first = frames.first_beat_of[f];
+      int stop = f + 1 < frames.first_beat_of.size() ? frames.first_beat_of[f+1] : sink.beats.size();
+      if (stop - first < frame_beats) continue;
+      full_after++;
+      if (f > last_flagged && sink.beats[first].user != 5'b00001)
+        fail($sformatf("frame %0d after the overflow has tuser %b", f, sink.beats[first].user));
+    end
+    $display("overflow: %0d full frames from the last overflow frame on", full_after);
+    if (full_after < 2) fail("the stream did not recover after the overflow");
+    if (check_grid(frames, meter, last_flagged) != 0)
+      fail("frames left the sync grid after the overflow");
   end
   read_beam("CNT_LOST_BEATS", value);
   $display("overflow: %0d beats lost by the transmitted bits, CNT_LOST_BEATS %0d", lost_expected,
@@ -1205,54 +1234,98 @@ task automatic test_nco_wrap();
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
-// 4x to 8x with the channel rate switching at the same point
-task automatic test_mode_change();
+// mode change with the channel rate switching at the same point
+task automatic test_mode_change(bit to_mode);
   nrc_stream_checker frames;
   nrc_ber_meter meter;
   logic [31:0] value;
   string command;
+  string first_part = to_mode ? "part_4x" : "part_8x";
+  string second_part = to_mode ? "part_8x" : "part_4x";
   longint unsigned switch_line;
   int fd;
-  int lines_4x = 0;
+  int first_lines = 0;
+  int first_bits = 0;
+  int bit_value;
   real a;
   real b;
   open_traces();
   power_on();
-  configure_read(0, 64);
-  make_channel("mode_4x", "part_4x");
-  make_channel("mode_8x", "part_8x", 1);
+  configure_read(!to_mode, 64);
+  make_channel(to_mode ? "mode_4x" : "mode_8x", first_part);
+  make_channel(to_mode ? "mode_8x" : "mode_4x", second_part, 1);
   command = $sformatf(
-      "cat %s/part_4x.wave %s/part_8x.wave > %s/channel.wave && cat %s/part_4x.bits %s/part_8x.bits > %s/channel.bits",
+      "cat %s/%s.wave %s/%s.wave > %s/channel.wave && cat %s/%s.bits %s/%s.bits > %s/channel.bits",
+      run_dir,
+      first_part,
+      run_dir,
+      second_part,
       run_dir,
       run_dir,
+      first_part,
       run_dir,
-      run_dir,
-      run_dir,
+      second_part,
       run_dir
   );
   if ($system(command) != 0) $fatal(1, "cannot join the channel parts");
-  fd = $fopen({run_dir, "/part_4x.wave"}, "r");
-  while ($fscanf(fd, "%f %f", a, b) == 2) lines_4x++;
+  fd = $fopen({run_dir, "/", first_part, ".wave"}, "r");
+  while ($fscanf(fd, "%f %f", a, b) == 2) first_lines++;
+  $fclose(fd);
+  fd = $fopen({run_dir, "/", first_part, ".bits"}, "r");
+  while ($fscanf(fd, "%d", bit_value) == 1) first_bits++;
   $fclose(fd);
   u_afe.open_wave({run_dir, "/channel.wave"});
   afe_run = 1'b1;
 
   // request the mode so that the swap lands where the channel changes rate
-  switch_line = lines_4x - 40;
+  switch_line = first_lines - 40;
   wait (u_afe.lines >= switch_line);
-  write_reg("CTRL", 32'h0000_0101);
+  write_reg("CTRL", 32'h0000_0100 | to_mode);
   write_beam("PEQ_SWAP", 32'h0000_0801);
   core_clocks(100);
   read_beam("STATUS", value);
-  if (!value[12]) fail($sformatf("STATUS %h, active mode not 8x after the swap", value));
+  if (value[12] !== to_mode)
+    fail($sformatf("STATUS %h, active mode not %0dx after the swap", value, to_mode ? 8 : 4));
   wait_channel_end();
   frames = check_stream();
   meter  = measure_ber(frames);
+  if (frames.overflows != 0) fail("overflow with a free stream");
+
+  // the flush closes the open frame, and the new mode starts from a search
   begin
-    int frames_8x = 0;
-    foreach (meter.frame_position[f]) if (meter.frame_position[f] >= 6000) frames_8x++;
-    $display("mode_change: %0d frames aligned in the 8x part", frames_8x);
-    if (frames_8x == 0) fail("no frame found after the change to 8x");
+    int frames_new = 0;
+    int first_new = -1;
+    foreach (meter.frame_position[f]) begin
+      if (meter.frame_position[f] < first_bits) continue;
+      frames_new++;
+      if (first_new < 0) first_new = f;
+    end
+    $display("mode_change: %0d frames aligned in the %0dx part, the first at bit %0d", frames_new,
+             to_mode ? 8 : 4, first_new < 0 ? -1 : meter.frame_position[first_new]);
+    if (first_new < 0) fail($sformatf("no frame found after the change to %0dx", to_mode ? 8 : 4));
+    else begin
+      int cut = first_new - 1;
+      int stop = frames.first_beat_of[first_new] - 1;
+      int length = cut < 0 ? 0 : frames.first_beat_of[first_new] - frames.first_beat_of[cut];
+      if (meter.frame_position[first_new] - first_bits > 3000)
+        fail($sformatf(
+             "first frame of the new mode %0d bits into it, limit 3,000",
+             meter.frame_position[first_new] - first_bits
+             ));
+      if (sink.beats[frames.first_beat_of[first_new]].user[2:1] != 2'b00)
+        fail("first frame of the new mode has the slip or unsynchronized flag");
+      if (cut < 0 || meter.frame_position[cut] >= first_bits)
+        fail("the packet before the first new-mode frame is not a frame of the old mode");
+      else begin
+        $display("mode_change: frame cut at the flush has %0d beats, tuser %b", length,
+                 sink.beats[stop].user);
+        if (length < int'(frame_beats) && !sink.beats[stop].data[127])
+          fail("the frame cut by the flush does not end with an erased bit");
+      end
+      if (frames.truncated > 1) fail($sformatf("%0d truncated frames", frames.truncated));
+      if (check_grid(frames, meter, first_new) != 0)
+        fail("frames of the new mode left the sync grid");
+    end
   end
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
@@ -1598,8 +1671,10 @@ task automatic run_test(string name);
     "reg_reset": test_reg_reset();
     "reg_access": test_reg_access();
     "reg_swap_pending": test_reg_swap_pending();
-    "reset_core_mid": test_reset_core_mid();
-    "reset_bus_mid": test_reset_bus_mid();
+    "reset_core_mid": test_reset_core_mid(0);
+    "reset_core_mid_8x": test_reset_core_mid(1);
+    "reset_bus_mid": test_reset_bus_mid(0);
+    "reset_bus_mid_8x": test_reset_bus_mid(1);
     "reset_core_short": test_reset_core_short();
     "read_4x", "read_8x": test_read(name == "read_8x");
     "acq_plus2", "acq_minus2", "long_run", "acq_early_mark", "long_run_minus2":
@@ -1618,8 +1693,10 @@ task automatic run_test(string name);
     "swap_traffic": test_swap(0);
     "swap_cutoff": test_swap(1);
     "nco_wrap": test_nco_wrap();
-    "mode_change": test_mode_change();
-    "overflow": test_overflow();
+    "mode_change": test_mode_change(1);
+    "mode_change_8x4": test_mode_change(0);
+    "overflow": test_overflow(0);
+    "overflow_8x": test_overflow(1);
     "detect_latency_4x", "detect_latency_8x": test_detect_latency(name == "detect_latency_8x");
     "timing_latency_4x": test_timing_latency(0, "");
     "timing_latency_8x": test_timing_latency(1, "");
