@@ -980,6 +980,126 @@ module tb_top4;
     end
   endtask
 
+  // outputs in a bus reset, from its second edge on, because a synchronizer that starts at 0
+  // from random initial state clears its flops only at the first
+  logic presetn_low_at_fall;
+  logic bus_reset_edge_seen = 1'b0;
+  always @(negedge pclk) presetn_low_at_fall = !presetn;
+
+  always @(posedge pclk) begin
+    if (!presetn) bus_reset_edge_seen <= 1'b1;
+    if (!presetn && presetn_low_at_fall && bus_reset_edge_seen === 1'b1 &&
+        (apb.pready !== 1'b0 || apb.pslverr !== 1'b0 || apb.prdata !== '0 || irq !== 1'b0))
+      fail($sformatf(
+           "in bus reset: pready %b pslverr %b prdata %h irq %b",
+           apb.pready,
+           apb.pslverr,
+           apb.prdata,
+           irq
+           ));
+  end
+
+  // writes until told to stop, an access in flight at a bus reset is abandoned
+  bit traffic_stop;
+  bit traffic_done;
+
+  task automatic write_traffic(logic [15:0] addr, logic [31:0] mask);
+    apb_status_e status;
+    traffic_done = 1'b0;
+    while (!traffic_stop) begin
+      if (!presetn) begin
+        wait (presetn || traffic_stop);
+        continue;
+      end
+      bus.write(addr, $urandom & mask, status);
+    end
+    traffic_done = 1'b1;
+  endtask
+
+  // A bus reset of 2 to 6 bus clocks that stops the write traffic, then a read in the first bus
+  // cycle after the release. The read waits for the core to confirm it is idle.
+  task automatic bus_reset_read(logic [15:0] addr, output logic [31:0] value,
+                                output apb_status_e status);
+    #($urandom_range(pclk_period - 1));
+    presetn = 1'b0;
+    bus_clocks(2 + $urandom_range(4));
+    traffic_stop = 1'b1;
+    wait (traffic_done);
+    @(posedge pclk);
+    fork
+      #($urandom_range(pclk_period - 1)) presetn = 1'b1;
+      bus.read(addr, value, status);
+    join
+  endtask
+
+  // bus reset alone while all four beams stream, with writes in flight and a read in the first
+  // bus cycle after the release; the core keeps its registers, counters and streams
+  task automatic test_reset_bus4();
+    nrc_stream_checker frames[Beams];
+    logic [31:0] sync_count[Beams];
+    logic [31:0] value;
+    apb_status_e status;
+    afe_run = '0;
+    power_on();
+    configure_read(32);
+    for (int b = 0; b < Beams; b++) write_beam(b, "EVENT_EN", 32'h10 | b);
+    start_beams("top4_reset", '0);
+    core_clocks(plusarg_int("reset_at", 8000));
+    for (int b = 0; b < Beams; b++) begin
+      if (sink[b].beats.size() == 0) fail($sformatf("beam %0d: no beat before the reset", b));
+      read_beam(b, "CNT_SYNC_FOUND", sync_count[b]);
+    end
+
+    traffic_stop = 1'b0;
+    fork
+      write_traffic(beam_addr(1, "FE_INIT"), 32'h3F);
+    join_none
+    bus_clocks($urandom_range(6));
+    bus_reset_read(beam_addr(2, "EVENT_EN"), value, status);
+    $display("reset_bus4: read at bus reset release ended %s with %h", status.name(), value);
+    if (status != APB_OKAY || value !== 32'h12)
+      fail($sformatf("read at bus reset release ended %s with %h", status.name(), value));
+
+    // registers and counters of the core domain are kept
+    for (int b = 0; b < Beams; b++) begin
+      read_beam(b, "EVENT_EN", value);
+      if (value !== (32'h10 | b))
+        fail($sformatf("beam %0d: EVENT_EN %h after a bus reset alone", b, value));
+      read_beam(b, "CNT_SYNC_FOUND", value);
+      if (value < sync_count[b] || value == 0)
+        fail($sformatf(
+             "beam %0d: CNT_SYNC_FOUND %0d after the bus reset, %0d before", b, value, sync_count[b]
+             ));
+    end
+    read_beam(1, "FE_INIT", value);
+    $display("reset_bus4: FE_INIT of beam 1 %h", value);
+    if (value !== 32'h80 && (value & ~32'h3F) !== 0)
+      fail($sformatf("FE_INIT %h, neither the old value nor a written one", value));
+    read_reg("CTRL", value);
+    if (value !== 32'h0000_0F00) fail($sformatf("CTRL %h after a bus reset alone", value));
+    read_reg("SYNC_PATTERN", value);
+    if (value !== SyncPattern) fail($sformatf("SYNC_PATTERN %h after a bus reset alone", value));
+    read_reg("FRAME_LEN", value);
+    if (value !== 32'd32) fail($sformatf("FRAME_LEN %h after a bus reset alone", value));
+
+    // the interrupt follows the kept events again
+    read_reg("IRQ_STATUS", value);
+    bus_clocks(4);
+    core_clocks(2);
+    $display("reset_bus4: IRQ_STATUS %h, irq %b", value, irq);
+    if (value[Beams-1:0] != 0 && irq !== 1'b1)
+      fail($sformatf("irq low with IRQ_STATUS %h after the bus reset", value));
+
+    // the streams never noticed
+    wait_beams_end('0);
+    for (int b = 0; b < Beams; b++) frames[b] = check_stream(b);
+    for (int b = 0; b < Beams; b++) begin
+      check_reading_beam(b, '0, frames[b], 4);
+      if (frames[b].slips != 0 || frames[b].unsynced != 0)
+        fail($sformatf("beam %0d: slip or unsynchronized frame across the bus reset", b));
+    end
+  endtask
+
   task automatic test_stream4();
     logic [Beams-1:0] silent = 4'b0100;
     nrc_stream_checker frames[Beams];
@@ -1215,9 +1335,11 @@ module tb_top4;
   endtask
 
   // cal_acquire
-  task automatic test_cal_acquire();
+  task automatic test_cal_acquire(bit bus_reset);
     logic [31:0] status;
     logic [31:0] value;
+    apb_status_e access;
+    bit reset_done = 1'b0;
     longint unsigned data_start;
     longint unsigned run_end;
     int step;
@@ -1251,6 +1373,17 @@ module tb_top4;
         $display("cycle %0d, bit %0d: step %0d", cycle, (cycle - data_start) / 2, step);
       end
       last_step = step;
+
+      // the sequencer runs in the core domain and must not notice a bus reset
+      if (bus_reset && !reset_done && step >= 2) begin
+        reset_done = 1'b1;
+        bus_reset_read(CalStatusAddr, value, access);
+        $display("cycle %0d: CAL_STATUS %h read at bus reset release, %s", cycle, value,
+                 access.name());
+        if (access != APB_OKAY || value[2] || value[1:0] == 2'b00)
+          fail($sformatf(
+               "CAL_STATUS read at bus reset release ended %s with %h", access.name(), value));
+      end
       if (cycle - data_start > 6400) begin
         fail($sformatf("still busy %0d bits after the start", (cycle - data_start) / 2));
         break;
@@ -1258,6 +1391,7 @@ module tb_top4;
     end
     run_end = cycle;
     $display("acquisition ended by bit %0d", (run_end - data_start) / 2);
+    if (bus_reset && !reset_done) fail("the acquisition ended before the bus reset");
 
     if (status[2:0] !== 3'b010 || status[15:4] !== '0)
       fail($sformatf("CAL_STATUS %h after the run, expected done without fail", status));
@@ -1820,6 +1954,8 @@ module tb_top4;
     presetn = 1'b1;
     afe_run = '0;
     code_watch = '0;
+    traffic_stop = 1'b1;
+    traffic_done = 1'b1;
     watch_disabled = 1'b0;
     watched_beam = 0;
     failures = 0;
@@ -1844,8 +1980,10 @@ module tb_top4;
       "regs4": test_regs4();
       "stream4": test_stream4();
       "reset_core4": test_reset_core4();
+      "reset_bus4": test_reset_bus4();
       "beam_enable4": test_beam_enable4();
-      "cal_acquire": test_cal_acquire();
+      "cal_acquire": test_cal_acquire(0);
+      "cal_reset_bus": test_cal_acquire(1);
       "cal_ownership": test_cal_ownership();
       "cal_sweep": test_cal_sweep();
       "cal_abort": test_cal_abort();
