@@ -1335,11 +1335,13 @@ module tb_top4;
   endtask
 
   // cal_acquire
-  task automatic test_cal_acquire(bit bus_reset);
+  task automatic test_cal_acquire(string reset_kind);
     logic [31:0] status;
     logic [31:0] value;
     apb_status_e access;
     bit reset_done = 1'b0;
+    longint unsigned channel_start;
+    longint unsigned restart_bit = 0;
     longint unsigned data_start;
     longint unsigned run_end;
     int step;
@@ -1356,6 +1358,7 @@ module tb_top4;
     end
 
     afe_run = '1;
+    channel_start = cycle;
     data_start = cycle;
     bus.write_ok(CalCtrlAddr, cal_ctrl(8'h0F, 1'b1, 1'b0));
 
@@ -1375,7 +1378,7 @@ module tb_top4;
       last_step = step;
 
       // the sequencer runs in the core domain and must not notice a bus reset
-      if (bus_reset && !reset_done && step >= 2) begin
+      if (reset_kind == "bus" && !reset_done && step >= 2) begin
         reset_done = 1'b1;
         bus_reset_read(CalStatusAddr, value, access);
         $display("cycle %0d: CAL_STATUS %h read at bus reset release, %s", cycle, value,
@@ -1384,6 +1387,43 @@ module tb_top4;
           fail($sformatf(
                "CAL_STATUS read at bus reset release ended %s with %h", access.name(), value));
       end
+
+      // a core reset returns the sequencer and its results to reset, and the run is started again
+      if (reset_kind == "core" && !reset_done && step >= 2) begin
+        reset_done = 1'b1;
+        #($urandom_range(ClkPeriod - 1));
+        rst_n = 1'b0;
+        core_clocks(20);
+        bus.read(CalStatusAddr, value, access);
+        if (access != APB_SLVERR || value !== '0)
+          fail($sformatf("CAL_STATUS read in core reset ended %s with %h", access.name(), value));
+        @(posedge pclk);
+        fork
+          #($urandom_range(ClkPeriod - 1)) rst_n = 1'b1;
+          bus.read(CalStatusAddr, value, access);
+        join
+        $display("cycle %0d: CAL_STATUS %h read at core reset release, %s", cycle, value,
+                 access.name());
+        if ((access != APB_OKAY && access != APB_SLVERR) || value !== '0)
+          fail($sformatf(
+               "CAL_STATUS read at core reset release ended %s with %h", access.name(), value));
+        bus.read_ok(CalStatusAddr, value);
+        if (value !== '0) fail($sformatf("CAL_STATUS %h after core reset", value));
+        bus.read_ok(CalCtrlAddr, value);
+        if (value !== '0) fail($sformatf("CAL_CTRL %h after core reset", value));
+        for (int b = 0; b < Beams; b++) expect_result(b, 32'h0);
+        read_reg("CTRL", value);
+        if (value !== 32'h0000_0F00) fail($sformatf("CTRL %h after core reset", value));
+
+        configure_read(128);
+        data_start  = cycle;
+        restart_bit = (data_start - channel_start) / 2;
+        $display("cycle %0d, source bit %0d: acquisition started again", cycle, restart_bit);
+        bus.write_ok(CalCtrlAddr, cal_ctrl(8'h0F, 1'b1, 1'b0));
+        last_step = 0;
+        steps_seen.delete();
+        continue;
+      end
       if (cycle - data_start > 6400) begin
         fail($sformatf("still busy %0d bits after the start", (cycle - data_start) / 2));
         break;
@@ -1391,7 +1431,7 @@ module tb_top4;
     end
     run_end = cycle;
     $display("acquisition ended by bit %0d", (run_end - data_start) / 2);
-    if (bus_reset && !reset_done) fail("the acquisition ended before the bus reset");
+    if (reset_kind != "" && !reset_done) fail("the acquisition ended before the reset");
 
     if (status[2:0] !== 3'b010 || status[15:4] !== '0)
       fail($sformatf("CAL_STATUS %h after the run, expected done without fail", status));
@@ -1414,9 +1454,9 @@ module tb_top4;
       foreach (meter.frame_position[f]) if (meter.frame_position[f] >= 0 && first < 0) first = f;
       if (first < 0) fail($sformatf("beam %0d: no frame matches its own source", b));
       else begin
-        $display("beam %0d (%s2%%): first frame at source bit %0d, limit 3000", b,
-                 b < 2 ? "+" : "-", meter.frame_position[first]);
-        if (meter.frame_position[first] > 3000)
+        $display("beam %0d (%s2%%): first frame at source bit %0d, limit %0d", b,
+                 b < 2 ? "+" : "-", meter.frame_position[first], restart_bit + 3000);
+        if (meter.frame_position[first] > restart_bit + 3000)
           fail($sformatf("beam %0d: first frame at bit %0d", b, meter.frame_position[first]));
       end
       if (meter.frames_unaligned > 1)
@@ -1982,8 +2022,9 @@ module tb_top4;
       "reset_core4": test_reset_core4();
       "reset_bus4": test_reset_bus4();
       "beam_enable4": test_beam_enable4();
-      "cal_acquire": test_cal_acquire(0);
-      "cal_reset_bus": test_cal_acquire(1);
+      "cal_acquire": test_cal_acquire("");
+      "cal_reset_bus": test_cal_acquire("bus");
+      "cal_reset_core": test_cal_acquire("core");
       "cal_ownership": test_cal_ownership();
       "cal_sweep": test_cal_sweep();
       "cal_abort": test_cal_abort();
