@@ -87,7 +87,7 @@ current release is given in the known-issues list where the test is missing or f
      - Misses whose window overlaps a defect span do not count. After sync loss the stream goes
        on at the flywheel grid with frames flagged unsynchronized, and realigns on the next
        sync found.
-     - ``top/dropout_5000`` (512-bit frames), ``top/dropout_loss_limit``
+     - ``top/dropout_5000`` (512-bit frames), ``top/dropout_loss_limit``, ``top/dropout_mark_end``
    * - DR-09
      - A sync found late in its window was seen after beats of the next frame had been packed,
        and the length of the frame after a late slip was undefined.

@@ -19,34 +19,16 @@ The tests below fail on the current design.
 
    * - test
      - reason
-   * - ``top/framer_clear_sweep``
-     - The test writes ``FRAME_CTRL`` 64 times under traffic, each time with the beam disabled
-       for the write, because the setting is held while the beam runs. The stream matches the
-       bit-true replay until beat 259, where one LLR is 29 in the RTL and 26 in the model. Every
-       flush closes its frame as specified, and the same run without the replay
-       (``framer_clear_sweep +compare=0``) passes. Until the cause is found this counts as data
-       corruption after a beam disable under traffic.
-   * - ``top/offtrack_mute``
-     - A fade to 40 % with the off-track hold muted gives six holds, the longest 631 cycles,
-       longer than the hold budget that the test takes from the front-end specification. Not
-       yet analysed.
-   * - ``top4/stream4``
-     - Beam 2 has no signal from power-on. The dropout test is relative to the smoothed level,
-       so a beam that was never at full level is not flagged, its gain and offset loops leave
-       the initial codes, and the check of a silent beam fails. The test passed with the former
-       absolute dropout level.
    * - ``model/test_timing_locks_within_the_acquisition_budget``
-     - Run only with ``pytest --long``. With the four-clean-window frequency lock, one of ten
-       +-2 % cases (+2 %, seed 6) reaches phase lock at cycle 3,804, over the 1,640-cycle
-       budget, because every pull-in window applies its whole noisy mean.
-   * - ``mutants/m05``
-     - The deliberate fault on the framer's excused span (``len_d`` less twice the window)
-       survives ``top/dropout_loss_limit``, whose missed mark still falls inside the shortened
-       span. No test yet places a missed mark near the end of a defect span.
-   * - ``mutants/m24``
-     - The deliberate fault on the reset value of ``grid_q[2]`` in ``nrc_timing`` survives,
-       because only a crossing in the first cycle after reset reads it and the lanes of a beam
-       are zero then. The timing loop has no testbench of its own.
+     - Run only with ``pytest --long``. +2 %, seed 6 reaches phase lock at cycle 3,804, over
+       the 1,640-cycle budget. A gain of 1/2 on the window mean, applying clean windows only, or
+       dropping residuals past 1.5 samples gives 1,934 cycles at best. The four-clean-window
+       streak comes no earlier than cycle 1,410 in that case, and phase lock needs about 280
+       cycles more. At a 2 % offset the early windows are unclean, and those taken while the
+       gain loop settles point the wrong way, so no change to how the mean is applied meets the
+       budget. The rule of four clean windows guards against frequency lock on noise and is
+       kept.
+
 
 Targets missed or not measured
 ------------------------------
@@ -57,15 +39,6 @@ Targets missed or not measured
 
    * - target
      - state
-   * - accuracy, within 0.3 dB of the floating-point model at BER 1e-3
-     - Met at 4x, missed at 8x, after two attempts. ``make accuracy`` on the
-       merged design (about 206,000 counted bits per point and receiver) finds BER 1e-3 at
-       15.22 dB for the RTL against 15.21 dB for the floating-point receiver at 4x (gap
-       +0.01 dB, and +0.23 dB at 1e-4). At 8x the RTL delivered no usable stream at 15 dB (BER
-       0.5 from bit 6,898), so the interpolated gap at 1e-3 is +0.77 dB, while from 16 dB up
-       the two curves agree within the counting noise (4.1e-4 against 4.3e-4 at 16 dB). The
-       first attempt, on the design before the front-end rework, gave gaps of 1.39 dB (4x) and
-       1.15 dB (8x). Why the 8x RTL fails to deliver a stream at 15 dB is not yet known.
    * - dropout recovery, 95 % of 200 seeded dropouts within 100 bits with no slip
      - Met at 4x: ``make campaign`` recovered 195 of 200 seeded dropouts
        (97.5 %) within 100 bits with no slip at 26 dB and offsets across +-2 %. The misses are
@@ -98,12 +71,6 @@ Targets missed or not measured
      - ``make gate`` runs the synthesized ``nrc_rdc1`` from X in Icarus, checks that every
        control output is known after reset and reads ID and 24 global registers against the
        header. It is a test of its own, not one of the ``dv/top`` tests.
-   * - mutants, every planted fault caught or proved equivalent, at most two waived
-     - Of the 30 deliberate test bugs, 25 are killed, one is proved
-       equivalent with eqy (m01) and two are waived (m16, m29), so two are open (m05, m24,
-       listed under Failing tests). The rows were run by ``make mutants`` in a clean clone,
-       and m04, m05, m10, m12, m13, m15, m18 and m22 again after their catching tests were
-       corrected.
    * - cell count
      - ``nrc_rdc1`` synthesizes to 253,893 cells (``make synth``), against the plan's estimate
        of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
@@ -150,8 +117,10 @@ Weaknesses
      - The off-track set level is an absolute input-referred level chosen for the model
        channel (a good track reads about 389). A channel of another shape or amplitude needs
        its own ``offtrack_thr``. The dropout test is relative to the smoothed level.
-   * - beam without signal
-     - A beam that never reaches full level is not flagged as a dropout (``top4/stream4``).
+   * - no-signal levels
+     - A beam whose short input-referred level is below 128 counts as having no signal and is
+       held as a dropout until the level reaches 160. Both levels are fixed, not register
+       fields, and are sized on the model channel only.
    * - post-equalizer snapshot period
      - The LMS snapshot is refreshed every 128 cycles, so the dropout detection bound must stay
        below it. Each step of ``dropout_win_shift`` doubles the bound, which limits it to 2 at
@@ -164,3 +133,12 @@ Weaknesses
        one cycle (about 1.4 ns estimated), and the quality monitor's pattern checker chains two
        12-bit position steps per cycle. ``nrc_fe_ctrl`` met 600 MHz in its layout, and the
        quality monitor has not been timed on its own.
+   * - reset release access
+     - After a core reset the write or read in the first bus cycle of the release ended with
+       PSLVERR in every run of ``reset_core_mid``, ``reset_core_mid_8x``, ``reset_core4`` and
+       ``cal_reset_core``. The specification allows both outcomes, and the OKAY path at the
+       release is not exercised by a test.
+   * - bit-true replay
+     - The replay of the bit-true model covers beam 0 of ``nrc_rdc1``. The four-beam tests
+       check each beam against its transmitted bits and the specification's rules, not against
+       the model.

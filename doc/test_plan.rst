@@ -252,6 +252,12 @@ Tests
        correct data, an abandoned write leaves the old or the written value;
        bit-true replay of the whole run, with the writes that were executed
      - each reset alone
+   * - ``reset_core_mid_8x``, ``reset_bus_mid_8x``
+     - the checks of ``reset_core_mid`` and ``reset_bus_mid`` at 8x on a
+       12,000-bit channel with 1,024-bit frames (``top_reset_8x.json``), the
+       reset at cycle 20,000. After the core reset the read is configured
+       again at 8x, and ``STATUS`` must show 8x once frames have resumed
+     - each reset alone, "reset-epoch rule"
    * - ``reset_core_short``
      - with ``pclk_i`` 16 times slower, a core reset of 1 to 3 core cycles is
        placed at every core cycle of a write and of a read; every access ends
@@ -306,23 +312,40 @@ Tests
      - the stream is held until the output buffer overflows: ``OUTBUF_LEVEL``
        reaches 256, the overflow flag follows the cut, the lost beats counted
        from the transmitted bit positions equal ``CNT_LOST_BEATS``, and
-       ``EVENT.overflow`` is set; bit-true replay with the tready trace
+       ``EVENT.overflow`` is set. Each overflow frame starts on the grid of the
+       frame before it, and from the last one on at least two full frames
+       follow on the grid with no flag; bit-true replay with the tready trace
      - output backpressure until overflow, "truncated frame keeps tlast"
+   * - ``overflow_8x``
+     - the checks of ``overflow`` at 8x with 512-bit frames
+       (``top_overflow_8x.json``), the stream held from cycle 16,000 for
+       24,000 cycles
+     - output backpressure until overflow
    * - ``swap_traffic``, ``swap_cutoff``
      - a swap during a read, with the same cutoff and with cutoff 9 (AFE
        latency equal to ``PEQ_CFG.afe_latency``): the bank changes, the code
        goes out, no slip, truncation or grid break; bit-true replay
      - bank swap under traffic, "cutoff and coefficients swap apart"
-   * - ``mode_change``
-     - the channel changes from 4x to 8x at the point of a mode swap: the
-       active mode becomes 8x, frames continue in the 8x part, the frame cut
-       by the flush is well formed; bit-true replay
-     - 4x to 8x mode change
+   * - ``mode_change``, ``mode_change_8x4``
+     - the channel changes from 4x to 8x (``mode_change_8x4`` from 8x to 4x)
+       at the point of a mode swap: the active mode becomes the new one. The
+       frame open at the flush ends with ``tlast``, and when it is short with
+       the truncated flag and an erased last bit, and it is the only truncated
+       frame. The first frame of the new mode has neither the slip nor the
+       unsynchronized flag and starts within 3,000 bits of the new-mode part of
+       the channel, and the frames after it keep the grid; bit-true replay
+     - 4x to 8x mode change and the reverse
    * - ``dropout_sync``
      - a 400-bit dropout starting inside a sync mark: ``defect_o`` rises, the
        miss is excused (no sync loss or realignment), grid kept, and the span
        recovers by every rule of the recovery measurement
      - dropout starting inside a sync mark, "excused flywheel misses"
+   * - ``late_signal``
+     - the AFE is silent for 4,000 cycles after the beam is enabled: codes 128
+       and 0, ``defect_o`` high from cycle 100, dropout status. Then the
+       channel of ``read_4x`` starts: ``defect_o`` low from 34 cycles after it,
+       and the checks of ``read_4x`` with bit-true replay apply
+     - no signal and restart in the front-end control unit
    * - ``dropout_mark_end``
      - with a window of 7 bits and a loss limit of one miss, the mark of frame 4
        is written inverted and a 400-bit dropout is placed so that its defect
@@ -445,11 +468,13 @@ the list and is named in ``dv/known_failures.txt``.
      - result
      - note
    * - ``reg_reset``, ``reg_access`` and its variants, ``reg_swap_pending``,
-       ``reset_core_mid``, ``reset_bus_mid``, ``reset_core_short``
+       ``reset_core_mid``, ``reset_bus_mid``, ``reset_core_short``,
+       ``reset_core_mid_8x``, ``reset_bus_mid_8x``
      - pass
      -
    * - ``read_4x``, ``read_8x``, ``acq_plus2``, ``acq_minus2``, ``acq_early_mark``,
-       ``long_run``, ``nco_wrap``, ``swap_traffic``, ``swap_cutoff``, ``mode_change``
+       ``long_run``, ``long_run_minus2``, ``nco_wrap``, ``swap_traffic``,
+       ``swap_cutoff``, ``mode_change``, ``mode_change_8x4``, ``late_signal``
      - pass
      - bit-true replay agrees in every cycle and beat
    * - ``dropout_sync``, ``dropout_5000``, ``dropout_lock``,
@@ -457,7 +482,7 @@ the list and is named in ``dv/known_failures.txt``.
      - pass
      - every loop within the recovery rule, no slip, replay agrees
    * - ``level_step``, ``centre_step``, ``sync_loss``, ``slip_early``,
-       ``slip_late``, ``overflow``, ``settings_held``, ``dropout_loss_limit``,
+       ``slip_late``, ``overflow``, ``overflow_8x``, ``settings_held``, ``dropout_loss_limit``,
        ``framer_clear``
      - pass
      -
@@ -471,8 +496,8 @@ the list and is named in ``dv/known_failures.txt``.
      - pass
      - at most 11 cycles at 4x and 8x, 0 and +-2 %, every strobe alignment
    * - ``offtrack_mute``
-     - fail
-     - a muted off-track hold in a fade outlasts the hold budget
+     - pass
+     - a drift hold runs into the off-track hold, within 2 x 32 x 16 + 8 cycles
 
 The figures of ``make campaign``, ``make acquire`` and ``make accuracy`` are
 given in the README with the target that measured them.
@@ -546,6 +571,19 @@ edge in reset is checked.
        must read their reset values. After the settings are written again,
        every beam must deliver at least 4 full frames with no truncation or
        overflow, matching its own source on the sync grid.
+   * - ``reset_bus4``
+     - All four beams read their own channel (``top4_reset.json``) with
+       ``EVENT_EN`` of beam *b* set to 0x10 + *b*. At cycle 8,000 writes to
+       ``FE_INIT`` of beam 1 start, and the bus reset alone is asserted for 2
+       to 6 bus clocks while they run. While it is asserted ``pready_o``,
+       ``pslverr_o``, ``prdata_o`` and ``irq_o`` must be low (checked from its
+       second edge in every test). A read of beam 2's ``EVENT_EN`` in the first
+       bus cycle of the release must end with OKAY and 0x12. Every
+       ``EVENT_EN``, ``CTRL``, ``SYNC_PATTERN`` and ``FRAME_LEN`` must keep its
+       value, no ``CNT_SYNC_FOUND`` may have fallen, ``FE_INIT`` of beam 1 must
+       hold 0x80 or a written value, and ``irq_o`` must be high when
+       ``IRQ_STATUS`` is not 0. Every beam must pass the checks of ``stream4``
+       with no slip or unsynchronized frame.
    * - ``beam_enable4``
      - All four beams read. Beam ``+disable_beam`` (1 by default) is disabled
        in ``CTRL.beam_en`` in mid-frame once it has sent 3 frames, and enabled
@@ -580,10 +618,11 @@ edge in reset is checked.
      - pass
      - 1, 3, 7, 21 to 24 and the runner's seed 19945, with ``+pclk_ratio=1.3``
    * - ``stream4``
-     - fail
-     - the runner's seed 73970 in the merged design: the beam with no signal from
-       power-on is not held (see the known issues); it passed seeds 1, 5, 21 to
-       24 and 73970 with the former absolute dropout level
+     - pass
+     - the runner's seed in this design
+   * - ``reset_bus4``
+     - pass
+     - the runner's seed and seeds 3 and 7, with ``+pclk_ratio=1.3``
    * - ``reset_core4``
      - pass
      - the runner's seed and seeds 3, 7 and 11 (the write at the release
@@ -668,10 +707,23 @@ specification in the testbench.
        sweep swap and once for the restore. ``CTRL`` must read its register
        value. The expected values come from the abort rule of the calibration
        sequencer unit specification, typed into the testbench.
+   * - ``cal_reset_bus``, ``cal_reset_core``
+     - ``cal_acquire`` with one reset once ``CAL_STATUS.step`` has reached 2.
+       After a bus reset of 2 to 6 bus clocks, a read of ``CAL_STATUS`` in the
+       first bus cycle of the release must end with OKAY, busy or done and no
+       fail, and the run must pass the checks of ``cal_acquire``. During a core
+       reset of 20 cycles a read must end with PSLVERR and data 0, and a read
+       in the first bus cycle of the release must return 0 with OKAY or
+       PSLVERR. ``CAL_STATUS``, ``CAL_CTRL`` and every ``CAL_RESULT`` must then
+       read 0 and ``CTRL`` 0x0F00. The read is configured again, acquisition is
+       started again, and the checks of ``cal_acquire`` apply from the restart,
+       with the first frame within 3,000 bits of it.
 
 ``cal_abort``, ``settings_held4``, ``cal_ownership``, ``cal_acquire`` and
 ``cal_sweep`` pass with the runner's seeds in ``make test``. ``cal_abort`` also
 passed seeds 1 to 3, and ``cal_sweep`` seeds 2 and 3.
+``cal_reset_bus`` and ``cal_reset_core`` pass with the runner's seeds and seeds 3 and 7 on the
+fast build. The write or read at the core reset release ended with PSLVERR in each.
 ``cal_acquire`` fails with the runner's seed and with seeds 2 and 3, because
 the gain or offset step of one to three beams runs to its default limit (192
 or 128 bits) and those beams are reported failed. It is listed in

@@ -86,12 +86,12 @@ make -k lint elab test coverage formal mutants
 | detection latency | constant, at most 96 bits | 64 strobes, constant at 4x and 8x | `make test` (`top/detect_latency_4x`, `_8x`) |
 | first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,041 over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 seeds on `nrc_rdc4` under calibration; two runs failed other checks (see the known issues) | `make acquire` |
 | dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 195 of 200 (97.5 %) at 4x and 194 of 200 (97.0 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues; in one chunk the frames left the sync grid, so the target reports a failure | `make campaign` |
-| bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: +0.77 dB, missed, because the RTL gave no usable stream at 15 dB; about 206,000 counted bits per point | `make accuracy` |
+| bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB | `make accuracy ACCURACY_SNR="15 16 17 18"` |
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge` and `nrc_fe_ctrl` (table below); the other units not laid out; after synthesis `nrc_rdc1` has 253,893 cells and worst slack +365 ps at the slow corner; `nrc_rdc4` not synthesized | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | from X in Icarus every control output is known after reset, and ID and 24 global registers read their header values; this is a reset and register test of `dv/gate`, not one of the `dv/top` tests | `make gate` |
 | coverage | 90 % of lines and branches, every cover point | 99.7 % of lines, 97.3 % of branches, 19 of 19 cover points | `make coverage` |
 | formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
-| mutants | every planted fault caught, at most two waived | 25 killed, 1 proved equivalent, 2 waived, 2 open (m05, m24) of 30 deliberate test bugs | `make mutants` |
+| mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs | `make mutants` |
 
 Unit layouts with `make pnr`, 600 MHz on `clk_i` and 100 MHz on `pclk_i`. A unit past about
 25,000 cells runs at a reduced size through a parameter: `nrc_sova_memory` with
@@ -113,10 +113,5 @@ This is not release 1.0. Every feature of the first release is built and runs at
 and CI runs all six targets, but the items below stand in the way. They are listed with their
 reasons in [doc/known_issues.rst](doc/known_issues.rst).
 
-- The accuracy bound of 0.3 dB is missed at 8x.
 - In one campaign chunk and one acquisition run the frames left the sync grid.
-- One LLR differs from the specification after repeated beam disables under traffic
-  (`top/framer_clear_sweep`), which is data corruption until it is explained.
 - Ten units have not been laid out and `nrc_rdc4` has not been synthesized.
-- A beam with no signal from power-on is not held (`top4/stream4`), and a muted off-track fade
-  outlasts the hold budget (`top/offtrack_mute`).
