@@ -1831,9 +1831,10 @@ task automatic test_dropout_low_centre();
   check_defect_run(frames, meter);
 endtask
 
-// The case file scales the signal to zero over the whole record and keeps the noise. Only a
-// flush returns the timing loop to PULL_IN, and none is made here, so a lock declared at any
-// time would still read on STATUS at the end.
+// The case file scales the signal to zero over the whole record and keeps the noise, at 10 dB
+// below the nominal signal so that the short level stays above the no-signal level and the
+// beam is not held as silent. Only a flush returns the timing loop to PULL_IN, and none is made
+// here, so a lock declared at any time would still read on STATUS at the end.
 longint unsigned unheld_cycles;
 bit unheld_counting;
 
