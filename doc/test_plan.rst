@@ -444,8 +444,8 @@ channels ``top4_acq_plus2.json`` and ``top4_acq_minus2.json``
 (``+cal_cases=top4_acq``), which give two beams per sign and seed. The
 four-beam channels keep the channel model's placement of the first mark in
 the second half of the first frame. It prints the worst and mean first-sync bit per build, mode and
-sign, and it fails when any run is above 3,000 bits or gives no figure. Runs
-that fail other checks are named as notes.
+sign, and it fails when any run is above 3,000 bits, gives no figure or fails
+any other check of its test, and it names each failed run with its first error.
 
 Status
 ------

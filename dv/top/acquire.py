@@ -109,11 +109,11 @@ def main():
               + ("  (no frame in some runs)" if bad else ""))
         worst = max(worst, LIMIT + 1 if bad else high)
     for line in failed_checks:
-        print(f"note: {line}")
+        print(f"error: {line}")
     for line in missing:
         print(f"error: {line}")
     print(f"acquire: worst first sync at bit {worst}, limit {LIMIT}")
-    if missing or worst > LIMIT or worst < 0:
+    if missing or failed_checks or worst > LIMIT or worst < 0:
         print("acquire: FAILED")
         return 1
     print("acquire: PASSED")
