@@ -85,15 +85,7 @@ are not complete.
 Review cases without an RTL test
 --------------------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - case
-     - state
-   * - DR-23, frequency lock on noise
-     - The lock rule is checked on the bit-true model. No committed RTL test runs a noise-only
-       input. Three runs of 40,000 bits of noise through the top-level testbench gave no lock.
+Every case of the design review has an RTL test or run.
 
 Weaknesses
 ----------
@@ -105,14 +97,21 @@ Weaknesses
    * - item
      - reason
    * - frequency lock on noise
-     - Lock needs four clean windows in a row. Noise through the testbench's AFE model (about
-       60 crossings per 64 bits) gave no clean window in 1,900. Noise with about 37 crossings
-       per window, as the bit-true pre-equalizer alone gives, passes with a probability near
-       1e-9 per window.
+     - Lock needs four clean windows in a row. ``top/noise_only`` and ``top/noise_only_8x``
+       read 44,000 bits of noise through the testbench's AFE model and never lock or find a
+       sync. Noise with about 37 crossings per window, as the bit-true pre-equalizer alone
+       gives, passes with a probability near 1e-9 per window. At 8x the frequency register runs
+       to its upper limit on noise and stays there, so a signal that follows noise starts its
+       pull-in from the edge of the period clamp (not measured). Noise below the no-signal
+       level is held as silence.
    * - acquisition margin
-     - Frequency lock takes at least 256 bits. At +2 % phase lock came at bit 791 against the
-       820-bit budget, and data with minimum run two or at 16 dB locks more slowly (about
-       1,000 bits).
+     - Frequency lock needs four clean 64-bit windows and a window mean inside the lock
+       threshold, so it takes at least 256 bits. At +-2 % about one beam in eight locks after
+       the 640 bits that the calibration budget gives the first three steps, and the sequencer
+       then fails the beam with step 3 although it goes on to lock (``nrc_rdc4`` seed 10, beam
+       0, phase lock after bit 1,620, first frame at bit 1,819). Phase lock follows frequency
+       lock by about 100 bits or more, so moving time between the steps within 820 bits does
+       not help. Data with minimum run two or at 16 dB locks more slowly (about 1,000 bits).
    * - absolute off-track level
      - The off-track set level is an absolute input-referred level chosen for the model
        channel (a good track reads about 389). A channel of another shape or amplitude needs
@@ -130,9 +129,11 @@ Weaknesses
        ends with PSLVERR until firmware disables the beams.
    * - timing of new logic
      - The front end's short amplitude filter does a subtract, a variable shift and an add in
-       one cycle (about 1.4 ns estimated), and the quality monitor's pattern checker chains two
-       12-bit position steps per cycle. ``nrc_fe_ctrl`` met 600 MHz in its layout, and the
-       quality monitor has not been timed on its own.
+       one cycle (about 1.4 ns estimated), and ``nrc_fe_ctrl`` met 600 MHz in its layout. The
+       quality monitor's pattern checker chains two 12-bit position steps per cycle. ``make
+       synth SYN_TOP=nrc_qmon SYN_LIST=rtl/shared/nrc_shared.f`` gives 13,702 cells and a worst
+       slack of +246 ps at the slow corner, and the worst register-to-register path is 785.5 ps,
+       on the 32-bit bit count.
    * - reset release access
      - After a core reset the write or read in the first bus cycle of the release ended with
        PSLVERR in every run of ``reset_core_mid``, ``reset_core_mid_8x``, ``reset_core4`` and

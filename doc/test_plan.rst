@@ -340,6 +340,12 @@ Tests
        miss is excused (no sync loss or realignment), grid kept, and the span
        recovers by every rule of the recovery measurement
      - dropout starting inside a sync mark, "excused flywheel misses"
+   * - ``noise_only``, ``noise_only_8x``
+     - 44,000 bits of noise only, 10 dB below the nominal signal, at 4x and 8x:
+       ``defect_o`` low for at least 40,000 bits, ``FREQ`` moves, frequency
+       lock, phase lock and sync state read 0 at every poll, no sync found and
+       no beat on the stream
+     - frequency lock on noise
    * - ``late_signal``
      - the AFE is silent for 4,000 cycles after the beam is enabled: codes 128
        and 0, ``defect_o`` high from cycle 100, dropout status. Then the
