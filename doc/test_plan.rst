@@ -730,9 +730,6 @@ specification in the testbench.
 passed seeds 1 to 3, and ``cal_sweep`` seeds 2 and 3.
 ``cal_reset_bus`` and ``cal_reset_core`` pass with the runner's seeds and seeds 3 and 7 on the
 fast build. The write or read at the core reset release ended with PSLVERR in each.
-``cal_acquire`` fails with the runner's seed and with seeds 2 and 3, because
-the gain or offset step of one to three beams runs to its default limit (192
-or 128 bits) and those beams are reported failed. It is listed in
-the known failures. In the same runs every beam found its first frame between
-source bits 1,349 and 1,935 (``make test``, ``runs/cal_acquire/sim.log``),
-within the limit of 3,000 bits.
+Over the 20 seeds of ``make acquire``, ``cal_acquire`` finds every first sync by bit
+2,027, but 8 runs fail its check because one or two beams reach frequency lock after the
+640 bits of the first three steps and are reported failed (see the known issues).
