@@ -14,6 +14,11 @@ reference models written in the wrapper). Yosys reads the RTL through
 RTL are not part of the proofs. They stay in the RTL and run in every Verilator
 test.
 
+The APB proofs share one harness module in ``dv/formal/apb_harness``, which
+holds the APB master and its protocol rules, both reset synchronizers, the
+crossing and the timing of the register bank. The folder has no ``.sby`` file,
+so ``make formal`` does not run it as a proof.
+
 Running
 -------
 
