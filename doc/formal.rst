@@ -16,8 +16,10 @@ test.
 
 The APB proofs share one harness module in ``dv/formal/apb_harness``, which
 holds the APB master and its protocol rules, both reset synchronizers, the
-crossing and the timing of the register bank. The folder has no ``.sby`` file,
-so ``make formal`` does not run it as a proof.
+crossing and the timing of the register bank. The two detector proofs
+(``detect_latency`` and ``sova_run``) share ``dv/formal/detect_harness``, which
+holds the Viterbi detector, the SOVA unit and their input rules. These folders
+have no ``.sby`` file, so ``make formal`` does not run them as proofs.
 
 Running
 -------

@@ -7,7 +7,7 @@ depth 24
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -Irtl/include -f rtl/detect/nrc_detect.f dv/formal/detect_latency/nrc_detect_latency_formal.sv --top nrc_detect_latency_formal
+read_slang -DSYNTHESIS -Irtl/include -f rtl/detect/nrc_detect.f dv/formal/detect_harness/nrc_detect_harness_formal.sv dv/formal/detect_latency/nrc_detect_latency_formal.sv --top nrc_detect_latency_formal
 prep -top nrc_detect_latency_formal
 async2sync
 
@@ -23,4 +23,5 @@ rtl/detect/nrc_viterbi.sv rtl/detect/nrc_viterbi.sv
 rtl/detect/nrc_sova_memory.sv rtl/detect/nrc_sova_memory.sv
 rtl/detect/nrc_sova_output.sv rtl/detect/nrc_sova_output.sv
 rtl/detect/nrc_sova.sv rtl/detect/nrc_sova.sv
+dv/formal/detect_harness/nrc_detect_harness_formal.sv dv/formal/detect_harness/nrc_detect_harness_formal.sv
 dv/formal/detect_latency/nrc_detect_latency_formal.sv dv/formal/detect_latency/nrc_detect_latency_formal.sv

@@ -15,51 +15,22 @@ module nrc_detect_latency_formal
 
   localparam int unsigned COUNT_W = 8;
 
-  tentative_t  tentative;
-  acs_step_t   step;
-  best_state_t best;
-  soft_bit_t   bit_out;
+  logic      started_q;
+  acs_step_t step;
+  soft_bit_t bit_out;
 
-  nrc_viterbi dut_viterbi (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .target_i   (target_i),
-      .eq_i       (eq_i),
-      .tentative_o(tentative),
-      .step_o     (step),
-      .best_o     (best)
+  nrc_detect_harness_formal u_harness (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .flush_i  (flush_i),
+      .eq_i     (eq_i),
+      .target_i (target_i),
+      .cfg_i    (cfg_i),
+      .started_o(started_q),
+      .target_o (),
+      .step_o   (step),
+      .bit_o    (bit_out)
   );
-
-  nrc_sova dut_sova (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .flush_i (flush_i),
-      .target_i(target_i),
-      .cfg_i   (cfg_i),
-      .eq_i    (eq_i),
-      .step_i  (step),
-      .best_i  (best),
-      .bit_o   (bit_out)
-  );
-
-  // input rules
-  logic started_q = 1'b0;
-  target_cfg_t target_q;
-  sova_cfg_t cfg_q;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-    target_q  <= target_i;
-    cfg_q     <= cfg_i;
-  end
-
-  always_comb begin
-    if (!started_q)
-      assume (!rst_ni);
-      else assume (rst_ni);
-    if (started_q && !flush_i) assume (target_i == target_q && cfg_i == cfg_q);
-  end
 
   // expected output cycle of every strobe
   logic accept;
@@ -85,13 +56,13 @@ module nrc_detect_latency_formal
   logic fifo_write, fifo_read;
   logic [COUNT_W-1:0] owed_q, held_q;
 
-  assign fifo_write = dut_sova.u_output.scale_valid_q;
-  assign fifo_read  = dut_sova.u_output.pop_q;
+  assign fifo_write = u_harness.dut_sova.u_output.scale_valid_q;
+  assign fifo_read  = u_harness.dut_sova.u_output.pop_q;
 
   // pointer distance, taken modulo the pointer width
   logic [FIFO_PTR_W:0] ptr_gap;
 
-  assign ptr_gap = dut_sova.u_output.write_ptr_q - dut_sova.u_output.read_ptr_q;
+  assign ptr_gap = u_harness.dut_sova.u_output.write_ptr_q - u_harness.dut_sova.u_output.read_ptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,21 +82,23 @@ module nrc_detect_latency_formal
   logic pair_open;
   logic [COUNT_W-1:0] in_pipeline;
 
-  assign pair_open = dut_viterbi.u_bm.parity_q ^ dut_viterbi.u_bm.in_valid_q ^
-      dut_viterbi.u_bm.err_valid_q ^ dut_viterbi.u_bm.bm_valid_q;
+  assign pair_open = u_harness.dut_viterbi.u_bm.parity_q ^ u_harness.dut_viterbi.u_bm.in_valid_q ^
+      u_harness.dut_viterbi.u_bm.err_valid_q ^ u_harness.dut_viterbi.u_bm.bm_valid_q;
 
   always_comb begin
-    in_pipeline = COUNT_W'(dut_viterbi.u_bm.in_valid_q) + COUNT_W'(dut_viterbi.u_bm.err_valid_q) +
-        COUNT_W'(dut_viterbi.u_bm.bm_valid_q) + COUNT_W'(pair_open);
-    in_pipeline += 2 * (COUNT_W'(dut_viterbi.u_bm.bm4_valid_q) +
-                        COUNT_W'(dut_viterbi.u_bm.out_valid_q) +
-                        COUNT_W'(dut_viterbi.u_acs.sum_valid_q) + COUNT_W'(step.valid) +
+    in_pipeline = COUNT_W'(u_harness.dut_viterbi.u_bm.in_valid_q) +
+        COUNT_W'(u_harness.dut_viterbi.u_bm.err_valid_q) +
+        COUNT_W'(u_harness.dut_viterbi.u_bm.bm_valid_q) + COUNT_W'(pair_open);
+    in_pipeline += 2 * (COUNT_W'(u_harness.dut_viterbi.u_bm.bm4_valid_q) +
+                        COUNT_W'(u_harness.dut_viterbi.u_bm.out_valid_q) +
+                        COUNT_W'(u_harness.dut_viterbi.u_acs.sum_valid_q) + COUNT_W'(step.valid) +
                         COUNT_W'($countones(
-        dut_viterbi.u_best.valid_q
-    )) + COUNT_W'(dut_sova.u_memory.step_count_q));
-    in_pipeline += COUNT_W'(dut_sova.u_memory.out_valid_q) +
-        COUNT_W'(dut_sova.u_memory.pending_valid_q) + COUNT_W'(dut_sova.u_output.guard_valid_q) +
-        COUNT_W'(dut_sova.u_output.scale_valid_q);
+        u_harness.dut_viterbi.u_best.valid_q
+    )) + COUNT_W'(u_harness.dut_sova.u_memory.step_count_q));
+    in_pipeline += COUNT_W'(u_harness.dut_sova.u_memory.out_valid_q) +
+        COUNT_W'(u_harness.dut_sova.u_memory.pending_valid_q) +
+        COUNT_W'(u_harness.dut_sova.u_output.guard_valid_q) +
+        COUNT_W'(u_harness.dut_sova.u_output.scale_valid_q);
   end
 
   always_comb begin
@@ -139,10 +112,10 @@ module nrc_detect_latency_formal
       a_held_pointers : assert (held_q == COUNT_W'(ptr_gap));
 
       // helpers for the induction
-      a_fill_count : assert (strobes_q == COUNT_W'(dut_sova.u_output.fill_q));
+      a_fill_count : assert (strobes_q == COUNT_W'(u_harness.dut_sova.u_output.fill_q));
       a_pop_due : assert (fifo_read == due_q[0]);
       a_fill_bound : assert (strobes_q <= COUNT_W'(DETECT_LATENCY));
-      a_path_fill_bound : assert (dut_sova.u_memory.step_count_q <= PATH_STEP_FILL);
+      a_path_fill_bound : assert (u_harness.dut_sova.u_memory.step_count_q <= PATH_STEP_FILL);
       a_due_after_fill : assert (due_q == '0 || strobes_q == COUNT_W'(DETECT_LATENCY));
       a_owed_count : assert (owed_q == strobes_q + COUNT_W'(due_q[0]) + COUNT_W'(due_q[1]));
       a_strobes_kept : assert (owed_q == in_pipeline + held_q + COUNT_W'(bit_out.valid));

@@ -23,63 +23,35 @@ module nrc_sova_run_formal
 
   localparam int unsigned COUNT_W = 8;
 
-  tentative_t  tentative;
+  logic        started_q;
+  target_cfg_t target_q;
   acs_step_t   step;
-  best_state_t best;
   soft_bit_t   bit_out;
 
-  nrc_viterbi dut_viterbi (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .target_i   (target_i),
-      .eq_i       (eq_i),
-      .tentative_o(tentative),
-      .step_o     (step),
-      .best_o     (best)
+  nrc_detect_harness_formal u_harness (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .flush_i  (flush_i),
+      .eq_i     (eq_i),
+      .target_i (target_i),
+      .cfg_i    (cfg_i),
+      .started_o(started_q),
+      .target_o (target_q),
+      .step_o   (step),
+      .bit_o    (bit_out)
   );
-
-  nrc_sova dut_sova (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .flush_i (flush_i),
-      .target_i(target_i),
-      .cfg_i   (cfg_i),
-      .eq_i    (eq_i),
-      .step_i  (step),
-      .best_i  (best),
-      .bit_o   (bit_out)
-  );
-
-  // input rules
-  logic started_q = 1'b0;
-  target_cfg_t target_q;
-  sova_cfg_t cfg_q;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-    target_q  <= target_i;
-    cfg_q     <= cfg_i;
-  end
-
-  always_comb begin
-    if (!started_q)
-      assume (!rst_ni);
-      else assume (rst_ni);
-    if (started_q && !flush_i) assume (target_i == target_q && cfg_i == cfg_q);
-  end
 
   // bits held in the re-serializer
   logic fifo_write, fifo_read;
   logic [COUNT_W-1:0] held_q;
 
-  assign fifo_write = dut_sova.u_output.scale_valid_q;
-  assign fifo_read  = dut_sova.u_output.pop_q;
+  assign fifo_write = u_harness.dut_sova.u_output.scale_valid_q;
+  assign fifo_read  = u_harness.dut_sova.u_output.pop_q;
 
   // pointer distance, taken modulo the pointer width
   logic [FIFO_PTR_W:0] ptr_gap;
 
-  assign ptr_gap = dut_sova.u_output.write_ptr_q - dut_sova.u_output.read_ptr_q;
+  assign ptr_gap = u_harness.dut_sova.u_output.write_ptr_q - u_harness.dut_sova.u_output.read_ptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,12 +117,13 @@ module nrc_sova_run_formal
     walk_bit[0] = bit_out.bit_value;
     for (int i = 0; i < FIFO_DEPTH; i++) begin
       walk_valid[1+i] = COUNT_W'(i) < held_q;
-      walk_bit[1+i] = dut_sova.u_output.fifo_q[FIFO_PTR_W'(dut_sova.u_output.read_ptr_q + i)].bit_value;
+      walk_bit[1+i] = u_harness.dut_sova.u_output.fifo_q[
+          FIFO_PTR_W'(u_harness.dut_sova.u_output.read_ptr_q + i)].bit_value;
     end
-    walk_valid[FIFO_DEPTH+1] = dut_sova.u_output.scale_valid_q;
-    walk_bit[FIFO_DEPTH+1] = dut_sova.u_output.scale_bit_q;
-    walk_valid[FIFO_DEPTH+2] = dut_sova.u_output.guard_valid_q;
-    walk_bit[FIFO_DEPTH+2] = dut_sova.u_output.guard_bit_q;
+    walk_valid[FIFO_DEPTH+1] = u_harness.dut_sova.u_output.scale_valid_q;
+    walk_bit[FIFO_DEPTH+1] = u_harness.dut_sova.u_output.scale_bit_q;
+    walk_valid[FIFO_DEPTH+2] = u_harness.dut_sova.u_output.guard_valid_q;
+    walk_bit[FIFO_DEPTH+2] = u_harness.dut_sova.u_output.guard_bit_q;
 
     walk_ok = 1'b1;
     walk_last = last_q;
@@ -174,9 +147,10 @@ module nrc_sova_run_formal
 
       // helpers for the induction
       a_bits_continue_runs : assert (walk_ok);
-      a_guard_last : assert (walk_last == dut_sova.u_output.last_bit_q);
-      a_guard_run : assert (walk_run == dut_sova.u_output.run_q);
-      if (!first_q) a_guard_min_run : assert (dut_sova.u_output.min_run3_i == target_q.min_run3);
+      a_guard_last : assert (walk_last == u_harness.dut_sova.u_output.last_bit_q);
+      a_guard_run : assert (walk_run == u_harness.dut_sova.u_output.run_q);
+      if (!first_q)
+        a_guard_min_run : assert (u_harness.dut_sova.u_output.min_run3_i == target_q.min_run3);
     end
   end
 

@@ -7,10 +7,10 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -Irtl/include -f rtl/detect/nrc_detect.f dv/formal/sova_run/nrc_sova_run_formal.sv --top nrc_sova_run_formal
+read_slang -DSYNTHESIS -Irtl/include -f rtl/detect/nrc_detect.f dv/formal/detect_harness/nrc_detect_harness_formal.sv dv/formal/sova_run/nrc_sova_run_formal.sv --top nrc_sova_run_formal
 hierarchy -top nrc_sova_run_formal
 proc
-cutpoint w:dut_sova.u_memory.bit_o w:dut_sova.u_memory.rel_o
+cutpoint w:u_harness.dut_sova.u_memory.bit_o w:u_harness.dut_sova.u_memory.rel_o
 prep -top nrc_sova_run_formal
 async2sync
 
@@ -26,4 +26,5 @@ rtl/detect/nrc_viterbi.sv rtl/detect/nrc_viterbi.sv
 rtl/detect/nrc_sova_memory.sv rtl/detect/nrc_sova_memory.sv
 rtl/detect/nrc_sova_output.sv rtl/detect/nrc_sova_output.sv
 rtl/detect/nrc_sova.sv rtl/detect/nrc_sova.sv
+dv/formal/detect_harness/nrc_detect_harness_formal.sv dv/formal/detect_harness/nrc_detect_harness_formal.sv
 dv/formal/sova_run/nrc_sova_run_formal.sv dv/formal/sova_run/nrc_sova_run_formal.sv
