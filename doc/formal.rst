@@ -14,10 +14,13 @@ reference models written in the wrapper). Yosys reads the RTL through
 RTL are not part of the proofs. They stay in the RTL and run in every Verilator
 test.
 
-The APB proofs share one harness module in ``dv/formal/apb_harness``, which
+The APB proofs include one harness file from ``dv/formal/apb_harness``, which
 holds the APB master and its protocol rules, both reset synchronizers, the
-crossing and the timing of the register bank. The two detector proofs
-(``detect_latency`` and ``sova_run``) share ``dv/formal/detect_harness``, which
+crossing and the timing of the register bank. The file is included as text
+rather than instantiated as a module, because a module instance changes the
+signal order of the model, and ``abc pdr`` on ``apb_progress`` then ran more
+than twice as long. The two detector proofs (``detect_latency`` and
+``sova_run``) share the harness module in ``dv/formal/detect_harness``, which
 holds the Viterbi detector, the SOVA unit and their input rules. These folders
 have no ``.sby`` file, so ``make formal`` does not run them as proofs.
 

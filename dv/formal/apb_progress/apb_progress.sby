@@ -7,7 +7,7 @@ multiclock on
 abc pdr
 
 [script]
-read_slang -DSYNTHESIS -Irtl/include rtl/pkg/nrc_pkg.sv rtl/lib/nrc_sync.sv rtl/lib/nrc_rst_sync.sv rtl/top/nrc_apb_bridge.sv rtl/top/nrc_apb_receiver.sv dv/formal/apb_harness/nrc_apb_harness_formal.sv dv/formal/apb_progress/nrc_apb_progress_formal.sv --top nrc_apb_progress_formal
+read_slang -DSYNTHESIS -Irtl/include -Idv/formal/apb_harness rtl/pkg/nrc_pkg.sv rtl/lib/nrc_sync.sv rtl/lib/nrc_rst_sync.sv rtl/top/nrc_apb_bridge.sv rtl/top/nrc_apb_receiver.sv dv/formal/apb_progress/nrc_apb_progress_formal.sv --top nrc_apb_progress_formal
 prep -top nrc_apb_progress_formal
 
 [files]
@@ -17,5 +17,5 @@ rtl/lib/nrc_sync.sv rtl/lib/nrc_sync.sv
 rtl/lib/nrc_rst_sync.sv rtl/lib/nrc_rst_sync.sv
 rtl/top/nrc_apb_bridge.sv rtl/top/nrc_apb_bridge.sv
 rtl/top/nrc_apb_receiver.sv rtl/top/nrc_apb_receiver.sv
-dv/formal/apb_harness/nrc_apb_harness_formal.sv dv/formal/apb_harness/nrc_apb_harness_formal.sv
+dv/formal/apb_harness/nrc_apb_harness.svh dv/formal/apb_harness/nrc_apb_harness.svh
 dv/formal/apb_progress/nrc_apb_progress_formal.sv dv/formal/apb_progress/nrc_apb_progress_formal.sv

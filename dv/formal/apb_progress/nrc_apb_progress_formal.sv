@@ -21,42 +21,14 @@ module nrc_apb_progress_formal
   logic [APB_ADDR_W-1:0] paddr_next;
   logic [APB_DATA_W-1:0] pwdata_next;
   logic [APB_STRB_W-1:0] pstrb_next;
+  logic [APB_DATA_W-1:0] reg_rdata_i;
 
   assign paddr_next  = '0;
   assign pwdata_next = '0;
   assign pstrb_next  = '0;
+  assign reg_rdata_i = '0;
 
-  // bus, crossing and register bank timing
-  logic started_q, psel_q, penable_q, pready;
-
-  nrc_apb_harness_formal u_harness (
-      .pclk_i        (pclk_i),
-      .presetn_i     (presetn_i),
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .psel_next_i   (psel_next),
-      .penable_next_i(penable_next),
-      .pwrite_next_i (pwrite_next),
-      .paddr_next_i  (paddr_next),
-      .pwdata_next_i (pwdata_next),
-      .pstrb_next_i  (pstrb_next),
-      .reg_rdata_i   ('0),
-      .reg_error_i   (reg_error_i),
-      .started_o     (started_q),
-      .psel_o        (psel_q),
-      .penable_o     (penable_q),
-      .pready_o      (pready),
-      .core_rst_no   (),
-      .pwrite_o      (),
-      .paddr_o       (),
-      .pwdata_o      (),
-      .pstrb_o       (),
-      .reg_access_o  (),
-      .reg_write_o   (),
-      .reg_addr_o    (),
-      .reg_wdata_o   (),
-      .reg_strb_o    ()
-  );
+  `include "nrc_apb_harness.svh"
 
   // rounds spent waiting in the current access. A round is counted at a clk_i edge when pclk_i
   // has risen since the previous round, so n rounds take at least n edges of each clock in turn

@@ -43,45 +43,7 @@ module nrc_apb_reset_formal
   assign pwdata_next = APB_DATA_W'(pwdata_seed);
   assign pstrb_next  = APB_STRB_W'(pstrb_seed);
 
-  // bus, crossing and register bank timing
-  logic started_q, core_rst_n;
-  logic psel_q, penable_q, pwrite_q, pready;
-  logic [APB_ADDR_W-1:0] paddr_q;
-  logic [APB_DATA_W-1:0] pwdata_q;
-  logic [APB_STRB_W-1:0] pstrb_q;
-  logic reg_access, reg_write;
-  logic [APB_ADDR_W-1:0] reg_addr;
-  logic [APB_DATA_W-1:0] reg_wdata;
-  logic [APB_STRB_W-1:0] reg_strb;
-
-  nrc_apb_harness_formal u_harness (
-      .pclk_i        (pclk_i),
-      .presetn_i     (presetn_i),
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .psel_next_i   (psel_next),
-      .penable_next_i(penable_next),
-      .pwrite_next_i (pwrite_next),
-      .paddr_next_i  (paddr_next),
-      .pwdata_next_i (pwdata_next),
-      .pstrb_next_i  (pstrb_next),
-      .reg_rdata_i   (reg_rdata_i),
-      .reg_error_i   (reg_error_i),
-      .started_o     (started_q),
-      .core_rst_no   (core_rst_n),
-      .psel_o        (psel_q),
-      .penable_o     (penable_q),
-      .pwrite_o      (pwrite_q),
-      .paddr_o       (paddr_q),
-      .pwdata_o      (pwdata_q),
-      .pstrb_o       (pstrb_q),
-      .pready_o      (pready),
-      .reg_access_o  (reg_access),
-      .reg_write_o   (reg_write),
-      .reg_addr_o    (reg_addr),
-      .reg_wdata_o   (reg_wdata),
-      .reg_strb_o    (reg_strb)
-  );
+  `include "nrc_apb_harness.svh"
 
   // a watched payload, held constant through the run
   logic [APB_ADDR_W-1:0] watch_addr_i;

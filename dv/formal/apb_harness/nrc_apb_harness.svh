@@ -1,41 +1,10 @@
-module nrc_apb_harness_formal
-  import nrc_pkg::*;
-(
-    input  logic                  pclk_i,
-    input  logic                  presetn_i,
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  psel_next_i,
-    input  logic                  penable_next_i,
-    input  logic                  pwrite_next_i,
-    input  logic [APB_ADDR_W-1:0] paddr_next_i,
-    input  logic [APB_DATA_W-1:0] pwdata_next_i,
-    input  logic [APB_STRB_W-1:0] pstrb_next_i,
-    input  logic [APB_DATA_W-1:0] reg_rdata_i,
-    input  logic                  reg_error_i,
-    output logic                  started_o,
-    output logic                  core_rst_no,
-    output logic                  psel_o,
-    output logic                  penable_o,
-    output logic                  pwrite_o,
-    output logic [APB_ADDR_W-1:0] paddr_o,
-    output logic [APB_DATA_W-1:0] pwdata_o,
-    output logic [APB_STRB_W-1:0] pstrb_o,
-    output logic                  pready_o,
-    output logic                  reg_access_o,
-    output logic                  reg_write_o,
-    output logic [APB_ADDR_W-1:0] reg_addr_o,
-    output logic [APB_DATA_W-1:0] reg_wdata_o,
-    output logic [APB_STRB_W-1:0] reg_strb_o
-);
-
   // resets
-  logic bus_rst_n;
+  logic core_rst_n, bus_rst_n;
 
   nrc_rst_sync u_core_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .rst_no(core_rst_no)
+      .rst_no(core_rst_n)
   );
 
   nrc_rst_sync u_bus_rst_sync (
@@ -57,28 +26,28 @@ module nrc_apb_harness_formal
       psel_q    <= 1'b0;
       penable_q <= 1'b0;
     end else begin
-      psel_q    <= psel_next_i;
-      penable_q <= penable_next_i;
+      psel_q    <= psel_next;
+      penable_q <= penable_next;
     end
   end
 
   always_ff @(posedge pclk_i) begin
-    pwrite_q <= pwrite_next_i;
-    paddr_q  <= paddr_next_i;
-    pwdata_q <= pwdata_next_i;
-    pstrb_q  <= pstrb_next_i;
+    pwrite_q <= pwrite_next;
+    paddr_q  <= paddr_next;
+    pwdata_q <= pwdata_next;
+    pstrb_q  <= pstrb_next;
   end
 
   // setup, then access until pready, payload held
   always_comb begin
-    if (penable_next_i) assume (psel_next_i);
+    if (penable_next) assume (psel_next);
     if (psel_q && !(penable_q && pready)) begin
-      assume (psel_next_i);
-      assume (penable_next_i);
-      assume (pwrite_next_i == pwrite_q && paddr_next_i == paddr_q);
-      assume (pwdata_next_i == pwdata_q && pstrb_next_i == pstrb_q);
+      assume (psel_next);
+      assume (penable_next);
+      assume (pwrite_next == pwrite_q && paddr_next == paddr_q);
+      assume (pwdata_next == pwdata_q && pstrb_next == pstrb_q);
     end else begin
-      assume (!penable_next_i);
+      assume (!penable_next);
     end
   end
 
@@ -126,7 +95,7 @@ module nrc_apb_harness_formal
 
   nrc_apb_receiver u_receiver (
       .clk_i     (clk_i),
-      .rst_ni    (core_rst_no),
+      .rst_ni    (core_rst_n),
       .req_i     (req),
       .idle_req_i(idle_req),
       .write_i   (req_write),
@@ -153,8 +122,8 @@ module nrc_apb_harness_formal
   // register bank timing
   logic bank_access_q;
 
-  always_ff @(posedge clk_i or negedge core_rst_no) begin
-    if (!core_rst_no) begin
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
       bank_access_q <= 1'b0;
       reg_done      <= 1'b0;
     end else begin
@@ -164,30 +133,15 @@ module nrc_apb_harness_formal
   end
 
   // both resets at the start, until both clocks have ticked
+  logic started_q;
   logic pclk_seen_q = 1'b0;
   logic clk_seen_q = 1'b0;
 
   always_ff @(posedge pclk_i) pclk_seen_q <= 1'b1;
   always_ff @(posedge clk_i) clk_seen_q <= 1'b1;
 
-  assign started_o = pclk_seen_q && clk_seen_q;
+  assign started_q = pclk_seen_q && clk_seen_q;
 
   always_comb begin
-    if (!started_o) assume (!presetn_i && !rst_ni);
+    if (!started_q) assume (!presetn_i && !rst_ni);
   end
-
-  // to the proof
-  assign psel_o       = psel_q;
-  assign penable_o    = penable_q;
-  assign pwrite_o     = pwrite_q;
-  assign paddr_o      = paddr_q;
-  assign pwdata_o     = pwdata_q;
-  assign pstrb_o      = pstrb_q;
-  assign pready_o     = pready;
-  assign reg_access_o = reg_access;
-  assign reg_write_o  = reg_write;
-  assign reg_addr_o   = reg_addr;
-  assign reg_wdata_o  = reg_wdata;
-  assign reg_strb_o   = reg_strb;
-
-endmodule
