@@ -155,8 +155,11 @@ start, has ``frame_beats`` beats unless truncated, carries no frame start or
 overflow flag inside, keeps its slip and unsynchronized flags on every beat,
 and every bit obeys the LLR sign rule (bit 1 gives an LLR of 0 or below), no
 LLR is -32 and every erased bit has LLR 0. The BER meter aligns each frame to
-the transmitted bits within 96 bits (at most one mismatch in eight of the bits
-compared) and counts errors on bits that are not erased. Bits past the end of
+the transmitted bits by 96 bits from its first bit that is not erased (at most
+one mismatch in eight of the bits compared). It searches 256 bits either side
+of the end of the frame before and then the whole sequence, and counts errors
+on bits that are not erased. A frame that cannot be aligned still moves the
+search on by its length. Bits past the end of
 the transmitted sequence are not compared. A test that makes the waveform jump
 declares the jump to the meter, which then compares the bits after it with the
 transmitted bits shifted by the jump and leaves out the 16 bits around it.
@@ -203,8 +206,8 @@ The names of the failed checks are printed with the figures:
    * - ``errors``
      - a bit error or an erased bit
    * - ``no-frame``, ``no-defect``, ``no-data``
-     - no aligned frame after bit 100, ``defect_o`` never high over the span,
-       or the run ended before bit 1,100
+     - bits 100 to 1,100 after the end not all inside aligned frames,
+       ``defect_o`` never high over the span, or the run ended before bit 1,100
 
 Tests
 -----

@@ -421,19 +421,25 @@ package nrc_tb_pkg;
       return result;
     endfunction
 
-    // returns the best tx position of rx[0], or -1 when nothing fits; the window starts at the
-    // first bit that is not erased, so a frame that starts inside a defect is placed by the
-    // bits after it
+    // returns the best tx position of rx[0], or -1 when nothing fits; the window is the first
+    // one of 96 bits that starts on a bit that is not erased and holds at least 48 such bits,
+    // so a frame that a defect cuts is placed by the bits around it
     local function longint align(const ref byte rx[$], const ref bit rx_erased[$],
                                  input longint guess, input longint span);
       int first = 0;
+      int kept = 0;
       int count;
       int best;
       int best_compared = 0;
       longint best_position = -1;
       longint low = guess - span;
       longint high = guess + span;
-      while (first < rx.size() && rx_erased[first]) first++;
+      for (int i = 0; i < 96 && i < rx.size(); i++) if (!rx_erased[i]) kept++;
+      while (first < rx.size() && (rx_erased[first] || kept < 48)) begin
+        if (!rx_erased[first]) kept--;
+        if (first + 96 < rx.size() && !rx_erased[first+96]) kept++;
+        first++;
+      end
       count = rx.size() - first < 96 ? rx.size() - first : 96;
       best  = count + 1;
       if (low < 0) low = 0;

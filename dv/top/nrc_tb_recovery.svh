@@ -131,7 +131,6 @@ function automatic string judge_recovery(nrc_stream_checker frames, nrc_ber_mete
   real worst_ratio = 0.0;
   int bit_errors;
   int erased;
-  bit frame_after = 0;
   bit slip = 0;
   longint last_position = -1;
   bit defect_seen = 0;
@@ -253,11 +252,14 @@ function automatic string judge_recovery(nrc_stream_checker frames, nrc_ber_mete
       continue;
     end
     if (position > post_last) break;
-    if (position >= post_first) frame_after = 1;
     if (user[3:1] != 0) slip = 1;
     if (last_position >= 0 && (position - last_position) % frame_bits != 0) slip = 1;
   end
-  if (!frame_after) missed = {missed, " no-frame"};
+
+  // the span after the defect must lie in placed frames, or its bits were never compared; a
+  // frame that starts just before the span covers it as well as one that starts inside it
+  if (!meter.covered(frames.first_beat_of, sink.beats.size(), post_first, post_last))
+    missed = {missed, " no-frame"};
   if (slip) missed = {missed, " slip"};
 
   for (
