@@ -270,7 +270,9 @@ and is delivered like any other bits. Frames found off-centre in the search
 window keep their length (missing bits are erased, surplus bits are dropped and
 counted in ``CNT_DROPPED_BITS``) and carry ``tuser[1]``. The sync search, the
 flywheel, sync loss and realignment are specified in the document *Sync and
-framing*.
+framing*. A beam searches for a mark only while its timing loop has phase lock
+or is disabled, so the first frame after reset, a beam enable or a mode change
+starts at a mark that reaches the framer after phase lock.
 
 Clocks and resets
 -----------------
