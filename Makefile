@@ -130,7 +130,8 @@ gate:
 # did not finish in 30 minutes on 250,000 cell instances, so Yosys first flattens the netlist
 # into the cell functions of the platform Liberty files. The register bank stays a module,
 # because the testbench reads its ports. The test gets the seed that dv/run_tests.py gives it,
-# so the netlist sees the stimulus of the rtl run.
+# so the netlist sees the stimulus of the rtl run. Verilator exits before the C++ compile to
+# release its 9 GB, and the 200 MB of C++ are compiled at -O0 to keep the build short.
 GATE_LIBS    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GATE_LIBERTY = $(wildcard $(GATE_LIBS)/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
 
@@ -145,12 +146,15 @@ $(GATE_TOP)/netlist.v: $(GATE_NETLIST)
 	  echo "flatten time $$(($$(date +%s) - start)) s"
 
 $(GATE_TOP)/sim: $(GATE_TOP)/netlist.v dv/top/tb_gate.f $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.c dv/gate/*.sv)
+	@mkdir -p $(GATE_TOP)
 	@echo "verilator top-level testbench on the flattened netlist"
 	@start=$$(date +%s); \
-	  verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	    -Wno-TIMESCALEMOD -Wno-lint -Wno-style -j 2 \
+	  verilator --cc --exe --main --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	    -Wno-TIMESCALEMOD -Wno-lint -Wno-style \
 	    -CFLAGS "-I$(CURDIR)/sw/include -I$(CURDIR)/dv/top" --top-module tb_nrc_rdc1 \
-	    -f dv/top/tb_gate.f $(GATE_TOP)/netlist.v -Mdir $(GATE_TOP) -o sim > $(GATE_TOP)/compile.log 2>&1 || \
+	    -f dv/top/tb_gate.f $(GATE_TOP)/netlist.v -Mdir $(GATE_TOP) -o sim > $(GATE_TOP)/compile.log 2>&1 && \
+	  $(MAKE) -C $(GATE_TOP) -f Vtb_nrc_rdc1.mk -j 2 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+	    >> $(GATE_TOP)/compile.log 2>&1 || \
 	    { tail -30 $(GATE_TOP)/compile.log; rm -f $@; exit 1; }; \
 	  echo "build time $$(($$(date +%s) - start)) s"
 
