@@ -135,14 +135,17 @@ gate:
 GATE_LIBS    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GATE_LIBERTY = $(wildcard $(GATE_LIBS)/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
 
+GATE_FLATTEN = $(foreach lib,$(GATE_LIBERTY),read_liberty -ignore_miss_func $(lib);) \
+               read_liberty -lib $(GATE_LIBS)/fakeram_256x128.lib; read_verilog $(GATE_NETLIST); \
+               hierarchy -check -top nrc_rdc1; setattr -mod -unset keep_hierarchy *; \
+               setattr -mod -set keep_hierarchy 1 nrc_regbank$$*; flatten; \
+               write_verilog -noattr $(GATE_TOP)/netlist.v
+
 $(GATE_TOP)/netlist.v: $(GATE_NETLIST)
 	@mkdir -p $(GATE_TOP)
 	@echo "yosys flattens $(GATE_NETLIST)"
 	@start=$$(date +%s); \
-	  yosys -q -l $(GATE_TOP)/flatten.log -p '$(foreach lib,$(GATE_LIBERTY),read_liberty -ignore_miss_func $(lib);) \
-	    read_liberty -lib $(GATE_LIBS)/fakeram_256x128.lib; read_verilog $<; hierarchy -check -top nrc_rdc1; \
-	    setattr -mod -unset keep_hierarchy *; setattr -mod -set keep_hierarchy 1 nrc_regbank$$*; \
-	    flatten; write_verilog -noattr $@' > /dev/null || { rm -f $@; exit 1; }; \
+	  yosys -q -l $(GATE_TOP)/flatten.log -p '$(GATE_FLATTEN)' > /dev/null || { rm -f $@; exit 1; }; \
 	  echo "flatten time $$(($$(date +%s) - start)) s"
 
 $(GATE_TOP)/sim: $(GATE_TOP)/netlist.v dv/top/tb_gate.f $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.c dv/gate/*.sv)
