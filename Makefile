@@ -23,11 +23,16 @@ lint-slang:
 	  slang -Irtl/include -f rtl/$$top.f --top $$top -q || exit 1; \
 	done
 
+# module-body text included by the APB proofs, which verible cannot parse on its own
+FORMAT_SKIP = dv/formal/apb_harness/nrc_apb_harness.svh
+
+# verible exits 0 on a file it cannot parse, so a syntax error fails the check as well
 lint-format:
 	@echo "verible format check"
-	@bad=0; for f in $(RTL_SOURCES) $(DV_SOURCES); do \
-	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "needs verible-verilog-format: $$f"; bad=1; }; \
-	done; exit $$bad
+	@bad=0; for f in $(filter-out $(FORMAT_SKIP),$(RTL_SOURCES) $(DV_SOURCES)); do \
+	  errors=$$(verible-verilog-format --verify $$f 2>&1 >/dev/null) || { echo "needs verible-verilog-format: $$f"; bad=1; }; \
+	  if echo "$$errors" | grep -q "syntax error"; then echo "verible cannot parse: $$f"; bad=1; fi; \
+	done; for f in $(FORMAT_SKIP); do echo "not format-checked: $$f"; done; exit $$bad
 
 elab: $(addprefix elab-,$(BUILDS))
 
