@@ -58,23 +58,23 @@ Targets missed or not measured
        ``CAL_STATUS.step`` 6 during acquisition.
    * - 600 MHz on ASAP7 after routing
      - Routed with no router DRC violation and no negative setup or hold slack at WC and BC
-       for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge`` and
-       ``nrc_fe_ctrl`` (``make pnr``). The layout of ``nrc_viterbi_acs`` was stopped in
-       detailed routing when the host ran out of memory, with 221 violations left at its third
-       pass. ``nrc_preeq``, ``nrc_posteq`` (TAPS 3), ``nrc_sova_memory`` (DEPTH 16),
-       ``nrc_framer``, ``nrc_outbuf``, ``nrc_regbank``, ``nrc_apb_receiver``, ``nrc_calseq``
-       and ``nrc_qmon`` have not been laid out, for lack of time on a shared machine.
-   * - full-size synthesis of ``nrc_rdc4``
-     - ``make synth SYN_TOP=nrc_rdc4`` has not been run. Synthesis of ``nrc_rdc1`` alone took
-       62 minutes beside a running layout.
-   * - gate-level check, one top-level test on the netlist
-     - ``make gate`` runs the synthesized ``nrc_rdc1`` from X in Icarus, checks that every
-       control output is known after reset and reads ID and 24 global registers against the
-       header. It is a test of its own, not one of the ``dv/top`` tests.
+       for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,
+       ``nrc_apb_receiver``, ``nrc_calseq``, ``nrc_framer`` and ``nrc_qmon`` (``make pnr``).
+       The earlier layout of ``nrc_viterbi_acs`` was stopped in detailed routing when the host
+       ran out of memory. ``nrc_outbuf``, ``nrc_viterbi_acs``, ``nrc_posteq`` (TAPS 3),
+       ``nrc_sova_memory`` (DEPTH 16), ``nrc_preeq`` and ``nrc_regbank`` have not been laid
+       out, for lack of time on a shared machine. The first layout of ``nrc_outbuf`` stopped in
+       macro placement because the memory (88 um tall with its halo) did not fit a core sized
+       at 40 % utilization, and its second, at 25 %, was still running when this list was
+       written. The layouts of ``nrc_fe_ctrl``, ``nrc_timing`` and ``nrc_framer`` predate the
+       latest small changes to those units.
    * - cell count
-     - ``nrc_rdc1`` synthesizes to 253,893 cells (``make synth``), against the plan's estimate
+     - ``nrc_rdc1`` synthesizes to 257,736 cells (``make synth``), against the plan's estimate
        of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
-       post-equalizer (about 48,000) dominate.
+       post-equalizer (about 48,000) dominate, shares measured on an earlier design.
+       ``make synth SYN_TOP=nrc_rdc4`` gives 906,680 cells (861,516 in the four beams, 44,452
+       in the shared units) and worst slack +196.5 ps at the slow corner, after 77 minutes
+       beside running layouts.
 
 Features not built
 ------------------
@@ -133,7 +133,8 @@ Weaknesses
        quality monitor's pattern checker chains two 12-bit position steps per cycle. ``make
        synth SYN_TOP=nrc_qmon SYN_LIST=rtl/shared/nrc_shared.f`` gives 13,702 cells and a worst
        slack of +246 ps at the slow corner, and the worst register-to-register path is 785.5 ps,
-       on the 32-bit bit count.
+       on the 32-bit bit count. ``nrc_qmon`` met 600 MHz in its layout with +48.6 ps, on the
+       recovery path from its reset port into the histogram bins.
    * - reset release access
      - After a core reset the write or read in the first bus cycle of the release ended with
        PSLVERR in every run of ``reset_core_mid``, ``reset_core_mid_8x``, ``reset_core4`` and
@@ -143,3 +144,24 @@ Weaknesses
      - The replay of the bit-true model covers beam 0 of ``nrc_rdc1``. The four-beam tests
        check each beam against its transmitted bits and the specification's rules, not against
        the model.
+   * - gate-level test on Liberty cell functions
+     - Verilator did not finish module inlining in 30 minutes on the 250,000 cell instances of
+       the netlist, nor in a further 30 minutes with inlining off. ``make gate`` therefore
+       flattens the netlist with Yosys into the cell functions of the ASAP7 Liberty files
+       before it runs ``top/read_4x``. The platform Verilog cell models are simulated only by
+       the Icarus reset and register check, and Verilator does not model X. One flip-flop type
+       gives reset priority in the Liberty function and set priority in the Verilog model when
+       both are active, and whether that case occurs has not been checked. The flow has not been
+       run on a deliberately faulted netlist.
+   * - top-level tests on the netlist
+     - The gate-level build of the top testbench leaves out the twin instance and the RTL
+       probes, so only tests that check through the ports can run on the netlist, and ``make
+       gate`` runs one of them (``top/read_4x``).
+   * - sync search gated by phase lock
+     - The framer opens a search span only while the timing loop is in TRACK or disabled. If
+       phase lock drops while the framer searches or has lost sync, no mark is taken until lock
+       returns, and every beam disable waits for lock again before the first frame.
+   * - format check of the APB proof harness
+     - ``dv/formal/apb_harness/nrc_apb_harness.svh`` is module-body text included by the APB
+       proofs. Verible cannot parse it on its own, so ``make lint-format`` names it and skips
+       it. Every other file that Verible cannot parse fails the check.

@@ -76,7 +76,7 @@ make -k lint elab test coverage formal mutants
 | `make accuracy` | the `nrc_rdc1` RTL and the floating-point receiver on the same channel waveforms, gap at BER 1e-3, outside CI |
 | `make synth` | synthesis on ASAP7 and slow-corner timing of `SYN_TOP` (default `nrc_rdc1`) |
 | `make pnr UNIT=<module>` | place and route of one unit with the stock flow, WC and BC sign-off and a report check |
-| `make gate` | the synthesized `nrc_rdc1` netlist in Icarus from X: reset, control outputs known, register reads |
+| `make gate` | the synthesized `nrc_rdc1` netlist: reset from X, control outputs and register reads in Icarus, then `top/read_4x` against the bit-true model in Verilator |
 
 ## Measured results
 
@@ -87,15 +87,20 @@ make -k lint elab test coverage formal mutants
 | first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,041 over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 seeds on `nrc_rdc4` under calibration; two runs failed other checks (see the known issues) | `make acquire` |
 | dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 195 of 200 (97.5 %) at 4x and 194 of 200 (97.0 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues; in one chunk the frames left the sync grid, so the target reports a failure | `make campaign` |
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB | `make accuracy ACCURACY_SNR="15 16 17 18"` |
-| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge` and `nrc_fe_ctrl` (table below); the other units not laid out; after synthesis `nrc_rdc1` has 253,893 cells and worst slack +365 ps at the slow corner; `nrc_rdc4` not synthesized | `make pnr`, `make synth` |
-| gate-level check | netlist passes one top-level test, outputs known from X | from X in Icarus every control output is known after reset, and ID and 24 global registers read their header values; this is a reset and register test of `dv/gate`, not one of the `dv/top` tests | `make gate` |
+| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer` and `nrc_qmon` (table below); the other units not laid out; after synthesis `nrc_rdc1` has 257,736 cells and worst slack +262.5 ps, and `nrc_rdc4` has 906,680 cells and worst slack +196.5 ps, at the slow corner | `make pnr`, `make synth` |
+| gate-level check | netlist passes one top-level test, outputs known from X | from X in Icarus every control output is known after reset, and ID and 24 global registers read their header values; `top/read_4x` passes on the netlist in Verilator (bit-true compare over 24,757 cycles and 717 beats), on the netlist flattened into the ASAP7 Liberty cell functions | `make gate` |
 | coverage | 90 % of lines and branches, every cover point | 99.7 % of lines, 97.3 % of branches, 19 of 19 cover points | `make coverage` |
 | formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
 | mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs | `make mutants` |
 
 Unit layouts with `make pnr`, 600 MHz on `clk_i` and 100 MHz on `pclk_i`. A unit past about
 25,000 cells runs at a reduced size through a parameter: `nrc_sova_memory` with
-`UNIT_PARAMS="DEPTH 16"` and `nrc_posteq` with `UNIT_PARAMS="TAPS 3"`.
+`UNIT_PARAMS="DEPTH 16"` and `nrc_posteq` with `UNIT_PARAMS="TAPS 3"`. `nrc_viterbi_acs`, `nrc_regbank` and
+`nrc_outbuf` are laid out at 25 % core utilization instead of 40 %, because of their port
+count or the output buffer memory. The layouts of `nrc_fe_ctrl`, `nrc_timing` and
+`nrc_framer` were made before the latest changes to those units (the no-signal hold, the
+phase-detector grid after a flush and the sync-search enable), which add a few comparators and
+registers each.
 
 | unit | size | cells | WC setup WNS | BC hold WNS | router DRC | state |
 |---|---|---|---|---|---|---|
@@ -105,7 +110,11 @@ Unit layouts with `make pnr`, 600 MHz on `clk_i` and 100 MHz on `pclk_i`. A unit
 | `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | 0 | pass |
 | `nrc_fe_ctrl` | full | 6,943 | +203.2 ps | +28.5 ps | 0 | pass |
 | `nrc_viterbi_acs` | full | 12,975 | | | | stopped in detailed routing when the host ran out of memory |
-| `nrc_preeq`, `nrc_posteq` (TAPS 3), `nrc_sova_memory` (DEPTH 16), `nrc_framer`, `nrc_outbuf`, `nrc_regbank`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_qmon` | | | | | | not run |
+| `nrc_apb_receiver` | full | 375 | +907.8 ps | +30.7 ps | 0 | pass |
+| `nrc_calseq` | full | 3,507 | +332.7 ps | +37.6 ps | 0 | pass |
+| `nrc_framer` | full | 6,004 | +461.1 ps | +25.7 ps | 0 | pass |
+| `nrc_qmon` | full | 13,702 | +48.6 ps | +32.1 ps | 0 | pass |
+| `nrc_outbuf`, `nrc_preeq`, `nrc_posteq` (TAPS 3), `nrc_sova_memory` (DEPTH 16), `nrc_regbank` | | | | | | not run |
 
 ## Release
 
