@@ -59,15 +59,15 @@ Targets missed or not measured
    * - 600 MHz on ASAP7 after routing
      - Routed with no router DRC violation and no negative setup or hold slack at WC and BC
        for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,
-       ``nrc_apb_receiver``, ``nrc_calseq``, ``nrc_framer`` and ``nrc_qmon`` (``make pnr``).
-       The earlier layout of ``nrc_viterbi_acs`` was stopped in detailed routing when the host
-       ran out of memory. ``nrc_outbuf``, ``nrc_viterbi_acs``, ``nrc_posteq`` (TAPS 3),
-       ``nrc_sova_memory`` (DEPTH 16), ``nrc_preeq`` and ``nrc_regbank`` have not been laid
-       out, for lack of time on a shared machine. The first layout of ``nrc_outbuf`` stopped in
-       macro placement because the memory (88 um tall with its halo) did not fit a core sized
-       at 40 % utilization, and its second, at 25 %, was still running when this list was
-       written. The layouts of ``nrc_fe_ctrl``, ``nrc_timing`` and ``nrc_framer`` predate the
-       latest small changes to those units.
+       ``nrc_apb_receiver``, ``nrc_calseq``, ``nrc_framer``, ``nrc_qmon`` and ``nrc_outbuf``
+       (``make pnr``). ``nrc_viterbi_acs``, ``nrc_posteq`` (TAPS 3), ``nrc_sova_memory``
+       (DEPTH 16), ``nrc_preeq`` and ``nrc_regbank`` have not been laid out, for lack of time
+       on a shared machine. The earlier layout of ``nrc_viterbi_acs`` was stopped in detailed
+       routing when the host ran out of memory, and it is now set to 25 % core utilization.
+       The first layout of ``nrc_outbuf`` stopped in macro placement because the memory (88 um
+       tall with its halo) did not fit a core sized at 40 % utilization, and the second, at
+       25 %, passes. The layouts of ``nrc_fe_ctrl``, ``nrc_timing`` and ``nrc_framer`` predate
+       the latest small changes to those units.
    * - cell count
      - ``nrc_rdc1`` synthesizes to 257,736 cells (``make synth``), against the plan's estimate
        of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS

@@ -63,6 +63,9 @@ runs it through `.ci/run`, is
 make -k lint elab test coverage formal mutants
 ```
 
+`.ci/run` starts the mutants niced in the background, where they use the cores that the other
+targets leave idle, and prints the wall time of each target.
+
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, Verible format check |
@@ -87,7 +90,7 @@ make -k lint elab test coverage formal mutants
 | first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,041 over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 seeds on `nrc_rdc4` under calibration; two runs failed other checks (see the known issues) | `make acquire` |
 | dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 195 of 200 (97.5 %) at 4x and 194 of 200 (97.0 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues; in one chunk the frames left the sync grid, so the target reports a failure | `make campaign` |
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB | `make accuracy ACCURACY_SNR="15 16 17 18"` |
-| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer` and `nrc_qmon` (table below); the other units not laid out; after synthesis `nrc_rdc1` has 257,736 cells and worst slack +262.5 ps, and `nrc_rdc4` has 906,680 cells and worst slack +196.5 ps, at the slow corner | `make pnr`, `make synth` |
+| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer`, `nrc_qmon` and `nrc_outbuf` (table below); five units not laid out; after synthesis `nrc_rdc1` has 257,736 cells and worst slack +262.5 ps, and `nrc_rdc4` has 906,680 cells and worst slack +196.5 ps, at the slow corner | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | from X in Icarus every control output is known after reset, and ID and 24 global registers read their header values; `top/read_4x` passes on the netlist in Verilator (bit-true compare over 24,757 cycles and 717 beats), on the netlist flattened into the ASAP7 Liberty cell functions | `make gate` |
 | coverage | 90 % of lines and branches, every cover point | 99.7 % of lines, 97.3 % of branches, 19 of 19 cover points | `make coverage` |
 | formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
@@ -114,7 +117,8 @@ registers each.
 | `nrc_calseq` | full | 3,507 | +332.7 ps | +37.6 ps | 0 | pass |
 | `nrc_framer` | full | 6,004 | +461.1 ps | +25.7 ps | 0 | pass |
 | `nrc_qmon` | full | 13,702 | +48.6 ps | +32.1 ps | 0 | pass |
-| `nrc_outbuf`, `nrc_preeq`, `nrc_posteq` (TAPS 3), `nrc_sova_memory` (DEPTH 16), `nrc_regbank` | | | | | | not run |
+| `nrc_outbuf` | full | 9,890 | +493.7 ps | +8.4 ps | 0 | pass |
+| `nrc_preeq`, `nrc_posteq` (TAPS 3), `nrc_sova_memory` (DEPTH 16), `nrc_regbank` | | | | | | not run |
 
 ## Release
 
