@@ -56,11 +56,12 @@ reach them (``nrc_framer_grid``, ``nrc_calseq`` and ``nrc_timing``).
 Results
 -------
 
-``make coverage`` on the data of ``make test`` in a clean clone of the merged
-design measured 1,922 of 1,927 lines (99.7 %) and 1,648 of 1,693 branches
-(97.3 %), with all 19 cover points hit. The data of the failing simulations of
-that run is counted. The three cover points that no earlier test reached are
-hit by these tests:
+``make coverage`` on the data of ``make test`` from ``.ci/run`` in a clean clone
+measured 1,946 of 1,951 lines (99.7 %) and 1,636 of 1,679 branches (97.4 %),
+with all 20 cover points hit. In that run the report first stopped on three
+exclusions that the RTL above them had moved, and it was run again on the same
+data after they were moved to their lines. The cover points that no earlier
+test reached are hit by these tests:
 
 .. list-table::
    :header-rows: 1
@@ -76,6 +77,10 @@ hit by these tests:
      - ``framer_clear``, ``framer_clear_sweep``
      - the beam is disabled in mid-frame, and the open frame is closed with a
        truncated beat
+   * - ``restart_seen`` (``nrc_fe_ctrl``)
+     - ``late_signal``
+     - a beam silent since it was enabled gets a signal and restarts its
+       warm-up
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -85,29 +90,29 @@ hit by these tests:
      - hits
    * - ``nrc_posteq``
      - ``restore_seen``
-     - 384
+     - 389
    * - ``nrc_fe_ctrl``
-     - ``defect_seen``, ``drift_disable_seen``, ``track_mute_seen``
-     - 384, 52, 13
+     - ``defect_seen``, ``drift_disable_seen``, ``restart_seen``, ``track_mute_seen``
+     - 389, 36, 10, 3
    * - ``nrc_framer_grid``
      - ``c_early_slip``, ``c_late_slip``, ``c_excused_miss``, ``c_later_better``
-     - 1, 4, 37, 2
+     - 1, 3, 45, 3
    * - ``nrc_framer_packer``
      - ``c_truncate``
-     - 18
+     - 86
    * - ``nrc_outbuf``
      - ``c_mark``, ``c_boundary_drop``, ``c_full_stream``
-     - 10, 1, 7,116
+     - 11, 1, 7,371
    * - ``nrc_preeq``
      - ``first_new_mode``, ``saturated_high``
-     - 199, 2,347
+     - 200, 2,564
    * - ``nrc_preeq_ctrl``
      - ``write_while_pending``, ``request_while_pending``,
        ``swap_with_mode_change``
-     - 2,530, 422, 402
+     - 2,530, 422, 409
    * - ``nrc_nco``
      - ``c_strobe_at_zero``, ``c_negative_carry``
-     - 161,772, 1,179
+     - 176,967, 1,400
 
 Gaps
 ----
@@ -123,7 +128,7 @@ for the merged design.
    * - file
      - lines and branch lines not reached
    * - ``nrc_posteq``
-     - lines 483 to 484, branches 433 to 434 and 485 to 486
+     - lines 443 to 444 and 483 to 484, branches 433 to 434 and 485 to 486
    * - ``nrc_viterbi_acs``
      - branches 128, 130 and 141, the failure arms of ``spread_ok`` and
        ``winners_ok``, which only the ``metric_spread`` and ``single_winner``
@@ -131,14 +136,12 @@ for the merged design.
    * - ``nrc_viterbi_best``
      - branches 26 to 27
    * - ``nrc_fe_ctrl``
-     - branches 320, 342, 345 and 347 to 348
+     - branches 330, 352, 355 and 357 to 358
    * - ``nrc_framer``
-     - branches 88 and 93 to 94
+     - branches 91 and 96 to 97
    * - ``nrc_framer_packer``
-     - line 244, branches 245 to 249
+     - branches 245 and 247 to 249
    * - ``nrc_calseq``
-     - line 437, branches 311, 402 to 403, 431 to 441 and 444 to 445
+     - line 438, branches 312, 403 to 404, 432 to 442 and 445 to 446
    * - ``nrc_preset_table``, ``nrc_qmon_hist``, ``nrc_qmon_pattern``
      - branches 48, 28, and 86 and 99
-   * - ``nrc_timing``
-     - line 428

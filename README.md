@@ -92,7 +92,7 @@ targets leave idle, and prints the wall time of each target.
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB | `make accuracy ACCURACY_SNR="15 16 17 18"` |
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer`, `nrc_qmon` and `nrc_outbuf` (table below); five units not laid out; after synthesis `nrc_rdc1` has 257,736 cells and worst slack +262.5 ps, and `nrc_rdc4` has 906,680 cells and worst slack +196.5 ps, at the slow corner | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | from X in Icarus every control output is known after reset, and ID and 24 global registers read their header values; `top/read_4x` passes on the netlist in Verilator (bit-true compare over 24,757 cycles and 717 beats), on the netlist flattened into the ASAP7 Liberty cell functions | `make gate` |
-| coverage | 90 % of lines and branches, every cover point | 99.7 % of lines, 97.3 % of branches, 19 of 19 cover points | `make coverage` |
+| coverage | 90 % of lines and branches, every cover point | 99.7 % of lines (1,946 of 1,951), 97.4 % of branches (1,636 of 1,679), 20 of 20 cover points | `make coverage` |
 | formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
 | mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs | `make mutants` |
 
@@ -123,8 +123,14 @@ registers each.
 ## Release
 
 This is not release 1.0. Every feature of the first release is built and runs at the top level,
-and CI runs all six targets, but the items below stand in the way. They are listed with their
-reasons in [doc/known_issues.rst](doc/known_issues.rst).
+CI runs all six targets, and no known data corruption or hang remains, but the items below
+stand in the way. They are listed with their reasons in
+[doc/known_issues.rst](doc/known_issues.rst).
 
-- In one campaign chunk and one acquisition run the frames left the sync grid.
-- Ten units have not been laid out and `nrc_rdc4` has not been synthesized.
+- Five units have not been laid out (`nrc_viterbi_acs`, `nrc_posteq`, `nrc_sova_memory`,
+  `nrc_preeq` and `nrc_regbank`).
+- At +-2 % about one beam in eight reaches frequency lock after the calibration budget of the
+  first three steps, so the calibration sequencer reports that beam failed and `make acquire`
+  fails, although every first sync comes within 3,000 bits. The same slow lock fails the long
+  model test of the acquisition budget.
+
