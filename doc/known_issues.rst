@@ -40,22 +40,19 @@ Targets missed or not measured
    * - target
      - state
    * - dropout recovery, 95 % of 200 seeded dropouts within 100 bits with no slip
-     - Met at 4x: ``make campaign`` recovered 195 of 200 seeded dropouts
-       (97.5 %) within 100 bits with no slip at 26 dB and offsets across +-2 %. The misses are
-       seed 1004 (bit 45,090, 4,854 bits, -0.02 %), 1013 (bit 13,491, 3,767 bits, -1.99 %,
-       offset code), 1014 (bit 7,581, 320 bits, -0.22 %), 1021 (bit 7,125, 2,318 bits,
-       +0.17 %) and 1023 (bit 43,922, 3,740 bits, -0.48 %). Four of them have no frame aligned
-       in the recovery window, and in the chunk of seed 1021 frames left the sync grid
-       (BER 9.4e-3), so the target reports a failure. At 8x (``CAMPAIGN_MODE=8x``, the same
-       seeds) 194 of 200 recovered (97.0 %), with the same five misses plus seed 1024 (bit
-       38,311, 3,284 bits, -1.13 %, offset code), and the chunk of seed 1021 again left the
-       sync grid.
+     - Met: ``make campaign`` recovered 199 of 200 seeded dropouts (99.5 %) at 4x and 197
+       of 200 (98.5 %) at 8x (``CAMPAIGN_MODE=8x``) within 100 bits with no slip at 26 dB and
+       offsets across +-2 %. The miss at both ratios is seed 1013 (bit 13,491, 3,767 bits,
+       -1.99 %, offset code). At 8x seed 1024 also misses twice (bit 7,465, 2,621 bits,
+       errors in the span, and bit 38,311, 3,284 bits, offset code, both at -1.13 %).
    * - acquisition, lock and first sync within 3,000 bits from a +-2 % offset
-     - Met: ``make acquire`` finds the worst first sync at bit 2,041 over 20
-       seeds at each of +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x and 40 on ``nrc_rdc4`` under
-       the calibration sequencer. Two runs failed other checks: ``nrc_rdc1`` at 4x, +2 %,
-       seed 200 left the sync grid with BER 0.11, and ``nrc_rdc4`` seed 20 showed
-       ``CAL_STATUS.step`` 6 during acquisition.
+     - ``make acquire`` finds the worst first sync at bit 2,664 over 20 seeds at each of +2 %
+       and -2 % on ``nrc_rdc1`` at 4x and 8x and 40 beams on ``nrc_rdc4`` under the
+       calibration sequencer, with the sync search starting at phase lock. The target reports
+       a failure, because in 8 of the 20 ``nrc_rdc4`` runs (seeds 3, 6, 7, 8, 9, 10, 11 and
+       15) one or two beams reached frequency lock after the 640 bits that the calibration
+       budget gives the first three steps and were reported failed with step 3 (see the
+       acquisition margin below).
    * - 600 MHz on ASAP7 after routing
      - Routed with no router DRC violation and no negative setup or hold slack at WC and BC
        for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,

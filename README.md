@@ -87,11 +87,12 @@ targets leave idle, and prints the wall time of each target.
 |---|---|---|---|
 | timing-loop latency, ADC port to the first change of the NCO phase or mu | at most 12 cycles | 11 cycles worst case, 4x and 8x, 0 and +-2 % offset, every strobe alignment | `make test` (`top/timing_latency_*`) |
 | detection latency | constant, at most 96 bits | 64 strobes, constant at 4x and 8x | `make test` (`top/detect_latency_4x`, `_8x`) |
-| first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,041 over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 seeds on `nrc_rdc4` under calibration; two runs failed other checks (see the known issues) | `make acquire` |
-| dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 195 of 200 (97.5 %) at 4x and 194 of 200 (97.0 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues; in one chunk the frames left the sync grid, so the target reports a failure | `make campaign` |
+| first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,664 over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 beams on `nrc_rdc4` under calibration, with the sync search starting at phase lock; the target reports a failure because in 8 of the 20 `nrc_rdc4` runs one or two beams reached frequency lock after the calibration budget and were reported failed (see the known issues) | `make acquire` |
+| dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 199 of 200 (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues | `make campaign` |
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB | `make accuracy ACCURACY_SNR="15 16 17 18"` |
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer`, `nrc_qmon` and `nrc_outbuf` (table below); five units not laid out; after synthesis `nrc_rdc1` has 257,736 cells and worst slack +262.5 ps, and `nrc_rdc4` has 906,680 cells and worst slack +196.5 ps, at the slow corner | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | from X in Icarus every control output is known after reset, and ID and 24 global registers read their header values; `top/read_4x` passes on the netlist in Verilator (bit-true compare over 24,757 cycles and 717 beats), on the netlist flattened into the ASAP7 Liberty cell functions | `make gate` |
+| CI time | half an hour on 8 cores, within 120 minutes on 2 cores | 24 min 12 s on 8 cores shared at its start with a layout and a campaign; 59 min 34 s on 2 cores (`taskset`) of the same machine under a load of 19 to 25, before the last tests of this release were added | `.ci/run` |
 | coverage | 90 % of lines and branches, every cover point | 99.7 % of lines (1,946 of 1,951), 97.4 % of branches (1,636 of 1,679), 20 of 20 cover points | `make coverage` |
 | formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
 | mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs | `make mutants` |
