@@ -359,7 +359,9 @@ killed by ``first_word_mode-0`` of the timing loop's unit testbench, which
 places a crossing in that cycle with random remainders. The run stops on the
 assertion of ``nrc_timing`` that keeps the phase error inside half a period,
 at cycle 354. Of the 30 rows, 27 are
-killed, one is proved equivalent and two are waived, and none is open.
+killed, one is proved equivalent and two are waived, and none is open. The
+last ``make mutants`` of ``.ci/run`` in a clean clone ran all 30 rows with this
+result.
 
 The equivalent row and the waived rows:
 
