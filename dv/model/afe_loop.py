@@ -4,12 +4,13 @@ import float_rx
 from bittrue.beam import Beam
 
 
-def preeq_writes(params, first_cycle):
+def preeq_writes(params, first_cycle, beam=0, cutoff=8):
     coef = float_rx.design_preeq(params, float_rx.ReceiverParams())
+    window = 0x1000 * (beam + 1)
     writes = {}
     for k, value in enumerate(coef):
-        writes[first_cycle + k] = [(0x1100 + 4 * k, int(round(value * 256)) & 0x3FF)]
-    writes[first_cycle + len(coef) + 1] = [(0x1014, 0x801)]
+        writes[first_cycle + k] = [(window + 0x100 + 4 * k, int(round(value * 256)) & 0x3FF)]
+    writes[first_cycle + len(coef) + 1] = [(window + 0x014, cutoff << 8 | 1)]
     return writes
 
 
@@ -22,10 +23,10 @@ def idle_writes(settings, first_cycle, ctrl=0x100):
     return writes
 
 
-def run(case, writes, probe=None):
+def run(case, writes, probe=None, registers=None):
     """Closes the gain and offset loops of the beam model through a plain VGA and ADC.
     Returns the ADC trace rows and the accepted beats."""
-    beam = Beam()
+    beam = Beam(registers)
     gain, offset = 128, 0
     rows = []
     beats = []

@@ -106,9 +106,12 @@ def compare_beats(expected, seen):
     return None
 
 
-def run(regs, adc, beats_path, ready=None, reset_rows=replay.RESET_ROWS):
+def run(regs, adc, beats_path, ready=None, reset_rows=replay.RESET_ROWS, beam=0, built_beams=1,
+        no_stream=False):
+    """no_stream declares a silent beam or one with its framer off, from which neither side
+    may send a beat."""
     seen = read_beats(beats_path)
-    codes, beats, _, _ = replay.replay(regs, adc, ready, reset_rows)
+    codes, beats, _, _ = replay.replay(regs, adc, ready, reset_rows, beam, built_beams)
     adc_rows = replay.read_adc(adc)
     failures = []
     mismatch = compare_codes(codes, adc_rows)
@@ -117,9 +120,33 @@ def run(regs, adc, beats_path, ready=None, reset_rows=replay.RESET_ROWS):
     mismatch = compare_beats(beats, seen)
     if mismatch:
         failures.append("stream: " + mismatch)
-    if not beats:
+    if no_stream and (beats or seen):
+        failures.append(f"stream: {len(beats)} beats from the model and {len(seen)} seen in a "
+                        f"run declared without a stream")
+    if not beats and not no_stream:
         failures.append("stream: the model produced no beat, so nothing was compared")
     return failures, len(codes), len(beats)
+
+
+def compare_beam(args, beam, prefix):
+    """Prints the outcome of one beam and returns its exit status."""
+    paths = [replay.beam_path(path, beam) for path in (args.adc, args.beats, args.ready)]
+
+    # a trace that cannot be read or replayed is a failure, never a pass
+    try:
+        failures, cycles, beats = run(args.regs, paths[0], paths[1], paths[2], args.reset_rows,
+                                      beam, args.beams, beam in args.no_stream)
+    except replay.TraceError as error:
+        print(f"{prefix}COMPARE FAILED: cannot run: {error}")
+        return 2
+
+    for failure in failures:
+        print(prefix + failure)
+    if failures:
+        print(f"{prefix}COMPARE FAILED")
+        return 1
+    print(f"{prefix}COMPARE PASSED: {cycles} cycles, {beats} beats")
+    return 0
 
 
 def main():
@@ -131,23 +158,31 @@ def main():
     parser.add_argument("--ready", help="optional '<cycle> <tready>' trace")
     parser.add_argument("--reset-rows", type=int, default=replay.RESET_ROWS,
                         help="leading adc rows still in reset")
+    parser.add_argument("--beams", type=int, default=1, help="beams of the build")
+    parser.add_argument("--beam", type=int, action="append",
+                        help="beam to compare, default every beam of the build; '{beam}' in a "
+                             "trace path stands for the beam index")
+    parser.add_argument("--no-stream", type=int, action="append", default=[], metavar="BEAM",
+                        help="a beam that is silent or has its framer off, so neither side may "
+                             "send a beat")
     args = parser.parse_args()
 
-    # a trace that cannot be read or replayed is a failure, never a pass
-    try:
-        failures, cycles, beats = run(args.regs, args.adc, args.beats, args.ready,
-                                      args.reset_rows)
-    except replay.TraceError as error:
-        print(f"COMPARE FAILED: cannot run: {error}")
+    beams = args.beam or list(range(args.beams))
+    paths = [args.adc, args.beats] + ([args.ready] if args.ready else [])
+    if len(beams) > 1 and not all("{beam}" in path for path in paths):
+        print("COMPARE FAILED: cannot run: several beams need '{beam}' in every trace path")
         return 2
+    if len(beams) == 1 and args.beams == 1:
+        return compare_beam(args, beams[0], "")
 
-    for failure in failures:
-        print(failure)
-    if failures:
-        print("COMPARE FAILED")
-        return 1
-    print(f"COMPARE PASSED: {cycles} cycles, {beats} beats")
-    return 0
+    statuses = [compare_beam(args, beam, f"beam {beam}: ") for beam in beams]
+    worst = max(statuses)
+    if worst:
+        failed = [beam for beam, status in zip(beams, statuses) if status]
+        print(f"COMPARE FAILED: beams {', '.join(str(beam) for beam in failed)}")
+    else:
+        print(f"COMPARE PASSED: beams {', '.join(str(beam) for beam in beams)}")
+    return worst
 
 
 if __name__ == "__main__":

@@ -25,26 +25,34 @@ def _rows(path, width, what):
         raise TraceError(f"cannot read the {what} trace: {error}") from error
     rows = []
     with handle:
+        widths = width if isinstance(width, tuple) else (width,)
         for number, line in enumerate(handle, 1):
             fields = line.split()
             if not fields:
                 continue
-            if len(fields) != width:
-                raise TraceError(f"{path}:{number}: expected {width} fields, found {len(fields)}")
+            if len(fields) not in widths:
+                expected = " or ".join(str(value) for value in widths)
+                raise TraceError(f"{path}:{number}: expected {expected} fields, "
+                                 f"found {len(fields)}")
             rows.append((number, fields))
     return rows
 
 
 def read_regs(path):
+    """Executed writes by cycle. A row without strobes is a whole-register write."""
     writes = {}
     if path is None:
         return writes
-    for number, fields in _rows(path, 3, "regs"):
+    for number, fields in _rows(path, (3, 4), "regs"):
         try:
             cycle, address, data = int(fields[0]), int(fields[1], 16), int(fields[2], 16)
+            strobes = int(fields[3], 16) if len(fields) == 4 else 0xF
         except ValueError as error:
-            raise TraceError(f"{path}:{number}: expected '<cycle> <addr> <data>'") from error
-        writes.setdefault(cycle, []).append((address, data))
+            raise TraceError(
+                f"{path}:{number}: expected '<cycle> <addr> <data> [<strobes>]'") from error
+        if strobes > 0xF:
+            raise TraceError(f"{path}:{number}: strobes {fields[3]} wider than four bytes")
+        writes.setdefault(cycle, []).append((address, data, strobes))
     return writes
 
 
@@ -81,10 +89,14 @@ def read_ready(path, adc):
     return [ready[row[0]] for row in adc]
 
 
-def replay(regs_path, adc_path, ready_path=None, reset_rows=RESET_ROWS):
-    """Runs beam 0 over the traces; returns the expected codes per cycle, the accepted beats
-    with their cycles, the interpolator strobes and the post-equalized samples."""
-    beam = Beam(RegisterFile())
+def replay(regs_path, adc_path, ready_path=None, reset_rows=RESET_ROWS, beam_index=0,
+           built_beams=1):
+    """Runs one beam of a build over the traces; returns the expected codes per cycle, the
+    accepted beats with their cycles, the interpolator strobes and the post-equalized
+    samples."""
+    if not 0 <= beam_index < built_beams:
+        raise TraceError(f"beam {beam_index} is not built in a build of {built_beams}")
+    beam = Beam(RegisterFile(beam_index, built_beams))
     writes = read_regs(regs_path)
     adc = read_adc(adc_path)
     ready = read_ready(ready_path, adc)
@@ -120,6 +132,11 @@ def replay(regs_path, adc_path, ready_path=None, reset_rows=RESET_ROWS):
     return codes, beats, strobes, equalized
 
 
+def beam_path(template, beam):
+    """Trace path of one beam; '{beam}' in the path stands for the beam index."""
+    return None if template is None else template.replace("{beam}", str(beam))
+
+
 def write_codes(path, codes):
     with open(path, "w") as handle:
         for cycle, gain, offset, cutoff, defect in codes:
@@ -139,10 +156,15 @@ def main():
     parser.add_argument("--ready", help="optional '<cycle> <tready>' trace, default always ready")
     parser.add_argument("--reset-rows", type=int, default=RESET_ROWS,
                         help="leading adc rows still in reset")
+    parser.add_argument("--beams", type=int, default=1, help="beams of the build")
+    parser.add_argument("--beam", type=int, default=0,
+                        help="beam to replay; '{beam}' in a trace path stands for it")
     parser.add_argument("--out", required=True, help="output prefix")
     args = parser.parse_args()
     try:
-        codes, beats, strobes, equalized = replay(args.regs, args.adc, args.ready, args.reset_rows)
+        codes, beats, strobes, equalized = replay(
+            args.regs, beam_path(args.adc, args.beam), beam_path(args.ready, args.beam),
+            args.reset_rows, args.beam, args.beams)
     except TraceError as error:
         print(f"REPLAY FAILED: {error}")
         return 2

@@ -7,7 +7,7 @@ from .fe_ctrl import FeCtrl
 from .outbuf import Outbuf
 from .posteq import Posteq
 from .preeq import Preeq
-from .regs import RegisterFile
+from .regs import RegisterFile, merge
 from .timing import Timing
 
 
@@ -125,7 +125,8 @@ class Beam:
         self.beam_flush = True
 
     def step(self, adc, tready=1, writes=()):
-        """One core cycle with adc on the port; writes are (address, data) executed this cycle."""
+        """One core cycle with adc on the port; writes are (address, data) or (address, data,
+        strobes) executed this cycle."""
         t = self.cycle
         regs = self.registers
         if self.settings is None:
@@ -169,11 +170,15 @@ class Beam:
         # register writes reach the units one cycle later
         self.pending_write = None
         self.pending_swap = None
-        for address, data in writes:
+        for address, data, *strobes in writes:
             self.settings = None
-            action = regs.write(address, data)
+            action = regs.write(address, data, *strobes)
             if action and action[0] == "shadow":
-                self.pending_write = (action[1], action[2])
+                _, index, value, byte_strobes = action
+                if byte_strobes != 0xF and index < len(self.preeq.banks[0]):
+                    shadow = self.preeq.banks[1 - self.preeq.bank][index] & 0x3FF
+                    value = merge(shadow, value, byte_strobes) & 0x3FF
+                self.pending_write = (index, value)
             elif action and action[0] == "swap":
                 self.pending_swap = action[1]
         self.adc_register = adc

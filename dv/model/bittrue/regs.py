@@ -37,14 +37,24 @@ def field(value, low, width):
     return (value >> low) & ((1 << width) - 1)
 
 
+def byte_mask(strobes):
+    return sum(0xFF << (8 * i) for i in range(4) if (strobes >> i) & 1)
+
+
+def merge(old, data, strobes):
+    mask = byte_mask(strobes)
+    return (old & ~mask | data & mask) & 0xFFFFFFFF
+
+
 class RegisterFile:
-    """Register values as the units of beam 0 see them."""
+    """Register values as the units of one beam see them."""
 
     def __init__(self, beam=0, built_beams=1):
         self.beam = beam
         self.built_mask = (1 << built_beams) - 1
         self.cal_busy = 0
         self.globals = dict(RESET)
+        self.globals[0x008] = self.built_mask << 8
         self.beam_regs = dict(BEAM_RESET)
 
     def refused(self, address):
@@ -54,28 +64,31 @@ class RegisterFile:
         running = field(self.g(0x008), 8, 4) & self.built_mask
         return bool(running or self.cal_busy)
 
-    def write(self, address, data):
-        """Applies one write; returns ('shadow', k, value), ('swap', cutoff), ('refused',)
-        or None."""
+    def write(self, address, data, strobes=0xF):
+        """Applies one write; returns ('shadow', k, value, strobes), ('swap', cutoff),
+        ('refused',) or None. The shadow value is the written data, which the caller merges
+        with the shadow coefficient under the strobes."""
         window = address >> 12
         offset = address & 0xFFF
         if self.refused(address):
             return ("refused",)
         if window == 0:
             if offset in self.globals:
-                self.globals[offset] = data & 0xFFFFFFFF
+                self.globals[offset] = merge(self.globals[offset], data, strobes)
             return None
         if window != self.beam + 1:
             return None
         if 0x100 <= offset <= 0x180 and offset % 4 == 0:
-            return ("shadow", (offset - 0x100) // 4, data & 0x3FF)
+            return ("shadow", (offset - 0x100) // 4, data & 0x3FF, strobes)
         if offset == 0x014:
+            # the swap bit reads 0, so a write without byte 0 never swaps
+            data = merge(self.beam_regs[0x014], data, strobes)
             self.beam_regs[0x014] = data & 0xF00
             if data & 1:
                 return ("swap", field(data, 8, 4))
             return None
         if offset in (0x008, 0x010):
-            self.beam_regs[offset] = data
+            self.beam_regs[offset] = merge(self.beam_regs.get(offset, 0), data, strobes)
         return None
 
     def g(self, offset):

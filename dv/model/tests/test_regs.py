@@ -47,3 +47,43 @@ def test_loop_settings_stay_writable_while_the_beam_runs():
     regs = RegisterFile()
     assert regs.write(0x064, 0) is None
     assert regs.lms().lms_en == 0
+
+
+def test_four_beam_build_enables_every_beam_after_reset():
+    for beam in range(4):
+        regs = RegisterFile(beam, 4)
+        assert regs.g(0x008) == 0x0F00
+        assert regs.beam_enable == 1
+    regs = RegisterFile(2, 4)
+    regs.write(0x008, 0x0B00)
+    assert regs.beam_enable == 0
+    assert RegisterFile().g(0x008) == 0x0100
+
+
+def test_beam_window_writes_reach_their_own_beam_only():
+    one, three = RegisterFile(1, 4), RegisterFile(3, 4)
+    for regs in (one, three):
+        assert regs.write(0x4010, 0x1090) is None
+        assert regs.write(0x4014, 0x0C01) == (("swap", 12) if regs is three else None)
+        assert regs.write(0x4104, 0x3F0) == (("shadow", 1, 0x3F0, 0xF) if regs is three else None)
+    assert one.fe_init() == (0x80, 0)
+    assert three.fe_init() == (0x90, 0x10)
+
+
+def test_strobes_select_the_bytes_written():
+    regs = RegisterFile(0, 4)
+    regs.write(0x1010, 0x0000_2233, 0x2)
+    assert regs.fe_init() == (0x80, 0x22)
+    regs.write(0x020, 0xFFFF_FF00, 0x8)
+    assert regs.fe().lock_window == 0xFF
+    assert regs.fe().agc_target == 0x60
+    regs.write(0x008, 0x0000_0001, 0x1)
+    assert (regs.mode, regs.g(0x008)) == (1, 0x0F01)
+
+
+def test_swap_bit_needs_its_strobe_and_keeps_the_stored_code():
+    regs = RegisterFile(0, 4)
+    assert regs.write(0x1014, 0x0000_0E01, 0x2) is None
+    assert regs.beam_regs[0x014] == 0x0E00
+    assert regs.write(0x1014, 0x0000_0501, 0x1) == ("swap", 14)
+    assert regs.write(0x1014, 0x0000_0301, 0x3) == ("swap", 3)

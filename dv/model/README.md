@@ -79,9 +79,9 @@ Each point prints one line with the same fields. Counting starts at bit 6,000 or
 | `calseq.py` | calibration sequencer | cycle |
 | `regs.py` | register fields as the units see them | |
 
-`beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The registers start from the reset values of the interface specification. The trace holds the write data before the byte strobes, so the testbench should write whole registers. A write of `TARGET`, `SOVA`, `SYNC_PATTERN`, `SYNC_MASK`, `FRAME_CTRL` or `FRAME_LEN` while beam 0 is enabled in `CTRL` is refused and changes nothing, as in the register bank. The calibration sequencer is not part of the replay, so its busy flag never refuses a write there. `afe_loop.idle_writes` wraps such settings in the `CTRL` writes that stop and restart the beam.
+`beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The registers start from the reset values of the interface specification for the build, so `CTRL` starts with every built beam enabled. A row of the regs trace is `<cycle> <addr> <data>`, a whole-register write, or `<cycle> <addr> <data> <strobes>`, which writes only the strobed bytes. A partial `PEQ_SHADOW` write keeps the other bytes of the shadow coefficient, and a `PEQ_SWAP` write swaps only with byte 0 strobed and keeps the stored cutoff code without byte 1. The `nrc_rdc1` testbench logs the data with its unstrobed bytes cleared and no strobes, so its tests write whole registers. The `nrc_rdc4` testbench logs the strobes. A write of `TARGET`, `SOVA`, `SYNC_PATTERN`, `SYNC_MASK`, `FRAME_CTRL` or `FRAME_LEN` while a built beam is enabled in `CTRL` is refused and changes nothing, as in the register bank. The calibration sequencer is not part of the replay, so its busy flag never refuses a write there. `afe_loop.idle_writes` wraps such settings in the `CTRL` writes that stop and restart the beams.
 
-`replay.py` runs beam 0 over a regs trace and an adc trace and writes the expected DAC codes per cycle, the accepted beats the interpolator strobes and the post-equalized samples at the detector input (`.strobes` and `.eq`, both `<cycle> <sample> <defect>`) for debugging. `compare.py` takes the same traces and the beat trace of the testbench. For the DAC codes and the defect flag it prints the first differing cycle with the signal, the expected and the seen value, then the first mismatch and the number of differing cycles of each signal. For the stream it prints the first differing beat with the cycle in which the model accepted it, the first differing field (bit, LLR, erasure, `tuser` bit or `tlast`) and both beats in full.
+`replay.py` runs one beam (`--beam`, default 0) of a build of `--beams` beams (default 1) over a regs trace and an adc trace and writes the expected DAC codes per cycle, the accepted beats the interpolator strobes and the post-equalized samples at the detector input (`.strobes` and `.eq`, both `<cycle> <sample> <defect>`) for debugging. `compare.py` takes the same traces and the beat trace of the testbench. For the DAC codes and the defect flag it prints the first differing cycle with the signal, the expected and the seen value, then the first mismatch and the number of differing cycles of each signal. For the stream it prints the first differing beat with the cycle in which the model accepted it, the first differing field (bit, LLR, erasure, `tuser` bit or `tlast`) and both beats in full.
 
 The exit status is 0 when everything agrees, 1 on a mismatch or when the model produced no beat, and 2 when the replay cannot run. A missing or unreadable trace, a line with the wrong number of fields, a gap in the cycles of the adc trace (a reset in mid-run cannot be replayed), a `tready` file that does not cover every adc cycle, a beat index out of sequence and a register write before the first cycle out of reset all end the run with `COMPARE FAILED: cannot run` and the reason. Writes after the last adc row are reported and not replayed.
 
@@ -89,6 +89,12 @@ The first two rows of the adc trace are taken as reset cycles (`--reset-rows`), 
 
 ```
 python3 dv/model/compare.py --regs build/<tag>/regs.trace --adc build/<tag>/adc.trace --beats build/<tag>/beats.trace
+```
+
+The beams of `nrc_rdc4` share registers, calibration and statistics but no datapath state, so each beam is replayed on its own from the shared regs trace with its own register window. With `--beams 4`, `compare.py` compares every beam, or those named by `--beam`, and `{beam}` in the adc, beat and ready paths stands for the beam index. Each line of a beam starts with `beam <b>:`, and the exit status is the worst over the beams. A beam named by `--no-stream` is silent or has its framer off, and a beat from the model or at the DUT is then a mismatch, while any other beam without a beat fails as above.
+
+```
+python3 dv/model/compare.py --beams 4 --regs <run>/regs.trace --adc '<run>/adc{beam}.trace' --beats '<run>/beats{beam}.trace' --ready '<run>/ready{beam}.trace'
 ```
 
 ## Accuracy bound
@@ -111,7 +117,7 @@ An earlier form of the floating-point receiver crossed 1e-3 near 17.3 dB, above 
 
 ## Self-checks
 
-`make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The receiver checks require an error-free clean channel at 1.5% offset, a BER above 1e-3 at 13 dB that is ten times the one at 22 dB, and a coast through a 1,000-bit dropout at 1% offset without a slip. The error count is checked on a stream with one lost bit, which must cost one to three errors, and on one with 40 flipped bits. The unit checks use values worked by hand from the specification text. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces and check that broken traces stop the replay.
+`make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The receiver checks require an error-free clean channel at 1.5% offset, a BER above 1e-3 at 13 dB that is ten times the one at 22 dB, and a coast through a 1,000-bit dropout at 1% offset without a slip. The error count is checked on a stream with one lost bit, which must cost one to three errors, and on one with 40 flipped bits. The unit checks use values worked by hand from the specification text. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces and check that broken traces stop the replay. The four-beam compare checks run two beams of `nrc_rdc4` on channels of their own from one regs trace, and require that each beam's cutoff follows its own window and that one beam's beats fail against another.
 
 Three closed-loop checks take more than ten seconds each (`test_8x_after_mode_swap`, `test_dropout_recovery_without_slip` and `test_timing_locks_within_the_acquisition_budget`). They carry the `long` marker and are deselected unless pytest gets `--long`, so that the CI run stays near one minute.
 
