@@ -147,6 +147,79 @@ module tb_top4;
     end
   end
 
+  // adc and tready traces of every beam, one row per core cycle
+  int adc_trace  [Beams];
+  int ready_trace[Beams];
+  int regs_trace;
+
+  initial begin
+    regs_trace = 0;
+    for (int b = 0; b < Beams; b++) begin
+      adc_trace[b]   = 0;
+      ready_trace[b] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int b = 0; b < Beams; b++) begin
+      int lane0;
+      int lane1;
+      int offset;
+      lane0  = int'($signed(adc[b][0]));
+      lane1  = int'($signed(adc[b][1]));
+      offset = int'($signed(offset_code[b]));
+      if (rst_n === 1'b1 && ready_trace[b] != 0)
+        $fdisplay(ready_trace[b], "%0d %0d", cycle, tready[b]);
+      if (rst_n === 1'b1 && adc_trace[b] != 0)
+        $fdisplay(
+            adc_trace[b],
+            "%0d %0d %0d %0d %0d %0d %0d",
+            cycle,
+            lane0,
+            lane1,
+            gain_code[b],
+            offset,
+            cutoff_code[b],
+            defect[b]
+        );
+    end
+  end
+
+  // regs trace: a write is logged with its strobes in the cycle it was executed, once done_o
+  // two cycles later shows that it was not refused
+  typedef struct {
+    longint unsigned cycle;
+    bit write;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+  } access_rec_t;
+
+  access_rec_t accesses[$];
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) accesses.delete();
+    else begin
+      if (u_dut.u_core.u_regbank.access_i === 1'b1) begin
+        access_rec_t entry;
+        entry.cycle = cycle;
+        entry.write = u_dut.u_core.u_regbank.write_i;
+        entry.addr  = 16'(u_dut.u_core.u_regbank.addr_i);
+        entry.data  = u_dut.u_core.u_regbank.wdata_i;
+        entry.strb  = u_dut.u_core.u_regbank.strb_i;
+        accesses.push_back(entry);
+      end
+      if (u_dut.u_core.u_regbank.done_o === 1'b1 && accesses.size() > 0) begin
+        access_rec_t entry;
+        entry = accesses.pop_front();
+        if (regs_trace != 0 && entry.write && u_dut.u_core.u_regbank.error_o !== 1'b1)
+          $fdisplay(
+              regs_trace, "%0d %04h %08h %1h", entry.cycle, entry.addr, entry.data, entry.strb
+          );
+      end
+    end
+  end
+
   nrc_apb_driver bus;
   nrc_axis_sink sink[Beams];
   string test_name;
@@ -192,6 +265,67 @@ module tb_top4;
     join
     core_clocks(8);
     bus_clocks(6);
+  endtask
+
+  // traces for the bit-true replay, opened before the power-on reset
+  task automatic open_traces();
+    regs_trace = $fopen({run_dir, "/regs.trace"}, "w");
+    if (regs_trace == 0) $fatal(1, "cannot write traces in %s", run_dir);
+    for (int b = 0; b < Beams; b++) begin
+      adc_trace[b]   = $fopen($sformatf("%s/adc%0d.trace", run_dir, b), "w");
+      ready_trace[b] = $fopen($sformatf("%s/ready%0d.trace", run_dir, b), "w");
+      if (adc_trace[b] == 0 || ready_trace[b] == 0) $fatal(1, "cannot write traces in %s", run_dir);
+      sink[b].open_trace($sformatf("%s/beats%0d.trace", run_dir, b));
+    end
+  endtask
+
+  task automatic close_traces();
+    if (regs_trace != 0) $fclose(regs_trace);
+    regs_trace = 0;
+    for (int b = 0; b < Beams; b++) begin
+      if (adc_trace[b] != 0) $fclose(adc_trace[b]);
+      if (ready_trace[b] != 0) $fclose(ready_trace[b]);
+      adc_trace[b]   = 0;
+      ready_trace[b] = 0;
+      sink[b].close_trace();
+    end
+  endtask
+
+  // new traces while the core is in reset, so that the replay starts from its reset state
+  task automatic restart_traces();
+    if (rst_n !== 1'b0) $fatal(1, "traces restarted outside a core reset");
+    close_traces();
+    open_traces();
+  endtask
+
+  // every beam of the traces replayed in the bit-true model; a silent beam, or one with its
+  // framer off, must send no beat on either side
+  task automatic bittrue_compare(logic [Beams-1:0] no_stream = '0);
+    string command;
+    string silent = "";
+    int status;
+    if (!plusarg_int("compare", 1)) return;
+    if (regs_trace == 0) $fatal(1, "bit-true compare without traces");
+    close_traces();
+    for (int b = 0; b < Beams; b++)
+      if (no_stream[b]) silent = {silent, $sformatf(" --no-stream %0d", b)};
+    command = $sformatf(
+        {
+          "python3 %s/dv/model/compare.py --beams %0d --regs %s/regs.trace",
+          " --adc %s/adc{beam}.trace --beats %s/beats{beam}.trace --ready %s/ready{beam}.trace"
+        },
+        root_dir,
+        Beams,
+        run_dir,
+        run_dir,
+        run_dir,
+        run_dir
+    );
+    command = {command, silent};
+    $display("compare: %s", command);
+    status = $system(command);
+    if (status != 0)
+      fail($sformatf("bit-true compare reported a mismatch or could not run (%0d)", status));
   endtask
 
   // afe access by beam index
@@ -653,6 +787,7 @@ module tb_top4;
 
   task automatic test_regs4();
     afe_run = '1;
+    open_traces();
     power_on();
     build_beam_table();
     reset_rw_model();
@@ -666,6 +801,7 @@ module tb_top4;
     check_rw_access();
     check_unmapped();
     check_shared_mode();
+    bittrue_compare();
   endtask
 
   // stream4
@@ -913,6 +1049,7 @@ module tb_top4;
     logic [31:0] value;
     apb_status_e status;
     afe_run = '0;
+    open_traces();
     power_on();
     configure_read(32);
     start_beams("top4_reset", '0);
@@ -923,6 +1060,7 @@ module tb_top4;
     #($urandom_range(ClkPeriod - 1));
     rst_n = 1'b0;
     core_clocks(20);
+    restart_traces();
     for (int b = 0; b < Beams; b++) begin
       first_after[b] = sink[b].beats.size();
       if (gain_code[b] !== GainInit || offset_code[b] !== OffsetInit || cutoff_code[b] !== 4'd8 ||
@@ -978,6 +1116,7 @@ module tb_top4;
       if (grid_breaks(b, frames[b], meter) != 0)
         fail($sformatf("beam %0d: frames left the sync grid after the reset", b));
     end
+    bittrue_compare();
   endtask
 
   // outputs in a bus reset, from its second edge on, because a synchronizer that starts at 0
@@ -1040,6 +1179,7 @@ module tb_top4;
     logic [31:0] value;
     apb_status_e status;
     afe_run = '0;
+    open_traces();
     power_on();
     configure_read(32);
     for (int b = 0; b < Beams; b++) write_beam(b, "EVENT_EN", 32'h10 | b);
@@ -1098,6 +1238,7 @@ module tb_top4;
       if (frames[b].slips != 0 || frames[b].unsynced != 0)
         fail($sformatf("beam %0d: slip or unsynchronized frame across the bus reset", b));
     end
+    bittrue_compare();
   endtask
 
   task automatic test_stream4();
@@ -1105,6 +1246,7 @@ module tb_top4;
     nrc_stream_checker frames[Beams];
     logic [31:0] value;
     afe_run = '0;
+    open_traces();
     power_on();
     configure_read(plusarg_int("frame_beats", 32));
 
@@ -1129,6 +1271,7 @@ module tb_top4;
         if (value == 0) fail($sformatf("beam %0d: CNT_SYNC_FOUND 0", b));
       end
     end
+    bittrue_compare(silent);
   endtask
 
   // beam_enable4
@@ -1176,6 +1319,7 @@ module tb_top4;
     int length;
 
     afe_run = '0;
+    open_traces();
     power_on();
     configure_read(plusarg_int("frame_beats", 32));
     sink[beam].ready_percent = 100;
@@ -1289,6 +1433,7 @@ module tb_top4;
       if (grid_breaks(beam, frames[beam], meter, first_after < 0 ? 0 : first_after) != 0)
         fail($sformatf("beam %0d: frames after the enable left the grid", beam));
     end
+    bittrue_compare();
   endtask
 
   // calibration sequencer, monitor and preset table
@@ -1826,6 +1971,7 @@ module tb_top4;
     if (entries.size() != 6) $fatal(1, "held settings missing from the register table");
 
     afe_run = '0;
+    open_traces();
     power_on();
     configure_read(32);
     start_beams("top4_stream", '0);
@@ -1880,6 +2026,7 @@ module tb_top4;
       write_reg(entries[i].name, held);
     end
     write_reg("CTRL", 32'h0000_0F00);
+    bittrue_compare();
   endtask
 
   // cal_abort
