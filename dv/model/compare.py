@@ -106,13 +106,10 @@ def compare_beats(expected, seen):
     return None
 
 
-def run(regs, adc, beats_path, ready=None, reset_rows=replay.RESET_ROWS, beam=0, built_beams=1,
-        no_stream=False):
-    """no_stream declares a silent beam or one with its framer off, from which neither side
-    may send a beat."""
-    seen = read_beats(beats_path)
-    codes, beats, _, _ = replay.replay(regs, adc, ready, reset_rows, beam, built_beams)
-    adc_rows = replay.read_adc(adc)
+def judge(replayed, adc_rows, seen, no_stream=False):
+    """Failures of one beam. no_stream declares a silent beam or one with its framer off, from
+    which neither side may send a beat."""
+    codes, beats, _, _ = replayed
     failures = []
     mismatch = compare_codes(codes, adc_rows)
     if mismatch:
@@ -128,18 +125,16 @@ def run(regs, adc, beats_path, ready=None, reset_rows=replay.RESET_ROWS, beam=0,
     return failures, len(codes), len(beats)
 
 
-def compare_beam(args, beam, prefix):
+def run(regs, adc, beats_path, ready=None, reset_rows=replay.RESET_ROWS, beam=0, built_beams=1,
+        no_stream=False):
+    seen = read_beats(beats_path)
+    replayed = replay.replay(regs, adc, ready, reset_rows, beam, built_beams)
+    return judge(replayed, replay.read_adc(adc), seen, no_stream)
+
+
+def report(prefix, outcome):
     """Prints the outcome of one beam and returns its exit status."""
-    paths = [replay.beam_path(path, beam) for path in (args.adc, args.beats, args.ready)]
-
-    # a trace that cannot be read or replayed is a failure, never a pass
-    try:
-        failures, cycles, beats = run(args.regs, paths[0], paths[1], paths[2], args.reset_rows,
-                                      beam, args.beams, beam in args.no_stream)
-    except replay.TraceError as error:
-        print(f"{prefix}COMPARE FAILED: cannot run: {error}")
-        return 2
-
+    failures, cycles, beats = outcome
     for failure in failures:
         print(prefix + failure)
     if failures:
@@ -172,17 +167,34 @@ def main():
     if len(beams) > 1 and not all("{beam}" in path for path in paths):
         print("COMPARE FAILED: cannot run: several beams need '{beam}' in every trace path")
         return 2
-    if len(beams) == 1 and args.beams == 1:
-        return compare_beam(args, beams[0], "")
+    unbuilt = [beam for beam in beams if not 0 <= beam < args.beams]
+    if unbuilt:
+        print(f"COMPARE FAILED: cannot run: beam {unbuilt[0]} is not built in a build of "
+              f"{args.beams}")
+        return 2
+    prefix = "" if args.beams == 1 else "beam {}: "
 
-    statuses = [compare_beam(args, beam, f"beam {beam}: ") for beam in beams]
-    worst = max(statuses)
-    if worst:
-        failed = [beam for beam, status in zip(beams, statuses) if status]
-        print(f"COMPARE FAILED: beams {', '.join(str(beam) for beam in failed)}")
-    else:
-        print(f"COMPARE PASSED: beams {', '.join(str(beam) for beam in beams)}")
-    return worst
+    # a trace that cannot be read or replayed is a failure, never a pass
+    try:
+        adc = {beam: replay.beam_path(args.adc, beam) for beam in beams}
+        ready = {beam: replay.beam_path(args.ready, beam) for beam in beams}
+        seen = {beam: read_beats(replay.beam_path(args.beats, beam)) for beam in beams}
+        replayed = replay.replay_core(args.regs, adc, ready, args.reset_rows, args.beams)
+        outcomes = {beam: judge(replayed[beam], replay.read_adc(adc[beam]), seen[beam],
+                                beam in args.no_stream) for beam in beams}
+    except replay.TraceError as error:
+        print(f"COMPARE FAILED: cannot run: {error}")
+        return 2
+
+    statuses = [report(prefix.format(beam), outcomes[beam]) for beam in beams]
+    if args.beams == 1:
+        return statuses[0]
+    failed = [str(beam) for beam, status in zip(beams, statuses) if status]
+    if failed:
+        print(f"COMPARE FAILED: beams {', '.join(failed)}")
+        return 1
+    print(f"COMPARE PASSED: beams {', '.join(str(beam) for beam in beams)}")
+    return 0
 
 
 if __name__ == "__main__":

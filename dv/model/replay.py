@@ -5,8 +5,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from bittrue.beam import Beam  # noqa: E402
-from bittrue.regs import RegisterFile  # noqa: E402
+from bittrue.core import Core  # noqa: E402
 
 # rows of the adc trace that are written while the reset synchronizer still holds the core;
 # the core leaves reset on the second edge after rst_ni rises, and the row written at an edge
@@ -94,42 +93,70 @@ def replay(regs_path, adc_path, ready_path=None, reset_rows=RESET_ROWS, beam_ind
     """Runs one beam of a build over the traces; returns the expected codes per cycle, the
     accepted beats with their cycles, the interpolator strobes and the post-equalized
     samples."""
-    if not 0 <= beam_index < built_beams:
-        raise TraceError(f"beam {beam_index} is not built in a build of {built_beams}")
-    beam = Beam(RegisterFile(beam_index, built_beams))
+    return replay_core(regs_path, {beam_index: adc_path}, {beam_index: ready_path}, reset_rows,
+                       built_beams)[beam_index]
+
+
+def replay_core(regs_path, adc_paths, ready_paths=None, reset_rows=RESET_ROWS, built_beams=1):
+    """Runs every beam of a build with the shared calibration sequencer and quality monitor.
+    adc_paths and ready_paths map a beam to its traces. A beam without an adc trace reads
+    silence, which is exact only while the sequencer leaves that beam alone. Returns the
+    replay of replay() for every beam with a trace."""
+    ready_paths = ready_paths or {}
+    for beam in adc_paths:
+        if not 0 <= beam < built_beams:
+            raise TraceError(f"beam {beam} is not built in a build of {built_beams}")
     writes = read_regs(regs_path)
-    adc = read_adc(adc_path)
-    ready = read_ready(ready_path, adc)
-    if len(adc) <= reset_rows:
-        raise TraceError(f"{adc_path}: {len(adc)} rows, no cycle after the {reset_rows} reset rows")
-    first, last = adc[reset_rows][0], adc[-1][0]
+    traced = sorted(adc_paths)
+    adc = {beam: read_adc(adc_paths[beam]) for beam in traced}
+    ready = {beam: read_ready(ready_paths.get(beam), adc[beam]) for beam in traced}
+    reference = adc[traced[0]]
+    for beam in traced:
+        rows = adc[beam]
+        if len(rows) <= reset_rows:
+            raise TraceError(f"{adc_paths[beam]}: {len(rows)} rows, no cycle after the "
+                             f"{reset_rows} reset rows")
+        if (rows[0][0], rows[-1][0]) != (reference[0][0], reference[-1][0]):
+            raise TraceError(f"{adc_paths[beam]}: cycles {rows[0][0]} to {rows[-1][0]}, the adc "
+                             f"trace of beam {traced[0]} has {reference[0][0]} to "
+                             f"{reference[-1][0]}")
+    first, last = reference[reset_rows][0], reference[-1][0]
     outside = sorted(cycle for cycle in writes if cycle < first)
     if outside:
         raise TraceError(f"register write in cycle {outside[0]}, before the first cycle out of "
                          f"reset ({first})")
 
-    codes = []
-    beats = []
-    strobes = []
-    equalized = []
-    for index, row in enumerate(adc):
+    core = Core(built_beams)
+    silence = (0, 0)
+    replays = {beam: ([], [], [], []) for beam in traced}
+    for index, row in enumerate(reference):
         cycle = row[0]
         if index < reset_rows:
-            codes.append((cycle, 128, 0, 8, 0))
+            for beam in traced:
+                replays[beam][0].append((cycle, 128, 0, 8, 0))
             continue
-        result = beam.step((row[1] & 255, row[2] & 255), tready=ready[index],
-                           writes=writes.get(cycle, ()))
-        codes.append((cycle, result.gain_code, result.offset_code, result.cutoff_code, result.defect))
-        if result.accepted is not None:
-            beats.append((cycle, result.accepted))
-        if result.strobe is not None:
-            strobes.append((cycle, result.strobe.sample, result.strobe.defect))
-        if result.eq is not None and result.eq.valid:
-            equalized.append((cycle, result.eq.sample, result.eq.defect))
+        adcs = [silence] * built_beams
+        readies = [1] * built_beams
+        for beam in traced:
+            sample = adc[beam][index]
+            adcs[beam] = (sample[1] & 255, sample[2] & 255)
+            readies[beam] = ready[beam][index]
+        results = core.step(adcs, readies, writes.get(cycle, ()))
+        for beam in traced:
+            result = results[beam]
+            codes, beats, strobes, equalized = replays[beam]
+            codes.append((cycle, result.gain_code, result.offset_code, result.cutoff_code,
+                          result.defect))
+            if result.accepted is not None:
+                beats.append((cycle, result.accepted))
+            if result.strobe is not None:
+                strobes.append((cycle, result.strobe.sample, result.strobe.defect))
+            if result.eq is not None and result.eq.valid:
+                equalized.append((cycle, result.eq.sample, result.eq.defect))
     late = sorted(cycle for cycle in writes if cycle > last)
     if late:
         print(f"note: {len(late)} register writes after the last adc row ({last}) not replayed")
-    return codes, beats, strobes, equalized
+    return replays
 
 
 def beam_path(template, beam):

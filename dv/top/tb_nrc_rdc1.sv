@@ -220,13 +220,14 @@ module tb_nrc_rdc1;
       );
   end
 
-  // regs trace: a write is logged in the cycle it was executed once done_o two
-  // cycles later shows that it was not refused
+  // regs trace: a write is logged with its strobes in the cycle it was executed, once done_o
+  // two cycles later shows that it was not refused
   typedef struct {
     longint unsigned cycle;
     bit write;
     logic [15:0] addr;
     logic [31:0] data;
+    logic [3:0] strb;
   } access_rec_t;
 
   int regs_trace;
@@ -238,21 +239,20 @@ module tb_nrc_rdc1;
     else begin
       if (`NRC_TB_REGBANK_PORT(u_dut, access_i) === 1'b1) begin
         access_rec_t entry;
-        logic [3:0] strobes;
-        strobes = `NRC_TB_REGBANK_PORT(u_dut, strb_i);
         entry.cycle = cycle;
         entry.write = `NRC_TB_REGBANK_PORT(u_dut, write_i);
-        entry.addr = 16'(`NRC_TB_REGBANK_PORT(u_dut, addr_i));
-        entry.data =
-        `NRC_TB_REGBANK_PORT(u_dut, wdata_i)
-        & {{8{strobes[3]}}, {8{strobes[2]}}, {8{strobes[1]}}, {8{strobes[0]}}};
+        entry.addr  = 16'(`NRC_TB_REGBANK_PORT(u_dut, addr_i));
+        entry.data  = `NRC_TB_REGBANK_PORT(u_dut, wdata_i);
+        entry.strb  = `NRC_TB_REGBANK_PORT(u_dut, strb_i);
         accesses.push_back(entry);
       end
       if (`NRC_TB_REGBANK_PORT(u_dut, done_o) === 1'b1 && accesses.size() > 0) begin
         access_rec_t entry;
         entry = accesses.pop_front();
         if (regs_trace != 0 && entry.write && `NRC_TB_REGBANK_PORT(u_dut, error_o) !== 1'b1)
-          $fdisplay(regs_trace, "%0d %04h %08h", entry.cycle, entry.addr, entry.data);
+          $fdisplay(
+              regs_trace, "%0d %04h %08h %1h", entry.cycle, entry.addr, entry.data, entry.strb
+          );
       end
     end
   end

@@ -1,5 +1,5 @@
 from collections import deque
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 from . import detector as detector_model
 from . import framer as framer_model
@@ -99,6 +99,10 @@ class CycleResult:
     accepted: object
     strobe: object = None
     eq: object = None
+    status: dict = None
+    peq: object = None
+    phase_error: object = None
+    beat: object = None
 
 
 class Beam:
@@ -124,17 +128,32 @@ class Beam:
         self.settings = None
         self.beam_flush = True
 
-    def step(self, adc, tready=1, writes=()):
-        """One core cycle with adc on the port; writes are (address, data) or (address, data,
-        strobes) executed this cycle."""
-        t = self.cycle
+    def register_settings(self):
+        """Settings from the register bank in this cycle, before any owner takes a field."""
         regs = self.registers
         if self.settings is None:
             self.settings = {
                 "enable": regs.beam_enable, "fe": regs.fe(), "fe_init": regs.fe_init(),
                 "peq": regs.peq(), "timing": regs.timing(), "target": regs.target(),
                 "lms": regs.lms(), "sova": regs.sova(), "frame": regs.frame(), "mode": regs.mode}
-        settings = self.settings
+        return self.settings
+
+    def step(self, adc, tready=1, writes=(), control=None):
+        """One core cycle with adc on the port; writes are (address, data) or (address, data,
+        strobes) executed this cycle. control holds the effective beam enable, loop enables,
+        shadow write and swap request of a calibration sequencer in place of the registers."""
+        t = self.cycle
+        regs = self.registers
+        settings = self.register_settings()
+        coef_write, swap = self.pending_write, self.pending_swap
+        if control is not None:
+            loops = control["loops"]
+            settings = dict(settings)
+            settings["enable"] = control["enable"]
+            settings["fe"] = replace(settings["fe"], gain_en=loops.gain, offset_en=loops.offset)
+            settings["timing"] = replace(settings["timing"], timing_en=loops.timing, fd_en=loops.fd)
+            settings["lms"] = replace(settings["lms"], lms_en=loops.lms)
+            coef_write, swap = control["coef_write"], control["swap"]
         flush = self.beam_flush
         fe_cfg = settings["fe"]
         gain_init, offset_init = settings["fe_init"]
@@ -145,12 +164,11 @@ class Beam:
                               offset_init=offset_init, mode=mode)
         peq_out = self.preeq.step(self.adc_register, defect=fe_out.defect, flush=flush,
                                   afe_latency=afe_latency, settle_span=settle_span,
-                                  mode_req=settings["mode"], coef_write=self.pending_write,
-                                  swap=self.pending_swap)
+                                  mode_req=settings["mode"], coef_write=coef_write, swap=swap)
         downstream_flush = flush or peq_out.mode_flush
         hold_defect = fe_out.defect
         hold_settle = peq_out.settle
-        strobe, _, _, _, timing_status = self.timing.step(
+        strobe, phase_error, _, _, timing_status = self.timing.step(
             peq_out.lanes, hold_defect=hold_defect, hold_settle=hold_settle,
             flush=downstream_flush, cfg=settings["timing"])
         target = settings["target"]
@@ -161,11 +179,17 @@ class Beam:
             taps=(target.tap_a, target.tap_b, target.tap_c), five_tap=target.five_tap)
         soft_bit, _ = self.detector.step(t, eq, downstream_flush, target, settings["sova"])
         beat = self.framer.output(t)
+        framer_state = self.framer.model.state if self.framer.model is not None else None
         search_en = timing_status["phase_lock"] or not settings["timing"].timing_en
         self.framer.step(t, soft_bit, downstream_flush, settings["frame"], search_en)
+        framer_beat = beat
         if beat is not None:
             beat = _beat_for_outbuf(beat)
         accepted, _ = self.outbuf.step(beat, tready)
+        status = {"gain_lock": fe_out.gain_lock, "offset_lock": fe_out.offset_lock,
+                  "freq_lock": timing_status["freq_lock"], "phase_lock": timing_status["phase_lock"],
+                  "sync_locked": int(framer_state == framer_model.LOCKED),
+                  "swap_pending": peq_out.swap_pending}
 
         # register writes reach the units one cycle later
         self.pending_write = None
@@ -185,7 +209,8 @@ class Beam:
         self.beam_flush = not settings["enable"]
         self.cycle += 1
         return CycleResult(fe_out.gain_code & 255, fe_out.offset_code & 255, peq_out.cutoff,
-                           fe_out.defect, accepted, strobe, eq)
+                           fe_out.defect, accepted, strobe, eq, status, peq_out, phase_error,
+                           framer_beat)
 
 
 @dataclass

@@ -174,6 +174,10 @@ class Calseq:
                           self.failed, [CalResult(**vars(r)) for r in self.results],
                           beam_enable, loops, coef_write, swap, qm_select, qm_start)
 
+    def outputs(self, inputs):
+        """Outputs of the coming step, which depend on the state and the register inputs only."""
+        return self._outputs(inputs)
+
     def step(self, inputs):
         self.inputs = inputs
         out = self._outputs(inputs)

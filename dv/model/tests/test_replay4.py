@@ -1,3 +1,4 @@
+import numpy as np
 import pytest
 
 import afe_loop as closed_loop
@@ -5,6 +6,7 @@ import channel
 import compare
 import replay
 from bittrue.beam import Beam
+from bittrue.core import Core
 from bittrue.regs import RegisterFile
 
 BEAMS = (1, 3)
@@ -102,7 +104,7 @@ def test_several_beams_need_a_beam_in_every_path(traces, monkeypatch, capsys):
 def test_unbuilt_beam_fails_to_run(traces, monkeypatch, capsys):
     folder, _, _ = traces
     assert run_compare(folder, monkeypatch, beams=(1, 4)) == 2
-    assert "beam 4: COMPARE FAILED: cannot run" in capsys.readouterr().out
+    assert "COMPARE FAILED: cannot run: beam 4 is not built" in capsys.readouterr().out
 
 
 def test_wide_strobes_fail_to_run(tmp_path):
@@ -127,3 +129,62 @@ def test_partial_shadow_write_keeps_the_other_byte():
     beam.step((0, 0), writes=[(0x1104, 0x0000_0055, 0x1)])
     beam.step((0, 0))
     assert beam.preeq.banks[1 - beam.preeq.bank][1] == 0x55
+
+
+def calibrated_run(cycles, writes):
+    """One beam of a core on a clean channel behind a plain VGA, with the sequencer's
+    status read every cycle."""
+    params = channel.ChannelParams(bits=cycles // 2 + 200, seed=5, snr_db=26, frame_len=512,
+                                   first_sync=300)
+    samples = channel.synthesize(params).samples.reshape(-1, 2)
+    core = Core(1)
+    gain, offset = 128, 0
+    trace = []
+    for t in range(cycles):
+        scale = 10 ** ((gain - 128) * 26 / 256 / 20)
+        signed_offset = offset - 256 if offset > 127 else offset
+        adc = [int(np.clip(np.round(v * scale + 0.5 * signed_offset), -128, 127)) & 255
+               for v in samples[t]]
+        owned = core.calseq.outputs(core.cal_inputs())
+        result = core.step([tuple(adc)], [1], writes.get(t, ()))[0]
+        gain, offset = result.gain_code, result.offset_code
+        trace.append((owned.step, owned.loop_enable[0].offset, owned.beam_enable[0], offset,
+                      result.status))
+    return core, trace
+
+
+def test_acquisition_holds_the_offset_loop_until_the_gain_step_ends():
+    writes = closed_loop.idle_writes([(0x0C0, 0xF000FFF0)], 1)
+    writes[10] = [(0x0020, 0x1860_8221), (0x0114, 0x0000_0010)]
+    writes[12] = [(0x0100, 0x0000_0105)]
+    core, trace = calibrated_run(1400, writes)
+
+    # start taken in cycle 13, busy and the flush from 14
+    steps = [entry[0] for entry in trace]
+    assert steps[13] == 0 and steps[14:18] == [1] * 4
+    assert [entry[2] for entry in trace[13:20]] == [1, 0, 0, 0, 0, 1, 1]
+
+    # the register disables the offset loop, the sequencer enables it from step 2 on
+    second = steps.index(2)
+    assert all(entry[1] == 0 for entry in trace[11:second])
+    assert all(entry[1] == 1 for entry in trace[second:] if entry[0] >= 2)
+    assert all(entry[3] == 0 for entry in trace[11:second])
+    gain_locked = next(t for t in range(18, len(trace)) if trace[t][4]["gain_lock"])
+    assert second == gain_locked + 1
+    assert any(entry[3] != 0 for entry in trace[second:])
+    assert 4 in steps and 5 in steps
+
+
+def test_calibration_registers_follow_the_strobes():
+    core = Core(4)
+    core.write(0x108, 0x1234_5678, 0x3)
+    core.write(0x0800 + 0x100 * 2 + 4 * 5, 0x0000_02AB, 0x2)
+    core.write(0x0800 + 0x100 * 2 + 0x90, 0x0000_000E, 0x1)
+    assert core.cal_config().tmo_gain == 0x5678 and core.cal_config().tmo_offset == 0x80
+    assert core.presets[2][0][5] == 0x200 and core.presets[2][1] == 14
+    core.write(0x140, 0x0000_0731, 0xF)
+    assert core.qm_start == 1 and core.registers[0x140] == 0x0000_0730
+    core.write(0x100, 0x0000_0F0D, 0xF, busy=1)
+    assert (core.start, core.abort, core.registers[0x100]) == (0, 0, 0)
+    core.write(0x100, 0x0000_0F0F, 0xF, busy=1)
+    assert core.abort == 1 and core.registers[0x100] == 0

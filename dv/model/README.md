@@ -78,8 +78,9 @@ Each point prints one line with the same fields. Counting starts at bit 6,000 or
 | `qmon.py` | quality monitor | cycle |
 | `calseq.py` | calibration sequencer | cycle |
 | `regs.py` | register fields as the units see them | |
+| `core.py` | every beam of a build with the shared sequencer, monitor and registers | cycle |
 
-`beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The registers start from the reset values of the interface specification for the build, so `CTRL` starts with every built beam enabled. A row of the regs trace is `<cycle> <addr> <data>`, a whole-register write, or `<cycle> <addr> <data> <strobes>`, which writes only the strobed bytes. A partial `PEQ_SHADOW` write keeps the other bytes of the shadow coefficient, and a `PEQ_SWAP` write swaps only with byte 0 strobed and keeps the stored cutoff code without byte 1. The `nrc_rdc1` testbench logs the data with its unstrobed bytes cleared and no strobes, so its tests write whole registers. The `nrc_rdc4` testbench logs the strobes. A write of `TARGET`, `SOVA`, `SYNC_PATTERN`, `SYNC_MASK`, `FRAME_CTRL` or `FRAME_LEN` while a built beam is enabled in `CTRL` is refused and changes nothing, as in the register bank. The calibration sequencer is not part of the replay, so its busy flag never refuses a write there. `afe_loop.idle_writes` wraps such settings in the `CTRL` writes that stop and restart the beams.
+`beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The registers start from the reset values of the interface specification for the build, so `CTRL` starts with every built beam enabled. A row of the regs trace is `<cycle> <addr> <data>`, a whole-register write, or `<cycle> <addr> <data> <strobes>`, which writes only the strobed bytes. A partial `PEQ_SHADOW` write keeps the other bytes of the shadow coefficient, and a `PEQ_SWAP` write swaps only with byte 0 strobed and keeps the stored cutoff code without byte 1. Both top-level testbenches log the strobes. A write of `TARGET`, `SOVA`, `SYNC_PATTERN`, `SYNC_MASK`, `FRAME_CTRL` or `FRAME_LEN` while a built beam is enabled in `CTRL` is refused and changes nothing, as in the register bank. The trace holds only writes that the register bank accepted, so the model does not refuse writes to fields that the calibration sequencer owns. `afe_loop.idle_writes` wraps such settings in the `CTRL` writes that stop and restart the beams.
 
 `replay.py` runs one beam (`--beam`, default 0) of a build of `--beams` beams (default 1) over a regs trace and an adc trace and writes the expected DAC codes per cycle, the accepted beats the interpolator strobes and the post-equalized samples at the detector input (`.strobes` and `.eq`, both `<cycle> <sample> <defect>`) for debugging. `compare.py` takes the same traces and the beat trace of the testbench. For the DAC codes and the defect flag it prints the first differing cycle with the signal, the expected and the seen value, then the first mismatch and the number of differing cycles of each signal. For the stream it prints the first differing beat with the cycle in which the model accepted it, the first differing field (bit, LLR, erasure, `tuser` bit or `tlast`) and both beats in full.
 
@@ -91,7 +92,9 @@ The first two rows of the adc trace are taken as reset cycles (`--reset-rows`), 
 python3 dv/model/compare.py --regs build/<tag>/regs.trace --adc build/<tag>/adc.trace --beats build/<tag>/beats.trace
 ```
 
-The beams of `nrc_rdc4` share registers, calibration and statistics but no datapath state, so each beam is replayed on its own from the shared regs trace with its own register window. With `--beams 4`, `compare.py` compares every beam, or those named by `--beam`, and `{beam}` in the adc, beat and ready paths stands for the beam index. Each line of a beam starts with `beam <b>:`, and the exit status is the worst over the beams. A beam named by `--no-stream` is silent or has its framer off, and a beat from the model or at the DUT is then a mismatch, while any other beam without a beat fails as above.
+`core.py` runs every beam of a build from the one regs trace, each with its own register window, together with the calibration sequencer and the quality monitor, which have their registers (`CAL_*`, `QM_CTRL`, `QM_HIST_SEL` and the preset table) in the core. In every cycle the beams take the sequencer's effective beam enables, loop enables, shadow writes and swap requests, which equal the register values while it is idle. The sequencer then takes the lock indications, sync state and `swap_pending` of every beam and the monitor's status of the same cycle. The monitor taps every beam's phase detector error, post-equalized sample, framer beat and defect flag. A `CAL_CTRL` or `QM_CTRL` write gives its start or abort pulse in the next cycle, and a `CAL_CTRL` write while the sequencer is busy is taken for its abort bit only.
+
+`replay.py` and `compare.py` replay through the core. With `--beams 4`, `compare.py` compares every beam, or those named by `--beam`, and `{beam}` in the adc, beat and ready paths stands for the beam index. A beam that is not compared reads silence, which is exact only while the sequencer leaves that beam alone, so a run with calibration compares every beam. Each line of a beam starts with `beam <b>:`, and the exit status is the worst over the beams. A beam named by `--no-stream` is silent or has its framer off, and a beat from the model or at the DUT is then a mismatch, while any other beam without a beat fails as above.
 
 ```
 python3 dv/model/compare.py --beams 4 --regs <run>/regs.trace --adc '<run>/adc{beam}.trace' --beats '<run>/beats{beam}.trace' --ready '<run>/ready{beam}.trace'
@@ -117,7 +120,7 @@ An earlier form of the floating-point receiver crossed 1e-3 near 17.3 dB, above 
 
 ## Self-checks
 
-`make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The receiver checks require an error-free clean channel at 1.5% offset, a BER above 1e-3 at 13 dB that is ten times the one at 22 dB, and a coast through a 1,000-bit dropout at 1% offset without a slip. The error count is checked on a stream with one lost bit, which must cost one to three errors, and on one with 40 flipped bits. The unit checks use values worked by hand from the specification text. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces and check that broken traces stop the replay. The four-beam compare checks run two beams of `nrc_rdc4` on channels of their own from one regs trace, and require that each beam's cutoff follows its own window and that one beam's beats fail against another.
+`make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The receiver checks require an error-free clean channel at 1.5% offset, a BER above 1e-3 at 13 dB that is ten times the one at 22 dB, and a coast through a 1,000-bit dropout at 1% offset without a slip. The error count is checked on a stream with one lost bit, which must cost one to three errors, and on one with 40 flipped bits. The unit checks use values worked by hand from the specification text. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces and check that broken traces stop the replay. The four-beam compare checks run two beams of `nrc_rdc4` on channels of their own from one regs trace, and require that each beam's cutoff follows its own window and that one beam's beats fail against another. A closed-loop acquisition under the sequencer checks the flush and that the offset loop starts in the cycle after the gain step ends.
 
 Three closed-loop checks take more than ten seconds each (`test_8x_after_mode_swap`, `test_dropout_recovery_without_slip` and `test_timing_locks_within_the_acquisition_budget`). They carry the `long` marker and are deselected unless pytest gets `--long`, so that the CI run stays near one minute.
 
