@@ -220,14 +220,18 @@ class Calseq:
                 restore = self.select is not None
             except StopIteration:
                 restore = False
+        mask = self.mask
         self.busy = 0
         self.done = 0
         self.fail = 1
         self._idle_state()
         self.process = None
+
+        # the owned fields keep their sweep values until the restore ends
         if restore:
             coefficients, cutoff = self.saved
             self.busy = 1
+            self.mask = mask
             self.sweep_loops = True
             self.select = beam
             self.restoring = True
@@ -347,7 +351,8 @@ class Calseq:
             last_number = -1
             failed = False
             for number, preset, cutoff in sweep_points(self.inputs.cfg, self.inputs.presets):
-                for _ in range(number - last_number - 1):
+                # point scan up to and including the point, then its first swap wait
+                for _ in range(number - last_number):
                     yield
                 last_number = number
                 if not (yield from self._load(beam, self.inputs.presets[preset][0], cutoff)):
@@ -359,22 +364,29 @@ class Calseq:
                     best = (jitter, preset, cutoff)
                 yield
 
+                # next point
+                yield
+
             if not failed:
+                # point scan to number 127, then the apply
                 for _ in range(PRESETS * CUTOFFS - 1 - last_number):
                     yield
                 if best is None:
                     self._mark_failed(beam, SWEEP_STEP)
-                elif (yield from self._load(beam, self.inputs.presets[best[1]][0], best[2])):
-                    self.results[beam] = CalResult(best[1], 1, 0, best[2], best[0])
                 else:
-                    failed = True
+                    yield
+                    if (yield from self._load(beam, self.inputs.presets[best[1]][0], best[2])):
+                        self.results[beam] = CalResult(best[1], 1, 0, best[2], best[0])
+                    else:
+                        failed = True
             if failed:
                 self._mark_failed(beam, SWEEP_STEP)
             self.select = None
             self.restore_flag = False
             self.saved = None
-            if beam < self.num_beams - 1:
-                yield
+
+            # beam scan at the next index, which ends the run after the last beam
+            yield
 
     def _measure(self):
         """Steps 4 and 5 with retries; the jitter of a valid window or None."""

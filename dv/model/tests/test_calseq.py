@@ -1,4 +1,4 @@
-from bittrue.calseq import BeamStatus, CalConfig, CalInputs, Calseq
+from bittrue.calseq import BeamStatus, CalConfig, CalInputs, Calseq, LoopEnable
 
 
 def acquisition_run(cycles, cfg, lock_from):
@@ -82,6 +82,7 @@ class Bench:
         self.writes = []
         self.swaps = []
         self.starts = []
+        self.loops = LoopEnable()
 
     def run(self, cycles, start=0, abort_at=()):
         aborts = {abort_at} if isinstance(abort_at, int) else set(abort_at)
@@ -93,7 +94,7 @@ class Bench:
                                qm_done=done, qm_invalid=invalid,
                                qm_jitter=self.jitter.get(self.cutoff, 999) if done else 0,
                                presets=self.presets, active_coef=[list(self.active)],
-                               cutoffs=[self.cutoff])
+                               cutoffs=[self.cutoff], loop_enable=self.loops)
             out = self.model.step(inputs)
             self.outputs.append(out)
             if out.coef_write[0] is not None:
@@ -125,11 +126,16 @@ def test_sweep_picks_the_lowest_jitter():
     assert [value for _, (_, value) in bench.writes[33:66]] == [32 + k for k in range(33)]
     assert [index for _, (index, _) in bench.writes[66:]] == list(range(33))
 
-    # beam in 1, numbers 0 to 7 in 2 to 9, swap wait in 10, writes issued 11 to 43 and seen
-    # a cycle later, swap seen in 45, swap wait 46, settling 47 to 51, start issued in 52
-    assert bench.writes[0][0] == 12 and bench.writes[32][0] == 44
-    assert bench.swaps[0][0] == 45
-    assert bench.starts[0] == 53
+    # beam in 1, numbers 0 to 8 in 2 to 10, swap wait in 11, writes issued 12 to 44 and seen
+    # a cycle later, swap seen in 46, swap wait 47, settling 48 to 52, start issued in 53
+    assert bench.writes[0][0] == 13 and bench.writes[32][0] == 45
+    assert bench.swaps[0][0] == 46
+    assert bench.starts[0] == 54
+
+    # done in 59, next point 60, numbers 9 to 35 in 61 to 87, swap wait 88, swap seen in 123;
+    # done in 136, next point 137, numbers 36 to 127 in 138 to 229, apply 230, swap wait 231
+    assert bench.starts[1] == 131
+    assert [t for t, _ in bench.swaps] == [46, 123, 266]
     assert out[60].qm_select == 0 and out[60].step == 6
 
     final = out[-1]
@@ -176,6 +182,7 @@ def test_abort_before_the_first_swap_returns_the_owned_fields():
 def test_abort_after_a_sweep_swap_restores_the_bank():
     cfg = CalConfig(preset_mask=0b1, settle=50, tmo_measure=100)
     bench = Bench(cfg, presets_with({}), {8: 250})
+    bench.loops = LoopEnable(0, 0, 0, 0, 0)
     out = bench.run(200, abort_at=60)
 
     # swap wait in 61, saved bank seen 63 to 95, saved cutoff 96, second wait 97, idle from 98
@@ -185,11 +192,13 @@ def test_abort_after_a_sweep_swap_restores_the_bank():
     restored = [(t, write) for t, write in bench.writes if t > 60]
     assert [t for t, _ in restored] == list(range(63, 96))
     assert [value for _, (_, value) in restored] == [1000 + k for k in range(33)]
-    assert bench.swaps == [(45, 8), (96, 5)]
+    assert bench.swaps == [(46, 8), (96, 5)]
     assert bench.active == [1000 + k for k in range(33)] and bench.cutoff == 5
     assert bench.shadow == list(range(33))
     assert bench.starts == []
     assert all(o.qm_select == 0 and o.beam_enable[0] == 1 for o in out[61:98])
+    assert all(vars(o.loop_enable[0]) == vars(LoopEnable()) for o in out[61:98])
+    assert vars(out[98].loop_enable[0]) == vars(bench.loops)
 
 
 def test_abort_during_the_restore_has_no_effect():
