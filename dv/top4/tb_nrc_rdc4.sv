@@ -1495,6 +1495,7 @@ module tb_top4;
     nrc_stream_checker frames[Beams];
 
     afe_run = '0;
+    open_traces();
     power_on();
     configure_read(128);
     for (int b = 0; b < Beams; b++) begin
@@ -1539,6 +1540,7 @@ module tb_top4;
         #($urandom_range(ClkPeriod - 1));
         rst_n = 1'b0;
         core_clocks(20);
+        restart_traces();
         bus.read(CalStatusAddr, value, access);
         if (access != APB_SLVERR || value !== '0)
           fail($sformatf("CAL_STATUS read in core reset ended %s with %h", access.name(), value));
@@ -1607,6 +1609,7 @@ module tb_top4;
       if (meter.frames_unaligned > 1)
         fail($sformatf("beam %0d: %0d frames do not match its source", b, meter.frames_unaligned));
     end
+    bittrue_compare();
   endtask
 
   // cal_ownership
@@ -1669,6 +1672,7 @@ module tb_top4;
     longint unsigned start_cycle;
 
     afe_run = '0;
+    open_traces();
     power_on();
     configure_read(32);
 
@@ -1806,6 +1810,7 @@ module tb_top4;
     bus.write_ok(preset_addr(7, 33), 32'h5);
     bus.read_ok(preset_addr(7, 33), value);
     if (value !== 32'h5) fail($sformatf("preset 7 cutoff reads %h after the run", value));
+    bittrue_compare();
   endtask
 
   // cal_sweep
@@ -1832,6 +1837,7 @@ module tb_top4;
     int invalid_count = 0;
 
     afe_run = '0;
+    open_traces();
     power_on();
     configure_read(32);
     // Give the acquisition steps room, so that the sweep always runs. The default limits are
@@ -1943,6 +1949,7 @@ module tb_top4;
            ));
     read_beam(0, "CNT_DEFECTS", value);
     if (value == 0) fail("beam 0: CNT_DEFECTS 0 after the dropout");
+    bittrue_compare(4'b1110);
   endtask
 
   // settings_held4
@@ -2043,6 +2050,7 @@ module tb_top4;
     longint unsigned abort_cycle;
 
     afe_run = '0;
+    open_traces();
     power_on();
     configure_read(32);
 
@@ -2134,6 +2142,7 @@ module tb_top4;
            ));
     read_reg("CTRL", value);
     if (value !== 32'h0000_0F00) fail($sformatf("CTRL %h after the abort", value));
+    bittrue_compare(4'b1110);
   endtask
 
   initial begin
