@@ -128,6 +128,7 @@ class Calseq:
     def __init__(self, num_beams=1):
         self.num_beams = num_beams
         self.results = [CalResult() for _ in range(num_beams)]
+        self.passed = [0] * num_beams
         self.busy = 0
         self.done = 0
         self.fail = 0
@@ -200,6 +201,7 @@ class Calseq:
             self.restore_flag = False
             self.mask = inputs.beam_mask & ((1 << self.num_beams) - 1)
             self.results = [CalResult() for _ in range(self.num_beams)]
+            self.passed = [0] * self.num_beams
             self.failed = 0
             self.done = 0
             self.fail = 0
@@ -272,24 +274,26 @@ class Calseq:
         limits = ("tmo_gain", "tmo_offset", "tmo_freq", "tmo_phase", "tmo_lms")
         self.elapsed = 0
         for step in range(1, 6):
-            lock = LOCKS[step - 1]
-            passed = set()
 
+            # a lock of any started step passes every step up to it
             def all_passed():
                 active = self._active()
                 for b in active:
-                    if getattr(self.inputs.status[b], lock):
-                        passed.add(b)
-                return all(b in passed for b in active)
+                    status = self.inputs.status[b]
+                    locked = [j for j in range(1, step + 1) if getattr(status, LOCKS[j - 1])]
+                    if locked:
+                        self.passed[b] = max(self.passed[b], locked[-1])
+                return all(self.passed[b] >= step for b in active)
 
             def used_up():
                 total = sum(getattr(self.inputs.cfg, name) for name in limits[:step])
                 return self.elapsed // self._bit_cycles() >= total
 
-            if not (yield from self._shared_wait(all_passed, used_up)):
+            # only the phase and LMS steps fail a beam, with the first step it has not passed
+            if not (yield from self._shared_wait(all_passed, used_up)) and step >= 4:
                 for b in self._active():
-                    if b not in passed:
-                        self._mark_failed(b, step)
+                    if self.passed[b] < step:
+                        self._mark_failed(b, self.passed[b] + 1)
             if step < 5:
                 self.step_number = step + 1
                 self.elapsed += 1

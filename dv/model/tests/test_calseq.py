@@ -34,12 +34,55 @@ def test_acquisition_steps_and_timeout():
 
 
 def test_acquisition_step_entered_past_its_sum_times_out_at_once():
-    # the gain step uses its 2 bits (cycles 5 to 9); offset and frequency pass at once, and
-    # the phase step entered in 12 finds the count at floor(7 / 2) = 3 = 2 + 0 + 0 + 1
+    # the gain step uses its 2 bits (cycles 5 to 9) and fails nobody; offset lock passes steps
+    # 1 and 2 in 10, frequency lock step 3 in 11, and the phase step entered in 12 finds the
+    # count at floor(7 / 2) = 3 = 2 + 0 + 0 + 1, so the beam fails with step 4
     cfg = CalConfig(tmo_gain=2, tmo_offset=0, tmo_freq=0, tmo_phase=1)
     out = acquisition_run(17, cfg, {"gain": 40})
     assert [o.step for o in out[:16]] == [0] + [1] * 9 + [2, 3, 4, 5, 5, 0]
-    assert out[15].results[0].failed_step == 1 and out[15].failed_beams == 1
+    assert out[12].failed_beams == 0 and out[13].failed_beams == 1
+    assert out[15].results[0].failed_step == 4 and out[15].failed_beams == 1
+
+
+def locked_run(cycles, cfg, status_of):
+    model = Calseq()
+    return [model.step(CalInputs(start=int(t == 0), acquire=1, beam_mask=1, cfg=cfg,
+                                 status=[status_of(t)]))
+            for t in range(cycles)]
+
+
+def test_late_frequency_lock_passes_with_phase_lock():
+    # steps 1 and 2 pass in 5 and 6, the frequency step times out in 17 without a failure,
+    # frequency lock in 30 passes step 3, phase lock in 34 ends step 4 and sync in 36 step 5
+    cfg = CalConfig(tmo_gain=2, tmo_offset=2, tmo_freq=2, tmo_phase=20, tmo_lms=4)
+    out = locked_run(40, cfg, lambda t: BeamStatus(
+        gain_lock=1, offset_lock=1, freq_lock=int(t >= 30), phase_lock=int(t >= 34),
+        sync_locked=int(t >= 36)))
+    assert [out[t].step for t in (5, 6, 7, 17, 18, 34, 35, 36, 37, 38)] == [1, 2, 3, 3, 4, 4, 5,
+                                                                              5, 5, 0]
+    assert all(o.failed_beams == 0 for o in out)
+    assert out[38].done == 1 and out[38].fail == 0 and out[38].results[0].failed_step == 0
+
+
+def test_beam_that_never_locks_fails_with_step_1_when_step_4_ends():
+    # deadlines at counts 2, 4, 6 and 8 end the steps in 9, 13, 17 and 21
+    cfg = CalConfig(tmo_gain=2, tmo_offset=2, tmo_freq=2, tmo_phase=2, tmo_lms=2)
+    out = locked_run(26, cfg, lambda t: BeamStatus())
+    assert [out[t].step for t in (9, 10, 13, 14, 17, 18, 21, 22, 23, 24)] == [1, 2, 2, 3, 3, 4,
+                                                                              4, 5, 5, 0]
+    assert all(o.failed_beams == 0 for o in out[:22])
+    assert out[22].failed_beams == 1 and out[22].results[0].failed_step == 1
+    assert out[24].fail == 1 and out[24].done == 1
+
+
+def test_lock_of_a_later_step_does_not_count():
+    # phase lock alone holds from the start: steps 1 to 3 run to their deadlines, step 4 ends
+    # in its first cycle 18, and step 5 times out at count 10 in 25 with step 5 failed
+    cfg = CalConfig(tmo_gain=2, tmo_offset=2, tmo_freq=2, tmo_phase=2, tmo_lms=2)
+    out = locked_run(30, cfg, lambda t: BeamStatus(phase_lock=1))
+    assert [out[t].step for t in (9, 10, 17, 18, 19, 25, 26, 27)] == [1, 2, 3, 4, 5, 5, 5, 0]
+    assert out[25].failed_beams == 0 and out[26].failed_beams == 1
+    assert out[27].results[0].failed_step == 5
 
 
 def test_empty_mask_ends_every_step_at_once():
