@@ -175,17 +175,24 @@ is masked and has not failed.
      - ``frame_status.state`` is ``SYNC_LOCKED``
      - ``CAL_TMO_LMS[15:0]`` (2,180 bits)
 
-A beam has passed a step once its lock indication has been high in any cycle
-of the step. The step ends in the first cycle in which every active beam has
-passed it. When the step times out first, every active beam that has not
-passed is marked failed with that step, and the next step starts. Failed beams
-keep the loop enables of the steps, but they no longer hold up a step and they
-are not swept.
+Each beam keeps the highest step it has passed, which is 0 at the start of a
+run. In every cycle of step *s*, a beam passes every step up to the highest
+step *j* <= *s* whose lock indication is high in that cycle. Phase lock in
+step 4 therefore also passes a frequency step that ran out of time, while the
+lock indication of a step that has not started yet does not count. The step
+ends in the first cycle in which every active beam has passed it. When the
+step times out first, the next step starts. Only the timeouts of steps 4 and 5
+fail beams, and every active beam that has not passed the step at that
+timeout is marked failed with the first step it has not passed. A beam that is
+late in an earlier step is not failed there, because it can still reach phase
+lock before step 4 ends. Failed beams keep the loop enables of the steps, but
+they no longer hold up a step and they are not swept.
 
-At the defaults the four lock steps must therefore have passed by bit 820 of
-the count, the acquisition budget for a first sync within 3,000 bits at
-2,048-bit frames from a ±2% frequency offset. The limits add up because the
-loops do not wait for their steps. The timing loop starts to acquire phase as
+At the defaults a beam must therefore reach phase lock by bit 820 of the count,
+the acquisition budget for a first sync within 3,000 bits at 2,048-bit frames
+from a ±2% frequency offset. The limits of steps 1 to 3 only decide when the
+next loop is enabled and how long a step can hold up the others. The limits add
+up because the loops do not wait for their steps. The timing loop starts to acquire phase as
 soon as its frequency detector locks, often while the gain step still runs,
 and it needs at least 31 crossings inside ``ph_lock_thr`` after that, about
 more than 100 bits at minimum run 3. Counted from the start of the phase step
@@ -418,8 +425,8 @@ Special cases
      - the window is invalid and the point is retried after a new settling
        wait
    * - beam that never locks
-     - each step ends at its limit, the beam is marked failed at the first of
-       them and is not swept
+     - each step ends at its limit, and the beam is marked failed with step 1
+       when step 4 ends and is not swept
    * - beam that loses lock during the sweep
      - measurements time out or are invalid, the points are retried, and the
        beam fails when no point is valid
@@ -442,8 +449,8 @@ Registers
    * - ``CAL_RESULT[b]``
      - [2:0] preset, [3] valid, [6:4] failed step, [11:8] cutoff code,
        [31:16] jitter
-     - failed step is 0, or 1 to 5 for an acquisition step, or 6 for the
-       sweep
+     - failed step is 0, the first acquisition step the beam had not passed
+       (1 to 5), or 6 for the sweep
 
 Reset values: ``CAL_TMO_GAIN`` 0x0080_00C0, ``CAL_TMO_TIMING`` 0x00B4_0140,
 ``CAL_TMO_LMS`` 0x4000_0884, ``CAL_SETTLE`` 0x0000_0200, ``CAL_SWEEP``
@@ -487,6 +494,10 @@ refusals are tested in the APB testbench (``owned`` tests).
    * - ``acquire``
      - enable order, a beam that never reaches phase lock fails with step 4,
        the step length at its limit, owned fields after the run
+   * - ``late_lock``
+     - a beam that reaches frequency lock after step 3 and phase lock within
+       step 4 passes, and a beam that never locks fails with step 1 when step 4
+       ends, not before
    * - ``step_readout``
      - ``step`` in every busy cycle of runs with an empty mask, and no step 6
        in an acquisition without sweep
@@ -502,7 +513,8 @@ refusals are tested in the APB testbench (``owned`` tests).
        cutoff code with the timing of a point, and an abort during the restore
        has no effect
    * - ``mode_8x``
-     - waits of four cycles per bit
+     - waits of four cycles per bit, and a beam without gain lock passes the
+       gain step through its offset lock
    * - ``with_monitor``
      - a sweep against the real monitor on synthetic phase errors, with one
        defect and its retry

@@ -83,7 +83,7 @@ module nrc_calseq
   logic done_q, done_d;
   logic fail_q, fail_d;
   logic [NUM_BEAMS-1:0] failed_q, failed_d;
-  logic [NUM_BEAMS-1:0] passed_q, passed_d;
+  cal_step_e [NUM_BEAMS-1:0] reached_q, reached_d;
   cal_result_t [NUM_BEAMS-1:0] result_q, result_d;
 
   logic [1:0] phase_q;
@@ -140,26 +140,34 @@ module nrc_calseq
       (bits_q == bit_limit);
   assign cycle_limit_reached = (cycles_q == CYCLE_W'(CAL_SWAP_TIMEOUT));
 
-  // lock indication of the current step
-  logic [NUM_BEAMS-1:0] lock_now;
+  // highest step up to the current one whose lock indication is high
+  logic [NUM_BEAMS-1:0][CAL_STEP_LMS:CAL_STEP_GAIN] locks;
+  cal_step_e [NUM_BEAMS-1:0] reached_now;
   logic [NUM_BEAMS-1:0] active;
   logic [NUM_BEAMS-1:0] passed_now;
   logic all_passed;
 
   always_comb begin
     for (int beam = 0; beam < NUM_BEAMS; beam++) begin
-      unique case (step_q)
-        CAL_STEP_GAIN:   lock_now[beam] = fe_status_i[beam].gain_lock;
-        CAL_STEP_OFFSET: lock_now[beam] = fe_status_i[beam].offset_lock;
-        CAL_STEP_FREQ:   lock_now[beam] = timing_status_i[beam].freq_lock;
-        CAL_STEP_PHASE:  lock_now[beam] = timing_status_i[beam].phase_lock;
-        default:         lock_now[beam] = (frame_status_i[beam].state == SYNC_LOCKED);
-      endcase
+      locks[beam] = {
+        frame_status_i[beam].state == SYNC_LOCKED,
+        timing_status_i[beam].phase_lock,
+        timing_status_i[beam].freq_lock,
+        fe_status_i[beam].offset_lock,
+        fe_status_i[beam].gain_lock
+      };
+      reached_now[beam] = reached_q[beam];
+      for (int step = int'(CAL_STEP_GAIN); step <= int'(CAL_STEP_LMS); step++) begin
+        if (locks[beam][step] && (cal_step_e'(step) <= step_q) &&
+            (cal_step_e'(step) > reached_now[beam])) begin
+          reached_now[beam] = cal_step_e'(step);
+        end
+      end
+      passed_now[beam] = (reached_now[beam] >= step_q);
     end
   end
 
   assign active = mask_q & ~failed_q;
-  assign passed_now = passed_q | lock_now;
   assign all_passed = &(passed_now | ~active);
 
   // beam and point under sweep
@@ -208,7 +216,7 @@ module nrc_calseq
     done_d = done_q;
     fail_d = fail_q;
     failed_d = failed_q;
-    passed_d = passed_q;
+    reached_d = reached_q;
     result_d = result_q;
     beam_d = beam_q;
     point_d = point_q;
@@ -232,7 +240,7 @@ module nrc_calseq
           done_d = 1'b0;
           fail_d = 1'b0;
           failed_d = '0;
-          passed_d = '0;
+          reached_d = '0;
           result_d = '0;
           beam_d = '0;
           swapped_d = 1'b0;
@@ -257,17 +265,18 @@ module nrc_calseq
       end
 
       CS_ACQUIRE: begin
-        passed_d = passed_now;
+        reached_d = reached_now;
         if (all_passed || bit_limit_reached) begin
-          if (!all_passed) begin
+          // a beam late in an earlier step can still reach phase lock in time, so only the
+          // phase and LMS steps fail the beams that have not passed them
+          if (!all_passed && (step_q >= CAL_STEP_PHASE)) begin
             for (int beam = 0; beam < NUM_BEAMS; beam++) begin
               if (active[beam] && !passed_now[beam]) begin
                 failed_d[beam] = 1'b1;
-                result_d[beam].failed_step = step_q;
+                result_d[beam].failed_step = cal_step_e'(reached_now[beam] + 1'b1);
               end
             end
           end
-          passed_d = '0;
           // a run without sweep keeps step 5 in its last beam scan cycle
           if ((step_q == CAL_STEP_LMS) && sweep_q) begin
             state_d = CS_BEAM;
@@ -495,7 +504,7 @@ module nrc_calseq
       done_q <= 1'b0;
       fail_q <= 1'b0;
       failed_q <= '0;
-      passed_q <= '0;
+      reached_q <= '0;
       result_q <= '0;
       beam_q <= '0;
       point_q <= '0;
@@ -518,7 +527,7 @@ module nrc_calseq
       done_q <= done_d;
       fail_q <= fail_d;
       failed_q <= failed_d;
-      passed_q <= passed_d;
+      reached_q <= reached_d;
       result_q <= result_d;
       beam_q <= beam_d;
       point_q <= point_d;
@@ -656,6 +665,9 @@ module nrc_calseq
               restoring_q |-> (busy && (step_q == CAL_STEP_SWEEP) && swapped_q), clk_i, rst_ni)
   `NRC_ASSERT(a_bit_wait_bounded,
               ((state_q == CS_SETTLE) || (state_q == CS_MEASURE_WAIT)) |-> (bits_q <= bit_limit),
+              clk_i, rst_ni)
+  `NRC_ASSERT(a_fail_at_phase_or_lms,
+              ((state_q == CS_ACQUIRE) && (failed_d != failed_q)) |-> (step_q >= CAL_STEP_PHASE),
               clk_i, rst_ni)
   `NRC_ASSERT(a_step_deadline, (state_q == CS_ACQUIRE) |-> (acq_bits_q <= deadline_q), clk_i,
               rst_ni)

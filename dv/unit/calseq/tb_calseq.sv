@@ -504,7 +504,39 @@ module tb_calseq;
         run(1, 0, 8'h01);
         wait (!status.busy);
         check("gain step length (8x, 20 bits)", step_enter[2] - step_enter[1], 4 + 4 * 20 + 1);
-        check("gain failure", result[0].failed_step, 1);
+        // the offset lock of step 2 passes the gain step as well
+        check("no gain lock, passed with the offset lock", result[0].failed_step, 0);
+        check("no gain lock, run passes", status.fail, 0);
+
+      end
+      "late_lock": begin
+        // frequency lock after the frequency step, phase lock before the end of the phase step
+        int failed_in_phase_step;
+        freq_delay[0] = 2 * 150 + 10;
+        run(1, 0, 8'h01);
+        wait (!status.busy);
+        @(negedge clk);
+        check("late frequency lock, failed step", result[0].failed_step, 0);
+        check("late frequency lock, run passes", status.fail, 0);
+        check("frequency step at its limit", step_enter[4] - step_enter[1], 4 + 2 * 150 + 1);
+        check("phase step ends at phase lock", step_enter[5] - step_enter[1] < 4 + 2 * 180 + 1, 1);
+
+        // a beam that never locks fails with step 1 at the end of the phase step
+        gain_delay[1]   = -1;
+        offset_delay[1] = -1;
+        freq_delay[1]   = -1;
+        run(1, 0, 8'h03);
+        failed_in_phase_step = -1;
+        while (status.busy) begin
+          if (status.step == CAL_STEP_PHASE && failed_in_phase_step < 0)
+            failed_in_phase_step = status.failed;
+          @(negedge clk);
+        end
+        check("no failure before the phase step ends", failed_in_phase_step, 0);
+        check("silent beam failed", status.failed, 2);
+        check("silent beam failed step", result[1].failed_step, 1);
+        check("late beam failed step", result[0].failed_step, 0);
+        check("phase step at its limit", step_enter[5] - step_enter[1], 4 + 2 * 180 + 1);
 
       end
       "empty_mask": begin
