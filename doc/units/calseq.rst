@@ -452,7 +452,9 @@ Registers
      - failed step is 0, the first acquisition step the beam had not passed
        (1 to 5), or 6 for the sweep
 
-Reset values: ``CAL_TMO_GAIN`` 0x0080_00C0, ``CAL_TMO_TIMING`` 0x00B4_0140,
+Reset values: ``CAL_STATUS`` 0x0000_0000 (idle, not done, no failure, step
+0), every ``CAL_RESULT[b]`` 0x0000_0000 (no result, no failed step),
+``CAL_TMO_GAIN`` 0x0080_00C0, ``CAL_TMO_TIMING`` 0x00B4_0140,
 ``CAL_TMO_LMS`` 0x4000_0884, ``CAL_SETTLE`` 0x0000_0200, ``CAL_SWEEP``
 0x0200_0001 (preset 0 at its own cutoff, two retries), ``CAL_CTRL``
 0x0000_0000. Every preset resets to coefficient 0 = 0x100, the others 0 and
