@@ -188,26 +188,26 @@ late in an earlier step is not failed there, because it can still reach phase
 lock before step 4 ends. Failed beams keep the loop enables of the steps, but
 they no longer hold up a step and they are not swept.
 
-At the defaults a beam must therefore reach phase lock by bit 820 of the count,
-the acquisition budget for a first sync within 3,000 bits at 2,048-bit frames
-from a ±2% frequency offset. The limits of steps 1 to 3 only decide when the
-next loop is enabled and how long a step can hold up the others. The limits add
-up because the loops do not wait for their steps. The timing loop starts to acquire phase as
-soon as its frequency detector locks, often while the gain step still runs,
-and it needs at least 31 crossings inside ``ph_lock_thr`` after that, about
-more than 100 bits at minimum run 3. Counted from the start of the phase step
-alone, 180 bits was sometimes too short on the ±2% cases, although the earlier
-steps had left most of their limits unused. The front end tests its lock on
-single tracker readings, so ``FE_CTRL.lock_window`` must be wider than their
-spread on a settled loop. At the default of 24 the gain and centre errors of a
-settled loop stay inside the window, while at 8 the centre error left it at
-about half of the updates and the offset step could run out of time. The
-timing loop leaves ``PULL_IN`` and acquires phase on its own, so the frequency
-and phase steps often end at once. The LMS step lasts until the framer has
-found its first sync, because sync search starts at phase lock and is not held
-up by the LMS. Its default limit covers the first frame of 2,048 bits and the
-mark, so the five limits sum to 3,000 bits and the LMS step ends by bit 3,000
-of the count.
+At the defaults a beam must therefore reach phase lock by bit 820 of the
+count, the acquisition budget for a first sync within 3,000 bits at 2,048-bit
+frames from a ±2% frequency offset. The limits of steps 1 to 3 only decide
+when the next loop is enabled and how long a step can hold up the others. The
+limits add up because the loops do not wait for their steps. The timing loop
+starts to acquire phase as soon as its frequency detector locks, often while
+the gain step still runs, and it needs at least 31 crossings inside
+``ph_lock_thr`` after that, 100 bits or more at minimum run 3. Counted from
+the start of the phase step alone, 180 bits was sometimes too short on the ±2%
+cases, although the earlier steps had left most of their limits unused. The
+front end tests its lock on single tracker readings, so
+``FE_CTRL.lock_window`` must be wider than their spread on a settled loop. At
+the default of 24 the gain and centre errors of a settled loop stay inside the
+window, while at 8 the centre error left it at about half of the updates and
+the offset step could run out of time. The timing loop leaves ``PULL_IN`` and
+acquires phase on its own, so the frequency and phase steps often end at once.
+The LMS step lasts until the framer has found its first sync, because sync
+search starts at phase lock and is not held up by the LMS. Its default limit
+covers the first frame of 2,048 bits and the mark, so the five limits sum to
+3,000 bits and the LMS step ends by bit 3,000 of the count.
 
 Sweep
 ~~~~~
