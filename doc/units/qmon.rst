@@ -218,7 +218,8 @@ order:
    sets ``g`` to 0, and a match raises ``g`` by 1 up to 8. The repeat count
    then advances, and when it reaches ``r`` it returns to 0 and the generator
    steps.
-4. ``q`` adds 1, saturating at 4,095.
+4. ``q`` adds 1, saturating at 32. Only whether ``q`` has reached ``L`` matters,
+   and ``L`` is at most 32.
 
 Erased positions (defect spans, slip fill, truncated beats) are not compared
 and leave ``g`` unchanged, but they advance the pattern. An error event is
@@ -271,8 +272,8 @@ Assertions
 
 The RTL checks that ``busy`` and ``done`` are never set together, that the
 crossing count never passes 2^n, that the root runs exactly 20 iterations, that
-no beat arrives while the shift register still holds positions, and that the
-inputs are known.
+no beat arrives while the shift register still holds positions, that the frame
+position stays at or below 32, and that the inputs are known.
 
 Test plan
 ---------

@@ -123,7 +123,7 @@ module nrc_qmon
   assign start = start_i || (select_i != select_q);
   assign measuring = (state_q == QM_MEASURE);
   assign crossing = measuring && tap_phase_q.valid;
-  assign final_crossing = QM_CROSS_W'((1 << shift_q) - 1);
+  assign final_crossing = ~({QM_CROSS_W{1'b1}} << shift_q);
   assign window_end = crossing && (crossings_q == final_crossing);
 
   // squares from 6-bit halves

@@ -23,7 +23,6 @@ package nrc_shared_pkg;
   // test pattern
   localparam int unsigned PATTERN_LFSR_W = 7;
   localparam logic [PATTERN_LFSR_W-1:0] PATTERN_SEED = 7'h7E;
-  localparam int unsigned PATTERN_POS_W = 12;
   localparam int unsigned EVENT_GAP = 8;
 
   // calibration sequencer
