@@ -275,10 +275,11 @@ Reset and flush
 
 A reset clears every register to 0, except ``init_q``, which is set to 1.
 ``flush_i`` clears the windows, ``bits_q``, the FIFO, every valid bit,
-``hold_q``, ``snap_count_q`` and every pipeline data register, and loads the
-accumulators and snapshots as above. The outputs are therefore 0 with
-``eq_o.valid`` low during and after a flush, until the next strobe has passed
-the pipeline.
+``hold_q``, ``snap_count_q`` and ``eq_o``, and loads the accumulators and
+snapshots as above. The other pipeline data registers keep their contents,
+because each stage is written before its valid bit reaches the next one. The
+outputs are therefore 0 with ``eq_o.valid`` low during and after a flush, until
+the next strobe has passed the pipeline.
 
 Register defaults
 -----------------

@@ -64,19 +64,17 @@ module nrc_posteq
 
   // filter pipeline
   sample_t window_q[TAPS];
-  logic [8:1] filter_valid_q;
+  logic [7:1] filter_valid_q;
   logic [7:1] filter_defect_q;
   sample_t filter_sample_q[7:1];
   logic signed [PART_W-1:0] partial_high_q[TAPS];
   logic signed [PART_W-1:0] partial_low_q[TAPS];
-  logic signed [PROD_W-1:0] product_q[TAPS];
-  logic signed [PROD_W:0] pair_sum_q[PAIRS];
-  logic signed [PROD_W+1:0] quad_sum_q[QUADS];
-  logic signed [PROD_W+2:0] octet_sum_q[OCTETS];
-  logic signed [PROD_W-1:0] product_term[2*PAIRS];
-  logic signed [PROD_W:0] pair_term[2*QUADS];
-  logic signed [PROD_W+1:0] quad_term[2*OCTETS];
-  logic signed [PROD_W+2:0] octet_term[2];
+
+  // tree levels padded to an even count, the spare entries stay zero
+  logic signed [PROD_W-1:0] product_q[2*PAIRS];
+  logic signed [PROD_W:0] pair_sum_q[2*QUADS];
+  logic signed [PROD_W+1:0] quad_sum_q[2*OCTETS];
+  logic signed [PROD_W+2:0] octet_sum_q[2];
   logic signed [SUM_W-1:0] filter_sum_q;
   logic signed [SUM_W-1:0] filter_rounded;
   eq_sample_t eq_q;
@@ -133,73 +131,27 @@ module nrc_posteq
     end else if (flush_i) begin
       filter_valid_q <= '0;
     end else begin
-      filter_valid_q <= {filter_valid_q[7:1], strobe_i.valid};
-    end
-  end
-
-  // adder tree inputs, odd levels padded with zero
-  for (genvar i = 0; i < 2 * PAIRS; i++) begin : gen_product_term
-    if (i < TAPS) begin : gen_used
-      assign product_term[i] = product_q[i];
-    end else begin : gen_pad
-      assign product_term[i] = '0;
-    end
-  end
-
-  for (genvar i = 0; i < 2 * QUADS; i++) begin : gen_pair_term
-    if (i < PAIRS) begin : gen_used
-      assign pair_term[i] = pair_sum_q[i];
-    end else begin : gen_pad
-      assign pair_term[i] = '0;
-    end
-  end
-
-  for (genvar i = 0; i < 2 * OCTETS; i++) begin : gen_quad_term
-    if (i < QUADS) begin : gen_used
-      assign quad_term[i] = quad_sum_q[i];
-    end else begin : gen_pad
-      assign quad_term[i] = '0;
-    end
-  end
-
-  for (genvar i = 0; i < 2; i++) begin : gen_octet_term
-    if (i < OCTETS) begin : gen_used
-      assign octet_term[i] = octet_sum_q[i];
-    end else begin : gen_pad
-      assign octet_term[i] = '0;
+      filter_valid_q <= {filter_valid_q[6:1], strobe_i.valid};
     end
   end
 
   // filter datapath, one add per stage
   assign filter_rounded = filter_sum_q + SUM_W'(1 << (COEF_FRAC - 1));
 
+  // every stage is written before the valid chain reads it, so a flush leaves the data alone
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       filter_defect_q <= '0;
       for (int s = 1; s <= 7; s++) filter_sample_q[s] <= '0;
       for (int i = 0; i < TAPS; i++) begin
         partial_high_q[i] <= '0;
-        partial_low_q[i] <= '0;
-        product_q[i] <= '0;
+        partial_low_q[i]  <= '0;
       end
-      for (int i = 0; i < PAIRS; i++) pair_sum_q[i] <= '0;
-      for (int i = 0; i < QUADS; i++) quad_sum_q[i] <= '0;
-      for (int i = 0; i < OCTETS; i++) octet_sum_q[i] <= '0;
+      for (int i = 0; i < 2 * PAIRS; i++) product_q[i] <= '0;
+      for (int i = 0; i < 2 * QUADS; i++) pair_sum_q[i] <= '0;
+      for (int i = 0; i < 2 * OCTETS; i++) quad_sum_q[i] <= '0;
+      for (int i = 0; i < 2; i++) octet_sum_q[i] <= '0;
       filter_sum_q <= '0;
-      eq_q <= '0;
-    end else if (flush_i) begin
-      filter_defect_q <= '0;
-      for (int s = 1; s <= 7; s++) filter_sample_q[s] <= '0;
-      for (int i = 0; i < TAPS; i++) begin
-        partial_high_q[i] <= '0;
-        partial_low_q[i] <= '0;
-        product_q[i] <= '0;
-      end
-      for (int i = 0; i < PAIRS; i++) pair_sum_q[i] <= '0;
-      for (int i = 0; i < QUADS; i++) quad_sum_q[i] <= '0;
-      for (int i = 0; i < OCTETS; i++) octet_sum_q[i] <= '0;
-      filter_sum_q <= '0;
-      eq_q <= '0;
     end else begin
       if (strobe_i.valid) begin
         filter_defect_q[1] <= strobe_i.defect;
@@ -227,26 +179,34 @@ module nrc_posteq
 
       if (filter_valid_q[3]) begin
         for (int i = 0; i < PAIRS; i++) begin
-          pair_sum_q[i] <= (PROD_W + 1)'(product_term[2*i]) + (PROD_W + 1)'(product_term[2*i+1]);
+          pair_sum_q[i] <= (PROD_W + 1)'(product_q[2*i]) + (PROD_W + 1)'(product_q[2*i+1]);
         end
       end
 
       if (filter_valid_q[4]) begin
         for (int i = 0; i < QUADS; i++) begin
-          quad_sum_q[i] <= (PROD_W + 2)'(pair_term[2*i]) + (PROD_W + 2)'(pair_term[2*i+1]);
+          quad_sum_q[i] <= (PROD_W + 2)'(pair_sum_q[2*i]) + (PROD_W + 2)'(pair_sum_q[2*i+1]);
         end
       end
 
       if (filter_valid_q[5]) begin
         for (int i = 0; i < OCTETS; i++) begin
-          octet_sum_q[i] <= (PROD_W + 3)'(quad_term[2*i]) + (PROD_W + 3)'(quad_term[2*i+1]);
+          octet_sum_q[i] <= (PROD_W + 3)'(quad_sum_q[2*i]) + (PROD_W + 3)'(quad_sum_q[2*i+1]);
         end
       end
 
       if (filter_valid_q[6]) begin
-        filter_sum_q <= SUM_W'(octet_term[0]) + SUM_W'(octet_term[1]);
+        filter_sum_q <= SUM_W'(octet_sum_q[0]) + SUM_W'(octet_sum_q[1]);
       end
+    end
+  end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eq_q <= '0;
+    end else if (flush_i) begin
+      eq_q <= '0;
+    end else begin
       eq_q.valid <= filter_valid_q[7];
       if (filter_valid_q[7]) begin
         eq_q.defect <= filter_defect_q[7];
@@ -338,28 +298,29 @@ module nrc_posteq
     end
   end
 
+  // decision history, cleared by a flush
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bits_q <= '0;
-      error_defect_q <= '0;
-      paired_sample_q <= '0;
-      paired_level_q <= '0;
-      error_q <= '0;
-      for (int i = 0; i < TAPS; i++) begin
-        decision_window_q[i] <= '0;
-        error_window_q[i] <= '0;
-        error_partial_high_q[i] <= '0;
-        error_partial_low_q[i] <= '0;
-        update_term_q[i] <= '0;
-      end
+      for (int i = 0; i < TAPS; i++) decision_window_q[i] <= '0;
     end else if (flush_i) begin
       bits_q <= '0;
+      for (int i = 0; i < TAPS; i++) decision_window_q[i] <= '0;
+    end else if (pop) begin
+      bits_q <= {bits_q[2:0], tentative_i.bit_value};
+      decision_window_q[0] <= head.x;
+      for (int i = 1; i < TAPS; i++) decision_window_q[i] <= decision_window_q[i-1];
+    end
+  end
+
+  // error datapath, guarded by the error valid chain like the filter
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       error_defect_q <= '0;
       paired_sample_q <= '0;
       paired_level_q <= '0;
       error_q <= '0;
       for (int i = 0; i < TAPS; i++) begin
-        decision_window_q[i] <= '0;
         error_window_q[i] <= '0;
         error_partial_high_q[i] <= '0;
         error_partial_low_q[i] <= '0;
@@ -367,12 +328,9 @@ module nrc_posteq
       end
     end else begin
       if (pop) begin
-        bits_q <= {bits_q[2:0], tentative_i.bit_value};
         error_defect_q[1] <= head.defect;
         paired_sample_q <= head.y;
         paired_level_q <= level;
-        decision_window_q[0] <= head.x;
-        for (int i = 1; i < TAPS; i++) decision_window_q[i] <= decision_window_q[i-1];
       end
 
       if (error_valid_q[1]) begin
