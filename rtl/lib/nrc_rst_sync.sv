@@ -26,6 +26,8 @@ module nrc_rst_sync #(
 
   assign rst_no = release_q;
 
+  `NRC_ASSERT_KNOWN(a_chain_known, sync_q, clk_i, rst_ni)
+
   initial begin
     if (STAGES < 2) $fatal(1, "nrc_rst_sync needs at least two stages");
   end

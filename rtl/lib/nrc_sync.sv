@@ -22,6 +22,8 @@ module nrc_sync #(
 
   assign q_o = sync_q[STAGES-1];
 
+  `NRC_ASSERT_KNOWN(a_input_known, d_i, clk_i, rst_ni)
+
   initial begin
     if (STAGES < 2) $fatal(1, "nrc_sync needs at least two stages");
   end
