@@ -215,6 +215,10 @@ module nrc_regbank
        (write_i && held_setting && beams_running));
   assign global_write = access_i && global_hit && write_i && !global_error && !cal_hit;
 
+  function automatic logic [REG_W-1:0] written(logic [REG_W-1:0] value, logic [REG_W-1:0] writable);
+    return merge_write(value, wdata_i, strb_i, writable);
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_q <= CTRL_RESET;
@@ -238,61 +242,31 @@ module nrc_regbank
         posteq_init_q[k] <= (k == POSTEQ_INIT_CENTRE) ? POSTEQ_INIT_CENTRE_RESET : POSTEQ_INIT_RESET;
       end
     end else if (global_write) begin
-      if (word == ADDR_CTRL[WINDOW_OFFSET_W-1:2]) begin
-        ctrl_q <= merge_write(ctrl_q, wdata_i, strb_i, CTRL_MASK);
-      end
-      if (word == ADDR_FE_CTRL[WINDOW_OFFSET_W-1:2]) begin
-        fe_ctrl_q <= merge_write(fe_ctrl_q, wdata_i, strb_i, FE_CTRL_MASK);
-      end
-      if (word == ADDR_FE_GAIN[WINDOW_OFFSET_W-1:2]) begin
-        fe_gain_q <= merge_write(fe_gain_q, wdata_i, strb_i, FE_GAIN_MASK);
-      end
-      if (word == ADDR_FE_DROPOUT[WINDOW_OFFSET_W-1:2]) begin
-        fe_dropout_q <= merge_write(fe_dropout_q, wdata_i, strb_i, FE_DROPOUT_MASK);
-      end
-      if (word == ADDR_FE_OFFTRACK[WINDOW_OFFSET_W-1:2]) begin
-        fe_offtrack_q <= merge_write(fe_offtrack_q, wdata_i, strb_i, FE_OFFTRACK_MASK);
-      end
-      if (word == ADDR_FE_DEFECT[WINDOW_OFFSET_W-1:2]) begin
-        fe_defect_q <= merge_write(fe_defect_q, wdata_i, strb_i, FE_DEFECT_MASK);
-      end
-      if (word == ADDR_TIM_CTRL[WINDOW_OFFSET_W-1:2]) begin
-        tim_ctrl_q <= merge_write(tim_ctrl_q, wdata_i, strb_i, TIM_CTRL_MASK);
-      end
-      if (word == ADDR_TIM_GAIN[WINDOW_OFFSET_W-1:2]) begin
-        tim_gain_q <= merge_write(tim_gain_q, wdata_i, strb_i, TIM_GAIN_MASK);
-      end
-      if (word == ADDR_TIM_LOCK[WINDOW_OFFSET_W-1:2]) begin
-        tim_lock_q <= merge_write(tim_lock_q, wdata_i, strb_i, TIM_LOCK_MASK);
-      end
-      if (word == ADDR_PEQ_CFG[WINDOW_OFFSET_W-1:2]) begin
-        peq_cfg_q <= merge_write(peq_cfg_q, wdata_i, strb_i, PEQ_CFG_MASK);
-      end
-      if (word == ADDR_TARGET[WINDOW_OFFSET_W-1:2]) begin
-        target_q <= merge_write(target_q, wdata_i, strb_i, TARGET_MASK);
-      end
-      if (word == ADDR_LMS[WINDOW_OFFSET_W-1:2]) begin
-        lms_q <= merge_write(lms_q, wdata_i, strb_i, LMS_MASK);
-      end
-      if (word == ADDR_SOVA[WINDOW_OFFSET_W-1:2]) begin
-        sova_q <= merge_write(sova_q, wdata_i, strb_i, SOVA_MASK);
-      end
-      if (word == ADDR_SYNC_PATTERN[WINDOW_OFFSET_W-1:2]) begin
-        sync_pattern_q <= merge_write(sync_pattern_q, wdata_i, strb_i, SYNC_PATTERN_MASK);
-      end
-      if (word == ADDR_SYNC_MASK[WINDOW_OFFSET_W-1:2]) begin
-        sync_mask_q <= merge_write(sync_mask_q, wdata_i, strb_i, SYNC_MASK_MASK);
-      end
-      if (word == ADDR_FRAME_CTRL[WINDOW_OFFSET_W-1:2]) begin
-        frame_ctrl_q <= merge_write(frame_ctrl_q, wdata_i, strb_i, FRAME_CTRL_MASK);
-      end
-      if (word == ADDR_FRAME_LEN[WINDOW_OFFSET_W-1:2]) begin
-        frame_len_q <= merge_write(frame_len_q, wdata_i, strb_i, FRAME_LEN_MASK);
-      end
       if (in_posteq_init) begin
-        posteq_init_q[posteq_index] <=
-            merge_write(posteq_init_q[posteq_index], wdata_i, strb_i, POSTEQ_INIT_MASK);
+        posteq_init_q[posteq_index] <= written(posteq_init_q[posteq_index], POSTEQ_INIT_MASK);
       end
+      unique case ({
+        {(ADDR_W - WINDOW_OFFSET_W) {1'b0}}, word, 2'b00
+      })
+        ADDR_CTRL: ctrl_q <= written(ctrl_q, CTRL_MASK);
+        ADDR_FE_CTRL: fe_ctrl_q <= written(fe_ctrl_q, FE_CTRL_MASK);
+        ADDR_FE_GAIN: fe_gain_q <= written(fe_gain_q, FE_GAIN_MASK);
+        ADDR_FE_DROPOUT: fe_dropout_q <= written(fe_dropout_q, FE_DROPOUT_MASK);
+        ADDR_FE_OFFTRACK: fe_offtrack_q <= written(fe_offtrack_q, FE_OFFTRACK_MASK);
+        ADDR_FE_DEFECT: fe_defect_q <= written(fe_defect_q, FE_DEFECT_MASK);
+        ADDR_TIM_CTRL: tim_ctrl_q <= written(tim_ctrl_q, TIM_CTRL_MASK);
+        ADDR_TIM_GAIN: tim_gain_q <= written(tim_gain_q, TIM_GAIN_MASK);
+        ADDR_TIM_LOCK: tim_lock_q <= written(tim_lock_q, TIM_LOCK_MASK);
+        ADDR_PEQ_CFG: peq_cfg_q <= written(peq_cfg_q, PEQ_CFG_MASK);
+        ADDR_TARGET: target_q <= written(target_q, TARGET_MASK);
+        ADDR_LMS: lms_q <= written(lms_q, LMS_MASK);
+        ADDR_SOVA: sova_q <= written(sova_q, SOVA_MASK);
+        ADDR_SYNC_PATTERN: sync_pattern_q <= written(sync_pattern_q, SYNC_PATTERN_MASK);
+        ADDR_SYNC_MASK: sync_mask_q <= written(sync_mask_q, SYNC_MASK_MASK);
+        ADDR_FRAME_CTRL: frame_ctrl_q <= written(frame_ctrl_q, FRAME_CTRL_MASK);
+        ADDR_FRAME_LEN: frame_len_q <= written(frame_len_q, FRAME_LEN_MASK);
+        default: ;
+      endcase
     end
   end
 

@@ -36,7 +36,11 @@ module nrc_regbank_beam
 );
 
   localparam int unsigned INC_W = 5;
+  localparam int unsigned WORD_W = WINDOW_OFFSET_W - 2;
   localparam int unsigned TABLE_INDEX_W = 6;
+  localparam int unsigned REGION_W = WORD_W - TABLE_INDEX_W;
+  localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
+  localparam logic [WORD_W-1:0] COUNTER_FIRST = BEAM_CNT_SYNC_FOUND[WINDOW_OFFSET_W-1:2];
 
   logic [EVENTS-1:0] event_q;
   logic [EVENTS-1:0] event_en_q;
@@ -49,18 +53,25 @@ module nrc_regbank_beam
   logic error_q;
 
   // address decode
-  logic [3:0] region;
+  logic [REGION_W-1:0] region;
   logic [TABLE_INDEX_W-1:0] table_index;
   logic in_peq_shadow;
   logic in_peq_active;
   logic in_posteq_coef;
+  logic [WORD_W-1:0] counter_word;
+  logic in_counter;
   logic [REG_W-1:0] write_mask;
 
-  assign region = word_i[9:6];
-  assign table_index = word_i[5:0];
-  assign in_peq_shadow = (region == 4'h1) && (table_index < TABLE_INDEX_W'(PEQ_TAPS));
-  assign in_peq_active = (region == 4'h2) && (table_index < TABLE_INDEX_W'(PEQ_TAPS));
-  assign in_posteq_coef = (region == 4'h3) && (table_index < TABLE_INDEX_W'(POSTEQ_TAPS));
+  assign region = word_i[WORD_W-1:TABLE_INDEX_W];
+  assign table_index = word_i[TABLE_INDEX_W-1:0];
+  assign in_peq_shadow = (region == BEAM_PEQ_SHADOW[WINDOW_OFFSET_W-1-:REGION_W]) &&
+      (table_index < TABLE_INDEX_W'(PEQ_TAPS));
+  assign in_peq_active = (region == BEAM_PEQ_ACTIVE[WINDOW_OFFSET_W-1-:REGION_W]) &&
+      (table_index < TABLE_INDEX_W'(PEQ_TAPS));
+  assign in_posteq_coef = (region == BEAM_POSTEQ_COEF[WINDOW_OFFSET_W-1-:REGION_W]) &&
+      (table_index < TABLE_INDEX_W'(POSTEQ_TAPS));
+  assign counter_word = word_i - COUNTER_FIRST;
+  assign in_counter = (counter_word < WORD_W'(COUNTERS));
   assign write_mask = strobe_mask(strb_i);
 
   // read mux and error decision
@@ -84,6 +95,9 @@ module nrc_regbank_beam
     end else if (in_posteq_coef) begin
       read_value[POSTEQ_COEF_FIELD_LSB+:POSTEQ_COEF_FIELD_W] = posteq_coef_i[table_index];
       read_only = 1'b1;
+    end else if (in_counter) begin
+      read_value = count_q[COUNTER_INDEX_W'(counter_word)];
+      read_only  = 1'b1;
     end else begin
       unique case ({
         word_i, 2'b00
@@ -123,30 +137,6 @@ module nrc_regbank_beam
         BEAM_FREQ_AVG: begin
           read_value[FREQ_FIELD_LSB+:FREQ_FIELD_W] = timing_status_i.freq_avg;
           read_only = 1'b1;
-        end
-        BEAM_CNT_SYNC_FOUND: begin
-          read_value = count_q[CNT_SYNC_FOUND];
-          read_only  = 1'b1;
-        end
-        BEAM_CNT_SYNC_MISSED: begin
-          read_value = count_q[CNT_SYNC_MISSED];
-          read_only  = 1'b1;
-        end
-        BEAM_CNT_SLIPS: begin
-          read_value = count_q[CNT_SLIPS];
-          read_only  = 1'b1;
-        end
-        BEAM_CNT_DROPPED_BITS: begin
-          read_value = count_q[CNT_DROPPED_BITS];
-          read_only  = 1'b1;
-        end
-        BEAM_CNT_LOST_BEATS: begin
-          read_value = count_q[CNT_LOST_BEATS];
-          read_only  = 1'b1;
-        end
-        BEAM_CNT_DEFECTS: begin
-          read_value = count_q[CNT_DEFECTS];
-          read_only  = 1'b1;
         end
         BEAM_CNT_CLEAR: ;
         BEAM_OUTBUF_LEVEL: begin
@@ -293,6 +283,12 @@ module nrc_regbank_beam
   assign peq_coef_write_o = coef_write_q;
   assign peq_swap_o = swap_q;
   assign irq_o = |(event_q & event_en_q);
+
+  // the counter read decode takes one counter per word, in index order
+  if (int'(BEAM_CNT_DEFECTS) != int'(BEAM_CNT_SYNC_FOUND) + 4 * CNT_DEFECTS ||
+      CNT_DEFECTS != COUNTERS - 1) begin : gen_counter_check
+    $fatal(1, "nrc_regbank_beam: counters are not on consecutive words");
+  end
 
   `NRC_ASSERT(a_swap_pulse, swap_q.request |=> !swap_q.request, clk_i, rst_ni)
   `NRC_ASSERT(a_coef_write_pulse, coef_write_q.write |=> !coef_write_q.write, clk_i, rst_ni)
