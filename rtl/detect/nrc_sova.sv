@@ -29,7 +29,8 @@ module nrc_sova
   assign unused_target = ^{target_i.tap_a, target_i.tap_b, target_i.tap_c, target_i.five_tap};
 
   // path memory
-  logic path_valid, path_bit;
+  logic path_valid;
+  logic path_bit;
   rel_t path_rel;
 
   nrc_sova_memory u_memory (

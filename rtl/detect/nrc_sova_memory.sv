@@ -30,7 +30,8 @@ module nrc_sova_memory
   // negated candidate differences
   logic negate_valid_q;
   logic [NUM_STATES-1:0][1:0] negate_decision_q;
-  logic [NUM_STATES-1:0][NUM_PAIRS-1:0][PM_W-1:0] diff_q, neg_q;
+  logic [NUM_STATES-1:0][NUM_PAIRS-1:0][PM_W-1:0] diff_q;
+  logic [NUM_STATES-1:0][NUM_PAIRS-1:0][PM_W-1:0] neg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,8 +105,10 @@ module nrc_sova_memory
   end
 
   // register exchange with the reliability update
-  logic [NUM_STATES-1:0][DEPTH-1:0] bits_q, bits_d;
-  rel_t [NUM_STATES-1:0][DEPTH-1:0] rel_q, rel_d;
+  logic [NUM_STATES-1:0][DEPTH-1:0] bits_q;
+  logic [NUM_STATES-1:0][DEPTH-1:0] bits_d;
+  rel_t [NUM_STATES-1:0][DEPTH-1:0] rel_q;
+  rel_t [NUM_STATES-1:0][DEPTH-1:0] rel_d;
 
   // winner survivors through a three-way select on the decision
   logic [NUM_STATES-1:0][DEPTH-1:0] win_bits;
@@ -176,8 +179,12 @@ module nrc_sova_memory
   end
 
   logic [$clog2(STEP_FILL+1)-1:0] step_count_q;
-  logic out_valid_q, out_bit_q, pending_valid_q, pending_bit_q;
-  rel_t out_rel_q, pending_rel_q;
+  logic out_valid_q;
+  logic out_bit_q;
+  logic pending_valid_q;
+  logic pending_bit_q;
+  rel_t out_rel_q;
+  rel_t pending_rel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,7 +230,8 @@ module nrc_sova_memory
 
   // checks
 `ifndef SYNTHESIS
-  logic [1:0] updates_q, reads_q;
+  logic [1:0] updates_q;
+  logic [1:0] reads_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -25,14 +25,16 @@ module nrc_sova_output
   // run-length guard
   logic last_bit_q;
   logic [1:0] run_q;
-  logic guard_flip, guard_bit;
+  logic guard_flip;
+  logic guard_bit;
   logic [1:0] min_run;
 
   assign min_run    = min_run3_i ? 2'd3 : 2'd2;
   assign guard_flip = (bit_i != last_bit_q) && (run_q < min_run);
   assign guard_bit  = guard_flip ? last_bit_q : bit_i;
 
-  logic guard_valid_q, guard_bit_q;
+  logic guard_valid_q;
+  logic guard_bit_q;
   rel_t guard_rel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -62,7 +64,8 @@ module nrc_sova_output
   end
 
   // llr scaling
-  logic scale_valid_q, scale_bit_q;
+  logic scale_valid_q;
+  logic scale_bit_q;
   logic [LLR_PROD_W-1:0] scale_product_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -97,8 +100,10 @@ module nrc_sova_output
   } entry_t;
 
   entry_t fifo_q[FIFO_DEPTH];
-  logic [FIFO_PTR_W:0] write_ptr_q, read_ptr_q;
-  logic fifo_empty, fifo_full;
+  logic [FIFO_PTR_W:0] write_ptr_q;
+  logic [FIFO_PTR_W:0] read_ptr_q;
+  logic fifo_empty;
+  logic fifo_full;
 
   assign fifo_empty = write_ptr_q == read_ptr_q;
   assign fifo_full  = write_ptr_q == {~read_ptr_q[FIFO_PTR_W], read_ptr_q[FIFO_PTR_W-1:0]};
@@ -112,7 +117,9 @@ module nrc_sova_output
   // strobe count, defect history and erasure window
   logic accept;
   logic [FILL_W-1:0] fill_q;
-  logic [DEFECT_HIST-1:0] history_q, mask_d, mask_q;
+  logic [DEFECT_HIST-1:0] history_q;
+  logic [DEFECT_HIST-1:0] mask_d;
+  logic [DEFECT_HIST-1:0] mask_q;
   logic pop_q;
 
   assign accept = eq_i.valid && !flush_i;

@@ -115,7 +115,8 @@ module nrc_viterbi
   end
 
   logic [$clog2(TENT_STEP_FILL+1)-1:0] step_count_q;
-  tentative_t tentative_q, pending_q;
+  tentative_t tentative_q;
+  tentative_t pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -19,8 +19,10 @@ module nrc_viterbi_acs
 
   // first cycle: candidate sums and compares
   logic sum_valid_q;
-  logic [NUM_STATES-1:0][NUM_SLOTS-1:0][PM_W-1:0] cand_d, cand_q;
-  logic [NUM_STATES-1:0][NUM_PAIRS-1:0][PM_W-1:0] diff_d, diff_q;
+  logic [NUM_STATES-1:0][NUM_SLOTS-1:0][PM_W-1:0] cand_d;
+  logic [NUM_STATES-1:0][NUM_SLOTS-1:0][PM_W-1:0] cand_q;
+  logic [NUM_STATES-1:0][NUM_PAIRS-1:0][PM_W-1:0] diff_d;
+  logic [NUM_STATES-1:0][NUM_PAIRS-1:0][PM_W-1:0] diff_q;
 
   always_comb begin
     for (int s = 0; s < NUM_STATES; s++) begin
@@ -30,7 +32,11 @@ module nrc_viterbi_acs
 
       // one carry-save level, then a single carry chain
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        logic [PM_W-1:0] high, low_inv, delta, sum_bits, carry_bits;
+        logic [PM_W-1:0] high;
+        logic [PM_W-1:0] low_inv;
+        logic [PM_W-1:0] delta;
+        logic [PM_W-1:0] sum_bits;
+        logic [PM_W-1:0] carry_bits;
         high = pm_q[PRED[s][PAIR_HIGH[p]]];
         low_inv = ~pm_q[PRED[s][PAIR_LOW[p]]];
         delta = PM_W'(signed'(dbm_i[s][p]));
@@ -64,12 +70,15 @@ module nrc_viterbi_acs
 
   // second cycle: decode and select
   logic [NUM_STATES-1:0][1:0] decision;
-  logic [NUM_STATES-1:0][NUM_SLOTS-1:0] enable, win;
+  logic [NUM_STATES-1:0][NUM_SLOTS-1:0] enable;
+  logic [NUM_STATES-1:0][NUM_SLOTS-1:0] win;
   pm_t [NUM_STATES-1:0] pm_d;
 
   always_comb begin
     for (int s = 0; s < NUM_STATES; s++) begin
-      logic high_wins_10, high_wins_20, high_wins_21;
+      logic high_wins_10;
+      logic high_wins_20;
+      logic high_wins_21;
       enable[s] = slot_enable(s, min_run3_i);
       high_wins_10 = diff_q[s][0][PM_W-1];
       high_wins_20 = diff_q[s][1][PM_W-1];

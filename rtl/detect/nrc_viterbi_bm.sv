@@ -21,7 +21,8 @@ module nrc_viterbi_bm
   assign unused_inputs = target_i.min_run3 ^ eq_i.defect;
 
   // target levels
-  level_t [NUM_BRANCHES-1:0] level_d, level_q;
+  level_t [NUM_BRANCHES-1:0] level_d;
+  level_t [NUM_BRANCHES-1:0] level_q;
   logic [NUM_TAPS-1:0][TARGET_TAP_W-1:0] tap;
 
   always_comb begin
@@ -34,7 +35,8 @@ module nrc_viterbi_bm
   typedef logic [LEVEL_W-3:0] quarter_t;
 
   function automatic logic [2*(LEVEL_W-2)-1:0] carry_save(quarter_t a, quarter_t b, quarter_t c);
-    quarter_t sum_bits, carry_bits;
+    quarter_t sum_bits;
+    quarter_t carry_bits;
     sum_bits = a ^ b ^ c;
     carry_bits = {
       (a[LEVEL_W-4:0] & b[LEVEL_W-4:0]) | (a[LEVEL_W-4:0] & c[LEVEL_W-4:0]) |
@@ -49,7 +51,15 @@ module nrc_viterbi_bm
   always_comb begin
     for (int b = 0; b < NUM_BRANCHES; b++) begin
       quarter_t [NUM_TAPS-1:0] operand;
-      quarter_t ones, s1, c1, s2, c2, s3, c3, s4, c4;
+      quarter_t ones;
+      quarter_t s1;
+      quarter_t c1;
+      quarter_t s2;
+      quarter_t c2;
+      quarter_t s3;
+      quarter_t c3;
+      quarter_t s4;
+      quarter_t c4;
       ones = '0;
       for (int i = 0; i < NUM_TAPS; i++) begin
         operand[i] = BRANCH_PATTERN[b][i] ? quarter_t'(tap[i]) : ~quarter_t'(tap[i]);
@@ -72,7 +82,9 @@ module nrc_viterbi_bm
   end
 
   // input register and pair parity
-  logic in_valid_q, in_second_q, parity_q;
+  logic   in_valid_q;
+  logic   in_second_q;
+  logic   parity_q;
   error_t in_sample_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -96,8 +108,10 @@ module nrc_viterbi_bm
   end
 
   // error in both signs
-  logic err_valid_q, err_second_q;
-  error_t [NUM_BRANCHES-1:0] err_pos_q, err_neg_q;
+  logic err_valid_q;
+  logic err_second_q;
+  error_t [NUM_BRANCHES-1:0] err_pos_q;
+  error_t [NUM_BRANCHES-1:0] err_neg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,8 +134,10 @@ module nrc_viterbi_bm
   end
 
   // clipped square
-  logic bm_valid_q, bm_second_q;
-  logic [NUM_BRANCHES-1:0][BM_W-1:0] bm_q, bm_d;
+  logic bm_valid_q;
+  logic bm_second_q;
+  logic [NUM_BRANCHES-1:0][BM_W-1:0] bm_q;
+  logic [NUM_BRANCHES-1:0][BM_W-1:0] bm_d;
 
   always_comb begin
     for (int b = 0; b < NUM_BRANCHES; b++) begin
