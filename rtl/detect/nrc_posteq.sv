@@ -138,7 +138,7 @@ module nrc_posteq
   // filter datapath, one add per stage
   assign filter_rounded = filter_sum_q + SUM_W'(1 << (COEF_FRAC - 1));
 
-  // every stage is written before the valid chain reads it, so a flush leaves the data alone
+  // a flush leaves the data alone because each stage is written before its valid bit moves on
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       filter_defect_q <= '0;
