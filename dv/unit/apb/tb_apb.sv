@@ -1610,6 +1610,122 @@ module tb_apb;
     end
   endtask
 
+  // accesses placed at every bus cycle around the release of a core reset
+
+  int unsigned pclk_edges = 0;
+  int unsigned psel_edge = 0;
+
+  always @(posedge pclk_i) pclk_edges++;
+  always @(posedge psel_i) psel_edge = pclk_edges;
+
+  // The position is counted in bus cycles from the release to the edge that drives psel_i. At
+  // 0 the setup phase is the first whole bus cycle after the release, at -1 it straddles the
+  // release, and at -2 the access phase straddles it.
+  task automatic test_release_access();
+    localparam logic [15:0] Address = 16'h0108;
+    localparam logic [31:0] ResetValue = 32'h0080_00C0;
+    Txn t;
+    logic [31:0] rdata;
+    int unsigned lengths[$];
+    int unsigned window;
+    int last_position;
+    int okay_first = 0;
+    int error_first = 0;
+    int okay_window = 0;
+    int error_window = 0;
+    int okay_late = 0;
+    int okay_at[int];
+    int error_at[int];
+
+    window = 6 * clk_ps + 3 * pclk_ps;
+    last_position = int'(window / pclk_ps) + 2;
+    lengths = '{clk_ps / 5, 2 * clk_ps / 3, 3 * clk_ps / 2, 3 * clk_ps, pclk_ps / 2, pclk_ps,
+                5 * pclk_ps / 2};
+
+    for (int position = -2; position <= last_position; position++) begin
+      foreach (lengths[l]) begin
+        for (int phase = 0; phase < 8; phase++) begin
+          int unsigned offset;
+          int lead;
+          int unsigned release_edge;
+          realtime release_time;
+          bit write;
+          logic [31:0] value;
+          offset = (phase * pclk_ps) / 8 + 3;
+          lead = position + int'((offset + lengths[l]) / pclk_ps);
+          if (lead < 0) continue;
+          write = 1'($urandom_range(1));
+          value = $urandom;
+
+          @(posedge pclk_i);
+          fork
+            begin
+              #(offset);
+              pulse_core_reset(lengths[l]);
+              release_time = $realtime;
+              release_edge = pclk_edges;
+            end
+            begin
+              repeat (lead) @(posedge pclk_i);
+              apb_access(write, Address, value, 4'hF, t);
+            end
+          join
+
+          // outcome against the position, then the register once the epoch is over
+          if (int'(psel_edge) - int'(release_edge) - 1 != position) begin
+            fail($sformatf("access placed at bus cycle %0d, aimed at %0d",
+                           int'(psel_edge) - int'(release_edge) - 1, position));
+          end
+          #(window + pclk_ps);
+          apb_read(Address, rdata);
+          if (t.error) begin
+            if (t.executions != 0) fail($sformatf("refused access %0d executed", t.id));
+            if (t.rdata !== '0) fail($sformatf("refused read returned %h", t.rdata));
+            if (rdata !== ResetValue) begin
+              fail($sformatf("refused write at bus cycle %0d left %h", position, rdata));
+            end
+          end else begin
+            if (t.executions != 1) fail($sformatf("OKAY access %0d executed %0d times", t.id,
+                                                  t.executions));
+            if (!write && t.rdata !== ResetValue) fail($sformatf("read at release %h", t.rdata));
+            if (rdata !== (write ? value : ResetValue)) begin
+              fail($sformatf("%s at bus cycle %0d ended OKAY, register holds %h",
+                             write ? "write" : "read", position, rdata));
+            end
+          end
+
+          if (t.error) error_at[position]++;
+          else okay_at[position]++;
+          if (position <= 0) begin
+            if (t.error) error_first++;
+            else okay_first++;
+          end
+          if (t.access_time - release_time <= real'(window)) begin
+            if (t.error) error_window++;
+            else okay_window++;
+          end else if (!t.error) begin
+            okay_late++;
+          end
+        end
+      end
+    end
+
+    for (int position = -2; position <= last_position; position++) begin
+      $display("release access at bus cycle %0d: %0d OKAY %0d PSLVERR", position,
+               okay_at.exists(position) ? okay_at[position] : 0,
+               error_at.exists(position) ? error_at[position] : 0);
+    end
+    $display("release access: first cycle %0d OKAY %0d PSLVERR, in the epoch window %0d OKAY %0d PSLVERR, after it %0d OKAY",
+             okay_first, error_first, okay_window, error_window, okay_late);
+    if (error_first == 0) fail("no access at the release was refused");
+    if (okay_window == 0) fail("no access inside the epoch window ended OKAY");
+    if (okay_late == 0) fail("no access after the epoch window");
+
+    // With pclk ten times slower than clk a short reset and its epoch fit between two bus
+    // edges, so an access in the first bus cycle can be executed.
+    if (pclk_ps >= 10 * clk_ps && okay_first == 0) fail("no access at the release ended OKAY");
+  endtask
+
   // main
 
   initial begin
@@ -1662,6 +1778,7 @@ module tb_apb;
       "long_core_reset": test_long_core_reset();
       "bus_reset_write": test_bus_reset_write();
       "first_access": test_first_access();
+      "release_access": test_release_access();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
