@@ -64,13 +64,27 @@ static const struct nrc_reg_entry nrc_reg_table[] = {
     SCALAR("QM_CTRL", NRC_QM_CTRL_ADDR),
     SCALAR("QM_STATUS", NRC_QM_STATUS_ADDR),
     SCALAR("QM_BITS", NRC_QM_BITS_ADDR),
-    SCALAR("PRESET_CUTOFF", NRC_PRESET_CUTOFF_ADDR(0)),
+    ARRAY("PRESET_CUTOFF", NRC_PRESET_CUTOFF_ADDR, 8),
+    SCALAR("CAL_TMO_GAIN", NRC_CAL_TMO_GAIN_ADDR),
+    SCALAR("CAL_TMO_TIMING", NRC_CAL_TMO_TIMING_ADDR),
+    SCALAR("CAL_TMO_LMS", NRC_CAL_TMO_LMS_ADDR),
+    SCALAR("CAL_SETTLE", NRC_CAL_SETTLE_ADDR),
+    SCALAR("QM_JITTER", NRC_QM_JITTER_ADDR),
+    SCALAR("QM_HIST_SEL", NRC_QM_HIST_SEL_ADDR),
+    SCALAR("QM_HIST_DATA", NRC_QM_HIST_DATA_ADDR),
+    SCALAR("QM_BIT_ERRORS", NRC_QM_BIT_ERRORS_ADDR),
+    SCALAR("QM_ERROR_EVENTS", NRC_QM_ERROR_EVENTS_ADDR),
 };
 
 int nrc_reg_offset(const char *name, int index);
 int nrc_reg_beam_base(int beam);
 
 int nrc_reg_offset(const char *name, int index) {
+  // preset coefficients are numbered p x NRC_PEQ_TAPS + k
+  if (strcmp(name, "PRESET_COEF") == 0) {
+    if (index < 0 || index >= (int)(NRC_PRESET_COUNT * NRC_PEQ_TAPS)) return -1;
+    return (int)NRC_PRESET_COEF_ADDR(index / (int)NRC_PEQ_TAPS, index % (int)NRC_PEQ_TAPS);
+  }
   for (unsigned i = 0; i < sizeof nrc_reg_table / sizeof nrc_reg_table[0]; i++) {
     const struct nrc_reg_entry *entry = &nrc_reg_table[i];
     if (strcmp(entry->name, name) == 0) {

@@ -1714,6 +1714,9 @@ task automatic run_test(string name);
     "centre_step": test_centre_step();
     "dropout_low_centre": test_dropout_low_centre();
     "noise_only", "noise_only_8x": test_noise_only(name == "noise_only_8x");
+    "reset_release_slow", "reset_release_fast", "reset_release_near": test_reset_release();
+    "reset_values": test_reset_values();
+    "reset_stream": test_reset_stream();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -2049,3 +2052,5 @@ task automatic test_noise_only(bit mode);
   if (sink.beats.size() != 0)
     fail($sformatf("%0d beats on the stream from noise", sink.beats.size()));
 endtask
+
+`include "nrc_tb_reset_tests.svh"

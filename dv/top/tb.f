@@ -4,6 +4,7 @@ dv/top/nrc_tb_if.sv
 dv/top/nrc_tb_pkg.sv
 dv/top/nrc_tb_probes.sv
 dv/top/nrc_axis_checker.sv
+dv/top/nrc_axis_reset_checker.sv
 dv/top/nrc_apb_progress_checker.sv
 dv/top/nrc_afe_model.sv
 dv/top/nrc_regs_dpi.c

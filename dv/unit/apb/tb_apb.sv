@@ -1639,8 +1639,15 @@ module tb_apb;
 
     window = 6 * clk_ps + 3 * pclk_ps;
     last_position = int'(window / pclk_ps) + 2;
-    lengths = '{clk_ps / 5, 2 * clk_ps / 3, 3 * clk_ps / 2, 3 * clk_ps, pclk_ps / 2, pclk_ps,
-                5 * pclk_ps / 2};
+    lengths = '{
+        clk_ps / 5,
+        2 * clk_ps / 3,
+        3 * clk_ps / 2,
+        3 * clk_ps,
+        pclk_ps / 2,
+        pclk_ps,
+        5 * pclk_ps / 2
+    };
 
     for (int position = -2; position <= last_position; position++) begin
       foreach (lengths[l]) begin
@@ -1652,7 +1659,7 @@ module tb_apb;
           bit write;
           logic [31:0] value;
           offset = (phase * pclk_ps) / 8 + 3;
-          lead = position + int'((offset + lengths[l]) / pclk_ps);
+          lead   = position + int'((offset + lengths[l]) / pclk_ps);
           if (lead < 0) continue;
           write = 1'($urandom_range(1));
           value = $urandom;
@@ -1673,8 +1680,11 @@ module tb_apb;
 
           // outcome against the position, then the register once the epoch is over
           if (int'(psel_edge) - int'(release_edge) - 1 != position) begin
-            fail($sformatf("access placed at bus cycle %0d, aimed at %0d",
-                           int'(psel_edge) - int'(release_edge) - 1, position));
+            fail($sformatf(
+                 "access placed at bus cycle %0d, aimed at %0d",
+                 int'(psel_edge) - int'(release_edge) - 1,
+                 position
+                 ));
           end
           #(window + pclk_ps);
           apb_read(Address, rdata);
@@ -1685,12 +1695,16 @@ module tb_apb;
               fail($sformatf("refused write at bus cycle %0d left %h", position, rdata));
             end
           end else begin
-            if (t.executions != 1) fail($sformatf("OKAY access %0d executed %0d times", t.id,
-                                                  t.executions));
+            if (t.executions != 1)
+              fail($sformatf("OKAY access %0d executed %0d times", t.id, t.executions));
             if (!write && t.rdata !== ResetValue) fail($sformatf("read at release %h", t.rdata));
             if (rdata !== (write ? value : ResetValue)) begin
-              fail($sformatf("%s at bus cycle %0d ended OKAY, register holds %h",
-                             write ? "write" : "read", position, rdata));
+              fail($sformatf(
+                   "%s at bus cycle %0d ended OKAY, register holds %h",
+                   write ? "write" : "read",
+                   position,
+                   rdata
+                   ));
             end
           end
 
@@ -1711,12 +1725,13 @@ module tb_apb;
     end
 
     for (int position = -2; position <= last_position; position++) begin
-      $display("release access at bus cycle %0d: %0d OKAY %0d PSLVERR", position,
-               okay_at.exists(position) ? okay_at[position] : 0,
-               error_at.exists(position) ? error_at[position] : 0);
+      $display("release access at bus cycle %0d: %0d OKAY %0d PSLVERR", position, okay_at.exists(
+               position) ? okay_at[position] : 0, error_at.exists(position
+               ) ? error_at[position] : 0);
     end
-    $display("release access: first cycle %0d OKAY %0d PSLVERR, in the epoch window %0d OKAY %0d PSLVERR, after it %0d OKAY",
-             okay_first, error_first, okay_window, error_window, okay_late);
+    $display(
+        "release access: first cycle %0d OKAY %0d PSLVERR, in the epoch window %0d OKAY %0d PSLVERR, after it %0d OKAY",
+        okay_first, error_first, okay_window, error_window, okay_late);
     if (error_first == 0) fail("no access at the release was refused");
     if (okay_window == 0) fail("no access inside the epoch window ended OKAY");
     if (okay_late == 0) fail("no access after the epoch window");
