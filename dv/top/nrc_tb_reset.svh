@@ -50,13 +50,13 @@ endfunction
 // readable. Live status fields are checked for undefined bits only.
 function automatic void build_register_map();
   logic [31:0] ones = '1;
-  logic [7:0] beam_bits = 8'((1 << ResetBeams) - 1);
+  logic [ 7:0] beam_bits = 8'((1 << ResetBeams) - 1);
   register_map.delete();
 
   add_map("ID", 0, -1, 32'h4E52_4443, ones, ones);
   add_map("BUILD", 0, -1, {8'h00, 8'd47, 8'd64, 8'(ResetBeams)}, ones, ones);
-  add_map("CTRL", 0, -1, {16'h0, beam_bits, 8'h00}, ones, {16'h0, beam_bits, 8'h01}, 1,
-          {16'h0, beam_bits, 8'h00});
+  add_map("CTRL", 0, -1, {16'h0, beam_bits, 8'h00}, ones, {16'h0, beam_bits, 8'h01}, 1, {
+          16'h0, beam_bits, 8'h00});
   add_map("IRQ_STATUS", 0, -1, 32'h0, ones, 32'(beam_bits), 0, '0, 1);
   add_map("FE_CTRL", 0, -1, 32'h1860_8223, ones, 32'hFFFF_FF73, 1, 32'h1960_8223);
   add_map("FE_GAIN", 0, -1, 32'h0000_7262, ones, 32'h0000_FFFF, 1, 32'h0000_7263);
@@ -71,16 +71,16 @@ function automatic void build_register_map();
   add_map("LMS", 0, -1, 32'h0014_0401, ones, 32'h001F_1F01, 1, 32'h0015_0401);
   add_map("SOVA", 0, -1, 32'h0008_1002, ones, 32'h003F_3F0F, 1, 32'h0009_1002);
   for (int k = 0; k < 11; k++)
-    add_map("POSTEQ_INIT", k, -1, k == 5 ? 32'h4000 : 32'h0, ones, 32'h0000_FFFF, 1,
-            32'(k == 5 ? 16'h3F00 : 16'(3 * k + 1)));
+  add_map("POSTEQ_INIT", k, -1, k == 5 ? 32'h4000 : 32'h0, ones, 32'h0000_FFFF, 1,
+          32'(k == 5 ? 16'h3F00 : 16'(3 * k + 1)));
   add_map("SYNC_PATTERN", 0, -1, 32'hFF1C_7C3C, ones, ones, 1, 32'hF000_FFF0);
   add_map("SYNC_MASK", 0, -1, 32'hFFFF_FFFF, ones, ones, 1, 32'h7FFF_FFFF);
   add_map("FRAME_CTRL", 0, -1, 32'h0443_2001, ones, 32'h0F7F_3F01, 1, 32'h0442_2001);
   add_map("FRAME_LEN", 0, -1, 32'h0000_0040, ones, 32'h0000_00FF, 1, 32'h0000_0020);
 
   // calibration sequencer and quality monitor
-  add_map("CAL_CTRL", 0, -1, 32'h0, ones, {16'h0, beam_bits, 8'h0C}, 1,
-          {16'h0, beam_bits & 8'h05, 8'h0C});
+  add_map("CAL_CTRL", 0, -1, 32'h0, ones, {16'h0, beam_bits, 8'h0C}, 1, {
+          16'h0, beam_bits & 8'h05, 8'h0C});
   add_map("CAL_STATUS", 0, -1, 32'h0, ones, 32'h0000_FF77, 0, '0, 1);
   add_map("CAL_TMO_GAIN", 0, -1, 32'h0080_00C0, ones, ones, 1, 32'h0123_0456);
   add_map("CAL_TMO_TIMING", 0, -1, 32'h00B4_0140, ones, ones, 1, 32'h0234_0567);
@@ -100,8 +100,8 @@ function automatic void build_register_map();
   // preset table
   for (int p = 0; p < 8; p++) begin
     for (int k = 0; k < 33; k++)
-      add_map("PRESET_COEF", p * 33 + k, -1, k == 0 ? 32'h100 : 32'h0, ones, 32'h0000_03FF, 1,
-              32'(10'(37 * p + 5 * k + 3)));
+    add_map("PRESET_COEF", p * 33 + k, -1, k == 0 ? 32'h100 : 32'h0, ones, 32'h0000_03FF, 1,
+            32'(10'(37 * p + 5 * k + 3)));
     add_map("PRESET_CUTOFF", p, -1, 32'h8, ones, 32'h0000_000F, 1, 32'(p));
   end
 
@@ -119,10 +119,10 @@ function automatic void build_register_map();
     add_map("CNT_CLEAR", 0, b, 32'h0, ones, 32'h0);
     add_map("OUTBUF_LEVEL", 0, b, 32'h0, ones, 32'h0000_01FF, 0, '0, 1);
     for (int k = 0; k < 33; k++)
-      add_map("PEQ_SHADOW", k, b, k == 0 ? 32'h100 : 32'h0, ones, 32'h0000_03FF, 1,
-              32'(10'(5 * k + 3 + b)));
+    add_map("PEQ_SHADOW", k, b, k == 0 ? 32'h100 : 32'h0, ones, 32'h0000_03FF, 1,
+            32'(10'(5 * k + 3 + b)));
     for (int k = 0; k < 33; k++)
-      add_map("PEQ_ACTIVE", k, b, k == 0 ? 32'h100 : 32'h0, ones, 32'h0000_03FF);
+    add_map("PEQ_ACTIVE", k, b, k == 0 ? 32'h100 : 32'h0, ones, 32'h0000_03FF);
     for (int k = 0; k < 11; k++) add_map("POSTEQ_COEF", k, b, 32'h0, '0, 32'h0000_FFFF);
   end
 endfunction
@@ -163,7 +163,9 @@ function automatic int check_map_reset(string when);
       fail($sformatf(
            "%s: %s at %h reads %h, expected %h on bits %h, defined bits %h",
            when,
-           map_name(entry),
+           map_name(
+               entry
+           ),
            entry.addr,
            value,
            entry.reset,
@@ -172,8 +174,8 @@ function automatic int check_map_reset(string when);
            ));
     end
   end
-  $display("%s: %0d registers read, %0d differ from the reset values", when,
-           register_map.size(), mismatches);
+  $display("%s: %0d registers read, %0d differ from the reset values", when, register_map.size(),
+           mismatches);
   return mismatches;
 endfunction
 
@@ -194,8 +196,16 @@ function automatic int check_map_trials(string when);
   foreach (register_map[i]) begin
     if (!register_map[i].writable || map_values[i] === register_map[i].trial) continue;
     mismatches++;
-    fail($sformatf("%s: %s at %h reads %h, written %h", when, map_name(register_map[i]),
-                   register_map[i].addr, map_values[i], register_map[i].trial));
+    fail($sformatf(
+         "%s: %s at %h reads %h, written %h",
+         when,
+         map_name(
+             register_map[i]
+         ),
+         register_map[i].addr,
+         map_values[i],
+         register_map[i].trial
+         ));
   end
   return mismatches;
 endfunction
@@ -209,15 +219,16 @@ function automatic int check_map_kept(string when, const ref logic [31:0] earlie
     map_entry_t entry = register_map[i];
     logic [31:0] value = map_values[i];
     bit good;
-    if (entry.counter) good = entry.name == "EVENT" ? (value & earlier[i]) == earlier[i] :
-        value >= earlier[i];
+    if (entry.counter)
+      good = entry.name == "EVENT" ? (value & earlier[i]) == earlier[i] : value >= earlier[i];
     else if (entry.addr == cut_addr) good = value == earlier[i] || (value & ~cut_mask) == 0;
     else if (entry.writable || (entry.compared == '1 && !entry.early)) good = value == earlier[i];
     else good = (value & ~entry.defined) == 0;
     if (!good) begin
       mismatches++;
-      fail($sformatf("%s: %s at %h reads %h, %h before", when, map_name(entry), entry.addr, value,
-                     earlier[i]));
+      fail($sformatf(
+           "%s: %s at %h reads %h, %h before", when, map_name(entry), entry.addr, value, earlier[i]
+           ));
     end
   end
   $display("%s: %0d registers read, %0d changed", when, register_map.size(), mismatches);
@@ -268,16 +279,19 @@ end
 
 // executions at the register bank access port, the observation point of the specification
 always @(posedge clk)
-  if (`NRC_TB_REGBANK_PORT(u_dut, access_i) === 1'b1 &&
-      16'(`NRC_TB_REGBANK_PORT(u_dut, addr_i)) == release_addr)
+  if (
+      `NRC_TB_REGBANK_PORT(u_dut, access_i)
+      === 1'b1 && 16'(
+      `NRC_TB_REGBANK_PORT(u_dut, addr_i)
+      ) == release_addr)
     release_executions++;
 
 // The position counts bus cycles from the release to the edge that drives psel. At 0 the setup
 // phase is the first whole bus cycle after the release, at -1 it straddles the release.
 task automatic release_sweep(bit bus_reset, int first_position, int last_position,
                              const ref int unsigned lengths[$], input int unsigned phases,
-                             output int okay_first, output int error_first,
-                             output int okay_window, output int error_window);
+                             output int okay_first, output int error_first, output int okay_window,
+                             output int error_window);
   localparam logic [31:0] ResetValue = 32'h0080_00C0;
   int unsigned window = 6 * ClkPeriod + 3 * pclk_period;
   int okay_at[int];
@@ -338,10 +352,11 @@ task automatic release_sweep(bit bus_reset, int first_position, int last_positio
         #(window + pclk_period);
         bus.read_ok(release_addr, readback);
         if (status == APB_SLVERR) begin
-          if (bus_reset) fail($sformatf("access at bus cycle %0d after a bus reset refused", position));
+          if (bus_reset)
+            fail($sformatf("access at bus cycle %0d after a bus reset refused", position));
           if (executions != 0)
-            fail($sformatf("refused access at bus cycle %0d executed %0d times", position,
-                           executions));
+            fail($sformatf(
+                 "refused access at bus cycle %0d executed %0d times", position, executions));
           if (!write && rdata !== '0)
             fail($sformatf("refused read at bus cycle %0d returned %h", position, rdata));
           if (readback !== ResetValue)
@@ -349,7 +364,8 @@ task automatic release_sweep(bit bus_reset, int first_position, int last_positio
           error_at[position]++;
         end else if (status == APB_OKAY) begin
           if (executions != 1)
-            fail($sformatf("OKAY access at bus cycle %0d executed %0d times", position, executions));
+            fail($sformatf("OKAY access at bus cycle %0d executed %0d times", position, executions
+                 ));
           if (!write && rdata !== ResetValue)
             fail($sformatf("OKAY read at bus cycle %0d returned %h", position, rdata));
           if (readback !== (write ? value : ResetValue))
@@ -379,9 +395,17 @@ task automatic release_sweep(bit bus_reset, int first_position, int last_positio
   end
 
   for (int position = first_position; position <= last_position; position++)
-    $display("%s reset, access at bus cycle %0d: %0d OKAY %0d PSLVERR",
-             bus_reset ? "bus" : "core", position, okay_at.exists(position) ? okay_at[position] : 0,
-             error_at.exists(position) ? error_at[position] : 0);
+    $display(
+        "%s reset, access at bus cycle %0d: %0d OKAY %0d PSLVERR",
+        bus_reset ? "bus" : "core",
+        position,
+        okay_at.exists(
+            position
+        ) ? okay_at[position] : 0,
+        error_at.exists(
+            position
+        ) ? error_at[position] : 0
+    );
 endtask
 
 // core resets of a fraction of a clock cycle to a few bus cycles, then bus resets

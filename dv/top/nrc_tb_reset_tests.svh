@@ -8,8 +8,8 @@ task automatic wait_beats(int unsigned count, int unsigned limit, string what);
   int unsigned target = sink.beats.size() + count;
   longint unsigned start = cycle;
   while (sink.beats.size() < target && cycle - start < limit) @(posedge clk);
-  if (sink.beats.size() < target) fail($sformatf("%s: fewer than %0d beats in %0d cycles", what,
-                                                 count, limit));
+  if (sink.beats.size() < target)
+    fail($sformatf("%s: fewer than %0d beats in %0d cycles", what, count, limit));
 endtask
 
 // the whole map after power-up, after a core reset alone and after a bus reset alone, both
@@ -115,8 +115,8 @@ task automatic test_reset_stream();
            nrc_axis_reset_pkg::resets, nrc_axis_reset_pkg::stalled_resets,
            nrc_axis_reset_pkg::restarts);
   if (nrc_axis_reset_pkg::resets != resets)
-    fail($sformatf("%0d core resets seen by the checker, %0d made", nrc_axis_reset_pkg::resets,
-                   resets));
+    fail($sformatf(
+         "%0d core resets seen by the checker, %0d made", nrc_axis_reset_pkg::resets, resets));
   if (nrc_axis_reset_pkg::stalled_resets < stalled_wanted)
     fail("a reset aimed at a waiting beat did not meet one");
   // the release after power-on counts as a restart as well
