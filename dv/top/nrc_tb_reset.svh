@@ -210,6 +210,15 @@ function automatic int check_map_trials(string when);
   return mismatches;
 endfunction
 
+// the test mark and 512-bit frames alone, for a quick restart after a core reset
+task automatic write_stream_settings();
+  bus.write_ok(16'(reg_addr("CTRL", 0)), 32'h0);
+  foreach (register_map[i])
+    if (register_map[i].name inside {"SYNC_PATTERN", "FRAME_LEN"})
+      bus.write_ok(register_map[i].addr, register_map[i].trial);
+  bus.write_ok(16'(reg_addr("CTRL", 0)), 32'((1 << ResetBeams) - 1) << 8);
+endtask
+
 // after a bus reset alone: writable registers and constants keep their values, except one
 // register that may also hold a write cut by the reset, counters and events only grow
 function automatic int check_map_kept(string when, const ref logic [31:0] earlier[$],

@@ -107,7 +107,7 @@ task automatic test_reset_stream();
     else core_clocks(1 + $urandom_range(20));
     release_core_reset();
     #(6 * ClkPeriod + 4 * pclk_period);
-    write_register_trials();
+    write_stream_settings();
   end
   wait_beats(12, 12000, "after the last core reset");
 

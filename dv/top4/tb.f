@@ -1,7 +1,10 @@
 -f rtl/nrc_rdc4.f
++incdir+dv/top
++incdir+dv/top4
 dv/top/nrc_tb_if.sv
 dv/top/nrc_tb_pkg.sv
 dv/top/nrc_axis_checker.sv
+dv/top/nrc_axis_reset_checker.sv
 dv/top/nrc_apb_progress_checker.sv
 dv/top/nrc_afe_model.sv
 dv/top/nrc_regs_dpi.c

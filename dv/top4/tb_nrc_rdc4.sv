@@ -2029,9 +2029,14 @@ module tb_top4;
       "cal_sweep": test_cal_sweep();
       "cal_abort": test_cal_abort();
       "settings_held4": test_settings_held4();
+      "reset_release4_slow", "reset_release4_fast": test_reset_release4();
+      "reset_values4": test_reset_values4();
+      "reset_stream4": test_reset_stream4();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
   end
+
+  `include "nrc_tb4_reset_tests.svh"
 
 endmodule
