@@ -102,19 +102,57 @@ pnr-signoff:
 	$(PYTHON) syn/check_reports.py $(PNR_WORK) $(UNIT)
 
 # gate-level checks of the synthesized nrc_rdc1 (outside per-landing CI): reset from X and
-# register reads in Icarus, then one top-level test in Verilator
-GATE_WORK    = $(BUILD_DIR)/gate
-GATE_NETLIST = $(BUILD_DIR)/syn/nrc_rdc1/results/asap7/nrc_rdc1/base/1_2_yosys.v
+# register reads in Icarus, then one top-level test in Verilator. GATE_FAULT=<name> runs them on
+# a copy of the netlist with one planted fault of dv/gate/faults.tsv.
+GATE_PRODUCT = $(BUILD_DIR)/syn/nrc_rdc1/results/asap7/nrc_rdc1/base/1_2_yosys.v
+GATE_FAULT  ?=
+GATE_WORK    = $(BUILD_DIR)/gate$(if $(GATE_FAULT),-fault/$(GATE_FAULT))
+GATE_NETLIST = $(if $(GATE_FAULT),$(GATE_WORK)/1_2_yosys.v,$(GATE_PRODUCT))
 GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_TEST    = read_4x
 GATE_TOP     = $(GATE_WORK)/top
 GATE_TIMEOUT = 7200
+GATE_LIBS    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_LIBERTY = $(wildcard $(GATE_LIBS)/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
+GATE_SEQ_LIB = $(wildcard $(GATE_LIBS)/asap7sc7p5t_SEQ_RVT_TT_nldm_2*.lib*)
 
-.PHONY: gate
+# DFFASRHQNx1 is the one flip-flop with both an asynchronous set and reset. Every instance must
+# have RESETN or SETN tied high, so that their priority never matters in the netlist.
+GATE_FLOPS   = $(foreach lib,$(GATE_LIBERTY),read_liberty -lib $(lib);) \
+               read_liberty -lib $(GATE_LIBS)/fakeram_256x128.lib; read_verilog $(GATE_NETLIST); \
+               hierarchy -check -top nrc_rdc1; setattr -mod -unset keep_hierarchy *; flatten; \
+               hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L; \
+               select -set flops t:DFFASRHQNx1_ASAP7_75t_R; \
+               select -set high t:TIEHIx1_ASAP7_75t_R %x:+[H] w:* %i; \
+               select -set reset_held @high %x:+[RESETN] @flops %i; \
+               select -set set_held @high %x:+[SETN] @flops %i; \
+               select -count @flops; select -count @reset_held; select -count @set_held; \
+               select -list @flops @reset_held @set_held %u %d; \
+               select -assert-min 1 @flops; select -assert-none @flops @reset_held @set_held %u %d
+GATE_MODELS  = read_liberty -ignore_miss_func $(GATE_SEQ_LIB); rename DFFASRHQNx1_ASAP7_75t_R liberty_dffasr; \
+               select liberty_dffasr; write_verilog -selected -noattr $(GATE_WORK)/liberty_dffasr.v
+
+.PHONY: gate gate-faults
 gate:
-	@test -f $(GATE_NETLIST) || $(MAKE) --no-print-directory synth SYN_TOP=nrc_rdc1
+	@test -f $(GATE_PRODUCT) || $(MAKE) --no-print-directory synth SYN_TOP=nrc_rdc1
 	@mkdir -p $(GATE_WORK)
+	@$(if $(GATE_FAULT),$(MAKE) --no-print-directory $(GATE_NETLIST))
+	@echo "set and reset of DFFASRHQNx1 in the netlist"
+	@yosys -q -l $(GATE_WORK)/flops.log -p '$(GATE_FLOPS)' > /dev/null || \
+	  { sed -n '/^Selection contains/,$$p' $(GATE_WORK)/flops.log | head -20; exit 1; }
+	@sed -n 's/^\([0-9]*\) objects\.$$/\1/p' $(GATE_WORK)/flops.log | tr '\n' ' ' | \
+	  awk 'NF == 3 { printf "%d instances, RESETN tied high on %d, SETN on %d\n", $$1, $$2, $$3; ok = 1 } \
+	       END { exit !ok }'
+	@echo "DFFASRHQNx1 Verilog model against its Liberty function"
+	@yosys -q -p '$(GATE_MODELS)' > /dev/null
+	@iverilog -g2012 -o $(GATE_WORK)/flop_models -s tb_nrc_flop_models dv/gate/tb_nrc_flop_models.sv \
+	  $(GATE_WORK)/liberty_dffasr.v $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v \
+	  > $(GATE_WORK)/flop_models.build.log 2>&1 || { tail -20 $(GATE_WORK)/flop_models.build.log; exit 1; }
+	@vvp -n $(GATE_WORK)/flop_models > $(GATE_WORK)/flop_models.log; \
+	  status=$$?; grep 'ERROR\|DFFASRHQNx1:\|TEST' $(GATE_WORK)/flop_models.log | tail -12; \
+	  test $$status -eq 0 && grep -q '^TEST PASSED' $(GATE_WORK)/flop_models.log
 	awk -f dv/gate/registers.awk sw/include/nrc_regs.h > $(GATE_WORK)/registers.txt
+	@rm -f $(GATE_WORK)/sim.log
 	iverilog -g2012 -o $(GATE_WORK)/sim -s tb_nrc_rdc1_gate dv/gate/tb_nrc_rdc1_gate.sv \
 	  dv/gate/fakeram_256x128.sv $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
 	vvp -n $(GATE_WORK)/sim +registers=$(GATE_WORK)/registers.txt > $(GATE_WORK)/sim.log; \
@@ -131,15 +169,44 @@ gate:
 	  status=$$?; tail -5 sim.log; echo "run time $$(($$(date +%s) - start)) s"; \
 	  test $$status -eq 0 && grep -q '^TEST PASSED' sim.log
 
+$(BUILD_DIR)/gate-fault/%/1_2_yosys.v: $(GATE_PRODUCT) dv/gate/faults.tsv dv/gate/fault.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/gate/fault.py dv/gate/faults.tsv $* $(GATE_PRODUCT) $@
+
+# Every planted fault must fail make gate in the check that its row names. A build error, a
+# crash or the wall-clock limit on the Verilator run is no detection, only a TEST FAILED from
+# the testbench (its checks or its cycle watchdog) is.
+GATE_FAULTS = $(shell awk -F'\t' '!/^\#/ && $$1 != "name" { print $$1 }' dv/gate/faults.tsv)
+
+gate-faults:
+	@test -f $(GATE_PRODUCT) || $(MAKE) --no-print-directory synth SYN_TOP=nrc_rdc1
+	@failed=0; \
+	for fault in $(GATE_FAULTS); do \
+	  check=$$(awk -F'\t' -v name=$$fault '$$1 == name { print $$2 }' dv/gate/faults.tsv); \
+	  work=$(BUILD_DIR)/gate-fault/$$fault; \
+	  mkdir -p $$work && rm -f $$work/sim.log $$work/top/run/sim.log; \
+	  echo "planted fault $$fault, expected to fail the $$check check"; \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory gate GATE_FAULT=$$fault > $$work.log 2>&1; then \
+	    echo "  not detected, make gate passed"; failed=1; \
+	  elif [ "$$check" = icarus ] && grep -q 'TEST FAILED' $$work/sim.log 2>/dev/null; then \
+	    echo "  detected by the Icarus check: $$(grep -m1 ERROR $$work/sim.log)"; \
+	  elif [ "$$check" = $(GATE_TEST) ] && grep -q '^TEST PASSED' $$work/sim.log 2>/dev/null && \
+	       grep -q 'TEST FAILED' $$work/top/run/sim.log 2>/dev/null; then \
+	    echo "  Icarus check passed, detected by top/$(GATE_TEST): $$(grep -m1 'ERROR' $$work/top/run/sim.log)"; \
+	  else \
+	    echo "  make gate failed, but not in the $$check check, see $$work.log"; failed=1; \
+	  fi; \
+	  echo "  $$(($$(date +%s) - start)) s"; \
+	done; \
+	exit $$failed
+
 # The top-level testbench on the netlist, without its rtl probes. Verilator's module inlining
 # did not finish in 30 minutes on 250,000 cell instances, so Yosys first flattens the netlist
 # into the cell functions of the platform Liberty files. The register bank stays a module,
 # because the testbench reads its ports. The test gets the seed that dv/run_tests.py gives it,
 # so the netlist sees the stimulus of the rtl run. Verilator exits before the C++ compile to
 # release its 9 GB, and the 200 MB of C++ are compiled at -O0 to keep the build short.
-GATE_LIBS    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
-GATE_LIBERTY = $(wildcard $(GATE_LIBS)/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
-
 GATE_FLATTEN = $(foreach lib,$(GATE_LIBERTY),read_liberty -ignore_miss_func $(lib);) \
                read_liberty -lib $(GATE_LIBS)/fakeram_256x128.lib; read_verilog $(GATE_NETLIST); \
                hierarchy -check -top nrc_rdc1; setattr -mod -unset keep_hierarchy *; \
@@ -153,7 +220,7 @@ $(GATE_TOP)/netlist.v: $(GATE_NETLIST)
 	  yosys -q -l $(GATE_TOP)/flatten.log -p '$(GATE_FLATTEN)' > /dev/null || { rm -f $@; exit 1; }; \
 	  echo "flatten time $$(($$(date +%s) - start)) s"
 
-$(GATE_TOP)/sim: $(GATE_TOP)/netlist.v dv/top/tb_gate.f $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.c dv/gate/*.sv)
+$(GATE_TOP)/sim: $(GATE_TOP)/netlist.v dv/top/tb_gate.f $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.c) dv/gate/fakeram_256x128.sv
 	@mkdir -p $(GATE_TOP)
 	@echo "verilator top-level testbench on the flattened netlist"
 	@start=$$(date +%s); \
