@@ -1717,6 +1717,10 @@ task automatic run_test(string name);
     "reset_release_slow", "reset_release_fast", "reset_release_near": test_reset_release();
     "reset_values": test_reset_values();
     "reset_stream": test_reset_stream();
+    "noise_acq_4x_plus2", "noise_acq_4x_minus2", "noise_acq_8x_plus2", "noise_acq_8x_minus2",
+        "bank_swap_4x", "bank_swap_8x", "mode_pending", "sync_tolerance", "nco_wrap_8x",
+        "fade_8x", "event_strobes", "read_bp_4x", "read_bp_8x", "long_run_8x", "long_run_8x_minus2":
+    run_audit_test(name);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -2054,3 +2058,4 @@ task automatic test_noise_only(bit mode);
 endtask
 
 `include "nrc_tb_reset_tests.svh"
+`include "nrc_tb_audit.svh"
