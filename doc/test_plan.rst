@@ -141,7 +141,10 @@ Checks common to every test
 
 The stream is checked on every accepted beat: ``tvalid`` is never dropped and
 the payload never changes while stalled, nothing is unknown on a valid beat,
-and ``tvalid`` is low during a core reset and in the first cycle after it.
+and ``tvalid`` is low during a core reset and in the first cycle after it, so
+at the first three clock edges after ``rst_ni`` rises. The first beat taken
+after a core reset must carry frame start (``nrc_axis_reset_checker``, bound
+into every stream checker).
 Every APB access outside a reset must finish within 5 ``pclk_i`` plus 8
 ``clk_i`` cycles. While a core reset is asserted the DAC codes must be 128, 0
 and 8 and ``defect_o`` low, and while a bus reset is asserted ``pready_o``,
@@ -233,8 +236,8 @@ Tests
        into the active bank with its new cutoff code. Bus clock 3, 11 and 0.37
        times the core clock period. The registers of the calibration
        sequencer, the quality monitor and the preset table are not in the
-       testbench's register table, so their reset values and read-back are
-       not checked.
+       testbench's register table, so their read-back is not checked here.
+       Their reset values are checked by ``reset_values``.
      - APB access outcomes
    * - ``reg_swap_pending``
      - with the longest AFE latency and a fast bus, a shadow write and a swap
@@ -268,6 +271,46 @@ Tests
        register holds its reset value, so no access was executed after the
        reset
      - "reset-epoch rule" (short core reset at each handshake phase)
+   * - ``reset_release_slow``, ``reset_release_fast``, ``reset_release_near``
+     - core resets of a third of a core cycle to two bus cycles, at four
+       phases of the bus clock, each followed by one write or read of
+       ``CAL_TMO_GAIN``. The bus cycle in which ``psel_i`` rises is swept from
+       two cycles before the release to past the reset epoch (6 ``clk_i`` plus
+       3 ``pclk_i`` cycles). An access that ends with OKAY must have been
+       executed exactly once at the register bank port, a read must return
+       the reset value and a write must be in the register afterwards. An
+       access that ends with PSLVERR must not have been executed, a read must
+       return 0 and the register must keep its reset value. Every access after
+       the epoch must end with OKAY. The test fails unless an access at or
+       before the first bus cycle is refused and an access inside the epoch
+       ends with OKAY, and, with ``pclk_i`` at least ten times slower, unless
+       an access in the first bus cycle ends with OKAY. Bus resets follow, and
+       an access in each of the first three bus cycles after them must end
+       with OKAY. Bus clock 12, 0.37 and 1.3 times the core clock period.
+     - each reset alone, "reset-epoch rule"
+   * - ``reset_values``
+     - every register of the map, the calibration sequencer, the quality
+       monitor and the preset table included, is read after power-up, after a
+       core reset alone and after a bus reset alone. Before the two resets
+       every writable register holds a legal value away from its reset value,
+       a 40,000-bit channel with 512-bit frames (``top_reset_values.json``)
+       streams, and writes run on the bus. After power-up and after the core
+       reset every register must read its reset value (live status in its
+       defined bits only), and ``irq_o``, high when the core reset comes, must
+       be low one core clock plus three bus clocks later. After the bus reset
+       every writable register must keep its value (the one under write
+       traffic may hold a written value), counters must not fall, event bits
+       must stay set, a read in the first bus cycle of the release must end
+       with OKAY and correct data, and the stream must go on with no
+       truncated, overflow or unsynchronized frame
+     - each reset alone, register map
+   * - ``reset_stream``
+     - six core resets while the channel of ``reset_values`` streams with
+       ``tready`` high half of the time, three of them while a beat waits for
+       ``tready``, lasting a third of a core cycle to 20 cycles. The checks
+       common to every test apply, and the first beat after each reset must
+       open a frame
+     - each reset alone, output stream
    * - ``read_4x``, ``read_8x``
      - 12,000 and 8,000 bits at 30 dB SNR: frame structure, frames on the sync
        grid, first frame within 3,000 bits, BER reported, bit-true replay
@@ -503,6 +546,14 @@ list and is named in ``dv/known_failures.txt``.
    * - ``offtrack_mute``
      - pass
      - a drift hold runs into the off-track hold, within 2 x 32 x 16 + 8 cycles
+   * - ``reset_release_slow``, ``reset_release_fast``, ``reset_release_near``
+     - pass
+     - an access in the first bus cycle after a core reset ended with OKAY in
+       11 of 16 cases at ``+pclk_ratio=12`` and never at 0.37 or 1.3, where
+       the first OKAY came 11 and 3 bus cycles after the release
+   * - ``reset_values``, ``reset_stream``
+     - pass
+     -
 
 The figures of ``make campaign``, ``make acquire`` and ``make accuracy`` are
 given in the README with the target that measured them.
@@ -589,6 +640,17 @@ edge in reset is checked.
        hold 0x80 or a written value, and ``irq_o`` must be high when
        ``IRQ_STATUS`` is not 0. Every beam must pass the checks of ``stream4``
        with no slip or unsynchronized frame.
+   * - ``reset_release4_slow``, ``reset_release4_fast``
+     - the checks of ``reset_release_slow`` and ``reset_release_fast`` on
+       ``nrc_rdc4``, with every beam running on the internal PRBS source
+   * - ``reset_values4``
+     - the checks of ``reset_values`` on ``nrc_rdc4``, with the four beam
+       windows and every beam reading its own channel
+       (``top4_reset_values.json``, 40,000 bits, 512-bit frames), at
+       ``+pclk_ratio=1.3``
+   * - ``reset_stream4``
+     - the checks of ``reset_stream`` on ``nrc_rdc4``. A core reset aimed at a
+       waiting beat is made while a beat of any beam waits for ``tready``
    * - ``beam_enable4``
      - All four beams read. Beam ``+disable_beam`` (1 by default) is disabled
        in ``CTRL.beam_en`` in mid-frame once it has sent 3 frames, and enabled
@@ -632,6 +694,10 @@ edge in reset is checked.
      - pass
      - the runner's seed and seeds 3, 7 and 11 (the write at the release
        ended with PSLVERR in each)
+   * - ``reset_release4_slow``, ``reset_release4_fast``, ``reset_values4``,
+       ``reset_stream4``
+     - pass
+     - the runner's seed
    * - ``beam_enable4``
      - pass
      - 1, 7, 21 to 24 and the runner's seed 52044, seed 3 with each beam

@@ -109,7 +109,7 @@ function automatic void build_register_map();
   for (int b = 0; b < ResetBeams; b++) begin
     add_map("STATUS", 0, b, 32'h0, 32'h0000_7000, 32'h0000_73FF);
     add_map("EVENT", 0, b, 32'h0, ones, 32'h0000_003F, 0, '0, 1, 1);
-    add_map("EVENT_EN", 0, b, 32'h0, ones, 32'h0000_003F, 1, 32'(6'h2A ^ 6'(b)));
+    add_map("EVENT_EN", 0, b, 32'h0, ones, 32'h0000_003F, 1, 32'(6'h3E ^ 6'(b)));
     add_map("CODES", 0, b, 32'h0008_0000, 32'h000F_0000, 32'h000F_FFFF);
     add_map("FE_INIT", 0, b, 32'h0000_0080, ones, 32'h0000_FFFF, 1, 32'h0000_0384 + 32'(b));
     add_map("PEQ_SWAP", 0, b, 32'h0000_0800, ones, 32'h0000_0F00, 1, 32'h0000_0500);
@@ -243,6 +243,20 @@ function automatic int check_map_kept(string when, const ref logic [31:0] earlie
   $display("%s: %0d registers read, %0d changed", when, register_map.size(), mismatches);
   return mismatches;
 endfunction
+
+// irq_o falls within one core clock and three bus clocks of a core reset
+int unsigned irq_high_at_reset = 0;
+
+task automatic check_irq_fall();
+  fork
+    begin
+      bit high = irq === 1'b1;
+      #(ClkPeriod + 3 * pclk_period + 10);
+      if (high) irq_high_at_reset++;
+      if (irq !== 1'b0) fail("irq_o high one clk and three pclk cycles into a core reset");
+    end
+  join_none
+endtask
 
 // writes until told to stop; a bus reset abandons the access in flight
 bit reset_traffic_stop;

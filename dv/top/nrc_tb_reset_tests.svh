@@ -42,12 +42,14 @@ task automatic test_reset_values();
   join_none
   bus_clocks(40 + $urandom_range(8));
   assert_core_reset();
+  check_irq_fall();
   core_clocks(1 + $urandom_range(30));
   stop_reset_traffic();
   release_core_reset();
   #(6 * ClkPeriod + 4 * pclk_period);
   read_register_map();
   void'(check_map_reset("core reset"));
+  if (irq_high_at_reset == 0) fail("irq_o was low when the core reset came");
 
   // bus reset, once the stream runs on the trial settings again. The framer can lock on the
   // reset mark by chance, so the stream is checked from the frame after the trial writes.
@@ -103,6 +105,7 @@ task automatic test_reset_stream();
     end else begin
       assert_core_reset();
     end
+    check_irq_fall();
     if (i % 3 == 0) #(ClkPeriod / 3);
     else core_clocks(1 + $urandom_range(20));
     release_core_reset();

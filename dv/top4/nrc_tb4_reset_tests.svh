@@ -60,6 +60,7 @@ task automatic test_reset_values4();
   bus_clocks(40 + $urandom_range(8));
   #($urandom_range(ClkPeriod - 1));
   rst_n = 1'b0;
+  check_irq_fall();
   core_clocks(1 + $urandom_range(30));
   stop_reset_traffic();
   #($urandom_range(ClkPeriod - 1));
@@ -67,6 +68,7 @@ task automatic test_reset_values4();
   #(6 * ClkPeriod + 4 * pclk_period);
   read_register_map();
   void'(check_map_reset("core reset"));
+  if (irq_high_at_reset == 0) fail("irq_o was low when the core reset came");
 
   // bus reset, once the streams run on the trial settings again
   write_register_trials();
@@ -130,6 +132,7 @@ task automatic test_reset_stream4();
       #($urandom_range(ClkPeriod - 1));
       rst_n = 1'b0;
     end
+    check_irq_fall();
     if (i % 3 == 0) #(ClkPeriod / 3);
     else core_clocks(1 + $urandom_range(20));
     #($urandom_range(ClkPeriod - 1));
