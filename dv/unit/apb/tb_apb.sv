@@ -579,6 +579,7 @@ module tb_apb;
     bit abandoned;
     logic [31:0] rdata;
     bit error;
+    realtime request_time = -1;
   endclass
 
   Txn issued;
@@ -603,6 +604,7 @@ module tb_apb;
       error_count++;
     end
     issued = on_bus;
+    if (on_bus != null) on_bus.request_time = $realtime;
   end
 
   // statistics for the checks that a test saw what it aimed at
@@ -1614,6 +1616,11 @@ module tb_apb;
 
   int unsigned pclk_edges = 0;
   int unsigned psel_edge = 0;
+  realtime core_release_time = 0;
+  realtime epoch_clear_time = 0;
+
+  always @(posedge core_rst_n) core_release_time = $realtime;
+  always @(negedge epoch) epoch_clear_time = $realtime;
 
   always @(posedge pclk_i) pclk_edges++;
   always @(posedge psel_i) psel_edge = pclk_edges;
@@ -1636,6 +1643,8 @@ module tb_apb;
     int okay_late = 0;
     int okay_at[int];
     int error_at[int];
+    int after_clear = 0;
+    int up_in_reset = 0;
 
     window = 6 * clk_ps + 3 * pclk_ps;
     last_position = int'(window / pclk_ps) + 2;
@@ -1708,6 +1717,18 @@ module tb_apb;
             end
           end
 
+          // the request against the core side of the epoch
+          if (t.request_time >= 0 && t.request_time < core_release_time) begin
+            up_in_reset++;
+            if (t.executions != 0)
+              fail($sformatf("request up in reset executed, access %0d", t.id));
+          end else if (t.request_time > epoch_clear_time &&
+                       epoch_clear_time > core_release_time) begin
+            after_clear++;
+            if (t.error)
+              fail($sformatf("request raised after the epoch cleared refused, access %0d", t.id));
+          end
+
           if (t.error) error_at[position]++;
           else okay_at[position]++;
           if (position <= 0) begin
@@ -1732,6 +1753,9 @@ module tb_apb;
     $display(
         "release access: first cycle %0d OKAY %0d PSLVERR, in the epoch window %0d OKAY %0d PSLVERR, after it %0d OKAY",
         okay_first, error_first, okay_window, error_window, okay_late);
+    $display("release access: %0d requests up in the reset, %0d raised after the epoch cleared",
+             up_in_reset, after_clear);
+    if (after_clear == 0) fail("no request was raised after the epoch cleared");
     if (error_first == 0) fail("no access at the release was refused");
     if (okay_window == 0) fail("no access inside the epoch window ended OKAY");
     if (okay_late == 0) fail("no access after the epoch window");
