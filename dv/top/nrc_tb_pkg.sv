@@ -139,9 +139,13 @@ package nrc_tb_pkg;
     int unsigned access_limit;
     int unsigned transfers;
 
+    // The bus is set idle at once as well, because a clocking block drive lands only at the
+    // first pclk edge, where the slave already samples random psel and penable.
     function new(virtual nrc_apb_if vif);
       this.vif = vif;
       access_limit = plusarg_int("apb_limit", 4000);
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
     endfunction
 
     task automatic idle();

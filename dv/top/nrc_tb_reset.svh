@@ -258,6 +258,12 @@ task automatic check_irq_fall();
   join_none
 endtask
 
+task automatic wait_irq(int unsigned limit, string what);
+  longint unsigned start = cycle;
+  while (irq !== 1'b1 && cycle - start < limit) @(posedge clk);
+  if (irq !== 1'b1) fail($sformatf("%s: irq_o low after %0d cycles", what, limit));
+endtask
+
 // writes until told to stop; a bus reset abandons the access in flight
 bit reset_traffic_stop;
 bit reset_traffic_done;

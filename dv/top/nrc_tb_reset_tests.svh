@@ -35,6 +35,11 @@ task automatic test_reset_values();
   start_channel("reset_values");
   wait_beats(40, 12000, "before the core reset");
 
+  // a short silence raises defect_start, so irq_o is high when the reset comes
+  afe_run = 1'b0;
+  wait_irq(4000, "silence before the core reset");
+  afe_run = 1'b1;
+
   // core reset
   reset_traffic_stop = 1'b0;
   fork

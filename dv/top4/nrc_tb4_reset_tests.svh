@@ -52,6 +52,11 @@ task automatic test_reset_values4();
   start_beams("top4_reset_values", '0);
   wait_all_beats(40, 12000, "before the core reset");
 
+  // a short silence raises defect_start, so irq_o is high when the reset comes
+  afe_run = '0;
+  wait_irq(4000, "silence before the core reset");
+  afe_run = '1;
+
   // core reset
   reset_traffic_stop = 1'b0;
   fork
