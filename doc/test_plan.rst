@@ -294,10 +294,13 @@ Tests
        core reset alone and after a bus reset alone. Before the two resets
        every writable register holds a legal value away from its reset value,
        a 40,000-bit channel with 512-bit frames (``top_reset_values.json``)
-       streams, and writes run on the bus. After power-up and after the core
-       reset every register must read its reset value (live status in its
-       defined bits only), and ``irq_o``, high when the core reset comes, must
-       be low one core clock plus three bus clocks later. After the bus reset
+       streams, and writes run on the bus. Before the core reset a short
+       silence raises ``defect_start`` and every beam swaps to its trial
+       shadow bank with cutoff code 5. After power-up and after the core reset
+       every register must read its reset value (live status in its defined
+       bits only, but bank, swap pending and cutoff code in full), and
+       ``irq_o``, high when the core reset comes, must be low one core clock
+       plus three bus clocks later. After the bus reset
        every writable register must keep its value (the one under write
        traffic may hold a written value), counters must not fall, event bits
        must stay set, a read in the first bus cycle of the release must end

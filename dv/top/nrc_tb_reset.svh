@@ -258,6 +258,23 @@ task automatic check_irq_fall();
   join_none
 endtask
 
+// A swap to the trial shadow bank with cutoff code 5 in every beam, so that the core reset
+// has an active bank and a cutoff code to restore.
+task automatic swap_all_beams();
+  logic [31:0] value;
+  for (int b = 0; b < ResetBeams; b++) bus.write_ok(16'(reg_addr("PEQ_SWAP", 0, b)), 32'h0000_0501);
+  core_clocks(64);
+  for (int b = 0; b < ResetBeams; b++) begin
+    bus.read_ok(16'(reg_addr("STATUS", 0, b)), value);
+    if (value[14:13] != 2'b01) fail($sformatf("beam %0d STATUS %h after the swap", b, value));
+    bus.read_ok(16'(reg_addr("CODES", 0, b)), value);
+    if (value[19:16] != 4'd5) fail($sformatf("beam %0d CODES %h after the swap", b, value));
+    bus.read_ok(16'(reg_addr("PEQ_ACTIVE", 1, b)), value);
+    if (value !== 32'(10'(5 + 3 + b)))
+      fail($sformatf("beam %0d PEQ_ACTIVE[1] %h after the swap", b, value));
+  end
+endtask
+
 task automatic wait_irq(int unsigned limit, string what);
   longint unsigned start = cycle;
   while (irq !== 1'b1 && cycle - start < limit) @(posedge clk);

@@ -39,6 +39,7 @@ task automatic test_reset_values();
   afe_run = 1'b0;
   wait_irq(4000, "silence before the core reset");
   afe_run = 1'b1;
+  swap_all_beams();
 
   // core reset
   reset_traffic_stop = 1'b0;
