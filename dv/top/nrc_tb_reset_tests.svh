@@ -35,6 +35,12 @@ task automatic test_reset_values();
   start_channel("reset_values");
   wait_beats(40, 12000, "before the core reset");
 
+  // a short silence raises defect_start, so irq_o is high when the reset comes
+  afe_run = 1'b0;
+  wait_irq(4000, "silence before the core reset");
+  afe_run = 1'b1;
+  swap_all_beams();
+
   // core reset
   reset_traffic_stop = 1'b0;
   fork
@@ -42,12 +48,14 @@ task automatic test_reset_values();
   join_none
   bus_clocks(40 + $urandom_range(8));
   assert_core_reset();
+  check_irq_fall();
   core_clocks(1 + $urandom_range(30));
   stop_reset_traffic();
   release_core_reset();
   #(6 * ClkPeriod + 4 * pclk_period);
   read_register_map();
   void'(check_map_reset("core reset"));
+  if (irq_high_at_reset == 0) fail("irq_o was low when the core reset came");
 
   // bus reset, once the stream runs on the trial settings again. The framer can lock on the
   // reset mark by chance, so the stream is checked from the frame after the trial writes.
@@ -103,6 +111,7 @@ task automatic test_reset_stream();
     end else begin
       assert_core_reset();
     end
+    check_irq_fall();
     if (i % 3 == 0) #(ClkPeriod / 3);
     else core_clocks(1 + $urandom_range(20));
     release_core_reset();
