@@ -22,6 +22,19 @@ always @(posedge clk) begin
   end
 end
 
+// pready_o is high only at the end of an access phase, and read data and pslverr_o are zero in
+// every other bus cycle
+bit apb_idle_check;
+
+always @(posedge pclk) begin
+  if (apb_idle_check && presetn === 1'b1) begin
+    if (apb.pready === 1'b1 && !(apb.psel && apb.penable))
+      fail("apb: pready_o high outside an access phase");
+    if (apb.pready !== 1'b1 && (apb.pslverr !== 1'b0 || apb.prdata !== '0))
+      fail($sformatf("apb: pslverr_o %b prdata_o %h without pready_o", apb.pslverr, apb.prdata));
+  end
+end
+
 // two channel files run one after the other
 task automatic join_channel_parts(string first_part, string second_part, output int first_lines,
                                   output int first_bits);
@@ -493,6 +506,9 @@ task automatic test_event_strobes();
   logic [15:0] event_addr = beam_addr("EVENT");
   logic [15:0] enable_addr = beam_addr("EVENT_EN");
   logic [15:0] clear_addr = beam_addr("CNT_CLEAR");
+  longint unsigned arrival;
+  logic defect_was = 1'b1;
+  int rises = 0;
   power_on();
   configure_read(0, 64);
   core_clocks(400);
@@ -501,6 +517,24 @@ task automatic test_event_strobes();
   read_beam("CNT_DEFECTS", value);
   if (value == 0) fail("CNT_DEFECTS did not count the silence");
   if (irq !== 1'b0) fail("irq_o high with EVENT_EN clear");
+
+  // a flush in silence loads FE_INIT, and the silence keeps it
+  write_beam("FE_INIT", 32'h0000_FB64);
+  write_reg("CTRL", 32'h0000_0000);
+  write_reg("CTRL", 32'h0000_0100);
+  core_clocks(8);
+  for (int i = 0; i < 400; i++) begin
+    @(posedge clk);
+    if (gain_code !== 8'h64 || offset_code !== 8'hFB) begin
+      fail($sformatf(
+           "codes %h %h after a flush in silence, expected FE_INIT 64 FB", gain_code, offset_code));
+      break;
+    end
+  end
+
+  write_beam("FE_INIT", 32'h0000_0080);
+  write_reg("CTRL", 32'h0000_0000);
+  write_reg("CTRL", 32'h0000_0100);
 
   // PEQ_SWAP: a swap bit without its byte strobe is no request, byte 1 alone stores the
   // code, and a swap without byte 1 carries the stored code
@@ -549,22 +583,96 @@ task automatic test_event_strobes();
   bus.write(clear_addr, 32'h0000_0020, status, 4'b0001);
   expect_beam_value("CNT_DEFECTS", 32'h0, "after CNT_CLEAR");
 
-  // signal, then silence again for a second event, dropped by its enable
+  // Signal: the detector restarts within 32 cycles of the first pair and no hold follows, as
+  // in late_signal. Then silence again for a second event, which irq_o follows through its
+  // enable.
   start_channel("read_4x");
-  core_clocks(3000);
+  arrival = cycle;
+  for (int i = 0; i < 3000; i++) begin
+    @(posedge clk);
+    if (defect === 1'b1 && defect_was === 1'b0 && cycle > arrival + 34) begin
+      rises++;
+      $display("event_strobes: defect_o rose %0d cycles after the signal, codes %0d %0d",
+               cycle - arrival, gain_code, $signed(offset_code));
+    end
+    defect_was = defect;
+  end
+  if (rises != 0) fail($sformatf("defect_o rose %0d times after the restart", rises));
+  read_beam("EVENT", value);
+  $display("event_strobes: EVENT %h at the end of the signal", value);
   afe_run = 1'b0;
   core_clocks(400);
   read_beam("EVENT", value);
   if (!value[4]) fail($sformatf("EVENT %h, no defect_start on the second silence", value));
   if (irq !== 1'b1) fail("irq_o low with defect_start set and enabled");
   expect_beam_value("CNT_DEFECTS", 32'h1, "after the second silence");
-  write_beam("EVENT_EN", 32'h2F);
-  expect_irq(1'b0, enable_addr, "disabling defect_start");
-  write_beam("EVENT_EN", 32'h3F);
-  expect_irq(1'b1, enable_addr, "enabling every event");
+  write_beam("EVENT_EN", 32'h00);
+  expect_irq(1'b0, enable_addr, "disabling every event");
+  write_beam("EVENT_EN", 32'h10);
+  expect_irq(1'b1, enable_addr, "enabling defect_start");
+endtask
+
+// late_signal from initial codes 2.8 dB below nominal gain and 2.5 LSB of offset, loaded by
+// the flush that enables the beam. The gain code travels about 45 codes after the restart, so
+// the drift test can arm at gain lock while the code still climbs. Its hold is bounded by the
+// budget and may come once, as after a level step.
+task automatic test_late_signal_init();
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  logic [31:0] value;
+  longint unsigned arrival;
+  logic defect_was = 1'b0;
+  int rises = 0;
+  int first;
+  open_traces();
+  power_on();
+  write_beam("FE_INIT", 32'h0000_FB64);
+  configure_read(0, 64);
+
+  // silence from the initial codes
+  for (int i = 0; i < 4000; i++) begin
+    @(posedge clk);
+    if (i >= 8 && (gain_code !== 8'h64 || offset_code !== 8'hFB)) begin
+      fail($sformatf("codes %h %h in the silence, expected FE_INIT 64 FB", gain_code, offset_code));
+      break;
+    end
+    if (i >= 100 && defect !== 1'b1) begin
+      fail($sformatf("defect_o low %0d cycles into the silence", i));
+      break;
+    end
+  end
+
+  // signal: one restart, then no hold
+  start_channel("read_4x");
+  arrival = cycle;
+  while (!u_afe.exhausted) begin
+    @(posedge clk);
+    if (defect === 1'b1 && defect_was === 1'b0 && cycle > arrival + 34) begin
+      rises++;
+      $display("late_signal_init: defect_o rose %0d cycles after the signal, codes %0d %0d",
+               cycle - arrival, gain_code, $signed(offset_code));
+    end
+    defect_was = defect;
+  end
+  wait_channel_end();
+  read_beam("EVENT", value);
+  $display("late_signal_init: EVENT %h, gain code %0d at the end", value, gain_code);
+  if (rises > 1) fail($sformatf("defect_o rose %0d times after the restart", rises));
+
+  frames = check_stream();
+  if (frames.truncated != 0 || frames.overflows != 0 || frames.slips != 0)
+    fail("truncation, overflow or slip with a free stream");
+  meter = measure_ber(frames);
+  first = first_frame_position(meter);
+  $display("late_signal_init: first frame at signal bit %0d", first);
+  if (meter.frames_aligned == 0) fail("no frame matched the transmitted bits");
+  if (first < 0 || first > 3000) fail($sformatf("first sync at bit %0d, limit 3,000", first));
+  if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
+  if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
 task automatic run_audit_test(string name);
+  apb_idle_check = 1'b1;
   case (name)
     "noise_acq_4x_plus2": test_noise_acquire(0, 0.02);
     "noise_acq_4x_minus2": test_noise_acquire(0, -0.02);
@@ -577,6 +685,7 @@ task automatic run_audit_test(string name);
     "nco_wrap_8x": test_nco_wrap_8x();
     "fade_8x": test_fade_8x();
     "event_strobes": test_event_strobes();
+    "late_signal_init": test_late_signal_init();
     "read_bp_4x": test_read(0, "read_4x");
     "read_bp_8x": test_read(1, "read_8x");
     "long_run_8x", "long_run_8x_minus2": test_read(1, name);
