@@ -428,6 +428,80 @@ Tests
        lock: the first frame that matches the transmitted bits must start
        within 3,000 bits and the grid must hold. Run by ``make acquire`` only.
      - first sync within 3,000 bits
+   * - ``noise_acq_4x_plus2``, ``noise_acq_4x_minus2``, ``noise_acq_8x_plus2``,
+       ``noise_acq_8x_minus2``
+     - 4,000 bits of the noise of ``noise_only`` and then a 26 dB channel at +2 % or -2 %
+       with random phase and 2,048-bit frames whose first mark is at bit 960, so that the
+       next mark (bit 3,008) is too late. No lock on the noise, ``FREQ`` at the end of the
+       noise is printed, phase lock and the first frame within 3,000 bits of the signal,
+       grid kept, detection latency constant at ``BUILD.detect_latency``; bit-true replay
+     - first sync within 3,000 bits, "frequency lock on noise" (pull-in from the period
+       clamp)
+   * - ``bank_swap_4x``, ``bank_swap_8x``
+     - during a read two swaps bring in banks that differ from the pass-through bank in
+       taps 0 to 3, 8, 9, 16, 17, 31 and 32, the first with cutoff 9 and ``afe_latency``
+       equal to the AFE model's latency (4 at 4x, 24 at 8x). ``STATUS`` bank and pending,
+       the cutoff at the port and in ``CODES``, ``PEQ_ACTIVE`` and ``PEQ_SHADOW`` after each
+       swap. A ``CTRL.mode`` write with no swap leaves the active mode for 2,000 cycles. No
+       slip, truncated or unsynchronized frame, grid kept; bit-true replay, which places
+       the first pair equalized with each bank
+     - bank swap under traffic, "cutoff and coefficients swap apart", ``CTRL.mode`` with no
+       swap
+   * - ``mode_pending``
+     - ``mode_change`` from 4x to 8x with ``afe_latency`` 40 and a swap to cutoff 9 written
+       before ``CTRL.mode``. The register bank port must show the ``CTRL`` write executed
+       at least one cycle before the swap takes effect, and the swap must then apply 8x;
+       first 8x frame within 3,000 bits, unflagged, grid kept; bit-true replay
+     - ``CTRL.mode`` written while a swap is pending
+   * - ``sync_tolerance``
+     - the channel writes every mark with bits 7 to 9 inverted. Five spans of 13,000
+       cycles, each after a beam disable and enable: ``err_tol`` 3 finds the marks, 2 finds
+       none (no count, at most the closing beat), a ``SYNC_MASK`` over the three bits with
+       ``err_tol`` 0 finds them, ``sync_len`` 16 with the last 16 bits of the mark gives
+       frames that start 16 bits into each mark, and ``sync_len`` 0 finds none. Every
+       full frame starts where its span says, from ``channel.sync``; bit-true replay
+     - sync pattern, mask, error tolerance and length (*Sync and framing*)
+   * - ``event_strobes``
+     - in silence from reset: ``defect_start`` and ``CNT_DEFECTS``; after a beam disable
+       and enable in silence the codes take ``FE_INIT`` (gain 0x64, offset -5) and keep it
+       for 400 cycles; ``PEQ_SWAP`` with the
+       swap bit in an unstrobed byte makes no swap, byte 1 alone stores code 9, and the
+       swap bit alone swaps with the stored code; ``irq_o`` rises within 1 clk + 3 pclk
+       of the ``EVENT_EN`` write executed at the register bank port, ``IRQ_STATUS`` shows
+       beam 0, a W1C and a ``CNT_CLEAR`` in unstrobed bytes change nothing, with the
+       strobe they clear and ``irq_o`` falls in time; a second silence after signal
+       raises the event again, and ``irq_o`` follows ``EVENT_EN``
+     - action bits and byte strobes, interrupt timing, initial codes at a flush
+   * - ``late_signal_init``
+     - ``late_signal`` with ``FE_INIT`` gain 0x64 and offset -5 loaded by the flush that
+       enables the beam: the codes hold ``FE_INIT`` through 4,000 cycles of silence with
+       ``defect_o`` high from cycle 100. After the restart on the signal ``defect_o`` may
+       rise at most once (a drift hold, bounded by its budget), the first frame must start
+       within 3,000 bits, with no slip, truncation or overflow and the grid kept; bit-true
+       replay
+     - no signal and restart in *Front-end control*, hold budgets, start-up from a distant
+       code
+   * - ``nco_wrap_8x``
+     - ``nco_wrap`` at 8x: one strobe every four cycles and a whole-sample remainder over
+       8,000 cycles; bit-true replay
+     - NCO wraps at a strobe boundary
+   * - ``fade_8x``
+     - at 8x, -1 % and 26 dB the level fades to 40 % over 2,000 bits from bit 5,000,
+       stays for 1,000 bits and returns over 2,000 bits. ``STATUS.offtrack`` must be seen
+       and ``EVENT.defect_start`` set; the bit errors in the fade are printed; bit-true
+       replay
+     - "defects judged on the input-referred level" at 8x
+   * - ``read_bp_4x``, ``read_bp_8x``
+     - ``read_4x`` and ``read_8x`` with ``tready`` high 40 and 60 % of cycles and stalls of
+       3,000 and 5,000 cycles; bit-true replay with the tready trace
+     - AXI4-Stream rules under backpressure short of overflow
+   * - ``long_run_8x``, ``long_run_8x_minus2``
+     - ``long_run`` at 8x, +2 % and -2 %, 8,000 bits; bit-true replay
+     - longest allowed run at the largest offset
+
+In the tests of the ten rows from ``noise_acq_4x_plus2`` on, a check on every bus clock
+also requires ``pready_o`` to be high only in an access phase, and ``prdata_o`` and
+``pslverr_o`` to be zero whenever ``pready_o`` is low.
 
 Campaign and acquisition runs
 -----------------------------
@@ -503,6 +577,27 @@ list and is named in ``dv/known_failures.txt``.
    * - ``offtrack_mute``
      - pass
      - a drift hold runs into the off-track hold, within 2 x 32 x 16 + 8 cycles
+   * - ``noise_acq_*`` (four tests)
+     - pass
+     - ``FREQ`` at the end of the noise 0x8E000 at 4x +2 %, 0xF0D00 at 4x -2 % and 0x7FFFF
+       (the clamp) at 8x; phase lock seen at signal bits 922, 740, 908 and 528 for 4x +2 %,
+       4x -2 %, 8x +2 % and 8x -2 %, and every first frame at the mark at bit 960
+   * - ``bank_swap_4x``, ``bank_swap_8x``, ``mode_pending``, ``sync_tolerance``,
+       ``nco_wrap_8x``, ``read_bp_4x``, ``read_bp_8x``, ``long_run_8x``,
+       ``long_run_8x_minus2``
+     - pass
+     - bit-true replay agrees in every cycle and beat
+   * - ``event_strobes``
+     - pass
+     -
+   * - ``late_signal_init``
+     - pass
+     - one drift hold 615 cycles after the signal with the gain code at 140,
+       ``drift_disable`` set, first frame at bit 1,631 (see the known issues); replay agrees
+   * - ``fade_8x``
+     - pass
+     - off-track flagged, and 384 bit errors between bits 5,000 and 10,000 with a one-bit
+       slip, both in the model as well (see the known issues)
 
 The figures of ``make campaign``, ``make acquire`` and ``make accuracy`` are
 given in the README with the target that measured them.
