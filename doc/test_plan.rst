@@ -472,6 +472,11 @@ Tests
        strobe they clear and ``irq_o`` falls in time; a second silence after signal
        raises the event again, and ``irq_o`` follows ``EVENT_EN``
      - action bits and byte strobes, interrupt timing, initial codes at a flush
+   * - ``read_run2``
+     - ``TARGET`` with ``min_run3`` clear (PR(3,4,4,3), minimum run 2) written with the beam
+       disabled, and a 30 dB channel with minimum run 2 and 1,024-bit frames: the checks of
+       ``read_4x`` and no run shorter than 2 bits; bit-true replay
+     - programmable targets, trellis pruned for minimum run 2
    * - ``late_signal_init``
      - ``late_signal`` with ``FE_INIT`` gain 0x64 and offset -5 loaded by the flush that
        enables the beam: the codes hold ``FE_INIT`` through 4,000 cycles of silence with
@@ -499,9 +504,13 @@ Tests
      - ``long_run`` at 8x, +2 % and -2 %, 8,000 bits; bit-true replay
      - longest allowed run at the largest offset
 
-In the tests of the ten rows from ``noise_acq_4x_plus2`` on, a check on every bus clock
+In the tests of the eleven rows from ``noise_acq_4x_plus2`` on, a check on every bus clock
 also requires ``pready_o`` to be high only in an access phase, and ``prdata_o`` and
-``pslverr_o`` to be zero whenever ``pready_o`` is low.
+``pslverr_o`` to be zero whenever ``pready_o`` is low. The reads among them (``noise_acq_*``,
+``bank_swap_*``, ``read_bp_*``, ``long_run_8x*`` and ``read_run2``) also check the runs of
+the stream. Inside a frame, every run that has a transition on both sides and no erased bit
+must be at least the minimum run long. ``noise_acq_*`` takes ``+noise_bits`` (4,000 by
+default), and 0 runs the signal alone for comparison.
 
 Campaign and acquisition runs
 -----------------------------
@@ -584,7 +593,7 @@ list and is named in ``dv/known_failures.txt``.
        4x -2 %, 8x +2 % and 8x -2 %, and every first frame at the mark at bit 960
    * - ``bank_swap_4x``, ``bank_swap_8x``, ``mode_pending``, ``sync_tolerance``,
        ``nco_wrap_8x``, ``read_bp_4x``, ``read_bp_8x``, ``long_run_8x``,
-       ``long_run_8x_minus2``
+       ``long_run_8x_minus2``, ``read_run2``
      - pass
      - bit-true replay agrees in every cycle and beat
    * - ``event_strobes``

@@ -88,12 +88,79 @@ task automatic check_detect_latency();
     fail("detection latency not constant at BUILD.detect_latency");
 endtask
 
+// Runs inside a frame that are closed by a transition on both sides and hold no erased bit
+// must be at least the minimum run long. Erased bits and frame edges end a span.
+function automatic int short_runs(int min_run);
+  nrc_stream_checker frames = new(frame_beats);
+  int count = 0;
+  frames.check(sink.beats);
+  foreach (frames.first_beat_of[f]) begin
+    int stop = f + 1 < frames.first_beat_of.size() ? frames.first_beat_of[f+1] : sink.beats.size();
+    int run = 0;
+    bit opened = 0;
+    logic last_bit = 1'bx;
+    for (int i = frames.first_beat_of[f]; i < stop; i++) begin
+      for (int b = 0; b < 16; b++) begin
+        logic value = sink.beats[i].data[b];
+        if (sink.beats[i].data[112+b]) begin
+          opened   = 0;
+          last_bit = 1'bx;
+          continue;
+        end
+        if (value === last_bit) run++;
+        else begin
+          if (opened && run < min_run) count++;
+          opened = last_bit !== 1'bx;
+          run = 1;
+          last_bit = value;
+        end
+      end
+    end
+  end
+  return count;
+endfunction
+
+task automatic check_runs(int min_run);
+  int count = short_runs(min_run);
+  $display("runs: %0d runs shorter than %0d bits on the stream", count, min_run);
+  if (count != 0) fail("run-length violation on the stream");
+endtask
+
+// PR(3,4,4,3) with the trellis pruned for minimum run 2, on a channel with minimum run 2
+task automatic test_read_run2();
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  logic [31:0] value;
+  open_traces();
+  power_on();
+  frame_beats = 64;
+  write_reg("CTRL", 32'h0000_0000);
+  write_reg("SYNC_PATTERN", SyncPattern);
+  write_reg("FRAME_LEN", 64);
+  write_reg("TARGET", 32'h0000_0043);
+  write_beam("PEQ_SWAP", 32'h0000_0801);
+  core_clocks(4);
+  write_reg("CTRL", 32'h0000_0100);
+  read_reg("TARGET", value);
+  if (value !== 32'h0000_0043) fail($sformatf("TARGET reads %h", value));
+  start_channel("read_run2");
+  wait_channel_end();
+  frames = check_stream();
+  if (frames.truncated != 0 || frames.overflows != 0)
+    fail("truncation or overflow with a free stream");
+  meter = measure_ber(frames);
+  check_read_end(frames, meter);
+  if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
+  check_runs(2);
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
 // Noise ahead of the signal drives the frequency register to its period clamp, so the pull-in
 // starts from the edge of the range. Lock and the first sync are counted from the signal. The
 // first mark is placed at bit 960, so the next one at bit 3,008 is too late and the first
 // must be taken.
 task automatic test_noise_acquire(bit mode, real offset);
-  localparam int NoiseBits = 4000;
+  int noise_bits_asked = plusarg_int("noise_bits", 4000);
   localparam int SignalBits = 6000;
   int osr = mode ? 8 : 4;
   real bits_per_line = 2.0 * (1.0 + offset) / real'(osr);
@@ -105,15 +172,15 @@ task automatic test_noise_acquire(bit mode, real offset);
   logic [31:0] value;
   nrc_stream_checker frames;
   nrc_ber_meter meter;
-  max_cycles = 64'(NoiseBits + SignalBits) * (osr / 2) + 20000;
+  max_cycles = 64'(noise_bits_asked + SignalBits) * (osr / 2) + 20000;
   open_traces();
   power_on();
   configure_read(mode, 128);
   write_case_file("noise", $sformatf(
                   "{\"bits\": %0d, \"osr\": %0d, \"frame_len\": 2048, \"snr_db\": 10.0, \"defects\": [{\"type\": \"dropout\", \"start\": 0, \"length\": %0d, \"depth\": 0.0, \"onset\": 0}]}",
-                  NoiseBits,
+                  noise_bits_asked > 0 ? noise_bits_asked : 64,
                   osr,
-                  NoiseBits
+                  noise_bits_asked > 0 ? noise_bits_asked : 64
                   ));
   write_case_file("signal", $sformatf(
                   "{\"bits\": %0d, \"osr\": %0d, \"frame_len\": 2048, \"first_sync\": 960, \"snr_db\": 26.0, \"freq_offset\": %.4f}",
@@ -123,13 +190,23 @@ task automatic test_noise_acquire(bit mode, real offset);
                   ));
   make_channel_from({run_dir, "/noise.json"}, "noise");
   make_channel_from({run_dir, "/signal.json"}, "signal", 1);
-  join_channel_parts("noise", "signal", noise_lines, noise_bits);
+  if (noise_bits_asked > 0) join_channel_parts("noise", "signal", noise_lines, noise_bits);
+  else begin
+    // the signal alone, for comparison
+    if ($system(
+            {"cp ", run_dir, "/signal.wave ", run_dir, "/channel.wave && cp ", run_dir,
+                 "/signal.bits ", run_dir, "/channel.bits"}
+        ) != 0)
+      $fatal(1, "cannot copy the signal part");
+    noise_lines = 0;
+    noise_bits  = 0;
+  end
   clear_traces();
   u_afe.open_wave({run_dir, "/channel.wave"});
   afe_run = 1'b1;
 
   // noise: no lock, frequency register at the end of it
-  wait (u_afe.lines >= noise_lines - 100);
+  wait (u_afe.lines + 100 >= noise_lines);
   read_beam("FREQ", value);
   read_beam("STATUS", status);
   $display("noise_acquire: FREQ %h, STATUS %h at the end of the noise", value[19:0], status);
@@ -157,6 +234,7 @@ task automatic test_noise_acquire(bit mode, real offset);
     fail($sformatf("first sync at signal bit %0d, limit 3,000", first - noise_bits));
   if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
   check_detect_latency();
+  check_runs(3);
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
@@ -254,6 +332,7 @@ task automatic test_bank_swap(bit mode);
   meter = measure_ber(frames);
   check_read_end(frames, meter);
   if (check_grid(frames, meter) != 0) fail("frames left the sync grid at a swap");
+  check_runs(3);
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
@@ -686,9 +765,12 @@ task automatic run_audit_test(string name);
     "fade_8x": test_fade_8x();
     "event_strobes": test_event_strobes();
     "late_signal_init": test_late_signal_init();
-    "read_bp_4x": test_read(0, "read_4x");
-    "read_bp_8x": test_read(1, "read_8x");
-    "long_run_8x", "long_run_8x_minus2": test_read(1, name);
+    "read_run2": test_read_run2();
+    "read_bp_4x", "read_bp_8x", "long_run_8x", "long_run_8x_minus2": begin
+      bit mode = name != "read_bp_4x";
+      test_read(mode, name == "read_bp_4x" ? "read_4x" : name == "read_bp_8x" ? "read_8x" : name);
+      check_runs(3);
+    end
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
