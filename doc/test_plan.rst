@@ -477,6 +477,13 @@ Tests
        disabled, and a 30 dB channel with minimum run 2 and 1,024-bit frames: the checks of
        ``read_4x`` and no run shorter than 2 bits; bit-true replay
      - programmable targets, trellis pruned for minimum run 2
+   * - ``counters``
+     - a 30 dB channel with two dropouts to silence, each over two marks, and a late slip
+       of 3 bits (``top_counters.json``). Before the channel ends the beam counters must
+       read 4 missed syncs, 1 slip, 3 dropped bits, 0 lost beats and 2 defects, and
+       ``CNT_SYNC_FOUND`` at least 8 and at most the number of marks. ``CNT_CLEAR`` with one
+       bit at a time, bits 0 to 5 in turn, clears exactly the counters up to that bit
+     - beam counters and ``CNT_CLEAR``
    * - ``late_signal_init``
      - ``late_signal`` with ``FE_INIT`` gain 0x64 and offset -5 loaded by the flush that
        enables the beam: the codes hold ``FE_INIT`` through 4,000 cycles of silence with
@@ -504,7 +511,7 @@ Tests
      - ``long_run`` at 8x, +2 % and -2 %, 8,000 bits; bit-true replay
      - longest allowed run at the largest offset
 
-In the tests of the eleven rows from ``noise_acq_4x_plus2`` on, a check on every bus clock
+In the tests of the twelve rows from ``noise_acq_4x_plus2`` on, a check on every bus clock
 also requires ``pready_o`` to be high only in an access phase, and ``prdata_o`` and
 ``pslverr_o`` to be zero whenever ``pready_o`` is low. The reads among them (``noise_acq_*``,
 ``bank_swap_*``, ``read_bp_*``, ``long_run_8x*`` and ``read_run2``) also check the runs of
@@ -590,13 +597,16 @@ list and is named in ``dv/known_failures.txt``.
      - pass
      - ``FREQ`` at the end of the noise 0x8E000 at 4x +2 %, 0xF0D00 at 4x -2 % and 0x7FFFF
        (the clamp) at 8x; phase lock seen at signal bits 922, 740, 908 and 528 for 4x +2 %,
-       4x -2 %, 8x +2 % and 8x -2 %, and every first frame at the mark at bit 960
+       4x -2 %, 8x +2 % and 8x -2 %, and every first frame at the mark at bit 960. Seeds 2
+       to 7 of each test were also run: 19 of 24 pass, and five find the first frame at bit
+       3,008, four of them (4x +-2 % seed 5, 8x +2 % seeds 5 and 6) only after the noise
+       (see the known issues)
    * - ``bank_swap_4x``, ``bank_swap_8x``, ``mode_pending``, ``sync_tolerance``,
        ``nco_wrap_8x``, ``read_bp_4x``, ``read_bp_8x``, ``long_run_8x``,
        ``long_run_8x_minus2``, ``read_run2``
      - pass
      - bit-true replay agrees in every cycle and beat
-   * - ``event_strobes``
+   * - ``event_strobes``, ``counters``
      - pass
      -
    * - ``late_signal_init``

@@ -750,6 +750,66 @@ task automatic test_late_signal_init();
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
+// Two silent dropouts that each swallow two marks and a late slip of 3 bits give the six
+// beam counters different values, so a read or clear that takes the wrong counter shows.
+// Everything is read while the signal lasts, because the silence after it starts a defect.
+localparam int CounterCount = 6;
+
+task automatic read_counters(output logic [31:0] values[CounterCount]);
+  string names[CounterCount] = '{
+      "CNT_SYNC_FOUND",
+      "CNT_SYNC_MISSED",
+      "CNT_SLIPS",
+      "CNT_DROPPED_BITS",
+      "CNT_LOST_BEATS",
+      "CNT_DEFECTS"
+  };
+  foreach (names[i]) read_beam(names[i], values[i]);
+endtask
+
+task automatic test_counters();
+  localparam int JumpBit = 3100;
+  logic [31:0] values[CounterCount];
+  logic [31:0] cleared[CounterCount];
+  logic [31:0] expected[CounterCount] = '{0, 4, 1, 3, 0, 2};
+  int marks = 0;
+  int fd;
+  int index;
+  int start;
+  int stop;
+  int cycle_at;
+  start_read_traffic("counters", 0, 64);
+  fd = $fopen({run_dir, "/channel.sync"}, "r");
+  if (fd != 0) begin
+    while ($fscanf(fd, "%d %d %d %d", index, start, stop, cycle_at) == 4) marks++;
+    $fclose(fd);
+  end
+  wait (u_afe.lines >= 2 * JumpBit);
+  u_afe.jump(-2 * 3);
+  wait (u_afe.lines >= 2 * 13800);
+
+  // the six values, then each clear alone
+  read_counters(values);
+  $display("counters: found %0d missed %0d slips %0d dropped %0d lost %0d defects %0d, %0d marks",
+           values[0], values[1], values[2], values[3], values[4], values[5], marks);
+  for (int i = 1; i < CounterCount; i++)
+    if (values[i] !== expected[i])
+      fail($sformatf("counter %0d reads %0d, expected %0d", i, values[i], expected[i]));
+  if (values[0] < 8 || values[0] > marks) fail($sformatf("CNT_SYNC_FOUND %0d", values[0]));
+  for (int i = 0; i < CounterCount; i++) begin
+    write_beam("CNT_CLEAR", 32'(1) << i);
+    read_counters(cleared);
+    for (int k = 0; k < CounterCount; k++) begin
+      logic [31:0] want = k <= i ? 32'h0 : values[k];
+      // a mark can be found between the clear and the reads
+      if (k == 0 ? cleared[k] > 3 : cleared[k] !== want)
+        fail($sformatf("counter %0d reads %0d after CNT_CLEAR bit %0d", k, cleared[k], i));
+    end
+  end
+  wait_channel_end();
+  void'(check_stream());
+endtask
+
 task automatic run_audit_test(string name);
   apb_idle_check = 1'b1;
   case (name)
@@ -765,6 +825,7 @@ task automatic run_audit_test(string name);
     "fade_8x": test_fade_8x();
     "event_strobes": test_event_strobes();
     "late_signal_init": test_late_signal_init();
+    "counters": test_counters();
     "read_run2": test_read_run2();
     "read_bp_4x", "read_bp_8x", "long_run_8x", "long_run_8x_minus2": begin
       bit mode = name != "read_bp_4x";

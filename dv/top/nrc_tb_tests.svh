@@ -1717,7 +1717,7 @@ task automatic run_test(string name);
     "noise_acq_4x_plus2", "noise_acq_4x_minus2", "noise_acq_8x_plus2", "noise_acq_8x_minus2",
         "bank_swap_4x", "bank_swap_8x", "mode_pending", "sync_tolerance", "nco_wrap_8x",
         "fade_8x", "event_strobes", "late_signal_init", "read_bp_4x", "read_bp_8x",
-        "long_run_8x", "long_run_8x_minus2", "read_run2":
+        "long_run_8x", "long_run_8x_minus2", "read_run2", "counters":
     run_audit_test(name);
     default: $fatal(1, "unknown test %s", name);
   endcase
