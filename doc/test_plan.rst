@@ -454,12 +454,13 @@ Tests
        first 8x frame within 3,000 bits, unflagged, grid kept; bit-true replay
      - ``CTRL.mode`` written while a swap is pending
    * - ``sync_tolerance``
-     - the channel writes every mark with bits 7 to 9 inverted. Five spans of 13,000
+     - the channel writes every mark with bits 7 to 9 inverted. Six spans of 13,000
        cycles, each after a beam disable and enable: ``err_tol`` 3 finds the marks, 2 finds
        none (no count, at most the closing beat), a ``SYNC_MASK`` over the three bits with
        ``err_tol`` 0 finds them, ``sync_len`` 16 with the last 16 bits of the mark gives
-       frames that start 16 bits into each mark, and ``sync_len`` 0 finds none. Every
-       full frame starts where its span says, from ``channel.sync``; bit-true replay
+       frames that start 16 bits into each mark, ``sync_len`` 0 finds none, and
+       ``sync_len`` 40 finds the marks as 32 does. Every full frame starts where its span
+       says, from ``channel.sync``; bit-true replay
      - sync pattern, mask, error tolerance and length (*Sync and framing*)
    * - ``event_strobes``
      - in silence from reset: ``defect_start`` and ``CNT_DEFECTS``; after a beam disable
@@ -481,8 +482,9 @@ Tests
      - a 30 dB channel with two dropouts to silence, each over two marks, and a late slip
        of 3 bits (``top_counters.json``). Before the channel ends the beam counters must
        read 4 missed syncs, 1 slip, 3 dropped bits, 0 lost beats and 2 defects, and
-       ``CNT_SYNC_FOUND`` at least 8 and at most the number of marks. ``CNT_CLEAR`` with one
-       bit at a time, bits 0 to 5 in turn, clears exactly the counters up to that bit
+       ``CNT_SYNC_FOUND`` the number of marks before bit 13,300 less the 4 missed.
+       ``CNT_CLEAR`` with one bit at a time, bits 0 to 5 in turn, clears exactly the
+       counters up to that bit
      - beam counters and ``CNT_CLEAR``
    * - ``late_signal_init``
      - ``late_signal`` with ``FE_INIT`` gain 0x64 and offset -5 loaded by the flush that

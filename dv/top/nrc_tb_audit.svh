@@ -398,9 +398,10 @@ endtask
 // The channel writes its mark with bits 7 to 9 inverted, so every mark differs from
 // SYNC_PATTERN in exactly 3 bits. err_tol 3 takes it, err_tol 2 never does, and a mask
 // over those bits with err_tol 0 takes it again. A 16-bit pattern of the last half of the
-// mark heads a frame that starts 16 bits into the mark, and sync_len 0 finds nothing.
+// mark heads a frame that starts 16 bits into the mark, sync_len 0 finds nothing, and
+// sync_len 40 acts as 32.
 localparam logic [31:0] FlippedBits = 32'h01C0_0000;
-localparam int SyncPhases = 5;
+localparam int SyncPhases = 6;
 
 task automatic sync_phase(logic [31:0] frame_ctrl, logic [31:0] pattern, logic [31:0] mask,
                           int unsigned cycles, output int unsigned found,
@@ -429,13 +430,15 @@ task automatic test_sync_tolerance();
       32'h0442_2001,
       32'h0440_2001,
       32'h0440_1001,
-      32'h0443_0001
+      32'h0443_0001,
+      32'h0443_2801
   };
   logic [31:0] pattern[SyncPhases] = '{
       SyncPattern,
       SyncPattern,
       SyncPattern,
       SyncPattern & 32'hFFFF,
+      SyncPattern,
       SyncPattern
   };
   logic [31:0] mask[SyncPhases] = '{
@@ -443,10 +446,11 @@ task automatic test_sync_tolerance();
       32'hFFFF_FFFF,
       ~FlippedBits,
       32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
       32'hFFFF_FFFF
   };
-  int expect_frames[SyncPhases] = '{1, 0, 1, 1, 0};
-  int frame_shift[SyncPhases] = '{0, 0, 0, 16, 0};
+  int expect_frames[SyncPhases] = '{1, 0, 1, 1, 0, 1};
+  int frame_shift[SyncPhases] = '{0, 0, 0, 16, 0, 0};
   int unsigned found[SyncPhases];
   int unsigned beats[SyncPhases];
   int phase_start[SyncPhases+1];
@@ -781,7 +785,10 @@ task automatic test_counters();
   start_read_traffic("counters", 0, 64);
   fd = $fopen({run_dir, "/channel.sync"}, "r");
   if (fd != 0) begin
-    while ($fscanf(fd, "%d %d %d %d", index, start, stop, cycle_at) == 4) marks++;
+    while ($fscanf(
+        fd, "%d %d %d %d", index, start, stop, cycle_at
+    ) == 4)
+    if (start < 13300) marks++;
     $fclose(fd);
   end
   wait (u_afe.lines >= 2 * JumpBit);
@@ -790,12 +797,14 @@ task automatic test_counters();
 
   // the six values, then each clear alone
   read_counters(values);
-  $display("counters: found %0d missed %0d slips %0d dropped %0d lost %0d defects %0d, %0d marks",
-           values[0], values[1], values[2], values[3], values[4], values[5], marks);
+  $display(
+      "counters: found %0d missed %0d slips %0d dropped %0d lost %0d defects %0d, %0d marks before bit 13,300",
+      values[0], values[1], values[2], values[3], values[4], values[5], marks);
   for (int i = 1; i < CounterCount; i++)
     if (values[i] !== expected[i])
       fail($sformatf("counter %0d reads %0d, expected %0d", i, values[i], expected[i]));
-  if (values[0] < 8 || values[0] > marks) fail($sformatf("CNT_SYNC_FOUND %0d", values[0]));
+  if (values[0] != marks - 4)
+    fail($sformatf("CNT_SYNC_FOUND %0d, expected %0d marks less 4 missed", values[0], marks));
   for (int i = 0; i < CounterCount; i++) begin
     write_beam("CNT_CLEAR", 32'(1) << i);
     read_counters(cleared);
