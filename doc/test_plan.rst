@@ -437,6 +437,10 @@ Tests
        grid kept, detection latency constant at ``BUILD.detect_latency``; bit-true replay
      - first sync within 3,000 bits, "frequency lock on noise" (pull-in from the period
        clamp)
+   * - ``noise_acq_4x_plus2 +seed=5``, ``noise_acq_8x_plus2 +seed=6``
+     - the checks of ``noise_acq_*`` on two seeds whose signal alone (``+noise_bits=0``)
+       gives its first frame at the mark at bit 960
+     - first sync within 3,000 bits after noise
    * - ``bank_swap_4x``, ``bank_swap_8x``
      - during a read two swaps bring in banks that differ from the pass-through bank in
        taps 0 to 3, 8, 9, 16, 17, 31 and 32, the first with cutoff 9 and ``afe_latency``
@@ -603,6 +607,9 @@ list and is named in ``dv/known_failures.txt``.
        to 7 of each test were also run: 19 of 24 pass, and five find the first frame at bit
        3,008, four of them (4x +-2 % seed 5, 8x +2 % seeds 5 and 6) only after the noise
        (see the known issues)
+   * - ``noise_acq_4x_plus2 +seed=5``, ``noise_acq_8x_plus2 +seed=6``
+     - fail
+     - first frame at signal bit 3,008, listed in ``dv/known_failures.txt``; replay agrees
    * - ``bank_swap_4x``, ``bank_swap_8x``, ``mode_pending``, ``sync_tolerance``,
        ``nco_wrap_8x``, ``read_bp_4x``, ``read_bp_8x``, ``long_run_8x``,
        ``long_run_8x_minus2``, ``read_run2``
