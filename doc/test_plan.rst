@@ -517,7 +517,7 @@ Tests
      - ``long_run`` at 8x, +2 % and -2 %, 8,000 bits; bit-true replay
      - longest allowed run at the largest offset
 
-In the tests of the twelve rows from ``noise_acq_4x_plus2`` on, a check on every bus clock
+In every test of the rows from ``noise_acq_4x_plus2`` on, a check on every bus clock
 also requires ``pready_o`` to be high only in an access phase, and ``prdata_o`` and
 ``pslverr_o`` to be zero whenever ``pready_o`` is low. The reads among them (``noise_acq_*``,
 ``bank_swap_*``, ``read_bp_*``, ``long_run_8x*`` and ``read_run2``) also check the runs of
