@@ -725,7 +725,7 @@ task automatic test_late_signal_init();
     end
   end
 
-  // signal: one restart, then no hold
+  // signal: one restart, then at most one hold
   start_channel("read_4x");
   arrival = cycle;
   while (!u_afe.exhausted) begin
