@@ -22,6 +22,19 @@ always @(posedge clk) begin
   end
 end
 
+// pready_o is high only at the end of an access phase, and read data and pslverr_o are zero in
+// every other bus cycle
+bit apb_idle_check;
+
+always @(posedge pclk) begin
+  if (apb_idle_check && presetn === 1'b1) begin
+    if (apb.pready === 1'b1 && !(apb.psel && apb.penable))
+      fail("apb: pready_o high outside an access phase");
+    if (apb.pready !== 1'b1 && (apb.pslverr !== 1'b0 || apb.prdata !== '0))
+      fail($sformatf("apb: pslverr_o %b prdata_o %h without pready_o", apb.pslverr, apb.prdata));
+  end
+end
+
 // two channel files run one after the other
 task automatic join_channel_parts(string first_part, string second_part, output int first_lines,
                                   output int first_bits);
@@ -75,12 +88,79 @@ task automatic check_detect_latency();
     fail("detection latency not constant at BUILD.detect_latency");
 endtask
 
+// Runs inside a frame that are closed by a transition on both sides and hold no erased bit
+// must be at least the minimum run long. Erased bits and frame edges end a span.
+function automatic int short_runs(int min_run);
+  nrc_stream_checker frames = new(frame_beats);
+  int count = 0;
+  frames.check(sink.beats);
+  foreach (frames.first_beat_of[f]) begin
+    int stop = f + 1 < frames.first_beat_of.size() ? frames.first_beat_of[f+1] : sink.beats.size();
+    int run = 0;
+    bit opened = 0;
+    logic last_bit = 1'bx;
+    for (int i = frames.first_beat_of[f]; i < stop; i++) begin
+      for (int b = 0; b < 16; b++) begin
+        logic value = sink.beats[i].data[b];
+        if (sink.beats[i].data[112+b]) begin
+          opened   = 0;
+          last_bit = 1'bx;
+          continue;
+        end
+        if (value === last_bit) run++;
+        else begin
+          if (opened && run < min_run) count++;
+          opened = last_bit !== 1'bx;
+          run = 1;
+          last_bit = value;
+        end
+      end
+    end
+  end
+  return count;
+endfunction
+
+task automatic check_runs(int min_run);
+  int count = short_runs(min_run);
+  $display("runs: %0d runs shorter than %0d bits on the stream", count, min_run);
+  if (count != 0) fail("run-length violation on the stream");
+endtask
+
+// PR(3,4,4,3) with the trellis pruned for minimum run 2, on a channel with minimum run 2
+task automatic test_read_run2();
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  logic [31:0] value;
+  open_traces();
+  power_on();
+  frame_beats = 64;
+  write_reg("CTRL", 32'h0000_0000);
+  write_reg("SYNC_PATTERN", SyncPattern);
+  write_reg("FRAME_LEN", 64);
+  write_reg("TARGET", 32'h0000_0043);
+  write_beam("PEQ_SWAP", 32'h0000_0801);
+  core_clocks(4);
+  write_reg("CTRL", 32'h0000_0100);
+  read_reg("TARGET", value);
+  if (value !== 32'h0000_0043) fail($sformatf("TARGET reads %h", value));
+  start_channel("read_run2");
+  wait_channel_end();
+  frames = check_stream();
+  if (frames.truncated != 0 || frames.overflows != 0)
+    fail("truncation or overflow with a free stream");
+  meter = measure_ber(frames);
+  check_read_end(frames, meter);
+  if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
+  check_runs(2);
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
 // Noise ahead of the signal drives the frequency register to its period clamp, so the pull-in
 // starts from the edge of the range. Lock and the first sync are counted from the signal. The
 // first mark is placed at bit 960, so the next one at bit 3,008 is too late and the first
 // must be taken.
 task automatic test_noise_acquire(bit mode, real offset);
-  localparam int NoiseBits = 4000;
+  int noise_bits_asked = plusarg_int("noise_bits", 4000);
   localparam int SignalBits = 6000;
   int osr = mode ? 8 : 4;
   real bits_per_line = 2.0 * (1.0 + offset) / real'(osr);
@@ -92,15 +172,15 @@ task automatic test_noise_acquire(bit mode, real offset);
   logic [31:0] value;
   nrc_stream_checker frames;
   nrc_ber_meter meter;
-  max_cycles = 64'(NoiseBits + SignalBits) * (osr / 2) + 20000;
+  max_cycles = 64'(noise_bits_asked + SignalBits) * (osr / 2) + 20000;
   open_traces();
   power_on();
   configure_read(mode, 128);
   write_case_file("noise", $sformatf(
                   "{\"bits\": %0d, \"osr\": %0d, \"frame_len\": 2048, \"snr_db\": 10.0, \"defects\": [{\"type\": \"dropout\", \"start\": 0, \"length\": %0d, \"depth\": 0.0, \"onset\": 0}]}",
-                  NoiseBits,
+                  noise_bits_asked > 0 ? noise_bits_asked : 64,
                   osr,
-                  NoiseBits
+                  noise_bits_asked > 0 ? noise_bits_asked : 64
                   ));
   write_case_file("signal", $sformatf(
                   "{\"bits\": %0d, \"osr\": %0d, \"frame_len\": 2048, \"first_sync\": 960, \"snr_db\": 26.0, \"freq_offset\": %.4f}",
@@ -110,13 +190,23 @@ task automatic test_noise_acquire(bit mode, real offset);
                   ));
   make_channel_from({run_dir, "/noise.json"}, "noise");
   make_channel_from({run_dir, "/signal.json"}, "signal", 1);
-  join_channel_parts("noise", "signal", noise_lines, noise_bits);
+  if (noise_bits_asked > 0) join_channel_parts("noise", "signal", noise_lines, noise_bits);
+  else begin
+    // the signal alone, for comparison
+    if ($system(
+            {"cp ", run_dir, "/signal.wave ", run_dir, "/channel.wave && cp ", run_dir,
+                 "/signal.bits ", run_dir, "/channel.bits"}
+        ) != 0)
+      $fatal(1, "cannot copy the signal part");
+    noise_lines = 0;
+    noise_bits  = 0;
+  end
   clear_traces();
   u_afe.open_wave({run_dir, "/channel.wave"});
   afe_run = 1'b1;
 
   // noise: no lock, frequency register at the end of it
-  wait (u_afe.lines >= noise_lines - 100);
+  wait (u_afe.lines + 100 >= noise_lines);
   read_beam("FREQ", value);
   read_beam("STATUS", status);
   $display("noise_acquire: FREQ %h, STATUS %h at the end of the noise", value[19:0], status);
@@ -144,6 +234,7 @@ task automatic test_noise_acquire(bit mode, real offset);
     fail($sformatf("first sync at signal bit %0d, limit 3,000", first - noise_bits));
   if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
   check_detect_latency();
+  check_runs(3);
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
@@ -241,6 +332,7 @@ task automatic test_bank_swap(bit mode);
   meter = measure_ber(frames);
   check_read_end(frames, meter);
   if (check_grid(frames, meter) != 0) fail("frames left the sync grid at a swap");
+  check_runs(3);
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
@@ -306,9 +398,10 @@ endtask
 // The channel writes its mark with bits 7 to 9 inverted, so every mark differs from
 // SYNC_PATTERN in exactly 3 bits. err_tol 3 takes it, err_tol 2 never does, and a mask
 // over those bits with err_tol 0 takes it again. A 16-bit pattern of the last half of the
-// mark heads a frame that starts 16 bits into the mark, and sync_len 0 finds nothing.
+// mark heads a frame that starts 16 bits into the mark, sync_len 0 finds nothing, and
+// sync_len 40 acts as 32.
 localparam logic [31:0] FlippedBits = 32'h01C0_0000;
-localparam int SyncPhases = 5;
+localparam int SyncPhases = 6;
 
 task automatic sync_phase(logic [31:0] frame_ctrl, logic [31:0] pattern, logic [31:0] mask,
                           int unsigned cycles, output int unsigned found,
@@ -337,13 +430,15 @@ task automatic test_sync_tolerance();
       32'h0442_2001,
       32'h0440_2001,
       32'h0440_1001,
-      32'h0443_0001
+      32'h0443_0001,
+      32'h0443_2801
   };
   logic [31:0] pattern[SyncPhases] = '{
       SyncPattern,
       SyncPattern,
       SyncPattern,
       SyncPattern & 32'hFFFF,
+      SyncPattern,
       SyncPattern
   };
   logic [31:0] mask[SyncPhases] = '{
@@ -351,10 +446,11 @@ task automatic test_sync_tolerance();
       32'hFFFF_FFFF,
       ~FlippedBits,
       32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
       32'hFFFF_FFFF
   };
-  int expect_frames[SyncPhases] = '{1, 0, 1, 1, 0};
-  int frame_shift[SyncPhases] = '{0, 0, 0, 16, 0};
+  int expect_frames[SyncPhases] = '{1, 0, 1, 1, 0, 1};
+  int frame_shift[SyncPhases] = '{0, 0, 0, 16, 0, 0};
   int unsigned found[SyncPhases];
   int unsigned beats[SyncPhases];
   int phase_start[SyncPhases+1];
@@ -493,6 +589,9 @@ task automatic test_event_strobes();
   logic [15:0] event_addr = beam_addr("EVENT");
   logic [15:0] enable_addr = beam_addr("EVENT_EN");
   logic [15:0] clear_addr = beam_addr("CNT_CLEAR");
+  longint unsigned arrival;
+  logic defect_was = 1'b1;
+  int rises = 0;
   power_on();
   configure_read(0, 64);
   core_clocks(400);
@@ -501,6 +600,24 @@ task automatic test_event_strobes();
   read_beam("CNT_DEFECTS", value);
   if (value == 0) fail("CNT_DEFECTS did not count the silence");
   if (irq !== 1'b0) fail("irq_o high with EVENT_EN clear");
+
+  // a flush in silence loads FE_INIT, and the silence keeps it
+  write_beam("FE_INIT", 32'h0000_FB64);
+  write_reg("CTRL", 32'h0000_0000);
+  write_reg("CTRL", 32'h0000_0100);
+  core_clocks(8);
+  for (int i = 0; i < 400; i++) begin
+    @(posedge clk);
+    if (gain_code !== 8'h64 || offset_code !== 8'hFB) begin
+      fail($sformatf(
+           "codes %h %h after a flush in silence, expected FE_INIT 64 FB", gain_code, offset_code));
+      break;
+    end
+  end
+
+  write_beam("FE_INIT", 32'h0000_0080);
+  write_reg("CTRL", 32'h0000_0000);
+  write_reg("CTRL", 32'h0000_0100);
 
   // PEQ_SWAP: a swap bit without its byte strobe is no request, byte 1 alone stores the
   // code, and a swap without byte 1 carries the stored code
@@ -549,22 +666,161 @@ task automatic test_event_strobes();
   bus.write(clear_addr, 32'h0000_0020, status, 4'b0001);
   expect_beam_value("CNT_DEFECTS", 32'h0, "after CNT_CLEAR");
 
-  // signal, then silence again for a second event, dropped by its enable
+  // Signal: the detector restarts within 32 cycles of the first pair and no hold follows, as
+  // in late_signal. Then silence again for a second event, which irq_o follows through its
+  // enable.
   start_channel("read_4x");
-  core_clocks(3000);
+  arrival = cycle;
+  for (int i = 0; i < 3000; i++) begin
+    @(posedge clk);
+    if (defect === 1'b1 && defect_was === 1'b0 && cycle > arrival + 34) begin
+      rises++;
+      $display("event_strobes: defect_o rose %0d cycles after the signal, codes %0d %0d",
+               cycle - arrival, gain_code, $signed(offset_code));
+    end
+    defect_was = defect;
+  end
+  if (rises != 0) fail($sformatf("defect_o rose %0d times after the restart", rises));
+  read_beam("EVENT", value);
+  $display("event_strobes: EVENT %h at the end of the signal", value);
   afe_run = 1'b0;
   core_clocks(400);
   read_beam("EVENT", value);
   if (!value[4]) fail($sformatf("EVENT %h, no defect_start on the second silence", value));
   if (irq !== 1'b1) fail("irq_o low with defect_start set and enabled");
   expect_beam_value("CNT_DEFECTS", 32'h1, "after the second silence");
-  write_beam("EVENT_EN", 32'h2F);
-  expect_irq(1'b0, enable_addr, "disabling defect_start");
-  write_beam("EVENT_EN", 32'h3F);
-  expect_irq(1'b1, enable_addr, "enabling every event");
+  write_beam("EVENT_EN", 32'h00);
+  expect_irq(1'b0, enable_addr, "disabling every event");
+  write_beam("EVENT_EN", 32'h10);
+  expect_irq(1'b1, enable_addr, "enabling defect_start");
+endtask
+
+// late_signal from initial codes 2.8 dB below nominal gain and 2.5 LSB of offset, loaded by
+// the flush that enables the beam. The gain code travels about 45 codes after the restart, so
+// the drift test can arm at gain lock while the code still climbs. Its hold is bounded by the
+// budget and may come once, as after a level step.
+task automatic test_late_signal_init();
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  logic [31:0] value;
+  longint unsigned arrival;
+  logic defect_was = 1'b0;
+  int rises = 0;
+  int first;
+  open_traces();
+  power_on();
+  write_beam("FE_INIT", 32'h0000_FB64);
+  configure_read(0, 64);
+
+  // silence from the initial codes
+  for (int i = 0; i < 4000; i++) begin
+    @(posedge clk);
+    if (i >= 8 && (gain_code !== 8'h64 || offset_code !== 8'hFB)) begin
+      fail($sformatf("codes %h %h in the silence, expected FE_INIT 64 FB", gain_code, offset_code));
+      break;
+    end
+    if (i >= 100 && defect !== 1'b1) begin
+      fail($sformatf("defect_o low %0d cycles into the silence", i));
+      break;
+    end
+  end
+
+  // signal: one restart, then at most one hold
+  start_channel("read_4x");
+  arrival = cycle;
+  while (!u_afe.exhausted) begin
+    @(posedge clk);
+    if (defect === 1'b1 && defect_was === 1'b0 && cycle > arrival + 34) begin
+      rises++;
+      $display("late_signal_init: defect_o rose %0d cycles after the signal, codes %0d %0d",
+               cycle - arrival, gain_code, $signed(offset_code));
+    end
+    defect_was = defect;
+  end
+  wait_channel_end();
+  read_beam("EVENT", value);
+  $display("late_signal_init: EVENT %h, gain code %0d at the end", value, gain_code);
+  if (rises > 1) fail($sformatf("defect_o rose %0d times after the restart", rises));
+
+  frames = check_stream();
+  if (frames.truncated != 0 || frames.overflows != 0 || frames.slips != 0)
+    fail("truncation, overflow or slip with a free stream");
+  meter = measure_ber(frames);
+  first = first_frame_position(meter);
+  $display("late_signal_init: first frame at signal bit %0d", first);
+  if (meter.frames_aligned == 0) fail("no frame matched the transmitted bits");
+  if (first < 0 || first > 3000) fail($sformatf("first sync at bit %0d, limit 3,000", first));
+  if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
+// Two silent dropouts that each swallow two marks and a late slip of 3 bits give the six
+// beam counters different values, so a read or clear that takes the wrong counter shows.
+// Everything is read while the signal lasts, because the silence after it starts a defect.
+localparam int CounterCount = 6;
+
+task automatic read_counters(output logic [31:0] values[CounterCount]);
+  string names[CounterCount] = '{
+      "CNT_SYNC_FOUND",
+      "CNT_SYNC_MISSED",
+      "CNT_SLIPS",
+      "CNT_DROPPED_BITS",
+      "CNT_LOST_BEATS",
+      "CNT_DEFECTS"
+  };
+  foreach (names[i]) read_beam(names[i], values[i]);
+endtask
+
+task automatic test_counters();
+  localparam int JumpBit = 3100;
+  logic [31:0] values[CounterCount];
+  logic [31:0] cleared[CounterCount];
+  logic [31:0] expected[CounterCount] = '{0, 4, 1, 3, 0, 2};
+  int marks = 0;
+  int fd;
+  int index;
+  int start;
+  int stop;
+  int cycle_at;
+  start_read_traffic("counters", 0, 64);
+  fd = $fopen({run_dir, "/channel.sync"}, "r");
+  if (fd != 0) begin
+    while ($fscanf(
+        fd, "%d %d %d %d", index, start, stop, cycle_at
+    ) == 4)
+    if (start < 13300) marks++;
+    $fclose(fd);
+  end
+  wait (u_afe.lines >= 2 * JumpBit);
+  u_afe.jump(-2 * 3);
+  wait (u_afe.lines >= 2 * 13800);
+
+  // the six values, then each clear alone
+  read_counters(values);
+  $display(
+      "counters: found %0d missed %0d slips %0d dropped %0d lost %0d defects %0d, %0d marks before bit 13,300",
+      values[0], values[1], values[2], values[3], values[4], values[5], marks);
+  for (int i = 1; i < CounterCount; i++)
+    if (values[i] !== expected[i])
+      fail($sformatf("counter %0d reads %0d, expected %0d", i, values[i], expected[i]));
+  if (values[0] != marks - 4)
+    fail($sformatf("CNT_SYNC_FOUND %0d, expected %0d marks less 4 missed", values[0], marks));
+  for (int i = 0; i < CounterCount; i++) begin
+    write_beam("CNT_CLEAR", 32'(1) << i);
+    read_counters(cleared);
+    for (int k = 0; k < CounterCount; k++) begin
+      logic [31:0] want = k <= i ? 32'h0 : values[k];
+      // a mark can be found between the clear and the reads
+      if (k == 0 ? cleared[k] > 3 : cleared[k] !== want)
+        fail($sformatf("counter %0d reads %0d after CNT_CLEAR bit %0d", k, cleared[k], i));
+    end
+  end
+  wait_channel_end();
+  void'(check_stream());
 endtask
 
 task automatic run_audit_test(string name);
+  apb_idle_check = 1'b1;
   case (name)
     "noise_acq_4x_plus2": test_noise_acquire(0, 0.02);
     "noise_acq_4x_minus2": test_noise_acquire(0, -0.02);
@@ -577,9 +833,14 @@ task automatic run_audit_test(string name);
     "nco_wrap_8x": test_nco_wrap_8x();
     "fade_8x": test_fade_8x();
     "event_strobes": test_event_strobes();
-    "read_bp_4x": test_read(0, "read_4x");
-    "read_bp_8x": test_read(1, "read_8x");
-    "long_run_8x", "long_run_8x_minus2": test_read(1, name);
+    "late_signal_init": test_late_signal_init();
+    "counters": test_counters();
+    "read_run2": test_read_run2();
+    "read_bp_4x", "read_bp_8x", "long_run_8x", "long_run_8x_minus2": begin
+      bit mode = name != "read_bp_4x";
+      test_read(mode, name == "read_bp_4x" ? "read_4x" : name == "read_bp_8x" ? "read_8x" : name);
+      check_runs(3);
+    end
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
