@@ -166,16 +166,17 @@ gate:
 	  cd $(GATE_TOP)/run && timeout $(GATE_TIMEOUT) ../sim +test=$(GATE_TEST) +seed=$$seed \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed +root=$(CURDIR) +rundir=$(CURDIR)/$(GATE_TOP)/run \
 	    > sim.log 2>&1; \
-	  status=$$?; tail -5 sim.log; echo "run time $$(($$(date +%s) - start)) s"; \
+	  status=$$?; echo $$status > status; tail -5 sim.log; echo "run time $$(($$(date +%s) - start)) s"; \
 	  test $$status -eq 0 && grep -q '^TEST PASSED' sim.log
 
 $(BUILD_DIR)/gate-fault/%/1_2_yosys.v: $(GATE_PRODUCT) dv/gate/faults.tsv dv/gate/fault.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/gate/fault.py dv/gate/faults.tsv $* $(GATE_PRODUCT) $@
 
-# Every planted fault must fail make gate in the check that its row names. A build error, a
-# crash or the wall-clock limit on the Verilator run is no detection, only a TEST FAILED from
-# the testbench (its checks or its cycle watchdog) is.
+# Every planted fault must fail make gate in the check that its row names. Only a failure that
+# the testbench reports counts, an ERROR line of its checks or TEST FAILED of its cycle watchdog.
+# A build error, a crash or the wall-clock limit on the Verilator run (exit status 124) is no
+# detection. Under Verilator the testbench stops at its $error before it prints TEST FAILED.
 GATE_FAULTS = $(shell awk -F'\t' '!/^\#/ && $$1 != "name" { print $$1 }' dv/gate/faults.tsv)
 
 gate-faults:
@@ -184,16 +185,17 @@ gate-faults:
 	for fault in $(GATE_FAULTS); do \
 	  check=$$(awk -F'\t' -v name=$$fault '$$1 == name { print $$2 }' dv/gate/faults.tsv); \
 	  work=$(BUILD_DIR)/gate-fault/$$fault; \
-	  mkdir -p $$work && rm -f $$work/sim.log $$work/top/run/sim.log; \
+	  mkdir -p $$work && rm -f $$work/sim.log $$work/top/run/sim.log $$work/top/run/status; \
 	  echo "planted fault $$fault, expected to fail the $$check check"; \
 	  start=$$(date +%s); \
 	  if $(MAKE) --no-print-directory gate GATE_FAULT=$$fault > $$work.log 2>&1; then \
 	    echo "  not detected, make gate passed"; failed=1; \
-	  elif [ "$$check" = icarus ] && grep -q 'TEST FAILED' $$work/sim.log 2>/dev/null; then \
-	    echo "  detected by the Icarus check: $$(grep -m1 ERROR $$work/sim.log)"; \
+	  elif [ "$$check" = icarus ] && grep -q 'ERROR:\|TEST FAILED' $$work/sim.log 2>/dev/null; then \
+	    echo "  detected by the Icarus check: $$(grep -m1 'ERROR:\|TEST FAILED' $$work/sim.log)"; \
 	  elif [ "$$check" = $(GATE_TEST) ] && grep -q '^TEST PASSED' $$work/sim.log 2>/dev/null && \
-	       grep -q 'TEST FAILED' $$work/top/run/sim.log 2>/dev/null; then \
-	    echo "  Icarus check passed, detected by top/$(GATE_TEST): $$(grep -m1 'ERROR' $$work/top/run/sim.log)"; \
+	       ! grep -qx '0\|124' $$work/top/run/status 2>/dev/null && test -f $$work/top/run/status && \
+	       grep -q 'ERROR:\|TEST FAILED' $$work/top/run/sim.log 2>/dev/null; then \
+	    echo "  Icarus check passed, detected by top/$(GATE_TEST): $$(grep -m1 'ERROR:\|TEST FAILED' $$work/top/run/sim.log)"; \
 	  else \
 	    echo "  make gate failed, but not in the $$check check, see $$work.log"; failed=1; \
 	  fi; \
