@@ -456,6 +456,154 @@ the second half of the first frame. It prints the worst and mean first-sync bit 
 sign, and it fails when any run is above 3,000 bits, gives no figure or fails
 any other check of its test, and it names each failed run with its first error.
 
+Gate-level check
+----------------
+
+``make gate`` runs outside CI on the ``nrc_rdc1`` netlist that ``make synth``
+writes (``1_2_yosys.v``), and it runs ``make synth`` first when that netlist is
+missing. Its steps run in the order below, and the first step that fails stops
+the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - step
+     - check
+   * - set and reset ties
+     - Yosys reads the netlist with the ASAP7 cells as black boxes, flattens it
+       and counts the ``DFFASRHQNx1_ASAP7_75t_R`` instances whose ``RESETN`` or
+       ``SETN`` is tied high, by a ``TIEHIx1`` cell or a constant. Every
+       instance must have one of the two tied high.
+   * - flip-flop models
+     - Icarus runs the platform Verilog model of ``DFFASRHQNx1_ASAP7_75t_R``
+       beside its Liberty function as Yosys reads it, over 100,000 random steps
+       of ``D``, ``CLK``, ``RESETN`` and ``SETN`` (``tb_nrc_flop_models``). The
+       two outputs must agree wherever both are known, and at least 10,000
+       compared steps must have both pins low.
+   * - reset from X
+     - Icarus runs the netlist with the platform Verilog cell models
+       (``tb_nrc_rdc1_gate``). Both resets are released after 16 core clocks
+       from an unknown state. From 8 bus clocks later every control output must
+       be known, and ID and every global register that ``nrc_regs.h`` gives a
+       reset value must read that value.
+   * - ``top/read_4x``
+     - Yosys flattens the netlist into the cell functions of the ASAP7 Liberty
+       files, keeping the register bank as a module, and Verilator runs
+       ``read_4x`` of the top-level testbench on it (``dv/top/tb_gate.f``), with
+       the seed that ``dv/run_tests.py`` gives the RTL run and the bit-true
+       replay.
+
+``DFFASRHQNx1_ASAP7_75t_R`` is the only ASAP7 flip-flop with both an
+asynchronous set and reset, and synthesis maps every flip-flop with an
+asynchronous reset to it, tying the unused pin high. The Liberty function keeps
+the inverted state ``IQN``, clears it while ``SETN`` is low, presets it while
+``RESETN`` is low and gives ``clear_preset_var1 : L`` for both low. The UDP of
+the Verilog model also clears ``IQN`` while ``SETN`` is low, whatever
+``RESETN`` is, so in both models ``SETN`` wins and ``QN`` is low. Yosys 0.69
+builds the same priority from ``clear_preset_var1``, which the flip-flop model
+step confirms. In the netlist the case cannot arise anyway, because the tie step
+finds one of the two pins tied high on every instance.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``dv/gate/faults.tsv`` holds deliberate test faults for the gate-level check.
+``make gate GATE_FAULT=<name>`` has ``dv/gate/fault.py`` apply one of them to a
+copy of the netlist in ``build/gate-fault/<name>`` and runs every step of ``make
+gate`` on the copy. The netlist of ``make synth`` is never changed. The script
+finds the cell by its module and instance name, and it fails when the cell, the
+pin or the expected cell type is not found, so a fault that no longer fits a
+later netlist stops the run and is never skipped. ``make gate-faults`` runs
+every row and fails unless each fault fails the check that its row names, and
+only a failure that the testbench reports counts (an ``ERROR`` line of its
+checks, or ``TEST FAILED`` from its cycle watchdog). A build error, a crash or
+the wall-clock limit of the Verilator run is not a detection. For a
+``top/read_4x`` row the Icarus check must pass first, so that the Verilator run
+takes place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - fault
+     - change in the copy
+     - check that must fail
+   * - ``frame_len_reset``
+     - ``RESETN`` of ``frame_len_q[0]`` in ``nrc_regbank`` tied to 1, so FRAME_LEN
+       bit 0 is never reset
+     - reset from X
+   * - ``llr_inverted``
+     - the ``OAI21x1`` cell that loads LLR bit 0 of ``bit_o`` in
+       ``nrc_sova_output`` replaced by an ``OA21x2``, which inverts that bit
+     - ``top/read_4x``
+
+Results
+~~~~~~~
+
+The figures below come from one ``make gate`` and one ``make gate-faults`` on
+the netlist of the current RTL (257,736 cells, worst slack +262.5 ps at the
+slow corner after ``make synth``, which took 12 min 10 s). The machine had 8
+cores and 23 GB and was shared with other jobs, so the times are only a guide.
+
+.. list-table:: ``make gate``
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - step
+     - result
+     - time
+     - peak memory
+   * - set and reset ties
+     - 18,019 ``DFFASRHQNx1`` instances, ``SETN`` tied high on 17,814 and
+       ``RESETN`` on 205, none with both pins free
+     - 1 min
+     - 2.4 GB
+   * - flip-flop models
+     - 99,994 steps compared, 24,996 of them with both pins low, no mismatch
+     - 1 s
+     -
+   * - reset from X
+     - every control output known after reset, ID and 24 global registers
+       read their reset values
+     - 12 min
+     - 3.1 GB
+   * - ``top/read_4x``
+     - ``TEST PASSED``, bit-true replay equal over 24,757 cycles and 717
+       beats, no bit error in 11,264 bits
+     - flatten 300 s, build 1,347 s, run 162 s
+     - 10.8 GB (Verilator)
+   * - whole target
+     - pass
+     - 42 min 31 s
+     - 10.8 GB
+
+.. list-table:: ``make gate-faults``
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - fault
+     - result
+     - time
+   * - ``frame_len_reset``
+     - failed in reset from X, FRAME_LEN read ``0000004X`` against
+       ``00000040``
+     - 426 s
+   * - ``llr_inverted``
+     - passed reset from X, then failed in ``top/read_4x``. The bit-true
+       replay differed from beat 0 on (LLR -23 seen, -24 expected), and the
+       stream check found LLRs of -32.
+     - 498 s, of which 55 s in Verilator
+   * - whole target
+     - pass
+     - 15 min 24 s, 3.1 GB
+
+The Verilator model of the ``llr_inverted`` copy was built by an earlier run of
+``make gate-faults`` (flatten 216 s, build about 1,150 s, 10.8 GB), and the run
+above reused it. That earlier run accepted only ``TEST FAILED`` as a detection,
+so it reported the fault as missed, because under Verilator the testbench stops
+at its ``$error`` before it prints ``TEST FAILED``.
+
 Status
 ------
 
