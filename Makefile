@@ -180,6 +180,7 @@ $(BUILD_DIR)/gate-fault/%/1_2_yosys.v: $(GATE_PRODUCT) dv/gate/faults.tsv dv/gat
 GATE_FAULTS = $(shell awk -F'\t' '!/^\#/ && $$1 != "name" { print $$1 }' dv/gate/faults.tsv)
 
 gate-faults:
+	@test -n "$(GATE_FAULTS)" || { echo "no fault in dv/gate/faults.tsv"; exit 1; }
 	@test -f $(GATE_PRODUCT) || $(MAKE) --no-print-directory synth SYN_TOP=nrc_rdc1
 	@failed=0; \
 	for fault in $(GATE_FAULTS); do \
