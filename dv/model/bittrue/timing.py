@@ -9,6 +9,7 @@ NCO_W = 24
 INTERP_DELAY = 10
 PD_DELAY = 2
 ESTIMATE_AGE = 64
+PULL_IN_RANGE = 1 << 30
 FIRST_SPAN = 6
 
 PULL_IN = 0
@@ -93,8 +94,8 @@ class Timing:
         self.lock_count = 0
         self.corr = 0
         self.stage1 = None
-        self.e_prev = 0
-        self.prev_ok = 0
+        self.e_prev = [0, 0]
+        self.prev_ok = [0, 0]
         self.fd_close = None
         self.tail = 0
         self.hold_prev = 0
@@ -143,7 +144,7 @@ class Timing:
             # coasting shows the hold of the clear cycle itself, tail included, and the error
             # register still shows the word of two cycles before
             self.hold_prev = hold
-            phase_error = None if pd_out is None else pd_out >> 12
+            phase_error = None if pd_out is None else pd_out[0] >> 12
             return strobe_out, phase_error, remainder_now, None, status
 
         valid = lanes.valid
@@ -181,8 +182,9 @@ class Timing:
                     qualified.append((a, b, offset))
             if len(qualified) == 1:
                 a, b, offset = qualified[0]
-                error = signed(crossing_error(a, b, offset, remainder_word, period_word,
-                                              cfg.exp_phase << 15), 24)
+                error = (signed(crossing_error(a, b, offset, remainder_word, period_word,
+                                               cfg.exp_phase << 15), 24),
+                         int(a >= 0 and b < 0))
             self.pd_first = False
             self.prev_sample = lanes.sample1 if lanes.mode == 0 else lanes.sample0
         elif not cfg.timing_en:
@@ -199,7 +201,7 @@ class Timing:
         self.remainder = max(s, 0)
         self.carry = min(s, 0)
         self.period = NOMINAL_PERIOD + (self.freq_next_for_period if cfg.timing_en else 0)
-        phase_error = None if pd_out is None else pd_out >> 12
+        phase_error = None if pd_out is None else pd_out[0] >> 12
         return strobe_out, phase_error, remainder_now, nco_mu, status
 
     def schedule_interp(self):
@@ -229,7 +231,9 @@ class Timing:
         self.interp_out[arrival + INTERP_DELAY] = Strobe(interpolate(*window, mu),
                                                         self.words[k][1])
 
-    def loop(self, error, strobe, hold, cfg, nco):
+    def loop(self, detected, strobe, hold, cfg, nco):
+        """detected is the phase error with the direction of its crossing (1 falling), or
+        None."""
         freq_lock, phase_lock = self.state != PULL_IN, self.state == TRACK
         self.freq_next_for_period = self.acc >> 12
         if not cfg.timing_en:
@@ -257,26 +261,28 @@ class Timing:
 
         # first stage of this error, the correction leaves here
         corr = 0
-        if error is not None:
+        if detected is not None:
+            error, fall = detected
             kp = cfg.kp_trk_shift if phase_lock else cfg.kp_acq_shift
             ki = cfg.ki_trk_shift if phase_lock else cfg.ki_acq_shift
             if self.state != PULL_IN and not hold:
                 corr = error >> kp
-            # run residual against the nearest whole number of periods of this cycle
-            rho_value = error - self.e_prev
+            # residual against the last crossing of the same direction, to the nearest whole
+            # number of periods of this cycle
+            rho_value = error - self.e_prev[fall]
             if rho_value + (self.period >> 1) < 0:
                 rho_value += self.period
             elif rho_value + (self.period >> 1) - self.period >= 0:
                 rho_value -= self.period
             threshold = cfg.ph_lock_thr << 14
             self.stage1 = ((error << 12) >> ki, rho_value, -threshold < error < threshold,
-                           bool(self.prev_ok and not hold))
-            self.e_prev = error
-            self.prev_ok = int(not hold)
+                           bool(self.prev_ok[fall] and not hold))
+            self.e_prev[fall] = error
+            self.prev_ok[fall] = int(not hold)
         else:
             self.stage1 = None
         if hold:
-            self.prev_ok = 0
+            self.prev_ok = [0, 0]
 
         # frequency detector window
         fd_close = None
@@ -297,7 +303,7 @@ class Timing:
                 window_count += 1
                 window = 1 << cfg.fd_win_shift
                 if window_count == window:
-                    value = self.sum >> cfg.fd_win_shift
+                    value = self.sum >> (cfg.fd_win_shift + 1)
                     threshold = cfg.fd_lock_thr << 8
                     clean = (max(1, window >> 4) <= self.used <= (window >> 2) + (window >> 3)
                              and self.off_grid <= self.used >> 1)
@@ -330,7 +336,7 @@ class Timing:
         elif hold:
             acc = self.acc
         elif self.fd_close is not None:
-            acc = self.acc + (self.fd_close[0] << 12)
+            acc = clamp(self.acc + (self.fd_close[0] << 12), -PULL_IN_RANGE, PULL_IN_RANGE)
         elif inc is not None:
             acc = self.acc + inc
         else:

@@ -210,7 +210,7 @@ def close_window(streak, used, off_grid, mean):
     cfg = tm.TimingCfg()
     model.window_count = (1 << cfg.fd_win_shift) - 1
     model.used, model.off_grid, model.streak = used, off_grid, streak
-    model.sum = mean << cfg.fd_win_shift
+    model.sum = mean << (cfg.fd_win_shift + 1)
     model.loop(None, True, 0, cfg, (2, True, 0))
     return model
 
@@ -226,6 +226,60 @@ def test_frequency_lock_needs_four_clean_windows():
     assert close_window(2, 13, 6, 100).streak == 3
     assert close_window(4, 13, 6, 100).streak == 4
     assert close_window(4, 30, 6, 100).streak == 0
+
+
+def test_window_mean_is_half_the_residual_sum():
+    # 64-strobe window: a residual sum of 12,800 closes as 12,800 >> 7 = 100
+    model = tm.Timing()
+    cfg = tm.TimingCfg()
+    model.window_count = (1 << cfg.fd_win_shift) - 1
+    model.used, model.off_grid, model.streak = 13, 6, 3
+    model.sum = 12800
+    model.loop(None, True, 0, cfg, (2, True, 0))
+    assert model.fd_close == (100, True)
+
+
+def test_residual_is_taken_against_the_same_direction():
+    model = tm.Timing()
+    cfg = tm.TimingCfg()
+    idle = (2, False, 0)
+    model.loop((100, 0), False, 0, cfg, idle)
+    assert model.stage1[3] is False
+    model.loop((5000, 1), False, 0, cfg, idle)
+    assert model.stage1[3] is False
+    model.loop((300, 0), False, 0, cfg, idle)
+    assert model.stage1[1] == 200 and model.stage1[3] is True
+    model.loop((5600, 1), False, 0, cfg, idle)
+    assert model.stage1[1] == 600 and model.stage1[3] is True
+
+    # a hold clears the flags of both directions
+    model.loop(None, False, 1, cfg, idle)
+    model.loop((700, 0), False, 0, cfg, idle)
+    assert model.stage1[3] is False
+    model.loop((5700, 1), False, 0, cfg, idle)
+    assert model.stage1[3] is False
+
+
+def test_window_step_is_held_to_the_pull_in_range():
+    cfg = tm.TimingCfg()
+    idle = (2, False, 0)
+    for start, step, expected in (((1 << 30) - (1 << 12), 1000, 1 << 30),
+                                  (-(1 << 30) + (1 << 12), -1000, -(1 << 30)),
+                                  (0, 1000, 1000 << 12)):
+        model = tm.Timing()
+        model.acc = start
+        model.fd_close = (step, False)
+        model.loop(None, False, 0, cfg, idle)
+        assert model.acc == expected
+
+    # the integral path in ACQUIRE is held only to the 32-bit range
+    model = tm.Timing()
+    model.state = tm.ACQUIRE
+    model.locks_prev = (1, 0)
+    model.acc = 1 << 30
+    model.stage1 = (1 << 20, 0, False, False)
+    model.loop(None, False, 0, cfg, idle)
+    assert model.acc == (1 << 30) + (1 << 20)
 
 
 def test_defect_hold_is_stretched_by_16_bits():
