@@ -336,7 +336,10 @@ class Timing:
         elif hold:
             acc = self.acc
         elif self.fd_close is not None:
-            acc = clamp(self.acc + (self.fd_close[0] << 12), -PULL_IN_RANGE, PULL_IN_RANGE)
+            # a step out of the pull-in range restarts from the nominal period
+            acc = self.acc + (self.fd_close[0] << 12)
+            if not -PULL_IN_RANGE <= acc <= PULL_IN_RANGE:
+                acc = 0
         elif inc is not None:
             acc = self.acc + inc
         else:

@@ -260,11 +260,13 @@ def test_residual_is_taken_against_the_same_direction():
     assert model.stage1[3] is False
 
 
-def test_window_step_is_held_to_the_pull_in_range():
+def test_window_step_out_of_the_pull_in_range_restarts_from_nominal():
     cfg = tm.TimingCfg()
     idle = (2, False, 0)
-    for start, step, expected in (((1 << 30) - (1 << 12), 1000, 1 << 30),
-                                  (-(1 << 30) + (1 << 12), -1000, -(1 << 30)),
+    for start, step, expected in (((1 << 30) - (1 << 12), 1000, 0),
+                                  (-(1 << 30) + (1 << 12), -1000, 0),
+                                  ((1 << 30) - (1000 << 12), 1000, 1 << 30),
+                                  (-(1 << 30) + (1000 << 12), -1000, -(1 << 30)),
                                   (0, 1000, 1000 << 12)):
         model = tm.Timing()
         model.acc = start
