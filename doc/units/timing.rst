@@ -297,7 +297,8 @@ word. The error is
 for the smallest ``j`` in 0 to 3 with ``e + (P >>> 1) >= 0``. So ``e`` lies in
 [-floor(P/2), ceil(P/2)) and is positive when the crossing is late. It is a
 24-bit signed value. The word of cycle *t* gives ``e`` in cycle *t*\ +2
-(register ``pd_error_q``). In the same cycle ``phase_error_o.valid`` is high
+(register ``pd_error_q``), together with the direction of its crossing
+(``pd_fall_q``, 1 for a falling crossing). In the same cycle ``phase_error_o.valid`` is high
 and ``phase_error_o.error`` is ``e >>> 12`` (12 bits, 2^-9 sample per LSB),
 whatever the loop state. No error is given while ``flush_i`` is high or
 ``timing_en`` is low in the cycle of the word or the next one.
@@ -378,7 +379,9 @@ Registers
      - phase lock counter
 
 All additions to ``acc_q`` saturate to its 32-bit range, so ``freq_o`` stays in
-[-2^19, 2^19 - 1].
+[-2^19, 2^19 - 1]. In ``PULL_IN`` the frequency register is further held to the
+pull-in range of plus or minus 2^18 NCO LSB (0.125 sample per bit, 3.125 %),
+described under Frequency detector.
 
 Pipeline
 ~~~~~~~~
@@ -394,18 +397,20 @@ of cycle *u*:
    corr_o   <= e >>> kp_shift   when the state is ACQUIRE or TRACK,
                                 hold is low and timing_en is high, else 0
    inc_q    <= (e * 2^12) >>> ki_shift              (36 bits)
-   rho_q    <= e - e_prev_q + k*P,   k in {-1, 0, 1}
-   good_q   <= -T_ph < e < T_ph,   T_ph = ph_lock_thr * 2^14
-   rho_ok_q <= prev_ok_q and not hold
-   e_prev_q <= e,   prev_ok_q <= not hold
+   rho_q       <= e - e_prev_q[f] + k*P,   k in {-1, 0, 1}
+   good_q      <= -T_ph < e < T_ph,   T_ph = ph_lock_thr * 2^14
+   rho_ok_q    <= prev_ok_q[f] and not hold
+   e_prev_q[f] <= e,   prev_ok_q[f] <= not hold
 
-``prev_ok_q`` is also cleared in every cycle of a hold and by a flush, reset or
-``timing_en`` low. ``P`` is the NCO period register in cycle *u*, and ``k`` is
+``f`` is ``pd_fall_q``, so each direction keeps its own last error
+(``e_prev_q[1]`` for falling and ``e_prev_q[0]`` for rising crossings) and its
+own flag. Both flags of ``prev_ok_q`` are also cleared in every cycle of a hold
+and by a flush, reset or ``timing_en`` low. ``P`` is the NCO period register in cycle *u*, and ``k`` is
 chosen so that ``rho_q`` lies in [-floor(P/2), ceil(P/2)):
 
 .. code-block:: text
 
-   d = e - e_prev_q
+   d = e - e_prev_q[f]
    k = 1    when d + (P >>> 1) < 0
    k = -1   when d + (P >>> 1) - P >= 0
    k = 0    otherwise
@@ -429,15 +434,24 @@ after two.
 Frequency detector
 ~~~~~~~~~~~~~~~~~~
 
-``rho`` is the run between two used crossings measured in NCO bits, minus its
-value rounded to the nearest whole number of bits, expressed in samples. The
-rounding is done against the period ``P`` and not against the nominal 4
-samples. Otherwise every run whose crossing errors fall on different sides of a
-grid point would carry an extra ``P - 4`` samples, which at 2 % offset is about
-0.08 sample per such run and keeps the window mean from settling. The sum of
-the residuals over a window of ``W = 2^fd_win_shift`` strobes is the phase
-drift of the window, so it does not depend on the signal amplitude or offset
-and can run alongside the gain and offset loops.
+``rho`` is the time from the last used crossing of the same direction to the
+current crossing, measured in NCO bits, minus its value rounded to the nearest
+whole number of bits, expressed in samples. A falling crossing is therefore
+measured against the falling crossing before it, which spans two runs. A DC
+error at the slicer moves rising and falling crossings in opposite directions,
+and the offset loop can leave such an error during acquisition. A residual
+taken between crossings of opposite direction would carry twice that shift with
+alternating sign, and together with the noise of two crossing errors it would
+often pass half a bit and wrap, which adds or removes four samples. Between
+crossings of the same direction the shift cancels. The rounding is done against
+the period ``P`` and not against the nominal 4 samples. Otherwise every
+residual whose crossing errors fall on different sides of a grid point would
+carry an extra ``P - 4`` samples, which at 2 % offset is about 0.08 sample and
+keeps the window mean from settling. The residuals of each direction sum to the
+phase drift between the first and last crossing of that direction in the
+window, so the sum over a window of ``W = 2^fd_win_shift`` strobes is about
+twice the phase drift of the window. It does not depend on the signal amplitude
+or offset and can run alongside the gain and offset loops.
 
 In ``PULL_IN`` without a hold, every strobe counts towards the window. Every
 residual that joins ``sum_q`` is counted in ``n``, and also in ``x`` when it
@@ -447,7 +461,7 @@ completes the window closes it in that cycle:
 
 .. code-block:: text
 
-   v          = sum_q >>> fd_win_shift
+   v          = sum_q >>> (fd_win_shift + 1)
    clean      = max(1, W >> 4) <= n <= (W >> 2) + (W >> 3)  and  x <= (n >> 1)
    fd_step_q <= clamp(v, -2^20, 2^20 - 1)
    fd_good_q <= clean  and  streak_q >= 3  and  -T_fd < v < T_fd
@@ -456,42 +470,59 @@ completes the window closes it in that cycle:
    sum_q     <= rho of this cycle (or 0), a new window starts
    n, x      <= counts of the rho of this cycle alone (0 or 1 each)
 
-In the next cycle ``acc_q`` gains ``fd_step_q * 2^12``, and the state becomes
-``ACQUIRE`` when ``fd_good_q`` is set. ``fd_lock_thr`` is therefore the
-residual frequency error in units of 2^-13 sample per bit. The window counter,
-``n``, ``x``, ``sum_q`` and ``streak_q`` (3 bits) are cleared outside
-``PULL_IN``. Every window applies its mean, whether it is clean or not.
+In the next cycle the window is applied to the frequency register, held to the
+pull-in range,
+
+.. code-block:: text
+
+   acc_q <= clamp(acc_q + fd_step_q * 2^12, -2^30, 2^30)
+
+and the state becomes ``ACQUIRE`` when ``fd_good_q`` is set. ``fd_lock_thr``
+is therefore the residual frequency error in units of 2^-13 sample per bit.
+The window counter, ``n``, ``x``, ``sum_q`` and ``streak_q`` (3 bits) are
+cleared outside ``PULL_IN``. Every window applies its mean, whether it is clean
+or not.
+
+The pull-in range of plus or minus 2^18 NCO LSB (0.125 sample per bit,
+3.125 %) covers the 2 % offset of the specification with margin. On noise the
+window means walk the frequency register to the edge of the range, where
+without it they would reach the period clamp (6.25 %). A signal that follows
+noise therefore starts its pull-in at most 5.125 % from its own frequency. On
+the bit-true chain at 4x, started at the edge of the range on the far side of
+a 2 % offset, the loop reached ``TRACK`` within 783 bits in 40 runs. The range
+does not apply in ``ACQUIRE`` and ``TRACK``.
 
 Frequency lock is thus declared at the close of a window whose mean lies inside
 ``T_fd`` when that window and the three before it are clean. A clean window has
 at least one used crossing per 16 bits, at most three per 8 bits, and no more
 than half of its residuals off the grid. The mean test alone cannot tell noise
-from data. The crossings of a noise-only input fall anywhere on the bit grid,
-the residual sum of a window is a random walk through zero, and about one
-64-bit window of noise in ten has a mean inside the default ``T_fd``. A
-noise-only input gave 37 to 60 used crossings per 64-bit window (standard
-deviation about 6), depending on the AFE and pre-equalizer, and about half of
-its residuals lie off the grid. At 37 roughly one noise window in a hundred is
-clean, so four clean windows in a row and a mean inside ``T_fd`` occur with a
-probability near 1e-9 per window. At 60 no window of 1,900 was clean. Data with
-a minimum run of three bits gives about 13 used crossings per 64-bit window,
-and 98 % of its windows are clean at 30 dB SNR and 76 % at 16 dB. Data with a
-minimum run of two bits has about 17 and more residuals off the grid, and locks
-more slowly. The streak makes frequency lock take at least four windows (256
-bits with the default window), which the acquisition budget of the calibration
-sequencer allows. These figures were measured with the window statistics
-logged, on the bit-true chain (37 crossings) and on the top-level testbench
-with its AFE model (60 crossings).
+from data, because the crossings of a noise-only input fall anywhere on the bit
+grid and the residual sum of a window is a random walk through zero. The count
+test tells them apart when the noise that reaches the detector is wide-band.
+Data with a minimum run of three bits gives about 14 used crossings per 64-bit
+window. Noise through a pass-through pre-equalizer gave 63 per window
+(standard deviation 6) on the bit-true chain, about half of its residuals lie
+off the grid, and none of 183 windows was clean. The top-level testbench with
+its AFE model gives about 60. Noise shaped by the pre-equalizer that the
+acquisition tests load for their channel is narrower. On the bit-true chain it
+gave about 19 crossings per window, five of the first eight windows were clean
+and the detector locked after about 780 bits, so the count test does not guard
+against lock on such noise. The streak makes frequency lock take at least four
+windows (256 bits with the default window), which the acquisition budget of the
+calibration sequencer allows.
 
 Like the phase lock threshold, ``T_fd`` must sit above the spread of the
-window mean and not at the wanted frequency accuracy. The residuals of a window
-sum to the difference of its last and first crossing errors, except where a
-residual wraps past half a bit. The mean of a 64-bit window near the right
-frequency scatters by about 0.02 sample per bit at 30 dB SNR and 0.06 at 16 dB.
-The window that declares lock also applies its own mean, so the frequency error
-handed to ``ACQUIRE`` is that scatter whatever the threshold, and the integral
-path removes it. The default of 128 (0.4 %) lets most clean windows near the
-right frequency declare lock at the nominal SNR.
+window mean and not at the wanted frequency accuracy. The residuals of one
+direction in a window sum to the difference of its last and first crossing
+errors, except where a residual wraps past half a bit. Near the right
+frequency the mean of a 64-bit window has a standard deviation of about 0.0025
+sample per bit at 30 dB SNR, 0.007 at 20 dB and 0.025 at 16 dB, on the
+bit-true chain at minimum run three, where all windows were clean at 30 and
+20 dB and 94 % at 16 dB. The window that declares lock also applies its own
+mean, so the frequency error handed to ``ACQUIRE`` is that scatter whatever
+the threshold, and the integral path removes it. The default of 128 (0.0156
+sample per bit, 0.4 %) lets nearly every clean window near the right frequency
+declare lock at the nominal SNR.
 
 Frequency estimate
 ~~~~~~~~~~~~~~~~~~
@@ -598,8 +629,9 @@ it is. ``status_o.coasting`` is the hold of the previous cycle.
 ``acc_q`` takes the first matching rule of each cycle, in this order: flush,
 reset or ``timing_en`` low (0), lock restart (unchanged), start of a hold in
 ``ACQUIRE`` or ``TRACK`` (coast value), hold (unchanged), window close of the
-previous cycle (``fd_step_q``), integral update (``inc_q``). A hold that starts
-in the cycle of a lock restart therefore coasts on the frequency register.
+previous cycle (``fd_step_q``, held to the pull-in range), integral update
+(``inc_q``). A hold that starts in the cycle of a lock restart therefore coasts
+on the frequency register.
 
 Status
 ~~~~~~
@@ -739,7 +771,8 @@ strobe, that the applied correction stays inside the clamp, and that ``freq_o``
 stays in its range. The loop checks that ``acc_q`` does not change in a hold
 after the cycle in which the hold started, that ``est_q`` changes only on a
 span result, a restart or a clear, that ``count_q`` never passes
-``2^span_q``, and that the lock streak never exceeds 4.
+``2^span_q``, that the lock streak never exceeds 4, and that ``acc_q`` stays
+inside the pull-in range in ``PULL_IN``.
 
 Test plan
 ---------

@@ -93,6 +93,7 @@ module nrc_timing
   logic prev_sample_ok_q;
   sample_t [PAIRS-1:0] pair_a, pair_b;
   logic [PAIRS-1:0] pair_cross;
+  logic [PAIRS-1:0] pair_fall;
   logic [PAIRS-1:0][TAUS-1:0] pair_therm;
 
   assign pair_a[0] = prev_sample_q;
@@ -106,6 +107,7 @@ module nrc_timing
       logic signed [SWING_W-1:0] swing_fall, swing_rise;
       falling = !pair_a[p][PEQ_W-1] && pair_b[p][PEQ_W-1];
       rising = pair_a[p][PEQ_W-1] && !pair_b[p][PEQ_W-1];
+      pair_fall[p] = falling;
       swing_fall = SWING_W'(pair_a[p]) - SWING_W'(pair_b[p]) - SWING_W'({1'b0, cfg_i.pd_amp_thr});
       swing_rise = SWING_W'(pair_b[p]) - SWING_W'(pair_a[p]) - SWING_W'({1'b0, cfg_i.pd_amp_thr});
       pair_cross[p] = (falling && !swing_fall[SWING_W-1]) || (rising && !swing_rise[SWING_W-1]);
@@ -120,6 +122,7 @@ module nrc_timing
   end
 
   logic [PAIRS-1:0] pd1_cross_q;
+  logic [PAIRS-1:0] pd1_fall_q;
   logic [PAIRS-1:0][TAUS-1:0] pd1_therm_q;
   grid_t [GRIDS-1:0] pd1_base_q;
   grid_t pd1_half_q;
@@ -145,6 +148,7 @@ module nrc_timing
 
   always_ff @(posedge clk_i) begin
     pd1_therm_q <= pair_therm;
+    pd1_fall_q  <= pair_fall;
     pd1_half_q  <= half_q;
     for (int j = 0; j < GRIDS; j++) begin
       pd1_base_q[j] <= grid_q[j] - GRID_W'({1'b0, remainder_i}) - exp_offset;
@@ -176,14 +180,17 @@ module nrc_timing
   end
 
   logic pd_valid_q;
+  logic pd_fall_q;
   logic signed [NCO_W-1:0] pd_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pd_valid_q <= 1'b0;
+      pd_fall_q  <= 1'b0;
       pd_error_q <= '0;
     end else begin
       pd_valid_q <= !clear && pd_one_cross;
+      pd_fall_q  <= pd1_fall_q[pd_pair];
       pd_error_q <= NCO_W'(pd_err_sel);
     end
   end
@@ -206,8 +213,9 @@ module nrc_timing
   logic signed [INC_W-1:0] lf_inc_q;
   logic signed [RHO_W-1:0] lf_rho_q;
   logic lf_valid_q, lf_good_q, lf_rho_ok_q;
-  logic signed [NCO_W-1:0] e_prev_q;
-  logic e_prev_ok_q;
+  logic [1:0][NCO_W-1:0] e_prev_q;
+  logic [1:0] e_prev_ok_q;
+  logic signed [NCO_W-1:0] e_prev;
   logic signed [RHO_W-1:0] rho_diff, rho_low, rho_high;
   grid_t rho_test_low, rho_test_high;
   logic signed [RHO_W-1:0] rho_wrapped;
@@ -216,12 +224,16 @@ module nrc_timing
   assign kp_shift = phase_lock ? cfg_i.kp_trk_shift : cfg_i.kp_acq_shift;
   assign ki_shift = phase_lock ? cfg_i.ki_trk_shift : cfg_i.ki_acq_shift;
 
+  // the residual is taken against the last crossing of the same direction, so a dc offset at the
+  // slicer, which moves rising and falling crossings apart, cancels
+  assign e_prev = e_prev_q[pd_fall_q];
+
   // run residual against the nearest whole number of periods, three-input sums only
-  assign rho_diff = pd_error_q - e_prev_q;
-  assign rho_low = pd_error_q - e_prev_q + RHO_W'(grid_q[1]);
-  assign rho_high = pd_error_q - e_prev_q - RHO_W'(grid_q[1]);
-  assign rho_test_low = GRID_W'(pd_error_q) - GRID_W'(e_prev_q) + half_q;
-  assign rho_test_high = GRID_W'(pd_error_q) - GRID_W'(e_prev_q) + half_less_period_q;
+  assign rho_diff = pd_error_q - e_prev;
+  assign rho_low = pd_error_q - e_prev + RHO_W'(grid_q[1]);
+  assign rho_high = pd_error_q - e_prev - RHO_W'(grid_q[1]);
+  assign rho_test_low = GRID_W'(pd_error_q) - GRID_W'(e_prev) + half_q;
+  assign rho_test_high = GRID_W'(pd_error_q) - GRID_W'(e_prev) + half_less_period_q;
 
   always_comb begin
     if (rho_test_low[GRID_W-1]) rho_wrapped = rho_low;
@@ -237,16 +249,16 @@ module nrc_timing
       lf_rho_ok_q <= 1'b0;
       lf_good_q   <= 1'b0;
       e_prev_q    <= '0;
-      e_prev_ok_q <= 1'b0;
+      e_prev_ok_q <= '0;
     end else begin
       lf_valid_q  <= !clear && pd_valid_q;
-      lf_rho_ok_q <= !clear && pd_valid_q && e_prev_ok_q && !hold;
+      lf_rho_ok_q <= !clear && pd_valid_q && e_prev_ok_q[pd_fall_q] && !hold;
       lf_good_q   <= pd_error_q > -ph_thr && pd_error_q < ph_thr;
       if (clear || hold) begin
-        e_prev_ok_q <= 1'b0;
+        e_prev_ok_q <= '0;
       end else if (pd_valid_q) begin
-        e_prev_q    <= pd_error_q;
-        e_prev_ok_q <= 1'b1;
+        e_prev_q[pd_fall_q]    <= pd_error_q;
+        e_prev_ok_q[pd_fall_q] <= 1'b1;
       end
     end
   end
@@ -292,6 +304,8 @@ module nrc_timing
 
   localparam logic signed [ACC_SUM_W-1:0] ACC_SUM_MAX = (ACC_SUM_W'(1) <<< (ACC_W - 1)) - 1;
   localparam logic signed [ACC_SUM_W-1:0] ACC_SUM_MIN = -(ACC_SUM_W'(1) <<< (ACC_W - 1));
+  localparam logic signed [ACC_SUM_W-1:0] PULL_IN_MAX = ACC_SUM_W'(PULL_IN_RANGE) <<< ACC_FRAC;
+  localparam logic signed [ACC_SUM_W-1:0] PULL_IN_MIN = -PULL_IN_MAX;
 
   always_comb begin
     if (fd_apply_q) acc_sum = ACC_SUM_W'(acc_q) + (ACC_SUM_W'(fd_step_q) <<< ACC_FRAC);
@@ -304,7 +318,11 @@ module nrc_timing
     else if (lock_restart) acc_d = acc_q;
     else if (coast_start) acc_d = coast;
     else if (hold) acc_d = acc_q;
-    else if (fd_apply_q || pd_update) begin
+    else if (fd_apply_q) begin
+      if (acc_sum > PULL_IN_MAX) acc_d = ACC_W'(PULL_IN_MAX);
+      else if (acc_sum < PULL_IN_MIN) acc_d = ACC_W'(PULL_IN_MIN);
+      else acc_d = ACC_W'(acc_sum);
+    end else if (pd_update) begin
       if (acc_sum > ACC_SUM_MAX) acc_d = ACC_W'(ACC_SUM_MAX);
       else if (acc_sum < ACC_SUM_MIN) acc_d = ACC_W'(ACC_SUM_MIN);
       else acc_d = ACC_W'(acc_sum);
@@ -375,7 +393,8 @@ module nrc_timing
   assign fd_close = fd_count && fd_win_q == fd_window - 1'b1;
   assign fd_rho_add = (lf_rho_ok_q && !hold) ? FD_SUM_W'(lf_rho_q) : '0;
   assign fd_rho_off = lf_rho_ok_q && !(lf_rho_q > -ph_thr && lf_rho_q < ph_thr);
-  assign fd_window_mean = fd_sum_q >>> cfg_i.fd_win_shift;
+  // every residual spans two runs, so the sum holds the window drift twice
+  assign fd_window_mean = fd_sum_q >>> ({1'b0, cfg_i.fd_win_shift} + 5'd1);
   assign fd_thr = FD_SUM_W'({cfg_i.fd_lock_thr, FD_THR_SHIFT'(0)});
 
   // clean window, as many crossings as data gives and most of them on the grid
@@ -569,6 +588,10 @@ module nrc_timing
   `NRC_ASSERT(a_span_count_in_range, !origin_q |-> count_q <= EST_COUNT_W'(1) << span_q, clk_i,
               rst_ni)
   `NRC_ASSERT(a_streak_in_range, fd_streak_q <= STREAK_W'(FD_CLEAN_WINDOWS), clk_i, rst_ni)
+  `NRC_ASSERT(
+      a_pull_in_range,
+      state_q == LOOP_PULL_IN |-> ACC_SUM_W'(acc_q) <= PULL_IN_MAX && ACC_SUM_W'(acc_q) >= PULL_IN_MIN,
+      clk_i, rst_ni)
   `NRC_ASSERT(a_error_in_range,
               pd_one_cross |-> (pd_err_sel >= -pd1_half_q - 1 && pd_err_sel <= pd1_half_q + 1),
               clk_i, rst_ni)

@@ -20,6 +20,7 @@ package nrc_timing_pkg;
   localparam int unsigned ACC_FRAC = 12;
   localparam int unsigned FD_SUM_W = 42;
   localparam int unsigned FD_CLEAN_WINDOWS = 4;
+  localparam int unsigned PULL_IN_RANGE = 1 << 18;
   localparam int unsigned LOCK_COUNT_W = 5;
   localparam int unsigned EST_PHASE_W = 38;
   localparam int unsigned EST_COUNT_W = 16;
