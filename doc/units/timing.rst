@@ -379,7 +379,7 @@ Registers
      - phase lock counter
 
 All additions to ``acc_q`` saturate to its 32-bit range, so ``freq_o`` stays in
-[-2^19, 2^19 - 1]. In ``PULL_IN`` the frequency register is further held to the
+[-2^19, 2^19 - 1]. In ``PULL_IN`` the frequency register also stays inside the
 pull-in range of plus or minus 2^18 NCO LSB (0.125 sample per bit, 3.125 %),
 described under Frequency detector.
 
@@ -470,12 +470,13 @@ completes the window closes it in that cycle:
    sum_q     <= rho of this cycle (or 0), a new window starts
    n, x      <= counts of the rho of this cycle alone (0 or 1 each)
 
-In the next cycle the window is applied to the frequency register, held to the
-pull-in range,
+In the next cycle the window is applied to the frequency register, which must
+stay inside the pull-in range:
 
 .. code-block:: text
 
-   acc_q <= clamp(acc_q + fd_step_q * 2^12, -2^30, 2^30)
+   s      = acc_q + fd_step_q * 2^12
+   acc_q <= s   when -2^30 <= s <= 2^30, else 0
 
 and the state becomes ``ACQUIRE`` when ``fd_good_q`` is set. ``fd_lock_thr``
 is therefore the residual frequency error in units of 2^-13 sample per bit.
@@ -484,13 +485,16 @@ cleared outside ``PULL_IN``. Every window applies its mean, whether it is clean
 or not.
 
 The pull-in range of plus or minus 2^18 NCO LSB (0.125 sample per bit,
-3.125 %) covers the 2 % offset of the specification with margin. On noise the
-window means walk the frequency register to the edge of the range, where
-without it they would reach the period clamp (6.25 %). A signal that follows
-noise therefore starts its pull-in at most 5.125 % from its own frequency. On
-the bit-true chain at 4x, started at the edge of the range on the far side of
-a 2 % offset, the loop reached ``TRACK`` within 783 bits in 40 runs. The range
-does not apply in ``ACQUIRE`` and ``TRACK``.
+3.125 %) covers the 2 % offset of the specification with margin. A step that
+would leave it restarts the pull-in from the nominal period instead of stopping
+at the edge. On noise the window means walk the register to the period clamp
+(6.25 %) when nothing limits them. Held at the edge of the range, the register
+would start a signal that follows noise up to 5.125 % from its frequency, where
+the residual of a pair of long runs can pass half a bit and the detector then
+often measures the wrong sign. In the unit testbench stimulus of noise followed
+by a read-back at 2 % offset, the bit-true model locked 255 to 330 bits after
+the noise with the restart and about 1,800 bits after it with the register
+held at the edge. The range does not apply in ``ACQUIRE`` and ``TRACK``.
 
 Frequency lock is thus declared at the close of a window whose mean lies inside
 ``T_fd`` when that window and the three before it are clean. A clean window has
@@ -629,7 +633,7 @@ it is. ``status_o.coasting`` is the hold of the previous cycle.
 ``acc_q`` takes the first matching rule of each cycle, in this order: flush,
 reset or ``timing_en`` low (0), lock restart (unchanged), start of a hold in
 ``ACQUIRE`` or ``TRACK`` (coast value), hold (unchanged), window close of the
-previous cycle (``fd_step_q``, held to the pull-in range), integral update
+previous cycle (``fd_step_q``, with the pull-in restart), integral update
 (``inc_q``). A hold that starts in the cycle of a lock restart therefore coasts
 on the frequency register.
 
@@ -806,3 +810,9 @@ initial state.
    * - ``track``
      - a run-length-limited read-back at +2 % or -2 % through pull-in,
        ``ACQUIRE`` and ``TRACK``, with a defect hold and a settling hold
+   * - ``track_level``
+     - the read-back of ``track`` with a DC level of a quarter of its
+       amplitude added, so that rising and falling crossings lie apart
+   * - ``noise``
+     - wide-band noise that walks the frequency register out of the pull-in
+       range, followed by the read-back of ``track`` at -2 %

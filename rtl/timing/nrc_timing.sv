@@ -319,8 +319,9 @@ module nrc_timing
     else if (coast_start) acc_d = coast;
     else if (hold) acc_d = acc_q;
     else if (fd_apply_q) begin
-      if (acc_sum > PULL_IN_MAX) acc_d = ACC_W'(PULL_IN_MAX);
-      else if (acc_sum < PULL_IN_MIN) acc_d = ACC_W'(PULL_IN_MIN);
+      // a step out of the pull-in range restarts from the nominal period, because past the range
+      // the detector can measure the wrong sign and would hold the register at its edge
+      if (acc_sum > PULL_IN_MAX || acc_sum < PULL_IN_MIN) acc_d = '0;
       else acc_d = ACC_W'(acc_sum);
     end else if (pd_update) begin
       if (acc_sum > ACC_SUM_MAX) acc_d = ACC_W'(ACC_SUM_MAX);

@@ -38,8 +38,9 @@ class Cycle:
 class Waveform:
     """Oversampled run-length-limited NRZ read-back at 4 samples per bit."""
 
-    def __init__(self, rng, offset, amplitude, noise, min_run=3, max_run=9):
+    def __init__(self, rng, offset, amplitude, noise, min_run=3, max_run=9, level=0.0):
         self.rng = rng
+        self.level = level
         self.step = (1.0 + offset) / 4.0
         self.amplitude = amplitude
         self.noise = noise
@@ -65,7 +66,7 @@ class Waveform:
         for edge in self.edges:
             value -= level * (1.0 + math.erf((t - edge) / (self.sigma * math.sqrt(2.0))))
             level = -level
-        out = self.amplitude * value + self.rng.gauss(0.0, self.noise)
+        out = self.amplitude * value + self.level + self.rng.gauss(0.0, self.noise)
         return max(-SAMPLE_LIMIT - 1, min(SAMPLE_LIMIT, int(round(out))))
 
 
@@ -199,10 +200,10 @@ def test_reset_span(rng, mode):
     return cycles
 
 
-def test_track(rng, mode, offset):
+def test_track(rng, mode, offset, level=0.0):
     cycles = []
     cfg = default_cfg(favg_shift=9)
-    wave = Waveform(rng, offset, amplitude=120.0, noise=4.0)
+    wave = Waveform(rng, offset, amplitude=120.0, noise=4.0, level=level)
     lanes = 2 if mode == 0 else 1
     total = 24000 if mode == 0 else 48000
     hold_start = total * 2 // 3
@@ -215,6 +216,27 @@ def test_track(rng, mode, offset):
             cycle.hold_defect = 1
         if n == hold_start + 3000:
             cycle.hold_settle = 1
+        cycles.append(cycle)
+    return cycles
+
+
+def test_noise(rng, mode, offset):
+    # wide-band noise walks the frequency register to the edge of the pull-in range, and the
+    # read-back that follows starts its pull-in from there
+    cycles = []
+    cfg = default_cfg()
+    wave = Waveform(rng, offset, amplitude=120.0, noise=4.0)
+    lanes = 2 if mode == 0 else 1
+    noise_cycles = 12000 if mode == 0 else 24000
+    for n in range(noise_cycles + 8 * noise_cycles // 6):
+        cycle = Cycle(mode, cfg)
+        if n < noise_cycles:
+            samples = [int(round(rng.gauss(0.0, 60.0))) for _ in range(lanes)]
+            samples = [max(-SAMPLE_LIMIT - 1, min(SAMPLE_LIMIT, value)) for value in samples]
+        else:
+            samples = [wave.sample() for _ in range(lanes)]
+        cycle.sample0 = samples[0]
+        cycle.sample1 = samples[1] if lanes == 2 else 0
         cycles.append(cycle)
     return cycles
 
@@ -282,6 +304,10 @@ def main():
         cycles = test_reset_span(rng, args.mode)
     elif args.test == "track":
         cycles = test_track(rng, args.mode, args.offset)
+    elif args.test == "track_level":
+        cycles = test_track(rng, args.mode, args.offset, level=30.0)
+    elif args.test == "noise":
+        cycles = test_noise(rng, args.mode, args.offset)
     else:
         raise SystemExit(f"unknown test {args.test}")
     # the reset that starts every test sees the settings of the first cycle
