@@ -58,8 +58,9 @@ current release is given in the known-issues list where the test is missing or f
      - Frequency detection runs alongside gain and offset, and sync search starts at phase lock
        without waiting for LMS. The per-step budget sums to at most 820 bits.
      - ``top/acq_plus2``, ``top/acq_minus2``, ``top4/cal_acquire`` (the step limits add up
-       over the steps), ``make acquire``, and the bit-true model's
-       ``test_timing_locks_within_the_acquisition_budget`` (run with ``pytest --long``)
+       over the steps), ``top/noise_acq_*`` (pull-in after noise), ``make acquire``, and the
+       bit-true model's ``test_timing_locks_within_the_acquisition_budget`` (run with
+       ``pytest --long``)
    * - DR-06
      - The gain and offset loops steer the samples used to find defects, so a slow fade is
        cancelled by the gain loop and never flagged. On a soft dropout onset the gain climbs
@@ -69,8 +70,8 @@ current release is given in the known-issues list where the test is missing or f
        Code drift from a slow average also flags off-track. Gain, offset, LMS and frequency
        return to a snapshot taken before the defect began.
      - ``model/test_slow_fade_to_40_percent_flags_offtrack_at_8x`` and the 4x fade test of
-       ``dv/model/tests/test_fe_ctrl.py``, ``top/dropout_campaign``, ``top/dropout_5000``,
-       ``top/dropout_lock``, ``top/level_step``
+       ``dv/model/tests/test_fe_ctrl.py``, ``top/fade_8x``, ``top/dropout_campaign``,
+       ``top/dropout_5000``, ``top/dropout_lock``, ``top/level_step``
    * - DR-07
      - Coasting through 5,000 bits with no slip needs a frequency error below about 4e-5, and
        the integrator's instantaneous value is noisier than that.
@@ -112,7 +113,9 @@ current release is given in the known-issues list where the test is missing or f
        counter expires. Timing and LMS hold for a settling span. A mode change takes effect
        with a swap.
      - ``preeq/swap_cutoff``, ``preeq/swap_traffic``, ``preeq/mode_change``,
-       ``top/swap_traffic``, ``top/swap_cutoff``, ``top/mode_change``
+       ``top/swap_traffic``, ``top/swap_cutoff``, ``top/mode_change``, and
+       ``top/bank_swap_4x``, ``top/bank_swap_8x`` and ``top/mode_pending``, which swap
+       between two different banks so that the first sample of the new bank is seen
    * - DR-12
      - Calibration ownership left out the swap, the active bank and the preset table, so a
        firmware swap during a sweep could attribute one preset's jitter to another.
@@ -160,8 +163,9 @@ current release is given in the known-issues list where the test is missing or f
        hold that these tests cause counts against one budget, after which they are disabled,
        gain and offset reacquire, averages and snapshots are reseeded and the event is
        reported.
-     - ``top/level_step``, ``model/test_no_repeated_holds_after_a_6db_level_drop``,
-       bounded-hold and fade tests in ``dv/model/tests/test_fe_ctrl.py``
+     - ``top/level_step``, ``top/late_signal_init`` (start from distant codes),
+       ``model/test_no_repeated_holds_after_a_6db_level_drop``, bounded-hold and fade tests
+       in ``dv/model/tests/test_fe_ctrl.py``
    * - DR-17
      - A dropout soon after lock coasts on a frequency average that has not settled. At 2%
        offset an average started at nominal is still wrong by over 1% 3,000 bits after lock.
@@ -223,8 +227,8 @@ current release is given in the known-issues list where the test is missing or f
      - Defects are judged on a bit-averaged mean magnitude about the tracked centre, in dB and
        input-referred. A dropout is a fall below the smoothed level, and the gain drift test
        is judged net of the smoothed level.
-     - ``model/test_slow_fade_to_40_percent_flags_offtrack_at_8x``, ``top/level_step``,
-       ``top/dropout_campaign``
+     - ``model/test_slow_fade_to_40_percent_flags_offtrack_at_8x``, ``top/fade_8x``,
+       ``top/level_step``, ``top/dropout_campaign``
    * - DR-25
      - On a flush the NCO kept the loop's old period, so after a mode change the strobes came
        one interpolation step early and one LLR differed from the specification.

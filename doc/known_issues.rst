@@ -127,16 +127,27 @@ Weaknesses
    * - timing of new logic
      - The front end's short amplitude filter does a subtract, a variable shift and an add in
        one cycle (about 1.4 ns estimated), and ``nrc_fe_ctrl`` met 600 MHz in its layout. The
-       quality monitor's pattern checker chains two 12-bit position steps per cycle. ``make
-       synth SYN_TOP=nrc_qmon SYN_LIST=rtl/shared/nrc_shared.f`` gives 13,702 cells and a worst
-       slack of +246 ps at the slow corner, and the worst register-to-register path is 785.5 ps,
-       on the 32-bit bit count. ``nrc_qmon`` met 600 MHz in its layout with +48.6 ps, on the
-       recovery path from its reset port into the histogram bins.
+       quality monitor's pattern checker tests both positions of a cycle against the sync mark
+       from the registered frame position, so no position step feeds another. ``make synth
+       SYN_TOP=nrc_qmon SYN_LIST=rtl/shared/nrc_shared.f`` gives 13,472 cells and a worst slack
+       of +246.0 ps at the slow corner, on the histogram read port. On that netlist the worst
+       register-to-register path is 799.1 ps, on the 38-bit jitter accumulator, and the worst
+       path into the pattern checker's position state is 589.6 ps (723.2 ps before the change).
    * - reset release access
-     - After a core reset the write or read in the first bus cycle of the release ended with
-       PSLVERR in every run of ``reset_core_mid``, ``reset_core_mid_8x``, ``reset_core4`` and
-       ``cal_reset_core``. The specification allows both outcomes, and the OKAY path at the
-       release is not exercised by a test.
+     - An access that starts right after a core reset is executed only once the reset epoch
+       has ended on both sides. With ``pclk_i`` 5.4 or more times slower than ``clk_i`` a
+       short reset and its epoch can fall between two bus clock edges, and an access in the
+       first bus cycle ended with OKAY in 11 to 48 of 56 cases (``apb/release_access_slow_*``,
+       ``top/reset_release_slow``, ``top4/reset_release4_slow``). With ``pclk_i`` at 0.3 to 2
+       times the core clock period it always ended with PSLVERR, and the first OKAY came 1 to
+       13 bus cycles after the release, inside the bound of 6 ``clk_i`` plus 3 ``pclk_i``
+       cycles. Firmware must expect PSLVERR in that span and repeat the access.
+   * - quality monitor reset values
+     - The specifications give the reset value of ``QM_CTRL`` and state that the monitor is
+       idle after reset, but not the reset values of ``QM_STATUS.invalid``, ``QM_JITTER``,
+       ``QM_HIST_SEL``, ``QM_HIST_DATA``, ``QM_BIT_ERRORS``, ``QM_ERROR_EVENTS`` and ``QM_BITS``.
+       ``top/reset_values`` and ``top4/reset_values4`` therefore check only their undefined
+       bits after a reset, and their values across a bus reset.
    * - bit-true replay
      - The replay of the bit-true model covers beam 0 of ``nrc_rdc1``. The four-beam tests
        check each beam against its transmitted bits and the specification's rules, not against
@@ -146,10 +157,14 @@ Weaknesses
        the netlist, nor in a further 30 minutes with inlining off. ``make gate`` therefore
        flattens the netlist with Yosys into the cell functions of the ASAP7 Liberty files
        before it runs ``top/read_4x``. The platform Verilog cell models are simulated only by
-       the Icarus reset and register check, and Verilator does not model X. One flip-flop type
-       gives reset priority in the Liberty function and set priority in the Verilog model when
-       both are active, and whether that case occurs has not been checked. The flow has not been
-       run on a deliberately faulted netlist.
+       the Icarus reset and register check, and Verilator does not model X. ``make
+       gate-faults`` shows the check failing on two planted netlist faults, which does not
+       measure how many other netlist faults it would miss.
+   * - reset check from X with running clocks
+     - The Icarus check of ``make gate`` runs 16 core clocks during reset. A flip-flop whose
+       reset is missing, but whose next value depends only on flip-flops that are reset,
+       becomes known within one clock, and the check does not see the missing reset. Only a
+       flip-flop that holds its value, such as a register bit, stays unknown and is found.
    * - top-level tests on the netlist
      - The gate-level build of the top testbench leaves out the twin instance and the RTL
        probes, so only tests that check through the ports can run on the netlist, and ``make
@@ -162,3 +177,24 @@ Weaknesses
      - ``dv/formal/apb_harness/nrc_apb_harness.svh`` is module-body text included by the APB
        proofs. Verible cannot parse it on its own, so ``make lint-format`` names it and skips
        it. Every other file that Verible cannot parse fails the check.
+   * - off-track fade at 8x
+     - ``top/fade_8x`` (26 dB, -1 %, a fade to 40 % over 2,000 bits that holds for 1,000 bits)
+       flags off-track, but ``defect_o`` is high for about 245 bits only. The two frames in the
+       deepest part carry 224 and 155 bit errors that are not erased, and one of them starts one
+       bit early with the slip flag, corrected at the next mark. The model behaves the same, so
+       the off-track budget as specified lets a fade to 40 % through to the ECC.
+   * - start from distant initial codes
+     - ``top/late_signal_init`` starts a beam from ``FE_INIT`` gain 0x64 and offset -5. After the
+       restart on the signal the drift test arms at gain lock while the gain code still climbs,
+       holds once to its budget (``EVENT.drift_disable``) and the first frame comes at bit 1,631
+       against 753 from the reset codes. The hold is bounded as specified, but it costs about
+       900 bits of acquisition.
+   * - quality monitor at the top level
+     - The histogram, the pattern checker and its counters are tested in ``dv/unit/qmon`` only.
+       The channel model cannot write the format's test pattern, so no top-level read checks
+       ``QM_BIT_ERRORS``, ``QM_ERROR_EVENTS`` or ``QM_BITS``.
+   * - silent beam in calibration
+     - A masked beam that never locks holds steps 2 to 4 to their limits, because a late beam
+       is judged only when step 4 ends. The LMS of the other beams then starts at bit 820 of
+       the count rather than at their phase lock. No first sync is delayed, because sync
+       search does not wait for the LMS.
