@@ -79,7 +79,8 @@ targets leave idle, and prints the wall time of each target.
 | `make accuracy` | the `nrc_rdc1` RTL and the floating-point receiver on the same channel waveforms, gap at BER 1e-3, outside CI |
 | `make synth` | synthesis on ASAP7 and slow-corner timing of `SYN_TOP` (default `nrc_rdc1`) |
 | `make pnr UNIT=<module>` | place and route of one unit with the stock flow, WC and BC sign-off and a report check |
-| `make gate` | the synthesized `nrc_rdc1` netlist: reset from X, control outputs and register reads in Icarus, then `top/read_4x` against the bit-true model in Verilator |
+| `make gate` | the synthesized `nrc_rdc1` netlist: set and reset ties and the two cell models of `DFFASRHQNx1`, reset from X, control outputs and register reads in Icarus, then `top/read_4x` against the bit-true model in Verilator (`GATE_FAULT=<name>` runs it on a copy with one planted fault) |
+| `make gate-faults` | each planted fault of `dv/gate/faults.tsv` on its own copy of the netlist, every one must fail `make gate` in the check its row names |
 
 ## Measured results
 
@@ -91,7 +92,7 @@ targets leave idle, and prints the wall time of each target.
 | dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 199 of 200 (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues | `make campaign` |
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB | `make accuracy ACCURACY_SNR="15 16 17 18"` |
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer`, `nrc_qmon` and `nrc_outbuf` (table below); five units not laid out; after synthesis `nrc_rdc1` has 257,736 cells and worst slack +262.5 ps, and `nrc_rdc4` has 906,680 cells and worst slack +196.5 ps, at the slow corner | `make pnr`, `make synth` |
-| gate-level check | netlist passes one top-level test, outputs known from X | from X in Icarus every control output is known after reset, and ID and 24 global registers read their header values; `top/read_4x` passes on the netlist in Verilator (bit-true compare over 24,757 cycles and 717 beats), on the netlist flattened into the ASAP7 Liberty cell functions | `make gate` |
+| gate-level check | netlist passes one top-level test, outputs known from X | from X in Icarus every control output is known after reset, and ID and 24 global registers read their header values; `top/read_4x` passes on the netlist flattened into the ASAP7 Liberty cell functions (bit-true compare over 24,757 cycles and 717 beats); every one of the 18,019 `DFFASRHQNx1` flip-flops has set or reset tied high; 42 min 31 s and 10.8 GB peak; both planted netlist faults fail it (a register bit never reset, in the Icarus check, and an inverted LLR cell, in `top/read_4x`) | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, within 120 minutes on 2 cores | 23 min 0 s on the idle 8-core machine (lint and elab 41 s, test 355 s, coverage 3 s, formal 980 s, mutants 905 s beside them); 59 min 34 s on 2 cores (`taskset`) of the same machine under a load of 19 to 25, on an earlier tree with 266 tests | `.ci/run` |
 | coverage | 90 % of lines and branches, every cover point | 99.7 % of lines (1,946 of 1,951), 97.4 % of branches (1,636 of 1,679), 20 of 20 cover points | `make coverage` |
 | formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
