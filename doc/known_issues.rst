@@ -149,9 +149,19 @@ Weaknesses
        ``top/reset_values`` and ``top4/reset_values4`` therefore check only their undefined
        bits after a reset, and their values across a bus reset.
    * - bit-true replay
-     - The replay of the bit-true model covers beam 0 of ``nrc_rdc1``. The four-beam tests
-       check each beam against its transmitted bits and the specification's rules, not against
-       the model.
+     - The top-level testbenches of both builds record the ADC codes, the register writes that
+       the register bank executed with their strobes, and ``tready`` of every beam. The
+       bit-true model replays them with every beam, the calibration sequencer and the quality
+       monitor, and must reproduce every DAC code, defect flag and stream beat exactly. Every
+       test in ``dv/top4/tests.txt`` runs the compare, and so does every ``nrc_rdc1`` test
+       whose task calls it. A test with a core reset in mid-run is compared from its last
+       reset. Register reads (status, counters, calibration and monitor results) are checked
+       against the specification, not against the model. The model takes from the trace which
+       writes were refused instead of deciding it.
+   * - floating-point receiver frequency detector
+     - ``float_rx.py`` still takes frequency-detector residuals between adjacent crossings and
+       has no pull-in range, unlike the bit-true timing loop. The accuracy figures are measured
+       after lock.
    * - gate-level test on Liberty cell functions
      - Verilator did not finish module inlining in 30 minutes on the 250,000 cell instances of
        the netlist, nor in a further 30 minutes with inlining off. ``make gate`` therefore
