@@ -94,21 +94,20 @@ Weaknesses
    * - item
      - reason
    * - frequency lock on noise
-     - Lock needs four clean windows in a row. ``top/noise_only`` and ``top/noise_only_8x``
-       read 44,000 bits of noise through the testbench's AFE model and never lock or find a
-       sync. Noise with about 37 crossings per window, as the bit-true pre-equalizer alone
-       gives, passes with a probability near 1e-9 per window. At 8x the frequency register runs
-       to its upper limit on noise and stays there, so a signal that follows noise starts its
-       pull-in from the edge of the period clamp (not measured). Noise below the no-signal
-       level is held as silence.
+     - Lock needs four clean windows in a row, and a clean window has at most 24 used crossings
+       per 64 bits. ``top/noise_only`` and ``top/noise_only_8x`` (about 60 crossings per window
+       through the testbench's AFE model) never lock or find a sync, and wide-band noise on the
+       bit-true chain (63 crossings) gave no clean window in 183. Noise shaped by the
+       pre-equalizer of the acquisition tests has about 19 crossings per window, passes the count
+       test, and the bit-true chain locked on it after about 780 bits. On noise the frequency
+       register stays inside the pull-in range of 3.125 %, and a step out of it restarts the
+       pull-in from the nominal period. Noise below the no-signal level is held as silence.
    * - acquisition margin
-     - Frequency lock needs four clean 64-bit windows and a window mean inside the lock
-       threshold, so it takes at least 256 bits. At +-2 % about one beam in eight locks after
-       the 640 bits that the calibration budget gives the first three steps, and the sequencer
-       then fails the beam with step 3 although it goes on to lock (``nrc_rdc4`` seed 10, beam
-       0, phase lock after bit 1,620, first frame at bit 1,819). Phase lock follows frequency
-       lock by about 100 bits or more, so moving time between the steps within 820 bits does
-       not help. Data with minimum run two or at 16 dB locks more slowly (about 1,000 bits).
+     - Frequency lock needs four clean 64-bit windows, so it takes at least 256 bits, and phase
+       lock follows by 150 to 350 bits. On the bit-true chain (20 dB, +-2 %, 40 runs each) the
+       worst phase lock is at bit 744 at 4x and 746 at 8x, against the budget of 820. A replay of
+       RTL traces at 8x and 26 dB gave one run of twelve at 839 bits. Minimum run two and 16 dB
+       were not measured with this detector.
    * - absolute off-track level
      - The off-track set level is an absolute input-referred level chosen for the model
        channel (a good track reads about 389). A channel of another shape or amplitude needs
