@@ -481,8 +481,7 @@ Tests
        next mark (bit 3,008) is too late. No lock on the noise, ``FREQ`` at the end of the
        noise is printed, phase lock and the first frame within 3,000 bits of the signal,
        grid kept, detection latency constant at ``BUILD.detect_latency``; bit-true replay
-     - first sync within 3,000 bits, "frequency lock on noise" (pull-in from the period
-       clamp)
+     - first sync within 3,000 bits, "frequency lock on noise" (pull-in after noise)
    * - ``noise_acq_4x_plus2 +seed=5``, ``noise_acq_8x_plus2 +seed=6``
      - the checks of ``noise_acq_*`` on two seeds whose signal alone (``+noise_bits=0``)
        gives its first frame at the mark at bit 960
@@ -801,17 +800,13 @@ list and is named in ``dv/known_failures.txt``.
    * - ``reset_values``, ``reset_stream``
      - pass
      -
-   * - ``noise_acq_*`` (four tests)
+   * - ``noise_acq_*`` (four tests) and the two extra seeds
      - pass
-     - ``FREQ`` at the end of the noise 0x8E000 at 4x +2 %, 0xF0D00 at 4x -2 % and 0x7FFFF
-       (the clamp) at 8x; phase lock seen at signal bits 922, 740, 908 and 528 for 4x +2 %,
-       4x -2 %, 8x +2 % and 8x -2 %, and every first frame at the mark at bit 960. Seeds 2
-       to 7 of each test were also run: 19 of 24 pass, and five find the first frame at bit
-       3,008, four of them (4x +-2 % seed 5, 8x +2 % seeds 5 and 6) only after the noise
-       (see the known issues)
-   * - ``noise_acq_4x_plus2 +seed=5``, ``noise_acq_8x_plus2 +seed=6``
-     - fail
-     - first frame at signal bit 3,008, listed in ``dv/known_failures.txt``; replay agrees
+     - ``FREQ`` at the end of the noise stays inside the pull-in range (0x00000 to 0x1BDA8
+       and 0xCC800 to 0xF537F); phase lock seen at signal bits 456 to 929, and every first
+       frame at the mark at bit 960. Before the frequency detector took its residuals
+       between crossings of the same direction, the register ran to the period clamp on
+       noise and the two extra seeds found their first frame at bit 3,008
    * - ``bank_swap_4x``, ``bank_swap_8x``, ``mode_pending``, ``sync_tolerance``,
        ``nco_wrap_8x``, ``read_bp_4x``, ``read_bp_8x``, ``long_run_8x``,
        ``long_run_8x_minus2``, ``read_run2``
