@@ -11,23 +11,7 @@ failure never hides a test that has passed before.
 Failing tests
 -------------
 
-The tests below fail on the current design.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - test
-     - reason
-   * - ``model/test_timing_locks_within_the_acquisition_budget``
-     - Run only with ``pytest --long``. +2 %, seed 6 reaches phase lock at cycle 3,804, over
-       the 1,640-cycle budget. A gain of 1/2 on the window mean, applying clean windows only, or
-       dropping residuals past 1.5 samples gives 1,934 cycles at best. The four-clean-window
-       streak comes no earlier than cycle 1,410 in that case, and phase lock needs about 280
-       cycles more. At a 2 % offset the early windows are unclean, and those taken while the
-       gain loop settles point the wrong way, so no change to how the mean is applied meets the
-       budget. The rule of four clean windows guards against frequency lock on noise and is
-       kept.
+No test fails on the current design.
 
 
 Targets missed or not measured
@@ -46,25 +30,23 @@ Targets missed or not measured
        -1.99 %, offset code). At 8x seed 1024 also misses twice (bit 7,465, 2,621 bits,
        errors in the span, and bit 38,311, 3,284 bits, offset code, both at -1.13 %).
    * - acquisition, lock and first sync within 3,000 bits from a +-2 % offset
-     - ``make acquire`` finds the worst first sync at bit 2,664 over 20 seeds at each of +2 %
-       and -2 % on ``nrc_rdc1`` at 4x and 8x and 40 beams on ``nrc_rdc4`` under the
-       calibration sequencer, with the sync search starting at phase lock. The target reports
-       a failure, because in 8 of the 20 ``nrc_rdc4`` runs (seeds 3, 6, 7, 8, 9, 10, 11 and
-       15) one or two beams reached frequency lock after the 640 bits that the calibration
-       budget gives the first three steps and were reported failed with step 3 (see the
-       acquisition margin below).
+     - Met: ``make acquire`` finds the worst first sync at bit 2,489 over 20 seeds at each of
+       +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x and 40 beams on ``nrc_rdc4`` under the
+       calibration sequencer, and no beam fails a step.
    * - 600 MHz on ASAP7 after routing
      - Routed with no router DRC violation and no negative setup or hold slack at WC and BC
        for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,
-       ``nrc_apb_receiver``, ``nrc_calseq``, ``nrc_framer``, ``nrc_qmon`` and ``nrc_outbuf``
-       (``make pnr``). ``nrc_viterbi_acs``, ``nrc_posteq`` (TAPS 3), ``nrc_sova_memory``
+       ``nrc_apb_receiver``, ``nrc_calseq``, ``nrc_framer``, ``nrc_qmon``, ``nrc_outbuf``,
+       ``nrc_viterbi_acs`` and ``nrc_posteq`` (TAPS 3) (``make pnr``). ``nrc_sova_memory``
        (DEPTH 16), ``nrc_preeq`` and ``nrc_regbank`` have not been laid out, for lack of time
-       on a shared machine. The earlier layout of ``nrc_viterbi_acs`` was stopped in detailed
-       routing when the host ran out of memory, and it is now set to 25 % core utilization.
-       The first layout of ``nrc_outbuf`` stopped in macro placement because the memory (88 um
-       tall with its halo) did not fit a core sized at 40 % utilization, and the second, at
-       25 %, passes. The layouts of ``nrc_fe_ctrl``, ``nrc_timing`` and ``nrc_framer`` predate
-       the latest small changes to those units.
+       on a shared machine. The first layout of ``nrc_viterbi_acs`` was stopped in detailed
+       routing when the host ran out of memory, and the second, at 25 % core utilization,
+       passes. The first layout of ``nrc_outbuf`` stopped in macro placement because the
+       memory (88 um tall with its halo) did not fit a core sized at 40 % utilization, and the
+       second, at 25 %, passes. The layouts of ``nrc_fe_ctrl``, ``nrc_timing``,
+       ``nrc_framer``, ``nrc_calseq``, ``nrc_qmon`` and ``nrc_posteq`` predate the latest
+       changes to those units (the same-direction frequency detector adds a 2:1 multiplexer
+       and one register per direction to the loop filter's first stage).
    * - cell count
      - ``nrc_rdc1`` synthesizes to 257,736 cells (``make synth``), against the plan's estimate
        of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS

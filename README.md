@@ -88,7 +88,7 @@ targets leave idle, and prints the wall time of each target.
 |---|---|---|---|
 | timing-loop latency, ADC port to the first change of the NCO phase or mu | at most 12 cycles | 11 cycles worst case, 4x and 8x, 0 and +-2 % offset, every strobe alignment | `make test` (`top/timing_latency_*`) |
 | detection latency | constant, at most 96 bits | 64 strobes, constant at 4x and 8x | `make test` (`top/detect_latency_4x`, `_8x`) |
-| first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,664 over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 beams on `nrc_rdc4` under calibration, with the sync search starting at phase lock; the target reports a failure because in 8 of the 20 `nrc_rdc4` runs one or two beams reached frequency lock after the calibration budget and were reported failed (see the known issues) | `make acquire` |
+| first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,489 over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 beams on `nrc_rdc4` under calibration, no beam failed by the calibration sequencer | `make acquire` |
 | dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 199 of 200 (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues | `make campaign` |
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB | `make accuracy ACCURACY_SNR="15 16 17 18"` |
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer`, `nrc_qmon` and `nrc_outbuf` (table below); five units not laid out; after synthesis `nrc_rdc1` has 257,736 cells and worst slack +262.5 ps, and `nrc_rdc4` has 906,680 cells and worst slack +196.5 ps, at the slow corner | `make pnr`, `make synth` |
@@ -130,10 +130,5 @@ CI runs all six targets, and no known data corruption or hang remains, but the i
 stand in the way. They are listed with their reasons in
 [doc/known_issues.rst](doc/known_issues.rst).
 
-- Five units have not been laid out (`nrc_viterbi_acs`, `nrc_posteq`, `nrc_sova_memory`,
-  `nrc_preeq` and `nrc_regbank`).
-- At +-2 % about one beam in eight reaches frequency lock after the calibration budget of the
-  first three steps, so the calibration sequencer reports that beam failed and `make acquire`
-  fails, although every first sync comes within 3,000 bits. The same slow lock fails the long
-  model test of the acquisition budget.
+- Three units have not been laid out (`nrc_preeq`, `nrc_sova_memory` and `nrc_regbank`).
 
