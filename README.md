@@ -121,7 +121,8 @@ registers each.
 | `nrc_qmon` | full | 13,702 | +48.6 ps | +32.1 ps | 0 | pass, on the design before the pattern-check change |
 | `nrc_outbuf` | full | 9,890 | +493.7 ps | +8.4 ps | 0 | pass |
 | `nrc_posteq` | TAPS 3 | 16,621 | +474.0 ps | +26.9 ps | 0 | pass, on the design before the flush change |
-| `nrc_preeq`, `nrc_sova_memory` (DEPTH 16), `nrc_regbank` | | | | | | not run |
+| `nrc_preeq` | full | 26,721 | +188.8 ps | +23.7 ps | 0 | pass |
+| `nrc_sova_memory` (DEPTH 16), `nrc_regbank` | | | | | | not run |
 
 ## Release
 
@@ -130,5 +131,5 @@ CI runs all six targets, and no known data corruption or hang remains, but the i
 stand in the way. They are listed with their reasons in
 [doc/known_issues.rst](doc/known_issues.rst).
 
-- Three units have not been laid out (`nrc_preeq`, `nrc_sova_memory` and `nrc_regbank`).
+- Two units have not been laid out (`nrc_sova_memory` and `nrc_regbank`).
 
