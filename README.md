@@ -114,13 +114,13 @@ registers each.
 | `nrc_interp` | full | 5,365 | +193.4 ps | +27.9 ps | 0 | pass |
 | `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | 0 | pass |
 | `nrc_fe_ctrl` | full | 6,943 | +203.2 ps | +28.5 ps | 0 | pass |
-| `nrc_viterbi_acs` | full | 12,975 | +472.9 ps | +29.3 ps | 0 | pass |
+| `nrc_viterbi_acs` | full | 12,975 | +472.9 ps | +38.4 ps | 0 | pass |
 | `nrc_apb_receiver` | full | 375 | +907.8 ps | +30.7 ps | 0 | pass |
 | `nrc_calseq` | full | 3,507 | +332.7 ps | +37.6 ps | 0 | pass |
 | `nrc_framer` | full | 6,004 | +461.1 ps | +25.7 ps | 0 | pass |
 | `nrc_qmon` | full | 13,702 | +48.6 ps | +32.1 ps | 0 | pass, on the design before the pattern-check change |
 | `nrc_outbuf` | full | 9,890 | +493.7 ps | +8.4 ps | 0 | pass |
-| `nrc_posteq` | TAPS 3 | 16,621 | +474.0 ps | +26.9 ps | 0 | pass, on the design before the flush change |
+| `nrc_posteq` | TAPS 3 | 16,621 | +474.0 ps | +37.8 ps | 0 | pass, on the design before the flush change |
 | `nrc_preeq` | full | 26,721 | +188.8 ps | +23.7 ps | 0 | pass |
 | `nrc_sova_memory` (DEPTH 16), `nrc_regbank` | | | | | | not run |
 
