@@ -98,14 +98,14 @@ targets leave idle, and prints the wall time of each target.
 | formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
 | mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs | `make mutants` |
 
-Unit layouts with `make pnr`, 600 MHz on `clk_i` and 100 MHz on `pclk_i`. A unit past about
-25,000 cells runs at a reduced size through a parameter: `nrc_sova_memory` with
-`UNIT_PARAMS="DEPTH 16"` and `nrc_posteq` with `UNIT_PARAMS="TAPS 3"`. `nrc_viterbi_acs`, `nrc_regbank` and
-`nrc_outbuf` are laid out at 25 % core utilization instead of 40 %, because of their port
-count or the output buffer memory. The layouts of `nrc_fe_ctrl`, `nrc_timing` and
-`nrc_framer` were made before the latest changes to those units (the no-signal hold, the
-phase-detector grid after a flush and the sync-search enable), which add a few comparators and
-registers each.
+Unit layouts with `make pnr`, 600 MHz on `clk_i` and 100 MHz on `pclk_i`. The soft-output
+path memory and the post-equalizer are past 40,000 cells each at full size, so they run at a
+reduced size through a parameter: `nrc_sova_memory` with `UNIT_PARAMS="DEPTH 16"` and
+`nrc_posteq` with `UNIT_PARAMS="TAPS 3"`. `nrc_viterbi_acs`, `nrc_regbank` and `nrc_outbuf`
+are laid out at 25 % core utilization instead of 40 %, because of their port count or the
+output buffer memory. The layouts of `nrc_fe_ctrl`, `nrc_timing`, `nrc_framer`, `nrc_calseq`,
+`nrc_qmon` and `nrc_posteq` were made before the latest changes to those units, which add or
+remove a few comparators, multiplexers and registers each.
 
 | unit | size | cells | WC setup WNS | BC hold WNS | router DRC | state |
 |---|---|---|---|---|---|---|
