@@ -57,10 +57,8 @@ Results
 -------
 
 ``make coverage`` on the data of ``make test`` from ``.ci/run`` in a clean clone
-measured 1,946 of 1,951 lines (99.7 %) and 1,636 of 1,679 branches (97.4 %),
-with all 20 cover points hit. In that run the report first stopped on three
-exclusions that the RTL above them had moved, and it was run again on the same
-data after they were moved to their lines. The cover points that no earlier
+measured 1,953 of 1,956 lines (99.8 %) and 1,623 of 1,663 branches (97.6 %),
+with all 20 cover points hit. The cover points that no earlier
 test reached are hit by these tests:
 
 .. list-table::
@@ -90,29 +88,29 @@ test reached are hit by these tests:
      - hits
    * - ``nrc_posteq``
      - ``restore_seen``
-     - 389
+     - 543
    * - ``nrc_fe_ctrl``
      - ``defect_seen``, ``drift_disable_seen``, ``restart_seen``, ``track_mute_seen``
-     - 389, 36, 10, 3
+     - 543, 51, 11, 11
    * - ``nrc_framer_grid``
      - ``c_early_slip``, ``c_late_slip``, ``c_excused_miss``, ``c_later_better``
-     - 1, 3, 45, 3
+     - 1, 7, 52, 5
    * - ``nrc_framer_packer``
      - ``c_truncate``
-     - 86
+     - 103
    * - ``nrc_outbuf``
      - ``c_mark``, ``c_boundary_drop``, ``c_full_stream``
-     - 11, 1, 7,371
+     - 11, 1, 7,626
    * - ``nrc_preeq``
      - ``first_new_mode``, ``saturated_high``
-     - 200, 2,564
+     - 201, 2,564
    * - ``nrc_preeq_ctrl``
      - ``write_while_pending``, ``request_while_pending``,
        ``swap_with_mode_change``
-     - 2,530, 422, 409
+     - 2,530, 422, 419
    * - ``nrc_nco``
      - ``c_strobe_at_zero``, ``c_negative_carry``
-     - 176,967, 1,400
+     - 273,541, 1,782
 
 Gaps
 ----
@@ -128,9 +126,9 @@ for the merged design.
    * - file
      - lines and branch lines not reached
    * - ``nrc_posteq``
-     - lines 443 to 444 and 483 to 484, branches 433 to 434 and 485 to 486
+     - lines 441 to 442, branches 391 to 392 and 443 to 444
    * - ``nrc_viterbi_acs``
-     - branches 128, 130 and 141, the failure arms of ``spread_ok`` and
+     - branches 137, 139 and 150, the failure arms of ``spread_ok`` and
        ``winners_ok``, which only the ``metric_spread`` and ``single_winner``
        assertions call, so they run only when an assertion fires
    * - ``nrc_viterbi_best``
@@ -138,10 +136,10 @@ for the merged design.
    * - ``nrc_fe_ctrl``
      - branches 330, 352, 355 and 357 to 358
    * - ``nrc_framer``
-     - branches 91 and 96 to 97
+     - branch 91
    * - ``nrc_framer_packer``
      - branches 245 and 247 to 249
    * - ``nrc_calseq``
-     - line 438, branches 312, 403 to 404, 432 to 442 and 445 to 446
+     - line 447, branches 321, 412 to 413, 441 to 451 and 454 to 455
    * - ``nrc_preset_table``, ``nrc_qmon_hist``, ``nrc_qmon_pattern``
-     - branches 48, 28, and 86 and 99
+     - branches 48, 28 and 90
