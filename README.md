@@ -93,7 +93,7 @@ targets leave idle, and prints the wall time of each target.
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB | `make accuracy ACCURACY_SNR="15 16 17 18"` |
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer`, `nrc_qmon` and `nrc_outbuf` (table below); five units not laid out; after synthesis `nrc_rdc1` has 257,736 cells and worst slack +262.5 ps, and `nrc_rdc4` has 906,680 cells and worst slack +196.5 ps, at the slow corner | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | from X in Icarus every control output is known after reset, and ID and 24 global registers read their header values; `top/read_4x` passes on the netlist flattened into the ASAP7 Liberty cell functions (bit-true compare over 24,757 cycles and 717 beats); every one of the 18,019 `DFFASRHQNx1` flip-flops has set or reset tied high; 42 min 31 s and 10.8 GB peak; both planted netlist faults fail it (a register bit never reset, in the Icarus check, and an inverted LLR cell, in `top/read_4x`) | `make gate`, `make gate-faults` |
-| CI time | half an hour on 8 cores, within 120 minutes on 2 cores | 41 min 37 s on the 8-core machine while a layout and a dropout campaign ran beside it (lint and elab 42 s, test 696 s, coverage 4 s, formal 541 s, mutants 2,495 s beside them); 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 and 330) | `.ci/run` |
+| CI time | half an hour on 8 cores, within 120 minutes on 2 cores | 41 min 37 s on the 8-core machine while a layout and a dropout campaign ran beside it (lint and elab 42 s, test 696 s, coverage 4 s, formal 541 s, mutants 2,495 s beside them); 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run, 366 now) | `.ci/run` |
 | coverage | 90 % of lines and branches, every cover point | 99.8 % of lines (1,953 of 1,956), 97.6 % of branches (1,623 of 1,663), 20 of 20 cover points | `make coverage` |
 | formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
 | mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs | `make mutants` |
