@@ -131,5 +131,6 @@ CI runs all six targets, and no known data corruption or hang remains, but the i
 stand in the way. They are listed with their reasons in
 [doc/known_issues.rst](doc/known_issues.rst).
 
-- Two units have not been laid out (`nrc_sova_memory` and `nrc_regbank`).
+- Two units have not been laid out (`nrc_sova_memory` and `nrc_regbank`), and six layouts
+  were made before the latest small changes to their units (see the layout table).
 
