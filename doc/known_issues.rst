@@ -37,9 +37,9 @@ Targets missed or not measured
      - Routed with no router DRC violation and no negative setup or hold slack at WC and BC
        for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,
        ``nrc_apb_receiver``, ``nrc_calseq``, ``nrc_framer``, ``nrc_qmon``, ``nrc_outbuf``,
-       ``nrc_viterbi_acs``, ``nrc_posteq`` (TAPS 3) and ``nrc_preeq`` (``make pnr``).
-       ``nrc_sova_memory`` (DEPTH 16) and ``nrc_regbank`` have not been laid out, for lack of
-       time on a shared machine. The first layout of ``nrc_viterbi_acs`` was stopped in detailed
+       ``nrc_viterbi_acs``, ``nrc_posteq`` (TAPS 3), ``nrc_preeq`` and ``nrc_sova_memory``
+       (DEPTH 16) (``make pnr``). ``nrc_regbank`` has not been laid out, for lack of time on a
+       shared machine. The first layout of ``nrc_viterbi_acs`` was stopped in detailed
        routing when the host ran out of memory, and the second, at 25 % core utilization,
        passes. The first layout of ``nrc_outbuf`` stopped in macro placement because the
        memory (88 um tall with its halo) did not fit a core sized at 40 % utilization, and the

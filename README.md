@@ -91,7 +91,7 @@ targets leave idle, and prints the wall time of each target.
 | first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,489 over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 beams on `nrc_rdc4` under calibration, no beam failed by the calibration sequencer | `make acquire` |
 | dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 199 of 200 (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues | `make campaign` |
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB | `make accuracy ACCURACY_SNR="15 16 17 18"` |
-| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer`, `nrc_qmon` and `nrc_outbuf` (table below); five units not laid out; after synthesis `nrc_rdc1` has 257,736 cells and worst slack +262.5 ps, and `nrc_rdc4` has 906,680 cells and worst slack +196.5 ps, at the slow corner | `make pnr`, `make synth` |
+| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer`, `nrc_qmon`, `nrc_outbuf`, `nrc_viterbi_acs`, `nrc_preeq`, `nrc_posteq` (TAPS 3) and `nrc_sova_memory` (DEPTH 16) (table below); `nrc_regbank` not laid out; after synthesis `nrc_rdc1` has 257,736 cells and worst slack +262.5 ps, and `nrc_rdc4` has 906,680 cells and worst slack +196.5 ps, at the slow corner | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | from X in Icarus every control output is known after reset, and ID and 24 global registers read their header values; `top/read_4x` passes on the netlist flattened into the ASAP7 Liberty cell functions (bit-true compare over 24,757 cycles and 717 beats); every one of the 18,019 `DFFASRHQNx1` flip-flops has set or reset tied high; 42 min 31 s and 10.8 GB peak; both planted netlist faults fail it (a register bit never reset, in the Icarus check, and an inverted LLR cell, in `top/read_4x`) | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, within 120 minutes on 2 cores | 41 min 37 s on the 8-core machine while a layout and a dropout campaign ran beside it (lint and elab 42 s, test 696 s, coverage 4 s, formal 541 s, mutants 2,495 s beside them); 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run, 366 now) | `.ci/run` |
 | coverage | 90 % of lines and branches, every cover point | 99.8 % of lines (1,953 of 1,956), 97.6 % of branches (1,623 of 1,663), 20 of 20 cover points | `make coverage` |
@@ -122,7 +122,8 @@ remove a few comparators, multiplexers and registers each.
 | `nrc_outbuf` | full | 9,890 | +493.7 ps | +8.4 ps | 0 | pass |
 | `nrc_posteq` | TAPS 3 | 16,621 | +474.0 ps | +37.8 ps | 0 | pass, on the design before the flush change |
 | `nrc_preeq` | full | 26,721 | +188.8 ps | +23.7 ps | 0 | pass |
-| `nrc_sova_memory` (DEPTH 16), `nrc_regbank` | | | | | | not run |
+| `nrc_sova_memory` | DEPTH 16 | 26,249 | +461.8 ps | +35.8 ps | 0 | pass |
+| `nrc_regbank` | | | | | | not run |
 
 ## Release
 
@@ -131,6 +132,6 @@ CI runs all six targets, and no known data corruption or hang remains, but the i
 stand in the way. They are listed with their reasons in
 [doc/known_issues.rst](doc/known_issues.rst).
 
-- Two units have not been laid out (`nrc_sova_memory` and `nrc_regbank`), and six layouts
-  were made before the latest small changes to their units (see the layout table).
+- `nrc_regbank` has not been laid out, and six layouts were made before the latest small
+  changes to their units (see the layout table).
 
