@@ -34,8 +34,6 @@ module nrc_fe_ctrl
   localparam int unsigned AVG_W = LEVEL_W + LEVEL_FRAC;
   localparam int unsigned AVG_SHIFT = 9;
   localparam int unsigned DRIFT_W = 20;
-  localparam int signed QUIET_SET_LEVEL = 128;
-  localparam int signed QUIET_CLEAR_LEVEL = 160;
 
   typedef enum logic {
     DRIFT_IDLE  = 1'b0,
@@ -117,6 +115,8 @@ module nrc_fe_ctrl
   logic [7:0] gain_dev;
   logic [7:0] offset_dev;
   logic signed [LEVEL_W-1:0] track_set_level;
+  logic signed [LEVEL_W-1:0] quiet_set_level;
+  logic signed [LEVEL_W-1:0] quiet_clear_level;
   logic dropout_d;
   logic quiet_d;
   logic track_d;
@@ -147,9 +147,13 @@ module nrc_fe_ctrl
   assign snap_tick = (cyc_q & snap_mask) == snap_mask;
   assign warm_next = mode_shift ? (cyc_q[CYC_W-1:7] != '0) : (cyc_q[CYC_W-1:6] != '0);
 
+  // no-signal levels
+  assign quiet_set_level = $signed({3'b000, cfg_i.quiet_set, 1'b0});
+  assign quiet_clear_level = $signed({3'b000, cfg_i.quiet_clear, 1'b0});
+
   // a beam that had no signal since reset or flush warms up again when its signal arrives, so the
   // smoothed level starts from the settled short level rather than from silence
-  assign restart = warm_q && !signal_q && quiet_q && (short_level_q >= LEVEL_W'(QUIET_CLEAR_LEVEL));
+  assign restart = warm_q && !signal_q && quiet_q && (short_level_q >= quiet_clear_level);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -380,8 +384,7 @@ module nrc_fe_ctrl
     centre_d  = 1'b0;
     drift_d   = 1'b0;
     if (warm_q && !restart) begin
-      quiet_d = quiet_q ? (short_level_q < LEVEL_W'(QUIET_CLEAR_LEVEL)) :
-          (short_level_q < LEVEL_W'(QUIET_SET_LEVEL));
+      quiet_d = quiet_q ? (short_level_q < quiet_clear_level) : (short_level_q < quiet_set_level);
       dropout_d = quiet_d || (dropout_q ? (drop_rel_q < -$signed({2'b00, drop_clear_q})) :
                               (drop_rel_q < -$signed({3'b000, cfg_i.dropout_thr, 1'b0})));
       if (!track_mute_q && !mute_d) begin

@@ -176,6 +176,8 @@ package nrc_pkg;
     logic [3:0] defect_mask;
     logic [3:0] snap_shift;
     logic [3:0] slow_avg_shift;
+    logic [7:0] quiet_set;
+    logic [7:0] quiet_clear;
   } fe_cfg_t;
 
   typedef struct packed {

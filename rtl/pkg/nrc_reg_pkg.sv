@@ -22,6 +22,7 @@ package nrc_reg_pkg;
   localparam logic [ADDR_W-1:0] ADDR_FE_DROPOUT = 16'h0028;
   localparam logic [ADDR_W-1:0] ADDR_FE_OFFTRACK = 16'h002C;
   localparam logic [ADDR_W-1:0] ADDR_FE_DEFECT = 16'h0030;
+  localparam logic [ADDR_W-1:0] ADDR_FE_QUIET = 16'h0034;
   localparam logic [ADDR_W-1:0] ADDR_TIM_CTRL = 16'h0040;
   localparam logic [ADDR_W-1:0] ADDR_TIM_GAIN = 16'h0044;
   localparam logic [ADDR_W-1:0] ADDR_TIM_LOCK = 16'h0048;
@@ -168,6 +169,12 @@ package nrc_reg_pkg;
   localparam int unsigned FE_DEFECT_DRIFT_HOLD_LIMIT_LSB = 16;
   localparam int unsigned FE_DEFECT_DRIFT_HOLD_LIMIT_W = 8;
 
+  // FE_QUIET
+  localparam int unsigned FE_QUIET_SET_LSB = 0;
+  localparam int unsigned FE_QUIET_SET_W = 8;
+  localparam int unsigned FE_QUIET_CLEAR_LSB = 8;
+  localparam int unsigned FE_QUIET_CLEAR_W = 8;
+
   // TIM_CTRL
   localparam int unsigned TIM_CTRL_TIMING_EN_LSB = 0;
   localparam int unsigned TIM_CTRL_TIMING_EN_W = 1;
@@ -313,6 +320,7 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] FE_DROPOUT_RESET = 32'h0000_1C2B;
   localparam logic [REG_W-1:0] FE_OFFTRACK_RESET = 32'h2030_04A0;
   localparam logic [REG_W-1:0] FE_DEFECT_RESET = 32'h0020_082F;
+  localparam logic [REG_W-1:0] FE_QUIET_RESET = 32'h0000_5040;
   localparam logic [REG_W-1:0] TIM_CTRL_RESET = 32'h0004_0003;
   localparam logic [REG_W-1:0] TIM_GAIN_RESET = 32'h0C09_0502;
   localparam logic [REG_W-1:0] TIM_LOCK_RESET = 32'h0D80_8006;
@@ -337,6 +345,7 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] FE_DROPOUT_MASK = 32'h0000_7FFF;
   localparam logic [REG_W-1:0] FE_OFFTRACK_MASK = 32'hFFFF_0FFF;
   localparam logic [REG_W-1:0] FE_DEFECT_MASK = 32'h00FF_0FFF;
+  localparam logic [REG_W-1:0] FE_QUIET_MASK = 32'h0000_FFFF;
   localparam logic [REG_W-1:0] TIM_CTRL_MASK = 32'h00FF_FF03;
   localparam logic [REG_W-1:0] TIM_GAIN_MASK = 32'h1F1F_1F1F;
   localparam logic [REG_W-1:0] TIM_LOCK_MASK = 32'h0FFF_FF0F;

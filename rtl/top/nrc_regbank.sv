@@ -81,6 +81,7 @@ module nrc_regbank
   logic [REG_W-1:0] fe_dropout_q;
   logic [REG_W-1:0] fe_offtrack_q;
   logic [REG_W-1:0] fe_defect_q;
+  logic [REG_W-1:0] fe_quiet_q;
   logic [REG_W-1:0] tim_ctrl_q;
   logic [REG_W-1:0] tim_gain_q;
   logic [REG_W-1:0] tim_lock_q;
@@ -150,6 +151,7 @@ module nrc_regbank
         ADDR_FE_DROPOUT: global_value = fe_dropout_q;
         ADDR_FE_OFFTRACK: global_value = fe_offtrack_q;
         ADDR_FE_DEFECT: global_value = fe_defect_q;
+        ADDR_FE_QUIET: global_value = fe_quiet_q;
         ADDR_TIM_CTRL: global_value = tim_ctrl_q;
         ADDR_TIM_GAIN: global_value = tim_gain_q;
         ADDR_TIM_LOCK: global_value = tim_lock_q;
@@ -197,11 +199,12 @@ module nrc_regbank
       (word == ADDR_FE_CTRL[WINDOW_OFFSET_W-1:2]) || (word == ADDR_TIM_CTRL[WINDOW_OFFSET_W-1:2]) ||
       (word == ADDR_LMS[WINDOW_OFFSET_W-1:2]);
 
-  // detector and framer settings, refused while a beam runs
+  // no-signal levels, detector and framer settings, refused while a beam runs
   logic held_setting;
   logic beams_running;
 
-  assign held_setting = (word == ADDR_TARGET[WINDOW_OFFSET_W-1:2]) ||
+  assign held_setting = (word == ADDR_FE_QUIET[WINDOW_OFFSET_W-1:2]) ||
+      (word == ADDR_TARGET[WINDOW_OFFSET_W-1:2]) ||
       (word == ADDR_SOVA[WINDOW_OFFSET_W-1:2]) || (word == ADDR_SYNC_PATTERN[WINDOW_OFFSET_W-1:2]) ||
       (word == ADDR_SYNC_MASK[WINDOW_OFFSET_W-1:2]) ||
       (word == ADDR_FRAME_CTRL[WINDOW_OFFSET_W-1:2]) || (word == ADDR_FRAME_LEN[WINDOW_OFFSET_W-1:2]);
@@ -227,6 +230,7 @@ module nrc_regbank
       fe_dropout_q <= FE_DROPOUT_RESET;
       fe_offtrack_q <= FE_OFFTRACK_RESET;
       fe_defect_q <= FE_DEFECT_RESET;
+      fe_quiet_q <= FE_QUIET_RESET;
       tim_ctrl_q <= TIM_CTRL_RESET;
       tim_gain_q <= TIM_GAIN_RESET;
       tim_lock_q <= TIM_LOCK_RESET;
@@ -254,6 +258,7 @@ module nrc_regbank
         ADDR_FE_DROPOUT: fe_dropout_q <= written(fe_dropout_q, FE_DROPOUT_MASK);
         ADDR_FE_OFFTRACK: fe_offtrack_q <= written(fe_offtrack_q, FE_OFFTRACK_MASK);
         ADDR_FE_DEFECT: fe_defect_q <= written(fe_defect_q, FE_DEFECT_MASK);
+        ADDR_FE_QUIET: fe_quiet_q <= written(fe_quiet_q, FE_QUIET_MASK);
         ADDR_TIM_CTRL: tim_ctrl_q <= written(tim_ctrl_q, TIM_CTRL_MASK);
         ADDR_TIM_GAIN: tim_gain_q <= written(tim_gain_q, TIM_GAIN_MASK);
         ADDR_TIM_LOCK: tim_lock_q <= written(tim_lock_q, TIM_LOCK_MASK);
@@ -402,6 +407,8 @@ module nrc_regbank
   assign fe_cfg_o.snap_shift = fe_defect_q[FE_DEFECT_SNAP_SHIFT_LSB+:FE_DEFECT_SNAP_SHIFT_W];
   assign fe_cfg_o.slow_avg_shift =
       fe_defect_q[FE_DEFECT_SLOW_AVG_SHIFT_LSB+:FE_DEFECT_SLOW_AVG_SHIFT_W];
+  assign fe_cfg_o.quiet_set = fe_quiet_q[FE_QUIET_SET_LSB+:FE_QUIET_SET_W];
+  assign fe_cfg_o.quiet_clear = fe_quiet_q[FE_QUIET_CLEAR_LSB+:FE_QUIET_CLEAR_W];
 
   assign peq_cfg_o.afe_latency = peq_cfg_q[PEQ_CFG_AFE_LATENCY_LSB+:PEQ_CFG_AFE_LATENCY_W];
   assign peq_cfg_o.settle_span = peq_cfg_q[PEQ_CFG_SETTLE_SPAN_LSB+:PEQ_CFG_SETTLE_SPAN_W];
@@ -446,9 +453,9 @@ module nrc_regbank
   assign frame_cfg_o.loss_limit = frame_ctrl_q[FRAME_CTRL_LOSS_LIMIT_LSB+:FRAME_CTRL_LOSS_LIMIT_W];
 
   `NRC_ASSERT(a_done_follows_access, access_q |=> done_q, clk_i, rst_ni)
-  `NRC_ASSERT(a_held_while_running, beams_running |=> $stable({target_q, sova_q, sync_pattern_q,
-                                                               sync_mask_q, frame_ctrl_q,
-                                                               frame_len_q}), clk_i, rst_ni)
+  `NRC_ASSERT(a_held_while_running,
+              beams_running |=> $stable({fe_quiet_q, target_q, sova_q, sync_pattern_q, sync_mask_q,
+                                         frame_ctrl_q, frame_len_q}), clk_i, rst_ni)
   `NRC_ASSERT(a_one_window, $onehot0({global_hit, beam_hit}), clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_access_known, access_i, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_payload_known, access_i ? {write_i, addr_i} : '0, clk_i, rst_ni)

@@ -16,13 +16,14 @@
 #define NRC_FE_DROPOUT_ADDR 0x028u
 #define NRC_FE_OFFTRACK_ADDR 0x02Cu
 #define NRC_FE_DEFECT_ADDR 0x030u
+/* FE_QUIET, TARGET, SOVA, SYNC_PATTERN, SYNC_MASK, FRAME_CTRL and FRAME_LEN
+   end with PSLVERR and keep their value while any beam is enabled in CTRL or
+   the calibration sequencer is busy. Clear CTRL.beam_en before writing them. */
+#define NRC_FE_QUIET_ADDR 0x034u
 #define NRC_TIM_CTRL_ADDR 0x040u
 #define NRC_TIM_GAIN_ADDR 0x044u
 #define NRC_TIM_LOCK_ADDR 0x048u
 #define NRC_PEQ_CFG_ADDR 0x050u
-/* TARGET, SOVA, SYNC_PATTERN, SYNC_MASK, FRAME_CTRL and FRAME_LEN end with
-   PSLVERR and keep their value while any beam is enabled in CTRL or the
-   calibration sequencer is busy. Clear CTRL.beam_en before writing them. */
 #define NRC_TARGET_ADDR 0x060u
 #define NRC_LMS_ADDR 0x064u
 #define NRC_SOVA_ADDR 0x068u
@@ -225,6 +226,13 @@
 #define NRC_FE_DEFECT_DRIFT_HOLD_LIMIT_SHIFT 16u
 #define NRC_FE_DEFECT_DRIFT_HOLD_LIMIT_MASK 0x00FF0000u
 #define NRC_FE_DEFECT_RESET 0x0020082Fu
+
+/* FE_QUIET, levels in units of two gain code steps */
+#define NRC_FE_QUIET_SET_SHIFT 0u
+#define NRC_FE_QUIET_SET_MASK 0x000000FFu
+#define NRC_FE_QUIET_CLEAR_SHIFT 8u
+#define NRC_FE_QUIET_CLEAR_MASK 0x0000FF00u
+#define NRC_FE_QUIET_RESET 0x00005040u
 
 /* TIM_CTRL */
 #define NRC_TIM_CTRL_TIMING_EN_SHIFT 0u
