@@ -210,8 +210,9 @@ only on rising edges of ``clk_i``.
 The loop arithmetic behind the codes, and the detection delay of
 ``defect_o``, are given in the document *Front-end control*. With the
 dropout source enabled, as after reset, a beam whose input-referred level is
-below the no-signal level given there flags a dropout (``defect_o`` and
-``STATUS.dropout``) and holds its loops for as long as the silence lasts. A beam that has had no signal since reset or since it was
+below the no-signal set level (``FE_QUIET.quiet_set``) flags a dropout
+(``defect_o`` and ``STATUS.dropout``) and holds its loops for as long as the
+silence lasts. A beam that has had no signal since reset or since it was
 enabled therefore keeps its reset or initial codes.
 
 Output stream
@@ -482,6 +483,10 @@ Global window
      - FE_DEFECT
      - RW
      - 0x0020_082F
+   * - 0x034
+     - FE_QUIET
+     - RW-I
+     - 0x0000_5040
    * - 0x040
      - TIM_CTRL
      - RW
@@ -645,6 +650,10 @@ Every field resets to the value given by its register's reset value above.
      - [23:16]
      - drift_hold_limit
      - drift detector hold limit
+   * - FE_QUIET
+     - [7:0], [15:8]
+     - quiet_set, quiet_clear
+     - no-signal set and clear levels, in units of two level steps
    * - TIM_CTRL
      - [0], [1]
      - timing_en, fd_en
@@ -760,7 +769,10 @@ Settings held while beams run
 The detector, the soft-output unit and the framer read ``TARGET``, ``SOVA``,
 ``SYNC_PATTERN``, ``SYNC_MASK``, ``FRAME_CTRL`` and ``FRAME_LEN`` at every
 strobe or bit, and a change would corrupt the bits, LLRs and frames already in
-flight. These registers have access type RW-I. A write of one of them that the
+flight. The front end compares its short level with the levels in ``FE_QUIET``
+in every cycle, and a change in mid-read could start or end a hold, or restart
+the detector of a beam that has had no signal, at a point that the medium did
+not cause. These registers have access type RW-I. A write of one of them that the
 core executes in cycle *t* (see Register write timing) ends with PSLVERR and
 changes nothing when, in cycle *t*, ``CTRL.beam_en`` has the bit of a built
 beam set or ``CAL_STATUS.busy`` is set. Otherwise it is written like an RW

@@ -95,9 +95,9 @@ Weaknesses
        channel (a good track reads about 389). A channel of another shape or amplitude needs
        its own ``offtrack_thr``. The dropout test is relative to the smoothed level.
    * - no-signal levels
-     - A beam whose short input-referred level is below 128 counts as having no signal and is
-       held as a dropout until the level reaches 160. Both levels are fixed, not register
-       fields, and are sized on the model channel only.
+     - The reset values of ``FE_QUIET`` (levels 128 and 160) are sized on the model channel
+       only. A channel of another shape or amplitude needs its own levels, written while the
+       beams are disabled.
    * - post-equalizer snapshot period
      - The LMS snapshot is refreshed every 128 cycles, so the dropout detection bound must stay
        below it. Each step of ``dropout_win_shift`` doubles the bound, which limits it to 2 at

@@ -444,7 +444,7 @@ Tests
        from the jump is in error; bit-true replay
      - realignment after sync loss (*Sync and framing*)
    * - ``settings_held``
-     - during a read, each of ``TARGET``, ``SOVA``, ``SYNC_PATTERN``,
+     - during a read, each of ``FE_QUIET``, ``TARGET``, ``SOVA``, ``SYNC_PATTERN``,
        ``SYNC_MASK``, ``FRAME_CTRL`` and ``FRAME_LEN`` is written with every
        writable bit inverted, with its own value and with one byte strobe. All
        three writes must end with PSLVERR and leave the register unchanged,
@@ -452,6 +452,29 @@ Tests
        the same inverted write must end with OKAY and read back, and the value
        is then put back; bit-true replay
      - settings held while beams run
+   * - ``quiet_weak``
+     - ``FE_QUIET`` reads its reset value after power-on and is then set to the
+       levels 380 and 410 with the beam disabled. A 12,000-bit channel at 58 %
+       of the nominal amplitude and 30 dB (short levels of about 300 to 380)
+       starts with the read. ``defect_o`` must rise within 200 cycles and stay
+       high to bit 5,000 with both codes unchanged, ``STATUS`` must show defect
+       and dropout and ``CNT_DEFECTS`` must be 1. Two writes of ``FE_QUIET``
+       (all bits, one byte) must end with PSLVERR and leave it unchanged. The
+       beam is then disabled, the reset levels are written and the beam is
+       enabled again: from 400 cycles later to the end ``defect_o`` must stay
+       low, and at least one frame must match the transmitted bits; bit-true
+       replay
+     - no signal in *Front-end control* at levels other than the reset values,
+       settings held while beams run
+   * - ``quiet_low``
+     - ``FE_QUIET`` is set to the levels 80 and 510 with the beam disabled, and
+       a 1,000-bit dropout to 10 % at 32 dB is read (``dropout_sync`` timing).
+       A dropout taken for silence would hold until the end, because no track
+       reaches 510. The writes of ``quiet_weak`` during the read must end with
+       PSLVERR. The checks of ``dropout_sync`` apply: grid kept, no sync loss,
+       every loop within the recovery rule and no slip, first sync within 3,000
+       bits, ``FE_QUIET`` unchanged at the end; bit-true replay
+     - no signal in *Front-end control*, defect recovery within 100 bits
    * - ``slip_early``, ``slip_late``
      - the waveform jumps by 4 bits, the window edge: exactly one frame has the
        slip flag, it sits 1,024 plus or minus 4 bits after the frame before it,

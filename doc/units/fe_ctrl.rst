@@ -482,9 +482,10 @@ does not make a good signal look weak. At every ``tick`` ``gain_lag1_q`` takes
 
 Levels are in gain code steps (26/256 dB). Thresholds are set in units of two
 steps (about 0.2 dB), so a threshold field ``thr`` compares with 2 x thr and a
-hysteresis field ``hyst`` adds or removes 2 x hyst. The clear levels of every
-flag, and the hold limit of the drift test below, are kept in registers that
-follow their fields one cycle late.
+hysteresis field ``hyst`` adds or removes 2 x hyst. The clear levels of the
+dropout, off-track, centre and drift flags, and the hold limit of the drift
+test below, are kept in registers that follow their fields one cycle late. The
+no-signal levels are compared with their fields directly.
 
 .. list-table::
    :header-rows: 1
@@ -527,12 +528,18 @@ either can flag it first.
 No signal
 ~~~~~~~~~
 
-A short level below 128 counts as no signal. Silence reads -75 at gain code
-128, a dropout to 10 % of the model channel reads about 130 to 290 over the
-SNR range, and a good track 389. ``quiet_q`` is set when short_level_q < 128
-and cleared when short_level_q >= 160. Both levels are fixed. Because the
-off-track budget counts only holds without an enabled dropout flag, a silent
-beam with the dropout source enabled stays in the hold with its codes
+A short level below the set level 2 x ``quiet_set`` counts as no signal.
+``quiet_q`` is set when short_level_q < 2 x ``quiet_set`` and cleared when
+short_level_q >= 2 x ``quiet_clear``. The clear level should lie above the set
+level, because the flag does not settle while the short level lies between a
+clear level and a higher set level. Both fields are in ``FE_QUIET``, which
+cannot be written while a beam runs.
+
+Silence reads -75 at gain code 128, a dropout to 10 % of the model channel
+reads about 130 to 290 over the SNR range, and a good track 389. The default
+set level lies between silence and the lowest level of that dropout. Because
+the off-track budget counts only holds without an enabled dropout flag, a
+silent beam with the dropout source enabled stays in the hold with its codes
 unchanged.
 
 ``signal_q`` is 0 after reset and flush. It becomes 1 at the end of the first
@@ -543,13 +550,14 @@ frozen through a loss to silence as through any other dropout.
 A beam that has had no signal since reset or flush has a smoothed level taken
 from silence, which would flag it off-track long after its signal arrives. Its
 detector is therefore warmed up again. A restart cycle is one in which
-``warm_q`` is 1, ``signal_q`` is 0, ``quiet_q`` is 1 and short_level_q >= 160.
+``warm_q`` is 1, ``signal_q`` is 0, ``quiet_q`` is 1 and short_level_q >= 2 x
+``quiet_clear``.
 At the edge closing it, cyc_q' = 0, warm_q' = 0 and every flag takes the next
 value 0, so the defect ends there. A held beam keeps its codes until the
 first tick after ``warm_q`` rises again, and the smoothed level then starts
-from the settled short level. A signal at the level of a good track of the
-model channel causes the restart within 32 cycles of its first pair on
-``adc_i``, at 4x and 8x.
+from the settled short level. With the reset levels, a signal at the level of a
+good track of the model channel causes the restart within 32 cycles of its
+first pair on ``adc_i``, at 4x and 8x.
 
 Off-track
 ~~~~~~~~~
@@ -870,6 +878,9 @@ level 390.
    * - ``drift_hold_limit``
      - 32
      -
+   * - ``quiet_set``, ``quiet_clear``
+     - 64, 80
+     - levels 128 and 160 (see No signal)
    * - ``gain_init``, ``offset_init``
      - 128, 0
      -

@@ -96,6 +96,7 @@ package nrc_tb_pkg;
     add_reg(entries, "FE_DROPOUT", 0, 0, 32'h0000_1C2B, 32'h0000_7FFF, ACC_RW);
     add_reg(entries, "FE_OFFTRACK", 0, 0, 32'h2030_04A0, 32'hFFFF_0FFF, ACC_RW);
     add_reg(entries, "FE_DEFECT", 0, 0, 32'h0020_082F, 32'h00FF_0FFF, ACC_RW);
+    add_reg(entries, "FE_QUIET", 0, 0, 32'h0000_5040, 32'h0000_FFFF, ACC_RW);
     add_reg(entries, "TIM_CTRL", 0, 0, 32'h0004_0003, 32'h00FF_FF03, ACC_RW);
     add_reg(entries, "TIM_GAIN", 0, 0, 32'h0C09_0502, 32'h1F1F_1F1F, ACC_RW);
     add_reg(entries, "TIM_LOCK", 0, 0, 32'h0D80_8006, 32'h0FFF_FF0F, ACC_RW);

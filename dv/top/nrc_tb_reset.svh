@@ -63,6 +63,7 @@ function automatic void build_register_map();
   add_map("FE_DROPOUT", 0, -1, 32'h0000_1C2B, ones, 32'h0000_7FFF, 1, 32'h0000_1C2C);
   add_map("FE_OFFTRACK", 0, -1, 32'h2030_04A0, ones, 32'hFFFF_0FFF, 1, 32'h2031_04A0);
   add_map("FE_DEFECT", 0, -1, 32'h0020_082F, ones, 32'h00FF_0FFF, 1, 32'h0021_082F);
+  add_map("FE_QUIET", 0, -1, 32'h0000_5040, ones, 32'h0000_FFFF, 1, 32'h0000_5141);
   add_map("TIM_CTRL", 0, -1, 32'h0004_0003, ones, 32'h00FF_FF03, 1, 32'h0005_0003);
   add_map("TIM_GAIN", 0, -1, 32'h0C09_0502, ones, 32'h1F1F_1F1F, 1, 32'h0D09_0502);
   add_map("TIM_LOCK", 0, -1, 32'h0D80_8006, ones, 32'h0FFF_FF0F, 1, 32'h0D80_8106);

@@ -1602,7 +1602,8 @@ function automatic reg_desc_t register_entry(string name);
 endfunction
 
 task automatic test_settings_held();
-  string held_names[6] = '{
+  string held_names[7] = '{
+      "FE_QUIET",
       "TARGET",
       "SOVA",
       "SYNC_PATTERN",
@@ -1714,6 +1715,7 @@ task automatic run_test(string name);
     "centre_step": test_centre_step();
     "dropout_low_centre": test_dropout_low_centre();
     "noise_only", "noise_only_8x": test_noise_only(name == "noise_only_8x");
+    "quiet_weak", "quiet_low": run_quiet_test(name);
     "reset_release_slow", "reset_release_fast", "reset_release_near": test_reset_release();
     "reset_values": test_reset_values();
     "reset_stream": test_reset_stream();
@@ -2060,3 +2062,4 @@ endtask
 
 `include "nrc_tb_reset_tests.svh"
 `include "nrc_tb_audit.svh"
+`include "nrc_tb_quiet.svh"

@@ -6,8 +6,6 @@ from .common import clamp, signed
 LEVEL_FRAC = 12
 LEVEL_SHIFT = 9
 SHORT_OFFSET = 53
-QUIET_SET = 128
-QUIET_CLEAR = 160
 
 DB = [0] + [int(math.floor(20.0 * math.log10(n) * 256.0 / 26.0 + 0.5)) for n in range(1, 256)]
 
@@ -41,6 +39,8 @@ class FeCfg:
     snap_shift: int = 2
     slow_avg_shift: int = 8
     drift_hold_limit: int = 32
+    quiet_set: int = 64
+    quiet_clear: int = 80
 
 
 @dataclass
@@ -216,7 +216,7 @@ class FeCtrl:
 
         # a beam without a signal since reset or flush warms up again once the signal arrives
         restart = bool(self.warm and not self.signal and self.quiet
-                       and self.short_level >= QUIET_CLEAR)
+                       and self.short_level >= 2 * cfg.quiet_clear)
 
         # flags, held at 0 until warm
         active = self.warm and not flush and not restart
@@ -224,9 +224,9 @@ class FeCtrl:
             dropout = quiet = track = centre_flag = drift = 0
         else:
             if self.quiet:
-                quiet = int(self.short_level < QUIET_CLEAR)
+                quiet = int(self.short_level < 2 * cfg.quiet_clear)
             else:
-                quiet = int(self.short_level < QUIET_SET)
+                quiet = int(self.short_level < 2 * cfg.quiet_set)
             if self.dropout:
                 dropout = int(not self.drop_rel >= -self.drop_clear)
             else:

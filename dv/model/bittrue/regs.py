@@ -12,6 +12,7 @@ RESET = {
     0x028: 0x0000_1C2B,
     0x02C: 0x2030_04A0,
     0x030: 0x0020_082F,
+    0x034: 0x0000_5040,
     0x040: 0x0004_0003,
     0x044: 0x0C09_0502,
     0x048: 0x0D80_8006,
@@ -30,7 +31,7 @@ for tap in range(11):
 
 BEAM_RESET = {0x010: 0x0080, 0x014: 0x0800}
 
-IDLE_ONLY = (0x060, 0x068, 0x0C0, 0x0C4, 0x0C8, 0x0CC)
+IDLE_ONLY = (0x034, 0x060, 0x068, 0x0C0, 0x0C4, 0x0C8, 0x0CC)
 
 
 def field(value, low, width):
@@ -103,7 +104,8 @@ class RegisterFile:
         return field(self.g(0x008), 8 + self.beam, 1)
 
     def fe(self):
-        ctrl, gain, drop, track, defect = (self.g(a) for a in (0x020, 0x024, 0x028, 0x02C, 0x030))
+        ctrl, gain, drop, track, defect, quiet = (
+            self.g(a) for a in (0x020, 0x024, 0x028, 0x02C, 0x030, 0x034))
         return FeCfg(
             gain_en=field(ctrl, 0, 1), offset_en=field(ctrl, 1, 1), loop_decim=field(ctrl, 4, 3),
             attack_shift=field(ctrl, 8, 4), decay_shift=field(ctrl, 12, 4),
@@ -115,7 +117,8 @@ class RegisterFile:
             offtrack_thr=field(track, 0, 8), offtrack_hyst=field(track, 8, 4),
             centre_win=field(track, 16, 8), drift_win=field(track, 24, 8),
             defect_mask=field(defect, 0, 4), snap_shift=field(defect, 4, 4),
-            slow_avg_shift=field(defect, 8, 4), drift_hold_limit=field(defect, 16, 8))
+            slow_avg_shift=field(defect, 8, 4), drift_hold_limit=field(defect, 16, 8),
+            quiet_set=field(quiet, 0, 8), quiet_clear=field(quiet, 8, 8))
 
     def fe_init(self):
         value = self.beam_regs[0x010]

@@ -374,3 +374,58 @@ def test_gain_drift_is_net_of_the_smoothed_level():
     model.step((0, 0), cfg=FeCfg(defect_mask=0))
     model.step((0, 0), cfg=FeCfg(defect_mask=0))
     assert model.gain.dev == 0
+
+
+def quiet_trace(cfg, amplitude, cycles=1500, silence=0):
+    model = FeCtrl()
+    levels, quiet, out = [], [], []
+    for t in range(cycles):
+        value = amplitude if t >= silence else 0
+        out.append(model.step(square(t, value), cfg=cfg))
+        levels.append(model.short_level)
+        quiet.append(model.quiet)
+    return model, levels, quiet, out
+
+
+def test_no_signal_set_level_comes_from_its_field():
+    # a square wave of 16 LSB at the reset codes settles to short levels of 299 to 310
+    base = dict(gain_en=0, offset_en=0, defect_mask=1, quiet_clear=200)
+    model, levels, quiet, out = quiet_trace(FeCfg(**base, quiet_set=149), 16)
+    assert min(levels[1000:]) == 299 and max(levels[1000:]) == 310
+    assert not any(quiet) and model.signal
+    assert not any(o.defect for o in out)
+
+    # one step higher, the lowest level 299 is below 2 x 150, and the steady signal is held as
+    # a dropout from then on because the clear level 400 is never reached
+    model, levels, quiet, out = quiet_trace(FeCfg(**base, quiet_set=150), 16)
+    first = quiet.index(1)
+    assert first >= 65 and levels[first - 1] < 300
+    assert all(quiet[first:])
+    assert all(o.dropout and o.defect for o in out[first + 1:])
+
+
+def test_no_signal_clear_level_decides_the_restart():
+    # silence, then the 16 LSB square wave whose short level peaks at 310
+    base = dict(gain_en=0, offset_en=0, defect_mask=1)
+    model, levels, quiet, out = quiet_trace(FeCfg(**base, quiet_clear=155), 16, 3000, 1000)
+    assert model.signal and not any(o.defect for o in out[1200:])
+    model, levels, quiet, out = quiet_trace(FeCfg(**base, quiet_clear=156), 16, 3000, 1000)
+    assert max(levels[1000:]) == 310
+    assert not model.signal and all(quiet[66:])
+    assert all(o.defect for o in out[67:])
+
+
+def test_no_signal_hysteresis_between_the_two_levels():
+    # after a signal, the level falls to about 189 (4 LSB), rises to about 224 (6 LSB) and then
+    # to about 269 (10 LSB); only the last is above the clear level 2 x 120
+    cfg = FeCfg(gain_en=0, offset_en=0, defect_mask=1, quiet_set=100, quiet_clear=120)
+    model = FeCtrl()
+    quiet = []
+    for t in range(6000):
+        amplitude = 48 if t < 1500 else 4 if t < 3000 else 6 if t < 4500 else 10
+        model.step(square(t, amplitude), cfg=cfg)
+        quiet.append(model.quiet)
+    assert not any(quiet[:1500])
+    assert all(quiet[2000:4500])
+    assert not any(quiet[4600:])
+    assert model.signal

@@ -87,3 +87,23 @@ def test_swap_bit_needs_its_strobe_and_keeps_the_stored_code():
     assert regs.beam_regs[0x014] == 0x0E00
     assert regs.write(0x1014, 0x0000_0501, 0x1) == ("swap", 14)
     assert regs.write(0x1014, 0x0000_0301, 0x3) == ("swap", 3)
+
+
+def test_no_signal_levels_reset_to_128_and_160():
+    fe = RegisterFile().fe()
+    assert RESET[0x034] == 0x0000_5040
+    assert (2 * fe.quiet_set, 2 * fe.quiet_clear) == (128, 160)
+
+
+def test_no_signal_levels_held_while_the_beam_runs():
+    regs = RegisterFile()
+    assert regs.write(0x034, 0x0000_6050) == ("refused",)
+    assert regs.write(0x034, 0x0000_0000, 0x2) == ("refused",)
+    assert regs.g(0x034) == 0x0000_5040
+    regs.write(0x008, 0x000)
+    assert regs.write(0x034, 0x0000_6050, 0x1) is None
+    fe = regs.fe()
+    assert (fe.quiet_set, fe.quiet_clear) == (0x50, 0x50)
+    assert regs.write(0x034, 0xFFFF_A0B4) is None
+    fe = regs.fe()
+    assert (fe.quiet_set, fe.quiet_clear) == (0xB4, 0xA0)

@@ -261,6 +261,10 @@ module tb_apb;
         writable = field(0, 4) | field(4, 4) | field(8, 4) | field(16, 8);
         reset_value = 15 | (2 << 4) | (8 << 8) | (32 << 16);
       end
+      12'h034: begin
+        writable = field(0, 8) | field(8, 8);
+        reset_value = 64 | (80 << 8);
+      end
       12'h040: begin
         writable = field(0, 1) | field(1, 1) | field(8, 8) | field(16, 8);
         reset_value = 1 | (1 << 1) | (0 << 8) | (4 << 16);
@@ -423,9 +427,11 @@ module tb_apb;
                           12'h118, 12'h140};
   endfunction
 
-  // detector and framer settings, refused while a beam is enabled or the sequencer runs
+  // no-signal levels, detector and framer settings, refused while a beam is enabled or the
+  // sequencer runs
   function automatic bit held_setting(input int window, input logic [11:0] offset);
-    return (window == 0) && (offset inside {12'h060, 12'h068, 12'h0C0, 12'h0C4, 12'h0C8, 12'h0CC});
+    return (window == 0) &&
+        (offset inside {12'h034, 12'h060, 12'h068, 12'h0C0, 12'h0C4, 12'h0C8, 12'h0CC});
   endfunction
 
   function automatic execution_t model_execute(input bit write, input logic [15:0] addr,
@@ -1277,13 +1283,14 @@ module tb_apb;
     random_traffic(200);
   endtask
 
-  // detector and framer settings refuse writes while a beam is enabled or the sequencer runs
+  // no-signal levels, detector and framer settings refuse writes while a beam is enabled or the
+  // sequencer runs
   task automatic test_held();
     Txn t;
     logic [31:0] rdata;
     logic [15:0] held[$];
     logic [31:0] value;
-    held = '{16'h0060, 16'h0068, 16'h00C0, 16'h00C4, 16'h00C8, 16'h00CC};
+    held = '{16'h0034, 16'h0060, 16'h0068, 16'h00C0, 16'h00C4, 16'h00C8, 16'h00CC};
     for (int b = 0; b < NUM_BEAMS; b++) begin
       apb_access(1'b1, 16'h0008, 32'h100 << b, 4'hF, t);
       foreach (held[i]) begin

@@ -63,6 +63,7 @@ module tb_regmap;
     expect_value("NRC_FE_DROPOUT_ADDR", ADDR_FE_DROPOUT);
     expect_value("NRC_FE_OFFTRACK_ADDR", ADDR_FE_OFFTRACK);
     expect_value("NRC_FE_DEFECT_ADDR", ADDR_FE_DEFECT);
+    expect_value("NRC_FE_QUIET_ADDR", ADDR_FE_QUIET);
     expect_value("NRC_TIM_CTRL_ADDR", ADDR_TIM_CTRL);
     expect_value("NRC_TIM_GAIN_ADDR", ADDR_TIM_GAIN);
     expect_value("NRC_TIM_LOCK_ADDR", ADDR_TIM_LOCK);
@@ -207,6 +208,10 @@ module tb_regmap;
     expect_field("NRC_FE_DEFECT_DRIFT_HOLD_LIMIT", FE_DEFECT_DRIFT_HOLD_LIMIT_LSB,
                  FE_DEFECT_DRIFT_HOLD_LIMIT_W);
     expect_value("NRC_FE_DEFECT_RESET", FE_DEFECT_RESET);
+
+    expect_field("NRC_FE_QUIET_SET", FE_QUIET_SET_LSB, FE_QUIET_SET_W);
+    expect_field("NRC_FE_QUIET_CLEAR", FE_QUIET_CLEAR_LSB, FE_QUIET_CLEAR_W);
+    expect_value("NRC_FE_QUIET_RESET", FE_QUIET_RESET);
 
     expect_field("NRC_TIM_CTRL_TIMING_EN", TIM_CTRL_TIMING_EN_LSB, TIM_CTRL_TIMING_EN_W);
     expect_field("NRC_TIM_CTRL_FD_EN", TIM_CTRL_FD_EN_LSB, TIM_CTRL_FD_EN_W);
@@ -424,6 +429,7 @@ module tb_regmap;
         '{"NRC_FE_DROPOUT_ADDR", "NRC_FE_DROPOUT_RESET"},
         '{"NRC_FE_OFFTRACK_ADDR", "NRC_FE_OFFTRACK_RESET"},
         '{"NRC_FE_DEFECT_ADDR", "NRC_FE_DEFECT_RESET"},
+        '{"NRC_FE_QUIET_ADDR", "NRC_FE_QUIET_RESET"},
         '{"NRC_TIM_CTRL_ADDR", "NRC_TIM_CTRL_RESET"},
         '{"NRC_TIM_GAIN_ADDR", "NRC_TIM_GAIN_RESET"},
         '{"NRC_TIM_LOCK_ADDR", "NRC_TIM_LOCK_RESET"},
@@ -503,6 +509,8 @@ module tb_regmap;
       "NRC_FE_DEFECT_SNAP_SHIFT": return fe_cfg.snap_shift;
       "NRC_FE_DEFECT_SLOW_AVG_SHIFT": return fe_cfg.slow_avg_shift;
       "NRC_FE_DEFECT_DRIFT_HOLD_LIMIT": return fe_cfg.drift_hold_limit;
+      "NRC_FE_QUIET_SET": return fe_cfg.quiet_set;
+      "NRC_FE_QUIET_CLEAR": return fe_cfg.quiet_clear;
       "NRC_CAL_CTRL_BEAM_MASK": return shared_settings.cal_ctrl.beam_mask;
       "NRC_CAL_SWEEP_PRESET_MASK": return shared_settings.cal_cfg.preset_mask;
       "NRC_CAL_SWEEP_CUTOFF_MASK": return shared_settings.cal_cfg.cutoff_mask;
@@ -576,6 +584,8 @@ module tb_regmap;
         '{"NRC_FE_DEFECT_ADDR", "NRC_FE_DEFECT_SNAP_SHIFT"},
         '{"NRC_FE_DEFECT_ADDR", "NRC_FE_DEFECT_SLOW_AVG_SHIFT"},
         '{"NRC_FE_DEFECT_ADDR", "NRC_FE_DEFECT_DRIFT_HOLD_LIMIT"},
+        '{"NRC_FE_QUIET_ADDR", "NRC_FE_QUIET_SET"},
+        '{"NRC_FE_QUIET_ADDR", "NRC_FE_QUIET_CLEAR"},
         '{"NRC_TIM_CTRL_ADDR", "NRC_TIM_CTRL_TIMING_EN"},
         '{"NRC_TIM_CTRL_ADDR", "NRC_TIM_CTRL_FD_EN"},
         '{"NRC_TIM_CTRL_ADDR", "NRC_TIM_CTRL_EXP_PHASE"},
