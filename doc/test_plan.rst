@@ -958,7 +958,7 @@ edge in reset is checked.
        throughout, with at least 8 full frames each.
    * - ``settings_held4``
      - All four beams read. While they read, and then with each beam enabled
-       alone, ``TARGET``, ``SOVA``, ``SYNC_PATTERN``, ``SYNC_MASK``,
+       alone, ``FE_QUIET``, ``TARGET``, ``SOVA``, ``SYNC_PATTERN``, ``SYNC_MASK``,
        ``FRAME_CTRL`` and ``FRAME_LEN`` are written with every writable bit
        inverted and with their own value in one byte. Every write must end
        with PSLVERR and leave the register unchanged, and the reading beams

@@ -419,6 +419,7 @@ task automatic test_reg_access();
   apb_status_e status;
   bit shadow_refused;
   bit second_swap;
+  bit bank_before;
   afe_run = 1'b1;
   power_on();
   register_table(registers);
@@ -521,7 +522,10 @@ task automatic test_reg_access();
            ));
   end
 
-  // swap with a new cutoff; a second request is accepted only once the first has ended
+  // swap with a new cutoff; a second request is accepted only once the first has ended. the
+  // random PEQ_SWAP write above may already have swapped, so the bank is taken from STATUS
+  read_beam("STATUS", value);
+  bank_before = value[13];
   write_reg("PEQ_CFG", 32'h0080_003F);
   for (int k = 0; k < 33; k++) write_beam("PEQ_SHADOW", 10'(k * 7 + 1), k);
   write_beam("PEQ_SWAP", 32'h0000_0C01);
@@ -534,8 +538,8 @@ task automatic test_reg_access();
   core_clocks(80);
   read_beam("STATUS", value);
   if (value[14]) fail("swap still pending 80 cycles after the last request");
-  if (value[13] != !second_swap)
-    fail($sformatf("STATUS %h, active bank wrong after the swaps", value));
+  if (value[13] != (bank_before ^ !second_swap))
+    fail($sformatf("STATUS %h, active bank wrong after swaps from %0d", value, bank_before));
   if (cutoff_code != (second_swap ? 4'd13 : 4'd12))
     fail($sformatf("cutoff code %0d after the swaps", cutoff_code));
   // the accepted shadow write went into the bank that was shadow after the first swap

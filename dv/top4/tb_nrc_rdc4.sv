@@ -1954,7 +1954,8 @@ module tb_top4;
 
   // settings_held4
   task automatic test_settings_held4();
-    string held_names[6] = '{
+    string held_names[7] = '{
+        "FE_QUIET",
         "TARGET",
         "SOVA",
         "SYNC_PATTERN",
@@ -1975,7 +1976,7 @@ module tb_top4;
       foreach (table_entries[j])
         if (table_entries[j].name == held_names[i] && !table_entries[j].beam)
           entries.push_back(table_entries[j]);
-    if (entries.size() != 6) $fatal(1, "held settings missing from the register table");
+    if (entries.size() != 7) $fatal(1, "held settings missing from the register table");
 
     afe_run = '0;
     open_traces();
