@@ -308,6 +308,7 @@ package nrc_reg_pkg;
   localparam int unsigned CNT_CLEAR_W = COUNTERS;
 
   // reset values
+  localparam logic [REG_W-1:0] CTRL_RESET = 32'h0000_0000;
   localparam logic [REG_W-1:0] FE_CTRL_RESET = 32'h1860_8223;
   localparam logic [REG_W-1:0] FE_GAIN_RESET = 32'h0000_7262;
   localparam logic [REG_W-1:0] FE_DROPOUT_RESET = 32'h0000_1C2B;
@@ -421,9 +422,11 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] PRESET_CUTOFF_RESET = 32'h0000_0008;
   localparam int unsigned PRESET_CUTOFF_WORD = PRESET_CUTOFF_OFFSET / 4;
 
-  function automatic logic [REG_W-1:0] ctrl_reset(input int unsigned beams);
+  // writable CTRL bits, the mode and the enables of built beams
+  function automatic logic [REG_W-1:0] ctrl_mask(input int unsigned beams);
     logic [REG_W-1:0] value;
     value = '0;
+    value[CTRL_MODE_LSB] = 1'b1;
     for (int b = 0; b < beams; b++) begin
       value[CTRL_BEAM_EN_LSB+b] = 1'b1;
     end

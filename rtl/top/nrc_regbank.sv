@@ -57,8 +57,7 @@ module nrc_regbank
   localparam int unsigned BEAM_INDEX_W = (NUM_BEAMS > 1) ? $clog2(NUM_BEAMS) : 1;
   localparam int unsigned POSTEQ_INDEX_W = 4;
   localparam int unsigned WORD_W = WINDOW_OFFSET_W - 2;
-  localparam logic [REG_W-1:0] CTRL_RESET = ctrl_reset(NUM_BEAMS);
-  localparam logic [REG_W-1:0] CTRL_MASK = CTRL_RESET | 32'h0000_0001;
+  localparam logic [REG_W-1:0] CTRL_MASK = ctrl_mask(NUM_BEAMS);
 
   // window decode
   logic [WINDOW_W-1:0] window;

@@ -156,12 +156,12 @@
 #define NRC_BUILD_FRAMER_DELAY_SHIFT 16u
 #define NRC_BUILD_FRAMER_DELAY_MASK 0x00FF0000u
 
-/* CTRL, reset value with every built beam enabled */
+/* CTRL, every beam disabled after reset */
 #define NRC_CTRL_MODE_SHIFT 0u
 #define NRC_CTRL_MODE_MASK 0x00000001u
 #define NRC_CTRL_BEAM_EN_SHIFT 8u
 #define NRC_CTRL_BEAM_EN_MASK 0x0000FF00u
-#define NRC_CTRL_RESET(beams) (((1u << (beams)) - 1u) << NRC_CTRL_BEAM_EN_SHIFT)
+#define NRC_CTRL_RESET 0x00000000u
 
 /* IRQ_STATUS */
 #define NRC_IRQ_STATUS_BEAM_SHIFT 0u
