@@ -166,7 +166,7 @@ module tb_regmap;
     expect_field("NRC_BUILD_FRAMER_DELAY", BUILD_FRAMER_DELAY_LSB, BUILD_FRAMER_DELAY_W);
     expect_field("NRC_CTRL_MODE", CTRL_MODE_LSB, CTRL_MODE_W);
     expect_field("NRC_CTRL_BEAM_EN", CTRL_BEAM_EN_LSB, CTRL_BEAM_EN_W);
-    expect_value("NRC_CTRL_RESET(4)", ctrl_reset(4));
+    expect_value("NRC_CTRL_RESET", CTRL_RESET);
     expect_field("NRC_IRQ_STATUS_BEAM", IRQ_STATUS_BEAM_LSB, IRQ_STATUS_BEAM_W);
 
     expect_field("NRC_FE_CTRL_GAIN_EN", FE_CTRL_GAIN_EN_LSB, FE_CTRL_GAIN_EN_W);
@@ -436,7 +436,7 @@ module tb_regmap;
         '{"NRC_FRAME_CTRL_ADDR", "NRC_FRAME_CTRL_RESET"},
         '{"NRC_FRAME_LEN_ADDR", "NRC_FRAME_LEN_RESET"},
         '{"NRC_ID_ADDR", "NRC_ID_VALUE"},
-        '{"NRC_CTRL_ADDR", "NRC_CTRL_RESET(4)"},
+        '{"NRC_CTRL_ADDR", "NRC_CTRL_RESET"},
         '{"NRC_CAL_CTRL_ADDR", "NRC_CAL_CTRL_RESET"},
         '{"NRC_CAL_TMO_GAIN_ADDR", "NRC_CAL_TMO_GAIN_RESET"},
         '{"NRC_CAL_TMO_TIMING_ADDR", "NRC_CAL_TMO_TIMING_RESET"},
