@@ -15,7 +15,8 @@ def preeq_writes(params, first_cycle, beam=0, cutoff=8):
 
 
 def idle_writes(settings, first_cycle, ctrl=0x100):
-    """Writes of RW-I settings, wrapped in the CTRL writes that stop and restart the beam."""
+    """Writes of RW-I settings between a CTRL write that holds the beams idle and one that
+    enables them."""
     writes = {first_cycle: [(0x008, ctrl & ~0xF00)]}
     for k, item in enumerate(settings):
         writes[first_cycle + 1 + k] = [item]

@@ -6,7 +6,7 @@ from .posteq import LmsCfg
 from .timing import TimingCfg
 
 RESET = {
-    0x008: 0x0000_0100,
+    0x008: 0x0000_0000,
     0x020: 0x1860_8223,
     0x024: 0x0000_7262,
     0x028: 0x0000_1C2B,
@@ -54,7 +54,6 @@ class RegisterFile:
         self.built_mask = (1 << built_beams) - 1
         self.cal_busy = 0
         self.globals = dict(RESET)
-        self.globals[0x008] = self.built_mask << 8
         self.beam_regs = dict(BEAM_RESET)
 
     def refused(self, address):

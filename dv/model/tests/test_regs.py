@@ -8,6 +8,7 @@ def test_fe_ctrl_reset_gives_the_wider_lock_window():
 
 def test_idle_only_settings_refused_while_the_beam_runs():
     regs = RegisterFile()
+    regs.write(0x008, 0x100)
     for address in (0x060, 0x068, 0x0C0, 0x0C4, 0x0C8, 0x0CC):
         before = regs.g(address)
         assert regs.write(address, before ^ 1) == ("refused",)
@@ -40,24 +41,30 @@ def test_unbuilt_beam_enable_does_not_refuse():
     regs = RegisterFile(built_beams=1)
     regs.write(0x008, 0x200)
     assert regs.write(0x0C4, 0xFFFF_0000) is None
-    assert RegisterFile(built_beams=4).refused(0x0C4) is True
+    regs = RegisterFile(built_beams=4)
+    regs.write(0x008, 0x800)
+    assert regs.refused(0x0C4) is True
 
 
 def test_loop_settings_stay_writable_while_the_beam_runs():
     regs = RegisterFile()
+    regs.write(0x008, 0x100)
     assert regs.write(0x064, 0) is None
     assert regs.lms().lms_en == 0
 
 
-def test_four_beam_build_enables_every_beam_after_reset():
+def test_every_beam_idle_after_reset():
     for beam in range(4):
         regs = RegisterFile(beam, 4)
-        assert regs.g(0x008) == 0x0F00
+        assert regs.g(0x008) == 0
+        assert regs.beam_enable == 0
+        assert regs.write(0x0C0, 0xF000_FFF0) is None
+        regs.write(0x008, 0x0F00)
         assert regs.beam_enable == 1
     regs = RegisterFile(2, 4)
     regs.write(0x008, 0x0B00)
     assert regs.beam_enable == 0
-    assert RegisterFile().g(0x008) == 0x0100
+    assert RegisterFile().g(0x008) == 0
 
 
 def test_beam_window_writes_reach_their_own_beam_only():
@@ -77,6 +84,7 @@ def test_strobes_select_the_bytes_written():
     regs.write(0x020, 0xFFFF_FF00, 0x8)
     assert regs.fe().lock_window == 0xFF
     assert regs.fe().agc_target == 0x60
+    regs.write(0x008, 0x0000_0F00, 0x2)
     regs.write(0x008, 0x0000_0001, 0x1)
     assert (regs.mode, regs.g(0x008)) == (1, 0x0F01)
 

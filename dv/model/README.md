@@ -80,7 +80,7 @@ Each point prints one line with the same fields. Counting starts at bit 6,000 or
 | `regs.py` | register fields as the units see them | |
 | `core.py` | every beam of a build with the shared sequencer, monitor and registers | cycle |
 
-`beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The registers start from the reset values of the interface specification for the build, so `CTRL` starts with every built beam enabled. A row of the regs trace is `<cycle> <addr> <data>`, a whole-register write, or `<cycle> <addr> <data> <strobes>`, which writes only the strobed bytes. A partial `PEQ_SHADOW` write keeps the other bytes of the shadow coefficient, and a `PEQ_SWAP` write swaps only with byte 0 strobed and keeps the stored cutoff code without byte 1. Both top-level testbenches log the strobes. A write of `TARGET`, `SOVA`, `SYNC_PATTERN`, `SYNC_MASK`, `FRAME_CTRL` or `FRAME_LEN` while a built beam is enabled in `CTRL` is refused and changes nothing, as in the register bank. The trace holds only writes that the register bank accepted, so the model does not refuse writes to fields that the calibration sequencer owns. `afe_loop.idle_writes` wraps such settings in the `CTRL` writes that stop and restart the beams.
+`beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The registers start from the reset values of the interface specification, so every beam is disabled in `CTRL` until the trace enables it. A row of the regs trace is `<cycle> <addr> <data>`, a whole-register write, or `<cycle> <addr> <data> <strobes>`, which writes only the strobed bytes. A partial `PEQ_SHADOW` write keeps the other bytes of the shadow coefficient, and a `PEQ_SWAP` write swaps only with byte 0 strobed and keeps the stored cutoff code without byte 1. Both top-level testbenches log the strobes. A write of `TARGET`, `SOVA`, `SYNC_PATTERN`, `SYNC_MASK`, `FRAME_CTRL` or `FRAME_LEN` while a built beam is enabled in `CTRL` is refused and changes nothing, as in the register bank. The trace holds only writes that the register bank accepted, so the model does not refuse writes to fields that the calibration sequencer owns. `afe_loop.idle_writes` places such settings between a `CTRL` write that keeps the beams disabled and one that enables them.
 
 `replay.py` runs one beam (`--beam`, default 0) of a build of `--beams` beams (default 1) over a regs trace and an adc trace and writes the expected DAC codes per cycle, the accepted beats the interpolator strobes and the post-equalized samples at the detector input (`.strobes` and `.eq`, both `<cycle> <sample> <defect>`) for debugging. `compare.py` takes the same traces and the beat trace of the testbench. For the DAC codes and the defect flag it prints the first differing cycle with the signal, the expected and the seen value, then the first mismatch and the number of differing cycles of each signal. For the stream it prints the first differing beat with the cycle in which the model accepted it, the first differing field (bit, LLR, erasure, `tuser` bit or `tlast`) and both beats in full.
 
