@@ -315,13 +315,16 @@ output buffer are lost. The bus side stays up and ends every access that starts
 or is pending during the reset with PSLVERR, without waiting for the reset to
 end (see Reset epoch). ``irq_o``
 falls within one core clock plus three bus clocks because every event register
-is cleared.
+is cleared. ``CTRL.beam_en`` is cleared as well, so every beam is idle after a
+core reset until firmware enables it (see Beam enables and start-up).
 
 Bus reset
 ~~~~~~~~~
 
 A bus reset alone leaves the core domain running and every register unchanged.
-While it lasts, ``pready_o``, ``pslverr_o``, ``prdata_o`` and ``irq_o`` are
+This includes ``CTRL``, which lives in the core domain. Beams that were enabled
+keep running and streaming, so a write of an RW-I register after the bus reset
+is still refused, and beams that were disabled stay idle. While it lasts, ``pready_o``, ``pslverr_o``, ``prdata_o`` and ``irq_o`` are
 low. An access in progress on the bus is abandoned. If it is a write that the
 core has already sampled, the core either completes it or not, and no other
 write can result. The written register then holds either its old value or the
@@ -457,7 +460,7 @@ Global window
    * - 0x008
      - CTRL
      - RW
-     - 0x0000_0100 / 0x0000_0F00
+     - 0x0000_0000
    * - 0x00C
      - IRQ_STATUS
      - RO
@@ -544,11 +547,9 @@ Global window
      - see below
 
 With these values a beam reads a PR(3,4,4,3) channel with minimum run 3 at 4x
-after reset once ``SYNC_PATTERN`` holds the format's sync mark. Because every
-built beam is enabled after reset, the mark is written between a ``CTRL`` write
-that disables the beams and one that enables them again. Unit
-specifications can refine the loop defaults, and ``nrc_reg_pkg`` and the C
-register header carry the values in force.
+once ``SYNC_PATTERN`` holds the format's sync mark and the beam is enabled in
+``CTRL.beam_en``. Unit specifications can refine the loop defaults, and
+``nrc_reg_pkg`` and the C register header carry the values in force.
 
 Global fields
 ~~~~~~~~~~~~~
@@ -587,8 +588,9 @@ Every field resets to the value given by its register's reset value above.
    * -
      - [15:8]
      - beam_en
-     - bit *b* enables beam *b*. A disabled beam is held in flush. Bits of
-       beams that are not built read 0.
+     - bit *b* enables beam *b*. Every bit resets to 0, and a disabled beam
+       is held in flush (see Beam enables and start-up). Bits of beams that
+       are not built read 0.
    * - IRQ_STATUS
      - [7:0]
      - beam_irq
@@ -754,6 +756,62 @@ Every field resets to the value given by its register's reset value above.
 The scaling and use of each loop, detector and framer field is defined in the
 specification of the unit that reads it.
 
+Beam enables and start-up
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CTRL.beam_en`` resets to 0, so after a core reset every beam is disabled and
+stays idle until firmware sets its bit. A disabled beam is held in flush from
+the core cycle after the write that clears its bit, or from the reset. It
+ignores ``adc_i``, makes no strobes and detects no bits. Its ports and
+registers show the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - port or register
+     - idle beam
+   * - ``m_axis_tvalid_o``
+     - low after a core reset. When a running beam is disabled, the beats
+       already in its output buffer and the beat that closes the open frame
+       are still delivered, and ``tvalid`` then stays low.
+   * - ``gain_code_o``, ``offset_code_o``
+     - the codes of ``FE_INIT`` (128 and 0 after reset)
+   * - ``cutoff_code_o``
+     - its current code (8 after reset), which changes only with a swap
+   * - ``defect_o``
+     - low
+   * - ``STATUS``
+     - bits [9:0] read 0 (no lock, sync state search, no defect, not coasting)
+   * - ``CODES``
+     - the three codes at the ports (0x0008_0080 after reset)
+   * - ``EVENT``, the counters, ``OUTBUF_LEVEL``
+     - unchanged by the idle beam (0 after reset)
+
+Registers stay accessible while a beam is idle, and swaps requested with
+``PEQ_SWAP`` take effect as in a running beam. Firmware starts the channel
+after a core reset as follows.
+
+#. It waits until the reset epoch is over, or repeats an access that ended
+   with PSLVERR (see Reset epoch).
+#. It writes the RW-I settings (``TARGET``, ``SOVA``, ``SYNC_PATTERN``,
+   ``SYNC_MASK``, ``FRAME_CTRL``, ``FRAME_LEN``), which are accepted because
+   no beam is enabled, and any other settings, ``FE_INIT`` and ``EVENT_EN``
+   of each beam.
+#. It loads the pre-equalizer shadow bank of each beam and swaps it in with
+   ``PEQ_SWAP``, which also sends the cutoff code, and waits until
+   ``STATUS.swap_pending`` is clear. For 8x, ``CTRL.mode`` is written before
+   the swap, because the mode takes effect with it.
+#. It writes ``CTRL`` with the mode and the ``beam_en`` bits of the beams to
+   run. Each enabled beam leaves flush in the next core cycle and acquires
+   from its flush state.
+
+Instead of the last step, firmware can start the calibration sequencer, which
+enables the masked beams for the length of its run. A masked beam whose
+``beam_en`` bit is clear returns to flush when the run ends, so firmware sets
+the bits of the beams to keep running before it starts the sequencer (see the
+calibration sequencer unit specification, End of a run).
+
 Settings held while beams run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -769,10 +827,12 @@ register. Reads are always accepted.
 The settings are shared by all beams, so in ``nrc_rdc4`` every beam must be
 disabled. The outcome depends neither on ``pstrb_i`` nor on the value written,
 so a write of the value already held is refused as well. ``CTRL.beam_en`` is
-taken as it is in cycle *t*, including a ``CTRL`` write executed before. The
-sequence is therefore a ``CTRL`` write that clears ``beam_en``, the settings,
-and a ``CTRL`` write that sets ``beam_en`` again. The beams are held in flush
-while disabled, so they restart from their flush state with the new settings.
+taken as it is in cycle *t*, including a ``CTRL`` write executed before. After
+a core reset every beam is disabled, so the settings are written before the
+first ``CTRL`` write that enables a beam. To change them later, firmware
+writes ``CTRL`` to clear ``beam_en``, then the settings, then ``CTRL`` to set
+``beam_en`` again. The beams are held in flush while disabled, so they restart
+from their flush state with the new settings.
 The framer enable sits in ``FRAME_CTRL`` and follows the same rule.
 
 Beam window

@@ -314,6 +314,25 @@ Tests
        common to every test apply, and the first beat after each reset must
        open a frame
      - each reset alone, output stream
+   * - ``idle_after_reset``
+     - the channel of ``reset_values`` is on ``adc_i`` from before power-up.
+       After power-up, a core reset alone, a bus reset alone and both resets,
+       each made in mid-stream with writes on the bus, the beam must stay
+       idle for 3,000 cycles with no NCO strobe, ``tvalid`` low, codes 128, 0
+       and 8 and ``defect_o`` low in every cycle. ``CTRL`` must read 0 after
+       every reset that includes a core reset, ``STATUS`` bits [9:0] must read
+       0, ``CODES`` 0x0008_0080, ``OUTBUF_LEVEL`` 0, and ``EVENT`` and the
+       counters must not move (0 after a core reset). The first access after
+       each reset is a write of ``SYNC_PATTERN`` or ``SYNC_MASK``. After a core
+       reset it starts 6 ``clk_i`` plus 4 ``pclk_i`` cycles after the release,
+       the first access past the reset epoch, and after a bus reset alone in
+       the first bus cycle of the release. It must end with OKAY and read
+       back, except after a bus reset alone made while the beam runs, where
+       ``CTRL`` keeps the beam enabled, so the write must end with PSLVERR and
+       change nothing while the stream goes on. The bus reset is made once
+       with the beam running and once with it disabled. After each idle span
+       the beam is enabled and must strobe and send 8 beats
+     - Beam enables and start-up, each reset alone
    * - ``read_4x``, ``read_8x``
      - 12,000 and 8,000 bits at 30 dB SNR: frame structure, frames on the sync
        grid, first frame within 3,000 bits, BER reported, bit-true replay
@@ -800,6 +819,9 @@ list and is named in ``dv/known_failures.txt``.
    * - ``reset_values``, ``reset_stream``
      - pass
      -
+   * - ``idle_after_reset``
+     - pass
+     -
    * - ``noise_acq_*`` (four tests) and the two extra seeds
      - pass
      - ``FREQ`` at the end of the noise stays inside the pull-in range (0x00000 to 0x1BDA8
@@ -855,8 +877,8 @@ edge in reset is checked.
      - Every beam window register of every beam is read after reset and
        compared with its reset value in the interface specification (live
        fields are checked for undefined bits only). ``BUILD`` must show 4
-       beams, L = 64 and a framer delay of 47, and ``CTRL`` must reset to
-       0x0F00 and read 0 in the enable bits of beams that are not built. Each
+       beams, L = 64 and a framer delay of 47, and ``CTRL`` must reset to 0
+       and read 0 in the enable bits of beams that are not built. Each
        beam in turn is silenced until its defect starts. Its ``EVENT``
        shows ``defect_start`` and its ``CNT_DEFECTS`` counts 1, while the other
        beams show neither. ``IRQ_STATUS`` and ``irq_o`` follow the beam's own
@@ -920,6 +942,11 @@ edge in reset is checked.
    * - ``reset_stream4``
      - the checks of ``reset_stream`` on ``nrc_rdc4``. A core reset aimed at a
        waiting beat is made while a beat of any beam waits for ``tready``
+   * - ``idle_after_reset4``
+     - the checks of ``idle_after_reset`` on ``nrc_rdc4`` with every beam on
+       its own channel (``top4_reset_values.json``), at ``+pclk_ratio=1.3``.
+       After power-up beams 0 and 2 are enabled first, and beams 1 and 3 must
+       stay idle beside them for 2,000 cycles
    * - ``beam_enable4``
      - All four beams read. Beam ``+disable_beam`` (1 by default) is disabled
        in ``CTRL.beam_en`` in mid-frame once it has sent 3 frames, and enabled
@@ -971,6 +998,9 @@ edge in reset is checked.
      - pass
      - 1, 7, 21 to 24 and the runner's seed 52044, seed 3 with each beam
        disabled in turn, and seed 5 with beam 2 disabled
+   * - ``idle_after_reset4``, ``cal_idle_start``
+     - pass
+     - the runner's seed
 
 Calibration tests
 ~~~~~~~~~~~~~~~~~
@@ -1047,6 +1077,16 @@ specification in the testbench.
        sweep swap and once for the restore. ``CTRL`` must read its register
        value. The expected values come from the abort rule of the calibration
        sequencer unit specification, typed into the testbench.
+   * - ``cal_idle_start``
+     - With every beam disabled in ``CTRL``, as after reset, the channels of
+       ``cal_acquire`` are applied and acquisition is started on beams 0 and
+       2. The run must end within 6,400 bits with ``done`` set and no fail,
+       every ``CAL_RESULT`` must read 0, beams 0 and 2 must have strobed and
+       sent beats, and beams 1 and 3 must stay idle through the run (the
+       cycle checks of ``idle_after_reset``). ``CTRL`` must still read 0, and
+       1,000 cycles after the run every beam must pass the idle checks of
+       ``idle_after_reset``, so beams 0 and 2 have returned to flush. The
+       bit-true replay covers the run
    * - ``cal_reset_bus``, ``cal_reset_core``
      - ``cal_acquire`` with one reset once ``CAL_STATUS.step`` has reached 2.
        After a bus reset of 2 to 6 bus clocks, a read of ``CAL_STATUS`` in the
@@ -1055,7 +1095,7 @@ specification in the testbench.
        reset of 20 cycles a read must end with PSLVERR and data 0, and a read
        in the first bus cycle of the release must return 0 with OKAY or
        PSLVERR. ``CAL_STATUS``, ``CAL_CTRL`` and every ``CAL_RESULT`` must then
-       read 0 and ``CTRL`` 0x0F00. The read is configured again, acquisition is
+       read 0 and ``CTRL`` 0. The read is configured again, acquisition is
        started again, and the checks of ``cal_acquire`` apply from the restart,
        with the first frame within 3,000 bits of it.
 

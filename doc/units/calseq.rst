@@ -252,9 +252,15 @@ A run ends when the beam scan (see Cycle timing) reaches index
 ``NUM_BEAMS``. In the next cycle ``busy`` falls, ``done`` rises and ``fail``
 shows whether any beam failed. Every owned field returns to its register
 value in the same cycle. The loops of a beam then run with the register
-enables, so firmware should leave the enables set (their reset values) to keep
-the lock. The monitor selector also returns to ``QM_CTRL.select``, which
-restarts the monitor when the value differs.
+enables, so firmware should leave the loop enables set (their reset values) to
+keep the lock. ``CTRL.beam_en`` resets to 0, and a run can start with no beam
+enabled, because the sequencer enables every masked beam while it is busy. The
+effective enable of a masked beam whose bit is clear falls with ``busy``, and
+the beam is flushed from the next cycle. It loses its locks, its loop state
+and its stream, and keeps the bank and cutoff code that the sweep applied and
+its ``CAL_RESULT``. Firmware that wants the beams to run on sets their
+``beam_en`` bits before the start. The monitor selector also returns to
+``QM_CTRL.select``, which restarts the monitor when the value differs.
 
 Cycle timing
 ~~~~~~~~~~~~

@@ -89,7 +89,7 @@ package nrc_tb_pkg;
     entries.delete();
     add_reg(entries, "ID", 0, 0, IdValue, '0, ACC_RO);
     add_reg(entries, "BUILD", 0, 0, {8'h00, 8'(FramerDelay), 8'(DetectLatency), 8'h01}, '0, ACC_RO);
-    add_reg(entries, "CTRL", 0, 0, 32'h0000_0100, 32'h0000_0101, ACC_RW);
+    add_reg(entries, "CTRL", 0, 0, 32'h0, 32'h0000_0101, ACC_RW);
     add_reg(entries, "IRQ_STATUS", 0, 0, 32'h0, '0, ACC_RO);
     add_reg(entries, "FE_CTRL", 0, 0, 32'h1860_8223, 32'hFFFF_FF73, ACC_RW);
     add_reg(entries, "FE_GAIN", 0, 0, 32'h0000_7262, 32'h0000_FFFF, ACC_RW);

@@ -1717,6 +1717,7 @@ task automatic run_test(string name);
     "reset_release_slow", "reset_release_fast", "reset_release_near": test_reset_release();
     "reset_values": test_reset_values();
     "reset_stream": test_reset_stream();
+    "idle_after_reset": test_idle_after_reset();
     "noise_acq_4x_plus2", "noise_acq_4x_minus2", "noise_acq_8x_plus2", "noise_acq_8x_minus2",
         "bank_swap_4x", "bank_swap_8x", "mode_pending", "sync_tolerance", "nco_wrap_8x",
         "fade_8x", "event_strobes", "late_signal_init", "read_bp_4x", "read_bp_8x",
@@ -2059,4 +2060,5 @@ task automatic test_noise_only(bit mode);
 endtask
 
 `include "nrc_tb_reset_tests.svh"
+`include "nrc_tb_idle_tests.svh"
 `include "nrc_tb_audit.svh"

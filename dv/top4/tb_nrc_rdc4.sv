@@ -491,7 +491,7 @@ module tb_top4;
            FramerDelay
            ));
     read_reg("CTRL", value);
-    if (value !== 32'h0000_0F00) fail($sformatf("CTRL resets to %h, expected 0x0F00", value));
+    if (value !== 32'h0) fail($sformatf("CTRL resets to %h, expected 0", value));
     read_reg("IRQ_STATUS", value);
     if (value !== 32'h0) fail($sformatf("IRQ_STATUS resets to %h", value));
 
@@ -1560,7 +1560,7 @@ module tb_top4;
         if (value !== '0) fail($sformatf("CAL_CTRL %h after core reset", value));
         for (int b = 0; b < Beams; b++) expect_result(b, 32'h0);
         read_reg("CTRL", value);
-        if (value !== 32'h0000_0F00) fail($sformatf("CTRL %h after core reset", value));
+        if (value !== 32'h0) fail($sformatf("CTRL %h after core reset", value));
 
         configure_read(128);
         data_start  = cycle;
@@ -2188,11 +2188,14 @@ module tb_top4;
       "reset_release4_slow", "reset_release4_fast": test_reset_release4();
       "reset_values4": test_reset_values4();
       "reset_stream4": test_reset_stream4();
+      "idle_after_reset4": test_idle_after_reset4();
+      "cal_idle_start": test_cal_idle_start();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
   end
 
   `include "nrc_tb4_reset_tests.svh"
+  `include "nrc_tb4_idle_tests.svh"
 
 endmodule

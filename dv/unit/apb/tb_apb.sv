@@ -238,7 +238,6 @@ module tb_apb;
     case (offset)
       12'h008: begin
         writable = field(0, 1) | field(8, NUM_BEAMS);
-        reset_value = field(8, NUM_BEAMS);
       end
       12'h020: begin
         writable = field(0, 1) | field(1, 1) | field(4, 3) | field(8, 4) | field(12, 4) |
