@@ -324,10 +324,11 @@ Bus reset
 A bus reset alone leaves the core domain running and every register unchanged.
 This includes ``CTRL``, which lives in the core domain. Beams that were enabled
 keep running and streaming, so a write of an RW-I register after the bus reset
-is still refused, and beams that were disabled stay idle. While it lasts, ``pready_o``, ``pslverr_o``, ``prdata_o`` and ``irq_o`` are
-low. An access in progress on the bus is abandoned. If it is a write that the
-core has already sampled, the core either completes it or not, and no other
-write can result. The written register then holds either its old value or the
+is still refused, and beams that were disabled stay idle. While the bus reset
+lasts, ``pready_o``, ``pslverr_o``, ``prdata_o`` and ``irq_o`` are low. An
+access in progress on the bus is abandoned. If it is a write that the core has
+already sampled, the core either completes it or not, and no other write can
+result. The written register then holds either its old value or the
 value of that write with its own strobes. A read in progress has no effect
 (reads of ``EVENT`` or a counter have no side effect). After the bus reset, the
 bus side raises no request until the core has confirmed across the

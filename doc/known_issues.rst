@@ -102,9 +102,6 @@ Weaknesses
      - The LMS snapshot is refreshed every 128 cycles, so the dropout detection bound must stay
        below it. Each step of ``dropout_win_shift`` doubles the bound, which limits it to 2 at
        4x and 1 at 8x.
-   * - settings held after reset
-     - Every built beam is enabled after reset, so a write of a held setting right after reset
-       ends with PSLVERR until firmware disables the beams.
    * - timing of new logic
      - The front end's short amplitude filter does a subtract, a variable shift and an add in
        one cycle (about 1.4 ns estimated), and ``nrc_fe_ctrl`` met 600 MHz in its layout. The

@@ -893,8 +893,10 @@ edge in reset is checked.
        to 8x and beams 0 to 2 swap with their own cutoff codes. Only those
        beams show the 8x mode, the new bank, the new cutoff code at the port
        and in ``CODES``, and exchanged coefficient banks. Beam 3 keeps 4x, bank
-       0 and cutoff 8. The framer is disabled after the reset check, so the
-       internal PRBS source raises no sync events.
+       0 and cutoff 8. The framer is disabled after the reset check, before
+       the beams are enabled, so the internal PRBS source raises no sync
+       events and the bit-true replay compares the codes and defect flags of
+       beams that must send no beat.
    * - ``stream4``
      - Beams 0, 1 and 3 read their own channel with ``tready`` high 100, 60
        and 45 percent of the time, and beam 2 gets no signal (80 percent).
@@ -1081,12 +1083,15 @@ specification in the testbench.
      - With every beam disabled in ``CTRL``, as after reset, the channels of
        ``cal_acquire`` are applied and acquisition is started on beams 0 and
        2. The run must end within 6,400 bits with ``done`` set and no fail,
-       every ``CAL_RESULT`` must read 0, beams 0 and 2 must have strobed and
-       sent beats, and beams 1 and 3 must stay idle through the run (the
-       cycle checks of ``idle_after_reset``). ``CTRL`` must still read 0, and
-       1,000 cycles after the run every beam must pass the idle checks of
+       every ``CAL_RESULT`` must read 0, beams 0 and 2 must have strobed, and
+       beams 1 and 3 must stay idle through the run (the cycle checks of
+       ``idle_after_reset``). ``CTRL`` must still read 0, and 1,000 cycles
+       after the run every beam must pass the idle checks of
        ``idle_after_reset``, so beams 0 and 2 have returned to flush. The
-       bit-true replay covers the run
+       bit-true replay covers the run. The flush at the end of the run can
+       discard the first frame of the beam that locked last before any beat
+       of it is sent, so a beam without beats is replayed as one that must
+       send none
    * - ``cal_reset_bus``, ``cal_reset_core``
      - ``cal_acquire`` with one reset once ``CAL_STATUS.step`` has reached 2.
        After a bus reset of 2 to 6 bus clocks, a read of ``CAL_STATUS`` in the

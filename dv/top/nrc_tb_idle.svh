@@ -104,6 +104,7 @@ task automatic run_beams(string when, logic [7:0] mask, int unsigned limit = 160
     short = 1'b0;
     for (int b = 0; b < ResetBeams; b++) if (mask[b] && beat_count(b) < beats[b] + 8) short = 1'b1;
   end while (short && cycle - start < limit);
+  $display("%s: beams %b enabled, 8 beats each after %0d cycles", when, mask, cycle - start);
   for (int b = 0; b < ResetBeams; b++) begin
     if (!mask[b]) continue;
     if (strobe_count[b] == strobes[b]) fail($sformatf("%s: beam %0d made no strobe", when, b));

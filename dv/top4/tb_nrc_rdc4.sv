@@ -794,14 +794,15 @@ module tb_top4;
     check_reset_values();
 
     // no sync events from the prbs, so the event bits move only with the defects made here
-    write_reg("CTRL", 32'h0000_0000);
     write_reg("FRAME_CTRL", 32'h0443_2000);
     write_reg("CTRL", 32'h0000_0F00);
     for (int b = 0; b < Beams; b++) check_events(b);
     check_rw_access();
     check_unmapped();
     check_shared_mode();
-    bittrue_compare();
+
+    // the beams run with their framers off from the enable on, so no beam may stream
+    bittrue_compare('1);
   endtask
 
   // stream4
