@@ -22,7 +22,9 @@
 #define NRC_PEQ_CFG_ADDR 0x050u
 /* TARGET, SOVA, SYNC_PATTERN, SYNC_MASK, FRAME_CTRL and FRAME_LEN end with
    PSLVERR and keep their value while any beam is enabled in CTRL or the
-   calibration sequencer is busy. Clear CTRL.beam_en before writing them. */
+   calibration sequencer is busy. Every beam is disabled after reset, so write
+   them before the first CTRL write that enables a beam, and clear
+   CTRL.beam_en before writing them later. */
 #define NRC_TARGET_ADDR 0x060u
 #define NRC_LMS_ADDR 0x064u
 #define NRC_SOVA_ADDR 0x068u
