@@ -316,8 +316,8 @@ Tests
      - each reset alone, output stream
    * - ``idle_after_reset``
      - the channel of ``reset_values`` is on ``adc_i`` from before power-up.
-       After power-up, a core reset alone, a bus reset alone and both resets,
-       each made in mid-stream with writes on the bus, the beam must stay
+       After power-up, and after a core reset alone, a bus reset alone and both
+       resets made in mid-stream with writes on the bus, the beam must stay
        idle for 3,000 cycles with no NCO strobe, ``tvalid`` low, codes 128, 0
        and 8 and ``defect_o`` low in every cycle. ``CTRL`` must read 0 after
        every reset that includes a core reset, ``STATUS`` bits [9:0] must read
