@@ -18,7 +18,9 @@
 #define NRC_FE_DEFECT_ADDR 0x030u
 /* FE_QUIET, TARGET, SOVA, SYNC_PATTERN, SYNC_MASK, FRAME_CTRL and FRAME_LEN
    end with PSLVERR and keep their value while any beam is enabled in CTRL or
-   the calibration sequencer is busy. Clear CTRL.beam_en before writing them. */
+   the calibration sequencer is busy. Every beam is disabled after reset, so
+   write them before the first CTRL write that enables a beam, and clear
+   CTRL.beam_en before writing them later. */
 #define NRC_FE_QUIET_ADDR 0x034u
 #define NRC_TIM_CTRL_ADDR 0x040u
 #define NRC_TIM_GAIN_ADDR 0x044u
@@ -157,12 +159,12 @@
 #define NRC_BUILD_FRAMER_DELAY_SHIFT 16u
 #define NRC_BUILD_FRAMER_DELAY_MASK 0x00FF0000u
 
-/* CTRL, reset value with every built beam enabled */
+/* CTRL, every beam disabled after reset */
 #define NRC_CTRL_MODE_SHIFT 0u
 #define NRC_CTRL_MODE_MASK 0x00000001u
 #define NRC_CTRL_BEAM_EN_SHIFT 8u
 #define NRC_CTRL_BEAM_EN_MASK 0x0000FF00u
-#define NRC_CTRL_RESET(beams) (((1u << (beams)) - 1u) << NRC_CTRL_BEAM_EN_SHIFT)
+#define NRC_CTRL_RESET 0x00000000u
 
 /* IRQ_STATUS */
 #define NRC_IRQ_STATUS_BEAM_SHIFT 0u
