@@ -10,6 +10,7 @@ from scipy import integrate, optimize, special
 
 SAMPLES_PER_CYCLE = 2
 DEFAULT_SYNC = "11110000000000001111111111110000"
+PRBS_SEED = 0x7E
 
 
 @dataclass
@@ -34,6 +35,8 @@ class ChannelParams:
     defects: list = field(default_factory=list)
     random_dropouts: dict | None = None
     damaged_syncs: list = field(default_factory=list)
+    test_pattern: bool = False
+    pattern_flips: list = field(default_factory=list)
 
     @classmethod
     def from_dict(cls, values):
@@ -110,6 +113,35 @@ def fill_runs(rng, total, count_parity, lengths, probability):
     raise ValueError(f"cannot fill {total} bits with runs in [{min_run}, {max_run}]")
 
 
+# test pattern of the quality monitor
+
+def prbs7(count):
+    state = PRBS_SEED
+    out = np.empty(count, dtype=np.int8)
+    for m in range(count):
+        out[m] = state & 1
+        state = ((state << 1) & 0x7F) | (((state >> 6) ^ (state >> 5)) & 1)
+    return out
+
+
+def pattern_bits(length, min_run):
+    if min_run not in (2, 3):
+        raise ValueError("the test pattern needs a minimum run of 2 or 3")
+    generator = prbs7(-(-length // min_run))
+    return np.repeat(generator, min_run)[:length]
+
+
+def flip_pattern(bits, syncs, flips):
+    """Each flip is [frame, bit, length], bit counted from the first bit of that frame's mark."""
+    for frame, bit, length in flips:
+        if frame >= syncs.size:
+            raise ValueError(f"pattern flip in frame {frame}, the channel has {syncs.size}")
+        start = int(syncs[frame]) + bit
+        if start + length > bits.size:
+            raise ValueError(f"pattern flip at bit {start} runs past the channel")
+        bits[start:start + length] ^= 1
+
+
 def make_bits(params, rng):
     sync = np.array([int(c) for c in params.sync_pattern], dtype=np.int8)
     sync_runs = run_lengths(sync)
@@ -143,6 +175,9 @@ def make_bits(params, rng):
         syncs.append(len(bits))
         bits.extend(mark.tolist())
         data_len = params.frame_len - sync.size
+        if params.test_pattern:
+            bits.extend(pattern_bits(data_len, params.min_run).tolist())
+            continue
         start = 1 - int(sync[-1])
         end = 1 - int(sync[0])
         parity = 1 if start == end else 0
@@ -153,6 +188,10 @@ def make_bits(params, rng):
 
     bits = np.array(bits[:params.bits], dtype=np.int8)
     syncs = np.array([s for s in syncs if s + sync.size <= params.bits], dtype=np.int64)
+    if params.pattern_flips:
+        if not params.test_pattern:
+            raise ValueError("pattern_flips needs test_pattern")
+        flip_pattern(bits, syncs, params.pattern_flips)
     return bits, syncs
 
 
