@@ -144,6 +144,14 @@ def report(prefix, outcome):
     return 0
 
 
+def write_qmon(path, qmon):
+    """One line of status and results, then the 64 histogram bins."""
+    with open(path, "w") as handle:
+        handle.write(f"{qmon.busy} {qmon.done} {qmon.invalid} {qmon.jitter} {qmon.bits} "
+                     f"{qmon.bit_errors} {qmon.error_events}\n")
+        handle.write(" ".join(str(count) for count in qmon.histogram) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description="first mismatch between the testbench traces "
                                                  "and the bit-true model")
@@ -160,6 +168,7 @@ def main():
     parser.add_argument("--no-stream", type=int, action="append", default=[], metavar="BEAM",
                         help="a beam that is silent or has its framer off, so neither side may "
                              "send a beat")
+    parser.add_argument("--qmon", help="writes the quality monitor results after the last cycle")
     args = parser.parse_args()
 
     beams = args.beam or list(range(args.beams))
@@ -179,12 +188,17 @@ def main():
         adc = {beam: replay.beam_path(args.adc, beam) for beam in beams}
         ready = {beam: replay.beam_path(args.ready, beam) for beam in beams}
         seen = {beam: read_beats(replay.beam_path(args.beats, beam)) for beam in beams}
-        replayed = replay.replay_core(args.regs, adc, ready, args.reset_rows, args.beams)
+        monitor = []
+        replayed = replay.replay_core(args.regs, adc, ready, args.reset_rows, args.beams,
+                                      monitor)
         outcomes = {beam: judge(replayed[beam], replay.read_adc(adc[beam]), seen[beam],
                                 beam in args.no_stream) for beam in beams}
     except replay.TraceError as error:
         print(f"COMPARE FAILED: cannot run: {error}")
         return 2
+
+    if args.qmon:
+        write_qmon(args.qmon, monitor[0])
 
     statuses = [report(prefix.format(beam), outcomes[beam]) for beam in beams]
     if args.beams == 1:

@@ -97,11 +97,13 @@ def replay(regs_path, adc_path, ready_path=None, reset_rows=RESET_ROWS, beam_ind
                        built_beams)[beam_index]
 
 
-def replay_core(regs_path, adc_paths, ready_paths=None, reset_rows=RESET_ROWS, built_beams=1):
+def replay_core(regs_path, adc_paths, ready_paths=None, reset_rows=RESET_ROWS, built_beams=1,
+                monitor=None):
     """Runs every beam of a build with the shared calibration sequencer and quality monitor.
     adc_paths and ready_paths map a beam to its traces. A beam without an adc trace reads
     silence, which is exact only while the sequencer leaves that beam alone. Returns the
-    replay of replay() for every beam with a trace."""
+    replay of replay() for every beam with a trace. A monitor list receives the quality
+    monitor as it stands after the last cycle."""
     ready_paths = ready_paths or {}
     for beam in adc_paths:
         if not 0 <= beam < built_beams:
@@ -153,6 +155,8 @@ def replay_core(regs_path, adc_paths, ready_paths=None, reset_rows=RESET_ROWS, b
                 strobes.append((cycle, result.strobe.sample, result.strobe.defect))
             if result.eq is not None and result.eq.valid:
                 equalized.append((cycle, result.eq.sample, result.eq.defect))
+    if monitor is not None:
+        monitor.append(core.qmon)
     late = sorted(cycle for cycle in writes if cycle > last)
     if late:
         print(f"note: {len(late)} register writes after the last adc row ({last}) not replayed")

@@ -1722,6 +1722,7 @@ task automatic run_test(string name);
         "fade_8x", "event_strobes", "late_signal_init", "read_bp_4x", "read_bp_8x",
         "long_run_8x", "long_run_8x_minus2", "read_run2", "counters":
     run_audit_test(name);
+    "qmon_pattern", "qmon_defect": run_qmon_test(name);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -2060,3 +2061,4 @@ endtask
 
 `include "nrc_tb_reset_tests.svh"
 `include "nrc_tb_audit.svh"
+`include "nrc_tb_qmon_tests.svh"

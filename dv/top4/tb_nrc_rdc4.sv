@@ -2188,11 +2188,13 @@ module tb_top4;
       "reset_release4_slow", "reset_release4_fast": test_reset_release4();
       "reset_values4": test_reset_values4();
       "reset_stream4": test_reset_stream4();
+      "qmon4": test_qmon4(2);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
   end
 
   `include "nrc_tb4_reset_tests.svh"
+  `include "nrc_tb4_qmon_tests.svh"
 
 endmodule
