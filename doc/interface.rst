@@ -1098,9 +1098,13 @@ the range that are not listed are unmapped.
      - RO
      - bits compared
 
-``QM_CTRL`` resets to 0x0000_0A00. The window, the jitter arithmetic, the
-histogram binning and the test pattern are given in the quality monitor unit
-specification.
+``QM_CTRL`` resets to 0x0000_0A00 and every other register of the monitor
+resets to 0. A core reset leaves the monitor idle, so ``QM_STATUS`` reads 0
+(neither busy nor done, and ``invalid`` clear), ``QM_HIST_SEL`` selects bin 0,
+and ``QM_JITTER``, ``QM_HIST_DATA`` of every bin, ``QM_BIT_ERRORS``,
+``QM_ERROR_EVENTS`` and ``QM_BITS`` read 0 until the first start. The window,
+the jitter arithmetic, the histogram binning and the test pattern are given in
+the quality monitor unit specification.
 
 Preset table (0x800 to 0xFFF)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -126,9 +126,10 @@ set from the cycle after the one that processed it.
 
 ``done`` is set 26 cycles after the end cycle and stays set until the next
 start. ``busy`` is high from the cycle after a start until ``done`` is set.
-After reset the monitor is idle with both low. A window that never reaches 2^n
-crossings (for example on a beam that is not built or not locked) stays busy
-until the next start.
+After reset the monitor is idle with ``busy``, ``done`` and ``invalid`` low,
+every count, every histogram bin and the jitter at 0, and it processes no tap
+until the first start. A window that never reaches 2^n crossings (for example
+on a beam that is not built or not locked) stays busy until the next start.
 
 Jitter
 ------
@@ -264,8 +265,8 @@ The register bank maps the monitor as follows.
      - ``bit_errors_o``, ``error_events_o``, ``bits_o``
 
 The reset value of ``QM_CTRL`` is 0x0000_0A00 (beam 0, 1,024 crossings, check
-off). While the calibration sequencer runs, it drives ``start_i`` and
-``select_i`` itself.
+off), and every other register of the monitor resets to 0. While the
+calibration sequencer runs, it drives ``start_i`` and ``select_i`` itself.
 
 Assertions
 ----------

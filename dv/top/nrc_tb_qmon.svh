@@ -273,7 +273,38 @@ function automatic void qm_check_model(const ref qm_result_t result, input strin
              ));
     end
   end
-  if (differing > 4) fail($sformatf("%0d histogram model_bins differ from the model", differing));
-  $display("quality monitor: model jitter %0d, %0d histogram model_bins differ", model[3],
+  if (differing > 4) fail($sformatf("%0d histogram bins differ from the model", differing));
+  $display("quality monitor: model jitter %0d, %0d histogram bins differ", model[3],
            differing);
 endfunction
+
+// results away from zero before a reset, so that the reset has something to clear
+int qm_busy_bin = 0;
+
+task automatic qm_fill(logic [2:0] select);
+  qm_result_t result;
+  write_reg("QM_CTRL", qm_ctrl(select, 4'd9, 1, 1));
+  qm_wait_done(40000);
+  qm_read_results(result);
+  qm_busy_bin = 0;
+  foreach (result.histogram[i])
+    if (result.histogram[i] > result.histogram[qm_busy_bin]) qm_busy_bin = i;
+  write_reg("QM_HIST_SEL", 32'(qm_busy_bin));
+  if (result.jitter == 0 || result.bits == 0 || result.bit_errors == 0 ||
+      result.error_events == 0 || result.histogram[qm_busy_bin] == 0)
+    fail($sformatf(
+         "quality monitor: a result is zero before the reset, bin %0d holds %0d",
+         qm_busy_bin,
+         result.histogram[qm_busy_bin]
+         ));
+endtask
+
+// the bin that was full before the reset
+task automatic qm_check_cleared(string when);
+  logic [31:0] value;
+  write_reg("QM_HIST_SEL", 32'(qm_busy_bin));
+  read_reg("QM_HIST_DATA", value);
+  if (value != 0)
+    fail($sformatf("%s: QM_HIST_DATA of bin %0d reads %0d", when, qm_busy_bin, value));
+  write_reg("QM_HIST_SEL", 32'h0);
+endtask

@@ -89,13 +89,13 @@ function automatic void build_register_map();
   add_map("CAL_SWEEP", 0, -1, 32'h0200_0001, ones, 32'h0FFF_FFFF, 1, 32'h0301_0103);
   for (int b = 0; b < 8; b++) add_map("CAL_RESULT", b, -1, 32'h0, ones, 32'hFFFF_0F7F, 0, '0, 1);
   add_map("QM_CTRL", 0, -1, 32'h0000_0A00, ones, 32'h0001_0F70, 1, 32'h0001_0500);
-  add_map("QM_STATUS", 0, -1, 32'h0, 32'h0000_0005, 32'h0000_0007, 0, '0, 1);
-  add_map("QM_JITTER", 0, -1, 32'h0, '0, 32'h0000_FFFF);
-  add_map("QM_HIST_SEL", 0, -1, 32'h0, '0, 32'h0000_003F, 1, 32'h0000_0015);
-  add_map("QM_HIST_DATA", 0, -1, 32'h0, '0, 32'h00FF_FFFF);
-  add_map("QM_BIT_ERRORS", 0, -1, 32'h0, '0, ones);
-  add_map("QM_ERROR_EVENTS", 0, -1, 32'h0, '0, ones);
-  add_map("QM_BITS", 0, -1, 32'h0, '0, ones);
+  add_map("QM_STATUS", 0, -1, 32'h0, 32'h0000_0007, 32'h0000_0007, 0, '0, 1);
+  add_map("QM_JITTER", 0, -1, 32'h0, ones, 32'h0000_FFFF);
+  add_map("QM_HIST_SEL", 0, -1, 32'h0, ones, 32'h0000_003F, 1, 32'h0000_0015);
+  add_map("QM_HIST_DATA", 0, -1, 32'h0, ones, 32'h00FF_FFFF);
+  add_map("QM_BIT_ERRORS", 0, -1, 32'h0, ones, ones);
+  add_map("QM_ERROR_EVENTS", 0, -1, 32'h0, ones, ones);
+  add_map("QM_BITS", 0, -1, 32'h0, ones, ones);
 
   // preset table
   for (int p = 0; p < 8; p++) begin

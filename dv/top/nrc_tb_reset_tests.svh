@@ -34,6 +34,7 @@ task automatic test_reset_values();
   frame_beats = 32;
   start_channel("reset_values");
   wait_beats(40, 12000, "before the core reset");
+  qm_fill(3'd0);
 
   // a short silence raises defect_start, so irq_o is high when the reset comes
   afe_run = 1'b0;
@@ -56,12 +57,14 @@ task automatic test_reset_values();
   read_register_map();
   void'(check_map_reset("core reset"));
   if (irq_high_at_reset == 0) fail("irq_o was low when the core reset came");
+  qm_check_cleared("core reset");
 
   // bus reset, once the stream runs on the trial settings again. The framer can lock on the
   // reset mark by chance, so the stream is checked from the frame after the trial writes.
   write_register_trials();
   first_after = sink.beats.size();
   wait_beats(40, 12000, "before the bus reset");
+  qm_fill(3'd0);
   read_register_map();
   earlier = map_values;
   reset_traffic_stop = 1'b0;

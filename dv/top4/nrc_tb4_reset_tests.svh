@@ -51,6 +51,7 @@ task automatic test_reset_values4();
   afe_run = '0;
   start_beams("top4_reset_values", '0);
   wait_all_beats(40, 12000, "before the core reset");
+  qm_fill(3'd3);
 
   // a short silence raises defect_start, so irq_o is high when the reset comes
   afe_run = '0;
@@ -75,11 +76,13 @@ task automatic test_reset_values4();
   read_register_map();
   void'(check_map_reset("core reset"));
   if (irq_high_at_reset == 0) fail("irq_o was low when the core reset came");
+  qm_check_cleared("core reset");
 
   // bus reset, once the streams run on the trial settings again
   write_register_trials();
   for (int b = 0; b < Beams; b++) first_after[b] = sink[b].beats.size();
   wait_all_beats(40, 12000, "before the bus reset");
+  qm_fill(3'd2);
   read_register_map();
   earlier = map_values;
   reset_traffic_stop = 1'b0;
