@@ -274,8 +274,7 @@ function automatic void qm_check_model(const ref qm_result_t result, input strin
     end
   end
   if (differing > 4) fail($sformatf("%0d histogram bins differ from the model", differing));
-  $display("quality monitor: model jitter %0d, %0d histogram bins differ", model[3],
-           differing);
+  $display("quality monitor: model jitter %0d, %0d histogram bins differ", model[3], differing);
 endfunction
 
 // results away from zero before a reset, so that the reset has something to clear

@@ -31,8 +31,7 @@ endtask
 
 // A read of the test pattern with flipped groups of channel bits, and with a dropout when
 // `with_defect` is set. Eight frames are checked in a window of 2,048 crossings.
-task automatic test_qmon_read(string case_name, bit with_defect);
-  localparam int Run = 3;
+task automatic test_qmon_read(string case_name, bit with_defect, int run = 3, bit mode = 0);
   localparam int Frames = 8;
   qm_result_t result;
   qm_counts_t counts;
@@ -44,17 +43,25 @@ task automatic test_qmon_read(string case_name, bit with_defect);
   int offset;
   string qmon_path = {run_dir, "/qmon.model"};
 
-  start_read_traffic(case_name, 0, 32);
+  open_traces();
+  power_on();
+  configure_read(mode, 32);
+  if (run == 2) begin
+    write_reg("CTRL", 32'h0000_0000 | mode);
+    write_reg("TARGET", 32'h0000_0043);
+    write_reg("CTRL", 32'h0000_0100 | mode);
+  end
+  start_channel(case_name);
   qm_defect_cycles = 0;
   qm_watch = 1'b1;
   qm_pattern_window(sink, 32, 3'd0, 4'd11, Frames, first_beat, stop_beat);
   if (first_beat < 0 || stop_beat < 0) return;
-  qm_wait_done(60000);
+  qm_wait_done(mode ? 100000 : 60000);
   qm_watch = 1'b0;
   qm_read_results(result);
 
   // counts from the received stream
-  counts = qm_pattern_counts(sink.beats, first_beat, stop_beat, Run);
+  counts = qm_pattern_counts(sink.beats, first_beat, stop_beat, run);
   qm_check_counts(result, counts);
   if (counts.frame_errors.size() != Frames)
     fail($sformatf("quality monitor: %0d frames counted", counts.frame_errors.size()));
@@ -64,7 +71,7 @@ task automatic test_qmon_read(string case_name, bit with_defect);
   sent = new();
   if (!sent.load({run_dir, "/channel.bits"})) fail("transmitted bits not readable");
   qm_read_sync_starts({run_dir, "/channel.sync"}, starts);
-  qm_transmitted_errors(sent.tx, starts, 512, Run, sent_errors);
+  qm_transmitted_errors(sent.tx, starts, 512, run, sent_errors);
   offset = qm_match_frames(counts.frame_errors, sent_errors);
   $display("quality monitor: checked frames are transmitted frames %0d on, defect %0d cycles",
            offset, qm_defect_cycles);
@@ -88,6 +95,8 @@ task automatic run_qmon_test(string name);
   case (name)
     "qmon_pattern": test_qmon_read("qmon_pattern", 0);
     "qmon_defect": test_qmon_read("qmon_defect", 1);
+    "qmon_pattern_run2": test_qmon_read("qmon_pattern_run2", 0, 2);
+    "qmon_pattern_8x": test_qmon_read("qmon_pattern_8x", 0, 3, 1);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

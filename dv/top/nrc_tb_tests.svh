@@ -1722,7 +1722,7 @@ task automatic run_test(string name);
         "fade_8x", "event_strobes", "late_signal_init", "read_bp_4x", "read_bp_8x",
         "long_run_8x", "long_run_8x_minus2", "read_run2", "counters":
     run_audit_test(name);
-    "qmon_pattern", "qmon_defect": run_qmon_test(name);
+    "qmon_pattern", "qmon_defect", "qmon_pattern_run2", "qmon_pattern_8x": run_qmon_test(name);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
