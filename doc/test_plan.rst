@@ -305,7 +305,14 @@ Tests
        traffic may hold a written value), counters must not fall, event bits
        must stay set, a read in the first bus cycle of the release must end
        with OKAY and correct data, and the stream must go on with no
-       truncated, overflow or unsynchronized frame
+       truncated, overflow or unsynchronized frame. The quality monitor runs a
+       window of 512 crossings with the pattern check on before each reset
+       (beam 0, and beams 3 and 2 in ``reset_values4``), and the silence falls
+       into the window before the core reset. The jitter, the three counts and
+       the fullest histogram bin must then be non-zero, and ``invalid`` set
+       before the core reset only. After power-up and the core reset every
+       monitor register but ``QM_CTRL`` must read 0, the fullest bin included,
+       and after the bus reset each must keep its value
      - each reset alone, register map
    * - ``reset_stream``
      - six core resets while the channel of ``reset_values`` streams with
@@ -314,6 +321,31 @@ Tests
        common to every test apply, and the first beat after each reset must
        open a frame
      - each reset alone, output stream
+   * - ``qmon_pattern``, ``qmon_pattern_run2``, ``qmon_pattern_8x``
+     - The channel writes the format's test pattern in 512-bit frames at 30 dB
+       (``top_qmon_pattern*.json``, minimum run 3 at 4x, run 2 at 4x and run 3
+       at 8x). Every frame after the first has whole groups of two or three
+       channel bits flipped, alone or in clusters, so that the runs stay
+       legal. Once three frames have arrived, a window of 2,048 crossings with
+       the pattern check on is started in the middle of a frame. The check is
+       switched off by a write of ``QM_CTRL`` as the mark of the ninth frame
+       after the start arrives, so exactly eight whole frames are checked.
+       ``QM_BITS``, ``QM_BIT_ERRORS`` and ``QM_ERROR_EVENTS`` must equal the
+       counts that the testbench forms from those frames of the received
+       stream by the rules of the quality monitor unit specification, and the
+       error counts of the eight frames must equal those of eight consecutive
+       transmitted frames. After ``done``, ``invalid`` must be clear with
+       ``defect_o`` low throughout. ``QM_STATUS``, ``QM_JITTER``, the counts
+       and all 64 bins read through ``QM_HIST_SEL`` and ``QM_HIST_DATA`` must
+       equal the quality monitor of the bit-true replay, which must also agree
+       in every cycle and beat
+     - quality monitor, bit errors and error events against the test pattern
+   * - ``qmon_defect``
+     - as ``qmon_pattern``, with a 300-bit dropout to 10 % at bit 4,600
+       (``top_qmon_defect.json``). ``defect_o`` must rise in the window, the
+       checked frames must hold erased bits, which the counts leave out, and
+       ``QM_STATUS.invalid`` must be set
+     - quality monitor, a window that a defect touched
    * - ``read_4x``, ``read_8x``
      - 12,000 and 8,000 bits at 30 dB SNR: frame structure, frames on the sync
        grid, first frame within 3,000 bits, BER reported, bit-true replay
@@ -917,6 +949,14 @@ edge in reset is checked.
        windows and every beam reading its own channel
        (``top4_reset_values.json``, 40,000 bits, 512-bit frames), at
        ``+pclk_ratio=1.3``
+   * - ``qmon4``
+     - Every beam reads the test pattern with its own flipped groups
+       (``top4_qmon_beam0.json`` to ``top4_qmon_beam3.json``, none, the even
+       frames, every frame and every third frame), and the monitor measures
+       beam 2 through ``QM_CTRL.select``. The checks of ``qmon_pattern`` apply
+       to the stream of beam 2, with the bit-true replay of all four beams.
+       The same eight frames of every other beam must give another error
+       count, so that a wrong selection cannot pass.
    * - ``reset_stream4``
      - the checks of ``reset_stream`` on ``nrc_rdc4``. A core reset aimed at a
        waiting beat is made while a beat of any beam waits for ``tready``

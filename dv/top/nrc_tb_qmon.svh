@@ -15,9 +15,13 @@ typedef struct {
   longint unsigned error_events;
   longint unsigned erased;
   int frame_errors[$];
+  int frame_erased[$];
 } qm_counts_t;
 
 localparam logic [6:0] QmPrbsSeed = 7'h7E;
+
+// set from the start of a window until its done is seen
+bit qm_watch = 1'b0;
 localparam int QmMarkBits = 32;
 
 function automatic logic [6:0] qm_prbs_step(logic [6:0] state);
@@ -56,11 +60,14 @@ function automatic qm_counts_t qm_pattern_counts(const ref beat_rec_t beats[$], 
         aligned = 1;
         frame++;
         counts.frame_errors.push_back(0);
+        counts.frame_erased.push_back(0);
       end
       if (!aligned) continue;
       if (position >= QmMarkBits) begin
-        if (erased) counts.erased++;
-        else begin
+        if (erased) begin
+          counts.erased++;
+          counts.frame_erased[frame] += 1;
+        end else begin
           counts.bits++;
           if (data != state[0]) begin
             counts.bit_errors++;
@@ -98,11 +105,16 @@ function automatic void qm_transmitted_errors(const ref byte tx[], const ref lon
   end
 endfunction
 
-// offset of the received frames in the transmitted ones, -1 when they fit nowhere
-function automatic int qm_match_frames(const ref int received[$], const ref int sent[$]);
-  for (int k = 0; k + received.size() <= sent.size(); k++) begin
+// offset of the received frames in the transmitted ones, -1 when they fit nowhere; a frame
+// with erased bits may show fewer errors than were sent
+function automatic int qm_match_frames(const ref qm_counts_t received, const ref int sent[$]);
+  for (int k = 0; k + received.frame_errors.size() <= sent.size(); k++) begin
     bit same = 1;
-    foreach (received[f]) if (received[f] != sent[k+f]) same = 0;
+    foreach (received.frame_errors[f]) begin
+      if (received.frame_erased[f] == 0 ? received.frame_errors[f] != sent[k+f] :
+          received.frame_errors[f] > sent[k+f])
+        same = 0;
+    end
     if (same) return k;
   end
   return -1;
@@ -157,6 +169,7 @@ task automatic qm_pattern_window(nrc_axis_sink stream, int unsigned frame_beats,
 
   earlier_beats = stream.beats.size();
   write_reg("QM_CTRL", qm_ctrl(select, shift, 1, 1));
+  qm_watch = 1'b1;
   later_beats = stream.beats.size();
   if (qm_frame_starts(stream, earlier_beats) != 0) fail("quality monitor: start met a frame start");
 
@@ -277,12 +290,16 @@ function automatic void qm_check_model(const ref qm_result_t result, input strin
   $display("quality monitor: model jitter %0d, %0d histogram bins differ", model[3], differing);
 endfunction
 
-// results away from zero before a reset, so that the reset has something to clear
+// results away from zero before a reset, so that the reset has something to clear. A
+// window that the silence before the core reset falls into also leaves invalid set.
 int qm_busy_bin = 0;
 
-task automatic qm_fill(logic [2:0] select);
-  qm_result_t result;
+task automatic qm_start_fill(logic [2:0] select);
   write_reg("QM_CTRL", qm_ctrl(select, 4'd9, 1, 1));
+endtask
+
+task automatic qm_finish_fill(bit defect_in_window);
+  qm_result_t result;
   qm_wait_done(40000);
   qm_read_results(result);
   qm_busy_bin = 0;
@@ -296,6 +313,13 @@ task automatic qm_fill(logic [2:0] select);
          qm_busy_bin,
          result.histogram[qm_busy_bin]
          ));
+  if (result.status[1] != defect_in_window)
+    fail($sformatf("quality monitor: QM_STATUS %h before the reset", result.status));
+endtask
+
+task automatic qm_fill(logic [2:0] select);
+  qm_start_fill(select);
+  qm_finish_fill(0);
 endtask
 
 // the bin that was full before the reset

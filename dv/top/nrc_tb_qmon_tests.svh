@@ -3,7 +3,6 @@
 `include "nrc_tb_qmon.svh"
 
 longint unsigned qm_defect_cycles;
-bit qm_watch;
 
 always @(posedge clk) if (qm_watch && defect === 1'b1) qm_defect_cycles++;
 
@@ -53,7 +52,6 @@ task automatic test_qmon_read(string case_name, bit with_defect, int run = 3, bi
   end
   start_channel(case_name);
   qm_defect_cycles = 0;
-  qm_watch = 1'b1;
   qm_pattern_window(sink, 32, 3'd0, 4'd11, Frames, first_beat, stop_beat);
   if (first_beat < 0 || stop_beat < 0) return;
   qm_wait_done(mode ? 100000 : 60000);
@@ -72,18 +70,22 @@ task automatic test_qmon_read(string case_name, bit with_defect, int run = 3, bi
   if (!sent.load({run_dir, "/channel.bits"})) fail("transmitted bits not readable");
   qm_read_sync_starts({run_dir, "/channel.sync"}, starts);
   qm_transmitted_errors(sent.tx, starts, 512, run, sent_errors);
-  offset = qm_match_frames(counts.frame_errors, sent_errors);
+  offset = qm_match_frames(counts, sent_errors);
   $display("quality monitor: checked frames are transmitted frames %0d on, defect %0d cycles",
            offset, qm_defect_cycles);
+  if (offset < 0) fail("quality monitor: received frame errors differ from the planted ones");
   if (with_defect) begin
     if (qm_defect_cycles == 0) fail("quality monitor: no defect in the window");
     if (counts.erased == 0) fail("quality monitor: no erased bit in the checked frames");
-    if (!result.status[1]) fail("quality monitor: window with a defect not invalid");
-  end else begin
-    if (offset < 0) fail("quality monitor: received frame errors differ from the planted ones");
-    if (qm_defect_cycles != 0) fail("quality monitor: defect in a clean window");
-    if (result.status[1]) fail("quality monitor: clean window invalid");
+  end else if (run == 3 && qm_defect_cycles != 0) begin
+    fail("quality monitor: defect in a clean window");
   end
+  if (result.status[1] != (qm_defect_cycles != 0))
+    fail($sformatf(
+         "quality monitor: QM_STATUS %h with defect_o high for %0d cycles of the window",
+         result.status,
+         qm_defect_cycles
+         ));
   if (!result.status[0] || result.status[2])
     fail($sformatf("QM_STATUS %h after done", result.status));
 

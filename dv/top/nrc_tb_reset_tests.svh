@@ -34,12 +34,13 @@ task automatic test_reset_values();
   frame_beats = 32;
   start_channel("reset_values");
   wait_beats(40, 12000, "before the core reset");
-  qm_fill(3'd0);
+  qm_start_fill(3'd0);
 
   // a short silence raises defect_start, so irq_o is high when the reset comes
   afe_run = 1'b0;
   wait_irq(4000, "silence before the core reset");
   afe_run = 1'b1;
+  qm_finish_fill(1);
   swap_all_beams();
 
   // core reset

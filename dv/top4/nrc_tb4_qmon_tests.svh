@@ -3,7 +3,6 @@
 `include "nrc_tb_qmon.svh"
 
 longint unsigned qm_defect_cycles[Beams];
-bit qm_watch;
 
 always @(posedge clk)
   if (qm_watch)
@@ -61,7 +60,6 @@ task automatic test_qmon4(int beam);
   end
   afe_run = '1;
   for (int b = 0; b < Beams; b++) qm_defect_cycles[b] = 0;
-  qm_watch = 1'b1;
 
   qm_pattern_window(sink[beam], 32, 3'(beam), 4'd11, Frames, first_beat, stop_beat);
   if (first_beat < 0 || stop_beat < 0) return;
@@ -79,7 +77,7 @@ task automatic test_qmon4(int beam);
     fail("transmitted bits not readable");
   qm_read_sync_starts($sformatf("%s/beam%0d.sync", run_dir, beam), starts);
   qm_transmitted_errors(sent.tx, starts, 512, Run, sent_errors);
-  offset = qm_match_frames(counts.frame_errors, sent_errors);
+  offset = qm_match_frames(counts, sent_errors);
   $display("quality monitor: beam %0d frames are transmitted frames %0d on", beam, offset);
   if (offset < 0) fail("quality monitor: received frame errors differ from the planted ones");
   if (qm_defect_cycles[beam] != 0) fail("quality monitor: defect in the window");

@@ -51,12 +51,13 @@ task automatic test_reset_values4();
   afe_run = '0;
   start_beams("top4_reset_values", '0);
   wait_all_beats(40, 12000, "before the core reset");
-  qm_fill(3'd3);
+  qm_start_fill(3'd3);
 
   // a short silence raises defect_start, so irq_o is high when the reset comes
   afe_run = '0;
   wait_irq(4000, "silence before the core reset");
   afe_run = '1;
+  qm_finish_fill(1);
   swap_all_beams();
 
   // core reset
