@@ -123,12 +123,6 @@ Weaknesses
        times the core clock period it always ended with PSLVERR, and the first OKAY came 1 to
        13 bus cycles after the release, inside the bound of 6 ``clk_i`` plus 3 ``pclk_i``
        cycles. Firmware must expect PSLVERR in that span and repeat the access.
-   * - quality monitor reset values
-     - The specifications give the reset value of ``QM_CTRL`` and state that the monitor is
-       idle after reset, but not the reset values of ``QM_STATUS.invalid``, ``QM_JITTER``,
-       ``QM_HIST_SEL``, ``QM_HIST_DATA``, ``QM_BIT_ERRORS``, ``QM_ERROR_EVENTS`` and ``QM_BITS``.
-       ``top/reset_values`` and ``top4/reset_values4`` therefore check only their undefined
-       bits after a reset, and their values across a bus reset.
    * - bit-true replay
      - The top-level testbenches of both builds record the ADC codes, the register writes that
        the register bank executed with their strobes, and ``tready`` of every beam. The
@@ -137,8 +131,9 @@ Weaknesses
        test in ``dv/top4/tests.txt`` runs the compare, and so does every ``nrc_rdc1`` test
        whose task calls it. A test with a core reset in mid-run is compared from its last
        reset. Register reads (status, counters, calibration and monitor results) are checked
-       against the specification, not against the model. The model takes from the trace which
-       writes were refused instead of deciding it.
+       against the specification, and the quality monitor tests also check ``QM_STATUS``,
+       ``QM_JITTER``, the counts and the histogram against the model's monitor after the last
+       cycle. The model takes from the trace which writes were refused instead of deciding it.
    * - floating-point receiver frequency detector
      - ``float_rx.py`` still takes frequency-detector residuals between adjacent crossings and
        has no pull-in range, unlike the bit-true timing loop. The accuracy figures are measured
@@ -180,10 +175,14 @@ Weaknesses
        holds once to its budget (``EVENT.drift_disable``) and the first frame comes at bit 1,631
        against 753 from the reset codes. The hold is bounded as specified, but it costs about
        900 bits of acquisition.
-   * - quality monitor at the top level
-     - The histogram, the pattern checker and its counters are tested in ``dv/unit/qmon`` only.
-       The channel model cannot write the format's test pattern, so no top-level read checks
-       ``QM_BIT_ERRORS``, ``QM_ERROR_EVENTS`` or ``QM_BITS``.
+   * - test pattern at minimum run 2
+     - At minimum run 2 the test pattern holds 14 bits of runs of two (generator bits 0101010),
+       whose amplitude on the model channel (Gaussian response, PW50 2.5 bits) is low enough
+       for the dropout detector. In ``top/qmon_pattern_run2`` ``defect_o`` rose for 21 cycles
+       in the window, four of the eight checked frames lost 25 bits each to erasure at pattern
+       bits 225 to 249, and the window read invalid. The model does the same, so a monitor
+       window on the test pattern at minimum run 2 on such a channel can read invalid with no
+       defect on the disc.
    * - silent beam in calibration
      - A masked beam that never locks holds steps 2 to 4 to their limits, because a late beam
        is judged only when step 4 ends. The LMS of the other beams then starts at bit 820 of

@@ -53,9 +53,11 @@ task automatic test_reset_values4();
   wait_all_beats(40, 12000, "before the core reset");
   qm_start_fill(3'd3);
 
-  // a short silence raises defect_start, so irq_o is high when the reset comes
+  // a short silence raises defect_start, so irq_o is high when the reset comes. It lasts
+  // until defect_o rises, so that the monitor window open across it ends invalid.
   afe_run = '0;
   wait_irq(4000, "silence before the core reset");
+  for (int i = 0; i < 4000 && defect[3] !== 1'b1; i++) core_clocks(1);
   afe_run = '1;
   qm_finish_fill(1);
   swap_all_beams();

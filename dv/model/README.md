@@ -16,6 +16,8 @@ Noise is white. Its level is set by `snr_db`, which is the long-run amplitude ov
 
 `damaged_syncs` lists frame indices (0 is the first mark) whose mark is written inverted, so that no window position can match it and the framer must replace it by the flywheel.
 
+With `test_pattern` set, every frame carries the quality monitor's test pattern after its mark: the PRBS7 of x^7 + x^6 + 1 from the seed 0x7E, each generator bit repeated `min_run` times (2 or 3) and restarted at every mark. The lead-in before the first mark keeps its run-length-limited data. `pattern_flips` lists `[frame, bit, length]` spans of channel bits to invert, with `bit` counted from the first bit of that frame's mark, so that errors can be planted at known places. A flip of a whole repeat group keeps every run legal.
+
 `random_dropouts` places `count` dropouts of `min_length` to `max_length` bits with gaps of `min_gap` to twice that. Every random draw comes from `seed`.
 
 ```
@@ -94,6 +96,8 @@ python3 dv/model/compare.py --regs build/<tag>/regs.trace --adc build/<tag>/adc.
 
 `core.py` runs every beam of a build from the one regs trace, each with its own register window, together with the calibration sequencer and the quality monitor, which have their registers (`CAL_*`, `QM_CTRL`, `QM_HIST_SEL` and the preset table) in the core. In every cycle the beams take the sequencer's effective beam enables, loop enables, shadow writes and swap requests, which equal the register values while it is idle. The sequencer then takes the lock indications, sync state and `swap_pending` of every beam and the monitor's status of the same cycle. The monitor taps every beam's phase detector error, post-equalized sample, framer beat and defect flag. A `CAL_CTRL` or `QM_CTRL` write gives its start or abort pulse in the next cycle, and a `CAL_CTRL` write while the sequencer is busy is taken for its abort bit only.
 
+`compare.py --qmon FILE` also writes the quality monitor as it stands after the last cycle: one line of busy, done, invalid, jitter, bits, bit errors and error events, then a line of the 64 histogram bins. The top-level monitor tests compare their register reads with it.
+
 `replay.py` and `compare.py` replay through the core. With `--beams 4`, `compare.py` compares every beam, or those named by `--beam`, and `{beam}` in the adc, beat and ready paths stands for the beam index. A beam that is not compared reads silence, which is exact only while the sequencer leaves that beam alone, so a run with calibration compares every beam. Each line of a beam starts with `beam <b>:`, and the exit status is the worst over the beams. A beam named by `--no-stream` is silent or has its framer off, and a beat from the model or at the DUT is then a mismatch, while any other beam without a beat fails as above.
 
 ```
@@ -120,7 +124,7 @@ An earlier form of the floating-point receiver crossed 1e-3 near 17.3 dB, above 
 
 ## Self-checks
 
-`make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The receiver checks require an error-free clean channel at 1.5% offset, a BER above 1e-3 at 13 dB that is ten times the one at 22 dB, and a coast through a 1,000-bit dropout at 1% offset without a slip. The error count is checked on a stream with one lost bit, which must cost one to three errors, and on one with 40 flipped bits. The unit checks use values worked by hand from the specification text. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces and check that broken traces stop the replay. The four-beam compare checks run two beams of `nrc_rdc4` on channels of their own from one regs trace, and require that each beam's cutoff follows its own window and that one beam's beats fail against another. A closed-loop acquisition under the sequencer checks the flush and that the offset loop starts in the cycle after the gain step ends.
+`make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The test pattern is checked frame by frame against a generator of its own, written as the recurrence p[m] = p[m-7] ^ p[m-6], at both minimum runs, and every planted flip must be found where it was placed and nowhere else. The receiver checks require an error-free clean channel at 1.5% offset, a BER above 1e-3 at 13 dB that is ten times the one at 22 dB, and a coast through a 1,000-bit dropout at 1% offset without a slip. The error count is checked on a stream with one lost bit, which must cost one to three errors, and on one with 40 flipped bits. The unit checks use values worked by hand from the specification text. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces and check that broken traces stop the replay. The four-beam compare checks run two beams of `nrc_rdc4` on channels of their own from one regs trace, and require that each beam's cutoff follows its own window and that one beam's beats fail against another. A closed-loop acquisition under the sequencer checks the flush and that the offset loop starts in the cycle after the gain step ends.
 
 Three closed-loop checks take more than ten seconds each (`test_8x_after_mode_swap`, `test_dropout_recovery_without_slip` and `test_timing_locks_within_the_acquisition_budget`). They carry the `long` marker and are deselected unless pytest gets `--long`, so that the CI run stays near one minute.
 
