@@ -855,6 +855,20 @@ list and is named in ``dv/known_failures.txt``.
      - pass
      - off-track flagged, and 384 bit errors between bits 5,000 and 10,000 with a one-bit
        slip, both in the model as well (see the known issues)
+   * - ``qmon_pattern``, ``qmon_pattern_8x``
+     - pass
+     - 3,840 bits, 57 bit errors and 13 error events in eight frames at both ratios, equal
+       to the stream and to the replay, ``invalid`` clear
+   * - ``qmon_defect``
+     - pass
+     - 3,538 bits with 302 erased, 57 bit errors and 13 error events, ``invalid`` set
+   * - ``qmon_pattern_run2``
+     - pass
+     - 3,740 bits with 100 erased, 38 bit errors and 10 error events, ``invalid`` set by a
+       dropout flagged on the runs of two of the pattern (see the known issues)
+
+The rows of the quality monitor tests come from ``dv/run_tests.py --no-coverage`` runs on
+the design in which they were added, not from ``.ci/run``.
 
 The figures of ``make campaign``, ``make acquire`` and ``make accuracy`` are
 given in the README with the target that measured them.
@@ -1011,6 +1025,11 @@ edge in reset is checked.
      - pass
      - 1, 7, 21 to 24 and the runner's seed 52044, seed 3 with each beam
        disabled in turn, and seed 5 with beam 2 disabled
+   * - ``qmon4``
+     - pass
+     - the runner's seed, from a ``--no-coverage`` build. Beam 2 gave 3,840 bits, 57 bit
+       errors and 13 error events, and the same frames of beams 0, 1 and 3 hold 0, 30 and
+       12 bit errors
 
 Calibration tests
 ~~~~~~~~~~~~~~~~~
