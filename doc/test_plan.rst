@@ -334,11 +334,12 @@ Tests
        counts that the testbench forms from those frames of the received
        stream by the rules of the quality monitor unit specification, and the
        error counts of the eight frames must equal those of eight consecutive
-       transmitted frames. After ``done``, ``invalid`` must be clear with
-       ``defect_o`` low throughout. ``QM_STATUS``, ``QM_JITTER``, the counts
-       and all 64 bins read through ``QM_HIST_SEL`` and ``QM_HIST_DATA`` must
-       equal the quality monitor of the bit-true replay, which must also agree
-       in every cycle and beat
+       transmitted frames (a frame with erased bits may show fewer). After
+       ``done``, ``invalid`` must be set exactly when ``defect_o`` rose in the
+       window, and at minimum run 3 ``defect_o`` must stay low.
+       ``QM_STATUS``, ``QM_JITTER``, the counts and all 64 bins read through
+       ``QM_HIST_SEL`` and ``QM_HIST_DATA`` must equal the quality monitor of
+       the bit-true replay, which must also agree in every cycle and beat
      - quality monitor, bit errors and error events against the test pattern
    * - ``qmon_defect``
      - as ``qmon_pattern``, with a 300-bit dropout to 10 % at bit 4,600
