@@ -19,10 +19,10 @@ typedef struct {
 } qm_counts_t;
 
 localparam logic [6:0] QmPrbsSeed = 7'h7E;
+localparam int QmMarkBits = 32;
 
 // set from the start of a window until its done is seen
 bit qm_watch = 1'b0;
-localparam int QmMarkBits = 32;
 
 function automatic logic [6:0] qm_prbs_step(logic [6:0] state);
   return {state[5:0], state[6] ^ state[5]};
@@ -239,7 +239,7 @@ function automatic void qm_check_counts(const ref qm_result_t result, input qm_c
 endfunction
 
 // status, jitter, counts and histogram against the bit-true replay, written by compare.py as a
-// line of busy, done, invalid, jitter, bits, bit errors and events, then the 64 model_bins
+// line of busy, done, invalid, jitter, bits, bit errors and events, then the 64 bins
 function automatic void qm_check_model(const ref qm_result_t result, input string path);
   int fd = $fopen(path, "r");
   longint unsigned model[7];
