@@ -305,7 +305,14 @@ Tests
        traffic may hold a written value), counters must not fall, event bits
        must stay set, a read in the first bus cycle of the release must end
        with OKAY and correct data, and the stream must go on with no
-       truncated, overflow or unsynchronized frame
+       truncated, overflow or unsynchronized frame. The quality monitor runs a
+       window of 512 crossings with the pattern check on before each reset
+       (beam 0, and beams 3 and 2 in ``reset_values4``), and the silence falls
+       into the window before the core reset. The jitter, the three counts and
+       the fullest histogram bin must then be non-zero, and ``invalid`` set
+       before the core reset only. After power-up and the core reset every
+       monitor register but ``QM_CTRL`` must read 0, the fullest bin included,
+       and after the bus reset each must keep its value
      - each reset alone, register map
    * - ``reset_stream``
      - six core resets while the channel of ``reset_values`` streams with
@@ -333,6 +340,32 @@ Tests
        with the beam running and once with it disabled. After each idle span
        the beam is enabled and must strobe and send 8 beats
      - Beam enables and start-up, each reset alone
+   * - ``qmon_pattern``, ``qmon_pattern_run2``, ``qmon_pattern_8x``
+     - The channel writes the format's test pattern in 512-bit frames at 30 dB
+       (``top_qmon_pattern*.json``, minimum run 3 at 4x, run 2 at 4x and run 3
+       at 8x). Every frame after the first has whole groups of two or three
+       channel bits flipped, alone or in clusters, so that the runs stay
+       legal. Once three frames have arrived, a window of 2,048 crossings with
+       the pattern check on is started in the middle of a frame. The check is
+       switched off by a write of ``QM_CTRL`` as the mark of the ninth frame
+       after the start arrives, so exactly eight whole frames are checked.
+       ``QM_BITS``, ``QM_BIT_ERRORS`` and ``QM_ERROR_EVENTS`` must equal the
+       counts that the testbench forms from those frames of the received
+       stream by the rules of the quality monitor unit specification, and the
+       error counts of the eight frames must equal those of eight consecutive
+       transmitted frames (a frame with erased bits may show fewer). After
+       ``done``, ``invalid`` must be set exactly when ``defect_o`` rose in the
+       window, and at minimum run 3 ``defect_o`` must stay low.
+       ``QM_STATUS``, ``QM_JITTER``, the counts and all 64 bins read through
+       ``QM_HIST_SEL`` and ``QM_HIST_DATA`` must equal the quality monitor of
+       the bit-true replay, which must also agree in every cycle and beat
+     - quality monitor, bit errors and error events against the test pattern
+   * - ``qmon_defect``
+     - as ``qmon_pattern``, with a 300-bit dropout to 10 % at bit 4,600
+       (``top_qmon_defect.json``). ``defect_o`` must rise in the window, the
+       checked frames must hold erased bits, which the counts leave out, and
+       ``QM_STATUS.invalid`` must be set
+     - quality monitor, a window that a defect touched
    * - ``read_4x``, ``read_8x``
      - 12,000 and 8,000 bits at 30 dB SNR: frame structure, frames on the sync
        grid, first frame within 3,000 bits, BER reported, bit-true replay
@@ -868,6 +901,20 @@ list and is named in ``dv/known_failures.txt``.
      - pass
      - off-track flagged, and 384 bit errors between bits 5,000 and 10,000 with a one-bit
        slip, both in the model as well (see the known issues)
+   * - ``qmon_pattern``, ``qmon_pattern_8x``
+     - pass
+     - 3,840 bits, 57 bit errors and 13 error events in eight frames at both ratios, equal
+       to the stream and to the replay, ``invalid`` clear
+   * - ``qmon_defect``
+     - pass
+     - 3,538 bits with 302 erased, 57 bit errors and 13 error events, ``invalid`` set
+   * - ``qmon_pattern_run2``
+     - pass
+     - 3,740 bits with 100 erased, 38 bit errors and 10 error events, ``invalid`` set by a
+       dropout flagged on the runs of two of the pattern (see the known issues)
+
+The rows of the quality monitor tests come from ``dv/run_tests.py --no-coverage`` runs on
+the design in which they were added, not from ``.ci/run``.
 
 The figures of ``make campaign``, ``make acquire`` and ``make accuracy`` are
 given in the README with the target that measured them.
@@ -964,6 +1011,14 @@ edge in reset is checked.
        windows and every beam reading its own channel
        (``top4_reset_values.json``, 40,000 bits, 512-bit frames), at
        ``+pclk_ratio=1.3``
+   * - ``qmon4``
+     - Every beam reads the test pattern with its own flipped groups
+       (``top4_qmon_beam0.json`` to ``top4_qmon_beam3.json``, none, the even
+       frames, every frame and every third frame), and the monitor measures
+       beam 2 through ``QM_CTRL.select``. The checks of ``qmon_pattern`` apply
+       to the stream of beam 2, with the bit-true replay of all four beams.
+       The same eight frames of every other beam must give another error
+       count, so that a wrong selection cannot pass.
    * - ``reset_stream4``
      - the checks of ``reset_stream`` on ``nrc_rdc4``. A core reset aimed at a
        waiting beat is made while a beat of any beam waits for ``tready``
@@ -1026,6 +1081,11 @@ edge in reset is checked.
    * - ``idle_after_reset4``, ``cal_idle_start``
      - pass
      - the runner's seed
+   * - ``qmon4``
+     - pass
+     - the runner's seed, from a ``--no-coverage`` build. Beam 2 gave 3,840 bits, 57 bit
+       errors and 13 error events, and the same frames of beams 0, 1 and 3 hold 0, 30 and
+       12 bit errors
 
 Calibration tests
 ~~~~~~~~~~~~~~~~~

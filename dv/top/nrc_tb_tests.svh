@@ -1729,6 +1729,7 @@ task automatic run_test(string name);
         "fade_8x", "event_strobes", "late_signal_init", "read_bp_4x", "read_bp_8x",
         "long_run_8x", "long_run_8x_minus2", "read_run2", "counters":
     run_audit_test(name);
+    "qmon_pattern", "qmon_defect", "qmon_pattern_run2", "qmon_pattern_8x": run_qmon_test(name);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -2069,3 +2070,4 @@ endtask
 `include "nrc_tb_idle_tests.svh"
 `include "nrc_tb_audit.svh"
 `include "nrc_tb_quiet.svh"
+`include "nrc_tb_qmon_tests.svh"

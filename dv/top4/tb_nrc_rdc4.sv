@@ -2192,6 +2192,7 @@ module tb_top4;
       "reset_stream4": test_reset_stream4();
       "idle_after_reset4": test_idle_after_reset4();
       "cal_idle_start": test_cal_idle_start();
+      "qmon4": test_qmon4(2);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
@@ -2199,5 +2200,6 @@ module tb_top4;
 
   `include "nrc_tb4_reset_tests.svh"
   `include "nrc_tb4_idle_tests.svh"
+  `include "nrc_tb4_qmon_tests.svh"
 
 endmodule
