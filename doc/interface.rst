@@ -233,7 +233,10 @@ Each beam has one AXI4-Stream master without ``tkeep``, ``tstrb``, ``tid`` or
        gives a negative LLR, bit 0 a positive one). The magnitude is the
        reliability multiplied by ``SOVA.llr_scale``, saturated to 31.
    * - ``tdata[112+i]``
-     - erasure flag of bit *i*. An erased bit has LLR 0.
+     - erasure flag of bit *i*. An erased bit has LLR 0. Bits are erased
+       over defect spans and over spans in which a loop reacquires lock, each
+       widened by the guards ``SOVA.guard_pre`` and ``guard_post`` (see
+       *Viterbi detector and soft-output unit*, section LLR and erasure).
    * - ``tuser[0]``
      - frame start, set on the first beat of every frame
    * - ``tuser[1]``
@@ -1243,3 +1246,23 @@ the defect's start and bit 1,100 after its end:
 
 A slip that the framer corrects at the next sync mark is still a slip, because
 the ECC has already lost the frame in between.
+
+Faded spans
+~~~~~~~~~~~
+
+A fade that the front end flags as off-track is held only up to the
+off-track budget. The loops are then released and acquire again on the weak
+signal, and in a slow fade the timing loop can lose phase lock before any
+defect is flagged. Every span in which an enabled loop has lost lock, from the
+loss until all enabled loops are locked again, is erased like a defect span
+(see *Beam datapath*, section Reacquisition flag). The ECC corrects isolated
+errors but needs erasures for a burst, so the errors that are left unerased
+must stay apart.
+
+From the fade's start to bit 1,000 after its end, no two unerased bit errors
+may lie within 64 bits of each other. For any two unerased errors at
+transmitted bits *p* < *q*, *q* - *p* must exceed 64. Bits are compared at the
+alignment that the sync marks give each frame. The rule applies at 4x and at
+8x to a fade to 40 % of the amplitude with edges of 2,000 bits and 1,000 bits
+at full depth, at 26 dB SNR and a frequency offset of -1 %. Start and end are
+defined as in Reference points.

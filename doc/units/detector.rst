@@ -135,6 +135,10 @@ Both modules run on ``clk_i`` with the active-low asynchronous reset
      - in
      - ``eq_sample_t``
      - strobes (valid and defect are used)
+   * - ``reacquire_i``
+     - in
+     - logic
+     - the beam's loops are reacquiring, sampled with every strobe
    * - ``step_i``
      - in
      - ``acs_step_t``
@@ -372,10 +376,18 @@ The LLR magnitude is
 
 and the LLR is +m for bit 0 and -m for bit 1, as 6-bit two's complement.
 
-Bit ``k`` is erased when any strobe from k - ``guard_post`` to k + ``guard_pre``
-carried ``eq_i.defect``. Strobes before strobe 0 count as free of defects. An
-erased bit has LLR 0 and ``erasure`` set. ``bit_o.defect`` is the defect flag
-of strobe ``k`` itself. The hard bit is not changed by an erasure.
+A strobe is unreliable when ``eq_i.defect`` or ``reacquire_i`` is 1 in the
+cycle in which the strobe arrives on ``eq_i``. Bit ``k`` is erased when any
+strobe from k - ``guard_post`` to k + ``guard_pre`` was unreliable. Strobes
+before strobe 0 count as reliable. An erased bit has LLR 0 and ``erasure``
+set. ``bit_o.defect`` is ``eq_i.defect`` of strobe ``k`` itself and does not
+follow ``reacquire_i``. The hard bit is not changed by an erasure.
+
+The beam drives ``reacquire_i`` from its reacquisition flag (see the document
+*Beam datapath*), which is set when a loop loses lock and cleared when every
+enabled loop is locked again. The guards therefore apply to a reacquisition
+span in the same way as to a defect span, and the two spans merge where they
+meet or overlap.
 
 Latency and output timing
 -------------------------
@@ -412,8 +424,8 @@ Flush and reset
 ---------------
 
 ``flush_i`` and ``rst_ni`` clear the path metrics to 0, every pipeline valid,
-the pair parity, the step counters, the guard, the strobe counter, the defect
-history and the re-serializer. A strobe in a cycle with ``flush_i`` high is
+the pair parity, the step counters, the guard, the strobe counter, the
+unreliable-strobe and defect histories and the re-serializer. A strobe in a cycle with ``flush_i`` high is
 dropped, and the first strobe after it is strobe 0. Results already in the
 output registers in the flush cycle are still visible in that cycle. From the
 next cycle no result of the earlier strobes appears. The survivor registers are
@@ -452,6 +464,12 @@ The RTL carries these concurrent assertions, which run in every simulation.
    * - ``run_two``, ``run_three``
      - ``nrc_sova_output``
      - no interior run at the output is shorter than the minimum run
+   * - ``unreliable_erased``
+     - ``nrc_sova_output``
+     - a bit whose own strobe was unreliable leaves erased
+   * - ``erased_llr_zero``, ``defect_erased``
+     - ``nrc_sova_output``
+     - an erased bit has LLR 0, and a bit with ``defect`` set is erased
 
 Register defaults
 -----------------
@@ -476,7 +494,7 @@ Register defaults
      - reliability 248 and above saturates
    * - SOVA.guard_pre
      - 16
-     - covers the defect detection delay
+     - covers the defect detection delay and the delay of a lock loss
    * - SOVA.guard_post
      - 8
      - covers recovery after the flag falls
