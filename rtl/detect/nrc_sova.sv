@@ -10,6 +10,7 @@ module nrc_sova
     input  target_cfg_t target_i,
     input  sova_cfg_t   cfg_i,
     input  eq_sample_t  eq_i,
+    input  logic        reacquire_i,
     input  acs_step_t   step_i,
     input  best_state_t best_i,
     output soft_bit_t   bit_o
@@ -47,16 +48,17 @@ module nrc_sova
 
   // guard, llr and re-serializer
   nrc_sova_output u_output (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .flush_i   (flush_i),
-      .min_run3_i(min_run3_q),
-      .cfg_i     (cfg_i),
-      .eq_i      (eq_i),
-      .valid_i   (path_valid),
-      .bit_i     (path_bit),
-      .rel_i     (path_rel),
-      .bit_o     (bit_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .min_run3_i (min_run3_q),
+      .cfg_i      (cfg_i),
+      .eq_i       (eq_i),
+      .reacquire_i(reacquire_i),
+      .valid_i    (path_valid),
+      .bit_i      (path_bit),
+      .rel_i      (path_rel),
+      .bit_o      (bit_o)
   );
 
   // checks

@@ -10,6 +10,7 @@ module nrc_sova_output
     input  logic       min_run3_i,
     input  sova_cfg_t  cfg_i,
     input  eq_sample_t eq_i,
+    input  logic       reacquire_i,
     input  logic       valid_i,
     input  logic       bit_i,
     input  rel_t       rel_i,
@@ -114,10 +115,11 @@ module nrc_sova_output
     end
   end
 
-  // strobe count, defect history and erasure window
+  // strobe count, unreliable and defect histories, erasure window
   logic accept;
   logic [FILL_W-1:0] fill_q;
   logic [DEFECT_HIST-1:0] history_q;
+  logic [DETECT_LATENCY:0] defect_history_q;
   logic [DEFECT_HIST-1:0] mask_d;
   logic [DEFECT_HIST-1:0] mask_q;
   logic pop_q;
@@ -133,24 +135,27 @@ module nrc_sova_output
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_q      <= '0;
-      history_q   <= '0;
-      mask_q      <= '0;
-      pop_q       <= 1'b0;
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
+      fill_q           <= '0;
+      history_q        <= '0;
+      defect_history_q <= '0;
+      mask_q           <= '0;
+      pop_q            <= 1'b0;
+      write_ptr_q      <= '0;
+      read_ptr_q       <= '0;
     end else begin
       mask_q <= mask_d;
       if (flush_i) begin
-        fill_q      <= '0;
-        history_q   <= '0;
-        pop_q       <= 1'b0;
-        write_ptr_q <= '0;
-        read_ptr_q  <= '0;
+        fill_q           <= '0;
+        history_q        <= '0;
+        defect_history_q <= '0;
+        pop_q            <= 1'b0;
+        write_ptr_q      <= '0;
+        read_ptr_q       <= '0;
       end else begin
         pop_q <= accept && (fill_q == FILL_W'(DETECT_LATENCY));
         if (accept) begin
-          history_q <= {history_q[DEFECT_HIST-2:0], eq_i.defect};
+          history_q <= {history_q[DEFECT_HIST-2:0], eq_i.defect || reacquire_i};
+          defect_history_q <= {defect_history_q[DETECT_LATENCY-1:0], eq_i.defect};
           if (fill_q != FILL_W'(DETECT_LATENCY)) fill_q <= fill_q + 1'b1;
         end
         if (scale_valid_q) write_ptr_q <= write_ptr_q + 1'b1;
@@ -177,7 +182,7 @@ module nrc_sova_output
         bit_o.bit_value <= head.bit_value;
         bit_o.llr       <= erasure ? '0 : head.llr;
         bit_o.erasure   <= erasure;
-        bit_o.defect    <= history_q[DETECT_LATENCY];
+        bit_o.defect    <= defect_history_q[DETECT_LATENCY];
       end
     end
   end
@@ -185,6 +190,12 @@ module nrc_sova_output
   // checks
   `NRC_ASSERT(bit_ready, pop_q |-> !fifo_empty, clk_i, rst_ni)
   `NRC_ASSERT(no_overflow, scale_valid_q |-> !fifo_full || pop_q, clk_i, rst_ni)
+
+  // erasures
+  `NRC_ASSERT(unreliable_erased, pop_q && !flush_i && history_q[DETECT_LATENCY] |=> bit_o.erasure,
+              clk_i, rst_ni)
+  `NRC_ASSERT(erased_llr_zero, bit_o.valid && bit_o.erasure |-> bit_o.llr == '0, clk_i, rst_ni)
+  `NRC_ASSERT(defect_erased, bit_o.valid && bit_o.defect |-> bit_o.erasure, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   logic [FILL_W-1:0] check_fill_q;

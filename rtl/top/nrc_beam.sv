@@ -74,6 +74,13 @@ module nrc_beam
   nrc_detect_pkg::acs_step_t acs_step;
   nrc_detect_pkg::best_state_t best_state;
   soft_bit_t soft_bit;
+  logic gain_lock_q;
+  logic offset_lock_q;
+  logic phase_lock_q;
+  logic lock_lost;
+  logic loops_locked;
+  logic reacquire_set;
+  logic reacquire_q;
   logic sync_search_en;
   beat_t beat;
 
@@ -195,16 +202,49 @@ module nrc_beam
       .best_o     (best_state)
   );
 
+  // reacquisition after a lock loss
+  assign lock_lost = (gain_lock_q && !fe_status_o.gain_lock && fe_cfg_i.gain_en) ||
+      (offset_lock_q && !fe_status_o.offset_lock && fe_cfg_i.offset_en) ||
+      (phase_lock_q && !timing_status_o.phase_lock && timing_cfg_i.timing_en);
+  assign loops_locked = (fe_status_o.gain_lock || !fe_cfg_i.gain_en) &&
+      (fe_status_o.offset_lock || !fe_cfg_i.offset_en) &&
+      (timing_status_o.phase_lock || !timing_cfg_i.timing_en);
+  assign reacquire_set = lock_lost || fe_status_o.drift_disable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_lock_q   <= 1'b0;
+      offset_lock_q <= 1'b0;
+      phase_lock_q  <= 1'b0;
+      reacquire_q   <= 1'b0;
+    end else if (datapath_flush) begin
+      gain_lock_q   <= 1'b0;
+      offset_lock_q <= 1'b0;
+      phase_lock_q  <= 1'b0;
+      reacquire_q   <= 1'b0;
+    end else begin
+      gain_lock_q   <= fe_status_o.gain_lock;
+      offset_lock_q <= fe_status_o.offset_lock;
+      phase_lock_q  <= timing_status_o.phase_lock;
+      if (reacquire_set) begin
+        reacquire_q <= 1'b1;
+      end else if (loops_locked) begin
+        reacquire_q <= 1'b0;
+      end
+    end
+  end
+
   nrc_sova u_sova (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .flush_i (datapath_flush),
-      .target_i(target_cfg_i),
-      .cfg_i   (sova_cfg_i),
-      .eq_i    (equalized),
-      .step_i  (acs_step),
-      .best_i  (best_state),
-      .bit_o   (soft_bit)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (datapath_flush),
+      .target_i   (target_cfg_i),
+      .cfg_i      (sova_cfg_i),
+      .eq_i       (equalized),
+      .reacquire_i(reacquire_q),
+      .step_i     (acs_step),
+      .best_i     (best_state),
+      .bit_o      (soft_bit)
   );
 
   // sync search waits for phase lock, because bits slip while the loop pulls in
@@ -244,5 +284,14 @@ module nrc_beam
   `NRC_ASSERT_KNOWN(a_codes_known, {gain_code_o, offset_code_o, cutoff_code_o, defect_o}, clk_i,
                     rst_ni)
   `NRC_ASSERT_KNOWN(a_tvalid_known, m_axis_tvalid_o, clk_i, rst_ni)
+
+  // reacquisition span
+  `NRC_ASSERT(a_reacquire_start, !datapath_flush && reacquire_set |=> reacquire_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_reacquire_end, !datapath_flush && !reacquire_set && loops_locked |=> !reacquire_q,
+              clk_i, rst_ni)
+  `NRC_ASSERT(a_reacquire_stays, reacquire_q && !datapath_flush && !loops_locked |=> reacquire_q,
+              clk_i, rst_ni)
+  `NRC_ASSERT(a_reacquire_rise, !reacquire_q && !reacquire_set |=> !reacquire_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_reacquire_clear, datapath_flush |=> !reacquire_q, clk_i, rst_ni)
 
 endmodule

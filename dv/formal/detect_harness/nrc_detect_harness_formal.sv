@@ -6,6 +6,7 @@ module nrc_detect_harness_formal
     input  logic        rst_ni,
     input  logic        flush_i,
     input  eq_sample_t  eq_i,
+    input  logic        reacquire_i,
     input  target_cfg_t target_i,
     input  sova_cfg_t   cfg_i,
     output logic        started_o,
@@ -29,15 +30,16 @@ module nrc_detect_harness_formal
   );
 
   nrc_sova dut_sova (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .flush_i (flush_i),
-      .target_i(target_i),
-      .cfg_i   (cfg_i),
-      .eq_i    (eq_i),
-      .step_i  (step_o),
-      .best_i  (best),
-      .bit_o   (bit_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .target_i   (target_i),
+      .cfg_i      (cfg_i),
+      .eq_i       (eq_i),
+      .reacquire_i(reacquire_i),
+      .step_i     (step_o),
+      .best_i     (best),
+      .bit_o      (bit_o)
   );
 
   // input rules

@@ -9,6 +9,7 @@ module nrc_detect_latency_formal
     input logic        rst_ni,
     input logic        flush_i,
     input eq_sample_t  eq_i,
+    input logic        reacquire_i,
     input target_cfg_t target_i,
     input sova_cfg_t   cfg_i
 );
@@ -20,16 +21,17 @@ module nrc_detect_latency_formal
   soft_bit_t bit_out;
 
   nrc_detect_harness_formal u_harness (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .flush_i  (flush_i),
-      .eq_i     (eq_i),
-      .target_i (target_i),
-      .cfg_i    (cfg_i),
-      .started_o(started_q),
-      .target_o (),
-      .step_o   (step),
-      .bit_o    (bit_out)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .eq_i       (eq_i),
+      .reacquire_i(reacquire_i),
+      .target_i   (target_i),
+      .cfg_i      (cfg_i),
+      .started_o  (started_q),
+      .target_o   (),
+      .step_o     (step),
+      .bit_o      (bit_out)
   );
 
   // expected output cycle of every strobe

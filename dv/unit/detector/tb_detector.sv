@@ -56,15 +56,16 @@ module tb_detector;
   );
 
   nrc_sova u_sova (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .flush_i (flush),
-      .target_i(target),
-      .cfg_i   (sova_cfg),
-      .eq_i    (detector_eq),
-      .step_i  (step),
-      .best_i  (best),
-      .bit_o   (soft_bit)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .flush_i    (flush),
+      .target_i   (target),
+      .cfg_i      (sova_cfg),
+      .eq_i       (detector_eq),
+      .reacquire_i(1'b0),
+      .step_i     (step),
+      .best_i     (best),
+      .bit_o      (soft_bit)
   );
 
   // settings
