@@ -234,7 +234,7 @@ Each beam has one AXI4-Stream master without ``tkeep``, ``tstrb``, ``tid`` or
        reliability multiplied by ``SOVA.llr_scale``, saturated to 31.
    * - ``tdata[112+i]``
      - erasure flag of bit *i*. An erased bit has LLR 0. Bits are erased
-       over defect spans and over spans in which a loop reacquires lock, each
+       over defect spans and over spans in which the loops reacquire lock, each
        widened by the guards ``SOVA.guard_pre`` and ``guard_post`` (see
        *Viterbi detector and soft-output unit*, section LLR and erasure).
    * - ``tuser[0]``
@@ -1251,13 +1251,13 @@ Faded spans
 ~~~~~~~~~~~
 
 A fade that the front end flags as off-track is held only up to the
-off-track budget. The loops are then released and acquire again on the weak
-signal, and in a slow fade the timing loop can lose phase lock before any
-defect is flagged. Every span in which an enabled loop has lost lock, from the
-loss until all enabled loops are locked again, is erased like a defect span
-(see *Beam datapath*, section Reacquisition flag). The ECC corrects isolated
-errors but needs erasures for a burst, so the errors that are left unerased
-must stay apart.
+off-track budget. The front end then releases the loops (``drift_disable``),
+and they acquire again on the weak signal. In a slow fade the timing loop can
+also lose phase lock before any defect is flagged. A span that starts at a
+release or at a loss of phase lock, and ends when every enabled loop is locked
+again, is erased like a defect span (see *Beam datapath*, section
+Reacquisition flag). The ECC corrects isolated errors but needs erasures for a
+burst, so the errors that are left unerased must stay apart.
 
 From the fade's start to bit 1,000 after its end, no two unerased bit errors
 may lie within 64 bits of each other. For any two unerased errors at

@@ -69,24 +69,29 @@ Connections
 Reacquisition flag
 ------------------
 
-Bits detected while a loop pulls back in after losing lock are not reliable,
-and the ECC must see them as erasures. The common case is a hold that reaches
-its budget in the front end (see *Front-end control*, section Hold budgets and
-disable). The disable clears both front-end lock bits, and the loops then
-acquire again on a signal that is still weak. In a slow fade the timing loop
-also leaves ``TRACK`` before any defect is flagged. The beam therefore keeps
-one flag, ``reacquire_q``, which is set when any enabled loop loses lock and
-stays set until every enabled loop is locked. It reaches the soft-output unit
-as ``reacquire_i``, which erases the bits of the span and applies the erasure
-guards around it (see *Viterbi detector and soft-output unit*, section LLR and
-erasure). A loop that has not yet locked since the last clear starts no span,
-so the first acquisition after reset, a beam enable or a mode change is not
-erased, and neither is a loop that is switched off.
+Bits detected while the loops pull back in are not reliable, and the ECC must
+see them as erasures. The common case is a hold that reaches its budget in the
+front end (see *Front-end control*, section Hold budgets and disable). The
+disable clears both front-end lock bits, and the loops then acquire again on a
+signal that is still weak. In a slow fade the timing loop also leaves
+``TRACK`` before any defect is flagged, and bits can slip while it pulls in.
+The beam therefore keeps one flag, ``reacquire_q``. It is set by a disable and
+by a loss of phase lock, and it stays set until every enabled loop is locked.
+It reaches the soft-output unit as ``reacquire_i``, which erases the bits of
+the span and applies the erasure guards around it (see *Viterbi detector and
+soft-output unit*, section LLR and erasure).
+
+A loss of gain or offset lock alone starts no span. The gain loop leaves lock
+whenever it follows a fast change of the level, such as a 6 dB step, and the
+bits stay good while it does. Such a loss only delays the end of a span that
+is already open. Phase lock that has not been reached since the last clear
+cannot be lost, so the first acquisition after reset, a beam enable or a mode
+change is not erased.
 
 The signals below are taken in the same cycle. The lock bits are
-``gain_lock`` and ``offset_lock`` of ``nrc_fe_ctrl.status_o``,
-``phase_lock`` of ``nrc_timing.status_o`` and ``drift_disable`` of
-``nrc_fe_ctrl.status_o``. The enables are ``gain_en`` and ``offset_en`` of
+``gain_lock`` and ``offset_lock`` of ``nrc_fe_ctrl.status_o`` and
+``phase_lock`` of ``nrc_timing.status_o``, and ``drift_disable`` is the field
+of ``nrc_fe_ctrl.status_o``. The enables are ``gain_en`` and ``offset_en`` of
 the beam's ``fe_cfg_i`` and ``timing_en`` of its ``timing_cfg_i``, which are
 the effective enables after the calibration sequencer.
 
@@ -97,14 +102,13 @@ the effective enables after the calibration sequencer.
    * - signal
      - definition
    * - ``lost``
-     - (gain_lock_q & ~gain_lock & gain_en) \| (offset_lock_q & ~offset_lock
-       & offset_en) \| (phase_lock_q & ~phase_lock & timing_en)
+     - phase_lock_q & ~phase_lock & timing_en
    * - ``locked``
      - (gain_lock \| ~gain_en) & (offset_lock \| ~offset_en) & (phase_lock
        \| ~timing_en)
 
-``gain_lock_q``, ``offset_lock_q``, ``phase_lock_q`` and ``reacquire_q`` are
-0 after reset. At each edge the first row that applies sets them.
+``phase_lock_q`` and ``reacquire_q`` are 0 after reset. At each edge the
+first row that applies sets them.
 
 .. list-table::
    :header-rows: 1
@@ -113,28 +117,26 @@ the effective enables after the calibration sequencer.
    * - condition
      - next state
    * - datapath clear
-     - all four take 0
+     - phase_lock_q' = 0, reacquire_q' = 0
    * - ``lost`` or ``drift_disable``
-     - reacquire_q' = 1
+     - phase_lock_q' = phase_lock, reacquire_q' = 1
    * - ``locked``
-     - reacquire_q' = 0
+     - phase_lock_q' = phase_lock, reacquire_q' = 0
    * - otherwise
-     - reacquire_q unchanged
+     - phase_lock_q' = phase_lock, reacquire_q unchanged
 
-Outside a datapath clear, gain_lock_q' = gain_lock, offset_lock_q' =
-offset_lock and phase_lock_q' = phase_lock. A strobe that arrives at
-``nrc_sova`` in cycle *t* is unreliable when ``reacquire_q`` is 1 in cycle
-*t*. The flag lags the loops by one cycle, and the loops judge samples that
-are still in the pre-equalizer, interpolator and post-equalizer pipelines,
-so a lock loss marks strobes that left the ADC a little after the samples
-that caused it. ``SOVA.guard_pre`` covers that delay.
+A strobe that arrives at ``nrc_sova`` in cycle *t* is unreliable when
+``reacquire_q`` is 1 in cycle *t*. The flag lags the loops by one cycle, and
+the loops judge samples that are still in the pre-equalizer, interpolator and
+post-equalizer pipelines, so a lock loss marks strobes that left the ADC a
+little after the samples that caused it. ``SOVA.guard_pre`` covers that
+delay.
 
 A disable clears both front-end lock bits at the edge at which
-``drift_disable`` rises, so a disable also sets ``lost`` in the same cycle. A
-disable while a lock bit is already 0 still starts a span through
-``drift_disable``. The front-end lock bits are cleared by a beam clear only,
-and the timing lock bit by every datapath clear, so a mode change that upsets
-the gain or offset lock afterwards starts a span like any other lock loss.
+``drift_disable`` rises, so a span started by a disable lasts at least until
+both front-end loops lock again. The timing lock bit is cleared by every
+datapath clear together with ``phase_lock_q``, so the clear itself starts no
+span.
 
 Settings reach the beam from the register bank, whose timing is given in the
 interface specification.

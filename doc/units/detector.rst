@@ -384,7 +384,8 @@ set. ``bit_o.defect`` is ``eq_i.defect`` of strobe ``k`` itself and does not
 follow ``reacquire_i``. The hard bit is not changed by an erasure.
 
 The beam drives ``reacquire_i`` from its reacquisition flag (see the document
-*Beam datapath*), which is set when a loop loses lock and cleared when every
+*Beam datapath*), which is set when the timing loop loses phase lock or the
+front end releases its loops after a hold budget, and cleared when every
 enabled loop is locked again. The guards therefore apply to a reacquisition
 span in the same way as to a defect span, and the two spans merge where they
 meet or overlap.

@@ -74,8 +74,6 @@ module nrc_beam
   nrc_detect_pkg::acs_step_t acs_step;
   nrc_detect_pkg::best_state_t best_state;
   soft_bit_t soft_bit;
-  logic gain_lock_q;
-  logic offset_lock_q;
   logic phase_lock_q;
   logic lock_lost;
   logic loops_locked;
@@ -202,10 +200,10 @@ module nrc_beam
       .best_o     (best_state)
   );
 
-  // reacquisition after a lock loss
-  assign lock_lost = (gain_lock_q && !fe_status_o.gain_lock && fe_cfg_i.gain_en) ||
-      (offset_lock_q && !fe_status_o.offset_lock && fe_cfg_i.offset_en) ||
-      (phase_lock_q && !timing_status_o.phase_lock && timing_cfg_i.timing_en);
+  // reacquisition span
+  // a gain or offset lock loss alone opens no span, because the gain loop leaves lock whenever
+  // it follows a fast level change while the bits stay good
+  assign lock_lost = phase_lock_q && !timing_status_o.phase_lock && timing_cfg_i.timing_en;
   assign loops_locked = (fe_status_o.gain_lock || !fe_cfg_i.gain_en) &&
       (fe_status_o.offset_lock || !fe_cfg_i.offset_en) &&
       (timing_status_o.phase_lock || !timing_cfg_i.timing_en);
@@ -213,19 +211,13 @@ module nrc_beam
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gain_lock_q   <= 1'b0;
-      offset_lock_q <= 1'b0;
-      phase_lock_q  <= 1'b0;
-      reacquire_q   <= 1'b0;
+      phase_lock_q <= 1'b0;
+      reacquire_q  <= 1'b0;
     end else if (datapath_flush) begin
-      gain_lock_q   <= 1'b0;
-      offset_lock_q <= 1'b0;
-      phase_lock_q  <= 1'b0;
-      reacquire_q   <= 1'b0;
+      phase_lock_q <= 1'b0;
+      reacquire_q  <= 1'b0;
     end else begin
-      gain_lock_q   <= fe_status_o.gain_lock;
-      offset_lock_q <= fe_status_o.offset_lock;
-      phase_lock_q  <= timing_status_o.phase_lock;
+      phase_lock_q <= timing_status_o.phase_lock;
       if (reacquire_set) begin
         reacquire_q <= 1'b1;
       end else if (loops_locked) begin
