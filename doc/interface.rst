@@ -716,7 +716,7 @@ Every field resets to the value given by its register's reset value above.
    * -
      - [13:8], [21:16]
      - guard_pre, guard_post
-     - erasure guard bits before and after a defect span
+     - erasure guard bits before and after a defect or reacquisition span
    * - POSTEQ_INIT[k]
      - [15:0]
      - coef_init

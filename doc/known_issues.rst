@@ -11,7 +11,11 @@ failure never hides a test that has passed before.
 Failing tests
 -------------
 
-No test fails on the current design.
+``top/fade_8x`` and ``top/offtrack_mute`` fail their bit-true replay. Both pass through a
+front-end disable, and the bit-true model does not yet erase the span in which the loops
+reacquire lock (*Beam datapath*, section Reacquisition flag). The replay reports the first
+erased beat of that span as a mismatch, and every other check of the two tests passes. They are
+not listed in ``dv/known_failures.txt``, because both passed before the rule was added.
 
 
 Targets missed or not measured
@@ -47,6 +51,13 @@ Targets missed or not measured
        ``nrc_framer``, ``nrc_calseq``, ``nrc_qmon`` and ``nrc_posteq`` predate the latest
        changes to those units (the same-direction frequency detector adds a 2:1 multiplexer
        and one register per direction to the loop filter's first stage).
+   * - faded spans, no two unerased errors within 64 bits
+     - Met at 8x and missed at 4x. Measured with the testbench's BER meter on the case of
+       ``top/fade_8x`` and on a 4x copy of it, each with three channel seeds, from bit 5,000 to
+       bit 11,000. At 8x seeds 93452, 1111 and 2222 leave 0, 2 and 1 unerased errors, and the
+       closest two are 65 bits apart (seed 1111, bits 6,563 and 6,628, before any flag). At 4x
+       they leave 6, 8 and 6 unerased errors, and seeds 93452 and 1111 have pairs 53, 13, 61,
+       28 and 19 bits apart (see off-track fade at 4x below).
    * - cell count
      - ``nrc_rdc1`` synthesizes to 257,736 cells (``make synth``), against the plan's estimate
        of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
@@ -170,10 +181,29 @@ Weaknesses
        it. Every other file that Verible cannot parse fails the check.
    * - off-track fade at 8x
      - ``top/fade_8x`` (26 dB, -1 %, a fade to 40 % over 2,000 bits that holds for 1,000 bits)
-       flags off-track, but ``defect_o`` is high for about 245 bits only. The two frames in the
-       deepest part carry 224 and 155 bit errors that are not erased, and one of them starts one
-       bit early with the slip flag, corrected at the next mark. The model behaves the same, so
-       the off-track budget as specified lets a fade to 40 % through to the ECC.
+       flags off-track, but ``defect_o`` is high for about 245 bits only. Phase lock is lost at
+       bit 6,421 and comes back at bit 9,097, and the reacquisition span now erases bits 6,395
+       to 9,094. The two frames in the deepest part, which carried 224 and 155 unerased errors
+       before, are erased whole. One of them still starts one bit early with the slip flag,
+       and the next is realigned to the grid at its mark. The test fails its bit-true replay
+       until the model erases reacquisition spans.
+   * - off-track fade at 4x
+     - On a 4x copy of ``top/fade_8x`` phase lock holds through the fade, and the gain and
+       offset loops lock again about 31 bits after the disable, so the reacquisition span
+       covers only the disable (bits 7,043 to 7,326 with the defect, seed 93452). The errors
+       left are those of the faded signal (about 18 dB) while every loop is locked, at bits
+       6,870, 6,923, 7,749, 7,762, 7,823 and 8,073. Erasing them up to the return of the level
+       would need the front end's off-track mute state at the beam, which ``fe_status_t`` does
+       not carry, and the first two come before the off-track flag rises in any case.
+   * - slow fade at 20 dB
+     - A fade to 40 % over 4,000 bits that holds for 1,000 bits was run at 20 dB and -1 %. At 4x
+       phase lock is lost at bit 7,040, 1,500 bits before the off-track flag, and returns at
+       bit 13,389. Bits 7,007 to 13,379 are erased, and 3 unerased errors are left from bit 5,000
+       to bit 15,000: bit 6,399, and bits 14,071 and 14,093 after the fade's end. The framer
+       loses sync inside the span and realigns (4 slip frames, 1 truncated, 1 unsynchronized).
+       At 8x the timing loop did not reach frequency lock in the 5,000 bits before the fade
+       (seeds 93452 and 1111, and seed 93452 at 0 %), so no frame was delivered and the fade
+       was not measured. That acquisition failure is not investigated here.
    * - start from distant initial codes
      - ``top/late_signal_init`` starts a beam from ``FE_INIT`` gain 0x64 and offset -5. After the
        restart on the signal the drift test arms at gain lock while the gain code still climbs,

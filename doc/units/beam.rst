@@ -138,5 +138,23 @@ both front-end loops lock again. The timing lock bit is cleared by every
 datapath clear together with ``phase_lock_q``, so the clear itself starts no
 span.
 
+The RTL checks the flag with concurrent assertions in ``nrc_beam``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - assertion
+     - property
+   * - ``a_reacquire_start``
+     - ``lost`` or ``drift_disable`` outside a clear sets the flag at the next edge
+   * - ``a_reacquire_end``
+     - ``locked`` without ``lost``, ``drift_disable`` or a clear clears it
+   * - ``a_reacquire_stays``, ``a_reacquire_rise``
+     - the flag stays set while a loop is out of lock and rises only on ``lost`` or
+       ``drift_disable``
+   * - ``a_reacquire_clear``
+     - a datapath clear clears it
+
 Settings reach the beam from the register bank, whose timing is given in the
 interface specification.
