@@ -234,7 +234,10 @@ Each beam has one AXI4-Stream master without ``tkeep``, ``tstrb``, ``tid`` or
        gives a negative LLR, bit 0 a positive one). The magnitude is the
        reliability multiplied by ``SOVA.llr_scale``, saturated to 31.
    * - ``tdata[112+i]``
-     - erasure flag of bit *i*. An erased bit has LLR 0.
+     - erasure flag of bit *i*. An erased bit has LLR 0. Bits are erased
+       over defect spans and over spans in which the loops reacquire lock, each
+       widened by the guards ``SOVA.guard_pre`` and ``guard_post`` (see
+       *Viterbi detector and soft-output unit*, section LLR and erasure).
    * - ``tuser[0]``
      - frame start, set on the first beat of every frame
    * - ``tuser[1]``
@@ -725,7 +728,7 @@ Every field resets to the value given by its register's reset value above.
    * -
      - [13:8], [21:16]
      - guard_pre, guard_post
-     - erasure guard bits before and after a defect span
+     - erasure guard bits before and after a defect or reacquisition span
    * - POSTEQ_INIT[k]
      - [15:0]
      - coef_init
@@ -1320,3 +1323,23 @@ the defect's start and bit 1,100 after its end:
 
 A slip that the framer corrects at the next sync mark is still a slip, because
 the ECC has already lost the frame in between.
+
+Faded spans
+~~~~~~~~~~~
+
+A fade that the front end flags as off-track is held only up to the
+off-track budget. The front end then releases the loops (``drift_disable``),
+and they acquire again on the weak signal. In a slow fade the timing loop can
+also lose phase lock before any defect is flagged. A span that starts at a
+release or at a loss of phase lock, and ends when every enabled loop is locked
+again, is erased like a defect span (see *Beam datapath*, section
+Reacquisition flag). The ECC corrects isolated errors but needs erasures for a
+burst, so the errors that are left unerased must stay apart.
+
+From the fade's start to bit 1,000 after its end, no two unerased bit errors
+may lie within 64 bits of each other. For any two unerased errors at
+transmitted bits *p* < *q*, *q* - *p* must exceed 64. Bits are compared at the
+alignment that the sync marks give each frame. The rule applies at 4x and at
+8x to a fade to 40 % of the amplitude with edges of 2,000 bits and 1,000 bits
+at full depth, at 26 dB SNR and a frequency offset of -1 %. Start and end are
+defined as in Reference points.
