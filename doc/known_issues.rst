@@ -11,7 +11,21 @@ failure never hides a test that has passed before.
 Failing tests
 -------------
 
-No test fails on the current design.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - reason
+   * - ``top/fade_8x``, ``top/fade_4x``, ``top/fade_slow_20db``
+     - The off-track hold of a fade to 40 % ends when it reaches its budget, and the gain,
+       offset and timing loops then reacquire on the weak signal with their LLRs unerased.
+       The tests require that no two unerased errors lie within 64 bits of each other from
+       the start of the fade to 1,000 bits after it. ``fade_8x`` (26 dB) leaves 383 such
+       errors in five clusters, the largest with 214 errors from bit 7,255 to 7,761.
+       ``fade_4x`` leaves 8 in two clusters. ``fade_slow_20db`` leaves 2,200 in eight
+       clusters from bit 7,188 to 14,194, with three slip frames and a sync loss. The
+       bit-true replay agrees in all three, so the design follows its specification.
 
 
 Targets missed or not measured

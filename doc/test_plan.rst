@@ -551,9 +551,17 @@ Tests
    * - ``fade_8x``
      - at 8x, -1 % and 26 dB the level fades to 40 % over 2,000 bits from bit 5,000,
        stays for 1,000 bits and returns over 2,000 bits. ``STATUS.offtrack`` must be seen
-       and ``EVENT.defect_start`` set; the bit errors in the fade are printed; bit-true
-       replay
-     - "defects judged on the input-referred level" at 8x
+       and ``EVENT.defect_start`` set, and the unerased errors must pass the fade error
+       check below; bit-true replay
+     - "defects judged on the input-referred level" at 8x, no unerased burst in a fade
+   * - ``fade_4x``
+     - ``fade_8x`` at 4x (``top_fade_4x.json``)
+     - the same at 4x
+   * - ``fade_slow_20db``
+     - at 4x, +1 % and 20 dB the level fades to 40 % over 4,000 bits from bit 5,000,
+       stays for 2,000 bits and returns over 4,000 bits (``top_fade_slow_20db.json``),
+       with the checks of ``fade_8x``
+     - a slow fade at the lowest SNR of the defect detector
    * - ``read_bp_4x``, ``read_bp_8x``
      - ``read_4x`` and ``read_8x`` with ``tready`` high 40 and 60 % of cycles and stalls of
        3,000 and 5,000 cycles; bit-true replay with the tready trace
@@ -561,6 +569,14 @@ Tests
    * - ``long_run_8x``, ``long_run_8x_minus2``
      - ``long_run`` at 8x, +2 % and -2 %, 8,000 bits; bit-true replay
      - longest allowed run at the largest offset
+
+The fade error check takes the span from the first bit of the fade in the channel
+model to 1,000 bits after its end. Each frame is placed where the BER meter aligned it,
+and a frame that the meter cannot align is placed on the grid of the frame before it.
+An error is a bit that is not erased and differs from the transmitted bit. Two such
+errors 64 bits or less apart fail the test, and every cluster of them is printed with
+its first and last bit. A gap of 64 or more transmitted bits of the span that no frame
+delivers also fails the test, because the check cannot see into it.
 
 In every test of the rows from ``noise_acq_4x_plus2`` on, a check on every bus clock
 also requires ``pready_o`` to be high only in an access phase, and ``prdata_o`` and
@@ -820,9 +836,19 @@ list and is named in ``dv/known_failures.txt``.
      - one drift hold 615 cycles after the signal with the gain code at 140,
        ``drift_disable`` set, first frame at bit 1,631 (see the known issues); replay agrees
    * - ``fade_8x``
-     - pass
-     - off-track flagged, and 384 bit errors between bits 5,000 and 10,000 with a one-bit
-       slip, both in the model as well (see the known issues)
+     - fail
+     - off-track flagged, and 383 unerased errors between bits 5,000 and 11,000 in five
+       clusters (bits 6,503 to 6,596, 6,702 to 6,807, 6,904 to 6,967, 7,255 to 7,761 with
+       214 errors and 7,980 to 8,725 with 149) and two slip frames; replay agrees
+   * - ``fade_4x``
+     - fail
+     - off-track flagged, and 8 unerased errors in two clusters (bits 7,623 to 7,678 and
+       8,175 to 8,225); replay agrees
+   * - ``fade_slow_20db``
+     - fail
+     - off-track flagged, and 2,200 unerased errors between bits 5,000 and 16,000 in eight
+       clusters from bit 7,188 to 14,194, three slip frames and one unsynchronized frame;
+       replay agrees
 
 The figures of ``make campaign``, ``make acquire`` and ``make accuracy`` are
 given in the README with the target that measured them.

@@ -541,28 +541,7 @@ endtask
 // a slow fade to 40 % over 2,000 bits at 8x, which the gain loop would cancel if defects
 // were judged after the gain
 task automatic test_fade_8x();
-  nrc_stream_checker frames;
-  nrc_ber_meter meter;
-  logic [31:0] value;
-  bit offtrack_seen = 0;
-  int unsigned held = 0;
-  start_read_traffic("fade_8x", 1, 64);
-  wait (u_afe.lines >= 4 * 6000);
-  while (u_afe.lines < 4 * 9000) begin
-    read_beam("STATUS", value);
-    if (value[8]) offtrack_seen = 1;
-    if (defect === 1'b1) held++;
-  end
-  wait_channel_end();
-  frames = check_stream();
-  meter  = measure_ber(frames);
-  $display(
-      "fade_8x: off-track %0s, defect_o high at %0d polls, %0d bit errors from bit 5,000 to 10,000",
-      offtrack_seen ? "seen" : "not seen", held, meter.errors_between(5000, 10000));
-  if (!offtrack_seen) fail("the fade to 40 % never flagged off-track");
-  read_beam("EVENT", value);
-  if (!value[4]) fail("EVENT.defect_start not set by the fade");
-  if (plusarg_int("compare", 1)) bittrue_compare();
+  test_fade("fade_8x", 1);
 endtask
 
 // irq_o must reach the level of EVENT & EVENT_EN within one core clock and three bus clocks

@@ -1722,6 +1722,8 @@ task automatic run_test(string name);
         "fade_8x", "event_strobes", "late_signal_init", "read_bp_4x", "read_bp_8x",
         "long_run_8x", "long_run_8x_minus2", "read_run2", "counters":
     run_audit_test(name);
+    "fade_4x": test_fade("fade_4x", 0);
+    "fade_slow_20db": test_fade("fade_slow_20db", 0);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -2060,3 +2062,4 @@ endtask
 
 `include "nrc_tb_reset_tests.svh"
 `include "nrc_tb_audit.svh"
+`include "nrc_tb_fade.svh"
