@@ -17,7 +17,7 @@ class DetectorCycles:
         self.scheduled_bits = {}
         self.scheduled_tentative = {}
 
-    def step(self, t, eq, flush, target, cfg):
+    def step(self, t, eq, flush, target, cfg, reacquire=0):
         bit = self.scheduled_bits.pop(t, None)
         tentative = self.scheduled_tentative.pop(t, None)
         if self.model is None:
@@ -30,7 +30,7 @@ class DetectorCycles:
         if eq.valid:
             model = self.model
             before = len(model.tentative)
-            model.push(eq.sample, eq.defect)
+            model.push(eq.sample, eq.defect, reacquire)
             for index in range(before, len(model.tentative)):
                 delay = 12 if index % 2 == 0 else 13
                 self.scheduled_tentative[t + delay] = model.tentative[index]
@@ -43,6 +43,41 @@ class DetectorCycles:
     def tentative(self, t):
         """Decision on tentative_o in cycle t, which the post-equalizer takes in the same cycle."""
         return self.scheduled_tentative.get(t)
+
+
+class ReacquireFlag:
+    """reacquire_q of the beam: set when an enabled loop loses lock or the front end disables
+    its holds, cleared once every enabled loop is locked."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.gain_lock = 0
+        self.offset_lock = 0
+        self.phase_lock = 0
+        self.value = 0
+
+    def step(self, clear, gain_lock, offset_lock, phase_lock, drift_disable, gain_en=1,
+             offset_en=1, timing_en=1):
+        """Takes the signals of one cycle and returns reacquire_q of that cycle."""
+        value = self.value
+        if clear:
+            self.clear()
+            return value
+        lost = ((self.gain_lock and not gain_lock and gain_en)
+                or (self.offset_lock and not offset_lock and offset_en)
+                or (self.phase_lock and not phase_lock and timing_en))
+        locked = ((gain_lock or not gain_en) and (offset_lock or not offset_en)
+                  and (phase_lock or not timing_en))
+        if lost or drift_disable:
+            self.value = 1
+        elif locked:
+            self.value = 0
+        self.gain_lock = int(bool(gain_lock))
+        self.offset_lock = int(bool(offset_lock))
+        self.phase_lock = int(bool(phase_lock))
+        return value
 
 
 class FramerCycles:
@@ -116,6 +151,7 @@ class Beam:
         self.timing = Timing()
         self.posteq = Posteq()
         self.detector = DetectorCycles()
+        self.reacquire = ReacquireFlag()
         self.framer = FramerCycles()
         self.outbuf = Outbuf()
         self.cycle = 0
@@ -177,7 +213,11 @@ class Beam:
             tentative=self.detector.tentative(t), hold_defect=hold_defect, hold_settle=hold_settle,
             flush=downstream_flush, cfg=settings["lms"],
             taps=(target.tap_a, target.tap_b, target.tap_c), five_tap=target.five_tap)
-        soft_bit, _ = self.detector.step(t, eq, downstream_flush, target, settings["sova"])
+        reacquire = self.reacquire.step(
+            downstream_flush, fe_out.gain_lock, fe_out.offset_lock, timing_status["phase_lock"],
+            fe_out.drift_disable, fe_cfg.gain_en, fe_cfg.offset_en, settings["timing"].timing_en)
+        soft_bit, _ = self.detector.step(t, eq, downstream_flush, target, settings["sova"],
+                                         reacquire)
         beat = self.framer.output(t)
         framer_state = self.framer.model.state if self.framer.model is not None else None
         search_en = timing_status["phase_lock"] or not settings["timing"].timing_en

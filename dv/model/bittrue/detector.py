@@ -107,6 +107,7 @@ class Detector:
         self.rel = [[REL_MAX] * PATH_DEPTH for _ in range(count)]
         self.samples = []
         self.defects = []
+        self.unreliable = []
         self.raw = []
         self.tentative = []
         self.guard_last = 0
@@ -158,10 +159,12 @@ class Detector:
                 best = index
         return best
 
-    def push(self, sample, defect=0):
-        """One strobe; returns nothing, results accumulate in raw and tentative."""
+    def push(self, sample, defect=0, reacquire=0):
+        """One strobe; returns nothing, results accumulate in raw and tentative. reacquire is
+        reacquire_i in the cycle of the strobe."""
         self.samples.append(signed(sample, 8))
         self.defects.append(int(bool(defect)))
+        self.unreliable.append(int(bool(defect or reacquire)))
         n = len(self.samples)
         if n % 2:
             return
@@ -198,7 +201,7 @@ class Detector:
             magnitude = min(31, (rel * cfg.llr_scale) >> 4)
             llr = -magnitude if bit else magnitude
             low = max(0, k - cfg.guard_post)
-            erased = any(self.defects[low:k + cfg.guard_pre + 1])
+            erased = any(self.unreliable[low:k + cfg.guard_pre + 1])
             if erased:
                 llr = 0
             self.out.append(SoftBit(bit=bit, llr=llr, erasure=int(erased),
@@ -206,25 +209,26 @@ class Detector:
         return self.out
 
 
-def detect(samples, defects=None, target=None, cfg=None):
+def detect(samples, defects=None, target=None, cfg=None, reacquire=None):
     """Runs a strobe sequence since a flush; returns soft bits and tentative decisions."""
     detector = Detector(target, cfg)
     defects = defects if defects is not None else [0] * len(samples)
-    for sample, defect in zip(samples, defects):
-        detector.push(sample, defect)
+    reacquire = reacquire if reacquire is not None else [0] * len(samples)
+    for sample, defect, flag in zip(samples, defects, reacquire):
+        detector.push(sample, defect, flag)
     return detector.soft_bits(), list(detector.tentative)
 
 
 def detect_cycles(cycles, target=None, cfg=None):
-    """Cycle-level wrapper. cycles is a list of (valid, sample, defect, flush) per cycle.
-    Returns {cycle: SoftBit} for bit_o and {cycle: bit} for tentative_o."""
+    """Cycle-level wrapper. cycles is a list of (valid, sample, defect, flush) per cycle, with
+    reacquire_i as an optional fifth field. Returns {cycle: SoftBit} for bit_o and {cycle: bit} for tentative_o."""
     detector = Detector(target, cfg)
     arrival = []
     bit_out = {}
     tentative_out = {}
     emitted = 0
     tentative_emitted = 0
-    for t, (valid, sample, defect, flush) in enumerate(cycles):
+    for t, (valid, sample, defect, flush, *reacquire) in enumerate(cycles):
         if flush:
             # results scheduled for this cycle stay visible, later ones are dropped
             for c in [c for c in bit_out if c > t]:
@@ -239,7 +243,7 @@ def detect_cycles(cycles, target=None, cfg=None):
         if not valid:
             continue
         arrival.append(t)
-        detector.push(sample, defect)
+        detector.push(sample, defect, reacquire[0] if reacquire else 0)
         n = len(arrival)
         if n % 2 == 0:
             while tentative_emitted < len(detector.tentative):
