@@ -17,15 +17,15 @@ Failing tests
 
    * - test
      - reason
-   * - ``top/fade_8x``, ``top/fade_4x``, ``top/fade_slow_20db``
-     - The off-track hold of a fade to 40 % ends when it reaches its budget, and the gain,
-       offset and timing loops then reacquire on the weak signal with their LLRs unerased.
-       The tests require that no two unerased errors lie within 64 bits of each other from
-       the start of the fade to 1,000 bits after it. ``fade_8x`` (26 dB) leaves 383 such
-       errors in five clusters, the largest with 214 errors from bit 7,255 to 7,761.
-       ``fade_4x`` leaves 8 in two clusters. ``fade_slow_20db`` leaves 2,200 in eight
-       clusters from bit 7,188 to 14,194, with three slip frames and a sync loss. The
-       bit-true replay agrees in all three, so the design follows its specification.
+   * - ``top/fade_slow_20db``
+     - The test applies the fade rule of the interface specification (section Faded
+       spans) to a fade to 40 % at 20 dB and +1 % with edges of 4,000 bits and 2,000 bits
+       at full depth, outside the 26 dB and 2,000-bit edges that the rule names. Three
+       unerased errors fall from bit 7,188 to 7,225. The timing loop leaves ``TRACK`` only
+       at about bit 7,380 and off-track is flagged at about bit 8,650, so no erased span
+       covers them. The three slip frames of the run are erased end to end. Sync is lost
+       in the fade because misses inside a reacquisition span count toward the loss limit,
+       and the last frame, after the fade, is unsynchronized. The bit-true replay agrees.
 
 
 Targets missed or not measured
@@ -182,12 +182,13 @@ Weaknesses
      - ``dv/formal/apb_harness/nrc_apb_harness.svh`` is module-body text included by the APB
        proofs. Verible cannot parse it on its own, so ``make lint-format`` names it and skips
        it. Every other file that Verible cannot parse fails the check.
-   * - off-track fade at 8x
-     - ``top/fade_8x`` (26 dB, -1 %, a fade to 40 % over 2,000 bits that holds for 1,000 bits)
-       flags off-track, but ``defect_o`` is high for about 245 bits only. The two frames in the
-       deepest part carry 224 and 155 bit errors that are not erased, and one of them starts one
-       bit early with the slip flag, corrected at the next mark. The model behaves the same, so
-       the off-track budget as specified lets a fade to 40 % through to the ECC.
+   * - erased frames in a fade
+     - A fade to 40 % erases whole frames rather than leaving a burst of errors.
+       ``top/fade_8x`` erases two frames of 1,024 bits end to end and 652 bits of the frames
+       around them, ``top/fade_4x`` 1,419 bits over four frames, and ``top/fade_slow_20db``
+       six frames end to end. The ECC cannot rebuild a frame that is erased end to end, so
+       such a fade still loses frames, now flagged in band. Before the reacquisition
+       erasure the same runs left 383, 8 and 2,200 unerased errors in bursts.
    * - start from distant initial codes
      - ``top/late_signal_init`` starts a beam from ``FE_INIT`` gain 0x64 and offset -5. After the
        restart on the signal the drift test arms at gain lock while the gain code still climbs,

@@ -570,13 +570,14 @@ Tests
      - ``long_run`` at 8x, +2 % and -2 %, 8,000 bits; bit-true replay
      - longest allowed run at the largest offset
 
-The fade error check takes the span from the first bit of the fade in the channel
-model to 1,000 bits after its end. Each frame is placed where the BER meter aligned it,
-and a frame that the meter cannot align is placed on the grid of the frame before it.
-An error is a bit that is not erased and differs from the transmitted bit. Two such
-errors 64 bits or less apart fail the test, and every cluster of them is printed with
-its first and last bit. A gap of 64 or more transmitted bits of the span that no frame
-delivers also fails the test, because the check cannot see into it.
+The fade error check applies the rule of the interface specification, section Faded
+spans, from the first bit of the fade in the channel model to 1,000 bits after its end.
+Each frame is placed where the BER meter aligned it, and a frame that the meter cannot
+align is placed on the grid of the frame before it. An error is a bit that is not erased
+and differs from the transmitted bit. Two such errors 64 bits or less apart fail the
+test, and every cluster of them is printed with its first and last bit. A gap of 64 or
+more transmitted bits of the span that no frame delivers also fails the test, because
+the check cannot see into it.
 
 In every test of the rows from ``noise_acq_4x_plus2`` on, a check on every bus clock
 also requires ``pready_o`` to be high only in an access phase, and ``prdata_o`` and
@@ -836,19 +837,16 @@ list and is named in ``dv/known_failures.txt``.
      - one drift hold 615 cycles after the signal with the gain code at 140,
        ``drift_disable`` set, first frame at bit 1,631 (see the known issues); replay agrees
    * - ``fade_8x``
-     - fail
-     - off-track flagged, and 383 unerased errors between bits 5,000 and 11,000 in five
-       clusters (bits 6,503 to 6,596, 6,702 to 6,807, 6,904 to 6,967, 7,255 to 7,761 with
-       214 errors and 7,980 to 8,725 with 149) and two slip frames; replay agrees
+     - pass
+     - off-track flagged, no unerased error from bit 5,000 to 11,000, two frames erased end
+       to end and two frames with the slip flag in the fade; replay agrees
    * - ``fade_4x``
-     - fail
-     - off-track flagged, and 8 unerased errors in two clusters (bits 7,623 to 7,678 and
-       8,175 to 8,225); replay agrees
+     - pass
+     - off-track flagged, one unerased error from bit 5,000 to 11,000; replay agrees
    * - ``fade_slow_20db``
      - fail
-     - off-track flagged, and 2,200 unerased errors between bits 5,000 and 16,000 in eight
-       clusters from bit 7,188 to 14,194, three slip frames and one unsynchronized frame;
-       replay agrees
+     - three unerased errors from bit 7,188 to 7,225, before any flag (see the known
+       issues); replay agrees
 
 The figures of ``make campaign``, ``make acquire`` and ``make accuracy`` are
 given in the README with the target that measured them.
