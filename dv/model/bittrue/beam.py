@@ -46,15 +46,10 @@ class DetectorCycles:
 
 
 class ReacquireFlag:
-    """reacquire_q of the beam: set when an enabled loop loses lock or the front end disables
-    its holds, cleared once every enabled loop is locked."""
+    """reacquire_q of the beam: set by a loss of phase lock or a front-end disable, cleared
+    once every enabled loop is locked."""
 
     def __init__(self):
-        self.clear()
-
-    def clear(self):
-        self.gain_lock = 0
-        self.offset_lock = 0
         self.phase_lock = 0
         self.value = 0
 
@@ -63,19 +58,16 @@ class ReacquireFlag:
         """Takes the signals of one cycle and returns reacquire_q of that cycle."""
         value = self.value
         if clear:
-            self.clear()
+            self.phase_lock = 0
+            self.value = 0
             return value
-        lost = ((self.gain_lock and not gain_lock and gain_en)
-                or (self.offset_lock and not offset_lock and offset_en)
-                or (self.phase_lock and not phase_lock and timing_en))
+        lost = self.phase_lock and not phase_lock and timing_en
         locked = ((gain_lock or not gain_en) and (offset_lock or not offset_en)
                   and (phase_lock or not timing_en))
         if lost or drift_disable:
             self.value = 1
         elif locked:
             self.value = 0
-        self.gain_lock = int(bool(gain_lock))
-        self.offset_lock = int(bool(offset_lock))
         self.phase_lock = int(bool(phase_lock))
         return value
 

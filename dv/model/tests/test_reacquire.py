@@ -36,27 +36,36 @@ def test_disable_starts_a_span_with_the_lock_bits_already_low():
     assert run_flag(rows) == [0, 1, 1, 1, 0]
 
 
-def test_loops_switched_off_neither_start_nor_hold_a_span():
+def test_front_end_lock_loss_alone_starts_no_span():
+    rows = [(0, 1, 1, 1, 0)] * 2 + [(0, 0, 1, 1, 0)] * 2 + [(0, 1, 0, 1, 0)] * 2
+    rows += [(0, 0, 0, 1, 0)] * 2 + [(0, 1, 1, 1, 0)]
+    assert run_flag(rows) == [0] * len(rows)
+
+
+def test_front_end_lock_loss_delays_the_end_of_an_open_span():
+    rows = [(0, 1, 1, 1, 0)] * 2 + [(0, 1, 1, 0, 0)] + [(0, 0, 1, 1, 0)] * 3
+    rows += [(0, 1, 1, 1, 0)] * 2
+    assert run_flag(rows) == [0, 0, 0, 1, 1, 1, 1, 0]
+
+    # with the gain loop off, its lock bit does not keep the span open
+    assert run_flag(rows, gain_en=0) == [0, 0, 0, 1, 0, 0, 0, 0]
+
+
+def test_timing_loop_switched_off_starts_no_span():
     rows = [(0, 1, 1, 1, 0)] * 2 + [(0, 1, 1, 0, 0)] * 4
     assert run_flag(rows, timing_en=0) == [0] * 6
 
-    # with the gain loop off, its lock bit does not keep the span open
-    rows = [(0, 1, 1, 1, 0)] * 2 + [(0, 1, 0, 1, 0)] + [(0, 0, 1, 1, 0)] * 2
-    assert run_flag(rows, gain_en=0) == [0, 0, 0, 1, 0]
 
+def test_datapath_clear_ends_a_span_and_forgets_phase_lock():
+    rows = [(0, 1, 1, 1, 0)] * 2 + [(0, 1, 1, 0, 0)] * 2 + [(1, 1, 1, 1, 0)]
+    rows += [(0, 1, 1, 0, 0)] * 3
 
-def test_datapath_clear_ends_a_span_and_forgets_the_locks():
-    rows = [(0, 1, 1, 1, 0)] * 2 + [(0, 1, 1, 0, 0)] * 2 + [(1, 1, 1, 0, 0)]
-    rows += [(0, 1, 1, 0, 0)] * 3 + [(0, 0, 1, 0, 0)]
+    # phase lock of the clear cycle is not kept, so the loss after it is not seen
+    assert run_flag(rows) == [0, 0, 0, 1, 1, 0, 0, 0]
 
-    # the clear forgets the lock bits only for its own cycle, so the gain loss of the last
-    # cycle starts a new span
-    assert run_flag(rows) == [0, 0, 0, 1, 1, 0, 0, 0, 0]
-    assert run_flag(rows + [(0, 0, 1, 0, 0)])[-1] == 1
-
-    # a loss in the cycle after the clear is not seen
-    rows = [(0, 1, 1, 1, 0)] * 2 + [(1, 1, 1, 1, 0), (0, 0, 1, 1, 0), (0, 0, 1, 1, 0)]
-    assert run_flag(rows) == [0] * 5
+    # once phase lock has been seen again, its loss starts a new span
+    rows += [(0, 1, 1, 1, 0), (0, 1, 1, 0, 0), (0, 1, 1, 0, 0)]
+    assert run_flag(rows)[-3:] == [0, 0, 1]
 
 
 def test_reacquire_erases_with_the_guards():
