@@ -24,8 +24,9 @@ Failing tests
        unerased errors fall from bit 7,188 to 7,225. The timing loop leaves ``TRACK`` only
        at about bit 7,380 and off-track is flagged at about bit 8,650, so no erased span
        covers them. The three slip frames of the run are erased end to end. Sync is lost
-       in the fade because misses inside a reacquisition span count toward the loss limit,
-       and the last frame, after the fade, is unsynchronized. The bit-true replay agrees.
+       late in the fade, because a missed mark inside a reacquisition span counts toward the
+       loss limit where one inside a defect span does not, and the last frame, after the
+       fade, is unsynchronized. The bit-true replay agrees.
 
 
 Targets missed or not measured

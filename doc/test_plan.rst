@@ -848,6 +848,10 @@ list and is named in ``dv/known_failures.txt``.
      - three unerased errors from bit 7,188 to 7,225, before any flag (see the known
        issues); replay agrees
 
+The three fade rows come from a run of the whole ``dv/top`` suite with ``python3
+dv/run_tests.py --no-coverage --suite top``, not from ``.ci/run``. In that run every other
+test of the suite passed.
+
 The figures of ``make campaign``, ``make acquire`` and ``make accuracy`` are
 given in the README with the target that measured them.
 

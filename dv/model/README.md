@@ -120,7 +120,7 @@ An earlier form of the floating-point receiver crossed 1e-3 near 17.3 dB, above 
 
 ## Self-checks
 
-`make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The receiver checks require an error-free clean channel at 1.5% offset, a BER above 1e-3 at 13 dB that is ten times the one at 22 dB, and a coast through a 1,000-bit dropout at 1% offset without a slip. The error count is checked on a stream with one lost bit, which must cost one to three errors, and on one with 40 flipped bits. The unit checks use values worked by hand from the specification text. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces and check that broken traces stop the replay. The four-beam compare checks run two beams of `nrc_rdc4` on channels of their own from one regs trace, and require that each beam's cutoff follows its own window and that one beam's beats fail against another. A closed-loop acquisition under the sequencer checks the flush and that the offset loop starts in the cycle after the gain step ends.
+`make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The receiver checks require an error-free clean channel at 1.5% offset, a BER above 1e-3 at 13 dB that is ten times the one at 22 dB, and a coast through a 1,000-bit dropout at 1% offset without a slip. The error count is checked on a stream with one lost bit, which must cost one to three errors, and on one with 40 flipped bits. The unit checks use values worked by hand from the specification text. Among them, the reacquisition checks step the beam's reacquisition flag through the rows of its table and check the bits that the detector erases around an unreliable strobe. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces and check that broken traces stop the replay. The four-beam compare checks run two beams of `nrc_rdc4` on channels of their own from one regs trace, and require that each beam's cutoff follows its own window and that one beam's beats fail against another. A closed-loop acquisition under the sequencer checks the flush and that the offset loop starts in the cycle after the gain step ends.
 
 Three closed-loop checks take more than ten seconds each (`test_8x_after_mode_swap`, `test_dropout_recovery_without_slip` and `test_timing_locks_within_the_acquisition_budget`). They carry the `long` marker and are deselected unless pytest gets `--long`, so that the CI run stays near one minute.
 
