@@ -11,11 +11,22 @@ failure never hides a test that has passed before.
 Failing tests
 -------------
 
-``top/fade_8x`` and ``top/offtrack_mute`` fail their bit-true replay. Both pass through a
-front-end disable, and the bit-true model does not yet erase the span in which the loops
-reacquire lock (*Beam datapath*, section Reacquisition flag). The replay reports the first
-erased beat of that span as a mismatch, and every other check of the two tests passes. They are
-not listed in ``dv/known_failures.txt``, because both passed before the rule was added.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - reason
+   * - ``top/fade_slow_20db``
+     - The test applies the fade rule of the interface specification (section Faded
+       spans) to a fade to 40 % at 20 dB and +1 % with edges of 4,000 bits and 2,000 bits
+       at full depth, outside the 26 dB and 2,000-bit edges that the rule names. Three
+       unerased errors fall from bit 7,188 to 7,225. The timing loop leaves ``TRACK`` only
+       at about bit 7,380 and off-track is flagged at about bit 8,650, so no erased span
+       covers them. The three slip frames of the run are erased end to end. Sync is lost
+       late in the fade, because a missed mark inside a reacquisition span counts toward the
+       loss limit where one inside a defect span does not, and the last frame, after the
+       fade, is unsynchronized. The bit-true replay agrees.
 
 
 Targets missed or not measured
@@ -177,8 +188,7 @@ Weaknesses
        bit 6,421 and comes back at bit 9,097, and the reacquisition span now erases bits 6,395
        to 9,094. The two frames in the deepest part, which carried 224 and 155 unerased errors
        before, are erased whole. One of them still starts one bit early with the slip flag,
-       and the next is realigned to the grid at its mark. The test fails its bit-true replay
-       until the model erases reacquisition spans.
+       and the next is realigned to the grid at its mark.
    * - off-track fade at 4x
      - On a 4x copy of ``top/fade_8x`` phase lock holds through the fade, and the gain and
        offset loops lock again about 31 bits after the disable, so the reacquisition span
@@ -196,6 +206,13 @@ Weaknesses
        At 8x the timing loop did not reach frequency lock in the 5,000 bits before the fade
        (seeds 93452 and 1111, and seed 93452 at 0 %), so no frame was delivered and the fade
        was not measured. That acquisition failure is not investigated here.
+   * - erased frames in a fade
+     - A fade to 40 % erases whole frames rather than leaving a burst of errors.
+       ``top/fade_8x`` erases two frames of 1,024 bits end to end and 652 bits of the frames
+       around them, ``top/fade_4x`` 1,419 bits over four frames, and ``top/fade_slow_20db``
+       six frames end to end. The ECC cannot rebuild a frame that is erased end to end, so
+       such a fade still loses frames, now flagged in band. Before the reacquisition
+       erasure the same runs left 383, 8 and 2,200 unerased errors in bursts.
    * - start from distant initial codes
      - ``top/late_signal_init`` starts a beam from ``FE_INIT`` gain 0x64 and offset -5. After the
        restart on the signal the drift test arms at gain lock while the gain code still climbs,

@@ -626,9 +626,17 @@ Tests
    * - ``fade_8x``
      - at 8x, -1 % and 26 dB the level fades to 40 % over 2,000 bits from bit 5,000,
        stays for 1,000 bits and returns over 2,000 bits. ``STATUS.offtrack`` must be seen
-       and ``EVENT.defect_start`` set; the bit errors in the fade are printed; bit-true
-       replay
-     - "defects judged on the input-referred level" at 8x
+       and ``EVENT.defect_start`` set, and the unerased errors must pass the fade error
+       check below; bit-true replay
+     - "defects judged on the input-referred level" at 8x, no unerased burst in a fade
+   * - ``fade_4x``
+     - ``fade_8x`` at 4x (``top_fade_4x.json``)
+     - the same at 4x
+   * - ``fade_slow_20db``
+     - at 4x, +1 % and 20 dB the level fades to 40 % over 4,000 bits from bit 5,000,
+       stays for 2,000 bits and returns over 4,000 bits (``top_fade_slow_20db.json``),
+       with the checks of ``fade_8x``
+     - a slow fade at the lowest SNR of the defect detector
    * - ``read_bp_4x``, ``read_bp_8x``
      - ``read_4x`` and ``read_8x`` with ``tready`` high 40 and 60 % of cycles and stalls of
        3,000 and 5,000 cycles; bit-true replay with the tready trace
@@ -636,6 +644,15 @@ Tests
    * - ``long_run_8x``, ``long_run_8x_minus2``
      - ``long_run`` at 8x, +2 % and -2 %, 8,000 bits; bit-true replay
      - longest allowed run at the largest offset
+
+The fade error check applies the rule of the interface specification, section Faded
+spans, from the first bit of the fade in the channel model to 1,000 bits after its end.
+Each frame is placed where the BER meter aligned it, and a frame that the meter cannot
+align is placed on the grid of the frame before it. An error is a bit that is not erased
+and differs from the transmitted bit. Two such errors 64 bits or less apart fail the
+test, and every cluster of them is printed with its first and last bit. A gap of 64 or
+more transmitted bits of the span that no frame delivers also fails the test, because
+the check cannot see into it.
 
 In every test of the rows from ``noise_acq_4x_plus2`` on, a check on every bus clock
 also requires ``pready_o`` to be high only in an access phase, and ``prdata_o`` and
@@ -899,8 +916,15 @@ list and is named in ``dv/known_failures.txt``.
        ``drift_disable`` set, first frame at bit 1,631 (see the known issues); replay agrees
    * - ``fade_8x``
      - pass
-     - off-track flagged, and 384 bit errors between bits 5,000 and 10,000 with a one-bit
-       slip, both in the model as well (see the known issues)
+     - off-track flagged, no unerased error from bit 5,000 to 11,000, two frames erased end
+       to end and two frames with the slip flag in the fade; replay agrees
+   * - ``fade_4x``
+     - pass
+     - off-track flagged, one unerased error from bit 5,000 to 11,000; replay agrees
+   * - ``fade_slow_20db``
+     - fail
+     - three unerased errors from bit 7,188 to 7,225, before any flag (see the known
+       issues); replay agrees
    * - ``qmon_pattern``, ``qmon_pattern_8x``
      - pass
      - 3,840 bits, 57 bit errors and 13 error events in eight frames at both ratios, equal
@@ -913,8 +937,8 @@ list and is named in ``dv/known_failures.txt``.
      - 3,740 bits with 100 erased, 38 bit errors and 10 error events, ``invalid`` set by a
        dropout flagged on the runs of two of the pattern (see the known issues)
 
-The rows of the quality monitor tests come from ``dv/run_tests.py --no-coverage`` runs on
-the design in which they were added, not from ``.ci/run``.
+The fade and quality monitor rows come from runs of the whole ``dv/top`` suite with
+``python3 dv/run_tests.py --no-coverage``, not from ``.ci/run``.
 
 The figures of ``make campaign``, ``make acquire`` and ``make accuracy`` are
 given in the README with the target that measured them.

@@ -1730,6 +1730,8 @@ task automatic run_test(string name);
         "long_run_8x", "long_run_8x_minus2", "read_run2", "counters":
     run_audit_test(name);
     "qmon_pattern", "qmon_defect", "qmon_pattern_run2", "qmon_pattern_8x": run_qmon_test(name);
+    "fade_4x": test_fade("fade_4x", 0);
+    "fade_slow_20db": test_fade("fade_slow_20db", 0);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -2071,3 +2073,4 @@ endtask
 `include "nrc_tb_audit.svh"
 `include "nrc_tb_quiet.svh"
 `include "nrc_tb_qmon_tests.svh"
+`include "nrc_tb_fade.svh"
