@@ -1340,6 +1340,6 @@ From the fade's start to bit 1,000 after its end, no two unerased bit errors
 may lie within 64 bits of each other. For any two unerased errors at
 transmitted bits *p* < *q*, *q* - *p* must exceed 64. Bits are compared at the
 alignment that the sync marks give each frame. The rule applies at 4x and at
-8x to a fade to 40 % of the amplitude with edges of 2,000 bits and 1,000 bits
-at full depth, at 26 dB SNR and a frequency offset of -1 %. Start and end are
-defined as in Reference points.
+8x to a fade to 40 % of the amplitude with edges of 2,000 bits or longer and
+1,000 bits or more at full depth, at an SNR of 20 dB or more and a frequency
+offset within +-2 %. Start and end are defined as in Reference points.

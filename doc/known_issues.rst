@@ -20,7 +20,7 @@ Failing tests
    * - ``top/fade_slow_20db``
      - The test applies the fade rule of the interface specification (section Faded
        spans) to a fade to 40 % at 20 dB and +1 % with edges of 4,000 bits and 2,000 bits
-       at full depth, outside the 26 dB and 2,000-bit edges that the rule names. Three
+       at full depth, inside the conditions that the rule names, and fails it. Three
        unerased errors fall from bit 7,188 to 7,225. The timing loop leaves ``TRACK`` only
        at about bit 7,380 and off-track is flagged at about bit 8,650, so no erased span
        covers them. The three slip frames of the run are erased end to end. Sync is lost
