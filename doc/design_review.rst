@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had taken no part in it and who worked
 from the requirements and the plan alone. Each finding below was shown with a concrete failing
 case, and the plan was changed before the RTL was written. A second review of the plan added
-DR-15 to DR-20, and a review of the RTL added DR-21 to DR-25. The last column names the test or run that covers the case, and its state in the
+DR-15 to DR-20, and reviews of the RTL added DR-21 to DR-29. The last column names the test or run that covers the case, and its state in the
 current release is given in the known-issues list where the test is missing or failing.
 
 .. list-table::
@@ -235,3 +235,37 @@ current release is given in the known-issues list where the test is missing or f
      - medium
      - The period returns to 4.0 samples on a flush.
      - ``top/mode_change``, ``nco_interp`` unit tests, the ``nco`` proof of ``make formal``
+   * - DR-26
+     - A fade to 40 % at 8x was held only up to the off-track budget. The loops then acquired
+       again on the weak signal, and two frames of that span left the block with 224 and 155
+       bit errors and nonzero LLRs, a burst that the ECC cannot correct without erasures.
+     - high
+     - A reacquisition flag is set by a release at the hold budget or a loss of phase lock and
+       cleared when every enabled loop is locked again. Strobes taken while it is set are
+       erased like defect strobes, with the same guards.
+     - ``top/fade_8x``, ``top/fade_4x``, ``top/fade_slow_20db`` (fails, see the known issues),
+       ``model/test_reacquire``
+   * - DR-27
+     - Bit errors and error events against the test pattern were checked only in the unit
+       testbench, because the channel model could not write the pattern, so a fault between
+       the beams' streams and the monitor would pass every top-level test.
+     - medium
+     - The channel model writes the format's test pattern with planted flips, and top-level
+       tests of both builds compare the monitor's counts, jitter and histogram with the stream
+       and the bit-true model. The monitor's register reset values are specified.
+     - ``top/qmon_pattern``, ``top/qmon_pattern_8x``, ``top/qmon_defect``,
+       ``top/qmon_pattern_run2``, ``top4/qmon4``, ``top/reset_values``, ``top4/reset_values4``
+   * - DR-28
+     - The no-signal set and clear levels were constants sized on the model channel, so a
+       channel of another amplitude could be held as silence, or a dropout taken for silence,
+       with no way to correct it from firmware.
+     - medium
+     - The levels are fields of ``FE_QUIET`` with the former values at reset, held while a beam
+       runs like the other held settings.
+     - ``top/quiet_weak``, ``top/quiet_low``, ``top4/settings_held4``, ``regmap`` unit test
+   * - DR-29
+     - Every built beam was enabled after reset, so the channel ran on whatever the ADC gave,
+       and a write of a held setting right after reset ended with PSLVERR.
+     - medium
+     - ``CTRL.beam_en`` resets to 0. A beam stays flushed until firmware enables it.
+     - ``top/idle_after_reset``, ``top4/idle_after_reset4``, ``top4/cal_idle_start``
