@@ -105,6 +105,7 @@ def test_no_signal_levels_reset_to_128_and_160():
 
 def test_no_signal_levels_held_while_the_beam_runs():
     regs = RegisterFile()
+    regs.write(0x008, 0x100)
     assert regs.write(0x034, 0x0000_6050) == ("refused",)
     assert regs.write(0x034, 0x0000_0000, 0x2) == ("refused",)
     assert regs.g(0x034) == 0x0000_5040
