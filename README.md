@@ -29,13 +29,16 @@ with one interrupt. Two builds share one core: `nrc_rdc1` with one beam and `nrc
   oversampled data, run-length frequency pull-in and a second-order loop that coasts during
   defects on a frequency measured from its own strobes.
 - Gain and offset loops to 8-bit DAC codes over a 26 dB VGA range, dropout and off-track
-  detection on a bit-averaged input-referred amplitude, and snapshot restore of every loop on a
-  defect.
+  detection on a bit-averaged input-referred amplitude with programmable no-signal levels, and
+  snapshot restore of every loop on a defect.
 - 11-tap LMS post-equalizer fed by tentative decisions at depth 8.
 - Radix-4 Viterbi detector with a two-cycle ACS at one bit per cycle, modulo path metrics, and a
-  register-exchange SOVA with a run-length guard, at a constant detection latency.
+  register-exchange SOVA with a run-length guard, at a constant detection latency. Bits are
+  erased over defect spans and over the spans in which the loops acquire lock again after a
+  fade or a loss of phase lock.
 - Sync detection with window, flywheel and slip handling, fixed-length frames, and a two-frame
   output buffer that flags overflow in band.
+- Every beam stays idle after reset until firmware sets its enable.
 
 The specification is [doc/interface.rst](doc/interface.rst), with one document per unit under
 [doc/units](doc/units). The plan's review is [doc/design_review.rst](doc/design_review.rst), the
@@ -88,9 +91,10 @@ targets leave idle, and prints the wall time of each target.
 |---|---|---|---|
 | timing-loop latency, ADC port to the first change of the NCO phase or mu | at most 12 cycles | 11 cycles worst case, 4x and 8x, 0 and +-2 % offset, every strobe alignment | `make test` (`top/timing_latency_*`) |
 | detection latency | constant, at most 96 bits | 64 strobes, constant at 4x and 8x | `make test` (`top/detect_latency_4x`, `_8x`) |
-| first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,489 over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 beams on `nrc_rdc4` under calibration, no beam failed by the calibration sequencer | `make acquire` |
-| dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 199 of 200 (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues | `make campaign` |
-| bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB | `make accuracy ACCURACY_SNR="15 16 17 18"` |
+| first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,489 (rerun on the current design) over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 beams on `nrc_rdc4` under calibration, no beam failed by the calibration sequencer | `make acquire` |
+| dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 199 of 200 (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues, rerun on the current design | `make campaign` |
+| bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB, rerun on the current design | `make accuracy ACCURACY_SNR="15 16 17 18"` |
+| errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x` (no unerased error) and `top/fade_4x` (one); missed by `top/fade_slow_20db` (20 dB, three errors within 37 bits before any flag) and by two of three further channel seeds of the 4x fade (pairs 13 to 61 bits apart), listed in the known issues | `make test` |
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer`, `nrc_qmon`, `nrc_outbuf`, `nrc_viterbi_acs`, `nrc_preeq`, `nrc_posteq` (TAPS 3) and `nrc_sova_memory` (DEPTH 16) (table below); `nrc_regbank` not laid out; after synthesis `nrc_rdc1` has 257,736 cells and worst slack +262.5 ps, and `nrc_rdc4` has 906,680 cells and worst slack +196.5 ps, at the slow corner | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | from X in Icarus every control output is known after reset, and ID and 24 global registers read their header values; `top/read_4x` passes on the netlist flattened into the ASAP7 Liberty cell functions (bit-true compare over 24,757 cycles and 717 beats); every one of the 18,019 `DFFASRHQNx1` flip-flops has set or reset tied high; 42 min 31 s and 10.8 GB peak; both planted netlist faults fail it (a register bit never reset, in the Icarus check, and an inverted LLR cell, in `top/read_4x`) | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, within 120 minutes on 2 cores | 41 min 37 s on the 8-core machine while a layout and a dropout campaign ran beside it (lint and elab 42 s, test 696 s, coverage 4 s, formal 541 s, mutants 2,495 s beside them); 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run, 366 now) | `.ci/run` |
