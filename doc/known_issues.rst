@@ -53,15 +53,14 @@ Targets missed or not measured
        for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,
        ``nrc_apb_receiver``, ``nrc_calseq``, ``nrc_framer``, ``nrc_qmon``, ``nrc_outbuf``,
        ``nrc_viterbi_acs``, ``nrc_posteq`` (TAPS 3), ``nrc_preeq`` and ``nrc_sova_memory``
-       (DEPTH 16) (``make pnr``). ``nrc_regbank`` has not been laid out, for lack of time on a
-       shared machine. The first layout of ``nrc_viterbi_acs`` was stopped in detailed
-       routing when the host ran out of memory, and the second, at 25 % core utilization,
-       passes. The first layout of ``nrc_outbuf`` stopped in macro placement because the
-       memory (88 um tall with its halo) did not fit a core sized at 40 % utilization, and the
-       second, at 25 %, passes. The layouts of ``nrc_fe_ctrl``, ``nrc_timing``,
-       ``nrc_framer``, ``nrc_calseq``, ``nrc_qmon`` and ``nrc_posteq`` predate the latest
-       changes to those units (the same-direction frequency detector adds a 2:1 multiplexer
-       and one register per direction to the loop filter's first stage).
+       (DEPTH 16) (``make pnr``). ``nrc_regbank`` (27,722 cells after synthesis) has not been
+       laid out. Its layout was stopped in detailed routing when the host ran out of memory
+       beside a gate-level build, and the second run did not finish in time. The first layout of ``nrc_viterbi_acs`` was
+       stopped in detailed routing when the host ran out of memory, and the second, at 25 %
+       core utilization, passes. The first layout of ``nrc_outbuf`` stopped in macro placement
+       because the memory (88 um tall with its halo) did not fit a core sized at 40 %
+       utilization, and the second, at 25 %, passes. The reacquisition flag in ``nrc_beam``
+       and the second defect history of the soft-output unit are timed by ``make synth`` only.
    * - faded spans, no two unerased errors within 64 bits
      - Met at 8x and missed at 4x. Measured with the testbench's BER meter on the case of
        ``top/fade_8x`` and on a 4x copy of it, each with three channel seeds, from bit 5,000 to
@@ -70,12 +69,13 @@ Targets missed or not measured
        they leave 6, 8 and 6 unerased errors, and seeds 93452 and 1111 have pairs 53, 13, 61,
        28 and 19 bits apart (see off-track fade at 4x below).
    * - cell count
-     - ``nrc_rdc1`` synthesizes to 257,736 cells (``make synth``), against the plan's estimate
+     - ``nrc_rdc1`` synthesizes to 252,421 cells (``make synth``), against the plan's estimate
        of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
        post-equalizer (about 48,000) dominate, shares measured on an earlier design.
-       ``make synth SYN_TOP=nrc_rdc4`` gives 906,680 cells (861,516 in the four beams, 44,452
+       ``make synth SYN_TOP=nrc_rdc4`` gave 906,680 cells (861,516 in the four beams, 44,452
        in the shared units) and worst slack +196.5 ps at the slow corner, after 77 minutes
-       beside running layouts.
+       beside running layouts, on the design before the reacquisition flag, the no-signal
+       level register and the beam enable reset. It was not rerun on the current design.
 
 Features not built
 ------------------
@@ -206,6 +206,17 @@ Weaknesses
        At 8x the timing loop did not reach frequency lock in the 5,000 bits before the fade
        (seeds 93452 and 1111, and seed 93452 at 0 %), so no frame was delivered and the fade
        was not measured. That acquisition failure is not investigated here.
+   * - frequency lock at 8x and 20 dB
+     - In the runs of the slow fade at 8x and 20 dB the timing loop did not reach frequency lock
+       in the 5,000 bits before the fade (seeds 93452 and 1111 at -1 %, seed 93452 at 0 %).
+       ``make acquire`` runs at 26 dB, so acquisition at 20 dB and 8x is not measured. Not
+       investigated yet.
+   * - gate-level test on the current netlist
+     - ``make gate`` ran its flip-flop, cell-model and Icarus reset and register checks on the
+       netlist of the current design, which pass. Its ``top/read_4x`` run on that netlist was
+       stopped for lack of memory beside a layout and was not repeated, and ``make
+       gate-faults`` was not rerun. Both last passed on the netlist before the reacquisition
+       flag, the no-signal level register and the beam enable reset.
    * - erased frames in a fade
      - A fade to 40 % erases whole frames rather than leaving a burst of errors.
        ``top/fade_8x`` erases two frames of 1,024 bits end to end and 652 bits of the frames

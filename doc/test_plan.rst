@@ -843,8 +843,11 @@ Status
 The table gives the result of every test of ``dv/top`` in the last ``make
 test`` of ``.ci/run`` in a clean clone, built from ``dv/top/tb.f`` with
 assertions on and run with the plusargs of ``dv/top/tests.txt``. In that run
-all 303 unit, top-level and model tests passed. A failing test stays in the
-list and is named in ``dv/known_failures.txt``.
+400 of the 402 unit, top-level and model tests passed. ``top/fade_slow_20db``
+failed as a known failure, and one model check of the no-signal levels failed
+because it wrote the held register with every beam disabled after reset. The
+check was corrected and passes on its own. A failing test stays in the list and
+is named in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1

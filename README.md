@@ -95,36 +95,37 @@ targets leave idle, and prints the wall time of each target.
 | dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 199 of 200 (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues, rerun on the current design | `make campaign` |
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB, rerun on the current design | `make accuracy ACCURACY_SNR="15 16 17 18"` |
 | errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x` (no unerased error) and `top/fade_4x` (one); missed by `top/fade_slow_20db` (20 dB, three errors within 37 bits before any flag) and by two of three further channel seeds of the 4x fade (pairs 13 to 61 bits apart), listed in the known issues | `make test` |
-| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer`, `nrc_qmon`, `nrc_outbuf`, `nrc_viterbi_acs`, `nrc_preeq`, `nrc_posteq` (TAPS 3) and `nrc_sova_memory` (DEPTH 16) (table below); `nrc_regbank` not laid out; after synthesis `nrc_rdc1` has 257,736 cells and worst slack +262.5 ps, and `nrc_rdc4` has 906,680 cells and worst slack +196.5 ps, at the slow corner | `make pnr`, `make synth` |
-| gate-level check | netlist passes one top-level test, outputs known from X | from X in Icarus every control output is known after reset, and ID and 24 global registers read their header values; `top/read_4x` passes on the netlist flattened into the ASAP7 Liberty cell functions (bit-true compare over 24,757 cycles and 717 beats); every one of the 18,019 `DFFASRHQNx1` flip-flops has set or reset tied high; 42 min 31 s and 10.8 GB peak; both planted netlist faults fail it (a register bit never reset, in the Icarus check, and an inverted LLR cell, in `top/read_4x`) | `make gate`, `make gate-faults` |
-| CI time | half an hour on 8 cores, within 120 minutes on 2 cores | 41 min 37 s on the 8-core machine while a layout and a dropout campaign ran beside it (lint and elab 42 s, test 696 s, coverage 4 s, formal 541 s, mutants 2,495 s beside them); 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run, 366 now) | `.ci/run` |
-| coverage | 90 % of lines and branches, every cover point | 99.8 % of lines (1,953 of 1,956), 97.6 % of branches (1,623 of 1,663), 20 of 20 cover points | `make coverage` |
+| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer`, `nrc_qmon`, `nrc_outbuf`, `nrc_viterbi_acs`, `nrc_preeq`, `nrc_posteq` (TAPS 3) and `nrc_sova_memory` (DEPTH 16) (table below), `nrc_regbank` not laid out; after synthesis `nrc_rdc1` has 252,421 cells and worst slack +258.5 ps on the current design, and `nrc_rdc4` had 906,680 cells and worst slack +196.5 ps on the design before the reacquisition flag, the no-signal level register and the beam enable reset, at the slow corner | `make pnr`, `make synth` |
+| gate-level check | netlist passes one top-level test, outputs known from X | on the current netlist, from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, and every one of the 17,783 `DFFASRHQNx1` flip-flops has set or reset tied high; the run of `top/read_4x` on this netlist was stopped for lack of memory beside a layout, so that figure is from the netlist before this design's register and erasure changes: `top/read_4x` passed on the netlist flattened into the ASAP7 Liberty cell functions (bit-true compare over 24,757 cycles and 717 beats), 42 min 31 s and 10.8 GB peak, and both planted netlist faults failed it (a register bit never reset, in the Icarus check, and an inverted LLR cell, in `top/read_4x`) | `make gate`, `make gate-faults` |
+| CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on the current tree beside two layouts and a gate-level build, lint and elab 58 s, test 865 s (402 tests), coverage 5 s and formal 410 s, with the mutants beside them stopped when the host ran out of memory (see the mutants row); 41 min 37 s in all on the 8-core machine for the tree before, beside a layout and a dropout campaign; 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run) | `.ci/run` |
+| coverage | 90 % of lines and branches, every cover point | 99.8 % of lines (1,967 of 1,970), 97.6 % of branches (1,628 of 1,668), 20 of 20 cover points | `make coverage` |
 | formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
-| mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs | `make mutants` |
+| mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs, on the current design (the unit rows in the `.ci/run` above before it was stopped, the 13 top-level rows with `dv/mutants/run.py --id` afterwards) | `make mutants` |
 
 Unit layouts with `make pnr`, 600 MHz on `clk_i` and 100 MHz on `pclk_i`. The soft-output
 path memory and the post-equalizer are past 40,000 cells each at full size, so they run at a
 reduced size through a parameter: `nrc_sova_memory` with `UNIT_PARAMS="DEPTH 16"` and
 `nrc_posteq` with `UNIT_PARAMS="TAPS 3"`. `nrc_viterbi_acs`, `nrc_regbank` and `nrc_outbuf`
 are laid out at 25 % core utilization instead of 40 %, because of their port count or the
-output buffer memory. The layouts of `nrc_fe_ctrl`, `nrc_timing`, `nrc_framer`, `nrc_calseq`,
-`nrc_qmon` and `nrc_posteq` were made before the latest changes to those units, which add or
-remove a few comparators, multiplexers and registers each.
+output buffer memory. The layouts of `nrc_timing`, `nrc_qmon`, `nrc_posteq`, `nrc_calseq`,
+`nrc_framer` and `nrc_fe_ctrl` are of the current design. `nrc_beam` and the
+soft-output unit around the path memory are covered by `make synth` only, which includes the
+reacquisition flag and the second defect history.
 
 | unit | size | cells | WC setup WNS | BC hold WNS | router DRC | state |
 |---|---|---|---|---|---|---|
 | `nrc_nco` | full | 967 | +269.6 ps | +45.1 ps | 0 | pass |
-| `nrc_timing` | full | 10,423 | +137.4 ps | +37.3 ps | 0 | pass |
+| `nrc_timing` | full | 11,309 | +162.2 ps | +37.1 ps | 0 | pass |
 | `nrc_interp` | full | 5,365 | +193.4 ps | +27.9 ps | 0 | pass |
 | `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | 0 | pass |
-| `nrc_fe_ctrl` | full | 6,943 | +203.2 ps | +28.5 ps | 0 | pass |
+| `nrc_fe_ctrl` | full | 8,930 | +148.6 ps | +36.0 ps | 0 | pass |
 | `nrc_viterbi_acs` | full | 12,975 | +472.9 ps | +38.4 ps | 0 | pass |
 | `nrc_apb_receiver` | full | 375 | +907.8 ps | +30.7 ps | 0 | pass |
-| `nrc_calseq` | full | 3,507 | +332.7 ps | +37.6 ps | 0 | pass |
-| `nrc_framer` | full | 6,004 | +461.1 ps | +25.7 ps | 0 | pass |
-| `nrc_qmon` | full | 13,702 | +48.6 ps | +32.1 ps | 0 | pass, on the design before the pattern-check change |
+| `nrc_calseq` | full | 3,606 | +374.2 ps | +35.8 ps | 0 | pass |
+| `nrc_framer` | full | 6,038 | +413.1 ps | +25.2 ps | 0 | pass |
+| `nrc_qmon` | full | 13,472 | +41.1 ps | +35.9 ps | 0 | pass |
 | `nrc_outbuf` | full | 9,890 | +493.7 ps | +8.4 ps | 0 | pass |
-| `nrc_posteq` | TAPS 3 | 16,621 | +474.0 ps | +37.8 ps | 0 | pass, on the design before the flush change |
+| `nrc_posteq` | TAPS 3 | 9,627 | +576.0 ps | +34.9 ps | 0 | pass |
 | `nrc_preeq` | full | 26,721 | +188.8 ps | +23.7 ps | 0 | pass |
 | `nrc_sova_memory` | DEPTH 16 | 26,249 | +461.8 ps | +35.8 ps | 0 | pass |
 | `nrc_regbank` | | | | | | not run |
@@ -132,10 +133,16 @@ remove a few comparators, multiplexers and registers each.
 ## Release
 
 This is not release 1.0. Every feature of the first release is built and runs at the top level,
-CI runs all six targets, and no known data corruption or hang remains, but the items below
-stand in the way. They are listed with their reasons in
-[doc/known_issues.rst](doc/known_issues.rst).
+CI runs all six targets, and no known hang remains, but the items below stand in the way. They
+are listed with their reasons in [doc/known_issues.rst](doc/known_issues.rst).
 
-- `nrc_regbank` has not been laid out, and six layouts were made before the latest small
-  changes to their units (see the layout table).
-
+- The rule for errors left unerased in a fade is missed by `top/fade_slow_20db` and by two of
+  three further channel seeds of the 4x fade. The errors come while every loop is still locked,
+  before any flag, so a rule that judges the signal itself is needed.
+- At 8x and 20 dB the timing loop did not reach frequency lock within 5,000 bits in the fade
+  runs, and acquisition is measured at 26 dB only.
+- `top/read_4x` and the planted faults of `make gate-faults` have not been rerun on the netlist
+  of the current design.
+- `nrc_regbank` has not been laid out. Its layout on the current design was stopped in
+  detailed routing when the host ran out of memory beside a gate-level build, and the second
+  run, resumed from global routing, did not finish in time.
