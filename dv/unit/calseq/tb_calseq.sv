@@ -146,6 +146,7 @@ module tb_calseq;
   logic [9:0] shadow[NB][33];
   peq_coef_t [NB-1:0][32:0] active_bank = '0;
   int active_id[NB], active_cutoff[NB], pending_left[NB];
+  int swap_cycles[NB];
   int writes_while_pending = 0;
 
   always @(posedge clk) begin
@@ -187,7 +188,7 @@ module tb_calseq;
         active_cutoff[b] <= int'(swap[b].cutoff);
         peq_st[b].cutoff <= swap[b].cutoff;
         if (int'(swap[b].cutoff) != active_cutoff[b]) begin
-          pending_left[b] <= 10;
+          pending_left[b] <= swap_cycles[b];
           peq_st[b].swap_pending <= 1;
         end else begin
           active_id[b] <= int'(shadow[b][1]);
@@ -321,6 +322,7 @@ module tb_calseq;
       active_id[b] = 0;
       active_cutoff[b] = 8;
       pending_left[b] = 0;
+      swap_cycles[b] = 10;
       for (int k = 0; k < 33; k++) shadow[b][k] = 0;
       gain_delay[b]   = 30;
       offset_delay[b] = 20;
@@ -674,6 +676,68 @@ module tb_calseq;
         ref_best(0, cfg.preset_mask, cfg.cutoff_mask, 2, bp, bc, bj, bs);
         check("sweep after reset preset", result[0].preset, bp);
         check("sweep after reset jitter", result[0].jitter, bj);
+      end
+      "swap_timeout": begin
+        // beam 0 never finishes its first sweep swap, beam 1 sweeps as usual
+        int request_cycle = -1;
+        int failed_cycle = -1;
+        cfg.preset_mask = 8'b0000_0110;
+        cfg.cutoff_mask = 16'h0;
+        swap_cycles[0]  = 1000;
+        run(0, 1, 8'h03);
+        while (status.busy) begin
+          if (swap[0].request && request_cycle < 0) request_cycle = cycle;
+          if (result[0].failed_step == CAL_STEP_SWEEP && failed_cycle < 0) failed_cycle = cycle;
+          @(negedge clk);
+        end
+        @(negedge clk);
+        check("timed out beam failed step", result[0].failed_step, 6);
+        check("timed out beam valid", result[0].valid, 0);
+        check("timed out beam jitter", result[0].jitter, 0);
+        check("failed beams", status.failed, 1);
+        check("run fail", status.fail, 1);
+        check("run done", status.done, 1);
+        check("failure 129 cycles after the request", failed_cycle - request_cycle, 129);
+        ref_best(1, cfg.preset_mask, cfg.cutoff_mask, 2, bp, bc, bj, bs);
+        check("next beam preset", result[1].preset, bp);
+        check("next beam jitter", result[1].jitter, bj);
+        check("next beam valid", result[1].valid, 1);
+
+      end
+      "restore_timeout": begin
+        // the swap of a restore never finishes, so the restore ends at the swap wait limit
+        int request_cycle = -1;
+        int idle_cycle = -1;
+        cfg.preset_mask  = 8'b0000_0110;
+        cfg.cutoff_mask  = 16'h0110;
+        active_cutoff[1] = 5;
+        peq_st[1].cutoff = 4'd5;
+        run(0, 1, 8'h02);
+        wait (qm_starts == 1);
+        wait (wr[1].write && wr[1].index == 6);
+        @(negedge clk) abort = 1;
+        swap_cycles[1] = 1000;
+        @(negedge clk) abort = 0;
+        check("restore busy", status.busy, 1);
+        while (status.busy) begin
+          if (swap[1].request && request_cycle < 0) request_cycle = cycle;
+          @(negedge clk);
+        end
+        idle_cycle = cycle;
+        check("restore swap requested", request_cycle >= 0, 1);
+        check("restore ends 129 cycles after its request", idle_cycle - request_cycle, 129);
+        check("restore still pending at the end", peq_st[1].swap_pending, 1);
+        check("timed out restore fail", status.fail, 1);
+        check("timed out restore done", status.done, 0);
+        check("timed out restore result", result[1].valid, 0);
+        check("enable after the restore", beam_en, beam_en_reg);
+        check("select after the restore", sel, sel_reg);
+        repeat (20) begin
+          @(negedge clk);
+          check("no write after the restore", wr[1].write, 0);
+          check("no swap after the restore", swap[1].request, 0);
+        end
+
       end
       default: $fatal(1, "unknown test %s", test);
     endcase
