@@ -169,9 +169,12 @@ module tb_qmon;
   endtask
 
   // pattern: frames of n bits, sync, prbs repeated r times, planted errors
-  task automatic run_pattern(int r, int frame_bits, int frames, int L);
+  task automatic run_pattern(int r, int frame_bits, int frames, int L,
+                             longint unsigned start_bits = 0, longint unsigned start_errors = 0,
+                             longint unsigned start_events = 0);
     int expb, d, x, q;
-    int exp_bits = 0, exp_errors = 0, exp_events = 0, since;
+    longint unsigned exp_bits = start_bits, exp_errors = start_errors, exp_events = start_events;
+    int since;
     int frame_bit[$], frame_era[$];
     min_run3 = (r == 3);
     sync_len = 6'(L);
@@ -179,6 +182,13 @@ module tb_qmon;
     select = 1;
     @(negedge clk);
     pulse_start();
+
+    // counts preloaded after the clear, since 2^32 bits would take hours to simulate
+    if (start_bits != 0) begin
+      dut.u_pattern.compared_q = 32'(start_bits);
+      dut.u_pattern.errors_q   = 32'(start_errors);
+      dut.u_pattern.events_q   = 32'(start_events);
+    end
     // junk beat before the first frame start is ignored
     @(negedge clk);
     beat[1] = '0;
@@ -226,9 +236,44 @@ module tb_qmon;
       end
     end
     repeat (20) @(negedge clk);
+    if (exp_bits > 32'hFFFF_FFFF) exp_bits = 32'hFFFF_FFFF;
+    if (exp_errors > 32'hFFFF_FFFF) exp_errors = 32'hFFFF_FFFF;
+    if (exp_events > 32'hFFFF_FFFF) exp_events = 32'hFFFF_FFFF;
     check($sformatf("bits r=%0d N=%0d", r, frame_bits), bits, exp_bits);
     check("bit errors", errors, exp_errors);
     check("error events", events, exp_events);
+  endtask
+
+  // histogram bins preloaded near the top, then samples into and next to them
+  task automatic run_hist_saturate();
+    localparam int Full = 24'hFF_FFFF;
+    int near_bin = (77 ^ 128) >> 2;
+    int counts[64];
+    shift  = 4'd6;
+    select = 0;
+    @(negedge clk);
+    pulse_start();
+    @(negedge clk);
+    foreach (counts[b]) counts[b] = 0;
+    counts[near_bin] = Full - 5;
+    counts[near_bin+1] = Full - 1;
+    dut.u_hist.bins_q[near_bin] = 24'(counts[near_bin]);
+    dut.u_hist.bins_q[near_bin+1] = 24'(counts[near_bin+1]);
+    for (int k = 0; k < 40; k++) begin
+      int v = (k % 4 == 3) ? 81 : 77;
+      @(negedge clk);
+      eq[0] = '{valid: (k % 9 != 4), defect: 1'b0, sample : 8'(v)};
+      if (k % 9 != 4 && counts[(v^128)>>2] < Full) counts[(v^128)>>2]++;
+    end
+    @(negedge clk);
+    eq = '0;
+    repeat (3) @(negedge clk);
+    for (int b = 0; b < 64; b++) begin
+      hist_bin = 6'(b);
+      #0.1;
+      check($sformatf("bin %0d", b), hist_count, counts[b]);
+    end
+    check("bins at the limit", counts[near_bin] == Full && counts[near_bin+1] == Full, 1);
   endtask
 
   // constant error of a full half period
@@ -323,6 +368,10 @@ module tb_qmon;
         run_pattern(3, 1024, 4, 32);
         run_pattern(2, 512, 3, 20);
         run_pattern(3, 2048, 2, 0);
+      end
+      "saturate": begin
+        run_hist_saturate();
+        run_pattern(3, 1024, 3, 32, 64'hFFFF_FFF9, 64'hFFFF_FFF8, 64'hFFFF_FFF0);
       end
       "restart": run_restart();
       "reset_traffic": run_reset();
