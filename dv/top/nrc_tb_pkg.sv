@@ -111,6 +111,11 @@ package nrc_tb_pkg;
     add_reg(entries, "FRAME_CTRL", 0, 0, 32'h0443_2001, 32'h0F7F_3F01, ACC_RW);
     add_reg(entries, "FRAME_LEN", 0, 0, 32'h0000_0040, 32'h0000_00FF, ACC_RW);
 
+    beam_register_table(entries);
+  endfunction
+
+  // the window of one beam, shared with the four-beam testbench
+  function automatic void beam_register_table(ref reg_desc_t entries[$]);
     add_reg(entries, "STATUS", 0, 1, 32'h0, 32'h0000_73FF, ACC_RO, 1);
     add_reg(entries, "EVENT", 0, 1, 32'h0, 32'h0000_003F, ACC_W1C);
     add_reg(entries, "EVENT_EN", 0, 1, 32'h0, 32'h0000_003F, ACC_RW);

@@ -402,28 +402,7 @@ module tb_top4;
 
   task automatic build_beam_table();
     beam_regs.delete();
-    add_reg(beam_regs, "STATUS", 0, 1, 32'h0, 32'h0000_73FF, ACC_RO, 1);
-    add_reg(beam_regs, "EVENT", 0, 1, 32'h0, 32'h0000_003F, ACC_W1C);
-    add_reg(beam_regs, "EVENT_EN", 0, 1, 32'h0, 32'h0000_003F, ACC_RW);
-    add_reg(beam_regs, "CODES", 0, 1, 32'h0, 32'h000F_FFFF, ACC_RO, 1);
-    add_reg(beam_regs, "FE_INIT", 0, 1, 32'h0000_0080, 32'h0000_FFFF, ACC_RW);
-    add_reg(beam_regs, "PEQ_SWAP", 0, 1, 32'h0000_0800, 32'h0000_0F00, ACC_RW);
-    add_reg(beam_regs, "FREQ", 0, 1, 32'h0, 32'h000F_FFFF, ACC_RO, 1);
-    add_reg(beam_regs, "FREQ_AVG", 0, 1, 32'h0, 32'h000F_FFFF, ACC_RO, 1);
-    add_reg(beam_regs, "CNT_SYNC_FOUND", 0, 1, 32'h0, '0, ACC_RO);
-    add_reg(beam_regs, "CNT_SYNC_MISSED", 0, 1, 32'h0, '0, ACC_RO);
-    add_reg(beam_regs, "CNT_SLIPS", 0, 1, 32'h0, '0, ACC_RO);
-    add_reg(beam_regs, "CNT_DROPPED_BITS", 0, 1, 32'h0, '0, ACC_RO);
-    add_reg(beam_regs, "CNT_LOST_BEATS", 0, 1, 32'h0, '0, ACC_RO);
-    add_reg(beam_regs, "CNT_DEFECTS", 0, 1, 32'h0, '0, ACC_RO);
-    add_reg(beam_regs, "CNT_CLEAR", 0, 1, 32'h0, '0, ACC_WO);
-    add_reg(beam_regs, "OUTBUF_LEVEL", 0, 1, 32'h0, '0, ACC_RO);
-    for (int k = 0; k < 33; k++)
-      add_reg(beam_regs, "PEQ_SHADOW", k, 1, k == 0 ? 32'h100 : 32'h0, 32'h0000_03FF, ACC_RW);
-    for (int k = 0; k < 33; k++)
-      add_reg(beam_regs, "PEQ_ACTIVE", k, 1, k == 0 ? 32'h100 : 32'h0, '0, ACC_RO);
-    for (int k = 0; k < 11; k++)
-      add_reg(beam_regs, "POSTEQ_COEF", k, 1, 32'h0, 32'h0000_FFFF, ACC_RO, 1);
+    beam_register_table(beam_regs);
   endtask
 
   // expected contents of the rw beam registers, per beam and table entry
@@ -1820,6 +1799,19 @@ module tb_top4;
     bit invalid;
   } measure_t;
 
+  // Give the acquisition steps room, so that the sweep always runs. The default limits are
+  // exercised by cal_acquire.
+  task automatic prepare_cal_sweep();
+    bus.write_ok(CalTmoGainAddr, {16'd1024, 16'd1024});
+    bus.write_ok(CalSettleAddr, 32'd128);
+    bus.write_ok(CalTmoLmsAddr, {16'd3000, 16'd4000});
+    bus.write_ok(CalSweepAddr, {4'h0, 4'(CalRetries), 16'h0180, 8'h03});
+    write_reg("QM_CTRL", 32'h0000_0700);
+    make_channel("top4_cal_sweep", 0);
+    afe_open(0, $sformatf("%s/beam0.wave", run_dir));
+    for (int b = 1; b < Beams; b++) afe_silence(b);
+  endtask
+
   task automatic test_cal_sweep();
     int presets[2] = '{0, 1};
     int cutoffs[2] = '{7, 8};
@@ -1841,16 +1833,7 @@ module tb_top4;
     open_traces();
     power_on();
     configure_read(32);
-    // Give the acquisition steps room, so that the sweep always runs. The default limits are
-    // exercised by cal_acquire.
-    bus.write_ok(CalTmoGainAddr, {16'd1024, 16'd1024});
-    bus.write_ok(CalSettleAddr, 32'd128);
-    bus.write_ok(CalTmoLmsAddr, {16'd3000, 16'd4000});
-    bus.write_ok(CalSweepAddr, {4'h0, 4'(CalRetries), 16'h0180, 8'h03});
-    write_reg("QM_CTRL", 32'h0000_0700);
-    make_channel("top4_cal_sweep", 0);
-    afe_open(0, $sformatf("%s/beam0.wave", run_dir));
-    for (int b = 1; b < Beams; b++) afe_silence(b);
+    prepare_cal_sweep();
 
     afe_run = '1;
     start_cycle = cycle;
@@ -2074,14 +2057,7 @@ module tb_top4;
     read_beam(0, "STATUS", value);
     start_flag = value[13];
 
-    bus.write_ok(CalTmoGainAddr, {16'd1024, 16'd1024});
-    bus.write_ok(CalSettleAddr, 32'd128);
-    bus.write_ok(CalTmoLmsAddr, {16'd3000, 16'd4000});
-    bus.write_ok(CalSweepAddr, {4'h0, 4'(CalRetries), 16'h0180, 8'h03});
-    write_reg("QM_CTRL", 32'h0000_0700);
-    make_channel("top4_cal_sweep", 0);
-    afe_open(0, $sformatf("%s/beam0.wave", run_dir));
-    for (int b = 1; b < Beams; b++) afe_silence(b);
+    prepare_cal_sweep();
     afe_run = '1;
     start_cycle = cycle;
     bus.write_ok(CalCtrlAddr, cal_ctrl(8'h01, 1'b1, 1'b1));
