@@ -644,6 +644,21 @@ Tests
    * - ``long_run_8x``, ``long_run_8x_minus2``
      - ``long_run`` at 8x, +2 % and -2 %, 8,000 bits; bit-true replay
      - longest allowed run at the largest offset
+   * - ``clear_levels``
+     - six sets of ``FE_DROPOUT``, ``FE_OFFTRACK`` and ``FE_DEFECT`` fields with beam 0
+       disabled, among them hysteresis at and above the threshold and windows and
+       ``drift_hold_limit`` of 0. The clear level and hold limit registers of the front end
+       must equal the formulas of its unit specification. Not runnable on the netlist
+     - clear levels and hold limit in *Front-end control*
+   * - ``sync_lost_grid``
+     - ``FRAME_CTRL.loss_limit`` 0 and a 30 dB channel whose marks 4 to 7 are inverted
+       (``top_sync_lost_grid.json``). Sync must be lost at mark 4, as with a limit of 1, the
+       frames at marks 4 to 7 must carry the unsynchronized flag on the grid of 1,024 bits,
+       and only the frame at mark 8 the slip flag of the realignment. No bit error, no
+       truncated frame, ``EVENT`` with ``sync_lost`` and ``realign``, and
+       ``CNT_SYNC_MISSED`` preloaded with 0xFFFF_FFFF must keep that value over the miss
+       (1 on the netlist, which is not preloaded); bit-true replay
+     - loss limit, flywheel grid after sync loss (DR-08), counter saturation
 
 The fade error check applies the rule of the interface specification, section Faded
 spans, from the first bit of the fade in the channel model to 1,000 bits after its end.

@@ -528,4 +528,10 @@ refusals are tested in the APB testbench (``owned`` tests).
        defect and its retry
    * - ``reset_traffic``
      - a core reset in the middle of a sweep
+   * - ``swap_timeout``
+     - a sweep swap of beam 0 still pending after the limit fails the beam with step 6
+       exactly 129 cycles after the request, and beam 1 is then swept as usual
+   * - ``restore_timeout``
+     - the swap of a restore still pending after the limit ends the run 129 cycles after
+       the request, with ``fail`` set and no further write or swap
 

@@ -306,3 +306,27 @@ Register defaults
    * - ``coef_init[i]``, i not 5
      - 0
      -
+
+Test plan
+---------
+
+The detector unit testbench (``dv/unit/detector``) closes the post-equalizer and the detector
+through the tentative decisions when ``+posteq=1`` is given. ``dv/unit/detector/loop_model.py``
+chains the bit-true models of both, and ``eq_o`` and every soft bit are compared in every
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``posteq_loop_mixed``
+     - random gaps of 1 to 5 cycles after a quarter of the strobes, defects
+   * - ``posteq_loop_burst``
+     - a strobe in every cycle, ``mu_shift`` 2
+   * - ``posteq_loop_flush``
+     - a flush under traffic, ``leak_shift`` 6
+   * - ``posteq_loop_rails``
+     - uniform samples in every cycle, ``mu_shift`` 0 and ``leak_shift`` 0, so the
+       accumulators reach both limits of the update clamp and about half of the outputs
+       saturate at 127 or -128

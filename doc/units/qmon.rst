@@ -299,4 +299,8 @@ reference in the testbench written from this page.
        erasures at minimum run 2 and 3 and mark lengths 0, 20 and 32
    * - ``restart``, ``reset_traffic``
      - a selector change and a reset in the middle of a window
+   * - ``saturate``
+     - two histogram bins and the three pattern counts preloaded close to their limits
+       (the counts after the clear of a start), then counted past them. Every bin and
+       count must stop at its largest value
 
