@@ -99,7 +99,7 @@ monitor start leave the sequencer from registers.
    * - ``preset_coef_i``, ``preset_cutoff_i``
      - in
      - ``peq_coef_t``, logic [3:0]
-     - preset table read data, same cycle
+     - preset table read data, registered, one cycle after the address
    * - ``status_o``
      - out
      - ``cal_status_t``
@@ -294,8 +294,9 @@ every wait restarts its counts when it is entered.
    * - swap wait
      - a cycle wait for ``swap_pending`` low
    * - load
-     - 33 cycles. Coefficient *k* is read from the table in the *k*-th cycle
-       and is on ``peq_coef_write_o`` in the next cycle
+     - 34 cycles. The address of coefficient *k* is on ``coef_index_o`` in
+       cycle *k*, its data arrives in cycle *k* + 1, and the write is on
+       ``peq_coef_write_o`` in cycle *k* + 2. The first cycle issues no write
    * - swap
      - 1 cycle. The request is on ``peq_swap_o`` in the next cycle, which is a
        1-cycle hold, and the second swap wait starts after the hold
@@ -473,8 +474,9 @@ Preset table
 of 4 bits in flops (2,672 bits). The register bank reads and writes it through
 one port addressed by preset and word, where words 0 to 32 are coefficients
 and word 36 (offset 0x90) is the cutoff code, and the sequencer reads it
-through a second port. Writes take effect at the end of the cycle and reads
-are combinational.
+through a second port. Writes take effect at the end of the cycle. The register
+port reads combinationally, and the sequencer port is registered, because its
+address and data both cross to other units.
 
 Assertions
 ----------

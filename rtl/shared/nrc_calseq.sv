@@ -94,6 +94,7 @@ module nrc_calseq
   logic [CAL_POINT_W-1:0] point_q, point_d;
   logic [CAL_RETRY_W-1:0] attempts_q, attempts_d;
   logic [PEQ_TAP_IDX_W-1:0] coef_q, coef_d;
+  logic [PEQ_TAP_IDX_W-1:0] load_index;
   logic applying_q, applying_d;
   logic best_valid_q, best_valid_d;
   logic [CAL_POINT_W-1:0] best_point_q, best_point_d;
@@ -206,6 +207,7 @@ module nrc_calseq
 
   assign preset_index_o = point_preset;
   assign coef_index_o = coef_q;
+  assign load_index = coef_q - 1'b1;
 
   // sequence
   always_comb begin
@@ -324,18 +326,21 @@ module nrc_calseq
         end
       end
 
+      // the table answers a cycle after the address, so coefficient k is written at k + 1
       CS_LOAD: begin
-        for (int beam = 0; beam < NUM_BEAMS; beam++) begin
-          if (beam_q == BEAM_W'(beam)) begin
-            write_d[beam] = '{
-                write: 1'b1,
-                index: coef_q,
-                value: restoring_q ? saved_coef_q[coef_q] : preset_coef_i
-            };
+        if (coef_q != '0) begin
+          for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+            if (beam_q == BEAM_W'(beam)) begin
+              write_d[beam] = '{
+                  write: 1'b1,
+                  index: load_index,
+                  value: restoring_q ? saved_coef_q[load_index] : preset_coef_i
+              };
+            end
           end
         end
         coef_d = coef_q + 1'b1;
-        if (coef_q == PEQ_TAP_IDX_W'(PEQ_TAPS - 1)) begin
+        if (coef_q == PEQ_TAP_IDX_W'(PEQ_TAPS)) begin
           state_d = CS_SWAP;
         end
       end

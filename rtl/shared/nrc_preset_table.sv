@@ -62,13 +62,17 @@ module nrc_preset_table
   end
 
   // sequencer read
-  always_comb begin
-    cal_coef_o = '0;
-    if (cal_index_i < PEQ_TAP_IDX_W'(PEQ_TAPS)) begin
-      cal_coef_o = coef_q[cal_preset_i][cal_index_i];
+  // The sequencer's read is registered, because its address comes from another unit and its
+  // data goes to another unit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cal_coef_o   <= '0;
+      cal_cutoff_o <= CUTOFF_CODE_RESET;
+    end else begin
+      cal_coef_o   <= (cal_index_i < PEQ_TAP_IDX_W'(PEQ_TAPS)) ? coef_q[cal_preset_i][cal_index_i] : '0;
+      cal_cutoff_o <= cutoff_q[cal_preset_i];
     end
   end
-  assign cal_cutoff_o = cutoff_q[cal_preset_i];
 
   `NRC_ASSERT(a_write_mapped, write_i |-> mapped_o, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_write_known, write_i, clk_i, rst_ni)

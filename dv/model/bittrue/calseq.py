@@ -332,6 +332,8 @@ class Calseq:
             self.saved = (list(self.inputs.active_coef[beam]) if self.inputs.active_coef else None,
                           self.inputs.cutoffs[beam] if self.inputs.cutoffs else None)
         yield
+        # the table's registered read leaves the first load cycle without a write
+        yield
         for index in range(TAPS):
             self.write_q[beam] = (index, coefficients[index])
             yield

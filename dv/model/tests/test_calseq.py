@@ -169,16 +169,17 @@ def test_sweep_picks_the_lowest_jitter():
     assert [value for _, (_, value) in bench.writes[33:66]] == [32 + k for k in range(33)]
     assert [index for _, (index, _) in bench.writes[66:]] == list(range(33))
 
-    # beam in 1, numbers 0 to 8 in 2 to 10, swap wait in 11, writes issued 12 to 44 and seen
-    # a cycle later, swap seen in 46, swap wait 47, settling 48 to 52, start issued in 53
-    assert bench.writes[0][0] == 13 and bench.writes[32][0] == 45
-    assert bench.swaps[0][0] == 46
-    assert bench.starts[0] == 54
+    # beam in 1, numbers 0 to 8 in 2 to 10, swap wait in 11, load in 12 to 45 with writes
+    # issued 13 to 45 and seen a cycle later, swap seen in 47, swap wait 48, settling 49 to 53,
+    # start issued in 54
+    assert bench.writes[0][0] == 14 and bench.writes[32][0] == 46
+    assert bench.swaps[0][0] == 47
+    assert bench.starts[0] == 55
 
-    # done in 59, next point 60, numbers 9 to 35 in 61 to 87, swap wait 88, swap seen in 123;
-    # done in 136, next point 137, numbers 36 to 127 in 138 to 229, apply 230, swap wait 231
-    assert bench.starts[1] == 131
-    assert [t for t, _ in bench.swaps] == [46, 123, 266]
+    # done in 60, next point 61, numbers 9 to 35 in 62 to 88, swap wait 89, swap seen in 125;
+    # done in 138, next point 139, numbers 36 to 127 in 140 to 231, apply 232, swap wait 233
+    assert bench.starts[1] == 133
+    assert [t for t, _ in bench.swaps] == [47, 125, 269]
     assert out[60].qm_select == 0 and out[60].step == 6
 
     final = out[-1]
@@ -228,20 +229,20 @@ def test_abort_after_a_sweep_swap_restores_the_bank():
     bench.loops = LoopEnable(0, 0, 0, 0, 0)
     out = bench.run(200, abort_at=60)
 
-    # swap wait in 61, saved bank seen 63 to 95, saved cutoff 96, second wait 97, idle from 98
-    assert [o.busy for o in out[60:99]] == [1] * 38 + [0]
-    assert all(o.step == 6 and o.fail == 1 and o.done == 0 for o in out[61:98])
-    assert out[98].fail == 1 and out[98].done == 0
+    # swap wait in 61, saved bank seen 64 to 96, saved cutoff 97, second wait 98, idle from 99
+    assert [o.busy for o in out[60:100]] == [1] * 39 + [0]
+    assert all(o.step == 6 and o.fail == 1 and o.done == 0 for o in out[61:99])
+    assert out[99].fail == 1 and out[99].done == 0
     restored = [(t, write) for t, write in bench.writes if t > 60]
-    assert [t for t, _ in restored] == list(range(63, 96))
+    assert [t for t, _ in restored] == list(range(64, 97))
     assert [value for _, (_, value) in restored] == [1000 + k for k in range(33)]
-    assert bench.swaps == [(46, 8), (96, 5)]
+    assert bench.swaps == [(47, 8), (97, 5)]
     assert bench.active == [1000 + k for k in range(33)] and bench.cutoff == 5
     assert bench.shadow == list(range(33))
     assert bench.starts == []
-    assert all(o.qm_select == 0 and o.beam_enable[0] == 1 for o in out[61:98])
-    assert all(vars(o.loop_enable[0]) == vars(LoopEnable()) for o in out[61:98])
-    assert vars(out[98].loop_enable[0]) == vars(bench.loops)
+    assert all(o.qm_select == 0 and o.beam_enable[0] == 1 for o in out[61:99])
+    assert all(vars(o.loop_enable[0]) == vars(LoopEnable()) for o in out[61:99])
+    assert vars(out[99].loop_enable[0]) == vars(bench.loops)
 
 
 def test_abort_during_the_restore_has_no_effect():
