@@ -739,6 +739,59 @@ module tb_calseq;
         end
 
       end
+      "sweep_edges": begin
+        // the last point of the grid alone, measured and applied
+        int pending_fall = -1;
+        int first_write = -1;
+        int start_cycle;
+        cfg.preset_mask = 8'h80;
+        cfg.cutoff_mask = 16'h8000;
+        ref_best(0, cfg.preset_mask, cfg.cutoff_mask, 2, bp, bc, bj, bs);
+        run(0, 1, 8'h01);
+        wait (!status.busy);
+        @(negedge clk);
+        check("last point valid", result[0].valid, 1);
+        check("last point preset", result[0].preset, 7);
+        check("last point cutoff", result[0].cutoff, 15);
+        check("last point jitter", result[0].jitter, bj);
+        check("last point applied", active_id[0] * 16 + active_cutoff[0], 7 * 16 + 15);
+
+        // a register swap still pending at the start holds back the first load
+        cfg.preset_mask = 8'b0000_0110;
+        cfg.cutoff_mask = 16'h0;
+        swap_cycles[0]  = 60;
+        @(negedge clk) swap_reg[0] = '{request: 1'b1, cutoff: 4'd11};
+        @(negedge clk) swap_reg[0] = '0;
+        start_cycle = cycle;
+        run(0, 1, 8'h01);
+        while (status.busy) begin
+          if (!peq_st[0].swap_pending && pending_fall < 0) pending_fall = cycle;
+          if (wr[0].write && first_write < 0) first_write = cycle;
+          @(negedge clk);
+        end
+        @(negedge clk);
+        check("register swap pending at the start", pending_fall - start_cycle > 50, 1);
+        check("first load after the register swap", first_write > pending_fall, 1);
+        ref_best(0, cfg.preset_mask, cfg.cutoff_mask, 2, bp, bc, bj, bs);
+        check("sweep after the wait, preset", result[0].preset, bp);
+        check("sweep after the wait, jitter", result[0].jitter, bj);
+
+        // one that outlasts the limit fails the beam before any load
+        swap_cycles[0] = 1000;
+        first_write = -1;
+        @(negedge clk) swap_reg[0] = '{request: 1'b1, cutoff: 4'd12};
+        @(negedge clk) swap_reg[0] = '0;
+        run(0, 1, 8'h01);
+        while (status.busy) begin
+          if (wr[0].write && first_write < 0) first_write = cycle;
+          @(negedge clk);
+        end
+        @(negedge clk);
+        check("no load behind a stuck swap", first_write, -1);
+        check("stuck swap failed step", result[0].failed_step, 6);
+        check("stuck swap fail", status.fail, 1);
+
+      end
       default: $fatal(1, "unknown test %s", test);
     endcase
     check("writes while pending", writes_while_pending, 0);
