@@ -49,9 +49,28 @@ Exclusions
 ``dv/coverage/exclusions.txt`` holds one exclusion per line as
 ``<rtl file>:<line>[-<line>] "<text of the first line>" <reason>``. The report
 stops with an error when the first line no longer holds that text, so an
-exclusion must be moved by hand when the RTL above it changes. The only
-exclusions are the default arms of three state machines whose states cannot
-reach them (``nrc_framer_grid``, ``nrc_calseq`` and ``nrc_timing``).
+exclusion must be moved by hand when the RTL above it changes. The exclusions
+fall into four groups.
+
+* The default arms of three state machines whose states cannot reach them
+  (``nrc_framer_grid``, ``nrc_calseq`` and ``nrc_timing``).
+* Code that the design cannot reach. The clamp of ``amp_q`` in ``nrc_fe_ctrl``
+  would need a difference of more than 2,047 between ``bit_q`` and 4 x
+  ``centre``, which both stay between -1,024 and 1,016 because the trackers
+  stay between the extremes of the 8-bit samples. The preset table never sees
+  a write to an unmapped word, because the register bank answers such an
+  access with PSLVERR and does not raise ``write_i``.
+* The failure arms of ``spread_ok`` and ``winners_ok`` in ``nrc_viterbi_acs``,
+  which only the ``metric_spread`` and ``single_winner`` assertions call, so
+  they run only when an assertion fails.
+* Arms that are taken but that Verilator 5.052 does not count. An ``if`` arm
+  that ends in a ``return`` inside a function never increments its count, as a
+  five-line test function shows. This hides the output clamp of
+  ``eq_sample`` in ``nrc_posteq`` and the arms for pruned states of ``pick``
+  in ``nrc_viterbi_best``. The counts of the arms after them show that both
+  are taken (about 3.4 million times each for ``pick`` in the ``nrc_rdc1``
+  top-level tests). ``detector/posteq_loop_rails`` drives the post-equalizer output to
+  127 and -128 and compares every sample with the loop model.
 
 Results
 -------
@@ -115,31 +134,60 @@ test reached are hit by these tests:
 Gaps
 ----
 
-The report lists every line and branch line that no test reached. In the run
-above these are the following. Their causes have not been analysed one by one
-for the merged design.
+The table lists every line and branch that ``make coverage`` reported as
+missed on the tree before the tests below were added, and how each is now
+handled.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 35 35
 
-   * - file
-     - lines and branch lines not reached
-   * - ``nrc_posteq``
-     - lines 441 to 442, branches 391 to 392 and 443 to 444
-   * - ``nrc_viterbi_acs``
-     - branches 137, 139 and 150, the failure arms of ``spread_ok`` and
-       ``winners_ok``, which only the ``metric_spread`` and ``single_winner``
-       assertions call, so they run only when an assertion fires
-   * - ``nrc_viterbi_best``
-     - branches 26 to 27
-   * - ``nrc_fe_ctrl``
-     - branches 330, 352, 355 and 357 to 358
-   * - ``nrc_framer``
-     - branch 91
-   * - ``nrc_framer_packer``
-     - branches 245 and 247 to 249
-   * - ``nrc_calseq``
-     - line 447, branches 321, 412 to 413, 441 to 451 and 454 to 455
-   * - ``nrc_preset_table``, ``nrc_qmon_hist``, ``nrc_qmon_pattern``
-     - branches 48, 28 and 90
+   * - file and condition
+     - cause
+     - handling
+   * - ``nrc_posteq``, ``leak_shift`` of 0 and both limits of the coefficient
+       update clamp
+     - no test set ``leak_shift`` to 0 or drove a coefficient to a limit
+     - ``detector/posteq_loop_rails`` (``mu_shift`` 0, ``leak_shift`` 0)
+   * - ``nrc_posteq``, the output clamp of ``eq_sample``
+     - taken, but not counted by Verilator
+     - excluded, checked by ``detector/posteq_loop_rails``
+   * - ``nrc_viterbi_best``, the arms of ``pick`` for a pruned state
+     - taken, but not counted by Verilator
+     - excluded
+   * - ``nrc_viterbi_acs``, the failure arms of ``spread_ok`` and
+       ``winners_ok``
+     - run only when an assertion fails
+     - excluded
+   * - ``nrc_fe_ctrl``, the clamp of ``amp_q`` at 2,047
+     - cannot be reached
+     - excluded
+   * - ``nrc_fe_ctrl``, clear levels of the dropout, centre and drift flags
+       with the hysteresis at or above the threshold or window, and
+       ``drift_hold_limit`` of 0
+     - no test wrote such fields
+     - ``top/clear_levels``
+   * - ``nrc_framer``, ``loss_limit`` of 0
+     - no test wrote it
+     - ``top/sync_lost_grid``
+   * - ``nrc_framer_packer``, a beat sent while two wait in the output queue
+       and another is released
+     - needs three beats within one release interval of 8 cycles (a full
+       beat, the fill beat of an early slip in the next cycle and a truncated
+       beat of a clear or realignment), which no test arranges
+     - not covered, listed in the known issues
+   * - ``nrc_calseq``, a swap wait that times out in a sweep or a restore
+     - the pre-equalizer always finished its swap within the limit
+     - ``calseq/swap_timeout``, ``calseq/restore_timeout``,
+       ``calseq/sweep_edges``
+   * - ``nrc_calseq``, a register swap still pending when a sweep reaches its
+       first load, and a measured last point (number 127)
+     - no test started a sweep behind a pending swap or swept point 127
+     - ``calseq/sweep_edges``
+   * - ``nrc_preset_table``, a write to an unmapped word
+     - cannot be reached
+     - excluded
+   * - ``nrc_qmon_hist``, ``nrc_qmon_pattern``, the saturation of bins and
+       counts
+     - 2^24 samples and 2^32 bits are out of reach of a simulation
+     - ``qmon/saturate``, from values preloaded after the clear

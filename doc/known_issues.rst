@@ -249,3 +249,13 @@ Weaknesses
        is judged only when step 4 ends. The LMS of the other beams then starts at bit 820 of
        the count rather than at their phase lock. No first sync is delayed, because sync
        search does not wait for the LMS.
+   * - output queue of the beat packer
+     - No test sends a beat while two beats wait in the packer's output queue and one is
+       released in the same cycle (the ``2'b11`` arm with two entries). It needs a full beat,
+       the fill beat of an early slip in the next cycle and a truncated beat of a clear or a
+       realignment within one release interval of 8 cycles. The branch is reachable and is
+       left uncovered in ``make coverage``.
+   * - arms that Verilator does not count
+     - Verilator 5.052 never counts an ``if`` arm that ends in a ``return`` inside a function.
+       Two such places are excluded from coverage with the tests that reach them (see the
+       coverage document). Any new function written that way hides its arms from the report.
