@@ -172,10 +172,12 @@ handled.
      - ``top/sync_lost_grid``
    * - ``nrc_framer_packer``, a beat sent while two wait in the output queue
        and another is released
-     - needs three beats within one release interval of 8 cycles (a full
-       beat, the fill beat of an early slip in the next cycle and a truncated
-       beat of a clear or realignment), which no test arranges
-     - not covered, listed in the known issues
+     - a second short beat must arrive while a short beat already waits behind
+       a full one, and a third exactly at the next release. After a short beat
+       the next full beat is at least 16 cycles away, and nothing follows a
+       clear, so no such sequence was found
+     - not covered and not excluded, because the argument is not a proof,
+       listed in the known issues
    * - ``nrc_calseq``, a swap wait that times out in a sweep or a restore
      - the pre-equalizer always finished its swap within the limit
      - ``calseq/swap_timeout``, ``calseq/restore_timeout``,

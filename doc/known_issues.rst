@@ -251,10 +251,11 @@ Weaknesses
        search does not wait for the LMS.
    * - output queue of the beat packer
      - No test sends a beat while two beats wait in the packer's output queue and one is
-       released in the same cycle (the ``2'b11`` arm with two entries). It needs a full beat,
-       the fill beat of an early slip in the next cycle and a truncated beat of a clear or a
-       realignment within one release interval of 8 cycles. The branch is reachable and is
-       left uncovered in ``make coverage``.
+       released in the same cycle (the ``2'b11`` arm with two entries). Two beats wait only
+       when a full beat is followed within 8 cycles by two short ones (a truncation and a
+       clear), and a third beat would have to arrive at the next release. A full beat needs
+       16 bits and nothing follows a clear, so no sequence reaching the arm was found, but
+       this was not proved and the arm is left uncovered in ``make coverage``.
    * - arms that Verilator does not count
      - Verilator 5.052 never counts an ``if`` arm that ends in a ``return`` inside a function.
        Two such places are excluded from coverage with the tests that reach them (see the
