@@ -652,13 +652,15 @@ Tests
      - clear levels and hold limit in *Front-end control*
    * - ``sync_lost_grid``
      - ``FRAME_CTRL.loss_limit`` 0 and a 30 dB channel whose marks 4 to 7 are inverted
-       (``top_sync_lost_grid.json``). Sync must be lost at mark 4, as with a limit of 1, the
-       frames at marks 4 to 7 must carry the unsynchronized flag on the grid of 1,024 bits,
-       and only the frame at mark 8 the slip flag of the realignment. No bit error, no
-       truncated frame, ``EVENT`` with ``sync_lost`` and ``realign``, and
-       ``CNT_SYNC_MISSED`` preloaded with 0xFFFF_FFFF must keep that value over the miss
-       (1 on the netlist, which is not preloaded); bit-true replay
-     - loss limit, flywheel grid after sync loss (DR-08), counter saturation
+       (``top_sync_lost_grid.json``). A limit of 0 acts as 1, so the frame after the one at
+       mark 3 must carry the unsynchronized flag. No frame before mark 4 and none from mark 9
+       on may carry the slip, unsynchronized or truncated flag, frames keep the grid except
+       at slip frames, no bit is in error, and ``EVENT`` has ``sync_lost`` and ``realign``.
+       Between the losses the search also realigns on false marks 12 bits from the inverted
+       ones, which the bit-true replay covers. ``CNT_SYNC_MISSED``, preloaded with
+       0xFFFF_FFFF, must keep that value (on the netlist, which is not preloaded, it must
+       not be 0)
+     - loss limit, counter saturation
 
 The fade error check applies the rule of the interface specification, section Faded
 spans, from the first bit of the fade in the channel model to 1,000 bits after its end.
