@@ -915,6 +915,12 @@ is named in ``dv/known_failures.txt``.
    * - ``idle_after_reset``
      - pass
      -
+   * - ``clear_levels``, ``sync_lost_grid``
+     - pass
+     - added after that run, and run with the rest of ``dv/top`` in a coverage build of
+       the same tree with two jobs (0.4 s and 9.7 s). ``sync_lost_grid`` passed in a
+       second build after its checks were corrected, and the bit-true replay agreed in
+       both builds
    * - ``noise_acq_*`` (four tests) and the two extra seeds
      - pass
      - ``FREQ`` at the end of the noise stays inside the pull-in range (0x00000 to 0x1BDA8
