@@ -75,10 +75,34 @@ fall into four groups.
 Results
 -------
 
-``make coverage`` on the data of ``make test`` from ``.ci/run`` in a clean clone
-measured 1,953 of 1,956 lines (99.8 %) and 1,623 of 1,663 branches (97.6 %),
-with all 20 cover points hit. The cover points that no earlier
-test reached are hit by these tests:
+The figures below come from one coverage build per testbench run with two
+jobs, one build at a time, rather than from ``.ci/run``. Every suite was run
+in full on the tree with the tests of the Gaps section, except the unit
+suites whose RTL and testbench had not changed since their run on the tree
+before the last merge (``detector``, ``nco_interp``, ``outbuf``, ``preeq``
+and ``timing``). ``top/sync_lost_grid`` was run again in a second build after
+its checks were corrected, and that run's data replaced the first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tree and exclusions
+     - lines
+     - branches
+   * - before the tests of the Gaps section, three exclusions
+     - 1,967 of 1,970 (99.8 %)
+     - 1,628 of 1,668 (97.6 %)
+   * - with those tests, three exclusions
+     - 1,967 of 1,969 (99.9 %)
+     - 1,664 of 1,677 (99.2 %)
+   * - with those tests and every exclusion above
+     - 1,966 of 1,966 (100.0 %)
+     - 1,657 of 1,661 (99.8 %)
+
+The second and third rows include the registered preset table read of the
+calibration sequencer, which changed the counts of ``nrc_calseq`` and
+``nrc_preset_table``. All 20 cover points are hit. The cover points that no
+earlier test reached are hit by these tests:
 
 .. list-table::
    :header-rows: 1
@@ -107,29 +131,29 @@ test reached are hit by these tests:
      - hits
    * - ``nrc_posteq``
      - ``restore_seen``
-     - 543
+     - 226
    * - ``nrc_fe_ctrl``
      - ``defect_seen``, ``drift_disable_seen``, ``restart_seen``, ``track_mute_seen``
-     - 543, 51, 11, 11
+     - 226, 53, 11, 13
    * - ``nrc_framer_grid``
      - ``c_early_slip``, ``c_late_slip``, ``c_excused_miss``, ``c_later_better``
-     - 1, 7, 52, 5
+     - 3, 7, 55, 7
    * - ``nrc_framer_packer``
      - ``c_truncate``
-     - 103
+     - 104
    * - ``nrc_outbuf``
      - ``c_mark``, ``c_boundary_drop``, ``c_full_stream``
      - 11, 1, 7,626
    * - ``nrc_preeq``
      - ``first_new_mode``, ``saturated_high``
-     - 201, 2,564
+     - 201, 2,603
    * - ``nrc_preeq_ctrl``
      - ``write_while_pending``, ``request_while_pending``,
        ``swap_with_mode_change``
-     - 2,530, 422, 419
+     - 2,530, 422, 420
    * - ``nrc_nco``
      - ``c_strobe_at_zero``, ``c_negative_carry``
-     - 273,541, 1,782
+     - 144,647, 1,871
 
 Gaps
 ----

@@ -98,7 +98,7 @@ targets leave idle, and prints the wall time of each target.
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer`, `nrc_qmon`, `nrc_outbuf`, `nrc_viterbi_acs`, `nrc_preeq`, `nrc_posteq` (TAPS 3) and `nrc_sova_memory` (DEPTH 16) (table below); `nrc_regbank` routed with no DRC violation and hold met at both corners but WC setup -83.6 ps on a path from an input port through the preset table's read multiplexer to an output port; after synthesis `nrc_rdc1` has 252,421 cells and worst slack +258.5 ps on the current design, and `nrc_rdc4` had 906,680 cells and worst slack +196.5 ps on the design before the reacquisition flag, the no-signal level register and the beam enable reset, at the slow corner | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | on the current netlist, from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, and every one of the 17,783 `DFFASRHQNx1` flip-flops has set or reset tied high; the run of `top/read_4x` on this netlist was stopped for lack of memory beside a layout, so that figure is from the netlist before this design's register and erasure changes: `top/read_4x` passed on the netlist flattened into the ASAP7 Liberty cell functions (bit-true compare over 24,757 cycles and 717 beats), 42 min 31 s and 10.8 GB peak, and both planted netlist faults failed it (a register bit never reset, in the Icarus check, and an inverted LLR cell, in `top/read_4x`) | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on the current tree beside two layouts and a gate-level build, lint and elab 58 s, test 865 s (402 tests), coverage 5 s and formal 410 s, with the mutants beside them stopped when the host ran out of memory (see the mutants row); 41 min 37 s in all on the 8-core machine for the tree before, beside a layout and a dropout campaign; 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run) | `.ci/run` |
-| coverage | 90 % of lines and branches, every cover point | 99.8 % of lines (1,967 of 1,970), 97.6 % of branches (1,628 of 1,668), 20 of 20 cover points | `make coverage` |
+| coverage | 90 % of lines and branches, every cover point | 100.0 % of lines (1,966 of 1,966), 99.8 % of branches (1,657 of 1,661), 20 of 20 cover points, with every exclusion of the coverage document; one packer queue arm is not reached | `make coverage` |
 | formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
 | mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs, on the current design (the unit rows in the `.ci/run` above before it was stopped, the 13 top-level rows with `dv/mutants/run.py --id` afterwards) | `make mutants` |
 
