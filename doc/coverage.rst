@@ -69,19 +69,19 @@ fall into four groups.
   ``eq_sample`` in ``nrc_posteq`` and the arms for pruned states of ``pick``
   in ``nrc_viterbi_best``. The counts of the arms after them show that both
   are taken (about 3.4 million times each for ``pick`` in the ``nrc_rdc1``
-  top-level tests). ``detector/posteq_loop_rails`` drives the post-equalizer output to
-  127 and -128 and compares every sample with the loop model.
+  top-level tests). ``detector/posteq_loop_rails`` drives the post-equalizer
+  output to 127 and -128 and compares every sample with the loop model.
 
 Results
 -------
 
-The figures below come from one coverage build per testbench run with two
-jobs, one build at a time, rather than from ``.ci/run``. Every suite was run
-in full on the tree with the tests of the Gaps section, except the unit
-suites whose RTL and testbench had not changed since their run on the tree
-before the last merge (``detector``, ``nco_interp``, ``outbuf``, ``preeq``
-and ``timing``). ``top/sync_lost_grid`` was run again in a second build after
-its checks were corrected, and that run's data replaced the first.
+The figures below come from coverage builds of each testbench run with two
+jobs, not from ``.ci/run``. The first row is a full run of every suite before
+the tests of the Gaps section. For the other rows every suite whose RTL or
+testbench changed was run again in full, and the data of ``detector``,
+``nco_interp``, ``outbuf``, ``preeq`` and ``timing`` were kept.
+``top/sync_lost_grid`` was run again in a second build after its checks were
+corrected, and that run's data replaced the first.
 
 .. list-table::
    :header-rows: 1
