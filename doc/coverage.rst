@@ -76,10 +76,11 @@ Results
 -------
 
 The figures below come from coverage builds of each testbench run with two
-jobs, not from ``.ci/run``. The first row is a full run of every suite before
-the tests of the Gaps section. For the other rows every suite whose RTL or
-testbench changed was run again in full, and the data of ``detector``,
-``nco_interp``, ``outbuf``, ``preeq`` and ``timing`` were kept.
+jobs, not from ``.ci/run``. The first row counts only the tests of the
+earlier tree in a full run of every suite. For the other rows every suite
+whose RTL or testbench changed after that run was run again in full, and the
+data of ``detector``, ``nco_interp``, ``outbuf``, ``preeq`` and ``timing``
+were kept from it.
 ``top/sync_lost_grid`` was run again in a second build after its checks were
 corrected, and that run's data replaced the first.
 
