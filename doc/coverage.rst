@@ -170,10 +170,10 @@ handled.
    * - file and condition
      - cause
      - handling
-   * - ``nrc_posteq``, ``leak_shift`` of 0 and both limits of the coefficient
-       update clamp
-     - no test set ``leak_shift`` to 0 or drove a coefficient to a limit
-     - ``detector/posteq_loop_rails`` (``mu_shift`` 0, ``leak_shift`` 0)
+   * - ``nrc_posteq``, ``leak_shift`` of 0
+     - no test set it
+     - ``detector/posteq_loop_rails`` (``mu_shift`` 0, ``leak_shift`` 0), which
+       also drives the coefficients to both limits of the update clamp
    * - ``nrc_posteq``, the output clamp of ``eq_sample``
      - taken, but not counted by Verilator
      - excluded, checked by ``detector/posteq_loop_rails``
