@@ -211,12 +211,26 @@ Weaknesses
        loses sync inside the span and realigns (4 slip frames, 1 truncated, 1 unsynchronized).
        At 8x the timing loop did not reach frequency lock in the 5,000 bits before the fade
        (seeds 93452 and 1111, and seed 93452 at 0 %), so no frame was delivered and the fade
-       was not measured. That acquisition failure is not investigated here.
-   * - frequency lock at 8x and 20 dB
-     - In the runs of the slow fade at 8x and 20 dB the timing loop did not reach frequency lock
-       in the 5,000 bits before the fade (seeds 93452 and 1111 at -1 %, seed 93452 at 0 %).
-       ``make acquire`` runs at 26 dB, so acquisition at 20 dB and 8x is not measured. Not
-       investigated yet.
+       was not measured. Those runs used the pass-through bank (see acquisition with the
+       pass-through bank).
+   * - acquisition with the pass-through bank
+     - Every top-level read except ``acq20_*`` runs with the pass-through reset bank and
+       cutoff code 8. At 8x that bank keeps every second ADC sample unfiltered, so the phase
+       detector sees the noise of the whole AFE band, whose corner at code 8 is twice the 8x
+       bit rate. At 20 dB more than half of the residuals of most pull-in windows then lie off
+       the grid, and the frequency detector never finds four clean windows in a row. On the
+       bit-true chain (AFE low-pass as in the testbench) 33 of 112 windows were clean over
+       three seeds, and none of 10 runs at +-2 % reached frequency lock in 3,000 bits. The
+       ``acquire`` test at 20 dB gave no frame in 8,000 bits in 6 runs (seeds 11 to 13,
+       +-2 %). This is why the slow fade at 8x and 20 dB delivered no frame. The same bank is
+       also slow at 4x and 20 dB and at 8x and 23 dB. Phase lock on the bit-true chain came
+       at bits 602 to 2,419 and 755 to 2,444 (10 runs each), and ``acquire`` found its first
+       sync at bit 3,512 (4x, 20 dB, seed 12, -2 %) and at bit 3,619 (8x, 23 dB, seed 13,
+       +2 %). With a bank designed for the channel (``dv/model/preeq_bank.py``) the
+       bit-true chain reached phase lock at bits 452 to 815 in 40 runs at 20 and 23 dB, 4x
+       and 8x, +-2 %. No RTL change was made. Firmware must load a bank designed for the
+       channel before it enables a beam, as the start-up sequence of the interface
+       specification gives, and the pass-through bank suits only the nominal SNR.
    * - gate-level test on the current netlist
      - ``make gate`` ran its flip-flop, cell-model and Icarus reset and register checks on the
        netlist of the current design, which pass. Its ``top/read_4x`` run on that netlist was

@@ -1732,6 +1732,7 @@ task automatic run_test(string name);
     "qmon_pattern", "qmon_defect", "qmon_pattern_run2", "qmon_pattern_8x": run_qmon_test(name);
     "fade_4x": test_fade("fade_4x", 0);
     "fade_slow_20db": test_fade("fade_slow_20db", 0);
+    "acq20_4x_plus2", "acq20_4x_minus2", "acq20_8x_plus2", "acq20_8x_minus2": run_acq20_test(name);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -2074,3 +2075,4 @@ endtask
 `include "nrc_tb_quiet.svh"
 `include "nrc_tb_qmon_tests.svh"
 `include "nrc_tb_fade.svh"
+`include "nrc_tb_acq20.svh"

@@ -64,6 +64,12 @@ python3 dv/model/float_rx.py CASE --snr SNR [SNR ...] [--bits N] [--receiver PAR
 
 Each point prints one line with the same fields. Counting starts at bit 6,000 or 2,000 bits after frequency lock, whichever is later. `ber_point(channel_params, receiver_params)` returns the same object to other scripts, and `count_errors(sent, detected, skip)` can be used alone on any pair of bit streams.
 
+`preeq_bank.py` writes the pre-equalizer bank that `design_preeq` fits for a channel case, as 33 ten-bit codes in hex, one per line (17 taps and 16 zeros at 4x). The top-level tests that acquire at 20 dB load it before they enable the beam.
+
+```
+python3 dv/model/preeq_bank.py dv/tests/cases/top_acq20_8x_plus2.json --out build/<tag>/bank.txt --seed 1
+```
+
 ## Bit-true model
 
 `bittrue/` holds one module per unit, written from the unit specifications and the interface specification. Each can be run alone, and `bittrue/beam.py` chains them from the ADC input register to the stream.
