@@ -47,7 +47,11 @@ Targets missed or not measured
    * - acquisition, lock and first sync within 3,000 bits from a +-2 % offset
      - Met: ``make acquire`` finds the worst first sync at bit 2,489 over 20 seeds at each of
        +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x and 40 beams on ``nrc_rdc4`` under the
-       calibration sequencer, and no beam fails a step.
+       calibration sequencer, and no beam fails a step. At 20 dB the ``acq20_*`` tests, which
+       load a bank designed for the channel, reached phase lock at bits 443 to 716 over seeds
+       1 to 5 at 4x and 8x and +-2 % (20 runs) and took the first mark at bit 960 in every
+       run. With the pass-through bank the loop does not lock at 8x and 20 dB (see
+       acquisition with the pass-through bank).
    * - 600 MHz on ASAP7 after routing
      - Routed with no router DRC violation and no negative setup or hold slack at WC and BC
        for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,
@@ -217,20 +221,22 @@ Weaknesses
      - Every top-level read except ``acq20_*`` runs with the pass-through reset bank and
        cutoff code 8. At 8x that bank keeps every second ADC sample unfiltered, so the phase
        detector sees the noise of the whole AFE band, whose corner at code 8 is twice the 8x
-       bit rate. At 20 dB more than half of the residuals of most pull-in windows then lie off
-       the grid, and the frequency detector never finds four clean windows in a row. On the
-       bit-true chain (AFE low-pass as in the testbench) 33 of 112 windows were clean over
-       three seeds, and none of 10 runs at +-2 % reached frequency lock in 3,000 bits. The
-       ``acquire`` test at 20 dB gave no frame in 8,000 bits in 6 runs (seeds 11 to 13,
-       +-2 %). This is why the slow fade at 8x and 20 dB delivered no frame. The same bank is
-       also slow at 4x and 20 dB and at 8x and 23 dB. Phase lock on the bit-true chain came
-       at bits 602 to 2,419 and 755 to 2,444 (10 runs each), and ``acquire`` found its first
-       sync at bit 3,512 (4x, 20 dB, seed 12, -2 %) and at bit 3,619 (8x, 23 dB, seed 13,
-       +2 %). With a bank designed for the channel (``dv/model/preeq_bank.py``) the
-       bit-true chain reached phase lock at bits 452 to 815 in 40 runs at 20 and 23 dB, 4x
-       and 8x, +-2 %. No RTL change was made. Firmware must load a bank designed for the
-       channel before it enables a beam, as the start-up sequence of the interface
-       specification gives, and the pass-through bank suits only the nominal SNR.
+       bit rate. At 20 dB more than half of the residuals of most pull-in windows then lie
+       off the grid, and the frequency detector never finds four clean windows in a row.
+       This is why the slow fade at 8x and 20 dB delivered no frame. The ``acquire`` test at
+       20 dB and 8x gave no frame in 8,000 bits in 6 runs (seeds 11 to 13, +-2 %). The beam
+       model closed through ``afe_loop.run``, with the testbench's one-pole low-pass added,
+       gave 33 clean windows of 112 over three seeds, no frequency lock within 3,000 bits in
+       10 runs at +-2 %, and none on the seeds of the fade runs (93452 and 1111 at -1 %,
+       93452 at 0 %) without the fade. The same bank is also slow at 4x and 20 dB and at 8x
+       and 23 dB. There the model reached phase lock at bits 602 to 2,419 and 755 to 2,444
+       (10 runs each), and ``acquire`` found its first sync at bit 3,512 (4x, 20 dB, seed
+       12, -2 %) and at bit 3,619 (8x, 23 dB, seed 13, +2 %). With the bank that
+       ``dv/model/preeq_bank.py`` designs for the channel, the model reached phase lock at
+       bits 452 to 815 in 40 runs at 20 and 23 dB, 4x and 8x, +-2 %, and at bits 457 to 489
+       on the three fade seeds. No RTL change was made. Firmware must load a bank designed
+       for the channel before it enables a beam, as the start-up sequence of the interface
+       specification gives. The pass-through bank suits only the nominal SNR.
    * - gate-level test on the current netlist
      - ``make gate`` ran its flip-flop, cell-model and Icarus reset and register checks on the
        netlist of the current design, which pass. Its ``top/read_4x`` run on that netlist was

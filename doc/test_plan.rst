@@ -561,6 +561,14 @@ Tests
      - the checks of ``noise_acq_*`` on two seeds whose signal alone (``+noise_bits=0``)
        gives its first frame at the mark at bit 960
      - first sync within 3,000 bits after noise
+   * - ``acq20_4x_plus2``, ``acq20_4x_minus2``, ``acq20_8x_plus2``, ``acq20_8x_minus2``
+     - a 20 dB channel at +2 % or -2 % with random phase and 2,048-bit frames whose first
+       mark is at bit 960 (``top_acq20_*.json``). The bank that ``dv/model/preeq_bank.py``
+       designs for the case is written to ``PEQ_SHADOW`` and swapped in with cutoff code 8
+       before the beam is enabled, in the start-up order of the interface specification.
+       Frequency and phase lock are printed from polls of ``STATUS``. Phase lock must come,
+       the first frame must start within 3,000 bits and the grid must hold; bit-true replay
+     - first sync within 3,000 bits at 20 dB
    * - ``bank_swap_4x``, ``bank_swap_8x``
      - during a read two swaps bring in banks that differ from the pass-through bank in
        taps 0 to 3, 8, 9, 16, 17, 31 and 32, the first with cutoff 9 and ``afe_latency``
@@ -905,6 +913,10 @@ is named in ``dv/known_failures.txt``.
        frame at the mark at bit 960. Before the frequency detector took its residuals
        between crossings of the same direction, the register ran to the period clamp on
        noise and the two extra seeds found their first frame at bit 3,008
+   * - ``acq20_*`` (four tests)
+     - pass
+     - frequency lock at bits 278 to 304, phase lock at bits 463 to 516, every first frame
+       at the mark at bit 960; replay agrees
    * - ``bank_swap_4x``, ``bank_swap_8x``, ``mode_pending``, ``sync_tolerance``,
        ``nco_wrap_8x``, ``read_bp_4x``, ``read_bp_8x``, ``long_run_8x``,
        ``long_run_8x_minus2``, ``read_run2``

@@ -139,8 +139,9 @@ are listed with their reasons in [doc/known_issues.rst](doc/known_issues.rst).
 - The rule for errors left unerased in a fade is missed by `top/fade_slow_20db` and by two of
   three further channel seeds of the 4x fade. The errors come while every loop is still locked,
   before any flag, so a rule that judges the signal itself is needed.
-- At 8x and 20 dB the timing loop did not reach frequency lock within 5,000 bits in the fade
-  runs, and acquisition is measured at 26 dB only.
+- The fade rule has not been measured at 8x and 20 dB. Those fade runs used the pass-through
+  bank, with which the timing loop does not lock at 8x and 20 dB. With a bank designed for the
+  channel the `top/acq20_*` tests lock and find the first sync in time at 20 dB.
 - `top/read_4x` and the planted faults of `make gate-faults` have not been rerun on the netlist
   of the current design.
 - `nrc_regbank` misses WC setup by 83.6 ps in its layout (-581.2 ps total), on the
