@@ -48,9 +48,10 @@ Targets missed or not measured
      - Met: ``make acquire`` finds the worst first sync at bit 2,489 over 20 seeds at each of
        +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x and 40 beams on ``nrc_rdc4`` under the
        calibration sequencer, and no beam fails a step. At 20 dB the ``acq20_*`` tests, which
-       load a bank designed for the channel, reached phase lock at bits 443 to 716 over seeds
-       1 to 5 at 4x and 8x and +-2 % (20 runs) and took the first mark at bit 960 in every
-       run. With the pass-through bank the loop does not lock at 8x and 20 dB (see
+       load a bank designed for the channel, reached phase lock at bits 443 to 716 in 20 runs
+       at 4x and 8x and +-2 % (the suite seed of each test and seeds 2 to 5) and took the
+       first mark at bit 960 in every run. Copies of their cases at 23 dB gave phase lock
+       at bits 430 to 482 in 12 runs (seeds 1 to 3). With the pass-through bank the loop does not lock at 8x and 20 dB (see
        acquisition with the pass-through bank).
    * - 600 MHz on ASAP7 after routing
      - Routed with no router DRC violation and no negative setup or hold slack at WC and BC

@@ -46,7 +46,7 @@ task automatic configure_read_with_bank(bit mode, int unsigned beats, string cas
   record_mode = mode;
 endtask
 
-// Acquisition at 20 dB from +-2 % and random phase with 2,048-bit frames. The first mark is
+// acquisition at 20 dB from +-2 % and random phase with 2,048-bit frames. The first mark is
 // at bit 960, so the next one at bit 3,008 is too late and the first must be taken.
 task automatic test_acq_low_snr(string case_name, bit mode, real offset);
   int osr = mode ? 8 : 4;

@@ -91,7 +91,7 @@ targets leave idle, and prints the wall time of each target.
 |---|---|---|---|
 | timing-loop latency, ADC port to the first change of the NCO phase or mu | at most 12 cycles | 11 cycles worst case, 4x and 8x, 0 and +-2 % offset, every strobe alignment | `make test` (`top/timing_latency_*`) |
 | detection latency | constant, at most 96 bits | 64 strobes, constant at 4x and 8x | `make test` (`top/detect_latency_4x`, `_8x`) |
-| first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,489 (rerun on the current design) over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 beams on `nrc_rdc4` under calibration, no beam failed by the calibration sequencer | `make acquire` |
+| first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,489 (rerun on the current design) over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 beams on `nrc_rdc4` under calibration, no beam failed by the calibration sequencer; at 20 dB with a pre-equalizer bank designed for the channel, phase lock at bits 443 to 716 and every first sync at the mark at bit 960 in 20 runs at 4x and 8x and +-2 % (the pass-through reset bank does not lock at 8x and 20 dB, see the known issues) | `make acquire`, `make test` (`top/acq20_*`) |
 | dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 199 of 200 (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues, rerun on the current design | `make campaign` |
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB, rerun on the current design | `make accuracy ACCURACY_SNR="15 16 17 18"` |
 | errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x` (no unerased error) and `top/fade_4x` (one); missed by `top/fade_slow_20db` (20 dB, three errors within 37 bits before any flag) and by two of three further channel seeds of the 4x fade (pairs 13 to 61 bits apart), listed in the known issues | `make test` |
