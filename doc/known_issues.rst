@@ -51,8 +51,8 @@ Targets missed or not measured
        load a bank designed for the channel, reached phase lock at bits 443 to 716 in 20 runs
        at 4x and 8x and +-2 % (the suite seed of each test and seeds 2 to 5) and took the
        first mark at bit 960 in every run. Copies of their cases at 23 dB gave phase lock
-       at bits 430 to 482 in 12 runs (seeds 1 to 3). With the pass-through bank the loop does not lock at 8x and 20 dB (see
-       acquisition with the pass-through bank).
+       at bits 430 to 482 in 12 runs (seeds 1 to 3). With the pass-through bank the loop
+       does not lock at 8x and 20 dB (see acquisition with the pass-through bank).
    * - 600 MHz on ASAP7 after routing
      - Routed with no router DRC violation and no negative setup or hold slack at WC and BC
        for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,
