@@ -549,6 +549,14 @@ Tests
        lock: the first frame that matches the transmitted bits must start
        within 3,000 bits and the grid must hold. Run by ``make acquire`` only.
      - first sync within 3,000 bits
+   * - ``acq20_4x_plus2``, ``acq20_4x_minus2``, ``acq20_8x_plus2``, ``acq20_8x_minus2``
+     - a 20 dB channel at +2 % or -2 % with random phase and 2,048-bit frames whose first
+       mark is at bit 960 (``top_acq20_*.json``). The bank that ``dv/model/preeq_bank.py``
+       designs for the case is written to ``PEQ_SHADOW`` and swapped in with cutoff code 8
+       before the beam is enabled, in the start-up order of the interface specification.
+       Frequency and phase lock are printed from polls of ``STATUS``. Phase lock must come,
+       the first frame must start within 3,000 bits and the grid must hold; bit-true replay
+     - first sync within 3,000 bits at 20 dB
    * - ``noise_acq_4x_plus2``, ``noise_acq_4x_minus2``, ``noise_acq_8x_plus2``,
        ``noise_acq_8x_minus2``
      - 4,000 bits of the noise of ``noise_only`` and then a 26 dB channel at +2 % or -2 %
@@ -561,14 +569,6 @@ Tests
      - the checks of ``noise_acq_*`` on two seeds whose signal alone (``+noise_bits=0``)
        gives its first frame at the mark at bit 960
      - first sync within 3,000 bits after noise
-   * - ``acq20_4x_plus2``, ``acq20_4x_minus2``, ``acq20_8x_plus2``, ``acq20_8x_minus2``
-     - a 20 dB channel at +2 % or -2 % with random phase and 2,048-bit frames whose first
-       mark is at bit 960 (``top_acq20_*.json``). The bank that ``dv/model/preeq_bank.py``
-       designs for the case is written to ``PEQ_SHADOW`` and swapped in with cutoff code 8
-       before the beam is enabled, in the start-up order of the interface specification.
-       Frequency and phase lock are printed from polls of ``STATUS``. Phase lock must come,
-       the first frame must start within 3,000 bits and the grid must hold; bit-true replay
-     - first sync within 3,000 bits at 20 dB
    * - ``bank_swap_4x``, ``bank_swap_8x``
      - during a read two swaps bring in banks that differ from the pass-through bank in
        taps 0 to 3, 8, 9, 16, 17, 31 and 32, the first with cutoff 9 and ``afe_latency``
@@ -952,7 +952,7 @@ is named in ``dv/known_failures.txt``.
      - 3,740 bits with 100 erased, 38 bit errors and 10 error events, ``invalid`` set by a
        dropout flagged on the runs of two of the pattern (see the known issues)
 
-The fade and quality monitor rows come from runs of the whole ``dv/top`` suite with
+The fade, quality monitor and ``acq20_*`` rows come from runs of the whole ``dv/top`` suite with
 ``python3 dv/run_tests.py --no-coverage``, not from ``.ci/run``.
 
 The figures of ``make campaign``, ``make acquire`` and ``make accuracy`` are
