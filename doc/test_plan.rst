@@ -82,6 +82,11 @@ run as ``build/test/top/sim +test=<name> +root=<repository> +rundir=<folder>``.
    * - ``+report``
      - 0
      - 1 prints the recovery figures of every dropout in ``dropout_campaign``
+   * - ``+designed_bank``
+     - 0
+     - 1 loads the pre-equalizer bank that ``dv/model/preeq_bank.py`` designs for the
+       channel case in place of the pass-through bank, in the tests that start a read from
+       a case file
 
 Files written
 -------------

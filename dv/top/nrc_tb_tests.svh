@@ -618,7 +618,8 @@ endtask
 task automatic start_read_traffic(string case_name, bit mode, int unsigned beats);
   open_traces();
   power_on();
-  configure_read(mode, beats);
+  if (plusarg_int("designed_bank", 0) != 0) configure_read_with_bank(mode, beats, case_name);
+  else configure_read(mode, beats);
   start_channel(case_name);
 endtask
 
