@@ -27,6 +27,16 @@ Failing tests
        late in the fade, because a missed mark inside a reacquisition span counts toward the
        loss limit where one inside a defect span does not, and the last frame, after the
        fade, is unsynchronized. The bit-true replay agrees.
+   * - ``top/fade_slow_20db_8x``
+     - The fade of ``top/fade_slow_20db`` at 8x and -1 %, run with ``+designed_bank=1``
+       because the pass-through bank does not lock at 8x and 20 dB, fails the same rule.
+       Frames arrive before the fade and off-track is flagged, but 13 unerased errors are
+       left from bit 5,000 to 16,000, and two clusters of them lie within 64 bits (bits
+       9,067 to 9,110 and 9,179 to 9,289). The stream holds two slip frames, and the BER
+       meter could not align frames 9 and 10, which the check places on the grid of the
+       frame before. Seeds 93452 and 1111 of the same case left 18 and 26 unerased errors
+       in 4 and 6 clusters (bits 8,196 to 10,058 and 8,217 to 10,293). The bit-true replay
+       agrees in all three runs.
 
 
 Targets missed or not measured
@@ -217,10 +227,12 @@ Weaknesses
        At 8x the timing loop did not reach frequency lock in the 5,000 bits before the fade
        (seeds 93452 and 1111, and seed 93452 at 0 %), so no frame was delivered and the fade
        was not measured. Those runs used the pass-through bank (see acquisition with the
-       pass-through bank).
+       pass-through bank). With a bank designed for the channel the loop locks, and
+       ``top/fade_slow_20db_8x`` measures the fade at 8x.
    * - acquisition with the pass-through bank
-     - Every top-level read except ``acq20_*`` runs with the pass-through reset bank and
-       cutoff code 8. At 8x that bank keeps every second ADC sample unfiltered, so the phase
+     - Every top-level read except ``acq20_*`` and ``fade_slow_20db_8x`` runs with the
+       pass-through reset bank and cutoff code 8 (``+designed_bank=1`` loads a designed
+       bank instead). At 8x that bank keeps every second ADC sample unfiltered, so the phase
        detector sees the noise of the whole AFE band, whose corner at code 8 is twice the 8x
        bit rate. At 20 dB more than half of the residuals of most pull-in windows then lie
        off the grid, and the frequency detector never finds four clean windows in a row.

@@ -650,6 +650,10 @@ Tests
        stays for 2,000 bits and returns over 4,000 bits (``top_fade_slow_20db.json``),
        with the checks of ``fade_8x``
      - a slow fade at the lowest SNR of the defect detector
+   * - ``fade_slow_20db_8x``
+     - ``fade_slow_20db`` at 8x and -1 % (``top_fade_slow_20db_8x.json``), with
+       ``+designed_bank=1``, because the pass-through bank does not lock at 8x and 20 dB
+     - the same at 8x
    * - ``read_bp_4x``, ``read_bp_8x``
      - ``read_4x`` and ``read_8x`` with ``tready`` high 40 and 60 % of cycles and stalls of
        3,000 and 5,000 cycles; bit-true replay with the tready trace
@@ -945,6 +949,10 @@ is named in ``dv/known_failures.txt``.
      - fail
      - three unerased errors from bit 7,188 to 7,225, before any flag (see the known
        issues); replay agrees
+   * - ``fade_slow_20db_8x``
+     - fail
+     - 13 unerased errors, two clusters from bit 9,067 to 9,289 (see the known issues);
+       replay agrees
    * - ``qmon_pattern``, ``qmon_pattern_8x``
      - pass
      - 3,840 bits, 57 bit errors and 13 error events in eight frames at both ratios, equal
@@ -958,7 +966,8 @@ is named in ``dv/known_failures.txt``.
        dropout flagged on the runs of two of the pattern (see the known issues)
 
 The fade, quality monitor and ``acq20_*`` rows come from runs of the whole ``dv/top`` suite with
-``python3 dv/run_tests.py --no-coverage``, not from ``.ci/run``.
+``python3 dv/run_tests.py --no-coverage``, not from ``.ci/run``. The ``fade_slow_20db_8x``
+row comes from a run of that test alone with the same command.
 
 The figures of ``make campaign``, ``make acquire`` and ``make accuracy`` are
 given in the README with the target that measured them.

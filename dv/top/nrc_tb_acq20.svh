@@ -85,12 +85,13 @@ task automatic test_acq_low_snr(string case_name, bit mode, real offset);
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 
-task automatic run_acq20_test(string name);
+task automatic run_low_snr_test(string name);
   case (name)
     "acq20_4x_plus2": test_acq_low_snr("acq20_4x_plus2", 0, 0.02);
     "acq20_4x_minus2": test_acq_low_snr("acq20_4x_minus2", 0, -0.02);
     "acq20_8x_plus2": test_acq_low_snr("acq20_8x_plus2", 1, 0.02);
     "acq20_8x_minus2": test_acq_low_snr("acq20_8x_minus2", 1, -0.02);
+    "fade_slow_20db_8x": test_fade("fade_slow_20db_8x", 1);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

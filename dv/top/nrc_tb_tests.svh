@@ -1733,7 +1733,8 @@ task automatic run_test(string name);
     "qmon_pattern", "qmon_defect", "qmon_pattern_run2", "qmon_pattern_8x": run_qmon_test(name);
     "fade_4x": test_fade("fade_4x", 0);
     "fade_slow_20db": test_fade("fade_slow_20db", 0);
-    "acq20_4x_plus2", "acq20_4x_minus2", "acq20_8x_plus2", "acq20_8x_minus2": run_acq20_test(name);
+    "acq20_4x_plus2", "acq20_4x_minus2", "acq20_8x_plus2", "acq20_8x_minus2", "fade_slow_20db_8x":
+    run_low_snr_test(name);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
