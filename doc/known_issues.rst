@@ -27,6 +27,16 @@ Failing tests
        late in the fade, because a missed mark inside a reacquisition span counts toward the
        loss limit where one inside a defect span does not, and the last frame, after the
        fade, is unsynchronized. The bit-true replay agrees.
+   * - ``top/fade_slow_20db_8x``
+     - The fade of ``top/fade_slow_20db`` at 8x and -1 %, run with ``+designed_bank=1``
+       because the pass-through bank does not lock at 8x and 20 dB, fails the same rule.
+       Frames arrive before the fade and off-track is flagged, but 13 unerased errors are
+       left from bit 5,000 to 16,000, and two clusters of them lie within 64 bits (bits
+       9,067 to 9,110 and 9,179 to 9,289). The stream holds two slip frames, and the BER
+       meter could not align frames 9 and 10, which the check places on the grid of the
+       frame before. Seeds 93452 and 1111 of the same case left 18 and 26 unerased errors
+       in 4 and 6 clusters (bits 8,196 to 10,058 and 8,217 to 10,293). The bit-true replay
+       agrees in all three runs.
 
 
 Targets missed or not measured
@@ -47,7 +57,12 @@ Targets missed or not measured
    * - acquisition, lock and first sync within 3,000 bits from a +-2 % offset
      - Met: ``make acquire`` finds the worst first sync at bit 2,489 over 20 seeds at each of
        +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x and 40 beams on ``nrc_rdc4`` under the
-       calibration sequencer, and no beam fails a step.
+       calibration sequencer, and no beam fails a step. At 20 dB the ``acq20_*`` tests, which
+       load a bank designed for the channel, reached phase lock at bits 443 to 716 in 20 runs
+       at 4x and 8x and +-2 % (the suite seed of each test and seeds 2 to 5) and took the
+       first mark at bit 960 in every run. Copies of their cases at 23 dB gave phase lock
+       at bits 430 to 482 in 12 runs (seeds 1 to 3). With the pass-through bank the loop
+       does not lock at 8x and 20 dB (see acquisition with the pass-through bank).
    * - 600 MHz on ASAP7 after routing
      - Routed with no router DRC violation and no negative setup or hold slack at WC and BC
        for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,
@@ -211,12 +226,30 @@ Weaknesses
        loses sync inside the span and realigns (4 slip frames, 1 truncated, 1 unsynchronized).
        At 8x the timing loop did not reach frequency lock in the 5,000 bits before the fade
        (seeds 93452 and 1111, and seed 93452 at 0 %), so no frame was delivered and the fade
-       was not measured. That acquisition failure is not investigated here.
-   * - frequency lock at 8x and 20 dB
-     - In the runs of the slow fade at 8x and 20 dB the timing loop did not reach frequency lock
-       in the 5,000 bits before the fade (seeds 93452 and 1111 at -1 %, seed 93452 at 0 %).
-       ``make acquire`` runs at 26 dB, so acquisition at 20 dB and 8x is not measured. Not
-       investigated yet.
+       was not measured. Those runs used the pass-through bank (see acquisition with the
+       pass-through bank). With a bank designed for the channel the loop locks, and
+       ``top/fade_slow_20db_8x`` measures the fade at 8x.
+   * - acquisition with the pass-through bank
+     - Every top-level read except ``acq20_*`` and ``fade_slow_20db_8x`` runs with the
+       pass-through reset bank and cutoff code 8 (``+designed_bank=1`` loads a designed
+       bank instead). At 8x that bank keeps every second ADC sample unfiltered, so the phase
+       detector sees the noise of the whole AFE band, whose corner at code 8 is twice the 8x
+       bit rate. At 20 dB more than half of the residuals of most pull-in windows then lie
+       off the grid, and the frequency detector never finds four clean windows in a row.
+       This is why the slow fade at 8x and 20 dB delivered no frame. The ``acquire`` test at
+       20 dB and 8x gave no frame in 8,000 bits in 6 runs (seeds 11 to 13, +-2 %). The beam
+       model closed through ``afe_loop.run``, with the testbench's one-pole low-pass added,
+       gave 33 clean windows of 112 over three seeds, no frequency lock within 3,000 bits in
+       10 runs at +-2 %, and none on the seeds of the fade runs (93452 and 1111 at -1 %,
+       93452 at 0 %) without the fade. The same bank is also slow at 4x and 20 dB and at 8x
+       and 23 dB. There the model reached phase lock at bits 602 to 2,419 and 755 to 2,444
+       (10 runs each), and ``acquire`` found its first sync at bit 3,512 (4x, 20 dB, seed
+       12, -2 %) and at bit 3,619 (8x, 23 dB, seed 13, +2 %). With the bank that
+       ``dv/model/preeq_bank.py`` designs for the channel, the model reached phase lock at
+       bits 452 to 815 in 40 runs at 20 and 23 dB, 4x and 8x, +-2 %, and at bits 457 to 489
+       on the three fade seeds. No RTL change was made. Firmware must load a bank designed
+       for the channel before it enables a beam, as the start-up sequence of the interface
+       specification gives. The pass-through bank suits only the nominal SNR.
    * - gate-level test on the current netlist
      - ``make gate`` ran its flip-flop, cell-model and Icarus reset and register checks on the
        netlist of the current design, which pass. Its ``top/read_4x`` run on that netlist was

@@ -82,6 +82,11 @@ run as ``build/test/top/sim +test=<name> +root=<repository> +rundir=<folder>``.
    * - ``+report``
      - 0
      - 1 prints the recovery figures of every dropout in ``dropout_campaign``
+   * - ``+designed_bank``
+     - 0
+     - 1 loads the pre-equalizer bank that ``dv/model/preeq_bank.py`` designs for the
+       channel case in place of the pass-through bank, in the tests that start a read from
+       a case file
 
 Files written
 -------------
@@ -549,6 +554,14 @@ Tests
        lock: the first frame that matches the transmitted bits must start
        within 3,000 bits and the grid must hold. Run by ``make acquire`` only.
      - first sync within 3,000 bits
+   * - ``acq20_4x_plus2``, ``acq20_4x_minus2``, ``acq20_8x_plus2``, ``acq20_8x_minus2``
+     - a 20 dB channel at +2 % or -2 % with random phase and 2,048-bit frames whose first
+       mark is at bit 960 (``top_acq20_*.json``). The bank that ``dv/model/preeq_bank.py``
+       designs for the case is written to ``PEQ_SHADOW`` and swapped in with cutoff code 8
+       before the beam is enabled, in the start-up order of the interface specification.
+       Frequency and phase lock are printed from polls of ``STATUS``. Phase lock must come,
+       the first frame must start within 3,000 bits and the grid must hold; bit-true replay
+     - first sync within 3,000 bits at 20 dB
    * - ``noise_acq_4x_plus2``, ``noise_acq_4x_minus2``, ``noise_acq_8x_plus2``,
        ``noise_acq_8x_minus2``
      - 4,000 bits of the noise of ``noise_only`` and then a 26 dB channel at +2 % or -2 %
@@ -637,6 +650,10 @@ Tests
        stays for 2,000 bits and returns over 4,000 bits (``top_fade_slow_20db.json``),
        with the checks of ``fade_8x``
      - a slow fade at the lowest SNR of the defect detector
+   * - ``fade_slow_20db_8x``
+     - ``fade_slow_20db`` at 8x and -1 % (``top_fade_slow_20db_8x.json``), with
+       ``+designed_bank=1``, because the pass-through bank does not lock at 8x and 20 dB
+     - the same at 8x
    * - ``read_bp_4x``, ``read_bp_8x``
      - ``read_4x`` and ``read_8x`` with ``tready`` high 40 and 60 % of cycles and stalls of
        3,000 and 5,000 cycles; bit-true replay with the tready trace
@@ -928,6 +945,10 @@ is named in ``dv/known_failures.txt``.
        frame at the mark at bit 960. Before the frequency detector took its residuals
        between crossings of the same direction, the register ran to the period clamp on
        noise and the two extra seeds found their first frame at bit 3,008
+   * - ``acq20_*`` (four tests)
+     - pass
+     - frequency lock at bits 278 to 304, phase lock at bits 463 to 516, every first frame
+       at the mark at bit 960; replay agrees
    * - ``bank_swap_4x``, ``bank_swap_8x``, ``mode_pending``, ``sync_tolerance``,
        ``nco_wrap_8x``, ``read_bp_4x``, ``read_bp_8x``, ``long_run_8x``,
        ``long_run_8x_minus2``, ``read_run2``
@@ -951,6 +972,10 @@ is named in ``dv/known_failures.txt``.
      - fail
      - three unerased errors from bit 7,188 to 7,225, before any flag (see the known
        issues); replay agrees
+   * - ``fade_slow_20db_8x``
+     - fail
+     - 13 unerased errors, two clusters from bit 9,067 to 9,289 (see the known issues);
+       replay agrees
    * - ``qmon_pattern``, ``qmon_pattern_8x``
      - pass
      - 3,840 bits, 57 bit errors and 13 error events in eight frames at both ratios, equal
@@ -963,8 +988,9 @@ is named in ``dv/known_failures.txt``.
      - 3,740 bits with 100 erased, 38 bit errors and 10 error events, ``invalid`` set by a
        dropout flagged on the runs of two of the pattern (see the known issues)
 
-The fade and quality monitor rows come from runs of the whole ``dv/top`` suite with
-``python3 dv/run_tests.py --no-coverage``, not from ``.ci/run``.
+The fade, quality monitor and ``acq20_*`` rows come from runs of the whole ``dv/top`` suite with
+``python3 dv/run_tests.py --no-coverage``, not from ``.ci/run``. The ``fade_slow_20db_8x``
+row comes from a run of that test alone with the same command.
 
 The figures of ``make campaign``, ``make acquire`` and ``make accuracy`` are
 given in the README with the target that measured them.

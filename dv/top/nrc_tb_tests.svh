@@ -618,7 +618,8 @@ endtask
 task automatic start_read_traffic(string case_name, bit mode, int unsigned beats);
   open_traces();
   power_on();
-  configure_read(mode, beats);
+  if (plusarg_int("designed_bank", 0) != 0) configure_read_with_bank(mode, beats, case_name);
+  else configure_read(mode, beats);
   start_channel(case_name);
 endtask
 
@@ -1734,6 +1735,8 @@ task automatic run_test(string name);
     "fade_slow_20db": test_fade("fade_slow_20db", 0);
     "clear_levels": test_clear_levels();
     "sync_lost_grid": test_sync_lost_grid();
+    "acq20_4x_plus2", "acq20_4x_minus2", "acq20_8x_plus2", "acq20_8x_minus2", "fade_slow_20db_8x":
+    run_low_snr_test(name);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -2077,3 +2080,4 @@ endtask
 `include "nrc_tb_qmon_tests.svh"
 `include "nrc_tb_fade.svh"
 `include "nrc_tb_limits.svh"
+`include "nrc_tb_acq20.svh"
