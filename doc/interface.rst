@@ -235,7 +235,8 @@ Each beam has one AXI4-Stream master without ``tkeep``, ``tstrb``, ``tid`` or
        reliability multiplied by ``SOVA.llr_scale``, saturated to 31.
    * - ``tdata[112+i]``
      - erasure flag of bit *i*. An erased bit has LLR 0. Bits are erased
-       over defect spans and over spans in which the loops reacquire lock, each
+       over defect spans, fade spans and spans in which the loops reacquire
+       lock, each
        widened by the guards ``SOVA.guard_pre`` and ``guard_post`` (see
        *Viterbi detector and soft-output unit*, section LLR and erasure).
    * - ``tuser[0]``
@@ -521,7 +522,7 @@ Global window
    * - 0x068
      - SOVA
      - RW-I
-     - 0x0008_1002
+     - 0x1C08_10A2
    * - 0x080 + 4k
      - POSTEQ_INIT[k], k = 0 to 10
      - RW
@@ -728,7 +729,18 @@ Every field resets to the value given by its register's reset value above.
    * -
      - [13:8], [21:16]
      - guard_pre, guard_post
-     - erasure guard bits before and after a defect or reacquisition span
+     - erasure guard bits before and after a defect, fade or reacquisition span
+   * -
+     - [7:4]
+     - fade_rise
+     - rise of the gain code above its baseline, in codes, that a fade span
+       needs (reset 10)
+   * -
+     - [29:24]
+     - fade_level
+     - short average of the LMS error magnitude, in quarters of an LSB of the
+       equalized sample, that a fade span needs (reset 28). 0 turns fade spans
+       off
    * - POSTEQ_INIT[k]
      - [15:0]
      - coef_init
@@ -1327,14 +1339,25 @@ the ECC has already lost the frame in between.
 Faded spans
 ~~~~~~~~~~~
 
-A fade that the front end flags as off-track is held only up to the
-off-track budget. The front end then releases the loops (``drift_disable``),
-and they acquire again on the weak signal. In a slow fade the timing loop can
-also lose phase lock before any defect is flagged. A span that starts at a
-release or at a loss of phase lock, and ends when every enabled loop is locked
-again, is erased like a defect span (see *Beam datapath*, section
-Reacquisition flag). The ECC corrects isolated errors but needs erasures for a
-burst, so the errors that are left unerased must stay apart.
+The ECC corrects isolated errors but needs erasures for a burst, so the
+errors that a fade leaves unerased must stay apart. Each beam erases two kinds
+of span like a defect span, with the same guards.
+
+* A fade span lasts while the gain code stands ``SOVA.fade_rise`` codes or more
+  above its baseline and the short average of the LMS error magnitude is at
+  ``SOVA.fade_level`` or above. The baseline is the gain code on the good
+  signal, averaged over about 4,096 bits and held while a span of either kind
+  is open. The rule and its cycle timing are given in *Beam datapath*, section
+  Fade flag. It covers the errors of the faded signal while every loop is
+  still locked.
+* A reacquisition span starts when the front end releases the loops after the
+  off-track budget (``drift_disable``) or when the timing loop loses phase
+  lock, and it ends when every enabled loop is locked again (see *Beam
+  datapath*, section Reacquisition flag).
+
+A level change that leaves the SNR high opens no fade span because the error
+stays low, and a steady low SNR opens none because the gain code stays near
+its baseline.
 
 From the fade's start to bit 1,000 after its end, no two unerased bit errors
 may lie within 64 bits of each other. For any two unerased errors at

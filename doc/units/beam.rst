@@ -50,8 +50,13 @@ Connections
    * - equalized samples
      - ``nrc_posteq.eq_o`` feeds ``nrc_viterbi`` and ``nrc_sova``, and
        ``nrc_viterbi.tentative_o`` feeds ``nrc_posteq``
-   * - reacquisition
-     - ``reacquire_q`` (see below) is ``nrc_sova.reacquire_i``
+   * - unreliable strobes
+     - ``reacquire_q`` or ``fade_q`` (see below) of the same cycle is
+       ``nrc_sova.reacquire_i``
+   * - fade flag
+     - ``nrc_beam_fade`` takes ``gain_code_o``, ``nrc_posteq.error_o``,
+       ``locked`` and ``defect_o`` or ``reacquire_q`` of the same cycle, and
+       ``sova_cfg_i``
    * - detected bits
      - ``nrc_sova.bit_o`` feeds ``nrc_framer``, and ``nrc_framer.beat_o``
        feeds ``nrc_outbuf``
@@ -155,6 +160,91 @@ The RTL checks the flag with concurrent assertions in ``nrc_beam``.
        ``drift_disable``
    * - ``a_reacquire_clear``
      - a datapath clear clears it
+
+Fade flag
+---------
+
+A fade that stays short of a defect weakens the signal while every loop
+remains locked. At 20 dB the detector makes errors once the amplitude is about
+1.5 dB down, long before the front end flags off-track, and an error event of
+the PRML detector is often two or more bits long. ``nrc_beam_fade`` therefore
+judges the signal itself and keeps a flag, ``fade_q``, that marks strobes as
+unreliable in the same way as ``reacquire_q``.
+
+The flag needs two things at once. The gain code must stand
+``SOVA.fade_rise`` codes or more above a baseline taken on the good signal,
+which tells a fade from a steady low SNR. The short average of the LMS error
+magnitude must reach ``SOVA.fade_level``, which tells a fade from a level
+change that leaves the SNR high, such as a 6 dB step at 26 dB. The baseline is
+loaded with the gain code when every enabled loop is first locked after a
+clear. It then follows the gain code with a time constant of 4,096 strobes,
+and it stands still while the flag is set and while a defect or reacquisition
+span is open, so that a fade cannot drag it along.
+
+The error magnitude of strobe k is m_k = min(\|e_k\|, 63), where e_k is
+``nrc_posteq.error_o.value``. Every register below is 0 after reset and after
+a datapath clear. At each edge outside a clear the registers take the values
+below, all computed from the values before the edge. ``unreliable`` is
+``defect_o`` or ``reacquire_q`` and ``locked`` is the signal of the
+reacquisition flag, both of the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - register
+     - next value
+   * - ``magnitude_valid_q``, ``magnitude_q``
+     - ``error_o.valid``, and m_k when it is set (``magnitude_q`` unchanged
+       otherwise)
+   * - ``gain_q``
+     - ``gain_code_o``
+   * - ``average_q`` (12 bits)
+     - average_q + magnitude_q - (average_q >> 6) when ``magnitude_valid_q``,
+       else unchanged
+   * - ``base_valid_q``, ``base_q`` (20 bits)
+     - 1 and gain_q << 12 when ``base_valid_q`` is 0, ``locked`` is 1 and
+       ``unreliable`` is 0. Otherwise ``base_q`` takes base_q + gain_q -
+       (base_q >> 12) when ``base_valid_q``, ``magnitude_valid_q``,
+       ~``fade_q`` and ~``unreliable`` all hold, and stays unchanged when not
+   * - ``rise_threshold_q``
+     - (base_q >> 12) + ``fade_rise``
+   * - ``gain_late_q``
+     - ``gain_q``
+   * - ``level_hit_q``
+     - average_q >= ``fade_level`` << 4
+   * - ``enabled_q``
+     - ``base_valid_q`` and ``fade_level`` != 0
+   * - ``fade_q``
+     - ``enabled_q`` and ``level_hit_q`` and gain_late_q >= rise_threshold_q
+
+A strobe that arrives at ``nrc_sova`` in cycle *t* is unreliable when
+``fade_q`` is 1 in cycle *t*. The error of a strobe reaches the flag about
+ten strobes after the strobe, because the tentative decision is taken at depth
+8, and ``SOVA.guard_pre`` covers that delay as it does for the reacquisition
+flag. A gain code that rises by ``fade_rise`` sets ``fade_q`` three cycles
+later when the average is already at the level. The flag adds nothing to the
+detection latency and takes nothing from the timing loop.
+
+``fade_level`` is in quarters of an LSB of the equalized sample, and the
+average holds 64 times the mean magnitude, so the compare is made at
+``fade_level`` << 4. The reset values (``fade_rise`` 10, about 1 dB, and
+``fade_level`` 28, a mean magnitude of 7 LSB) suit PR(3,4,4,3), whose outer
+levels are +-56. A target with other levels needs a level scaled with them.
+``fade_level`` = 0 turns the flag off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - assertion
+     - property
+   * - ``a_fade_needs_base``
+     - the flag is set only with a baseline
+   * - ``a_base_still_in_fade``
+     - the baseline does not change while the flag is set
+   * - ``a_fade_clear``
+     - a datapath clear clears the flag and the baseline
 
 Settings reach the beam from the register bank, whose timing is given in the
 interface specification.

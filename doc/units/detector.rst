@@ -383,10 +383,12 @@ before strobe 0 count as reliable. An erased bit has LLR 0 and ``erasure``
 set. ``bit_o.defect`` is ``eq_i.defect`` of strobe ``k`` itself and does not
 follow ``reacquire_i``. The hard bit is not changed by an erasure.
 
-The beam drives ``reacquire_i`` from its reacquisition flag (see the document
-*Beam datapath*), which is set when the timing loop loses phase lock or the
-front end releases its loops after a hold budget, and cleared when every
-enabled loop is locked again. The guards therefore apply to a reacquisition
+The beam drives ``reacquire_i`` from its reacquisition flag or its fade flag
+(see the document *Beam datapath*). The first is set when the timing loop
+loses phase lock or the front end releases its loops after a hold budget, and
+cleared when every enabled loop is locked again. The second is set while the
+gain code stands above its baseline and the LMS error is high, over a fade
+that leaves the loops locked. The guards therefore apply to a reacquisition
 span in the same way as to a defect span, and the two spans merge where they
 meet or overlap.
 

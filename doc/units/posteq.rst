@@ -79,6 +79,10 @@ All ports are in the core clock domain. Types are from ``nrc_pkg``.
      - out
      - ``eq_sample_t``
      - one post-equalized sample per strobe
+   * - ``error_o``
+     - out
+     - ``lms_error_t``
+     - ``error_q`` with ``valid`` set while it holds a new error (stage E2)
    * - ``coef_o``
      - out
      - ``posteq_coef_t [11]``
@@ -214,6 +218,10 @@ rules of the filter pipeline.
    * - E5
      - ``acc_q[i]``
      - the update below, in cycle t + 4
+
+``error_o.value`` is ``error_q`` and ``error_o.valid`` is ``error_valid_q[2]``,
+so e_k is on ``error_o`` for one cycle, two cycles after the read. The beam
+uses it for its fade flag.
 
 Because ``decision_window_q`` and the filter window shift in the same order, the window
 in stage E2 is the one that produced y_k, and the error is independent of

@@ -103,7 +103,7 @@ package nrc_tb_pkg;
     add_reg(entries, "PEQ_CFG", 0, 0, 32'h0080_0018, 32'h03FF_003F, ACC_RW);
     add_reg(entries, "TARGET", 0, 0, 32'h0002_0043, 32'h0003_0FFF, ACC_RW);
     add_reg(entries, "LMS", 0, 0, 32'h0014_0401, 32'h001F_1F01, ACC_RW);
-    add_reg(entries, "SOVA", 0, 0, 32'h0008_1002, 32'h003F_3F0F, ACC_RW);
+    add_reg(entries, "SOVA", 0, 0, 32'h1C08_10A2, 32'h3F3F_3FFF, ACC_RW);
     for (int k = 0; k < 11; k++)
     add_reg(entries, "POSTEQ_INIT", k, 0, k == 5 ? 32'h4000 : 32'h0, 32'h0000_FFFF, ACC_RW);
     add_reg(entries, "SYNC_PATTERN", 0, 0, 32'hFF1C_7C3C, 32'hFFFF_FFFF, ACC_RW);

@@ -69,7 +69,7 @@ function automatic void build_register_map();
   add_map("PEQ_CFG", 0, -1, 32'h0080_0018, ones, 32'h03FF_003F, 1, 32'h0080_0019);
   add_map("TARGET", 0, -1, 32'h0002_0043, ones, 32'h0003_0FFF, 1, 32'h0002_0143);
   add_map("LMS", 0, -1, 32'h0014_0401, ones, 32'h001F_1F01, 1, 32'h0015_0401);
-  add_map("SOVA", 0, -1, 32'h0008_1002, ones, 32'h003F_3F0F, 1, 32'h0009_1002);
+  add_map("SOVA", 0, -1, 32'h1C08_10A2, ones, 32'h3F3F_3FFF, 1, 32'h1C09_10A2);
   for (int k = 0; k < 11; k++)
   add_map("POSTEQ_INIT", k, -1, k == 5 ? 32'h4000 : 32'h0, ones, 32'h0000_FFFF, 1,
           32'(k == 5 ? 16'h3F00 : 16'(3 * k + 1)));

@@ -17,6 +17,7 @@ module nrc_posteq
     input  strobe_t      strobe_i,
     input  tentative_t   tentative_i,
     output eq_sample_t   eq_o,
+    output lms_error_t   error_o,
     output posteq_coef_t coef_o     [TAPS]
 );
 
@@ -29,7 +30,7 @@ module nrc_posteq
   localparam int unsigned PART_W = C_W + LOW_W;
   localparam int unsigned PROD_W = C_W + X_W;
   localparam int unsigned SUM_W = PROD_W + 4;
-  localparam int unsigned ERR_W = 10;
+  localparam int unsigned ERR_W = LMS_ERR_W;
   localparam int unsigned LEVEL_W = 10;
   localparam int unsigned EPART_W = ERR_W + LOW_W;
   localparam int unsigned EPROD_W = ERR_W + X_W;
@@ -215,14 +216,15 @@ module nrc_posteq
     end
   end
 
-  assign eq_o  = eq_q;
+  assign eq_o = eq_q;
+  assign error_o = '{valid: error_valid_q[2], value: error_q};
 
   // pairing fifo, written with each output and read with each decision
-  assign push  = filter_valid_q[7];
-  assign pop   = tentative_i.valid && (count_q != '0);
-  assign full  = count_q == (PTR_W + 1)'(FIFO_DEPTH);
+  assign push = filter_valid_q[7];
+  assign pop = tentative_i.valid && (count_q != '0);
+  assign full = count_q == (PTR_W + 1)'(FIFO_DEPTH);
   assign write = push && (!full || pop);
-  assign head  = fifo_q[read_ptr_q];
+  assign head = fifo_q[read_ptr_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

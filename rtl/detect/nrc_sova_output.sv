@@ -23,6 +23,10 @@ module nrc_sova_output
   logic unused_sample;
   assign unused_sample = ^eq_i.sample;
 
+  // the fade settings belong to the beam's fade flag
+  logic unused_fade;
+  assign unused_fade = ^{cfg_i.fade_rise, cfg_i.fade_level};
+
   // run-length guard
   logic last_bit_q;
   logic [1:0] run_q;

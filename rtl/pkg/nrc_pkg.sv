@@ -248,6 +248,14 @@ package nrc_pkg;
     posteq_coef_t [POSTEQ_TAPS-1:0] coef_init;
   } lms_cfg_t;
 
+  // lms error of one strobe, level from the tentative decisions less the sample
+  localparam int unsigned LMS_ERR_W = 10;
+
+  typedef struct packed {
+    logic valid;
+    logic signed [LMS_ERR_W-1:0] value;
+  } lms_error_t;
+
   // detector target
   typedef struct packed {
     logic [TARGET_TAP_W-1:0] tap_a;
@@ -262,6 +270,8 @@ package nrc_pkg;
     logic [3:0] llr_scale;
     logic [5:0] guard_pre;
     logic [5:0] guard_post;
+    logic [3:0] fade_rise;
+    logic [5:0] fade_level;
   } sova_cfg_t;
 
   // framing settings

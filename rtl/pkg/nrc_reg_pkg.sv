@@ -238,6 +238,10 @@ package nrc_reg_pkg;
   localparam int unsigned SOVA_GUARD_PRE_W = 6;
   localparam int unsigned SOVA_GUARD_POST_LSB = 16;
   localparam int unsigned SOVA_GUARD_POST_W = 6;
+  localparam int unsigned SOVA_FADE_RISE_LSB = 4;
+  localparam int unsigned SOVA_FADE_RISE_W = 4;
+  localparam int unsigned SOVA_FADE_LEVEL_LSB = 24;
+  localparam int unsigned SOVA_FADE_LEVEL_W = 6;
 
   // POSTEQ_INIT
   localparam int unsigned POSTEQ_INIT_COEF_LSB = 0;
@@ -328,7 +332,7 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] PEQ_CFG_RESET = 32'h0080_0018;
   localparam logic [REG_W-1:0] TARGET_RESET = 32'h0002_0043;
   localparam logic [REG_W-1:0] LMS_RESET = 32'h0014_0401;
-  localparam logic [REG_W-1:0] SOVA_RESET = 32'h0008_1002;
+  localparam logic [REG_W-1:0] SOVA_RESET = 32'h1C08_10A2;
   localparam logic [REG_W-1:0] POSTEQ_INIT_RESET = 32'h0000_0000;
   localparam logic [REG_W-1:0] POSTEQ_INIT_CENTRE_RESET = 32'h0000_4000;
   localparam int unsigned POSTEQ_INIT_CENTRE = 5;
@@ -353,7 +357,7 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] PEQ_CFG_MASK = 32'h03FF_003F;
   localparam logic [REG_W-1:0] TARGET_MASK = 32'h0003_0FFF;
   localparam logic [REG_W-1:0] LMS_MASK = 32'h001F_1F01;
-  localparam logic [REG_W-1:0] SOVA_MASK = 32'h003F_3F0F;
+  localparam logic [REG_W-1:0] SOVA_MASK = 32'h3F3F_3FFF;
   localparam logic [REG_W-1:0] POSTEQ_INIT_MASK = 32'h0000_FFFF;
   localparam logic [REG_W-1:0] SYNC_PATTERN_MASK = 32'hFFFF_FFFF;
   localparam logic [REG_W-1:0] SYNC_MASK_MASK = 32'hFFFF_FFFF;

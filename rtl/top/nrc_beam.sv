@@ -79,6 +79,9 @@ module nrc_beam
   logic loops_locked;
   logic reacquire_set;
   logic reacquire_q;
+  lms_error_t lms_error;
+  logic fade;
+  logic unreliable;
   logic sync_search_en;
   beat_t beat;
 
@@ -186,6 +189,7 @@ module nrc_beam
       .strobe_i   (strobe),
       .tentative_i(tentative),
       .eq_o       (equalized),
+      .error_o    (lms_error),
       .coef_o     (posteq_coef)
   );
 
@@ -226,6 +230,21 @@ module nrc_beam
     end
   end
 
+  // faded span, judged on the signal itself while every loop stays locked
+  nrc_beam_fade u_fade (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (datapath_flush),
+      .cfg_i       (sova_cfg_i),
+      .gain_code_i (gain_code_o),
+      .error_i     (lms_error),
+      .locked_i    (loops_locked),
+      .unreliable_i(fe_defect || reacquire_q),
+      .fade_o      (fade)
+  );
+
+  assign unreliable = reacquire_q || fade;
+
   nrc_sova u_sova (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -233,7 +252,7 @@ module nrc_beam
       .target_i   (target_cfg_i),
       .cfg_i      (sova_cfg_i),
       .eq_i       (equalized),
-      .reacquire_i(reacquire_q),
+      .reacquire_i(unreliable),
       .step_i     (acs_step),
       .best_i     (best_state),
       .bit_o      (soft_bit)

@@ -441,6 +441,8 @@ module nrc_regbank
   assign sova_cfg_o.llr_scale = sova_q[SOVA_LLR_SCALE_LSB+:SOVA_LLR_SCALE_W];
   assign sova_cfg_o.guard_pre = sova_q[SOVA_GUARD_PRE_LSB+:SOVA_GUARD_PRE_W];
   assign sova_cfg_o.guard_post = sova_q[SOVA_GUARD_POST_LSB+:SOVA_GUARD_POST_W];
+  assign sova_cfg_o.fade_rise = sova_q[SOVA_FADE_RISE_LSB+:SOVA_FADE_RISE_W];
+  assign sova_cfg_o.fade_level = sova_q[SOVA_FADE_LEVEL_LSB+:SOVA_FADE_LEVEL_W];
 
   assign frame_cfg_o.enable = frame_ctrl_q[FRAME_CTRL_ENABLE_LSB];
   assign frame_cfg_o.sync_pattern = sync_pattern_q;

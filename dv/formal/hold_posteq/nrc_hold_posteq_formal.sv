@@ -25,6 +25,7 @@ module nrc_hold_posteq_formal
       .strobe_i   (strobe_i),
       .tentative_i(tentative_i),
       .eq_o       (eq),
+      .error_o    (),
       .coef_o     (coef)
   );
 

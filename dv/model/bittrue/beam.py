@@ -72,6 +72,61 @@ class ReacquireFlag:
         return value
 
 
+FADE_AVG_SHIFT = 6
+FADE_BASE_SHIFT = 12
+FADE_MAG_MAX = 63
+
+
+class FadeFlag:
+    """fade_o of the beam: the short average of the LMS error magnitude at or above
+    SOVA.fade_level while the gain code stands SOVA.fade_rise or more above its baseline."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.magnitude_valid = 0
+        self.magnitude = 0
+        self.average = 0
+        self.base_valid = 0
+        self.base = 0
+        self.gain = 0
+        self.rise_threshold = 0
+        self.gain_late = 0
+        self.level_hit = 0
+        self.enabled = 0
+        self.value = 0
+
+    def step(self, clear, cfg, gain_code, error, locked, unreliable):
+        """Takes the signals of one cycle (error is the error_o value when valid, else None)
+        and returns fade_o of that cycle."""
+        value = self.value
+        if clear:
+            self.clear()
+            return value
+        base_load = not self.base_valid and locked and not unreliable
+        base_update = (self.base_valid and self.magnitude_valid and not self.value
+                       and not unreliable)
+        self.value = int(bool(self.enabled and self.level_hit
+                              and self.gain_late >= self.rise_threshold))
+        self.enabled = int(bool(self.base_valid and cfg.fade_level))
+        self.level_hit = int(self.average >= cfg.fade_level << (FADE_AVG_SHIFT - 2))
+        self.gain_late = self.gain
+        self.rise_threshold = (self.base >> FADE_BASE_SHIFT) + cfg.fade_rise
+        if base_load:
+            self.base_valid = 1
+            self.base = self.gain << FADE_BASE_SHIFT
+        elif base_update:
+            self.base += self.gain - (self.base >> FADE_BASE_SHIFT)
+        if self.magnitude_valid:
+            self.average += self.magnitude - (self.average >> FADE_AVG_SHIFT)
+        self.gain = gain_code
+        self.magnitude_valid = int(error is not None)
+        if error is not None:
+            self.magnitude = min(abs(error), FADE_MAG_MAX)
+        return value
+
+
 class FramerCycles:
     def __init__(self):
         self.model = None
@@ -144,6 +199,7 @@ class Beam:
         self.posteq = Posteq()
         self.detector = DetectorCycles()
         self.reacquire = ReacquireFlag()
+        self.fade = FadeFlag()
         self.framer = FramerCycles()
         self.outbuf = Outbuf()
         self.cycle = 0
@@ -208,8 +264,14 @@ class Beam:
         reacquire = self.reacquire.step(
             downstream_flush, fe_out.gain_lock, fe_out.offset_lock, timing_status["phase_lock"],
             fe_out.drift_disable, fe_cfg.gain_en, fe_cfg.offset_en, settings["timing"].timing_en)
+        timing_en = settings["timing"].timing_en
+        locked = ((fe_out.gain_lock or not fe_cfg.gain_en)
+                  and (fe_out.offset_lock or not fe_cfg.offset_en)
+                  and (timing_status["phase_lock"] or not timing_en))
+        fade = self.fade.step(downstream_flush, settings["sova"], fe_out.gain_code & 255,
+                              self.posteq.error, locked, fe_out.defect or reacquire)
         soft_bit, _ = self.detector.step(t, eq, downstream_flush, target, settings["sova"],
-                                         reacquire)
+                                         int(bool(reacquire or fade)))
         beat = self.framer.output(t)
         framer_state = self.framer.model.state if self.framer.model is not None else None
         search_en = timing_status["phase_lock"] or not settings["timing"].timing_en

@@ -37,6 +37,8 @@ class SovaCfg:
     llr_scale: int = 2
     guard_pre: int = 16
     guard_post: int = 8
+    fade_rise: int = 10
+    fade_level: int = 28
 
 
 @dataclass

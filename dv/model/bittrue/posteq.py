@@ -57,6 +57,8 @@ class Posteq:
         self.error_pipe = deque([None] * ERROR_LATENCY)
         self.hold_q = 0
         self.snap_count = 0
+        self.error_paired = None
+        self.error_out = None
 
     def coefficients(self):
         return [signed(a >> 16, 16) for a in self.acc]
@@ -68,6 +70,9 @@ class Posteq:
         cfg = cfg or LmsCfg()
         out = EqSample(self.eq.valid, self.eq.sample, self.eq.defect)
         coef = self.coefficients()
+
+        # error_o of this cycle, two cycles after the decision that formed it
+        self.error = self.error_out
 
         if flush:
             self.leak = [a >> cfg.leak_shift if cfg.leak_shift else 0 for a in self.acc]
@@ -110,6 +115,9 @@ class Posteq:
             self.error_pipe.appendleft((gradient, defect_k))
         else:
             self.error_pipe.appendleft(None)
+
+        self.error_out = self.error_paired
+        self.error_paired = read[0] if read is not None else None
 
         # accumulator update
         freeze = (not cfg.lms_en) or hold_defect or hold_settle or (e4 is not None and e4[1])

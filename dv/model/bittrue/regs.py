@@ -19,7 +19,7 @@ RESET = {
     0x050: 0x0080_0018,
     0x060: 0x0002_0043,
     0x064: 0x0014_0401,
-    0x068: 0x0008_1002,
+    0x068: 0x1C08_10A2,
     0x0C0: 0xFF1C_7C3C,
     0x0C4: 0xFFFF_FFFF,
     0x0C8: 0x0443_2001,
@@ -151,7 +151,8 @@ class RegisterFile:
     def sova(self):
         value = self.g(0x068)
         return SovaCfg(llr_scale=field(value, 0, 4), guard_pre=field(value, 8, 6),
-                       guard_post=field(value, 16, 6))
+                       guard_post=field(value, 16, 6), fade_rise=field(value, 4, 4),
+                       fade_level=field(value, 24, 6))
 
     def frame(self):
         ctrl = self.g(0x0C8)

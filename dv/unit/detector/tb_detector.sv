@@ -41,6 +41,7 @@ module tb_detector;
       .strobe_i   (strobe),
       .tentative_i(posteq_tentative),
       .eq_o       (posteq_eq),
+      .error_o    (),
       .coef_o     (posteq_coef)
   );
 
@@ -485,8 +486,14 @@ module tb_detector;
     if (!$value$plusargs("test=%s", test_name)) test_name = "detector";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("root=%s", root)) root = ".";
-    target   = '{tap_a: 4'd3, tap_b: 4'd4, tap_c: 4'd0, five_tap: 1'b0, min_run3: 1'b1};
-    sova_cfg = '{llr_scale: 4'd2, guard_pre: 6'd16, guard_post: 6'd8};
+    target = '{tap_a: 4'd3, tap_b: 4'd4, tap_c: 4'd0, five_tap: 1'b0, min_run3: 1'b1};
+    sova_cfg = '{
+        llr_scale: 4'd2,
+        guard_pre: 6'd16,
+        guard_post: 6'd8,
+        fade_rise: 4'd0,
+        fade_level: 6'd0
+    };
     if ($value$plusargs("tap_a=%d", value)) target.tap_a = 4'(value);
     if ($value$plusargs("tap_b=%d", value)) target.tap_b = 4'(value);
     if ($value$plusargs("tap_c=%d", value)) target.tap_c = 4'(value);

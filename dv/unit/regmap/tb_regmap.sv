@@ -250,6 +250,8 @@ module tb_regmap;
     expect_field("NRC_SOVA_LLR_SCALE", SOVA_LLR_SCALE_LSB, SOVA_LLR_SCALE_W);
     expect_field("NRC_SOVA_GUARD_PRE", SOVA_GUARD_PRE_LSB, SOVA_GUARD_PRE_W);
     expect_field("NRC_SOVA_GUARD_POST", SOVA_GUARD_POST_LSB, SOVA_GUARD_POST_W);
+    expect_field("NRC_SOVA_FADE_RISE", SOVA_FADE_RISE_LSB, SOVA_FADE_RISE_W);
+    expect_field("NRC_SOVA_FADE_LEVEL", SOVA_FADE_LEVEL_LSB, SOVA_FADE_LEVEL_W);
     expect_value("NRC_SOVA_RESET", SOVA_RESET);
 
     expect_field("NRC_POSTEQ_INIT_COEF", POSTEQ_INIT_COEF_LSB, POSTEQ_INIT_COEF_W);
@@ -543,6 +545,8 @@ module tb_regmap;
       "NRC_SOVA_LLR_SCALE": return sova_cfg.llr_scale;
       "NRC_SOVA_GUARD_PRE": return sova_cfg.guard_pre;
       "NRC_SOVA_GUARD_POST": return sova_cfg.guard_post;
+      "NRC_SOVA_FADE_RISE": return sova_cfg.fade_rise;
+      "NRC_SOVA_FADE_LEVEL": return sova_cfg.fade_level;
       "NRC_FRAME_CTRL_ENABLE": return frame_cfg.enable;
       "NRC_FRAME_CTRL_SYNC_LEN": return frame_cfg.sync_len;
       "NRC_FRAME_CTRL_ERR_TOL": return frame_cfg.err_tol;
@@ -611,6 +615,8 @@ module tb_regmap;
         '{"NRC_SOVA_ADDR", "NRC_SOVA_LLR_SCALE"},
         '{"NRC_SOVA_ADDR", "NRC_SOVA_GUARD_PRE"},
         '{"NRC_SOVA_ADDR", "NRC_SOVA_GUARD_POST"},
+        '{"NRC_SOVA_ADDR", "NRC_SOVA_FADE_RISE"},
+        '{"NRC_SOVA_ADDR", "NRC_SOVA_FADE_LEVEL"},
         '{"NRC_FRAME_CTRL_ADDR", "NRC_FRAME_CTRL_ENABLE"},
         '{"NRC_FRAME_CTRL_ADDR", "NRC_FRAME_CTRL_SYNC_LEN"},
         '{"NRC_FRAME_CTRL_ADDR", "NRC_FRAME_CTRL_ERR_TOL"},

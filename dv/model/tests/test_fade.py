@@ -1,0 +1,94 @@
+from bittrue.beam import FadeFlag
+from bittrue.detector import SovaCfg
+
+CFG = SovaCfg()
+
+
+def run(flag, cycles, gain, error=8, locked=1, unreliable=0, clear=0, cfg=CFG):
+    return [flag.step(clear, cfg, gain, error, locked, unreliable) for _ in range(cycles)]
+
+
+def settled_flag(gain=100):
+    # the average of a steady magnitude of 8 passes the default level of 7 LSB (448) after
+    # about 130 strobes and settles at 512
+    flag = FadeFlag()
+    run(flag, 4, gain, locked=0)
+    run(flag, 400, gain)
+    assert flag.base_valid and flag.base >> 12 == gain
+    assert flag.level_hit and flag.average > 448
+    return flag
+
+
+def test_reset_values_of_the_settings():
+    assert (CFG.fade_rise, CFG.fade_level) == (10, 28)
+
+
+def test_baseline_loads_at_lock_from_the_registered_gain():
+    flag = FadeFlag()
+    run(flag, 3, 90, locked=0)
+    assert not flag.base_valid
+    flag.step(0, CFG, 95, 8, 1, 0)
+    assert flag.base_valid and flag.base == 90 << 12
+
+
+def test_rise_of_the_gain_sets_the_flag_three_cycles_later():
+    flag = settled_flag()
+
+    # nine codes above the baseline are not enough
+    assert run(flag, 20, 109) == [0] * 20
+
+    # ten codes: gain_q, then the compare register, then fade_o
+    flag = settled_flag()
+    assert run(flag, 5, 110) == [0, 0, 0, 1, 1]
+
+
+def test_flag_needs_the_error_level():
+    flag = settled_flag()
+
+    # a magnitude of 6 brings the average from 512 under 448 (7 LSB) after about 70
+    # strobes, because the truncated shift takes off only one per strobe near the end, so
+    # the gain rise alone does not set the flag
+    run(flag, 100, 100, error=6)
+    assert not flag.level_hit
+    assert run(flag, 10, 120, error=6) == [0] * 10
+
+
+def test_baseline_stands_still_while_flagged_and_unreliable():
+    flag = settled_flag()
+    run(flag, 4, 130)
+    assert flag.value
+    base = flag.base
+    run(flag, 200, 130)
+    assert flag.base == base
+
+    # back to the old level: the flag falls three cycles after the gain
+    assert run(flag, 4, 100) == [1, 1, 1, 0]
+
+    # an unreliable span holds the baseline too
+    base = flag.base
+    run(flag, 50, 105, unreliable=1)
+    assert flag.base == base
+
+
+def test_baseline_follows_slowly_outside_a_fade():
+    flag = settled_flag()
+    run(flag, 4096, 105)
+
+    # 4,096 strobes at five codes up move the baseline by 1 - 1/e of the step
+    assert 102 <= flag.base >> 12 <= 104
+
+
+def test_level_zero_turns_the_flag_off():
+    off = SovaCfg(fade_level=0)
+    flag = FadeFlag()
+    run(flag, 4, 100, locked=0, cfg=off)
+    run(flag, 400, 100, error=63, cfg=off)
+    assert run(flag, 10, 200, error=63, cfg=off) == [0] * 10
+
+
+def test_clear_drops_the_flag_and_the_baseline():
+    flag = settled_flag()
+    run(flag, 4, 130)
+    assert flag.step(1, CFG, 130, 8, 1, 0) == 1
+    assert flag.step(0, CFG, 130, 8, 0, 0) == 0
+    assert not flag.base_valid and flag.average == 0

@@ -1,0 +1,134 @@
+`include "nrc_assert.svh"
+
+module nrc_beam_fade
+  import nrc_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    flush_i,
+    input  sova_cfg_t               cfg_i,
+    input  logic       [GAIN_W-1:0] gain_code_i,
+    input  lms_error_t              error_i,
+    input  logic                    locked_i,
+    input  logic                    unreliable_i,
+    output logic                    fade_o
+);
+
+  localparam int unsigned MAG_W = 6;
+  localparam logic [MAG_W-1:0] MAG_MAX = '1;
+  localparam int unsigned AVG_SHIFT = 6;
+  localparam int unsigned AVG_W = MAG_W + AVG_SHIFT;
+  localparam int unsigned FADE_LEVEL_SHIFT = AVG_SHIFT - 2;
+  localparam int unsigned BASE_SHIFT = 12;
+  localparam int unsigned BASE_W = GAIN_W + BASE_SHIFT;
+
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.llr_scale, cfg_i.guard_pre, cfg_i.guard_post};
+
+  // error magnitude
+  logic error_negative;
+  logic [LMS_ERR_W-1:0] error_abs;
+  logic magnitude_valid_q;
+  logic [MAG_W-1:0] magnitude_q;
+
+  assign error_negative = error_i.value[LMS_ERR_W-1];
+  assign error_abs = error_negative ? LMS_ERR_W'(-error_i.value) : LMS_ERR_W'(error_i.value);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      magnitude_valid_q <= 1'b0;
+      magnitude_q <= '0;
+    end else if (flush_i) begin
+      magnitude_valid_q <= 1'b0;
+      magnitude_q <= '0;
+    end else begin
+      magnitude_valid_q <= error_i.valid;
+      if (error_i.valid) begin
+        magnitude_q <= (error_abs > LMS_ERR_W'(MAG_MAX)) ? MAG_MAX : error_abs[MAG_W-1:0];
+      end
+    end
+  end
+
+  // short average of the magnitude and slow baseline of the gain code
+  logic fade_q;
+  logic base_valid_q;
+  logic [AVG_W-1:0] average_q;
+  logic [BASE_W-1:0] base_q;
+  logic [GAIN_W-1:0] gain_q;
+  logic base_load;
+  logic base_update;
+
+  // the baseline stands still over a fade, a defect or a reacquisition, so it keeps the level
+  // of the good signal before them
+  assign base_load   = !base_valid_q && locked_i && !unreliable_i;
+  assign base_update = base_valid_q && magnitude_valid_q && !fade_q && !unreliable_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_q <= '0;
+      average_q <= '0;
+      base_valid_q <= 1'b0;
+      base_q <= '0;
+    end else if (flush_i) begin
+      gain_q <= '0;
+      average_q <= '0;
+      base_valid_q <= 1'b0;
+      base_q <= '0;
+    end else begin
+      gain_q <= gain_code_i;
+      if (magnitude_valid_q) begin
+        average_q <= average_q + AVG_W'(magnitude_q) - (average_q >> AVG_SHIFT);
+      end
+      if (base_load) begin
+        base_valid_q <= 1'b1;
+        base_q <= {gain_q, BASE_SHIFT'(0)};
+      end else if (base_update) begin
+        base_q <= base_q + BASE_W'(gain_q) - (base_q >> BASE_SHIFT);
+      end
+    end
+  end
+
+  // thresholds
+  logic [GAIN_W:0] rise_threshold_q;
+  logic [GAIN_W:0] gain_late_q;
+  logic level_hit_q;
+  logic enabled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rise_threshold_q <= '0;
+      gain_late_q <= '0;
+      level_hit_q <= 1'b0;
+      enabled_q <= 1'b0;
+    end else if (flush_i) begin
+      rise_threshold_q <= '0;
+      gain_late_q <= '0;
+      level_hit_q <= 1'b0;
+      enabled_q <= 1'b0;
+    end else begin
+      rise_threshold_q <= (GAIN_W + 1)'(base_q[BASE_W-1-:GAIN_W]) + (GAIN_W + 1)'(cfg_i.fade_rise);
+      gain_late_q <= (GAIN_W + 1)'(gain_q);
+      level_hit_q <= average_q >= (AVG_W'(cfg_i.fade_level) << FADE_LEVEL_SHIFT);
+      enabled_q <= base_valid_q && (cfg_i.fade_level != '0);
+    end
+  end
+
+  // fade flag
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fade_q <= 1'b0;
+    end else if (flush_i) begin
+      fade_q <= 1'b0;
+    end else begin
+      fade_q <= enabled_q && level_hit_q && (gain_late_q >= rise_threshold_q);
+    end
+  end
+
+  assign fade_o = fade_q;
+
+  `NRC_ASSERT_KNOWN(a_fade_known, fade_o, clk_i, rst_ni)
+  `NRC_ASSERT(a_fade_needs_base, fade_q |-> base_valid_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_base_still_in_fade, fade_q && !flush_i |=> $stable(base_q), clk_i, rst_ni)
+  `NRC_ASSERT(a_fade_clear, flush_i |=> !fade_q && !base_valid_q, clk_i, rst_ni)
+
+endmodule
