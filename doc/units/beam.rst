@@ -179,7 +179,10 @@ change that leaves the SNR high, such as a 6 dB step at 26 dB. The baseline is
 loaded with the gain code when every enabled loop is first locked after a
 clear. It then follows the gain code with a time constant of 4,096 strobes,
 and it stands still while the flag is set and while a defect or reacquisition
-span is open, so that a fade cannot drag it along.
+span is open, so that a fade cannot drag it along. The average restarts from
+zero whenever a loop is out of lock. A fast level step makes the gain loop
+leave lock, and the large errors of the step would otherwise keep the average
+up for about 60 strobes after the gain code has settled.
 
 The error magnitude of strobe k is m_k = min(\|e_k\|, 63), where e_k is
 ``nrc_posteq.error_o.value``. Every register below is 0 after reset and after
@@ -200,8 +203,8 @@ reacquisition flag, both of the same cycle.
    * - ``gain_q``
      - ``gain_code_o``
    * - ``average_q`` (12 bits)
-     - average_q + magnitude_q - (average_q >> 6) when ``magnitude_valid_q``,
-       else unchanged
+     - 0 when ``locked`` is 0, else average_q + magnitude_q - (average_q >> 6)
+       when ``magnitude_valid_q``, else unchanged
    * - ``base_valid_q``, ``base_q`` (20 bits)
      - 1 and gain_q << 12 when ``base_valid_q`` is 0, ``locked`` is 1 and
        ``unreliable`` is 0. Otherwise ``base_q`` takes base_q + gain_q -
@@ -245,6 +248,8 @@ levels are +-56. A target with other levels needs a level scaled with them.
      - the baseline does not change while the flag is set
    * - ``a_fade_clear``
      - a datapath clear clears the flag and the baseline
+   * - ``a_average_restart``
+     - the average is 0 after a cycle out of lock
 
 Settings reach the beam from the register bank, whose timing is given in the
 interface specification.

@@ -118,7 +118,9 @@ class FadeFlag:
             self.base = self.gain << FADE_BASE_SHIFT
         elif base_update:
             self.base += self.gain - (self.base >> FADE_BASE_SHIFT)
-        if self.magnitude_valid:
+        if not locked:
+            self.average = 0
+        elif self.magnitude_valid:
             self.average += self.magnitude - (self.average >> FADE_AVG_SHIFT)
         self.gain = gain_code
         self.magnitude_valid = int(error is not None)

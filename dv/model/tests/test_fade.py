@@ -78,6 +78,19 @@ def test_baseline_follows_slowly_outside_a_fade():
     assert 102 <= flag.base >> 12 <= 104
 
 
+def test_lock_loss_restarts_the_average():
+    flag = settled_flag()
+    run(flag, 4, 130)
+    assert flag.value
+
+    # the average is cleared at the first edge out of lock, so the flag falls three cycles
+    # later and stays low while the average climbs back
+    assert run(flag, 4, 130, locked=0) == [1, 1, 1, 0]
+    assert flag.average == 0
+    assert run(flag, 100, 130) == [0] * 100
+    assert not flag.level_hit
+
+
 def test_level_zero_turns_the_flag_off():
     off = SovaCfg(fade_level=0)
     flag = FadeFlag()
