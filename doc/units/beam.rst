@@ -55,8 +55,8 @@ Connections
        ``nrc_sova.reacquire_i``
    * - fade flag
      - ``nrc_beam_fade`` takes ``gain_code_o``, ``nrc_posteq.error_o``,
-       ``locked`` and ``defect_o`` or ``reacquire_q`` of the same cycle, and
-       ``sova_cfg_i``
+       ``locked``, ``unreliable`` (see below) and ``sova_cfg_i`` of the same
+       cycle
    * - detected bits
      - ``nrc_sova.bit_o`` feeds ``nrc_framer``, and ``nrc_framer.beat_o``
        feeds ``nrc_outbuf``
@@ -179,17 +179,21 @@ change that leaves the SNR high, such as a 6 dB step at 26 dB. The baseline is
 loaded with the gain code when every enabled loop is first locked after a
 clear. It then follows the gain code with a time constant of 4,096 strobes,
 and it stands still while the flag is set and while a defect or reacquisition
-span is open, so that a fade cannot drag it along. The average restarts from
-zero whenever a loop is out of lock. A fast level step makes the gain loop
-leave lock, and the large errors of the step would otherwise keep the average
-up for about 60 strobes after the gain code has settled.
+span is open, so that a fade cannot drag it along. The average is held over a
+defect or reacquisition span, so a fade that is still weak when the span ends
+is flagged at once. It restarts from zero when a loop is out of lock outside
+such a span. A fast level step makes the gain loop leave lock, and the large
+errors of the step would otherwise keep the average up for about 60 strobes
+after the gain code has settled.
 
 The error magnitude of strobe k is m_k = min(\|e_k\|, 63), where e_k is
 ``nrc_posteq.error_o.value``. Every register below is 0 after reset and after
 a datapath clear. At each edge outside a clear the registers take the values
 below, all computed from the values before the edge. ``unreliable`` is
-``defect_o`` or ``reacquire_q`` and ``locked`` is the signal of the
-reacquisition flag, both of the same cycle.
+``defect_o``, ``reacquire_q``, ``lost`` or ``drift_disable``, and ``locked``
+is the signal of the reacquisition flag, all of the same cycle. ``lost`` and
+``drift_disable`` are included because ``reacquire_q`` follows them one cycle
+later.
 
 .. list-table::
    :header-rows: 1
@@ -203,8 +207,9 @@ reacquisition flag, both of the same cycle.
    * - ``gain_q``
      - ``gain_code_o``
    * - ``average_q`` (12 bits)
-     - 0 when ``locked`` is 0, else average_q + magnitude_q - (average_q >> 6)
-       when ``magnitude_valid_q``, else unchanged
+     - unchanged when ``unreliable`` is 1, else 0 when ``locked`` is 0, else
+       average_q + magnitude_q - (average_q >> 6) when ``magnitude_valid_q``,
+       else unchanged
    * - ``base_valid_q``, ``base_q`` (20 bits)
      - 1 and gain_q << 12 when ``base_valid_q`` is 0, ``locked`` is 1 and
        ``unreliable`` is 0. Otherwise ``base_q`` takes base_q + gain_q -
@@ -248,8 +253,9 @@ levels are +-56. A target with other levels needs a level scaled with them.
      - the baseline does not change while the flag is set
    * - ``a_fade_clear``
      - a datapath clear clears the flag and the baseline
-   * - ``a_average_restart``
-     - the average is 0 after a cycle out of lock
+   * - ``a_average_restart``, ``a_average_held``
+     - the average is 0 after a cycle out of lock outside an unreliable span, and
+       unchanged after an unreliable cycle
 
 Settings reach the beam from the register bank, whose timing is given in the
 interface specification.

@@ -239,7 +239,7 @@ module nrc_beam
       .gain_code_i (gain_code_o),
       .error_i     (lms_error),
       .locked_i    (loops_locked),
-      .unreliable_i(fe_defect || reacquire_q),
+      .unreliable_i(fe_defect || reacquire_q || reacquire_set),
       .fade_o      (fade)
   );
 

@@ -59,9 +59,9 @@ module nrc_beam_fade
   logic base_update;
 
   // the baseline stands still over a fade, a defect or a reacquisition, so it keeps the level
-  // of the good signal before them. the average restarts after every lock loss, because the
-  // gain loop leaves lock on a fast level step and the errors of the step would otherwise
-  // outlast it.
+  // of the good signal before them. the average is held over a defect or reacquisition and
+  // restarts after any other lock loss, because the gain loop leaves lock on a fast level step
+  // and the errors of the step would otherwise outlast it.
   assign base_load   = !base_valid_q && locked_i && !unreliable_i;
   assign base_update = base_valid_q && magnitude_valid_q && !fade_q && !unreliable_i;
 
@@ -78,7 +78,9 @@ module nrc_beam_fade
       base_q <= '0;
     end else begin
       gain_q <= gain_code_i;
-      if (!locked_i) begin
+      if (unreliable_i) begin
+        average_q <= average_q;
+      end else if (!locked_i) begin
         average_q <= '0;
       end else if (magnitude_valid_q) begin
         average_q <= average_q + AVG_W'(magnitude_q) - (average_q >> AVG_SHIFT);
@@ -134,6 +136,7 @@ module nrc_beam_fade
   `NRC_ASSERT(a_fade_needs_base, fade_q |-> base_valid_q, clk_i, rst_ni)
   `NRC_ASSERT(a_base_still_in_fade, fade_q && !flush_i |=> $stable(base_q), clk_i, rst_ni)
   `NRC_ASSERT(a_fade_clear, flush_i |=> !fade_q && !base_valid_q, clk_i, rst_ni)
-  `NRC_ASSERT(a_average_restart, !locked_i |=> average_q == '0, clk_i, rst_ni)
+  `NRC_ASSERT(a_average_restart, !locked_i && !unreliable_i |=> average_q == '0, clk_i, rst_ni)
+  `NRC_ASSERT(a_average_held, unreliable_i && !flush_i |=> $stable(average_q), clk_i, rst_ni)
 
 endmodule

@@ -118,7 +118,9 @@ class FadeFlag:
             self.base = self.gain << FADE_BASE_SHIFT
         elif base_update:
             self.base += self.gain - (self.base >> FADE_BASE_SHIFT)
-        if not locked:
+        if unreliable:
+            pass
+        elif not locked:
             self.average = 0
         elif self.magnitude_valid:
             self.average += self.magnitude - (self.average >> FADE_AVG_SHIFT)
@@ -263,15 +265,18 @@ class Beam:
             tentative=self.detector.tentative(t), hold_defect=hold_defect, hold_settle=hold_settle,
             flush=downstream_flush, cfg=settings["lms"],
             taps=(target.tap_a, target.tap_b, target.tap_c), five_tap=target.five_tap)
+        timing_en = settings["timing"].timing_en
+        lost = self.reacquire.phase_lock and not timing_status["phase_lock"] and timing_en
+        reacquire_set = lost or fe_out.drift_disable
         reacquire = self.reacquire.step(
             downstream_flush, fe_out.gain_lock, fe_out.offset_lock, timing_status["phase_lock"],
             fe_out.drift_disable, fe_cfg.gain_en, fe_cfg.offset_en, settings["timing"].timing_en)
-        timing_en = settings["timing"].timing_en
         locked = ((fe_out.gain_lock or not fe_cfg.gain_en)
                   and (fe_out.offset_lock or not fe_cfg.offset_en)
                   and (timing_status["phase_lock"] or not timing_en))
         fade = self.fade.step(downstream_flush, settings["sova"], fe_out.gain_code & 255,
-                              self.posteq.error, locked, fe_out.defect or reacquire)
+                              self.posteq.error, locked,
+                              fe_out.defect or reacquire or reacquire_set)
         soft_bit, _ = self.detector.step(t, eq, downstream_flush, target, settings["sova"],
                                          int(bool(reacquire or fade)))
         beat = self.framer.output(t)

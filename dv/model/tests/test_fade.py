@@ -91,6 +91,16 @@ def test_lock_loss_restarts_the_average():
     assert not flag.level_hit
 
 
+def test_unreliable_span_holds_the_average():
+    flag = settled_flag()
+    run(flag, 4, 130)
+    average = flag.average
+
+    # out of lock inside a reacquisition span: average held, so the flag stays up
+    assert run(flag, 50, 130, error=40, locked=0, unreliable=1) == [1] * 50
+    assert flag.average == average
+
+
 def test_level_zero_turns_the_flag_off():
     off = SovaCfg(fade_level=0)
     flag = FadeFlag()

@@ -34,8 +34,9 @@ with one interrupt. Two builds share one core: `nrc_rdc1` with one beam and `nrc
 - 11-tap LMS post-equalizer fed by tentative decisions at depth 8.
 - Radix-4 Viterbi detector with a two-cycle ACS at one bit per cycle, modulo path metrics, and a
   register-exchange SOVA with a run-length guard, at a constant detection latency. Bits are
-  erased over defect spans and over the spans in which the loops acquire lock again after a
-  fade or a loss of phase lock.
+  erased over defect spans, over fades that weaken the signal while the loops stay locked
+  (judged on the gain code and the LMS error), and over the spans in which the loops acquire
+  lock again after a fade or a loss of phase lock.
 - Sync detection with window, flywheel and slip handling, fixed-length frames, and a two-frame
   output buffer that flags overflow in band.
 - Every beam stays idle after reset until firmware sets its enable.
