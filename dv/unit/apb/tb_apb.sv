@@ -289,8 +289,8 @@ module tb_apb;
         reset_value = 1 | (4 << 8) | (20 << 16);
       end
       12'h068: begin
-        writable = field(0, 4) | field(8, 6) | field(16, 6);
-        reset_value = 2 | (16 << 8) | (8 << 16);
+        writable = field(0, 4) | field(4, 4) | field(8, 6) | field(16, 6) | field(24, 6);
+        reset_value = 2 | (10 << 4) | (16 << 8) | (8 << 16) | (28 << 24);
       end
       12'h0C0: begin
         writable = 32'hFFFF_FFFF;
