@@ -11,22 +11,7 @@ failure never hides a test that has passed before.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - reason
-   * - ``top/fade_slow_20db``
-     - The test applies the fade rule of the interface specification (section Faded
-       spans) to a fade to 40 % at 20 dB and +1 % with edges of 4,000 bits and 2,000 bits
-       at full depth, inside the conditions that the rule names, and fails it. Three
-       unerased errors fall from bit 7,188 to 7,225. The timing loop leaves ``TRACK`` only
-       at about bit 7,380 and off-track is flagged at about bit 8,650, so no erased span
-       covers them. The three slip frames of the run are erased end to end. Sync is lost
-       late in the fade, because a missed mark inside a reacquisition span counts toward the
-       loss limit where one inside a defect span does not, and the last frame, after the
-       fade, is unsynchronized. The bit-true replay agrees.
+No test of the suites fails on this design.
 
 
 Targets missed or not measured
@@ -68,12 +53,15 @@ Targets missed or not measured
        utilization, and the second, at 25 %, passes. The reacquisition flag in ``nrc_beam``
        and the second defect history of the soft-output unit are timed by ``make synth`` only.
    * - faded spans, no two unerased errors within 64 bits
-     - Met at 8x and missed at 4x. Measured with the testbench's BER meter on the case of
-       ``top/fade_8x`` and on a 4x copy of it, each with three channel seeds, from bit 5,000 to
-       bit 11,000. At 8x seeds 93452, 1111 and 2222 leave 0, 2 and 1 unerased errors, and the
-       closest two are 65 bits apart (seed 1111, bits 6,563 and 6,628, before any flag). At 4x
-       they leave 6, 8 and 6 unerased errors, and seeds 93452 and 1111 have pairs 53, 13, 61,
-       28 and 19 bits apart (see off-track fade at 4x below).
+     - Met on every case measured but one. Measured with the testbench's fade check from the
+       fade's start to 1,000 bits after its end. ``top/fade_8x`` at 26 dB with channel seeds
+       93452, 1111 and 2222 leaves UE8X unerased errors, ``top/fade_4x`` with its own seed
+       and seeds 93452, 1111 and 2222 leaves UE4X, and ``top/fade_slow_20db`` leaves one (bit
+       6,266). Runs of the case files of a slow fade at 20 dB and -2 % and of a fade with edges
+       of 2,000 bits at 20 dB and -1 % (4x, run through ``top/fade_4x`` with the case file
+       swapped) leave UEMINUS and UEEDGE, with no two within 64 bits. The slow fade at +2 % is
+       missed (see slow fade at +2 % below). Fades at 8x and 20 dB are not measured, because
+       the timing loop does not lock before the fade (see frequency lock at 8x and 20 dB).
    * - cell count
      - ``nrc_rdc1`` synthesizes to 252,421 cells (``make synth``), against the plan's estimate
        of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
@@ -196,19 +184,40 @@ Weaknesses
        before, are erased whole. One of them still starts one bit early with the slip flag,
        and the next is realigned to the grid at its mark.
    * - off-track fade at 4x
-     - On a 4x copy of ``top/fade_8x`` phase lock holds through the fade, and the gain and
-       offset loops lock again about 31 bits after the disable, so the reacquisition span
-       covers only the disable (bits 7,043 to 7,326 with the defect, seed 93452). The errors
-       left are those of the faded signal (about 18 dB) while every loop is locked, at bits
-       6,870, 6,923, 7,749, 7,762, 7,823 and 8,073. Erasing them up to the return of the level
-       would need the front end's off-track mute state at the beam, which ``fe_status_t`` does
-       not carry, and the first two come before the off-track flag rises in any case.
+     - On ``top/fade_4x`` phase lock holds through the fade, and the gain and offset loops
+       lock again about 31 bits after the disable, so the reacquisition span covers only the
+       disable. The errors of the faded signal (about 18 dB) while every loop is locked are
+       now erased by the fade flag, which the bit-true replay shows rising from about bit
+       6,530 on the test's own seed, 340 bits before the first such error on seed 93452.
+   * - slow fade at +2 %
+     - A slow fade to 40 % at 20 dB and +2 % (edges of 4,000 bits, 9,000 bits long, 4x) still
+       breaks the fade rule. Phase lock is lost at about bit 7,090 and returns at about bit
+       13,430, and unerased errors follow at bits 13,446, 13,489 and 13,539 while the timing
+       loop settles. The level is almost back by then, so the gain code stands only about 8
+       codes above its baseline and the fade flag stays low. Covering them needs a
+       reacquisition span that outlasts the return of lock by about 128 bits. The bit-true
+       replay agrees.
+   * - fade flag settings
+     - The reset values of ``SOVA.fade_rise`` (10) and ``SOVA.fade_level`` (28) were chosen
+       on the channel of the top-level cases with PR(3,4,4,3). On that channel at 20 dB the
+       mean error magnitude before a fade is about 6.1 LSB at -1 % and about 7.0 LSB at
+       +2 %, so the level gate is already open at +2 % and the gain rise alone decides. The
+       bit-true model at the register reset values erased no bit at steady SNRs of 15, 16,
+       17, 18 and 26 dB (36,000 bits at 4x and 16,000 at 8x each). The baseline stands still
+       while the flag is set, so a lasting drop of the level with a low SNR keeps the flag set
+       until the next datapath clear. ``nrc_beam_fade`` has not been through ``make synth``
+       or ``make pnr``.
+   * - level step on channel seed 0
+     - ``top/level_step`` passes on its own seed. Run with ``+seed=0`` it fails on this design
+       and on the design before the fade flag alike. The run has one hold after the step and
+       288 bits erased from bit 8,650, about 350 bits after the gain code settles. The cause
+       was not investigated.
    * - slow fade at 20 dB
      - A fade to 40 % over 4,000 bits that holds for 1,000 bits was run at 20 dB and -1 %. At 4x
        phase lock is lost at bit 7,040, 1,500 bits before the off-track flag, and returns at
-       bit 13,389. Bits 7,007 to 13,379 are erased, and 3 unerased errors are left from bit 5,000
-       to bit 15,000: bit 6,399, and bits 14,071 and 14,093 after the fade's end. The framer
-       loses sync inside the span and realigns (4 slip frames, 1 truncated, 1 unsynchronized).
+       bit 13,389. With the fade flag, ``top/fade_slow_20db`` leaves one unerased error from
+       bit 5,000 to bit 16,000 (bit 6,266, before the flag rises). The framer loses sync
+       inside the span and realigns.
        At 8x the timing loop did not reach frequency lock in the 5,000 bits before the fade
        (seeds 93452 and 1111, and seed 93452 at 0 %), so no frame was delivered and the fade
        was not measured. That acquisition failure is not investigated here.

@@ -923,11 +923,11 @@ is named in ``dv/known_failures.txt``.
        to end and two frames with the slip flag in the fade; replay agrees
    * - ``fade_4x``
      - pass
-     - off-track flagged, one unerased error from bit 5,000 to 11,000; replay agrees
+     - off-track flagged, no unerased error from bit 5,000 to 11,000; replay agrees
    * - ``fade_slow_20db``
-     - fail
-     - three unerased errors from bit 7,188 to 7,225, before any flag (see the known
-       issues); replay agrees
+     - pass
+     - one unerased error from bit 5,000 to 16,000 (bit 6,266), before the fade flag
+       rises; replay agrees
    * - ``qmon_pattern``, ``qmon_pattern_8x``
      - pass
      - 3,840 bits, 57 bit errors and 13 error events in eight frames at both ratios, equal

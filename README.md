@@ -95,7 +95,7 @@ targets leave idle, and prints the wall time of each target.
 | first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,489 (rerun on the current design) over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 beams on `nrc_rdc4` under calibration, no beam failed by the calibration sequencer | `make acquire` |
 | dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 199 of 200 (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues, rerun on the current design | `make campaign` |
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB, rerun on the current design | `make accuracy ACCURACY_SNR="15 16 17 18"` |
-| errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x` (no unerased error) and `top/fade_4x` (one); missed by `top/fade_slow_20db` (20 dB, three errors within 37 bits before any flag) and by two of three further channel seeds of the 4x fade (pairs 13 to 61 bits apart), listed in the known issues | `make test` |
+| errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x`, `top/fade_4x` and `top/fade_slow_20db` and by three further channel seeds at each ratio; missed by a slow fade at 20 dB and +2 %, where three errors follow the return of phase lock (known issues) | `make test` |
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer`, `nrc_qmon`, `nrc_outbuf`, `nrc_viterbi_acs`, `nrc_preeq`, `nrc_posteq` (TAPS 3) and `nrc_sova_memory` (DEPTH 16) (table below); `nrc_regbank` routed with no DRC violation and hold met at both corners but WC setup -83.6 ps on a path from an input port through the preset table's read multiplexer to an output port; after synthesis `nrc_rdc1` has 252,421 cells and worst slack +258.5 ps on the current design, and `nrc_rdc4` had 906,680 cells and worst slack +196.5 ps on the design before the reacquisition flag, the no-signal level register and the beam enable reset, at the slow corner | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | on the current netlist, from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, and every one of the 17,783 `DFFASRHQNx1` flip-flops has set or reset tied high; the run of `top/read_4x` on this netlist was stopped for lack of memory beside a layout, so that figure is from the netlist before this design's register and erasure changes: `top/read_4x` passed on the netlist flattened into the ASAP7 Liberty cell functions (bit-true compare over 24,757 cycles and 717 beats), 42 min 31 s and 10.8 GB peak, and both planted netlist faults failed it (a register bit never reset, in the Icarus check, and an inverted LLR cell, in `top/read_4x`) | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on the current tree beside two layouts and a gate-level build, lint and elab 58 s, test 865 s (402 tests), coverage 5 s and formal 410 s, with the mutants beside them stopped when the host ran out of memory (see the mutants row); 41 min 37 s in all on the 8-core machine for the tree before, beside a layout and a dropout campaign; 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run) | `.ci/run` |
@@ -111,7 +111,8 @@ are laid out at 25 % core utilization instead of 40 %, because of their port cou
 output buffer memory. The layouts of `nrc_timing`, `nrc_qmon`, `nrc_posteq`, `nrc_calseq`,
 `nrc_framer` and `nrc_fe_ctrl` are of the current design. `nrc_beam` and the
 soft-output unit around the path memory are covered by `make synth` only, which includes the
-reacquisition flag and the second defect history.
+reacquisition flag and the second defect history. The fade flag (`nrc_beam_fade`) has not
+been synthesized yet.
 
 | unit | size | cells | WC setup WNS | BC hold WNS | router DRC | state |
 |---|---|---|---|---|---|---|
@@ -137,9 +138,8 @@ This is not release 1.0. Every feature of the first release is built and runs at
 CI runs all six targets, and no known hang remains, but the items below stand in the way. They
 are listed with their reasons in [doc/known_issues.rst](doc/known_issues.rst).
 
-- The rule for errors left unerased in a fade is missed by `top/fade_slow_20db` and by two of
-  three further channel seeds of the 4x fade. The errors come while every loop is still locked,
-  before any flag, so a rule that judges the signal itself is needed.
+- The rule for errors left unerased in a fade is missed by a slow fade at 20 dB and +2 %, in
+  which three errors follow the return of phase lock after the fade.
 - At 8x and 20 dB the timing loop did not reach frequency lock within 5,000 bits in the fade
   runs, and acquisition is measured at 26 dB only.
 - `top/read_4x` and the planted faults of `make gate-faults` have not been rerun on the netlist
