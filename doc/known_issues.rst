@@ -54,12 +54,12 @@ Targets missed or not measured
        and the second defect history of the soft-output unit are timed by ``make synth`` only.
    * - faded spans, no two unerased errors within 64 bits
      - Met on every case measured but one. Measured with the testbench's fade check from the
-       fade's start to 1,000 bits after its end. ``top/fade_8x`` at 26 dB with channel seeds
-       93452, 1111 and 2222 leaves UE8X unerased errors, ``top/fade_4x`` with its own seed
-       and seeds 93452, 1111 and 2222 leaves UE4X, and ``top/fade_slow_20db`` leaves one (bit
-       6,266). Runs of the case files of a slow fade at 20 dB and -2 % and of a fade with edges
-       of 2,000 bits at 20 dB and -1 % (4x, run through ``top/fade_4x`` with the case file
-       swapped) leave UEMINUS and UEEDGE, with no two within 64 bits. The slow fade at +2 % is
+       fade's start to 1,000 bits after its end. At 26 dB ``top/fade_8x`` leaves no unerased
+       error on its own seed and 0, 0 and 1 on channel seeds 93452, 1111 and 2222, and
+       ``top/fade_4x`` leaves none on its own seed or on those three. ``top/fade_slow_20db``
+       leaves one (bit 6,266). A slow fade at 20 dB and -2 % and a fade with edges of 2,000
+       bits at 20 dB and -1 % (both 4x, run through ``top/fade_4x`` with the case file
+       swapped) leave two and one. The slow fade at +2 % is
        missed (see slow fade at +2 % below). Fades at 8x and 20 dB are not measured, because
        the timing loop does not lock before the fade (see frequency lock at 8x and 20 dB).
    * - cell count
@@ -233,12 +233,13 @@ Weaknesses
        gate-faults`` was not rerun. Both last passed on the netlist before the reacquisition
        flag, the no-signal level register and the beam enable reset.
    * - erased frames in a fade
-     - A fade to 40 % erases whole frames rather than leaving a burst of errors.
-       ``top/fade_8x`` erases two frames of 1,024 bits end to end and 652 bits of the frames
-       around them, ``top/fade_4x`` 1,419 bits over four frames, and ``top/fade_slow_20db``
-       six frames end to end. The ECC cannot rebuild a frame that is erased end to end, so
-       such a fade still loses frames, now flagged in band. Before the reacquisition
-       erasure the same runs left 383, 8 and 2,200 unerased errors in bursts.
+     - A fade to 40 % erases whole frames rather than leaving a burst of errors. Before the
+       fade flag, ``top/fade_8x`` erased two frames of 1,024 bits end to end and 652 bits of
+       the frames around them, ``top/fade_4x`` 1,419 bits over four frames, and
+       ``top/fade_slow_20db`` six frames end to end. The fade flag widens these spans, and
+       the frame counts were not measured again. The ECC cannot rebuild a frame that is
+       erased end to end, so such a fade still loses frames, now flagged in band. Before the
+       reacquisition erasure the same runs left 383, 8 and 2,200 unerased errors in bursts.
    * - start from distant initial codes
      - ``top/late_signal_init`` starts a beam from ``FE_INIT`` gain 0x64 and offset -5. After the
        restart on the signal the drift test arms at gain lock while the gain code still climbs,

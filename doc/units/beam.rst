@@ -165,8 +165,9 @@ Fade flag
 ---------
 
 A fade that stays short of a defect weakens the signal while every loop
-remains locked. At 20 dB the detector makes errors once the amplitude is about
-1.5 dB down, long before the front end flags off-track, and an error event of
+remains locked. On the channel of the top-level cases at 20 dB the detector
+makes errors once the amplitude is about 1.5 dB down, long before the front
+end flags off-track, and an error event of
 the PRML detector is often two or more bits long. ``nrc_beam_fade`` therefore
 judges the signal itself and keeps a flag, ``fade_q``, that marks strobes as
 unreliable in the same way as ``reacquire_q``.
@@ -227,10 +228,9 @@ later.
      - ``enabled_q`` and ``level_hit_q`` and gain_late_q >= rise_threshold_q
 
 A strobe that arrives at ``nrc_sova`` in cycle *t* is unreliable when
-``fade_q`` is 1 in cycle *t*. The error of a strobe reaches the flag about
-ten strobes after the strobe, because the tentative decision is taken at depth
-8, and ``SOVA.guard_pre`` covers that delay as it does for the reacquisition
-flag. A gain code that rises by ``fade_rise`` sets ``fade_q`` three cycles
+``fade_q`` is 1 in cycle *t*. The error of a strobe reaches the flag 10 to 20
+strobes after the strobe, because the tentative decision is taken at depth 8,
+and ``SOVA.guard_pre`` reaches back over most of that delay. A gain code that rises by ``fade_rise`` sets ``fade_q`` three cycles
 later when the average is already at the level. The flag adds nothing to the
 detection latency and takes nothing from the timing loop.
 
