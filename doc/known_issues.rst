@@ -27,6 +27,21 @@ Failing tests
        late in the fade, because a missed mark inside a reacquisition span counts toward the
        loss limit where one inside a defect span does not, and the last frame, after the
        fade, is unsynchronized. The bit-true replay agrees.
+   * - ``top/stress_regs``
+     - A calibration start on a beam that reads with its gain code away from
+       ``FE_INIT.gain_init`` puts ``gain_init`` on ``gain_code_o`` one cycle
+       earlier than the bit-true model does. With beam 0 reading at gain code
+       144 and ``CAL_CTRL`` = 0x0000_0105 executed at the register bank in
+       cycle *t*, the model holds 144 through cycle *t* + 3 and gives 128 from
+       *t* + 4, and the design gives 128 from *t* + 3. The offset code agrees.
+       The calibration sequencer unit specification contradicts itself on
+       this cycle. Its Acquisition section holds the masked beams in flush
+       with every loop disabled, which clears the gain register one cycle
+       earlier, as the design does, while its step table keeps ``gain_en`` on
+       during the flush, as the model does. The specification must settle it
+       before the design or the model is changed. Every other check of the
+       test passes, and ``top/stress_regs_calibration-0`` runs the same
+       operations without calibration runs and passes.
 
 
 Targets missed or not measured

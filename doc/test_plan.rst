@@ -946,6 +946,106 @@ The fade and quality monitor rows come from runs of the whole ``dv/top`` suite w
 The figures of ``make campaign``, ``make acquire`` and ``make accuracy`` are
 given in the README with the target that measured them.
 
+Stress tests
+------------
+
+The tests of ``dv/top/nrc_tb_stress.svh`` draw every choice from ``+seed``
+(through ``+verilator+seed``, which the runner sets to the same value), so a
+run is repeated exactly by its seed. Each reads a channel of its own at 4x with
+512-bit frames and 30 dB SNR (``top_stress_bp.json``, ``top_stress_regs.json``,
+``top_stress_reset.json``) and ends with the bit-true replay. In these tests
+every output port must be known at every core clock edge and ``pready_o`` and
+``pslverr_o`` at every bus clock edge, and the recovery bound after an enable,
+a flush or a core reset is 6,318 cycles to the first accepted frame start,
+which is the first sync at bit 3,000, the framer delay, the detection latency
+and one beat at 2 cycles per bit. A frame start accepted within 222 cycles of
+the enable was buffered before it and does not count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - test
+     - stimulus and checks
+   * - ``stress_bp``
+     - The sink runs through random phases until 20,000 input lines before
+       the end of the channel (40,000 bits): ``tready`` always high, high in a
+       random 5 to 95 % of cycles, toggling every cycle, bursts of stalls of 1
+       to 60 cycles, and long stalls. A long stall follows 600 cycles of free
+       flow and lasts either 300 to 7,500 cycles, which must lose no beat, or
+       9,200 to 16,000 cycles, which must lose beats and leave
+       ``OUTBUF_LEVEL`` at 256 to 258 (the level counts the beats in flight
+       and in the output register, see the output buffer unit specification).
+       ``CNT_LOST_BEATS`` is read before and at the end of each long stall.
+       Afterwards the frames are aligned to the transmitted bits. A frame must
+       start exactly where the beats before it end unless it carries the
+       overflow flag, a frame with the flag must stay on the frame grid, the
+       beats missing at the flags must add up to ``CNT_LOST_BEATS``, the frames
+       with the flag must be as many as the long stalls that lost beats, and
+       ``EVENT.overflow`` must be set exactly when one did.
+   * - ``stress_regs``
+     - The sink takes 70 to 100 % of cycles. Operations are drawn with gaps of
+       up to 1,500 cycles until 16,000 input lines before the end of the
+       channel (40,000 bits), and at least 12 must fit (``+operations``):
+
+       * a flush: the beam is disabled, its stream must close the open frame
+         with ``tlast`` and then stay silent, an RW-I write and a framer clear
+         through ``FRAME_CTRL`` may follow and must be accepted, and the beam
+         is enabled again;
+       * an RW-I write (``SYNC_PATTERN``, ``FRAME_LEN``, ``SOVA`` with random
+         strobes or ``FE_QUIET``, each with its value in force) while the beam
+         runs, which must end with PSLVERR and leave ``FRAME_LEN`` unchanged;
+       * a write of ``PEQ_SHADOW[1]``, a swap with cutoff code 8 or 9 and a
+         second write of ``PEQ_SHADOW[1]``. Each must end with PSLVERR exactly
+         when it is executed in cycles *t* + 2 to *t* + 25 after a swap with a
+         new cutoff code executed in cycle *t* (the pending span of the
+         pre-equalizer unit specification with ``afe_latency`` 24);
+       * ``LMS.lms_en`` or the gain and offset loop enables cleared for up to
+         3,000 cycles;
+       * a quality monitor start;
+       * a calibration run (see below);
+       * a random ``EVENT_EN`` and a W1C of random ``EVENT`` bits with random
+         strobes;
+       * ``CNT_CLEAR`` of random counters;
+       * a write to an unmapped preset address, which must end with PSLVERR.
+
+       The calibration run starts acquisition on beam 0, writes 1 to 5 of the
+       owned registers ``LMS``, ``FE_CTRL``, ``CTRL``, ``PEQ_SHADOW[2]``,
+       ``CAL_SETTLE`` and ``QM_CTRL``, sometimes ``CAL_CTRL`` without an
+       action bit (OKAY), and aborts. ``CAL_STATUS`` must then show ``busy``
+       clear and ``done`` or ``fail``. With ``done`` clear the run was busy up
+       to the abort, so every owned write must have ended with PSLVERR.
+       Otherwise the run ended on its own, and no owned write may be refused
+       after one was accepted. Every owned register must read the value that
+       the accepted writes give it. After every operation ``IRQ_STATUS`` and
+       ``irq_o`` are checked against two reads of ``EVENT`` around them. Every
+       write must be executed exactly once at the register bank, with a bus
+       response that agrees with the bank's ``error_o``. The stream must not
+       overflow, phase lock must hold at the end, and the bit-true replay must
+       agree. With ``+calibration=0`` a flush is drawn in place of the
+       calibration run.
+   * - ``stress_reset``
+     - The sink takes 60 to 100 % of cycles. Four resets come at random
+       cycles 200 to 3,200 cycles apart, each a core reset or a bus reset
+       alone and each kind at least once, while a second thread reads ``ID``
+       and ``STATUS`` and writes ``FE_INIT`` and ``EVENT_EN`` through the
+       reset and its release. A core reset lasts 1 to 40 core cycles or a
+       third of one, and half of them come after the stream has been stalled
+       for up to 10,000 cycles, so some meet a full buffer. A bus reset lasts
+       1 to 12 bus cycles or a third of one. Every access must end with OKAY,
+       with PSLVERR and read data 0, or be abandoned by the bus reset, and
+       ``ID`` must read its value. After a core reset ``CTRL`` must read 0
+       (retried while the reset epoch refuses it) and ``FE_INIT`` its reset
+       value (its writes stop when the reset is asserted), the read is
+       configured again and a frame must start within the recovery bound.
+       After a bus reset ``CTRL`` and ``SYNC_PATTERN`` must keep their
+       values, ``FE_INIT`` must hold the value of the last accepted write or
+       of a write that the reset abandoned after it, and the stream must go
+       on. From the last core reset to the end of the channel (32,000 bits)
+       there must be at least 4 full frames and no overflow, truncated or
+       unsynchronized frame, and the replay of the traces started in that
+       reset must agree.
+
 Four-beam build
 ---------------
 
@@ -1222,3 +1322,30 @@ fast build. The write or read at the core reset release ended with PSLVERR in ea
 Over the 20 seeds of ``make acquire``, ``cal_acquire`` finds every first sync by bit
 2,027, but 8 runs fail its check because one or two beams reach frequency lock after the
 640 bits of the first three steps and are reported failed (see the known issues).
+
+Beams switched under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``stress_beams4`` (``dv/top4/nrc_tb4_stress.svh``) draws every choice from
+``+seed``. Every beam reads its own channel (``top4_stress.json``, 20,000 bits)
+with ``tready`` high in a random 50 to 100 % of cycles, which never fills a
+buffer. Up to 12 operations (``+operations``) are drawn with gaps of up to
+2,500 cycles on beams 1 to 3, as long as 10,000 input lines of the channel
+remain, and at least 8 must fit. Beam 0 is never touched. The operations are:
+
+* a flush of one beam, disabled for up to 200 cycles;
+* a disable or an enable of one beam;
+* a swap of one beam with its bank and cutoff code unchanged;
+* a W1C of every event and a clear of every counter of one beam;
+* a flush of beams 1 to 3 together, disabled for up to 400 cycles.
+
+After each enable a frame start of that beam must be accepted within the
+recovery bound of the stress tests of ``nrc_rdc1``. Every output must stay known,
+and every access must end within 5 ``pclk_i`` plus 8 ``clk_i`` cycles. Beam 0
+must pass the checks of ``stream4`` for a reading beam. On beams 1 to 3 no frame
+may carry the overflow, slip or unsynchronized flag, at most one frame per
+disable may be truncated, and every frame of 5 beats or more but the last must
+match its own source. Two frames of a beam must follow each other without a gap
+in the transmitted bits unless a switch or swap of that same beam fell between
+their starts, so a switch of another beam shows as a break. The bit-true replay
+of all four beams must agree.

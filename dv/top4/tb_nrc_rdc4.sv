@@ -2193,6 +2193,7 @@ module tb_top4;
       "idle_after_reset4": test_idle_after_reset4();
       "cal_idle_start": test_cal_idle_start();
       "qmon4": test_qmon4(2);
+      "stress_beams4": test_stress_beams4();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
@@ -2201,5 +2202,6 @@ module tb_top4;
   `include "nrc_tb4_reset_tests.svh"
   `include "nrc_tb4_idle_tests.svh"
   `include "nrc_tb4_qmon_tests.svh"
+  `include "nrc_tb4_stress.svh"
 
 endmodule
