@@ -971,8 +971,11 @@ the enable was buffered before it and does not count.
      - The sink runs through random phases until 20,000 input lines before
        the end of the channel (40,000 bits): ``tready`` always high, high in a
        random 5 to 95 % of cycles, toggling every cycle, bursts of stalls of 1
-       to 60 cycles, and long stalls. A long stall follows 600 cycles of free
-       flow and lasts either 300 to 7,500 cycles, which must lose no beat, or
+       to 60 cycles, a stall to just short of full (7,800 to 8,400 cycles)
+       followed by ``tready`` in 2 to 5 % of cycles for 2,000 to 6,000 cycles,
+       so that the buffer sits at the full mark, and long stalls. A long stall
+       follows 600 cycles of free flow and lasts either 300 to 7,500 cycles,
+       which must lose no beat, or
        9,200 to 16,000 cycles, which must lose beats and leave
        ``OUTBUF_LEVEL`` at 256 to 258 (the level counts the beats in flight
        and in the output register, see the output buffer unit specification).
@@ -981,8 +984,9 @@ the enable was buffered before it and does not count.
        start exactly where the beats before it end unless it carries the
        overflow flag, a frame with the flag must stay on the frame grid, the
        beats missing at the flags must add up to ``CNT_LOST_BEATS``, the frames
-       with the flag must be as many as the long stalls that lost beats, and
-       ``EVENT.overflow`` must be set exactly when one did.
+       with the flag must be at least as many as the long stalls that lost
+       beats (as many when no phase sat at the full mark), and
+       ``EVENT.overflow`` must be set exactly when beats were lost.
    * - ``stress_regs``
      - The sink takes 70 to 100 % of cycles. Operations are drawn with gaps of
        up to 1,500 cycles until 16,000 input lines before the end of the
@@ -991,7 +995,9 @@ the enable was buffered before it and does not count.
        * a flush: the beam is disabled, its stream must close the open frame
          with ``tlast`` and then stay silent, an RW-I write and a framer clear
          through ``FRAME_CTRL`` may follow and must be accepted, and the beam
-         is enabled again;
+         is enabled again. In a third of the flushes the stream is stalled for
+         8,000 to 12,000 cycles before the disable and up to 300 cycles after
+         it, so the disable meets a full buffer;
        * an RW-I write (``SYNC_PATTERN``, ``FRAME_LEN``, ``SOVA`` with random
          strobes or ``FE_QUIET``, each with its value in force) while the beam
          runs, which must end with PSLVERR and leave ``FRAME_LEN`` unchanged;
@@ -1021,8 +1027,8 @@ the enable was buffered before it and does not count.
        ``irq_o`` are checked against two reads of ``EVENT`` around them. Every
        write must be executed exactly once at the register bank, with a bus
        response that agrees with the bank's ``error_o``. The stream must not
-       overflow, phase lock must hold at the end, and the bit-true replay must
-       agree. With ``+calibration=0`` a flush is drawn in place of the
+       overflow unless a flush met a full buffer, phase lock must hold at the
+       end, and the bit-true replay must agree. With ``+calibration=0`` a flush is drawn in place of the
        calibration run.
    * - ``stress_reset``
      - The sink takes 60 to 100 % of cycles. Four resets come at random

@@ -179,6 +179,7 @@ task automatic test_stress_backpressure();
   int unsigned lost_by_bits;
   int unsigned overflow_stalls = 0;
   int unsigned quiet_stalls = 0;
+  int unsigned edge_phases = 0;
   int unsigned phases = 0;
   start_read_traffic("stress_bp", 0, 32);
   stress_watch = 1'b1;
@@ -186,7 +187,7 @@ task automatic test_stress_backpressure();
 
   // the longest phase ends before the source does
   while (u_afe.lines + 20000 < stress_source_lines()) begin
-    int unsigned kind = $urandom_range(5);
+    int unsigned kind = $urandom_range(6);
     int unsigned length;
     phases++;
     case (kind)
@@ -214,6 +215,19 @@ task automatic test_stress_backpressure();
           sink.hold = 1'b0;
           core_clocks(1 + $urandom_range(20));
         end
+      end
+      4: begin
+        // a stall to just short of full, then tready in 2 to 5 % of cycles, so the buffer
+        // sits at the full mark and drops beats now and then
+        sink.ready_percent = 100;
+        core_clocks(600);
+        edge_phases++;
+        sink.hold = 1'b1;
+        core_clocks(7800 + $urandom_range(600));
+        sink.ready_percent = 2 + $urandom_range(3);
+        sink.hold = 1'b0;
+        core_clocks(2000 + $urandom_range(4000));
+        sink.ready_percent = 100;
       end
       default: begin
         // The buffer is drained first, so a stall of 7,500 cycles (234 beats) cannot fill it
@@ -252,9 +266,9 @@ task automatic test_stress_backpressure();
   frames = check_stream();
   meter  = measure_ber(frames);
   stress_check_continuity(frames, meter, lost_by_bits);
-  $display("stress_bp: %0d phases, %0d stalls with overflow, %0d without", phases, overflow_stalls,
-           quiet_stalls);
-  if (frames.overflows != overflow_stalls)
+  $display("stress_bp: %0d phases, %0d stalls with overflow, %0d without, %0d at the full mark",
+           phases, overflow_stalls, quiet_stalls, edge_phases);
+  if (edge_phases == 0 ? frames.overflows != overflow_stalls : frames.overflows < overflow_stalls)
     fail($sformatf(
          "%0d frames flagged overflow after %0d overflowing stalls",
          frames.overflows,
@@ -265,8 +279,8 @@ task automatic test_stress_backpressure();
     fail($sformatf(
          "CNT_LOST_BEATS %0d, %0d beats missing by the transmitted bits", value, lost_by_bits));
   read_beam("EVENT", value);
-  if (value[0] != (overflow_stalls != 0))
-    fail($sformatf("EVENT.overflow %b after %0d overflowing stalls", value[0], overflow_stalls));
+  if (value[0] != (lost_by_bits != 0))
+    fail($sformatf("EVENT.overflow %b after %0d lost beats", value[0], lost_by_bits));
   bittrue_compare();
 endtask
 
@@ -350,13 +364,26 @@ task automatic stress_swap();
   stress_expect("PEQ_SHADOW[1] write after a swap", error, stress_swap_pending(at), at);
 endtask
 
+int unsigned stress_full_flushes = 0;
+
+// a third of the flushes come with the stream stalled long enough to fill the buffer
 task automatic stress_flush();
   bit error;
   longint unsigned at;
   int unsigned closed;
+  bit full = $urandom_range(2) == 0;
+  if (full) begin
+    stress_full_flushes++;
+    sink.hold = 1'b1;
+    core_clocks(8000 + $urandom_range(4000));
+  end
   stress_write(global_addr("CTRL"), 32'h0, error, at);
   stress_expect("CTRL write clearing beam_en", error, 1'b0, at);
   stress_enabled = 1'b0;
+  if (full) begin
+    core_clocks($urandom_range(300));
+    sink.hold = 1'b0;
+  end
 
   // the beat that closes the open frame leaves the framer some cycles after the write
   core_clocks(200);
@@ -598,7 +625,8 @@ task automatic test_stress_registers();
   if (value[3] !== 1'b1) fail($sformatf("STATUS %h, no phase lock at the end", value));
   wait_channel_end();
   frames = check_stream();
-  if (frames.overflows != 0) fail("overflow under register traffic");
+  $display("stress_regs: %0d flushes with a full buffer", stress_full_flushes);
+  if (frames.overflows != 0 && stress_full_flushes == 0) fail("overflow under register traffic");
   bittrue_compare();
 endtask
 
