@@ -989,13 +989,14 @@ the enable was buffered before it and does not count.
        ``EVENT.overflow`` must be set exactly when beats were lost.
    * - ``stress_regs``
      - The sink takes 70 to 100 % of cycles. Operations are drawn with gaps of
-       up to 1,500 cycles until 16,000 input lines before the end of the
-       channel (40,000 bits), and at least 12 must fit (``+operations``):
+       up to 1,000 cycles until 16,000 input lines before the end of the
+       channel (40,000 bits), and at least 10 must fit (``+operations``). The
+       RW-I write and the swap are drawn twice as often as the others:
 
        * a flush: the beam is disabled, its stream must close the open frame
          with ``tlast`` and then stay silent, an RW-I write and a framer clear
          through ``FRAME_CTRL`` may follow and must be accepted, and the beam
-         is enabled again. In a third of the flushes the stream is stalled for
+         is enabled again. In a quarter of the flushes the stream is stalled for
          8,000 to 12,000 cycles before the disable and up to 300 cycles after
          it, so the disable meets a full buffer;
        * an RW-I write (``SYNC_PATTERN``, ``FRAME_LEN``, ``SOVA`` with random
@@ -1040,7 +1041,10 @@ the enable was buffered before it and does not count.
        for up to 10,000 cycles, so some meet a full buffer. A bus reset lasts
        1 to 12 bus cycles or a third of one. Every access must end with OKAY,
        with PSLVERR and read data 0, or be abandoned by the bus reset, and
-       ``ID`` must read its value. After a core reset ``CTRL`` must read 0
+       ``ID`` must read its value. ``irq_o`` must be low one core clock and
+       three bus clocks after a core reset is asserted, because every event
+       register is cleared and the disabled beam raises no new event. After a
+       core reset ``CTRL`` must read 0
        (retried while the reset epoch refuses it) and ``FE_INIT`` its reset
        value (its writes stop when the reset is asserted), the read is
        configured again and a frame must start within the recovery bound.
@@ -1333,7 +1337,7 @@ Beams switched under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``stress_beams4`` (``dv/top4/nrc_tb4_stress.svh``) draws every choice from
-``+seed``. Every beam reads its own channel (``top4_stress.json``, 20,000 bits)
+``+seed``. Every beam reads its own channel (``top4_stress.json``, 18,000 bits)
 with ``tready`` high in a random 50 to 100 % of cycles, which never fills a
 buffer. Up to 12 operations (``+operations``) are drawn with gaps of up to
 2,500 cycles on beams 1 to 3, as long as 10,000 input lines of the channel

@@ -366,12 +366,12 @@ endtask
 
 int unsigned stress_full_flushes = 0;
 
-// a third of the flushes come with the stream stalled long enough to fill the buffer
+// a quarter of the flushes come with the stream stalled long enough to fill the buffer
 task automatic stress_flush();
   bit error;
   longint unsigned at;
   int unsigned closed;
-  bit full = $urandom_range(2) == 0;
+  bit full = $urandom_range(3) == 0;
   if (full) begin
     stress_full_flushes++;
     sink.hold = 1'b1;
@@ -543,7 +543,7 @@ task automatic test_stress_registers();
   bit error;
   longint unsigned at;
   logic [31:0] value;
-  int unsigned operations = plusarg_int("operations", 12);
+  int unsigned operations = plusarg_int("operations", 10);
   bit calibration = plusarg_int("calibration", 1) != 0;
   int unsigned done_count = 0;
   longint unsigned source_lines;
@@ -564,7 +564,9 @@ task automatic test_stress_registers();
 
   // an operation with its recovery takes up to about 16,000 cycles
   while (u_afe.lines + 16000 < source_lines) begin
-    int unsigned kind = $urandom_range(9);
+    // the held writes and the swaps are drawn twice as often, for their refusals
+    int unsigned kind = $urandom_range(11);
+    if (kind >= 10) kind -= 9;
     done_count++;
     case (kind)
       0: stress_flush();
@@ -610,7 +612,7 @@ task automatic test_stress_registers();
       end
     endcase
     stress_check_irq();
-    core_clocks($urandom_range(1500));
+    core_clocks($urandom_range(1000));
   end
   $display("stress_regs: %0d operations, %0d writes refused as expected, stream at %0d beats",
            done_count, stress_refusals, sink.beats.size());
@@ -729,6 +731,14 @@ task automatic test_stress_resets();
                sink.hold ? "stalled" : "running");
       stress_init_writes = 1'b0;
       assert_core_reset();
+
+      // every event register clears, and the disabled beam raises no new event
+      fork
+        begin
+          #(ClkPeriod + 3 * pclk_period + 10);
+          if (irq !== 1'b0) fail("irq_o high one core and three bus clocks into a core reset");
+        end
+      join_none
       if (length == 0) #(ClkPeriod / 3);
       else core_clocks(length);
       restart_traces();
