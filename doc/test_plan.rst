@@ -1337,25 +1337,28 @@ Beams switched under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``stress_beams4`` (``dv/top4/nrc_tb4_stress.svh``) draws every choice from
-``+seed``. Every beam reads its own channel (``top4_stress.json``, 18,000 bits)
-with ``tready`` high in a random 50 to 100 % of cycles, which never fills a
-buffer. Up to 12 operations (``+operations``) are drawn with gaps of up to
-2,500 cycles on beams 1 to 3, as long as 10,000 input lines of the channel
-remain, and at least 8 must fit. Beam 0 is never touched. The operations are:
+``+seed``. Every beam reads its own channel (``top4_stress.json``, 22,000 bits)
+with ``tready`` high in a random 50 to 100 % of cycles, which alone never fills
+a buffer. Up to 12 operations (``+operations``) are drawn with gaps of up to
+2,500 cycles on beams 1 to 3, as long as 12,000 input lines of the channel
+remain, and at least 6 must fit. Beam 0 is never touched. The operations are:
 
 * a flush of one beam, disabled for up to 200 cycles;
 * a disable or an enable of one beam;
 * a swap of one beam with its bank and cutoff code unchanged;
 * a W1C of every event and a clear of every counter of one beam;
+* the stream of one beam held for 8,800 to 10,000 cycles, so that its buffer
+  overflows while the other beams run;
 * a flush of beams 1 to 3 together, disabled for up to 400 cycles.
 
 After each enable a frame start of that beam must be accepted within the
 recovery bound of the stress tests of ``nrc_rdc1``. Every output must stay known,
 and every access must end within 5 ``pclk_i`` plus 8 ``clk_i`` cycles. Beam 0
 must pass the checks of ``stream4`` for a reading beam. On beams 1 to 3 no frame
-may carry the overflow, slip or unsynchronized flag, at most one frame per
-disable may be truncated, and every frame of 5 beats or more but the last must
-match its own source. Two frames of a beam must follow each other without a gap
-in the transmitted bits unless a switch or swap of that same beam fell between
-their starts, so a switch of another beam shows as a break. The bit-true replay
-of all four beams must agree.
+may carry the slip or unsynchronized flag, at most one frame per held stream
+may carry the overflow flag, at most one frame per disable or held stream may
+be truncated, and every frame of 5 beats or more but the last must match its
+own source. Two frames of a beam must follow each other without a gap in the
+transmitted bits unless a switch, a swap or a held stream of that same beam fell
+between their starts, so a switch or an overflow of another beam shows as a
+break. The bit-true replay of all four beams must agree.

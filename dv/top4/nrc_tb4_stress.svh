@@ -29,6 +29,7 @@ localparam int unsigned StressRecovery = 2 * (3000 + FramerDelay + DetectLatency
 logic [Beams-1:0] stress_on;
 longint unsigned stress_touch[Beams][$];
 int unsigned stress_disables[Beams];
+int unsigned stress_overflows[Beams];
 
 task automatic stress_ctrl(logic [Beams-1:0] enables);
   apb_status_e status;
@@ -73,13 +74,20 @@ task automatic stress_check_beam(int beam, nrc_stream_checker frames);
   $display("beam %0d: %0d errors in %0d bits, %0d frames aligned, %0d not, %0d switches", beam,
            meter.errors, meter.compared, meter.frames_aligned, meter.frames_unaligned,
            stress_touch[beam].size());
-  if (frames.overflows != 0) fail($sformatf("beam %0d: overflow under light backpressure", beam));
-  if (frames.truncated > stress_disables[beam])
+  if (frames.overflows > stress_overflows[beam])
     fail($sformatf(
-         "beam %0d: %0d truncated frames after %0d disables",
+         "beam %0d: %0d overflow frames after %0d long stalls",
+         beam,
+         frames.overflows,
+         stress_overflows[beam]
+         ));
+  if (frames.truncated > stress_disables[beam] + stress_overflows[beam])
+    fail($sformatf(
+         "beam %0d: %0d truncated frames after %0d disables and %0d long stalls",
          beam,
          frames.truncated,
-         stress_disables[beam]
+         stress_disables[beam],
+         stress_overflows[beam]
          ));
   if (frames.slips != 0 || frames.unsynced != 0)
     fail($sformatf(
@@ -128,6 +136,7 @@ task automatic test_stress_beams4();
   stress_on = '1;
   for (int b = 0; b < Beams; b++) begin
     stress_disables[b] = 0;
+    stress_overflows[b] = 0;
     sink[b].ready_percent = 50 + $urandom_range(50);
   end
   start_beams("top4_stress", '0);
@@ -136,13 +145,13 @@ task automatic test_stress_beams4();
   stress_watch = 1'b1;
   for (int b = 0; b < Beams; b++) stress_wait_frame4(b, "start");
 
-  // an operation with its recovery takes up to about 10,000 cycles
-  while (count < operations && g_beam[0].u_afe.lines + 10000 < source_lines) begin
+  // an operation with its recovery takes up to about 12,000 cycles
+  while (count < operations && g_beam[0].u_afe.lines + 12000 < source_lines) begin
     int beam = 1 + $urandom_range(Beams - 2);
     logic [Beams-1:0] enables = stress_on;
     count++;
     case ($urandom_range(
-        4
+        5
     ))
       0: begin
         $display("operation %0d: flush of beam %0d at cycle %0d", count, beam, cycle);
@@ -174,6 +183,18 @@ task automatic test_stress_beams4();
         if (status != APB_OKAY)
           fail($sformatf("beam %0d: CNT_CLEAR ended %s", beam, status.name()));
       end
+      4: begin
+        // one stream held until its buffer overflows while the others run
+        int unsigned length = 8800 + $urandom_range(1200);
+        $display("operation %0d: stream of beam %0d held for %0d cycles at cycle %0d", count, beam,
+                 length, cycle);
+        stress_touch[beam].push_back(sink[beam].cycle);
+        sink[beam].hold = 1'b1;
+        core_clocks(length);
+        sink[beam].hold = 1'b0;
+        stress_touch[beam].push_back(sink[beam].cycle);
+        if (stress_on[beam]) stress_overflows[beam]++;
+      end
       default: begin
         // every switched beam at once, beam 0 left on
         $display("operation %0d: beams 1 to 3 flushed together at cycle %0d", count, cycle);
@@ -192,7 +213,7 @@ task automatic test_stress_beams4();
     for (int b = 1; b < Beams; b++) stress_wait_frame4(b, "final enable");
   end
   $display("stress_beams4: %0d operations", count);
-  if (count < 8) fail($sformatf("%0d operations before the sources ended, expected 8", count));
+  if (count < 6) fail($sformatf("%0d operations before the sources ended, expected 6", count));
   wait_beams_end('0);
   for (int b = 0; b < Beams; b++) frames[b] = check_stream(b);
   check_reading_beam(0, '0, frames[0], 8);
