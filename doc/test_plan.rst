@@ -1347,8 +1347,9 @@ remain, and at least 6 must fit. Beam 0 is never touched. The operations are:
 * a disable or an enable of one beam;
 * a swap of one beam with its bank and cutoff code unchanged;
 * a W1C of every event and a clear of every counter of one beam;
-* the stream of one beam held for 8,800 to 10,000 cycles, so that its buffer
-  overflows while the other beams run;
+* once per run, the stream of one beam held for 8,800 to 10,000 cycles, so
+  that its buffer overflows while the other beams run (a second draw becomes
+  a flush);
 * a flush of beams 1 to 3 together, disabled for up to 400 cycles.
 
 After each enable a frame start of that beam must be accepted within the
@@ -1360,5 +1361,5 @@ may carry the overflow flag, at most one frame per disable or held stream may
 be truncated, and every frame of 5 beats or more but the last must match its
 own source. Two frames of a beam must follow each other without a gap in the
 transmitted bits unless a switch, a swap or a held stream of that same beam fell
-between their starts, so a switch or an overflow of another beam shows as a
-break. The bit-true replay of all four beams must agree.
+between their starts or the second carries the overflow flag, so a switch or an
+overflow of another beam shows as a break. The bit-true replay of all four beams must agree.

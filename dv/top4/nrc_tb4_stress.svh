@@ -65,7 +65,8 @@ task automatic stress_wait_frame4(int beam, string what);
 endtask
 
 // Frames follow each other without a gap while the beam itself is left alone, so a switch
-// of another beam shows as a break. Pairs of frames around a switch of the beam are skipped.
+// of another beam shows as a break. Pairs of frames around a switch of the beam and frames
+// after dropped beats (overflow flag) are skipped.
 // A frame cut to fewer than 5 beats can hold too few bits that are not erased to be placed.
 task automatic stress_check_beam(int beam, nrc_stream_checker frames);
   nrc_ber_meter meter = measure_against(beam, beam, frames);
@@ -109,7 +110,8 @@ task automatic stress_check_beam(int beam, nrc_stream_checker frames);
       int beats_between = first - frames.first_beat_of[last];
       foreach (stress_touch[beam][i])
       if (stress_touch[beam][i] >= from && stress_touch[beam][i] <= to) switched = 1'b1;
-      if (!switched && gap != longint'(16 * beats_between)) begin
+      if (!switched && !sink[beam].beats[first].user[4] &&
+          gap != longint'(16 * beats_between)) begin
         breaks++;
         $display("beam %0d: frame %0d at bit %0d, %0d beats after frame %0d at bit %0d", beam, f,
                  meter.frame_position[f], beats_between, last, meter.frame_position[last]);
@@ -127,6 +129,7 @@ task automatic test_stress_beams4();
   apb_status_e status;
   int unsigned operations = plusarg_int("operations", 12);
   int unsigned count = 0;
+  bit held = 1'b0;
   longint unsigned source_lines;
   nrc_ber_meter source = new();
   afe_run = '0;
@@ -148,11 +151,13 @@ task automatic test_stress_beams4();
   // an operation with its recovery takes up to about 12,000 cycles
   while (count < operations && g_beam[0].u_afe.lines + 12000 < source_lines) begin
     int beam = 1 + $urandom_range(Beams - 2);
+    int unsigned kind = $urandom_range(5);
     logic [Beams-1:0] enables = stress_on;
     count++;
-    case ($urandom_range(
-        5
-    ))
+
+    // one held stream per run, so that enough operations fit
+    if (kind == 4 && held) kind = 0;
+    case (kind)
       0: begin
         $display("operation %0d: flush of beam %0d at cycle %0d", count, beam, cycle);
         enables[beam] = 1'b0;
@@ -194,6 +199,7 @@ task automatic test_stress_beams4();
         sink[beam].hold = 1'b0;
         stress_touch[beam].push_back(sink[beam].cycle);
         if (stress_on[beam]) stress_overflows[beam]++;
+        held = 1'b1;
       end
       default: begin
         // every switched beam at once, beam 0 left on
