@@ -974,7 +974,8 @@ the enable was buffered before it and does not count.
        to 60 cycles, a stall to just short of full (7,800 to 8,400 cycles)
        followed by ``tready`` in 2 to 5 % of cycles for 2,000 to 6,000 cycles,
        so that the buffer sits at the full mark, and long stalls. A long stall
-       follows 600 cycles of free flow and lasts either 300 to 7,500 cycles,
+       follows 1,700 cycles of free flow, which also let the rest of a frame cut
+       by an earlier overflow be discarded, and lasts either 300 to 7,500 cycles,
        which must lose no beat, or
        9,200 to 16,000 cycles, which must lose beats and leave
        ``OUTBUF_LEVEL`` at 256 to 258 (the level counts the beats in flight

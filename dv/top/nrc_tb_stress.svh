@@ -231,9 +231,11 @@ task automatic test_stress_backpressure();
       end
       default: begin
         // The buffer is drained first, so a stall of 7,500 cycles (234 beats) cannot fill it
-        // and one of 9,200 cycles or more must. Lengths in between are not drawn.
+        // and one of 9,200 cycles or more must. Lengths in between are not drawn. The drain
+        // also waits out one frame (1,024 cycles), because after an overflow the rest of the
+        // frame is discarded and counted as lost even once tready is back.
         sink.ready_percent = 100;
-        core_clocks(600);
+        core_clocks(1700);
         read_beam("CNT_LOST_BEATS", lost_before);
         if ($urandom_range(1)) length = 300 + $urandom_range(7200);
         else length = 9200 + $urandom_range(6800);
