@@ -1057,6 +1057,39 @@ the enable was buffered before it and does not count.
        unsynchronized frame, and the replay of the traces started in that
        reset must agree.
 
+.. list-table:: Stress test results
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - test
+     - result
+     - seeds run and remarks
+   * - ``stress_bp``
+     - pass
+     - the runner's seed (21,328) and seeds 1 to 3. Seed 21,328 made 9 phases,
+       a long stall without loss, 2 that overflowed (175 and 79 beats lost)
+       and 1 phase at the full mark, and the replay agreed. Seed 1 first
+       failed because the stall after an overflow began before the rest of
+       the cut frame had been discarded, which the test now waits out
+   * - ``stress_regs``
+     - fail
+     - the runner's seed (12,736) and seeds 1, 2 and 5 fail only in the
+       replay, on the gain code in the cycle after each calibration start (see
+       the known issues). Every other check passed, with 40 to 59 operations
+       and up to 21 refusals as predicted
+   * - ``stress_regs +calibration=0``
+     - pass
+     - the runner's seed (76,527) and seeds 1 to 3, 42 operations, 9 refusals
+       and 2 flushes into a full buffer at the runner's seed
+   * - ``stress_reset``
+     - pass
+     - the runner's seed (25,597) and seeds 1 to 6, among them core resets of
+       a third of a cycle and core resets that met a stalled stream
+
+The seeds other than the runner's ran on ``--no-coverage`` builds while the
+tests were written, some before the last changes to the test. On those builds,
+beside other jobs, the four runs take 40 to 90 s each.
+
 Four-beam build
 ---------------
 
@@ -1364,3 +1397,9 @@ own source. Two frames of a beam must follow each other without a gap in the
 transmitted bits unless a switch, a swap or a held stream of that same beam fell
 between their starts or the second carries the overflow flag, so a switch or an
 overflow of another beam shows as a break. The bit-true replay of all four beams must agree.
+
+``stress_beams4`` passes with the runner's seed (64,383) and seeds 5 and 6 on
+the final test, and passed seeds 1 to 4 before one stream per run was held. At
+the runner's seed 8 operations fit, among them a 9,278-cycle hold of beam 1
+that overflowed its buffer once while beams 0, 2 and 3 went on undisturbed.
+On a ``--no-coverage`` build beside other jobs it takes 85 to 180 s.
