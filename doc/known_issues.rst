@@ -27,6 +27,21 @@ Failing tests
        frame before. Seeds 93452 and 1111 of the same case left 18 and 26 unerased errors
        in 4 and 6 clusters (bits 8,196 to 10,058 and 8,217 to 10,293). The bit-true replay
        agrees in all three runs.
+   * - ``top/stress_regs``
+     - A calibration start on a beam that reads with its gain code away from
+       ``FE_INIT.gain_init`` puts ``gain_init`` on ``gain_code_o`` one cycle
+       earlier than the bit-true model does. With beam 0 reading at gain code
+       144 and ``CAL_CTRL`` = 0x0000_0105 executed at the register bank in
+       cycle *t*, the model holds 144 through cycle *t* + 3 and gives 128 from
+       *t* + 4, and the design gives 128 from *t* + 3. The offset code agrees.
+       The calibration sequencer unit specification contradicts itself on
+       this cycle. Its Acquisition section holds the masked beams in flush
+       with every loop disabled, which clears the gain register one cycle
+       earlier, as the design does, while its step table keeps ``gain_en`` on
+       during the flush, as the model does. The specification must settle it
+       before the design or the model is changed. Every other check of the
+       test passes, and ``top/stress_regs_calibration-0`` runs the same
+       operations without calibration runs and passes.
 
 
 Targets missed or not measured
@@ -111,6 +126,14 @@ Weaknesses
 
    * - item
      - reason
+   * - output buffer size in the interface specification
+     - The interface specification gives the output buffer as 256 beats and
+       ``OUTBUF_LEVEL`` as the beats in it, while the output buffer unit
+       specification counts the beats in flight and in the output register as
+       well, so the level reads 256 to 258 with the RAM full.
+       ``top/stress_bp`` reads 258 after every stall that overflows, and its
+       check follows the unit specification. The interface specification
+       should give the range 0 to 258.
    * - frequency lock on noise
      - Lock needs four clean windows in a row, and a clean window has at most 24 used crossings
        per 64 bits. ``top/noise_only`` and ``top/noise_only_8x`` (about 60 crossings per window

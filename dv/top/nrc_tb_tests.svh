@@ -1737,6 +1737,7 @@ task automatic run_test(string name);
     "sync_lost_grid": test_sync_lost_grid();
     "acq20_4x_plus2", "acq20_4x_minus2", "acq20_8x_plus2", "acq20_8x_minus2", "fade_slow_20db_8x":
     run_low_snr_test(name);
+    "stress_bp", "stress_regs", "stress_reset": run_stress_test(name);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -2081,3 +2082,4 @@ endtask
 `include "nrc_tb_fade.svh"
 `include "nrc_tb_limits.svh"
 `include "nrc_tb_acq20.svh"
+`include "nrc_tb_stress.svh"
