@@ -1732,6 +1732,9 @@ task automatic run_test(string name);
     "qmon_pattern", "qmon_defect", "qmon_pattern_run2", "qmon_pattern_8x": run_qmon_test(name);
     "fade_4x": test_fade("fade_4x", 0);
     "fade_slow_20db": test_fade("fade_slow_20db", 0);
+    "fade_seeds_4x", "fade_seeds_8x", "fade_slow_plus2", "fade_slow_minus2", "fade_edge_20db",
+        "fade_8x_20db":
+    run_fade_rule_test(name);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -2074,3 +2077,4 @@ endtask
 `include "nrc_tb_quiet.svh"
 `include "nrc_tb_qmon_tests.svh"
 `include "nrc_tb_fade.svh"
+`include "nrc_tb_fade2.svh"
