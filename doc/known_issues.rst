@@ -27,6 +27,41 @@ Failing tests
        late in the fade, because a missed mark inside a reacquisition span counts toward the
        loss limit where one inside a defect span does not, and the last frame, after the
        fade, is unsynchronized. The bit-true replay agrees.
+   * - ``top/fade_seeds_4x_seed-93452``
+     - ``top/fade_4x`` on channel seed 93452 fails the fade rule. Unerased errors fall at bits
+       6,870 and 6,923 and at bits 7,749, 7,762 and 7,823. Phase lock holds through the fade.
+       Off-track is flagged at about bit 7,080, and the gain and offset loops are locked
+       again by about bit 7,350, so the reacquisition span covers only the release and every
+       loop is locked at each error (see off-track fade at 4x below). The bit-true replay
+       agrees.
+   * - ``top/fade_seeds_4x_seed-1111``
+     - ``top/fade_4x`` on channel seed 1111 fails the fade rule. Unerased errors fall at bits
+       7,546, 7,574 and 7,593. Phase lock holds through the fade, off-track is flagged at
+       about bit 7,070 and every loop is locked again by about bit 7,340, so the errors come
+       after the reacquisition span while every loop is locked. The bit-true replay agrees.
+   * - ``top/fade_slow_plus2``
+     - A fade to 40 % at 4x, 20 dB and +2 % with edges of 4,000 bits and 1,000 bits at full
+       depth fails the fade rule. Phase lock is lost at about bit 7,090, 1,500 bits before
+       off-track is flagged, and returns at about bit 13,430. Six frames in between are
+       erased end to end. Unerased errors then fall at bits 13,446, 13,489 and 13,539,
+       after the reacquisition span has ended, in a truncated frame while the framer goes
+       from flywheel to lost sync. The bit-true replay agrees.
+   * - ``top/fade_slow_minus2``
+     - The same fade at -2 % fails the fade rule. Two unerased errors fall from bit 6,970 to
+       7,005 and two from bit 7,232 to 7,257. Phase lock is lost only at about bit 7,460 and
+       off-track is flagged at about bit 8,660, so no erased span covers them. The bit-true
+       replay agrees.
+   * - ``top/fade_edge_20db``
+     - A fade to 40 % at 4x, 20 dB and -1 % with the shortest edges of the rule (2,000 bits)
+       and 1,000 bits at full depth fails the fade rule. Unerased errors fall at bits 6,270
+       and 6,283, before phase lock is lost at about bit 6,340 and before off-track is
+       flagged at about bit 7,160. The bit-true replay agrees.
+   * - ``top/fade_8x_20db``
+     - ``top/fade_8x`` at 20 dB cannot be checked. When the fade starts at bit 5,000
+       ``STATUS`` reads 0x3003 (gain and offset lock, no frequency or phase lock, sync
+       search), no frame reaches the stream, and both the span check and the bit-true replay
+       fail for lack of beats. The model produces no beat either. See frequency lock at 8x
+       and 20 dB below.
 
 
 Targets missed or not measured
@@ -68,12 +103,13 @@ Targets missed or not measured
        utilization, and the second, at 25 %, passes. The reacquisition flag in ``nrc_beam``
        and the second defect history of the soft-output unit are timed by ``make synth`` only.
    * - faded spans, no two unerased errors within 64 bits
-     - Met at 8x and missed at 4x. Measured with the testbench's BER meter on the case of
-       ``top/fade_8x`` and on a 4x copy of it, each with three channel seeds, from bit 5,000 to
-       bit 11,000. At 8x seeds 93452, 1111 and 2222 leave 0, 2 and 1 unerased errors, and the
-       closest two are 65 bits apart (seed 1111, bits 6,563 and 6,628, before any flag). At 4x
-       they leave 6, 8 and 6 unerased errors, and seeds 93452 and 1111 have pairs 53, 13, 61,
-       28 and 19 bits apart (see off-track fade at 4x below).
+     - Met at 8x and 26 dB, missed at 4x and at 20 dB, and not measured at 8x and 20 dB. At
+       8x and 26 dB ``top/fade_8x`` and its channel seeds 1111 and 2222
+       (``top/fade_seeds_8x``) pass. At 4x and 26 dB ``top/fade_4x`` passes, and channel
+       seeds 93452 and 1111 (``top/fade_seeds_4x``) fail. At 4x and 20 dB
+       ``top/fade_slow_20db``, ``top/fade_slow_plus2``, ``top/fade_slow_minus2`` and
+       ``top/fade_edge_20db`` fail. ``top/fade_8x_20db`` has no lock before the fade. The
+       reasons are listed under failing tests above.
    * - cell count
      - ``nrc_rdc1`` synthesizes to 252,421 cells (``make synth``), against the plan's estimate
        of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
@@ -215,8 +251,9 @@ Weaknesses
    * - frequency lock at 8x and 20 dB
      - In the runs of the slow fade at 8x and 20 dB the timing loop did not reach frequency lock
        in the 5,000 bits before the fade (seeds 93452 and 1111 at -1 %, seed 93452 at 0 %).
-       ``make acquire`` runs at 26 dB, so acquisition at 20 dB and 8x is not measured. Not
-       investigated yet.
+       ``top/fade_8x_20db`` (-1 %, its own seed) shows the same, with ``STATUS`` 0x3003 at bit
+       5,000. ``make acquire`` runs at 26 dB, so acquisition at 20 dB and 8x is not measured.
+       Not investigated yet.
    * - gate-level test on the current netlist
      - ``make gate`` ran its flip-flop, cell-model and Icarus reset and register checks on the
        netlist of the current design, which pass. Its ``top/read_4x`` run on that netlist was

@@ -637,6 +637,24 @@ Tests
        stays for 2,000 bits and returns over 4,000 bits (``top_fade_slow_20db.json``),
        with the checks of ``fade_8x``
      - a slow fade at the lowest SNR of the defect detector
+   * - ``fade_seeds_4x``, ``fade_seeds_8x``
+     - ``fade_4x`` on channel seeds 93452 and 1111 and ``fade_8x`` on seeds 1111 and 2222,
+       with the checks of ``fade_slow_plus2``
+     - the fade rule on further noise and data
+   * - ``fade_slow_plus2``, ``fade_slow_minus2``
+     - at 4x, 20 dB and +2 % or -2 % the level fades to 40 % over 4,000 bits from bit 5,000,
+       stays for 1,000 bits and returns over 4,000 bits. ``STATUS`` must show frequency and
+       phase lock when the fade starts, and every change of its lock, sync and defect fields
+       up to 1,000 bits after the fade is printed by transmitted bit. Then the checks of
+       ``fade_8x``
+     - the fade rule at the largest offsets and the lowest SNR
+   * - ``fade_edge_20db``
+     - ``fade_4x`` at 20 dB, with edges of 2,000 bits, the shortest that the rule covers, and
+       the checks of ``fade_slow_plus2``
+     - the fade rule at its shortest edges and lowest SNR
+   * - ``fade_8x_20db``
+     - ``fade_8x`` at 20 dB, with the checks of ``fade_slow_plus2``
+     - the fade rule at 8x and the lowest SNR
    * - ``read_bp_4x``, ``read_bp_8x``
      - ``read_4x`` and ``read_8x`` with ``tready`` high 40 and 60 % of cycles and stalls of
        3,000 and 5,000 cycles; bit-true replay with the tready trace
