@@ -219,8 +219,8 @@ Weaknesses
      - The fade error check counts an erased bit as delivered and never as an error, so it
        cannot fail a design that erases too much, and the specification sets no bound on the
        erasure in a fade. Each run prints its erased count. On the current design the fade
-       tests erase 226 to 1,449 bits each, for example 1,223 bits in ``top/fade_4x``, whose
-       frames carry no unerased error in the span.
+       tests that deliver frames erase 226 to 1,449 bits per run, for example 1,223 bits in
+       ``top/fade_4x``, which leaves no unerased error in the span.
    * - fade flag settings
      - The reset values of ``SOVA.fade_rise`` (10) and ``SOVA.fade_level`` (28) were chosen
        on the channel of the top-level cases with PR(3,4,4,3). On that channel at 20 dB the
