@@ -42,6 +42,19 @@ Failing tests
        before the design or the model is changed. Every other check of the
        test passes, and ``top/stress_regs_calibration-0`` runs the same
        operations without calibration runs and passes.
+   * - ``top/fade_slow_plus2``
+     - A fade to 40 % at 4x, 20 dB and +2 % with edges of 4,000 bits and 1,000 bits at full
+       depth fails the fade rule of the interface specification (section Faded spans).
+       Unerased errors fall at bits 13,446, 13,489 and 13,539, after phase lock returns at
+       about bit 13,430 and the reacquisition span ends, in a truncated frame while the
+       framer goes from flywheel to lost sync (see slow fade at +2 % below). The bit-true
+       replay agrees.
+   * - ``top/fade_8x_20db``
+     - ``top/fade_8x`` at 20 dB cannot be checked. When the fade starts at bit 5,000
+       ``STATUS`` reads 0x3003 (gain and offset lock, no frequency or phase lock, sync
+       search), no frame reaches the stream, and both the span check and the bit-true replay
+       fail for lack of beats. The model produces no beat either (see frequency lock at 8x
+       and 20 dB below).
 
 
 Targets missed or not measured
@@ -240,6 +253,12 @@ Weaknesses
        codes above its baseline and the fade flag stays low. Covering them needs a
        reacquisition span that outlasts the return of lock by about 128 bits. The bit-true
        replay agrees.
+   * - erasure in the fade error check
+     - The fade error check counts an erased bit as delivered and never as an error, so it
+       cannot fail a design that erases too much, and the specification sets no bound on the
+       erasure in a fade. Each run prints its erased count. On the current design the fade
+       tests that deliver frames erase 226 to 1,449 bits per run, for example 1,223 bits in
+       ``top/fade_4x``, which leaves no unerased error in the span.
    * - fade flag settings
      - The reset values of ``SOVA.fade_rise`` (10) and ``SOVA.fade_level`` (28) were chosen
        on the channel of the top-level cases with PR(3,4,4,3). On that channel at 20 dB the

@@ -1738,6 +1738,9 @@ task automatic run_test(string name);
     "acq20_4x_plus2", "acq20_4x_minus2", "acq20_8x_plus2", "acq20_8x_minus2", "fade_slow_20db_8x":
     run_low_snr_test(name);
     "stress_bp", "stress_regs", "stress_reset": run_stress_test(name);
+    "fade_seeds_4x", "fade_seeds_8x", "fade_slow_plus2", "fade_slow_minus2", "fade_edge_20db",
+        "fade_8x_20db":
+    run_fade_rule_test(name);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -2083,3 +2086,4 @@ endtask
 `include "nrc_tb_limits.svh"
 `include "nrc_tb_acq20.svh"
 `include "nrc_tb_stress.svh"
+`include "nrc_tb_fade2.svh"
