@@ -144,7 +144,8 @@ Acquisition
 
 The masked beams are first held in flush for 4 cycles with every loop
 disabled, so all of them start from their reset codes, ``PULL_IN`` and the
-initial post-equalizer taps. Then the steps follow. A beam is active while it
+initial post-equalizer taps. ``CAL_STATUS.step`` already reads 1 in the flush.
+Then the steps follow. A beam is active while it
 is masked and has not failed.
 
 .. list-table::
@@ -154,7 +155,7 @@ is masked and has not failed.
      - loops enabled on masked beams
      - lock indication
      - limit (reset default)
-   * - 1 gain (also during the flush)
+   * - 1 gain
      - ``gain_en``, ``timing_en``, ``fd_en``
      - ``fe_status.gain_lock``
      - ``CAL_TMO_GAIN[15:0]`` (192 bits)

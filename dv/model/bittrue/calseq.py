@@ -161,7 +161,9 @@ class Calseq:
             for b in range(self.num_beams):
                 if (self.mask >> b) & 1:
                     beam_enable[b] = 0 if self.flushing else 1
-                    if self.sweep_loops or self.step_number == 0:
+                    if self.flushing:
+                        loops[b] = LoopEnable(0, 0, 0, 0, 0)
+                    elif self.sweep_loops or self.step_number == 0:
                         loops[b] = LoopEnable()
                     else:
                         loops[b] = STEP_LOOPS[self.step_number]

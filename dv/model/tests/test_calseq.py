@@ -30,7 +30,9 @@ def test_acquisition_steps_and_timeout():
     assert [out[t].beam_enable[0] for t in range(7)] == [1, 0, 0, 0, 0, 1, 1]
     loops = [(out[t].loop_enable[0].offset, out[t].loop_enable[0].lms) for t in (8, 9, 27, 28)]
     assert loops == [(0, 0), (1, 0), (1, 0), (1, 1)]
-    assert out[1].loop_enable[0].gain == 1 and out[1].loop_enable[0].timing == 1
+    # every loop is off in the flush, and gain and timing come on with step 1
+    assert all(vars(out[t].loop_enable[0]) == vars(LoopEnable(0, 0, 0, 0, 0)) for t in range(1, 5))
+    assert out[5].loop_enable[0].gain == 1 and out[5].loop_enable[0].timing == 1
 
 
 def test_acquisition_step_entered_past_its_sum_times_out_at_once():
