@@ -958,7 +958,8 @@ Beam window
      - OUTBUF_LEVEL
      - RO
      - 0
-     - [8:0] beats in the output buffer
+     - [8:0] beats held by the output buffer, 0 to 258, which counts the 256 beats of
+       its memory, a beat on its way in and the beat in the output register
    * - 0x100 + 4k
      - PEQ_SHADOW[k], k = 0 to 32
      - RW

@@ -139,14 +139,6 @@ Weaknesses
 
    * - item
      - reason
-   * - output buffer size in the interface specification
-     - The interface specification gives the output buffer as 256 beats and
-       ``OUTBUF_LEVEL`` as the beats in it, while the output buffer unit
-       specification counts the beats in flight and in the output register as
-       well, so the level reads 256 to 258 with the RAM full.
-       ``top/stress_bp`` reads 258 after every stall that overflows, and its
-       check follows the unit specification. The interface specification
-       should give the range 0 to 258.
    * - frequency lock on noise
      - Lock needs four clean windows in a row, and a clean window has at most 24 used crossings
        per 64 bits. ``top/noise_only`` and ``top/noise_only_8x`` (about 60 crossings per window
