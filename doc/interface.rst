@@ -958,8 +958,8 @@ Beam window
      - OUTBUF_LEVEL
      - RO
      - 0
-     - [8:0] beats held by the output buffer, 0 to 258, which counts the 256 beats of
-       its memory, a beat on its way in and the beat in the output register
+     - [8:0] beats held by the output buffer, in its memory, in flight to its output
+       register and in that register (0 to 258)
    * - 0x100 + 4k
      - PEQ_SHADOW[k], k = 0 to 32
      - RW
