@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had taken no part in it and who worked
 from the requirements and the plan alone. Each finding below was shown with a concrete failing
 case, and the plan was changed before the RTL was written. A second review of the plan added
-DR-15 to DR-20, and reviews of the RTL added DR-21 to DR-29. The last column names the test or run that covers the case, and its state in the
+DR-15 to DR-20, and reviews of the RTL added DR-21 to DR-31. The last column names the test or run that covers the case, and its state in the
 current release is given in the known-issues list where the test is missing or failing.
 
 .. list-table::
@@ -243,8 +243,7 @@ current release is given in the known-issues list where the test is missing or f
      - A reacquisition flag is set by a release at the hold budget or a loss of phase lock and
        cleared when every enabled loop is locked again. Strobes taken while it is set are
        erased like defect strobes, with the same guards.
-     - ``top/fade_8x``, ``top/fade_4x``, ``top/fade_slow_20db`` (fails, see the known issues),
-       ``model/test_reacquire``
+     - ``top/fade_8x``, ``top/fade_4x``, ``model/test_reacquire``
    * - DR-27
      - Bit errors and error events against the test pattern were checked only in the unit
        testbench, because the channel model could not write the pattern, so a fault between
@@ -269,3 +268,24 @@ current release is given in the known-issues list where the test is missing or f
      - medium
      - ``CTRL.beam_en`` resets to 0. A beam stays flushed until firmware enables it.
      - ``top/idle_after_reset``, ``top4/idle_after_reset4``, ``top4/cal_idle_start``
+   * - DR-30
+     - In a slow fade at 20 dB, and at 4x on other channel seeds, the faded signal left bursts
+       of unerased errors while every loop was still locked, before any defect or
+       reacquisition span began.
+     - high
+     - A fade flag in each beam is set while the gain code stands ``SOVA.fade_rise`` codes above
+       a slow baseline taken on the good signal and the short average of the LMS error
+       magnitude reaches ``SOVA.fade_level``. Strobes taken while it is set are erased as in a
+       reacquisition span.
+     - ``top/fade_slow_20db``, ``top/fade_seeds_4x``, ``top/fade_seeds_8x``,
+       ``top/fade_slow_minus2``, ``top/fade_edge_20db``, ``top/fade_slow_plus2`` and
+       ``top/fade_8x_20db`` (see the known issues), ``top/fade_slow_20db_8x``,
+       ``model/test_fade``
+   * - DR-31
+     - The calibration sequencer document gave the loop enables of the masked beams as both
+       off and on during the flush. The design turned them off and the bit-true model kept the
+       gain loop on, so a start on a beam reading away from its initial gain code put the
+       code on the port one cycle apart in the two.
+     - low
+     - Every loop is off in the flush, in the document and in the model.
+     - ``top/stress_regs``, ``model/test_calseq``

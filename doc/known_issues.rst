@@ -27,21 +27,6 @@ Failing tests
        frame before. Seeds 93452 and 1111 of the same case left 18 and 26 unerased errors
        in 4 and 6 clusters (bits 8,196 to 10,058 and 8,217 to 10,293). The bit-true replay
        agrees in all three runs.
-   * - ``top/stress_regs``
-     - A calibration start on a beam that reads with its gain code away from
-       ``FE_INIT.gain_init`` puts ``gain_init`` on ``gain_code_o`` one cycle
-       earlier than the bit-true model does. With beam 0 reading at gain code
-       144 and ``CAL_CTRL`` = 0x0000_0105 executed at the register bank in
-       cycle *t*, the model holds 144 through cycle *t* + 3 and gives 128 from
-       *t* + 4, and the design gives 128 from *t* + 3. The offset code agrees.
-       The calibration sequencer unit specification contradicts itself on
-       this cycle. Its Acquisition section holds the masked beams in flush
-       with every loop disabled, which clears the gain register one cycle
-       earlier, as the design does, while its step table keeps ``gain_en`` on
-       during the flush, as the model does. The specification must settle it
-       before the design or the model is changed. Every other check of the
-       test passes, and ``top/stress_regs_calibration-0`` runs the same
-       operations without calibration runs and passes.
    * - ``top/fade_slow_plus2``
      - A fade to 40 % at 4x, 20 dB and +2 % with edges of 4,000 bits and 1,000 bits at full
        depth fails the fade rule of the interface specification (section Faded spans).

@@ -1139,10 +1139,11 @@ the enable was buffered before it and does not count.
        failed because the stall after an overflow began before the rest of
        the cut frame had been discarded, which the test now waits out
    * - ``stress_regs``
-     - fail
-     - the runner's seed (12,736) and seeds 1, 2 and 5 fail only in the
-       replay, on the gain code in the cycle after each calibration start (see
-       the known issues). Every other check passed, with 40 to 59 operations
+     - pass
+     - the runner's seed (12,736). Before every loop was turned off in the
+       calibration flush of the bit-true model, this seed and seeds 1, 2 and 5
+       failed only in the replay, on the gain code in the cycle after each
+       calibration start. Every other check passed, with 40 to 59 operations
        and up to 21 refusals as predicted
    * - ``stress_regs +calibration=0``
      - pass
