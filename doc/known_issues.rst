@@ -17,16 +17,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top/fade_slow_20db_8x``
-     - The fade of ``top/fade_slow_20db`` at 8x and -1 %, run with ``+designed_bank=1``
-       because the pass-through bank does not lock at 8x and 20 dB, fails the same rule.
-       Frames arrive before the fade and off-track is flagged, but 13 unerased errors are
-       left from bit 5,000 to 16,000, and two clusters of them lie within 64 bits (bits
-       9,067 to 9,110 and 9,179 to 9,289). The stream holds two slip frames, and the BER
-       meter could not align frames 9 and 10, which the check places on the grid of the
-       frame before. Seeds 93452 and 1111 of the same case left 18 and 26 unerased errors
-       in 4 and 6 clusters (bits 8,196 to 10,058 and 8,217 to 10,293). The bit-true replay
-       agrees in all three runs.
    * - ``top/fade_slow_plus2``
      - A fade to 40 % at 4x, 20 dB and +2 % with edges of 4,000 bits and 1,000 bits at full
        depth fails the fade rule of the interface specification (section Faded spans).
@@ -35,11 +25,11 @@ Failing tests
        framer goes from flywheel to lost sync (see slow fade at +2 % below). The bit-true
        replay agrees.
    * - ``top/fade_8x_20db``
-     - ``top/fade_8x`` at 20 dB cannot be checked. When the fade starts at bit 5,000
-       ``STATUS`` reads 0x3003 (gain and offset lock, no frequency or phase lock, sync
-       search), no frame reaches the stream, and both the span check and the bit-true replay
-       fail for lack of beats. The model produces no beat either (see frequency lock at 8x
-       and 20 dB below).
+     - ``top/fade_8x`` at 20 dB and -1 %, with ``+designed_bank=1`` because the pass-through
+       bank does not lock at 8x and 20 dB, fails the fade rule with two unerased errors
+       about 30 bits apart (bits 6,735 and 6,765). They come after the gain loop leaves lock
+       at about bit 6,670 and before off-track is flagged at about bit 6,944, while the fade
+       flag is still low. The bit-true replay agrees.
 
 
 Targets missed or not measured
@@ -86,23 +76,24 @@ Targets missed or not measured
        utilization, and the second, at 25 %, passes. The reacquisition flag in ``nrc_beam``
        and the second defect history of the soft-output unit are timed by ``make synth`` only.
    * - faded spans, no two unerased errors within 64 bits
-     - Met on every case measured but one. Measured with the testbench's fade check from the
-       fade's start to 1,000 bits after its end. At 26 dB ``top/fade_8x`` leaves no unerased
-       error on its own seed and 0, 0 and 1 on channel seeds 93452, 1111 and 2222, and
-       ``top/fade_4x`` leaves none on its own seed or on those three. ``top/fade_slow_20db``
-       leaves one (bit 6,266). A slow fade at 20 dB and -2 % and a fade with edges of 2,000
-       bits at 20 dB and -1 % (both 4x, run through ``top/fade_4x`` with the case file
-       swapped) leave two and one. The slow fade at +2 % is
-       missed (see slow fade at +2 % below). Fades at 8x and 20 dB are not measured, because
-       the timing loop does not lock before the fade (see frequency lock at 8x and 20 dB).
+     - Missed at two of the conditions the rule names, after two designs of the erasure (a
+       reacquisition flag, then a fade flag beside it). Measured with the testbench's fade
+       check from the fade's start to 1,000 bits after its end (``make test``). Met by
+       ``top/fade_8x``, ``top/fade_4x``, ``top/fade_slow_20db``, ``top/fade_slow_20db_8x``,
+       ``top/fade_slow_minus2``, ``top/fade_edge_20db`` and the fade cases on further channel
+       seeds (``top/fade_seeds_4x``, ``top/fade_seeds_8x``). Missed by
+       ``top/fade_slow_plus2`` (4x, 20 dB, +2 %, three errors within 93 bits after phase lock
+       returns) and ``top/fade_8x_20db`` (8x, 20 dB, two errors 30 bits apart before
+       off-track is flagged), see Failing tests.
    * - cell count
-     - ``nrc_rdc1`` synthesizes to 252,421 cells (``make synth``), against the plan's estimate
+     - ``nrc_rdc1`` synthesizes to 253,603 cells (``make synth``), against the plan's estimate
        of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
        post-equalizer (about 48,000) dominate, shares measured on an earlier design.
        ``make synth SYN_TOP=nrc_rdc4`` gave 906,680 cells (861,516 in the four beams, 44,452
        in the shared units) and worst slack +196.5 ps at the slow corner, after 77 minutes
-       beside running layouts, on the design before the reacquisition flag, the no-signal
-       level register and the beam enable reset. It was not rerun on the current design.
+       beside running layouts, on the design before the reacquisition and fade flags, the
+       no-signal level register, the beam enable reset and the registered preset read. It was
+       not rerun on the current design.
 
 Features not built
 ------------------
@@ -244,8 +235,8 @@ Weaknesses
        bit-true model at the register reset values erased no bit at steady SNRs of 15, 16,
        17, 18 and 26 dB (36,000 bits at 4x and 16,000 at 8x each). The baseline stands still
        while the flag is set, so a lasting drop of the level with a low SNR keeps the flag set
-       until the next datapath clear. ``nrc_beam_fade`` has not been through ``make synth``
-       or ``make pnr``.
+       until the next datapath clear. ``nrc_beam_fade`` is timed by ``make synth`` of
+       ``nrc_rdc1`` only, not laid out on its own.
    * - level step on channel seed 0
      - ``top/level_step`` passes on its own seed. Run with ``+seed=0`` it fails on this design
        and on the design before the fade flag alike. The run has one hold after the step and
@@ -261,11 +252,11 @@ Weaknesses
        (seeds 93452 and 1111, and seed 93452 at 0 %), so no frame was delivered and the fade
        was not measured. Those runs used the pass-through bank (see acquisition with the
        pass-through bank). With a bank designed for the channel the loop locks, and
-       ``top/fade_slow_20db_8x`` measures the fade at 8x.
+       ``top/fade_slow_20db_8x`` leaves one unerased error at 8x.
    * - acquisition with the pass-through bank
-     - Every top-level read except ``acq20_*`` and ``fade_slow_20db_8x`` runs with the
-       pass-through reset bank and cutoff code 8 (``+designed_bank=1`` loads a designed
-       bank instead). At 8x that bank keeps every second ADC sample unfiltered, so the phase
+     - Every top-level read except ``acq20_*``, ``fade_slow_20db_8x`` and ``fade_8x_20db``
+       runs with the pass-through reset bank and cutoff code 8 (``+designed_bank=1`` loads a
+       designed bank instead). At 8x that bank keeps every second ADC sample unfiltered, so the phase
        detector sees the noise of the whole AFE band, whose corner at code 8 is twice the 8x
        bit rate. At 20 dB more than half of the residuals of most pull-in windows then lie
        off the grid, and the frequency detector never finds four clean windows in a row.

@@ -991,9 +991,19 @@ is named in ``dv/known_failures.txt``.
      - one unerased error from bit 5,000 to 16,000 (bit 6,266), before the fade flag
        rises; replay agrees
    * - ``fade_slow_20db_8x``
+     - pass
+     - one unerased error from bit 5,000 to 16,000, 1,619 bits erased; replay agrees
+   * - ``fade_seeds_4x``, ``fade_seeds_8x``, ``fade_slow_minus2``, ``fade_edge_20db``
+     - pass
+     - no two unerased errors within 64 bits; replay agrees
+   * - ``fade_slow_plus2``
      - fail
-     - 13 unerased errors, two clusters from bit 9,067 to 9,289 (see the known issues);
-       replay agrees
+     - three unerased errors from bit 13,446 to 13,539, after phase lock returns (see the
+       known issues); replay agrees
+   * - ``fade_8x_20db``
+     - fail
+     - two unerased errors 30 bits apart at about bits 6,735 and 6,765, before off-track is
+       flagged (see the known issues); replay agrees
    * - ``qmon_pattern``, ``qmon_pattern_8x``
      - pass
      - 3,840 bits, 57 bit errors and 13 error events in eight frames at both ratios, equal
@@ -1007,8 +1017,9 @@ is named in ``dv/known_failures.txt``.
        dropout flagged on the runs of two of the pattern (see the known issues)
 
 The fade, quality monitor and ``acq20_*`` rows come from runs of the whole ``dv/top`` suite with
-``python3 dv/run_tests.py --no-coverage``, not from ``.ci/run``. The ``fade_slow_20db_8x``
-row comes from a run of that test alone with the same command.
+``python3 dv/run_tests.py --no-coverage``, not from ``.ci/run``. The rows of the fade rule
+come from a run of the fade tests alone on the design with the fade flag, with the same
+command.
 
 The figures of ``make campaign``, ``make acquire`` and ``make accuracy`` are
 given in the README with the target that measured them.
