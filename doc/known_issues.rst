@@ -61,20 +61,19 @@ Targets missed or not measured
        for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,
        ``nrc_apb_receiver``, ``nrc_calseq``, ``nrc_framer``, ``nrc_qmon``, ``nrc_outbuf``,
        ``nrc_viterbi_acs``, ``nrc_posteq`` (TAPS 3), ``nrc_preeq`` and ``nrc_sova_memory``
-       (DEPTH 16) (``make pnr``). ``nrc_regbank`` (27,722 cells, 25 % utilization) routes with
-       no DRC violation and meets hold at both corners, but misses WC setup by 83.6 ps
-       (-581.2 ps total), on the combinational path from its ``shared_i`` input ports through
-       the preset table's read multiplexer to its ``shared_o`` output ports. The unit
-       constraints give that path the period less the input and output delays, so the read
-       data must be registered in the RTL. Its first layout on this design was stopped in
-       detailed routing when the host ran out of memory beside a gate-level build, and the
-       second, resumed from global routing, gave this result. The first layout of
-       ``nrc_viterbi_acs`` was
-       stopped in detailed routing when the host ran out of memory, and the second, at 25 %
-       core utilization, passes. The first layout of ``nrc_outbuf`` stopped in macro placement
-       because the memory (88 um tall with its halo) did not fit a core sized at 40 %
-       utilization, and the second, at 25 %, passes. The reacquisition flag in ``nrc_beam``
-       and the second defect history of the soft-output unit are timed by ``make synth`` only.
+       (DEPTH 16) (``make pnr``). ``nrc_regbank`` (27,720 cells, 25 % utilization) passes
+       on its second layout, +145.1 ps WC setup, after the preset table's read for the
+       calibration sequencer was registered. Its first layout missed WC setup by 83.6 ps on
+       the combinational path from its ``shared_i`` input ports through that read
+       multiplexer to its ``shared_o`` output ports. The second layout is of the design
+       before the two fade fields of ``SOVA``, and the ``nrc_posteq`` layout of the design
+       before its LMS error was brought out to a port. The first layout of
+       ``nrc_viterbi_acs`` was stopped in detailed routing when the host ran out of memory,
+       and the second, at 25 % core utilization, passes. The first layout of ``nrc_outbuf``
+       stopped in macro placement because the memory (88 um tall with its halo) did not fit
+       a core sized at 40 % utilization, and the second, at 25 %, passes. The reacquisition
+       and fade flags in ``nrc_beam`` and the second defect history of the soft-output unit
+       are timed by ``make synth`` only.
    * - faded spans, no two unerased errors within 64 bits
      - Missed at two of the conditions the rule names, after two designs of the erasure (a
        reacquisition flag, then a fade flag beside it). Measured with the testbench's fade

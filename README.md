@@ -92,11 +92,11 @@ targets leave idle, and prints the wall time of each target.
 |---|---|---|---|
 | timing-loop latency, ADC port to the first change of the NCO phase or mu | at most 12 cycles | 11 cycles worst case, 4x and 8x, 0 and +-2 % offset, every strobe alignment | `make test` (`top/timing_latency_*`) |
 | detection latency | constant, at most 96 bits | 64 strobes, constant at 4x and 8x | `make test` (`top/detect_latency_4x`, `_8x`) |
-| first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,489 (rerun on the current design) over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 beams on `nrc_rdc4` under calibration, no beam failed by the calibration sequencer; at 20 dB with a pre-equalizer bank designed for the channel, phase lock at bits 443 to 716 and every first sync at the mark at bit 960 in 20 runs at 4x and 8x and +-2 % (the pass-through reset bank does not lock at 8x and 20 dB, see the known issues) | `make acquire`, `make test` (`top/acq20_*`) |
-| dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 199 of 200 (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues, rerun on the current design | `make campaign` |
-| bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB, rerun on the current design | `make accuracy ACCURACY_SNR="15 16 17 18"` |
-| errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x`, `top/fade_4x` and `top/fade_slow_20db` and by three further channel seeds at each ratio; missed by a slow fade at 20 dB and +2 %, where three errors follow the return of phase lock (known issues) | `make test` |
-| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for `nrc_nco`, `nrc_timing`, `nrc_interp`, `nrc_apb_bridge`, `nrc_fe_ctrl`, `nrc_apb_receiver`, `nrc_calseq`, `nrc_framer`, `nrc_qmon`, `nrc_outbuf`, `nrc_viterbi_acs`, `nrc_preeq`, `nrc_posteq` (TAPS 3) and `nrc_sova_memory` (DEPTH 16) (table below); `nrc_regbank` routed with no DRC violation and hold met at both corners but WC setup -83.6 ps on a path from an input port through the preset table's read multiplexer to an output port; after synthesis `nrc_rdc1` has 252,421 cells and worst slack +258.5 ps on the current design, and `nrc_rdc4` had 906,680 cells and worst slack +196.5 ps on the design before the reacquisition flag, the no-signal level register and the beam enable reset, at the slow corner | `make pnr`, `make synth` |
+| first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,489 over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 beams on `nrc_rdc4` under calibration, no beam failed by the calibration sequencer, on the design before the fade flag and the registered preset read, which change neither the loops nor the acquisition steps; at 20 dB with a pre-equalizer bank designed for the channel, phase lock at bits 443 to 716 and every first sync at the mark at bit 960 in 20 runs at 4x and 8x and +-2 % (the pass-through reset bank does not lock at 8x and 20 dB, see the known issues) | `make acquire`, `make test` (`top/acq20_*`) |
+| dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 199 of 200 (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues, on the design before the fade flag and the registered preset read, which change neither the loops nor the detected bits | `make campaign` |
+| bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB, on the design before the fade flag and the registered preset read, which change no detected bit | `make accuracy ACCURACY_SNR="15 16 17 18"` |
+| errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x`, `top/fade_4x`, `top/fade_slow_20db`, `top/fade_slow_20db_8x`, `top/fade_slow_minus2`, `top/fade_edge_20db` and the fade cases on two further channel seeds at each ratio; missed by `top/fade_slow_plus2` (4x, 20 dB, +2 %, three errors within 93 bits after phase lock returns) and `top/fade_8x_20db` (8x, 20 dB, two errors 30 bits apart before off-track is flagged), after two designs of the erasure (known issues) | `make test` |
+| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for every unit laid out (table below), `nrc_regbank` on its second layout after the preset table's read was registered; after synthesis `nrc_rdc1` has 253,603 cells and worst slack +214.5 ps on the current design, and `nrc_rdc4` had 906,680 cells and worst slack +196.5 ps on an earlier design (before the reacquisition and fade flags, the no-signal level register, the beam enable reset and the registered preset read), at the slow corner | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | on the current netlist, from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, and every one of the 17,783 `DFFASRHQNx1` flip-flops has set or reset tied high; the run of `top/read_4x` on this netlist was stopped for lack of memory beside a layout, so that figure is from the netlist before this design's register and erasure changes: `top/read_4x` passed on the netlist flattened into the ASAP7 Liberty cell functions (bit-true compare over 24,757 cycles and 717 beats), 42 min 31 s and 10.8 GB peak, and both planted netlist faults failed it (a register bit never reset, in the Icarus check, and an inverted LLR cell, in `top/read_4x`) | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on the current tree beside two layouts and a gate-level build, lint and elab 58 s, test 865 s (402 tests), coverage 5 s and formal 410 s, with the mutants beside them stopped when the host ran out of memory (see the mutants row); 41 min 37 s in all on the 8-core machine for the tree before, beside a layout and a dropout campaign; 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run) | `.ci/run` |
 | coverage | 90 % of lines and branches, every cover point | 100.0 % of lines (1,966 of 1,966), 99.8 % of branches (1,657 of 1,661), 20 of 20 cover points, with every exclusion of the coverage document; one packer queue arm is not reached | `make coverage` |
@@ -108,11 +108,11 @@ path memory and the post-equalizer are past 40,000 cells each at full size, so t
 reduced size through a parameter: `nrc_sova_memory` with `UNIT_PARAMS="DEPTH 16"` and
 `nrc_posteq` with `UNIT_PARAMS="TAPS 3"`. `nrc_viterbi_acs`, `nrc_regbank` and `nrc_outbuf`
 are laid out at 25 % core utilization instead of 40 %, because of their port count or the
-output buffer memory. The layouts of `nrc_timing`, `nrc_qmon`, `nrc_posteq`, `nrc_calseq`,
-`nrc_framer` and `nrc_fe_ctrl` are of the current design. `nrc_beam` and the
-soft-output unit around the path memory are covered by `make synth` only, which includes the
-reacquisition flag and the second defect history. The fade flag (`nrc_beam_fade`) has not
-been synthesized yet.
+output buffer memory. The layouts of `nrc_timing`, `nrc_qmon`, `nrc_calseq`, `nrc_framer` and
+`nrc_fe_ctrl` are of the current design. `nrc_regbank` was laid out with the registered preset
+read, before the two fade fields of `SOVA` were added, and `nrc_posteq` before its LMS error
+was brought out to a port for the fade flag. `nrc_beam`, with the reacquisition and fade flags,
+and the soft-output unit around the path memory are covered by `make synth` only.
 
 | unit | size | cells | WC setup WNS | BC hold WNS | router DRC | state |
 |---|---|---|---|---|---|---|
@@ -130,7 +130,7 @@ been synthesized yet.
 | `nrc_posteq` | TAPS 3 | 9,627 | +576.0 ps | +34.9 ps | 0 | pass |
 | `nrc_preeq` | full | 26,721 | +188.8 ps | +23.7 ps | 0 | pass |
 | `nrc_sova_memory` | DEPTH 16 | 26,249 | +461.8 ps | +35.8 ps | 0 | pass |
-| `nrc_regbank` | full | 27,722 | -83.6 ps | +32.5 ps | 0 | fail, WC setup on the preset table read path |
+| `nrc_regbank` | full | 27,720 | +145.1 ps | +32.2 ps | 0 | pass (the first layout missed WC setup by 83.6 ps on the preset table read, since registered) |
 
 ## Release
 
