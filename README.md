@@ -97,7 +97,7 @@ targets leave idle, and prints the wall time of each target.
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB, on the design before the fade flag and the registered preset read, which change no detected bit | `make accuracy ACCURACY_SNR="15 16 17 18"` |
 | errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x`, `top/fade_4x`, `top/fade_slow_20db`, `top/fade_slow_20db_8x`, `top/fade_slow_minus2`, `top/fade_edge_20db` and the fade cases on two further channel seeds at each ratio; missed by `top/fade_slow_plus2` (4x, 20 dB, +2 %, three errors within 93 bits after phase lock returns) and `top/fade_8x_20db` (8x, 20 dB, two errors 30 bits apart before off-track is flagged), after two designs of the erasure (known issues) | `make test` |
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for every unit laid out (table below), `nrc_regbank` on its second layout after the preset table's read was registered; after synthesis `nrc_rdc1` has 253,603 cells and worst slack +214.5 ps on the current design, and `nrc_rdc4` had 906,680 cells and worst slack +196.5 ps on an earlier design (before the reacquisition and fade flags, the no-signal level register, the beam enable reset and the registered preset read), at the slow corner | `make pnr`, `make synth` |
-| gate-level check | netlist passes one top-level test, outputs known from X | on the current netlist, from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, and every one of the 17,783 `DFFASRHQNx1` flip-flops has set or reset tied high; the run of `top/read_4x` on this netlist was stopped for lack of memory beside a layout, so that figure is from the netlist before this design's register and erasure changes: `top/read_4x` passed on the netlist flattened into the ASAP7 Liberty cell functions (bit-true compare over 24,757 cycles and 717 beats), 42 min 31 s and 10.8 GB peak, and both planted netlist faults failed it (a register bit never reset, in the Icarus check, and an inverted LLR cell, in `top/read_4x`) | `make gate`, `make gate-faults` |
+| gate-level check | netlist passes one top-level test, outputs known from X | on the netlist of the current design (253,603 cells), from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, and every `DFFASRHQNx1` flip-flop has set or reset tied high; `top/read_4x` on the netlist flattened into the ASAP7 Liberty cell functions fails its bit-true compare, with the LLRs of 6 of 11,472 bits off by 1 to 4 and every hard bit and flag equal (known issues), after a 36 min 14 s build and run at 10.7 GB peak; it passed on the netlist before the reacquisition flag, and both planted netlist faults of `make gate-faults` failed it there; `make gate-faults` was not rerun | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on the current tree beside two layouts and a gate-level build, lint and elab 58 s, test 865 s (402 tests), coverage 5 s and formal 410 s, with the mutants beside them stopped when the host ran out of memory (see the mutants row); 41 min 37 s in all on the 8-core machine for the tree before, beside a layout and a dropout campaign; 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run) | `.ci/run` |
 | coverage | 90 % of lines and branches, every cover point | 100.0 % of lines (1,966 of 1,966), 99.8 % of branches (1,657 of 1,661), 20 of 20 cover points, with every exclusion of the coverage document; one packer queue arm is not reached | `make coverage` |
 | formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
@@ -135,19 +135,17 @@ and the soft-output unit around the path memory are covered by `make synth` only
 ## Release
 
 This is not release 1.0. Every feature of the first release is built and runs at the top level,
-CI runs all six targets, and no known hang remains, but the items below stand in the way. They
-are listed with their reasons in [doc/known_issues.rst](doc/known_issues.rst).
+CI runs all six targets, and no known hang remains, but the synthesized netlist does not yet
+pass its top-level test. The items below are listed with their reasons in
+[doc/known_issues.rst](doc/known_issues.rst).
 
-- The rule for errors left unerased in a fade is missed by a slow fade at 20 dB and +2 %, in
-  which three errors follow the return of phase lock after the fade.
-- `top/fade_slow_20db_8x` misses the same fade rule at 8x and 20 dB (two clusters of unerased
-  errors), with a pre-equalizer bank designed for the channel. With the pass-through reset bank
-  the timing loop does not lock at 8x and 20 dB at all, while the `top/acq20_*` tests lock and
-  find the first sync in time at 20 dB with a designed bank.
-- `top/read_4x` and the planted faults of `make gate-faults` have not been rerun on the netlist
-  of the current design.
-- `nrc_regbank` misses WC setup by 83.6 ps in its layout (-581.2 ps total), on the
-  combinational path from the calibration sequencer's status at its input ports through the
-  preset table's read multiplexer to its output ports. The unit constraints give that path the
-  period less an input and an output delay, so the preset read must be registered in the RTL
-  before the unit passes.
+- `top/read_4x` on the netlist of the current design fails its bit-true compare: the LLRs of 6
+  of 11,472 bits differ from the model by 1 to 4, while every hard bit and flag agrees and the
+  RTL passes the same test. Until the cause is known this counts as possible data corruption.
+- The rule for errors left unerased in a fade is missed at two of its conditions after two
+  designs of the erasure: `top/fade_slow_plus2` (4x, 20 dB, +2 %, three errors after phase
+  lock returns) and `top/fade_8x_20db` (8x, 20 dB, two errors 30 bits apart before off-track is
+  flagged).
+- `make synth SYN_TOP=nrc_rdc4` and `make gate-faults` have not been rerun on the current
+  design, and the `nrc_regbank` and `nrc_posteq` layouts are of the design just before the
+  fade flag's register fields and error port.
