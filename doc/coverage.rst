@@ -99,6 +99,9 @@ corrected, and that run's data replaced the first.
    * - with those tests and every exclusion above
      - 1,966 of 1,966 (100.0 %)
      - 1,657 of 1,661 (99.8 %)
+   * - the current design with the fade flag, from the test data of a ``.ci/run``
+     - 2,018 of 2,018 (100.0 %)
+     - 1,670 of 1,674 (99.8 %)
 
 The second and third rows include the registered preset table read of the
 calibration sequencer, which changed the counts of ``nrc_calseq`` and
