@@ -98,10 +98,10 @@ targets leave idle, and prints the wall time of each target.
 | errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x`, `top/fade_4x`, `top/fade_slow_20db`, `top/fade_slow_20db_8x`, `top/fade_slow_minus2`, `top/fade_edge_20db` and the fade cases on two further channel seeds at each ratio; missed by `top/fade_slow_plus2` (4x, 20 dB, +2 %, three errors within 93 bits after phase lock returns) and `top/fade_8x_20db` (8x, 20 dB, two errors 30 bits apart before off-track is flagged), after two designs of the erasure (known issues) | `make test` |
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for every unit laid out (table below), `nrc_regbank` on its second layout after the preset table's read was registered; after synthesis `nrc_rdc1` has 253,603 cells and worst slack +214.5 ps on the current design, and `nrc_rdc4` had 906,680 cells and worst slack +196.5 ps on an earlier design (before the reacquisition and fade flags, the no-signal level register, the beam enable reset and the registered preset read), at the slow corner | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | on the netlist of the current design (253,603 cells), from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, and every `DFFASRHQNx1` flip-flop has set or reset tied high; `top/read_4x` on the netlist flattened into the ASAP7 Liberty cell functions fails its bit-true compare, with the LLRs of 6 of 11,472 bits off by 1 to 4 and every hard bit and flag equal (known issues), after a 36 min 14 s build and run at 10.7 GB peak; it passed on the netlist before the reacquisition flag, and both planted netlist faults of `make gate-faults` failed it there; `make gate-faults` was not rerun | `make gate`, `make gate-faults` |
-| CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on the current tree beside two layouts and a gate-level build, lint and elab 58 s, test 865 s (402 tests), coverage 5 s and formal 410 s, with the mutants beside them stopped when the host ran out of memory (see the mutants row); 41 min 37 s in all on the 8-core machine for the tree before, beside a layout and a dropout campaign; 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run) | `.ci/run` |
+| CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on the tree before the last correction of a coverage exclusion, beside a gate-level build and a synthesis of `nrc_rdc4` on the 8-core machine: lint and elab 32 s, test 1,036 s (435 tests), formal 368 s, mutants 2,548 s beside them, 42 min 29 s in all; its coverage step stopped at an exclusion that pointed at lines moved by the fade flag's change to `nrc_posteq`, and the coverage report on that run's data passes with the exclusion corrected; 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run) | `.ci/run` |
 | coverage | 90 % of lines and branches, every cover point | 100.0 % of lines (2,018 of 2,018), 99.8 % of branches (1,670 of 1,674), 20 of 20 cover points, with every exclusion of the coverage document; one packer queue arm is not reached | `make coverage` |
 | formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
-| mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs, on the current design (the unit rows in the `.ci/run` above before it was stopped, the 13 top-level rows with `dv/mutants/run.py --id` afterwards) | `make mutants` |
+| mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs, on the current design in the `.ci/run` above | `make mutants` |
 
 Unit layouts with `make pnr`, 600 MHz on `clk_i` and 100 MHz on `pclk_i`. The soft-output
 path memory and the post-equalizer are past 40,000 cells each at full size, so they run at a
