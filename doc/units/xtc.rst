@@ -1,5 +1,5 @@
 Inter-track crosstalk canceller (nrc_xtc)
-========================================
+=========================================
 
 Each beam of ``nrc_rdc4`` reads its own track and, at a lower level, the two
 adjacent tracks. The adjacent beams read those tracks directly, so their
