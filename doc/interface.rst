@@ -585,7 +585,8 @@ Every field resets to the value given by its register's reset value above.
    * -
      - [15:8]
      - detect_latency
-     - detection latency L in strobes (see Latencies)
+     - detection latency L in strobes, 64 in ``nrc_rdc1`` and 82 in
+       ``nrc_rdc4`` (see Latencies)
    * -
      - [23:16]
      - framer_delay
@@ -975,9 +976,31 @@ Beam window
      - RO
      - live
      - [15:0] post-equalizer coefficient *k*, two's complement
+   * - 0x400
+     - XTC_CTRL
+     - RW
+     - 0x0014_0400
+     - [0] subtract, [1] adapt, [12:8] mu_shift, [20:16] leak_shift
+   * - 0x404
+     - XTC_SKEW
+     - RW
+     - 0x0000
+     - [4:0] skew_lower, [12:8] skew_upper, two's complement in bits
+   * - 0x408
+     - XTC_STATUS
+     - RO
+     - live
+     - [0] present_lower, [1] present_upper, [4] clear_lower, [5] clear_upper
+   * - 0x500 + 0x20j + 4m
+     - XTC_TAP[j][m], j = 0 to 1, m = 0 to ``XTC_TAPS`` - 1
+     - RW
+     - 0
+     - [15:0] canceller tap *m* of neighbour *j*, two's complement, 14
+       fractional bits
 
 Status and coefficient fields are read from the units as they are in the cycle
-the core executes the read. Coefficients read back zero-extended to 32 bits.
+the core executes the read. Coefficients and canceller taps read back
+zero-extended to 32 bits.
 The pre-equalizer banks live in the pre-equalizer, and a write of
 ``PEQ_SHADOW[k]`` is stored there. A write of ``PEQ_SWAP`` with bit 0 set
 requests a swap that carries the cutoff code in bits [11:8] of the same
@@ -985,6 +1008,22 @@ write, or the stored code when byte 1 is not strobed. The swap itself (the
 delay for a cutoff change, the mode change and the settling hold) is specified
 in the document *Pre-equalizer*, section Swap timing. ``PEQ_ACTIVE`` changes only at a
 swap.
+
+The registers from 0x400 belong to the inter-track crosstalk canceller and
+exist only in ``nrc_rdc4``, which is built with ``XTC_TAPS`` = 5. In
+``nrc_rdc1`` these offsets are unmapped, so a read ends with PSLVERR and read
+data 0, and a write ends with PSLVERR and changes nothing. Neighbour *j* = 0
+(lower) is beam *b* - 1 and *j* = 1 (upper) is beam *b* + 1. Beam 0 has no
+lower neighbour and beam 3 no upper one. The taps of a missing neighbour are
+unmapped, and its skew field and status bits are reserved. ``XTC_CTRL`` holds
+the subtraction and adaptation enables and the step and leakage shifts of the
+canceller, in the format of ``LMS``. A skew field is used clamped to -8 to +8.
+A positive skew means that the neighbour reads a place on its track that many
+bits after beam *b* picks up its crosstalk. ``present_lower`` and
+``present_upper`` are set when the reference of the beam's last strobe came
+from an active neighbour, and ``clear_lower`` and ``clear_upper`` while a swap
+of that neighbour holds its taps at zero. The use of every field is defined in
+the document *Inter-track crosstalk canceller*.
 
 Register write timing
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1005,6 +1044,10 @@ behaves as follows.
   in cycle *t* + 1 only, with index *k* and the coefficient after the strobes.
 * A write of ``PEQ_SWAP`` with bit 0 set gives ``peq_swap_t`` with
   ``request`` high in cycle *t* + 1 only, with the cutoff code of the write.
+* A write of ``XTC_TAP[j][m]`` gives ``xtc_tap_write_t`` with ``write`` high
+  in cycle *t* + 1 only, with *j*, *m* and the tap of cycle *t* with its
+  strobed bytes replaced. The tap takes the value at the end of cycle
+  *t* + 1.
 * ``EVENT`` and ``CNT_CLEAR`` act at the end of cycle *t*.
 
 A read returns the register and status values of cycle *t*. Accesses are at
@@ -1054,7 +1097,8 @@ follows.
    * - ``CTRL.mode`` written with no swap following
      - no effect until the next swap
    * - write of a loop setting (``FE_*``, ``TIM_*``, ``PEQ_CFG``, ``LMS``,
-       ``POSTEQ_INIT[k]``) while its unit is in the middle of an update
+       ``POSTEQ_INIT[k]``, ``XTC_CTRL``, ``XTC_SKEW``) while its unit is in the
+       middle of an update
      - the new value reaches the unit one core cycle after the write, and the
        unit specification states when it is taken
    * - write of an RW-I register while a built beam is enabled or the
@@ -1068,6 +1112,13 @@ follows.
    * - write of ``CTRL.beam_en`` that disables a beam
      - the beam flushes from the next core cycle and its registers stay
        accessible
+   * - write of ``XTC_TAP[j][m]`` taking effect at the edge at which the
+       canceller updates or restores that tap
+     - the written value is taken and the update or restore of that tap is
+       lost
+   * - write of ``XTC_TAP[j][m]`` while a swap of neighbour *j* holds its taps
+       at zero
+     - OKAY, the tap stays 0
 
 Calibration sequencer (0x100 to 0x13F)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1124,7 +1175,9 @@ While ``CAL_STATUS.busy`` is set, the sequencer owns these fields, and a write
 to a register that contains one of them ends with PSLVERR and changes nothing:
 ``CTRL.mode``, ``CTRL.beam_en``, ``FE_CTRL.gain_en`` and ``offset_en``,
 ``TIM_CTRL.timing_en`` and ``fd_en``, ``LMS.lms_en``, ``PEQ_SWAP``,
-``PEQ_SHADOW[k]``, the preset table and ``QM_CTRL.select``. Writes of
+``PEQ_SHADOW[k]``, the preset table, ``QM_CTRL.select`` and, in ``nrc_rdc4``,
+``XTC_CTRL.subtract`` and ``adapt``, which it holds at 0 in every beam. At the
+end of a run that was not aborted it sets both in every beam. Writes of
 ``CAL_TMO_GAIN``, ``CAL_TMO_TIMING``, ``CAL_TMO_LMS``, ``CAL_SETTLE`` and
 ``CAL_SWEEP`` are refused in the same way, because the sequencer reads them
 live. A write of ``CAL_CTRL`` while busy ends with OKAY and changes nothing
@@ -1220,12 +1273,15 @@ Latencies
      - 12 cycles
      - ``TIMING_LOOP_LATENCY``
      - *NCO, interpolator and timing loop*, section Latency
-   * - detection latency L = D + F + 1, strobe of a bit to the bit leaving
+   * - detection latency L, post-equalized sample of a bit to the bit leaving
        the soft-output unit
      - 96 strobes
-     - 64 strobes (D = 48, F = 15), ``DETECT_LATENCY``, also in
-       ``BUILD.detect_latency``
-     - *Viterbi detector and soft-output unit*, section Latency and output timing
+     - ``nrc_rdc1``: 64 strobes, L = D + F + 1 (D = 48, F = 15),
+       ``DETECT_LATENCY``. ``nrc_rdc4``: 82 strobes, 64 + S + P (S = 10,
+       P = 8), ``XTC_DETECT_LATENCY``. Both also in ``BUILD.detect_latency``
+     - *Viterbi detector and soft-output unit*, section Latency and output
+       timing, and *Inter-track crosstalk canceller*, section Detection
+       latency
    * - framer look-ahead delay
      - at least the sync length plus twice the window, plus one bit
      - 47 bits, ``FRAMER_DELAY``, also in ``BUILD.framer_delay``

@@ -100,6 +100,12 @@ Features not built
 Every feature of the first release is built and runs at the top level. The layouts listed above
 are not complete.
 
+The inter-track crosstalk canceller of ``nrc_rdc4`` is specified (interface specification,
+section Beam window, and the document *Inter-track crosstalk canceller*) and its package
+definitions and register addresses exist, but ``nrc_xtc`` is not built. Until it is,
+``nrc_rdc4`` has no canceller, returns PSLVERR at the canceller offsets and reports a detection
+latency of 64 strobes in ``BUILD.detect_latency`` instead of 82.
+
 Review cases without an RTL test
 --------------------------------
 
