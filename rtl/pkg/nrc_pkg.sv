@@ -44,6 +44,26 @@ package nrc_pkg;
   localparam int unsigned SOVA_WR = 28;
   localparam int unsigned DETECT_LATENCY_MAX = 96;
 
+  // crosstalk canceller of nrc_rdc4, XTC_TAPS odd from 3 to 7
+  localparam int unsigned XTC_TAPS = 5;
+  localparam int unsigned XTC_CENTRE = (XTC_TAPS - 1) / 2;
+  localparam int unsigned XTC_NEIGHBOURS = 2;
+  localparam int unsigned XTC_SKEW_MAX = 8;
+  localparam int unsigned XTC_SKEW_W = 5;
+  localparam int unsigned XTC_MAIN_DELAY = XTC_SKEW_MAX + XTC_CENTRE;
+  localparam int unsigned XTC_REF_DEPTH = 2 * XTC_SKEW_MAX;
+  localparam int unsigned XTC_CROSS_CYCLES = 2;
+  localparam int unsigned XTC_ALIGN_CYCLES = 6;
+  localparam int unsigned XTC_PIPE_DEPTH = 8;
+  localparam int unsigned XTC_LATENCY = XTC_MAIN_DELAY + XTC_PIPE_DEPTH;
+  localparam int unsigned XTC_STORE_DEPTH = 32;
+  localparam int unsigned POSTEQ_STORE_DEPTH_XTC = 64;
+  localparam int unsigned XTC_COEF_W = 16;
+  localparam int unsigned XTC_COEF_FRAC = 14;
+  localparam int unsigned XTC_TAP_SLOTS = 8;
+  localparam int unsigned XTC_TAP_IDX_W = $clog2(XTC_TAP_SLOTS);
+  localparam int unsigned XTC_NEIGHBOUR_IDX_W = $clog2(XTC_NEIGHBOURS);
+
   // framing and stream
   localparam int unsigned BEAT_BITS = 16;
   localparam int unsigned TDATA_W = 128;
@@ -65,6 +85,7 @@ package nrc_pkg;
   typedef adc_sample_t [ADC_LANES-1:0] adc_pair_t;
   typedef logic [PEQ_COEF_W-1:0] peq_coef_t;
   typedef logic [POSTEQ_COEF_W-1:0] posteq_coef_t;
+  typedef logic [XTC_COEF_W-1:0] xtc_coef_t;
   typedef logic [LLR_W-1:0] llr_t;
 
   typedef enum logic {
@@ -101,6 +122,14 @@ package nrc_pkg;
     osr_mode_e mode;
     logic [ADC_LANES-1:0][PEQ_W-1:0] sample;
   } peq_lanes_t;
+
+  // lanes and loop state a beam shows its neighbours' cancellers
+  typedef struct packed {
+    peq_lanes_t lanes;
+    logic run;
+    logic phase_lock;
+    logic settle;
+  } xtc_neighbour_t;
 
   // one interpolated sample per strobe
   typedef struct packed {
@@ -255,6 +284,27 @@ package nrc_pkg;
     logic valid;
     logic signed [LMS_ERR_W-1:0] value;
   } lms_error_t;
+
+  // crosstalk canceller settings, neighbour 0 is the beam below, 1 the beam above
+  typedef struct packed {
+    logic subtract;
+    logic adapt;
+    logic [4:0] mu_shift;
+    logic [4:0] leak_shift;
+    logic [XTC_NEIGHBOURS-1:0][XTC_SKEW_W-1:0] skew;
+  } xtc_cfg_t;
+
+  typedef struct packed {
+    logic write;
+    logic [XTC_NEIGHBOUR_IDX_W-1:0] neighbour;
+    logic [XTC_TAP_IDX_W-1:0] index;
+    xtc_coef_t value;
+  } xtc_tap_write_t;
+
+  typedef struct packed {
+    logic [XTC_NEIGHBOURS-1:0] present;
+    logic [XTC_NEIGHBOURS-1:0] clear;
+  } xtc_status_t;
 
   // detector target
   typedef struct packed {

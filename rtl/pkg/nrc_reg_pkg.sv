@@ -11,6 +11,7 @@ package nrc_reg_pkg;
   // build figures reported in BUILD, set from the unit specifications
   localparam int unsigned DETECT_LATENCY = 64;
   localparam int unsigned FRAMER_DELAY = 47;
+  localparam int unsigned XTC_DETECT_LATENCY = DETECT_LATENCY + nrc_pkg::XTC_LATENCY;
 
   // global window addresses
   localparam logic [ADDR_W-1:0] ADDR_ID = 16'h0000;
@@ -84,6 +85,13 @@ package nrc_reg_pkg;
   localparam logic [WINDOW_OFFSET_W-1:0] BEAM_PEQ_SHADOW = 12'h100;
   localparam logic [WINDOW_OFFSET_W-1:0] BEAM_PEQ_ACTIVE = 12'h200;
   localparam logic [WINDOW_OFFSET_W-1:0] BEAM_POSTEQ_COEF = 12'h300;
+
+  // canceller offsets, nrc_rdc4 only
+  localparam logic [WINDOW_OFFSET_W-1:0] BEAM_XTC_CTRL = 12'h400;
+  localparam logic [WINDOW_OFFSET_W-1:0] BEAM_XTC_SKEW = 12'h404;
+  localparam logic [WINDOW_OFFSET_W-1:0] BEAM_XTC_STATUS = 12'h408;
+  localparam logic [WINDOW_OFFSET_W-1:0] BEAM_XTC_TAP = 12'h500;
+  localparam int unsigned XTC_TAP_NEIGHBOUR_STRIDE = 32'h20;
 
   localparam int unsigned COUNTERS = 6;
   localparam int unsigned POSTEQ_INIT_REGS = 11;
@@ -247,6 +255,25 @@ package nrc_reg_pkg;
   localparam int unsigned POSTEQ_INIT_COEF_LSB = 0;
   localparam int unsigned POSTEQ_INIT_COEF_W = 16;
 
+  // XTC_CTRL, XTC_SKEW, XTC_STATUS and XTC_TAP
+  localparam int unsigned XTC_CTRL_SUBTRACT_LSB = 0;
+  localparam int unsigned XTC_CTRL_SUBTRACT_W = 1;
+  localparam int unsigned XTC_CTRL_ADAPT_LSB = 1;
+  localparam int unsigned XTC_CTRL_ADAPT_W = 1;
+  localparam int unsigned XTC_CTRL_MU_SHIFT_LSB = 8;
+  localparam int unsigned XTC_CTRL_MU_SHIFT_W = 5;
+  localparam int unsigned XTC_CTRL_LEAK_SHIFT_LSB = 16;
+  localparam int unsigned XTC_CTRL_LEAK_SHIFT_W = 5;
+  localparam int unsigned XTC_SKEW_LOWER_LSB = 0;
+  localparam int unsigned XTC_SKEW_UPPER_LSB = 8;
+  localparam int unsigned XTC_SKEW_FIELD_W = 5;
+  localparam int unsigned XTC_STATUS_PRESENT_LSB = 0;
+  localparam int unsigned XTC_STATUS_PRESENT_W = 2;
+  localparam int unsigned XTC_STATUS_CLEAR_LSB = 4;
+  localparam int unsigned XTC_STATUS_CLEAR_W = 2;
+  localparam int unsigned XTC_TAP_FIELD_LSB = 0;
+  localparam int unsigned XTC_TAP_FIELD_W = 16;
+
   // FRAME_CTRL
   localparam int unsigned FRAME_CTRL_ENABLE_LSB = 0;
   localparam int unsigned FRAME_CTRL_ENABLE_W = 1;
@@ -343,6 +370,9 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] EVENT_EN_RESET = 32'h0000_0000;
   localparam logic [REG_W-1:0] FE_INIT_RESET = 32'h0000_0080;
   localparam logic [REG_W-1:0] PEQ_SWAP_RESET = 32'h0000_0800;
+  localparam logic [REG_W-1:0] XTC_CTRL_RESET = 32'h0014_0400;
+  localparam logic [REG_W-1:0] XTC_SKEW_RESET = 32'h0000_0000;
+  localparam logic [REG_W-1:0] XTC_TAP_RESET = 32'h0000_0000;
 
   // writable bits
   localparam logic [REG_W-1:0] FE_CTRL_MASK = 32'hFFFF_FF73;
@@ -364,6 +394,9 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] FRAME_CTRL_MASK = 32'h0F7F_3F01;
   localparam logic [REG_W-1:0] FRAME_LEN_MASK = 32'h0000_00FF;
   localparam logic [REG_W-1:0] EVENT_MASK = 32'h0000_003F;
+  localparam logic [REG_W-1:0] XTC_CTRL_MASK = 32'h001F_1F03;
+  localparam logic [REG_W-1:0] XTC_SKEW_MASK = 32'h0000_1F1F;
+  localparam logic [REG_W-1:0] XTC_TAP_MASK = 32'h0000_FFFF;
   localparam logic [REG_W-1:0] FE_INIT_MASK = 32'h0000_FFFF;
   localparam logic [REG_W-1:0] PEQ_SWAP_MASK = 32'h0000_0F01;
 
