@@ -507,6 +507,13 @@ task automatic test_reg_access();
   expect_slverr_read(16'h0010);
   expect_slverr_write(16'h1038, $urandom);
 
+  // canceller offsets exist in nrc_rdc4 only
+  expect_slverr_read(16'h1400);
+  expect_slverr_write(16'h1404, $urandom);
+  expect_slverr_read(16'h1408);
+  expect_slverr_read(16'h1500 + 16'($urandom_range(15) * 4));
+  expect_slverr_write(16'h1500 + 16'($urandom_range(15) * 4), $urandom);
+
   // nothing was changed by the refused writes
   foreach (registers[i]) begin
     reg_desc_t entry = registers[i];
