@@ -101,10 +101,15 @@ Every feature of the first release is built and runs at the top level. The layou
 are not complete.
 
 The inter-track crosstalk canceller of ``nrc_rdc4`` is specified (interface specification,
-section Beam window, and the document *Inter-track crosstalk canceller*) and its package
-definitions and register addresses exist, but ``nrc_xtc`` is not built. Until it is,
-``nrc_rdc4`` has no canceller, returns PSLVERR at the canceller offsets and reports a detection
-latency of 64 strobes in ``BUILD.detect_latency`` instead of 82.
+section Beam window, and the document *Inter-track crosstalk canceller*), and its package
+definitions, register addresses and header entries exist. A first ``nrc_xtc`` is written but
+not instantiated. Its unit tests check the pass-through cases, the shared error and the clear
+by a neighbour swap, while the filter with present references, the tap update and the snapshots
+have no check until the bit-true model of the canceller exists, so its coverage is low. The
+register bank, the beam (neighbour lanes, reference path, external error of the post-equalizer),
+the detector's strobe count on ``tick_o`` and the calibration sequencer are not changed yet.
+Until they are, ``nrc_rdc4`` has no canceller, returns PSLVERR at the canceller offsets and
+reports a detection latency of 64 strobes in ``BUILD.detect_latency`` instead of 82.
 
 Review cases without an RTL test
 --------------------------------

@@ -409,6 +409,8 @@ defect hold is kept in ``hold_q``. The first row that applies sets
      - 0
    * - ``tap_write_i.write`` for neighbour *j*, tap *m*
      - tap_write_i.value << 16
+   * - ``flush_i``
+     - acc_q[j][m]
    * - hold_i.defect = 1 and hold_q = 0 (restore)
      - snap_old_q[j][m] << 16
    * - E4 valid and ``freeze[j]`` = 0
@@ -444,7 +446,8 @@ Snapshots
 
 The taps are kept in snapshots ``snap_new_q[j][m]`` and ``snap_old_q[j][m]``
 under the rule of the post-equalizer, with its own 7-bit counter, so that a
-rising defect hold restores the taps from at least 128 cycles before it. A tap
+rising defect hold restores the taps from at least 128 cycles before it. No
+snapshot is taken in a cycle with ``flush_i``. A tap
 write loads both snapshots of that tap with the written value. A neighbour
 swap clears both snapshots of that neighbour's taps in every cycle in which it
 clears the taps.
@@ -610,10 +613,13 @@ Assertions
 Test plan
 ---------
 
-The unit testbench (``dv/unit/xtc``) drives the canceller with a bit-true
-model written from this document and compares ``eq_o``, ``error_o`` and every
-tap in every cycle. The top-level ``nrc_rdc4`` tests compare against the
-bit-true channel model.
+The unit testbench (``dv/unit/xtc``) drives the canceller with random
+neighbour lanes and strobes, and stands in for the beam's own interpolator and
+post-equalizer so that every post-equalized sample meets its reference
+samples. Its checks are written from this document: the output z, its defect
+flag and the cycle it appears in, one tick per strobe, the shared error
+against the level rebuilt from the tentative decisions, and the taps where the
+rules above fix them.
 
 .. list-table::
    :header-rows: 1
@@ -621,21 +627,41 @@ bit-true channel model.
 
    * - test
      - stimulus and check
-   * - ``xtc_burst``, ``xtc_gaps``
-     - strobes in every cycle and with random gaps, skews at -8, 0 and 8
-   * - ``xtc_subtract_off``
-     - ``adapt`` on and ``subtract`` off: taps stay frozen, then converge
-       when ``subtract`` is set
-   * - ``xtc_neighbour_swap``
-     - neighbour swap under traffic: taps cleared, held over the settling
-       hold, reconverged
-   * - ``xtc_neighbour_idle``
-     - neighbour disabled, flushed and in the other mode, then rejoining
-   * - ``xtc_write_collide``
+   * - ``absent``
+     - neighbours not running, written taps and skews at both limits, strobes
+       in every cycle or with random gaps: z equals y after S strobes and 8
+       cycles, the taps do not move
+   * - ``subtract_off``
+     - neighbours running, ``adapt`` set and ``subtract`` clear: z equals y and
+       the taps do not move
+   * - ``clear_write``
+     - a neighbour's settling hold clears its taps and a write during it leaves
+       them at zero, while the other neighbour's taps are kept
+
+The filter with taps and present references, the tap update and the
+snapshots need the bit-true model of this document for their expected values.
+The tests below are still to be written with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - stimulus and check
+   * - ``filter``, ``adapt``
+     - z and every tap against the model, skews from -8 to 8, strobes in every
+       cycle and with gaps
+   * - ``subtract_on``
+     - ``adapt`` on with ``subtract`` off, then ``subtract`` set: taps frozen,
+       then converging
+   * - ``neighbour_swap``, ``neighbour_idle``
+     - a neighbour's swap under traffic (taps cleared, held, reconverged), and a
+       neighbour disabled, flushed and in the other mode, then rejoining
+   * - ``write_collide``
      - tap writes at the edge of an update, a restore and a clear
    * - ``top4/xtc_converge``
-     - post-equalizer and canceller adapting from zero taps together, with the
+     - post-equalizer and canceller adapting from zero taps together, the
        detection latency measured at 82
    * - ``top4/xtc_skew``, ``top4/xtc_calibrate``
-     - skew sweep with fractional parts, and a calibration run that ends with
+     - a skew sweep with fractional parts, and a calibration run that ends with
        the cancellers on

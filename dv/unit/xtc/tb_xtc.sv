@@ -1,0 +1,386 @@
+module tb_xtc;
+  import nrc_pkg::*;
+  import nrc_timing_pkg::*;
+
+  localparam int unsigned NB = XTC_NEIGHBOURS;
+  localparam int unsigned S = XTC_MAIN_DELAY;
+  localparam int unsigned PIPE = XTC_PIPE_DEPTH;
+  localparam int unsigned POSTEQ_DEPTH = 8;
+  localparam int MAX_CYCLES = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic flush = 1'b0;
+  xtc_cfg_t cfg;
+  xtc_tap_write_t tap_write;
+  target_cfg_t target;
+  hold_t hold;
+  peq_lanes_t own_lanes;
+  nco_strobe_t nco_strobe;
+  xtc_neighbour_t neighbour[NB];
+  eq_sample_t eq_in;
+  tentative_t tentative;
+  eq_sample_t eq_out;
+  logic tick;
+  lms_error_t error;
+  xtc_coef_t coef[NB][XTC_TAPS];
+  xtc_status_t status;
+  strobe_t own_strobe;
+
+  always #5 clk = ~clk;
+
+  nrc_xtc u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .flush_i     (flush),
+      .cfg_i       (cfg),
+      .tap_write_i (tap_write),
+      .target_i    (target),
+      .hold_i      (hold),
+      .mode_i      (own_lanes.mode),
+      .nco_strobe_i(nco_strobe),
+      .neighbour_i (neighbour),
+      .eq_i        (eq_in),
+      .tentative_i (tentative),
+      .eq_o        (eq_out),
+      .tick_o      (tick),
+      .error_o     (error),
+      .coef_o      (coef),
+      .status_o    (status)
+  );
+
+  // stands in for the beam's own interpolator, so that eq_i arrives with the post-equalizer's
+  // latency after the same strobes that drive the reference interpolators
+  nrc_interp u_own_interp (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .flush_i (flush),
+      .lanes_i (own_lanes),
+      .strobe_i(nco_strobe),
+      .strobe_o(own_strobe)
+  );
+
+  logic [POSTEQ_DEPTH-1:0] posteq_valid_q;
+  logic signed [EQ_W-1:0] posteq_sample_q[POSTEQ_DEPTH];
+  logic posteq_defect_q[POSTEQ_DEPTH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posteq_valid_q <= '0;
+    end else if (flush) begin
+      posteq_valid_q <= '0;
+    end else begin
+      posteq_valid_q <= {posteq_valid_q[POSTEQ_DEPTH-2:0], own_strobe.valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    posteq_sample_q[0] <= EQ_W'($urandom);
+    posteq_defect_q[0] <= ($urandom_range(63) == 0);
+    for (int i = 1; i < POSTEQ_DEPTH; i++) begin
+      posteq_sample_q[i] <= posteq_sample_q[i-1];
+      posteq_defect_q[i] <= posteq_defect_q[i-1];
+    end
+  end
+
+  assign eq_in = '{
+          valid: posteq_valid_q[POSTEQ_DEPTH-1],
+          defect: posteq_defect_q[POSTEQ_DEPTH-1],
+          sample : posteq_sample_q[POSTEQ_DEPTH-1]
+      };
+
+  // expected outputs, each with the cycle it is due in
+  typedef struct {
+    int cycle;
+    logic signed [EQ_W-1:0] sample;
+    bit defect;
+  } expect_t;
+
+  typedef struct {
+    int cycle;
+    int value;
+  } error_expect_t;
+
+  string test;
+  int seed;
+  int gaps;
+  int errors = 0;
+  int cycle = 0;
+  int strobes = 0;
+  int outputs = 0;
+  int ticks = 0;
+  int decisions = 0;
+  int error_checks = 0;
+  bit run_neighbours;
+  bit stop_strobes;
+  bit settle[NB];
+  bit check_frozen;
+  logic signed [EQ_W-1:0] history[$];
+  bit defects[$];
+  expect_t expected[$];
+  logic signed [EQ_W-1:0] waiting[$];
+  error_expect_t error_expected[$];
+  bit decision_bits[$];
+  xtc_coef_t written[NB][XTC_TAPS];
+
+  function automatic void fail(input string message);
+    $error("cycle %0d: %s", cycle, message);
+    errors++;
+  endfunction
+
+  // target level of the bit alignment convention, 4-tap and 5-tap
+  function automatic int level_of(input bit b0, input bit b1, input bit b2, input bit b3,
+                                  input bit b4);
+    int s0, s1, s2, s3, s4;
+    s0 = b0 ? 1 : -1;
+    s1 = b1 ? 1 : -1;
+    s2 = b2 ? 1 : -1;
+    s3 = b3 ? 1 : -1;
+    s4 = b4 ? 1 : -1;
+    if (target.five_tap) begin
+      return 4 * (int'(target.tap_a) * (s0 + s4) + int'(target.tap_b) * (s1 + s3) +
+                  int'(target.tap_c) * s2);
+    end
+    return 4 * (int'(target.tap_a) * (s0 + s3) + int'(target.tap_b) * (s1 + s2));
+  endfunction
+
+  // strobes and lanes
+  always @(posedge clk) begin
+    bit strobe_now;
+    strobe_now = !stop_strobes && ((gaps != 0) ? ($urandom_range(3) != 0) : 1'b1);
+    nco_strobe <= '{valid: strobe_now, base: 1'($urandom), mu: MU_W'($urandom)};
+    own_lanes.valid <= 1'b1;
+    own_lanes.defect <= 1'b0;
+    own_lanes.mode <= MODE_4X;
+    own_lanes.sample <= {PEQ_W'($urandom), PEQ_W'($urandom)};
+    for (int j = 0; j < NB; j++) begin
+      neighbour[j].lanes.valid <= 1'b1;
+      neighbour[j].lanes.defect <= 1'b0;
+      neighbour[j].lanes.mode <= MODE_4X;
+      neighbour[j].lanes.sample <= {PEQ_W'($urandom), PEQ_W'($urandom)};
+      neighbour[j].run <= run_neighbours;
+      neighbour[j].phase_lock <= 1'b1;
+      neighbour[j].settle <= settle[j];
+    end
+  end
+
+  // scoreboard, sampled just before each edge
+  always @(negedge clk) begin
+    if (rst_n && !flush) begin
+      cycle++;
+
+      if (eq_in.valid) begin
+        history.push_back(eq_in.sample);
+        defects.push_back(eq_in.defect);
+        if (strobes >= S) begin
+          expected.push_back('{cycle: cycle + PIPE, sample : history[strobes-S],
+                             defect: defects[strobes-S]});
+        end
+        strobes++;
+      end
+
+      if (tick) ticks++;
+
+      if (eq_out.valid) begin
+        expect_t want;
+        outputs++;
+        if (expected.size() == 0) begin
+          fail("output with none expected");
+        end else begin
+          want = expected.pop_front();
+          if (want.cycle != cycle)
+            fail($sformatf("output in cycle %0d, due in %0d", cycle, want.cycle));
+          if (eq_out.sample !== want.sample || eq_out.defect !== want.defect) begin
+            fail($sformatf(
+                 "output %0d is %0d/%0b, expected %0d/%0b",
+                 outputs - 1,
+                 eq_out.sample,
+                 eq_out.defect,
+                 want.sample,
+                 want.defect
+                 ));
+          end
+          waiting.push_back(want.sample);
+        end
+      end
+      if (expected.size() != 0 && expected[0].cycle < cycle) begin
+        fail($sformatf("output due in cycle %0d is missing", expected[0].cycle));
+        void'(expected.pop_front());
+      end
+
+      if (error.valid) begin
+        if (error_expected.size() == 0) begin
+          fail("error with none expected");
+        end else begin
+          error_expect_t want;
+          want = error_expected.pop_front();
+          error_checks++;
+          if (want.cycle != cycle || int'(error.value) != want.value) begin
+            fail($sformatf(
+                 "error %0d in cycle %0d, expected %0d in cycle %0d",
+                 error.value,
+                 cycle,
+                 want.value,
+                 want.cycle
+                 ));
+          end
+        end
+      end
+
+      if (check_frozen) begin
+        for (int j = 0; j < NB; j++) begin
+          for (int m = 0; m < XTC_TAPS; m++) begin
+            if (coef[j][m] !== written[j][m]) begin
+              fail($sformatf(
+                   "tap %0d of neighbour %0d moved to %h from %h", m, j, coef[j][m], written[j][m]
+                   ));
+              written[j][m] = coef[j][m];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // tentative decisions for the outputs, within the store's depth
+  always @(posedge clk) begin
+    tentative <= '0;
+    if (rst_n && !flush && waiting.size() != 0 && (waiting.size() > 20 || $urandom_range(
+            3
+        ) == 0)) begin
+      bit decision;
+      int count;
+      logic signed [EQ_W-1:0] z;
+      decision = 1'($urandom);
+      z = waiting.pop_front();
+      decision_bits.push_back(decision);
+      count = decision_bits.size();
+      error_expected.push_back('{cycle: cycle + 3,
+                               value:
+                               level_of
+                               (
+                                   decision,
+                                   count
+                                   > 1 ?
+                                   decision_bits[count-2]
+                                   : 1'b0,
+                                   count
+                                   > 2 ?
+                                   decision_bits[count-3]
+                                   : 1'b0,
+                                   count
+                                   > 3 ?
+                                   decision_bits[count-4]
+                                   : 1'b0,
+                                   count
+                                   > 4 ?
+                                   decision_bits[count-5]
+                                   : 1'b0
+                               ) - int'(
+                               z
+                               )
+                               });
+      tentative <= '{valid: 1'b1, bit_value: decision};
+      decisions++;
+    end
+  end
+
+  task automatic write_tap(input int j, input int m, input xtc_coef_t value);
+    @(posedge clk);
+    tap_write <= '{write: 1'b1, neighbour: 1'(j), index: 3'(m), value: value};
+    @(posedge clk);
+    tap_write <= '0;
+    @(posedge clk);
+    if (coef[j][m] !== value)
+      fail($sformatf("tap %0d/%0d reads %h after writing %h", j, m, coef[j][m], value));
+    written[j][m] = value;
+  endtask
+
+  task automatic run_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "absent";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("gaps=%d", gaps)) gaps = 0;
+    void'($urandom(seed));
+
+    cfg = '{subtract: 1'b1, adapt: 1'b1, mu_shift: 5'd4, leak_shift: 5'd20, skew: '0};
+    tap_write = '0;
+    target = '{tap_a: 4'd3, tap_b: 4'd4, tap_c: 4'd0, five_tap: 1'b0, min_run3: 1'b1};
+    hold = '0;
+    run_neighbours = 1'b0;
+    check_frozen = 1'b0;
+    stop_strobes = 1'b0;
+    for (int j = 0; j < NB; j++) begin
+      settle[j] = 1'b0;
+      for (int m = 0; m < XTC_TAPS; m++) written[j][m] = '0;
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    for (int j = 0; j < NB; j++) begin
+      for (int m = 0; m < XTC_TAPS; m++) write_tap(j, m, xtc_coef_t'($urandom_range(32'h3000)));
+    end
+
+    case (test)
+      // absent references clear the windows, so the written taps subtract nothing
+      "absent": begin
+        cfg.skew = {5'sd8, -5'sd8};
+        check_frozen = 1'b1;
+        run_cycles(20000);
+      end
+      // present references with subtraction off: z = y and the taps never move
+      "subtract_off": begin
+        cfg.subtract = 1'b0;
+        cfg.skew = {-5'sd3, 5'sd7};
+        run_neighbours = 1'b1;
+        check_frozen = 1'b1;
+        run_cycles(20000);
+      end
+      // a neighbour swap clears its taps, and a write during it leaves them at zero
+      "clear_write": begin
+        cfg.subtract   = 1'b0;
+        run_neighbours = 1'b1;
+        run_cycles(500);
+        settle[1] = 1'b1;
+        run_cycles(4);
+        for (int m = 0; m < XTC_TAPS; m++) begin
+          if (coef[1][m] !== '0) fail($sformatf("tap %0d of neighbour 1 not cleared", m));
+          if (coef[0][m] !== written[0][m]) fail($sformatf("tap %0d of neighbour 0 moved", m));
+        end
+        @(posedge clk);
+        tap_write <= '{write: 1'b1, neighbour: 1'b1, index: 3'd2, value: 16'h1234};
+        @(posedge clk);
+        tap_write <= '0;
+        run_cycles(2);
+        if (coef[1][2] !== '0) fail("a write during the clear changed the tap");
+        settle[1] = 1'b0;
+        run_cycles(2000);
+      end
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    // drain the pipeline and the decisions
+    stop_strobes = 1'b1;
+    repeat (200) @(posedge clk);
+
+    if (strobes < 1000) fail($sformatf("only %0d strobes", strobes));
+    if (outputs != strobes - S) fail($sformatf("%0d outputs for %0d strobes", outputs, strobes));
+    if (ticks != strobes) fail($sformatf("%0d ticks for %0d strobes", ticks, strobes));
+    if (error_checks == 0) fail("no error was checked");
+    $display("%s: %0d cycles, %0d strobes, %0d outputs, %0d errors checked", test, cycle, strobes,
+             outputs, error_checks);
+    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(10 * MAX_CYCLES);
+    $fatal(1, "TEST FAILED: time limit");
+  end
+
+endmodule
