@@ -637,10 +637,14 @@ rules above fix them.
    * - ``clear_write``
      - a neighbour's settling hold clears its taps and a write during it leaves
        them at zero, while the other neighbour's taps are kept
+   * - ``filter``
+     - neighbours running, fixed taps, skews at both limits, inside them and
+       beyond them: z against the reference line, window and filter of this
+       document, with the reference samples taken from the reference
+       interpolators. At least half of the outputs must stay inside the rails.
 
-The filter with taps and present references, the tap update and the
-snapshots need the bit-true model of this document for their expected values.
-The tests below are still to be written with it.
+The tap update and the snapshots need the bit-true model of this document for
+their expected values. The tests below are still to be written with it.
 
 .. list-table::
    :header-rows: 1
@@ -648,8 +652,8 @@ The tests below are still to be written with it.
 
    * - test
      - stimulus and check
-   * - ``filter``, ``adapt``
-     - z and every tap against the model, skews from -8 to 8, strobes in every
+   * - ``adapt``
+     - z and every tap against the model while the taps adapt, strobes in every
        cycle and with gaps
    * - ``subtract_on``
      - ``adapt`` on with ``subtract`` off, then ``subtract`` set: taps frozen,

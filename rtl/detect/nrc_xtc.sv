@@ -56,6 +56,9 @@ module nrc_xtc
   localparam logic signed [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
   localparam logic signed [ACC_W-1:0] ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
 
+  localparam logic signed [XTC_SKEW_W-1:0] SKEW_HIGH = XTC_SKEW_W'(XTC_SKEW_MAX);
+  localparam logic signed [XTC_SKEW_W-1:0] SKEW_LOW = -SKEW_HIGH;
+
   typedef logic signed [X_W-1:0] sample_t;
 
   typedef struct packed {
@@ -225,9 +228,8 @@ module nrc_xtc
     logic signed [XTC_SKEW_W-1:0] delta;
 
     assign skew = $signed(cfg_i.skew[j]);
-    assign delta = (skew > XTC_SKEW_W'(XTC_SKEW_MAX)) ? XTC_SKEW_W'(XTC_SKEW_MAX) :
-        (skew < -XTC_SKEW_W'(XTC_SKEW_MAX)) ? -XTC_SKEW_W'(XTC_SKEW_MAX) : skew;
-    assign offset[j] = SELECT_W'(XTC_SKEW_W'(XTC_SKEW_MAX) - delta);
+    assign delta = (skew > SKEW_HIGH) ? SKEW_HIGH : (skew < SKEW_LOW) ? SKEW_LOW : skew;
+    assign offset[j] = SELECT_W'(SKEW_HIGH - delta);
     assign selected[j] = (offset[j] == '0) ? ref_in[j] : ref_line_q[j][LINE_W'(offset[j]-SELECT_W'(1))];
   end
 

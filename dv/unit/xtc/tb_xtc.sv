@@ -110,8 +110,18 @@ module tb_xtc;
   int outputs = 0;
   int ticks = 0;
   int decisions = 0;
+  int tap_range;
+  int unsaturated = 0;
   int error_checks = 0;
   bit run_neighbours;
+  bit model_filter;
+  typedef struct {
+    int cycle;
+    int sample;
+  } interp_sample_t;
+  interp_sample_t interp_samples[NB][$];
+  int model_line[NB][XTC_REF_DEPTH];
+  int model_window[NB][XTC_TAPS];
   bit stop_strobes;
   bit settle[NB];
   bit check_frozen;
@@ -144,6 +154,59 @@ module tb_xtc;
     return 4 * (int'(target.tap_a) * (s0 + s3) + int'(target.tap_b) * (s1 + s2));
   endfunction
 
+  // reference delay line and window of the unit document, one step per input strobe
+  function automatic void model_strobe(input int now);
+    for (int j = 0; j < NB; j++) begin
+      bit present;
+      int sample;
+      int offset;
+      int delta;
+      int selected;
+      while (interp_samples[j].size() != 0 && interp_samples[j][0].cycle < now - 6) begin
+        fail($sformatf(
+             "reference of neighbour %0d from cycle %0d was never used",
+             j,
+             interp_samples[j][0].cycle
+             ));
+        void'(interp_samples[j].pop_front());
+      end
+      present = interp_samples[j].size() != 0 && interp_samples[j][0].cycle == now - 6;
+      if (present) begin
+        sample = interp_samples[j].pop_front().sample;
+        delta  = int'($signed(cfg.skew[j]));
+        if (delta > 8) delta = 8;
+        if (delta < -8) delta = -8;
+        offset   = 8 - delta;
+        selected = (offset == 0) ? sample : model_line[j][offset-1];
+        for (int i = XTC_REF_DEPTH - 1; i > 0; i--) model_line[j][i] = model_line[j][i-1];
+        model_line[j][0] = sample;
+        for (int m = XTC_TAPS - 1; m > 0; m--) model_window[j][m] = model_window[j][m-1];
+        model_window[j][0] = selected;
+      end else begin
+        for (int i = 0; i < XTC_REF_DEPTH; i++) model_line[j][i] = 0;
+        for (int m = 0; m < XTC_TAPS; m++) model_window[j][m] = 0;
+      end
+    end
+  endfunction
+
+  // z of the output released by input strobe n, with the taps as written
+  function automatic logic signed [EQ_W-1:0] filter_model(input int n);
+    longint sum;
+    longint z;
+    sum = longint'(history[n-S]) <<< 14;
+    if (cfg.subtract) begin
+      for (int j = 0; j < NB; j++) begin
+        for (int m = 0; m < XTC_TAPS; m++) begin
+          sum -= longint'($signed(written[j][m])) * longint'(model_window[j][m]);
+        end
+      end
+    end
+    z = (sum + 8192) >>> 14;
+    if (z > 127) z = 127;
+    if (z < -128) z = -128;
+    return EQ_W'(z);
+  endfunction
+
   // strobes and lanes
   always @(posedge clk) begin
     bit strobe_now;
@@ -172,14 +235,22 @@ module tb_xtc;
       if (eq_in.valid) begin
         history.push_back(eq_in.sample);
         defects.push_back(eq_in.defect);
+        if (model_filter) model_strobe(cycle);
         if (strobes >= S) begin
-          expected.push_back('{cycle: cycle + PIPE, sample : history[strobes-S],
+          expected.push_back('{cycle: cycle + PIPE,
+                             sample : model_filter ? filter_model(strobes) : history[strobes-S],
                              defect: defects[strobes-S]});
         end
         strobes++;
       end
 
       if (tick) ticks++;
+      for (int j = 0; j < NB; j++) begin
+        if (model_filter && u_dut.interp_out[j].valid) begin
+          interp_samples[j].push_back('{cycle: cycle,
+                                      sample : int'($signed(u_dut.interp_out[j].sample))});
+        end
+      end
 
       if (eq_out.valid) begin
         expect_t want;
@@ -201,6 +272,7 @@ module tb_xtc;
                  ));
           end
           waiting.push_back(want.sample);
+          if (want.sample != 127 && want.sample != -128) unsaturated++;
         end
       end
       if (expected.size() != 0 && expected[0].cycle < cycle) begin
@@ -304,6 +376,7 @@ module tb_xtc;
     if (!$value$plusargs("test=%s", test)) test = "absent";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("gaps=%d", gaps)) gaps = 0;
+    tap_range = (test == "filter") ? 32'h0800 : 32'h3000;
     void'($urandom(seed));
 
     cfg = '{subtract: 1'b1, adapt: 1'b1, mu_shift: 5'd4, leak_shift: 5'd20, skew: '0};
@@ -311,6 +384,11 @@ module tb_xtc;
     target = '{tap_a: 4'd3, tap_b: 4'd4, tap_c: 4'd0, five_tap: 1'b0, min_run3: 1'b1};
     hold = '0;
     run_neighbours = 1'b0;
+    model_filter = 1'b0;
+    for (int j = 0; j < NB; j++) begin
+      for (int i = 0; i < XTC_REF_DEPTH; i++) model_line[j][i] = 0;
+      for (int m = 0; m < XTC_TAPS; m++) model_window[j][m] = 0;
+    end
     check_frozen = 1'b0;
     stop_strobes = 1'b0;
     for (int j = 0; j < NB; j++) begin
@@ -322,7 +400,9 @@ module tb_xtc;
     @(posedge clk);
 
     for (int j = 0; j < NB; j++) begin
-      for (int m = 0; m < XTC_TAPS; m++) write_tap(j, m, xtc_coef_t'($urandom_range(32'h3000)));
+      for (int m = 0; m < XTC_TAPS; m++) begin
+        write_tap(j, m, xtc_coef_t'(int'($urandom_range(2 * tap_range)) - tap_range));
+      end
     end
 
     case (test)
@@ -360,6 +440,19 @@ module tb_xtc;
         settle[1] = 1'b0;
         run_cycles(2000);
       end
+      // present references with fixed taps: z against the filter of the unit document
+      "filter": begin
+        int skew_lower;
+        int skew_upper;
+        if (!$value$plusargs("skew_lower=%d", skew_lower)) skew_lower = 0;
+        if (!$value$plusargs("skew_upper=%d", skew_upper)) skew_upper = 0;
+        cfg.adapt = 1'b0;
+        cfg.skew = {5'(skew_upper), 5'(skew_lower)};
+        model_filter = 1'b1;
+        run_neighbours = 1'b1;
+        check_frozen = 1'b1;
+        run_cycles(20000);
+      end
       default: fail($sformatf("unknown test %s", test));
     endcase
 
@@ -371,8 +464,11 @@ module tb_xtc;
     if (outputs != strobes - S) fail($sformatf("%0d outputs for %0d strobes", outputs, strobes));
     if (ticks != strobes) fail($sformatf("%0d ticks for %0d strobes", ticks, strobes));
     if (error_checks == 0) fail("no error was checked");
-    $display("%s: %0d cycles, %0d strobes, %0d outputs, %0d errors checked", test, cycle, strobes,
-             outputs, error_checks);
+    if (model_filter && unsaturated < outputs / 2) begin
+      fail($sformatf("only %0d of %0d outputs inside the rails", unsaturated, outputs));
+    end
+    $display("%s: %0d cycles, %0d strobes, %0d outputs (%0d inside the rails), %0d errors checked",
+             test, cycle, strobes, outputs, unsaturated, error_checks);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
