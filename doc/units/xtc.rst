@@ -288,8 +288,8 @@ For an output strobe t,
 
    z[t] = clamp(floor((2^14 y[t] - sum over j, m of c_j[m] u_j[t + S - m]) / 2^14 + 1/2), -128, 127)
 
-where the sum leaves out neighbour *j* when ``subtract`` is 0. With
-``subtract`` = 0, or with all taps zero, z equals y. The pipeline has one
+where the sum is left out when ``subtract`` is 0 in the cycle of the input
+strobe. With ``subtract`` = 0, or with all taps zero, z equals y. The pipeline has one
 valid bit per stage and loads its data registers as the post-equalizer does.
 The input strobe is in cycle *a*.
 
@@ -340,8 +340,8 @@ a cycle with ``tentative_i.valid`` = 1 the oldest entry is read and removed.
 The store, its contract with the detector, the level rebuilt from the
 tentative decisions and ``bits_q`` follow the document *Adaptive
 post-equalizer*, section Pairing FIFO and section Error, with z in place of
-the post-equalizer output. A read shifts u_j into ``decision_window_q[j]`` and
-its good flag into ``decision_good_q[j]`` (element 0 the newest, T entries).
+the post-equalizer output. A read shifts u_j and its good flag into
+``decision_window_q[j]`` (element 0 the newest, T entries).
 
 .. list-table::
    :header-rows: 1
@@ -352,7 +352,7 @@ its good flag into ``decision_good_q[j]`` (element 0 the newest, T entries).
      - value loaded
    * - E1
      - ``paired_sample_q``, ``paired_level_q``, ``error_defect_q[1]``
-     - z_t, its level and d_t (in cycle *t*, the cycle of the read), with the
+     - z_t, its level and d_t (in cycle *d*, the cycle of the read), with the
        shifts of ``bits_q`` and the decision windows
    * - E2
      - ``error_q``, ``error_window_q[j][m]``, ``window_good_q[2][j]``,
@@ -367,10 +367,10 @@ its good flag into ``decision_good_q[j]`` (element 0 the newest, T entries).
      - (((error_partial_high_q << 5) + error_partial_low_q) << 14) >> ``mu_shift``
    * - E5
      - ``acc_q[j][m]``
-     - the update below, in cycle *t* + 4
+     - the update below, in cycle *d* + 4
 
 ``error_o.value`` is ``error_q`` and ``error_o.valid`` is the valid bit of
-E2, in cycle *t* + 2. ``error_q`` holds level - z, the sign that the
+E2, in cycle *d* + 2. ``error_q`` holds level - z, the sign that the
 post-equalizer's update and the beam's fade flag use, and e = z - level is its
 negation. Both stay within -428 to 427, so the negation is exact. The
 product and the shift of E4 are formed without overflow.
@@ -435,9 +435,10 @@ A cycle with ``error_i.valid`` = 1 reads the oldest entry (x_k, y_k, d_k) and
 starts the error pipeline in place of the tentative decision. E1 shifts x_k
 into ``decision_window_q`` and loads ``error_i.value`` and d_k. E2 loads
 ``error_q`` with that value, and E3 to E5 are unchanged, so the update is the
-existing c += 2^-(mu_shift + 16) (level - z) x. For a read in cycle *t* of the
+existing w += 2^-(mu_shift + 16) (level - z) x, which is w -= 2^-(mu_shift +
+16) e x. For a read in cycle *d* of the
 canceller's store, the canceller's taps change at the edge that closes cycle
-*t* + 4 and the post-equalizer's at the edge that closes cycle *t* + 6. The
+*d* + 4 and the post-equalizer's at the edge that closes cycle *d* + 6. The
 fade flag of ``nrc_beam`` takes the canceller's ``error_o``. In ``nrc_rdc1``
 the post-equalizer is built with ``EXTERNAL_ERROR`` = 0 and is unchanged.
 
@@ -447,10 +448,9 @@ Snapshots
 The taps are kept in snapshots ``snap_new_q[j][m]`` and ``snap_old_q[j][m]``
 under the rule of the post-equalizer, with its own 7-bit counter, so that a
 rising defect hold restores the taps from at least 128 cycles before it. No
-snapshot is taken in a cycle with ``flush_i``. A tap
-write loads both snapshots of that tap with the written value. A neighbour
-swap clears both snapshots of that neighbour's taps in every cycle in which it
-clears the taps.
+snapshot is taken in a cycle with ``flush_i``. A tap write loads both
+snapshots of that tap with the written value. A neighbour swap clears both
+snapshots of that neighbour's taps in every cycle in which it clears the taps.
 
 Neighbour state
 ---------------
