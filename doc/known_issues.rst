@@ -103,11 +103,12 @@ are not complete.
 The inter-track crosstalk canceller of ``nrc_rdc4`` is specified (interface specification,
 section Beam window, and the document *Inter-track crosstalk canceller*), and its package
 definitions, register addresses and header entries exist. A first ``nrc_xtc`` is written but
-not instantiated. Its unit tests check the filter with fixed taps, the pass-through cases, the
-shared error and the clear by a neighbour swap. The expected values of these tests are written
-in the testbench from the unit document by the author of the RTL, so they are not an
-independent check. The tap update, the restore and the snapshots have no check until the
-bit-true model of the canceller exists, so their coverage is low. The
+not instantiated. Its unit tests check the filter with fixed and with adapting taps, the tap
+update and leakage, the pass-through cases, the shared error and the clear by a neighbour swap.
+Their expected values are written in the testbench from the unit document by the author of the
+RTL, so they are not an independent check until the bit-true model of the canceller replaces
+them. The restore, the snapshots, the own-beam holds and the neighbour's defect and lock flags
+have no test yet. The
 register bank, the beam (neighbour lanes, reference path, external error of the post-equalizer),
 the detector's strobe count on ``tick_o`` and the calibration sequencer are not changed yet.
 Until they are, ``nrc_rdc4`` has no canceller, returns PSLVERR at the canceller offsets and

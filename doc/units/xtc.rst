@@ -642,9 +642,15 @@ rules above fix them.
        beyond them: z against the reference line, window and filter of this
        document, with the reference samples taken from the reference
        interpolators. At least half of the outputs must stay inside the rails.
+   * - ``adapt``
+     - neighbours running, taps adapting from random values with
+       ``mu_shift`` 8 and ``leak_shift`` 8, random defects on the own
+       samples: z and every tap in every cycle, and at least 1,000 tap changes
 
-The tap update and the snapshots need the bit-true model of this document for
-their expected values. The tests below are still to be written with it.
+The restore, the snapshots and the neighbour rules under traffic are not
+checked yet. The tests below are still to be written, and the unit's expected
+values are also to be taken from the bit-true model of the canceller once it
+exists.
 
 .. list-table::
    :header-rows: 1
@@ -652,9 +658,9 @@ their expected values. The tests below are still to be written with it.
 
    * - test
      - stimulus and check
-   * - ``adapt``
-     - z and every tap against the model while the taps adapt, strobes in every
-       cycle and with gaps
+   * - ``restore``
+     - defect holds of the own beam: taps frozen over the hold and restored
+       from the snapshot at its rising edge
    * - ``subtract_on``
      - ``adapt`` on with ``subtract`` off, then ``subtract`` set: taps frozen,
        then converging

@@ -94,7 +94,24 @@ module tb_xtc;
     int cycle;
     logic signed [EQ_W-1:0] sample;
     bit defect;
+    int selected[NB];
+    bit good[NB];
   } expect_t;
+
+  // an output whose z waits one cycle for the taps that stage X2 reads
+  typedef struct {
+    int cycle;
+    logic signed [EQ_W-1:0] y;
+    bit defect;
+    int window[NB][XTC_TAPS];
+    bit good[NB];
+  } pending_t;
+
+  typedef struct {
+    int cycle;
+    longint term[NB][XTC_TAPS];
+    bit frozen[NB];
+  } update_t;
 
   typedef struct {
     int cycle;
@@ -112,6 +129,7 @@ module tb_xtc;
   int decisions = 0;
   int tap_range;
   int unsaturated = 0;
+  int tap_changes = 0;
   int error_checks = 0;
   bit run_neighbours;
   bit model_filter;
@@ -121,14 +139,23 @@ module tb_xtc;
   } interp_sample_t;
   interp_sample_t interp_samples[NB][$];
   int model_line[NB][XTC_REF_DEPTH];
+  bit model_line_good[NB][XTC_REF_DEPTH];
   int model_window[NB][XTC_TAPS];
+  bit model_good[NB][XTC_TAPS];
   bit stop_strobes;
   bit settle[NB];
   bit check_frozen;
   logic signed [EQ_W-1:0] history[$];
   bit defects[$];
   expect_t expected[$];
-  logic signed [EQ_W-1:0] waiting[$];
+  expect_t waiting[$];
+  pending_t pending[$];
+  update_t updates[$];
+  bit model_taps;
+  longint tap_acc[NB][XTC_TAPS];
+  longint tap_leak[NB][XTC_TAPS];
+  int decision_window[NB][XTC_TAPS];
+  bit decision_good[NB][XTC_TAPS];
   error_expect_t error_expected[$];
   bit decision_bits[$];
   xtc_coef_t written[NB][XTC_TAPS];
@@ -180,24 +207,43 @@ module tb_xtc;
         selected = (offset == 0) ? sample : model_line[j][offset-1];
         for (int i = XTC_REF_DEPTH - 1; i > 0; i--) model_line[j][i] = model_line[j][i-1];
         model_line[j][0] = sample;
-        for (int m = XTC_TAPS - 1; m > 0; m--) model_window[j][m] = model_window[j][m-1];
+        for (int m = XTC_TAPS - 1; m > 0; m--) begin
+          model_window[j][m] = model_window[j][m-1];
+          model_good[j][m]   = model_good[j][m-1];
+        end
         model_window[j][0] = selected;
+        model_good[j][0]   = (offset == 0) ? 1'b1 : model_line_good[j][offset-1];
+        for (int i = XTC_REF_DEPTH - 1; i > 0; i--) model_line_good[j][i] = model_line_good[j][i-1];
+        model_line_good[j][0] = 1'b1;
       end else begin
-        for (int i = 0; i < XTC_REF_DEPTH; i++) model_line[j][i] = 0;
-        for (int m = 0; m < XTC_TAPS; m++) model_window[j][m] = 0;
+        for (int i = 0; i < XTC_REF_DEPTH; i++) begin
+          model_line[j][i] = 0;
+          model_line_good[j][i] = 1'b0;
+        end
+        for (int m = 0; m < XTC_TAPS; m++) begin
+          model_window[j][m] = 0;
+          model_good[j][m]   = 1'b0;
+        end
       end
     end
   endfunction
 
   // z of the output released by input strobe n, with the taps as written
   function automatic logic signed [EQ_W-1:0] filter_model(input int n);
+    return filter_of(history[n-S], model_window);
+  endfunction
+
+  function automatic logic signed [EQ_W-1:0] filter_of(input logic signed [EQ_W-1:0] y,
+                                                       input int window[NB][XTC_TAPS]);
     longint sum;
     longint z;
-    sum = longint'(history[n-S]) <<< 14;
+    sum = longint'(y) <<< 14;
     if (cfg.subtract) begin
       for (int j = 0; j < NB; j++) begin
         for (int m = 0; m < XTC_TAPS; m++) begin
-          sum -= longint'($signed(written[j][m])) * longint'(model_window[j][m]);
+          longint tap;
+          tap = model_taps ? (tap_acc[j][m] >>> 16) : longint'($signed(written[j][m]));
+          sum -= tap * longint'(window[j][m]);
         end
       end
     end
@@ -237,14 +283,31 @@ module tb_xtc;
         defects.push_back(eq_in.defect);
         if (model_filter) model_strobe(cycle);
         if (strobes >= S) begin
-          expected.push_back('{cycle: cycle + PIPE,
-                             sample : model_filter ? filter_model(strobes) : history[strobes-S],
-                             defect: defects[strobes-S]});
+          if (model_taps) begin
+            pending_t entry;
+            entry.cycle = cycle + 1;
+            entry.y = history[strobes-S];
+            entry.defect = defects[strobes-S];
+            entry.window = model_window;
+            for (int j = 0; j < NB; j++) entry.good[j] = model_good[j][0];
+            pending.push_back(entry);
+          end else begin
+            expect_t entry;
+            entry.cycle  = cycle + PIPE;
+            entry.sample = model_filter ? filter_model(strobes) : history[strobes-S];
+            entry.defect = defects[strobes-S];
+            for (int j = 0; j < NB; j++) begin
+              entry.selected[j] = model_window[j][0];
+              entry.good[j] = model_good[j][0];
+            end
+            expected.push_back(entry);
+          end
         end
         strobes++;
       end
 
       if (tick) ticks++;
+      if (model_taps) step_taps();
       for (int j = 0; j < NB; j++) begin
         if (model_filter && u_dut.interp_out[j].valid) begin
           interp_samples[j].push_back('{cycle: cycle,
@@ -271,7 +334,7 @@ module tb_xtc;
                  want.defect
                  ));
           end
-          waiting.push_back(want.sample);
+          waiting.push_back(want);
           if (want.sample != 127 && want.sample != -128) unsaturated++;
         end
       end
@@ -323,8 +386,10 @@ module tb_xtc;
       bit decision;
       int count;
       logic signed [EQ_W-1:0] z;
+      expect_t entry;
       decision = 1'($urandom);
-      z = waiting.pop_front();
+      entry = waiting.pop_front();
+      z = entry.sample;
       decision_bits.push_back(decision);
       count = decision_bits.size();
       error_expected.push_back('{cycle: cycle + 3,
@@ -353,9 +418,83 @@ module tb_xtc;
                                )
                                });
       tentative <= '{valid: 1'b1, bit_value: decision};
+      if (model_taps) schedule_update(entry, error_expected[$].value);
       decisions++;
     end
   end
+
+  // the update lands at the edge that closes cycle d + 4, d being the cycle of the read
+  function automatic void schedule_update(input expect_t entry, input int shared_error);
+    update_t update;
+    longint  e;
+    e = -shared_error;
+    update.cycle = cycle + 5;
+    for (int j = 0; j < NB; j++) begin
+      for (int m = XTC_TAPS - 1; m > 0; m--) begin
+        decision_window[j][m] = decision_window[j][m-1];
+        decision_good[j][m]   = decision_good[j][m-1];
+      end
+      decision_window[j][0] = entry.selected[j];
+      decision_good[j][0] = entry.good[j];
+      update.frozen[j] = !cfg.adapt || !cfg.subtract || entry.defect;
+      for (int m = 0; m < XTC_TAPS; m++) begin
+        update.term[j][m] = ((e * longint'(decision_window[j][m])) <<< 14) >>> cfg.mu_shift;
+        if (!decision_good[j][m]) update.frozen[j] = 1'b1;
+      end
+    end
+    updates.push_back(update);
+  endfunction
+
+  // taps of the cycle just ended, then the values they take at its closing edge
+  function automatic void step_taps();
+    bit apply;
+    update_t update;
+    for (int j = 0; j < NB; j++) begin
+      for (int m = 0; m < XTC_TAPS; m++) begin
+        if (longint'($signed(coef[j][m])) != (tap_acc[j][m] >>> 16)) begin
+          fail($sformatf(
+               "tap %0d of neighbour %0d is %0d, expected %0d",
+               m,
+               j,
+               $signed(
+                   coef[j][m]
+               ),
+               tap_acc[j][m] >>> 16
+               ));
+          tap_acc[j][m] = longint'($signed(coef[j][m])) <<< 16;
+        end
+      end
+    end
+    while (pending.size() != 0 && pending[0].cycle == cycle) begin
+      pending_t entry;
+      expect_t  want;
+      entry = pending.pop_front();
+      want.cycle = entry.cycle - 1 + PIPE;
+      want.sample = filter_of(entry.y, entry.window);
+      want.defect = entry.defect;
+      for (int j = 0; j < NB; j++) begin
+        want.selected[j] = entry.window[j][0];
+        want.good[j] = entry.good[j];
+      end
+      expected.push_back(want);
+    end
+    apply = updates.size() != 0 && updates[0].cycle == cycle;
+    if (apply) update = updates.pop_front();
+    for (int j = 0; j < NB; j++) begin
+      for (int m = 0; m < XTC_TAPS; m++) begin
+        longint next;
+        next = tap_acc[j][m];
+        if (apply && !update.frozen[j]) begin
+          next = tap_acc[j][m] + update.term[j][m] - tap_leak[j][m];
+          if (next > 64'sd2147483647) next = 64'sd2147483647;
+          if (next < -64'sd2147483648) next = -64'sd2147483648;
+          if ((next >>> 16) != (tap_acc[j][m] >>> 16)) tap_changes++;
+        end
+        tap_leak[j][m] = (cfg.leak_shift == 0) ? 0 : (tap_acc[j][m] >>> cfg.leak_shift);
+        tap_acc[j][m]  = next;
+      end
+    end
+  endfunction
 
   task automatic write_tap(input int j, input int m, input xtc_coef_t value);
     @(posedge clk);
@@ -376,7 +515,7 @@ module tb_xtc;
     if (!$value$plusargs("test=%s", test)) test = "absent";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("gaps=%d", gaps)) gaps = 0;
-    tap_range = (test == "filter") ? 32'h0800 : 32'h3000;
+    tap_range = (test == "filter" || test == "adapt") ? 32'h0800 : 32'h3000;
     void'($urandom(seed));
 
     cfg = '{subtract: 1'b1, adapt: 1'b1, mu_shift: 5'd4, leak_shift: 5'd20, skew: '0};
@@ -385,6 +524,7 @@ module tb_xtc;
     hold = '0;
     run_neighbours = 1'b0;
     model_filter = 1'b0;
+    model_taps = 1'b0;
     for (int j = 0; j < NB; j++) begin
       for (int i = 0; i < XTC_REF_DEPTH; i++) model_line[j][i] = 0;
       for (int m = 0; m < XTC_TAPS; m++) model_window[j][m] = 0;
@@ -453,6 +593,24 @@ module tb_xtc;
         check_frozen = 1'b1;
         run_cycles(20000);
       end
+      // taps adapting from the written values: z and every tap in every cycle
+      "adapt": begin
+        cfg.mu_shift = 5'd8;
+        cfg.leak_shift = 5'd8;
+        cfg.skew = {5'sd2, -5'sd5};
+        for (int j = 0; j < NB; j++) begin
+          for (int m = 0; m < XTC_TAPS; m++) begin
+            tap_acc[j][m] = longint'($signed(written[j][m])) <<< 16;
+            tap_leak[j][m] = (cfg.leak_shift == 0) ? 0 : (tap_acc[j][m] >>> cfg.leak_shift);
+            decision_window[j][m] = 0;
+            decision_good[j][m] = 1'b0;
+          end
+        end
+        model_taps = 1'b1;
+        model_filter = 1'b1;
+        run_neighbours = 1'b1;
+        run_cycles(20000);
+      end
       default: fail($sformatf("unknown test %s", test));
     endcase
 
@@ -464,11 +622,14 @@ module tb_xtc;
     if (outputs != strobes - S) fail($sformatf("%0d outputs for %0d strobes", outputs, strobes));
     if (ticks != strobes) fail($sformatf("%0d ticks for %0d strobes", ticks, strobes));
     if (error_checks == 0) fail("no error was checked");
+    if (model_taps && tap_changes < 1000)
+      fail($sformatf("the taps changed %0d times", tap_changes));
     if (model_filter && unsaturated < outputs / 2) begin
       fail($sformatf("only %0d of %0d outputs inside the rails", unsaturated, outputs));
     end
-    $display("%s: %0d cycles, %0d strobes, %0d outputs (%0d inside the rails), %0d errors checked",
-             test, cycle, strobes, outputs, unsaturated, error_checks);
+    $display(
+        "%s: %0d cycles, %0d strobes, %0d outputs (%0d inside the rails), %0d errors checked, %0d tap changes",
+        test, cycle, strobes, outputs, unsaturated, error_checks, tap_changes);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
