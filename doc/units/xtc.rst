@@ -646,9 +646,12 @@ rules above fix them.
      - neighbours running, taps adapting from random values with
        ``mu_shift`` 8 and ``leak_shift`` 8, random defects on the own
        samples: z and every tap in every cycle, and at least 1,000 tap changes
+   * - ``restore``
+     - as ``adapt``, with defect holds of 20 to 300 cycles: taps frozen over
+       each hold, restored from the older snapshot at its rising edge, at least
+       5 restores
 
-The restore, the snapshots and the neighbour rules under traffic are not
-checked yet. The tests below are still to be written, and the unit's expected
+The neighbour rules under traffic are not checked yet. The tests below are still to be written, and the unit's expected
 values are also to be taken from the bit-true model of the canceller once it
 exists.
 
@@ -658,9 +661,6 @@ exists.
 
    * - test
      - stimulus and check
-   * - ``restore``
-     - defect holds of the own beam: taps frozen over the hold and restored
-       from the snapshot at its rising edge
    * - ``subtract_on``
      - ``adapt`` on with ``subtract`` off, then ``subtract`` set: taps frozen,
        then converging

@@ -154,6 +154,11 @@ module tb_xtc;
   bit model_taps;
   longint tap_acc[NB][XTC_TAPS];
   longint tap_leak[NB][XTC_TAPS];
+  longint snap_new[NB][XTC_TAPS];
+  longint snap_old[NB][XTC_TAPS];
+  bit model_hold_q;
+  bit defect_holds;
+  int restores = 0;
   int decision_window[NB][XTC_TAPS];
   bit decision_good[NB][XTC_TAPS];
   error_expect_t error_expected[$];
@@ -271,6 +276,19 @@ module tb_xtc;
       neighbour[j].phase_lock <= 1'b1;
       neighbour[j].settle <= settle[j];
     end
+  end
+
+  // defect holds of random length, a new one rarely
+  int hold_left = 0;
+
+  always @(posedge clk) begin
+    if (hold_left > 0) begin
+      hold_left--;
+    end else if (defect_holds && $urandom_range(1999) == 0) begin
+      hold_left = $urandom_range(300, 20);
+    end
+    hold.defect <= (hold_left > 0);
+    hold.settle <= 1'b0;
   end
 
   // scoreboard, sampled just before each edge
@@ -447,6 +465,8 @@ module tb_xtc;
 
   // taps of the cycle just ended, then the values they take at its closing edge
   function automatic void step_taps();
+    bit restore;
+    bit snap_take;
     bit apply;
     update_t update;
     for (int j = 0; j < NB; j++) begin
@@ -480,20 +500,30 @@ module tb_xtc;
     end
     apply = updates.size() != 0 && updates[0].cycle == cycle;
     if (apply) update = updates.pop_front();
+    restore   = hold.defect && !model_hold_q;
+    snap_take = (((cycle - 1) % 128) == 127) && !hold.defect && !model_hold_q;
+    if (restore) restores++;
     for (int j = 0; j < NB; j++) begin
       for (int m = 0; m < XTC_TAPS; m++) begin
         longint next;
         next = tap_acc[j][m];
-        if (apply && !update.frozen[j]) begin
+        if (restore) begin
+          next = snap_old[j][m] <<< 16;
+        end else if (apply && !update.frozen[j] && !hold.defect && !hold.settle) begin
           next = tap_acc[j][m] + update.term[j][m] - tap_leak[j][m];
           if (next > 64'sd2147483647) next = 64'sd2147483647;
           if (next < -64'sd2147483648) next = -64'sd2147483648;
           if ((next >>> 16) != (tap_acc[j][m] >>> 16)) tap_changes++;
         end
+        if (snap_take) begin
+          snap_old[j][m] = snap_new[j][m];
+          snap_new[j][m] = tap_acc[j][m] >>> 16;
+        end
         tap_leak[j][m] = (cfg.leak_shift == 0) ? 0 : (tap_acc[j][m] >>> cfg.leak_shift);
         tap_acc[j][m]  = next;
       end
     end
+    model_hold_q = hold.defect;
   endfunction
 
   task automatic write_tap(input int j, input int m, input xtc_coef_t value);
@@ -515,13 +545,13 @@ module tb_xtc;
     if (!$value$plusargs("test=%s", test)) test = "absent";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("gaps=%d", gaps)) gaps = 0;
-    tap_range = (test == "filter" || test == "adapt") ? 32'h0800 : 32'h3000;
+    tap_range = (test == "filter" || test == "adapt" || test == "restore") ? 32'h0800 : 32'h3000;
     void'($urandom(seed));
 
     cfg = '{subtract: 1'b1, adapt: 1'b1, mu_shift: 5'd4, leak_shift: 5'd20, skew: '0};
     tap_write = '0;
     target = '{tap_a: 4'd3, tap_b: 4'd4, tap_c: 4'd0, five_tap: 1'b0, min_run3: 1'b1};
-    hold = '0;
+    defect_holds = 1'b0;
     run_neighbours = 1'b0;
     model_filter = 1'b0;
     model_taps = 1'b0;
@@ -594,7 +624,7 @@ module tb_xtc;
         run_cycles(20000);
       end
       // taps adapting from the written values: z and every tap in every cycle
-      "adapt": begin
+      "adapt", "restore": begin
         cfg.mu_shift = 5'd8;
         cfg.leak_shift = 5'd8;
         cfg.skew = {5'sd2, -5'sd5};
@@ -602,14 +632,19 @@ module tb_xtc;
           for (int m = 0; m < XTC_TAPS; m++) begin
             tap_acc[j][m] = longint'($signed(written[j][m])) <<< 16;
             tap_leak[j][m] = (cfg.leak_shift == 0) ? 0 : (tap_acc[j][m] >>> cfg.leak_shift);
+            snap_new[j][m] = longint'($signed(written[j][m]));
+            snap_old[j][m] = snap_new[j][m];
             decision_window[j][m] = 0;
             decision_good[j][m] = 1'b0;
           end
         end
+        model_hold_q = hold.defect;
+        defect_holds = (test == "restore");
         model_taps = 1'b1;
         model_filter = 1'b1;
         run_neighbours = 1'b1;
         run_cycles(20000);
+        defect_holds = 1'b0;
       end
       default: fail($sformatf("unknown test %s", test));
     endcase
@@ -624,6 +659,7 @@ module tb_xtc;
     if (error_checks == 0) fail("no error was checked");
     if (model_taps && tap_changes < 1000)
       fail($sformatf("the taps changed %0d times", tap_changes));
+    if (test == "restore" && restores < 5) fail($sformatf("only %0d restores", restores));
     if (model_filter && unsaturated < outputs / 2) begin
       fail($sformatf("only %0d of %0d outputs inside the rails", unsaturated, outputs));
     end
