@@ -236,7 +236,8 @@ Tests
      - every RW register written with random data and random strobes reads
        back the strobed bytes of its writable bits; RO registers, unmapped
        addresses (the unlisted offsets of the calibration, quality monitor and
-       preset ranges among them) and beam windows that are not built end with
+       preset ranges and the canceller offsets of beam 0 among them) and beam
+       windows that are not built end with
        PSLVERR and read data 0 and change nothing; a swap moves the shadow bank
        into the active bank with its new cutoff code. Bus clock 3, 11 and 0.37
        times the core clock period. The registers of the calibration
