@@ -650,8 +650,13 @@ rules above fix them.
      - as ``adapt``, with defect holds of 20 to 300 cycles: taps frozen over
        each hold, restored from the older snapshot at its rising edge, at least
        5 restores
+   * - ``neighbours``
+     - as ``adapt``, with each neighbour leaving and rejoining, losing and
+       regaining phase lock and swapping at random, and defect flags on its
+       lanes: z and every tap in every cycle
 
-The neighbour rules under traffic are not checked yet. The tests below are still to be written, and the unit's expected
+The mode rule, a flush under traffic and the write collisions are not checked
+yet. The tests below are still to be written, and the unit's expected
 values are also to be taken from the bit-true model of the canceller once it
 exists.
 
@@ -664,9 +669,9 @@ exists.
    * - ``subtract_on``
      - ``adapt`` on with ``subtract`` off, then ``subtract`` set: taps frozen,
        then converging
-   * - ``neighbour_swap``, ``neighbour_idle``
-     - a neighbour's swap under traffic (taps cleared, held, reconverged), and a
-       neighbour disabled, flushed and in the other mode, then rejoining
+   * - ``neighbour_mode``, ``flush``
+     - a neighbour in the other mode, then rejoining, and a flush of the own
+       beam under traffic
    * - ``write_collide``
      - tap writes at the edge of an update, a restore and a clear
    * - ``top4/xtc_converge``

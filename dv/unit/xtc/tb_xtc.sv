@@ -136,6 +136,7 @@ module tb_xtc;
   typedef struct {
     int cycle;
     int sample;
+    bit good;
   } interp_sample_t;
   interp_sample_t interp_samples[NB][$];
   int model_line[NB][XTC_REF_DEPTH];
@@ -157,6 +158,11 @@ module tb_xtc;
   longint snap_new[NB][XTC_TAPS];
   longint snap_old[NB][XTC_TAPS];
   bit model_hold_q;
+  bit lock_seen[NB];
+  bit settle_seen[NB];
+  bit neighbour_toggles;
+  bit drive_run[NB];
+  bit drive_lock[NB];
   bit defect_holds;
   int restores = 0;
   int decision_window[NB][XTC_TAPS];
@@ -204,8 +210,10 @@ module tb_xtc;
       end
       present = interp_samples[j].size() != 0 && interp_samples[j][0].cycle == now - 6;
       if (present) begin
-        sample = interp_samples[j].pop_front().sample;
-        delta  = int'($signed(cfg.skew[j]));
+        interp_sample_t arriving;
+        arriving = interp_samples[j].pop_front();
+        sample = arriving.sample;
+        delta = int'($signed(cfg.skew[j]));
         if (delta > 8) delta = 8;
         if (delta < -8) delta = -8;
         offset   = 8 - delta;
@@ -217,9 +225,9 @@ module tb_xtc;
           model_good[j][m]   = model_good[j][m-1];
         end
         model_window[j][0] = selected;
-        model_good[j][0]   = (offset == 0) ? 1'b1 : model_line_good[j][offset-1];
+        model_good[j][0]   = (offset == 0) ? arriving.good : model_line_good[j][offset-1];
         for (int i = XTC_REF_DEPTH - 1; i > 0; i--) model_line_good[j][i] = model_line_good[j][i-1];
-        model_line_good[j][0] = 1'b1;
+        model_line_good[j][0] = arriving.good;
       end else begin
         for (int i = 0; i < XTC_REF_DEPTH; i++) begin
           model_line[j][i] = 0;
@@ -268,12 +276,21 @@ module tb_xtc;
     own_lanes.mode <= MODE_4X;
     own_lanes.sample <= {PEQ_W'($urandom), PEQ_W'($urandom)};
     for (int j = 0; j < NB; j++) begin
-      neighbour[j].lanes.valid <= 1'b1;
-      neighbour[j].lanes.defect <= 1'b0;
-      neighbour[j].lanes.mode <= MODE_4X;
+      neighbour[j].lanes.valid  <= 1'b1;
+      neighbour[j].lanes.defect <= neighbour_toggles && ($urandom_range(49) == 0);
+      neighbour[j].lanes.mode   <= MODE_4X;
       neighbour[j].lanes.sample <= {PEQ_W'($urandom), PEQ_W'($urandom)};
-      neighbour[j].run <= run_neighbours;
-      neighbour[j].phase_lock <= 1'b1;
+      if (neighbour_toggles) begin
+        if ($urandom_range(999) == 0) drive_run[j] = !drive_run[j];
+        if ($urandom_range(499) == 0) drive_lock[j] = !drive_lock[j];
+        if ($urandom_range(2999) == 0) settle[j] = 1'b1;
+        else if ($urandom_range(99) == 0) settle[j] = 1'b0;
+      end else begin
+        drive_run[j]  = run_neighbours;
+        drive_lock[j] = 1'b1;
+      end
+      neighbour[j].run <= drive_run[j];
+      neighbour[j].phase_lock <= drive_lock[j];
       neighbour[j].settle <= settle[j];
     end
   end
@@ -329,7 +346,8 @@ module tb_xtc;
       for (int j = 0; j < NB; j++) begin
         if (model_filter && u_dut.interp_out[j].valid) begin
           interp_samples[j].push_back('{cycle: cycle,
-                                      sample : int'($signed(u_dut.interp_out[j].sample))});
+                                      sample : int'($signed(u_dut.interp_out[j].sample)),
+                                      good: !u_dut.interp_out[j].defect && lock_seen[j]});
         end
       end
 
@@ -378,6 +396,12 @@ module tb_xtc;
                  ));
           end
         end
+      end
+
+      // what the canceller's neighbour registers hold in the next cycle
+      for (int j = 0; j < NB; j++) begin
+        lock_seen[j]   = neighbour[j].phase_lock;
+        settle_seen[j] = neighbour[j].settle;
       end
 
       if (check_frozen) begin
@@ -507,7 +531,9 @@ module tb_xtc;
       for (int m = 0; m < XTC_TAPS; m++) begin
         longint next;
         next = tap_acc[j][m];
-        if (restore) begin
+        if (settle_seen[j]) begin
+          next = 0;
+        end else if (restore) begin
           next = snap_old[j][m] <<< 16;
         end else if (apply && !update.frozen[j] && !hold.defect && !hold.settle) begin
           next = tap_acc[j][m] + update.term[j][m] - tap_leak[j][m];
@@ -515,7 +541,10 @@ module tb_xtc;
           if (next < -64'sd2147483648) next = -64'sd2147483648;
           if ((next >>> 16) != (tap_acc[j][m] >>> 16)) tap_changes++;
         end
-        if (snap_take) begin
+        if (settle_seen[j]) begin
+          snap_old[j][m] = 0;
+          snap_new[j][m] = 0;
+        end else if (snap_take) begin
           snap_old[j][m] = snap_new[j][m];
           snap_new[j][m] = tap_acc[j][m] >>> 16;
         end
@@ -545,13 +574,15 @@ module tb_xtc;
     if (!$value$plusargs("test=%s", test)) test = "absent";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("gaps=%d", gaps)) gaps = 0;
-    tap_range = (test == "filter" || test == "adapt" || test == "restore") ? 32'h0800 : 32'h3000;
+    tap_range = (test == "filter" || test == "adapt" || test == "restore" || test == "neighbours") ?
+        32'h0800 : 32'h3000;
     void'($urandom(seed));
 
     cfg = '{subtract: 1'b1, adapt: 1'b1, mu_shift: 5'd4, leak_shift: 5'd20, skew: '0};
     tap_write = '0;
     target = '{tap_a: 4'd3, tap_b: 4'd4, tap_c: 4'd0, five_tap: 1'b0, min_run3: 1'b1};
     defect_holds = 1'b0;
+    neighbour_toggles = 1'b0;
     run_neighbours = 1'b0;
     model_filter = 1'b0;
     model_taps = 1'b0;
@@ -624,7 +655,7 @@ module tb_xtc;
         run_cycles(20000);
       end
       // taps adapting from the written values: z and every tap in every cycle
-      "adapt", "restore": begin
+      "adapt", "restore", "neighbours": begin
         cfg.mu_shift = 5'd8;
         cfg.leak_shift = 5'd8;
         cfg.skew = {5'sd2, -5'sd5};
@@ -640,6 +671,7 @@ module tb_xtc;
         end
         model_hold_q = hold.defect;
         defect_holds = (test == "restore");
+        neighbour_toggles = (test == "neighbours");
         model_taps = 1'b1;
         model_filter = 1'b1;
         run_neighbours = 1'b1;
