@@ -236,7 +236,9 @@ the interpolator. Sample and good flag then pass a valid-qualified shift of
 ``ref_j`` in the same cycle as y[n] is on ``eq_i``. When ``ref_j.valid`` is 0
 in a cycle with ``eq_i.valid``, the reference of that strobe is absent. It is
 absent for a missing neighbour, for an inactive one, and for the strobes that
-an inactive neighbour's interpolator dropped.
+an inactive neighbour's interpolator dropped. A sample that the interpolator
+gives in the first cycle of its flush comes from its output register and is
+still present.
 
 Strobe delays and skew
 ----------------------
@@ -651,12 +653,13 @@ rules above fix them.
        each hold, restored from the older snapshot at its rising edge, at least
        5 restores
    * - ``neighbours``
-     - as ``adapt``, with each neighbour leaving and rejoining, losing and
-       regaining phase lock and swapping at random, and defect flags on its
-       lanes: z and every tap in every cycle
+     - as ``adapt``, with each neighbour leaving and rejoining, changing mode,
+       losing and regaining phase lock and swapping at random, and defect
+       flags on its lanes: z and every tap in every cycle, and no reference
+       sample while a neighbour is inactive
 
-The mode rule, a flush under traffic and the write collisions are not checked
-yet. The tests below are still to be written, and the unit's expected
+A flush under traffic, the settling hold of the own beam and the write
+collisions are not checked yet. The tests below are still to be written, and the unit's expected
 values are also to be taken from the bit-true model of the canceller once it
 exists.
 
@@ -669,9 +672,8 @@ exists.
    * - ``subtract_on``
      - ``adapt`` on with ``subtract`` off, then ``subtract`` set: taps frozen,
        then converging
-   * - ``neighbour_mode``, ``flush``
-     - a neighbour in the other mode, then rejoining, and a flush of the own
-       beam under traffic
+   * - ``flush``, ``settle``
+     - a flush of the own beam under traffic, and the own settling hold
    * - ``write_collide``
      - tap writes at the edge of an update, a restore and a clear
    * - ``top4/xtc_converge``

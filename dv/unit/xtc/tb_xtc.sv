@@ -160,9 +160,12 @@ module tb_xtc;
   bit model_hold_q;
   bit lock_seen[NB];
   bit settle_seen[NB];
+  bit active_seen[NB];
+  bit active_before[NB];
   bit neighbour_toggles;
   bit drive_run[NB];
   bit drive_lock[NB];
+  osr_mode_e drive_mode[NB];
   bit defect_holds;
   int restores = 0;
   int decision_window[NB][XTC_TAPS];
@@ -278,16 +281,18 @@ module tb_xtc;
     for (int j = 0; j < NB; j++) begin
       neighbour[j].lanes.valid  <= 1'b1;
       neighbour[j].lanes.defect <= neighbour_toggles && ($urandom_range(49) == 0);
-      neighbour[j].lanes.mode   <= MODE_4X;
+      neighbour[j].lanes.mode   <= drive_mode[j];
       neighbour[j].lanes.sample <= {PEQ_W'($urandom), PEQ_W'($urandom)};
       if (neighbour_toggles) begin
         if ($urandom_range(999) == 0) drive_run[j] = !drive_run[j];
         if ($urandom_range(499) == 0) drive_lock[j] = !drive_lock[j];
+        if ($urandom_range(1499) == 0) drive_mode[j] = osr_mode_e'(!drive_mode[j]);
         if ($urandom_range(2999) == 0) settle[j] = 1'b1;
         else if ($urandom_range(99) == 0) settle[j] = 1'b0;
       end else begin
         drive_run[j]  = run_neighbours;
         drive_lock[j] = 1'b1;
+        drive_mode[j] = MODE_4X;
       end
       neighbour[j].run <= drive_run[j];
       neighbour[j].phase_lock <= drive_lock[j];
@@ -344,6 +349,11 @@ module tb_xtc;
       if (tick) ticks++;
       if (model_taps) step_taps();
       for (int j = 0; j < NB; j++) begin
+        // the interpolator's output register still shows its last result in the first cycle
+        // of its flush
+        if (model_filter && u_dut.interp_out[j].valid && !active_seen[j] && !active_before[j]) begin
+          fail($sformatf("reference of neighbour %0d while it is not running in the same mode", j));
+        end
         if (model_filter && u_dut.interp_out[j].valid) begin
           interp_samples[j].push_back('{cycle: cycle,
                                       sample : int'($signed(u_dut.interp_out[j].sample)),
@@ -400,7 +410,9 @@ module tb_xtc;
 
       // what the canceller's neighbour registers hold in the next cycle
       for (int j = 0; j < NB; j++) begin
-        lock_seen[j]   = neighbour[j].phase_lock;
+        lock_seen[j] = neighbour[j].phase_lock;
+        active_before[j] = active_seen[j];
+        active_seen[j] = neighbour[j].run && (neighbour[j].lanes.mode == own_lanes.mode);
         settle_seen[j] = neighbour[j].settle;
       end
 
