@@ -657,9 +657,13 @@ rules above fix them.
        losing and regaining phase lock and swapping at random, and defect
        flags on its lanes: z and every tap in every cycle, and no reference
        sample while a neighbour is inactive
+   * - ``flush``
+     - as ``adapt``, with ten flushes of 1 to 3 cycles under traffic: taps
+       kept, pipelines, store and decisions started again, outputs and errors
+       already in their registers still seen in the flush cycle
 
-A flush under traffic, the settling hold of the own beam and the write
-collisions are not checked yet. The tests below are still to be written, and the unit's expected
+The settling hold of the own beam and the write collisions are not checked
+yet. The tests below are still to be written, and the unit's expected
 values are also to be taken from the bit-true model of the canceller once it
 exists.
 
@@ -672,8 +676,8 @@ exists.
    * - ``subtract_on``
      - ``adapt`` on with ``subtract`` off, then ``subtract`` set: taps frozen,
        then converging
-   * - ``flush``, ``settle``
-     - a flush of the own beam under traffic, and the own settling hold
+   * - ``settle``
+     - the own settling hold under traffic
    * - ``write_collide``
      - tap writes at the edge of an update, a restore and a clear
    * - ``top4/xtc_converge``

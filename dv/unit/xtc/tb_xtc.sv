@@ -158,6 +158,10 @@ module tb_xtc;
   longint snap_new[NB][XTC_TAPS];
   longint snap_old[NB][XTC_TAPS];
   bit model_hold_q;
+  int snap_count = 0;
+  int flushes = 0;
+  int total_strobes = 0;
+  bit flush_pulses;
   bit lock_seen[NB];
   bit settle_seen[NB];
   bit active_seen[NB];
@@ -315,6 +319,10 @@ module tb_xtc;
 
   // scoreboard, sampled just before each edge
   always @(negedge clk) begin
+    if (rst_n && flush) begin
+      cycle++;
+      flush_cycle();
+    end
     if (rst_n && !flush) begin
       cycle++;
 
@@ -344,6 +352,7 @@ module tb_xtc;
           end
         end
         strobes++;
+        total_strobes++;
       end
 
       if (tick) ticks++;
@@ -407,6 +416,8 @@ module tb_xtc;
           end
         end
       end
+
+      snap_count = (snap_count + 1) % 128;
 
       // what the canceller's neighbour registers hold in the next cycle
       for (int j = 0; j < NB; j++) begin
@@ -537,7 +548,11 @@ module tb_xtc;
     apply = updates.size() != 0 && updates[0].cycle == cycle;
     if (apply) update = updates.pop_front();
     restore   = hold.defect && !model_hold_q;
-    snap_take = (((cycle - 1) % 128) == 127) && !hold.defect && !model_hold_q;
+    snap_take = (snap_count == 127) && !hold.defect && !model_hold_q && !flush;
+    if (flush) begin
+      restore = 1'b0;
+      apply   = 1'b0;
+    end
     if (restore) restores++;
     for (int j = 0; j < NB; j++) begin
       for (int m = 0; m < XTC_TAPS; m++) begin
@@ -564,7 +579,62 @@ module tb_xtc;
         tap_acc[j][m]  = next;
       end
     end
-    model_hold_q = hold.defect;
+    model_hold_q = flush ? 1'b0 : hold.defect;
+  endfunction
+
+  // results still in the output registers are visible in the flush cycle, then the pipelines,
+  // the store and the decision history start again while the taps stay
+  function automatic void flush_cycle();
+    if (eq_out.valid) begin
+      if (expected.size() == 0 || expected[0].cycle != cycle) begin
+        fail("output in a flush cycle with none due");
+      end else begin
+        expect_t want;
+        want = expected.pop_front();
+        outputs++;
+        if (eq_out.sample !== want.sample) fail("output in the flush cycle differs");
+      end
+    end
+    if (error.valid) begin
+      if (error_expected.size() == 0 || error_expected[0].cycle != cycle) begin
+        fail("error in a flush cycle with none due");
+      end else begin
+        error_expect_t want;
+        want = error_expected.pop_front();
+        error_checks++;
+        if (int'(error.value) != want.value) fail("error in the flush cycle differs");
+      end
+    end
+    if (tick) ticks++;
+    if (model_taps) step_taps();
+    snap_count = 0;
+    flushes++;
+    history.delete();
+    defects.delete();
+    strobes = 0;
+    expected.delete();
+    waiting.delete();
+    pending.delete();
+    updates.delete();
+    error_expected.delete();
+    decision_bits.delete();
+    for (int j = 0; j < NB; j++) begin
+      interp_samples[j].delete();
+      for (int i = 0; i < XTC_REF_DEPTH; i++) begin
+        model_line[j][i] = 0;
+        model_line_good[j][i] = 1'b0;
+      end
+      for (int m = 0; m < XTC_TAPS; m++) begin
+        model_window[j][m] = 0;
+        model_good[j][m] = 1'b0;
+        decision_window[j][m] = 0;
+        decision_good[j][m] = 1'b0;
+      end
+      lock_seen[j] = neighbour[j].phase_lock;
+      settle_seen[j] = neighbour[j].settle;
+      active_before[j] = active_seen[j];
+      active_seen[j] = neighbour[j].run && (neighbour[j].lanes.mode == own_lanes.mode);
+    end
   endfunction
 
   task automatic write_tap(input int j, input int m, input xtc_coef_t value);
@@ -586,7 +656,8 @@ module tb_xtc;
     if (!$value$plusargs("test=%s", test)) test = "absent";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("gaps=%d", gaps)) gaps = 0;
-    tap_range = (test == "filter" || test == "adapt" || test == "restore" || test == "neighbours") ?
+    tap_range = (test == "filter" || test == "adapt" || test == "restore" || test == "neighbours" ||
+                 test == "flush") ?
         32'h0800 : 32'h3000;
     void'($urandom(seed));
 
@@ -667,7 +738,7 @@ module tb_xtc;
         run_cycles(20000);
       end
       // taps adapting from the written values: z and every tap in every cycle
-      "adapt", "restore", "neighbours": begin
+      "adapt", "restore", "neighbours", "flush": begin
         cfg.mu_shift = 5'd8;
         cfg.leak_shift = 5'd8;
         cfg.skew = {5'sd2, -5'sd5};
@@ -687,7 +758,16 @@ module tb_xtc;
         model_taps = 1'b1;
         model_filter = 1'b1;
         run_neighbours = 1'b1;
-        run_cycles(20000);
+        if (test == "flush") begin
+          repeat (10) begin
+            run_cycles($urandom_range(2500, 500));
+            flush <= 1'b1;
+            run_cycles($urandom_range(3, 1));
+            flush <= 1'b0;
+          end
+        end else begin
+          run_cycles(20000);
+        end
         defect_holds = 1'b0;
       end
       default: fail($sformatf("unknown test %s", test));
@@ -697,9 +777,12 @@ module tb_xtc;
     stop_strobes = 1'b1;
     repeat (200) @(posedge clk);
 
-    if (strobes < 1000) fail($sformatf("only %0d strobes", strobes));
-    if (outputs != strobes - S) fail($sformatf("%0d outputs for %0d strobes", outputs, strobes));
-    if (ticks != strobes) fail($sformatf("%0d ticks for %0d strobes", ticks, strobes));
+    if (total_strobes < 1000) fail($sformatf("only %0d strobes", total_strobes));
+    if (flushes == 0 && outputs != strobes - S) begin
+      fail($sformatf("%0d outputs for %0d strobes", outputs, strobes));
+    end
+    if (ticks != total_strobes) fail($sformatf("%0d ticks for %0d strobes", ticks, total_strobes));
+    if (test == "flush" && flushes < 5) fail($sformatf("only %0d flush cycles", flushes));
     if (error_checks == 0) fail("no error was checked");
     if (model_taps && tap_changes < 1000)
       fail($sformatf("the taps changed %0d times", tap_changes));
@@ -709,7 +792,7 @@ module tb_xtc;
     end
     $display(
         "%s: %0d cycles, %0d strobes, %0d outputs (%0d inside the rails), %0d errors checked, %0d tap changes",
-        test, cycle, strobes, outputs, unsaturated, error_checks, tap_changes);
+        test, cycle, total_strobes, outputs, unsaturated, error_checks, tap_changes);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
