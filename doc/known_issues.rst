@@ -108,8 +108,8 @@ update and leakage, the pass-through cases, the shared error and the clear by a 
 Their expected values are written in the testbench from the unit document by the author of the
 RTL, so they are not an independent check until the bit-true model of the canceller replaces
 them. Restores under own defect holds, a neighbour leaving, changing mode and rejoining, its
-lock, defect flags and swaps, and flushes under traffic are checked. The settling hold of the
-own beam and the write collisions have no test yet. The
+lock, defect flags and swaps, flushes under traffic, own settling holds and tap writes that
+meet updates are checked. The
 register bank, the beam (neighbour lanes, reference path, external error of the post-equalizer),
 the detector's strobe count on ``tick_o`` and the calibration sequencer are not changed yet.
 Until they are, ``nrc_rdc4`` has no canceller, returns PSLVERR at the canceller offsets and

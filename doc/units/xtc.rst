@@ -649,9 +649,9 @@ rules above fix them.
        ``mu_shift`` 8 and ``leak_shift`` 8, random defects on the own
        samples: z and every tap in every cycle, and at least 1,000 tap changes
    * - ``restore``
-     - as ``adapt``, with defect holds of 20 to 300 cycles: taps frozen over
-       each hold, restored from the older snapshot at its rising edge, at least
-       5 restores
+     - as ``adapt``, with defect holds of 20 to 300 cycles and settling holds
+       of 10 to 200 cycles: taps frozen over each hold, restored from the older
+       snapshot at the rising edge of a defect hold, at least 5 restores
    * - ``neighbours``
      - as ``adapt``, with each neighbour leaving and rejoining, changing mode,
        losing and regaining phase lock and swapping at random, and defect
@@ -661,11 +661,13 @@ rules above fix them.
      - as ``adapt``, with ten flushes of 1 to 3 cycles under traffic: taps
        kept, pipelines, store and decisions started again, outputs and errors
        already in their registers still seen in the flush cycle
+   * - ``collide``
+     - as ``adapt``, with 300 tap writes at random times, most of them at an
+       edge at which the taps also update: the written value is taken
 
-The settling hold of the own beam and the write collisions are not checked
-yet. The tests below are still to be written, and the unit's expected
-values are also to be taken from the bit-true model of the canceller once it
-exists.
+The expected values of these tests are to be taken from the bit-true model of
+the canceller once it exists. The top-level tests below need the canceller in
+``nrc_rdc4`` and are still to be written.
 
 .. list-table::
    :header-rows: 1
@@ -673,13 +675,11 @@ exists.
 
    * - test
      - stimulus and check
-   * - ``subtract_on``
+   * - ``top4/xtc_subtract_on``
      - ``adapt`` on with ``subtract`` off, then ``subtract`` set: taps frozen,
        then converging
-   * - ``settle``
-     - the own settling hold under traffic
-   * - ``write_collide``
-     - tap writes at the edge of an update, a restore and a clear
+   * - ``top4/xtc_neighbour_swap``
+     - a neighbour's swap under traffic: taps cleared, held, reconverged
    * - ``top4/xtc_converge``
      - post-equalizer and canceller adapting from zero taps together, the
        detection latency measured at 82

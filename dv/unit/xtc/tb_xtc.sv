@@ -160,6 +160,7 @@ module tb_xtc;
   bit model_hold_q;
   int snap_count = 0;
   int flushes = 0;
+  int tap_writes = 0;
   int total_strobes = 0;
   bit flush_pulses;
   bit lock_seen[NB];
@@ -307,14 +308,21 @@ module tb_xtc;
   // defect holds of random length, a new one rarely
   int hold_left = 0;
 
+  int settle_left = 0;
+
   always @(posedge clk) begin
     if (hold_left > 0) begin
       hold_left--;
     end else if (defect_holds && $urandom_range(1999) == 0) begin
       hold_left = $urandom_range(300, 20);
     end
+    if (settle_left > 0) begin
+      settle_left--;
+    end else if (defect_holds && $urandom_range(2999) == 0) begin
+      settle_left = $urandom_range(200, 10);
+    end
     hold.defect <= (hold_left > 0);
-    hold.settle <= 1'b0;
+    hold.settle <= (settle_left > 0);
   end
 
   // scoreboard, sampled just before each edge
@@ -557,9 +565,15 @@ module tb_xtc;
     for (int j = 0; j < NB; j++) begin
       for (int m = 0; m < XTC_TAPS; m++) begin
         longint next;
+        bit written_now;
+        written_now = tap_write.write && (tap_write.neighbour == 1'(j)) &&
+            (tap_write.index == 3'(m));
         next = tap_acc[j][m];
         if (settle_seen[j]) begin
           next = 0;
+        end else if (written_now) begin
+          next = longint'($signed(tap_write.value)) <<< 16;
+          tap_writes++;
         end else if (restore) begin
           next = snap_old[j][m] <<< 16;
         end else if (apply && !update.frozen[j] && !hold.defect && !hold.settle) begin
@@ -571,6 +585,9 @@ module tb_xtc;
         if (settle_seen[j]) begin
           snap_old[j][m] = 0;
           snap_new[j][m] = 0;
+        end else if (written_now) begin
+          snap_old[j][m] = longint'($signed(tap_write.value));
+          snap_new[j][m] = snap_old[j][m];
         end else if (snap_take) begin
           snap_old[j][m] = snap_new[j][m];
           snap_new[j][m] = tap_acc[j][m] >>> 16;
@@ -657,7 +674,7 @@ module tb_xtc;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("gaps=%d", gaps)) gaps = 0;
     tap_range = (test == "filter" || test == "adapt" || test == "restore" || test == "neighbours" ||
-                 test == "flush") ?
+                 test == "flush" || test == "collide") ?
         32'h0800 : 32'h3000;
     void'($urandom(seed));
 
@@ -738,7 +755,7 @@ module tb_xtc;
         run_cycles(20000);
       end
       // taps adapting from the written values: z and every tap in every cycle
-      "adapt", "restore", "neighbours", "flush": begin
+      "adapt", "restore", "neighbours", "flush", "collide": begin
         cfg.mu_shift = 5'd8;
         cfg.leak_shift = 5'd8;
         cfg.skew = {5'sd2, -5'sd5};
@@ -758,7 +775,19 @@ module tb_xtc;
         model_taps = 1'b1;
         model_filter = 1'b1;
         run_neighbours = 1'b1;
-        if (test == "flush") begin
+        if (test == "collide") begin
+          repeat (300) begin
+            run_cycles($urandom_range(80, 20));
+            tap_write <= '{
+                write: 1'b1,
+                neighbour: 1'($urandom),
+                index: 3'($urandom_range(XTC_TAPS - 1)),
+                value: xtc_coef_t'(int'($urandom_range(2 * tap_range)) - tap_range)
+            };
+            @(posedge clk);
+            tap_write <= '0;
+          end
+        end else if (test == "flush") begin
           repeat (10) begin
             run_cycles($urandom_range(2500, 500));
             flush <= 1'b1;
@@ -783,6 +812,7 @@ module tb_xtc;
     end
     if (ticks != total_strobes) fail($sformatf("%0d ticks for %0d strobes", ticks, total_strobes));
     if (test == "flush" && flushes < 5) fail($sformatf("only %0d flush cycles", flushes));
+    if (test == "collide" && tap_writes < 250) fail($sformatf("only %0d tap writes", tap_writes));
     if (error_checks == 0) fail("no error was checked");
     if (model_taps && tap_changes < 1000)
       fail($sformatf("the taps changed %0d times", tap_changes));
