@@ -41,10 +41,14 @@ elab-%:
 	@echo "yosys elab $*"
 	@TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/$*.log -p \
 	  "read_slang -Irtl/include -f rtl/$*.f --top $*; hierarchy -check -top $*; \
-	   proc; flatten; opt_clean; check -assert" >/dev/null || \
+	   proc; flatten; opt_clean; check -assert; write_rtlil $(BUILD_DIR)/elab/$*.rtlil" >/dev/null || \
 	  { tail -30 $(BUILD_DIR)/elab/$*.log; exit 1; }
 	@if grep -q "Latch inferred" $(BUILD_DIR)/elab/$*.log; then \
 	  grep "Latch inferred" $(BUILD_DIR)/elab/$*.log; exit 1; fi
+	@# read_slang ties a register that only its reset assigns to x, and synthesis then folds
+	@# away the logic it feeds, although every simulator holds it at its reset value
+	@if grep -E "^  connect [^ ]+ (\[[0-9:]+\] )?[0-9]+.x+$$" $(BUILD_DIR)/elab/$*.rtlil; then \
+	  echo "signals tied to x by the synthesis front end in $*"; exit 1; fi
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test

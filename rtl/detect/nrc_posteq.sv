@@ -154,6 +154,13 @@ module nrc_posteq
       for (int i = 0; i < 2; i++) octet_sum_q[i] <= '0;
       filter_sum_q <= '0;
     end else begin
+      // the synthesis front end leaves a register that only its reset assigns undriven, so the
+      // spare entries are written with zero on every clock as well
+      for (int i = TAPS; i < 2 * PAIRS; i++) product_q[i] <= '0;
+      for (int i = PAIRS; i < 2 * QUADS; i++) pair_sum_q[i] <= '0;
+      for (int i = QUADS; i < 2 * OCTETS; i++) quad_sum_q[i] <= '0;
+      for (int i = OCTETS; i < 2; i++) octet_sum_q[i] <= '0;
+
       if (strobe_i.valid) begin
         filter_defect_q[1] <= strobe_i.defect;
         filter_sample_q[1] <= strobe_i.sample;
