@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had taken no part in it and who worked
 from the requirements and the plan alone. Each finding below was shown with a concrete failing
 case, and the plan was changed before the RTL was written. A second review of the plan added
-DR-15 to DR-20, and reviews of the RTL added DR-21 to DR-31. The last column names the test or run that covers the case, and its state in the
+DR-15 to DR-20, and reviews of the RTL added DR-21 to DR-32. The last column names the test or run that covers the case, and its state in the
 current release is given in the known-issues list where the test is missing or failing.
 
 .. list-table::
@@ -289,3 +289,15 @@ current release is given in the known-issues list where the test is missing or f
      - low
      - Every loop is off in the flush, in the document and in the model.
      - ``top/stress_regs``, ``model/test_calseq``
+   * - DR-32
+     - The post-equalizer pads each level of its adder tree to an even count, and the spare
+       entries were assigned only under reset. The Yosys front end ties a register that only
+       its reset assigns to x, and synthesis then removed every sum that read one, so the
+       ``nrc_rdc1`` netlist lost post-equalizer taps 8 to 10 (and the three-tap layout its
+       last tap). Once those taps adapted away from zero the equalized samples were off by
+       one step, which showed as LLRs off by 1 to 4 in ``top/read_4x`` on the netlist. Every
+       simulator holds such a register at its reset value, so no RTL test could see it.
+     - high
+     - The spare entries are written with zero on every clock. ``make elab`` writes the
+       elaborated design of each build and fails on any signal tied to x.
+     - ``make elab``, ``make gate``

@@ -73,7 +73,7 @@ targets leave idle, and prints the wall time of each target.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, Verible format check |
-| `make elab` | Yosys reads each build and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make elab` | Yosys reads each build and fails on a latch, combinational loop, undriven or multiply driven net, or a signal its front end ties to x |
 | `make test` | every unit and top-level test on fixed seeds with assertions on, from one coverage build per testbench, with the bit-true replay of every beam of both builds, and the model self-checks |
 | `make coverage` | line, branch and cover-point coverage from the data of the last `make test` (no test run) |
 | `make formal` | the SymbiYosys proofs, side by side |
