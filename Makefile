@@ -47,7 +47,7 @@ elab-%:
 	  grep "Latch inferred" $(BUILD_DIR)/elab/$*.log; exit 1; fi
 	@# read_slang ties a register that only its reset assigns to x, and synthesis then folds
 	@# away the logic it feeds, although every simulator holds it at its reset value
-	@if grep -E "^  connect .*[0-9]+.[01]*x" $(BUILD_DIR)/elab/$*.rtlil; then \
+	@if grep -E "^  connect .*[0-9]+'[01]*x" $(BUILD_DIR)/elab/$*.rtlil; then \
 	  echo "signals tied to x by the synthesis front end in $*"; exit 1; fi
 
 test:
