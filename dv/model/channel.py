@@ -2,7 +2,7 @@
 import argparse
 import json
 import math
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import numpy as np
@@ -11,6 +11,7 @@ from scipy import integrate, optimize, special
 SAMPLES_PER_CYCLE = 2
 DEFAULT_SYNC = "11110000000000001111111111110000"
 PRBS_SEED = 0x7E
+TRACK_SEED_STEP = 101
 
 
 @dataclass
@@ -37,6 +38,12 @@ class ChannelParams:
     damaged_syncs: list = field(default_factory=list)
     test_pattern: bool = False
     pattern_flips: list = field(default_factory=list)
+    tracks: int | None = None
+    track_rates: list | None = None
+    xtalk_db: float | None = None
+    xtalk_skew: list | None = None
+    xtalk_width: float = 1.0
+    xtalk_sign: float = 1.0
 
     @classmethod
     def from_dict(cls, values):
@@ -58,6 +65,9 @@ class ChannelCase:
     samples_per_bit: float
     bit0_time: float
     defects: list
+    track: int | None = None
+    crosstalk: dict = field(default_factory=dict)
+    skews: dict = field(default_factory=dict)
 
     def bit_time(self, index):
         return self.bit0_time + np.asarray(index) * self.samples_per_bit
@@ -278,7 +288,20 @@ def defect_shapes(defects, times, samples_per_bit, bit0_time):
 
 # waveform
 
-def synthesize(params):
+@dataclass
+class Track:
+    bits: np.ndarray
+    syncs: np.ndarray
+    levels: np.ndarray
+    steps: np.ndarray
+    edge_times: np.ndarray
+    samples_per_bit: float
+    bit0_time: float
+
+
+def draw_track(params):
+    """Data, phase and jittered transitions of one track, with the generator left where the
+    defects and the noise continue."""
     rng = np.random.default_rng(params.seed)
     bits, syncs = make_bits(params, rng)
 
@@ -294,17 +317,19 @@ def synthesize(params):
     if params.jitter_rms > 0:
         edge_times = edge_times + rng.normal(0.0, params.jitter_rms * samples_per_bit, edge_times.size)
         edge_times = np.sort(edge_times)
+    return rng, Track(bits=bits, syncs=syncs, levels=levels, steps=steps, edge_times=edge_times,
+                      samples_per_bit=samples_per_bit, bit0_time=bit0_time)
 
-    count = int(math.floor((bit0_time + bits.size * samples_per_bit) / SAMPLES_PER_CYCLE)) - 1
-    times = np.arange(count * SAMPLES_PER_CYCLE, dtype=float)
 
-    # superpose step responses of nearby transitions
-    grid, step = step_table(params, samples_per_bit)
+def superpose(track, times, grid, step):
+    """Sum of the step responses of the transitions near each sample time."""
     half_width = grid[-1]
+    edge_times = track.edge_times
+    steps = track.steps
     first = np.searchsorted(edge_times, times - half_width)
     last = np.searchsorted(edge_times, times + half_width)
     span = int((last - first).max()) if times.size else 0
-    signal = levels[0] + np.concatenate(([0.0], np.cumsum(steps)))[first]
+    signal = track.levels[0] + np.concatenate(([0.0], np.cumsum(steps)))[first]
     padded_steps = np.concatenate((steps, np.zeros(span + 1)))
     padded_times = np.concatenate((edge_times, np.full(span + 1, np.inf)))
     for offset in range(span):
@@ -312,6 +337,18 @@ def synthesize(params):
         delta = times - padded_times[index]
         weight = np.interp(delta, grid, step, left=0.0, right=1.0)
         signal += padded_steps[index] * weight
+    return signal
+
+
+def synthesize(params):
+    rng, track = draw_track(params)
+    samples_per_bit = track.samples_per_bit
+    bit0_time = track.bit0_time
+
+    count = int(math.floor((bit0_time + track.bits.size * samples_per_bit) / SAMPLES_PER_CYCLE)) - 1
+    times = np.arange(count * SAMPLES_PER_CYCLE, dtype=float)
+    grid, step = step_table(params, samples_per_bit)
+    signal = superpose(track, times, grid, step)
 
     defects = defect_list(params, rng)
     amplitude, level = defect_shapes(defects, times, samples_per_bit, bit0_time)
@@ -326,9 +363,73 @@ def synthesize(params):
         sigma = band_sigma * math.sqrt(samples_per_bit)
         noisy = clean + rng.normal(0.0, sigma, clean.size)
 
-    return ChannelCase(params=params, bits=bits, syncs=syncs, samples=noisy, clean=clean,
+    return ChannelCase(params=params, bits=track.bits, syncs=track.syncs, samples=noisy, clean=clean,
                        noise_sigma=sigma, samples_per_bit=samples_per_bit,
                        bit0_time=bit0_time, defects=defects)
+
+
+# adjacent tracks
+
+def track_params(params, track):
+    """Single-track parameters of track (-1 to tracks), each with a seed and bit rate of its own."""
+    rates = params.track_rates if params.track_rates is not None else [0.0] * (params.tracks + 2)
+    if len(rates) != params.tracks + 2:
+        raise ValueError(f"track_rates needs {params.tracks + 2} entries, tracks -1 to {params.tracks}")
+    # track -1 takes the seed after the outer track, so that every seed stays positive
+    seed_index = track if track >= 0 else params.tracks + 1
+    return replace(params, seed=params.seed + TRACK_SEED_STEP * seed_index,
+                   freq_offset=params.freq_offset + rates[track + 1], tracks=None,
+                   track_rates=None, xtalk_db=None, xtalk_skew=None, xtalk_width=1.0,
+                   xtalk_sign=1.0)
+
+
+def beam_skews(params):
+    if params.xtalk_skew is None:
+        return [[0.0, 0.0]] * params.tracks
+    skews = [list(pair) for pair in params.xtalk_skew]
+    if len(skews) == 1:
+        skews = skews * params.tracks
+    if len(skews) != params.tracks or any(len(pair) != 2 for pair in skews):
+        raise ValueError("xtalk_skew needs one [left, right] pair, or one per beam")
+    return skews
+
+
+def crosstalk_term(params, source, case, skew):
+    """Track source as it leaks into the beam of case, skew bits of that beam later than its
+    own beam reads it."""
+    rng, track = draw_track(source)
+    defects = defect_list(source, rng)
+
+    # the leak has its own response, wider or narrower than the read spot
+    shape = replace(source, pw50_bits=source.pw50_bits * params.xtalk_width,
+                    cutoff_per_bit=source.cutoff_per_bit / params.xtalk_width)
+    grid, step = step_table(shape, track.samples_per_bit)
+    times = np.arange(case.samples.size, dtype=float) - skew * case.samples_per_bit
+    signal = superpose(track, times, grid, step)
+    amplitude, _ = defect_shapes(defects, times, track.samples_per_bit, track.bit0_time)
+    gain = params.xtalk_sign * 10.0 ** (params.xtalk_db / 20.0)
+    return gain * source.amplitude * signal * amplitude
+
+
+def synthesize_tracks(params):
+    """One case per beam of a head reading tracks 0 to tracks - 1. Beam b reads track b, and
+    tracks b - 1 and b + 1 leak into it, including tracks -1 and tracks that no beam reads."""
+    if not params.tracks or params.tracks < 1:
+        raise ValueError("synthesize_tracks needs tracks")
+    skews = beam_skews(params)
+    cases = []
+    for beam in range(params.tracks):
+        case = synthesize(track_params(params, beam))
+        case.track = beam
+        if params.xtalk_db is not None:
+            for side, neighbour in enumerate((beam - 1, beam + 1)):
+                term = crosstalk_term(params, track_params(params, neighbour), case, skews[beam][side])
+                case.crosstalk[neighbour] = term
+                case.skews[neighbour] = float(skews[beam][side])
+                case.samples = case.samples + term
+                case.clean = case.clean + term
+        cases.append(case)
+    return cases
 
 
 # files
@@ -357,6 +458,11 @@ def write_case(case, prefix):
         "cycles": int(pairs.shape[0]),
         "defects": case.defects,
     }
+    if case.track is not None:
+        meta["track"] = case.track
+        meta["crosstalk"] = [{"track": track, "skew": case.skews[track],
+                              "rms": float(np.sqrt(np.mean(term ** 2)))}
+                             for track, term in case.crosstalk.items()]
     with open(f"{prefix}.json", "w") as handle:
         json.dump(meta, handle, indent=1)
 
@@ -369,16 +475,24 @@ def load_params(path):
 def main():
     parser = argparse.ArgumentParser(description="optical channel waveform")
     parser.add_argument("case", help="parameter file (JSON)")
-    parser.add_argument("--out", required=True, help="output prefix")
+    parser.add_argument("--out", required=True,
+                        help="output prefix; {beam} stands for the beam of a multi-track case")
     parser.add_argument("--seed", type=int, help="overrides the seed of the case")
     args = parser.parse_args()
     params = load_params(args.case)
     if args.seed is not None:
         params.seed = args.seed
-    case = synthesize(params)
-    write_case(case, args.out)
-    print(f"{args.out}: {case.bits.size} bits, {case.samples.size // 2} cycles, "
-          f"{case.syncs.size} syncs, {len(case.defects)} defects")
+    if params.tracks:
+        cases = synthesize_tracks(params)
+        template = args.out if "{beam}" in args.out else args.out + "_beam{beam}"
+        prefixes = [template.format(beam=beam) for beam in range(len(cases))]
+    else:
+        cases = [synthesize(params)]
+        prefixes = [args.out]
+    for case, prefix in zip(cases, prefixes):
+        write_case(case, prefix)
+        print(f"{prefix}: {case.bits.size} bits, {case.samples.size // 2} cycles, "
+              f"{case.syncs.size} syncs, {len(case.defects)} defects")
 
 
 if __name__ == "__main__":

@@ -48,6 +48,11 @@ class ReceiverParams:
     path_depth: int = 48
     sova_window: int = 28
     use_defect_hold: bool = True
+    xtc_taps: int = 5
+    xtc_mu: float = 2.0 ** -21
+    xtc_leak: float = 2.0 ** -24
+    xtc_skew: tuple = (0, 0)
+    xtc_subtract: bool = True
 
 
 @dataclass
@@ -60,6 +65,8 @@ class ReceiverResult:
     lock_strobe: int
     preeq_coef: np.ndarray
     lms_coef: np.ndarray
+    xtc_coef: list | None = None
+    residual: np.ndarray | None = None
 
 
 def target_taps(params):
@@ -145,9 +152,10 @@ def adc(samples, gain_db, offset, bits):
     return np.clip(np.round(value), -top, top - 1)
 
 
-def agc(samples, params, hold, osr):
+def agc(samples, params, hold, osr, gains=None):
     """Peak and bottom trackers with the dB gain loop and the offset loop of the front end,
-    one pair per cycle, closed through the VGA and offset DAC."""
+    one pair per cycle, closed through the VGA and offset DAC. The linear gain of every cycle
+    is written to gains when it is given."""
     pairs = samples.reshape(-1, 2)
     out = np.empty_like(pairs)
     m = 1 if osr == 8 else 0
@@ -164,6 +172,8 @@ def agc(samples, params, hold, osr):
     for t, pair in enumerate(pairs):
         chunk = adc(pair, gain * code_db, offset / 2.0, params.adc_bits)
         out[t] = chunk
+        if gains is not None:
+            gains[t] = 10.0 ** (gain * code_db / 20.0)
         span = peak - bottom
         high, low = max(chunk), min(chunk)
         peak = peak + (high - peak) * attack if high > peak else peak - span * decay
@@ -371,9 +381,22 @@ def trellis(taps, min_run):
     return len(states), branches
 
 
-def detect(samples, params, hold):
+def reference_windows(reference, delay, taps):
+    """Row t holds r[t - delay + (taps - 1) / 2 - m] for m = 0 to taps - 1, zero outside."""
+    pad = taps + abs(delay)
+    padded = np.concatenate((np.zeros(pad), reference, np.zeros(pad)))
+    rows = np.lib.stride_tricks.sliding_window_view(padded, taps)[:, ::-1]
+    first = pad - delay + (taps - 1) // 2 - (taps - 1)
+    return rows[first:first + reference.size]
+
+
+def detect(samples, params, hold, neighbours=(), crosstalk=None):
     """Register-exchange Viterbi with Hagenauer reliabilities, decision at fixed depth, and
-    an LMS post-equalizer driven by tentative decisions at lms_depth."""
+    an LMS post-equalizer driven by tentative decisions at lms_depth.
+
+    Each neighbour is a pair of its reference at the strobes and its own hold. The canceller
+    subtracts their filtered windows after the post-equalizer and adapts from the same error.
+    crosstalk, the crosstalk alone at the strobes, only feeds the residual of the result."""
     taps = target_taps(params)
     count, branches = trellis(taps, params.min_run)
     incoming = [[] for _ in range(count)]
@@ -394,11 +417,29 @@ def detect(samples, params, hold):
     out_rel = np.zeros(samples.size)
     mask = (1 << (depth + 1)) - 1
     window_mask = (1 << window) - 1
+
+    # canceller state
+    subtract = params.xtc_subtract and bool(neighbours)
+    # the post-equalizer delays its own sample by its centre tap, and the references with it
+    windows = [reference_windows(np.asarray(reference, dtype=float), centre + int(skew),
+                                 params.xtc_taps)
+               for (reference, _), skew in zip(neighbours, params.xtc_skew)]
+    frozen = [np.asarray(freeze, dtype=bool) for _, freeze in neighbours]
+    coef = [np.zeros(params.xtc_taps) for _ in neighbours]
+    leak_history = np.zeros(params.lms_taps)
+    residual = np.zeros(samples.size) if crosstalk is not None else None
+
     for k, value in enumerate(samples):
         history = np.roll(history, 1)
         history[0] = value
         y = float(lms @ history)
+        cancel = sum(float(c @ w[k]) for c, w in zip(coef, windows)) if subtract else 0.0
+        y -= cancel
         pending.append((history.copy(), y))
+        if residual is not None:
+            leak_history = np.roll(leak_history, 1)
+            leak_history[0] = crosstalk[k]
+            residual[k] = float(lms @ leak_history) - cancel
 
         new_metric = [0.0] * count
         new_paths = [0] * count
@@ -434,45 +475,96 @@ def detect(samples, params, hold):
             error = old_y - target_levels(taps, bits_window)
             if not hold[k - params.lms_depth]:
                 lms -= params.lms_mu * error * old_history + params.lms_leak * lms
+
+                # the canceller taps enter z with a minus sign, so they climb the error
+                strobe = k - params.lms_depth
+                for c, w, freeze in zip(coef, windows, frozen):
+                    if subtract and not freeze[strobe]:
+                        c += params.xtc_mu * error * w[strobe] - params.xtc_leak * c
         if len(pending) > params.lms_depth + 1:
             pending.pop(0)
 
         if k >= depth:
             out_bits[k - depth] = (paths[best] >> depth) & 1
             out_rel[k - depth] = min(reliability[best][depth], 1e9)
+    if crosstalk is not None or neighbours:
+        return out_bits, out_rel, lms, coef, residual
     return out_bits, out_rel, lms
 
 
 # top
 
-def receive(case, params):
+def defect_hold(case, params):
+    hold = np.zeros(case.samples.size, dtype=bool)
+    if params.use_defect_hold:
+        times = np.arange(case.samples.size)
+        for item in case.defects:
+            start = case.bit_time(item["start"]) - 16 * case.samples_per_bit
+            end = case.bit_time(item["start"] + item["length"]) + 16 * case.samples_per_bit
+            hold |= (times >= start) & (times < end)
+    return hold
+
+
+def interpolate(z, times):
+    """Cubic interpolation of z at the strobe positions, zero where the span runs out."""
+    base = np.floor(times).astype(int)
+    mu = times - base
+    inside = (base >= 1) & (base + 2 < z.size)
+    base = np.where(inside, base, 1)
+    value = cubic(np.asarray(z), base, mu)
+    return np.where(inside, value, 0.0)
+
+
+def front(case, params, coef, gains=None):
+    hold = defect_hold(case, params)
+    osr = case.params.osr
+    raw = agc(case.samples, params, hold, osr, gains)
+    return preequalize(raw, coef, osr), hold[::osr // 4]
+
+
+def receive(case, params, neighbours=None):
+    """One beam. neighbours, when given, holds the cases of the beams on the left and right
+    track (None where the track is read by no beam), which feed the crosstalk canceller."""
     osr = case.params.osr
     if params.exp_phase is None:
         params = replace(params, exp_phase=0.0 if len(params.target) % 2 == 0 else 0.5)
     coef = np.asarray(params.preeq_coef if params.preeq_coef is not None
                       else design_preeq(case.params, params))
 
-    hold_samples = np.zeros(case.samples.size, dtype=bool)
-    if params.use_defect_hold:
-        times = np.arange(case.samples.size)
-        for item in case.defects:
-            start = case.bit_time(item["start"]) - 16 * case.samples_per_bit
-            end = case.bit_time(item["start"] + item["length"]) + 16 * case.samples_per_bit
-            hold_samples |= (times >= start) & (times < end)
-
-    raw = agc(case.samples, params, hold_samples, osr)
-    z = preequalize(raw, coef, osr)
-    hold_z = hold_samples[::osr // 4][:z.size]
+    gains = np.zeros(case.samples.size // 2)
+    z, hold_z = front(case, params, coef, gains)
+    hold_z = hold_z[:z.size]
     strobes, times, periods, lock = recover_timing(z, params, hold_z, params.exp_phase,
                                                    2 if osr == 4 else 1)
     hold_strobes = hold_z[np.minimum(times.astype(int), hold_z.size - 1)]
-
     hold_strobes[:params.lms_settle] = True
-    bits, rel, lms = detect(strobes, params, hold_strobes)
+
+    # the neighbours' pre-equalized signals at this beam's strobe instants
+    references = []
+    skews = []
+    for other, skew in zip(neighbours or (), params.xtc_skew):
+        if other is None:
+            continue
+        # every beam of the head loads the same bank, so the references share this beam's delay
+        other_z, other_hold = front(other, params, coef)
+        position = np.minimum(times.astype(int), other_hold.size - 1)
+        references.append((interpolate(other_z, times), other_hold[position]))
+        skews.append(skew)
+    if references:
+        params = replace(params, xtc_skew=tuple(skews))
+
+    crosstalk = None
+    if case.crosstalk:
+        leak = sum(case.crosstalk.values()) * np.repeat(gains, 2)
+        crosstalk = interpolate(preequalize(leak, coef, osr), times)
+
+    found = detect(strobes, params, hold_strobes, references, crosstalk)
+    bits, rel, lms = found[:3]
+    xtc_coef, residual = found[3:] if len(found) > 3 else (None, None)
     usable = max(strobes.size - params.path_depth, 0)
     return ReceiverResult(bits=bits[:usable], reliability=rel[:usable], samples=strobes,
                           strobe_times=times, period=periods, lock_strobe=lock,
-                          preeq_coef=coef, lms_coef=lms)
+                          preeq_coef=coef, lms_coef=lms, xtc_coef=xtc_coef, residual=residual)
 
 
 # error counting

@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import math
+from dataclasses import replace
+from multiprocessing import Pool
+from pathlib import Path
+
+import numpy as np
+
+import channel
+import float_rx
+
+BEAMS = 4
+TRACK_RATES = [0.0008, -0.001, 0.0005, 0.001, -0.0006, 0.0009]
+SKEWS = [[-6.3, 4.6], [-3.4, 7.7], [-7.6, 2.3], [5.2, -8.0]]
+XTALK_WIDTH = 1.3
+XTALK_SIGN = -1.0
+SKIP = 6000
+WINDOW = 4000
+STEP = 1000
+
+
+def tracks_params(case, bits, snr, xtalk_db):
+    return replace(case, bits=bits, snr_db=snr, tracks=BEAMS, track_rates=TRACK_RATES,
+                   xtalk_db=xtalk_db, xtalk_skew=SKEWS, xtalk_width=XTALK_WIDTH,
+                   xtalk_sign=XTALK_SIGN)
+
+
+def converged_bit(residual):
+    """End of the first window of WINDOW strobes after which no window's mean residual power
+    lies more than 1 dB above the mean of the last half of the run."""
+    final = np.mean(residual[residual.size // 2:] ** 2)
+    power = np.array([np.mean(residual[start:start + WINDOW] ** 2)
+                      for start in range(0, residual.size - WINDOW, STEP)])
+    above = np.flatnonzero(power > final * 10.0 ** 0.1)
+    first = 0 if above.size == 0 else above[-1] + 1
+    return first * STEP + WINDOW, 10.0 * math.log10(final)
+
+
+def run_point(point):
+    case = channel.load_params(point["case"])
+    params = tracks_params(case, point["bits"], point["snr"], point["xtalk_db"])
+    cases = channel.synthesize_tracks(params)
+    beam = point["beam"]
+    receiver = float_rx.ReceiverParams(xtc_taps=point["taps"], xtc_mu=point["mu"])
+    neighbours = None
+    if point["cancel"]:
+        neighbours = [cases[other] if 0 <= other < BEAMS else None for other in (beam - 1, beam + 1)]
+        receiver = replace(receiver, xtc_skew=tuple(round(skew) for skew in SKEWS[beam]))
+    result = float_rx.receive(cases[beam], receiver, neighbours)
+    errors, total, slips = float_rx.count_errors(cases[beam].bits, result.bits,
+                                                 max(SKIP, result.lock_strobe + 2000))
+    out = dict(point, errors=errors, counted=total, ber=errors / total if total else float("nan"),
+               slips=slips, lock_strobe=result.lock_strobe)
+    if result.residual is not None:
+        settled, final_db = converged_bit(result.residual)
+        out.update(converged=settled, residual_db=final_db)
+    if result.xtc_coef:
+        out["coef"] = [np.round(coef, 4).tolist() for coef in result.xtc_coef]
+    return out
+
+
+def crossing(points):
+    """SNR at BER 1e-3, interpolated in log BER between the points that enclose it."""
+    ordered = sorted((p["snr"], p["ber"]) for p in points)
+    for (snr_low, ber_low), (snr_high, ber_high) in zip(ordered, ordered[1:]):
+        if ber_low >= 1e-3 > ber_high and ber_high > 0:
+            fraction = (math.log10(ber_low) + 3.0) / (math.log10(ber_low) - math.log10(ber_high))
+            return snr_low + fraction * (snr_high - snr_low)
+    return None
+
+
+def configurations(taps_list):
+    yield "inner, no crosstalk", dict(beam=1, xtalk_db=None, cancel=False, taps=5)
+    yield "inner, crosstalk", dict(beam=1, xtalk_db=-16.0, cancel=False, taps=5)
+    for taps in taps_list:
+        yield f"inner, canceller T={taps}", dict(beam=1, xtalk_db=-16.0, cancel=True, taps=taps)
+    for beam in (0, BEAMS - 1):
+        yield f"beam {beam}, canceller T=5", dict(beam=beam, xtalk_db=-16.0, cancel=True, taps=5)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="crosstalk canceller of the floating-point receiver")
+    parser.add_argument("case", help="single-track channel parameter file (JSON)")
+    parser.add_argument("--snr", type=float, nargs="+", default=[15.0, 16.0, 18.0, 21.0])
+    parser.add_argument("--bits", type=int, default=210000)
+    parser.add_argument("--taps", type=int, nargs="+", default=[3, 5, 7])
+    parser.add_argument("--mu", type=float, default=float_rx.ReceiverParams.xtc_mu)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--out", help="result file (JSON)")
+    args = parser.parse_args()
+
+    points = []
+    for name, config in configurations(args.taps):
+        for snr in args.snr:
+            points.append(dict(config, name=name, snr=snr, case=args.case, bits=args.bits, mu=args.mu))
+    with Pool(min(args.jobs, 3)) as pool:
+        results = pool.map(run_point, points, chunksize=1)
+
+    for name, _ in configurations(args.taps):
+        rows = [r for r in results if r["name"] == name]
+        found = crossing(rows)
+        print(f"{name}: SNR at 1e-3 " + (f"{found:.2f} dB" if found is not None else "not crossed"))
+        for r in rows:
+            line = (f"  snr {r['snr']:5.2f}  ber {r['ber']:.3e}  errors {r['errors']}  "
+                    f"bits {r['counted']}  slips {r['slips']}  lock {r['lock_strobe']}")
+            if "residual_db" in r:
+                line += f"  residual {r['residual_db']:.1f} dB"
+            if r["cancel"]:
+                line += f"  settled by bit {r['converged']}"
+            print(line)
+    if args.out:
+        Path(args.out).parent.mkdir(parents=True, exist_ok=True)
+        with open(args.out, "w") as handle:
+            json.dump(results, handle, indent=1)
+
+
+if __name__ == "__main__":
+    main()
