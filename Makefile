@@ -295,6 +295,17 @@ $(ACCURACY_SIM): $(RTL_SOURCES) $(DV_SOURCES) dv/accuracy/tb.f dv/top/nrc_regs_d
 	  -f dv/accuracy/tb.f -Mdir $(ACCURACY_DIR)/obj -o sim > $(ACCURACY_DIR)/build.log 2>&1 || \
 	  { tail -30 $(ACCURACY_DIR)/build.log; exit 1; }
 
+# floating-point crosstalk canceller study of rdc4 (outside per-landing CI)
+XTALK_SNR  ?= 15 16 18 21
+XTALK_JOBS ?= 3
+
+.PHONY: xtalk
+xtalk:
+	@mkdir -p $(BUILD_DIR)/xtalk
+	$(PYTHON) dv/model/xtalk.py $(ACCURACY_CASE) --snr $(XTALK_SNR) --jobs $(XTALK_JOBS) \
+	  --out $(BUILD_DIR)/xtalk/xtalk.json > $(BUILD_DIR)/xtalk/xtalk.txt; \
+	  status=$$?; cat $(BUILD_DIR)/xtalk/xtalk.txt; exit $$status
+
 # line, branch and cover point coverage of the last make test
 .PHONY: coverage
 

@@ -522,9 +522,11 @@ def front(case, params, coef, gains=None):
     return preequalize(raw, coef, osr), hold[::osr // 4]
 
 
-def receive(case, params, neighbours=None):
+def receive(case, params, neighbours=None, timing=None):
     """One beam. neighbours, when given, holds the cases of the beams on the left and right
-    track (None where the track is read by no beam), which feed the crosstalk canceller."""
+    track (None where the track is read by no beam), which feed the crosstalk canceller.
+    timing, a case of the same track, lends its strobe instants instead of this beam's own
+    timing loop, to study the detector apart from the timing loop."""
     osr = case.params.osr
     if params.exp_phase is None:
         params = replace(params, exp_phase=0.0 if len(params.target) % 2 == 0 else 0.5)
@@ -534,8 +536,13 @@ def receive(case, params, neighbours=None):
     gains = np.zeros(case.samples.size // 2)
     z, hold_z = front(case, params, coef, gains)
     hold_z = hold_z[:z.size]
-    strobes, times, periods, lock = recover_timing(z, params, hold_z, params.exp_phase,
-                                                   2 if osr == 4 else 1)
+    lanes = 2 if osr == 4 else 1
+    if timing is None:
+        strobes, times, periods, lock = recover_timing(z, params, hold_z, params.exp_phase, lanes)
+    else:
+        lent, _ = front(timing, params, coef)
+        _, times, periods, lock = recover_timing(lent, params, hold_z, params.exp_phase, lanes)
+        strobes = interpolate(z, times)
     hold_strobes = hold_z[np.minimum(times.astype(int), hold_z.size - 1)]
     hold_strobes[:params.lms_settle] = True
 

@@ -35,7 +35,7 @@ def converged_bit(residual):
                       for start in range(0, residual.size - WINDOW, STEP)])
     above = np.flatnonzero(power > final * 10.0 ** 0.1)
     first = 0 if above.size == 0 else above[-1] + 1
-    return first * STEP + WINDOW, 10.0 * math.log10(final)
+    return int(first * STEP + WINDOW), float(10.0 * math.log10(final))
 
 
 def run_point(point):
@@ -48,7 +48,10 @@ def run_point(point):
     if point["cancel"]:
         neighbours = [cases[other] if 0 <= other < BEAMS else None for other in (beam - 1, beam + 1)]
         receiver = replace(receiver, xtc_skew=tuple(round(skew) for skew in SKEWS[beam]))
-    result = float_rx.receive(cases[beam], receiver, neighbours)
+    timing = None
+    if point["oracle"] and point["xtalk_db"] is not None:
+        timing = channel.synthesize_tracks(replace(params, xtalk_db=None))[beam]
+    result = float_rx.receive(cases[beam], receiver, neighbours, timing)
     errors, total, slips = float_rx.count_errors(cases[beam].bits, result.bits,
                                                  max(SKIP, result.lock_strobe + 2000))
     out = dict(point, errors=errors, counted=total, ber=errors / total if total else float("nan"),
@@ -88,13 +91,16 @@ def main():
     parser.add_argument("--taps", type=int, nargs="+", default=[3, 5, 7])
     parser.add_argument("--mu", type=float, default=float_rx.ReceiverParams.xtc_mu)
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--oracle", action="store_true",
+                        help="strobe instants from the crosstalk-free copy of each beam")
     parser.add_argument("--out", help="result file (JSON)")
     args = parser.parse_args()
 
     points = []
     for name, config in configurations(args.taps):
         for snr in args.snr:
-            points.append(dict(config, name=name, snr=snr, case=args.case, bits=args.bits, mu=args.mu))
+            points.append(dict(config, name=name, snr=snr, case=args.case, bits=args.bits,
+                               mu=args.mu, oracle=args.oracle))
     with Pool(min(args.jobs, 3)) as pool:
         results = pool.map(run_point, points, chunksize=1)
 

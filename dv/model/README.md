@@ -70,6 +70,47 @@ Each point prints one line with the same fields. Counting starts at bit 6,000 or
 python3 dv/model/preeq_bank.py dv/tests/cases/top_acq20_8x_plus2.json --out build/<tag>/bank.txt --seed 1
 ```
 
+## Crosstalk of adjacent tracks
+
+A case with `tracks` set describes a head whose beams 0 to `tracks` - 1 read adjacent tracks. Beam b reads track b, and tracks b - 1 and b + 1 leak into it, so the outer beams also see tracks -1 and `tracks`, which no beam reads. `synthesize_tracks` returns one case per beam. The own signal of beam b is exactly what `synthesize` produces for `track_params(params, b)`, which gives track b the seed `seed + 101 b` (the next seed after the last track for track -1) and the bit rate `freq_offset` plus its entry of `track_rates`. Every track therefore has its own data, sync positions and phase, and beam 0 of a head at the base rate equals the single-track case with the same seed. Without `tracks` the case is read as before.
+
+| key | default | meaning |
+|---|---|---|
+| `tracks` | none | beams of the head, one track each |
+| `track_rates` | all 0 | bit-rate difference of tracks -1 to `tracks`, as a fraction |
+| `xtalk_db` | none | coupling of each neighbour in dB of the long-run amplitude, none for no crosstalk |
+| `xtalk_skew` | 0 | `[left, right]` skew in bits of the reading beam, one pair for every beam or one per beam |
+| `xtalk_width` | 1.0 | width of the crosstalk response over the read response (`pw50_bits` is multiplied, `cutoff_per_bit` divided) |
+| `xtalk_sign` | 1.0 | factor of the crosstalk response, -1 for an inverted leak |
+
+A neighbour reaches beam b through the read response of its own track at the changed width, times `xtalk_sign` and 10^(`xtalk_db`/20), with its own dropouts and fades but without its offset or noise. A positive skew of s bits means that beam b sees a place of the neighbouring track s of its own bit periods after the neighbour's beam reads it. The delay is fixed in time, so a rate difference between the tracks does not make it drift. Each case keeps the terms in `crosstalk` and the skews in `skews`, both keyed by the neighbouring track, and `clean` includes the terms.
+
+The command line writes one file set per beam. A `{beam}` in `--out` stands for the beam index, and without it `_beam<b>` is appended to the prefix. The JSON file of each beam also holds `track` and, per neighbour, its track, skew and the rms of its term.
+
+```
+python3 dv/model/channel.py CASE --out 'build/<tag>/beam{beam}'
+```
+
+### Canceller of the floating-point receiver
+
+`receive(case, params, neighbours)` takes the cases of the beams on the left and right track, with `None` for a track that no beam reads. Each neighbour's waveform passes its own front end and the pre-equalizer of the receiving beam, since the beams of a head load one bank, and is interpolated at the receiving beam's strobe instants. The canceller follows the post-equalizer and subtracts the windows of `xtc_taps` references, centred `xtc_skew` strobes (whole bits) earlier, plus the delay of the post-equalizer's centre tap. One error from the tentative decisions at depth 8 updates both filters, w -= `lms_mu` e x and c += `xtc_mu` e r, each with its leakage. The canceller taps freeze in a hold of the beam, while the neighbour's own defect hold covers the strobe, and whenever `xtc_subtract` is clear. The timing loop runs on the uncancelled signal, as in the design.
+
+| field | default | meaning |
+|---|---|---|
+| `xtc_taps` | 5 | taps per neighbour |
+| `xtc_mu` | 2^-21 | step of the canceller |
+| `xtc_leak` | 2^-24 | leakage of the canceller |
+| `xtc_skew` | (0, 0) | whole-bit skew of the left and right neighbour |
+| `xtc_subtract` | true | subtraction and adaptation enabled |
+
+When the beam's own case carries crosstalk, the result also holds `residual`, the crosstalk left at the detector input per strobe. It is the sum of the terms scaled by the beam's VGA gain, passed through its pre-equalizer, interpolation and post-equalizer, less the canceller output. `xtc_coef` holds the final taps of each present neighbour.
+
+`xtalk.py` runs a head of four beams with each neighbour at -16 dB, skews within 8 bits, a crosstalk response 1.3 times wider than the read response and inverted, and rate differences up to 0.1 %. It reports the SNR at BER 1e-3 for an inner beam without crosstalk, with crosstalk alone and with the canceller at each tap count of `--taps`, and for both outer beams with the canceller. The residual power and the bit by which the canceller has settled are given for each point. Settling is the end of the first window of 4,000 strobes after which no window, stepped by 1,000 strobes, holds a residual power more than 1 dB above the mean of the last half of the run. `make xtalk` runs it on `pr3443_nominal.json` with three processes.
+
+```
+python3 dv/model/xtalk.py dv/tests/cases/pr3443_nominal.json --snr 15 16 18 21 --bits 210000 --taps 3 5 7
+```
+
 ## Bit-true model
 
 `bittrue/` holds one module per unit, written from the unit specifications and the interface specification. Each can be run alone, and `bittrue/beam.py` chains them from the ADC input register to the stream.
@@ -131,6 +172,8 @@ An earlier form of the floating-point receiver crossed 1e-3 near 17.3 dB, above 
 ## Self-checks
 
 `make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The test pattern is checked frame by frame against a generator of its own, written as the recurrence p[m] = p[m-7] ^ p[m-6], at both minimum runs, and every planted flip must be found where it was placed and nowhere else. The receiver checks require an error-free clean channel at 1.5% offset, a BER above 1e-3 at 13 dB that is ten times the one at 22 dB, and a coast through a 1,000-bit dropout at 1% offset without a slip. The error count is checked on a stream with one lost bit, which must cost one to three errors, and on one with 40 flipped bits. The unit checks use values worked by hand from the specification text. Among them, the reacquisition checks step the beam's reacquisition flag through the rows of its table and check the bits that the detector erases around an unreliable strobe. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces and check that broken traces stop the replay. The four-beam compare checks run two beams of `nrc_rdc4` on channels of their own from one regs trace, and require that each beam's cutoff follows its own window and that one beam's beats fail against another. A closed-loop acquisition under the sequencer checks the flush and that the offset loop starts in the cycle after the gain step ends.
+
+The crosstalk checks measure the coupling on the settled runs of each neighbour's marks, to within the unsettled tail of its response, and the skew by cross-correlation with the neighbour's own waveform to 0.05 bit. They also require that each beam's own signal equals its single-track case, with and without coupling. The canceller checks require the dc gains of the exact solution on a synthetic leak, so that a wrong update sign or skew direction fails, zero taps and unchanged decisions for a silent or held neighbour and with subtraction off, and a residual at least 6 dB lower with the canceller on a three-beam head.
 
 Three closed-loop checks take more than ten seconds each (`test_8x_after_mode_swap`, `test_dropout_recovery_without_slip` and `test_timing_locks_within_the_acquisition_budget`). They carry the `long` marker and are deselected unless pytest gets `--long`, so that the CI run stays near one minute.
 
