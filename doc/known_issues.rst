@@ -93,6 +93,18 @@ Targets missed or not measured
        beside running layouts, on the design before the reacquisition and fade flags, the
        no-signal level register, the beam enable reset and the registered preset read. It was
        not rerun on the current design.
+   * - crosstalk canceller (later work), inner beam of ``nrc_rdc4`` at BER 1e-3 within 0.5 dB
+       of the channel without crosstalk, each neighbour at -16 dB and skews within +-8 bits,
+       taps converged from zero within 20,000 bits
+     - Missed in the floating-point receiver (``make xtalk``, 2x10^5 bits per point), so the
+       RTL figure is not yet measured. The timing loop runs on the uncancelled signal and
+       slips 40 to 140 times per point at 15 to 21 dB, so no beam with crosstalk reaches
+       1e-3 at 21 dB, with or without the canceller. With strobe instants taken from a
+       crosstalk-free copy of each track (``xtalk.py --oracle``) the inner beam crosses 1e-3
+       at 15.82, 15.86 and 15.89 dB with 3, 5 and 7 taps, against 15.28 dB without
+       crosstalk (0.54 to 0.61 dB), and its taps settle within 6,000 bits. The residual is
+       then set by the noise of the neighbours' references, so more taps do not help. The
+       outer beams keep the track outside the band and stay above 4e-3 at 17 dB.
 
 Features not built
 ------------------

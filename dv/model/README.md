@@ -105,7 +105,7 @@ python3 dv/model/channel.py CASE --out 'build/<tag>/beam{beam}'
 
 When the beam's own case carries crosstalk, the result also holds `residual`, the crosstalk left at the detector input per strobe. It is the sum of the terms scaled by the beam's VGA gain, passed through its pre-equalizer, interpolation and post-equalizer, less the canceller output. `xtc_coef` holds the final taps of each present neighbour.
 
-`xtalk.py` runs a head of four beams with each neighbour at -16 dB, skews within 8 bits, a crosstalk response 1.3 times wider than the read response and inverted, and rate differences up to 0.1 %. It reports the SNR at BER 1e-3 for an inner beam without crosstalk, with crosstalk alone and with the canceller at each tap count of `--taps`, and for both outer beams with the canceller. The residual power and the bit by which the canceller has settled are given for each point. Settling is the end of the first window of 4,000 strobes after which no window, stepped by 1,000 strobes, holds a residual power more than 1 dB above the mean of the last half of the run. `make xtalk` runs it on `pr3443_nominal.json` with three processes.
+`xtalk.py` runs a head of four beams with each neighbour at -16 dB, skews within 8 bits, a crosstalk response 1.3 times wider than the read response and inverted, and rate differences up to 0.1 %. It reports the SNR at BER 1e-3 for an inner beam without crosstalk, with crosstalk alone and with the canceller at each tap count of `--taps`, and for both outer beams with the canceller. The residual power and the bit by which the canceller has settled are given for each point. Settling is the end of the first window of 4,000 strobes after which no window, stepped by 1,000 strobes, holds a residual power more than 1 dB above the mean of the last half of the run. With `--oracle` every beam takes its strobe instants from a crosstalk-free copy of its own track, which separates the detector and the canceller from the timing loop. `receive` takes such a copy as `timing`. `make xtalk` runs the study without it on `pr3443_nominal.json` with three processes.
 
 ```
 python3 dv/model/xtalk.py dv/tests/cases/pr3443_nominal.json --snr 15 16 18 21 --bits 210000 --taps 3 5 7
