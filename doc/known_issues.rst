@@ -98,7 +98,7 @@ Targets missed or not measured
        taps converged from zero within 20,000 bits
      - Missed in the floating-point receiver (``make xtalk``, 2x10^5 bits per point), so the
        RTL figure is not yet measured. The timing loop runs on the uncancelled signal and
-       slips 40 to 140 times per point at 15 to 21 dB, so no beam with crosstalk reaches
+       slips 40 to 200 times per point at 15 to 21 dB, so no beam with crosstalk reaches
        1e-3 at 21 dB, with or without the canceller. With strobe instants taken from a
        crosstalk-free copy of each track (``xtalk.py --oracle``) the inner beam crosses 1e-3
        at 15.82, 15.86 and 15.89 dB with 3, 5 and 7 taps, against 15.28 dB without

@@ -476,7 +476,7 @@ def detect(samples, params, hold, neighbours=(), crosstalk=None):
             if not hold[k - params.lms_depth]:
                 lms -= params.lms_mu * error * old_history + params.lms_leak * lms
 
-                # the canceller taps enter z with a minus sign, so they climb the error
+                # the canceller taps enter z with a minus sign, so their step adds e r
                 strobe = k - params.lms_depth
                 for c, w, freeze in zip(coef, windows, frozen):
                     if subtract and not freeze[strobe]:
