@@ -184,6 +184,8 @@ module tb_xtc;
     errors++;
   endfunction
 
+  `include "tb_xtc_model.svh"
+
   // target level of the bit alignment convention, 4-tap and 5-tap
   function automatic int level_of(input bit b0, input bit b1, input bit b2, input bit b3,
                                   input bit b4);
@@ -302,6 +304,7 @@ module tb_xtc;
       neighbour[j].run <= drive_run[j];
       neighbour[j].phase_lock <= drive_lock[j];
       neighbour[j].settle <= settle[j];
+      if (tie_off[j]) neighbour[j] <= '0;
     end
   end
 
@@ -327,11 +330,11 @@ module tb_xtc;
 
   // scoreboard, sampled just before each edge
   always @(negedge clk) begin
-    if (rst_n && flush) begin
+    if (rst_n && flush && !model_run) begin
       cycle++;
       flush_cycle();
     end
-    if (rst_n && !flush) begin
+    if (rst_n && !flush && !model_run) begin
       cycle++;
 
       if (eq_in.valid) begin
@@ -452,8 +455,8 @@ module tb_xtc;
 
   // tentative decisions for the outputs, within the store's depth
   always @(posedge clk) begin
-    tentative <= '0;
-    if (rst_n && !flush && waiting.size() != 0 && (waiting.size() > 20 || $urandom_range(
+    if (!model_run) tentative <= '0;
+    if (!model_run && rst_n && !flush && waiting.size() != 0 && (waiting.size() > 20 || $urandom_range(
             3
         ) == 0)) begin
       bit decision;
@@ -673,7 +676,7 @@ module tb_xtc;
     if (!$value$plusargs("test=%s", test)) test = "absent";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("gaps=%d", gaps)) gaps = 0;
-    tap_range = (test == "filter" || test == "adapt" || test == "restore" || test == "neighbours" ||
+    tap_range = (test == "model" || test == "filter" || test == "adapt" || test == "restore" || test == "neighbours" ||
                  test == "flush" || test == "collide") ?
         32'h0800 : 32'h3000;
     void'($urandom(seed));
@@ -696,6 +699,10 @@ module tb_xtc;
       settle[j] = 1'b0;
       for (int m = 0; m < XTC_TAPS; m++) written[j][m] = '0;
     end
+    model_run  = test == "model";
+    tie_off[0] = model_run && $test$plusargs("one_side=1");
+    tie_off[1] = 1'b0;
+    if (model_run) model_open();
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -799,6 +806,7 @@ module tb_xtc;
         end
         defect_holds = 1'b0;
       end
+      "model": model_test();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -1,0 +1,250 @@
+from collections import deque
+from dataclasses import dataclass, field
+
+from .common import clamp, signed
+from .posteq import EqSample, target_level
+
+TAPS = 5
+CENTRE = (TAPS - 1) // 2
+NEIGHBOURS = 2
+SKEW_MAX = 8
+MAIN_DELAY = SKEW_MAX + CENTRE
+REF_DEPTH = 2 * SKEW_MAX
+ALIGN_CYCLES = 6
+PIPE_DEPTH = 8
+STORE_DEPTH = 32
+SNAP_PERIOD = 128
+ACC_MIN = -2 ** 31
+ACC_MAX = 2 ** 31 - 1
+
+
+@dataclass
+class XtcCfg:
+    subtract: int = 0
+    adapt: int = 0
+    mu_shift: int = 4
+    leak_shift: int = 20
+    skew: list = field(default_factory=lambda: [0, 0])
+
+
+@dataclass
+class TapWrite:
+    write: int = 0
+    neighbour: int = 0
+    index: int = 0
+    value: int = 0
+
+
+@dataclass
+class Neighbour:
+    run: int = 0
+    phase_lock: int = 0
+    settle: int = 0
+
+
+@dataclass
+class RefSample:
+    """Output of a reference interpolator in one cycle."""
+    valid: int = 0
+    defect: int = 0
+    sample: int = 0
+
+
+@dataclass
+class XtcOut:
+    eq: EqSample
+    tick: int
+    error_valid: int
+    error: int
+    coef: list
+    present: list
+    clear: list
+
+
+class ContractError(Exception):
+    pass
+
+
+def skew_offset(skew):
+    return SKEW_MAX - clamp(signed(skew, 5), -SKEW_MAX, SKEW_MAX)
+
+
+class Xtc:
+    def __init__(self, taps=TAPS):
+        self.taps = taps
+        self.acc = [[0] * taps for _ in range(NEIGHBOURS)]
+        self.leak = [[0] * taps for _ in range(NEIGHBOURS)]
+        self.snap_new = [[0] * taps for _ in range(NEIGHBOURS)]
+        self.snap_old = [[0] * taps for _ in range(NEIGHBOURS)]
+        self.neighbour_q = [Neighbour() for _ in range(NEIGHBOURS)]
+        self.eq = EqSample()
+        self.present = [0] * NEIGHBOURS
+        self.clear_datapath()
+
+    def clear_datapath(self):
+        taps = self.taps
+        self.main = [None] * MAIN_DELAY
+        self.line = [[(0, 0)] * REF_DEPTH for _ in range(NEIGHBOURS)]
+        self.window = [[(0, 0)] * taps for _ in range(NEIGHBOURS)]
+        self.align = [deque([None] * ALIGN_CYCLES) for _ in range(NEIGHBOURS)]
+        self.filter_pipe = deque([None] * (PIPE_DEPTH - 1))
+        self.store = deque()
+        self.bits = [0] * 4
+        self.decision = [[(0, 0)] * taps for _ in range(NEIGHBOURS)]
+        self.e1 = self.e2 = self.e3 = self.e4 = None
+        self.tick = 0
+        self.hold_q = 0
+        self.snap_count = 0
+        self.eq = EqSample()
+
+    def coefficients(self):
+        return [[signed(a >> 16, 16) for a in row] for row in self.acc]
+
+    def step(self, flush=0, cfg=None, tap_write=None, hold_defect=0, hold_settle=0,
+             neighbours=None, refs=None, eq=None, tentative=None, taps=(3, 4, 0), five_tap=0):
+        """One cycle. neighbours are the neighbour_i ports, refs the outputs of the two
+        reference interpolators, eq the eq_i port and tentative a bit or None. Returns the
+        outputs of this cycle."""
+        cfg = cfg or XtcCfg()
+        tap_write = tap_write or TapWrite()
+        neighbours = neighbours or [Neighbour() for _ in range(NEIGHBOURS)]
+        refs = refs or [RefSample() for _ in range(NEIGHBOURS)]
+        eq = eq or EqSample()
+        coef = self.coefficients()
+        out = XtcOut(EqSample(self.eq.valid, self.eq.sample, self.eq.defect), self.tick,
+                     int(self.e2 is not None), self.e2[1] if self.e2 is not None else 0, coef, list(self.present),
+                     [n.settle for n in self.neighbour_q])
+
+        # alignment shifts, good flag taken as the sample leaves the interpolator
+        aligned = []
+        for j in range(NEIGHBOURS):
+            aligned.append(self.align[j].pop())
+            ref = refs[j]
+            if ref.valid:
+                good = int(not ref.defect and self.neighbour_q[j].phase_lock)
+                self.align[j].appendleft((signed(ref.sample, 10), good))
+            else:
+                self.align[j].appendleft(None)
+
+        strobe = eq.valid and not flush
+        if not strobe and not flush and any(a is not None for a in aligned):
+            raise ContractError("aligned reference sample without a strobe")
+
+        # filter pipeline, X2 multiplies with the taps of this cycle
+        finished = self.filter_pipe.pop()
+        for index, stage in enumerate(self.filter_pipe):
+            if stage is not None and stage[0] == "x1":
+                y, defect, subtract, window, entry = stage[1:]
+                total = y << 14
+                if subtract:
+                    total -= sum(coef[j][m] * window[j][m][0]
+                                 for j in range(NEIGHBOURS) for m in range(self.taps))
+                self.filter_pipe[index] = ("x2", clamp((total + 8192) >> 14, -128, 127),
+                                           defect, entry)
+
+        # delay lines and windows of the input strobe
+        x1 = None
+        if strobe:
+            for j in range(NEIGHBOURS):
+                arriving = aligned[j]
+                if arriving is None:
+                    self.line[j] = [(0, 0)] * REF_DEPTH
+                    self.window[j] = [(0, 0)] * self.taps
+                    continue
+                offset = skew_offset(cfg.skew[j])
+                selected = arriving if offset == 0 else self.line[j][offset - 1]
+                self.line[j] = [arriving] + self.line[j][:REF_DEPTH - 1]
+                self.window[j] = [selected] + self.window[j][:self.taps - 1]
+            oldest = self.main[MAIN_DELAY - 1]
+            self.main = [(signed(eq.sample, 8), int(bool(eq.defect)))] + self.main[:-1]
+            if oldest is not None:
+                window = [list(w) for w in self.window]
+                entry = [w[0] for w in self.window]
+                x1 = ("x1", oldest[0], oldest[1], int(bool(cfg.subtract)), window, entry)
+        self.filter_pipe.appendleft(x1)
+        self.present_next = [int(a is not None) for a in aligned] if strobe else None
+
+        # store read and error pipeline
+        e4 = self.e4
+        read = None
+        if tentative is not None and not flush:
+            if not self.store:
+                raise ContractError("store read while empty")
+            z, defect, entry = self.store.popleft()
+            level = target_level(tentative, self.bits, taps, five_tap)
+            self.bits = [tentative] + self.bits[:3]
+            for j in range(NEIGHBOURS):
+                self.decision[j] = [entry[j]] + self.decision[j][:self.taps - 1]
+            read = (z, level, defect, [list(row) for row in self.decision])
+        e4_next = None
+        if self.e3 is not None:
+            defect, error, samples, good = self.e3
+            terms = [[((-error * u) << 14) >> cfg.mu_shift for u in row] for row in samples]
+            e4_next = (defect, terms, good)
+        e3_next = self.e2
+        e2_next = None
+        if self.e1 is not None:
+            z, level, defect, windows = self.e1
+            good = [int(all(g for _, g in windows[j])) for j in range(NEIGHBOURS)]
+            samples = [[u for u, _ in windows[j]] for j in range(NEIGHBOURS)]
+            e2_next = (defect, level - z, samples, good)
+        e1_next = read
+
+        # taps
+        freeze = (not cfg.adapt or not cfg.subtract or hold_defect or hold_settle
+                  or (e4 is not None and e4[0]))
+        restore = hold_defect and not self.hold_q
+        take = self.snap_count == SNAP_PERIOD - 1 and not hold_defect and not self.hold_q \
+            and not flush
+        for j in range(NEIGHBOURS):
+            settle = self.neighbour_q[j].settle
+            frozen = freeze or (e4 is not None and not e4[2][j])
+            for m in range(self.taps):
+                written = (tap_write.write and tap_write.neighbour == j
+                           and tap_write.index == m)
+                acc = self.acc[j][m]
+                if settle:
+                    acc = 0
+                elif written:
+                    acc = signed(tap_write.value, 16) << 16
+                elif flush:
+                    pass
+                elif restore:
+                    acc = self.snap_old[j][m] << 16
+                elif e4 is not None and not frozen:
+                    acc = clamp(acc + e4[1][j][m] - self.leak[j][m], ACC_MIN, ACC_MAX)
+                if settle:
+                    self.snap_new[j][m] = 0
+                    self.snap_old[j][m] = 0
+                elif written:
+                    self.snap_new[j][m] = signed(tap_write.value, 16)
+                    self.snap_old[j][m] = self.snap_new[j][m]
+                elif take:
+                    self.snap_old[j][m] = self.snap_new[j][m]
+                    self.snap_new[j][m] = coef[j][m]
+                self.leak[j][m] = self.acc[j][m] >> cfg.leak_shift if cfg.leak_shift else 0
+                self.acc[j][m] = acc
+        self.snap_count = (self.snap_count + 1) % SNAP_PERIOD
+        self.hold_q = int(bool(hold_defect))
+
+        # output register and store write
+        if finished is not None:
+            _, z, defect, entry = finished
+            self.eq = EqSample(1, z, defect)
+            if len(self.store) >= STORE_DEPTH and read is None:
+                raise ContractError("store written while full")
+            self.store.append((z, defect, entry))
+        else:
+            self.eq = EqSample(0, self.eq.sample, self.eq.defect)
+
+        self.tick = int(bool(strobe))
+        self.e1, self.e2, self.e3, self.e4 = e1_next, e2_next, e3_next, e4_next
+        # present is the reading chosen for status_o: registered at each input strobe
+        if self.present_next is not None:
+            self.present = self.present_next
+        self.neighbour_q = [Neighbour(n.run, n.phase_lock, n.settle) for n in neighbours]
+
+        if flush:
+            self.present = [0] * NEIGHBOURS
+            self.clear_datapath()
+        return out
