@@ -105,9 +105,13 @@ section Beam window, and the document *Inter-track crosstalk canceller*), and it
 definitions, register addresses and header entries exist. A first ``nrc_xtc`` is written but
 not instantiated. Its unit tests check the filter with fixed and with adapting taps, the tap
 update and leakage, the pass-through cases, the shared error and the clear by a neighbour swap.
-Their expected values are written in the testbench from the unit document by the author of the
-RTL, so they are not an independent check until the bit-true model of the canceller replaces
-them. Restores under own defect holds, a neighbour leaving, changing mode and rejoining, its
+The expected values of the older tests are written in the testbench by the author of the RTL.
+The ``model`` tests compare every output in every cycle (z, its defect flag, the tick, the
+shared error, the status and every tap) with the bit-true model of the canceller, which is
+written from the unit document alone, and they agree on fifteen seeded runs. The model takes
+the outputs of the two reference interpolators as its input, and the testbench builds them from
+``nrc_interp`` with the reference path of the unit document, so the interpolator itself is
+checked only by its own unit tests. The model and the tests cover ``XTC_TAPS`` = 5 only. Restores under own defect holds, a neighbour leaving, changing mode and rejoining, its
 lock, defect flags and swaps, flushes under traffic, own settling holds and tap writes that
 meet updates are checked. The
 register bank, the beam (neighbour lanes, reference path, external error of the post-equalizer),

@@ -665,8 +665,14 @@ rules above fix them.
      - as ``adapt``, with 300 tap writes at random times, most of them at an
        edge at which the taps also update: the written value is taken
 
-The expected values of these tests are to be taken from the bit-true model of
-the canceller once it exists. The top-level tests below need the canceller in
+The ``model`` test runs the stimulus of the rows above, selected by its
+arguments (both or one neighbour, skews at both limits, at 0 and random and
+changed under traffic, ``subtract`` and ``adapt`` in all four settings, holds,
+neighbour changes, flushes and tap writes under traffic). The testbench writes
+the inputs of every cycle to a file, the bit-true model of the canceller gives
+the outputs of every cycle, and every output is compared. The model reads the
+outputs of the reference interpolators, which the testbench builds with
+``nrc_interp`` and the reference path above. The top-level tests below need the canceller in
 ``nrc_rdc4`` and are still to be written.
 
 .. list-table::

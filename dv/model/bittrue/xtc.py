@@ -115,7 +115,8 @@ class Xtc:
                      int(self.e2 is not None), self.e2[1] if self.e2 is not None else 0, coef, list(self.present),
                      [n.settle for n in self.neighbour_q])
 
-        # alignment shifts, good flag taken as the sample leaves the interpolator
+        # alignment shifts, good flag taken as the sample leaves the interpolator.
+        # Only flush_i clears them (reading chosen), an inactive neighbour just stops feeding them
         aligned = []
         for j in range(NEIGHBOURS):
             aligned.append(self.align[j].pop())
@@ -179,6 +180,7 @@ class Xtc:
         e4_next = None
         if self.e3 is not None:
             defect, error, samples, good = self.e3
+            # mu_shift of the cycle that loads E4, and the freeze of the cycle E4 is valid in
             terms = [[((-error * u) << 14) >> cfg.mu_shift for u in row] for row in samples]
             e4_next = (defect, terms, good)
         e3_next = self.e2
@@ -200,6 +202,7 @@ class Xtc:
             settle = self.neighbour_q[j].settle
             frozen = freeze or (e4 is not None and not e4[2][j])
             for m in range(self.taps):
+                # a write to a slot at or above TAPS changes nothing (reading chosen)
                 written = (tap_write.write and tap_write.neighbour == j
                            and tap_write.index == m)
                 acc = self.acc[j][m]
@@ -239,11 +242,12 @@ class Xtc:
 
         self.tick = int(bool(strobe))
         self.e1, self.e2, self.e3, self.e4 = e1_next, e2_next, e3_next, e4_next
-        # present is the reading chosen for status_o: registered at each input strobe
+        # status present is registered at each input strobe and cleared by a flush (reading chosen)
         if self.present_next is not None:
             self.present = self.present_next
         self.neighbour_q = [Neighbour(n.run, n.phase_lock, n.settle) for n in neighbours]
 
+        # eq_o is cleared to zero by a flush, as in the post-equalizer
         if flush:
             self.present = [0] * NEIGHBOURS
             self.clear_datapath()
