@@ -111,8 +111,9 @@ class Xtc:
         refs = refs or [RefSample() for _ in range(NEIGHBOURS)]
         eq = eq or EqSample()
         coef = self.coefficients()
+        error_valid = int(self.e2 is not None)
         out = XtcOut(EqSample(self.eq.valid, self.eq.sample, self.eq.defect), self.tick,
-                     int(self.e2 is not None), self.e2[1] if self.e2 is not None else 0, coef, list(self.present),
+                     error_valid, self.e2[1] if error_valid else 0, coef, list(self.present),
                      [n.settle for n in self.neighbour_q])
 
         # alignment shifts, good flag taken as the sample leaves the interpolator.

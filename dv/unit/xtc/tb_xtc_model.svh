@@ -121,6 +121,9 @@ task automatic model_open();
   stim_path = $sformatf("%s/xtc_model_%0d.stim", rundir, seed);
   model_fd  = $fopen(stim_path, "w");
   if (model_fd == 0) $fatal(1, "cannot write %s", stim_path);
+  if ($test$plusargs("five_tap=1")) begin
+    target = '{tap_a: 4'd2, tap_b: 4'd5, tap_c: 4'd7, five_tap: 1'b1, min_run3: 1'b1};
+  end
   $fdisplay(model_fd, "target %0d %0d %0d %0d", target.tap_a, target.tap_b, target.tap_c,
             target.five_tap);
 endtask
@@ -130,7 +133,7 @@ task automatic model_test();
   int skew0, skew1, subtract, adapt, mu, leak;
   int exp_fd, line_count, mismatches, outputs_seen, errors_seen, tap_moves;
   int unsaturated_seen, writes_done, flushes_done, skew_changes;
-  int holds, toggles;
+  int holds, toggles, ctrl_toggles, ctrl_changes;
   string exp_path, command, rundir, root;
   bit adapting;
   int start_line;
@@ -145,6 +148,7 @@ task automatic model_test();
   if (!$value$plusargs("mu=%d", mu)) mu = 8;
   if (!$value$plusargs("leak=%d", leak)) leak = 8;
   if (!$value$plusargs("holds=%d", holds)) holds = 0;
+  if (!$value$plusargs("ctrl_toggles=%d", ctrl_toggles)) ctrl_toggles = 0;
   if (!$value$plusargs("toggles=%d", toggles)) toggles = 0;
   if (!$value$plusargs("flushes=%d", flushes_wanted)) flushes_wanted = 0;
   if (!$value$plusargs("writes=%d", writes_wanted)) writes_wanted = 0;
@@ -174,6 +178,7 @@ task automatic model_test();
   writes_done  = 0;
   flushes_done = 0;
   skew_changes = 0;
+  ctrl_changes = 0;
   for (int n = 0; n < cycles; n++) begin
     @(posedge clk);
     flush <= 1'b0;
@@ -189,6 +194,11 @@ task automatic model_test();
           value: xtc_coef_t'(int'($urandom_range(2 * tap_range)) - tap_range)
       };
       writes_done++;
+    end
+    if (ctrl_toggles != 0 && $urandom_range(cycles / ctrl_toggles) == 0) begin
+      cfg.subtract <= 1'($urandom);
+      cfg.adapt <= 1'($urandom);
+      ctrl_changes++;
     end
     if (skew_random != 0 && $urandom_range(cycles / 5) == 0) begin
       cfg.skew <= {5'(random_skew()), 5'(random_skew())};
@@ -300,7 +310,7 @@ task automatic model_test();
   if (subtract != 0 && unsaturated_seen < outputs_seen / 2) begin
     fail($sformatf("only %0d of %0d outputs inside the rails", unsaturated_seen, outputs_seen));
   end
-  if (adapting && !neighbour_toggles && tap_moves < 1000) begin
+  if (adapting && !neighbour_toggles && ctrl_toggles == 0 && tap_moves < 1000) begin
     fail($sformatf("the taps moved %0d times", tap_moves));
   end
   if (!adapting && writes_wanted == 0 && !neighbour_toggles && tap_moves != 0) begin
@@ -326,6 +336,9 @@ task automatic model_test();
     end
   end
   if (skew_random != 0 && skew_changes == 0) fail("the skew never changed");
+  if (ctrl_toggles != 0 && ctrl_changes < ctrl_toggles / 2) begin
+    fail($sformatf("subtract and adapt changed only %0d times", ctrl_changes));
+  end
   $display(
       "model: %0d cycles, %0d outputs (%0d inside the rails), %0d errors, %0d tap moves, %0d flushes, %0d writes, %0d holds, skews %0d %0d, %0d mismatches",
       line_count, outputs_seen, unsaturated_seen, errors_seen, tap_moves, flushes_done,
