@@ -1,4 +1,4 @@
-// reference path of the unit document, so that the model sees the same reference samples
+// stand-in for the reference path, whose interpolator outputs the model takes as input
 xtc_neighbour_t neighbour_reg[NB];
 nco_strobe_t strobe_delay[2];
 osr_mode_e mode_delay[2];
@@ -12,6 +12,7 @@ always_ff @(posedge clk or negedge rst_n) begin
     mode_delay   <= '{default: MODE_4X};
   end else begin
     for (int j = 0; j < NB; j++) neighbour_reg[j] <= neighbour[j];
+    // a flush also clears the delayed mode to MODE_4X (reading chosen)
     if (flush) begin
       strobe_delay <= '{default: '0};
       mode_delay   <= '{default: MODE_4X};
