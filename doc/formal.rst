@@ -4,7 +4,8 @@ Formal proofs
 The SymbiYosys proofs cover the properties that simulation reaches least
 easily: ordering and count of the detector output, the metric bound of the
 Viterbi detector, the loop holds, progress of the output buffer and the APB
-crossing, and the reset rules of the APB crossing. Each proof lives in its own
+crossing, the reset rules of the APB crossing, and the pass-through, latency
+and tap rules of the crosstalk canceller. Each proof lives in its own
 folder under ``dv/formal`` and holds a ``.sby`` file and a wrapper module. The
 wrapper instantiates the unit, constrains its inputs with ``assume`` statements
 taken from the input rules of the unit specification, and states the property
@@ -136,6 +137,43 @@ Properties
      - Cover of the ``apb_reset`` wrapper: an execution that follows a core
        reset after an earlier execution, the shortest case in which an access
        could run twice, is reached within the 52 steps of ``apb_reset``.
+   * - ``xtc_rules_bypass``
+     - ``nrc_xtc``
+     - With ``subtract`` clear, every output equals the input sample of S
+       input strobes earlier (S = 8 + (T - 1) / 2) with its defect flag,
+       8 cycles after the input strobe that produces it, for any taps,
+       references, holds and writes. This is also the safe state of the
+       canceller with adaptation left on.
+   * - ``xtc_rules_latency``
+     - ``nrc_xtc``
+     - ``eq_o.valid`` is high exactly 8 cycles after every input strobe that
+       follows the first S input strobes since a reset or flush, with no flush
+       in between, and at no other time. ``tick_o`` is high exactly in the
+       cycle after every input strobe.
+   * - ``xtc_rules_frozen``
+     - ``nrc_xtc``
+     - With ``subtract`` clear, and ``adapt`` free, a tap changes only at an
+       edge closing a cycle with a tap write to it or with the neighbour's
+       ``settle`` in ``neighbour_q``, or at the rising edge of a defect hold
+       (restore). A clear gives 0 and wins over a write, a write gives the
+       written value, and a flush keeps the tap.
+   * - ``xtc_rules_hold``
+     - ``nrc_xtc``
+     - The tap rule of ``xtc_rules_frozen``, with ``subtract`` free, in every
+       cycle with ``hold_i.defect`` or ``hold_i.settle`` set.
+   * - ``xtc_rules_inactive0``, ``xtc_rules_inactive1``
+     - ``nrc_xtc``
+     - A neighbour that is never active (``run`` clear, or lanes in the other
+       mode than the delayed ``mode_i``) contributes nothing: with the other
+       neighbour held in its settling clear, every output equals the input
+       sample as in ``xtc_rules_bypass``, for any taps written to the inactive
+       neighbour and with ``subtract`` and ``adapt`` free. Its taps follow the
+       tap rule of ``xtc_rules_frozen``.
+   * - ``xtc_rules_clear``
+     - ``nrc_xtc``
+     - Every tap of a neighbour is 0 in the cycle after a cycle with its
+       ``settle`` in ``neighbour_q``, whatever the writes, holds and
+       adaptation, so the taps stay zero over the whole settling span.
 
 Input rules
 -----------
@@ -183,6 +221,25 @@ Reset is asserted in the first cycle of every proof.
   any mix of fields or bits of two accesses. The core reset status
   (``in_reset``) passes from the receiver to the bridge as in
   ``nrc_rdc_core``.
+
+* ``xtc_rules``: every input is free in every cycle, settings, neighbour
+  lanes and ``tentative_i`` included, except as follows. ``xtc_rules_bypass``
+  and ``xtc_rules_frozen`` hold ``cfg_i.subtract`` at 0. In
+  ``xtc_rules_inactive0`` and ``xtc_rules_inactive1`` the neighbour under
+  test is never active by the rule of the unit document (its
+  ``neighbour_q.run`` low, or its ``neighbour_q.lanes.mode`` unequal to the
+  twice delayed ``mode_i``, which a flush clears), the other neighbour has
+  ``settle`` set in every cycle, and no tap write addresses the other
+  neighbour. The shadow registers of the wrapper (``neighbour_q``, the
+  delayed mode and ``hold_q``) follow the unit document.
+
+The canceller proofs that model the output (``xtc_rules_bypass`` and both
+``xtc_rules_inactive`` tasks) run at T = 3 (``TAPS`` = 3), a legal build of the
+unit. They keep both neighbours, every tap position class (centre and both
+ends) and the full reference delay line, and S and the pipeline scale with T
+as the unit document gives them, so the rule is the same at every T. At
+T = 5 ``abc pdr`` on ``xtc_rules_inactive0`` had not ended after four minutes.
+The latency and tap proofs run at the shipped T = 5.
 
 ``sova_run`` assumes the re-serializer bookkeeping that ``detect_latency``
 proves (never read empty, never written full, occupancy equal to the pointer
@@ -232,6 +289,11 @@ with assertions on.
    * - ``apb_reset``, ``apb_reset_reach``
      - ``a_single_execution`` and ``a_no_execution_in_epoch`` in
        ``nrc_apb_receiver``
+   * - ``xtc_rules``
+     - none yet. The unit document names ``a_output_count`` and
+       ``a_clear_holds`` for the latency and clear rules, but ``nrc_xtc``
+       does not contain them, and the pass-through and tap rules have no
+       concurrent form.
 
 Latency margin
 --------------

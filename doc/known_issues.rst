@@ -24,6 +24,15 @@ Failing tests
        about bit 13,430 and the reacquisition span ends, in a truncated frame while the
        framer goes from flywheel to lost sync (see slow fade at +2 % below). The bit-true
        replay agrees.
+   * - ``formal/xtc_rules_bypass``, ``formal/xtc_rules_inactive0``, ``formal/xtc_rules_inactive1``
+     - The adder tree of ``nrc_xtc`` loads the pair sums that have no terms with
+       undefined bits (``pair_sum_q``, three of eight at T = 5), where the unit document
+       takes missing terms as zero. Verilator reads them as zero, so the unit tests pass, but
+       the solver, and synthesis, may take any value. The shortest case: reset, then 11 input
+       strobes with y = 0 and no defect, subtract clear, taps, references and neighbours all
+       zero. The output of the eleventh strobe is expected with sample 0 and is seen with
+       sample -79 (step 18 at T = 3, 19 at T = 5). With the undefined bits read as zero
+       (``setundef -zero``) ``xtc_rules_bypass`` is proved.
    * - ``top/fade_8x_20db``
      - ``top/fade_8x`` at 20 dB and -1 %, with ``+designed_bank=1`` because the pass-through
        bank does not lock at 8x and 20 dB, fails the fade rule with two unerased errors
