@@ -155,7 +155,7 @@ Properties
      - With ``subtract`` clear, and ``adapt`` free, a tap changes only at an
        edge closing a cycle with a tap write to it or with the neighbour's
        ``settle`` in ``neighbour_q``, or at the rising edge of a defect hold
-       (restore). A clear gives 0 and wins over a write, a write gives the
+       (restore, whose value is not checked). A clear gives 0 and wins over a write, a write gives the
        written value, and a flush keeps the tap.
    * - ``xtc_rules_hold``
      - ``nrc_xtc``
@@ -254,9 +254,9 @@ which is the shortest case in which an access could run twice.
 Simulation form
 ---------------
 
-Every property is also written as a concurrent assertion in the RTL, or in a
-checker bound into it, so Verilator checks it in every unit and top-level test
-with assertions on.
+Every property except those of the canceller is also written as a concurrent
+assertion in the RTL, or in a checker bound into it, so Verilator checks it in
+every unit and top-level test with assertions on.
 
 .. list-table::
    :header-rows: 1
@@ -381,6 +381,36 @@ times are wall-clock times under load.
      - cover within 52 steps
      - reached at step 50
      - 7
+   * - ``xtc_rules_bypass``
+     - abc pdr and smtbmc yices
+     - unbounded, base case 24
+     - fail, known
+     - 14
+   * - ``xtc_rules_latency``
+     - abc pdr
+     - unbounded
+     - pass
+     - 52
+   * - ``xtc_rules_frozen``
+     - smtbmc yices
+     - unbounded, induction 6
+     - pass
+     - 14
+   * - ``xtc_rules_hold``
+     - smtbmc yices
+     - unbounded, induction 6
+     - pass
+     - 14
+   * - ``xtc_rules_inactive0``, ``xtc_rules_inactive1``
+     - abc pdr and smtbmc yices
+     - unbounded, base case 24
+     - fail, known
+     - 18 each
+   * - ``xtc_rules_clear``
+     - smtbmc yices
+     - unbounded, induction 6
+     - pass
+     - 9
 
 ``apb_progress`` needs 32 rounds. With 12, 16, 20 and 24 rounds the solver
 finds a counterexample, the longest being an access that starts after a bus
@@ -396,3 +426,44 @@ run with ``abc pdr`` did not end within 15 minutes.
 An unbounded ``viterbi_spread`` by induction over the whole ACS, alone or in
 lockstep with the reference, did not end within 15 minutes with yices, and
 ``abc pdr`` did not end either. The one-step form per state ends in seconds.
+
+The canceller times are from ``make formal FORMAL_PROOFS=xtc_rules
+FORMAL_JOBS=3`` beside other jobs. The three failing tasks fail on the
+undefined pair sums of the adder tree (see the known issues). The output
+proofs run both engines, so that ``smtbmc`` finds that failure at step 18 in
+seconds while ``abc pdr`` alone took 158 seconds to find it. Once the adder
+tree is fixed, ``abc pdr`` is the engine that can prove them, because the
+stored windows and the pairing store can hold any stale value while no strobe
+arrives, which defeats induction. On a copy with the undefined bits read as
+zero, ``xtc_rules_bypass`` is proved by ``abc pdr``, and ``xtc_rules_inactive0``
+passes the base case of 24 steps but its ``abc pdr`` run had not ended after
+five minutes, so the inactive rule is not yet proved.
+
+Every canceller property that is proved was shown to fail on a copy outside
+the project with one change to the wrapper (the unit body was not changed).
+The change for ``xtc_rules_bypass`` was made on the copy with the undefined
+bits read as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - proof
+     - change
+     - result
+   * - ``xtc_rules_bypass``
+     - the expected output taken one strobe early (S - 1)
+     - fail at step 17
+   * - ``xtc_rules_latency``
+     - the expected latency 9 cycles instead of 8
+     - fail at step 20
+   * - ``xtc_rules_frozen``
+     - the clear by ``settle`` not allowed
+     - fail at step 3
+   * - ``xtc_rules_hold``
+     - tap writes not allowed
+     - fail at step 2
+   * - ``xtc_rules_clear``
+     - taps required to stay zero one cycle after the settling span
+     - fail at step 4
+

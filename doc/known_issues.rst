@@ -25,13 +25,14 @@ Failing tests
        framer goes from flywheel to lost sync (see slow fade at +2 % below). The bit-true
        replay agrees.
    * - ``formal/xtc_rules_bypass``, ``formal/xtc_rules_inactive0``, ``formal/xtc_rules_inactive1``
-     - The adder tree of ``nrc_xtc`` loads the pair sums that have no terms with
-       undefined bits (``pair_sum_q``, three of eight at T = 5), where the unit document
-       takes missing terms as zero. Verilator reads them as zero, so the unit tests pass, but
-       the solver, and synthesis, may take any value. The shortest case: reset, then 11 input
-       strobes with y = 0 and no defect, subtract clear, taps, references and neighbours all
-       zero. The output of the eleventh strobe is expected with sample 0 and is seen with
-       sample -79 (step 18 at T = 3, 19 at T = 5). With the undefined bits read as zero
+     - The adder tree of ``nrc_xtc`` loads three of its eight pair sums
+       (``pair_sum_q`` at T = 5) with undefined bits, where the unit document
+       takes missing terms as zero. Verilator sets undefined bits to zero by default, which
+       hides the fault in simulation, but the solver and a synthesis tool may take any value. At T = 5 the shortest case is a
+       reset, then 11 input strobes with y = 0 and no defect, with subtract clear and taps,
+       references and neighbours all zero. The output of the eleventh strobe is expected with
+       sample 0 and is seen with sample -79. At T = 3, where the proofs run, 10 strobes with y
+       = -123 for the first give -128 for it. With the undefined bits read as zero
        (``setundef -zero``) ``xtc_rules_bypass`` is proved.
    * - ``top/fade_8x_20db``
      - ``top/fade_8x`` at 20 dB and -1 %, with ``+designed_bank=1`` because the pass-through
