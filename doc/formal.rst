@@ -155,8 +155,8 @@ Properties
      - With ``subtract`` clear, and ``adapt`` free, a tap changes only at an
        edge closing a cycle with a tap write to it or with the neighbour's
        ``settle`` in ``neighbour_q``, or at the rising edge of a defect hold
-       (restore, whose value is not checked). A clear gives 0 and wins over a write, a write gives the
-       written value, and a flush keeps the tap.
+       (restore, whose value is not checked). A clear gives 0 and wins over
+       a write, a write gives the written value, and a flush keeps the tap.
    * - ``xtc_rules_hold``
      - ``nrc_xtc``
      - The tap rule of ``xtc_rules_frozen``, with ``subtract`` free, in every
@@ -433,8 +433,8 @@ undefined pair sums of the adder tree (see the known issues). The output
 proofs run both engines, so that ``smtbmc`` finds that failure at step 18 in
 seconds while ``abc pdr`` alone took 158 seconds to find it. Once the adder
 tree is fixed, ``abc pdr`` is the engine that can prove them, because the
-stored windows and the pairing store can hold any stale value while no strobe
-arrives, which defeats induction. On a copy with the undefined bits read as
+delay lines and windows can keep a stale value for any number of cycles
+without a strobe, which defeats induction. On a copy with the undefined bits read as
 zero, ``xtc_rules_bypass`` is proved by ``abc pdr``, and ``xtc_rules_inactive0``
 passes the base case of 24 steps but its ``abc pdr`` run had not ended after
 five minutes, so the inactive rule is not yet proved.
