@@ -439,10 +439,14 @@ zero, ``xtc_rules_bypass`` is proved by ``abc pdr``, and ``xtc_rules_inactive0``
 passes the base case of 24 steps but its ``abc pdr`` run had not ended after
 five minutes, so the inactive rule is not yet proved.
 
-Every canceller property that is proved was shown to fail on a copy outside
-the project with one change to the wrapper (the unit body was not changed).
-The change for ``xtc_rules_bypass`` was made on the copy with the undefined
-bits read as zero.
+Every canceller property was shown to fail on a copy outside the project
+with one change to the wrapper (the unit body was not changed). The changes
+for ``xtc_rules_bypass`` and ``xtc_rules_inactive1`` were made on the copy
+with the undefined bits read as zero. With ``subtract`` left free in
+``xtc_rules_bypass``, or the inactive neighbour allowed to run in
+``xtc_rules_inactive0``, no failure was found within 24 steps, because a
+present reference needs a longer run through the reference path, and the
+unbounded runs did not end within five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -466,4 +470,8 @@ bits read as zero.
    * - ``xtc_rules_clear``
      - taps required to stay zero one cycle after the settling span
      - fail at step 4
+   * - ``xtc_rules_inactive1``
+     - the clear by ``settle`` not allowed, on the copy with the undefined
+       bits read as zero
+     - ``a_inactive_taps`` fails at step 3
 
