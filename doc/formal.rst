@@ -168,7 +168,8 @@ Properties
        neighbour held in its settling clear, every output equals the input
        sample as in ``xtc_rules_bypass``, for any taps written to the inactive
        neighbour and with ``subtract`` and ``adapt`` free. Its taps follow the
-       tap rule of ``xtc_rules_frozen``.
+       tap rule of ``xtc_rules_frozen``. Not in the task list, because it is not
+       decided (see below).
    * - ``xtc_rules_clear``
      - ``nrc_xtc``
      - Every tap of a neighbour is 0 in the cycle after a cycle with its
@@ -383,9 +384,9 @@ times are wall-clock times under load.
      - 7
    * - ``xtc_rules_bypass``
      - abc pdr and smtbmc yices
-     - unbounded, base case 24
-     - fail, known
-     - 14
+     - unbounded
+     - pass
+     - 253
    * - ``xtc_rules_latency``
      - abc pdr
      - unbounded
@@ -401,11 +402,6 @@ times are wall-clock times under load.
      - unbounded, induction 6
      - pass
      - 14
-   * - ``xtc_rules_inactive0``, ``xtc_rules_inactive1``
-     - abc pdr and smtbmc yices
-     - unbounded, base case 24
-     - fail, known
-     - 18 each
    * - ``xtc_rules_clear``
      - smtbmc yices
      - unbounded, induction 6
@@ -428,16 +424,16 @@ lockstep with the reference, did not end within 15 minutes with yices, and
 ``abc pdr`` did not end either. The one-step form per state ends in seconds.
 
 The canceller times are from ``make formal FORMAL_PROOFS=xtc_rules
-FORMAL_JOBS=3`` beside other jobs. The three failing tasks fail on the
-undefined pair sums of the adder tree (see the known issues). The output
-proofs run both engines, so that ``smtbmc`` finds that failure at step 18 in
-seconds while ``abc pdr`` alone took 158 seconds to find it. Once the adder
-tree is fixed, ``abc pdr`` is the engine that can prove them, because the
-delay lines and windows can keep a stale value for any number of cycles
-without a strobe, which defeats induction. On a copy with the undefined bits read as
-zero, ``xtc_rules_bypass`` is proved by ``abc pdr``, and ``xtc_rules_inactive0``
-passes the base case of 24 steps but its ``abc pdr`` run had not ended after
-five minutes, so the inactive rule is not yet proved.
+FORMAL_JOBS=3`` beside other jobs. The first runs of ``xtc_rules_bypass`` and the inactive
+tasks failed: the adder tree loaded its unused leaves only under reset, so the front end
+tied them to x and the solver gave three pair sums any value (at T = 5, eleven strobes
+of y = 0 after reset gave -79 instead of 0). The unused leaves are now written with zero
+on every strobe, and ``xtc_rules_bypass`` passes by ``abc pdr`` in 253 seconds beside
+other jobs. The output proofs run both engines, because the delay lines and windows can
+keep a stale value for any number of cycles without a strobe, which defeats induction.
+The inactive tasks, ``xtc_rules_inactive0`` and ``xtc_rules_inactive1``, pass the base case
+of 24 steps, but ``abc pdr`` did not end within five minutes after the fix either, so
+they are left out of the task list and the inactive rule is not proved.
 
 Every canceller property was shown to fail on a copy outside the project
 with one change to the wrapper (the unit body was not changed). The changes

@@ -24,16 +24,6 @@ Failing tests
        about bit 13,430 and the reacquisition span ends, in a truncated frame while the
        framer goes from flywheel to lost sync (see slow fade at +2 % below). The bit-true
        replay agrees.
-   * - ``formal/xtc_rules_bypass``, ``formal/xtc_rules_inactive0``, ``formal/xtc_rules_inactive1``
-     - The adder tree of ``nrc_xtc`` loads three of its eight pair sums
-       (``pair_sum_q`` at T = 5) with undefined bits, where the unit document
-       takes missing terms as zero. Verilator sets undefined bits to zero by default, which
-       hides the fault in simulation, but the solver and a synthesis tool may take any value. At T = 5 the shortest case is a
-       reset, then 11 input strobes with y = 0 and no defect, with subtract clear and taps,
-       references and neighbours all zero. The output of the eleventh strobe is expected with
-       sample 0 and is seen with sample -79. At T = 3, where the proofs run, 10 strobes with y
-       = -123 for the first give -128 for it. With the undefined bits read as zero
-       (``setundef -zero``) ``xtc_rules_bypass`` is proved.
    * - ``top/fade_8x_20db``
      - ``top/fade_8x`` at 20 dB and -1 %, with ``+designed_bank=1`` because the pass-through
        bank does not lock at 8x and 20 dB, fails the fade rule with two unerased errors
@@ -51,6 +41,12 @@ Targets missed or not measured
 
    * - target
      - state
+   * - canceller rule for an inactive neighbour, proved
+     - Not met. ``xtc_rules_inactive0`` and ``xtc_rules_inactive1`` (a neighbour that is never
+       active adds nothing and its taps only follow writes and clears) pass a base case of 24
+       steps at T = 3, but ``abc pdr`` did not end within five minutes, so the two tasks are
+       left out of ``make formal``. The rule is checked in simulation by the neighbour tests
+       of ``dv/unit/xtc`` only.
    * - dropout recovery, 95 % of 200 seeded dropouts within 100 bits with no slip
      - Met: ``make campaign`` recovered 199 of 200 seeded dropouts (99.5 %) at 4x and 197
        of 200 (98.5 %) at 8x (``CAMPAIGN_MODE=8x``) within 100 bits with no slip at 26 dB and

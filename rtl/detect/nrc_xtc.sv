@@ -345,6 +345,11 @@ module nrc_xtc
 
       if (filter_valid_q[2]) begin
         term_q[0] <= PROD_W'(main_sample_q[2]) <<< COEF_FRAC;
+
+        // the synthesis front end ties a register that only its reset assigns to x, so the
+        // unused leaves are written with zero as well
+        for (int i = 1 + NB * TAPS; i < LEAVES; i++) term_q[i] <= '0;
+
         for (int j = 0; j < NB; j++) begin
           for (int m = 0; m < TAPS; m++) begin
             if (subtract_q[2]) begin

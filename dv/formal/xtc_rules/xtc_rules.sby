@@ -3,16 +3,12 @@ bypass
 latency
 frozen
 hold
-inactive0
-inactive1
 clear
 
 [options]
 timeout 300
 mode prove
 bypass: depth 24
-inactive0: depth 24
-inactive1: depth 24
 frozen: depth 6
 hold: depth 6
 clear: depth 6
@@ -21,10 +17,6 @@ clear: depth 6
 bypass: abc pdr
 bypass: smtbmc yices
 latency: abc pdr
-inactive0: abc pdr
-inactive0: smtbmc yices
-inactive1: abc pdr
-inactive1: smtbmc yices
 frozen: smtbmc yices
 hold: smtbmc yices
 clear: smtbmc yices
@@ -34,8 +26,6 @@ bypass: read_slang -DSYNTHESIS -Irtl/include -G RULE=0 -G TAPS=3 -f rtl/detect/n
 latency: read_slang -DSYNTHESIS -Irtl/include -G RULE=1 -f rtl/detect/nrc_xtc.f dv/formal/xtc_rules/nrc_xtc_rules_formal.sv --top nrc_xtc_rules_formal
 frozen: read_slang -DSYNTHESIS -Irtl/include -G RULE=2 -f rtl/detect/nrc_xtc.f dv/formal/xtc_rules/nrc_xtc_rules_formal.sv --top nrc_xtc_rules_formal
 hold: read_slang -DSYNTHESIS -Irtl/include -G RULE=3 -f rtl/detect/nrc_xtc.f dv/formal/xtc_rules/nrc_xtc_rules_formal.sv --top nrc_xtc_rules_formal
-inactive0: read_slang -DSYNTHESIS -Irtl/include -G RULE=4 -G TAPS=3 -f rtl/detect/nrc_xtc.f dv/formal/xtc_rules/nrc_xtc_rules_formal.sv --top nrc_xtc_rules_formal
-inactive1: read_slang -DSYNTHESIS -Irtl/include -G RULE=5 -G TAPS=3 -f rtl/detect/nrc_xtc.f dv/formal/xtc_rules/nrc_xtc_rules_formal.sv --top nrc_xtc_rules_formal
 clear: read_slang -DSYNTHESIS -Irtl/include -G RULE=6 -f rtl/detect/nrc_xtc.f dv/formal/xtc_rules/nrc_xtc_rules_formal.sv --top nrc_xtc_rules_formal
 prep -top nrc_xtc_rules_formal
 async2sync
