@@ -219,6 +219,11 @@ Weaknesses
        the Icarus reset and register check, and Verilator does not model X. ``make
        gate-faults`` shows the check failing on two planted netlist faults, which does not
        measure how many other netlist faults it would miss.
+   * - signals tied to x by the synthesis front end
+     - The Yosys front end ties a register that only its reset assigns to x, where every
+       simulator holds it at its reset value, so no RTL test can see the difference (review
+       row DR-32). ``make elab`` fails on such a tie, but only in the two builds, so a unit
+       that neither build instantiates (``nrc_xtc`` today) is checked by its proofs alone.
    * - reset check from X with running clocks
      - The Icarus check of ``make gate`` runs 16 core clocks during reset. A flip-flop whose
        reset is missing, but whose next value depends only on flip-flops that are reset,
@@ -310,18 +315,6 @@ Weaknesses
        on the three fade seeds. No RTL change was made. Firmware must load a bank designed
        for the channel before it enables a beam, as the start-up sequence of the interface
        specification gives. The pass-through bank suits only the nominal SNR.
-   * - gate-level test on the current netlist
-     - ``make gate`` on the netlist of the current design passes its flip-flop, cell-model and
-       Icarus reset and register checks, but ``top/read_4x`` fails its bit-true compare on
-       the netlist. The LLRs of 6 of the 11,472 streamed bits differ from the model by 1 to 4
-       (beat 0 bit 0 reads -20 against -23, and beats 2, 13, 380, 399 and 640 one bit each),
-       while every hard bit, erasure flag, ``tuser`` and ``tlast`` agrees and the register
-       trace is the same. The RTL build of the same test with the same stimulus passes the
-       compare with four different random initial states. The cause was not found. The
-       netlist before the reacquisition flag, the no-signal level register and the beam enable
-       reset passed the same test, so the difference came with this design's changes, whose
-       only path into the detector's metrics is the equalized sample. ``make gate-faults``
-       was not rerun on this netlist.
    * - erased frames in a fade
      - A fade to 40 % erases whole frames rather than leaving a burst of errors. Before the
        fade flag, ``top/fade_8x`` erased two frames of 1,024 bits end to end and 652 bits of

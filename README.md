@@ -96,8 +96,8 @@ targets leave idle, and prints the wall time of each target.
 | dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 199 of 200 (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues, on the design before the fade flag and the registered preset read, which change neither the loops nor the detected bits | `make campaign` |
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB, on the design before the fade flag and the registered preset read, which change no detected bit | `make accuracy ACCURACY_SNR="15 16 17 18"` |
 | errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x`, `top/fade_4x`, `top/fade_slow_20db`, `top/fade_slow_20db_8x`, `top/fade_slow_minus2`, `top/fade_edge_20db` and the fade cases on two further channel seeds at each ratio; missed by `top/fade_slow_plus2` (4x, 20 dB, +2 %, three errors within 93 bits after phase lock returns) and `top/fade_8x_20db` (8x, 20 dB, two errors 30 bits apart before off-track is flagged), after two designs of the erasure (known issues) | `make test` |
-| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for every unit laid out (table below), `nrc_regbank` on its second layout after the preset table's read was registered; after synthesis `nrc_rdc1` has 253,603 cells and worst slack +214.5 ps on the current design, and `nrc_rdc4` had 906,680 cells and worst slack +196.5 ps on an earlier design (before the reacquisition and fade flags, the no-signal level register, the beam enable reset and the registered preset read), at the slow corner | `make pnr`, `make synth` |
-| gate-level check | netlist passes one top-level test, outputs known from X | on the netlist of the current design (253,603 cells), from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, and every `DFFASRHQNx1` flip-flop has set or reset tied high; `top/read_4x` on the netlist flattened into the ASAP7 Liberty cell functions fails its bit-true compare, with the LLRs of 6 of 11,472 bits off by 1 to 4 and every hard bit and flag equal (known issues), after a 36 min 14 s build and run at 10.7 GB peak; it passed on the netlist before the reacquisition flag, and both planted netlist faults of `make gate-faults` failed it there; `make gate-faults` was not rerun | `make gate`, `make gate-faults` |
+| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for every unit laid out (table below), `nrc_regbank` on its second layout after the preset table's read was registered; after synthesis of the current design `nrc_rdc1` has 257,936 cells and worst slack +214.5 ps and `nrc_rdc4` 905,455 cells and +188.2 ps, at the slow corner | `make pnr`, `make synth` |
+| gate-level check | netlist passes one top-level test, outputs known from X | on the netlist of the current design (257,936 cells), from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, every `DFFASRHQNx1` flip-flop has set or reset tied high (18,232 instances), and `top/read_4x` on the netlist flattened into the ASAP7 Liberty cell functions passes its bit-true compare (717 beats, every bit, LLR and flag equal to the model), in a 45 min 43 s build and run at 11.0 GB peak; the earlier netlist failed the compare by LLRs off by 1 to 4, from post-equalizer registers that the synthesis front end tied to x (review row DR-32); `make gate-faults` was not rerun on this netlist | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on the tree before the last correction of a coverage exclusion, beside a gate-level build and a synthesis of `nrc_rdc4` on the 8-core machine: lint and elab 32 s, test 1,036 s (435 tests), formal 368 s, mutants 2,548 s beside them, 42 min 29 s in all; its coverage step stopped at an exclusion that pointed at lines moved by the fade flag's change to `nrc_posteq`, and the coverage report on that run's data passes with the exclusion corrected; 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run) | `.ci/run` |
 | coverage | 90 % of lines and branches, every cover point | 100.0 % of lines (2,018 of 2,018), 99.8 % of branches (1,670 of 1,674), 20 of 20 cover points, with every exclusion of the coverage document; one packer queue arm is not reached | `make coverage` |
 | formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
@@ -134,18 +134,33 @@ and the soft-output unit around the path memory are covered by `make synth` only
 
 ## Release
 
-This is not release 1.0. Every feature of the first release is built and runs at the top level,
-CI runs all six targets, and no known hang remains, but the synthesized netlist does not yet
-pass its top-level test. The items below are listed with their reasons in
-[doc/known_issues.rst](doc/known_issues.rst).
+This is release 1.0. Every feature of the first release is built and tested at the top level,
+CI runs all six targets, the synthesized `nrc_rdc1` passes its gate-level check, and no known
+data corruption or hang remains. The figures above are the release 1.0 figures. What is
+missed or not measured is listed in [doc/known_issues.rst](doc/known_issues.rst), chiefly:
 
-- `top/read_4x` on the netlist of the current design fails its bit-true compare: the LLRs of 6
-  of 11,472 bits differ from the model by 1 to 4, while every hard bit and flag agrees and the
-  RTL passes the same test. Until the cause is known this counts as possible data corruption.
 - The rule for errors left unerased in a fade is missed at two of its conditions after two
   designs of the erasure: `top/fade_slow_plus2` (4x, 20 dB, +2 %, three errors after phase
   lock returns) and `top/fade_8x_20db` (8x, 20 dB, two errors 30 bits apart before off-track is
-  flagged).
-- `make synth SYN_TOP=nrc_rdc4` and `make gate-faults` have not been rerun on the current
-  design, and the `nrc_regbank` and `nrc_posteq` layouts are of the design just before the
-  fade flag's register fields and error port.
+  flagged). These are channel errors with their LLRs, not corrupted data.
+- `make gate-faults` has not been rerun on the release netlist, and the `nrc_regbank` layout
+  is of the design just before the two fade fields of `SOVA`.
+
+
+## Inter-track crosstalk canceller (later work, in progress)
+
+The canceller `nrc_xtc` of `nrc_rdc4` is specified in [doc/units/xtc.rst](doc/units/xtc.rst)
+and in the canceller rows of the beam window. Built so far: the unit, its package types,
+register addresses and header entries, a unit testbench checked cycle by cycle against the
+bit-true model `dv/model/bittrue/xtc.py`, five proofs of its rules, the adjacent-track terms of
+the channel model and the canceller in the floating-point receiver. Not built yet: the instance
+in the beams of `nrc_rdc4` with the neighbour lanes, the post-equalizer's external error, the
+register decode and the calibration sequencer's part, so `nrc_rdc4` has no canceller and still
+reports a detection latency of 64. The top-level tests, the RTL figures, mutants and the layout
+of the unit follow.
+
+| figure | requirement | measured | make target |
+|---|---|---|---|
+| inner beam, each neighbour at -16 dB, BER 1e-3 with the canceller | within 0.5 dB of the channel without crosstalk | floating-point receiver with its own timing loop: not reached up to 21 dB (about 1e-2 at T = 3, 5 and 7, against 2.1e-2 without the canceller), the timing loop slipping 43 to 142 times per point on the uncancelled signal; with strobe times taken from a crosstalk-free copy of the track: 15.86 dB at T = 5 against 15.28 dB without crosstalk (+0.58 dB), 15.82 dB at T = 3, 15.89 dB at T = 7; 2x10^5 bits per point, one seed | `make xtalk` |
+| taps converge from zero | within 20,000 bits | 5,000 to 6,000 bits in the runs with crosstalk-free timing | `make xtalk` |
+| bit-true RTL against the floating-point receiver with the canceller | within 0.3 dB | not measured, no canceller in `nrc_rdc4` yet | |
