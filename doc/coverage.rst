@@ -99,9 +99,16 @@ corrected, and that run's data replaced the first.
    * - with those tests and every exclusion above
      - 1,966 of 1,966 (100.0 %)
      - 1,657 of 1,661 (99.8 %)
-   * - the current design with the fade flag, from the test data of a ``.ci/run``
+   * - the design with the fade flag, from the test data of a ``.ci/run``
      - 2,018 of 2,018 (100.0 %)
      - 1,670 of 1,674 (99.8 %)
+   * - release 1.0 with the canceller unit and its unit tests, from a ``.ci/run``
+     - 2,217 of 2,224 (99.7 %)
+     - 1,855 of 1,861 (99.7 %)
+
+In the last row the two loops of ``nrc_posteq`` that write spare pair and octet sums have no
+iteration at 11 taps, and ``nrc_xtc``, which only its unit testbench runs so far, misses five
+lines and one branch.
 
 The second and third rows include the registered preset table read of the
 calibration sequencer, which changed the counts of ``nrc_calseq`` and

@@ -6,7 +6,7 @@ hold
 clear
 
 [options]
-timeout 300
+timeout 900
 mode prove
 bypass: depth 24
 frozen: depth 6

@@ -99,7 +99,7 @@ targets leave idle, and prints the wall time of each target.
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for every unit laid out (table below), `nrc_regbank` on its second layout after the preset table's read was registered; after synthesis of the current design `nrc_rdc1` has 257,936 cells and worst slack +214.5 ps and `nrc_rdc4` 905,455 cells and +188.2 ps, at the slow corner | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | on the netlist of the current design (257,936 cells), from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, every `DFFASRHQNx1` flip-flop has set or reset tied high (18,232 instances), and `top/read_4x` on the netlist flattened into the ASAP7 Liberty cell functions passes its bit-true compare (717 beats, every bit, LLR and flag equal to the model), in a 45 min 43 s build and run at 11.0 GB peak; the earlier netlist failed the compare by LLRs off by 1 to 4, from post-equalizer registers that the synthesis front end tied to x (review row DR-32); `make gate-faults` was not rerun on this netlist | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on the tree before the last correction of a coverage exclusion, beside a gate-level build and a synthesis of `nrc_rdc4` on the 8-core machine: lint and elab 32 s, test 1,036 s (435 tests), formal 368 s, mutants 2,548 s beside them, 42 min 29 s in all; its coverage step stopped at an exclusion that pointed at lines moved by the fade flag's change to `nrc_posteq`, and the coverage report on that run's data passes with the exclusion corrected; 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run) | `.ci/run` |
-| coverage | 90 % of lines and branches, every cover point | 100.0 % of lines (2,018 of 2,018), 99.8 % of branches (1,670 of 1,674), 20 of 20 cover points, with every exclusion of the coverage document; one packer queue arm is not reached | `make coverage` |
+| coverage | 90 % of lines and branches, every cover point | 99.7 % of lines (2,217 of 2,224), 99.7 % of branches (1,855 of 1,861), 20 of 20 cover points, with every exclusion of the coverage document; not reached: one packer queue arm, two spare-entry loops of the post-equalizer that have no iteration at 11 taps, and five lines and one branch of the canceller's unit testbench runs | `make coverage` |
 | formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
 | mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs, on the current design in the `.ci/run` above | `make mutants` |
 
@@ -109,9 +109,10 @@ reduced size through a parameter: `nrc_sova_memory` with `UNIT_PARAMS="DEPTH 16"
 `nrc_posteq` with `UNIT_PARAMS="TAPS 3"`. `nrc_viterbi_acs`, `nrc_regbank` and `nrc_outbuf`
 are laid out at 25 % core utilization instead of 40 %, because of their port count or the
 output buffer memory. The layouts of `nrc_timing`, `nrc_qmon`, `nrc_calseq`, `nrc_framer` and
-`nrc_fe_ctrl` are of the current design. `nrc_regbank` was laid out with the registered preset
-read, before the two fade fields of `SOVA` were added, and `nrc_posteq` before its LMS error
-was brought out to a port for the fade flag. `nrc_beam`, with the reacquisition and fade flags,
+`nrc_fe_ctrl` and `nrc_posteq` are of the current design. `nrc_regbank` was laid out with the
+registered preset read, before the two fade fields of `SOVA` were added. The earlier
+`nrc_posteq` layout (9,627 cells, +576.0 ps) was of a netlist that had lost its last tap to the
+fault of review row DR-32. `nrc_beam`, with the reacquisition and fade flags,
 and the soft-output unit around the path memory are covered by `make synth` only.
 
 | unit | size | cells | WC setup WNS | BC hold WNS | router DRC | state |
@@ -127,7 +128,7 @@ and the soft-output unit around the path memory are covered by `make synth` only
 | `nrc_framer` | full | 6,038 | +413.1 ps | +25.2 ps | 0 | pass |
 | `nrc_qmon` | full | 13,472 | +41.1 ps | +35.9 ps | 0 | pass |
 | `nrc_outbuf` | full | 9,890 | +493.7 ps | +8.4 ps | 0 | pass |
-| `nrc_posteq` | TAPS 3 | 9,627 | +576.0 ps | +34.9 ps | 0 | pass |
+| `nrc_posteq` | TAPS 3 | 16,111 | +354.0 ps | +23.6 ps | 0 | pass |
 | `nrc_preeq` | full | 26,721 | +188.8 ps | +23.7 ps | 0 | pass |
 | `nrc_sova_memory` | DEPTH 16 | 26,249 | +461.8 ps | +35.8 ps | 0 | pass |
 | `nrc_regbank` | full | 27,720 | +145.1 ps | +32.2 ps | 0 | pass (the first layout missed WC setup by 83.6 ps on the preset table read, since registered) |
