@@ -507,6 +507,10 @@ Global window
      - TIM_LOCK
      - RW
      - 0x0D80_8006
+   * - 0x04C
+     - TIM_TRACK
+     - RW
+     - 0x0080_0580
    * - 0x050
      - PEQ_CFG
      - RW
@@ -689,11 +693,27 @@ Every field resets to the value given by its register's reset value above.
    * -
      - [15:8], [23:16]
      - fd_lock_thr, ph_lock_thr
-     - frequency and phase lock thresholds
+     - frequency lock threshold, phase error threshold of the lock counter in ``ACQUIRE``
    * -
      - [27:24]
      - favg_shift
      - longest span of the coast frequency estimate, 2^m strobes
+   * - TIM_TRACK
+     - [7:0]
+     - ph_exit_thr
+     - phase error threshold of the lock counter in ``TRACK``
+   * -
+     - [11:8]
+     - ph_exit_shift
+     - ceiling of the lock counter in ``TRACK``, 2^m - 1 (5 to 10)
+   * -
+     - [23:16]
+     - fd_grid_thr
+     - off-grid threshold of the frequency detector's clean-window test
+   * -
+     - [29:24]
+     - reacq_level
+     - error level that opens a reacquisition span, 0 turns the test off
    * - PEQ_CFG
      - [5:0]
      - afe_latency

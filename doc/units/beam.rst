@@ -80,11 +80,27 @@ front end (see *Front-end control*, section Hold budgets and disable). The
 disable clears both front-end lock bits, and the loops then acquire again on a
 signal that is still weak. In a slow fade the timing loop also leaves
 ``TRACK`` before any defect is flagged, and bits can slip while it pulls in.
-The beam therefore keeps one flag, ``reacquire_q``. It is set by a disable and
-by a loss of phase lock, and it stays set until every enabled loop is locked.
-It reaches the soft-output unit as ``reacquire_i``, which erases the bits of
-the span and applies the erasure guards around it (see *Viterbi detector and
-soft-output unit*, section LLR and erasure).
+The beam therefore keeps one flag, ``reacquire_q``. It is set by a disable, by
+a loss of phase lock and by a high LMS error, and it reaches the soft-output
+unit as ``reacquire_i``, which erases the bits of the span and applies the
+erasure guards around it (see *Viterbi detector and soft-output unit*, section
+LLR and erasure).
+
+The exit from ``TRACK`` can be set to judge hundreds of crossings, so that
+crosstalk does not trip it (see *NCO, interpolator and timing loop*, section
+Loop state). A loop that really loses lock would then leave mistimed bits
+unerased for a long time, so the span also opens when the short average of
+the LMS error magnitude reaches ``TIM_TRACK.reacq_level`` (``error_high``,
+from ``nrc_beam_fade``). This average restarts from zero at every unreliable
+cycle, so a span that closes does not open again on the errors that opened it.
+
+After a loss of lock the bit stream can be a bit off until the framer has
+checked it against a sync mark. A span therefore ends only when every enabled
+loop is locked and the framer has since confirmed its grid: a mark accepted
+(``sync_found``), a sync loss (``sync_lost``), or a framer with no grid to
+keep (state ``SYNC_SEARCH`` or ``SYNC_LOST``, or framing disabled). A sync
+loss follows ``FRAME_CTRL.loss_limit`` missed marks, so the span lasts at most
+that many frames after the loops lock.
 
 A loss of gain or offset lock alone starts no span. The gain loop leaves lock
 whenever it follows a fast change of the level, such as a 6 dB step, and the
@@ -98,7 +114,8 @@ The signals below are taken in the same cycle. The lock bits are
 ``phase_lock`` of ``nrc_timing.status_o``, and ``drift_disable`` is the field
 of ``nrc_fe_ctrl.status_o``. The enables are ``gain_en`` and ``offset_en`` of
 the beam's ``fe_cfg_i`` and ``timing_en`` of its ``timing_cfg_i``, which are
-the effective enables after the calibration sequencer.
+the effective enables after the calibration sequencer. The framer signals are
+fields of ``nrc_framer.status_o`` and ``enable`` of ``frame_cfg_i``.
 
 .. list-table::
    :header-rows: 1
@@ -111,9 +128,14 @@ the effective enables after the calibration sequencer.
    * - ``locked``
      - (gain_lock \| ~gain_en) & (offset_lock \| ~offset_en) & (phase_lock
        \| ~timing_en)
+   * - ``set``
+     - ``lost`` \| ``drift_disable`` \| ``error_high``
+   * - ``grid``
+     - sync_found \| sync_lost \| (state == SYNC_SEARCH) \| (state ==
+       SYNC_LOST) \| ~enable
 
-``phase_lock_q`` and ``reacquire_q`` are 0 after reset. At each edge the
-first row that applies sets them.
+``phase_lock_q``, ``grid_seen_q`` and ``reacquire_q`` are 0 after reset. At
+each edge the first row that applies sets them.
 
 .. list-table::
    :header-rows: 1
@@ -122,20 +144,25 @@ first row that applies sets them.
    * - condition
      - next state
    * - datapath clear
-     - phase_lock_q' = 0, reacquire_q' = 0
-   * - ``lost`` or ``drift_disable``
-     - phase_lock_q' = phase_lock, reacquire_q' = 1
+     - phase_lock_q' = 0, grid_seen_q' = 0, reacquire_q' = 0
+   * - ``set``
+     - phase_lock_q' = phase_lock, grid_seen_q' = 0, reacquire_q' = 1
+   * - ``locked`` & ``grid_seen_q``
+     - phase_lock_q' = phase_lock, grid_seen_q' = 1, reacquire_q' = 0
    * - ``locked``
-     - phase_lock_q' = phase_lock, reacquire_q' = 0
+     - phase_lock_q' = phase_lock, grid_seen_q' = ``grid``, reacquire_q
+       unchanged
    * - otherwise
-     - phase_lock_q' = phase_lock, reacquire_q unchanged
+     - phase_lock_q' = phase_lock, grid_seen_q' = 0, reacquire_q unchanged
 
 A strobe that arrives at ``nrc_sova`` in cycle *t* is unreliable when
 ``reacquire_q`` is 1 in cycle *t*. The flag lags the loops by one cycle, and
 the loops judge samples that are still in the pre-equalizer, interpolator and
 post-equalizer pipelines, so a lock loss marks strobes that left the ADC a
 little after the samples that caused it. ``SOVA.guard_pre`` covers that
-delay.
+delay. The error of a strobe reaches ``error_high`` 10 to 20 strobes after
+the strobe plus the rise time of the average, so a beam that sets
+``reacq_level`` needs a ``guard_pre`` that reaches back over both.
 
 A disable clears both front-end lock bits at the edge at which
 ``drift_disable`` rises, so a span started by a disable lasts at least until
@@ -152,12 +179,12 @@ The RTL checks the flag with concurrent assertions in ``nrc_beam``.
    * - assertion
      - property
    * - ``a_reacquire_start``
-     - ``lost`` or ``drift_disable`` outside a clear sets the flag at the next edge
+     - ``set`` outside a clear sets the flag at the next edge
    * - ``a_reacquire_end``
-     - ``locked`` without ``lost``, ``drift_disable`` or a clear clears it
+     - ``locked`` and ``grid_seen_q`` without ``set`` or a clear clear it
    * - ``a_reacquire_stays``, ``a_reacquire_rise``
-     - the flag stays set while a loop is out of lock and rises only on ``lost`` or
-       ``drift_disable``
+     - the flag stays set while a loop is out of lock or the grid is not
+       confirmed, and rises only on ``set``
    * - ``a_reacquire_clear``
      - a datapath clear clears it
 
@@ -226,6 +253,12 @@ later.
      - ``base_valid_q`` and ``fade_level`` != 0
    * - ``fade_q``
      - ``enabled_q`` and ``level_hit_q`` and gain_late_q >= rise_threshold_q
+   * - ``reacq_average_q`` (10 bits)
+     - 0 when ``unreliable`` is 1 or ``locked`` is 0, else
+       reacq_average_q + magnitude_q - (reacq_average_q >> 4) when
+       ``magnitude_valid_q``, else unchanged
+   * - ``reacq_hit_q``
+     - ``reacq_level`` != 0 and reacq_average_q >= ``reacq_level`` << 2
 
 A strobe that arrives at ``nrc_sova`` in cycle *t* is unreliable when
 ``fade_q`` is 1 in cycle *t*. The error of a strobe reaches the flag 10 to 20
@@ -240,6 +273,12 @@ average holds 64 times the mean magnitude, so the compare is made at
 ``fade_level`` 28, a mean magnitude of 7 LSB) suit PR(3,4,4,3), whose outer
 levels are +-56. A target with other levels needs a level scaled with them.
 ``fade_level`` = 0 turns the flag off.
+
+``reacq_hit_q`` is the ``error_high`` of the reacquisition flag. Its average
+holds 16 times the mean magnitude, over a time constant of 16 strobes, so that
+it follows a loss of lock within a few tens of strobes. ``reacq_level`` of
+``TIM_TRACK`` is in quarters of an LSB like ``fade_level``, and 0 (the reset
+value) turns the test off.
 
 .. list-table::
    :header-rows: 1

@@ -343,14 +343,42 @@ when an update takes the counter to 0. There is no way back to ``PULL_IN``
 other than a flush or ``timing_en`` low. Nothing changes state during a hold.
 
 The counter rises by 1 and falls by 2, so it climbs only while more than two
-thirds of the errors lie inside ``ph_lock_thr``. The threshold must therefore
-sit above the spread of the detector error at the working SNR, not at the
-wanted phase accuracy. At 4 samples per bit and BER 1e-3 on PR(3,4,4,3) the
-error has a standard deviation of about 0.6 sample, and the default of 1 sample
-(128) passes about 90 % of the errors when locked. Without lock the error is
-spread evenly over one bit and half of it passes, so the counter falls. With a
-threshold of 0.5 sample the loop never leaves ``ACQUIRE`` at that SNR and keeps
-the acquisition gains.
+thirds of the errors lie inside the threshold of the state. Entry and exit
+have their own threshold, and ``TRACK`` has its own ceiling:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - threshold
+     - counter range
+   * - ``ACQUIRE``
+     - ``T_entry = ph_lock_thr * 2^14``
+     - 0 to 31
+   * - ``TRACK``
+     - ``T_exit = ph_exit_thr * 2^14``
+     - 0 to ``C = 2^m - 1``, ``m = clamp(ph_exit_shift, 5, 10)``
+
+A threshold must sit above the spread of the detector error at the working
+SNR, not at the wanted phase accuracy. At 4 samples per bit and BER 1e-3 on
+PR(3,4,4,3) the error has a standard deviation of about 0.6 sample, and the
+default of 1 sample (128) passes about 90 % of the errors when locked. Without
+lock the error is spread evenly over one bit, so a threshold of ``thr`` passes
+a fraction ``thr/256`` of it and the counter falls while ``thr`` is below 170.
+A threshold near half a period passes most errors of an unlocked loop, and a
+loop can then declare lock on a wrong frequency and hold it, so neither
+threshold may be set at 171 or above. With a threshold of 0.5 sample the loop
+never leaves ``ACQUIRE`` at that SNR and keeps the acquisition gains.
+
+The reset values (``ph_exit_thr`` 128, ``ph_exit_shift`` 5) make the exit test
+the same as the entry test. A wider exit threshold and a higher ceiling make
+the exit judge hundreds of crossings, so that the spread of a locked loop under
+crosstalk does not trip it. The exit then only chooses the gains, and the
+erasure of mistimed bits does not wait for it (see *Beam datapath*, section
+Reacquisition flag). After a real loss of lock, with errors spread evenly, the
+counter falls on average by ``2 - 3 thr/256`` per crossing from ``C``, so the
+loop leaves ``TRACK`` after about ``C / (2 - 3 ph_exit_thr/256)`` used
+crossings, at about 0.22 used crossings per bit at minimum run three.
 
 Registers
 ~~~~~~~~~
@@ -375,7 +403,7 @@ Registers
      - 42, signed
      - frequency detector residual sum
    * - ``lock_count_q``
-     - 5
+     - 10
      - phase lock counter
 
 All additions to ``acc_q`` saturate to its 32-bit range, so ``freq_o`` stays in
@@ -398,7 +426,8 @@ of cycle *u*:
                                 hold is low and timing_en is high, else 0
    inc_q    <= (e * 2^12) >>> ki_shift              (36 bits)
    rho_q       <= e - e_prev_q[f] + k*P,   k in {-1, 0, 1}
-   good_q      <= -T_ph < e < T_ph,   T_ph = ph_lock_thr * 2^14
+   good_q      <= -T_entry < e < T_entry
+   track_good_q <= -T_exit < e < T_exit
    rho_ok_q    <= prev_ok_q[f] and not hold
    e_prev_q[f] <= e,   prev_ok_q[f] <= not hold
 
@@ -421,8 +450,11 @@ holds one carry chain. ``rho_q`` is 24 bits, signed.
 Cycle *u*\ +1 (second stage), with the state and ``hold`` of that cycle:
 
 * In ``ACQUIRE`` or ``TRACK`` without a hold, ``acc_q`` gains ``inc_q`` and the
-  lock counter moves: plus 1 (up to 31) when ``good_q`` is set, otherwise
-  minus 2 (down to 0).
+  lock counter moves. In ``ACQUIRE`` it takes ``min(count + 1, 31)`` when
+  ``good_q`` is set, otherwise ``max(count - 2, 0)``. In ``TRACK`` it takes
+  ``min(count + 1, C)`` when ``track_good_q`` is set, otherwise
+  ``max(count - 2, 0)``. A counter above a ceiling that was lowered by a
+  register write therefore drops to the ceiling on its next passing error.
 * In ``PULL_IN`` without a hold, ``rho_q`` joins ``sum_q`` when ``rho_ok_q`` is
   set.
 
@@ -455,8 +487,8 @@ or offset and can run alongside the gain and offset loops.
 
 In ``PULL_IN`` without a hold, every strobe counts towards the window. Every
 residual that joins ``sum_q`` is counted in ``n``, and also in ``x`` when it
-lies off the grid (``rho <= -T_ph`` or ``rho >= T_ph``, with ``T_ph`` the phase
-lock threshold above). Both counts are 16 bits and saturate. The strobe that
+lies off the grid (``rho <= -T_grid`` or ``rho >= T_grid``, with
+``T_grid = fd_grid_thr * 2^14``). Both counts are 16 bits and saturate. The strobe that
 completes the window closes it in that cycle:
 
 .. code-block:: text
@@ -763,6 +795,12 @@ Register defaults
    * - ``favg_shift``
      - 13
      - longest estimate span, 2^m strobes
+   * - ``ph_exit_thr``, ``fd_grid_thr``
+     - 128, 128
+     - 2^-7 sample
+   * - ``ph_exit_shift``
+     - 5
+     - ceiling of the lock counter in ``TRACK``, 2^m - 1
 
 Assertions
 ----------

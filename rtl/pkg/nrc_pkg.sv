@@ -253,6 +253,10 @@ package nrc_pkg;
     logic [7:0] fd_lock_thr;
     logic [7:0] ph_lock_thr;
     logic [3:0] favg_shift;
+    logic [7:0] ph_exit_thr;
+    logic [3:0] ph_exit_shift;
+    logic [7:0] fd_grid_thr;
+    logic [5:0] reacq_level;
   } timing_cfg_t;
 
   typedef struct packed {

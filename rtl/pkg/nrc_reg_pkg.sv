@@ -27,6 +27,7 @@ package nrc_reg_pkg;
   localparam logic [ADDR_W-1:0] ADDR_TIM_CTRL = 16'h0040;
   localparam logic [ADDR_W-1:0] ADDR_TIM_GAIN = 16'h0044;
   localparam logic [ADDR_W-1:0] ADDR_TIM_LOCK = 16'h0048;
+  localparam logic [ADDR_W-1:0] ADDR_TIM_TRACK = 16'h004C;
   localparam logic [ADDR_W-1:0] ADDR_PEQ_CFG = 16'h0050;
   localparam logic [ADDR_W-1:0] ADDR_TARGET = 16'h0060;
   localparam logic [ADDR_W-1:0] ADDR_LMS = 16'h0064;
@@ -213,6 +214,16 @@ package nrc_reg_pkg;
   localparam int unsigned TIM_LOCK_FAVG_SHIFT_LSB = 24;
   localparam int unsigned TIM_LOCK_FAVG_SHIFT_W = 4;
 
+  // TIM_TRACK
+  localparam int unsigned TIM_TRACK_PH_EXIT_THR_LSB = 0;
+  localparam int unsigned TIM_TRACK_PH_EXIT_THR_W = 8;
+  localparam int unsigned TIM_TRACK_PH_EXIT_SHIFT_LSB = 8;
+  localparam int unsigned TIM_TRACK_PH_EXIT_SHIFT_W = 4;
+  localparam int unsigned TIM_TRACK_FD_GRID_THR_LSB = 16;
+  localparam int unsigned TIM_TRACK_FD_GRID_THR_W = 8;
+  localparam int unsigned TIM_TRACK_REACQ_LEVEL_LSB = 24;
+  localparam int unsigned TIM_TRACK_REACQ_LEVEL_W = 6;
+
   // PEQ_CFG
   localparam int unsigned PEQ_CFG_AFE_LATENCY_LSB = 0;
   localparam int unsigned PEQ_CFG_AFE_LATENCY_W = 6;
@@ -356,6 +367,7 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] TIM_CTRL_RESET = 32'h0004_0003;
   localparam logic [REG_W-1:0] TIM_GAIN_RESET = 32'h0C09_0502;
   localparam logic [REG_W-1:0] TIM_LOCK_RESET = 32'h0D80_8006;
+  localparam logic [REG_W-1:0] TIM_TRACK_RESET = 32'h0080_0580;
   localparam logic [REG_W-1:0] PEQ_CFG_RESET = 32'h0080_0018;
   localparam logic [REG_W-1:0] TARGET_RESET = 32'h0002_0043;
   localparam logic [REG_W-1:0] LMS_RESET = 32'h0014_0401;
@@ -384,6 +396,7 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] TIM_CTRL_MASK = 32'h00FF_FF03;
   localparam logic [REG_W-1:0] TIM_GAIN_MASK = 32'h1F1F_1F1F;
   localparam logic [REG_W-1:0] TIM_LOCK_MASK = 32'h0FFF_FF0F;
+  localparam logic [REG_W-1:0] TIM_TRACK_MASK = 32'h3FFF_0FFF;
   localparam logic [REG_W-1:0] PEQ_CFG_MASK = 32'h03FF_003F;
   localparam logic [REG_W-1:0] TARGET_MASK = 32'h0003_0FFF;
   localparam logic [REG_W-1:0] LMS_MASK = 32'h001F_1F01;

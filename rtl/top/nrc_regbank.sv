@@ -84,6 +84,7 @@ module nrc_regbank
   logic [REG_W-1:0] tim_ctrl_q;
   logic [REG_W-1:0] tim_gain_q;
   logic [REG_W-1:0] tim_lock_q;
+  logic [REG_W-1:0] tim_track_q;
   logic [REG_W-1:0] peq_cfg_q;
   logic [REG_W-1:0] target_q;
   logic [REG_W-1:0] lms_q;
@@ -154,6 +155,7 @@ module nrc_regbank
         ADDR_TIM_CTRL: global_value = tim_ctrl_q;
         ADDR_TIM_GAIN: global_value = tim_gain_q;
         ADDR_TIM_LOCK: global_value = tim_lock_q;
+        ADDR_TIM_TRACK: global_value = tim_track_q;
         ADDR_PEQ_CFG: global_value = peq_cfg_q;
         ADDR_TARGET: global_value = target_q;
         ADDR_LMS: global_value = lms_q;
@@ -233,6 +235,7 @@ module nrc_regbank
       tim_ctrl_q <= TIM_CTRL_RESET;
       tim_gain_q <= TIM_GAIN_RESET;
       tim_lock_q <= TIM_LOCK_RESET;
+      tim_track_q <= TIM_TRACK_RESET;
       peq_cfg_q <= PEQ_CFG_RESET;
       target_q <= TARGET_RESET;
       lms_q <= LMS_RESET;
@@ -261,6 +264,7 @@ module nrc_regbank
         ADDR_TIM_CTRL: tim_ctrl_q <= written(tim_ctrl_q, TIM_CTRL_MASK);
         ADDR_TIM_GAIN: tim_gain_q <= written(tim_gain_q, TIM_GAIN_MASK);
         ADDR_TIM_LOCK: tim_lock_q <= written(tim_lock_q, TIM_LOCK_MASK);
+        ADDR_TIM_TRACK: tim_track_q <= written(tim_track_q, TIM_TRACK_MASK);
         ADDR_PEQ_CFG: peq_cfg_q <= written(peq_cfg_q, PEQ_CFG_MASK);
         ADDR_TARGET: target_q <= written(target_q, TARGET_MASK);
         ADDR_LMS: lms_q <= written(lms_q, LMS_MASK);
@@ -424,6 +428,11 @@ module nrc_regbank
   assign timing_cfg_o.fd_lock_thr = tim_lock_q[TIM_LOCK_FD_LOCK_THR_LSB+:TIM_LOCK_FD_LOCK_THR_W];
   assign timing_cfg_o.ph_lock_thr = tim_lock_q[TIM_LOCK_PH_LOCK_THR_LSB+:TIM_LOCK_PH_LOCK_THR_W];
   assign timing_cfg_o.favg_shift = tim_lock_q[TIM_LOCK_FAVG_SHIFT_LSB+:TIM_LOCK_FAVG_SHIFT_W];
+  assign timing_cfg_o.ph_exit_thr = tim_track_q[TIM_TRACK_PH_EXIT_THR_LSB+:TIM_TRACK_PH_EXIT_THR_W];
+  assign timing_cfg_o.ph_exit_shift =
+      tim_track_q[TIM_TRACK_PH_EXIT_SHIFT_LSB+:TIM_TRACK_PH_EXIT_SHIFT_W];
+  assign timing_cfg_o.fd_grid_thr = tim_track_q[TIM_TRACK_FD_GRID_THR_LSB+:TIM_TRACK_FD_GRID_THR_W];
+  assign timing_cfg_o.reacq_level = tim_track_q[TIM_TRACK_REACQ_LEVEL_LSB+:TIM_TRACK_REACQ_LEVEL_W];
 
   assign lms_cfg_o.lms_en = lms_q[LMS_EN_LSB];
   assign lms_cfg_o.mu_shift = lms_q[LMS_MU_SHIFT_LSB+:LMS_MU_SHIFT_W];

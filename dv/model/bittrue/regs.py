@@ -16,6 +16,7 @@ RESET = {
     0x040: 0x0004_0003,
     0x044: 0x0C09_0502,
     0x048: 0x0D80_8006,
+    0x04C: 0x0080_0580,
     0x050: 0x0080_0018,
     0x060: 0x0002_0043,
     0x064: 0x0014_0401,
@@ -128,14 +129,16 @@ class RegisterFile:
         return field(value, 0, 6), field(value, 16, 10)
 
     def timing(self):
-        ctrl, gain, lock = self.g(0x040), self.g(0x044), self.g(0x048)
+        ctrl, gain, lock, track = self.g(0x040), self.g(0x044), self.g(0x048), self.g(0x04C)
         return TimingCfg(
             timing_en=field(ctrl, 0, 1), fd_en=field(ctrl, 1, 1), exp_phase=field(ctrl, 8, 8),
             pd_amp_thr=field(ctrl, 16, 8),
             kp_acq_shift=field(gain, 0, 5), kp_trk_shift=field(gain, 8, 5),
             ki_acq_shift=field(gain, 16, 5), ki_trk_shift=field(gain, 24, 5),
             fd_win_shift=field(lock, 0, 4), fd_lock_thr=field(lock, 8, 8),
-            ph_lock_thr=field(lock, 16, 8), favg_shift=field(lock, 24, 4))
+            ph_lock_thr=field(lock, 16, 8), favg_shift=field(lock, 24, 4),
+            ph_exit_thr=field(track, 0, 8), ph_exit_shift=field(track, 8, 4),
+            fd_grid_thr=field(track, 16, 8), reacq_level=field(track, 24, 6))
 
     def target(self):
         value = self.g(0x060)

@@ -31,6 +31,10 @@ class TimingCfg:
     fd_lock_thr: int = 128
     ph_lock_thr: int = 128
     favg_shift: int = 13
+    ph_exit_thr: int = 128
+    ph_exit_shift: int = 5
+    fd_grid_thr: int = 128
+    reacq_level: int = 0
 
 
 @dataclass

@@ -67,6 +67,7 @@ module tb_regmap;
     expect_value("NRC_TIM_CTRL_ADDR", ADDR_TIM_CTRL);
     expect_value("NRC_TIM_GAIN_ADDR", ADDR_TIM_GAIN);
     expect_value("NRC_TIM_LOCK_ADDR", ADDR_TIM_LOCK);
+    expect_value("NRC_TIM_TRACK_ADDR", ADDR_TIM_TRACK);
     expect_value("NRC_PEQ_CFG_ADDR", ADDR_PEQ_CFG);
     expect_value("NRC_TARGET_ADDR", ADDR_TARGET);
     expect_value("NRC_LMS_ADDR", ADDR_LMS);
@@ -236,6 +237,13 @@ module tb_regmap;
     expect_field("NRC_TIM_LOCK_PH_LOCK_THR", TIM_LOCK_PH_LOCK_THR_LSB, TIM_LOCK_PH_LOCK_THR_W);
     expect_field("NRC_TIM_LOCK_FAVG_SHIFT", TIM_LOCK_FAVG_SHIFT_LSB, TIM_LOCK_FAVG_SHIFT_W);
     expect_value("NRC_TIM_LOCK_RESET", TIM_LOCK_RESET);
+
+    expect_field("NRC_TIM_TRACK_PH_EXIT_THR", TIM_TRACK_PH_EXIT_THR_LSB, TIM_TRACK_PH_EXIT_THR_W);
+    expect_field("NRC_TIM_TRACK_PH_EXIT_SHIFT", TIM_TRACK_PH_EXIT_SHIFT_LSB,
+                 TIM_TRACK_PH_EXIT_SHIFT_W);
+    expect_field("NRC_TIM_TRACK_FD_GRID_THR", TIM_TRACK_FD_GRID_THR_LSB, TIM_TRACK_FD_GRID_THR_W);
+    expect_field("NRC_TIM_TRACK_REACQ_LEVEL", TIM_TRACK_REACQ_LEVEL_LSB, TIM_TRACK_REACQ_LEVEL_W);
+    expect_value("NRC_TIM_TRACK_RESET", TIM_TRACK_RESET);
 
     expect_field("NRC_PEQ_CFG_AFE_LATENCY", PEQ_CFG_AFE_LATENCY_LSB, PEQ_CFG_AFE_LATENCY_W);
     expect_field("NRC_PEQ_CFG_SETTLE_SPAN", PEQ_CFG_SETTLE_SPAN_LSB, PEQ_CFG_SETTLE_SPAN_W);
@@ -456,6 +464,7 @@ module tb_regmap;
         '{"NRC_TIM_CTRL_ADDR", "NRC_TIM_CTRL_RESET"},
         '{"NRC_TIM_GAIN_ADDR", "NRC_TIM_GAIN_RESET"},
         '{"NRC_TIM_LOCK_ADDR", "NRC_TIM_LOCK_RESET"},
+        '{"NRC_TIM_TRACK_ADDR", "NRC_TIM_TRACK_RESET"},
         '{"NRC_PEQ_CFG_ADDR", "NRC_PEQ_CFG_RESET"},
         '{"NRC_TARGET_ADDR", "NRC_TARGET_RESET"},
         '{"NRC_LMS_ADDR", "NRC_LMS_RESET"},
@@ -553,6 +562,10 @@ module tb_regmap;
       "NRC_TIM_LOCK_FD_LOCK_THR": return timing_cfg.fd_lock_thr;
       "NRC_TIM_LOCK_PH_LOCK_THR": return timing_cfg.ph_lock_thr;
       "NRC_TIM_LOCK_FAVG_SHIFT": return timing_cfg.favg_shift;
+      "NRC_TIM_TRACK_PH_EXIT_THR": return timing_cfg.ph_exit_thr;
+      "NRC_TIM_TRACK_PH_EXIT_SHIFT": return timing_cfg.ph_exit_shift;
+      "NRC_TIM_TRACK_FD_GRID_THR": return timing_cfg.fd_grid_thr;
+      "NRC_TIM_TRACK_REACQ_LEVEL": return timing_cfg.reacq_level;
       "NRC_PEQ_CFG_AFE_LATENCY": return peq_cfg.afe_latency;
       "NRC_PEQ_CFG_SETTLE_SPAN": return peq_cfg.settle_span;
       "NRC_TARGET_TAP_A": return target_cfg.tap_a;
@@ -623,6 +636,10 @@ module tb_regmap;
         '{"NRC_TIM_LOCK_ADDR", "NRC_TIM_LOCK_FD_LOCK_THR"},
         '{"NRC_TIM_LOCK_ADDR", "NRC_TIM_LOCK_PH_LOCK_THR"},
         '{"NRC_TIM_LOCK_ADDR", "NRC_TIM_LOCK_FAVG_SHIFT"},
+        '{"NRC_TIM_TRACK_ADDR", "NRC_TIM_TRACK_PH_EXIT_THR"},
+        '{"NRC_TIM_TRACK_ADDR", "NRC_TIM_TRACK_PH_EXIT_SHIFT"},
+        '{"NRC_TIM_TRACK_ADDR", "NRC_TIM_TRACK_FD_GRID_THR"},
+        '{"NRC_TIM_TRACK_ADDR", "NRC_TIM_TRACK_REACQ_LEVEL"},
         '{"NRC_PEQ_CFG_ADDR", "NRC_PEQ_CFG_AFE_LATENCY"},
         '{"NRC_PEQ_CFG_ADDR", "NRC_PEQ_CFG_SETTLE_SPAN"},
         '{"NRC_TARGET_ADDR", "NRC_TARGET_TAP_A"},
