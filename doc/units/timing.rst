@@ -378,7 +378,11 @@ erasure of mistimed bits does not wait for it (see *Beam datapath*, section
 Reacquisition flag). After a real loss of lock, with errors spread evenly, the
 counter falls on average by ``2 - 3 thr/256`` per crossing from ``C``, so the
 loop leaves ``TRACK`` after about ``C / (2 - 3 ph_exit_thr/256)`` used
-crossings, at about 0.22 used crossings per bit at minimum run three.
+crossings. The spread of that count is small against its mean once ``C`` is
+63 or more, and the loop must leave ``TRACK`` within
+``1.5 C / (2 - 3 ph_exit_thr/256)`` used crossings of a loss of lock. Data at
+minimum run three gives about 0.22 used crossings per bit, so this span is
+about ``7 C / (2 - 3 ph_exit_thr/256)`` bits.
 
 Registers
 ~~~~~~~~~
