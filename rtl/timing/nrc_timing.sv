@@ -7,10 +7,11 @@ module nrc_timing
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        flush_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // reacq_level is read by the beam, the defect flag is taken from hold_i, and only the strobe
+    // flag counts towards the window
     input  timing_cfg_t                 cfg_i,
     input  hold_t                       hold_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the defect flag is taken from hold_i, and only the strobe flag counts towards the window
     input  peq_lanes_t                  lanes_i,
     input  logic           [ NCO_W-1:0] remainder_i,
     input  nco_strobe_t                 strobe_i,
@@ -212,14 +213,14 @@ module nrc_timing
   logic [4:0] kp_shift, ki_shift;
   logic signed [INC_W-1:0] lf_inc_q;
   logic signed [RHO_W-1:0] lf_rho_q;
-  logic lf_valid_q, lf_good_q, lf_rho_ok_q;
+  logic lf_valid_q, lf_good_q, lf_track_good_q, lf_rho_ok_q;
   logic [1:0][NCO_W-1:0] e_prev_q;
   logic [1:0] e_prev_ok_q;
   logic signed [NCO_W-1:0] e_prev;
   logic signed [RHO_W-1:0] rho_diff, rho_low, rho_high;
   grid_t rho_test_low, rho_test_high;
   logic signed [RHO_W-1:0] rho_wrapped;
-  logic signed [NCO_W-1:0] ph_thr;
+  logic signed [NCO_W-1:0] entry_thr, exit_thr, grid_thr;
 
   assign kp_shift = phase_lock ? cfg_i.kp_trk_shift : cfg_i.kp_acq_shift;
   assign ki_shift = phase_lock ? cfg_i.ki_trk_shift : cfg_i.ki_acq_shift;
@@ -241,19 +242,23 @@ module nrc_timing
     else rho_wrapped = rho_diff;
   end
 
-  assign ph_thr = NCO_W'({cfg_i.ph_lock_thr, PH_THR_SHIFT'(0)});
+  assign entry_thr = NCO_W'({cfg_i.ph_lock_thr, PH_THR_SHIFT'(0)});
+  assign exit_thr  = NCO_W'({cfg_i.ph_exit_thr, PH_THR_SHIFT'(0)});
+  assign grid_thr  = NCO_W'({cfg_i.fd_grid_thr, PH_THR_SHIFT'(0)});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lf_valid_q  <= 1'b0;
       lf_rho_ok_q <= 1'b0;
       lf_good_q   <= 1'b0;
+      lf_track_good_q <= 1'b0;
       e_prev_q    <= '0;
       e_prev_ok_q <= '0;
     end else begin
-      lf_valid_q  <= !clear && pd_valid_q;
+      lf_valid_q <= !clear && pd_valid_q;
       lf_rho_ok_q <= !clear && pd_valid_q && e_prev_ok_q[pd_fall_q] && !hold;
-      lf_good_q   <= pd_error_q > -ph_thr && pd_error_q < ph_thr;
+      lf_good_q <= pd_error_q > -entry_thr && pd_error_q < entry_thr;
+      lf_track_good_q <= pd_error_q > -exit_thr && pd_error_q < exit_thr;
       if (clear || hold) begin
         e_prev_ok_q <= '0;
       end else if (pd_valid_q) begin
@@ -279,6 +284,9 @@ module nrc_timing
   logic signed [FD_STEP_W-1:0] fd_step_q;
   logic fd_apply_q, fd_good_q;
   logic [LOCK_COUNT_W-1:0] lock_count_q, lock_count_d;
+  logic [LOCK_COUNT_W-1:0] lock_ceiling;
+  logic [3:0] exit_shift;
+  logic lock_pass, lock_at_ceiling;
   logic pd_update;
   logic pd_correct;
   logic signed [NCO_W-1:0] corr_shifted;
@@ -330,13 +338,28 @@ module nrc_timing
     end
   end
 
+  // lock counter ceiling, 2^m - 1 with m fixed in ACQUIRE and set by ph_exit_shift in TRACK
+  localparam logic [LOCK_COUNT_W-1:0] LOCK_ENTRY_MAX = LOCK_COUNT_W'((1 << LOCK_ENTRY_SHIFT) - 1);
+
+  always_comb begin
+    exit_shift = cfg_i.ph_exit_shift;
+    if (exit_shift < 4'(LOCK_EXIT_SHIFT_MIN)) exit_shift = 4'(LOCK_EXIT_SHIFT_MIN);
+    else if (exit_shift > 4'(LOCK_EXIT_SHIFT_MAX)) exit_shift = 4'(LOCK_EXIT_SHIFT_MAX);
+  end
+
+  assign lock_ceiling = ~({LOCK_COUNT_W{1'b1}} << (phase_lock ? exit_shift : 4'(LOCK_ENTRY_SHIFT)));
+  assign lock_pass = phase_lock ? lf_track_good_q : lf_good_q;
+
+  // the ceiling is a mask of low ones, so reaching it takes no comparator
+  assign lock_at_ceiling = (lock_count_q & ~lock_ceiling) != '0 ||
+      (lock_count_q & lock_ceiling) == lock_ceiling;
+
   always_comb begin
     lock_count_d = lock_count_q;
     if (clear || !freq_lock) lock_count_d = '0;
     else if (pd_update) begin
-      if (lf_good_q) begin
-        if (lock_count_q != '1) lock_count_d = lock_count_q + 1'b1;
-      end else if (lock_count_q > LOCK_COUNT_W'(2)) lock_count_d = lock_count_q - LOCK_COUNT_W'(2);
+      if (lock_pass) lock_count_d = lock_at_ceiling ? lock_ceiling : lock_count_q + 1'b1;
+      else if (lock_count_q > LOCK_COUNT_W'(2)) lock_count_d = lock_count_q - LOCK_COUNT_W'(2);
       else lock_count_d = '0;
     end
   end
@@ -347,9 +370,12 @@ module nrc_timing
     else if (!hold) begin
       case (state_q)
         LOOP_PULL_IN: if (!cfg_i.fd_en || (fd_apply_q && fd_good_q)) state_d = LOOP_ACQUIRE;
-        LOOP_ACQUIRE: if (pd_update && lock_count_d == '1) state_d = LOOP_TRACK;
-        LOOP_TRACK:   if (pd_update && lock_count_d == '0) state_d = LOOP_ACQUIRE;
-        default:      state_d = LOOP_PULL_IN;
+        LOOP_ACQUIRE:
+        if (pd_update && lf_good_q && lock_count_q >= LOCK_ENTRY_MAX - 1'b1) state_d = LOOP_TRACK;
+        LOOP_TRACK:
+        if (pd_update && !lf_track_good_q && lock_count_q <= LOCK_COUNT_W'(2))
+          state_d = LOOP_ACQUIRE;
+        default: state_d = LOOP_PULL_IN;
       endcase
     end
   end
@@ -393,7 +419,7 @@ module nrc_timing
   assign fd_window = WIN_W'(1) << cfg_i.fd_win_shift;
   assign fd_close = fd_count && fd_win_q == fd_window - 1'b1;
   assign fd_rho_add = (lf_rho_ok_q && !hold) ? FD_SUM_W'(lf_rho_q) : '0;
-  assign fd_rho_off = lf_rho_ok_q && !(lf_rho_q > -ph_thr && lf_rho_q < ph_thr);
+  assign fd_rho_off = lf_rho_ok_q && !(lf_rho_q > -grid_thr && lf_rho_q < grid_thr);
   // every residual spans two runs, so the sum holds the window drift twice
   assign fd_window_mean = fd_sum_q >>> ({1'b0, cfg_i.fd_win_shift} + 5'd1);
   assign fd_thr = FD_SUM_W'({cfg_i.fd_lock_thr, FD_THR_SHIFT'(0)});
@@ -598,5 +624,18 @@ module nrc_timing
               clk_i, rst_ni)
   `NRC_ASSERT(a_grid_found, pd_one_cross |-> !pd_test[GRIDS-1][GRID_W-1], clk_i, rst_ni)
   `NRC_ASSERT(a_state_legal, state_q != 2'd3, clk_i, rst_ni)
+  `NRC_ASSERT(a_pull_in_count_zero, state_q == LOOP_PULL_IN |-> lock_count_q == '0, clk_i, rst_ni)
+  `NRC_ASSERT(a_acquire_count_in_range, state_q == LOOP_ACQUIRE |-> lock_count_q < LOCK_ENTRY_MAX,
+              clk_i, rst_ni)
+  `NRC_ASSERT(a_track_count_in_range, state_q == LOOP_TRACK |-> lock_count_q != '0, clk_i, rst_ni)
+  `NRC_ASSERT(a_count_rise_capped, lock_count_d > lock_count_q |-> lock_count_d <= lock_ceiling,
+              clk_i, rst_ni)
+  `NRC_ASSERT(a_track_entered_at_top,
+              state_q == LOOP_ACQUIRE |=> state_q != LOOP_TRACK || lock_count_q == LOCK_ENTRY_MAX,
+              clk_i, rst_ni)
+  `NRC_ASSERT(a_track_left_at_zero,
+              state_q == LOOP_TRACK |=> state_q == LOOP_TRACK || lock_count_q == '0, clk_i, rst_ni)
+  `NRC_ASSERT(a_loop_frozen_in_hold, hold && !clear |=> $stable(state_q) && $stable(lock_count_q),
+              clk_i, rst_ni)
 
 endmodule
