@@ -341,10 +341,11 @@ module nrc_timing
   // lock counter ceiling, 2^m - 1 with m fixed in ACQUIRE and set by ph_exit_shift in TRACK
   localparam logic [LOCK_COUNT_W-1:0] LOCK_ENTRY_MAX = LOCK_COUNT_W'((1 << LOCK_ENTRY_SHIFT) - 1);
 
+  // the counter is LOCK_EXIT_SHIFT_MAX bits wide and a longer shift gives the same full mask, so
+  // only the lower clamp is built
   always_comb begin
     exit_shift = cfg_i.ph_exit_shift;
     if (exit_shift < 4'(LOCK_EXIT_SHIFT_MIN)) exit_shift = 4'(LOCK_EXIT_SHIFT_MIN);
-    else if (exit_shift > 4'(LOCK_EXIT_SHIFT_MAX)) exit_shift = 4'(LOCK_EXIT_SHIFT_MAX);
   end
 
   assign lock_ceiling = ~({LOCK_COUNT_W{1'b1}} << (phase_lock ? exit_shift : 4'(LOCK_ENTRY_SHIFT)));
@@ -609,7 +610,8 @@ module nrc_timing
   `NRC_ASSERT_KNOWN(a_freq_known, freq_o, clk_i, rst_ni)
   `NRC_ASSERT(a_no_corr_in_hold, hold |=> corr_o == '0, clk_i, rst_ni)
   `NRC_ASSERT(a_freq_frozen_in_hold,
-              (hold && hold_q && !clear && !lock_restart) |=> $stable(acc_q), clk_i, rst_ni)
+              (hold && (hold_q || !freq_lock) && !clear && !lock_restart) |=> $stable(acc_q),
+              clk_i, rst_ni)
   `NRC_ASSERT(a_estimate_on_result_only,
               !(dev_valid_q || lock_restart || clear) |=> $stable(est_q), clk_i, rst_ni)
   `NRC_ASSERT(a_span_count_in_range, !origin_q |-> count_q <= EST_COUNT_W'(1) << span_q, clk_i,
@@ -637,5 +639,59 @@ module nrc_timing
               state_q == LOOP_TRACK |=> state_q == LOOP_TRACK || lock_count_q == '0, clk_i, rst_ni)
   `NRC_ASSERT(a_loop_frozen_in_hold, hold && !clear |=> $stable(state_q) && $stable(lock_count_q),
               clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // runs of passing errors in ACQUIRE and of failing errors in TRACK, with the counter at their start
+  logic [LOCK_ENTRY_SHIFT-1:0] check_pass_run_q;
+  logic [LOCK_COUNT_W-1:0] check_pass_start_q;
+  logic [LOCK_COUNT_W-1:0] check_fail_run_q;
+  logic [LOCK_COUNT_W-1:0] check_fail_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_pass_run_q   <= '0;
+      check_pass_start_q <= '0;
+      check_fail_run_q   <= '0;
+      check_fail_start_q <= '0;
+    end else begin
+      if (state_q != LOOP_ACQUIRE || state_d != LOOP_ACQUIRE || (pd_update && !lock_pass)) begin
+        check_pass_run_q <= '0;
+      end else if (pd_update) begin
+        if (check_pass_run_q == '0) check_pass_start_q <= lock_count_q;
+        check_pass_run_q <= check_pass_run_q + 1'b1;
+      end
+      if (state_q != LOOP_TRACK || state_d != LOOP_TRACK || (pd_update && lock_pass)) begin
+        check_fail_run_q <= '0;
+      end else if (pd_update) begin
+        if (check_fail_run_q == '0) check_fail_start_q <= lock_count_q;
+        check_fail_run_q <= check_fail_run_q + 1'b1;
+      end
+    end
+  end
+
+  // TRACK is entered by the (31 - c)-th passing error in a row and left by the ceil(c / 2)-th
+  // failing error in a row, c being the counter before the first
+  logic check_entry_ok, check_exit_ok;
+
+  assign check_entry_ok = lock_count_q == check_pass_start_q + LOCK_COUNT_W'(check_pass_run_q) &&
+      lock_count_q < LOCK_ENTRY_MAX;
+  assign check_exit_ok = lock_count_q == check_fail_start_q - (check_fail_run_q << 1) &&
+      (check_fail_run_q << 1) < check_fail_start_q;
+
+  `NRC_ASSERT(a_entry_bound, check_pass_run_q != '0 |-> check_entry_ok, clk_i, rst_ni)
+  `NRC_ASSERT(a_exit_bound, check_fail_run_q != '0 |-> check_exit_ok, clk_i, rst_ni)
+
+  // coast value at the start of a hold, and the pull-in window kept through it
+  logic signed [ACC_W-1:0] check_coast;
+  logic [FD_SUM_W+3*WIN_W+STREAK_W-1:0] check_window;
+  logic window_held;
+
+  assign check_coast  = lock_restart ? acc_q : coast;
+  assign check_window = {fd_sum_q, fd_win_q, fd_used_q, fd_off_q, fd_streak_q};
+  assign window_held  = state_q == LOOP_PULL_IN && hold && !clear;
+
+  `NRC_ASSERT(a_coast_loaded, coast_start && !clear |=> acc_q == $past(check_coast), clk_i, rst_ni)
+  `NRC_ASSERT(a_window_frozen_in_hold, window_held |=> $stable(check_window), clk_i, rst_ni)
+`endif
 
 endmodule
