@@ -98,9 +98,23 @@ Properties
        the output is taken to follow a long run of zeros, as the guard does.
    * - ``hold_timing``
      - ``nrc_timing``
-     - ``freq_o`` does not change in the cycle after two hold cycles in a row,
-       unless the second is the rising edge of a defect hold or a flush or
-       ``timing_en`` low falls in either.
+     - The loop hold is the defect and settling holds with the defect tail of
+       the timing unit document, whose tail counter the RTL matches. In every
+       hold cycle without a flush or ``timing_en`` low the loop state and
+       ``lock_count_q`` keep their values, and in ``PULL_IN`` so do ``acc_q``
+       and the frequency detector's window, counts and streak. In ``ACQUIRE``
+       and ``TRACK`` the first hold cycle loads the coast value (or keeps
+       ``acc_q`` on a lock restart), and ``acc_q`` and ``freq_o`` then stay
+       until the hold ends. ``corr_o`` is 0 after every hold cycle. Outside
+       holds every lock counter update and state change follows the unit
+       document for the error in ``pd_error_q`` and any ``ph_lock_thr``,
+       ``ph_exit_thr`` and ``ph_exit_shift``. As progress, from a counter of
+       ``c`` a run of passing errors in ``ACQUIRE`` enters ``TRACK`` on its
+       (31 - ``c``)-th error, and a run of failing errors in ``TRACK`` leaves
+       it on its ``ceil(c/2)``-th error, at most 512 with the 10-bit counter.
+       Holds between the errors of a run do not break it. The frequency
+       detector's lock decision, and with it ``fd_grid_thr``, is left free, so
+       ``PULL_IN`` may move to ``ACQUIRE`` in any cycle without a hold.
    * - ``hold_posteq``
      - ``nrc_posteq``
      - ``coef_o`` does not change after a hold cycle (defect or settle) that is
@@ -202,7 +216,10 @@ Reset is asserted in the first cycle of every proof.
   through the step. After a reset or flush every metric is zero, which is the
   state of the reference.
 * ``hold_timing`` and ``hold_posteq``: every input is free in every cycle,
-  settings included.
+  settings included (for ``hold_timing`` also ``ph_exit_thr``,
+  ``ph_exit_shift`` and ``fd_grid_thr``). The ``hold_timing`` wrapper reads
+  the phase detector's error register, the loop state, the counters and the
+  frequency registers of the unit by hierarchical reference.
 * ``hold_fe``: samples, mode and flush are free. The loop enables and initial
   codes change only in flush cycles, because a disabled loop shows its initial
   code.
@@ -276,7 +293,14 @@ every unit and top-level test with assertions on.
    * - ``sova_run``
      - ``run_two`` and ``run_three`` in ``nrc_sova_output``
    * - ``hold_timing``
-     - ``a_no_corr_in_hold`` and ``a_freq_frozen_in_hold`` in ``nrc_timing``
+     - ``a_no_corr_in_hold``, ``a_freq_frozen_in_hold``, ``a_coast_loaded``,
+       ``a_window_frozen_in_hold``, ``a_loop_frozen_in_hold``, the counter
+       ranges, ``a_count_rise_capped``, ``a_track_entered_at_top``,
+       ``a_track_left_at_zero``, ``a_entry_bound`` and ``a_exit_bound`` in
+       ``nrc_timing``. The exact counter step and the defect tail have no
+       concurrent form. The unit testbench checks them through
+       ``status_o.phase_lock`` and ``status_o.coasting`` against the bit-true
+       model.
    * - ``hold_posteq``
      - ``frozen_in_hold`` in ``nrc_posteq``
    * - ``hold_fe``
@@ -351,7 +375,7 @@ times are wall-clock times under load.
      - smtbmc yices
      - unbounded, induction 4
      - pass
-     - 1
+     - 3
    * - ``hold_posteq``
      - smtbmc yices
      - unbounded, induction 4
@@ -434,6 +458,42 @@ keep a stale value for any number of cycles without a strobe, which defeats indu
 The inactive tasks, ``xtc_rules_inactive0`` and ``xtc_rules_inactive1``, pass the base case
 of 24 steps, but ``abc pdr`` did not end within five minutes after the fix either, so
 they are left out of the task list and the inactive rule is not proved.
+
+``hold_timing`` was run on copies outside the project with one change each to
+the unit or the wrapper. A failure in the induction step leaves the proof
+undecided, which ``make formal`` counts as a failure. The base case of 4 steps
+cannot reach ``TRACK``, which needs 31 counter updates, so changes to the lock
+counter show up only in the induction step. A cover on the same wrapper reached
+``TRACK`` with the counter at 36 in 40 steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 52
+
+   * - change
+     - result
+   * - exit test on ``ph_lock_thr`` instead of ``ph_exit_thr``
+     - ``a_count_step`` fails in the induction step
+   * - ceiling fixed at 31 in ``TRACK``
+     - ``a_count_step`` fails in the induction step
+   * - lower clamp of ``ph_exit_shift`` removed
+     - ``a_count_step`` fails in the induction step
+   * - ``TRACK`` left at a counter of 1 or less
+     - ``a_state_step`` and ``a_track_count`` fail in the induction step
+   * - ``TRACK`` entered from a counter of 29
+     - ``a_state_step`` and ``a_entry_run`` fail in the induction step
+   * - state not frozen in a hold
+     - ``a_state_frozen`` fails at step 2
+   * - lock counter moved by errors in a hold
+     - ``a_count_frozen`` and ``a_count_step`` fail in the induction step
+   * - ``acc_q`` not kept in a hold
+     - ``a_acc_frozen`` fails in the induction step
+   * - coast value always ``est_q``
+     - ``a_acc_coast`` fails in the induction step
+   * - defect tail of 31 at 4x
+     - ``a_tail`` fails at step 2
+   * - exit bound in the wrapper one error shorter for odd ``c``
+     - ``a_exit_bound`` fails in the induction step
 
 Every canceller property was shown to fail on a copy outside the project
 with one change to the wrapper (the unit body was not changed). The changes

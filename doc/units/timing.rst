@@ -815,10 +815,22 @@ samples so ``remainder_q`` never wraps, that the remainder and carry together
 keep ``s`` (nothing is lost), that ``mu`` and ``base`` are known at every
 strobe, that the applied correction stays inside the clamp, and that ``freq_o``
 stays in its range. The loop checks that ``acc_q`` does not change in a hold
-after the cycle in which the hold started, that ``est_q`` changes only on a
-span result, a restart or a clear, that ``count_q`` never passes
-``2^span_q``, that the lock streak never exceeds 4, and that ``acc_q`` stays
-inside the pull-in range in ``PULL_IN``.
+after the cycle in which the hold started, or in any cycle of a hold in
+``PULL_IN``, that the first cycle of a hold in ``ACQUIRE`` or ``TRACK`` loads
+the coast value, that ``est_q`` changes only on a span result, a restart or a
+clear, that ``count_q`` never passes ``2^span_q``, that the lock streak never
+exceeds 4, and that ``acc_q`` stays inside the pull-in range in ``PULL_IN``.
+
+For the loop state it checks that the state and ``lock_count_q`` do not change
+in a hold, nor the window, ``n``, ``x`` and ``streak_q`` of a hold in
+``PULL_IN``. ``lock_count_q`` reads 0 in ``PULL_IN``, 0 to 30 in ``ACQUIRE``
+and 1 or more in ``TRACK``, and a rising counter never passes the ceiling of
+its state. A counter left above a lowered ceiling is therefore legal in
+``TRACK``. ``TRACK`` is entered only with the counter at 31 and left only with
+it at 0. From a counter of ``c``, a run of passing errors in ``ACQUIRE`` enters
+``TRACK`` on its (31 - ``c``)-th error, and a run of failing errors in
+``TRACK`` leaves it on its ``ceil(c/2)``-th error, at most 512. Holds between
+the errors of a run do not break it.
 
 Test plan
 ---------
