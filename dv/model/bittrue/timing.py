@@ -1,5 +1,6 @@
 from collections import deque
 from dataclasses import dataclass
+from typing import NamedTuple
 
 from .common import clamp, signed
 
@@ -11,6 +12,9 @@ PD_DELAY = 2
 ESTIMATE_AGE = 64
 PULL_IN_RANGE = 1 << 30
 FIRST_SPAN = 6
+
+ENTRY_COUNT = 31
+COUNT_W = 10
 
 PULL_IN = 0
 ACQUIRE = 1
@@ -35,6 +39,19 @@ class TimingCfg:
     ph_exit_shift: int = 5
     fd_grid_thr: int = 128
     reacq_level: int = 0
+
+
+def track_ceiling(cfg):
+    """Ceiling of the lock counter in TRACK."""
+    return (1 << clamp(cfg.ph_exit_shift, 5, COUNT_W)) - 1
+
+
+class FirstStage(NamedTuple):
+    inc: int
+    rho: int
+    good: bool
+    track_good: bool
+    rho_ok: bool
 
 
 @dataclass
@@ -252,11 +269,17 @@ class Timing:
         lock_count = self.lock_count
         state = self.state
         if self.stage1 is not None:
-            inc_q, rho_q, good_q, rho_ok_q = self.stage1
+            inc_q, rho_q, good_q, track_good_q, rho_ok_q = self.stage1
             if self.state != PULL_IN and not hold:
                 inc = inc_q
-                lock_count = min(lock_count + 1, 31) if good_q else max(lock_count - 2, 0)
-                if state == ACQUIRE and lock_count == 31:
+                if state == TRACK:
+                    ceiling = track_ceiling(cfg)
+                    passed = track_good_q
+                else:
+                    ceiling = ENTRY_COUNT
+                    passed = good_q
+                lock_count = min(lock_count + 1, ceiling) if passed else max(lock_count - 2, 0)
+                if state == ACQUIRE and lock_count == ENTRY_COUNT:
                     state = TRACK
                 elif state == TRACK and lock_count == 0:
                     state = ACQUIRE
@@ -278,9 +301,11 @@ class Timing:
                 rho_value += self.period
             elif rho_value + (self.period >> 1) - self.period >= 0:
                 rho_value -= self.period
-            threshold = cfg.ph_lock_thr << 14
-            self.stage1 = ((error << 12) >> ki, rho_value, -threshold < error < threshold,
-                           bool(self.prev_ok[fall] and not hold))
+            entry = cfg.ph_lock_thr << 14
+            exit_threshold = cfg.ph_exit_thr << 14
+            self.stage1 = FirstStage((error << 12) >> ki, rho_value, -entry < error < entry,
+                                     -exit_threshold < error < exit_threshold,
+                                     bool(self.prev_ok[fall] and not hold))
             self.e_prev[fall] = error
             self.prev_ok[fall] = int(not hold)
         else:
@@ -298,7 +323,7 @@ class Timing:
         if self.state == PULL_IN and not hold:
             off = None
             if rho is not None:
-                threshold = cfg.ph_lock_thr << 14
+                threshold = cfg.fd_grid_thr << 14
                 off = int(rho <= -threshold or rho >= threshold)
                 total += rho
                 used = min(used + 1, (1 << 16) - 1)

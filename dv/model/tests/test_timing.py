@@ -244,20 +244,20 @@ def test_residual_is_taken_against_the_same_direction():
     cfg = tm.TimingCfg()
     idle = (2, False, 0)
     model.loop((100, 0), False, 0, cfg, idle)
-    assert model.stage1[3] is False
+    assert model.stage1.rho_ok is False
     model.loop((5000, 1), False, 0, cfg, idle)
-    assert model.stage1[3] is False
+    assert model.stage1.rho_ok is False
     model.loop((300, 0), False, 0, cfg, idle)
-    assert model.stage1[1] == 200 and model.stage1[3] is True
+    assert model.stage1.rho == 200 and model.stage1.rho_ok is True
     model.loop((5600, 1), False, 0, cfg, idle)
-    assert model.stage1[1] == 600 and model.stage1[3] is True
+    assert model.stage1.rho == 600 and model.stage1.rho_ok is True
 
     # a hold clears the flags of both directions
     model.loop(None, False, 1, cfg, idle)
     model.loop((700, 0), False, 0, cfg, idle)
-    assert model.stage1[3] is False
+    assert model.stage1.rho_ok is False
     model.loop((5700, 1), False, 0, cfg, idle)
-    assert model.stage1[3] is False
+    assert model.stage1.rho_ok is False
 
 
 def test_window_step_out_of_the_pull_in_range_restarts_from_nominal():
@@ -279,7 +279,7 @@ def test_window_step_out_of_the_pull_in_range_restarts_from_nominal():
     model.state = tm.ACQUIRE
     model.locks_prev = (1, 0)
     model.acc = 1 << 30
-    model.stage1 = (1 << 20, 0, False, False)
+    model.stage1 = tm.FirstStage(1 << 20, 0, False, False, False)
     model.loop(None, False, 0, cfg, idle)
     assert model.acc == (1 << 30) + (1 << 20)
 
