@@ -41,11 +41,19 @@ module tb_timing;
   int coasting = 0;
   int resets = 0;
   int first_words = 0;
+  int long_counts = 0;
+  int long_exits = 0;
+  int ceiling_drops = 0;
 
   function automatic void mismatch(int cycle, string name, longint seen, longint expected);
     errors++;
     if (errors <= max_errors)
       $display("ERROR: cycle %0d: %s is %0d, expected %0d", cycle, name, seen, expected);
+  endfunction
+
+  function automatic int track_ceiling(int shift);
+    int m = shift < 5 ? 5 : (shift > 10 ? 10 : shift);
+    return (1 << m) - 1;
   endfunction
 
   function automatic longint wrap(longint value, int width);
@@ -59,6 +67,9 @@ module tb_timing;
     int stim_fd, exp_fd;
     int mode;
     bit was_reset = 1'b1;
+    int last_ceiling = -1;
+    int last_phase_lock = 0;
+    int track_peak = 0;
 
     if (!$value$plusargs("mode=%d", mode)) mode = 0;
     if (!$value$plusargs("offset=%s", offset_arg)) offset_arg = "0";
@@ -98,13 +109,15 @@ module tb_timing;
       longint remainder_value;
       int timing_en, fd_en, exp_phase, pd_amp_thr, kp_acq, kp_trk, ki_acq, ki_trk;
       int fd_win, fd_lock_thr, ph_lock_thr, favg_shift;
-      int e_n, e_freq_lock, e_phase_lock, e_coasting, e_error_valid;
+      int ph_exit_thr, ph_exit_shift, fd_grid_thr, reacq_level;
+      int e_n, e_freq_lock, e_phase_lock, e_coasting, e_error_valid, e_lock_count;
+      int ceiling;
       longint e_corr, e_freq, e_freq_avg, e_error;
       string expected_line;
 
       if ($sscanf(
               line,
-              "c %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "c %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               n,
               rst_value,
               flush_value,
@@ -130,13 +143,17 @@ module tb_timing;
               fd_win,
               fd_lock_thr,
               ph_lock_thr,
-              favg_shift
-          ) != 26)
+              favg_shift,
+              ph_exit_thr,
+              ph_exit_shift,
+              fd_grid_thr,
+              reacq_level
+          ) != 30)
         $fatal(1, "unparsed stimulus line '%s'", line);
       if ($fgets(expected_line, exp_fd) == 0) $fatal(1, "expected outputs end before cycle %0d", n);
       if ($sscanf(
               expected_line,
-              "e %d %d %d %d %d %d %d %d %d",
+              "e %d %d %d %d %d %d %d %d %d %d",
               e_n,
               e_corr,
               e_freq,
@@ -145,8 +162,9 @@ module tb_timing;
               e_phase_lock,
               e_coasting,
               e_error_valid,
-              e_error
-          ) != 9 || e_n != n)
+              e_error,
+              e_lock_count
+          ) != 10 || e_n != n)
         $fatal(1, "unparsed or misplaced expected line '%s' at cycle %0d", expected_line, n);
 
       // drive in the middle of the cycle, check just before the edge that takes it
@@ -175,6 +193,10 @@ module tb_timing;
       cfg.fd_lock_thr = 8'(fd_lock_thr);
       cfg.ph_lock_thr = 8'(ph_lock_thr);
       cfg.favg_shift = 4'(favg_shift);
+      cfg.ph_exit_thr = 8'(ph_exit_thr);
+      cfg.ph_exit_shift = 4'(ph_exit_shift);
+      cfg.fd_grid_thr = 8'(fd_grid_thr);
+      cfg.reacq_level = 6'(reacq_level);
       #3;
 
       if (!rst_value[0]) resets++;
@@ -203,6 +225,19 @@ module tb_timing;
       if (e_corr != 0) corrections++;
       if (e_phase_lock != 0) tracking++;
       if (e_coasting != 0) coasting++;
+
+      // stimulus coverage from the model's lock counter
+      ceiling = track_ceiling(ph_exit_shift);
+      if (e_lock_count > 31) long_counts++;
+      if (e_phase_lock != 0 && ceiling < last_ceiling && e_lock_count > ceiling) ceiling_drops++;
+      if (e_phase_lock != 0) track_peak = e_lock_count > track_peak ? e_lock_count : track_peak;
+      if (last_phase_lock != 0 && e_phase_lock == 0) begin
+        if (e_lock_count == 0 && track_peak > 31 && rst_value != 0 && flush_value == 0)
+          long_exits++;
+        track_peak = 0;
+      end
+      last_ceiling = ceiling;
+      last_phase_lock = e_phase_lock;
       @(negedge clk);
     end
     if ($fgets(line, exp_fd) != 0) $fatal(1, "expected outputs run past the stimulus");
@@ -212,12 +247,23 @@ module tb_timing;
     $display(
         "timing: %0d cycles, %0d phase errors, %0d corrections, %0d cycles in TRACK, %0d coasting, %0d reset cycles, %0d valid words right after a reset",
         cycles, phase_errors, corrections, tracking, coasting, resets, first_words);
+    $display(
+        "timing: %0d cycles with the lock counter above 31, %0d exits from TRACK after it, %0d ceilings lowered below the counter",
+        long_counts, long_exits, ceiling_drops);
     if (cycles == 0 || phase_errors == 0 || corrections == 0) begin
       $error("the stimulus gave no phase error or no correction");
       errors++;
     end
     if (test_name == "track" && (tracking == 0 || coasting == 0)) begin
       $error("the loop never reached TRACK or never coasted");
+      errors++;
+    end
+    if (test_name == "track_exit" && long_exits == 0) begin
+      $error("the lock counter never climbed above 31 and fell to 0 in TRACK");
+      errors++;
+    end
+    if (test_name == "random" && (long_exits == 0 || ceiling_drops == 0)) begin
+      $error("the ceiling was never lowered below the counter, or no long exit from TRACK");
       errors++;
     end
     if (test_name == "first_word" && (resets < 100 || first_words < 100)) begin

@@ -6,6 +6,7 @@ import argparse
 import math
 import random
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
@@ -15,7 +16,7 @@ from bittrue.timing import ONE, Timing, TimingCfg  # noqa: E402
 
 CFG_FIELDS = ("timing_en", "fd_en", "exp_phase", "pd_amp_thr", "kp_acq_shift", "kp_trk_shift",
               "ki_acq_shift", "ki_trk_shift", "fd_win_shift", "fd_lock_thr", "ph_lock_thr",
-              "favg_shift")
+              "favg_shift", "ph_exit_thr", "ph_exit_shift", "fd_grid_thr", "reacq_level")
 REMAINDER_LIMIT = 4 * ONE + 3 * ONE // 4
 SAMPLE_LIMIT = 511
 
@@ -52,6 +53,9 @@ class Waveform:
         self.base = -1
         self.next_edge = 0.0
 
+    def retune(self, offset):
+        self.step = (1.0 + offset) / 4.0
+
     def sample(self):
         t = self.time
         self.time += self.step
@@ -83,7 +87,25 @@ def random_cfg(rng):
                      kp_acq_shift=rng.randint(0, 6), kp_trk_shift=rng.randint(2, 8),
                      ki_acq_shift=rng.randint(4, 12), ki_trk_shift=rng.randint(6, 14),
                      fd_win_shift=rng.randint(3, 7), fd_lock_thr=rng.randint(0, 255),
-                     ph_lock_thr=rng.randint(0, 255), favg_shift=rng.randint(3, 9))
+                     ph_lock_thr=rng.randint(0, 255), favg_shift=rng.randint(3, 9),
+                     ph_exit_thr=rng.randint(0, 255), ph_exit_shift=rng.randint(0, 15),
+                     fd_grid_thr=rng.randint(0, 255), reacq_level=rng.randint(0, 63))
+
+
+def lockable_cfg(rng):
+    # gains and thresholds near the defaults, so that a read-back span can reach TRACK
+    cfg = random_cfg(rng)
+    cfg.fd_en = 1
+    cfg.pd_amp_thr = rng.choice([0, 4, 16])
+    cfg.kp_acq_shift = rng.randint(1, 3)
+    cfg.kp_trk_shift = rng.randint(4, 6)
+    cfg.ki_acq_shift = rng.randint(8, 10)
+    cfg.ki_trk_shift = rng.randint(11, 13)
+    cfg.fd_win_shift = rng.randint(5, 7)
+    cfg.fd_lock_thr = rng.randint(64, 255)
+    cfg.ph_lock_thr = rng.randint(100, 170)
+    cfg.fd_grid_thr = rng.randint(100, 170)
+    return cfg
 
 
 def random_sample(rng):
@@ -152,21 +174,37 @@ def test_random(rng, mode):
     cycles = []
     cfg = random_cfg(rng)
     hold = 0
+    wave = None
     for _ in range(30000):
-        if rng.random() < 0.002:
-            cfg = random_cfg(rng)
-            cfg.timing_en = int(rng.random() < 0.8)
+        if rng.random() < (0.0003 if wave else 0.002):
+            cfg = lockable_cfg(rng) if wave else random_cfg(rng)
+            cfg.timing_en = int(rng.random() < (0.95 if wave else 0.8))
+        elif rng.random() < 0.004:
+            # the ceiling and exit threshold alone, so that they also change while in TRACK
+            cfg = replace(cfg, ph_exit_shift=rng.randint(0, 15), ph_exit_thr=rng.randint(64, 200))
+
+        # random samples alternate with read-back spans on which the loop can lock
+        if rng.random() < (0.0002 if wave else 0.0005):
+            wave = None if wave else Waveform(rng, rng.uniform(-0.02, 0.02),
+                                              amplitude=rng.uniform(60.0, 200.0),
+                                              noise=rng.uniform(1.0, 8.0))
+            if wave:
+                cfg = lockable_cfg(rng)
         cycle = Cycle(mode, cfg)
         fill_random(cycle, rng)
         cycle.valid = int(rng.random() < 0.95)
-        if hold == 0 and rng.random() < 0.004:
+        if wave and cycle.valid:
+            cycle.sample0 = wave.sample()
+            cycle.sample1 = wave.sample() if mode == 0 else 0
+        rate = 0.1 if wave else 1.0
+        if hold == 0 and rng.random() < 0.004 * rate:
             hold = rng.randint(1, 300)
         if hold:
             hold -= 1
             cycle.hold_defect = 1
-        cycle.hold_settle = int(rng.random() < 0.003)
-        cycle.flush = int(rng.random() < 0.001)
-        cycle.rst_n = 0 if rng.random() < 0.0005 else 1
+        cycle.hold_settle = int(rng.random() < 0.003 * rate)
+        cycle.flush = int(rng.random() < 0.001 * rate)
+        cycle.rst_n = 0 if rng.random() < 0.0005 * rate else 1
         if rng.random() < 0.01:
             cycle.remainder = rng.randrange(REMAINDER_LIMIT)
 
@@ -220,6 +258,25 @@ def test_track(rng, mode, offset, level=0.0):
     return cycles
 
 
+def test_track_exit(rng, mode, offset):
+    # lock with a wide exit threshold and a high ceiling, then a frequency step far outside
+    # the tracking range takes the loop out of lock
+    cycles = []
+    cfg = default_cfg(favg_shift=9, ph_exit_thr=150, ph_exit_shift=8)
+    wave = Waveform(rng, offset, amplitude=120.0, noise=4.0)
+    lanes = 2 if mode == 0 else 1
+    total = 30000 if mode == 0 else 60000
+    step_at = total // 3
+    for n in range(total):
+        if n == step_at:
+            wave.retune(-0.06 if offset > 0 else 0.06)
+        cycle = Cycle(mode, cfg)
+        cycle.sample0 = wave.sample()
+        cycle.sample1 = wave.sample() if lanes == 2 else 0
+        cycles.append(cycle)
+    return cycles
+
+
 def test_noise(rng, mode, offset):
     # wide-band noise walks the frequency register to the edge of the pull-in range, and the
     # read-back that follows starts its pull-in from there
@@ -254,12 +311,18 @@ def status_fields(model):
             status["phase_lock"], status["coasting"]]
 
 
+def expected_line(n, outputs, lock_count):
+    # the lock counter is no port, it only lets the testbench judge its stimulus
+    return "e " + " ".join(str(v) for v in [n] + outputs + [lock_count]) + "\n"
+
+
 def run(cycles, stim_path, exp_path):
     model = Timing()
     with open(stim_path, "w") as stim, open(exp_path, "w") as exp:
         for n, cycle in enumerate(cycles):
             if not cycle.rst_n:
                 model = Timing()
+                lock_count = model.lock_count
                 remainder = cycle.remainder if cycle.remainder is not None else 0
                 outputs = status_fields(model) + [0, 0]
             else:
@@ -268,6 +331,7 @@ def run(cycles, stim_path, exp_path):
                     model.carry = 0
                 remainder = model.remainder
                 before = status_fields(model)
+                lock_count = model.lock_count
                 _, error, _, _, _ = model.step(lanes_of(cycle), hold_defect=cycle.hold_defect,
                                                hold_settle=cycle.hold_settle, flush=cycle.flush,
                                                cfg=cycle.cfg)
@@ -281,7 +345,7 @@ def run(cycles, stim_path, exp_path):
                       cycle.sample1, cycle.defect, cycle.hold_defect, cycle.hold_settle,
                       remainder, strobe, base, mu] + cfg
             stim.write("c " + " ".join(str(v) for v in fields) + "\n")
-            exp.write("e " + " ".join(str(v) for v in [n] + outputs) + "\n")
+            exp.write(expected_line(n, outputs, lock_count))
 
 
 def main():
@@ -306,6 +370,8 @@ def main():
         cycles = test_track(rng, args.mode, args.offset)
     elif args.test == "track_level":
         cycles = test_track(rng, args.mode, args.offset, level=30.0)
+    elif args.test == "track_exit":
+        cycles = test_track_exit(rng, args.mode, args.offset)
     elif args.test == "noise":
         cycles = test_noise(rng, args.mode, args.offset)
     else:
