@@ -45,29 +45,43 @@ class DetectorCycles:
         return self.scheduled_tentative.get(t)
 
 
+def grid_confirmed(state, sync_found, sync_lost, enable):
+    """grid of the reacquisition flag from the framer's status_o and enable of one cycle."""
+    return int(bool(sync_found or sync_lost or state in (framer_model.SEARCH, framer_model.LOST)
+                    or not enable))
+
+
 class ReacquireFlag:
-    """reacquire_q of the beam: set by a loss of phase lock or a front-end disable, cleared
-    once every enabled loop is locked."""
+    """reacquire_q of the beam: set by a loss of phase lock, a front-end disable or a high LMS
+    error, cleared once every enabled loop is locked and the framer has since confirmed its
+    grid."""
 
     def __init__(self):
         self.phase_lock = 0
+        self.grid_seen = 0
         self.value = 0
 
     def step(self, clear, gain_lock, offset_lock, phase_lock, drift_disable, gain_en=1,
-             offset_en=1, timing_en=1):
+             offset_en=1, timing_en=1, error_high=0, grid=1):
         """Takes the signals of one cycle and returns reacquire_q of that cycle."""
         value = self.value
         if clear:
             self.phase_lock = 0
+            self.grid_seen = 0
             self.value = 0
             return value
         lost = self.phase_lock and not phase_lock and timing_en
         locked = ((gain_lock or not gain_en) and (offset_lock or not offset_en)
                   and (phase_lock or not timing_en))
-        if lost or drift_disable:
+        if lost or drift_disable or error_high:
+            self.grid_seen = 0
             self.value = 1
-        elif locked:
+        elif locked and self.grid_seen:
             self.value = 0
+        elif locked:
+            self.grid_seen = int(bool(grid))
+        else:
+            self.grid_seen = 0
         self.phase_lock = int(bool(phase_lock))
         return value
 
@@ -75,6 +89,7 @@ class ReacquireFlag:
 FADE_AVG_SHIFT = 6
 FADE_BASE_SHIFT = 12
 FADE_MAG_MAX = 63
+REACQ_AVG_SHIFT = 4
 
 
 class FadeFlag:
@@ -96,14 +111,27 @@ class FadeFlag:
         self.level_hit = 0
         self.enabled = 0
         self.value = 0
+        self.reacq_average = 0
+        self.reacq_hit = 0
 
-    def step(self, clear, cfg, gain_code, error, locked, unreliable):
+    @property
+    def error_high(self):
+        """reacq_hit_q of this cycle, which sets the reacquisition flag."""
+        return self.reacq_hit
+
+    def step(self, clear, cfg, gain_code, error, locked, unreliable, reacq_level=0):
         """Takes the signals of one cycle (error is the error_o value when valid, else None)
-        and returns fade_o of that cycle."""
+        and returns fade_o of that cycle. reacq_level is the field of TIM_TRACK."""
         value = self.value
         if clear:
             self.clear()
             return value
+        self.reacq_hit = int(bool(reacq_level
+                                  and self.reacq_average >= reacq_level << (REACQ_AVG_SHIFT - 2)))
+        if unreliable or not locked:
+            self.reacq_average = 0
+        elif self.magnitude_valid:
+            self.reacq_average += self.magnitude - (self.reacq_average >> REACQ_AVG_SHIFT)
         base_load = not self.base_valid and locked and not unreliable
         base_update = (self.base_valid and self.magnitude_valid and not self.value
                        and not unreliable)
@@ -168,6 +196,20 @@ class FramerCycles:
                 appear = max(appear, self.last_out + framer_model.QUEUE_SPACING)
             self.queue.append((appear, beat))
             self.sent += 1
+
+    def state(self):
+        """Sync state on the framer's status_o, before the step of this cycle."""
+        return self.model.state if self.model is not None else framer_model.SEARCH
+
+    def events(self, t):
+        """sync_found and sync_lost on the framer's status_o in cycle t, before the step of
+        cycle t."""
+        if self.model is None or not self.model.events:
+            return 0, 0
+        cycle, events = self.model.events[-1]
+        if cycle != t:
+            return 0, 0
+        return events.sync_found, events.sync_lost
 
     def output(self, t):
         if self.queue and self.queue[0][0] == t:
@@ -268,19 +310,23 @@ class Beam:
         timing_en = settings["timing"].timing_en
         lost = self.reacquire.phase_lock and not timing_status["phase_lock"] and timing_en
         reacquire_set = lost or fe_out.drift_disable
+        framer_state = self.framer.state()
+        sync_found, sync_lost = self.framer.events(t)
+        grid = grid_confirmed(framer_state, sync_found, sync_lost, settings["frame"].enable)
         reacquire = self.reacquire.step(
             downstream_flush, fe_out.gain_lock, fe_out.offset_lock, timing_status["phase_lock"],
-            fe_out.drift_disable, fe_cfg.gain_en, fe_cfg.offset_en, settings["timing"].timing_en)
+            fe_out.drift_disable, fe_cfg.gain_en, fe_cfg.offset_en, settings["timing"].timing_en,
+            error_high=self.fade.error_high, grid=grid)
         locked = ((fe_out.gain_lock or not fe_cfg.gain_en)
                   and (fe_out.offset_lock or not fe_cfg.offset_en)
                   and (timing_status["phase_lock"] or not timing_en))
         fade = self.fade.step(downstream_flush, settings["sova"], fe_out.gain_code & 255,
                               self.posteq.error, locked,
-                              fe_out.defect or reacquire or reacquire_set)
+                              fe_out.defect or reacquire or reacquire_set,
+                              settings["timing"].reacq_level)
         soft_bit, _ = self.detector.step(t, eq, downstream_flush, target, settings["sova"],
                                          int(bool(reacquire or fade)))
         beat = self.framer.output(t)
-        framer_state = self.framer.model.state if self.framer.model is not None else None
         search_en = timing_status["phase_lock"] or not settings["timing"].timing_en
         self.framer.step(t, soft_bit, downstream_flush, settings["frame"], search_en)
         framer_beat = beat

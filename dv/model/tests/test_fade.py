@@ -115,3 +115,69 @@ def test_clear_drops_the_flag_and_the_baseline():
     assert flag.step(1, CFG, 130, 8, 1, 0) == 1
     assert flag.step(0, CFG, 130, 8, 0, 0) == 0
     assert not flag.base_valid and flag.average == 0
+
+
+def run_error_high(flag, errors, level, locked=1, unreliable=0):
+    """error_high of each cycle, taken before the edge as the reacquisition flag takes it."""
+    out = []
+    for error in errors:
+        out.append(flag.error_high)
+        flag.step(0, CFG, 100, error, locked, unreliable, reacq_level=level)
+    return out
+
+
+def test_error_high_average_and_level():
+    # magnitude 63 from cycle 0 joins the average one edge later: 63, 123, 179, 231, 280, 326,
+    # 369, 409, so the level of 63 (252) is passed by the average of cycle 6 and error_high is
+    # 1 in cycle 7
+    flag = FadeFlag()
+    assert run_error_high(flag, [70] * 9, 63) == [0] * 7 + [1] * 2
+    assert flag.reacq_average == 409
+
+    # the average settles at 16 times the magnitude, inside its 10 bits
+    run_error_high(flag, [-80] * 300, 63)
+    assert flag.reacq_average == 1008
+
+    # magnitude 8 settles at exactly 128: level 32 is reached and level 33 is not
+    flag = FadeFlag()
+    assert run_error_high(flag, [8] * 300, 32)[-1] == 1
+    assert flag.reacq_average == 128
+    flag = FadeFlag()
+    assert run_error_high(flag, [8] * 300, 33) == [0] * 300
+
+
+def test_error_high_level_zero_turns_the_test_off():
+    flag = FadeFlag()
+    assert run_error_high(flag, [63] * 300, 0) == [0] * 300
+    assert flag.reacq_average == 1008
+
+
+def test_error_high_average_restarts_on_unreliable_and_unlocked_cycles():
+    for locked, unreliable in ((0, 0), (1, 1), (0, 1)):
+        flag = FadeFlag()
+        run_error_high(flag, [63] * 20, 20)
+        assert flag.error_high
+
+        # cleared at the first such edge, so error_high falls one cycle later
+        assert run_error_high(flag, [63] * 3, 20, locked=locked, unreliable=unreliable) == [1, 1, 0]
+        assert flag.reacq_average == 0
+
+        # restarted from zero: 63 after the first edge back, one cycle after the error
+        run_error_high(flag, [63], 20)
+        assert flag.reacq_average == 63
+
+    # no error on the port leaves the average as it is
+    flag = FadeFlag()
+    run_error_high(flag, [8] * 10, 20)
+    average = flag.reacq_average
+    run_error_high(flag, [None] * 2, 20)
+    assert flag.reacq_average == average + 8 - (average >> 4)
+    run_error_high(flag, [None] * 5, 20)
+    assert flag.reacq_average == average + 8 - (average >> 4)
+
+
+def test_clear_drops_the_error_average():
+    flag = FadeFlag()
+    run_error_high(flag, [63] * 20, 20)
+    flag.step(1, CFG, 100, 63, 1, 0, reacq_level=20)
+    assert flag.reacq_average == 0 and flag.error_high == 0

@@ -1,13 +1,22 @@
 from bittrue import detector as d
-from bittrue.beam import ReacquireFlag
+from bittrue import framer as f
+from bittrue.beam import ReacquireFlag, grid_confirmed
 from test_detector import pr_samples, rll_bits
 
+LOCKED = (0, 1, 1, 1, 0)
+PHASE_LOST = (0, 1, 1, 0, 0)
 
-def run_flag(rows, **enables):
-    """rows are (clear, gain_lock, offset_lock, phase_lock, drift_disable) per cycle; returns
-    reacquire_q in each cycle."""
+
+def run_flag(rows, error_high=None, grid=None, **enables):
+    """rows are (clear, gain_lock, offset_lock, phase_lock, drift_disable) per cycle, with
+    error_high and grid per cycle when given (grid 1 otherwise, a framer with no grid to keep);
+    returns reacquire_q in each cycle."""
     flag = ReacquireFlag()
-    return [flag.step(*row, **enables) for row in rows]
+    out = []
+    for t, row in enumerate(rows):
+        out.append(flag.step(*row, **enables, error_high=error_high[t] if error_high else 0,
+                             grid=grid[t] if grid else 1))
+    return out
 
 
 def test_first_lock_starts_no_span():
@@ -21,19 +30,20 @@ def test_lock_loss_sets_the_flag_until_every_loop_is_locked():
     rows += [locked] * 3
 
     # the loss is seen in cycle 3 and the flag is 1 from cycle 4; the gain loss of cycle 7
-    # changes nothing, and the flag reads 0 from cycle 11, one cycle after all three lock
-    assert run_flag(rows) == [0] * 4 + [1] * 7 + [0] * 2
+    # changes nothing; all three lock in cycle 10, where the grid is seen, and the flag reads
+    # 0 from cycle 12
+    assert run_flag(rows) == [0] * 4 + [1] * 8 + [0]
 
 
 def test_disable_starts_a_span_with_the_lock_bits_already_low():
     # the disable clears both front-end lock bits at the edge at which drift_disable rises
     rows = [(0, 1, 1, 1, 0)] * 2 + [(0, 0, 0, 1, 1)] + [(0, 0, 0, 1, 0)] * 2
-    rows += [(0, 1, 1, 1, 0)] * 2
-    assert run_flag(rows) == [0, 0, 0, 1, 1, 1, 0]
+    rows += [(0, 1, 1, 1, 0)] * 3
+    assert run_flag(rows) == [0, 0, 0, 1, 1, 1, 1, 0]
 
     # a disable with every lock bit low and nothing locked yet still starts a span
-    rows = [(0, 0, 0, 0, 1)] + [(0, 0, 0, 0, 0)] * 2 + [(0, 1, 1, 1, 0)] * 2
-    assert run_flag(rows) == [0, 1, 1, 1, 0]
+    rows = [(0, 0, 0, 0, 1)] + [(0, 0, 0, 0, 0)] * 2 + [(0, 1, 1, 1, 0)] * 3
+    assert run_flag(rows) == [0, 1, 1, 1, 1, 0]
 
 
 def test_front_end_lock_loss_alone_starts_no_span():
@@ -44,11 +54,11 @@ def test_front_end_lock_loss_alone_starts_no_span():
 
 def test_front_end_lock_loss_delays_the_end_of_an_open_span():
     rows = [(0, 1, 1, 1, 0)] * 2 + [(0, 1, 1, 0, 0)] + [(0, 0, 1, 1, 0)] * 3
-    rows += [(0, 1, 1, 1, 0)] * 2
-    assert run_flag(rows) == [0, 0, 0, 1, 1, 1, 1, 0]
+    rows += [(0, 1, 1, 1, 0)] * 3
+    assert run_flag(rows) == [0, 0, 0, 1, 1, 1, 1, 1, 0]
 
     # with the gain loop off, its lock bit does not keep the span open
-    assert run_flag(rows, gain_en=0) == [0, 0, 0, 1, 0, 0, 0, 0]
+    assert run_flag(rows, gain_en=0) == [0, 0, 0, 1, 1, 0, 0, 0, 0]
 
 
 def test_timing_loop_switched_off_starts_no_span():
@@ -66,6 +76,61 @@ def test_datapath_clear_ends_a_span_and_forgets_phase_lock():
     # once phase lock has been seen again, its loss starts a new span
     rows += [(0, 1, 1, 1, 0), (0, 1, 1, 0, 0), (0, 1, 1, 0, 0)]
     assert run_flag(rows)[-3:] == [0, 0, 1]
+
+
+def test_error_high_alone_opens_a_span():
+    # error_high in cycles 2 to 4 while every loop stays locked: the flag is 1 from cycle 3,
+    # the grid of cycle 5 is taken and the flag reads 0 from cycle 7
+    rows = [LOCKED] * 9
+    error_high = [0, 0, 1, 1, 1, 0, 0, 0, 0]
+    assert run_flag(rows, error_high=error_high) == [0, 0, 0, 1, 1, 1, 1, 0, 0]
+
+    # a grid seen while error_high is still up does not count
+    grid = [1, 1, 1, 1, 1, 0, 0, 1, 0]
+    assert run_flag(rows, error_high=error_high, grid=grid) == [0, 0, 0, 1, 1, 1, 1, 1, 1]
+
+    # error_high with the timing loop switched off still opens a span
+    assert run_flag(rows, error_high=error_high, timing_en=0)[3] == 1
+
+
+def test_span_waits_for_the_grid_after_lock():
+    # phase lock is lost in cycle 2 and back from cycle 4; the framer confirms its grid only
+    # in cycle 8, so the flag reads 0 from cycle 10
+    rows = [LOCKED] * 2 + [PHASE_LOST] * 2 + [LOCKED] * 8
+    grid = [0] * 8 + [1] + [0] * 3
+    assert run_flag(rows, grid=grid) == [0] * 3 + [1] * 7 + [0] * 2
+
+    # a grid seen before the loops are locked again is forgotten
+    grid = [0, 0, 1, 1] + [0] * 8
+    assert run_flag(rows, grid=grid) == [0] * 3 + [1] * 9
+
+    # the grid seen while locked is lost with the lock, and a new one is needed
+    rows = [LOCKED] * 2 + [PHASE_LOST] + [LOCKED] * 2 + [(0, 0, 1, 1, 0)] + [LOCKED] * 6
+    grid = [0] * 4 + [1] + [0] * 4 + [1] + [0] * 2
+    assert run_flag(rows, grid=grid) == [0] * 3 + [1] * 8 + [0]
+
+    # a grid that stays up ends the span two cycles after lock
+    rows = [LOCKED] * 2 + [PHASE_LOST] * 2 + [LOCKED] * 4
+    assert run_flag(rows, grid=[1] * 8) == [0] * 3 + [1] * 3 + [0] * 2
+
+
+def test_clear_forgets_a_grid_seen():
+    rows = [LOCKED] * 2 + [PHASE_LOST] + [LOCKED] + [(1, 1, 1, 1, 0)] + [PHASE_LOST]
+    rows += [LOCKED] + [PHASE_LOST] + [LOCKED] * 3
+    grid = [0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0]
+    # the grid of cycle 3 is taken, and the clear of cycle 4 ends the span anyway; the loss of
+    # cycle 7 opens a new span that no later grid closes
+    assert run_flag(rows, grid=grid) == [0, 0, 0, 1, 1, 0, 0, 0, 1, 1, 1]
+
+
+def test_grid_from_the_framer_status():
+    for state in (f.SEARCH, f.LOST):
+        assert grid_confirmed(state, 0, 0, 1) == 1
+    for state in (f.LOCKED, f.FLYWHEEL):
+        assert grid_confirmed(state, 0, 0, 1) == 0
+        assert grid_confirmed(state, 1, 0, 1) == 1
+        assert grid_confirmed(state, 0, 1, 1) == 1
+        assert grid_confirmed(state, 0, 0, 0) == 1
 
 
 def test_reacquire_erases_with_the_guards():

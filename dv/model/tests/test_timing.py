@@ -1,4 +1,5 @@
 import math
+import random
 from dataclasses import replace
 from pathlib import Path
 
@@ -314,3 +315,119 @@ def test_tail_is_64_cycles_at_8x():
     model = tm.Timing()
     model.step(Lanes(valid=1, mode=1), hold_defect=1)
     assert model.tail == 64
+
+
+def counter_update(state, count, good, track_good, **fields):
+    # second stage of one error, with the first stage set by hand
+    model = tm.Timing()
+    model.state = state
+    model.locks_prev = (1, int(state == tm.TRACK))
+    model.lock_count = count
+    model.stage1 = tm.FirstStage(0, 0, good, track_good, False)
+    model.loop(None, False, 0, replace(tm.TimingCfg(), **fields), (2, False, 0))
+    return model.lock_count, model.state
+
+
+def test_lock_counter_in_acquire_uses_the_entry_test():
+    assert counter_update(tm.ACQUIRE, 5, True, False) == (6, tm.ACQUIRE)
+    assert counter_update(tm.ACQUIRE, 5, False, True) == (3, tm.ACQUIRE)
+    assert counter_update(tm.ACQUIRE, 1, False, True) == (0, tm.ACQUIRE)
+    assert counter_update(tm.ACQUIRE, 30, True, False, ph_exit_shift=10) == (31, tm.TRACK)
+
+
+def test_lock_counter_in_track_uses_the_exit_test_and_ceiling():
+    assert counter_update(tm.TRACK, 31, False, True) == (31, tm.TRACK)
+    assert counter_update(tm.TRACK, 31, True, False) == (29, tm.TRACK)
+    assert counter_update(tm.TRACK, 31, False, True, ph_exit_shift=6) == (32, tm.TRACK)
+    assert counter_update(tm.TRACK, 62, False, True, ph_exit_shift=6) == (63, tm.TRACK)
+    assert counter_update(tm.TRACK, 63, False, True, ph_exit_shift=6) == (63, tm.TRACK)
+    assert counter_update(tm.TRACK, 1022, False, True, ph_exit_shift=10) == (1023, tm.TRACK)
+    assert counter_update(tm.TRACK, 1023, False, True, ph_exit_shift=10) == (1023, tm.TRACK)
+    assert counter_update(tm.TRACK, 2, False, True, ph_exit_shift=10) == (3, tm.TRACK)
+
+    # the exit happens at 0 and nowhere else
+    assert counter_update(tm.TRACK, 500, True, False, ph_exit_shift=10) == (498, tm.TRACK)
+    assert counter_update(tm.TRACK, 2, True, False, ph_exit_shift=10) == (0, tm.ACQUIRE)
+    assert counter_update(tm.TRACK, 1, True, False, ph_exit_shift=10) == (0, tm.ACQUIRE)
+
+
+def test_track_ceiling_is_clamped_to_5_to_10():
+    ceilings = [counter_update(tm.TRACK, 2000, False, True, ph_exit_shift=shift)[0]
+                for shift in range(16)]
+    assert ceilings == [31] * 6 + [63, 127, 255, 511] + [1023] * 6
+
+
+def test_lowered_ceiling_takes_effect_on_the_next_passing_error():
+    assert counter_update(tm.TRACK, 200, False, True, ph_exit_shift=6) == (63, tm.TRACK)
+    assert counter_update(tm.TRACK, 200, True, False, ph_exit_shift=6) == (198, tm.TRACK)
+    assert counter_update(tm.TRACK, 1023, False, True, ph_exit_shift=0) == (31, tm.TRACK)
+
+
+def first_stage(error, **fields):
+    model = tm.Timing()
+    model.state = tm.ACQUIRE
+    model.loop((error, 0), False, 0, replace(tm.TimingCfg(), **fields), (2, False, 0))
+    return model.stage1
+
+
+def test_entry_and_exit_thresholds_are_open_bounds():
+    # T_entry = 100 * 2^14 and T_exit = 150 * 2^14
+    fields = {"ph_lock_thr": 100, "ph_exit_thr": 150}
+    for error, good, track_good in ((0, True, True), (100 * 2**14 - 1, True, True),
+                                    (100 * 2**14, False, True), (-100 * 2**14, False, True),
+                                    (-100 * 2**14 + 1, True, True),
+                                    (150 * 2**14 - 1, False, True),
+                                    (150 * 2**14, False, False), (-150 * 2**14, False, False),
+                                    (-150 * 2**14 + 1, False, True)):
+        stage = first_stage(error, **fields)
+        assert (stage.good, stage.track_good) == (good, track_good), error
+
+    # an exit threshold below the entry threshold is taken as it is
+    stage = first_stage(60 * 2**14, ph_lock_thr=100, ph_exit_thr=50)
+    assert (stage.good, stage.track_good) == (True, False)
+
+
+def test_off_grid_count_uses_the_grid_threshold():
+    # with the entry threshold far away, only fd_grid_thr decides whether a residual is off grid
+    for rho, off in ((90 * 2**14 - 1, 0), (90 * 2**14, 1), (-90 * 2**14, 1),
+                     (-90 * 2**14 + 1, 0)):
+        model = tm.Timing()
+        model.stage1 = tm.FirstStage(0, rho, True, True, True)
+        model.loop(None, False, 0, replace(tm.TimingCfg(), ph_lock_thr=20, fd_grid_thr=90),
+                   (2, False, 0))
+        assert (model.used, model.off_grid) == (1, off), rho
+
+
+def exit_spans(shift, thr, losses, seed):
+    # used crossings from a loss of lock at the ceiling to the exit from TRACK, with errors
+    # spread evenly over one bit
+    rng = random.Random(seed)
+    cfg = replace(tm.TimingCfg(), ph_exit_thr=thr, ph_exit_shift=shift)
+    spans = []
+    for _ in range(losses):
+        model = tm.Timing()
+        model.state = tm.TRACK
+        model.locks_prev = (1, 1)
+        model.lock_count = (1 << shift) - 1
+        crossings = 0
+        while model.state == tm.TRACK:
+            model.loop((rng.randrange(-2 * ONE, 2 * ONE), rng.randint(0, 1)), False, 0, cfg,
+                       (2, False, 0))
+            crossings += 1
+        spans.append(crossings - 1)
+    return spans
+
+
+def test_exit_after_a_real_loss_of_lock_takes_the_stated_mean():
+    for shift, thr in ((6, 128), (8, 150), (10, 128)):
+        spans = exit_spans(shift, thr, 30, seed=shift)
+        mean = ((1 << shift) - 1) / (2 - 3 * thr / 256)
+        assert 0.9 * mean < sum(spans) / len(spans) < 1.1 * mean
+
+
+def test_exit_after_a_real_loss_of_lock_within_the_stated_span():
+    for shift, thr in ((6, 128), (8, 150)):
+        spans = exit_spans(shift, thr, 200, seed=shift)
+        bound = 1.5 * ((1 << shift) - 1) / (2 - 3 * thr / 256)
+        late = [span for span in spans if span > bound]
+        assert not late, f"C = {(1 << shift) - 1}, thr = {thr}: {len(late)} of 200 past {bound:.0f}"
