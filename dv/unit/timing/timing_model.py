@@ -175,8 +175,11 @@ def test_random(rng, mode):
     cfg = random_cfg(rng)
     hold = 0
     wave = None
-    for _ in range(30000):
-        if rng.random() < (0.0003 if wave else 0.002):
+
+    # a bit takes twice the cycles at 8x, so read-back spans last longer there
+    slow = 1.0 if mode == 0 else 0.5
+    for _ in range(30000 if mode == 0 else 45000):
+        if rng.random() < (0.0003 * slow if wave else 0.002):
             cfg = lockable_cfg(rng) if wave else random_cfg(rng)
             cfg.timing_en = int(rng.random() < (0.95 if wave else 0.8))
         elif rng.random() < 0.004:
@@ -184,7 +187,7 @@ def test_random(rng, mode):
             cfg = replace(cfg, ph_exit_shift=rng.randint(0, 15), ph_exit_thr=rng.randint(64, 200))
 
         # random samples alternate with read-back spans on which the loop can lock
-        if rng.random() < (0.0002 if wave else 0.0005):
+        if rng.random() < (0.0002 * slow if wave else 0.0005):
             wave = None if wave else Waveform(rng, rng.uniform(-0.02, 0.02),
                                               amplitude=rng.uniform(60.0, 200.0),
                                               noise=rng.uniform(1.0, 8.0))
@@ -196,7 +199,7 @@ def test_random(rng, mode):
         if wave and cycle.valid:
             cycle.sample0 = wave.sample()
             cycle.sample1 = wave.sample() if mode == 0 else 0
-        rate = 0.1 if wave else 1.0
+        rate = 0.1 * slow if wave else 1.0
         if hold == 0 and rng.random() < 0.004 * rate:
             hold = rng.randint(1, 300)
         if hold:
