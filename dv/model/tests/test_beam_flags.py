@@ -1,0 +1,112 @@
+from types import SimpleNamespace
+
+from bittrue import framer as f
+from bittrue.beam import Beam
+from bittrue.preeq import Lanes
+
+
+class Script:
+    """Stands in for the units around the flags of a beam, with lock bits, LMS error and
+    framer status given per cycle."""
+
+    def __init__(self, cycles, phase_lock=None, error=None, state=f.LOCKED, found=()):
+        self.phase_lock = phase_lock or [1] * cycles
+        self.errors = error or [None] * cycles
+        self.state_value = state
+        self.found = found
+        self.erase = []
+        self.cycle = 0
+        self.error = None
+        self.mode = 0
+        self.model = None
+
+    # front end and pre-equalizer
+    def fe_step(self, *args, **kwargs):
+        return SimpleNamespace(gain_lock=1, offset_lock=1, defect=0, drift_disable=0,
+                               gain_code=100, offset_code=0)
+
+    def preeq_step(self, *args, **kwargs):
+        return SimpleNamespace(lanes=Lanes(), mode_flush=0, settle=0, cutoff=0, swap_pending=0)
+
+    def timing_step(self, *args, **kwargs):
+        status = {"phase_lock": self.phase_lock[self.cycle], "freq_lock": 1}
+        return None, None, 0, None, status
+
+    def posteq_step(self, *args, **kwargs):
+        self.error = self.errors[self.cycle]
+        return None, None
+
+    # detector, the reacquire_i of the soft-output unit
+    def detector_step(self, t, eq, flush, target, cfg, reacquire=0):
+        self.erase.append(reacquire)
+        self.cycle += 1
+        return None, None
+
+    def tentative(self, t):
+        return None
+
+    # framer status
+    def state(self):
+        return self.state_value
+
+    def events(self, t):
+        return (1, 0) if t in self.found else (0, 0)
+
+    def output(self, t):
+        return None
+
+    def framer_step(self, *args, **kwargs):
+        pass
+
+
+def scripted_beam(script, reacq_level=0):
+    beam = Beam()
+    beam.registers.write(0x04C, 0x0080_0580 | reacq_level << 24)
+
+    # fade flag off, so that reacquire_i shows the reacquisition flag alone
+    sova = beam.registers.g(0x068)
+    beam.registers.write(0x068, sova & ~(0x3F << 24))
+    beam.registers.write(0x008, 1 << 8)
+    beam.beam_flush = False
+    beam.fe = SimpleNamespace(step=script.fe_step)
+    beam.preeq = SimpleNamespace(step=script.preeq_step, mode=0)
+    beam.timing = SimpleNamespace(step=script.timing_step)
+    beam.posteq = script
+    beam.posteq.step = script.posteq_step
+    beam.detector = SimpleNamespace(step=script.detector_step, tentative=script.tentative)
+    beam.framer = SimpleNamespace(state=script.state, events=script.events,
+                                  output=script.output, step=script.framer_step, model=None)
+    return beam
+
+
+def run(script, cycles, reacq_level=0):
+    beam = scripted_beam(script, reacq_level)
+    for _ in range(cycles):
+        beam.step((0, 0))
+    return script.erase
+
+
+def test_span_ends_after_the_sync_found_of_the_framer():
+    # phase lock is lost in cycle 3 and back in cycle 5; the framer stays locked and its
+    # sync_found pulse is on status_o in cycle 10, so reacquire_i is 1 from cycle 4 to 11
+    phase_lock = [1, 1, 1, 0, 0] + [1] * 11
+    script = Script(16, phase_lock=phase_lock, found={10})
+    assert run(script, 16) == [0] * 4 + [1] * 8 + [0] * 4
+
+    # a framer in SYNC_SEARCH has no grid to keep, so the span ends two cycles after lock
+    script = Script(16, phase_lock=phase_lock, state=f.SEARCH)
+    assert run(script, 16) == [0] * 4 + [1] * 3 + [0] * 9
+
+
+def test_high_lms_error_opens_a_span_from_tim_track():
+    # error 63 from cycle 0: the average passes level 63 (252) in cycle 6 and error_high is
+    # 1 in cycles 7 to 9, so reacquire_i is 1 from cycle 8; the framer has no grid to keep,
+    # so the span ends after cycle 11; the average restarts at the edge of cycle 12 with the
+    # magnitude already registered, one cycle ahead of the first climb, and error_high is 1
+    # again in cycle 18
+    script = Script(22, error=[63] * 22, state=f.SEARCH)
+    assert run(script, 22, reacq_level=63) == [0] * 8 + [1] * 4 + [0] * 7 + [1] * 3
+
+    # level 0, the reset value, turns the test off
+    script = Script(22, error=[63] * 22, state=f.SEARCH)
+    assert run(script, 22) == [0] * 22
