@@ -830,7 +830,9 @@ timing model. The script ``dv/unit/timing/timing_model.py`` writes the stimulus
 of each test and runs the model on it. The remainder follows the NCO of the
 model unless a test sets it, and the strobe flag, ``base`` and ``mu`` are
 formed from it as the NCO forms them. Every run starts with a reset from random
-initial state.
+initial state. The expected outputs also carry the model's lock counter, which
+is no port, and the testbench uses it only to judge whether the stimulus
+reached the cases of its test.
 
 .. list-table::
    :header-rows: 1
@@ -842,10 +844,15 @@ initial state.
        with a qualified sign change from the first cycle on and random
        remainders in the first three cycles, with random settings
    * - ``random``
-     - 30,000 cycles of random lanes with gaps, holds, settling holds,
-       flushes, resets, ``timing_en`` low, random remainders and random
-       settings. Holds are low in the cycles that clear the loop, where the
-       order of the two is not stated.
+     - 30,000 cycles at 4x (45,000 at 8x) of random lanes with gaps, holds,
+       settling holds, flushes, resets, ``timing_en`` low, random remainders
+       and random settings, every ``TIM_TRACK`` field included and
+       ``ph_exit_shift`` also outside 5 to 10. Spans of read-back with
+       settings near the defaults let the loop reach ``TRACK``, where the
+       ceiling and exit threshold alone change often. Holds are low in the
+       cycles that clear the loop, where the order of the two is not stated.
+       The run fails unless a ceiling is lowered below the counter in
+       ``TRACK`` and the loop leaves ``TRACK`` after the counter passed 31.
    * - ``reset_span``
      - resets with ``favg_shift`` 3 to 5 and holds right after some of them,
        so that the span of 6 set by the reset ends above ``favg_shift``
@@ -858,3 +865,8 @@ initial state.
    * - ``noise``
      - wide-band noise that walks the frequency register out of the pull-in
        range, followed by the read-back of ``track`` at -2 %
+   * - ``track_exit``
+     - the read-back of ``track`` with ``ph_exit_thr`` 150 and a ceiling of
+       255, which after lock steps to a frequency 8 % away, so that the
+       counter climbs to the ceiling and then falls to 0 and the loop leaves
+       ``TRACK``
