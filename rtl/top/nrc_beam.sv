@@ -79,6 +79,9 @@ module nrc_beam
   logic loops_locked;
   logic reacquire_set;
   logic reacquire_q;
+  logic error_high;
+  logic grid;
+  logic grid_seen_q;
   lms_error_t lms_error;
   logic fade;
   logic unreliable;
@@ -211,36 +214,51 @@ module nrc_beam
   assign loops_locked = (fe_status_o.gain_lock || !fe_cfg_i.gain_en) &&
       (fe_status_o.offset_lock || !fe_cfg_i.offset_en) &&
       (timing_status_o.phase_lock || !timing_cfg_i.timing_en);
-  assign reacquire_set = lock_lost || fe_status_o.drift_disable;
+  assign reacquire_set = lock_lost || fe_status_o.drift_disable || error_high;
+
+  // the bit stream can be a bit off after a lock loss, so a span ends only once the framer has
+  // checked its grid with the loops locked
+  assign grid = frame_status_o.sync_found || frame_status_o.sync_lost ||
+      (frame_status_o.state == SYNC_SEARCH) || (frame_status_o.state == SYNC_LOST) ||
+      !frame_cfg_i.enable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_lock_q <= 1'b0;
+      grid_seen_q  <= 1'b0;
       reacquire_q  <= 1'b0;
     end else if (datapath_flush) begin
       phase_lock_q <= 1'b0;
+      grid_seen_q  <= 1'b0;
       reacquire_q  <= 1'b0;
     end else begin
       phase_lock_q <= timing_status_o.phase_lock;
       if (reacquire_set) begin
+        grid_seen_q <= 1'b0;
         reacquire_q <= 1'b1;
-      end else if (loops_locked) begin
+      end else if (loops_locked && grid_seen_q) begin
         reacquire_q <= 1'b0;
+      end else if (loops_locked) begin
+        grid_seen_q <= grid;
+      end else begin
+        grid_seen_q <= 1'b0;
       end
     end
   end
 
   // faded span, judged on the signal itself while every loop stays locked
   nrc_beam_fade u_fade (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (datapath_flush),
-      .cfg_i       (sova_cfg_i),
-      .gain_code_i (gain_code_o),
-      .error_i     (lms_error),
-      .locked_i    (loops_locked),
-      .unreliable_i(fe_defect || reacquire_q || reacquire_set),
-      .fade_o      (fade)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (datapath_flush),
+      .cfg_i        (sova_cfg_i),
+      .reacq_level_i(timing_cfg_i.reacq_level),
+      .gain_code_i  (gain_code_o),
+      .error_i      (lms_error),
+      .locked_i     (loops_locked),
+      .unreliable_i (fe_defect || reacquire_q || lock_lost || fe_status_o.drift_disable),
+      .fade_o       (fade),
+      .error_high_o (error_high)
   );
 
   assign unreliable = reacquire_q || fade;
@@ -298,11 +316,19 @@ module nrc_beam
 
   // reacquisition span
   `NRC_ASSERT(a_reacquire_start, !datapath_flush && reacquire_set |=> reacquire_q, clk_i, rst_ni)
-  `NRC_ASSERT(a_reacquire_end, !datapath_flush && !reacquire_set && loops_locked |=> !reacquire_q,
+  `NRC_ASSERT(a_reacquire_end,
+              !datapath_flush && !reacquire_set && loops_locked && grid_seen_q |=> !reacquire_q,
               clk_i, rst_ni)
-  `NRC_ASSERT(a_reacquire_stays, reacquire_q && !datapath_flush && !loops_locked |=> reacquire_q,
+  `NRC_ASSERT(a_reacquire_stays,
+              reacquire_q && !datapath_flush && !(loops_locked && grid_seen_q) |=> reacquire_q,
               clk_i, rst_ni)
   `NRC_ASSERT(a_reacquire_rise, !reacquire_q && !reacquire_set |=> !reacquire_q, clk_i, rst_ni)
   `NRC_ASSERT(a_reacquire_clear, datapath_flush |=> !reacquire_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_grid_seen_rise, !grid_seen_q && !grid |=> !grid_seen_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_grid_seen_drop, datapath_flush || reacquire_set || !loops_locked |=> !grid_seen_q,
+              clk_i, rst_ni)
+  `NRC_ASSERT(a_grid_seen_keep,
+              grid_seen_q && !datapath_flush && !reacquire_set && loops_locked |=> grid_seen_q,
+              clk_i, rst_ni)
 
 endmodule

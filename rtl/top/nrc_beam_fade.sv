@@ -7,11 +7,13 @@ module nrc_beam_fade
     input  logic                    rst_ni,
     input  logic                    flush_i,
     input  sova_cfg_t               cfg_i,
+    input  logic       [       5:0] reacq_level_i,
     input  logic       [GAIN_W-1:0] gain_code_i,
     input  lms_error_t              error_i,
     input  logic                    locked_i,
     input  logic                    unreliable_i,
-    output logic                    fade_o
+    output logic                    fade_o,
+    output logic                    error_high_o
 );
 
   localparam int unsigned MAG_W = 6;
@@ -21,6 +23,9 @@ module nrc_beam_fade
   localparam int unsigned FADE_LEVEL_SHIFT = AVG_SHIFT - 2;
   localparam int unsigned BASE_SHIFT = 12;
   localparam int unsigned BASE_W = GAIN_W + BASE_SHIFT;
+  localparam int unsigned REACQ_SHIFT = 4;
+  localparam int unsigned REACQ_W = MAG_W + REACQ_SHIFT;
+  localparam int unsigned REACQ_LEVEL_SHIFT = REACQ_SHIFT - 2;
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.llr_scale, cfg_i.guard_pre, cfg_i.guard_post};
@@ -132,11 +137,44 @@ module nrc_beam_fade
 
   assign fade_o = fade_q;
 
+  // fast average for the reacquisition flag
+  // it restarts at every unreliable cycle, so a span that closes is not opened again by the
+  // errors that opened it
+  logic [REACQ_W-1:0] reacq_average_q;
+  logic reacq_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reacq_average_q <= '0;
+      reacq_hit_q <= 1'b0;
+    end else if (flush_i) begin
+      reacq_average_q <= '0;
+      reacq_hit_q <= 1'b0;
+    end else begin
+      if (unreliable_i || !locked_i) begin
+        reacq_average_q <= '0;
+      end else if (magnitude_valid_q) begin
+        reacq_average_q <= reacq_average_q + REACQ_W'(magnitude_q) -
+            (reacq_average_q >> REACQ_SHIFT);
+      end
+      reacq_hit_q <= (reacq_level_i != '0) &&
+          (reacq_average_q >= (REACQ_W'(reacq_level_i) << REACQ_LEVEL_SHIFT));
+    end
+  end
+
+  assign error_high_o = reacq_hit_q;
+
   `NRC_ASSERT_KNOWN(a_fade_known, fade_o, clk_i, rst_ni)
   `NRC_ASSERT(a_fade_needs_base, fade_q |-> base_valid_q, clk_i, rst_ni)
   `NRC_ASSERT(a_base_still_in_fade, fade_q && !flush_i |=> $stable(base_q), clk_i, rst_ni)
   `NRC_ASSERT(a_fade_clear, flush_i |=> !fade_q && !base_valid_q, clk_i, rst_ni)
   `NRC_ASSERT(a_average_restart, !locked_i && !unreliable_i |=> average_q == '0, clk_i, rst_ni)
   `NRC_ASSERT(a_average_held, unreliable_i && !flush_i |=> $stable(average_q), clk_i, rst_ni)
+  `NRC_ASSERT_KNOWN(a_error_high_known, error_high_o, clk_i, rst_ni)
+  `NRC_ASSERT(a_reacq_average_restart, unreliable_i || !locked_i |=> reacq_average_q == '0, clk_i,
+              rst_ni)
+  `NRC_ASSERT(a_reacq_average_range, reacq_average_q <= (REACQ_W'(MAG_MAX) << REACQ_SHIFT), clk_i,
+              rst_ni)
+  `NRC_ASSERT(a_error_high_off, reacq_level_i == '0 |=> !reacq_hit_q, clk_i, rst_ni)
 
 endmodule
