@@ -1428,9 +1428,13 @@ of span like a defect span, with the same guards.
   Fade flag. It covers the errors of the faded signal while every loop is
   still locked.
 * A reacquisition span starts when the front end releases the loops after the
-  off-track budget (``drift_disable``) or when the timing loop loses phase
-  lock, and it ends when every enabled loop is locked again (see *Beam
-  datapath*, section Reacquisition flag).
+  off-track budget (``drift_disable``), when the timing loop loses phase lock,
+  or when the short average of the LMS error magnitude reaches
+  ``TIM_TRACK.reacq_level`` (0 turns this test off). It ends when every
+  enabled loop is locked again and the framer has since confirmed its grid by
+  accepting a sync mark or declaring sync loss, or has no grid to keep. The
+  rules, their bound and their cycle timing are given in *Beam datapath*,
+  section Reacquisition flag.
 
 A level change that leaves the SNR high opens no fade span because the error
 stays low, and a steady low SNR opens none because the gain code stays near

@@ -55,8 +55,9 @@ Connections
        ``nrc_sova.reacquire_i``
    * - fade flag
      - ``nrc_beam_fade`` takes ``gain_code_o``, ``nrc_posteq.error_o``,
-       ``locked``, ``unreliable`` (see below) and ``sova_cfg_i`` of the same
-       cycle
+       ``locked``, ``unreliable`` (see below), ``sova_cfg_i`` and
+       ``timing_cfg_i.reacq_level`` of the same cycle, and returns
+       ``fade_q`` and ``error_high``
    * - detected bits
      - ``nrc_sova.bit_o`` feeds ``nrc_framer``, and ``nrc_framer.beat_o``
        feeds ``nrc_outbuf``
@@ -100,7 +101,8 @@ loop is locked and the framer has since confirmed its grid: a mark accepted
 (``sync_found``), a sync loss (``sync_lost``), or a framer with no grid to
 keep (state ``SYNC_SEARCH`` or ``SYNC_LOST``, or framing disabled). A sync
 loss follows ``FRAME_CTRL.loss_limit`` missed marks, so the span lasts at most
-that many frames after the loops lock.
+that many frames after the loops lock. A miss that a defect excuses is not
+counted, so each such miss lengthens the bound by one frame.
 
 A loss of gain or offset lock alone starts no span. The gain loop leaves lock
 whenever it follows a fast change of the level, such as a 6 dB step, and the
@@ -164,6 +166,16 @@ delay. The error of a strobe reaches ``error_high`` 10 to 20 strobes after
 the strobe plus the rise time of the average, so a beam that sets
 ``reacq_level`` needs a ``guard_pre`` that reaches back over both.
 
+The framer's status is registered, and a ``sync_found`` or ``sync_lost``
+pulse lasts one cycle. When it is 1 in cycle *t* and ``locked`` is 1 without
+``set`` in cycles *t* and *t* + 1, ``grid_seen_q`` is 1 in cycle *t* + 1 and
+``reacquire_q`` is 0 from cycle *t* + 2, so the strobe that reaches
+``nrc_sova`` in cycle *t* + 2 is the first that the span no longer marks. A
+pulse that meets a loop out of lock or ``set`` is not kept, and the span then
+waits for the next one. While ``grid`` stays 1 (state ``SYNC_SEARCH`` or
+``SYNC_LOST``, or framing disabled), the span ends in the same way two cycles
+after the first cycle in which ``locked`` is 1.
+
 A disable clears both front-end lock bits at the edge at which
 ``drift_disable`` rises, so a span started by a disable lasts at least until
 both front-end loops lock again. The timing lock bit is cleared by every
@@ -187,6 +199,9 @@ The RTL checks the flag with concurrent assertions in ``nrc_beam``.
        confirmed, and rises only on ``set``
    * - ``a_reacquire_clear``
      - a datapath clear clears it
+   * - ``a_grid_seen_rise``, ``a_grid_seen_drop``, ``a_grid_seen_keep``
+     - ``grid_seen_q`` rises only on ``grid``, is cleared by a clear, ``set``
+       or a loop out of lock, and otherwise stays set while ``locked``
 
 Fade flag
 ---------
@@ -295,6 +310,11 @@ value) turns the test off.
    * - ``a_average_restart``, ``a_average_held``
      - the average is 0 after a cycle out of lock outside an unreliable span, and
        unchanged after an unreliable cycle
+   * - ``a_reacq_average_restart``, ``a_reacq_average_range``
+     - the reacquisition average is 0 after an unreliable cycle or a cycle out
+       of lock, and never exceeds 1,008
+   * - ``a_error_high_off``
+     - ``reacq_hit_q`` is 0 after a cycle with ``reacq_level`` = 0
 
 Settings reach the beam from the register bank, whose timing is given in the
 interface specification.
