@@ -166,8 +166,9 @@ delay. The error of a strobe reaches ``error_high`` 10 to 20 strobes after
 the strobe plus the rise time of the average, so a beam that sets
 ``reacq_level`` needs a ``guard_pre`` that reaches back over both.
 
-The framer's status is registered, and a ``sync_found`` or ``sync_lost``
-pulse lasts one cycle. When it is 1 in cycle *t* and ``locked`` is 1 without
+A ``sync_found`` or ``sync_lost`` pulse of the framer lasts one cycle and
+comes one cycle after its deciding step (see *Sync and framing*, section
+Status). When it is 1 in cycle *t* and ``locked`` is 1 without
 ``set`` in cycles *t* and *t* + 1, ``grid_seen_q`` is 1 in cycle *t* + 1 and
 ``reacquire_q`` is 0 from cycle *t* + 2, so the strobe that reaches
 ``nrc_sova`` in cycle *t* + 2 is the first that the span no longer marks. A
