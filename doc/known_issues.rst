@@ -260,8 +260,15 @@ Weaknesses
        13,430, and unerased errors follow at bits 13,446, 13,489 and 13,539 while the timing
        loop settles. The level is almost back by then, so the gain code stands only about 8
        codes above its baseline and the fade flag stays low. Covering them needs a
-       reacquisition span that outlasts the return of lock by about 128 bits. The bit-true
-       replay agrees.
+       reacquisition span that outlasts the return of lock by about 128 bits. The span now
+       waits for the framer to confirm its grid, but that does not reach far enough. The
+       marks missed while the loop was out of lock count toward ``FRAME_CTRL.loss_limit``, so
+       the framer declares sync loss about 35 bits after lock returns, and the span ends
+       there. The bit-true replay agrees. Replayed in the model with
+       ``TIM_TRACK.reacq_level`` at 24, the span opens again 20 times in the next 1,000 bits
+       (twice at 32, never at 48), but each opening lasts only 3 cycles plus the guards,
+       because the framer is then in ``SYNC_LOST`` and confirms the grid at once. Whether
+       that covers the three errors has not been judged.
    * - erasure in the fade error check
      - The fade error check counts an erased bit as delivered and never as an error, so it
        cannot fail a design that erases too much, and the specification sets no bound on the
