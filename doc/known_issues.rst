@@ -266,7 +266,7 @@ Weaknesses
        the framer declares sync loss about 35 bits after lock returns, and the span ends
        there. The bit-true replay agrees. Replayed in the model with
        ``TIM_TRACK.reacq_level`` at 24, the span opens again 20 times in the next 1,000 bits
-       (twice at 32, never at 48), but each opening lasts only 3 cycles plus the guards,
+       (twice at 32, never at 48), but each opening lasts only 4 cycles plus the guards,
        because the framer is then in ``SYNC_LOST`` and confirms the grid at once. Whether
        that covers the three errors has not been judged.
    * - erasure in the fade error check
