@@ -853,6 +853,8 @@ reached the cases of its test.
        cycles that clear the loop, where the order of the two is not stated.
        The run fails unless a ceiling is lowered below the counter in
        ``TRACK`` and the loop leaves ``TRACK`` after the counter passed 31.
+       One more seed at each rate gives outputs that differ when the ceiling
+       is taken in the first stage rather than the second.
    * - ``reset_span``
      - resets with ``favg_shift`` 3 to 5 and holds right after some of them,
        so that the span of 6 set by the reset ends above ``favg_shift``
