@@ -264,11 +264,13 @@ Weaknesses
        waits for the framer to confirm its grid, but that does not reach far enough. The
        marks missed while the loop was out of lock count toward ``FRAME_CTRL.loss_limit``, so
        the framer declares sync loss about 35 bits after lock returns, and the span ends
-       there. The bit-true replay agrees. Replayed in the model with
-       ``TIM_TRACK.reacq_level`` at 24, the span opens again 20 times in the next 1,000 bits
-       (twice at 32, never at 48), but each opening lasts only 4 cycles plus the guards,
-       because the framer is then in ``SYNC_LOST`` and confirms the grid at once. Whether
-       that covers the three errors has not been judged.
+       there. The bit-true replay agrees. With ``TIM_TRACK.reacq_level`` at 32, written by
+       hand in a run outside the suite, the test passes and its replay agrees, but 4,535 bits
+       of the aligned frames are erased instead of 679. The span then opens again twice after
+       lock returns, each time for 4 cycles plus the guards, because the framer is in
+       ``SYNC_LOST`` and confirms the grid at once. At 24 the errors of the good signal
+       already open spans, and the meter places only 2 of the 15 frames. No test sets the
+       field yet.
    * - erasure in the fade error check
      - The fade error check counts an erased bit as delivered and never as an error, so it
        cannot fail a design that erases too much, and the specification sets no bound on the
