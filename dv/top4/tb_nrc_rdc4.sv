@@ -2170,6 +2170,15 @@ module tb_top4;
       "cal_idle_start": test_cal_idle_start();
       "qmon4": test_qmon4(2);
       "stress_beams4": test_stress_beams4();
+      "xtalk_acq_4x_plus2_15db",
+      "xtalk_acq_4x_plus2_26db",
+      "xtalk_acq_4x_minus2_15db",
+      "xtalk_acq_4x_minus2_26db",
+      "xtalk_acq_8x_plus2_15db",
+      "xtalk_acq_8x_plus2_26db",
+      "xtalk_acq_8x_minus2_15db",
+      "xtalk_acq_8x_minus2_26db":
+      test_xtalk_acq(test_name);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
@@ -2179,5 +2188,6 @@ module tb_top4;
   `include "nrc_tb4_idle_tests.svh"
   `include "nrc_tb4_qmon_tests.svh"
   `include "nrc_tb4_stress.svh"
+  `include "nrc_tb4_xtalk.svh"
 
 endmodule
