@@ -39,7 +39,7 @@ function automatic real channel_number(string path, string key);
 endfunction
 
 // one bank designed for the head, loaded and swapped in by every beam
-task automatic load_head_bank(string case_name);
+task automatic load_head_bank(string case_path);
   string bank_path = {run_dir, "/bank.txt"};
   string command;
   logic [9:0] code;
@@ -47,15 +47,14 @@ task automatic load_head_bank(string case_name);
   int count = 0;
   int fd;
   command = $sformatf(
-      "python3 %s/dv/model/preeq_bank.py %s/dv/tests/cases/%s.json --out %s --seed %0d",
+      "python3 %s/dv/model/preeq_bank.py %s --out %s --seed %0d",
       root_dir,
-      root_dir,
-      case_name,
+      case_path,
       bank_path,
       seed
   );
   $display("bank: %s", command);
-  if ($system(command) != 0) $fatal(1, "pre-equalizer design failed for %s", case_name);
+  if ($system(command) != 0) $fatal(1, "pre-equalizer design failed for %s", case_path);
   fd = $fopen(bank_path, "r");
   if (fd == 0) $fatal(1, "cannot read %s", bank_path);
   while ($fscanf(
@@ -76,7 +75,7 @@ task automatic load_head_bank(string case_name);
 endtask
 
 // settings with every beam idle, the head's bank, then every beam enabled
-task automatic configure_xtalk_read(bit mode, string case_name);
+task automatic configure_xtalk_read(bit mode, string case_path);
   logic [31:0] tim_lock;
   logic [31:0] tim_track;
   logic [31:0] sova;
@@ -99,7 +98,7 @@ task automatic configure_xtalk_read(bit mode, string case_name);
   bus.write_ok(TimTrackAddr, tim_track);
   $display("xtalk_acq: TIM_LOCK %h, TIM_TRACK %h, SOVA %h", tim_lock, tim_track, sova);
   for (int b = 0; b < Beams; b++) write_beam(b, "EVENT_EN", 32'h3F);
-  load_head_bank(case_name);
+  load_head_bank(case_path);
   write_reg("CTRL", 32'h0000_0F00 | mode);
 endtask
 
@@ -107,6 +106,9 @@ endtask
 // from +-2 % and random phase. The beams have no canceller, so the loops see the whole leak.
 task automatic test_xtalk_acq(string name);
   string case_name = {"top4_", name};
+  string case_path = plusarg_string(
+      "case_file", $sformatf("%s/dv/tests/cases/%s.json", root_dir, case_name)
+  );
   bit mode = name_has(name, "_8x_");
   string sign = name_has(name, "_plus2_") ? "+" : "-";
   int cycles_per_bit = mode ? 4 : 2;
@@ -131,15 +133,14 @@ task automatic test_xtalk_acq(string name);
 
   // one channel run gives the four beams of the head
   command = $sformatf(
-      "python3 %s/dv/model/channel.py %s/dv/tests/cases/%s.json --out '%s/beam{beam}' --seed %0d",
+      "python3 %s/dv/model/channel.py %s --out '%s/beam{beam}' --seed %0d",
       root_dir,
-      root_dir,
-      case_name,
+      case_path,
       run_dir,
       seed
   );
   $display("channel: %s", command);
-  if ($system(command) != 0) $fatal(1, "channel model failed for %s", case_name);
+  if ($system(command) != 0) $fatal(1, "channel model failed for %s", case_path);
   max_cycles = 20000;
   for (int b = 0; b < Beams; b++) begin
     string meta = $sformatf("%s/beam%0d.json", run_dir, b);
@@ -154,7 +155,7 @@ task automatic test_xtalk_acq(string name);
   end
   max_cycles += cycle;
 
-  configure_xtalk_read(mode, case_name);
+  configure_xtalk_read(mode, case_path);
   for (int b = 0; b < Beams; b++) afe_open(b, $sformatf("%s/beam%0d.wave", run_dir, b));
   afe_run = '1;
   channel_start = cycle;
