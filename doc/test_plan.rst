@@ -738,7 +738,10 @@ and -2 %, at 4x and at 8x, each configuration with seeds of its own, and
 channels ``top4_acq_plus2.json`` and ``top4_acq_minus2.json``
 (``+cal_cases=top4_acq``), which give two beams per sign and seed. The
 four-beam channels keep the channel model's placement of the first mark in
-the second half of the first frame. It prints the worst and mean first-sync bit per build, mode and
+the second half of the first frame. It also runs the eight ``xtalk_acq_*``
+tests for the same number of seeds, and prints their worst and mean first
+``TRACK`` bit beside the first-sync figures. ``--builds xtalk`` runs these
+alone. It prints the worst and mean first-sync bit per build, mode and
 sign, and it fails when any run is above 3,000 bits, gives no figure or fails
 any other check of its test, and it names each failed run with its first error.
 
@@ -1446,6 +1449,71 @@ fast build. The write or read at the core reset release ended with PSLVERR in ea
 Over the 20 seeds of ``make acquire``, ``cal_acquire`` finds every first sync by bit
 2,027, but 8 runs fail its check because one or two beams reach frequency lock after the
 640 bits of the first three steps and are reported failed (see the known issues).
+
+Acquisition under crosstalk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests ``xtalk_acq_*`` (``dv/top4/nrc_tb4_xtalk.svh``) read a head of four
+adjacent tracks, written by one run of the channel model from
+``top4_xtalk_acq_*.json``. Each beam reads its own track with its own data,
+sync positions and phase, and each neighbouring track leaks into it at -16 dB
+through a response 1.3 times wider than the read response and inverted. The
+outer beams also see the tracks outside the band. Every track runs at the
+head's offset of +2 % or -2 % plus a rate difference of its own of at most
+0.1 %, and each case sets its own skews, whole and fractional, within 8 bits
+either way. The channels are 4,600 bits long with 2,048-bit frames, and the
+first mark of each track falls in the second half of its first frame.
+``nrc_rdc4`` has no canceller instance yet, so these tests measure acquisition
+on the uncancelled signal.
+
+With every beam disabled, the testbench writes the sync mark, frames of 128
+beats, the lock settings below and, into every beam, the pre-equalizer bank
+that ``dv/model/preeq_bank.py`` designs for the case, swapped in with cutoff
+code 8 (for 8x after ``CTRL.mode``). It then enables every beam and starts
+acquisition on all four through ``CAL_CTRL`` with the default limits of the
+sequencer. Plusargs of the field names replace the settings, and
+``+case_file`` replaces the channel case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 20
+
+   * - register
+     - field
+     - value
+   * - ``TIM_LOCK``
+     - ``ph_lock_thr``
+     - 150
+   * - ``TIM_TRACK``
+     - ``ph_exit_thr``, ``ph_exit_shift``
+     - 150, 8
+   * -
+     - ``fd_grid_thr``, ``reacq_level``
+     - 150, 40
+   * - ``SOVA``
+     - ``guard_pre``
+     - 48
+
+``CAL_STATUS`` and the ``STATUS`` of every beam are polled until the first
+source ends, and each poll is placed on the bit grid of the beam's own track
+from the channel timing. One round of polls takes about 60 to 80 core cycles.
+The checks are:
+
+* ``CAL_STATUS.step`` starts at 1, never goes back and reaches 5, and the run
+  ends within 3,200 bits with ``done`` set, ``fail`` clear and every
+  ``CAL_RESULT`` at 0;
+* every beam shows ``phase_lock`` (``TRACK``) by bit 3,000 and in every later
+  poll;
+* the first frame of every beam that matches its own source starts by bit
+  3,000, at most one frame does not match it, the frames keep the sync grid,
+  no full frame comes within 1 error in 8 of a frame of a neighbouring track,
+  and no frame is truncated or overflows;
+* the bit-true replay of all four beams agrees, and a beam that sent no beat
+  is replayed as one that must send none.
+
+Each run prints the first ``TRACK`` bit and the first frame bit of every beam.
+CI runs ``xtalk_acq_4x_plus2_15db`` and ``xtalk_acq_8x_minus2_26db``, and
+``make acquire`` runs all eight cases (4x and 8x, +2 % and -2 %, 15 and 26 dB).
 
 Beams switched under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
