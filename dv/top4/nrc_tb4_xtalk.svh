@@ -115,6 +115,7 @@ task automatic test_xtalk_acq(string name);
   real samples_per_bit[Beams];
   real bit0_time[Beams];
   longint first_track[Beams];
+  longint first_frequency[Beams];
   int track_exits[Beams];
   longint channel_start;
   longint run_end;
@@ -152,6 +153,7 @@ task automatic test_xtalk_acq(string name);
       $fatal(1, "channel timing of beam %0d not readable", b);
     max_cycles = max_cycles < longint'(lines) + 20000 ? longint'(lines) + 20000 : max_cycles;
     first_track[b] = -1;
+    first_frequency[b] = -1;
     track_exits[b] = 0;
   end
   max_cycles += cycle;
@@ -196,6 +198,7 @@ task automatic test_xtalk_acq(string name);
       longint position;
       read_beam(b, "STATUS", value);
       position = longint'((real'(2 * (cycle - channel_start)) - bit0_time[b]) / samples_per_bit[b]);
+      if (value[2] && first_frequency[b] < 0) first_frequency[b] = position;
       if (value[3] && first_track[b] < 0) first_track[b] = position;
       if (!value[3] && first_track[b] >= 0) begin
         if (track_exits[b] == 0 || plusarg_int("exit_log", 0))
@@ -221,8 +224,8 @@ task automatic test_xtalk_acq(string name);
     foreach (meter.frame_position[f]) if (meter.frame_position[f] >= 0 && first < 0) first = f;
     if (first >= 0) first_bit = meter.frame_position[first];
     $display(
-        "xtalk_acq: beam %0d (%s2%%) first TRACK at bit %0d, first frame at source bit %0d, %0d polls out of TRACK after it",
-        b, sign, first_track[b], first_bit, track_exits[b]);
+        "xtalk_acq: beam %0d (%s2%%) first TRACK at bit %0d, first frame at source bit %0d, %0d polls out of TRACK after it, frequency lock at bit %0d",
+        b, sign, first_track[b], first_bit, track_exits[b], first_frequency[b]);
     $display("beam %0d ber: %0d errors in %0d bits, %0d erased, %0d frames aligned, %0d not", b,
              meter.errors, meter.compared, meter.erased, meter.frames_aligned,
              meter.frames_unaligned);
