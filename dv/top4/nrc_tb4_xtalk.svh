@@ -2,12 +2,14 @@
 
 // lock settings for the crosstalk channel
 localparam logic [15:0] TimTrackAddr = 16'h004C;
-localparam int XtalkPhLockThr = 150;
-localparam int XtalkPhExitThr = 150;
-localparam int XtalkPhExitShift = 8;
-localparam int XtalkFdGridThr = 150;
-localparam int XtalkReacqLevel = 40;
-localparam int XtalkGuardPre = 48;
+localparam int XtalkPhLockThr = 170;
+localparam int XtalkPhExitThr = 170;
+localparam int XtalkPhExitShift = 6;
+localparam int XtalkFdGridThr = 160;
+localparam int XtalkReacqLevel = 0;
+localparam int XtalkKpTrackShift = 6;
+localparam int XtalkKiTrackShift = 14;
+localparam int XtalkGuardPre = 16;
 localparam int XtalkFrameBeats = 128;
 localparam int XtalkLimitBits = 3000;
 
@@ -76,9 +78,18 @@ endtask
 
 // settings with every beam idle, the head's bank, then every beam enabled
 task automatic configure_xtalk_read(bit mode, string case_path);
+  logic [31:0] tim_gain;
   logic [31:0] tim_lock;
   logic [31:0] tim_track;
   logic [31:0] sova;
+  tim_gain = {
+    3'b000,
+    5'(plusarg_int("ki_trk_shift", XtalkKiTrackShift)),
+    8'h09,
+    3'b000,
+    5'(plusarg_int("kp_trk_shift", XtalkKpTrackShift)),
+    8'h02
+  };
   tim_lock = {4'h0, 4'hD, 8'(plusarg_int("ph_lock_thr", XtalkPhLockThr)), 8'h80, 8'h06};
   tim_track = {
     2'b00,
@@ -94,9 +105,11 @@ task automatic configure_xtalk_read(bit mode, string case_path);
   write_reg("SYNC_PATTERN", SyncPattern);
   write_reg("FRAME_LEN", XtalkFrameBeats);
   write_reg("SOVA", sova);
+  write_reg("TIM_GAIN", tim_gain);
   write_reg("TIM_LOCK", tim_lock);
   bus.write_ok(TimTrackAddr, tim_track);
-  $display("xtalk_acq: TIM_LOCK %h, TIM_TRACK %h, SOVA %h", tim_lock, tim_track, sova);
+  $display("xtalk_acq: TIM_GAIN %h, TIM_LOCK %h, TIM_TRACK %h, SOVA %h", tim_gain, tim_lock,
+           tim_track, sova);
   for (int b = 0; b < Beams; b++) write_beam(b, "EVENT_EN", 32'h3F);
   load_head_bank(case_path);
   write_reg("CTRL", 32'h0000_0F00 | mode);
