@@ -1467,12 +1467,13 @@ first mark of each track falls in the second half of its first frame.
 on the uncancelled signal.
 
 With every beam disabled, the testbench writes the sync mark, frames of 128
-beats, the lock settings below and, into every beam, the pre-equalizer bank
-that ``dv/model/preeq_bank.py`` designs for the case, swapped in with cutoff
-code 8 (for 8x after ``CTRL.mode``). It then enables every beam and starts
-acquisition on all four through ``CAL_CTRL`` with the default limits of the
-sequencer. Plusargs of the field names replace the settings, and
-``+case_file`` replaces the channel case.
+beats, the settings that *NCO, interpolator and timing loop* (section Lock
+under crosstalk) gives for the crosstalk channel and, into every beam, the
+pre-equalizer bank that ``dv/model/preeq_bank.py`` designs for the case,
+swapped in with cutoff code 8 (for 8x after ``CTRL.mode``). It then enables
+every beam and starts acquisition on all four through ``CAL_CTRL`` with the
+default limits of the sequencer. Plusargs of the field names replace the
+settings, and ``+case_file`` replaces the channel case.
 
 .. list-table::
    :header-rows: 1
@@ -1481,18 +1482,21 @@ sequencer. Plusargs of the field names replace the settings, and
    * - register
      - field
      - value
+   * - ``TIM_GAIN``
+     - ``kp_trk_shift``, ``ki_trk_shift``
+     - 6, 14
    * - ``TIM_LOCK``
      - ``ph_lock_thr``
-     - 150
+     - 170
    * - ``TIM_TRACK``
      - ``ph_exit_thr``, ``ph_exit_shift``
-     - 150, 8
+     - 170, 6
    * -
      - ``fd_grid_thr``, ``reacq_level``
-     - 150, 40
+     - 160, 0
    * - ``SOVA``
      - ``guard_pre``
-     - 48
+     - 16
 
 ``CAL_STATUS`` and the ``STATUS`` of every beam are polled until the first
 source ends, and each poll is placed on the bit grid of the beam's own track
