@@ -1509,7 +1509,9 @@ The checks are:
 * every beam shows ``phase_lock`` (``TRACK``) by bit 3,000 and in every later
   poll;
 * the first frame of every beam that matches its own source starts by bit
-  3,000, at most one frame does not match it, the frames keep the sync grid,
+  3,000, at most one frame does not match it, at most 1 bit in 8 is wrong
+  (a slip inside a frame leaves about half of the later bits wrong), the
+  frames keep the sync grid,
   no full frame comes within 1 error in 8 of a frame of a neighbouring track,
   and no frame is truncated or overflows;
 * the bit-true replay of all four beams agrees, and a beam that sent no beat

@@ -253,6 +253,11 @@ task automatic test_xtalk_acq(string name);
       fail($sformatf("beam %0d: truncation or overflow with a free stream", b));
     if (meter.frames_unaligned > 1)
       fail($sformatf("beam %0d: %0d frames do not match its source", b, meter.frames_unaligned));
+
+    // a slip inside a frame leaves about half of the bits after it wrong
+    if (meter.errors * 8 > meter.compared)
+      fail($sformatf(
+           "beam %0d: %0d errors in %0d bits, more than 1 in 8", b, meter.errors, meter.compared));
     if (grid_breaks(b, frames[b], meter) != 0)
       fail($sformatf("beam %0d: frames left the sync grid", b));
     for (int other = b - 1; other <= b + 1; other += 2)
