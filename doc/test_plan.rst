@@ -1511,9 +1511,8 @@ The checks are:
 * the first frame of every beam that matches its own source starts by bit
   3,000, at most one frame does not match it, at most 1 bit in 8 is wrong
   (a slip inside a frame leaves about half of the later bits wrong), the
-  frames keep the sync grid,
-  no full frame comes within 1 error in 8 of a frame of a neighbouring track,
-  and no frame is truncated or overflows;
+  frames keep the sync grid, no full frame comes within 1 error in 8 of a
+  frame of a neighbouring track, and no frame is truncated or overflows;
 * the bit-true replay of all four beams agrees, and a beam that sent no beat
   is replayed as one that must send none.
 
