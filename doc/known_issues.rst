@@ -30,6 +30,13 @@ Failing tests
        about 30 bits apart (bits 6,735 and 6,765). They come after the gain loop leaves lock
        at about bit 6,670 and before off-track is flagged at about bit 6,944, while the fade
        flag is still low. The bit-true replay agrees.
+   * - ``top4/xtalk_acq_4x_plus2_15db``
+     - A head of four beams at 4x, +2 % and 15 dB with each neighbour at -16 dB and no
+       canceller, under the calibration sequencer with the crosstalk settings of the timing
+       unit. Frequency lock comes at bits 455 to 828 and ``TRACK`` only at bits 1,253 to
+       1,927, so the phase step fails all four beams at bit 904. Beam 0 takes its first
+       frame at bit 3,612, and beams 0, 2 and 3 slip inside a frame. The bit-true replay
+       agrees.
 
 
 Targets missed or not measured

@@ -1520,6 +1520,80 @@ Each run prints the first ``TRACK`` bit and the first frame bit of every beam.
 CI runs ``xtalk_acq_4x_plus2_15db`` and ``xtalk_acq_8x_minus2_26db``, and
 ``make acquire`` runs all eight cases (4x and 8x, +2 % and -2 %, 15 and 26 dB).
 
+``xtalk_acq_8x_minus2_26db`` passes with the runner's seed. Its beams reach
+frequency lock at bits 285 to 397, ``TRACK`` at 504 to 826 and their first
+frames at 1,400 to 1,773. ``xtalk_acq_4x_plus2_15db`` fails. Its beams reach
+``TRACK`` at bits 1,253 to 1,927, after the phase step has failed all four at
+bit 904, beam 0 takes its first frame at bit 3,612, and beams 0, 2 and 3 slip
+inside a frame. One seed of each case (``make acquire`` with
+``ACQUIRE_SEEDS=1``) gave the figures below, and every run failed. The
+bit-true replay agreed in every run.
+
+.. list-table:: One seed of each crosstalk case
+   :header-rows: 1
+   :widths: 22 14 16 18 12 18
+
+   * - case
+     - frequency lock
+     - ``TRACK``
+     - first frame
+     - failed beams
+     - slips, exits
+   * - 4x, +2 %, 15 dB
+     - 290 to 538
+     - 1,639 to 2,218, one beam none
+     - 1,701 to 3,378, one beam none
+     - 0 to 3
+     - 3 beams slip
+   * - 4x, -2 %, 15 dB
+     - 278 to 927
+     - 608 to 4,290
+     - 1,348 and 1,381, two beams none
+     - 0 to 2
+     - 1 beam slips
+   * - 4x, +2 %, 26 dB
+     - 427 to 799
+     - 813 to 1,211
+     - 1,214 to 1,969
+     - 0
+     - 3 beams slip
+   * - 4x, -2 %, 26 dB
+     - 278 to 504
+     - 768 to 1,376
+     - 1,349 to 1,861
+     - 1 and 2
+     - none
+   * - 8x, +2 %, 15 dB
+     - 304 to 745
+     - 861 to 1,875
+     - 1,210 to 1,858
+     - 0 to 3
+     - 3 beams slip
+   * - 8x, -2 %, 15 dB
+     - 529 to 1,483
+     - 2,375 to 4,058
+     - 3,181 to 3,633, one beam none
+     - 0 to 3
+     - 1 beam slips
+   * - 8x, +2 %, 26 dB
+     - 607 to 1,069
+     - 1,006 to 1,713
+     - 1,309 to 3,620
+     - 0 to 3
+     - 1 beam slips
+   * - 8x, -2 %, 26 dB
+     - 331 to 1,152
+     - 596 to 1,715
+     - 1,131 to 1,936
+     - 0, 1 and 3
+     - 1 beam slips
+
+Most beams reach ``TRACK`` later than the phase step allows (bit 820 of the
+count), so the sequencer fails them, although some still take the first mark
+in time. At 15 dB the entry is slow without crosstalk as well. The case at
+4x, +2 % and 15 dB with ``xtalk_db`` removed reached ``TRACK`` at bits 978 to
+1,266 with the reset lock settings, and the phase step failed every beam.
+
 Beams switched under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
