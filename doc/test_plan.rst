@@ -1538,7 +1538,7 @@ bit-true replay agreed in every run.
      - ``TRACK``
      - first frame
      - failed beams
-     - slips, exits
+     - slips
    * - 4x, +2 %, 15 dB
      - 290 to 538
      - 1,639 to 2,218, one beam none
