@@ -1522,7 +1522,9 @@ CI runs ``xtalk_acq_4x_plus2_15db`` and ``xtalk_acq_8x_minus2_26db``, and
 
 ``xtalk_acq_8x_minus2_26db`` passes with the runner's seed. Its beams reach
 frequency lock at bits 285 to 397, ``TRACK`` at 504 to 826 and their first
-frames at 1,400 to 1,773. ``xtalk_acq_4x_plus2_15db`` fails. Its beams reach
+frames at 1,400 to 1,773. With seeds 2 and 4 it fails, because the
+sequencer fails beams whose ``TRACK`` comes late and beams leave ``TRACK``
+after entry. ``xtalk_acq_4x_plus2_15db`` fails. Its beams reach
 ``TRACK`` at bits 1,253 to 1,927, after the phase step has failed all four at
 bit 904, beam 0 takes its first frame at bit 3,612, and beams 0, 2 and 3 slip
 inside a frame. One seed of each case (``make acquire`` with
