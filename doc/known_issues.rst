@@ -35,8 +35,10 @@ Failing tests
        canceller, under the calibration sequencer with the crosstalk settings of the timing
        unit. Frequency lock comes at bits 455 to 828 and ``TRACK`` only at bits 1,253 to
        1,927, so the phase step fails all four beams at bit 904. Beam 0 takes its first
-       frame at bit 3,612, and beams 0, 2 and 3 slip inside a frame. The bit-true replay
-       agrees.
+       frame at bit 3,612, and beams 0, 2 and 3 slip inside a frame. Beam 2 enters
+       ``TRACK`` at about bit 1,572, falls one bit behind its source at about bit 2,050 and
+       three bits by bit 2,435 without leaving ``TRACK``, as a loop locked on a wrong
+       frequency would. The bit-true replay agrees.
 
 
 Targets missed or not measured
