@@ -1,7 +1,9 @@
 // included in tb_top4
 
-// lock settings for the crosstalk channel
+// TIM_TRACK is not in the testbench's register lookup, so its address is given here
 localparam logic [15:0] TimTrackAddr = 16'h004C;
+
+// lock settings for the crosstalk channel
 localparam int XtalkPhLockThr = 170;
 localparam int XtalkPhExitThr = 170;
 localparam int XtalkPhExitShift = 6;
