@@ -38,6 +38,15 @@ Failing tests
        random walk, and its exit time exceeds that span in about 4 % of losses at these
        settings, 1 % at ``C`` = 255 and 150, and 3 % at 255 and 160, so the span holds only
        with a probability that the specification does not state.
+   * - ``top4/xtalk_acq_4x_plus2_15db``
+     - A head of four beams at 4x, +2 % and 15 dB with each neighbour at -16 dB and no
+       canceller, under the calibration sequencer with the crosstalk settings of the timing
+       unit. Frequency lock comes at bits 455 to 828 and ``TRACK`` only at bits 1,253 to
+       1,927, so the phase step fails all four beams at bit 904. Beam 0 takes its first
+       frame at bit 3,612, and beams 0, 2 and 3 slip inside a frame. Beam 2 enters
+       ``TRACK`` at about bit 1,572, falls one bit behind its source at about bit 2,050 and
+       three bits by bit 2,435 without leaving ``TRACK``, as a loop locked on a wrong
+       frequency would. The bit-true replay agrees.
 
 
 Targets missed or not measured

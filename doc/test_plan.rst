@@ -738,7 +738,10 @@ and -2 %, at 4x and at 8x, each configuration with seeds of its own, and
 channels ``top4_acq_plus2.json`` and ``top4_acq_minus2.json``
 (``+cal_cases=top4_acq``), which give two beams per sign and seed. The
 four-beam channels keep the channel model's placement of the first mark in
-the second half of the first frame. It prints the worst and mean first-sync bit per build, mode and
+the second half of the first frame. It also runs the eight ``xtalk_acq_*``
+tests for the same number of seeds, and prints their worst and mean first
+``TRACK`` bit beside the first-sync figures. ``--builds xtalk`` runs these
+alone. It prints the worst and mean first-sync bit per build, mode and
 sign, and it fails when any run is above 3,000 bits, gives no figure or fails
 any other check of its test, and it names each failed run with its first error.
 
@@ -1446,6 +1449,152 @@ fast build. The write or read at the core reset release ended with PSLVERR in ea
 Over the 20 seeds of ``make acquire``, ``cal_acquire`` finds every first sync by bit
 2,027, but 8 runs fail its check because one or two beams reach frequency lock after the
 640 bits of the first three steps and are reported failed (see the known issues).
+
+Acquisition under crosstalk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests ``xtalk_acq_*`` (``dv/top4/nrc_tb4_xtalk.svh``) read a head of four
+adjacent tracks, written by one run of the channel model from
+``top4_xtalk_acq_*.json``. Each beam reads its own track with its own data,
+sync positions and phase, and each neighbouring track leaks into it at -16 dB
+through a response 1.3 times wider than the read response and inverted. The
+outer beams also see the tracks outside the band. Every track runs at the
+head's offset of +2 % or -2 % plus a rate difference of its own of at most
+0.1 %, and each case sets its own skews, whole and fractional, within 8 bits
+either way. The channels are 4,600 bits long with 2,048-bit frames, and the
+first mark of each track falls in the second half of its first frame.
+``nrc_rdc4`` has no canceller instance yet, so these tests measure acquisition
+on the uncancelled signal.
+
+With every beam disabled, the testbench writes the sync mark, frames of 128
+beats, the settings that *NCO, interpolator and timing loop* (section Lock
+under crosstalk) gives for the crosstalk channel and, into every beam, the
+pre-equalizer bank that ``dv/model/preeq_bank.py`` designs for the case,
+swapped in with cutoff code 8 (for 8x after ``CTRL.mode``). It then enables
+every beam and starts acquisition on all four through ``CAL_CTRL`` with the
+default limits of the sequencer. Plusargs of the field names replace the
+settings, and ``+case_file`` replaces the channel case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 20
+
+   * - register
+     - field
+     - value
+   * - ``TIM_GAIN``
+     - ``kp_trk_shift``, ``ki_trk_shift``
+     - 6, 14
+   * - ``TIM_LOCK``
+     - ``ph_lock_thr``
+     - 170
+   * - ``TIM_TRACK``
+     - ``ph_exit_thr``, ``ph_exit_shift``
+     - 170, 6
+   * -
+     - ``fd_grid_thr``, ``reacq_level``
+     - 160, 0
+   * - ``SOVA``
+     - ``guard_pre``
+     - 16
+
+``CAL_STATUS`` and the ``STATUS`` of every beam are polled until the first
+source ends, and each poll is placed on the bit grid of the beam's own track
+from the channel timing. One round of polls takes about 60 to 80 core cycles.
+The checks are:
+
+* ``CAL_STATUS.step`` starts at 1, never goes back and reaches 5, and the run
+  ends within 3,200 bits with ``done`` set, ``fail`` clear and every
+  ``CAL_RESULT`` at 0;
+* every beam shows ``phase_lock`` (``TRACK``) by bit 3,000 and in every later
+  poll;
+* the first frame of every beam that matches its own source starts by bit
+  3,000, at most one frame does not match it, at most 1 bit in 8 is wrong
+  (a slip inside a frame leaves about half of the later bits wrong), the
+  frames keep the sync grid, no full frame comes within 1 error in 8 of a
+  frame of a neighbouring track, and no frame is truncated or overflows;
+* the bit-true replay of all four beams agrees, and a beam that sent no beat
+  is replayed as one that must send none.
+
+Each run prints the first ``TRACK`` bit and the first frame bit of every beam.
+CI runs ``xtalk_acq_4x_plus2_15db`` and ``xtalk_acq_8x_minus2_26db``, and
+``make acquire`` runs all eight cases (4x and 8x, +2 % and -2 %, 15 and 26 dB).
+
+``xtalk_acq_8x_minus2_26db`` passes with the runner's seed. Its beams reach
+frequency lock at bits 285 to 397, ``TRACK`` at 504 to 826 and their first
+frames at 1,400 to 1,773. With seeds 2 and 4 it fails, because the
+sequencer fails beams whose ``TRACK`` comes late and beams leave ``TRACK``
+after entry. ``xtalk_acq_4x_plus2_15db`` fails. Its beams reach
+``TRACK`` at bits 1,253 to 1,927, after the phase step has failed all four at
+bit 904, beam 0 takes its first frame at bit 3,612, and beams 0, 2 and 3 slip
+inside a frame. One seed of each case (``make acquire`` with
+``ACQUIRE_SEEDS=1``) gave the figures below, and every run failed. The
+bit-true replay agreed in every run.
+
+.. list-table:: One seed of each crosstalk case
+   :header-rows: 1
+   :widths: 22 14 16 18 12 18
+
+   * - case
+     - frequency lock
+     - ``TRACK``
+     - first frame
+     - failed beams
+     - slips
+   * - 4x, +2 %, 15 dB
+     - 290 to 538
+     - 1,639 to 2,218, one beam none
+     - 1,701 to 3,378, one beam none
+     - 0 to 3
+     - 3 beams slip
+   * - 4x, -2 %, 15 dB
+     - 278 to 927
+     - 608 to 4,290
+     - 1,348 and 1,381, two beams none
+     - 0 to 2
+     - 1 beam slips
+   * - 4x, +2 %, 26 dB
+     - 427 to 799
+     - 813 to 1,211
+     - 1,214 to 1,969
+     - 0
+     - 3 beams slip
+   * - 4x, -2 %, 26 dB
+     - 278 to 504
+     - 768 to 1,376
+     - 1,349 to 1,861
+     - 1 and 2
+     - none
+   * - 8x, +2 %, 15 dB
+     - 304 to 745
+     - 861 to 1,875
+     - 1,210 to 1,858
+     - 0 to 3
+     - 3 beams slip
+   * - 8x, -2 %, 15 dB
+     - 529 to 1,483
+     - 2,375 to 4,058
+     - 3,181 to 3,633, one beam none
+     - 0 to 3
+     - 1 beam slips
+   * - 8x, +2 %, 26 dB
+     - 607 to 1,069
+     - 1,006 to 1,713
+     - 1,309 to 3,620
+     - 0 to 3
+     - 1 beam slips
+   * - 8x, -2 %, 26 dB
+     - 331 to 1,152
+     - 596 to 1,715
+     - 1,131 to 1,936
+     - 0, 1 and 3
+     - 1 beam slips
+
+Most beams reach ``TRACK`` later than the phase step allows (bit 820 of the
+count), so the sequencer fails them, although some still take the first mark
+in time. At 15 dB the entry is slow without crosstalk as well. The case at
+4x, +2 % and 15 dB with ``xtalk_db`` removed reached ``TRACK`` at bits 978 to
+1,266 with the reset lock settings, and the phase step failed every beam.
 
 Beams switched under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
