@@ -79,6 +79,14 @@ monitor start leave the sequencer from registers.
      - in, out
      - logic
      - ``QM_CTRL`` clear and start, effective
+   * - ``xtc_en_i``, ``xtc_en_o``
+     - in, out
+     - ``cal_xtc_en_t [NUM_BEAMS]``
+     - ``XTC_CTRL.subtract`` and ``adapt`` of every beam, effective
+   * - ``xtc_set_o``
+     - out
+     - logic
+     - sets ``XTC_CTRL.subtract`` and ``adapt`` of every beam
    * - ``qm_status_i``, ``qm_jitter_i``
      - in
      - ``qm_status_t``, logic [15:0]
@@ -355,15 +363,28 @@ sequencer drives these effective values.
      - the beam being swept, otherwise ``QM_CTRL.select``
    * - monitor start
      - the sequencer's only
+   * - canceller subtraction and adaptation of every beam (``nrc_rdc4``)
+     - 0
    * - ``CTRL.mode``, the preset table, unmasked beam enables and loop enables
      - register values, which cannot change
+
+The cancellers of ``nrc_rdc4`` are off for the whole run, so that no beam
+learns the crosstalk of a neighbour's sweep point. ``xtc_set_o`` is high in
+the last busy cycle of a run that ends with ``done`` set, and in no other
+cycle. The register bank then sets ``XTC_CTRL.subtract`` and ``adapt`` of every
+beam at the end of that cycle, so both are 1 from the first cycle in which
+``busy`` is low. A run that is aborted, with or without a restore, sets
+nothing, and the enables return to their register values. Every write of
+``XTC_CTRL`` is refused while ``busy`` is set, so the set never meets a write.
+``XTC_SKEW`` and the taps are not owned.
 
 The register bank refuses (PSLVERR, nothing changes) every write to a register
 that contains an owned field while ``CAL_STATUS.busy`` is set: ``CTRL``,
 ``FE_CTRL``, ``TIM_CTRL``, ``LMS``, ``PEQ_SWAP`` and ``PEQ_SHADOW[k]`` of every
 beam, ``QM_CTRL``, the preset table, and the sequencer's own settings
 ``CAL_TMO_GAIN``, ``CAL_TMO_TIMING``, ``CAL_TMO_LMS``, ``CAL_SETTLE`` and
-``CAL_SWEEP``, which are read live. A write of ``CAL_CTRL`` while busy is
+``CAL_SWEEP``, which are read live, and in ``nrc_rdc4`` ``XTC_CTRL`` of every
+beam. A write of ``CAL_CTRL`` while busy is
 accepted, but it changes nothing except through its abort bit. A beam
 therefore cannot be disabled and the mode cannot change in the middle of a
 run.
@@ -486,8 +507,9 @@ The RTL checks that owned outputs equal the register values while idle, that
 at most one shadow write or swap request is issued per cycle, that no shadow
 write is issued while ``swap_pending`` is high, that no monitor start is
 issued while a swap is pending, that every wait ends within its limit, that
-``busy`` and ``done`` are never set together, and that a restore runs only in
-the sweep after a sweep swap.
+``busy`` and ``done`` are never set together, that a restore runs only in
+the sweep after a sweep swap, and that the canceller set comes only in the
+last cycle of a run that was not aborted.
 
 Test plan
 ---------
@@ -495,7 +517,11 @@ Test plan
 The unit testbench (``dv/unit/calseq``) models the beams' lock indications,
 the pre-equalizer banks and the quality monitor, and takes the expected
 choice from a reference of the sweep written from this page. The ownership
-refusals are tested in the APB testbench (``owned`` tests).
+refusals are tested in the APB testbench (``owned`` tests). In every test a
+monitor drives random canceller enables and checks in every cycle that
+``xtc_en_o`` is 0 while busy and the register value otherwise, and that
+``xtc_set_o`` is high exactly in the last busy cycle of each run that ends
+with ``done``.
 
 .. list-table::
    :header-rows: 1
@@ -504,7 +530,8 @@ refusals are tested in the APB testbench (``owned`` tests).
      - check
    * - ``acquire``
      - enable order, a beam that never reaches phase lock fails with step 4,
-       the step length at its limit, owned fields after the run
+       the step length at its limit, owned fields after the run, exactly one
+       canceller set
    * - ``late_lock``
      - a beam that reaches frequency lock after step 3 and phase lock within
        step 4 passes, and a beam that never locks fails with step 1 when step 4
@@ -518,7 +545,8 @@ refusals are tested in the APB testbench (``owned`` tests).
    * - ``no_valid_point``
      - a beam whose measurements never finish fails with step 6
    * - ``abort``
-     - abort during a load returns every owned field and issues no further write
+     - abort during a load returns every owned field and issues no further
+       write or canceller set
    * - ``abort_restore``
      - abort in mid-sweep after the first swap restores the saved bank and
        cutoff code with the timing of a point, and an abort during the restore

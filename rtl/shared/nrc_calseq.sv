@@ -29,6 +29,9 @@ module nrc_calseq
     output logic            [QM_SELECT_W-1:0] qm_select_o,
     input  logic                              qm_start_i,
     output logic                              qm_start_o,
+    input  cal_xtc_en_t     [  NUM_BEAMS-1:0] xtc_en_i,
+    output cal_xtc_en_t     [  NUM_BEAMS-1:0] xtc_en_o,
+    output logic                              xtc_set_o,
 
     // quality monitor
     input qm_status_t                   qm_status_i,
@@ -629,6 +632,14 @@ module nrc_calseq
                 (busy && write_q[beam].write) |-> !peq_status_i[beam].swap_pending, clk_i, rst_ni)
   end
 
+  // cancellers stay off through the run and are switched on as it ends, so that no beam learns
+  // a neighbour's sweep point
+  for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_xtc_owned
+    assign xtc_en_o[beam] = busy ? '0 : xtc_en_i[beam];
+  end
+
+  assign xtc_set_o = busy && (state_d == CS_IDLE) && done_d;
+
   assign qm_select_o = ((step_q == CAL_STEP_SWEEP) && beam_in_range) ?
       QM_SELECT_W'(beam_q) : qm_select_i;
   assign qm_start_o = busy ? qm_start_q : qm_start_i;
@@ -687,6 +698,8 @@ module nrc_calseq
               clk_i, rst_ni)
   `NRC_ASSERT(a_owned_beams_held, (busy && $past(busy)) |-> (mask_q == $past(mask_q)), clk_i,
               rst_ni)
+  `NRC_ASSERT(a_xtc_set_ends_run, xtc_set_o |=> !busy && done_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_xtc_set_not_aborted, xtc_set_o |-> !abort_i, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_command_known, {start_i, abort_i}, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
 

@@ -81,6 +81,12 @@ package nrc_shared_pkg;
     logic lms_en;
   } cal_loop_en_t;
 
+  // canceller enables of one beam, owned while the sequencer runs
+  typedef struct packed {
+    logic subtract;
+    logic adapt;
+  } cal_xtc_en_t;
+
   typedef struct packed {
     logic busy;
     logic done;

@@ -37,6 +37,11 @@ module nrc_rdc_core
     output logic                  irq_o
 );
 
+  // the canceller needs neighbours, so only a multi-beam build has it
+  localparam bit XTC_EN = NUM_BEAMS > 1;
+
+  typedef xtc_coef_t [XTC_NEIGHBOURS-1:0][XTC_TAPS-1:0] xtc_taps_t;
+
   // resets
   logic core_rst_n;
   logic bus_rst_n;
@@ -154,12 +159,18 @@ module nrc_rdc_core
   peq_coef_t                        [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_shadow_coef;
   peq_coef_t                        [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_active_coef;
   posteq_coef_t                     [NUM_BEAMS-1:0][POSTEQ_TAPS-1:0] posteq_coef;
+  xtc_cfg_t                         [NUM_BEAMS-1:0]                  xtc_cfg;
+  xtc_tap_write_t                   [NUM_BEAMS-1:0]                  xtc_tap_write;
+  xtc_taps_t                        [NUM_BEAMS-1:0]                  xtc_coef;
+  xtc_status_t                      [NUM_BEAMS-1:0]                  xtc_status;
+  logic                                                              xtc_set;
 
   nrc_shared_pkg::shared_settings_t                                  shared_settings;
   nrc_shared_pkg::shared_status_t                                    shared_status;
 
   nrc_regbank #(
       .NUM_BEAMS           (NUM_BEAMS),
+      .XTC_EN              (XTC_EN),
       .DETECT_LATENCY_VALUE(nrc_detect_pkg::DETECT_LATENCY),
       .FRAMER_DELAY_VALUE  (nrc_frame_pkg::FRAME_DELAY_BITS)
   ) u_regbank (
@@ -185,6 +196,9 @@ module nrc_rdc_core
       .fe_beam_cfg_o    (fe_beam_cfg),
       .peq_coef_write_o (peq_coef_write),
       .peq_swap_o       (peq_swap),
+      .xtc_cfg_o        (xtc_cfg),
+      .xtc_tap_write_o  (xtc_tap_write),
+      .xtc_set_i        (xtc_set),
       .fe_status_i      (fe_status),
       .peq_status_i     (peq_status),
       .timing_status_i  (timing_status),
@@ -193,6 +207,8 @@ module nrc_rdc_core
       .peq_shadow_coef_i(peq_shadow_coef),
       .peq_active_coef_i(peq_active_coef),
       .posteq_coef_i    (posteq_coef),
+      .xtc_coef_i       (xtc_coef),
+      .xtc_status_i     (xtc_status),
       .shared_o         (shared_settings),
       .shared_i         (shared_status),
       .irq_o            (core_irq)
@@ -209,6 +225,9 @@ module nrc_rdc_core
   fe_cfg_t                      [                     NUM_BEAMS-1:0] beam_fe_cfg;
   timing_cfg_t                  [                     NUM_BEAMS-1:0] beam_timing_cfg;
   lms_cfg_t                     [                     NUM_BEAMS-1:0] beam_lms_cfg;
+  nrc_shared_pkg::cal_xtc_en_t  [                     NUM_BEAMS-1:0] xtc_en_register;
+  nrc_shared_pkg::cal_xtc_en_t  [                     NUM_BEAMS-1:0] xtc_en;
+  xtc_cfg_t                     [                     NUM_BEAMS-1:0] beam_xtc_cfg;
   logic                         [   nrc_shared_pkg::QM_SELECT_W-1:0] qm_select;
   logic                                                              qm_start;
   logic                         [   nrc_shared_pkg::QM_JITTER_W-1:0] qm_jitter;
@@ -252,6 +271,9 @@ module nrc_rdc_core
       .qm_select_o(qm_select),
       .qm_start_i(shared_settings.qm_start),
       .qm_start_o(qm_start),
+      .xtc_en_i(xtc_en_register),
+      .xtc_en_o(xtc_en),
+      .xtc_set_o(xtc_set),
       .qm_status_i(qm_status),
       .qm_jitter_i(qm_jitter),
       .fe_status_i(fe_status),
@@ -278,6 +300,10 @@ module nrc_rdc_core
       beam_timing_cfg[b].fd_en = loop_en[b].fd_en;
       beam_lms_cfg[b] = lms_cfg;
       beam_lms_cfg[b].lms_en = loop_en[b].lms_en;
+      xtc_en_register[b] = '{subtract: xtc_cfg[b].subtract, adapt: xtc_cfg[b].adapt};
+      beam_xtc_cfg[b] = xtc_cfg[b];
+      beam_xtc_cfg[b].subtract = xtc_en[b].subtract;
+      beam_xtc_cfg[b].adapt = xtc_en[b].adapt;
     end
   end
 
@@ -363,6 +389,13 @@ module nrc_rdc_core
         .beat_o           (beat[b])
     );
   end
+
+  // the beams take the canceller settings once they hold a canceller
+  assign xtc_coef   = '0;
+  assign xtc_status = '0;
+
+  logic unused_xtc;
+  assign unused_xtc = ^{beam_xtc_cfg, xtc_tap_write};
 
   // pprot carries no meaning for this slave
   logic unused_pprot;

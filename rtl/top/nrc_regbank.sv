@@ -5,6 +5,7 @@ module nrc_regbank
   import nrc_reg_pkg::*;
 #(
     parameter int unsigned NUM_BEAMS = 1,
+    parameter bit XTC_EN = 1'b0,
     parameter int unsigned DETECT_LATENCY_VALUE = nrc_reg_pkg::DETECT_LATENCY,
     parameter int unsigned FRAMER_DELAY_VALUE = nrc_reg_pkg::FRAMER_DELAY
 ) (
@@ -36,15 +37,20 @@ module nrc_regbank
     output fe_beam_cfg_t    [NUM_BEAMS-1:0] fe_beam_cfg_o,
     output peq_coef_write_t [NUM_BEAMS-1:0] peq_coef_write_o,
     output peq_swap_t       [NUM_BEAMS-1:0] peq_swap_o,
+    output xtc_cfg_t        [NUM_BEAMS-1:0] xtc_cfg_o,
+    output xtc_tap_write_t  [NUM_BEAMS-1:0] xtc_tap_write_o,
+    input  logic                            xtc_set_i,
 
-    input fe_status_t     [NUM_BEAMS-1:0]                  fe_status_i,
-    input peq_status_t    [NUM_BEAMS-1:0]                  peq_status_i,
-    input timing_status_t [NUM_BEAMS-1:0]                  timing_status_i,
-    input frame_status_t  [NUM_BEAMS-1:0]                  frame_status_i,
-    input outbuf_status_t [NUM_BEAMS-1:0]                  outbuf_status_i,
-    input peq_coef_t      [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_shadow_coef_i,
-    input peq_coef_t      [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_active_coef_i,
-    input posteq_coef_t   [NUM_BEAMS-1:0][POSTEQ_TAPS-1:0] posteq_coef_i,
+    input fe_status_t     [NUM_BEAMS-1:0]                                   fe_status_i,
+    input peq_status_t    [NUM_BEAMS-1:0]                                   peq_status_i,
+    input timing_status_t [NUM_BEAMS-1:0]                                   timing_status_i,
+    input frame_status_t  [NUM_BEAMS-1:0]                                   frame_status_i,
+    input outbuf_status_t [NUM_BEAMS-1:0]                                   outbuf_status_i,
+    input peq_coef_t      [NUM_BEAMS-1:0][      PEQ_TAPS-1:0]               peq_shadow_coef_i,
+    input peq_coef_t      [NUM_BEAMS-1:0][      PEQ_TAPS-1:0]               peq_active_coef_i,
+    input posteq_coef_t   [NUM_BEAMS-1:0][   POSTEQ_TAPS-1:0]               posteq_coef_i,
+    input xtc_coef_t      [NUM_BEAMS-1:0][XTC_NEIGHBOURS-1:0][XTC_TAPS-1:0] xtc_coef_i,
+    input xtc_status_t    [NUM_BEAMS-1:0]                                   xtc_status_i,
 
     // shared units
     output nrc_shared_pkg::shared_settings_t shared_o,
@@ -283,7 +289,11 @@ module nrc_regbank
   logic [NUM_BEAMS-1:0] beam_error;
 
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
-    nrc_regbank_beam u_beam (
+    nrc_regbank_beam #(
+        .XTC_EN   (XTC_EN),
+        .HAS_LOWER(XTC_EN && (b > 0)),
+        .HAS_UPPER(XTC_EN && (b < NUM_BEAMS - 1))
+    ) u_beam (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .access_i         (access_i && beam_hit[b]),
@@ -297,6 +307,9 @@ module nrc_regbank
         .fe_beam_cfg_o    (fe_beam_cfg_o[b]),
         .peq_coef_write_o (peq_coef_write_o[b]),
         .peq_swap_o       (peq_swap_o[b]),
+        .xtc_cfg_o        (xtc_cfg_o[b]),
+        .xtc_tap_write_o  (xtc_tap_write_o[b]),
+        .xtc_set_i        (xtc_set_i),
         .fe_status_i      (fe_status_i[b]),
         .peq_status_i     (peq_status_i[b]),
         .timing_status_i  (timing_status_i[b]),
@@ -305,6 +318,8 @@ module nrc_regbank
         .peq_shadow_coef_i(peq_shadow_coef_i[b]),
         .peq_active_coef_i(peq_active_coef_i[b]),
         .posteq_coef_i    (posteq_coef_i[b]),
+        .xtc_coef_i       (xtc_coef_i[b]),
+        .xtc_status_i     (xtc_status_i[b]),
         .irq_o            (beam_irq[b])
     );
   end

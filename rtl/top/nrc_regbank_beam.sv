@@ -3,7 +3,11 @@
 module nrc_regbank_beam
   import nrc_pkg::*;
   import nrc_reg_pkg::*;
-(
+#(
+    parameter bit XTC_EN = 1'b0,
+    parameter bit HAS_LOWER = 1'b0,
+    parameter bit HAS_UPPER = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -21,16 +25,21 @@ module nrc_regbank_beam
     output fe_beam_cfg_t    fe_beam_cfg_o,
     output peq_coef_write_t peq_coef_write_o,
     output peq_swap_t       peq_swap_o,
+    output xtc_cfg_t        xtc_cfg_o,
+    output xtc_tap_write_t  xtc_tap_write_o,
+    input  logic            xtc_set_i,
 
     // status
-    input fe_status_t                       fe_status_i,
-    input peq_status_t                      peq_status_i,
-    input timing_status_t                   timing_status_i,
-    input frame_status_t                    frame_status_i,
-    input outbuf_status_t                   outbuf_status_i,
-    input peq_coef_t      [   PEQ_TAPS-1:0] peq_shadow_coef_i,
-    input peq_coef_t      [   PEQ_TAPS-1:0] peq_active_coef_i,
-    input posteq_coef_t   [POSTEQ_TAPS-1:0] posteq_coef_i,
+    input fe_status_t                                        fe_status_i,
+    input peq_status_t                                       peq_status_i,
+    input timing_status_t                                    timing_status_i,
+    input frame_status_t                                     frame_status_i,
+    input outbuf_status_t                                    outbuf_status_i,
+    input peq_coef_t      [      PEQ_TAPS-1:0]               peq_shadow_coef_i,
+    input peq_coef_t      [      PEQ_TAPS-1:0]               peq_active_coef_i,
+    input posteq_coef_t   [   POSTEQ_TAPS-1:0]               posteq_coef_i,
+    input xtc_coef_t      [XTC_NEIGHBOURS-1:0][XTC_TAPS-1:0] xtc_coef_i,
+    input xtc_status_t                                       xtc_status_i,
 
     output logic irq_o
 );
@@ -41,6 +50,13 @@ module nrc_regbank_beam
   localparam int unsigned REGION_W = WORD_W - TABLE_INDEX_W;
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
   localparam logic [WORD_W-1:0] COUNTER_FIRST = BEAM_CNT_SYNC_FOUND[WINDOW_OFFSET_W-1:2];
+  localparam int unsigned TAP_SLOT_W = $clog2(XTC_TAP_NEIGHBOUR_STRIDE / 4);
+  localparam logic [XTC_NEIGHBOURS-1:0] NEIGHBOURS = {HAS_UPPER, HAS_LOWER};
+
+  // fields of a missing neighbour are reserved
+  localparam logic [REG_W-1:0] SKEW_WRITABLE = XTC_SKEW_MASK &
+      ({REG_W{HAS_LOWER}} & (REG_W'({XTC_SKEW_FIELD_W{1'b1}}) << XTC_SKEW_LOWER_LSB) |
+       {REG_W{HAS_UPPER}} & (REG_W'({XTC_SKEW_FIELD_W{1'b1}}) << XTC_SKEW_UPPER_LSB));
 
   logic [EVENTS-1:0] event_q;
   logic [EVENTS-1:0] event_en_q;
@@ -51,6 +67,9 @@ module nrc_regbank_beam
   peq_swap_t swap_q;
   logic [REG_W-1:0] rdata_q;
   logic error_q;
+  logic [REG_W-1:0] xtc_ctrl_q;
+  logic [REG_W-1:0] xtc_skew_q;
+  xtc_tap_write_t tap_write_q;
 
   // address decode
   logic [REGION_W-1:0] region;
@@ -61,6 +80,10 @@ module nrc_regbank_beam
   logic [WORD_W-1:0] counter_word;
   logic in_counter;
   logic [REG_W-1:0] write_mask;
+  logic tap_neighbour;
+  logic [TAP_SLOT_W-1:0] tap_index;
+  logic in_xtc_tap;
+  xtc_coef_t tap_value;
 
   assign region = word_i[WORD_W-1:TABLE_INDEX_W];
   assign table_index = word_i[TABLE_INDEX_W-1:0];
@@ -72,6 +95,24 @@ module nrc_regbank_beam
       (table_index < TABLE_INDEX_W'(POSTEQ_TAPS));
   assign counter_word = word_i - COUNTER_FIRST;
   assign in_counter = (counter_word < WORD_W'(COUNTERS));
+
+  // canceller taps, one block of words per neighbour
+  assign tap_neighbour = table_index[TAP_SLOT_W];
+  assign tap_index = table_index[TAP_SLOT_W-1:0];
+  assign in_xtc_tap = XTC_EN && (region == BEAM_XTC_TAP[WINDOW_OFFSET_W-1-:REGION_W]) &&
+      (table_index[TABLE_INDEX_W-1:TAP_SLOT_W+1] == '0) && NEIGHBOURS[tap_neighbour] &&
+      (tap_index < TAP_SLOT_W'(XTC_TAPS));
+
+  always_comb begin
+    tap_value = '0;
+    for (int j = 0; j < XTC_NEIGHBOURS; j++) begin
+      for (int m = 0; m < XTC_TAPS; m++) begin
+        if ((tap_neighbour == j[0]) && (tap_index == TAP_SLOT_W'(m))) begin
+          tap_value = xtc_coef_i[j][m];
+        end
+      end
+    end
+  end
   assign write_mask = strobe_mask(strb_i);
 
   // read mux and error decision
@@ -95,6 +136,8 @@ module nrc_regbank_beam
     end else if (in_posteq_coef) begin
       read_value[POSTEQ_COEF_FIELD_LSB+:POSTEQ_COEF_FIELD_W] = posteq_coef_i[table_index];
       read_only = 1'b1;
+    end else if (in_xtc_tap) begin
+      read_value[XTC_TAP_FIELD_LSB+:XTC_TAP_FIELD_W] = tap_value;
     end else if (in_counter) begin
       read_value = count_q[COUNTER_INDEX_W'(counter_word)];
       read_only  = 1'b1;
@@ -143,6 +186,21 @@ module nrc_regbank_beam
           read_value[OUTBUF_LEVEL_LSB+:OUTBUF_LEVEL_W] = outbuf_status_i.level;
           read_only = 1'b1;
         end
+        BEAM_XTC_CTRL: begin
+          read_value = xtc_ctrl_q;
+          mapped = XTC_EN;
+        end
+        BEAM_XTC_SKEW: begin
+          read_value = xtc_skew_q;
+          mapped = XTC_EN;
+        end
+        BEAM_XTC_STATUS: begin
+          read_value[XTC_STATUS_PRESENT_LSB+:XTC_STATUS_PRESENT_W] =
+              xtc_status_i.present & NEIGHBOURS;
+          read_value[XTC_STATUS_CLEAR_LSB+:XTC_STATUS_CLEAR_W] = xtc_status_i.clear & NEIGHBOURS;
+          mapped = XTC_EN;
+          read_only = 1'b1;
+        end
         default: mapped = 1'b0;
       endcase
     end
@@ -151,8 +209,13 @@ module nrc_regbank_beam
   logic error;
   logic write_ok;
 
+  // the running sequencer owns the canceller enables
+  logic xtc_ctrl_hit;
+
+  assign xtc_ctrl_hit = (word_i == BEAM_XTC_CTRL[WINDOW_OFFSET_W-1:2]);
   assign error = !mapped || (write_i && read_only) ||
-      (write_i && swap_locked && (peq_status_i.swap_pending || owned_i));
+      (write_i && swap_locked && (peq_status_i.swap_pending || owned_i)) ||
+      (write_i && xtc_ctrl_hit && owned_i);
   assign write_ok = access_i && write_i && !error;
 
   // write decode
@@ -170,15 +233,26 @@ module nrc_regbank_beam
   assign clear_write = write_ok && (word_i == BEAM_CNT_CLEAR[WINDOW_OFFSET_W-1:2]);
   assign shadow_write = write_ok && in_peq_shadow;
 
+  logic xtc_ctrl_write;
+  logic xtc_skew_write;
+  logic xtc_tap_write;
+
+  assign xtc_ctrl_write = write_ok && xtc_ctrl_hit;
+  assign xtc_skew_write = write_ok && (word_i == BEAM_XTC_SKEW[WINDOW_OFFSET_W-1:2]);
+  assign xtc_tap_write  = write_ok && in_xtc_tap;
+
   logic [REG_W-1:0] action;
   logic [PEQ_SWAP_CUTOFF_W-1:0] swap_cutoff;
   peq_coef_t shadow_merged;
+  xtc_coef_t tap_merged;
 
   assign action = wdata_i & write_mask;
   assign swap_cutoff = (swap_cutoff_q & ~write_mask[PEQ_SWAP_CUTOFF_LSB+:PEQ_SWAP_CUTOFF_W]) |
       action[PEQ_SWAP_CUTOFF_LSB+:PEQ_SWAP_CUTOFF_W];
   assign shadow_merged = (peq_shadow_coef_i[table_index] & ~write_mask[PEQ_COEF_FIELD_W-1:0]) |
       action[PEQ_COEF_FIELD_W-1:0];
+  assign tap_merged = (tap_value & ~write_mask[XTC_TAP_FIELD_LSB+:XTC_TAP_FIELD_W]) |
+      action[XTC_TAP_FIELD_LSB+:XTC_TAP_FIELD_W];
 
   // events
   logic [EVENTS-1:0] event_source;
@@ -264,6 +338,44 @@ module nrc_regbank_beam
     end
   end
 
+  // canceller registers, nrc_rdc4 only
+  if (XTC_EN) begin : g_xtc
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        xtc_ctrl_q  <= XTC_CTRL_RESET;
+        xtc_skew_q  <= XTC_SKEW_RESET;
+        tap_write_q <= '0;
+      end else begin
+        // the set comes while the sequencer is busy, when every write of XTC_CTRL is refused
+        if (xtc_set_i) begin
+          xtc_ctrl_q[XTC_CTRL_SUBTRACT_LSB] <= 1'b1;
+          xtc_ctrl_q[XTC_CTRL_ADAPT_LSB] <= 1'b1;
+        end else if (xtc_ctrl_write) begin
+          xtc_ctrl_q <= merge_write(xtc_ctrl_q, wdata_i, strb_i, XTC_CTRL_MASK);
+        end
+
+        if (xtc_skew_write) begin
+          xtc_skew_q <= merge_write(xtc_skew_q, wdata_i, strb_i, SKEW_WRITABLE);
+        end
+
+        tap_write_q.write <= xtc_tap_write;
+        if (xtc_tap_write) begin
+          tap_write_q.neighbour <= tap_neighbour;
+          tap_write_q.index <= XTC_TAP_IDX_W'(tap_index);
+          tap_write_q.value <= tap_merged;
+        end
+      end
+    end
+  end else begin : g_no_xtc
+    assign xtc_ctrl_q  = '0;
+    assign xtc_skew_q  = '0;
+    assign tap_write_q = '0;
+
+    logic unused_xtc;
+    assign unused_xtc = ^{xtc_set_i, xtc_coef_i, xtc_status_i, xtc_ctrl_write, xtc_skew_write,
+                          xtc_tap_write, tap_merged};
+  end
+
   // response, one cycle after the access
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,6 +394,14 @@ module nrc_regbank_beam
   assign fe_beam_cfg_o.offset_init = fe_init_q[FE_INIT_OFFSET_LSB+:FE_INIT_OFFSET_W];
   assign peq_coef_write_o = coef_write_q;
   assign peq_swap_o = swap_q;
+  assign xtc_tap_write_o = tap_write_q;
+
+  assign xtc_cfg_o.subtract = xtc_ctrl_q[XTC_CTRL_SUBTRACT_LSB];
+  assign xtc_cfg_o.adapt = xtc_ctrl_q[XTC_CTRL_ADAPT_LSB];
+  assign xtc_cfg_o.mu_shift = xtc_ctrl_q[XTC_CTRL_MU_SHIFT_LSB+:XTC_CTRL_MU_SHIFT_W];
+  assign xtc_cfg_o.leak_shift = xtc_ctrl_q[XTC_CTRL_LEAK_SHIFT_LSB+:XTC_CTRL_LEAK_SHIFT_W];
+  assign xtc_cfg_o.skew[0] = xtc_skew_q[XTC_SKEW_LOWER_LSB+:XTC_SKEW_FIELD_W];
+  assign xtc_cfg_o.skew[1] = xtc_skew_q[XTC_SKEW_UPPER_LSB+:XTC_SKEW_FIELD_W];
   assign irq_o = |(event_q & event_en_q);
 
   // the counter read decode takes one counter per word, in index order
@@ -296,6 +416,8 @@ module nrc_regbank_beam
               rst_ni)
   `NRC_ASSERT(a_no_write_while_pending, coef_write_q.write |-> !$past(peq_status_i.swap_pending),
               clk_i, rst_ni)
+  `NRC_ASSERT(a_tap_write_pulse, xtc_tap_write_o.write |=> !xtc_tap_write_o.write, clk_i, rst_ni)
+  `NRC_ASSERT(a_xtc_ctrl_held, owned_i && !xtc_set_i |=> $stable(xtc_ctrl_q), clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_access_known, access_i, clk_i, rst_ni)
 
 endmodule

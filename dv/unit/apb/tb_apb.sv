@@ -165,6 +165,8 @@ module tb_apb;
   peq_coef_t                        [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_shadow_coef;
   peq_coef_t                        [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_active_coef;
   posteq_coef_t                     [NUM_BEAMS-1:0][POSTEQ_TAPS-1:0] posteq_coef;
+  xtc_cfg_t                         [NUM_BEAMS-1:0]                  xtc_cfg;
+  xtc_tap_write_t                   [NUM_BEAMS-1:0]                  xtc_tap_write;
   nrc_shared_pkg::shared_settings_t                                  shared_settings;
   nrc_shared_pkg::shared_status_t                                    shared_status;
   bit                                                                model_cal_busy = 1'b0;
@@ -200,6 +202,9 @@ module tb_apb;
       .fe_beam_cfg_o    (fe_beam_cfg),
       .peq_coef_write_o (peq_coef_write),
       .peq_swap_o       (peq_swap),
+      .xtc_cfg_o        (xtc_cfg),
+      .xtc_tap_write_o  (xtc_tap_write),
+      .xtc_set_i        (1'b0),
       .fe_status_i      (fe_status),
       .peq_status_i     (peq_status),
       .timing_status_i  (timing_status),
@@ -208,6 +213,8 @@ module tb_apb;
       .peq_shadow_coef_i(peq_shadow_coef),
       .peq_active_coef_i(peq_active_coef),
       .posteq_coef_i    (posteq_coef),
+      .xtc_coef_i       ('0),
+      .xtc_status_i     ('0),
       .shared_o         (shared_settings),
       .shared_i         (shared_status),
       .irq_o            (core_irq)

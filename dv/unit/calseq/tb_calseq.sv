@@ -70,6 +70,8 @@ module tb_calseq;
   logic [3:0] preset_cutoff;
   cal_status_t status;
   cal_result_t [NB-1:0] result;
+  cal_xtc_en_t [NB-1:0] xtc_reg = '0, xtc_en;
+  logic xtc_set;
 
   // preset table, loaded through its register port
   logic tw = 0;
@@ -115,6 +117,9 @@ module tb_calseq;
       .qm_select_o(sel),
       .qm_start_i(qm_start_reg),
       .qm_start_o(qm_start),
+      .xtc_en_i(xtc_reg),
+      .xtc_en_o(xtc_en),
+      .xtc_set_o(xtc_set),
       .qm_status_i(monitor_status),
       .qm_jitter_i(monitor_jitter),
       .fe_status_i(fe_st),
@@ -795,10 +800,53 @@ module tb_calseq;
       default: $fatal(1, "unknown test %s", test);
     endcase
     check("writes while pending", writes_while_pending, 0);
+    check("canceller enable errors", xtc_errors, 0);
+    if (test == "acquire") check("canceller sets after one run", xtc_sets, 1);
+    if (test == "abort") check("canceller sets after an abort", xtc_sets, 0);
     check("monitor start while pending", select_errors, 0);
     if (failures != 0) $fatal(1, "TEST FAILED with %0d errors", failures);
     $display("TEST PASSED");
     $finish;
+  end
+
+  // canceller enables: held at 0 while busy, passed through while idle, and set once in the
+  // last busy cycle of a run that ends done and not aborted
+  int xtc_sets = 0;
+  int xtc_errors = 0;
+  bit busy_before = 0;
+  bit set_before = 0;
+
+  always @(negedge clk) xtc_reg <= cal_xtc_en_t'($urandom);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < NB; b++) begin
+        if (xtc_en[b] !== (status.busy ? 2'b00 : xtc_reg[b])) begin
+          $error("cycle %0d: beam %0d canceller enables %b, busy %b, registers %b", cycle, b,
+                 xtc_en[b], status.busy, xtc_reg[b]);
+          xtc_errors++;
+        end
+      end
+      if (xtc_set === 1'b1 && !status.busy) begin
+        $error("cycle %0d: canceller set while idle", cycle);
+        xtc_errors++;
+      end
+      if (busy_before && !status.busy && (set_before != status.done)) begin
+        $error("cycle %0d: run ended with done %b and canceller set %b", cycle, status.done,
+               set_before);
+        xtc_errors++;
+      end
+      if (set_before && status.busy) begin
+        $error("cycle %0d: still busy after the canceller set", cycle);
+        xtc_errors++;
+      end
+      if (xtc_set === 1'b1) xtc_sets++;
+      busy_before = status.busy;
+      set_before  = (xtc_set === 1'b1);
+    end else begin
+      busy_before = 0;
+      set_before  = 0;
+    end
   end
 
   // cycle watchdog
