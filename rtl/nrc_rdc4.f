@@ -16,6 +16,7 @@ rtl/timing/nrc_nco.sv
 rtl/timing/nrc_interp.sv
 rtl/timing/nrc_timing.sv
 rtl/detect/nrc_posteq.sv
+rtl/detect/nrc_xtc.sv
 rtl/detect/nrc_detect_pkg.sv
 rtl/detect/nrc_viterbi_bm.sv
 rtl/detect/nrc_viterbi_acs.sv

@@ -400,6 +400,17 @@ L = 64. Strobes 0 to L - 1 after a flush give no output, and every later strobe
 gives exactly one. The latency holds for any spacing of strobes, including
 bursts at one per cycle.
 
+In ``nrc_rdc4`` the crosstalk canceller sits in front of the detector, and
+``nrc_sova`` is built with ``TICKED`` = 1 and ``LATENCY`` = 82 (the document
+*Inter-track crosstalk canceller*, section Detection latency). Its input
+``tick_i`` carries the canceller's ``tick_o``, one pulse per post-equalized
+sample, and bit ``k`` leaves exactly 2 cycles after tick k + L. Ticks 0 to
+L - 1 after a flush give no output. The detector itself, the unreliable and
+defect flags and the erasure rule above still follow the strobes on
+``eq_i``. Bit ``k`` is released only after strobe k + 63 has arrived on
+``eq_i``, so every guard is complete. With ``TICKED`` = 0 (``nrc_rdc1``),
+``tick_i`` is not used and L is 64.
+
 The older bit of a step can be read from the re-serializer F = 15 cycles after
 the cycle in which the strobe that completes the step arrives, and the newer
 bit one cycle later. A strobe can arrive every cycle, so the bit is ready when

@@ -20,8 +20,8 @@ A name with the suffix ``_q`` is a register, and its value in a cycle is the
 value it took at the edge that opened that cycle. A primed name (``x'``) is
 the value it takes at the edge that closes the cycle.
 
-Parameter
----------
+Parameters
+----------
 
 The tap count ``TAPS`` defaults to ``POSTEQ_TAPS`` (11), and the rest of this
 document describes that value. A smaller count, from 1 to 10, is set only when
@@ -29,6 +29,9 @@ the unit is laid out on its own at a reduced size. The width of ``coef_o``
 follows it, taps 0 to TAPS - 1 take their initial values from
 ``cfg_i.coef_init``, and the adder tree keeps its three levels and its latency,
 with missing terms taken as zero.
+
+``EXTERNAL_ERROR`` is 0 in ``nrc_rdc1`` and 1 in ``nrc_rdc4``, where the
+crosstalk canceller forms the error (section External error).
 
 Ports
 -----
@@ -75,6 +78,11 @@ All ports are in the core clock domain. Types are from ``nrc_pkg``.
      - in
      - ``tentative_t``
      - one tentative decision per output sample, in order
+   * - ``error_i``
+     - in
+     - ``lms_error_t``
+     - the canceller's error, one per output sample, in order (used only with
+       ``EXTERNAL_ERROR`` = 1)
    * - ``eq_o``
      - out
      - ``eq_sample_t``
@@ -288,6 +296,24 @@ snapshots as above. The other pipeline data registers keep their contents,
 because each stage is written before its valid bit reaches the next one. The
 outputs are therefore 0 with ``eq_o.valid`` low during and after a flush, until
 the next strobe has passed the pipeline.
+
+External error
+--------------
+
+With ``EXTERNAL_ERROR`` = 1 the unit forms no error of its own and ignores
+``tentative_i``. The canceller subtracts its estimate from the output y and
+forms the error from its own output z (the document *Inter-track crosstalk
+canceller*), so ``error_i.value`` is level - z. Every output sample gets
+exactly one error, later and in order, so the pairing works as above with
+``error_i.valid`` in place of ``tentative_i.valid``. The FIFO has 64 entries,
+because the error arrives up to S + P + 34 strobes after its output sample.
+
+A read in cycle t loads ``error_i.value`` into the place of the level of E1,
+with 0 in the place of y, so E2 loads ``error_q`` with ``error_i.value``.
+``bits_q`` is not used. E3 to E5 and every rule of the coefficient update are
+unchanged, so the update is w += 2^-(mu_shift + 16) (level - z) x, which is
+w -= 2^-(mu_shift + 16) e x with e = z - level. The coefficients change at the
+edge that closes cycle t + 4.
 
 Register defaults
 -----------------

@@ -519,6 +519,13 @@ tick *k* + L arrives, and ticks 0 to L - 1 after a flush give no output.
 The latency is 81 with T = 3 and 83 with T = 7. ``BUILD.detect_latency``
 reports 64 in ``nrc_rdc1`` and 64 + ``XTC_LATENCY`` in ``nrc_rdc4``.
 
+Only the release of the bits follows the ticks. The detector, the
+unreliable-strobe and defect flags of ``nrc_sova`` and its erasure guards work
+on the canceller output, so a strobe is unreliable when ``eq_o.defect`` of the
+canceller or ``reacquire_i`` is 1 in the cycle in which its output z arrives.
+Strobe k + 63 of the canceller output always arrives before tick k + L, so
+every guard is complete when bit k leaves.
+
 Registers
 ---------
 

@@ -15,6 +15,8 @@ struct nrc_reg_entry {
 
 #define SCALAR(name, macro) {name, (int)(macro), 0, 1}
 #define ARRAY(name, macro, count) {name, (int)(macro(0)), (int)(macro(1) - macro(0)), count}
+#define NRC_XTC_TAP_LOWER(m) NRC_BEAM_XTC_TAP(0u, m)
+#define NRC_XTC_TAP_UPPER(m) NRC_BEAM_XTC_TAP(1u, m)
 
 static const struct nrc_reg_entry nrc_reg_table[] = {
     SCALAR("ID", NRC_ID_ADDR),
@@ -58,6 +60,11 @@ static const struct nrc_reg_entry nrc_reg_table[] = {
     ARRAY("PEQ_SHADOW", NRC_BEAM_PEQ_SHADOW, 33),
     ARRAY("PEQ_ACTIVE", NRC_BEAM_PEQ_ACTIVE, 33),
     ARRAY("POSTEQ_COEF", NRC_BEAM_POSTEQ_COEF, 11),
+    SCALAR("XTC_CTRL", NRC_BEAM_XTC_CTRL),
+    SCALAR("XTC_SKEW", NRC_BEAM_XTC_SKEW),
+    SCALAR("XTC_STATUS", NRC_BEAM_XTC_STATUS),
+    ARRAY("XTC_TAP_LOWER", NRC_XTC_TAP_LOWER, NRC_XTC_TAPS),
+    ARRAY("XTC_TAP_UPPER", NRC_XTC_TAP_UPPER, NRC_XTC_TAPS),
     SCALAR("CAL_CTRL", NRC_CAL_CTRL_ADDR),
     SCALAR("CAL_STATUS", NRC_CAL_STATUS_ADDR),
     SCALAR("CAL_SWEEP", NRC_CAL_SWEEP_ADDR),

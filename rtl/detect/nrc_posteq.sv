@@ -3,7 +3,8 @@
 module nrc_posteq
   import nrc_pkg::*;
 #(
-    parameter int unsigned TAPS = POSTEQ_TAPS
+    parameter int unsigned TAPS = POSTEQ_TAPS,
+    parameter bit EXTERNAL_ERROR = 1'b0
 ) (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -16,6 +17,7 @@ module nrc_posteq
     input  hold_t        hold_i,
     input  strobe_t      strobe_i,
     input  tentative_t   tentative_i,
+    input  lms_error_t   error_i,
     output eq_sample_t   eq_o,
     output lms_error_t   error_o,
     output posteq_coef_t coef_o     [TAPS]
@@ -36,7 +38,7 @@ module nrc_posteq
   localparam int unsigned EPROD_W = ERR_W + X_W;
   localparam int unsigned STEP_W = EPROD_W + COEF_FRAC;
   localparam int unsigned UPD_W = STEP_W + 2;
-  localparam int unsigned FIFO_DEPTH = 32;
+  localparam int unsigned FIFO_DEPTH = EXTERNAL_ERROR ? POSTEQ_STORE_DEPTH_XTC : 32;
   localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned SNAP_W = 7;
   localparam int unsigned PAIRS = (TAPS + 1) / 2;
@@ -87,6 +89,7 @@ module nrc_posteq
   logic [PTR_W:0] count_q;
   entry_t head;
   logic push;
+  logic pop_request;
   logic pop;
   logic full;
   logic write;
@@ -228,7 +231,8 @@ module nrc_posteq
 
   // pairing fifo, written with each output and read with each decision
   assign push = filter_valid_q[7];
-  assign pop = tentative_i.valid && (count_q != '0);
+  assign pop_request = EXTERNAL_ERROR ? error_i.valid : tentative_i.valid;
+  assign pop = pop_request && (count_q != '0);
   assign full = count_q == (PTR_W + 1)'(FIFO_DEPTH);
   assign write = push && (!full || pop);
   assign head = fifo_q[read_ptr_q];
@@ -316,7 +320,7 @@ module nrc_posteq
       bits_q <= '0;
       for (int i = 0; i < TAPS; i++) decision_window_q[i] <= '0;
     end else if (pop) begin
-      bits_q <= {bits_q[2:0], tentative_i.bit_value};
+      bits_q <= EXTERNAL_ERROR ? '0 : {bits_q[2:0], tentative_i.bit_value};
       decision_window_q[0] <= head.x;
       for (int i = 1; i < TAPS; i++) decision_window_q[i] <= decision_window_q[i-1];
     end
@@ -336,10 +340,16 @@ module nrc_posteq
         update_term_q[i] <= '0;
       end
     end else begin
+      // an external error is already level - z and passes E2 unchanged
       if (pop) begin
         error_defect_q[1] <= head.defect;
-        paired_sample_q <= head.y;
-        paired_level_q <= level;
+        if (EXTERNAL_ERROR) begin
+          paired_sample_q <= '0;
+          paired_level_q  <= LEVEL_W'(error_i.value);
+        end else begin
+          paired_sample_q <= head.y;
+          paired_level_q  <= level;
+        end
       end
 
       if (error_valid_q[1]) begin
@@ -455,13 +465,22 @@ module nrc_posteq
     return EQ_W'(rounded >>> COEF_FRAC);
   endfunction
 
+  // the other source of the error is left open
+  if (EXTERNAL_ERROR) begin : gen_external
+    logic unused_tentative;
+    assign unused_tentative = ^{tentative_i, level, head.y};
+  end else begin : gen_internal
+    logic unused_error;
+    assign unused_error = ^error_i;
+  end
+
   // the pipeline has three tree levels and the initial values come from the package table
   if (TAPS < 1 || TAPS > POSTEQ_TAPS || OCTETS > 2) begin : gen_taps_check
     $fatal(1, "nrc_posteq: TAPS out of range");
   end
 
   `NRC_ASSERT(fifo_no_overflow, !(push && !write), clk_i, rst_ni)
-  `NRC_ASSERT(fifo_no_underflow, !(tentative_i.valid && (count_q == '0)), clk_i, rst_ni)
+  `NRC_ASSERT(fifo_no_underflow, !(pop_request && (count_q == '0)), clk_i, rst_ni)
   `NRC_ASSERT(fifo_count_bounded, count_q <= (PTR_W + 1)'(FIFO_DEPTH), clk_i, rst_ni)
   `NRC_ASSERT(output_follows_strobe, eq_o.valid == $past(filter_valid_q[7]) || $past(flush_i),
               clk_i, rst_ni)

@@ -3,13 +3,17 @@
 module nrc_sova
   import nrc_pkg::*;
   import nrc_detect_pkg::*;
-(
+#(
+    parameter int unsigned LATENCY = DETECT_LATENCY,
+    parameter bit TICKED = 1'b0
+) (
     input  logic        clk_i,
     input  logic        rst_ni,
     input  logic        flush_i,
     input  target_cfg_t target_i,
     input  sova_cfg_t   cfg_i,
     input  eq_sample_t  eq_i,
+    input  logic        tick_i,
     input  logic        reacquire_i,
     input  acs_step_t   step_i,
     input  best_state_t best_i,
@@ -47,13 +51,17 @@ module nrc_sova
   );
 
   // guard, llr and re-serializer
-  nrc_sova_output u_output (
+  nrc_sova_output #(
+      .LATENCY(LATENCY),
+      .TICKED (TICKED)
+  ) u_output (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
       .min_run3_i (min_run3_q),
       .cfg_i      (cfg_i),
       .eq_i       (eq_i),
+      .tick_i     (tick_i),
       .reacquire_i(reacquire_i),
       .valid_i    (path_valid),
       .bit_i      (path_bit),

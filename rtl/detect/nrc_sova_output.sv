@@ -3,13 +3,17 @@
 module nrc_sova_output
   import nrc_pkg::*;
   import nrc_detect_pkg::*;
-(
+#(
+    parameter int unsigned LATENCY = DETECT_LATENCY,
+    parameter bit TICKED = 1'b0
+) (
     input  logic       clk_i,
     input  logic       rst_ni,
     input  logic       flush_i,
     input  logic       min_run3_i,
     input  sova_cfg_t  cfg_i,
     input  eq_sample_t eq_i,
+    input  logic       tick_i,
     input  logic       reacquire_i,
     input  logic       valid_i,
     input  logic       bit_i,
@@ -17,7 +21,7 @@ module nrc_sova_output
     output soft_bit_t  bit_o
 );
 
-  localparam int unsigned FILL_W = $clog2(DETECT_LATENCY + 1);
+  localparam int unsigned FILL_W = $clog2(LATENCY + 1);
   localparam int unsigned MAG_MAX = LLR_MAX;
 
   logic unused_sample;
@@ -121,59 +125,180 @@ module nrc_sova_output
 
   // strobe count, unreliable and defect histories, erasure window
   logic accept;
-  logic [FILL_W-1:0] fill_q;
-  logic [DEFECT_HIST-1:0] history_q;
-  logic [DETECT_LATENCY:0] defect_history_q;
-  logic [DEFECT_HIST-1:0] mask_d;
-  logic [DEFECT_HIST-1:0] mask_q;
+  logic count_accept;
   logic pop_q;
+  logic erasure;
+  logic bit_defect;
 
   assign accept = eq_i.valid && !flush_i;
 
-  always_comb begin
-    for (int i = 0; i < DEFECT_HIST; i++) begin
-      mask_d[i] = (i + int'(cfg_i.guard_pre) >= DETECT_LATENCY) &&
-          (i <= DETECT_LATENCY + int'(cfg_i.guard_post));
+  if (!TICKED) begin : g_strobes
+    logic [FILL_W-1:0] fill_q;
+    logic [DEFECT_HIST-1:0] history_q;
+    logic [DETECT_LATENCY:0] defect_history_q;
+    logic [DEFECT_HIST-1:0] mask_d;
+    logic [DEFECT_HIST-1:0] mask_q;
+
+    assign count_accept = accept;
+
+    // without ticks the latency is the detector's own
+    if (LATENCY != DETECT_LATENCY) begin : g_latency_check
+      $fatal(1, "nrc_sova_output: LATENCY needs TICKED");
     end
+
+    always_comb begin
+      for (int i = 0; i < DEFECT_HIST; i++) begin
+        mask_d[i] = (i + int'(cfg_i.guard_pre) >= DETECT_LATENCY) &&
+            (i <= DETECT_LATENCY + int'(cfg_i.guard_post));
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fill_q           <= '0;
+        history_q        <= '0;
+        defect_history_q <= '0;
+        mask_q           <= '0;
+        pop_q            <= 1'b0;
+      end else begin
+        mask_q <= mask_d;
+        if (flush_i) begin
+          fill_q           <= '0;
+          history_q        <= '0;
+          defect_history_q <= '0;
+          pop_q            <= 1'b0;
+        end else begin
+          pop_q <= accept && (fill_q == FILL_W'(DETECT_LATENCY));
+          if (accept) begin
+            history_q <= {history_q[DEFECT_HIST-2:0], eq_i.defect || reacquire_i};
+            defect_history_q <= {defect_history_q[DETECT_LATENCY-1:0], eq_i.defect};
+            if (fill_q != FILL_W'(DETECT_LATENCY)) fill_q <= fill_q + 1'b1;
+          end
+        end
+      end
+    end
+
+    assign erasure = |(history_q & mask_q);
+    assign bit_defect = defect_history_q[DETECT_LATENCY];
+
+    logic unused_tick;
+    assign unused_tick = tick_i;
+
+    `NRC_ASSERT(unreliable_erased, pop_q && !flush_i && history_q[DETECT_LATENCY] |=> bit_o.erasure,
+                clk_i, rst_ni)
+  end else begin : g_ticks
+    // the histories follow the detector's own strobes and the bits leave on the ticks. Each
+    // bit's erasure and defect flag are decided once the strobes of the widest guard after it
+    // have arrived, and wait in a small queue for the tick that releases the bit.
+    localparam int unsigned WINDOW = 2 * GUARD_MAX + 1;
+    localparam int unsigned GUARD_FILL_W = $clog2(GUARD_MAX + 1);
+    localparam int unsigned DECISION_DEPTH = 16;
+    localparam int unsigned DECISION_PTR_W = $clog2(DECISION_DEPTH);
+
+    typedef struct packed {
+      logic erasure;
+      logic defect;
+    } decision_t;
+
+    logic [GUARD_FILL_W-1:0] strobe_fill_q;
+    logic [FILL_W-1:0] tick_fill_q;
+    logic [WINDOW-1:0] history_q;
+    logic [GUARD_MAX:0] defect_history_q;
+    logic [WINDOW-1:0] mask_d;
+    logic [WINDOW-1:0] mask_q;
+    logic decide_q;
+    logic tick_accept;
+    decision_t decision_q[DECISION_DEPTH];
+    logic [DECISION_PTR_W:0] decision_write_q;
+    logic [DECISION_PTR_W:0] decision_read_q;
+    decision_t decision_head;
+
+    assign tick_accept  = tick_i && !flush_i;
+    assign count_accept = tick_accept;
+
+    always_comb begin
+      for (int i = 0; i < WINDOW; i++) begin
+        mask_d[i] = (i + int'(cfg_i.guard_pre) >= GUARD_MAX) &&
+            (i <= GUARD_MAX + int'(cfg_i.guard_post));
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        strobe_fill_q    <= '0;
+        tick_fill_q      <= '0;
+        history_q        <= '0;
+        defect_history_q <= '0;
+        mask_q           <= '0;
+        decide_q         <= 1'b0;
+        pop_q            <= 1'b0;
+        decision_write_q <= '0;
+        decision_read_q  <= '0;
+      end else begin
+        mask_q <= mask_d;
+        if (flush_i) begin
+          strobe_fill_q    <= '0;
+          tick_fill_q      <= '0;
+          history_q        <= '0;
+          defect_history_q <= '0;
+          decide_q         <= 1'b0;
+          pop_q            <= 1'b0;
+          decision_write_q <= '0;
+          decision_read_q  <= '0;
+        end else begin
+          decide_q <= accept && (strobe_fill_q == GUARD_FILL_W'(GUARD_MAX));
+          if (accept) begin
+            history_q <= {history_q[WINDOW-2:0], eq_i.defect || reacquire_i};
+            defect_history_q <= {defect_history_q[GUARD_MAX-1:0], eq_i.defect};
+            if (strobe_fill_q != GUARD_FILL_W'(GUARD_MAX)) strobe_fill_q <= strobe_fill_q + 1'b1;
+          end
+          pop_q <= tick_accept && (tick_fill_q == FILL_W'(LATENCY));
+          if (tick_accept && (tick_fill_q != FILL_W'(LATENCY))) tick_fill_q <= tick_fill_q + 1'b1;
+          if (decide_q) decision_write_q <= decision_write_q + 1'b1;
+          if (pop_q) decision_read_q <= decision_read_q + 1'b1;
+        end
+      end
+    end
+
+    // entries need no reset, the pointers guard every read
+    always_ff @(posedge clk_i) begin
+      if (decide_q) begin
+        decision_q[decision_write_q[DECISION_PTR_W-1:0]] <= '{
+            erasure: |(history_q & mask_q),
+            defect: defect_history_q[GUARD_MAX]
+        };
+      end
+    end
+
+    assign decision_head = decision_q[decision_read_q[DECISION_PTR_W-1:0]];
+    assign erasure = decision_head.erasure;
+    assign bit_defect = decision_head.defect;
+
+    `NRC_ASSERT(decision_ready, pop_q |-> (decision_write_q != decision_read_q), clk_i, rst_ni)
+    `NRC_ASSERT(decision_room,
+                decide_q |-> (decision_write_q != {
+                              ~decision_read_q[DECISION_PTR_W], decision_read_q[DECISION_PTR_W-1:0]
+                              }) || pop_q,
+                clk_i, rst_ni)
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_q           <= '0;
-      history_q        <= '0;
-      defect_history_q <= '0;
-      mask_q           <= '0;
-      pop_q            <= 1'b0;
-      write_ptr_q      <= '0;
-      read_ptr_q       <= '0;
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+    end else if (flush_i) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
     end else begin
-      mask_q <= mask_d;
-      if (flush_i) begin
-        fill_q           <= '0;
-        history_q        <= '0;
-        defect_history_q <= '0;
-        pop_q            <= 1'b0;
-        write_ptr_q      <= '0;
-        read_ptr_q       <= '0;
-      end else begin
-        pop_q <= accept && (fill_q == FILL_W'(DETECT_LATENCY));
-        if (accept) begin
-          history_q <= {history_q[DEFECT_HIST-2:0], eq_i.defect || reacquire_i};
-          defect_history_q <= {defect_history_q[DETECT_LATENCY-1:0], eq_i.defect};
-          if (fill_q != FILL_W'(DETECT_LATENCY)) fill_q <= fill_q + 1'b1;
-        end
-        if (scale_valid_q) write_ptr_q <= write_ptr_q + 1'b1;
-        if (pop_q) read_ptr_q <= read_ptr_q + 1'b1;
-      end
+      if (scale_valid_q) write_ptr_q <= write_ptr_q + 1'b1;
+      if (pop_q) read_ptr_q <= read_ptr_q + 1'b1;
     end
   end
 
   // output
   entry_t head;
-  logic   erasure;
 
-  assign head    = fifo_q[read_ptr_q[FIFO_PTR_W-1:0]];
-  assign erasure = |(history_q & mask_q);
+  assign head = fifo_q[read_ptr_q[FIFO_PTR_W-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,7 +311,7 @@ module nrc_sova_output
         bit_o.bit_value <= head.bit_value;
         bit_o.llr       <= erasure ? '0 : head.llr;
         bit_o.erasure   <= erasure;
-        bit_o.defect    <= defect_history_q[DETECT_LATENCY];
+        bit_o.defect    <= bit_defect;
       end
     end
   end
@@ -196,8 +321,6 @@ module nrc_sova_output
   `NRC_ASSERT(no_overflow, scale_valid_q |-> !fifo_full || pop_q, clk_i, rst_ni)
 
   // erasures
-  `NRC_ASSERT(unreliable_erased, pop_q && !flush_i && history_q[DETECT_LATENCY] |=> bit_o.erasure,
-              clk_i, rst_ni)
   `NRC_ASSERT(erased_llr_zero, bit_o.valid && bit_o.erasure |-> bit_o.llr == '0, clk_i, rst_ni)
   `NRC_ASSERT(defect_erased, bit_o.valid && bit_o.defect |-> bit_o.erasure, clk_i, rst_ni)
 
@@ -207,7 +330,7 @@ module nrc_sova_output
   logic [2:0] check_count_q;
   logic check_due;
 
-  assign check_due = accept && (check_fill_q == FILL_W'(DETECT_LATENCY));
+  assign check_due = count_accept && (check_fill_q == FILL_W'(LATENCY));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,7 +341,7 @@ module nrc_sova_output
       check_fill_q  <= '0;
       check_count_q <= '0;
     end else begin
-      if (accept && !check_due) check_fill_q <= check_fill_q + 1'b1;
+      if (count_accept && !check_due) check_fill_q <= check_fill_q + 1'b1;
       if (bit_o.valid) begin
         check_bits_q <= {check_bits_q[2:0], bit_o.bit_value};
         if (check_count_q != 3'd4) check_count_q <= check_count_q + 3'd1;

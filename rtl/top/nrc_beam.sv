@@ -2,7 +2,9 @@
 
 module nrc_beam
   import nrc_pkg::*;
-(
+#(
+    parameter bit XTC_EN = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic enable_i,
@@ -33,16 +35,24 @@ module nrc_beam
     input frame_cfg_t      frame_cfg_i,
     input peq_coef_write_t peq_coef_write_i,
     input peq_swap_t       peq_swap_i,
+    input xtc_cfg_t        xtc_cfg_i,
+    input xtc_tap_write_t  xtc_tap_write_i,
+
+    // crosstalk canceller neighbours, 0 below and 1 above
+    input  xtc_neighbour_t [XTC_NEIGHBOURS-1:0] xtc_neighbour_i,
+    output xtc_neighbour_t                      xtc_neighbour_o,
 
     // status
-    output fe_status_t                       fe_status_o,
-    output peq_status_t                      peq_status_o,
-    output timing_status_t                   timing_status_o,
-    output frame_status_t                    frame_status_o,
-    output outbuf_status_t                   outbuf_status_o,
-    output peq_coef_t      [   PEQ_TAPS-1:0] peq_shadow_coef_o,
-    output peq_coef_t      [   PEQ_TAPS-1:0] peq_active_coef_o,
-    output posteq_coef_t   [POSTEQ_TAPS-1:0] posteq_coef_o,
+    output fe_status_t                                        fe_status_o,
+    output peq_status_t                                       peq_status_o,
+    output timing_status_t                                    timing_status_o,
+    output frame_status_t                                     frame_status_o,
+    output outbuf_status_t                                    outbuf_status_o,
+    output peq_coef_t      [      PEQ_TAPS-1:0]               peq_shadow_coef_o,
+    output peq_coef_t      [      PEQ_TAPS-1:0]               peq_active_coef_o,
+    output posteq_coef_t   [   POSTEQ_TAPS-1:0]               posteq_coef_o,
+    output xtc_coef_t      [XTC_NEIGHBOURS-1:0][XTC_TAPS-1:0] xtc_coef_o,
+    output xtc_status_t                                       xtc_status_o,
 
     // quality monitor taps
     output phase_error_t phase_error_o,
@@ -69,7 +79,13 @@ module nrc_beam
   logic signed [NCO_W-1:0] timing_corr;
   strobe_t strobe;
 
+  localparam int unsigned LATENCY = nrc_detect_pkg::DETECT_LATENCY + (XTC_EN ? XTC_LATENCY : 0);
+
   eq_sample_t equalized;
+  eq_sample_t detect_sample;
+  logic detect_tick;
+  lms_error_t posteq_error;
+  lms_error_t xtc_error;
   tentative_t tentative;
   nrc_detect_pkg::acs_step_t acs_step;
   nrc_detect_pkg::best_state_t best_state;
@@ -178,8 +194,10 @@ module nrc_beam
       .phase_error_o(phase_error_o)
   );
 
-  // equalizer and detector
-  nrc_posteq u_posteq (
+  // equalizer, canceller and detector
+  nrc_posteq #(
+      .EXTERNAL_ERROR(XTC_EN)
+  ) u_posteq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (datapath_flush),
@@ -188,17 +206,82 @@ module nrc_beam
       .hold_i     (hold),
       .strobe_i   (strobe),
       .tentative_i(tentative),
+      .error_i    (xtc_error),
       .eq_o       (equalized),
-      .error_o    (lms_error),
+      .error_o    (posteq_error),
       .coef_o     (posteq_coef)
   );
+
+  if (XTC_EN) begin : g_xtc
+    xtc_neighbour_t neighbour_q;
+    xtc_neighbour_t neighbour[XTC_NEIGHBOURS];
+    xtc_coef_t xtc_coef[XTC_NEIGHBOURS][XTC_TAPS];
+
+    // the neighbours' cancellers see this beam through one register stage
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        neighbour_q <= '0;
+      end else begin
+        neighbour_q <= '{
+            lanes: lanes,
+            run: !datapath_flush,
+            phase_lock: timing_status_o.phase_lock,
+            settle: peq_settle
+        };
+      end
+    end
+
+    for (genvar j = 0; j < XTC_NEIGHBOURS; j++) begin : g_neighbour
+      assign neighbour[j] = xtc_neighbour_i[j];
+      for (genvar m = 0; m < XTC_TAPS; m++) begin : g_tap
+        assign xtc_coef_o[j][m] = xtc_coef[j][m];
+      end
+    end
+
+    nrc_xtc u_xtc (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (datapath_flush),
+        .cfg_i       (xtc_cfg_i),
+        .tap_write_i (xtc_tap_write_i),
+        .target_i    (target_cfg_i),
+        .hold_i      (hold),
+        .mode_i      (lanes.mode),
+        .nco_strobe_i(nco_strobe),
+        .neighbour_i (neighbour),
+        .eq_i        (equalized),
+        .tentative_i (tentative),
+        .eq_o        (detect_sample),
+        .tick_o      (detect_tick),
+        .error_o     (xtc_error),
+        .coef_o      (xtc_coef),
+        .status_o    (xtc_status_o)
+    );
+
+    assign lms_error = xtc_error;
+    assign xtc_neighbour_o = neighbour_q;
+
+    logic unused_posteq_error;
+    assign unused_posteq_error = ^posteq_error;
+  end else begin : g_no_xtc
+    assign detect_sample = equalized;
+    assign detect_tick = equalized.valid;
+    assign lms_error = posteq_error;
+    assign xtc_error = '0;
+    assign xtc_coef_o = '0;
+    assign xtc_status_o = '0;
+    assign xtc_neighbour_o = '0;
+
+    logic unused_xtc;
+    assign unused_xtc = ^{xtc_cfg_i, xtc_tap_write_i, xtc_neighbour_i};
+  end
 
   nrc_viterbi u_viterbi (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (datapath_flush),
       .target_i   (target_cfg_i),
-      .eq_i       (equalized),
+      .eq_i       (detect_sample),
       .tentative_o(tentative),
       .step_o     (acs_step),
       .best_o     (best_state)
@@ -245,13 +328,17 @@ module nrc_beam
 
   assign unreliable = reacquire_q || fade;
 
-  nrc_sova u_sova (
+  nrc_sova #(
+      .LATENCY(LATENCY),
+      .TICKED (XTC_EN)
+  ) u_sova (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (datapath_flush),
       .target_i   (target_cfg_i),
       .cfg_i      (sova_cfg_i),
-      .eq_i       (equalized),
+      .eq_i       (detect_sample),
+      .tick_i     (detect_tick),
       .reacquire_i(unreliable),
       .step_i     (acs_step),
       .best_i     (best_state),

@@ -39,6 +39,8 @@ module nrc_rdc_core
 
   // the canceller needs neighbours, so only a multi-beam build has it
   localparam bit XTC_EN = NUM_BEAMS > 1;
+  localparam int unsigned DETECT_LATENCY_VALUE =
+      nrc_detect_pkg::DETECT_LATENCY + (XTC_EN ? XTC_LATENCY : 0);
 
   typedef xtc_coef_t [XTC_NEIGHBOURS-1:0][XTC_TAPS-1:0] xtc_taps_t;
 
@@ -171,7 +173,7 @@ module nrc_rdc_core
   nrc_regbank #(
       .NUM_BEAMS           (NUM_BEAMS),
       .XTC_EN              (XTC_EN),
-      .DETECT_LATENCY_VALUE(nrc_detect_pkg::DETECT_LATENCY),
+      .DETECT_LATENCY_VALUE(DETECT_LATENCY_VALUE),
       .FRAMER_DELAY_VALUE  (nrc_frame_pkg::FRAME_DELAY_BITS)
   ) u_regbank (
       .clk_i            (clk_i),
@@ -349,9 +351,27 @@ module nrc_rdc_core
     shared_status.coef_index = coef_index;
   end
 
-  // beams
+  // beams, each canceller sees the beams on either side
+  xtc_neighbour_t [NUM_BEAMS-1:0] xtc_neighbour;
+
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
-    nrc_beam u_beam (
+    xtc_neighbour_t [XTC_NEIGHBOURS-1:0] neighbours;
+
+    if (b > 0) begin : g_lower
+      assign neighbours[0] = xtc_neighbour[b-1];
+    end else begin : g_no_lower
+      assign neighbours[0] = '0;
+    end
+
+    if (b < NUM_BEAMS - 1) begin : g_upper
+      assign neighbours[1] = xtc_neighbour[b+1];
+    end else begin : g_no_upper
+      assign neighbours[1] = '0;
+    end
+
+    nrc_beam #(
+        .XTC_EN(XTC_EN)
+    ) u_beam (
         .clk_i            (clk_i),
         .rst_ni           (core_rst_n),
         .enable_i         (cal_beam_enable[b]),
@@ -376,6 +396,10 @@ module nrc_rdc_core
         .frame_cfg_i      (frame_cfg),
         .peq_coef_write_i (cal_coef_write[b]),
         .peq_swap_i       (cal_swap[b]),
+        .xtc_cfg_i        (beam_xtc_cfg[b]),
+        .xtc_tap_write_i  (xtc_tap_write[b]),
+        .xtc_neighbour_i  (neighbours),
+        .xtc_neighbour_o  (xtc_neighbour[b]),
         .fe_status_o      (fe_status[b]),
         .peq_status_o     (peq_status[b]),
         .timing_status_o  (timing_status[b]),
@@ -384,18 +408,23 @@ module nrc_rdc_core
         .peq_shadow_coef_o(peq_shadow_coef[b]),
         .peq_active_coef_o(peq_active_coef[b]),
         .posteq_coef_o    (posteq_coef[b]),
+        .xtc_coef_o       (xtc_coef[b]),
+        .xtc_status_o     (xtc_status[b]),
         .phase_error_o    (phase_error[b]),
         .eq_sample_o      (eq_sample[b]),
         .beat_o           (beat[b])
     );
   end
 
-  // the beams take the canceller settings once they hold a canceller
-  assign xtc_coef   = '0;
-  assign xtc_status = '0;
+  if (!XTC_EN) begin : g_no_xtc
+    logic unused_neighbour;
+    assign unused_neighbour = ^xtc_neighbour;
+  end
 
-  logic unused_xtc;
-  assign unused_xtc = ^{beam_xtc_cfg, xtc_tap_write};
+  // the register package states the latency that BUILD reports
+  if (XTC_EN && (DETECT_LATENCY_VALUE != nrc_reg_pkg::XTC_DETECT_LATENCY)) begin : g_latency_check
+    $fatal(1, "nrc_rdc_core: detection latency differs from the register package");
+  end
 
   // pprot carries no meaning for this slave
   logic unused_pprot;

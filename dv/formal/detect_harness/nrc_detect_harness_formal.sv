@@ -36,6 +36,7 @@ module nrc_detect_harness_formal
       .target_i   (target_i),
       .cfg_i      (cfg_i),
       .eq_i       (eq_i),
+      .tick_i     (eq_i.valid),
       .reacquire_i(reacquire_i),
       .step_i     (step_o),
       .best_i     (best),

@@ -114,7 +114,7 @@ module nrc_detect_latency_formal
       a_held_pointers : assert (held_q == COUNT_W'(ptr_gap));
 
       // helpers for the induction
-      a_fill_count : assert (strobes_q == COUNT_W'(u_harness.dut_sova.u_output.fill_q));
+      a_fill_count : assert (strobes_q == COUNT_W'(u_harness.dut_sova.u_output.g_strobes.fill_q));
       a_pop_due : assert (fifo_read == due_q[0]);
       a_fill_bound : assert (strobes_q <= COUNT_W'(DETECT_LATENCY));
       a_path_fill_bound : assert (u_harness.dut_sova.u_memory.step_count_q <= PATH_STEP_FILL);

@@ -24,6 +24,7 @@ module nrc_hold_posteq_formal
       .hold_i     (hold_i),
       .strobe_i   (strobe_i),
       .tentative_i(tentative_i),
+      .error_i    ('0),
       .eq_o       (eq),
       .error_o    (),
       .coef_o     (coef)

@@ -40,6 +40,7 @@ module tb_detector;
       .hold_i     ('0),
       .strobe_i   (strobe),
       .tentative_i(posteq_tentative),
+      .error_i    ('0),
       .eq_o       (posteq_eq),
       .error_o    (),
       .coef_o     (posteq_coef)
@@ -63,6 +64,7 @@ module tb_detector;
       .target_i   (target),
       .cfg_i      (sova_cfg),
       .eq_i       (detector_eq),
+      .tick_i     (detector_eq.valid),
       .reacquire_i(1'b0),
       .step_i     (step),
       .best_i     (best),
