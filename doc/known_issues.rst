@@ -119,23 +119,21 @@ Every feature of the first release is built and runs at the top level. The layou
 are not complete.
 
 The inter-track crosstalk canceller of ``nrc_rdc4`` is specified (interface specification,
-section Beam window, and the document *Inter-track crosstalk canceller*), and its package
-definitions, register addresses and header entries exist. A first ``nrc_xtc`` is written but
-not instantiated. Its unit tests check the filter with fixed and with adapting taps, the tap
-update and leakage, the pass-through cases, the shared error and the clear by a neighbour swap.
-The expected values of the older tests are written in the testbench by the author of the RTL.
+section Beam window, and the document *Inter-track crosstalk canceller*) and built into every
+beam of ``nrc_rdc4``, with its register decode and the calibration sequencer's ownership of its
+enables. Its unit tests check the filter with fixed and with adapting taps, the tap update and
+leakage, the pass-through cases, the shared error and the clear by a neighbour swap. The
+expected values of the older tests are written in the testbench by the author of the RTL.
 The ``model`` tests compare every output in every cycle (z, its defect flag, the tick, the
 shared error, the status and every tap) with the bit-true model of the canceller, which is
 written from the unit document alone, and they agree on fifteen seeded runs. The model takes
-the outputs of the two reference interpolators as its input, and the testbench builds them from
-``nrc_interp`` with the reference path of the unit document, so the interpolator itself is
-checked only by its own unit tests. The model and the tests cover ``XTC_TAPS`` = 5 only. Restores under own defect holds, a neighbour leaving, changing mode and rejoining, its
-lock, defect flags and swaps, flushes under traffic, own settling holds and tap writes that
-meet updates are checked. The
-register bank, the beam (neighbour lanes, reference path, external error of the post-equalizer),
-the detector's strobe count on ``tick_o`` and the calibration sequencer are not changed yet.
-Until they are, ``nrc_rdc4`` has no canceller, returns PSLVERR at the canceller offsets and
-reports a detection latency of 64 strobes in ``BUILD.detect_latency`` instead of 82.
+the outputs of the two reference interpolators as its input, and the testbench builds them from ``nrc_interp`` with the
+reference path of the unit document, so the interpolator itself is checked only by its own
+unit tests and at the top level. The model and the tests cover ``XTC_TAPS`` = 5 only.
+Restores under own defect holds, a neighbour leaving, changing mode and rejoining, its lock,
+defect flags and swaps, flushes under traffic, own settling holds and tap writes that meet
+updates are checked. At the top level the bit-true replay of ``nrc_rdc4`` covers the canceller
+through the core model. The RTL figures of the canceller are not measured yet.
 
 Review cases without an RTL test
 --------------------------------
@@ -223,7 +221,7 @@ Weaknesses
      - The Yosys front end ties a register that only its reset assigns to x, where every
        simulator holds it at its reset value, so no RTL test can see the difference (review
        row DR-32). ``make elab`` fails on such a tie, but only in the two builds, so a unit
-       that neither build instantiates (``nrc_xtc`` today) is checked by its proofs alone.
+       that neither build instantiates is checked by its proofs alone.
    * - reset check from X with running clocks
      - The Icarus check of ``make gate`` runs 16 core clocks during reset. A flip-flop whose
        reset is missing, but whose next value depends only on flip-flops that are reset,

@@ -1300,6 +1300,20 @@ edge in reset is checked.
        must pass the checks of ``stream4`` with no slip, unsynchronized or
        truncated frame. With every beam disabled the inverted write must end
        with OKAY and read back, and the value is then put back.
+   * - ``xtc_regs4``
+     - With every beam disabled, ``XTC_CTRL``, ``XTC_SKEW``, ``XTC_STATUS``
+       and the taps of every beam are read after reset and compared with the
+       interface specification. The taps of beam 0's lower and beam 3's upper
+       neighbour, the slots past the last tap and other holes near the
+       canceller offsets must end with PSLVERR, as must a write of
+       ``XTC_STATUS``. Three rounds of random data and byte strobes go to
+       ``XTC_CTRL``, ``XTC_SKEW`` and every tap, and all read back through a
+       model of the writable bits (the skew field of a missing neighbour is
+       reserved). During a calibration run every write of ``XTC_CTRL`` must end
+       with PSLVERR while ``XTC_SKEW`` is written. An abort leaves
+       ``subtract`` and ``adapt`` clear, and a run that ends sets both in every
+       beam, with the taps unchanged. The bit-true replay of all four beams
+       closes the test.
 
 .. list-table:: Results of ``tb_top4``
    :header-rows: 1

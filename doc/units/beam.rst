@@ -27,8 +27,8 @@ Connections
    * - datapath clear
      - ``beam_flush_q`` or the pre-equalizer's ``mode_flush_o`` of the same
        cycle. It is the ``flush_i`` of ``nrc_nco``, ``nrc_interp``,
-       ``nrc_timing``, ``nrc_posteq``, ``nrc_viterbi``, ``nrc_sova`` and
-       ``nrc_framer``. ``nrc_outbuf`` has no clear
+       ``nrc_timing``, ``nrc_posteq``, ``nrc_xtc``, ``nrc_viterbi``,
+       ``nrc_sova`` and ``nrc_framer``. ``nrc_outbuf`` has no clear
    * - front-end mode
      - ``nrc_fe_ctrl.mode_i`` is the pre-equalizer's active mode
        (``status_o.mode``) of the same cycle
@@ -37,7 +37,7 @@ Connections
        pre-equalizer's ``defect_i`` and ``hold.defect`` in the same cycle
    * - settling hold
      - ``hold.settle`` is the pre-equalizer's ``settle_o`` of the same cycle.
-       ``nrc_timing`` and ``nrc_posteq`` take ``hold``
+       ``nrc_timing``, ``nrc_posteq`` and ``nrc_xtc`` take ``hold``
    * - pre-equalized lanes
      - ``lanes_o`` feeds ``nrc_nco``, ``nrc_interp`` and ``nrc_timing`` in the
        same cycle
@@ -49,7 +49,19 @@ Connections
      - ``nrc_interp.strobe_o`` feeds ``nrc_posteq``
    * - equalized samples
      - ``nrc_posteq.eq_o`` feeds ``nrc_viterbi`` and ``nrc_sova``, and
-       ``nrc_viterbi.tentative_o`` feeds ``nrc_posteq``
+       ``nrc_viterbi.tentative_o`` feeds ``nrc_posteq``. In ``nrc_rdc4`` the
+       canceller sits between them, as in the next row
+   * - crosstalk canceller (``nrc_rdc4`` only)
+     - ``nrc_posteq.eq_o`` feeds ``nrc_xtc.eq_i``. ``nrc_xtc.eq_o`` feeds
+       ``nrc_viterbi`` and ``nrc_sova.eq_i``, ``tick_o`` feeds
+       ``nrc_sova.tick_i``, and ``nrc_viterbi.tentative_o`` feeds
+       ``nrc_xtc``. ``nrc_xtc.error_o`` is ``nrc_posteq.error_i`` and takes the
+       place of ``nrc_posteq.error_o`` in the fade flag. ``nrc_xtc`` takes
+       ``nrc_nco.strobe_o``, the mode of the lanes of the same cycle, the
+       target and the canceller settings and tap writes of the beam window.
+       ``xtc_neighbour_o`` is a register loaded in every cycle with the lanes,
+       the inverse of the datapath clear, ``nrc_timing.status_o.phase_lock``
+       and the settling hold
    * - unreliable strobes
      - ``reacquire_q`` or ``fade_q`` (see below) of the same cycle is
        ``nrc_sova.reacquire_i``

@@ -154,11 +154,14 @@ The canceller `nrc_xtc` of `nrc_rdc4` is specified in [doc/units/xtc.rst](doc/un
 and in the canceller rows of the beam window. Built so far: the unit, its package types,
 register addresses and header entries, a unit testbench checked cycle by cycle against the
 bit-true model `dv/model/bittrue/xtc.py`, five proofs of its rules, the adjacent-track terms of
-the channel model and the canceller in the floating-point receiver. Not built yet: the instance
-in the beams of `nrc_rdc4` with the neighbour lanes, the post-equalizer's external error, the
-register decode and the calibration sequencer's part, so `nrc_rdc4` has no canceller and still
-reports a detection latency of 64. The top-level tests, the RTL figures, mutants and the layout
-of the unit follow.
+the channel model and the canceller in the floating-point receiver. Every beam of `nrc_rdc4`
+holds a canceller between the post-equalizer and the detector. The beams exchange their
+pre-equalized lanes through registers, the post-equalizer adapts from the canceller's error, and
+the detector counts its strobes on the canceller's ticks, so `nrc_rdc4` has a constant
+detection latency of 82 strobes. The canceller registers are decoded in every beam window, and
+the calibration sequencer holds the cancellers off during a run and switches them on at its
+end. `nrc_rdc1` has no canceller and is unchanged. The RTL figures, mutants and the layout of
+the unit follow.
 
 | figure | requirement | measured | make target |
 |---|---|---|---|
