@@ -1351,6 +1351,9 @@ edge in reset is checked.
      - the runner's seed, from a ``--no-coverage`` build. Beam 2 gave 3,840 bits, 57 bit
        errors and 13 error events, and the same frames of beams 0, 1 and 3 hold 0, 30 and
        12 bit errors
+   * - ``xtc_regs4``
+     - pass
+     - the runner's seed (51,556), with ``+pclk_ratio=1.3``
 
 Calibration tests
 ~~~~~~~~~~~~~~~~~
