@@ -1303,6 +1303,20 @@ edge in reset is checked.
        must pass the checks of ``stream4`` with no slip, unsynchronized or
        truncated frame. With every beam disabled the inverted write must end
        with OKAY and read back, and the value is then put back.
+   * - ``xtc_regs4``
+     - With every beam disabled, ``XTC_CTRL``, ``XTC_SKEW``, ``XTC_STATUS``
+       and the taps of every beam are read after reset and compared with the
+       interface specification. The taps of beam 0's lower and beam 3's upper
+       neighbour, the slots past the last tap and other holes near the
+       canceller offsets must end with PSLVERR, as must a write of
+       ``XTC_STATUS``. Three rounds of random data and byte strobes go to
+       ``XTC_CTRL``, ``XTC_SKEW`` and every tap, and all read back through a
+       model of the writable bits (the skew field of a missing neighbour is
+       reserved). During a calibration run every write of ``XTC_CTRL`` must end
+       with PSLVERR while ``XTC_SKEW`` is written. An abort leaves
+       ``subtract`` and ``adapt`` clear, and a run that ends sets both in every
+       beam, with the taps unchanged. The bit-true replay of all four beams
+       closes the test.
 
 .. list-table:: Results of ``tb_top4``
    :header-rows: 1
@@ -1340,6 +1354,9 @@ edge in reset is checked.
      - the runner's seed, from a ``--no-coverage`` build. Beam 2 gave 3,840 bits, 57 bit
        errors and 13 error events, and the same frames of beams 0, 1 and 3 hold 0, 30 and
        12 bit errors
+   * - ``xtc_regs4``
+     - pass
+     - the runner's seed (51,556), with ``+pclk_ratio=1.3``
 
 Calibration tests
 ~~~~~~~~~~~~~~~~~

@@ -6,7 +6,7 @@ module tb_top4;
   localparam int unsigned ClkPeriod = 1666;
   localparam int Beams = 4;
   localparam logic [31:0] SyncPattern = 32'hF000_FFF0;
-  localparam int unsigned DetectLatency = 64;
+  localparam int unsigned DetectLatency = 82;
   localparam int unsigned FramerDelay = 47;
   localparam logic [7:0] GainInit = 8'd128;
   localparam logic [7:0] OffsetInit = 8'd0;
@@ -2179,6 +2179,7 @@ module tb_top4;
       "xtalk_acq_8x_minus2_15db",
       "xtalk_acq_8x_minus2_26db":
       test_xtalk_acq(test_name);
+      "xtc_regs4": test_xtc_regs4();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
@@ -2187,6 +2188,7 @@ module tb_top4;
   `include "nrc_tb4_reset_tests.svh"
   `include "nrc_tb4_idle_tests.svh"
   `include "nrc_tb4_qmon_tests.svh"
+  `include "nrc_tb4_xtc_tests.svh"
   `include "nrc_tb4_stress.svh"
   `include "nrc_tb4_xtalk.svh"
 

@@ -37,6 +37,13 @@ module nrc_rdc_core
     output logic                  irq_o
 );
 
+  // the canceller needs neighbours, so only a multi-beam build has it
+  localparam bit XTC_EN = NUM_BEAMS > 1;
+  localparam int unsigned DETECT_LATENCY_VALUE =
+      nrc_detect_pkg::DETECT_LATENCY + (XTC_EN ? XTC_LATENCY : 0);
+
+  typedef xtc_coef_t [XTC_NEIGHBOURS-1:0][XTC_TAPS-1:0] xtc_taps_t;
+
   // resets
   logic core_rst_n;
   logic bus_rst_n;
@@ -154,13 +161,19 @@ module nrc_rdc_core
   peq_coef_t                        [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_shadow_coef;
   peq_coef_t                        [NUM_BEAMS-1:0][   PEQ_TAPS-1:0] peq_active_coef;
   posteq_coef_t                     [NUM_BEAMS-1:0][POSTEQ_TAPS-1:0] posteq_coef;
+  xtc_cfg_t                         [NUM_BEAMS-1:0]                  xtc_cfg;
+  xtc_tap_write_t                   [NUM_BEAMS-1:0]                  xtc_tap_write;
+  xtc_taps_t                        [NUM_BEAMS-1:0]                  xtc_coef;
+  xtc_status_t                      [NUM_BEAMS-1:0]                  xtc_status;
+  logic                                                              xtc_set;
 
   nrc_shared_pkg::shared_settings_t                                  shared_settings;
   nrc_shared_pkg::shared_status_t                                    shared_status;
 
   nrc_regbank #(
       .NUM_BEAMS           (NUM_BEAMS),
-      .DETECT_LATENCY_VALUE(nrc_detect_pkg::DETECT_LATENCY),
+      .XTC_EN              (XTC_EN),
+      .DETECT_LATENCY_VALUE(DETECT_LATENCY_VALUE),
       .FRAMER_DELAY_VALUE  (nrc_frame_pkg::FRAME_DELAY_BITS)
   ) u_regbank (
       .clk_i            (clk_i),
@@ -185,6 +198,9 @@ module nrc_rdc_core
       .fe_beam_cfg_o    (fe_beam_cfg),
       .peq_coef_write_o (peq_coef_write),
       .peq_swap_o       (peq_swap),
+      .xtc_cfg_o        (xtc_cfg),
+      .xtc_tap_write_o  (xtc_tap_write),
+      .xtc_set_i        (xtc_set),
       .fe_status_i      (fe_status),
       .peq_status_i     (peq_status),
       .timing_status_i  (timing_status),
@@ -193,6 +209,8 @@ module nrc_rdc_core
       .peq_shadow_coef_i(peq_shadow_coef),
       .peq_active_coef_i(peq_active_coef),
       .posteq_coef_i    (posteq_coef),
+      .xtc_coef_i       (xtc_coef),
+      .xtc_status_i     (xtc_status),
       .shared_o         (shared_settings),
       .shared_i         (shared_status),
       .irq_o            (core_irq)
@@ -209,6 +227,9 @@ module nrc_rdc_core
   fe_cfg_t                      [                     NUM_BEAMS-1:0] beam_fe_cfg;
   timing_cfg_t                  [                     NUM_BEAMS-1:0] beam_timing_cfg;
   lms_cfg_t                     [                     NUM_BEAMS-1:0] beam_lms_cfg;
+  nrc_shared_pkg::cal_xtc_en_t  [                     NUM_BEAMS-1:0] xtc_en_register;
+  nrc_shared_pkg::cal_xtc_en_t  [                     NUM_BEAMS-1:0] xtc_en;
+  xtc_cfg_t                     [                     NUM_BEAMS-1:0] beam_xtc_cfg;
   logic                         [   nrc_shared_pkg::QM_SELECT_W-1:0] qm_select;
   logic                                                              qm_start;
   logic                         [   nrc_shared_pkg::QM_JITTER_W-1:0] qm_jitter;
@@ -252,6 +273,9 @@ module nrc_rdc_core
       .qm_select_o(qm_select),
       .qm_start_i(shared_settings.qm_start),
       .qm_start_o(qm_start),
+      .xtc_en_i(xtc_en_register),
+      .xtc_en_o(xtc_en),
+      .xtc_set_o(xtc_set),
       .qm_status_i(qm_status),
       .qm_jitter_i(qm_jitter),
       .fe_status_i(fe_status),
@@ -278,6 +302,10 @@ module nrc_rdc_core
       beam_timing_cfg[b].fd_en = loop_en[b].fd_en;
       beam_lms_cfg[b] = lms_cfg;
       beam_lms_cfg[b].lms_en = loop_en[b].lms_en;
+      xtc_en_register[b] = '{subtract: xtc_cfg[b].subtract, adapt: xtc_cfg[b].adapt};
+      beam_xtc_cfg[b] = xtc_cfg[b];
+      beam_xtc_cfg[b].subtract = xtc_en[b].subtract;
+      beam_xtc_cfg[b].adapt = xtc_en[b].adapt;
     end
   end
 
@@ -323,9 +351,27 @@ module nrc_rdc_core
     shared_status.coef_index = coef_index;
   end
 
-  // beams
+  // beams, each canceller sees the beams on either side
+  xtc_neighbour_t [NUM_BEAMS-1:0] xtc_neighbour;
+
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
-    nrc_beam u_beam (
+    xtc_neighbour_t [XTC_NEIGHBOURS-1:0] neighbours;
+
+    if (b > 0) begin : g_lower
+      assign neighbours[0] = xtc_neighbour[b-1];
+    end else begin : g_no_lower
+      assign neighbours[0] = '0;
+    end
+
+    if (b < NUM_BEAMS - 1) begin : g_upper
+      assign neighbours[1] = xtc_neighbour[b+1];
+    end else begin : g_no_upper
+      assign neighbours[1] = '0;
+    end
+
+    nrc_beam #(
+        .XTC_EN(XTC_EN)
+    ) u_beam (
         .clk_i            (clk_i),
         .rst_ni           (core_rst_n),
         .enable_i         (cal_beam_enable[b]),
@@ -350,6 +396,10 @@ module nrc_rdc_core
         .frame_cfg_i      (frame_cfg),
         .peq_coef_write_i (cal_coef_write[b]),
         .peq_swap_i       (cal_swap[b]),
+        .xtc_cfg_i        (beam_xtc_cfg[b]),
+        .xtc_tap_write_i  (xtc_tap_write[b]),
+        .xtc_neighbour_i  (neighbours),
+        .xtc_neighbour_o  (xtc_neighbour[b]),
         .fe_status_o      (fe_status[b]),
         .peq_status_o     (peq_status[b]),
         .timing_status_o  (timing_status[b]),
@@ -358,10 +408,22 @@ module nrc_rdc_core
         .peq_shadow_coef_o(peq_shadow_coef[b]),
         .peq_active_coef_o(peq_active_coef[b]),
         .posteq_coef_o    (posteq_coef[b]),
+        .xtc_coef_o       (xtc_coef[b]),
+        .xtc_status_o     (xtc_status[b]),
         .phase_error_o    (phase_error[b]),
         .eq_sample_o      (eq_sample[b]),
         .beat_o           (beat[b])
     );
+  end
+
+  if (!XTC_EN) begin : g_no_xtc
+    logic unused_neighbour;
+    assign unused_neighbour = ^xtc_neighbour;
+  end
+
+  // the register package states the latency that BUILD reports
+  if (XTC_EN && (DETECT_LATENCY_VALUE != nrc_reg_pkg::XTC_DETECT_LATENCY)) begin : g_latency_check
+    $fatal(1, "nrc_rdc_core: detection latency differs from the register package");
   end
 
   // pprot carries no meaning for this slave
