@@ -9,15 +9,21 @@ from .posteq import Posteq
 from .preeq import Preeq
 from .regs import RegisterFile, merge
 from .timing import Timing
+from .xtc import CancellerPath, NeighbourPort, TapWrite
+from . import xtc as xtc_model
 
 
 class DetectorCycles:
-    def __init__(self):
+    def __init__(self, latency=None):
+        """latency is None when the detector counts its strobes on eq_i, or the strobe count
+        L between a tick and the bit it releases when it counts on the canceller's tick_o."""
+        self.latency = latency
         self.model = None
         self.scheduled_bits = {}
         self.scheduled_tentative = {}
+        self.ticks = 0
 
-    def step(self, t, eq, flush, target, cfg, reacquire=0):
+    def step(self, t, eq, flush, target, cfg, reacquire=0, tick=0):
         bit = self.scheduled_bits.pop(t, None)
         tentative = self.scheduled_tentative.pop(t, None)
         if self.model is None:
@@ -26,6 +32,7 @@ class DetectorCycles:
             self.model = detector_model.Detector(target, cfg)
             self.scheduled_bits = {}
             self.scheduled_tentative = {}
+            self.ticks = 0
             return bit, tentative
         if eq.valid:
             model = self.model
@@ -35,9 +42,14 @@ class DetectorCycles:
                 delay = 12 if index % 2 == 0 else 13
                 self.scheduled_tentative[t + delay] = model.tentative[index]
             count = len(model.samples)
-            if count > detector_model.DETECT_LATENCY:
+            if self.latency is None and count > detector_model.DETECT_LATENCY:
                 bits = model.soft_bits()
                 self.scheduled_bits[t + detector_model.OUTPUT_DELAY] = bits[count - 1 - detector_model.DETECT_LATENCY]
+        if self.latency is not None and tick:
+            if self.ticks >= self.latency:
+                bits = self.model.soft_bits()
+                self.scheduled_bits[t + detector_model.OUTPUT_DELAY] = bits[self.ticks - self.latency]
+            self.ticks += 1
         return bit, tentative
 
     def tentative(self, t):
@@ -189,6 +201,7 @@ class CycleResult:
     peq: object = None
     phase_error: object = None
     beat: object = None
+    cancelled: object = None
 
 
 class Beam:
@@ -200,8 +213,14 @@ class Beam:
         self.fe = FeCtrl()
         self.preeq = Preeq()
         self.timing = Timing()
-        self.posteq = Posteq()
-        self.detector = DetectorCycles()
+        self.canceller = CancellerPath() if self.registers.canceller else None
+        self.posteq = Posteq(external_error=self.canceller is not None)
+        latency = None
+        if self.canceller is not None:
+            latency = detector_model.DETECT_LATENCY + xtc_model.MAIN_DELAY + xtc_model.PIPE_DEPTH
+        self.detector = DetectorCycles(latency)
+        self.neighbour_o = NeighbourPort()
+        self.pending_tap_write = None
         self.reacquire = ReacquireFlag()
         self.fade = FadeFlag()
         self.framer = FramerCycles()
@@ -223,13 +242,16 @@ class Beam:
             self.settings = {
                 "enable": regs.beam_enable, "fe": regs.fe(), "fe_init": regs.fe_init(),
                 "peq": regs.peq(), "timing": regs.timing(), "target": regs.target(),
-                "lms": regs.lms(), "sova": regs.sova(), "frame": regs.frame(), "mode": regs.mode}
+                "lms": regs.lms(), "sova": regs.sova(), "frame": regs.frame(), "mode": regs.mode,
+                "xtc": regs.xtc()}
         return self.settings
 
-    def step(self, adc, tready=1, writes=(), control=None):
+    def step(self, adc, tready=1, writes=(), control=None, neighbours=None):
         """One core cycle with adc on the port; writes are (address, data) or (address, data,
         strobes) executed this cycle. control holds the effective beam enable, loop enables,
-        shadow write and swap request of a calibration sequencer in place of the registers."""
+        shadow write and swap request of a calibration sequencer in place of the registers,
+        and whether it owns the canceller enables. neighbours are the neighbour_i ports of the
+        canceller, absent when not given."""
         t = self.cycle
         regs = self.registers
         settings = self.register_settings()
@@ -242,6 +264,8 @@ class Beam:
             settings["timing"] = replace(settings["timing"], timing_en=loops.timing, fd_en=loops.fd)
             settings["lms"] = replace(settings["lms"], lms_en=loops.lms)
             coef_write, swap = control["coef_write"], control["swap"]
+            if control.get("xtc_owned") and settings["xtc"] is not None:
+                settings["xtc"] = replace(settings["xtc"], subtract=0, adapt=0)
         flush = self.beam_flush
         fe_cfg = settings["fe"]
         gain_init, offset_init = settings["fe_init"]
@@ -260,11 +284,27 @@ class Beam:
             peq_out.lanes, hold_defect=hold_defect, hold_settle=hold_settle,
             flush=downstream_flush, cfg=settings["timing"])
         target = settings["target"]
-        eq, _ = self.posteq.step(
+        target_taps = (target.tap_a, target.tap_b, target.tap_c)
+        canceller = self.canceller
+        tentative = self.detector.tentative(t)
+        external_error = canceller.error() if canceller is not None else None
+        equalized, _ = self.posteq.step(
             strobe=(strobe.sample, strobe.defect) if strobe is not None else None,
-            tentative=self.detector.tentative(t), hold_defect=hold_defect, hold_settle=hold_settle,
-            flush=downstream_flush, cfg=settings["lms"],
-            taps=(target.tap_a, target.tap_b, target.tap_c), five_tap=target.five_tap)
+            tentative=tentative, hold_defect=hold_defect, hold_settle=hold_settle,
+            flush=downstream_flush, cfg=settings["lms"], taps=target_taps,
+            five_tap=target.five_tap, error=external_error)
+        eq, tick, lms_error = equalized, 0, self.posteq.error
+        if canceller is not None:
+            nco_strobe = None
+            if peq_out.lanes.valid and not downstream_flush:
+                nco_strobe = self.timing.word_strobes[-1]
+            tap_write, self.pending_tap_write = self.pending_tap_write or TapWrite(), None
+            xtc_out = canceller.step(
+                downstream_flush, settings["xtc"], tap_write, hold_defect, hold_settle,
+                peq_out.lanes.mode, nco_strobe, neighbours or [NeighbourPort(), NeighbourPort()],
+                equalized, tentative, target_taps, target.five_tap)
+            eq, tick = xtc_out.eq, xtc_out.tick
+            lms_error = xtc_out.error if xtc_out.error_valid else None
         timing_en = settings["timing"].timing_en
         lost = self.reacquire.phase_lock and not timing_status["phase_lock"] and timing_en
         reacquire_set = lost or fe_out.drift_disable
@@ -275,10 +315,10 @@ class Beam:
                   and (fe_out.offset_lock or not fe_cfg.offset_en)
                   and (timing_status["phase_lock"] or not timing_en))
         fade = self.fade.step(downstream_flush, settings["sova"], fe_out.gain_code & 255,
-                              self.posteq.error, locked,
+                              lms_error, locked,
                               fe_out.defect or reacquire or reacquire_set)
         soft_bit, _ = self.detector.step(t, eq, downstream_flush, target, settings["sova"],
-                                         int(bool(reacquire or fade)))
+                                         int(bool(reacquire or fade)), tick)
         beat = self.framer.output(t)
         framer_state = self.framer.model.state if self.framer.model is not None else None
         search_en = timing_status["phase_lock"] or not settings["timing"].timing_en
@@ -306,12 +346,19 @@ class Beam:
                 self.pending_write = (index, value)
             elif action and action[0] == "swap":
                 self.pending_swap = action[1]
+            elif action and action[0] == "xtc_tap" and canceller is not None:
+                _, neighbour, index, value, byte_strobes = action
+                tap = canceller.out.coef[neighbour][index] & 0xFFFF
+                self.pending_tap_write = TapWrite(1, neighbour, index,
+                                                  merge(tap, value, byte_strobes) & 0xFFFF)
+        self.neighbour_o = NeighbourPort(peq_out.lanes, int(not downstream_flush),
+                                         timing_status["phase_lock"], peq_out.settle)
         self.adc_register = adc
         self.beam_flush = not settings["enable"]
         self.cycle += 1
         return CycleResult(fe_out.gain_code & 255, fe_out.offset_code & 255, peq_out.cutoff,
-                           fe_out.defect, accepted, strobe, eq, status, peq_out, phase_error,
-                           framer_beat)
+                           fe_out.defect, accepted, strobe, equalized, status, peq_out,
+                           phase_error, framer_beat, eq if canceller is not None else None)
 
 
 @dataclass

@@ -137,6 +137,7 @@ class Calseq:
         self.inputs = CalInputs()
         self.restore_flag = False
         self.saved = None
+        self.finished = 0
         self._idle_state()
 
     def _idle_state(self):
@@ -184,6 +185,7 @@ class Calseq:
     def step(self, inputs):
         self.inputs = inputs
         out = self._outputs(inputs)
+        self.finished = 0
 
         if self.busy and inputs.abort and not self.restoring:
             self._abort()
@@ -198,6 +200,9 @@ class Calseq:
                 self.busy = 0
                 self.done = 0 if self.restoring else 1
                 self.fail = 1 if self.restoring else int(self.failed != 0)
+
+                # a run that was not aborted turns every canceller on as busy falls
+                self.finished = int(not self.restoring)
                 self._idle_state()
         elif inputs.start and not inputs.abort:
             self.restore_flag = False

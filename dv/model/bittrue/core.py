@@ -1,7 +1,10 @@
+from . import detector
+from . import xtc
 from .beam import Beam
 from .calseq import PRESETS, TAPS, BeamStatus, CalConfig, CalInputs, Calseq, LoopEnable
 from .qmon import Qmon, Taps
 from .regs import RegisterFile, field, merge
+from .xtc import NeighbourPort
 
 CAL_CTRL = 0x100
 QM_CTRL = 0x140
@@ -34,6 +37,18 @@ class Core:
         self.start = 0
         self.abort = 0
         self.qm_start = 0
+
+    @property
+    def detect_latency(self):
+        """BUILD.detect_latency: the canceller of nrc_rdc4 adds its main delay and pipeline."""
+        latency = detector.DETECT_LATENCY
+        if self.beams[0].registers.canceller:
+            latency += xtc.MAIN_DELAY + xtc.PIPE_DEPTH
+        return latency
+
+    def build_word(self):
+        """BUILD without the framer delay field."""
+        return self.built_beams | self.detect_latency << 8
 
     def cal_config(self):
         gain, timing, lms = (self.registers[a] for a in (0x108, 0x10C, 0x110))
@@ -68,13 +83,20 @@ class Core:
         inputs = self.cal_inputs()
         owned = self.calseq.outputs(inputs)
 
-        # the beams see the effective values of this cycle
+        # the beams see the effective values of this cycle, and the neighbour ports as the
+        # registers of the cycle before left them
+        ports = [unit.neighbour_o for unit in self.beams]
+        absent = NeighbourPort()
         results = []
         for beam, unit in enumerate(self.beams):
             control = {"enable": owned.beam_enable[beam], "loops": owned.loop_enable[beam],
-                       "coef_write": owned.coef_write[beam], "swap": owned.swap[beam]}
+                       "coef_write": owned.coef_write[beam], "swap": owned.swap[beam],
+                       "xtc_owned": owned.busy}
+            unit.registers.xtc_owned = owned.busy
+            neighbours = [ports[beam - 1] if beam > 0 else absent,
+                          ports[beam + 1] if beam + 1 < self.built_beams else absent]
             results.append(unit.step(adcs[beam], tready=readies[beam], writes=writes,
-                                     control=control))
+                                     control=control, neighbours=neighbours))
 
         # monitor taps of every beam, then the sequencer on this cycle's status
         regs = self.beams[0].registers
@@ -90,6 +112,10 @@ class Core:
         inputs.qm_invalid = monitor.invalid
         inputs.qm_jitter = monitor.jitter
         self.calseq.step(inputs)
+        if self.calseq.finished:
+            for unit in self.beams:
+                unit.registers.set_xtc_enables()
+                unit.settings = None
 
         # writes of the shared registers, with action pulses in the next cycle
         self.start = self.abort = self.qm_start = 0

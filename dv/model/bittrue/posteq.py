@@ -5,6 +5,7 @@ from .common import clamp, signed
 
 TAPS = 11
 FIFO_DEPTH = 32
+FIFO_DEPTH_XTC = 64
 FILTER_LATENCY = 8
 ERROR_LATENCY = 4
 SNAP_PERIOD = 128
@@ -39,7 +40,9 @@ def target_level(bit, previous, taps, five_tap):
 
 
 class Posteq:
-    def __init__(self):
+    def __init__(self, external_error=False):
+        self.external_error = external_error
+        self.fifo_depth = FIFO_DEPTH_XTC if external_error else FIFO_DEPTH
         self.acc = [0] * TAPS
         self.init = True
         self.reset_datapath()
@@ -64,9 +67,11 @@ class Posteq:
         return [signed(a >> 16, 16) for a in self.acc]
 
     def step(self, strobe=None, tentative=None, hold_defect=0, hold_settle=0, flush=0,
-             cfg=None, taps=(3, 4, 0), five_tap=0):
-        """One cycle. strobe is (sample, defect) or None, tentative a bit or None.
-        Returns eq_o and coef_o of this cycle."""
+             cfg=None, taps=(3, 4, 0), five_tap=0, error=None):
+        """One cycle. strobe is (sample, defect) or None, tentative a bit or None, error the
+        value of error_i when valid, else None. A post-equalizer built with an external error
+        pairs error_i with its stored samples and ignores tentative. Returns eq_o and coef_o of
+        this cycle."""
         cfg = cfg or LmsCfg()
         out = EqSample(self.eq.valid, self.eq.sample, self.eq.defect)
         coef = self.coefficients()
@@ -102,16 +107,20 @@ class Posteq:
         # error pipeline, E4 result applied in this cycle
         e4 = self.error_pipe.pop()
         read = None
-        if tentative is not None and self.fifo:
+        if self.external_error:
+            if error is not None and self.fifo:
+                sample_k, _, defect_k = self.fifo.popleft()
+                self.error_window = [sample_k] + self.error_window[:TAPS - 1]
+                read = (error, list(self.error_window), defect_k)
+        elif tentative is not None and self.fifo:
             sample_k, y_k, defect_k = self.fifo.popleft()
             level = target_level(tentative, self.bits, taps, five_tap)
             self.bits = [tentative] + self.bits[:3]
             self.error_window = [sample_k] + self.error_window[:TAPS - 1]
-            error = level - y_k
-            read = (error, list(self.error_window), defect_k)
+            read = (level - y_k, list(self.error_window), defect_k)
         if read is not None:
-            error, window, defect_k = read
-            gradient = [((error * x) << 14) >> cfg.mu_shift for x in window]
+            paired, window, defect_k = read
+            gradient = [((paired * x) << 14) >> cfg.mu_shift for x in window]
             self.error_pipe.appendleft((gradient, defect_k))
         else:
             self.error_pipe.appendleft(None)
@@ -149,7 +158,7 @@ class Posteq:
         if finished is not None:
             _, y, defect, sample = finished
             self.eq = EqSample(1, y, defect)
-            if len(self.fifo) < FIFO_DEPTH:
+            if len(self.fifo) < self.fifo_depth:
                 self.fifo.append((sample, y, defect))
         else:
             self.eq = EqSample(0, self.eq.sample, self.eq.defect)

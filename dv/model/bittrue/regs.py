@@ -4,6 +4,8 @@ from .fe_ctrl import FeCfg
 from .framer import FrameCfg
 from .posteq import LmsCfg
 from .timing import TimingCfg
+from .xtc import NEIGHBOURS, XtcCfg
+from .xtc import TAPS as XTC_TAPS
 
 RESET = {
     0x008: 0x0000_0000,
@@ -32,6 +34,13 @@ for tap in range(11):
 
 BEAM_RESET = {0x010: 0x0080, 0x014: 0x0800}
 
+XTC_CTRL = 0x400
+XTC_SKEW = 0x404
+XTC_TAP = 0x500
+XTC_RESET = {XTC_CTRL: 0x0014_0400, XTC_SKEW: 0x0000}
+XTC_MASKS = {XTC_CTRL: 0x001F_1F03, XTC_SKEW: 0x1F1F}
+CANCELLER_BEAMS = 4
+
 IDLE_ONLY = (0x034, 0x060, 0x068, 0x0C0, 0x0C4, 0x0C8, 0x0CC)
 
 
@@ -53,10 +62,23 @@ class RegisterFile:
 
     def __init__(self, beam=0, built_beams=1):
         self.beam = beam
+        self.built_beams = built_beams
         self.built_mask = (1 << built_beams) - 1
         self.cal_busy = 0
+        self.xtc_owned = 0
         self.globals = dict(RESET)
         self.beam_regs = dict(BEAM_RESET)
+        if self.canceller:
+            self.beam_regs.update(XTC_RESET)
+
+    @property
+    def canceller(self):
+        """nrc_rdc4 holds a canceller in every beam, nrc_rdc1 none."""
+        return self.built_beams == CANCELLER_BEAMS
+
+    def neighbour_built(self, neighbour):
+        other = self.beam - 1 if neighbour == 0 else self.beam + 1
+        return 0 <= other < self.built_beams
 
     def refused(self, address):
         """True for an RW-I write while a built beam is enabled or calibration is busy."""
@@ -67,8 +89,8 @@ class RegisterFile:
 
     def write(self, address, data, strobes=0xF):
         """Applies one write; returns ('shadow', k, value, strobes), ('swap', cutoff),
-        ('refused',) or None. The shadow value is the written data, which the caller merges
-        with the shadow coefficient under the strobes."""
+        ('xtc_tap', j, m, value, strobes), ('refused',) or None. The shadow and tap values are
+        the written data, which the caller merges with the unit's value under the strobes."""
         window = address >> 12
         offset = address & 0xFFF
         if self.refused(address):
@@ -90,7 +112,32 @@ class RegisterFile:
             return None
         if offset in (0x008, 0x010):
             self.beam_regs[offset] = merge(self.beam_regs.get(offset, 0), data, strobes)
+        if not self.canceller:
+            return None
+        if offset in XTC_MASKS:
+            # subtract and adapt belong to a running calibration sequencer
+            if offset == XTC_CTRL and self.xtc_owned:
+                return ("refused",)
+            self.beam_regs[offset] = merge(self.beam_regs[offset], data, strobes) & XTC_MASKS[offset]
+            return None
+        neighbour, slot = divmod(offset - XTC_TAP, 0x20)
+        if (0 <= neighbour < NEIGHBOURS and slot % 4 == 0 and slot // 4 < XTC_TAPS
+                and self.neighbour_built(neighbour)):
+            return ("xtc_tap", neighbour, slot // 4, data & 0xFFFF, strobes)
         return None
+
+    def set_xtc_enables(self):
+        """subtract and adapt as the calibration sequencer sets them at the end of a run."""
+        if self.canceller:
+            self.beam_regs[XTC_CTRL] |= 0x3
+
+    def xtc(self):
+        if not self.canceller:
+            return None
+        ctrl, skew = self.beam_regs[XTC_CTRL], self.beam_regs[XTC_SKEW]
+        return XtcCfg(subtract=field(ctrl, 0, 1), adapt=field(ctrl, 1, 1),
+                      mu_shift=field(ctrl, 8, 5), leak_shift=field(ctrl, 16, 5),
+                      skew=[field(skew, 0, 5), field(skew, 8, 5)])
 
     def g(self, offset):
         return self.globals[offset]

@@ -3,6 +3,7 @@ from dataclasses import dataclass, field
 
 from .common import clamp, signed
 from .posteq import EqSample, target_level
+from .timing import INTERP_DELAY, Strobe, interpolate
 
 TAPS = 5
 CENTRE = (TAPS - 1) // 2
@@ -253,3 +254,103 @@ class Xtc:
             self.present = [0] * NEIGHBOURS
             self.clear_datapath()
         return out
+
+
+@dataclass
+class NeighbourPort:
+    """neighbour_o of a beam, loaded from the beam's signals of the cycle before."""
+    lanes: object = None
+    run: int = 0
+    phase_lock: int = 0
+    settle: int = 0
+
+
+class ReferenceInterp:
+    """A second nrc_interp on a neighbour's lanes, driven by the beam's own delayed strobes."""
+
+    def __init__(self):
+        self.cycle = 0
+        self.clear()
+
+    def clear(self):
+        self.words = []
+        self.strobes = []
+        self.scheduled = {}
+
+    def step(self, lanes, strobe, flush):
+        """lanes of the neighbour, strobe (base, mu) or None; returns strobe_o of this cycle."""
+        t = self.cycle
+        self.cycle += 1
+        out = self.scheduled.pop(t, None)
+        if flush:
+            self.clear()
+        elif lanes is not None and lanes.valid:
+            samples = [lanes.sample0, lanes.sample1] if lanes.mode == 0 else [lanes.sample0]
+            self.words.append((samples, lanes.defect, lanes.mode, t))
+            self.strobes.append(strobe)
+            self._schedule()
+        if out is None:
+            return RefSample()
+        return RefSample(1, out.defect, out.sample & 0x3FF)
+
+    def _schedule(self):
+        # the strobe of word k leaves INTERP_DELAY cycles after word k + 2, as in nrc_interp
+        k = len(self.words) - 3
+        if k < 0 or self.strobes[k] is None:
+            return
+        base, mu = self.strobes[k]
+
+        def sample(word, lane):
+            return self.words[word][0][lane] if word >= 0 else 0
+
+        if self.words[k][2] == 0:
+            if base == 0:
+                window = (sample(k - 1, 1), sample(k, 0), sample(k, 1), sample(k + 1, 0))
+            else:
+                window = (sample(k, 0), sample(k, 1), sample(k + 1, 0), sample(k + 1, 1))
+        else:
+            window = (sample(k - 1, 0), sample(k, 0), sample(k + 1, 0), sample(k + 2, 0))
+        arrival = self.words[k + 2][3]
+        self.scheduled[arrival + INTERP_DELAY] = Strobe(interpolate(*window, mu),
+                                                       self.words[k][1])
+
+
+class CancellerPath:
+    """nrc_xtc as a beam of nrc_rdc4 holds it: the lane registers of both neighbours, the
+    strobe delay, the reference interpolators and the canceller."""
+
+    def __init__(self, taps=TAPS):
+        self.xtc = Xtc(taps)
+        self.lanes_q = [None] * NEIGHBOURS
+        self.strobe_delay = [(None, 0), (None, 0)]
+        self.interps = [ReferenceInterp() for _ in range(NEIGHBOURS)]
+        self.out = None
+
+    def error(self):
+        """error_o of the coming cycle, the value when valid or None."""
+        return self.xtc.e2[1] if self.xtc.e2 is not None else None
+
+    def coefficients(self):
+        return self.xtc.coefficients()
+
+    def step(self, flush, cfg, tap_write, hold_defect, hold_settle, mode, strobe, neighbours,
+             eq, tentative, taps, five_tap):
+        """strobe is the own NCO strobe (base, mu) or None and mode the mode of the own lanes,
+        both of this cycle; neighbours are the two neighbour_i ports (NeighbourPort)."""
+        delayed_strobe, delayed_mode = self.strobe_delay[1]
+        refs = []
+        for j in range(NEIGHBOURS):
+            lanes = self.lanes_q[j]
+            active = (self.xtc.neighbour_q[j].run and lanes is not None
+                      and lanes.mode == delayed_mode)
+            refs.append(self.interps[j].step(lanes, delayed_strobe, flush or not active))
+        ports = [Neighbour(n.run, n.phase_lock, n.settle) for n in neighbours]
+        self.out = self.xtc.step(flush=flush, cfg=cfg, tap_write=tap_write,
+                                 hold_defect=hold_defect, hold_settle=hold_settle,
+                                 neighbours=ports, refs=refs, eq=eq, tentative=tentative,
+                                 taps=taps, five_tap=five_tap)
+        self.lanes_q = [n.lanes for n in neighbours]
+        self.strobe_delay = [(strobe, mode), self.strobe_delay[0]]
+        if flush:
+            self.strobe_delay = [(None, 0), (None, 0)]
+        return self.out
