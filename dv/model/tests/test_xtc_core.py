@@ -1,0 +1,270 @@
+import numpy as np
+import pytest
+
+import afe_loop
+import channel
+from bittrue import detector, xtc
+from bittrue.beam import Beam
+from bittrue.common import clamp
+from bittrue.core import Core
+from bittrue.posteq import Posteq
+from bittrue.regs import RegisterFile
+
+LMS_OFF = (0x064, 0x0014_0400)
+XTC_CTRL = 0x400
+XTC_SKEW = 0x404
+
+
+def window(beam):
+    return 0x1000 * (beam + 1)
+
+
+def tap_address(beam, neighbour, index):
+    return window(beam) + 0x500 + 0x20 * neighbour + 4 * index
+
+
+def skew_word(lower, upper):
+    return (lower & 0x1F) | (upper & 0x1F) << 8
+
+
+def adc_pairs(cycles, seed=3, scale=8.0, snr_db=30):
+    params = channel.ChannelParams(bits=cycles // 2 + 100, seed=seed, snr_db=snr_db,
+                                   frame_len=512, first_sync=300)
+    pairs = channel.synthesize(params).samples.reshape(-1, 2)[:cycles]
+    return [tuple(int(np.clip(np.round(v * scale), -128, 127)) & 255 for v in pair)
+            for pair in pairs]
+
+
+def run_core(cycles, writes, inputs, enabled=0xF, probe=None):
+    """Every beam of nrc_rdc4 on the ADC pairs of inputs[beam] (a beam without one reads
+    silence). Returns per beam the own strobe samples, the post-equalized samples and the
+    canceller outputs, each as a list of values in order."""
+    core = Core(4)
+    seen = [([], [], []) for _ in range(4)]
+    for t in range(cycles):
+        adcs = [inputs[beam][t] if beam in inputs else (0, 0) for beam in range(4)]
+        results = core.step(adcs, [1] * 4, writes.get(t, ()))
+        for beam, result in enumerate(results):
+            strobes, equalized, cancelled = seen[beam]
+            if result.strobe is not None:
+                strobes.append(result.strobe.sample)
+            if result.eq is not None and result.eq.valid:
+                equalized.append(result.eq.sample)
+            if result.cancelled.valid:
+                cancelled.append(result.cancelled.sample)
+        if probe is not None:
+            probe(t, core, results)
+    return core, seen
+
+
+def settings(first, extra=(), enabled=0xF):
+    return afe_loop.idle_writes([LMS_OFF] + list(extra), first, ctrl=enabled << 8)
+
+
+@pytest.mark.parametrize("neighbour, skew, index", [(1, -5, 2), (1, 3, 0), (0, -8, 4),
+                                                     (0, 8, 1), (1, 0, 3)])
+def test_reference_is_the_neighbour_at_the_own_strobe_with_the_skew(neighbour, skew, index):
+    # beams 0 to 2 read the same track with the same loops, so the neighbour's signal at
+    # beam 1's strobe n is beam 1's own strobe sample n
+    writes = settings(1)
+    writes[20] = [(tap_address(1, neighbour, index), 0x4000)]
+    writes[30] = [(window(1) + XTC_CTRL, 0x0014_0401)]
+    skews = [0, 0]
+    skews[neighbour] = skew
+    writes[40] = [(window(1) + XTC_SKEW, skew_word(*skews))]
+    pairs = adc_pairs(2600)
+    _, seen = run_core(2600, writes, {0: pairs, 1: pairs, 2: pairs})
+    strobes, equalized, cancelled = seen[1]
+    assert seen[0][0] == strobes and seen[2][0] == strobes
+    assert xtc.MAIN_DELAY <= len(equalized) - len(cancelled) <= xtc.MAIN_DELAY + xtc.PIPE_DEPTH
+
+    # z[t] = y[t] - r[t + centre - m + skew], from the first output with a full line on
+    offset = xtc.CENTRE - index + skew
+    checked = 0
+    for t in range(60, len(cancelled)):
+        expected = clamp(equalized[t] - strobes[t + offset], -128, 127)
+        assert cancelled[t] == expected, f"output {t}"
+        checked += 1
+    assert checked > 1000
+    assert sum(1 for t in range(60, len(cancelled)) if cancelled[t] != equalized[t]) > 500
+
+
+def test_inactive_neighbour_gives_no_reference_and_no_contribution():
+    # beam 2 stays disabled, beam 0 runs: only the lower reference is present
+    writes = settings(1, enabled=0x3)
+    writes[20] = [(tap_address(1, 1, 2), 0x4000)]
+    writes[30] = [(window(1) + XTC_CTRL, 0x0014_0401)]
+    pairs = adc_pairs(1600)
+    present = []
+    core, seen = run_core(1600, writes, {0: pairs, 1: pairs, 2: pairs},
+                          probe=lambda t, core, results: present.append(
+                              core.beams[1].canceller.out.present))
+    _, equalized, cancelled = seen[1]
+    assert cancelled and cancelled == equalized[:len(cancelled)]
+    assert present[-1] == [1, 0]
+    assert not any(p[1] for p in present)
+    assert core.beams[1].canceller.coefficients()[1][2] == 0x4000
+
+    # beam 1 of a build alone: no neighbour at all, and the lower taps unmapped on beam 0
+    beam = Beam(RegisterFile(0, 4))
+    assert beam.registers.write(tap_address(0, 0, 1), 0x1234) is None
+    assert beam.registers.write(tap_address(0, 1, 1), 0x1234)[0] == "xtc_tap"
+
+
+def test_external_error_moves_a_tap_against_the_canceller_error():
+    # error_i carries level - z, so a positive value raises a tap with a positive input,
+    # which is w -= 2^-mu e x with e = z - level
+    unit = Posteq(external_error=True)
+    cfg_lms = RegisterFile().lms()
+    cfg_lms.mu_shift = 0
+    cfg_lms.leak_shift = 0
+    unit.step(flush=1, cfg=cfg_lms)
+    unit.step(strobe=(100, 0), cfg=cfg_lms)
+    for _ in range(10):
+        unit.step(cfg=cfg_lms)
+    before = list(unit.acc)
+    changes = []
+    for cycle in range(8):
+        unit.step(cfg=cfg_lms, error=20 if cycle == 0 else None, tentative=1)
+        changes.append([a - b for a, b in zip(unit.acc, before)])
+    moved = [cycle for cycle, change in enumerate(changes) if any(change)]
+    assert moved and moved[0] == 4
+    assert changes[4][0] == (20 * 100) << 14
+    assert all(change == 0 for change in changes[4][1:])
+    # tentative decisions alone never move it
+    assert len(unit.fifo) == 0
+
+
+def lms_run(canceller, cycles=6000):
+    beam = Beam(RegisterFile(0, 4 if canceller else 1))
+    writes = afe_loop.idle_writes([(0x064, 0x0014_0601)], 1, ctrl=0x100)
+    pairs = adc_pairs(cycles, seed=11, snr_db=24)
+    for t in range(cycles):
+        beam.step(pairs[t], writes=writes.get(t, ()))
+    return np.array(beam.posteq.coefficients(), dtype=float)
+
+
+def test_post_equalizer_descends_the_canceller_error_as_in_rdc1():
+    # with subtraction off z equals y, so the taps must follow the same course as those of
+    # nrc_rdc1 and only lag it; a wrong sign would run them the other way
+    start = np.array([0x4000 if k == 5 else 0 for k in range(11)], dtype=float)
+    single = lms_run(False) - start
+    cancelled = lms_run(True) - start
+    assert np.linalg.norm(single) > 200
+    assert np.dot(single, cancelled) / (np.linalg.norm(single) * np.linalg.norm(cancelled)) > 0.95
+    assert np.linalg.norm(cancelled - single) < 0.3 * np.linalg.norm(single)
+
+
+def strobes_to_bits(built_beams):
+    """Strobe count between the sample of a bit on the post-equalizer output and the bit
+    leaving the detector, for every bit of a run."""
+    beam = Beam(RegisterFile(0, built_beams))
+    out_cycles = []
+    step = beam.detector.step
+
+    def recording(t, *args, **kwargs):
+        bit, tentative = step(t, *args, **kwargs)
+        if bit is not None:
+            out_cycles.append(t)
+        return bit, tentative
+
+    beam.detector.step = recording
+    writes = afe_loop.idle_writes([], 1, ctrl=0x100)
+    pairs = adc_pairs(1500, seed=5)
+    equalized = []
+    for t in range(1500):
+        result = beam.step(pairs[t], writes=writes.get(t, ()))
+        if result.eq is not None and result.eq.valid:
+            equalized.append(t)
+    # bit k leaves two cycles after the strobe (rdc1) or tick (rdc4) of sample k + L
+    tick = 1 if built_beams == 4 else 0
+    latencies = set()
+    for k, cycle in enumerate(out_cycles):
+        latencies.add(equalized.index(cycle - 2 - tick) - k)
+    return latencies, len(out_cycles)
+
+
+def test_detection_latency_is_82_strobes_with_the_canceller_and_64_without():
+    assert strobes_to_bits(4)[0] == {detector.DETECT_LATENCY + xtc.MAIN_DELAY + xtc.PIPE_DEPTH}
+    assert strobes_to_bits(4)[0] == {82}
+    latencies, count = strobes_to_bits(1)
+    assert latencies == {64} and count > 500
+    assert Core(4).detect_latency == 82 and Core(1).detect_latency == 64
+    assert (Core(4).build_word() >> 8) & 0xFF == 82
+
+
+def test_neighbour_swap_clears_its_taps_until_its_settling_ends():
+    writes = settings(1, extra=[(0x050, 0x0040_0018)])
+    writes[20] = [(tap_address(1, 0, 1), 0x0123)]
+    writes[22] = [(tap_address(1, 1, 3), 0x0456)]
+    writes[24] = [(tap_address(1, 1, 0), 0x0789)]
+    writes[600] = [(window(2) + 0x014, 0x0801)]
+    trace = []
+
+    def probe(t, core, results):
+        path = core.beams[1].canceller
+        trace.append((path.out.coef, path.out.clear, results[2].peq.settle))
+
+    pairs = adc_pairs(1200)
+    run_core(1200, writes, {0: pairs, 1: pairs, 2: pairs}, probe=probe)
+    assert trace[500][0][1][3] == 0x0456 and trace[500][0][1][0] == 0x0789
+    settle = [t for t, entry in enumerate(trace) if entry[2]]
+    assert settle and settle[-1] - settle[0] + 1 == 0x40 and settle[0] > 600
+    cleared = [t for t, entry in enumerate(trace) if entry[1][1]]
+
+    # the settling hold crosses two registers, and the taps are zero from the cycle after
+    assert cleared == [t + 2 for t in settle]
+    assert trace[cleared[0]][0][1][3] == 0x0456
+    assert all(trace[t][0][1] == [0] * xtc.TAPS for t in range(cleared[0] + 1, len(trace)))
+    assert all(trace[t][0][0][1] == 0x0123 for t in range(30, len(trace)))
+    assert not any(entry[1][0] for entry in trace)
+
+
+def test_tap_write_merges_its_strobes_with_the_current_tap():
+    writes = settings(1)
+    writes[20] = [(tap_address(1, 1, 4), 0x0000_1234)]
+    writes[30] = [(tap_address(1, 1, 4), 0x0000_AB00, 0x2)]
+    core, _ = run_core(40, writes, {})
+    assert core.beams[1].canceller.coefficients()[1][4] == xtc.signed(0xAB34, 16)
+
+
+def calibration(abort_at=None, cycles=400):
+    core = Core(4)
+    writes = {3: [(window(b) + XTC_CTRL, 0x0014_0400) for b in range(4)]}
+    # a sweep-only run of no beam ends after its beam scan
+    writes[10] = [(0x100, 0x0000_0009)]
+    writes[12] = [(window(2) + XTC_CTRL, 0x0014_0403)]
+    if abort_at is not None:
+        writes[abort_at] = [(0x100, 0x0000_0002)]
+    trace = []
+    for t in range(cycles):
+        owned = core.calseq.outputs(core.cal_inputs())
+        core.step([(0, 0)] * 4, [1] * 4, writes.get(t, ()))
+        trace.append((owned.busy, [b.registers.xtc().subtract for b in core.beams],
+                      [b.registers.xtc().adapt for b in core.beams]))
+    return core, trace
+
+
+def test_sequencer_owns_and_then_sets_every_canceller():
+    _, trace = calibration()
+    busy = [t for t, entry in enumerate(trace) if entry[0]]
+    assert busy and busy[0] <= 12 and trace[12][0]
+    end = busy[-1]
+
+    # the write while busy is refused, so every register stays clear until the edge at which
+    # busy falls sets them
+    assert all(entry[1] == [0] * 4 and entry[2] == [0] * 4 for entry in trace[4:end])
+    assert all(entry[1] == [1] * 4 and entry[2] == [1] * 4 for entry in trace[end:])
+
+
+def test_aborted_run_leaves_the_cancellers_off():
+    _, trace = calibration(abort_at=11)
+    assert any(entry[0] for entry in trace)
+    assert all(entry[1] == [0] * 4 and entry[2] == [0] * 4 for entry in trace[4:])
+
+
+def test_rdc1_has_no_canceller():
+    registers = RegisterFile(0, 1)
+    assert registers.xtc() is None
+    assert registers.write(0x1400, 0x3) is None and registers.write(0x1500, 0x4000) is None
+    assert Beam(registers).canceller is None
