@@ -98,12 +98,13 @@ def replay(regs_path, adc_path, ready_path=None, reset_rows=RESET_ROWS, beam_ind
 
 
 def replay_core(regs_path, adc_paths, ready_paths=None, reset_rows=RESET_ROWS, built_beams=1,
-                monitor=None):
+                monitor=None, probe=None):
     """Runs every beam of a build with the shared calibration sequencer and quality monitor.
     adc_paths and ready_paths map a beam to its traces. A beam without an adc trace reads
     silence, which is exact only while the sequencer leaves that beam alone. Returns the
     replay of replay() for every beam with a trace. A monitor list receives the quality
-    monitor as it stands after the last cycle."""
+    monitor as it stands after the last cycle. A probe is called as probe(cycle, core) after
+    every replayed cycle."""
     ready_paths = ready_paths or {}
     for beam in adc_paths:
         if not 0 <= beam < built_beams:
@@ -144,6 +145,8 @@ def replay_core(regs_path, adc_paths, ready_paths=None, reset_rows=RESET_ROWS, b
             adcs[beam] = (sample[1] & 255, sample[2] & 255)
             readies[beam] = ready[beam][index]
         results = core.step(adcs, readies, writes.get(cycle, ()))
+        if probe is not None:
+            probe(cycle, core)
         for beam in traced:
             result = results[beam]
             codes, beats, strobes, equalized = replays[beam]

@@ -6,7 +6,7 @@ module tb_top4;
   localparam int unsigned ClkPeriod = 1666;
   localparam int Beams = 4;
   localparam logic [31:0] SyncPattern = 32'hF000_FFF0;
-  localparam int unsigned DetectLatency = 64;
+  localparam int unsigned DetectLatency = 82;
   localparam int unsigned FramerDelay = 47;
   localparam logic [7:0] GainInit = 8'd128;
   localparam logic [7:0] OffsetInit = 8'd0;
@@ -2170,6 +2170,10 @@ module tb_top4;
       "cal_idle_start": test_cal_idle_start();
       "qmon4": test_qmon4(2);
       "stress_beams4": test_stress_beams4();
+      "xtc_converge": test_xtc_converge();
+      "xtc_skew": test_xtc_skew();
+      "xtc_subtract_on": test_xtc_subtract_on();
+      "xtc_tap_write": test_xtc_tap_write();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
@@ -2179,5 +2183,6 @@ module tb_top4;
   `include "nrc_tb4_idle_tests.svh"
   `include "nrc_tb4_qmon_tests.svh"
   `include "nrc_tb4_stress.svh"
+  `include "nrc_tb4_xtc.svh"
 
 endmodule

@@ -268,3 +268,137 @@ def test_rdc1_has_no_canceller():
     assert registers.xtc() is None
     assert registers.write(0x1400, 0x3) is None and registers.write(0x1500, 0x4000) is None
     assert Beam(registers).canceller is None
+
+
+# the reference of strobe n meets the post-equalizer output of strobe n, which carries the
+# track at strobe n - 5 through the centre tap of POSTEQ_INIT, so the skew field that centres
+# a neighbour's crosstalk is the negated channel skew less five
+POSTEQ_CENTRE = 5
+TRACK_SKEWS = [[0.0, 2.3], [-2.6, 1.4], [-0.3, -1.2], [2.2, 0.0]]
+
+
+def skew_field(channel_skew):
+    return -round(channel_skew) - POSTEQ_CENTRE
+
+
+def crosstalk_run(subtract, bits=26500, xtalk_db=-22, snr_db=30):
+    """All four beams in closed loop on adjacent tracks, cancellers adapting from zero taps.
+    Returns the taps of every beam at 2,000-bit marks and the canceller errors of the last
+    4,000 bits of the inner beams."""
+    params = channel.ChannelParams(bits=bits, seed=21, snr_db=snr_db, frame_len=512,
+                                   first_sync=300, tracks=4, xtalk_db=xtalk_db,
+                                   xtalk_skew=TRACK_SKEWS,
+                                   track_rates=[0.0005, 0.0, -0.0003, 0.0002, 0.0004, -0.0005])
+    cases = channel.synthesize_tracks(params)
+    writes = afe_loop.idle_writes([(0x0C0, 0xF000FFF0)], 1, ctrl=0xF00)
+    for beam in range(4):
+        lower, upper = (skew_field(skew) for skew in TRACK_SKEWS[beam])
+        writes.setdefault(30 + beam, []).append((window(beam) + XTC_SKEW, skew_word(lower, upper)))
+        ctrl = 0x0014_0402 | subtract
+        writes.setdefault(40 + beam, []).append((window(beam) + XTC_CTRL, ctrl))
+        for t, items in afe_loop.preeq_writes(params, 60 + 40 * beam, beam).items():
+            writes.setdefault(t, []).extend(items)
+    core = Core(4)
+    codes = [(128, 0)] * 4
+    pairs = [case.samples.reshape(-1, 2) for case in cases]
+    cycles = min(len(p) for p in pairs)
+    taps = {}
+    errors = {1: [], 2: []}
+    for t in range(cycles):
+        adcs = []
+        for beam in range(4):
+            gain, offset = codes[beam]
+            scale = 10 ** ((gain - 128) * 26 / 256 / 20)
+            signed_offset = offset - 256 if offset > 127 else offset
+            adcs.append(tuple(int(np.clip(np.round(v * scale + 0.5 * signed_offset), -128, 127))
+                              & 255 for v in pairs[beam][t]))
+        results = core.step(adcs, [1] * 4, writes.get(t, ()))
+        codes = [(result.gain_code, result.offset_code) for result in results]
+        if t % 4000 == 0:
+            taps[t // 2] = [np.array(b.canceller.coefficients()) / 2 ** 14 for b in core.beams]
+        if t >= cycles - 8000:
+            for beam in errors:
+                out = core.beams[beam].canceller.out
+                if out.error_valid:
+                    errors[beam].append(out.error)
+    return taps, errors
+
+
+@pytest.mark.long
+def test_crosstalk_is_cancelled_from_zero_taps():
+    taps, errors = crosstalk_run(1)
+    _, uncancelled = crosstalk_run(0)
+    last = max(taps)
+    earlier = last - 4000
+
+    # the taps of every present neighbour peak next to the centre, and those of the inner
+    # beams hold still after 20,000 bits. The outer beams keep the noise of the track outside
+    # the band, which no beam reads.
+    assert earlier >= 20000
+    for beam in range(4):
+        for neighbour in range(2):
+            if not 0 <= beam - 1 + 2 * neighbour < 4:
+                assert not taps[last][beam][neighbour].any()
+                continue
+            final = taps[last][beam][neighbour]
+            assert abs(int(np.argmax(final)) - xtc.CENTRE) <= 1, (beam, neighbour, final)
+            assert final.max() > 0.02
+            drift = np.linalg.norm(final - taps[earlier][beam][neighbour])
+            if beam in (1, 2):
+                assert drift < 0.25 * np.linalg.norm(final), (beam, neighbour)
+
+    # and the inner beams' error power falls against the same run without subtraction
+    for beam in (1, 2):
+        with_canceller = np.mean(np.square(errors[beam]))
+        without = np.mean(np.square(uncancelled[beam]))
+        assert with_canceller < 0.9 * without, (beam, with_canceller, without)
+
+
+def test_tap_read_checker_follows_the_model(tmp_path):
+    import replay
+    import xtc_taps
+    cycles = 600
+    writes = settings(1)
+    writes[40] = [(tap_address(1, 1, 2), 0x0123), (tap_address(2, 0, 4), 0xFEDC)]
+    writes[50] = [(tap_address(1, 1, 2), 0x5500, 0x2)]
+    pairs = adc_pairs(cycles)
+    shift = replay.RESET_ROWS
+    with open(tmp_path / "regs.trace", "w") as handle:
+        for t in sorted(writes):
+            for address, data, *strobes in writes[t]:
+                handle.write(f"{t + shift} {address:x} {data:x} {strobes[0] if strobes else 15:x}\n")
+    handles = [open(tmp_path / f"adc{beam}.trace", "w") for beam in range(4)]
+    for beam, handle in enumerate(handles):
+        for cycle in range(shift):
+            handle.write(f"{cycle} 0 0 128 0 8 0\n")
+    reads = []
+
+    def probe(t, core, results):
+        for beam, handle in enumerate(handles):
+            lane0, lane1 = (xtc.signed(v, 8) for v in (pairs[t] if beam < 3 else (0, 0)))
+            result = results[beam]
+            handle.write(f"{t + shift} {lane0} {lane1} {result.gain_code} "
+                         f"{xtc.signed(result.offset_code, 8)} {result.cutoff_code} "
+                         f"{result.defect}\n")
+        if t in (45, 60, 300):
+            coef = core.beams[1].canceller.out.coef
+            reads.append(f"{t + shift} 1 1 2 {coef[1][2] & 0xFFFF:04x}")
+            coef = core.beams[2].canceller.out.coef
+            reads.append(f"{t + shift} 2 0 4 {coef[0][4] & 0xFFFF:04x}")
+
+    run_core(cycles, writes, {0: pairs, 1: pairs, 2: pairs}, probe=probe)
+    for handle in handles:
+        handle.close()
+    assert reads[-2:] == [f"{302} 1 1 2 5523", f"{302} 2 0 4 fedc"]
+    (tmp_path / "taps.trace").write_text("\n".join(reads) + "\n")
+    arguments = (tmp_path / "regs.trace", str(tmp_path / "adc{beam}.trace"), None,
+                 tmp_path / "taps.trace", 4)
+    assert xtc_taps.check(*arguments) == ([], 6)
+
+    reads[-1] = f"{302} 2 0 4 fedd"
+    (tmp_path / "taps.trace").write_text("\n".join(reads) + "\n")
+    failures, _ = xtc_taps.check(*arguments)
+    assert failures == ["cycle 302: beam 2 XTC_TAP[0][4] reads fedd, model fedc"]
+
+    (tmp_path / "taps.trace").write_text("")
+    assert xtc_taps.check(*arguments)[0] == ["no tap read was logged"]
