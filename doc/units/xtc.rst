@@ -672,8 +672,17 @@ neighbour changes, flushes and tap writes under traffic). The testbench writes
 the inputs of every cycle to a file, the bit-true model of the canceller gives
 the outputs of every cycle, and every output is compared. The model reads the
 outputs of the reference interpolators, which the testbench builds with
-``nrc_interp`` and the reference path above. The top-level tests below need the canceller in
-``nrc_rdc4`` and are still to be written.
+``nrc_interp`` and the reference path above.
+
+The top-level tests run every beam of ``nrc_rdc4`` on four adjacent tracks of
+the channel model. Each test replays all four beams in the bit-true model and
+compares the stream and the DAC codes, and it logs every tap read with the
+cycle that executed it and compares it with the model's tap of that cycle.
+The skew fields centre each neighbour's crosstalk. Because the reference of
+strobe *n* meets the post-equalizer output of strobe *n*, which carries the
+track at strobe *n* - 5 through the centre tap of ``POSTEQ_INIT``, a channel
+skew of *s* bits needs a skew field of -round(*s*) - 5. ``xtc_neighbour_swap``
+and ``xtc_calibrate`` are still to be written.
 
 .. list-table::
    :header-rows: 1
@@ -682,13 +691,24 @@ outputs of the reference interpolators, which the testbench builds with
    * - test
      - stimulus and check
    * - ``top4/xtc_subtract_on``
-     - ``adapt`` on with ``subtract`` off, then ``subtract`` set: taps frozen,
-       then converging
+     - neighbours at -22 dB and 30 dB, ``adapt`` on with ``subtract`` off for
+       8,000 bits, then ``subtract`` set: every tap reads 0 and both
+       references are present, then after 12,000 bits every neighbour's
+       largest tap lies within one tap of the centre and above 0.02
+   * - ``top4/xtc_tap_write``
+     - as ``xtc_subtract_on`` with both set from the start: 40 tap writes at
+       random times, a quarter of them to the upper byte alone, then writes
+       with ``adapt`` off that must read back, then 12,000 bits of adaptation
+       from the written taps to the same peak check
+   * - ``top4/xtc_converge``
+     - neighbours at -16 dB and 26 dB, post-equalizer and canceller adapting
+       from reset: the peak check after 24,000 bits, the taps of the inner
+       beams within a quarter of their norm of those at 20,000 bits, and
+       ``BUILD.detect_latency`` read as 82
+   * - ``top4/xtc_skew``
+     - skew fields of -8, 0 and +8 with fractional channel skews, the peak
+       check after 20,000 bits
    * - ``top4/xtc_neighbour_swap``
      - a neighbour's swap under traffic: taps cleared, held, reconverged
-   * - ``top4/xtc_converge``
-     - post-equalizer and canceller adapting from zero taps together, the
-       detection latency measured at 82
-   * - ``top4/xtc_skew``, ``top4/xtc_calibrate``
-     - a skew sweep with fractional parts, and a calibration run that ends with
-       the cancellers on
+   * - ``top4/xtc_calibrate``
+     - a calibration run that ends with the cancellers on

@@ -281,18 +281,18 @@ def skew_field(channel_skew):
     return -round(channel_skew) - POSTEQ_CENTRE
 
 
-def crosstalk_run(subtract, bits=26500, xtalk_db=-22, snr_db=30):
+def crosstalk_run(subtract, bits=26500, xtalk_db=-22, snr_db=30, skews=TRACK_SKEWS):
     """All four beams in closed loop on adjacent tracks, cancellers adapting from zero taps.
     Returns the taps of every beam at 2,000-bit marks and the canceller errors of the last
     4,000 bits of the inner beams."""
     params = channel.ChannelParams(bits=bits, seed=21, snr_db=snr_db, frame_len=512,
                                    first_sync=300, tracks=4, xtalk_db=xtalk_db,
-                                   xtalk_skew=TRACK_SKEWS,
+                                   xtalk_skew=skews,
                                    track_rates=[0.0005, 0.0, -0.0003, 0.0002, 0.0004, -0.0005])
     cases = channel.synthesize_tracks(params)
     writes = afe_loop.idle_writes([(0x0C0, 0xF000FFF0)], 1, ctrl=0xF00)
     for beam in range(4):
-        lower, upper = (skew_field(skew) for skew in TRACK_SKEWS[beam])
+        lower, upper = (skew_field(skew) for skew in skews[beam])
         writes.setdefault(30 + beam, []).append((window(beam) + XTC_SKEW, skew_word(lower, upper)))
         ctrl = 0x0014_0402 | subtract
         writes.setdefault(40 + beam, []).append((window(beam) + XTC_CTRL, ctrl))
