@@ -383,3 +383,63 @@ task automatic test_xtc_tap_write();
   xtc_check_converged("12,000 bits after the writes", taps, '1);
   xtc_finish('1);
 endtask
+
+// A swap of beam 2 under traffic, with the bank it already runs, clears the taps that beams 1
+// and 3 hold for it over its settling hold and leaves the other neighbour's taps alone. They
+// learn again afterwards.
+task automatic test_xtc_neighbour_swap();
+  int skews[Beams][2] = '{
+      '{0, xtc_skew_field(-2.6)},
+      '{xtc_skew_field(1.4), xtc_skew_field(3.3)},
+      '{xtc_skew_field(-0.3), xtc_skew_field(-1.2)},
+      '{xtc_skew_field(2.2), 0}
+  };
+  xtc_taps_t taps;
+  logic [31:0] status;
+  logic [31:0] code;
+  logic [15:0] tap;
+  int polls = 0;
+  afe_run = '0;
+  open_traces();
+  xtc_open_taps();
+  power_on();
+  xtc_configure("top4_xtc_mild", skews, XtcCtrlReset | 32'h3);
+
+  // a settling hold long enough to be seen over the bus
+  write_reg("PEQ_CFG", 32'h03FF_0018);
+  xtc_start_tracks("top4_xtc_mild");
+  xtc_wait_bits(10000);
+  xtc_read_all(taps);
+  xtc_check_converged("before the swap", taps, '1);
+
+  // the same bank into the shadow, then the swap
+  for (int k = 0; k < 33; k++) begin
+    read_beam(2, "PEQ_ACTIVE", code, k);
+    write_beam(2, "PEQ_SHADOW", code, k);
+  end
+  write_beam(2, "PEQ_SWAP", 32'h0000_0801);
+  do begin
+    bus.read_ok(xtc_addr(1, XtcStatus), status);
+    polls++;
+  end while (!status[5] && polls < 20);
+  if (!status[5]) fail("beam 1: clear_upper never set after the swap of beam 2");
+  bus.read_ok(xtc_addr(3, XtcStatus), status);
+  if (!status[4] || status[5]) fail($sformatf("beam 3: XTC_STATUS %h during the swap", status));
+  for (int m = 0; m < XtcTaps; m++) begin
+    xtc_read_tap(1, 1, m, tap);
+    if (tap != 0) fail($sformatf("beam 1 tap [1][%0d] at %h during the swap", m, tap));
+    xtc_read_tap(3, 0, m, tap);
+    if (tap != 0) fail($sformatf("beam 3 tap [0][%0d] at %h during the swap", m, tap));
+  end
+  xtc_read_tap(1, 0, XtcCentre, tap);
+  if (tap == 0) fail("beam 1 lost its lower taps in the swap of beam 2");
+  do read_beam(2, "STATUS", status); while (status[14]);
+  xtc_wait_bits(1500);
+  bus.read_ok(xtc_addr(1, XtcStatus), status);
+  if (status[5]) fail("beam 1: clear_upper still set after the settling hold");
+
+  xtc_wait_bits(10000);
+  xtc_read_all(taps);
+  xtc_check_converged("10,000 bits after the swap", taps, '1);
+  xtc_finish('1);
+endtask

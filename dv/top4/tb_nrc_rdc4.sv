@@ -2174,6 +2174,7 @@ module tb_top4;
       "xtc_skew": test_xtc_skew();
       "xtc_subtract_on": test_xtc_subtract_on();
       "xtc_tap_write": test_xtc_tap_write();
+      "xtc_neighbour_swap": test_xtc_neighbour_swap();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
