@@ -402,3 +402,25 @@ def test_tap_read_checker_follows_the_model(tmp_path):
 
     (tmp_path / "taps.trace").write_text("")
     assert xtc_taps.check(*arguments)[0] == ["no tap read was logged"]
+
+
+def test_reference_alignment_at_8x():
+    # the mode takes effect with a swap, whose settling hold of beam 2 would clear the taps
+    # that beam 1 holds for it, so the taps are written after it
+    writes = afe_loop.idle_writes([LMS_OFF], 1, ctrl=0xF01)
+    for beam in range(3):
+        writes[10 + beam] = [(window(beam) + 0x014, 0x0801)]
+    writes[300] = [(tap_address(1, 1, 1), 0x4000)]
+    writes[310] = [(window(1) + XTC_CTRL, 0x0014_0401)]
+    writes[320] = [(window(1) + XTC_SKEW, skew_word(0, -4))]
+    params = channel.ChannelParams(bits=1400, seed=3, snr_db=30, frame_len=512, first_sync=300,
+                                   osr=8)
+    pairs = [tuple(int(np.clip(np.round(v * 8), -128, 127)) & 255 for v in pair)
+             for pair in channel.synthesize(params).samples.reshape(-1, 2)[:5000]]
+    _, seen = run_core(5000, writes, {0: pairs, 1: pairs, 2: pairs})
+    strobes, equalized, cancelled = seen[1]
+    assert 4 * len(strobes) == pytest.approx(5000, rel=0.03)
+    offset = xtc.CENTRE - 1 - 4
+    for t in range(150, len(cancelled)):
+        assert cancelled[t] == clamp(equalized[t] - strobes[t + offset], -128, 127), f"output {t}"
+    assert sum(1 for t in range(150, len(cancelled)) if cancelled[t] != equalized[t]) > 500
