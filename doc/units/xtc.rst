@@ -681,8 +681,7 @@ cycle that executed it and compares it with the model's tap of that cycle.
 The skew fields centre each neighbour's crosstalk. Because the reference of
 strobe *n* meets the post-equalizer output of strobe *n*, which carries the
 track at strobe *n* - 5 through the centre tap of ``POSTEQ_INIT``, a channel
-skew of *s* bits needs a skew field of -round(*s*) - 5. ``xtc_neighbour_swap``
-and ``xtc_calibrate`` are still to be written.
+skew of *s* bits needs a skew field of -round(*s*) - 5.
 
 .. list-table::
    :header-rows: 1
@@ -709,6 +708,13 @@ and ``xtc_calibrate`` are still to be written.
      - skew fields of -8, 0 and +8 with fractional channel skews, the peak
        check after 20,000 bits
    * - ``top4/xtc_neighbour_swap``
-     - a neighbour's swap under traffic: taps cleared, held, reconverged
+     - as ``xtc_tap_write`` without the writes, and after 10,000 bits a swap
+       of beam 2 to the bank it runs, with a settling span of 1,023 cycles:
+       ``clear_upper`` of beam 1 and ``clear_lower`` of beam 3 set, their
+       taps for beam 2 read 0, the lower taps of beam 1 kept, the clear gone
+       after the span, and the peak check 10,000 bits later
    * - ``top4/xtc_calibrate``
-     - a calibration run that ends with the cancellers on
+     - a calibration run with acquisition and a sweep of one point on every
+       beam: ``XTC_CTRL`` refused and reading its register value while busy,
+       ``subtract`` and ``adapt`` set in every beam after the run, and the
+       peak check 12,000 bits later

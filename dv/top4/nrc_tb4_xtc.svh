@@ -443,3 +443,65 @@ task automatic test_xtc_neighbour_swap();
   xtc_check_converged("10,000 bits after the swap", taps, '1);
   xtc_finish('1);
 endtask
+
+// A calibration run with acquisition and sweep owns the canceller enables, holds them at 0 and
+// refuses XTC_CTRL, and turns every canceller on as it ends. The sweep's only point is the
+// bank that the beams already run.
+task automatic test_xtc_calibrate();
+  int skews[Beams][2] = '{
+      '{0, xtc_skew_field(-2.6)},
+      '{xtc_skew_field(1.4), xtc_skew_field(3.3)},
+      '{xtc_skew_field(-0.3), xtc_skew_field(-1.2)},
+      '{xtc_skew_field(2.2), 0}
+  };
+  xtc_taps_t taps;
+  logic [31:0] status;
+  logic [31:0] value;
+  longint unsigned start;
+  bit checked_busy = 1'b0;
+  afe_run = '0;
+  open_traces();
+  xtc_open_taps();
+  power_on();
+  xtc_configure("top4_xtc_mild", skews, XtcCtrlReset);
+  for (int k = 0; k < 33; k++) begin
+    read_beam(0, "PEQ_ACTIVE", value, k);
+    bus.write_ok(preset_addr(0, k), value);
+  end
+  bus.write_ok(preset_addr(0, 33), 32'd8);
+  bus.write_ok(CalSweepAddr, {4'h0, 4'(CalRetries), 16'h0000, 8'h01});
+  write_reg("QM_CTRL", 32'h0000_0700);
+  xtc_start_tracks("top4_xtc_mild");
+  start = cycle;
+  bus.write_ok(CalCtrlAddr, cal_ctrl(8'h0F, 1'b1, 1'b1));
+
+  forever begin
+    bus.read_ok(CalStatusAddr, status);
+    if (!status[0]) break;
+    if (!checked_busy) begin
+      checked_busy = 1'b1;
+      expect_slverr_write(xtc_addr(2, XtcCtrl), XtcCtrlReset | 32'h3);
+      bus.read_ok(xtc_addr(2, XtcCtrl), value);
+      if (value !== XtcCtrlReset) fail($sformatf("XTC_CTRL of beam 2 reads %h while busy", value));
+    end
+    if (cycle - start > 60000) begin
+      fail("calibration still busy after 30,000 bits");
+      break;
+    end
+    core_clocks(200);
+  end
+  if (!checked_busy) fail("calibration was never seen busy");
+  if (status[2:0] !== 3'b010)
+    fail($sformatf("CAL_STATUS %h after the run, expected done without fail", status));
+  for (int b = 0; b < Beams; b++) begin
+    bus.read_ok(xtc_addr(b, XtcCtrl), value);
+    if (value !== (XtcCtrlReset | 32'h3))
+      fail($sformatf("beam %0d XTC_CTRL reads %h after the run", b, value));
+  end
+  $display("calibration ended at bit %0d", (cycle - start) / 2);
+
+  xtc_wait_bits(12000);
+  xtc_read_all(taps);
+  xtc_check_converged("12,000 bits after the calibration", taps, '1);
+  xtc_finish('1);
+endtask

@@ -2175,6 +2175,7 @@ module tb_top4;
       "xtc_subtract_on": test_xtc_subtract_on();
       "xtc_tap_write": test_xtc_tap_write();
       "xtc_neighbour_swap": test_xtc_neighbour_swap();
+      "xtc_calibrate": test_xtc_calibrate();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
