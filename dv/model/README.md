@@ -121,6 +121,7 @@ python3 dv/model/xtalk.py dv/tests/cases/pr3443_nominal.json --snr 15 16 18 21 -
 | `preeq.py` | pre-equalizer | cycle |
 | `timing.py` | NCO, interpolator and timing loop | cycle |
 | `posteq.py` | adaptive post-equalizer | cycle |
+| `xtc.py` | crosstalk canceller with its lane registers, strobe delay and reference interpolators | cycle |
 | `detector.py` | Viterbi detector and soft-output unit | strobe, with cycle timing |
 | `framer.py` | sync and framing | step, with cycle timing |
 | `outbuf.py` | output buffer | cycle |
@@ -130,6 +131,10 @@ python3 dv/model/xtalk.py dv/tests/cases/pr3443_nominal.json --snr 15 16 18 21 -
 | `core.py` | every beam of a build with the shared sequencer, monitor and registers | cycle |
 
 `beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The registers start from the reset values of the interface specification, so every beam is disabled in `CTRL` until the trace enables it. A row of the regs trace is `<cycle> <addr> <data>`, a whole-register write, or `<cycle> <addr> <data> <strobes>`, which writes only the strobed bytes. A partial `PEQ_SHADOW` write keeps the other bytes of the shadow coefficient, and a `PEQ_SWAP` write swaps only with byte 0 strobed and keeps the stored cutoff code without byte 1. Both top-level testbenches log the strobes. A write of `TARGET`, `SOVA`, `SYNC_PATTERN`, `SYNC_MASK`, `FRAME_CTRL` or `FRAME_LEN` while a built beam is enabled in `CTRL` is refused and changes nothing, as in the register bank. The trace holds only writes that the register bank accepted, so the model does not refuse writes to fields that the calibration sequencer owns. `afe_loop.idle_writes` places such settings between a `CTRL` write that keeps the beams disabled and one that enables them.
+
+In a build of four beams every beam holds a canceller between the post-equalizer and the detector, as the canceller specification places it. The post-equalizer then pairs the canceller's error with its own stored samples, the detector counts its strobes on the canceller's ticks with a latency of 82, and the fade flag takes the canceller's error. `core.py` connects each beam's `neighbour_o`, loaded from the beam's lanes, run, phase lock and settling hold of the cycle before, to the canceller of the beam below and above it. The canceller registers of each beam window (`XTC_CTRL`, `XTC_SKEW`, `XTC_TAP[j][m]`) are decoded only in that build, a tap write is merged with the tap of its cycle under its strobes, and a write of `XTC_CTRL` is refused while the calibration sequencer is busy. The sequencer drives `subtract` and `adapt` of every beam to 0 while busy and sets both registers in the last busy cycle of a run that was not aborted. `Core.detect_latency` gives the value of `BUILD.detect_latency`. A build of one beam is unchanged.
+
+`xtc_taps.py` replays the traces of a four-beam run and compares every canceller tap read that the testbench logged (`<cycle> <beam> <neighbour> <tap> <hex value>`, with the cycle that executed the read) with the model's tap of that cycle. Its exit status follows `compare.py`, and a log without a read fails.
 
 `replay.py` runs one beam (`--beam`, default 0) of a build of `--beams` beams (default 1) over a regs trace and an adc trace and writes the expected DAC codes per cycle, the accepted beats the interpolator strobes and the post-equalized samples at the detector input (`.strobes` and `.eq`, both `<cycle> <sample> <defect>`) for debugging. `compare.py` takes the same traces and the beat trace of the testbench. For the DAC codes and the defect flag it prints the first differing cycle with the signal, the expected and the seen value, then the first mismatch and the number of differing cycles of each signal. For the stream it prints the first differing beat with the cycle in which the model accepted it, the first differing field (bit, LLR, erasure, `tuser` bit or `tlast`) and both beats in full.
 
