@@ -54,7 +54,8 @@ function automatic void build_register_map();
   register_map.delete();
 
   add_map("ID", 0, -1, 32'h4E52_4443, ones, ones);
-  add_map("BUILD", 0, -1, {8'h00, 8'd47, 8'd64, 8'(ResetBeams)}, ones, ones);
+  add_map("BUILD", 0, -1, {8'h00, 8'd47, 8'(ResetBeams == 4 ? 82 : 64), 8'(ResetBeams)}, ones,
+          ones);
   add_map("CTRL", 0, -1, 32'h0, ones, {16'h0, beam_bits, 8'h01}, 1, {16'h0, beam_bits, 8'h00});
   add_map("IRQ_STATUS", 0, -1, 32'h0, ones, 32'(beam_bits), 0, '0, 1);
   add_map("FE_CTRL", 0, -1, 32'h1860_8223, ones, 32'hFFFF_FF73, 1, 32'h1960_8223);
