@@ -2180,6 +2180,12 @@ module tb_top4;
       "xtalk_acq_8x_minus2_26db":
       test_xtalk_acq(test_name);
       "xtc_regs4": test_xtc_regs4();
+      "xtc_converge": test_xtc_converge();
+      "xtc_skew": test_xtc_skew();
+      "xtc_subtract_on": test_xtc_subtract_on();
+      "xtc_tap_write": test_xtc_tap_write();
+      "xtc_neighbour_swap": test_xtc_neighbour_swap();
+      "xtc_calibrate": test_xtc_calibrate();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
@@ -2191,5 +2197,6 @@ module tb_top4;
   `include "nrc_tb4_xtc_tests.svh"
   `include "nrc_tb4_stress.svh"
   `include "nrc_tb4_xtalk.svh"
+  `include "nrc_tb4_xtc.svh"
 
 endmodule
