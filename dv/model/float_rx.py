@@ -39,6 +39,9 @@ class ReceiverParams:
     fd_win_shift: int = 6
     fd_lock_thr: float = 128 / 2 ** 13
     ph_lock_thr: float = 1.0
+    ph_exit_thr: float = 1.0
+    ph_exit_shift: int = 5
+    fd_grid_thr: float = 1.0
     favg_shift: int = 13
     lms_taps: int = 11
     lms_mu: float = 2.0 ** -20
@@ -63,6 +66,7 @@ class ReceiverResult:
     strobe_times: np.ndarray
     period: np.ndarray
     lock_strobe: int
+    track_exits: list
     preeq_coef: np.ndarray
     lms_coef: np.ndarray
     xtc_coef: list | None = None
@@ -220,6 +224,7 @@ def recover_timing(z, params, hold, exp_phase, lanes):
     z = z.tolist()
     hold = hold.tolist()
     fd_window = 1 << params.fd_win_shift
+    ceiling = (1 << min(max(params.ph_exit_shift, 5), 10)) - 1
     expected = exp_phase * 4.0
     remainder = 0.0
     carry = 0.0
@@ -227,6 +232,7 @@ def recover_timing(z, params, hold, exp_phase, lanes):
     state = last_state = PULL_IN
     lock_count = 0
     lock_strobe = -1
+    exits = []
     fd_sum = 0.0
     fd_used = 0
     off_grid = 0
@@ -291,7 +297,11 @@ def recover_timing(z, params, hold, exp_phase, lanes):
             if state != PULL_IN and not now_hold:
                 correction = error * 2.0 ** -(params.kp_trk_shift if tracking else params.kp_acq_shift)
                 increment = error * 2.0 ** -(params.ki_trk_shift if tracking else params.ki_acq_shift)
-                lock_count = min(lock_count + 1, 31) if abs(error) < params.ph_lock_thr else max(lock_count - 2, 0)
+                if tracking:
+                    passed, top = abs(error) < params.ph_exit_thr, ceiling
+                else:
+                    passed, top = abs(error) < params.ph_lock_thr, 31
+                lock_count = min(lock_count + 1, top) if passed else max(lock_count - 2, 0)
             elif state == PULL_IN and not now_hold and prev_ok:
                 residual = error - e_prev
                 if residual + period / 2.0 < 0.0:
@@ -300,7 +310,7 @@ def recover_timing(z, params, hold, exp_phase, lanes):
                     residual -= period
                 fd_sum += residual
                 fd_used += 1
-                off_grid += abs(residual) >= params.ph_lock_thr
+                off_grid += abs(residual) >= params.fd_grid_thr
             e_prev = error
             prev_ok = not now_hold
         if now_hold:
@@ -327,6 +337,7 @@ def recover_timing(z, params, hold, exp_phase, lanes):
             state = TRACK
         elif state == TRACK and lock_count == 0:
             state = ACQUIRE
+            exits.append(len(strobes))
         if state > last_state:
             lock_strobe = len(strobes) if lock_strobe < 0 else lock_strobe
             estimate = estimate_prev = freq
@@ -355,7 +366,7 @@ def recover_timing(z, params, hold, exp_phase, lanes):
                 count += 1
             age = min(age + 1, 64)
         freq = max(min(freq, 0.25), -0.25)
-    return (np.array(strobes), np.array(times), np.array(periods), lock_strobe)
+    return (np.array(strobes), np.array(times), np.array(periods), lock_strobe, exits)
 
 
 # detector
@@ -538,10 +549,12 @@ def receive(case, params, neighbours=None, timing=None):
     hold_z = hold_z[:z.size]
     lanes = 2 if osr == 4 else 1
     if timing is None:
-        strobes, times, periods, lock = recover_timing(z, params, hold_z, params.exp_phase, lanes)
+        strobes, times, periods, lock, exits = recover_timing(z, params, hold_z,
+                                                             params.exp_phase, lanes)
     else:
         lent, _ = front(timing, params, coef)
-        _, times, periods, lock = recover_timing(lent, params, hold_z, params.exp_phase, lanes)
+        _, times, periods, lock, exits = recover_timing(lent, params, hold_z, params.exp_phase,
+                                                        lanes)
         strobes = interpolate(z, times)
     hold_strobes = hold_z[np.minimum(times.astype(int), hold_z.size - 1)]
     hold_strobes[:params.lms_settle] = True
@@ -570,7 +583,7 @@ def receive(case, params, neighbours=None, timing=None):
     xtc_coef, residual = found[3:] if len(found) > 3 else (None, None)
     usable = max(strobes.size - params.path_depth, 0)
     return ReceiverResult(bits=bits[:usable], reliability=rel[:usable], samples=strobes,
-                          strobe_times=times, period=periods, lock_strobe=lock,
+                          strobe_times=times, period=periods, lock_strobe=lock, track_exits=exits,
                           preeq_coef=coef, lms_coef=lms, xtc_coef=xtc_coef, residual=residual)
 
 

@@ -17,6 +17,8 @@ SKEWS = [[-6.3, 4.6], [-3.4, 7.7], [-7.6, 2.3], [5.2, -8.0]]
 XTALK_WIDTH = 1.3
 XTALK_SIGN = -1.0
 SKIP = 6000
+# TIM_LOCK and TIM_TRACK settings for this channel, register units (2^-7 sample)
+LOCK_SETTINGS = dict(ph_lock_thr=128, ph_exit_thr=128, ph_exit_shift=5, fd_grid_thr=128)
 WINDOW = 4000
 STEP = 1000
 
@@ -43,7 +45,12 @@ def run_point(point):
     params = tracks_params(case, point["bits"], point["snr"], point["xtalk_db"])
     cases = channel.synthesize_tracks(params)
     beam = point["beam"]
-    receiver = float_rx.ReceiverParams(xtc_taps=point["taps"], xtc_mu=point["mu"])
+    lock = point["lock"]
+    receiver = float_rx.ReceiverParams(xtc_taps=point["taps"], xtc_mu=point["mu"],
+                                       ph_lock_thr=lock["ph_lock_thr"] / 128,
+                                       ph_exit_thr=lock["ph_exit_thr"] / 128,
+                                       ph_exit_shift=lock["ph_exit_shift"],
+                                       fd_grid_thr=lock["fd_grid_thr"] / 128)
     neighbours = None
     if point["cancel"]:
         neighbours = [cases[other] if 0 <= other < BEAMS else None for other in (beam - 1, beam + 1)]
@@ -55,7 +62,7 @@ def run_point(point):
     errors, total, slips = float_rx.count_errors(cases[beam].bits, result.bits,
                                                  max(SKIP, result.lock_strobe + 2000))
     out = dict(point, errors=errors, counted=total, ber=errors / total if total else float("nan"),
-               slips=slips, lock_strobe=result.lock_strobe)
+               slips=slips, lock_strobe=result.lock_strobe, exits=len(result.track_exits))
     if result.residual is not None:
         settled, final_db = converged_bit(result.residual)
         out.update(converged=settled, residual_db=final_db)
@@ -76,51 +83,98 @@ def crossing(points):
 
 def configurations(taps_list):
     yield "inner, no crosstalk", dict(beam=1, xtalk_db=None, cancel=False, taps=5)
-    yield "inner, crosstalk", dict(beam=1, xtalk_db=-16.0, cancel=False, taps=5)
+    yield "inner, canceller off", dict(beam=1, xtalk_db=-16.0, cancel=False, taps=5)
     for taps in taps_list:
         yield f"inner, canceller T={taps}", dict(beam=1, xtalk_db=-16.0, cancel=True, taps=taps)
     for beam in (0, BEAMS - 1):
+        yield f"beam {beam}, canceller off", dict(beam=beam, xtalk_db=-16.0, cancel=False, taps=5)
         yield f"beam {beam}, canceller T=5", dict(beam=beam, xtalk_db=-16.0, cancel=True, taps=5)
+
+
+def verdicts(results, taps_list):
+    """Requirement figures of the run, each as (text, met)."""
+    found = {}
+    for name, _ in configurations(taps_list):
+        found[name] = crossing([r for r in results if r["name"] == name])
+    reference = found["inner, no crosstalk"]
+    out = []
+    for taps in taps_list:
+        own = found[f"inner, canceller T={taps}"]
+        if reference is None or own is None:
+            out.append((f"inner beam T={taps}: SNR at 1e-3 not found, gap unknown", False))
+        else:
+            gap = own - reference
+            out.append((f"inner beam T={taps}: {own:.2f} dB against {reference:.2f} dB without "
+                        f"crosstalk, gap {gap:+.2f} dB (limit 0.5 dB)", gap <= 0.5))
+    settled = [r["converged"] for r in results if r["cancel"] and r["beam"] == 1]
+    if settled:
+        worst = max(settled)
+        out.append((f"inner beam taps settled by bit {worst} at the latest (limit 20,000)",
+                    worst <= 20000))
+    crosstalk = [r for r in results if r["xtalk_db"] is not None]
+    slips = sum(r["slips"] for r in crosstalk)
+    exits = sum(r["exits"] for r in crosstalk)
+    unlocked = sum(r["lock_strobe"] < 0 for r in crosstalk)
+    out.append((f"with crosstalk: {slips} slips, {exits} exits from TRACK, {unlocked} points "
+                f"without lock over {len(crosstalk)} points (limit none)",
+                slips == 0 and exits == 0 and unlocked == 0))
+    return out
 
 
 def main():
     parser = argparse.ArgumentParser(description="crosstalk canceller of the floating-point receiver")
     parser.add_argument("case", help="single-track channel parameter file (JSON)")
-    parser.add_argument("--snr", type=float, nargs="+", default=[15.0, 16.0, 18.0, 21.0])
+    parser.add_argument("--snr", type=float, nargs="+",
+                        default=[15.0, 16.0, 17.0, 18.0, 19.0, 20.0, 21.0])
     parser.add_argument("--bits", type=int, default=210000)
-    parser.add_argument("--taps", type=int, nargs="+", default=[3, 5, 7])
+    parser.add_argument("--taps", type=int, nargs="+", default=[5])
     parser.add_argument("--mu", type=float, default=float_rx.ReceiverParams.xtc_mu)
+    parser.add_argument("--lock", default=json.dumps(LOCK_SETTINGS),
+                        help="JSON object of the four lock settings in register units")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--oracle", action="store_true",
-                        help="strobe instants from the crosstalk-free copy of each beam")
+                        help="diagnostic only: strobe instants from the crosstalk-free copy of "
+                             "each beam")
     parser.add_argument("--out", help="result file (JSON)")
     args = parser.parse_args()
+    lock = dict(LOCK_SETTINGS, **json.loads(args.lock))
 
     points = []
     for name, config in configurations(args.taps):
         for snr in args.snr:
             points.append(dict(config, name=name, snr=snr, case=args.case, bits=args.bits,
-                               mu=args.mu, oracle=args.oracle))
+                               mu=args.mu, oracle=args.oracle, lock=lock))
     with Pool(min(args.jobs, 3)) as pool:
         results = pool.map(run_point, points, chunksize=1)
 
+    if args.oracle:
+        print("DIAGNOSTIC: strobes from a crosstalk-free copy of each track, not the beams' own "
+              "timing loops; no requirement is judged")
+    print("lock settings: " + ", ".join(f"{key} {value}" for key, value in lock.items()))
     for name, _ in configurations(args.taps):
         rows = [r for r in results if r["name"] == name]
         found = crossing(rows)
         print(f"{name}: SNR at 1e-3 " + (f"{found:.2f} dB" if found is not None else "not crossed"))
         for r in rows:
             line = (f"  snr {r['snr']:5.2f}  ber {r['ber']:.3e}  errors {r['errors']}  "
-                    f"bits {r['counted']}  slips {r['slips']}  lock {r['lock_strobe']}")
+                    f"bits {r['counted']}  slips {r['slips']}  exits {r['exits']}  "
+                    f"lock {r['lock_strobe']}")
             if "residual_db" in r:
                 line += f"  residual {r['residual_db']:.1f} dB"
             if r["cancel"]:
                 line += f"  settled by bit {r['converged']}"
             print(line)
+    status = 0
+    if not args.oracle:
+        for text, met in verdicts(results, args.taps):
+            print(("met     " if met else "MISSED  ") + text)
+            status |= not met
     if args.out:
         Path(args.out).parent.mkdir(parents=True, exist_ok=True)
         with open(args.out, "w") as handle:
             json.dump(results, handle, indent=1)
+    return status
 
 
 if __name__ == "__main__":
-    main()
+    raise SystemExit(main())
