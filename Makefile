@@ -300,7 +300,7 @@ $(ACCURACY_SIM): $(RTL_SOURCES) $(DV_SOURCES) dv/accuracy/tb.f dv/top/nrc_regs_d
 	  { tail -30 $(ACCURACY_DIR)/build.log; exit 1; }
 
 # floating-point crosstalk canceller study of rdc4 (outside per-landing CI)
-XTALK_SNR  ?= 15 16 18 21
+XTALK_SNR  ?= 15 16 17 18 19 20 21
 XTALK_JOBS ?= 3
 
 .PHONY: xtalk

@@ -67,6 +67,7 @@ class ReceiverResult:
     period: np.ndarray
     lock_strobe: int
     track_exits: list
+    track_entries: list
     preeq_coef: np.ndarray
     lms_coef: np.ndarray
     xtc_coef: list | None = None
@@ -233,6 +234,7 @@ def recover_timing(z, params, hold, exp_phase, lanes):
     lock_count = 0
     lock_strobe = -1
     exits = []
+    entries = []
     fd_sum = 0.0
     fd_used = 0
     off_grid = 0
@@ -335,6 +337,7 @@ def recover_timing(z, params, hold, exp_phase, lanes):
                 fd_used = fd_strobes = off_grid = 0
         elif state == ACQUIRE and lock_count == 31:
             state = TRACK
+            entries.append(len(strobes))
         elif state == TRACK and lock_count == 0:
             state = ACQUIRE
             exits.append(len(strobes))
@@ -366,7 +369,7 @@ def recover_timing(z, params, hold, exp_phase, lanes):
                 count += 1
             age = min(age + 1, 64)
         freq = max(min(freq, 0.25), -0.25)
-    return (np.array(strobes), np.array(times), np.array(periods), lock_strobe, exits)
+    return (np.array(strobes), np.array(times), np.array(periods), lock_strobe, exits, entries)
 
 
 # detector
@@ -401,13 +404,14 @@ def reference_windows(reference, delay, taps):
     return rows[first:first + reference.size]
 
 
-def detect(samples, params, hold, neighbours=(), crosstalk=None):
+def detect(samples, params, hold, neighbours=(), crosstalk=None, errors=None):
     """Register-exchange Viterbi with Hagenauer reliabilities, decision at fixed depth, and
     an LMS post-equalizer driven by tentative decisions at lms_depth.
 
     Each neighbour is a pair of its reference at the strobes and its own hold. The canceller
     subtracts their filtered windows after the post-equalizer and adapts from the same error.
-    crosstalk, the crosstalk alone at the strobes, only feeds the residual of the result."""
+    crosstalk, the crosstalk alone at the strobes, only feeds the residual of the result.
+    errors, when given, collects the LMS error of every strobe in order."""
     taps = target_taps(params)
     count, branches = trellis(taps, params.min_run)
     incoming = [[] for _ in range(count)]
@@ -484,6 +488,8 @@ def detect(samples, params, hold, neighbours=(), crosstalk=None):
             old_history, old_y = pending[-1 - params.lms_depth]
             bits_window = [(paths[best] >> (params.lms_depth + i)) & 1 for i in range(len(taps))]
             error = old_y - target_levels(taps, bits_window)
+            if errors is not None:
+                errors.append(error)
             if not hold[k - params.lms_depth]:
                 lms -= params.lms_mu * error * old_history + params.lms_leak * lms
 
@@ -533,7 +539,7 @@ def front(case, params, coef, gains=None):
     return preequalize(raw, coef, osr), hold[::osr // 4]
 
 
-def receive(case, params, neighbours=None, timing=None):
+def receive(case, params, neighbours=None, timing=None, errors=None):
     """One beam. neighbours, when given, holds the cases of the beams on the left and right
     track (None where the track is read by no beam), which feed the crosstalk canceller.
     timing, a case of the same track, lends its strobe instants instead of this beam's own
@@ -549,12 +555,12 @@ def receive(case, params, neighbours=None, timing=None):
     hold_z = hold_z[:z.size]
     lanes = 2 if osr == 4 else 1
     if timing is None:
-        strobes, times, periods, lock, exits = recover_timing(z, params, hold_z,
-                                                             params.exp_phase, lanes)
+        strobes, times, periods, lock, exits, entries = recover_timing(z, params, hold_z,
+                                                                       params.exp_phase, lanes)
     else:
         lent, _ = front(timing, params, coef)
-        _, times, periods, lock, exits = recover_timing(lent, params, hold_z, params.exp_phase,
-                                                        lanes)
+        _, times, periods, lock, exits, entries = recover_timing(lent, params, hold_z,
+                                                                 params.exp_phase, lanes)
         strobes = interpolate(z, times)
     hold_strobes = hold_z[np.minimum(times.astype(int), hold_z.size - 1)]
     hold_strobes[:params.lms_settle] = True
@@ -578,12 +584,13 @@ def receive(case, params, neighbours=None, timing=None):
         leak = sum(case.crosstalk.values()) * np.repeat(gains, 2)
         crosstalk = interpolate(preequalize(leak, coef, osr), times)
 
-    found = detect(strobes, params, hold_strobes, references, crosstalk)
+    found = detect(strobes, params, hold_strobes, references, crosstalk, errors)
     bits, rel, lms = found[:3]
     xtc_coef, residual = found[3:] if len(found) > 3 else (None, None)
     usable = max(strobes.size - params.path_depth, 0)
     return ReceiverResult(bits=bits[:usable], reliability=rel[:usable], samples=strobes,
                           strobe_times=times, period=periods, lock_strobe=lock, track_exits=exits,
+                          track_entries=entries,
                           preeq_coef=coef, lms_coef=lms, xtc_coef=xtc_coef, residual=residual)
 
 

@@ -26,11 +26,16 @@ def timing_writes(settings, cycle):
                   ph_exit_thr=128, ph_exit_shift=5, fd_grid_thr=128, reacq_level=0)
     fields.update(settings)
     control = fields.pop("tim_ctrl", 0x0004_0003)
+    gains = 0x0C09_0502
+    if "kp_trk_shift" in fields or "ki_trk_shift" in fields:
+        gains = (2 | fields.pop("kp_trk_shift", 5) << 8 | 9 << 16
+                 | fields.pop("ki_trk_shift", 12) << 24)
     lock = (fields["fd_win_shift"] | fields["fd_lock_thr"] << 8 | fields["ph_lock_thr"] << 16
             | fields["favg_shift"] << 24)
     track = (fields["ph_exit_thr"] | fields["ph_exit_shift"] << 8 | fields["fd_grid_thr"] << 16
              | fields["reacq_level"] << 24)
-    return {cycle: [(0x048, lock)], cycle + 1: [(0x04C, track)], cycle + 2: [(0x040, control)]}
+    return {cycle: [(0x048, lock)], cycle + 1: [(0x04C, track)], cycle + 2: [(0x040, control)],
+            cycle + 3: [(0x044, gains)]}
 
 
 def beam_case(path, snr, bits, crosstalk):
@@ -118,7 +123,7 @@ def run_point(point):
                 result.phase_error)
 
         # frequency detector residuals and window closes
-        if timing.state == PULL_IN and timing.stage1 is not None and timing.stage1[3]:
+        if timing.state == PULL_IN and timing.stage1 is not None and timing.stage1[-1]:
             rho["all"].append(timing.stage1[1] >> 12)
             window_rho.append(timing.stage1[1] >> 12)
         if timing.fd_close is not None:

@@ -17,8 +17,11 @@ SKEWS = [[-6.3, 4.6], [-3.4, 7.7], [-7.6, 2.3], [5.2, -8.0]]
 XTALK_WIDTH = 1.3
 XTALK_SIGN = -1.0
 SKIP = 6000
-# TIM_LOCK and TIM_TRACK settings for this channel, register units (2^-7 sample)
-LOCK_SETTINGS = dict(ph_lock_thr=128, ph_exit_thr=128, ph_exit_shift=5, fd_grid_thr=128)
+# timing settings of this channel in register units, thresholds in 2^-7 sample
+LOCK_SETTINGS = dict(ph_lock_thr=170, ph_exit_thr=160, ph_exit_shift=8, fd_grid_thr=160,
+                     kp_trk_shift=6, ki_trk_shift=14, reacq_level=0)
+REACQ_SHIFT = 4
+REACQ_FROM = 20000
 WINDOW = 4000
 STEP = 1000
 
@@ -40,6 +43,27 @@ def converged_bit(residual):
     return int(first * STEP + WINDOW), float(10.0 * math.log10(final))
 
 
+def reacquisition_average(errors, level):
+    """Largest short average of the LMS error magnitude from REACQ_FROM on, in quarters of an
+    LSB as reacq_level, and the number of times it reaches level (none when level is 0). The
+    average is not restarted, as it would be at every span the level opens."""
+    magnitude = np.minimum(np.abs(np.asarray(errors[REACQ_FROM:])), 63.0)
+    if magnitude.size == 0:
+        return None, 0
+    average = 0.0
+    highest = 0.0
+    openings = 0
+    above = False
+    for value in magnitude:
+        average += value - average / (1 << REACQ_SHIFT)
+        # the average holds 16 times the mean, the level is in quarters of an LSB
+        quarters = average / 4.0
+        highest = max(highest, quarters)
+        openings += level and quarters >= level and not above
+        above = quarters >= level
+    return float(highest), int(openings)
+
+
 def run_point(point):
     case = channel.load_params(point["case"])
     params = tracks_params(case, point["bits"], point["snr"], point["xtalk_db"])
@@ -50,7 +74,9 @@ def run_point(point):
                                        ph_lock_thr=lock["ph_lock_thr"] / 128,
                                        ph_exit_thr=lock["ph_exit_thr"] / 128,
                                        ph_exit_shift=lock["ph_exit_shift"],
-                                       fd_grid_thr=lock["fd_grid_thr"] / 128)
+                                       fd_grid_thr=lock["fd_grid_thr"] / 128,
+                                       kp_trk_shift=lock["kp_trk_shift"],
+                                       ki_trk_shift=lock["ki_trk_shift"])
     neighbours = None
     if point["cancel"]:
         neighbours = [cases[other] if 0 <= other < BEAMS else None for other in (beam - 1, beam + 1)]
@@ -58,11 +84,14 @@ def run_point(point):
     timing = None
     if point["oracle"] and point["xtalk_db"] is not None:
         timing = channel.synthesize_tracks(replace(params, xtalk_db=None))[beam]
-    result = float_rx.receive(cases[beam], receiver, neighbours, timing)
+    errors_seen = []
+    result = float_rx.receive(cases[beam], receiver, neighbours, timing, errors_seen)
     errors, total, slips = float_rx.count_errors(cases[beam].bits, result.bits,
                                                  max(SKIP, result.lock_strobe + 2000))
     out = dict(point, errors=errors, counted=total, ber=errors / total if total else float("nan"),
                slips=slips, lock_strobe=result.lock_strobe, exits=len(result.track_exits))
+    out["reacq_max"], out["reacq_openings"] = reacquisition_average(errors_seen,
+                                                                     lock["reacq_level"])
     if result.residual is not None:
         settled, final_db = converged_bit(result.residual)
         out.update(converged=settled, residual_db=final_db)
@@ -130,7 +159,7 @@ def main():
     parser.add_argument("--taps", type=int, nargs="+", default=[5])
     parser.add_argument("--mu", type=float, default=float_rx.ReceiverParams.xtc_mu)
     parser.add_argument("--lock", default=json.dumps(LOCK_SETTINGS),
-                        help="JSON object of the four lock settings in register units")
+                        help="JSON object of timing settings in register units")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--oracle", action="store_true",
                         help="diagnostic only: strobe instants from the crosstalk-free copy of "
@@ -163,6 +192,9 @@ def main():
                 line += f"  residual {r['residual_db']:.1f} dB"
             if r["cancel"]:
                 line += f"  settled by bit {r['converged']}"
+            if r["reacq_max"] is not None:
+                line += (f"  error average max {r['reacq_max']:.1f}, "
+                         f"{r['reacq_openings']} at reacq_level")
             print(line)
     status = 0
     if not args.oracle:

@@ -108,7 +108,7 @@ def test_loss_of_lock_leaves_track_within_the_stated_span(exit_thr, shift):
     z, switch = locked_then_noise()
     params = float_rx.ReceiverParams(ph_exit_thr=exit_thr / 128, ph_exit_shift=shift)
     hold = np.zeros(z.size, dtype=bool)
-    _, times, _, lock, exits = float_rx.recover_timing(z, params, hold, 0.0, 2)
+    _, times, _, lock, exits, _ = float_rx.recover_timing(z, params, hold, 0.0, 2)
     assert 0 <= lock and times[lock] < switch - 4000
     assert exits, "TRACK not left after the signal was lost"
     assert times[exits[0]] > switch
