@@ -384,6 +384,213 @@ crossings. The spread of that count is small against its mean once ``C`` is
 minimum run three gives about 0.22 used crossings per bit, so this span is
 about ``7 C / (2 - 3 ph_exit_thr/256)`` bits.
 
+Lock under crosstalk
+~~~~~~~~~~~~~~~~~~~~
+
+Crosstalk from the adjacent tracks is independent of the beam's own data, so
+in lock it adds zero-mean noise to every crossing and widens the spread of the
+phase error. On the inner beam of the crosstalk channel (each neighbour at
+-16 dB, skews within 8 bits either way) the bit-true loop with the reset values
+passed only 57 % (15 dB) to 70 % (21 dB) of its errors inside 1 sample while
+held in ``TRACK``. The +1/-2 counter therefore ran down. At 21 dB the loop left
+``TRACK`` 9 times and slipped 12 times in 6x10^4 bits, and at 15 and 16 dB it
+never reached ``TRACK`` and slipped 37 and 41 times under the acquisition
+gains. Most of these slips happen under the acquisition gains, after the
+counter has taken the loop out of ``TRACK``. The settings below are for this
+channel, and the reset values stay as they are for a channel without
+crosstalk.
+
+.. list-table:: Settings for the crosstalk channel
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - field
+     - value
+     - reason
+   * - ``ph_lock_thr``
+     - 170
+     - A locked loop in ``ACQUIRE`` passes 71 % (15 dB) to 80 % (21 dB) of its
+       errors and an unlocked loop 66.4 %. This is the largest value allowed,
+       and the margin at 15 dB is small.
+   * - ``ph_exit_thr``
+     - 160
+     - A locked loop in ``TRACK`` passes 68.5 % (15 dB) to 81 % (21 dB) and an
+       unlocked loop 62.5 %, so the counter falls by 0.125 per crossing after
+       a loss of lock.
+   * - ``ph_exit_shift``
+     - 8
+     - C = 255. A loss of lock leaves ``TRACK`` within 3,060 used crossings
+       (about 14,000 bits). A locked loop that has climbed to the ceiling
+       stays far from 0.
+   * - ``fd_grid_thr``
+     - 160
+     - 87 % to 93 % of the pull-in windows are clean under crosstalk, against
+       60 % to 70 % at 128, so four clean windows in a row come soon. The
+       count test still rejects wide-band noise.
+   * - ``kp_trk_shift``, ``ki_trk_shift``
+     - 6, 14
+     - With the reset gains the floating-point loop slipped while in
+       ``TRACK`` at 15.5 and 16 dB. Half the proportional gain with the same
+       damping removed those slips in 1.2x10^5 bits.
+   * - ``reacq_level``
+     - 0
+     - No level fits the field. The short error average of a locked loop
+       reaches 50 (inner beam with the canceller, 15 dB) and 60 (outer beam
+       with the canceller, 21 dB), while a half-bit phase jump without
+       crosstalk lifts it to only 43 or 44.
+   * - ``SOVA.guard_pre``
+     - 16
+     - The reset value, because no span opens on the error level. A beam
+       that sets ``reacq_level`` needs 63, because the average reaches 40 only
+       40 to 50 strobes after a half-bit jump.
+
+The fractions were measured on the bit-true loop of the inner beam over
+6x10^4 bits per point. Each state was held for the measurement: ``TRACK``
+with both thresholds at 170, ``ACQUIRE`` with ``fd_en`` low and a threshold
+that is never met, and ``PULL_IN`` with ``ph_lock_thr`` at 0, which made
+every window fail the off-grid test of the reset design. The loop held in
+``ACQUIRE`` under crosstalk slipped about 37 times per point, so its fractions
+include those slips. An unlocked loop passes ``thr/256`` of its errors.
+
+.. list-table:: Fraction of errors or windows that pass, at each threshold
+   :header-rows: 1
+   :widths: 34 9 9 9 9 9 9 12
+
+   * - measured
+     - crosstalk
+     - SNR (dB)
+     - 128
+     - 144
+     - 160
+     - 170
+     - count
+   * - phase error in ``TRACK``
+     - no
+     - 15
+     - 0.802
+     - 0.853
+     - 0.893
+     - 0.912
+     - 12,377
+   * - phase error in ``TRACK``
+     - no
+     - 21
+     - 0.988
+     - 0.995
+     - 0.998
+     - 0.999
+     - 12,527
+   * - phase error in ``TRACK``
+     - yes
+     - 15
+     - 0.568
+     - 0.624
+     - 0.685
+     - 0.723
+     - 9,956
+   * - phase error in ``TRACK``
+     - yes
+     - 16
+     - 0.628
+     - 0.686
+     - 0.739
+     - 0.770
+     - 11,989
+   * - phase error in ``TRACK``
+     - yes
+     - 17
+     - 0.642
+     - 0.700
+     - 0.753
+     - 0.783
+     - 12,076
+   * - phase error in ``TRACK``
+     - yes
+     - 21
+     - 0.700
+     - 0.757
+     - 0.811
+     - 0.838
+     - 12,403
+   * - phase error in ``ACQUIRE``
+     - no
+     - 15
+     - 0.767
+     - 0.820
+     - 0.863
+     - 0.885
+     - 12,546
+   * - phase error in ``ACQUIRE``
+     - yes
+     - 15
+     - 0.543
+     - 0.606
+     - 0.670
+     - 0.706
+     - 12,461
+   * - phase error in ``ACQUIRE``
+     - yes
+     - 16
+     - 0.553
+     - 0.617
+     - 0.679
+     - 0.716
+     - 12,533
+   * - phase error in ``ACQUIRE``
+     - yes
+     - 21
+     - 0.651
+     - 0.713
+     - 0.767
+     - 0.796
+     - 12,604
+   * - clean pull-in window
+     - no
+     - 15
+     - 0.863
+     - 0.936
+     - 0.973
+     - 0.984
+     - 936
+   * - clean pull-in window
+     - yes
+     - 15
+     - 0.615
+     - 0.767
+     - 0.866
+     - 0.925
+     - 934
+   * - clean pull-in window
+     - yes
+     - 21
+     - 0.701
+     - 0.839
+     - 0.929
+     - 0.964
+     - 936
+   * - unlocked loop
+     -
+     -
+     - 0.500
+     - 0.563
+     - 0.625
+     - 0.664
+     -
+
+The short error average of the reacquisition test, in quarters of an LSB as
+``reacq_level``, was measured on locked loops, after the canceller had
+converged where it was used. Without crosstalk its largest value was 42 at 15 dB and 28 at
+21 dB. Under crosstalk without the canceller it reached 60 at 15 dB and 53 at
+21 dB, and the canceller brought the inner beam down to 50 and 26. The outer
+beams keep the track outside the band and stay near 60.
+
+At 15 dB the entry test has little margin. In one channel realization of
+1.2x10^5 bits the floating-point loop drifted off frequency under the
+acquisition gains, entered ``TRACK`` there and then left it again and again
+(``ph_exit_thr`` 160) or stayed in it without tracking the bits (166). The
+same realization locked and held the bit grid with ``fd_grid_thr`` at 128,
+which reached frequency lock later.
+
 Registers
 ~~~~~~~~~
 
