@@ -413,15 +413,16 @@ crosstalk.
        errors and an unlocked loop 66.4 %. This is the largest value allowed,
        and the margin at 15 dB is small.
    * - ``ph_exit_thr``
-     - 160
-     - A locked loop in ``TRACK`` passes 68.5 % (15 dB) to 81 % (21 dB) and an
-       unlocked loop 62.5 %, so the counter falls by 0.125 per crossing after
-       a loss of lock.
+     - 170
+     - A locked loop in ``TRACK`` passes 72 % (15 dB) to 84 % (21 dB) and an
+       unlocked loop 66.4 %. The counter enters ``TRACK`` at 31, and with 160
+       the loop still left ``TRACK`` within 1,000 bits of entry at 17 and
+       21 dB, while it settled from the acquisition gains.
    * - ``ph_exit_shift``
-     - 8
-     - C = 255. A loss of lock leaves ``TRACK`` within 3,060 used crossings
-       (about 14,000 bits). A locked loop that has climbed to the ceiling
-       stays far from 0.
+     - 6
+     - C = 63. After a loss of lock the counter falls by only 0.008 per
+       crossing, so ``TRACK`` is left within 12,100 used crossings (about
+       56,000 bits).
    * - ``fd_grid_thr``
      - 160
      - 87 % to 93 % of the pull-in windows are clean under crosstalk, against
@@ -437,7 +438,8 @@ crosstalk.
      - No level fits the field. The short error average of a locked loop
        reaches 50 (inner beam with the canceller, 15 dB) and 60 (outer beam
        with the canceller, 21 dB), while a half-bit phase jump without
-       crosstalk lifts it to only 43 or 44.
+       crosstalk lifts it to only 43 or 44. Until the loop leaves ``TRACK``
+       nothing then erases the bits of a real loss of lock on this channel.
    * - ``SOVA.guard_pre``
      - 16
      - The reset value, because no span opens on the error level. A beam

@@ -18,7 +18,7 @@ XTALK_WIDTH = 1.3
 XTALK_SIGN = -1.0
 SKIP = 6000
 # timing settings of this channel in register units, thresholds in 2^-7 sample
-LOCK_SETTINGS = dict(ph_lock_thr=170, ph_exit_thr=160, ph_exit_shift=8, fd_grid_thr=160,
+LOCK_SETTINGS = dict(ph_lock_thr=170, ph_exit_thr=170, ph_exit_shift=6, fd_grid_thr=160,
                      kp_trk_shift=6, ki_trk_shift=14, reacq_level=0)
 REACQ_SHIFT = 4
 REACQ_FROM = 20000
