@@ -586,6 +586,12 @@ converged where it was used. Without crosstalk its largest value was 42 at 15 dB
 21 dB, and the canceller brought the inner beam down to 50 and 26. The outer
 beams keep the track outside the band and stay near 60.
 
+With these settings the bit-true loop of the inner beam did not slip at 15,
+16, 17 or 21 dB in 6x10^4 bits. It still left ``TRACK`` twice at 15 dB and
+twice at 17 dB, each time within 2,000 bits of an entry, while the counter
+had not yet climbed far above 31. The requirement allows no exit, so these
+settings alone do not meet it.
+
 At 15 dB the entry test has little margin. In one channel realization of
 1.2x10^5 bits the floating-point loop drifted off frequency under the
 acquisition gains, entered ``TRACK`` there and then left it again and again
