@@ -42,7 +42,7 @@ The run writes these files beside the prefix.
 |---|---|
 | front end | peak and bottom trackers on each sample pair, gain loop on the envelope error in dB and offset loop on the centre, one update per loop period with the acquisition shifts until four updates in a row fall inside the lock window |
 | pre-equalizer | Wiener fit to the target (17 taps at 4x, 33 at 8x decimating), unquantized |
-| timing | NCO with the proportional correction added once to the remainder, crossing detector against the NCO grid, run-length frequency detector with the clean-window lock test, `ACQUIRE` and `TRACK` gains and lock counter, and a coast value measured over spans of strobes |
+| timing | NCO with the proportional correction added once to the remainder, crossing detector against the NCO grid, run-length frequency detector with the clean-window lock test and its own off-grid threshold, `ACQUIRE` and `TRACK` gains, and the lock counter with its entry threshold and its own exit threshold and ceiling in `TRACK`, and a coast value measured over spans of strobes |
 | post-equalizer | 11-tap LMS with step 2^-20 and leakage 2^-20, error from decisions at depth 8 |
 | detector | register-exchange Viterbi on the pruned memory-4 trellis with unclipped metrics and Hagenauer reliabilities over 28 positions |
 
@@ -105,10 +105,16 @@ python3 dv/model/channel.py CASE --out 'build/<tag>/beam{beam}'
 
 When the beam's own case carries crosstalk, the result also holds `residual`, the crosstalk left at the detector input per strobe. It is the sum of the terms scaled by the beam's VGA gain, passed through its pre-equalizer, interpolation and post-equalizer, less the canceller output. `xtc_coef` holds the final taps of each present neighbour.
 
-`xtalk.py` runs a head of four beams with each neighbour at -16 dB, skews within 8 bits, a crosstalk response 1.3 times wider than the read response and inverted, and rate differences up to 0.1 %. It reports the SNR at BER 1e-3 for an inner beam without crosstalk, with crosstalk alone and with the canceller at each tap count of `--taps`, and for both outer beams with the canceller. The residual power and the bit by which the canceller has settled are given for each point. Settling is the end of the first window of 4,000 strobes after which no window, stepped by 1,000 strobes, holds a residual power more than 1 dB above the mean of the last half of the run. With `--oracle` every beam takes its strobe instants from a crosstalk-free copy of its own track, which separates the detector and the canceller from the timing loop. `receive` takes such a copy as `timing`. `make xtalk` runs the study without it on `pr3443_nominal.json` with three processes.
+`xtalk.py` runs a head of four beams with each neighbour at -16 dB, skews within 8 bits, a crosstalk response 1.3 times wider than the read response and inverted, and rate differences up to 0.1 %. Every beam runs its own timing loop with the timing settings of the crosstalk channel (`LOCK_SETTINGS`, the values of section Lock under crosstalk of the timing unit document, replaced field by field with `--lock`). It reports the SNR at BER 1e-3 for an inner beam without crosstalk, with the canceller off and with it at each tap count of `--taps`, and for both outer beams with the canceller off and on. Each point gives its slips, its exits from `TRACK`, the residual power, the bit by which the canceller has settled, and the largest short average of the LMS error magnitude after bit 20,000 in the units of `reacq_level`. The run ends with the requirement figures, each marked met or missed, and exits with status 1 when one is missed. Settling is the end of the first window of 4,000 strobes after which no window, stepped by 1,000 strobes, holds a residual power more than 1 dB above the mean of the last half of the run. With `--oracle` every beam takes its strobe instants from a crosstalk-free copy of its own track, which separates the detector and the canceller from the timing loop. Such a run is a diagnostic, says so in its output and judges no requirement. `receive` takes such a copy as `timing`. `make xtalk` runs the study without it on `pr3443_nominal.json` at 15 to 21 dB with three processes.
 
 ```
-python3 dv/model/xtalk.py dv/tests/cases/pr3443_nominal.json --snr 15 16 18 21 --bits 210000 --taps 3 5 7
+python3 dv/model/xtalk.py dv/tests/cases/pr3443_nominal.json --snr 15 16 17 18 19 20 21 --bits 210000 --taps 5
+```
+
+`lock_study.py` drives the bit-true beam (`bittrue.beam.Beam`, gain and offset closed through a plain VGA and ADC as in `afe_loop.py`) with the inner beam of the same head and reports, per point, slips against the transmitted bits, entries to and exits from `TRACK`, the fraction of phase errors in `ACQUIRE` and `TRACK` and of frequency detector residuals inside 1, 1.125, 1.25 and 1.33 samples, the fraction of pull-in windows that would be clean at each of those off-grid thresholds, and the LMS error magnitude in quarters of an LSB. `--timing` writes fields of `TIM_CTRL`, `TIM_GAIN`, `TIM_LOCK` and `TIM_TRACK`, `--clean` adds the same points without crosstalk, and `--jump` drops half a bit of input at a given cycle.
+
+```
+python3 dv/model/lock_study.py dv/tests/cases/pr3443_nominal.json --snr 15 16 17 21 --clean --timing '{"ph_lock_thr": 170}'
 ```
 
 ## Bit-true model
