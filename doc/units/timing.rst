@@ -592,6 +592,16 @@ twice at 17 dB, each time within 2,000 bits of an entry, while the counter
 had not yet climbed far above 31. The requirement allows no exit, so these
 settings alone do not meet it.
 
+An entry threshold of 170 also passes noise. An unlocked loop passes 66.4 %
+of its errors, so the counter drifts down by only 0.008 per crossing and its
+spread alone takes it to 31 within a few hundred crossings. When the signal of
+a 30 dB channel gave way to noise, the floating-point loop left ``TRACK``
+after 566 used crossings and then entered it again on the noise, 274 bits
+later. ``phase_lock`` therefore does not tell a locked inner beam from an
+unlocked one on this channel. Under crosstalk a locked loop in ``ACQUIRE``
+passes no more than 71 % at 15 dB, so no entry threshold separates the two
+there.
+
 At 15 dB the entry test has little margin. In one channel realization of
 1.2x10^5 bits the floating-point loop drifted off frequency under the
 acquisition gains, entered ``TRACK`` there and then left it again and again

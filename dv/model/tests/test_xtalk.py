@@ -4,6 +4,7 @@ from pathlib import Path
 import numpy as np
 import pytest
 
+import float_rx
 import xtalk
 
 CASE = str(Path(__file__).resolve().parents[2] / "tests" / "cases" / "pr3443_nominal.json")
@@ -78,3 +79,22 @@ def test_inner_beam_holds_track_with_the_crosstalk_settings():
     assert after["exits"] == 0 and after["slips"] == 0
     assert after["counted"] > 30000
     assert not math.isnan(after["ber"]) and after["ber"] < before["ber"]
+
+
+def test_noise_does_not_enter_track_with_the_crosstalk_settings():
+    """After the signal gives way to noise the loop must leave TRACK and stay out of it, as
+    the errors of noise are spread evenly over the bit."""
+    from test_float_rx import locked_then_noise
+
+    z, switch = locked_then_noise(bits=30000)
+    lock = xtalk.LOCK_SETTINGS
+    params = float_rx.ReceiverParams(ph_lock_thr=lock["ph_lock_thr"] / 128,
+                                     ph_exit_thr=lock["ph_exit_thr"] / 128,
+                                     ph_exit_shift=lock["ph_exit_shift"],
+                                     fd_grid_thr=lock["fd_grid_thr"] / 128,
+                                     kp_trk_shift=lock["kp_trk_shift"],
+                                     ki_trk_shift=lock["ki_trk_shift"])
+    _, times, _, _, exits, entries = float_rx.recover_timing(z, params, np.zeros(z.size, bool),
+                                                             0.0, 2)
+    assert exits and times[exits[0]] > switch
+    assert [k for k in entries if times[k] > switch] == []
