@@ -590,7 +590,11 @@ With these settings the bit-true loop of the inner beam did not slip at 15,
 16, 17 or 21 dB in 6x10^4 bits. It still left ``TRACK`` twice at 15 dB and
 twice at 17 dB, each time within 2,000 bits of an entry, while the counter
 had not yet climbed far above 31. The requirement allows no exit, so these
-settings alone do not meet it.
+settings alone do not meet it. In the floating-point receiver over
+2x10^5 bits per point at 15 to 21 dB (``make xtalk``) the beams with these
+settings slipped 270 times and left ``TRACK`` 92 times in 42 points with
+crosstalk. The inner beam slipped 17 to 20 times at 18 dB and lost the bit
+grid for the whole run at 15 dB, and the outer beams slipped at 15 to 17 dB.
 
 An entry threshold of 170 also passes noise. An unlocked loop passes 66.4 %
 of its errors, so the counter drifts down by only 0.008 per crossing and its
