@@ -436,8 +436,8 @@ crosstalk.
    * - ``reacq_level``
      - 0
      - No level fits the field. The short error average of a locked loop
-       reaches 50 (inner beam with the canceller, 15 dB) and 60 (outer beam
-       with the canceller, 21 dB), while a half-bit phase jump without
+       reaches 42 (inner beam with the canceller, 16 dB) and 60 (outer beam
+       with the canceller, 15 dB), while a half-bit phase jump without
        crosstalk lifts it to only 43 or 44. Until the loop leaves ``TRACK``
        nothing then erases the bits of a real loss of lock on this channel.
    * - ``SOVA.guard_pre``
@@ -581,10 +581,12 @@ include those slips. An unlocked loop passes ``thr/256`` of its errors.
 
 The short error average of the reacquisition test, in quarters of an LSB as
 ``reacq_level``, was measured on locked loops, after the canceller had
-converged where it was used. Without crosstalk its largest value was 42 at 15 dB and 28 at
-21 dB. Under crosstalk without the canceller it reached 60 at 15 dB and 53 at
-21 dB, and the canceller brought the inner beam down to 50 and 26. The outer
-beams keep the track outside the band and stay near 60.
+converged where it was used. Without crosstalk its largest value was 42 at
+15 dB and 28 at 21 dB on the bit-true loop. Under crosstalk without the
+canceller it reached 60 at 15 dB and 53 at 21 dB. In the floating-point
+receiver over 2x10^5 bits the canceller brought the inner beam down to 42 at
+16 dB and 35 at 21 dB, while the outer beams, which keep the track outside the
+band, reached 50 to 60.
 
 With these settings the bit-true loop of the inner beam did not slip at 15,
 16, 17 or 21 dB in 6x10^4 bits. It still left ``TRACK`` twice at 15 dB and
