@@ -597,6 +597,9 @@ settings alone do not meet it. In the floating-point receiver over
 settings slipped 270 times and left ``TRACK`` 92 times in 42 points with
 crosstalk. The inner beam slipped 17 to 20 times at 18 dB and lost the bit
 grid for the whole run at 15 dB, and the outer beams slipped at 15 to 17 dB.
+With ``ph_exit_thr`` 160 and ``ph_exit_shift`` 8 the same 21 points with the
+canceller off gave 45 slips and 61 exits, against 125 and 46, and one point
+(beam 0 at 17 dB) lost the grid instead.
 
 An entry threshold of 170 also passes noise. An unlocked loop passes 66.4 %
 of its errors, so the counter drifts down by only 0.008 per crossing and its
