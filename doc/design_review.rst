@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had taken no part in it and who worked
 from the requirements and the plan alone. Each finding below was shown with a concrete failing
 case, and the plan was changed before the RTL was written. A second review of the plan added
-DR-15 to DR-20, and reviews of the RTL added DR-21 to DR-32. The last column names the test or run that covers the case, and its state in the
+DR-15 to DR-20, and reviews of the RTL added DR-21 to DR-32. The crosstalk canceller of the later
+work was reviewed in the same way (XTC-01 to XTC-05), and so were the timing loop's lock tests
+under crosstalk (XTC-06 to XTC-08). The last column names the test or run that covers the case, and its state in the
 current release is given in the known-issues list where the test is missing or failing.
 
 .. list-table::
@@ -301,3 +303,76 @@ current release is given in the known-issues list where the test is missing or f
      - The spare entries are written with zero on every clock. ``make elab`` writes the
        elaborated design of each build and fails on any signal tied to x.
      - ``make elab``, ``make gate``
+   * - XTC-01
+     - The post-equalizer and the canceller both updated from e = z - target with the same
+       sign. Because z rises with a post-equalizer tap and falls with a canceller tap, one of
+       them climbed the error, and a dominant post-equalizer tap grew e-fold about every 1,000
+       strobes at 2^-mu x^2 = 2^-10.
+     - high
+     - One convention for both: e = z - target, w -= 2^-mu e x and c += 2^-mu_x e r, so both
+       descend the same mean square error.
+     - ``model/test_xtc_core`` (sign of both updates, both loops learning from zero on four
+       tracks), ``top4/xtc_converge`` (fails, see the known issues)
+   * - XTC-02
+     - With a main delay of 8 strobes and five centred taps, a skew of +8 bits needed a
+       reference 10 strobes ahead when only 8 were certain to exist, so skews of +7 and +8
+       could not be set.
+     - medium
+     - Main delay S = 8 + (T - 1)/2 strobes, both streams indexed by the beam's strobe count,
+       detection latency 82 strobes at T = 5.
+     - ``top4/xtc_skew`` (fields of -8, 0 and +8 with fractional channel skews), ``xtc`` unit
+       tests, ``top4/regs4`` (``BUILD.detect_latency`` 82); the skew that the fields reach is
+       offset by the post-equalizer's centre tap (known issues)
+   * - XTC-03
+     - Adapt set with subtract clear: the error no longer depends on the taps, each strobe
+       adds a constant, and only leakage stops them.
+     - medium
+     - A neighbour's taps adapt only while subtraction is on and the neighbour is active. The
+       calibration sequencer sets both together.
+     - ``top4/xtc_subtract_on``, ``xtc`` unit tests
+   * - XTC-04
+     - A neighbour's preset sweep, cutoff change or mode change changes the filter from its
+       track to the reference, so beams that already adapt end matched to the wrong point.
+     - medium
+     - A neighbour's bank swap clears its taps, which stay zero and frozen until its settling
+       span ends. The sequencer turns the cancellers on only after the last beam's sweep.
+     - ``top4/xtc_neighbour_swap``, ``top4/xtc_regs4``, ``calseq`` unit tests,
+       ``top4/xtc_calibrate`` (fails, see the known issues)
+   * - XTC-05
+     - Whole windows per FIFO entry needed about 4,700 bits in the post-equalizer and 3,900 in
+       the canceller, past the 4,096-bit limit for flops, and the unit at about 50,000 cells
+       is past the limit for a whole-unit layout.
+     - low
+     - The stores keep one sample per strobe in a delay line and read windows as consecutive
+       entries. The canceller is laid out at a reduced size.
+     - ``make synth SYN_TOP=nrc_rdc4`` and ``make pnr UNIT=nrc_xtc`` (not yet run on the
+       design with the canceller, see the known issues)
+   * - XTC-06
+     - Under crosstalk more than a third of the phase errors lie outside ``ph_lock_thr``, so
+       the +1/-2 counter of an inner beam at 15 to 16 dB never reaches ``TRACK``, and a loop
+       in ``TRACK`` falls back to the acquisition gains and slips. The frequency detector's
+       off-grid count used the same threshold on wider residuals.
+     - high
+     - Entry, exit and the off-grid test have their own fields (``TIM_TRACK``), with reset
+       values that keep the loop of a channel without crosstalk as it was. The exit has its
+       own threshold and a ceiling of up to 1,023, and ``TRACK`` is entered with the counter
+       at that ceiling. The timing unit document gives the settings for the crosstalk channel.
+     - ``top4/xtalk_acq_4x_plus2_15db`` (fails), ``top4/xtalk_acq_8x_minus2_26db``, the
+       crosstalk grid of ``make acquire``, ``timing`` unit tests ``track_exit`` and
+       ``random``, ``formal/hold_timing``, ``make xtalk``
+   * - XTC-07
+     - An exit that crosstalk does not trip must judge hundreds of crossings, so after a real
+       loss of lock a thousand or more mistimed bits would leave with nonzero LLRs.
+     - high
+     - The exit only chooses the gains. A reacquisition span also opens when a short average
+       of the LMS error magnitude reaches ``TIM_TRACK.reacq_level``.
+     - ``top/lock_loss_*`` and ``top4/lock_loss_*``, ``model/test_beam``; on the crosstalk
+       channel at 15 to 21 dB no level separates a locked beam from a mistimed one (known
+       issues)
+   * - XTC-08
+     - The span closed when phase lock returned, while the stream could still be a bit off
+       until the next sync mark, so up to a frame of bits went out wrong and unerased.
+     - high
+     - After any reacquisition span opens, it ends only when the loops are locked and the
+       framer has since accepted a sync mark, in its window or at a realignment.
+     - ``top/fade_slow_plus2``, ``top/lock_loss_*``, ``model/test_beam``, ``make campaign``
