@@ -44,6 +44,8 @@ class ChannelParams:
     xtalk_skew: list | None = None
     xtalk_width: float = 1.0
     xtalk_sign: float = 1.0
+    phase_jumps: list = field(default_factory=list)
+    rate_steps: list = field(default_factory=list)
 
     @classmethod
     def from_dict(cls, values):
@@ -68,9 +70,13 @@ class ChannelCase:
     track: int | None = None
     crosstalk: dict = field(default_factory=dict)
     skews: dict = field(default_factory=dict)
+    times: np.ndarray | None = None
+    events: list = field(default_factory=list)
 
     def bit_time(self, index):
-        return self.bit0_time + np.asarray(index) * self.samples_per_bit
+        if self.times is None:
+            return self.bit0_time + np.asarray(index) * self.samples_per_bit
+        return time_of_bit(self.times, index)
 
     def bit_cycle(self, index):
         return np.floor(self.bit_time(index) / SAMPLES_PER_CYCLE).astype(np.int64)
@@ -264,11 +270,12 @@ def ramp(times, start, length):
     return 0.5 - 0.5 * np.cos(math.pi * position)
 
 
-def defect_shapes(defects, times, samples_per_bit, bit0_time):
+def defect_shapes(defects, times, samples_per_bit, bit0_time, to_time=None):
     """Returns amplitude factor, gain factor and level offset at every sample time."""
     amplitude = np.ones_like(times)
     level = np.zeros_like(times)
-    to_time = lambda bit: bit0_time + bit * samples_per_bit
+    if to_time is None:
+        to_time = lambda bit: bit0_time + bit * samples_per_bit
     for item in defects:
         start = to_time(item["start"])
         end = to_time(item["start"] + item["length"])
@@ -286,6 +293,61 @@ def defect_shapes(defects, times, samples_per_bit, bit0_time):
     return amplitude, level
 
 
+# timing events
+
+def track_events(items, track):
+    """Events of one track: those without a track apply to every track."""
+    kept = []
+    for item in items:
+        if item.get("track") is None or item["track"] == track:
+            kept.append({key: value for key, value in item.items() if key != "track"})
+    return kept
+
+
+def timing_events(params):
+    """Phase jumps and rate steps of the channel, in bit order."""
+    events = []
+    for item in params.phase_jumps:
+        if not -1.0 < float(item["fraction"]) < 1.0:
+            raise ValueError("a phase jump is a fraction of a bit, below one in magnitude")
+        events.append({"kind": "jump", "bit": int(item["bit"]), "value": float(item["fraction"])})
+    for item in params.rate_steps:
+        if float(item["offset"]) <= -0.5:
+            raise ValueError("a rate step needs a bit rate above half the nominal")
+        events.append({"kind": "step", "bit": int(item["bit"]), "value": float(item["offset"])})
+    for item in events:
+        if not 0 < item["bit"] < params.bits:
+            raise ValueError(f"timing event at bit {item['bit']} outside the channel")
+    return sorted(events, key=lambda item: item["bit"])
+
+
+def bit_times(params, samples_per_bit, bit0_time, count):
+    """Transmission time in samples of bits 0 to count - 1 and the samples per bit after
+    each event. A jump delays every later bit by its fraction of the bit period there, and a
+    step sets the bit period of every later bit."""
+    times = bit0_time + np.arange(count) * samples_per_bit
+    period = samples_per_bit
+    applied = []
+    for item in timing_events(params):
+        bit = item["bit"]
+        if item["kind"] == "jump":
+            times[bit:] += item["value"] * period
+        else:
+            period = params.osr / (1.0 + item["value"])
+            times[bit:] = times[bit] + np.arange(count - bit) * period
+        applied.append(dict(item, time=float(times[bit]), samples_per_bit=period))
+    return times, applied
+
+
+def time_of_bit(times, index):
+    """Times of whole bit indices, extended past the table at its last bit period."""
+    index = np.asarray(index)
+    last = times.size - 1
+    period = times[-1] - times[-2]
+    inside = times[np.clip(index, 0, last)]
+    return np.where(index > last, times[-1] + (index - last) * period, inside)
+
+
 # waveform
 
 @dataclass
@@ -297,6 +359,13 @@ class Track:
     edge_times: np.ndarray
     samples_per_bit: float
     bit0_time: float
+    times: np.ndarray | None = None
+    events: list = field(default_factory=list)
+
+    def bit_time(self, index):
+        if self.times is None:
+            return self.bit0_time + np.asarray(index) * self.samples_per_bit
+        return time_of_bit(self.times, index)
 
 
 def draw_track(params):
@@ -313,12 +382,19 @@ def draw_track(params):
     levels = 2.0 * bits - 1.0
     edges = np.flatnonzero(np.diff(bits)) + 1
     steps = levels[edges] - levels[edges - 1]
-    edge_times = bit0_time + edges * samples_per_bit
+    times = None
+    events = []
+    if params.phase_jumps or params.rate_steps:
+        times, events = bit_times(params, samples_per_bit, bit0_time, bits.size + 1)
+        edge_times = times[edges]
+    else:
+        edge_times = bit0_time + edges * samples_per_bit
     if params.jitter_rms > 0:
         edge_times = edge_times + rng.normal(0.0, params.jitter_rms * samples_per_bit, edge_times.size)
         edge_times = np.sort(edge_times)
     return rng, Track(bits=bits, syncs=syncs, levels=levels, steps=steps, edge_times=edge_times,
-                      samples_per_bit=samples_per_bit, bit0_time=bit0_time)
+                      samples_per_bit=samples_per_bit, bit0_time=bit0_time, times=times,
+                      events=events)
 
 
 def superpose(track, times, grid, step):
@@ -345,13 +421,13 @@ def synthesize(params):
     samples_per_bit = track.samples_per_bit
     bit0_time = track.bit0_time
 
-    count = int(math.floor((bit0_time + track.bits.size * samples_per_bit) / SAMPLES_PER_CYCLE)) - 1
+    count = int(math.floor(float(track.bit_time(track.bits.size)) / SAMPLES_PER_CYCLE)) - 1
     times = np.arange(count * SAMPLES_PER_CYCLE, dtype=float)
     grid, step = step_table(params, samples_per_bit)
     signal = superpose(track, times, grid, step)
 
     defects = defect_list(params, rng)
-    amplitude, level = defect_shapes(defects, times, samples_per_bit, bit0_time)
+    amplitude, level = defect_shapes(defects, times, samples_per_bit, bit0_time, track.bit_time)
     clean = params.amplitude * signal * amplitude + params.offset + level
 
     # noise referred to the band up to half the bit rate
@@ -365,7 +441,8 @@ def synthesize(params):
 
     return ChannelCase(params=params, bits=track.bits, syncs=track.syncs, samples=noisy, clean=clean,
                        noise_sigma=sigma, samples_per_bit=samples_per_bit,
-                       bit0_time=bit0_time, defects=defects)
+                       bit0_time=bit0_time, defects=defects, times=track.times,
+                       events=track.events)
 
 
 # adjacent tracks
@@ -377,10 +454,15 @@ def track_params(params, track):
         raise ValueError(f"track_rates needs {params.tracks + 2} entries, tracks -1 to {params.tracks}")
     # track -1 takes the seed after the outer track, so that every seed stays positive
     seed_index = track if track >= 0 else params.tracks + 1
+
+    # a rate step moves the whole head, so each track keeps its own difference to it
+    steps = [dict(item, offset=item["offset"] + rates[track + 1])
+             for item in track_events(params.rate_steps, track)]
     return replace(params, seed=params.seed + TRACK_SEED_STEP * seed_index,
                    freq_offset=params.freq_offset + rates[track + 1], tracks=None,
                    track_rates=None, xtalk_db=None, xtalk_skew=None, xtalk_width=1.0,
-                   xtalk_sign=1.0)
+                   xtalk_sign=1.0, phase_jumps=track_events(params.phase_jumps, track),
+                   rate_steps=steps)
 
 
 def beam_skews(params):
@@ -406,7 +488,8 @@ def crosstalk_term(params, source, case, skew):
     grid, step = step_table(shape, track.samples_per_bit)
     times = np.arange(case.samples.size, dtype=float) - skew * case.samples_per_bit
     signal = superpose(track, times, grid, step)
-    amplitude, _ = defect_shapes(defects, times, track.samples_per_bit, track.bit0_time)
+    amplitude, _ = defect_shapes(defects, times, track.samples_per_bit, track.bit0_time,
+                                 track.bit_time)
     gain = params.xtalk_sign * 10.0 ** (params.xtalk_db / 20.0)
     return gain * source.amplitude * signal * amplitude
 
@@ -450,6 +533,12 @@ def write_case(case, prefix):
             end = start + item["length"]
             handle.write(f"{item['type']} {start} {end} {int(case.bit_cycle(start))} "
                          f"{int(case.bit_cycle(end))} {item.get('depth', 1.0)}\n")
+    # one line per timing event: kind, bit, its line, its time in samples, the samples per bit
+    # from there on and the jump in bits or the new rate offset
+    with open(f"{prefix}.events", "w") as handle:
+        for item in case.events:
+            handle.write(f"{item['kind']} {item['bit']} {int(case.bit_cycle(item['bit']))} "
+                         f"{item['time']:.6f} {item['samples_per_bit']:.9f} {item['value']:.6f}\n")
     meta = {
         "params": case.params.__dict__,
         "samples_per_bit": case.samples_per_bit,
@@ -457,6 +546,7 @@ def write_case(case, prefix):
         "noise_sigma": case.noise_sigma,
         "cycles": int(pairs.shape[0]),
         "defects": case.defects,
+        "events": case.events,
     }
     if case.track is not None:
         meta["track"] = case.track
