@@ -697,6 +697,57 @@ Tests
        0xFFFF_FFFF, must keep that value (on the netlist, which is not preloaded, it must
        not be 0)
      - loss limit, counter saturation
+   * - ``lock_loss_jump_4x``, ``lock_loss_jump_8x``
+     - at 26 dB the read-back jumps by half a bit at bit 6,000, later at 4x and +1 %
+       (``top_lock_loss_jump_4x.json``) and earlier at 8x and -1 %
+       (``top_lock_loss_jump_8x.json``). ``TIM_TRACK.reacq_level`` is 40 with the other
+       ``TIM_TRACK`` fields at reset, and ``SOVA.guard_pre`` is 48. The lock loss checks
+       below; bit-true replay
+     - a half-bit phase jump, erasure and realignment after it
+   * - ``lock_loss_step_4x``, ``lock_loss_step_8x``
+     - at 26 dB the bit rate steps at bit 6,000 from +0.5 % to -1 % at 4x
+       (``top_lock_loss_step_4x.json``) and from -0.5 % to +1 % at 8x
+       (``top_lock_loss_step_8x.json``), with the settings of ``lock_loss_jump_4x``. The
+       TRACK gains follow at most about 0.35 % (a proportional correction of 1/32 of an
+       error of half a bit at 0.22 crossings per bit), so the step is outside their
+       tracking range. The lock loss checks below; bit-true replay
+     - exit from ``TRACK`` within the span of *NCO, interpolator and timing loop*, section
+       Loop state
+
+The lock loss checks judge a run against the timing event that the channel model lists
+with its transmitted bit and waveform line. ``STATUS`` is polled from 64 lines before the
+event to the end of the waveform. Phase and frequency lock must be set at the first poll,
+every change of the lock, sync and defect fields is printed, and the first fall and the
+last rise of ``phase_lock`` are converted to transmitted bits with the bit clock after the
+event.
+
+* The loss of lock is taken at the jump, or at the bit at which the step alone has moved
+  the read-back half a bit against the bit clock before it. After a step, ``phase_lock``
+  must fall within ``7 C / (2 - 3 ph_exit_thr / (64 s))`` bits of the loss, where ``C`` is
+  the ``TRACK`` ceiling and ``s`` the samples per bit. At 4x this is the span of the
+  timing unit specification (434 bits with the reset values), and at 8x the same
+  derivation with an error spread over 8 samples.
+* A half-bit jump puts the error near half a bit, which no legal exit threshold passes, so
+  the counter falls by 2 at every used crossing until the loop has pulled the phase back.
+  The specification bounds no exit for this case. The loop may stay in ``TRACK`` and slip
+  by at most one bit. An exit, if there is one, must come within the span above, counted
+  from the jump.
+* ``phase_lock`` must be set again at the end of the run.
+* Every frame is compared with the transmitted bits from the mark that the ECC would
+  align it to, the transmitted mark nearest to where the BER meter places the frame (or
+  the mark after that of the frame before, when the meter cannot place it). From the event
+  to the end of the run no bit may be in error unless it is erased, and the frame of every
+  mark in that span must reach the stream.
+* Every full frame before the event starts exactly on the next mark with no slip,
+  unsynchronized or truncated flag. The stream is realigned at the first full frame that
+  starts exactly on a mark, at or after the first mark transmitted after ``phase_lock``
+  rose again (after the event, when it never fell). It carries neither the
+  unsynchronized nor the truncated flag and may carry the slip flag. It must be that first
+  mark after a jump that left ``TRACK``, at most the mark after it when the loop stayed in
+  ``TRACK`` (the mark can pass while the tracking gains still pull the phase), and at most
+  ``FRAME_CTRL.loss_limit`` (4) marks later after a step, whose slip can exceed the window
+  and needs a sync loss. Every later full frame starts exactly on the next mark with no
+  flag.
 
 The fade error check applies the rule of the interface specification, section Faded
 spans, from the first bit of the fade in the channel model to 1,000 bits after its end.
@@ -1270,6 +1321,18 @@ edge in reset is checked.
        to the stream of beam 2, with the bit-true replay of all four beams.
        The same eight frames of every other beam must give another error
        count, so that a wrong selection cannot pass.
+   * - ``lock_loss_jump4``, ``lock_loss_step4``
+     - Four tracks at 4x, 26 dB and +0.5 %, with track rates differing by up to 0.1 %,
+       each neighbour at -16 dB with skews within 8 bits and every beam's canceller
+       subtracting and adapting with its skews set to the whole bits of the channel
+       (``top4_lock_loss_jump4.json``, ``top4_lock_loss_step4.json``, 512-bit frames).
+       At bit 22,000, after the canceller has had 20,000 bits to converge, track 1 alone
+       jumps by half a bit, or the bit rate of the whole head steps by -1.5 %. ``TIM_TRACK``
+       has ``ph_exit_thr`` 150, ``ph_exit_shift`` 8, ``fd_grid_thr`` 150 and
+       ``reacq_level`` 40, and ``SOVA.guard_pre`` is 48. The inner beam 1 passes the lock
+       loss checks of ``lock_loss_jump_4x``, whose exit span is 7,370 bits with these
+       settings, every stream passes the frame checks, and all four beams are replayed
+       bit-true
    * - ``reset_stream4``
      - the checks of ``reset_stream`` on ``nrc_rdc4``. A core reset aimed at a
        waiting beat is made while a beat of any beam waits for ``tready``

@@ -1748,6 +1748,10 @@ task automatic run_test(string name);
     "fade_seeds_4x", "fade_seeds_8x", "fade_slow_plus2", "fade_slow_minus2", "fade_edge_20db",
         "fade_8x_20db":
     run_fade_rule_test(name);
+    "lock_loss_jump_4x": test_lock_loss(name, 0);
+    "lock_loss_jump_8x": test_lock_loss(name, 1);
+    "lock_loss_step_4x": test_lock_loss(name, 0);
+    "lock_loss_step_8x": test_lock_loss(name, 1);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -2094,3 +2098,4 @@ endtask
 `include "nrc_tb_acq20.svh"
 `include "nrc_tb_stress.svh"
 `include "nrc_tb_fade2.svh"
+`include "nrc_tb_lock_loss.svh"

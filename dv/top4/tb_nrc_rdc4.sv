@@ -2170,6 +2170,8 @@ module tb_top4;
       "cal_idle_start": test_cal_idle_start();
       "qmon4": test_qmon4(2);
       "stress_beams4": test_stress_beams4();
+      "lock_loss_jump4": test_lock_loss4(test_name);
+      "lock_loss_step4": test_lock_loss4(test_name);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
@@ -2179,5 +2181,6 @@ module tb_top4;
   `include "nrc_tb4_idle_tests.svh"
   `include "nrc_tb4_qmon_tests.svh"
   `include "nrc_tb4_stress.svh"
+  `include "nrc_tb4_lock_loss.svh"
 
 endmodule

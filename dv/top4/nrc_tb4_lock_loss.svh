@@ -1,0 +1,159 @@
+// included in tb_nrc_rdc4
+
+`include "nrc_tb_lock_loss_checks.svh"
+
+// crosstalk settings of the lock exit, the off-grid test and the reacquisition level, and
+// guard_pre 48
+localparam logic [15:0] LockLossTimTrackAddr = 16'h004C;
+localparam logic [31:0] LockLossTimTrack = 32'h2896_0896;
+localparam logic [31:0] LockLossSova = 32'h1C08_30A2;
+localparam logic [31:0] LockLossXtcCtrl = 32'h0014_0403;
+localparam int LockLossFrameBeats = 32;
+localparam int LockLossBeam = 1;
+
+// whole-bit skews of the channel case, lower and upper neighbour of each beam
+localparam int LockLossSkew[Beams][2] = '{'{-6, 5}, '{-3, 8}, '{-8, 2}, '{5, -8}};
+
+function automatic longint lock_loss_lines(int beam);
+  case (beam)
+    0: return longint'(g_beam[0].u_afe.lines);
+    1: return longint'(g_beam[1].u_afe.lines);
+    2: return longint'(g_beam[2].u_afe.lines);
+    default: return longint'(g_beam[3].u_afe.lines);
+  endcase
+endfunction
+
+// one channel call writes every beam of the head
+task automatic lock_loss_start_head(string case_name);
+  string command = $sformatf(
+      "python3 %s/dv/model/channel.py %s/dv/tests/cases/%s.json --out %s/beam{beam} --seed %0d",
+      root_dir,
+      root_dir,
+      case_name,
+      run_dir,
+      seed
+  );
+  $display("channel: %s", command);
+  if ($system(command) != 0) $fatal(1, "channel model failed for %s", case_name);
+  for (int b = 0; b < Beams; b++) afe_open(b, $sformatf("%s/beam%0d.wave", run_dir, b));
+  afe_run = '1;
+endtask
+
+task automatic lock_loss_configure();
+  write_reg("SOVA", LockLossSova);
+  bus.write_ok(LockLossTimTrackAddr, LockLossTimTrack);
+  for (int b = 0; b < Beams; b++) begin
+    logic [4:0] lower = 5'(LockLossSkew[b][0]);
+    logic [4:0] upper = 5'(LockLossSkew[b][1]);
+    bus.write_ok(beam_addr(b, "STATUS") + 16'h0404, {19'd0, upper, 3'd0, lower});
+    bus.write_ok(beam_addr(b, "STATUS") + 16'h0400, LockLossXtcCtrl);
+  end
+  configure_read(LockLossFrameBeats);
+endtask
+
+task automatic lock_loss_watch4(int beam, longint event_line, output int falls,
+                                output longint fall_line, output longint rise_line,
+                                output logic [31:0] final_status);
+  logic [31:0] value;
+  logic [9:0] shown;
+  falls = 0;
+  fall_line = -1;
+  rise_line = -1;
+  while (lock_loss_lines(beam) < event_line) core_clocks(1);
+  read_beam(beam, "STATUS", value);
+  shown = value[9:0];
+  $display("beam %0d: line %0d, event, STATUS %h", beam, lock_loss_lines(beam), value);
+  if (value[3:2] != 2'b11)
+    fail($sformatf("beam %0d: timing loop not locked at the event (STATUS %h)", beam, value));
+  while (!afe_exhausted(beam)) begin
+    read_beam(beam, "STATUS", value);
+    if (value[3] != shown[3]) begin
+      if (!value[3]) begin
+        falls++;
+        if (fall_line < 0) fall_line = lock_loss_lines(beam);
+      end else rise_line = lock_loss_lines(beam);
+    end
+    if (value[9:0] != shown) begin
+      $display("beam %0d: line %0d, STATUS %h", beam, lock_loss_lines(beam), value);
+      shown = value[9:0];
+    end
+  end
+  final_status = value;
+endtask
+
+// the event on the inner beam of a head with each neighbour at -16 dB
+task automatic test_lock_loss4(string case_name);
+  nrc_stream_checker frames[Beams];
+  nrc_ber_meter meter;
+  lock_loss_event_t found;
+  longint starts[$];
+  int mark_of[$];
+  int falls;
+  longint fall_line;
+  longint rise_line;
+  longint loss_bit;
+  longint relock_bit;
+  logic [31:0] status;
+  int frame_bits = 16 * LockLossFrameBeats;
+  real span = lock_loss_exit_span(LockLossTimTrack, 4);
+  int allowed;
+  int errors;
+  string name = $sformatf("%s beam %0d", case_name, LockLossBeam);
+
+  open_traces();
+  power_on();
+  lock_loss_configure();
+  lock_loss_start_head({"top4_", case_name});
+  if (!lock_loss_read_event($sformatf("%s/beam%0d.events", run_dir, LockLossBeam), found))
+    $fatal(1, "no timing event for beam %0d", LockLossBeam);
+  lock_loss_read_marks($sformatf("%s/beam%0d.sync", run_dir, LockLossBeam), starts);
+
+  loss_bit = lock_loss_loss_bit(
+      found, lock_loss_start_rate($sformatf("%s/beam%0d.json", run_dir, LockLossBeam)));
+  $display("%s: %s at bit %0d (line %0d), loss of lock taken at bit %0d, exit span %.0f bits",
+           name, found.kind, found.bit_index, found.line, loss_bit, span);
+
+  lock_loss_watch4(LockLossBeam, found.line - 64, falls, fall_line, rise_line, status);
+  wait_beams_end('0);
+
+  // exit from TRACK
+  if (falls > 0) begin
+    longint exit_bit = lock_loss_bit_at(found, fall_line);
+    $display("%s: TRACK left at bit %0d, %0d bits after the loss, %0d exits", name, exit_bit,
+             exit_bit - loss_bit, falls);
+    if (real'(exit_bit - loss_bit) > span)
+      fail($sformatf(
+           "%s: TRACK left %0d bits after the loss, span %.0f", name, exit_bit - loss_bit, span));
+  end else begin
+    $display("%s: TRACK not left", name);
+    if (found.kind == "step") fail({name, ": the frequency step did not take the loop out of TRACK"});
+  end
+  if (status[3] !== 1'b1) fail($sformatf("%s: phase lock not regained (STATUS %h)", name, status));
+  relock_bit = rise_line >= 0 ? lock_loss_bit_at(found, rise_line) : found.bit_index;
+  $display("%s: phase lock again from bit %0d", name, relock_bit);
+
+  // every stream well formed, the inner beam against its own bits at the alignment of the marks
+  for (int b = 0; b < Beams; b++) frames[b] = check_stream(b);
+  meter = measure_against(LockLossBeam, LockLossBeam, frames[LockLossBeam]);
+  lock_loss_frame_marks(starts, meter, frame_bits, mark_of);
+  errors = lock_loss_unerased(sink[LockLossBeam].beats, frames[LockLossBeam].first_beat_of, mark_of,
+                              starts, meter, frame_bits, found.bit_index,
+                              longint'(meter.tx.size()), name);
+  if (errors != 0) fail($sformatf("%s: %0d unerased errors after the %s", name, errors, found.kind));
+
+  allowed = found.kind == "step" ? 4 : (falls > 0 ? 0 : 1);
+  if (lock_loss_realigned(
+          sink[LockLossBeam].beats,
+          frames[LockLossBeam].first_beat_of,
+          mark_of,
+          starts,
+          meter,
+          LockLossFrameBeats,
+          found.bit_index,
+          relock_bit,
+          allowed,
+          name
+      ) != 0)
+    fail($sformatf("%s: the stream did not realign on the mark grid after the relock", name));
+  bittrue_compare();
+endtask
