@@ -11,8 +11,9 @@ localparam logic [31:0] LockLossXtcCtrl = 32'h0014_0403;
 localparam int LockLossFrameBeats = 32;
 localparam int LockLossBeam = 1;
 
-// whole-bit skews of the channel case, lower and upper neighbour of each beam
-localparam int LockLossSkew[Beams][2] = '{'{-6, 5}, '{-3, 8}, '{-8, 2}, '{5, -8}};
+// whole-bit skews of the channel case, lower and upper neighbour of each beam; the fields of
+// the missing neighbours of the outer beams are reserved and written 0
+localparam int LockLossSkew[Beams][2] = '{'{0, 5}, '{-3, 8}, '{-8, 2}, '{5, 0}};
 
 function automatic longint lock_loss_lines(int beam);
   case (beam)
