@@ -43,12 +43,19 @@ endtask
 task automatic lock_loss_configure();
   write_reg("SOVA", LockLossSova);
   bus.write_ok(LockLossTimTrackAddr, LockLossTimTrack);
+
+  // a build without the canceller refuses these writes, and the run goes on uncancelled so
+  // that the lock loss checks still report
   for (int b = 0; b < Beams; b++) begin
     logic [4:0] lower = 5'(LockLossSkew[b][0]);
     logic [4:0] upper = 5'(LockLossSkew[b][1]);
-    bus.write_ok(beam_addr(b, "STATUS") + 16'h0404, {19'd0, upper, 3'd0, lower});
-    bus.write_ok(beam_addr(b, "STATUS") + 16'h0400, LockLossXtcCtrl);
+    apb_status_e status;
+    bus.write(beam_addr(b, "STATUS") + 16'h0404, {19'd0, upper, 3'd0, lower}, status);
+    if (status != APB_OKAY) fail($sformatf("beam %0d: XTC_SKEW write ended %s", b, status.name()));
+    bus.write(beam_addr(b, "STATUS") + 16'h0400, LockLossXtcCtrl, status);
+    if (status != APB_OKAY) fail($sformatf("beam %0d: XTC_CTRL write ended %s", b, status.name()));
   end
+
   configure_read(LockLossFrameBeats);
 endtask
 
