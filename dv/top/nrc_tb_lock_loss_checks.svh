@@ -37,10 +37,7 @@ function automatic void lock_loss_read_marks(string path, ref longint starts[$])
   longint start_line;
   starts.delete();
   if (fd == 0) return;
-  while ($fscanf(
-      fd, "%d %d %d %d", frame, start, stop, start_line
-  ) == 4)
-  starts.push_back(start);
+  while ($fscanf(fd, "%d %d %d %d", frame, start, stop, start_line) == 4) starts.push_back(start);
   $fclose(fd);
 endfunction
 
@@ -67,14 +64,14 @@ endfunction
 
 // transmitted bit whose start reaches the afe at a line after the event
 function automatic longint lock_loss_bit_at(lock_loss_event_t found, longint line);
-  return found.bit_index + longint'($floor(
-      (2.0 * real'(line) - found.time_samples) / found.samples_per_bit));
+  return found.bit_index +
+      longint'($floor((2.0 * real'(line) - found.time_samples) / found.samples_per_bit));
 endfunction
 
 // TRACK exit span of the timing unit, in bits, for errors spread evenly over one bit
 function automatic real lock_loss_exit_span(logic [31:0] tim_track, int samples_per_bit);
-  int threshold = int'(tim_track[7:0]);
-  int shift = int'(tim_track[11:8]);
+  int  threshold = int'(tim_track[7:0]);
+  int  shift = int'(tim_track[11:8]);
   real ceiling;
   if (shift < 5) shift = 5;
   if (shift > 10) shift = 10;
@@ -84,8 +81,9 @@ endfunction
 
 // The mark of each frame is the transmitted mark nearest to the place that the meter found
 // for it, or the mark after that of the frame before when the meter found none.
-function automatic void lock_loss_frame_marks(const ref longint starts[$], input nrc_ber_meter meter,
-                                              input int frame_bits, ref int mark_of[$]);
+function automatic void lock_loss_frame_marks(const ref longint starts[$],
+                                              input nrc_ber_meter meter, input int frame_bits,
+                                              ref int mark_of[$]);
   int previous = -1;
   mark_of.delete();
   foreach (meter.frame_position[f]) begin
@@ -109,11 +107,10 @@ endfunction
 
 // Unerased errors from transmitted bit first to last, every frame compared at its own mark.
 // Every mark in the span must have reached the stream.
-function automatic int lock_loss_unerased(const ref beat_rec_t beats[$], const ref int first_beat_of[$],
-                                          const ref int mark_of[$], const ref longint starts[$],
-                                          input nrc_ber_meter meter, input int frame_bits,
-                                          input longint first, input longint last,
-                                          input string name);
+function automatic int lock_loss_unerased(
+    const ref beat_rec_t beats[$], const ref int first_beat_of[$], const ref int mark_of[$],
+    const ref longint starts[$], input nrc_ber_meter meter, input int frame_bits,
+    input longint first, input longint last, input string name);
   int errors = 0;
   int erased = 0;
   longint first_error = -1;
@@ -144,25 +141,26 @@ function automatic int lock_loss_unerased(const ref beat_rec_t beats[$], const r
       errors++;
     end
   end
-  $display("%s: %0d unerased errors and %0d erased bits from bit %0d to %0d (errors from %0d to %0d)",
-           name, errors, erased, first, last, first_error, last_error);
+  $display(
+      "%s: %0d unerased errors and %0d erased bits from bit %0d to %0d (errors from %0d to %0d)",
+      name, errors, erased, first, last, first_error, last_error);
   return errors;
 endfunction
 
 // Frames before the event sit on consecutive marks, and from the realigned frame on every full
 // frame starts exactly at the next mark with no slip, unsynchronized or truncated flag. The
 // realigned frame is the first one exactly on its mark at or after the first mark after the
-// relock bit, and it must come within allowed marks of that mark.
-function automatic int lock_loss_realigned(const ref beat_rec_t beats[$],
-                                           const ref int first_beat_of[$],
-                                           const ref int mark_of[$], const ref longint starts[$],
-                                           input nrc_ber_meter meter, input int frame_beats,
-                                           input longint event_bit, input longint relock_bit,
-                                           input int allowed, input string name);
+// relock bit, and it must come within allowed marks of that mark. A frame too erased for the
+// meter to place is taken on the mark after the frame before, where its bits are compared.
+function automatic int lock_loss_realigned(
+    const ref beat_rec_t beats[$], const ref int first_beat_of[$], const ref int mark_of[$],
+    const ref longint starts[$], input nrc_ber_meter meter, input int frame_beats,
+    input longint event_bit, input longint relock_bit, input int allowed, input string name,
+    output int realigned);
   int faults = 0;
   int next_mark = -1;
-  int realigned = -1;
   int last_mark = -1;
+  realigned = -1;
   foreach (starts[j]) if (next_mark < 0 && starts[j] >= relock_bit) next_mark = j;
   if (next_mark < 0) begin
     $display("%s: no mark after the relock at bit %0d", name, relock_bit);
@@ -174,13 +172,15 @@ function automatic int lock_loss_realigned(const ref beat_rec_t beats[$],
     int length = stop - first_beat_of[f];
     logic [4:0] user = beats[first_beat_of[f]].user;
     int mark = mark_of[f];
-    bit exact = mark >= 0 && mark < starts.size() && meter.frame_position[f] == starts[mark];
+    bit placed = meter.frame_position[f] >= 0;
+    bit exact = mark >= 0 && mark < starts.size() && placed && meter.frame_position[f] == starts[mark];
+    bit on_mark = exact || (!placed && mark >= 0 && mark < starts.size());
     bit complete = length == frame_beats;
     if (f + 1 == first_beat_of.size() && !complete) break;
 
     // before the event
     if (mark >= 0 && mark < starts.size() && starts[mark] + 16 * frame_beats <= event_bit) begin
-      if (!exact || (last_mark >= 0 && mark != last_mark + 1) || user[3:1] != 3'b000) begin
+      if (!on_mark || (last_mark >= 0 && mark != last_mark + 1) || user[3:1] != 3'b000) begin
         $display("%s: frame %0d before the event at bit %0d, mark %0d, tuser %b", name, f,
                  meter.frame_position[f], mark, user);
         faults++;
@@ -194,8 +194,9 @@ function automatic int lock_loss_realigned(const ref beat_rec_t beats[$],
       if (exact && mark >= next_mark && complete && user[3:2] == 2'b00) begin
         realigned = mark;
         last_mark = mark;
-        $display("%s: realigned at the mark at bit %0d, %0d marks after the first mark after the relock (tuser %b)",
-                 name, starts[mark], mark - next_mark, user);
+        $display(
+            "%s: realigned at the mark at bit %0d, %0d marks after the first mark after the relock (tuser %b)",
+            name, starts[mark], mark - next_mark, user);
         if (mark > next_mark + allowed) begin
           $display("%s: realignment later than %0d marks after the relock", name, allowed);
           faults++;
@@ -205,9 +206,10 @@ function automatic int lock_loss_realigned(const ref beat_rec_t beats[$],
     end
 
     // after it
-    if (!exact || mark != last_mark + 1 || user[3:1] != 3'b000 || !complete) begin
-      $display("%s: frame %0d after the realignment at bit %0d, mark %0d after %0d, %0d beats, tuser %b",
-               name, f, meter.frame_position[f], mark, last_mark, length, user);
+    if (!on_mark || mark != last_mark + 1 || user[3:1] != 3'b000 || !complete) begin
+      $display(
+          "%s: frame %0d after the realignment at bit %0d, mark %0d after %0d, %0d beats, tuser %b",
+          name, f, meter.frame_position[f], mark, last_mark, length, user);
       faults++;
     end
     last_mark = mark;

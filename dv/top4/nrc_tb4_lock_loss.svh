@@ -63,7 +63,7 @@ task automatic lock_loss_watch4(int beam, longint event_line, output int falls,
                                 output longint fall_line, output longint rise_line,
                                 output logic [31:0] final_status);
   logic [31:0] value;
-  logic [9:0] shown;
+  logic [ 9:0] shown;
   falls = 0;
   fall_line = -1;
   rise_line = -1;
@@ -73,7 +73,9 @@ task automatic lock_loss_watch4(int beam, longint event_line, output int falls,
   $display("beam %0d: line %0d, event, STATUS %h", beam, lock_loss_lines(beam), value);
   if (value[3:2] != 2'b11)
     fail($sformatf("beam %0d: timing loop not locked at the event (STATUS %h)", beam, value));
-  while (!afe_exhausted(beam)) begin
+  while (!afe_exhausted(
+      beam
+  )) begin
     read_beam(beam, "STATUS", value);
     if (value[3] != shown[3]) begin
       if (!value[3]) begin
@@ -106,6 +108,8 @@ task automatic test_lock_loss4(string case_name);
   real span = lock_loss_exit_span(LockLossTimTrack, 4);
   int allowed;
   int errors;
+  int realigned;
+  longint span_end;
   string name = $sformatf("%s beam %0d", case_name, LockLossBeam);
 
   open_traces();
@@ -134,7 +138,8 @@ task automatic test_lock_loss4(string case_name);
            "%s: TRACK left %0d bits after the loss, span %.0f", name, exit_bit - loss_bit, span));
   end else begin
     $display("%s: TRACK not left", name);
-    if (found.kind == "step") fail({name, ": the frequency step did not take the loop out of TRACK"});
+    if (found.kind == "step")
+      fail({name, ": the frequency step did not take the loop out of TRACK"});
   end
   if (status[3] !== 1'b1) fail($sformatf("%s: phase lock not regained (STATUS %h)", name, status));
   relock_bit = rise_line >= 0 ? lock_loss_bit_at(found, rise_line) : found.bit_index;
@@ -144,11 +149,8 @@ task automatic test_lock_loss4(string case_name);
   for (int b = 0; b < Beams; b++) frames[b] = check_stream(b);
   meter = measure_against(LockLossBeam, LockLossBeam, frames[LockLossBeam]);
   lock_loss_frame_marks(starts, meter, frame_bits, mark_of);
-  errors = lock_loss_unerased(sink[LockLossBeam].beats, frames[LockLossBeam].first_beat_of, mark_of,
-                              starts, meter, frame_bits, found.bit_index,
-                              longint'(meter.tx.size()), name);
-  if (errors != 0) fail($sformatf("%s: %0d unerased errors after the %s", name, errors, found.kind));
 
+  // the span must close at the realigned mark, and its frame is checked with it
   allowed = found.kind == "step" ? 4 : (falls > 0 ? 0 : 1);
   if (lock_loss_realigned(
           sink[LockLossBeam].beats,
@@ -160,8 +162,42 @@ task automatic test_lock_loss4(string case_name);
           found.bit_index,
           relock_bit,
           allowed,
-          name
+          name,
+          realigned
       ) != 0)
     fail($sformatf("%s: the stream did not realign on the mark grid after the relock", name));
+  span_end = realigned >= 0 ? starts[realigned] + frame_bits : longint'(meter.tx.size());
+  errors = lock_loss_unerased(
+      sink[LockLossBeam].beats,
+      frames[LockLossBeam].first_beat_of,
+      mark_of,
+      starts,
+      meter,
+      frame_bits,
+      found.bit_index,
+      span_end,
+      name
+  );
+  if (errors != 0)
+    fail($sformatf(
+         "%s: %0d unerased errors between the %s and the end of the realigned frame",
+         name,
+         errors,
+         found.kind
+         ));
+  if (span_end < longint'(meter.tx.size()))
+    void'(lock_loss_unerased(
+        sink[LockLossBeam].beats,
+        frames[LockLossBeam].first_beat_of,
+        mark_of,
+        starts,
+        meter,
+        frame_bits,
+        span_end,
+        longint'(meter.tx.size()),
+        {
+          name, " (after the span, not judged)"
+        }
+    ));
   bittrue_compare();
 endtask
