@@ -1323,9 +1323,12 @@ edge in reset is checked.
        count, so that a wrong selection cannot pass.
    * - ``lock_loss_jump4``, ``lock_loss_step4``
      - Four tracks at 4x, 26 dB and +0.5 %, with track rates differing by up to 0.1 %,
-       each neighbour at -16 dB with skews within 8 bits and every beam's canceller
-       subtracting and adapting with its skews set to the whole bits of the channel
+       each neighbour at -16 dB with skews from -8 to +3 bits and every beam's canceller
+       subtracting and adapting. A channel skew of *s* bits gets the skew field
+       -round(*s*) - 5, which centres the crosstalk on the canceller window because the
+       post-equalizer output of strobe *n* carries the track at strobe *n* - 5
        (``top4_lock_loss_jump4.json``, ``top4_lock_loss_step4.json``, 512-bit frames).
+       A refused canceller write fails the test, and the run goes on uncancelled.
        At bit 22,000, after the canceller has had 20,000 bits to converge, track 1 alone
        jumps by half a bit, or the bit rate of the whole head steps by -1.5 %. ``TIM_TRACK``
        has ``ph_exit_thr`` 150, ``ph_exit_shift`` 8, ``fd_grid_thr`` 150 and

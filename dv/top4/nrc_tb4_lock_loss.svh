@@ -11,9 +11,11 @@ localparam logic [31:0] LockLossXtcCtrl = 32'h0014_0403;
 localparam int LockLossFrameBeats = 32;
 localparam int LockLossBeam = 1;
 
-// whole-bit skews of the channel case, lower and upper neighbour of each beam; the fields of
-// the missing neighbours of the outer beams are reserved and written 0
-localparam int LockLossSkew[Beams][2] = '{'{0, 5}, '{-3, 8}, '{-8, 2}, '{5, 0}};
+// Skew fields of the lower and upper neighbour of each beam. A channel skew of s bits needs
+// -round(s) - 5, because the post-equalizer output of strobe n carries the track at strobe
+// n - 5 through its centre tap. The fields of the missing neighbours of the outer beams are
+// reserved and written 0.
+localparam int LockLossSkew[Beams][2] = '{'{0, -8}, '{-2, 3}, '{3, -7}, '{-6, 0}};
 
 function automatic longint lock_loss_lines(int beam);
   case (beam)
