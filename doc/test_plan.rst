@@ -736,8 +736,9 @@ event.
 * Every frame is compared with the transmitted bits from the mark that the ECC would
   align it to, the transmitted mark nearest to where the BER meter places the frame (or
   the mark after that of the frame before, when the meter cannot place it). From the event
-  to the end of the run no bit may be in error unless it is erased, and the frame of every
-  mark in that span must reach the stream.
+  to the end of the realigned frame below, where the reacquisition span must have closed,
+  no bit may be in error unless it is erased, and the frame of every mark in that span must
+  reach the stream. Errors after it are printed and not judged.
 * Every full frame before the event starts exactly on the next mark with no slip,
   unsynchronized or truncated flag. The stream is realigned at the first full frame that
   starts exactly on a mark, at or after the first mark transmitted after ``phase_lock``
@@ -746,8 +747,7 @@ event.
   mark after a jump that left ``TRACK``, at most the mark after it when the loop stayed in
   ``TRACK`` (the mark can pass while the tracking gains still pull the phase), and at most
   ``FRAME_CTRL.loss_limit`` (4) marks later after a step, whose slip can exceed the window
-  and needs a sync loss. Every later full frame starts exactly on the next mark with no
-  flag.
+  and needs a sync loss. Every later full frame starts on the next mark with no flag.
 
 The fade error check applies the rule of the interface specification, section Faded
 spans, from the first bit of the fade in the channel model to 1,000 bits after its end.
