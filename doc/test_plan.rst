@@ -701,8 +701,9 @@ Tests
      - at 26 dB the read-back jumps by half a bit at bit 6,000, later at 4x and +1 %
        (``top_lock_loss_jump_4x.json``) and earlier at 8x and -1 %
        (``top_lock_loss_jump_8x.json``). ``TIM_TRACK.reacq_level`` is 40 with the other
-       ``TIM_TRACK`` fields at reset, and ``SOVA.guard_pre`` is 48. The lock loss checks
-       below; bit-true replay
+       ``TIM_TRACK`` fields at reset, and ``SOVA.guard_pre`` is 48. ``lock_loss_jump_4x``
+       also runs on channel seed 11, where the loop pulls the phase back without leaving
+       ``TRACK``. The lock loss checks below; bit-true replay
      - a half-bit phase jump, erasure and realignment after it
    * - ``lock_loss_step_4x``, ``lock_loss_step_8x``
      - at 26 dB the bit rate steps at bit 6,000 from +0.5 % to -1 % at 4x
