@@ -708,7 +708,9 @@ Tests
    * - ``lock_loss_step_4x``, ``lock_loss_step_8x``
      - at 26 dB the bit rate steps at bit 6,000 from +0.5 % to -1 % at 4x
        (``top_lock_loss_step_4x.json``) and from -0.5 % to +1 % at 8x
-       (``top_lock_loss_step_8x.json``), with the settings of ``lock_loss_jump_4x``. The
+       (``top_lock_loss_step_8x.json``), with the settings of ``lock_loss_jump_4x``.
+       ``lock_loss_step_8x`` also runs on channel seed 11, where the slip exceeds the
+       window and the stream realigns only after a sync loss. The
        TRACK gains follow at most about 0.35 % (a proportional correction of 1/32 of an
        error of half a bit at 0.22 crossings per bit), so the step is outside their
        tracking range. The lock loss checks below; bit-true replay
