@@ -18,6 +18,8 @@ Noise is white. Its level is set by `snr_db`, which is the long-run amplitude ov
 
 With `test_pattern` set, every frame carries the quality monitor's test pattern after its mark: the PRBS7 of x^7 + x^6 + 1 from the seed 0x7E, each generator bit repeated `min_run` times (2 or 3) and restarted at every mark. The lead-in before the first mark keeps its run-length-limited data. `pattern_flips` lists `[frame, bit, length]` spans of channel bits to invert, with `bit` counted from the first bit of that frame's mark, so that errors can be planted at known places. A flip of a whole repeat group keeps every run legal.
 
+Timing events move the read-back in time, as a disc defect or a head knock would. `phase_jumps` lists `{"bit", "fraction"}` entries, each of which delays every later bit by that fraction of the bit period there (negative for earlier, magnitude below one). `rate_steps` lists `{"bit", "offset"}` entries, each of which sets the bit-rate offset of every later bit to `offset`, with no jump at the step. Defect spans, marks and their core clocks follow the moved bits. An entry may carry `track`, and then it applies to that track of a head only. An entry without it applies to every track, and a rate step then keeps each track's entry of `track_rates`.
+
 `random_dropouts` places `count` dropouts of `min_length` to `max_length` bits with gaps of `min_gap` to twice that. Every random draw comes from `seed`.
 
 ```
@@ -32,7 +34,8 @@ The run writes these files beside the prefix.
 | `.bits` | transmitted bits, one per line |
 | `.sync` | frame index, first and last-plus-one bit of the mark, core clock of its first bit |
 | `.defects` | type, first and last-plus-one bit, first and last core clock, depth |
-| `.json` | parameters, samples per bit, time of bit 0, noise sigma |
+| `.events` | per timing event: `jump` or `step`, its bit, its core clock, its time in samples, samples per bit after it, the jump in bits or the new offset |
+| `.json` | parameters, samples per bit, time of bit 0, noise sigma, timing events |
 
 ## Floating-point receiver
 
