@@ -2,10 +2,11 @@
 
 `include "nrc_tb_lock_loss_checks.svh"
 
-// reacquisition level 40 with the other TIM_TRACK fields at reset, guard_pre 48
+// reacquisition level 40 with the other TIM_TRACK fields at reset, and guard_pre 63, which a
+// beam that sets the level needs
 localparam logic [15:0] LockLossTimTrackAddr = 16'h004C;
 localparam logic [31:0] LockLossTimTrack = 32'h2880_0580;
-localparam logic [31:0] LockLossSova = 32'h1C08_30A2;
+localparam logic [31:0] LockLossSova = 32'h1C08_3FA2;
 localparam int LockLossFrameBeats = 64;
 
 // phase lock through the run: first fall and last rise after the event line, as afe lines

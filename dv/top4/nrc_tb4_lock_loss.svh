@@ -2,11 +2,14 @@
 
 `include "nrc_tb_lock_loss_checks.svh"
 
-// crosstalk settings of the lock exit, the off-grid test and the reacquisition level, and
-// guard_pre 48
+// settings for the crosstalk channel: entry and exit thresholds 170, TRACK ceiling 63,
+// off-grid threshold 160, TRACK gain shifts 6 and 14, no reacquisition level and the reset
+// guard_pre
 localparam logic [15:0] LockLossTimTrackAddr = 16'h004C;
-localparam logic [31:0] LockLossTimTrack = 32'h2896_0896;
-localparam logic [31:0] LockLossSova = 32'h1C08_30A2;
+localparam logic [31:0] LockLossTimTrack = 32'h00A0_06AA;
+localparam logic [31:0] LockLossTimLock = 32'h0DAA_8006;
+localparam logic [31:0] LockLossTimGain = 32'h0E09_0602;
+localparam logic [31:0] LockLossSova = 32'h1C08_10A2;
 localparam logic [31:0] LockLossXtcCtrl = 32'h0014_0403;
 localparam int LockLossFrameBeats = 32;
 localparam int LockLossBeam = 1;
@@ -44,6 +47,8 @@ endtask
 
 task automatic lock_loss_configure();
   write_reg("SOVA", LockLossSova);
+  write_reg("TIM_LOCK", LockLossTimLock);
+  write_reg("TIM_GAIN", LockLossTimGain);
   bus.write_ok(LockLossTimTrackAddr, LockLossTimTrack);
 
   // a build without the canceller refuses these writes, and the run goes on uncancelled so
