@@ -701,7 +701,8 @@ Tests
      - at 26 dB the read-back jumps by half a bit at bit 6,000, later at 4x and +1 %
        (``top_lock_loss_jump_4x.json``) and earlier at 8x and -1 %
        (``top_lock_loss_jump_8x.json``). ``TIM_TRACK.reacq_level`` is 40 with the other
-       ``TIM_TRACK`` fields at reset, and ``SOVA.guard_pre`` is 48. ``lock_loss_jump_4x``
+       ``TIM_TRACK`` fields at reset, and ``SOVA.guard_pre`` is 63, which a beam that sets the
+       level needs. ``lock_loss_jump_4x``
        also runs on channel seed 11, where the loop pulls the phase back without leaving
        ``TRACK``. The lock loss checks below; bit-true replay
      - a half-bit phase jump, erasure and realignment after it
@@ -1331,14 +1332,16 @@ edge in reset is checked.
        -round(*s*) - 5, which centres the crosstalk on the canceller window because the
        post-equalizer output of strobe *n* carries the track at strobe *n* - 5
        (``top4_lock_loss_jump4.json``, ``top4_lock_loss_step4.json``, 512-bit frames).
-       A refused canceller write fails the test, and the run goes on uncancelled.
-       At bit 22,000, after the canceller has had 20,000 bits to converge, track 1 alone
-       jumps by half a bit, or the bit rate of the whole head steps by -1.5 %. ``TIM_TRACK``
-       has ``ph_exit_thr`` 150, ``ph_exit_shift`` 8, ``fd_grid_thr`` 150 and
-       ``reacq_level`` 40, and ``SOVA.guard_pre`` is 48. The inner beam 1 passes the lock
-       loss checks of ``lock_loss_jump_4x``, whose exit span is 7,370 bits with these
-       settings, every stream passes the frame checks, and all four beams are replayed
-       bit-true
+       A refused canceller write fails the test, and the run goes on uncancelled. The
+       timing loop has the settings for the crosstalk channel of *NCO, interpolator and
+       timing loop*, section Lock under crosstalk (``ph_lock_thr`` and ``ph_exit_thr``
+       170, ``ph_exit_shift`` 6, ``fd_grid_thr`` 160, ``kp_trk_shift`` 6, ``ki_trk_shift``
+       14, ``reacq_level`` 0 and ``SOVA.guard_pre`` 16). At bit 22,000, after the
+       canceller has had 20,000 bits to converge, track 1 alone jumps by half a bit, or
+       the bit rate of the whole head steps by -1.5 %, and the step case runs to bit
+       84,000 to cover its exit span of 56,448 bits. The inner beam 1 passes the lock
+       loss checks of ``lock_loss_jump_4x``, every stream passes the frame checks, and all
+       four beams are replayed bit-true
    * - ``reset_stream4``
      - the checks of ``reset_stream`` on ``nrc_rdc4``. A core reset aimed at a
        waiting beat is made while a beat of any beam waits for ``tready``
