@@ -2186,6 +2186,8 @@ module tb_top4;
       "xtc_tap_write": test_xtc_tap_write();
       "xtc_neighbour_swap": test_xtc_neighbour_swap();
       "xtc_calibrate": test_xtc_calibrate();
+      "lock_loss_jump4": test_lock_loss4(test_name);
+      "lock_loss_step4": test_lock_loss4(test_name);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
@@ -2198,5 +2200,6 @@ module tb_top4;
   `include "nrc_tb4_stress.svh"
   `include "nrc_tb4_xtalk.svh"
   `include "nrc_tb4_xtc.svh"
+  `include "nrc_tb4_lock_loss.svh"
 
 endmodule
