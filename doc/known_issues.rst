@@ -30,14 +30,6 @@ Failing tests
        about 30 bits apart (bits 6,735 and 6,765). They come after the gain loop leaves lock
        at about bit 6,670 and before off-track is flagged at about bit 6,944, while the fade
        flag is still low. The bit-true replay agrees.
-   * - ``model/test_exit_after_a_real_loss_of_lock_within_the_stated_span``
-     - After a loss of lock with errors spread evenly over one bit, the lock counter rule of
-       the timing document (*NCO, interpolator and timing loop*, section Loop state) leaves
-       ``TRACK`` later than the stated span of ``1.5 C / (2 - 3 ph_exit_thr/256)`` used
-       crossings in 7 of 200 losses at ``C`` = 63 and ``ph_exit_thr`` = 128. The counter is a
-       random walk, and its exit time exceeds that span in about 4 % of losses at these
-       settings, 1 % at ``C`` = 255 and 150, and 3 % at 255 and 160, so the span holds only
-       with a probability that the specification does not state.
    * - ``top4/xtalk_acq_4x_plus2_15db``
      - A head of four beams at 4x, +2 % and 15 dB with each neighbour at -16 dB and no
        canceller, under the calibration sequencer with the crosstalk settings of the timing

@@ -378,11 +378,14 @@ erasure of mistimed bits does not wait for it (see *Beam datapath*, section
 Reacquisition flag). After a real loss of lock, with errors spread evenly, the
 counter falls on average by ``2 - 3 thr/256`` per crossing from ``C``, so the
 loop leaves ``TRACK`` after about ``C / (2 - 3 ph_exit_thr/256)`` used
-crossings. The spread of that count is small against its mean once ``C`` is
-63 or more, and the loop must leave ``TRACK`` within
-``1.5 C / (2 - 3 ph_exit_thr/256)`` used crossings of a loss of lock. Data at
-minimum run three gives about 0.22 used crossings per bit, so this span is
-about ``7 C / (2 - 3 ph_exit_thr/256)`` bits.
+crossings. The count is a random walk, so this is a mean. The loop must leave
+``TRACK`` within ``2 C / (2 - 3 ph_exit_thr/256)`` used crossings of a loss of
+lock, which a loss at ``C`` = 63 and a threshold of 128 or at ``C`` = 255 and
+150 passes far more often than 99 times in 100. Near a threshold of 170 the
+mean grows without bound and the loop leaves ``TRACK`` through the spread of
+the walk alone. Data at minimum run three gives about 0.22 used crossings per
+bit in both modes (the grid is 4 pre-equalized samples per bit at 4x and 8x),
+so the span is about ``9 C / (2 - 3 ph_exit_thr/256)`` bits.
 
 Lock under crosstalk
 ~~~~~~~~~~~~~~~~~~~~

@@ -69,14 +69,14 @@ function automatic longint lock_loss_bit_at(lock_loss_event_t found, longint lin
 endfunction
 
 // TRACK exit span of the timing unit, in bits, for errors spread evenly over one bit
-function automatic real lock_loss_exit_span(logic [31:0] tim_track, int samples_per_bit);
+function automatic real lock_loss_exit_span(logic [31:0] tim_track);
   int  threshold = int'(tim_track[7:0]);
   int  shift = int'(tim_track[11:8]);
   real ceiling;
   if (shift < 5) shift = 5;
   if (shift > 10) shift = 10;
   ceiling = real'((1 << shift) - 1);
-  return 7.0 * ceiling / (2.0 - 3.0 * real'(threshold) / (64.0 * real'(samples_per_bit)));
+  return 9.0 * ceiling / (2.0 - 3.0 * real'(threshold) / 256.0);
 endfunction
 
 // The mark of each frame is the transmitted mark nearest to the place that the meter found

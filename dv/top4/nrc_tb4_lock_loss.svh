@@ -112,7 +112,7 @@ task automatic test_lock_loss4(string case_name);
   longint relock_bit;
   logic [31:0] status;
   int frame_bits = 16 * LockLossFrameBeats;
-  real span = lock_loss_exit_span(LockLossTimTrack, 4);
+  real span = lock_loss_exit_span(LockLossTimTrack);
   int allowed;
   int errors;
   int realigned;

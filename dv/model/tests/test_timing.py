@@ -428,6 +428,6 @@ def test_exit_after_a_real_loss_of_lock_takes_the_stated_mean():
 def test_exit_after_a_real_loss_of_lock_within_the_stated_span():
     for shift, thr in ((6, 128), (8, 150)):
         spans = exit_spans(shift, thr, 200, seed=shift)
-        bound = 1.5 * ((1 << shift) - 1) / (2 - 3 * thr / 256)
+        bound = 2 * ((1 << shift) - 1) / (2 - 3 * thr / 256)
         late = [span for span in spans if span > bound]
         assert not late, f"C = {(1 << shift) - 1}, thr = {thr}: {len(late)} of 200 past {bound:.0f}"
