@@ -337,10 +337,16 @@ The state is ``PULL_IN`` after reset, a flush, or while ``timing_en`` is low.
 It moves to ``ACQUIRE`` in the cycle after a pull-in window that passed the
 lock test, or in the cycle after any cycle of ``PULL_IN`` with ``fd_en`` low.
 ``ACQUIRE`` moves to ``TRACK`` at the end of the update that takes the lock
-counter to 31, so the state reads ``TRACK`` in the first cycle in which
-``lock_count_q`` reads 31. ``TRACK`` returns to ``ACQUIRE`` in the same way
-when an update takes the counter to 0. There is no way back to ``PULL_IN``
-other than a flush or ``timing_en`` low. Nothing changes state during a hold.
+counter to 31. That update loads the counter with the ceiling ``C`` of
+``TRACK`` (below) instead of 31, so the state reads ``TRACK`` in the first
+cycle in which ``lock_count_q`` reads ``C``, and the exit test judges a full
+ceiling of crossings from its first cycle. A loop that has just entered
+``TRACK`` still settles from the acquisition gains, and with a wide exit
+threshold a counter started at 31 lets it drop back soon after entry. With the
+reset values ``C`` is 31, and nothing changes. ``TRACK`` returns to ``ACQUIRE``
+at the end of the update that takes the counter to 0. There is no way back to
+``PULL_IN`` other than a flush or ``timing_en`` low. Nothing changes state
+during a hold.
 
 The counter rises by 1 and falls by 2, so it climbs only while more than two
 thirds of the errors lie inside the threshold of the state. Entry and exit
@@ -354,7 +360,7 @@ have their own threshold, and ``TRACK`` has its own ceiling:
      - counter range
    * - ``ACQUIRE``
      - ``T_entry = ph_lock_thr * 2^14``
-     - 0 to 31
+     - 0 to 30
    * - ``TRACK``
      - ``T_exit = ph_exit_thr * 2^14``
      - 0 to ``C = 2^m - 1``, ``m = clamp(ph_exit_shift, 5, 10)``
@@ -454,8 +460,10 @@ holds one carry chain. ``rho_q`` is 24 bits, signed.
 Cycle *u*\ +1 (second stage), with the state and ``hold`` of that cycle:
 
 * In ``ACQUIRE`` or ``TRACK`` without a hold, ``acc_q`` gains ``inc_q`` and the
-  lock counter moves. In ``ACQUIRE`` it takes ``min(count + 1, 31)`` when
-  ``good_q`` is set, otherwise ``max(count - 2, 0)``. In ``TRACK`` it takes
+  lock counter moves. In ``ACQUIRE`` it takes ``count + 1`` when ``good_q``
+  is set, or ``C`` when ``count + 1`` reaches 31 (the update that enters
+  ``TRACK``), otherwise ``max(count - 2, 0)``. ``C`` is taken from
+  ``ph_exit_shift`` of the same cycle. In ``TRACK`` it takes
   ``min(count + 1, C)`` when ``track_good_q`` is set, otherwise
   ``max(count - 2, 0)``. A counter above a ceiling that was lowered by a
   register write therefore drops to the ceiling on its next passing error.
@@ -825,9 +833,9 @@ For the loop state it checks that the state and ``lock_count_q`` do not change
 in a hold, nor the window, ``n``, ``x`` and ``streak_q`` of a hold in
 ``PULL_IN``. ``lock_count_q`` reads 0 in ``PULL_IN``, 0 to 30 in ``ACQUIRE``
 and 1 or more in ``TRACK``, and a rising counter never passes the ceiling of
-its state. A counter left above a lowered ceiling is therefore legal in
-``TRACK``. ``TRACK`` is entered only with the counter at 31 and left only with
-it at 0. From a counter of ``c``, a run of passing errors in ``ACQUIRE`` enters
+its state, except on the update that enters ``TRACK``. A counter left above a
+lowered ceiling is therefore legal in ``TRACK``. ``TRACK`` is entered only with
+the counter loaded with ``C`` and left only with it at 0. From a counter of ``c``, a run of passing errors in ``ACQUIRE`` enters
 ``TRACK`` on its (31 - ``c``)-th error, and a run of failing errors in
 ``TRACK`` leaves it on its ``ceil(c/2)``-th error, at most 512. Holds between
 the errors of a run do not break it.

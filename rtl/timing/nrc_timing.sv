@@ -284,9 +284,9 @@ module nrc_timing
   logic signed [FD_STEP_W-1:0] fd_step_q;
   logic fd_apply_q, fd_good_q;
   logic [LOCK_COUNT_W-1:0] lock_count_q, lock_count_d;
-  logic [LOCK_COUNT_W-1:0] lock_ceiling;
+  logic [LOCK_COUNT_W-1:0] lock_ceiling, track_ceiling;
   logic [3:0] exit_shift;
-  logic lock_pass, lock_at_ceiling;
+  logic lock_pass, lock_at_ceiling, lock_enter;
   logic pd_update;
   logic pd_correct;
   logic signed [NCO_W-1:0] corr_shifted;
@@ -348,8 +348,13 @@ module nrc_timing
     if (exit_shift < 4'(LOCK_EXIT_SHIFT_MIN)) exit_shift = 4'(LOCK_EXIT_SHIFT_MIN);
   end
 
-  assign lock_ceiling = ~({LOCK_COUNT_W{1'b1}} << (phase_lock ? exit_shift : 4'(LOCK_ENTRY_SHIFT)));
+  assign track_ceiling = ~({LOCK_COUNT_W{1'b1}} << exit_shift);
+  assign lock_ceiling = phase_lock ? track_ceiling : LOCK_ENTRY_MAX;
   assign lock_pass = phase_lock ? lf_track_good_q : lf_good_q;
+
+  // the error that takes the counter to the entry ceiling fills it to the TRACK ceiling instead,
+  // because a loop that has just entered TRACK still settles from the acquisition gains
+  assign lock_enter = state_q == LOOP_ACQUIRE && lf_good_q && lock_count_q >= LOCK_ENTRY_MAX - 1'b1;
 
   // the ceiling is a mask of low ones, so reaching it takes no comparator
   assign lock_at_ceiling = (lock_count_q & ~lock_ceiling) != '0 ||
@@ -359,7 +364,8 @@ module nrc_timing
     lock_count_d = lock_count_q;
     if (clear || !freq_lock) lock_count_d = '0;
     else if (pd_update) begin
-      if (lock_pass) lock_count_d = lock_at_ceiling ? lock_ceiling : lock_count_q + 1'b1;
+      if (lock_enter) lock_count_d = track_ceiling;
+      else if (lock_pass) lock_count_d = lock_at_ceiling ? lock_ceiling : lock_count_q + 1'b1;
       else if (lock_count_q > LOCK_COUNT_W'(2)) lock_count_d = lock_count_q - LOCK_COUNT_W'(2);
       else lock_count_d = '0;
     end
@@ -371,8 +377,7 @@ module nrc_timing
     else if (!hold) begin
       case (state_q)
         LOOP_PULL_IN: if (!cfg_i.fd_en || (fd_apply_q && fd_good_q)) state_d = LOOP_ACQUIRE;
-        LOOP_ACQUIRE:
-        if (pd_update && lf_good_q && lock_count_q >= LOCK_ENTRY_MAX - 1'b1) state_d = LOOP_TRACK;
+        LOOP_ACQUIRE: if (pd_update && lock_enter) state_d = LOOP_TRACK;
         LOOP_TRACK:
         if (pd_update && !lf_track_good_q && lock_count_q <= LOCK_COUNT_W'(2))
           state_d = LOOP_ACQUIRE;
@@ -630,10 +635,11 @@ module nrc_timing
   `NRC_ASSERT(a_acquire_count_in_range, state_q == LOOP_ACQUIRE |-> lock_count_q < LOCK_ENTRY_MAX,
               clk_i, rst_ni)
   `NRC_ASSERT(a_track_count_in_range, state_q == LOOP_TRACK |-> lock_count_q != '0, clk_i, rst_ni)
-  `NRC_ASSERT(a_count_rise_capped, lock_count_d > lock_count_q |-> lock_count_d <= lock_ceiling,
-              clk_i, rst_ni)
-  `NRC_ASSERT(a_track_entered_at_top,
-              state_q == LOOP_ACQUIRE |=> state_q != LOOP_TRACK || lock_count_q == LOCK_ENTRY_MAX,
+  `NRC_ASSERT(a_count_rise_capped,
+              lock_count_d > lock_count_q && !lock_enter |-> lock_count_d <= lock_ceiling, clk_i,
+              rst_ni)
+  `NRC_ASSERT(a_track_entered_full,
+              state_q == LOOP_ACQUIRE && state_d == LOOP_TRACK |-> lock_count_d == track_ceiling,
               clk_i, rst_ni)
   `NRC_ASSERT(a_track_left_at_zero,
               state_q == LOOP_TRACK |=> state_q == LOOP_TRACK || lock_count_q == '0, clk_i, rst_ni)

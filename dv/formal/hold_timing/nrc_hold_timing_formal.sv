@@ -117,7 +117,10 @@ module nrc_hold_timing_formal
     end else if (update) begin
       if (pass) next_count = count + 1'b1 > top ? top : count + 1'b1;
       else next_count = count < COUNT_W'(2) ? '0 : count - COUNT_W'(2);
-      if (state == LOOP_ACQUIRE && next_count == COUNT_W'(ENTRY_TOP)) next_state = LOOP_TRACK;
+      if (state == LOOP_ACQUIRE && next_count == COUNT_W'(ENTRY_TOP)) begin
+        next_count = ceiling;
+        next_state = LOOP_TRACK;
+      end
       if (state == LOOP_TRACK && next_count == '0) next_state = LOOP_ACQUIRE;
     end else if (state == LOOP_PULL_IN && !loop_hold) begin
       if (!cfg_i.fd_en) next_state = LOOP_ACQUIRE;
