@@ -705,7 +705,8 @@ Every field resets to the value given by its register's reset value above.
    * -
      - [11:8]
      - ph_exit_shift
-     - ceiling of the lock counter in ``TRACK``, 2^m - 1 (5 to 10)
+     - ceiling of the lock counter in ``TRACK`` and its value on entry,
+       2^m - 1 (5 to 10)
    * -
      - [23:16]
      - fd_grid_thr
@@ -1431,10 +1432,11 @@ of span like a defect span, with the same guards.
   off-track budget (``drift_disable``), when the timing loop loses phase lock,
   or when the short average of the LMS error magnitude reaches
   ``TIM_TRACK.reacq_level`` (0 turns this test off). It ends when every
-  enabled loop is locked again and the framer has since confirmed its grid by
-  accepting a sync mark or declaring sync loss, or has no grid to keep. The
-  rules, their bound and their cycle timing are given in *Beam datapath*,
-  section Reacquisition flag.
+  enabled loop is locked again and the framer has since accepted a sync mark,
+  or has no grid to keep. A sync loss does not end it, so a span lasts until a
+  mark is accepted and stays open while the marks cannot be read. The rules
+  and their cycle timing are given in *Beam datapath*, section Reacquisition
+  flag.
 
 A level change that leaves the SNR high opens no fade span because the error
 stays low, and a steady low SNR opens none because the gain code stays near

@@ -97,12 +97,14 @@ cycle, so a span that closes does not open again on the errors that opened it.
 
 After a loss of lock the bit stream can be a bit off until the framer has
 checked it against a sync mark. A span therefore ends only when every enabled
-loop is locked and the framer has since confirmed its grid: a mark accepted
-(``sync_found``), a sync loss (``sync_lost``), or a framer with no grid to
-keep (state ``SYNC_SEARCH`` or ``SYNC_LOST``, or framing disabled). A sync
-loss follows ``FRAME_CTRL.loss_limit`` missed marks, so the span lasts at most
-that many frames after the loops lock. A miss that a defect excuses is not
-counted, so each such miss lengthens the bound by one frame.
+loop is locked and the framer has since accepted a mark (``sync_found``), or
+has no grid to keep (state ``SYNC_SEARCH``, or framing disabled). A sync loss
+does not end a span, because the marks missed while the loop was out of lock
+count towards ``FRAME_CTRL.loss_limit``, and the framer can declare it soon
+after lock returns without any mark having confirmed the grid. After a sync
+loss the framer realigns on the next mark it finds anywhere and raises
+``sync_found``, so the span ends there. A span therefore lasts until a mark is
+accepted, and a channel whose marks cannot be read keeps it open.
 
 A loss of gain or offset lock alone starts no span. The gain loop leaves lock
 whenever it follows a fast change of the level, such as a 6 dB step, and the
@@ -133,8 +135,7 @@ fields of ``nrc_framer.status_o`` and ``enable`` of ``frame_cfg_i``.
    * - ``set``
      - ``lost`` \| ``drift_disable`` \| ``error_high``
    * - ``grid``
-     - sync_found \| sync_lost \| (state == SYNC_SEARCH) \| (state ==
-       SYNC_LOST) \| ~enable
+     - sync_found \| (state == SYNC_SEARCH) \| ~enable
 
 ``phase_lock_q``, ``grid_seen_q`` and ``reacquire_q`` are 0 after reset. At
 each edge the first row that applies sets them.
@@ -166,16 +167,15 @@ delay. The error of a strobe reaches ``error_high`` 10 to 20 strobes after
 the strobe plus the rise time of the average, so a beam that sets
 ``reacq_level`` needs a ``guard_pre`` that reaches back over both.
 
-A ``sync_found`` or ``sync_lost`` pulse of the framer lasts one cycle and
-comes one cycle after its deciding step (see *Sync and framing*, section
-Status). When it is 1 in cycle *t* and ``locked`` is 1 without
-``set`` in cycles *t* and *t* + 1, ``grid_seen_q`` is 1 in cycle *t* + 1 and
-``reacquire_q`` is 0 from cycle *t* + 2, so the strobe that reaches
-``nrc_sova`` in cycle *t* + 2 is the first that the span no longer marks. A
-pulse that meets a loop out of lock or ``set`` is not kept, and the span then
-waits for the next one. While ``grid`` stays 1 (state ``SYNC_SEARCH`` or
-``SYNC_LOST``, or framing disabled), the span ends in the same way two cycles
-after the first cycle in which ``locked`` is 1.
+A ``sync_found`` pulse of the framer lasts one cycle and comes one cycle after
+its deciding step (see *Sync and framing*, section Status). When it is 1 in
+cycle *t* and ``locked`` is 1 without ``set`` in cycles *t* and *t* + 1,
+``grid_seen_q`` is 1 in cycle *t* + 1 and ``reacquire_q`` is 0 from cycle
+*t* + 2, so the strobe that reaches ``nrc_sova`` in cycle *t* + 2 is the first
+that the span no longer marks. A pulse that meets a loop out of lock or
+``set`` is not kept, and the span then waits for the next one. While ``grid``
+stays 1 (state ``SYNC_SEARCH``, or framing disabled), the span ends in the
+same way two cycles after the first cycle in which ``locked`` is 1.
 
 A disable clears both front-end lock bits at the edge at which
 ``drift_disable`` rises, so a span started by a disable lasts at least until
@@ -203,6 +203,9 @@ The RTL checks the flag with concurrent assertions in ``nrc_beam``.
    * - ``a_grid_seen_rise``, ``a_grid_seen_drop``, ``a_grid_seen_keep``
      - ``grid_seen_q`` rises only on ``grid``, is cleared by a clear, ``set``
        or a loop out of lock, and otherwise stays set while ``locked``
+   * - ``a_grid_not_by_loss``
+     - ``grid_seen_q`` does not rise on a sync loss or in state ``SYNC_LOST``
+       while framing is enabled
 
 Fade flag
 ---------

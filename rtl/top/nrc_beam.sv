@@ -217,9 +217,9 @@ module nrc_beam
   assign reacquire_set = lock_lost || fe_status_o.drift_disable || error_high;
 
   // the bit stream can be a bit off after a lock loss, so a span ends only once the framer has
-  // checked its grid with the loops locked
-  assign grid = frame_status_o.sync_found || frame_status_o.sync_lost ||
-      (frame_status_o.state == SYNC_SEARCH) || (frame_status_o.state == SYNC_LOST) ||
+  // accepted a mark with the loops locked. a sync loss confirms nothing, because marks missed
+  // while the loop was out of lock count towards it.
+  assign grid = frame_status_o.sync_found || (frame_status_o.state == SYNC_SEARCH) ||
       !frame_cfg_i.enable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -330,5 +330,11 @@ module nrc_beam
   `NRC_ASSERT(a_grid_seen_keep,
               grid_seen_q && !datapath_flush && !reacquire_set && loops_locked |=> grid_seen_q,
               clk_i, rst_ni)
+
+  // the sync_lost pulse comes with state SYNC_LOST
+  `NRC_ASSERT(
+      a_grid_not_by_loss,
+      !grid_seen_q && frame_cfg_i.enable && frame_status_o.state == SYNC_LOST |=> !grid_seen_q,
+      clk_i, rst_ni)
 
 endmodule
