@@ -108,7 +108,8 @@ Properties
        until the hold ends. ``corr_o`` is 0 after every hold cycle. Outside
        holds every lock counter update and state change follows the unit
        document for the error in ``pd_error_q`` and any ``ph_lock_thr``,
-       ``ph_exit_thr`` and ``ph_exit_shift``. As progress, from a counter of
+       ``ph_exit_thr`` and ``ph_exit_shift``, the load of the ceiling on
+       entry to ``TRACK`` included. As progress, from a counter of
        ``c`` a run of passing errors in ``ACQUIRE`` enters ``TRACK`` on its
        (31 - ``c``)-th error, and a run of failing errors in ``TRACK`` leaves
        it on its ``ceil(c/2)``-th error, at most 512 with the 10-bit counter.
@@ -295,7 +296,7 @@ every unit and top-level test with assertions on.
    * - ``hold_timing``
      - ``a_no_corr_in_hold``, ``a_freq_frozen_in_hold``, ``a_coast_loaded``,
        ``a_window_frozen_in_hold``, ``a_loop_frozen_in_hold``, the counter
-       ranges, ``a_count_rise_capped``, ``a_track_entered_at_top``,
+       ranges, ``a_count_rise_capped``, ``a_track_entered_full``,
        ``a_track_left_at_zero``, ``a_entry_bound`` and ``a_exit_bound`` in
        ``nrc_timing``. The exact counter step and the defect tail have no
        concurrent form. The unit testbench checks them through
@@ -482,6 +483,8 @@ counter show up only in the induction step. A cover on the same wrapper reached
      - ``a_state_step`` and ``a_track_count`` fail in the induction step
    * - ``TRACK`` entered from a counter of 29
      - ``a_state_step`` and ``a_entry_run`` fail in the induction step
+   * - counter left at 31 on entry to ``TRACK`` instead of the ceiling
+     - ``a_count_step`` fails in the induction step
    * - state not frozen in a hold
      - ``a_state_frozen`` fails at step 2
    * - lock counter moved by errors in a hold
