@@ -17,13 +17,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top/fade_slow_plus2``
-     - A fade to 40 % at 4x, 20 dB and +2 % with edges of 4,000 bits and 1,000 bits at full
-       depth fails the fade rule of the interface specification (section Faded spans).
-       Unerased errors fall at bits 13,446, 13,489 and 13,539, after phase lock returns at
-       about bit 13,430 and the reacquisition span ends, in a truncated frame while the
-       framer goes from flywheel to lost sync (see slow fade at +2 % below). The bit-true
-       replay agrees.
    * - ``top/fade_8x_20db``
      - ``top/fade_8x`` at 20 dB and -1 %, with ``+designed_bank=1`` because the pass-through
        bank does not lock at 8x and 20 dB, fails the fade rule with two unerased errors
@@ -89,15 +82,14 @@ Targets missed or not measured
        and fade flags in ``nrc_beam`` and the second defect history of the soft-output unit
        are timed by ``make synth`` only.
    * - faded spans, no two unerased errors within 64 bits
-     - Missed at two of the conditions the rule names, after two designs of the erasure (a
+     - Missed at one of the conditions the rule names, after two designs of the erasure (a
        reacquisition flag, then a fade flag beside it). Measured with the testbench's fade
        check from the fade's start to 1,000 bits after its end (``make test``). Met by
        ``top/fade_8x``, ``top/fade_4x``, ``top/fade_slow_20db``, ``top/fade_slow_20db_8x``,
-       ``top/fade_slow_minus2``, ``top/fade_edge_20db`` and the fade cases on further channel
-       seeds (``top/fade_seeds_4x``, ``top/fade_seeds_8x``). Missed by
-       ``top/fade_slow_plus2`` (4x, 20 dB, +2 %, three errors within 93 bits after phase lock
-       returns) and ``top/fade_8x_20db`` (8x, 20 dB, two errors 30 bits apart before
-       off-track is flagged), see Failing tests.
+       ``top/fade_slow_minus2``, ``top/fade_slow_plus2``, ``top/fade_edge_20db`` and the
+       fade cases on further channel seeds (``top/fade_seeds_4x``, ``top/fade_seeds_8x``).
+       Missed by ``top/fade_8x_20db`` (8x, 20 dB, two errors 30 bits apart before off-track
+       is flagged), see Failing tests.
    * - cell count
      - ``nrc_rdc1`` synthesizes to 253,603 cells (``make synth``), against the plan's estimate
        of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
@@ -263,22 +255,15 @@ Weaknesses
        now erased by the fade flag, which the bit-true replay shows rising from about bit
        6,530 on the test's own seed, 340 bits before the first such error on seed 93452.
    * - slow fade at +2 %
-     - A slow fade to 40 % at 20 dB and +2 % (edges of 4,000 bits, 9,000 bits long, 4x) still
-       breaks the fade rule. Phase lock is lost at about bit 7,090 and returns at about bit
-       13,430, and unerased errors follow at bits 13,446, 13,489 and 13,539 while the timing
-       loop settles. The level is almost back by then, so the gain code stands only about 8
-       codes above its baseline and the fade flag stays low. Covering them needs a
-       reacquisition span that outlasts the return of lock by about 128 bits. The span now
-       waits for the framer to confirm its grid, but that does not reach far enough. The
-       marks missed while the loop was out of lock count toward ``FRAME_CTRL.loss_limit``, so
-       the framer declares sync loss about 35 bits after lock returns, and the span ends
-       there. The bit-true replay agrees. With ``TIM_TRACK.reacq_level`` at 32, written by
-       hand in a run outside the suite, the test passes and its replay agrees, but 4,535 bits
-       of the aligned frames are erased instead of 679. The span then opens again twice after
-       lock returns, each time for 4 cycles plus the guards, because the framer is in
-       ``SYNC_LOST`` and confirms the grid at once. At 24 the errors of the good signal
-       already open spans, and the meter places only 2 of the 15 frames. No test sets the
-       field yet.
+     - A slow fade to 40 % at 20 dB and +2 % (edges of 4,000 bits, 9,000 bits long, 4x) now
+       meets the fade rule. Phase lock is lost at about bit 7,090 and returns at about bit
+       13,430, and the timing loop is still settling then. A sync loss no longer ends the
+       reacquisition span, so the framer's loss about 30 bits after lock returns leaves it
+       open, and it ends at the realignment on the next mark, about bit 14,450. The bits of
+       about one frame after lock returns are therefore erased. The testbench counts 677
+       erased bits in the aligned frames and no unerased error from bit 5,000 to 15,000, and
+       the bit-true replay agrees. ``TIM_TRACK.reacq_level`` is left at 0, and no test sets
+       it yet.
    * - erasure in the fade error check
      - The fade error check counts an erased bit as delivered and never as an error, so it
        cannot fail a design that erases too much, and the specification sets no bound on the
