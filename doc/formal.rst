@@ -465,7 +465,7 @@ the unit or the wrapper. A failure in the induction step leaves the proof
 undecided, which ``make formal`` counts as a failure. The base case of 4 steps
 cannot reach ``TRACK``, which needs 31 counter updates, so changes to the lock
 counter show up only in the induction step. A cover on the same wrapper reached
-``TRACK`` with the counter at 36 in 40 steps.
+the entry to ``TRACK`` with the counter loaded above 31 in 35 steps.
 
 .. list-table::
    :header-rows: 1
