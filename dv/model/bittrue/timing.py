@@ -281,6 +281,7 @@ class Timing:
                 lock_count = min(lock_count + 1, ceiling) if passed else max(lock_count - 2, 0)
                 if state == ACQUIRE and lock_count == ENTRY_COUNT:
                     state = TRACK
+                    lock_count = track_ceiling(cfg)
                 elif state == TRACK and lock_count == 0:
                     state = ACQUIRE
             if self.state == PULL_IN and not hold and rho_ok_q:

@@ -332,7 +332,34 @@ def test_lock_counter_in_acquire_uses_the_entry_test():
     assert counter_update(tm.ACQUIRE, 5, True, False) == (6, tm.ACQUIRE)
     assert counter_update(tm.ACQUIRE, 5, False, True) == (3, tm.ACQUIRE)
     assert counter_update(tm.ACQUIRE, 1, False, True) == (0, tm.ACQUIRE)
-    assert counter_update(tm.ACQUIRE, 30, True, False, ph_exit_shift=10) == (31, tm.TRACK)
+    assert counter_update(tm.ACQUIRE, 30, True, False, ph_exit_shift=10) == (1023, tm.TRACK)
+    assert counter_update(tm.ACQUIRE, 30, False, True, ph_exit_shift=10) == (28, tm.ACQUIRE)
+
+
+def test_entry_to_track_sets_the_counter_to_the_ceiling():
+    entries = [counter_update(tm.ACQUIRE, 30, True, False, ph_exit_shift=shift)
+               for shift in range(16)]
+    ceilings = [31] * 6 + [63, 127, 255, 511] + [1023] * 6
+    assert entries == [(ceiling, tm.TRACK) for ceiling in ceilings]
+
+
+def test_entry_at_the_ceiling_outlasts_the_failures_that_end_an_entry_at_31():
+    # enter TRACK with C = 63, then fail every error; a counter set to 31 at the entry would
+    # leave on the 16th failure, the one set to C leaves on the 32nd
+    model = tm.Timing()
+    model.state = tm.ACQUIRE
+    model.locks_prev = (1, 0)
+    model.lock_count = 30
+    cfg = replace(tm.TimingCfg(), ph_exit_shift=6)
+    states = []
+    for good in [True] + [False] * 33:
+        model.stage1 = tm.FirstStage(0, 0, good, good, False)
+        model.loop(None, False, 0, cfg, (2, False, 0))
+        states.append((model.state, model.lock_count))
+    assert states[0] == (tm.TRACK, 63)
+    assert states[16] == (tm.TRACK, 31)
+    assert states[31] == (tm.TRACK, 1)
+    assert states[32] == (tm.ACQUIRE, 0)
 
 
 def test_lock_counter_in_track_uses_the_exit_test_and_ceiling():
