@@ -45,10 +45,9 @@ class DetectorCycles:
         return self.scheduled_tentative.get(t)
 
 
-def grid_confirmed(state, sync_found, sync_lost, enable):
+def grid_confirmed(state, sync_found, enable):
     """grid of the reacquisition flag from the framer's status_o and enable of one cycle."""
-    return int(bool(sync_found or sync_lost or state in (framer_model.SEARCH, framer_model.LOST)
-                    or not enable))
+    return int(bool(sync_found or state == framer_model.SEARCH or not enable))
 
 
 class ReacquireFlag:
@@ -311,8 +310,8 @@ class Beam:
         lost = self.reacquire.phase_lock and not timing_status["phase_lock"] and timing_en
         reacquire_set = lost or fe_out.drift_disable
         framer_state = self.framer.state()
-        sync_found, sync_lost = self.framer.events(t)
-        grid = grid_confirmed(framer_state, sync_found, sync_lost, settings["frame"].enable)
+        sync_found, _ = self.framer.events(t)
+        grid = grid_confirmed(framer_state, sync_found, settings["frame"].enable)
         reacquire = self.reacquire.step(
             downstream_flush, fe_out.gain_lock, fe_out.offset_lock, timing_status["phase_lock"],
             fe_out.drift_disable, fe_cfg.gain_en, fe_cfg.offset_en, settings["timing"].timing_en,

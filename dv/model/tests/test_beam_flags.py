@@ -9,11 +9,12 @@ class Script:
     """Stands in for the units around the flags of a beam, with lock bits, LMS error and
     framer status given per cycle."""
 
-    def __init__(self, cycles, phase_lock=None, error=None, state=f.LOCKED, found=()):
+    def __init__(self, cycles, phase_lock=None, error=None, state=f.LOCKED, found=(), lost=()):
         self.phase_lock = phase_lock or [1] * cycles
         self.errors = error or [None] * cycles
-        self.state_value = state
+        self.states = state if isinstance(state, list) else [state] * cycles
         self.found = found
+        self.lost = lost
         self.erase = []
         self.cycle = 0
         self.error = None
@@ -47,10 +48,10 @@ class Script:
 
     # framer status
     def state(self):
-        return self.state_value
+        return self.states[self.cycle]
 
     def events(self, t):
-        return (1, 0) if t in self.found else (0, 0)
+        return int(t in self.found), int(t in self.lost)
 
     def output(self, t):
         return None
@@ -96,6 +97,21 @@ def test_span_ends_after_the_sync_found_of_the_framer():
     # a framer in SYNC_SEARCH has no grid to keep, so the span ends two cycles after lock
     script = Script(16, phase_lock=phase_lock, state=f.SEARCH)
     assert run(script, 16) == [0] * 4 + [1] * 3 + [0] * 9
+
+
+def test_span_outlasts_a_sync_loss_until_the_realignment():
+    # phase lock is lost in cycle 3 and back in cycle 5; the framer misses its marks and
+    # reports sync_lost in cycle 8, then SYNC_LOST until the realigning mark, whose sync_found
+    # is on status_o in cycle 14, so reacquire_i is 1 from cycle 4 to 15
+    phase_lock = [1, 1, 1, 0, 0] + [1] * 15
+    state = [f.FLYWHEEL] * 8 + [f.LOST] * 7 + [f.LOCKED] * 5
+    script = Script(20, phase_lock=phase_lock, state=state, lost={8}, found={14})
+    assert run(script, 20) == [0] * 4 + [1] * 12 + [0] * 4
+
+    # with no mark the span stays open through SYNC_LOST
+    state = [f.FLYWHEEL] * 8 + [f.LOST] * 12
+    script = Script(20, phase_lock=phase_lock, state=state, lost={8})
+    assert run(script, 20) == [0] * 4 + [1] * 16
 
 
 def test_high_lms_error_opens_a_span_from_tim_track():

@@ -124,13 +124,18 @@ def test_clear_forgets_a_grid_seen():
 
 
 def test_grid_from_the_framer_status():
-    for state in (f.SEARCH, f.LOST):
-        assert grid_confirmed(state, 0, 0, 1) == 1
-    for state in (f.LOCKED, f.FLYWHEEL):
-        assert grid_confirmed(state, 0, 0, 1) == 0
-        assert grid_confirmed(state, 1, 0, 1) == 1
-        assert grid_confirmed(state, 0, 1, 1) == 1
-        assert grid_confirmed(state, 0, 0, 0) == 1
+    assert grid_confirmed(f.SEARCH, 0, 1) == 1
+    for state in (f.LOCKED, f.FLYWHEEL, f.LOST):
+        assert grid_confirmed(state, 0, 1) == 0
+        assert grid_confirmed(state, 1, 1) == 1
+        assert grid_confirmed(state, 0, 0) == 1
+
+
+def test_sync_loss_confirms_no_grid():
+    # SYNC_LOST keeps a flywheel grid that no mark has checked, so neither the state nor the
+    # sync_lost pulse that enters it ends a span
+    assert grid_confirmed(f.LOST, 0, 1) == 0
+    assert grid_confirmed(f.FLYWHEEL, 0, 1) == 0
 
 
 def test_reacquire_erases_with_the_guards():
