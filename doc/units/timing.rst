@@ -884,3 +884,10 @@ reached the cases of its test.
        255, which after lock steps to a frequency 8 % away, so that the
        counter climbs to the ceiling and then falls to 0 and the loop leaves
        ``TRACK``
+   * - ``track_entry``
+     - the read-back of ``track`` with a ceiling of 1,023 at 4x and 127 at
+       8x, which 40 cycles after the entry to ``TRACK`` steps to a frequency
+       8 % away for 600 bits. The counter falls by more than 31 and the loop
+       stays in ``TRACK``, where a counter entered at 31 would leave it. The
+       run fails unless the model enters ``TRACK`` at a ceiling above 31 and
+       its counter later falls 32 or more below its peak in ``TRACK``

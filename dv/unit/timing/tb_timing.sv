@@ -44,6 +44,8 @@ module tb_timing;
   int long_counts = 0;
   int long_exits = 0;
   int ceiling_drops = 0;
+  int high_entries = 0;
+  int deep_falls = 0;
 
   function automatic void mismatch(int cycle, string name, longint seen, longint expected);
     errors++;
@@ -230,7 +232,10 @@ module tb_timing;
       ceiling = track_ceiling(ph_exit_shift);
       if (e_lock_count > 31) long_counts++;
       if (e_phase_lock != 0 && ceiling < last_ceiling && e_lock_count > ceiling) ceiling_drops++;
+      if (last_phase_lock == 0 && e_phase_lock != 0 && ceiling > 31 && e_lock_count == ceiling)
+        high_entries++;
       if (e_phase_lock != 0) track_peak = e_lock_count > track_peak ? e_lock_count : track_peak;
+      if (e_phase_lock != 0 && track_peak - e_lock_count > 31) deep_falls++;
       if (last_phase_lock != 0 && e_phase_lock == 0) begin
         if (e_lock_count == 0 && track_peak > 31 && rst_value != 0 && flush_value == 0)
           long_exits++;
@@ -250,6 +255,9 @@ module tb_timing;
     $display(
         "timing: %0d cycles with the lock counter above 31, %0d exits from TRACK after it, %0d ceilings lowered below the counter",
         long_counts, long_exits, ceiling_drops);
+    $display(
+        "timing: %0d entries to TRACK at a ceiling above 31, %0d cycles 32 or more below the peak",
+        high_entries, deep_falls);
     if (cycles == 0 || phase_errors == 0 || corrections == 0) begin
       $error("the stimulus gave no phase error or no correction");
       errors++;
@@ -260,6 +268,10 @@ module tb_timing;
     end
     if (test_name == "track_exit" && long_exits == 0) begin
       $error("the lock counter never climbed above 31 and fell to 0 in TRACK");
+      errors++;
+    end
+    if (test_name == "track_entry" && (high_entries == 0 || deep_falls == 0)) begin
+      $error("the loop never entered TRACK at a ceiling above 31 and stayed through a fall of 32");
       errors++;
     end
     if (test_name == "random" && (long_exits == 0 || ceiling_drops == 0)) begin

@@ -280,6 +280,43 @@ def test_track_exit(rng, mode, offset):
     return cycles
 
 
+def test_track_entry(rng, mode, offset):
+    # enter TRACK with a ceiling above 31 and step the read-back 8 % away for 600 bits 40 cycles
+    # later; a counter loaded with the ceiling keeps TRACK through the step, where one that
+    # entered at 31 would fall to 0
+    cfg = default_cfg(favg_shift=9, ph_exit_shift=10 if mode == 0 else 7)
+    lanes = 2 if mode == 0 else 1
+    total = 16000 if mode == 0 else 32000
+    burst = 600 * 4 // lanes
+    wave_seed = rng.randrange(1 << 30)
+
+    def readback(step_at):
+        wave = Waveform(random.Random(wave_seed), offset, amplitude=120.0, noise=4.0)
+        cycles = []
+        for n in range(total):
+            if n == step_at:
+                wave.retune(-0.06 if offset > 0 else 0.06)
+            elif n == step_at + burst:
+                wave.retune(offset)
+            cycle = Cycle(mode, cfg)
+            cycle.sample0 = wave.sample()
+            cycle.sample1 = wave.sample() if lanes == 2 else 0
+            cycles.append(cycle)
+        return cycles
+
+    # the model finds the entry on the read-back without the step
+    model = Timing()
+    entry = None
+    for n, cycle in enumerate(readback(total)):
+        model.step(lanes_of(cycle), cfg=cfg)
+        if model.status()["phase_lock"]:
+            entry = n
+            break
+    if entry is None:
+        raise SystemExit("the read-back never reached TRACK")
+    return readback(entry + 40)
+
+
 def test_noise(rng, mode, offset):
     # wide-band noise walks the frequency register to the edge of the pull-in range, and the
     # read-back that follows starts its pull-in from there
@@ -375,6 +412,8 @@ def main():
         cycles = test_track(rng, args.mode, args.offset, level=30.0)
     elif args.test == "track_exit":
         cycles = test_track_exit(rng, args.mode, args.offset)
+    elif args.test == "track_entry":
+        cycles = test_track_entry(rng, args.mode, args.offset)
     elif args.test == "noise":
         cycles = test_noise(rng, args.mode, args.offset)
     else:
