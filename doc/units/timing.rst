@@ -865,8 +865,11 @@ reached the cases of its test.
        cycles that clear the loop, where the order of the two is not stated.
        The run fails unless a ceiling is lowered below the counter in
        ``TRACK`` and the loop leaves ``TRACK`` after the counter passed 31.
-       One more seed at each rate gives outputs that differ when the ceiling
-       is taken in the first stage rather than the second.
+       Two more seeds run at each rate. On the second of them
+       ``status_o.phase_lock`` differs when the ceiling is taken in the first
+       stage rather than the second, because ``ph_exit_shift`` changes
+       between the two stages of an update in ``TRACK``. On the first seed
+       only the lock counter differs, which the testbench does not compare.
    * - ``reset_span``
      - resets with ``favg_shift`` 3 to 5 and holds right after some of them,
        so that the span of 6 set by the reset ends above ``favg_shift``
