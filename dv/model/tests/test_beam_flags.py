@@ -101,10 +101,10 @@ def test_span_ends_after_the_sync_found_of_the_framer():
 
 def test_span_outlasts_a_sync_loss_until_the_realignment():
     # phase lock is lost in cycle 3 and back in cycle 5; the framer misses its marks and
-    # reports sync_lost in cycle 8, then SYNC_LOST until the realigning mark, whose sync_found
-    # is on status_o in cycle 14, so reacquire_i is 1 from cycle 4 to 15
+    # enters SYNC_LOST with sync_lost in cycle 8, and realigns with sync_found in cycle 14, so
+    # reacquire_i is 1 from cycle 4 to 15
     phase_lock = [1, 1, 1, 0, 0] + [1] * 15
-    state = [f.FLYWHEEL] * 8 + [f.LOST] * 7 + [f.LOCKED] * 5
+    state = [f.FLYWHEEL] * 8 + [f.LOST] * 6 + [f.LOCKED] * 6
     script = Script(20, phase_lock=phase_lock, state=state, lost={8}, found={14})
     assert run(script, 20) == [0] * 4 + [1] * 12 + [0] * 4
 
