@@ -885,8 +885,8 @@ reached the cases of its test.
    * - ``track_exit``
      - the read-back of ``track`` with ``ph_exit_thr`` 150 and a ceiling of
        255, which after lock steps to a frequency 8 % away, so that the
-       counter climbs to the ceiling and then falls to 0 and the loop leaves
-       ``TRACK``
+       counter, loaded with the ceiling on entry, falls to 0 and the loop
+       leaves ``TRACK``
    * - ``track_entry``
      - the read-back of ``track`` with a ceiling of 1,023 at 4x and 127 at
        8x, which 40 cycles after the entry to ``TRACK`` steps to a frequency
