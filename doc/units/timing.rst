@@ -1110,8 +1110,11 @@ reached the cases of its test.
        cycles that clear the loop, where the order of the two is not stated.
        The run fails unless a ceiling is lowered below the counter in
        ``TRACK`` and the loop leaves ``TRACK`` after the counter passed 31.
-       One more seed at each rate gives outputs that differ when the ceiling
-       is taken in the first stage rather than the second.
+       Two more seeds run at each rate. On the second of them
+       ``status_o.phase_lock`` differs when the ceiling is taken in the first
+       stage rather than the second, because ``ph_exit_shift`` changes
+       between the two stages of an update in ``TRACK``. On the first seed
+       only the lock counter differs, which the testbench does not compare.
    * - ``reset_span``
      - resets with ``favg_shift`` 3 to 5 and holds right after some of them,
        so that the span of 6 set by the reset ends above ``favg_shift``
@@ -1127,5 +1130,12 @@ reached the cases of its test.
    * - ``track_exit``
      - the read-back of ``track`` with ``ph_exit_thr`` 150 and a ceiling of
        255, which after lock steps to a frequency 8 % away, so that the
-       counter climbs to the ceiling and then falls to 0 and the loop leaves
-       ``TRACK``
+       counter, loaded with the ceiling on entry, falls to 0 and the loop
+       leaves ``TRACK``
+   * - ``track_entry``
+     - the read-back of ``track`` with a ceiling of 1,023 at 4x and 127 at
+       8x, which 40 cycles after the entry to ``TRACK`` steps to a frequency
+       8 % away for 600 bits. The counter falls by more than 31 and the loop
+       stays in ``TRACK``, where a counter entered at 31 would leave it. The
+       run fails unless the model enters ``TRACK`` at a ceiling above 31 and
+       its counter later falls 32 or more below its peak in ``TRACK``
