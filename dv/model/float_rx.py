@@ -337,6 +337,7 @@ def recover_timing(z, params, hold, exp_phase, lanes):
                 fd_used = fd_strobes = off_grid = 0
         elif state == ACQUIRE and lock_count == 31:
             state = TRACK
+            lock_count = ceiling
             entries.append(len(strobes))
         elif state == TRACK and lock_count == 0:
             state = ACQUIRE
