@@ -4,7 +4,6 @@
 
 // reacquisition level 40 with the other TIM_TRACK fields at reset, and guard_pre 63, which a
 // beam that sets the level needs
-localparam logic [15:0] LockLossTimTrackAddr = 16'h004C;
 localparam logic [31:0] LockLossTimTrack = 32'h2880_0580;
 localparam logic [31:0] LockLossSova = 32'h1C08_3FA2;
 localparam int LockLossFrameBeats = 64;
@@ -61,7 +60,7 @@ task automatic test_lock_loss(string case_name, bit mode);
   open_traces();
   power_on();
   write_reg("SOVA", LockLossSova);
-  bus.write_ok(LockLossTimTrackAddr, LockLossTimTrack);
+  write_reg("TIM_TRACK", LockLossTimTrack);
   configure_read(mode, LockLossFrameBeats);
   start_channel(case_name);
   if (!lock_loss_read_event({run_dir, "/channel.events"}, found))

@@ -5,7 +5,6 @@
 // settings for the crosstalk channel: entry and exit thresholds 170, TRACK ceiling 63,
 // off-grid threshold 160, TRACK gain shifts 6 and 14, no reacquisition level and the reset
 // guard_pre
-localparam logic [15:0] LockLossTimTrackAddr = 16'h004C;
 localparam logic [31:0] LockLossTimTrack = 32'h00A0_06AA;
 localparam logic [31:0] LockLossTimLock = 32'h0DAA_8006;
 localparam logic [31:0] LockLossTimGain = 32'h0E09_0602;
@@ -49,7 +48,7 @@ task automatic lock_loss_configure();
   write_reg("SOVA", LockLossSova);
   write_reg("TIM_LOCK", LockLossTimLock);
   write_reg("TIM_GAIN", LockLossTimGain);
-  bus.write_ok(LockLossTimTrackAddr, LockLossTimTrack);
+  write_reg("TIM_TRACK", LockLossTimTrack);
 
   // a build without the canceller refuses these writes, and the run goes on uncancelled so
   // that the lock loss checks still report

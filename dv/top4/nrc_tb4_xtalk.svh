@@ -1,8 +1,5 @@
 // included in tb_top4
 
-// TIM_TRACK is not in the testbench's register lookup, so its address is given here
-localparam logic [15:0] TimTrackAddr = 16'h004C;
-
 // lock settings for the crosstalk channel
 localparam int XtalkPhLockThr = 170;
 localparam int XtalkPhExitThr = 170;
@@ -109,7 +106,7 @@ task automatic configure_xtalk_read(bit mode, string case_path);
   write_reg("SOVA", sova);
   write_reg("TIM_GAIN", tim_gain);
   write_reg("TIM_LOCK", tim_lock);
-  bus.write_ok(TimTrackAddr, tim_track);
+  write_reg("TIM_TRACK", tim_track);
   $display("xtalk_acq: TIM_GAIN %h, TIM_LOCK %h, TIM_TRACK %h, SOVA %h", tim_gain, tim_lock,
            tim_track, sova);
   for (int b = 0; b < Beams; b++) write_beam(b, "EVENT_EN", 32'h3F);

@@ -238,6 +238,19 @@ endtask
 // Every neighbour's crosstalk must be found next to the centre tap, and the taps of the inner
 // beams must settle within 20,000 bits. The outer beams keep the noise of the track outside
 // the band, so their taps wander more.
+// lock settings of the timing unit for the crosstalk channel
+task automatic xtc_crosstalk_lock();
+  logic [31:0] tim_gain;
+  logic [31:0] tim_track;
+  tim_gain = {3'b000, 5'(XtalkKiTrackShift), 8'h09, 3'b000, 5'(XtalkKpTrackShift), 8'h02};
+  tim_track = {
+    2'b00, 6'(XtalkReacqLevel), 8'(XtalkFdGridThr), 4'h0, 4'(XtalkPhExitShift), 8'(XtalkPhExitThr)
+  };
+  write_reg("TIM_GAIN", tim_gain);
+  write_reg("TIM_LOCK", {4'h0, 4'hD, 8'(XtalkPhLockThr), 8'h80, 8'h06});
+  write_reg("TIM_TRACK", tim_track);
+endtask
+
 task automatic test_xtc_converge();
   int skews[Beams][2] = '{
       '{0, xtc_skew_field(-2.6)},
@@ -251,6 +264,7 @@ task automatic test_xtc_converge();
   open_traces();
   xtc_open_taps();
   power_on();
+  xtc_crosstalk_lock();
   xtc_configure("top4_xtc_converge", skews, XtcCtrlReset | 32'h3);
   xtc_read_all(last);
   for (int b = 0; b < Beams; b++)
