@@ -32,6 +32,42 @@ Failing tests
        ``TRACK`` at about bit 1,572, falls one bit behind its source at about bit 2,050 and
        three bits by bit 2,435 without leaving ``TRACK``, as a loop locked on a wrong
        frequency would. The bit-true replay agrees.
+   * - ``top/lock_loss_step_4x``, ``top/lock_loss_step_8x``
+     - A bit-rate step of 1.5 % at bit 6,000 on ``nrc_rdc1`` at 26 dB, with
+       ``TIM_TRACK.reacq_level`` 40 and ``SOVA.guard_pre`` 63, leaves 26 unerased errors at
+       bits 6,035 to 6,131 at 4x and 5 at bits 6,024 to 6,051 at 8x. The error average
+       reaches the level only after the first mistimed bits, and the guard does not reach
+       back to them. ``TRACK`` is left 466 and 147 bits after the loss, inside the stated
+       span, and the stream realigns at the next mark. The same test on channel seed 11 at
+       8x, and the half-bit jumps at 4x and 8x, pass. The bit-true replay agrees.
+   * - ``top4/lock_loss_jump4``, ``top4/lock_loss_step4``
+     - The same events on beam 1 of ``nrc_rdc4`` with each neighbour at -16 dB, the
+       canceller on and the crosstalk lock settings of the timing unit, which leave
+       ``reacq_level`` at 0 because no level separates a locked beam from a mistimed one on
+       this channel. The half-bit jump leaves 11 unerased errors at bits 22,012 to 22,190
+       and ``TRACK`` is left 456 bits after it. The step leaves 5,710 unerased errors at
+       bits 22,042 to 33,304, ``TRACK`` is left only 11,312 bits after it, and the stream does
+       not realign on the mark grid after the relock. The bit-true replay agrees.
+   * - ``top4/xtc_converge``
+     - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB. The
+       inner beams do not hold ``TRACK`` on the uncancelled signal, find no sync mark, and
+       the taps that need a phase-locked neighbour stay at zero. The stream, the codes and
+       the tap reads agree with the bit-true model. The test now sets the crosstalk lock
+       settings of the timing unit, and its result with them is given by the ``.ci/run``
+       line in the README.
+   * - ``top4/xtc_calibrate``
+     - Calibration with acquisition and a one-point sweep on ``nrc_rdc4`` with the
+       cancellers. The post-equalizer taps of beam 0 leave the bit-true model around its
+       sweep swap (the bank it already runs, same cutoff code). ``POSTEQ_COEF[4]`` reads
+       0xfc91 in cycle 8,503 where the model has 0xfc82, while every read up to cycle 8,431
+       agrees. Later LLRs differ by 1 on every beam after its own sweep swap, and 23 of 30
+       canceller tap reads by 1 to 3 LSB. Bits and codes agree. Whether the RTL or the model
+       departs from the specification is not known.
+   * - ``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``
+     - With ``ph_lock_thr`` at 170, the largest value the timing unit allows, an unlocked
+       loop passes 66.4 % of its errors, so the counter hardly falls. On a 30 dB channel
+       whose signal is replaced by noise at bit 9,000, the floating-point loop left
+       ``TRACK`` after 566 used crossings and entered it again 274 bits later.
 
 
 Targets missed or not measured
@@ -69,13 +105,14 @@ Targets missed or not measured
        for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,
        ``nrc_apb_receiver``, ``nrc_calseq``, ``nrc_framer``, ``nrc_qmon``, ``nrc_outbuf``,
        ``nrc_viterbi_acs``, ``nrc_posteq`` (TAPS 3), ``nrc_preeq`` and ``nrc_sova_memory``
-       (DEPTH 16) (``make pnr``). ``nrc_regbank`` (27,720 cells, 25 % utilization) passes
-       on its second layout, +145.1 ps WC setup, after the preset table's read for the
-       calibration sequencer was registered. Its first layout missed WC setup by 83.6 ps on
+       (DEPTH 16) (``make pnr``). ``nrc_regbank`` (28,078 cells, 25 % utilization) passes
+       on its third layout, +33.2 ps WC setup and +32.2 ps BC hold, on the design with
+       ``TIM_TRACK`` and the fade fields of ``SOVA``, before the canceller decode of
+       ``nrc_rdc4`` was added. Its second layout (27,720 cells, +145.1 ps) followed the
+       registered read of the preset table for the calibration sequencer. Its first layout missed WC setup by 83.6 ps on
        the combinational path from its ``shared_i`` input ports through that read
-       multiplexer to its ``shared_o`` output ports. The second layout is of the design
-       before the two fade fields of ``SOVA``, and the ``nrc_posteq`` layout of the design
-       before its LMS error was brought out to a port. The first layout of
+       multiplexer to its ``shared_o`` output ports. The ``nrc_posteq`` layout is of the
+       design before the canceller's error was brought in. The first layout of
        ``nrc_viterbi_acs`` was stopped in detailed routing when the host ran out of memory,
        and the second, at 25 % core utilization, passes. The first layout of ``nrc_outbuf``
        stopped in macro placement because the memory (88 um tall with its halo) did not fit
@@ -103,15 +140,55 @@ Targets missed or not measured
    * - crosstalk canceller (later work), inner beam of ``nrc_rdc4`` at BER 1e-3 within 0.5 dB
        of the channel without crosstalk, each neighbour at -16 dB and skews within +-8 bits,
        taps converged from zero within 20,000 bits
-     - Missed in the floating-point receiver (``make xtalk``, 2x10^5 bits per point), so the
-       RTL figure is not yet measured. The timing loop runs on the uncancelled signal and
-       slips 40 to 200 times per point at 15 to 21 dB, so no beam with crosstalk reaches
-       1e-3 at 21 dB, with or without the canceller. With strobe instants taken from a
-       crosstalk-free copy of each track (``xtalk.py --oracle``) the inner beam crosses 1e-3
-       at 15.82, 15.86 and 15.89 dB with 3, 5 and 7 taps, against 15.28 dB without
-       crosstalk (0.54 to 0.61 dB), and its taps settle within 6,000 bits. The residual is
-       then set by the noise of the neighbours' references, so more taps do not help. The
-       outer beams keep the track outside the band and stay above 4e-3 at 17 dB.
+     - Missed in the floating-point receiver on each beam's own timing loop with the
+       crosstalk lock settings (``make xtalk XTALK_JOBS=3``, about 203,800 counted bits per
+       point, T = 5): the inner beam with the canceller crosses 1e-3 at 16.07 dB against
+       15.17 dB without crosstalk (+0.90 dB). That crossing is uncertain, because the inner
+       beam lost the bit grid for the whole 15 dB point and its BER at 18 to 20 dB is above
+       that at 17 dB through slips. Taps converge in 4,000 to 16,000 bits where the grid
+       holds. The outer beams do not reach 1e-3 in 15 to 21 dB (best 1.03e-3, beam 3 at
+       21 dB). The RTL figure is not measured, because the beams of ``nrc_rdc4`` do not
+       hold lock on this channel (``top4/xtc_converge``). The crosstalk-free timing
+       diagnostic (``xtalk.py --oracle``) was not rerun.
+   * - no slip and no exit from ``TRACK`` under crosstalk, 15 to 21 dB, 2x10^5 bits per
+       point, canceller off and on
+     - Missed (``make xtalk``): 270 slips and 92 exits from ``TRACK`` over the 42 crosstalk
+       points with the settings of the timing unit (entry and exit thresholds 170, ceiling
+       63, off-grid threshold 160, ``TRACK`` shifts 6 and 14). Exit settings of 160 with a
+       ceiling of 255 gave 45 slips and 61 exits on the 21 points without the canceller,
+       against 125 and 46. On the bit-true loop of the inner beam with the reset settings
+       the loop left ``TRACK`` 9 times and slipped 12 times in 6x10^4 bits at 21 dB, and
+       never reached ``TRACK`` at 15 and 16 dB. These runs predate the entry into ``TRACK``
+       at the counter's ceiling, which is not measured on this channel.
+   * - erasure of a real loss of lock under crosstalk (no unerased error between the loss
+       and the end of the span)
+     - Missed on the crosstalk channel. The short average of the LMS error of a locked beam
+       reaches 42 (inner beam with the canceller, 16 dB) to 60 (outer beam, 15 dB) in the
+       units of ``reacq_level``, while a half-bit phase jump lifts it only to 43 or 44, so
+       no level opens a span on a loss of lock without opening spans on a locked beam, and
+       the settings leave the test off. Bits between a loss of lock and the slow exit from
+       ``TRACK`` then leave unerased (``top4/lock_loss_jump4``, ``top4/lock_loss_step4``).
+       On ``nrc_rdc1`` at 26 dB the level works for the half-bit jumps but opens the span
+       late after a bit-rate step (``top/lock_loss_step_4x``, ``top/lock_loss_step_8x``).
+   * - acquisition of ``nrc_rdc4`` under crosstalk, every beam in ``TRACK`` and at its first
+       sync within 3,000 bits from +-2 % at 4x and 8x, 15 and 26 dB
+     - Missed at 15 dB (``top4/xtalk_acq_4x_plus2_15db``, ``TRACK`` at bits 1,253 to 1,927,
+       beams failed by the sequencer's phase budget). At 15 dB the beams also reach
+       ``TRACK`` only at bits 978 to 1,266 without crosstalk. ``top4/xtalk_acq_8x_minus2_26db``
+       passes on its suite seed, and fails on channel seeds 2 and 4. The grid of eight cases
+       of ``make acquire`` failed on every case with one seed on the design before this
+       change, and its 20 seeds were not run.
+   * - first-release figures after the lock and span changes
+     - ``make acquire``, ``make campaign`` at 4x and 8x and ``make accuracy`` were not rerun
+       on the design with the new lock fields and span end. At the reset values the loop is
+       unchanged cycle for cycle (the timing unit's stimulus and expected outputs of every
+       test came out byte-identical, and every top-level replay agrees), and the span end
+       only lengthens erasures, which those figures do not count. The timing-latency and
+       fade tests ran in ``make test``.
+   * - ``make synth SYN_TOP=nrc_rdc4`` and ``make pnr UNIT=nrc_xtc`` with the canceller
+     - Not run. ``nrc_rdc4`` with a canceller in every beam has not been synthesized, so its
+       size and slack and the rule that no array over 4,096 bits stays in flops (review row
+       XTC-05) are not measured, and the canceller has no layout.
 
 Features not built
 ------------------
@@ -150,6 +227,35 @@ Weaknesses
 
    * - item
      - reason
+   * - skew reach of the canceller
+     - The reference of strobe n meets the post-equalizer output of strobe n, which carries
+       the track about 5 strobes earlier through the centre tap of the post-equalizer. The
+       skew field that centres a neighbour's crosstalk is therefore minus the channel skew
+       less 5, so the fields -8 to +8 reach neighbours that read the same place 3 bits
+       before to 13 bits after the beam, not +-8 bits as review row XTC-02 asks. The
+       top-level canceller tests set their fields by that rule. The main delay or the
+       reference depth must change to centre the range.
+   * - entry into ``TRACK`` under crosstalk
+     - The entry threshold of 170 that the crosstalk channel needs at 15 dB passes 66.4 % of
+       the errors of an unlocked loop, so the counter hardly falls, and a loop can enter
+       ``TRACK`` on noise or on a wrong frequency (``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``, beam 2 of
+       ``top4/xtalk_acq_4x_plus2_15db``). At 15 dB a locked loop in ``ACQUIRE`` passes at
+       most 71 %, so no allowed threshold separates the two there.
+   * - length of a reacquisition span
+     - A span ends only when the framer accepts a mark after the loops lock, so it lasts
+       about a frame after lock returns (``top/fade_slow_plus2``: lock at bit 13,430, mark
+       accepted at about bit 14,450), and a channel whose marks cannot be read keeps it open.
+       The plan asked for a span bounded by the miss limit. A span opened by the error level
+       while the framer searches or has lost sync lasts a few cycles and opens again while
+       the error stays high.
+   * - quality monitor input in ``nrc_rdc4``
+     - The histogram still takes the post-equalizer's output, as its port is specified,
+       while the detector now reads the canceller's output.
+   * - ``TRACK`` gains for the crosstalk channel
+     - The settings of the timing unit halve the proportional gain in ``TRACK`` (shifts 6
+       and 14), which removed slips of the floating-point loop in ``TRACK`` at 15.5 and
+       16 dB in 1.2x10^5 bits. The plan keeps the loop's gains, and these are register
+       values, not a design change.
    * - frequency lock on noise
      - Lock needs four clean windows in a row, and a clean window has at most 24 used crossings
        per 64 bits. ``top/noise_only`` and ``top/noise_only_8x`` (about 60 crossings per window

@@ -424,14 +424,15 @@ crosstalk.
    * - ``ph_exit_thr``
      - 170
      - A locked loop in ``TRACK`` passes 72 % (15 dB) to 84 % (21 dB) and an
-       unlocked loop 66.4 %. The counter enters ``TRACK`` at 31, and with 160
-       the loop still left ``TRACK`` within 1,000 bits of entry at 17 and
-       21 dB, while it settled from the acquisition gains.
+       unlocked loop 66.4 %. Measured while ``TRACK`` was still entered with
+       the counter at 31: with 160 the loop left ``TRACK`` within 1,000 bits of
+       entry at 17 and 21 dB, while it settled from the acquisition gains.
    * - ``ph_exit_shift``
      - 6
-     - C = 63. After a loss of lock the counter falls by only 0.008 per
-       crossing, so ``TRACK`` is left within 12,100 used crossings (about
-       56,000 bits).
+     - C = 63. After a loss of lock the counter falls on average by only
+       0.008 per crossing, so the loop leaves ``TRACK`` through the spread of
+       the walk (566 used crossings in the noise case of the floating-point
+       receiver), and the stated span, 16,000 used crossings, is far longer.
    * - ``fd_grid_thr``
      - 160
      - 87 % to 93 % of the pull-in windows are clean under crosstalk, against

@@ -95,8 +95,8 @@ targets leave idle, and prints the wall time of each target.
 | first sync from +-2 % offset and random phase | within 3,000 bits | worst first sync at bit 2,489 over 20 seeds each at +2 % and -2 % on `nrc_rdc1` at 4x and 8x and 40 beams on `nrc_rdc4` under calibration, no beam failed by the calibration sequencer, on the design before the fade flag and the registered preset read, which change neither the loops nor the acquisition steps; at 20 dB with a pre-equalizer bank designed for the channel, phase lock at bits 443 to 716 and every first sync at the mark at bit 960 in 20 runs at 4x and 8x and +-2 % (the pass-through reset bank does not lock at 8x and 20 dB, see the known issues) | `make acquire`, `make test` (`top/acq20_*`) |
 | dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 199 of 200 (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x (`CAMPAIGN_MODE=8x`), offsets across +-2 %, misses listed in the known issues, on the design before the fade flag and the registered preset read, which change neither the loops nor the detected bits | `make campaign` |
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB, on the design before the fade flag and the registered preset read, which change no detected bit | `make accuracy ACCURACY_SNR="15 16 17 18"` |
-| errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x`, `top/fade_4x`, `top/fade_slow_20db`, `top/fade_slow_20db_8x`, `top/fade_slow_minus2`, `top/fade_edge_20db` and the fade cases on two further channel seeds at each ratio; missed by `top/fade_slow_plus2` (4x, 20 dB, +2 %, three errors within 93 bits after phase lock returns) and `top/fade_8x_20db` (8x, 20 dB, two errors 30 bits apart before off-track is flagged), after two designs of the erasure (known issues) | `make test` |
-| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for every unit laid out (table below), `nrc_regbank` on its second layout after the preset table's read was registered; after synthesis of the current design `nrc_rdc1` has 257,936 cells and worst slack +214.5 ps and `nrc_rdc4` 905,455 cells and +188.2 ps, at the slow corner | `make pnr`, `make synth` |
+| errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x`, `top/fade_4x`, `top/fade_slow_20db`, `top/fade_slow_20db_8x`, `top/fade_slow_minus2`, `top/fade_edge_20db` and the fade cases on two further channel seeds at each ratio; missed by `top/fade_slow_plus2` (4x, 20 dB, +2 %, three errors within 93 bits after phase lock returns) and `top/fade_8x_20db` (8x, 20 dB, two errors 30 bits apart before off-track is flagged), after two designs of the erasure (known issues); since release 1.0 `top/fade_slow_plus2` passes, with reacquisition spans that end only on a mark accepted after the loops lock | `make test` |
+| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for every unit laid out (table below), `nrc_regbank` on its third layout with `TIM_TRACK`; after synthesis of the current design `nrc_rdc1` has 257,936 cells and worst slack +214.5 ps and `nrc_rdc4` 905,455 cells and +188.2 ps, at the slow corner | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | on the netlist of the current design (257,936 cells), from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, every `DFFASRHQNx1` flip-flop has set or reset tied high (18,232 instances), and `top/read_4x` on the netlist flattened into the ASAP7 Liberty cell functions passes its bit-true compare (717 beats, every bit, LLR and flag equal to the model), in a 45 min 43 s build and run at 11.0 GB peak; the earlier netlist failed the compare by LLRs off by 1 to 4, from post-equalizer registers that the synthesis front end tied to x (review row DR-32); `make gate-faults` was not rerun on this netlist | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on the tree before the last correction of a coverage exclusion, beside a gate-level build and a synthesis of `nrc_rdc4` on the 8-core machine: lint and elab 32 s, test 1,036 s (435 tests), formal 368 s, mutants 2,548 s beside them, 42 min 29 s in all; its coverage step stopped at an exclusion that pointed at lines moved by the fade flag's change to `nrc_posteq`, and the coverage report on that run's data passes with the exclusion corrected; 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run) | `.ci/run` |
 | coverage | 90 % of lines and branches, every cover point | 99.7 % of lines (2,217 of 2,224), 99.7 % of branches (1,855 of 1,861), 20 of 20 cover points, with every exclusion of the coverage document; not reached: one packer queue arm, two spare-entry loops of the post-equalizer that have no iteration at 11 taps, and five lines and one branch of the canceller's unit testbench runs | `make coverage` |
@@ -109,8 +109,9 @@ reduced size through a parameter: `nrc_sova_memory` with `UNIT_PARAMS="DEPTH 16"
 `nrc_posteq` with `UNIT_PARAMS="TAPS 3"`. `nrc_viterbi_acs`, `nrc_regbank` and `nrc_outbuf`
 are laid out at 25 % core utilization instead of 40 %, because of their port count or the
 output buffer memory. The layouts of `nrc_timing`, `nrc_qmon`, `nrc_calseq`, `nrc_framer` and
-`nrc_fe_ctrl` and `nrc_posteq` are of the current design. `nrc_regbank` was laid out with the
-registered preset read, before the two fade fields of `SOVA` were added. The earlier
+`nrc_fe_ctrl` and `nrc_posteq` are of the release 1.0 design. `nrc_regbank` was laid out with
+`TIM_TRACK`, before the canceller decode of `nrc_rdc4` was added, and `nrc_timing` before its
+exit threshold and ceiling. The earlier
 `nrc_posteq` layout (9,627 cells, +576.0 ps) was of a netlist that had lost its last tap to the
 fault of review row DR-32. `nrc_beam`, with the reacquisition and fade flags,
 and the soft-output unit around the path memory are covered by `make synth` only.
@@ -131,7 +132,7 @@ and the soft-output unit around the path memory are covered by `make synth` only
 | `nrc_posteq` | TAPS 3 | 16,111 | +354.0 ps | +23.6 ps | 0 | pass |
 | `nrc_preeq` | full | 26,721 | +188.8 ps | +23.7 ps | 0 | pass |
 | `nrc_sova_memory` | DEPTH 16 | 26,249 | +461.8 ps | +35.8 ps | 0 | pass |
-| `nrc_regbank` | full | 27,720 | +145.1 ps | +32.2 ps | 0 | pass (the first layout missed WC setup by 83.6 ps on the preset table read, since registered) |
+| `nrc_regbank` | full | 28,078 | +33.2 ps | +32.2 ps | 0 | pass, with `TIM_TRACK`, before the canceller decode of `nrc_rdc4` (the first layout missed WC setup by 83.6 ps on the preset table read, since registered) |
 
 ## Release
 
@@ -151,20 +152,34 @@ missed or not measured is listed in [doc/known_issues.rst](doc/known_issues.rst)
 ## Inter-track crosstalk canceller (later work, in progress)
 
 The canceller `nrc_xtc` of `nrc_rdc4` is specified in [doc/units/xtc.rst](doc/units/xtc.rst)
-and in the canceller rows of the beam window. Built so far: the unit, its package types,
-register addresses and header entries, a unit testbench checked cycle by cycle against the
-bit-true model `dv/model/bittrue/xtc.py`, five proofs of its rules, the adjacent-track terms of
-the channel model and the canceller in the floating-point receiver. Every beam of `nrc_rdc4`
-holds a canceller between the post-equalizer and the detector. The beams exchange their
-pre-equalized lanes through registers, the post-equalizer adapts from the canceller's error, and
-the detector counts its strobes on the canceller's ticks, so `nrc_rdc4` has a constant
-detection latency of 82 strobes. The canceller registers are decoded in every beam window, and
-the calibration sequencer holds the cancellers off during a run and switches them on at its
-end. `nrc_rdc1` has no canceller and is unchanged. The RTL figures, mutants and the layout of
-the unit follow.
+and in the canceller rows of the beam window. Every beam of `nrc_rdc4` holds a canceller between
+the post-equalizer and the detector. The beams exchange their pre-equalized lanes through
+registers, each canceller forms its references with two interpolators driven by its own beam's
+strobes, the post-equalizer adapts from the canceller's error, and the detector counts its
+strobes on the canceller's ticks, so `nrc_rdc4` has a constant detection latency of 82 strobes
+(`BUILD.detect_latency`). The canceller registers are decoded in every beam window, and the
+calibration sequencer holds the cancellers off during a run and switches them on at its end.
+The bit-true model of `nrc_rdc4` has the canceller, and the replay of every beam stays exact in
+every top-level test but `top4/xtc_calibrate`. `nrc_rdc1` has no canceller and is unchanged.
+
+Each beam's timing loop must hold lock on its uncancelled signal, because the canceller learns
+only on correct strobes. `TIM_TRACK` gives the exit from `TRACK` its own threshold and a
+ceiling of up to 1,023 crossings, the frequency detector's off-grid test its own threshold, and
+a reacquisition span that opens on a high LMS error. `TRACK` is entered with the counter at
+its ceiling, and a reacquisition span now ends only when the framer has accepted a mark after
+the loops lock, so a stream that slipped a bit is erased up to the mark that shows it. The
+reset values keep the loop of `nrc_rdc1` as it was. The settings for the crosstalk channel and
+what was measured to choose them are in [doc/units/timing.rst](doc/units/timing.rst), section
+Lock under crosstalk. On the crosstalk channel the loop still slips, and no error level
+separates a locked beam from a mistimed one, so several figures below are missed (see the
+known issues). Not done yet: synthesis of `nrc_rdc4` with the cancellers, the layout of
+`nrc_xtc`, mutants on the new logic, and the RTL figures of the canceller.
 
 | figure | requirement | measured | make target |
 |---|---|---|---|
-| inner beam, each neighbour at -16 dB, BER 1e-3 with the canceller | within 0.5 dB of the channel without crosstalk | floating-point receiver with its own timing loop: not reached up to 21 dB (about 1e-2 at T = 3, 5 and 7, against 2.1e-2 without the canceller), the timing loop slipping 43 to 142 times per point on the uncancelled signal; with strobe times taken from a crosstalk-free copy of the track: 15.86 dB at T = 5 against 15.28 dB without crosstalk (+0.58 dB), 15.82 dB at T = 3, 15.89 dB at T = 7; 2x10^5 bits per point, one seed | `make xtalk` |
-| taps converge from zero | within 20,000 bits | 5,000 to 6,000 bits in the runs with crosstalk-free timing | `make xtalk` |
-| bit-true RTL against the floating-point receiver with the canceller | within 0.3 dB | not measured, no canceller in `nrc_rdc4` yet | |
+| inner beam, each neighbour at -16 dB, BER 1e-3 with the canceller | within 0.5 dB of the channel without crosstalk | missed: floating-point receiver on each beam's own timing loop with the crosstalk lock settings, 16.07 dB against 15.17 dB without crosstalk (+0.90 dB), about 203,800 counted bits per point, T = 5; the 15 dB point lost the bit grid and slips raise the BER at 18 to 20 dB; outer beams do not reach 1e-3 in 15 to 21 dB (best 1.03e-3) | `make xtalk XTALK_JOBS=3` |
+| taps converge from zero | within 20,000 bits | 4,000 to 16,000 bits in the floating-point receiver where the bit grid holds | `make xtalk XTALK_JOBS=3` |
+| no slip and no exit from `TRACK`, 15 to 21 dB, canceller off and on | none in 2x10^5 bits per point | missed: 270 slips and 92 exits over 42 points of three beams | `make xtalk XTALK_JOBS=3` |
+| every beam of `nrc_rdc4` in `TRACK` and at first sync under calibration, +-2 %, 4x and 8x, 15 and 26 dB | within 3,000 bits | missed at 15 dB (`TRACK` at bits 1,253 to 1,927, first frame of beam 0 at 3,612); 8x, -2 %, 26 dB passes on its suite seed (first frames at bits 1,400 to 1,773) and fails on seeds 2 and 4; 20-seed grid not run | `make test` (`top4/xtalk_acq_*`), `make acquire` |
+| forced loss of lock, no unerased error to the end of the span, exit from `TRACK` within the stated span | as stated | `nrc_rdc1` at 26 dB with `reacq_level` 40: half-bit jumps at 4x and 8x pass, 1.5 % bit-rate steps leave 26 (4x) and 5 (8x) unerased errors before the span opens, exits within the span; `nrc_rdc4` with crosstalk: 11 and 5,710 unerased errors, no usable error level | `make test` (`top/lock_loss_*`, `top4/lock_loss_*`) |
+| bit-true RTL against the floating-point receiver with the canceller | within 0.3 dB | not measured, the beams of `nrc_rdc4` do not hold lock on the crosstalk channel | |
