@@ -38,7 +38,7 @@ class Script:
         return None, None
 
     # detector, the reacquire_i of the soft-output unit
-    def detector_step(self, t, eq, flush, target, cfg, reacquire=0):
+    def detector_step(self, t, eq, flush, target, cfg, reacquire=0, tick=0):
         self.erase.append(reacquire)
         self.cycle += 1
         return None, None
