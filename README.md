@@ -97,11 +97,11 @@ targets leave idle, and prints the wall time of each target.
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB; +0.23 dB at 1e-4); 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB; +0.04 dB at 1e-4); 205,824 or 205,952 counted bits per point, 15 to 18 dB, on the design before the fade flag and the registered preset read, which change no detected bit | `make accuracy ACCURACY_SNR="15 16 17 18"` |
 | errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x`, `top/fade_4x`, `top/fade_slow_20db`, `top/fade_slow_20db_8x`, `top/fade_slow_minus2`, `top/fade_edge_20db` and the fade cases on two further channel seeds at each ratio; missed by `top/fade_slow_plus2` (4x, 20 dB, +2 %, three errors within 93 bits after phase lock returns) and `top/fade_8x_20db` (8x, 20 dB, two errors 30 bits apart before off-track is flagged), after two designs of the erasure (known issues); since release 1.0 `top/fade_slow_plus2` passes, with reacquisition spans that end only on a mark accepted after the loops lock | `make test` |
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for every unit laid out (table below), `nrc_regbank` on its third layout with `TIM_TRACK`; after synthesis of the current design `nrc_rdc1` has 257,936 cells and worst slack +214.5 ps and `nrc_rdc4` 905,455 cells and +188.2 ps, at the slow corner | `make pnr`, `make synth` |
-| gate-level check | netlist passes one top-level test, outputs known from X | on the netlist of the current design (257,936 cells), from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, every `DFFASRHQNx1` flip-flop has set or reset tied high (18,232 instances), and `top/read_4x` on the netlist flattened into the ASAP7 Liberty cell functions passes its bit-true compare (717 beats, every bit, LLR and flag equal to the model), in a 45 min 43 s build and run at 11.0 GB peak; the earlier netlist failed the compare by LLRs off by 1 to 4, from post-equalizer registers that the synthesis front end tied to x (review row DR-32); `make gate-faults` was not rerun on this netlist | `make gate`, `make gate-faults` |
-| CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on the tree before the last correction of a coverage exclusion, beside a gate-level build and a synthesis of `nrc_rdc4` on the 8-core machine: lint and elab 32 s, test 1,036 s (435 tests), formal 368 s, mutants 2,548 s beside them, 42 min 29 s in all; its coverage step stopped at an exclusion that pointed at lines moved by the fade flag's change to `nrc_posteq`, and the coverage report on that run's data passes with the exclusion corrected; 23 min 0 s on the idle 8-core machine and 59 min 34 s on 2 cores (`taskset`) under a load of 19 to 25, both on earlier trees with fewer tests (266 in the 2-core run) | `.ci/run` |
-| coverage | 90 % of lines and branches, every cover point | 99.7 % of lines (2,217 of 2,224), 99.7 % of branches (1,855 of 1,861), 20 of 20 cover points, with every exclusion of the coverage document; not reached: one packer queue arm, two spare-entry loops of the post-equalizer that have no iteration at 11 taps, and five lines and one branch of the canceller's unit testbench runs | `make coverage` |
-| formal | proofs first | every proof passes, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
-| mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs, on the current design in the `.ci/run` above | `make mutants` |
+| gate-level check | netlist passes one top-level test, outputs known from X | on the netlist of the current design (257,936 cells), from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, every `DFFASRHQNx1` flip-flop has set or reset tied high (18,232 instances), and `top/read_4x` on the netlist flattened into the ASAP7 Liberty cell functions passes its bit-true compare (717 beats, every bit, LLR and flag equal to the model), in a 45 min 43 s build and run at 11.0 GB peak; the earlier netlist failed the compare by LLRs off by 1 to 4, from post-equalizer registers that the synthesis front end tied to x (review row DR-32); `make gate-faults` on this netlist: both planted faults fail `make gate` in the check their rows name (`frame_len_reset` by the Icarus register check, `llr_inverted` by `top/read_4x`, LLR -32 at beat 0) | `make gate`, `make gate-faults` |
+| CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on a clean clone of the tree before its last four commits (empty HOME), beside a gate-level build of 11 GB on the 8-core machine: lint and elab 33 s, test 999 s (583 tests: 571 passed, 9 known failures, and 3 model tests that failed on a test stub that a merge had left without the canceller's tick argument, corrected in the next commit, after which the model tests pass but the listed one), coverage 5 s, formal 740 s, mutants 3,001 s beside them, about 51 minutes in all; 59 min 34 s on 2 cores (`taskset`) on an earlier tree with fewer tests | `.ci/run` |
+| coverage | 90 % of lines and branches, every cover point | 99.7 % of lines (2,288 of 2,295), 99.7 % of branches (1,931 of 1,937), 20 of 20 cover points, with every exclusion of the coverage document, `nrc_xtc` included; not reached: two post-equalizer lines, five lines and two branches of the canceller, and one packer queue arm | `make coverage` |
+| formal | proofs first | every proof passes, `hold_timing` with the new lock fields free, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
+| mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs, in the `.ci/run` above; no rows drawn yet on the lock changes or on `nrc_xtc` | `make mutants` |
 
 Unit layouts with `make pnr`, 600 MHz on `clk_i` and 100 MHz on `pclk_i`. The soft-output
 path memory and the post-equalizer are past 40,000 cells each at full size, so they run at a
@@ -145,8 +145,8 @@ missed or not measured is listed in [doc/known_issues.rst](doc/known_issues.rst)
   designs of the erasure: `top/fade_slow_plus2` (4x, 20 dB, +2 %, three errors after phase
   lock returns) and `top/fade_8x_20db` (8x, 20 dB, two errors 30 bits apart before off-track is
   flagged). These are channel errors with their LLRs, not corrupted data.
-- `make gate-faults` has not been rerun on the release netlist, and the `nrc_regbank` layout
-  is of the design just before the two fade fields of `SOVA`.
+- Since the release, `make gate-faults` has passed on the release netlist, and `nrc_regbank`
+  has been laid out again with the fade fields of `SOVA` and `TIM_TRACK`.
 
 
 ## Inter-track crosstalk canceller (later work, in progress)
