@@ -52,9 +52,8 @@ Failing tests
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB. The
        inner beams do not hold ``TRACK`` on the uncancelled signal, find no sync mark, and
        the taps that need a phase-locked neighbour stay at zero. The stream, the codes and
-       the tap reads agree with the bit-true model. The test now sets the crosstalk lock
-       settings of the timing unit, and its result with them is given by the ``.ci/run``
-       line in the README.
+       the tap reads agree with the bit-true model. It still fails with the crosstalk lock
+       settings of the timing unit, which the test now sets.
    * - ``top4/xtc_calibrate``
      - Calibration with acquisition and a one-point sweep on ``nrc_rdc4`` with the
        cancellers. The post-equalizer taps of beam 0 leave the bit-true model around its
