@@ -98,7 +98,7 @@ targets leave idle, and prints the wall time of each target.
 | errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x`, `top/fade_4x`, `top/fade_slow_20db`, `top/fade_slow_20db_8x`, `top/fade_slow_minus2`, `top/fade_edge_20db` and the fade cases on two further channel seeds at each ratio; missed by `top/fade_slow_plus2` (4x, 20 dB, +2 %, three errors within 93 bits after phase lock returns) and `top/fade_8x_20db` (8x, 20 dB, two errors 30 bits apart before off-track is flagged), after two designs of the erasure (known issues); since release 1.0 `top/fade_slow_plus2` passes, with reacquisition spans that end only on a mark accepted after the loops lock | `make test` |
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for every unit laid out (table below), `nrc_regbank` on its third layout with `TIM_TRACK`; after synthesis of the current design `nrc_rdc1` has 257,936 cells and worst slack +214.5 ps and `nrc_rdc4` 905,455 cells and +188.2 ps, at the slow corner | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | on the netlist of the current design (257,936 cells), from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, every `DFFASRHQNx1` flip-flop has set or reset tied high (18,232 instances), and `top/read_4x` on the netlist flattened into the ASAP7 Liberty cell functions passes its bit-true compare (717 beats, every bit, LLR and flag equal to the model), in a 45 min 43 s build and run at 11.0 GB peak; the earlier netlist failed the compare by LLRs off by 1 to 4, from post-equalizer registers that the synthesis front end tied to x (review row DR-32); `make gate-faults` on this netlist: both planted faults fail `make gate` in the check their rows name (`frame_len_reset` by the Icarus register check, `llr_inverted` by `top/read_4x`, LLR -32 at beat 0) | `make gate`, `make gate-faults` |
-| CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on a clean clone of the tree before its last three commits (empty HOME), beside a gate-level build of 11 GB on the 8-core machine: lint and elab 33 s, test 999 s (583 tests: 571 passed, 9 known failures, and 3 model tests that failed on a test stub that a merge had left without the canceller's tick argument, corrected in the next commit, after which the model tests pass but the listed one), coverage 5 s, formal 740 s, mutants 3,001 s beside them, about 51 minutes in all; 59 min 34 s on 2 cores (`taskset`) on an earlier tree with fewer tests | `.ci/run` |
+| CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on a clean clone of the tree before the model-test stub correction and the later document changes (empty HOME), beside a gate-level build of 11 GB on the 8-core machine: lint and elab 33 s, test 999 s (583 tests: 571 passed, 9 known failures, and 3 model tests that failed on a test stub that a merge had left without the canceller's tick argument, corrected in the next commit, after which the model tests pass but the listed one), coverage 5 s, formal 740 s, mutants 3,001 s beside them, about 51 minutes in all; 59 min 34 s on 2 cores (`taskset`) on an earlier tree with fewer tests | `.ci/run` |
 | coverage | 90 % of lines and branches, every cover point | 99.7 % of lines (2,288 of 2,295), 99.7 % of branches (1,931 of 1,937), 20 of 20 cover points, with every exclusion of the coverage document, `nrc_xtc` included; not reached: two post-equalizer lines, five lines and two branches of the canceller, and one packer queue arm | `make coverage` |
 | formal | proofs first | every proof passes, `hold_timing` with the new lock fields free, all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case) | `make formal` |
 | mutants | every planted fault caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived, 0 open of 30 deliberate test bugs, in the `.ci/run` above; no rows drawn yet on the lock changes or on `nrc_xtc` | `make mutants` |
