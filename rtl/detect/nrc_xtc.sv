@@ -32,8 +32,8 @@ module nrc_xtc
   localparam int unsigned CENTRE = (TAPS - 1) / 2;
   localparam int unsigned MAIN_DELAY = XTC_SKEW_MAX + CENTRE;
   localparam int unsigned REF_DEPTH = XTC_REF_DEPTH;
-  localparam int unsigned SELECT_W = $clog2(2 * XTC_SKEW_MAX + 1);
-  localparam int unsigned LINE_W = $clog2(XTC_REF_DEPTH);
+  localparam int unsigned SELECT_W = $clog2(REF_DEPTH + 1);
+  localparam int unsigned LINE_W = $clog2(REF_DEPTH);
   localparam int unsigned X_W = STB_W;
   localparam int unsigned C_W = XTC_COEF_W;
   localparam int unsigned COEF_FRAC = XTC_COEF_FRAC;
@@ -58,6 +58,7 @@ module nrc_xtc
 
   localparam logic signed [XTC_SKEW_W-1:0] SKEW_HIGH = XTC_SKEW_W'(XTC_SKEW_MAX);
   localparam logic signed [XTC_SKEW_W-1:0] SKEW_LOW = -SKEW_HIGH;
+  localparam int ALIGNED_OFFSET = XTC_SKEW_MAX + XTC_EQ_DELAY;
 
   typedef logic signed [X_W-1:0] sample_t;
 
@@ -220,7 +221,8 @@ module nrc_xtc
     assign ref_in[j] = align_q[j][XTC_ALIGN_CYCLES-1];
   end
 
-  // skew selects one reference per strobe from the line
+  // one reference per strobe from the line. A zero skew still reads it 5 strobes back,
+  // because the post-equalized sample carries its bit through the centre tap.
   assign in_strobe = eq_i.valid && !flush_i;
 
   for (genvar j = 0; j < NB; j++) begin : gen_select
@@ -229,8 +231,8 @@ module nrc_xtc
 
     assign skew = $signed(cfg_i.skew[j]);
     assign delta = (skew > SKEW_HIGH) ? SKEW_HIGH : (skew < SKEW_LOW) ? SKEW_LOW : skew;
-    assign offset[j] = SELECT_W'(SKEW_HIGH - delta);
-    assign selected[j] = (offset[j] == '0) ? ref_in[j] : ref_line_q[j][LINE_W'(offset[j]-SELECT_W'(1))];
+    assign offset[j] = SELECT_W'(ALIGNED_OFFSET - int'(delta));
+    assign selected[j] = ref_line_q[j][LINE_W'(offset[j]-SELECT_W'(1))];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -678,5 +680,178 @@ module nrc_xtc
               clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(eq_valid_known, eq_o.valid, clk_i, rst_ni)
   `NRC_ASSERT(eq_sample_known, !eq_o.valid || !$isunknown(eq_o.sample), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // output count and tick
+  localparam int unsigned FILL_W = $clog2(MAIN_DELAY + 1);
+
+  logic [FILL_W-1:0] check_fill_q;
+  logic [XTC_PIPE_DEPTH-1:0] check_due_q;
+  logic check_tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_fill_q <= '0;
+      check_due_q  <= '0;
+      check_tick_q <= 1'b0;
+    end else begin
+      check_tick_q <= eq_i.valid && !flush_i;
+      if (flush_i) begin
+        check_fill_q <= '0;
+        check_due_q  <= '0;
+      end else begin
+        check_due_q <= {
+          check_due_q[XTC_PIPE_DEPTH-2:0], eq_i.valid && (check_fill_q == FILL_W'(MAIN_DELAY))
+        };
+        if (eq_i.valid && (check_fill_q != FILL_W'(MAIN_DELAY))) begin
+          check_fill_q <= check_fill_q + FILL_W'(1);
+        end
+      end
+    end
+  end
+
+  `NRC_ASSERT(a_output_count, eq_o.valid == check_due_q[XTC_PIPE_DEPTH-1], clk_i, rst_ni)
+  `NRC_ASSERT(a_tick_per_strobe, tick_o == check_tick_q, clk_i, rst_ni)
+
+  // hold, snapshot and restore, from the observed taps
+  logic check_hold_q;
+  logic [SNAP_W-1:0] check_count_q;
+  logic check_instant;
+  logic check_restore;
+
+  assign check_instant = (check_count_q == '1) && !hold_i.defect && !check_hold_q && !flush_i;
+  assign check_restore = hold_i.defect && !check_hold_q && !flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_hold_q  <= 1'b0;
+      check_count_q <= '0;
+    end else if (flush_i) begin
+      check_hold_q  <= 1'b0;
+      check_count_q <= '0;
+    end else begin
+      check_hold_q  <= hold_i.defect;
+      check_count_q <= check_count_q + SNAP_W'(1);
+    end
+  end
+
+  for (genvar j = 0; j < NB; j++) begin : gen_hold_checks
+    logic neighbour_settle_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        neighbour_settle_q <= 1'b0;
+      end else begin
+        neighbour_settle_q <= neighbour_i[j].settle;
+      end
+    end
+
+    for (genvar m = 0; m < TAPS; m++) begin : gen_tap
+      logic written;
+      logic kept;
+      logic restored;
+      logic signed [C_W-1:0] shadow_new_q;
+      logic signed [C_W-1:0] shadow_old_q;
+      logic kept_q;
+      logic restored_q;
+      logic signed [ACC_W-1:0] tap_before_q;
+      logic signed [ACC_W-1:0] restore_value_q;
+
+      assign written = tap_write_i.write && (tap_write_i.neighbour == XTC_NEIGHBOUR_IDX_W'(j)) &&
+          (tap_write_i.index == XTC_TAP_IDX_W'(m));
+      assign kept = (hold_i.defect || hold_i.settle || flush_i) && !check_restore && !written &&
+          !neighbour_settle_q;
+      assign restored = check_restore && !written && !neighbour_settle_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          shadow_new_q <= '0;
+          shadow_old_q <= '0;
+        end else if (neighbour_settle_q) begin
+          shadow_new_q <= '0;
+          shadow_old_q <= '0;
+        end else if (written) begin
+          shadow_new_q <= tap_write_i.value;
+          shadow_old_q <= tap_write_i.value;
+        end else if (check_instant) begin
+          shadow_new_q <= coef_o[j][m];
+          shadow_old_q <= shadow_new_q;
+        end
+      end
+
+      // explicit previous values keep the checks independent of assertion sampling order
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          kept_q <= 1'b0;
+          restored_q <= 1'b0;
+          tap_before_q <= '0;
+          restore_value_q <= '0;
+        end else begin
+          kept_q <= kept;
+          restored_q <= restored;
+          tap_before_q <= acc_q[j][m];
+          restore_value_q <= {shadow_old_q, 16'h0000};
+        end
+      end
+
+      `NRC_ASSERT(a_frozen_in_hold, !kept_q || (acc_q[j][m] == tap_before_q), clk_i, rst_ni)
+      `NRC_ASSERT(a_restore_from_snapshot, !restored_q || (acc_q[j][m] == restore_value_q), clk_i,
+                  rst_ni)
+    end
+  end
+
+  // canceller rules
+  logic update_ready;
+  logic taps_nonzero;
+
+  assign update_ready = error_valid_q[4] && !error_defect_q[4];
+
+  always_comb begin
+    taps_nonzero = 1'b0;
+    for (int j = 0; j < NB; j++) begin
+      for (int m = 0; m < TAPS; m++) taps_nonzero |= acc_q[j][m] != '0;
+    end
+  end
+
+  `NRC_COVER(c_restore_taps, restore && taps_nonzero, clk_i, rst_ni)
+  `NRC_COVER(c_flush_keeps_taps, flush_i && taps_nonzero, clk_i, rst_ni)
+
+  for (genvar j = 0; j < NB; j++) begin : gen_rule_covers
+    logic qualified;
+    logic tap_write;
+    logic settle_seen_q;
+
+    assign qualified = update_ready && window_good_q[4][j];
+    assign tap_write = tap_write_i.write && (tap_write_i.neighbour == XTC_NEIGHBOUR_IDX_W'(j));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        settle_seen_q <= 1'b0;
+      end else begin
+        settle_seen_q <= neighbour_q[j].settle;
+      end
+    end
+
+    `NRC_COVER(c_adapt, qualified && !freeze && update_term_q[j][0] != '0, clk_i, rst_ni)
+    `NRC_COVER(c_hold_blocks_update,
+               qualified && cfg_i.adapt && cfg_i.subtract && (hold_i.defect || hold_i.settle),
+               clk_i, rst_ni)
+    `NRC_COVER(c_subtract_off_blocks_update,
+               qualified && cfg_i.adapt && !cfg_i.subtract && !hold_i.defect && !hold_i.settle,
+               clk_i, rst_ni)
+    `NRC_COVER(c_unqualified_blocks_update,
+               update_ready && !window_good_q[4][j] &&
+               cfg_i.adapt && cfg_i.subtract && !hold_i.defect && !hold_i.settle,
+               clk_i, rst_ni)
+    `NRC_COVER(c_neighbour_stopped, present_q[j] && !neighbour_q[j].run, clk_i, rst_ni)
+    `NRC_COVER(c_neighbour_other_mode, present_q[j] && neighbour_q[j].run && !active[j], clk_i,
+               rst_ni)
+    `NRC_COVER(c_reference_cleared, in_strobe && present_q[j] && !ref_valid[j], clk_i, rst_ni)
+    `NRC_COVER(c_swap_clears_taps, neighbour_q[j].settle && taps_nonzero, clk_i, rst_ni)
+    `NRC_COVER(c_settle_ends, settle_seen_q && !neighbour_q[j].settle, clk_i, rst_ni)
+    `NRC_COVER(c_write_meets_update, tap_write && qualified && !freeze, clk_i, rst_ni)
+    `NRC_COVER(c_write_meets_clear, tap_write && neighbour_q[j].settle, clk_i, rst_ni)
+  end
+`endif
 
 endmodule

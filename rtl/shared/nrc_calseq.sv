@@ -182,6 +182,7 @@ module nrc_calseq
   logic [CUTOFF_W-1:0] point_code;
   logic [CUTOFF_W-1:0] point_cutoff;
   logic point_valid;
+  logic [PRESET_INDEX_W-1:0] read_preset;
 
   peq_coef_t [PEQ_TAPS-1:0] beam_active_coef;
   logic [CUTOFF_W-1:0] beam_cutoff;
@@ -206,9 +207,20 @@ module nrc_calseq
   assign point_code = point_q[CUTOFF_W-1:0];
   assign point_cutoff = (cfg_i.cutoff_mask == '0) ? preset_cutoff_i : point_code;
   assign point_valid = cfg_i.preset_mask[point_preset] &&
-      ((cfg_i.cutoff_mask == '0) ? (point_code == '0) : cfg_i.cutoff_mask[point_code]);
+      ((cfg_i.cutoff_mask == '0) ? (point_code == preset_cutoff_i) : cfg_i.cutoff_mask[point_code]);
 
-  assign preset_index_o = point_preset;
+  // The table answers a cycle after the address, so the scan reads ahead to the preset of the
+  // point it judges next, whose own cutoff code is then on preset_cutoff_i.
+  always_comb begin
+    read_preset = point_preset;
+    if (state_q == CS_BEAM) begin
+      read_preset = '0;
+    end else if ((state_q == CS_POINT) || (state_q == CS_NEXT)) begin
+      read_preset = PRESET_INDEX_W'((point_q + 1'b1) >> CUTOFF_W);
+    end
+  end
+
+  assign preset_index_o = read_preset;
   assign coef_index_o = coef_q;
   assign load_index = coef_q - 1'b1;
 

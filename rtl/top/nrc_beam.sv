@@ -394,7 +394,7 @@ module nrc_beam
     assign posteq_coef_o[tap] = posteq_coef[tap];
   end
 
-  assign eq_sample_o = equalized;
+  assign eq_sample_o = detect_sample;
   assign beat_o      = beat;
 
   `NRC_ASSERT_KNOWN(a_codes_known, {gain_code_o, offset_code_o, cutoff_code_o, defect_o}, clk_i,

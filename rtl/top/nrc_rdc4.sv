@@ -65,4 +65,19 @@ module nrc_rdc4
       .irq_o          (irq_o)
   );
 
+`ifndef SYNTHESIS
+  // canceller control refused while the calibration sequencer owns it
+  localparam int unsigned WINDOW_W = APB_ADDR_W - nrc_reg_pkg::WINDOW_SHIFT;
+
+  logic [WINDOW_W-1:0] window;
+  logic xtc_ctrl_access;
+
+  assign window = paddr_i[APB_ADDR_W-1:nrc_reg_pkg::WINDOW_SHIFT];
+  assign xtc_ctrl_access = psel_i && penable_i && pready_o && pwrite_i &&
+      (paddr_i[nrc_reg_pkg::WINDOW_SHIFT-1:0] == nrc_reg_pkg::BEAM_XTC_CTRL) &&
+      (window != '0) && (window <= WINDOW_W'(NUM_BEAMS));
+
+  `NRC_COVER(c_xtc_ctrl_owned, xtc_ctrl_access && pslverr_o && rst_ni, pclk_i, presetn_i)
+`endif
+
 endmodule

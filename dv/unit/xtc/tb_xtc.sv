@@ -226,8 +226,8 @@ module tb_xtc;
         delta = int'($signed(cfg.skew[j]));
         if (delta > 8) delta = 8;
         if (delta < -8) delta = -8;
-        offset   = 8 - delta;
-        selected = (offset == 0) ? sample : model_line[j][offset-1];
+        offset   = 13 - delta;
+        selected = model_line[j][offset-1];
         for (int i = XTC_REF_DEPTH - 1; i > 0; i--) model_line[j][i] = model_line[j][i-1];
         model_line[j][0] = sample;
         for (int m = XTC_TAPS - 1; m > 0; m--) begin
@@ -235,7 +235,7 @@ module tb_xtc;
           model_good[j][m]   = model_good[j][m-1];
         end
         model_window[j][0] = selected;
-        model_good[j][0]   = (offset == 0) ? arriving.good : model_line_good[j][offset-1];
+        model_good[j][0]   = model_line_good[j][offset-1];
         for (int i = XTC_REF_DEPTH - 1; i > 0; i--) model_line_good[j][i] = model_line_good[j][i-1];
         model_line_good[j][0] = arriving.good;
       end else begin
