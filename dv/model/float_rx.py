@@ -219,9 +219,11 @@ def cubic(z, base, mu):
     return ((c3 * mu + c2) * mu + c1) * mu + c0
 
 
-def recover_timing(z, params, hold, exp_phase, lanes):
+def recover_timing(z, params, hold, exp_phase, lanes, crossings=None):
     """NCO, zero-crossing phase detector, run-length frequency detector and second-order
-    loop of the timing unit, one word of lanes samples per cycle, in samples."""
+    loop of the timing unit, one word of lanes samples per cycle, in samples. crossings,
+    when given, collects the state, word and phase error of every crossing that moves the
+    lock counter."""
     z = z.tolist()
     hold = hold.tolist()
     fd_window = 1 << params.fd_win_shift
@@ -303,6 +305,8 @@ def recover_timing(z, params, hold, exp_phase, lanes):
                     passed, top = abs(error) < params.ph_exit_thr, ceiling
                 else:
                     passed, top = abs(error) < params.ph_lock_thr, 31
+                if crossings is not None:
+                    crossings.append((state, word, error))
                 lock_count = min(lock_count + 1, top) if passed else max(lock_count - 2, 0)
             elif state == PULL_IN and not now_hold and prev_ok:
                 residual = error - e_prev

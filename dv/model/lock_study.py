@@ -7,215 +7,232 @@ from pathlib import Path
 
 import numpy as np
 
-import afe_loop
 import channel
 import float_rx
 import xtalk
-from bittrue.beam import Beam
-from bittrue.timing import ACQUIRE, PULL_IN, TRACK
+from float_rx import ACQUIRE, TRACK
 
 BEAM = 1
-SKIP = 6000
-LIMITS = (128, 144, 160, 170)
-AVERAGE_SHIFT = 4
+SKIP = 12000
+SPLICE = 8000
+EVENT_BIT = 22000
+THRESHOLDS = (48, 64, 80, 96, 112, 128, 150, 160, 170)
+DRIFTS = (0.0025, 0.005, 0.01, 0.02)
 
 
-def timing_writes(settings, cycle):
-    """TIM_LOCK and TIM_TRACK with the reset values of every field not in settings."""
-    fields = dict(fd_win_shift=6, fd_lock_thr=128, ph_lock_thr=128, favg_shift=13,
-                  ph_exit_thr=128, ph_exit_shift=5, fd_grid_thr=128, reacq_level=0)
-    fields.update(settings)
-    control = fields.pop("tim_ctrl", 0x0004_0003)
-    gains = 0x0C09_0502
-    if "kp_trk_shift" in fields or "ki_trk_shift" in fields:
-        gains = (2 | fields.pop("kp_trk_shift", 5) << 8 | 9 << 16
-                 | fields.pop("ki_trk_shift", 12) << 24)
-    lock = (fields["fd_win_shift"] | fields["fd_lock_thr"] << 8 | fields["ph_lock_thr"] << 16
-            | fields["favg_shift"] << 24)
-    track = (fields["ph_exit_thr"] | fields["ph_exit_shift"] << 8 | fields["fd_grid_thr"] << 16
-             | fields["reacq_level"] << 24)
-    return {cycle: [(0x048, lock)], cycle + 1: [(0x04C, track)], cycle + 2: [(0x040, control)],
-            cycle + 3: [(0x044, gains)]}
-
-
-def beam_case(path, snr, bits, crosstalk):
-    base = channel.load_params(path)
+def inner_beam(path, snr, bits, osr, crosstalk=True, events=None):
+    base = replace(channel.load_params(path), osr=osr, **(events or {}))
     params = xtalk.tracks_params(base, bits, snr, -16.0 if crosstalk else None)
     return channel.synthesize_tracks(params)[BEAM]
 
 
-def fractions(values, limits):
-    values = np.abs(np.asarray(values, dtype=float))
-    if values.size == 0:
-        return {str(limit): None for limit in limits}
-    return {str(limit): float(np.mean(values < limit)) for limit in limits}
+def lanes_of(case, receiver):
+    steady = replace(case.params, phase_jumps=[], rate_steps=[])
+    coef = float_rx.design_preeq(steady, receiver)
+    z, hold = float_rx.front(case, receiver, coef)
+    return z, hold[:z.size], 2 if case.params.osr == 4 else 1
 
 
-def clean_windows(windows, size=64):
-    """Fraction of closed windows that pass the count and off-grid tests at each grid
-    threshold. The residual that closes a window joins the next one, which moves no count
-    by more than one."""
-    out = {}
-    for limit in LIMITS:
-        clean = 0
-        for rho in windows:
-            used = len(rho)
-            off = sum(1 for value in rho if abs(value) >= 4 * limit)
-            clean += max(1, size >> 4) <= used <= (size >> 2) + (size >> 3) and off <= used >> 1
-        out[str(limit)] = clean / len(windows) if windows else None
+def slips(case, times, decimation, first):
+    """Bit slips of the strobes from strobe first on. Each strobe is placed on the bit grid of
+    the track, and a slip is counted when its offset from the strobe count moves by more than
+    three quarters of a bit from the last whole value."""
+    if times.size <= first:
+        return 0, []
+    grid = case.bit_time(np.arange(case.bits.size))
+    position = np.interp(times[first:] * decimation, grid, np.arange(case.bits.size))
+    offset = position - np.arange(first, times.size)
+    level = round(float(np.median(offset[:200])))
+    found = []
+    for index, value in enumerate(offset):
+        if abs(value - level) > 0.75:
+            step = round(value - level)
+            level += step
+            found.append(int(position[index]))
+    return len(found), found
+
+
+def run_loop(case, settings, record=False, clean=None):
+    receiver = xtalk.receiver_params(settings)
+    z, hold, lanes = lanes_of(case, receiver)
+    if clean is not None:
+        # lock on the crosstalk-free copy of the track, then take the crosstalk on
+        splice = int(case.bit_time(SPLICE)) // (case.params.osr // 4) // lanes * lanes
+        z = np.concatenate((lanes_of(clean, receiver)[0][:splice], z[splice:]))
+    crossings = [] if record else None
+    _, times, _, lock, exits, entries = float_rx.recover_timing(z, receiver, hold, 0.0, lanes,
+                                                                crossings)
+    decimation = case.params.osr // 4
+    grid = case.bit_time(np.arange(case.bits.size))
+
+    def bit_of(strobe):
+        return int(np.interp(times[strobe] * decimation, grid, np.arange(case.bits.size)))
+
+    start = lock if lock >= 0 else times.size
+    count, where = slips(case, times, decimation, start)
+    late = sum(bit >= xtalk.SKIP for bit in where)
+    return dict(lock=bit_of(entries[0]) if entries else None,
+                entries=[bit_of(k) for k in entries], exits=[bit_of(k) for k in exits],
+                slips=count, late_slips=late, slip_bits=where, crossings=crossings, lanes=lanes,
+                decimation=decimation)
+
+
+def sums(errors, shift):
+    size = 1 << shift
+    if errors.size < size:
+        return np.zeros(0)
+    return np.convolve(errors, np.ones(size), mode="valid")
+
+
+def pass_rates(errors):
+    """Fraction of used crossings at which the sum of the newest 2^shift errors lies inside
+    2^shift times the threshold, by shift and threshold, with errors in samples and
+    thresholds in units of 2^-7 sample."""
+    return {shift: {thr: float(np.mean(np.abs(sums(errors, shift)) < thr / 128 * (1 << shift)))
+                    for thr in THRESHOLDS}
+            for shift in range(4)}
+
+
+def wrap(errors, period=4.0):
+    return (errors + period / 2) % period - period / 2
+
+
+def study_point(point):
+    """Phase errors of the inner beam with the loop held in ACQUIRE and in TRACK, and of an
+    unlocked loop made from the TRACK errors by a steady phase drift. The loop locks on the
+    crosstalk-free copy of the track first, because it can pull in on a wrong frequency under
+    crosstalk."""
+    case = inner_beam(point["case"], point["snr"], point["bits"], point["osr"])
+    clean = inner_beam(point["case"], point["snr"], point["bits"], point["osr"], False)
+    fixed = point["fixed"]
+    out = dict(point)
+    for name, settings in (("acquire", dict(fixed, ph_lock_thr=0)),
+                           ("track", dict(fixed, ph_lock_thr=128, ph_exit_thr=256))):
+        run = run_loop(case, settings, record=True, clean=clean)
+        first = case.bit_time(SKIP) / run["decimation"] / run["lanes"]
+        state = ACQUIRE if name == "acquire" else TRACK
+        errors = np.array([e for s, word, e in run["crossings"] if s == state and word > first])
+        words = np.array([word for s, word, _ in run["crossings"] if s == state and word > first])
+        out[name] = dict(count=int(errors.size), slips=run["slips"], rates=pass_rates(errors),
+                         rms=float(np.sqrt(np.mean(errors ** 2))) if errors.size else None)
+        if name == "track":
+            samples = words * run["lanes"]
+            out["drift"] = {str(drift): pass_rates(wrap(errors + drift * samples))
+                            for drift in DRIFTS}
     return out
 
 
-def run_point(point):
-    case = beam_case(point["case"], point["snr"], point["bits"], point["xtalk"])
-    writes = {**afe_loop.idle_writes([(0x0C0, 0xF000FFF0)], 1)}
-    writes.update(afe_loop.preeq_writes(case.params, 4))
-    writes.update(timing_writes(point.get("timing", {}), 60))
-    beam = Beam()
+def noise_rates(fixed):
+    """Phase errors of the loop held in ACQUIRE on white noise after a 30 dB signal."""
+    from tests.test_float_rx import locked_then_noise
+    z, switch = locked_then_noise(bits=30000)
+    crossings = []
+    receiver = xtalk.receiver_params(dict(fixed, ph_lock_thr=0))
+    float_rx.recover_timing(z, receiver, np.zeros(z.size, bool), 0.0, 2, crossings)
+    errors = np.array([e for _, word, e in crossings if 2 * word > switch + 2000])
+    return dict(count=int(errors.size), rates=pass_rates(errors),
+                rms=float(np.sqrt(np.mean(errors ** 2))))
 
-    # detected bits as they leave the soft-output unit
-    bits = []
-    detector_step = beam.detector.step
 
-    def record(*args, **kwargs):
-        bit, tentative = detector_step(*args, **kwargs)
-        if bit is not None:
-            bits.append(bit.bit)
-        return bit, tentative
-
-    beam.detector.step = record
-
-    pairs = case.samples.reshape(-1, 2)
-    jump = point.get("jump")
-    gain, offset = 128, 0
-    state = PULL_IN
-    entries, exits = [], []
-    phase_errors = {ACQUIRE: [], TRACK: []}
-    rho = {"all": [], "clean": 0, "windows": 0}
-    windows = []
-    window_rho = []
-    magnitude = {PULL_IN: [], ACQUIRE: [], TRACK: []}
-    jump_magnitude = []
-    average = 0
-    average_trace = []
-    t = 0
-    source = 0
-    while source < pairs.shape[0]:
-        if jump is not None and t == jump:
-            source += 1
-        pair = pairs[source]
-        scale = 10 ** ((gain - 128) * 26 / 256 / 20)
-        signed_offset = offset - 256 if offset > 127 else offset
-        adc = [int(np.clip(np.round(v * scale + 0.5 * signed_offset), -128, 127)) for v in pair]
-        result = beam.step((adc[0] & 255, adc[1] & 255), writes=writes.get(t, ()))
-        gain, offset = result.gain_code, result.offset_code
-        timing = beam.timing
-
-        # lock events
-        if timing.state == TRACK and state == ACQUIRE:
-            entries.append(len(bits))
-        if timing.state == ACQUIRE and state == TRACK:
-            exits.append(len(bits))
-        state = timing.state
-
-        if result.phase_error is not None and result.status["freq_lock"]:
-            phase_errors[TRACK if result.status["phase_lock"] else ACQUIRE].append(
-                result.phase_error)
-
-        # frequency detector residuals and window closes
-        if timing.state == PULL_IN and timing.stage1 is not None and timing.stage1[-1]:
-            rho["all"].append(timing.stage1[1] >> 12)
-            window_rho.append(timing.stage1[1] >> 12)
-        if timing.fd_close is not None:
-            rho["windows"] += 1
-            rho["clean"] += int(timing.streak > 0)
-            windows.append(window_rho)
-            window_rho = []
-
-        # lms error magnitude and the short average of the reacquisition test
-        error = beam.posteq.error
-        if error is not None:
-            value = min(abs(error), 63)
-            magnitude[state].append(value)
-            average += value - (average >> AVERAGE_SHIFT)
-            if jump is not None and jump <= t:
-                jump_magnitude.append(value)
-                average_trace.append((t, average))
-        t += 1
-        source += 1
-
-    errors, counted, slips = float_rx.count_errors(case.bits, np.array(bits, dtype=np.int8),
-                                                   SKIP)
-    # thresholds in units of the phase error output, 2^-9 sample
-    out = dict(point, errors=errors, counted=counted, slips=slips, entries=entries, exits=exits,
-               track=fractions(phase_errors[TRACK], [4 * limit for limit in LIMITS]),
-               track_count=len(phase_errors[TRACK]),
-               acquire=fractions(phase_errors[ACQUIRE], [4 * limit for limit in LIMITS]),
-               acquire_count=len(phase_errors[ACQUIRE]),
-               clean_by_grid=clean_windows(windows),
-               grid=fractions(rho["all"], [4 * limit for limit in LIMITS]),
-               residuals=len(rho["all"]), windows=rho["windows"], clean=rho["clean"])
-    out["magnitude_quarters"] = {name: float(4 * np.mean(magnitude[key])) if magnitude[key] else None
-                                 for name, key in (("pull_in", PULL_IN), ("acquire", ACQUIRE),
-                                                   ("track", TRACK))}
-    if jump is not None:
-        out["jump_quarters"] = float(4 * np.mean(jump_magnitude[40:240]))
-        out["jump_average"] = [a for _, a in average_trace[:400]]
-    track_values = np.array(magnitude[TRACK])
-    if track_values.size > 200:
-        # the short average over every locked stretch, without the restarts of the beam
-        trace = []
-        average = 0
-        for value in track_values:
-            average += int(value) - (average >> AVERAGE_SHIFT)
-            trace.append(average)
-        trace = np.array(trace[100:])
-        out["locked_average_quarters"] = {"mean": float(np.mean(trace) / 4),
-                                          "p99.9": float(np.percentile(trace, 99.9) / 4),
-                                          "max": float(trace.max() / 4)}
+def lock_point(point):
+    """TRACK entry, exits and slips of the closed loop with the given settings, and the exit
+    after a forced loss of lock when the point carries one."""
+    case = inner_beam(point["case"], point["snr"], point["bits"], point["osr"],
+                      point.get("xtalk", True), point.get("events"))
+    run = run_loop(case, point["settings"])
+    run.pop("crossings")
+    out = dict(point, **run)
+    if point.get("events"):
+        later = [bit for bit in run["exits"] if bit >= EVENT_BIT]
+        out["exit_after"] = later[0] - EVENT_BIT if later else None
     return out
+
+
+def noise_point(settings):
+    from tests.test_float_rx import locked_then_noise
+    z, switch = locked_then_noise(bits=30000)
+    receiver = xtalk.receiver_params(settings)
+    _, times, _, lock, exits, entries = float_rx.recover_timing(z, receiver,
+                                                                np.zeros(z.size, bool), 0.0, 2)
+    bit = lambda strobe: int(times[strobe] / 4)
+    return dict(switch_bit=switch // 4, lock=bit(entries[0]) if entries else None,
+                exits=[bit(k) for k in exits], entries=[bit(k) for k in entries])
+
+
+def print_rates(label, rates):
+    for shift, row in rates.items():
+        print(f"  {label:26s} sum of {1 << shift}  " + "  ".join(f"{row[thr]:.3f}" for thr in THRESHOLDS))
 
 
 def main():
-    parser = argparse.ArgumentParser(description="lock detector of the bit-true timing loop "
-                                                 "on the inner beam of the crosstalk channel")
+    parser = argparse.ArgumentParser(description="averaged lock test of the floating-point "
+                                                 "timing loop on the inner beam of the crosstalk "
+                                                 "channel")
     parser.add_argument("case", help="single-track channel parameter file (JSON)")
-    parser.add_argument("--snr", type=float, nargs="+", default=[15.0, 16.0, 17.0, 21.0])
+    parser.add_argument("--snr", type=float, nargs="+", default=[15.0, 16.0, 17.0, 19.0, 21.0])
+    parser.add_argument("--osr", type=int, nargs="+", default=[4, 8])
     parser.add_argument("--bits", type=int, default=60000)
-    parser.add_argument("--timing", default="{}", help="JSON object of TIM_LOCK and TIM_TRACK "
-                                                       "fields")
-    parser.add_argument("--jump", type=int, help="cycle at which half a bit of input is dropped")
-    parser.add_argument("--clean", action="store_true", help="also run without crosstalk")
+    parser.add_argument("--rates", action="store_true",
+                        help="pass rates of the loop held in each state, and of noise")
+    parser.add_argument("--settings", default="{}",
+                        help="JSON object of timing fields in register units for the closed loop")
+    parser.add_argument("--losses", action="store_true",
+                        help="also a half-bit jump and a 1.5 %% rate step at bit 22,000")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--out", help="result file (JSON)")
     args = parser.parse_args()
+    settings = json.loads(args.settings)
+    fixed = {key: value for key, value in settings.items()
+             if key not in ("ph_lock_thr", "ph_exit_thr", "ph_exit_shift")}
+    results = {}
 
-    timing = json.loads(args.timing)
-    points = [dict(case=args.case, snr=snr, bits=args.bits, xtalk=crosstalk, timing=timing,
-                   jump=args.jump)
-              for crosstalk in ((True, False) if args.clean else (True,)) for snr in args.snr]
     with Pool(min(args.jobs, 3)) as pool:
-        results = pool.map(run_point, points, chunksize=1)
+        if args.rates:
+            points = [dict(case=args.case, snr=snr, osr=osr, bits=args.bits, fixed=fixed)
+                      for osr in args.osr for snr in args.snr]
+            results["rates"] = pool.map(study_point, points, chunksize=1)
+            results["noise"] = noise_rates(fixed)
+            print("pass rates at thresholds " + " ".join(str(thr) for thr in THRESHOLDS))
+            for r in results["rates"]:
+                print(f"{r['osr']}x {r['snr']:4.1f} dB  acquire rms {r['acquire']['rms']:.3f}, "
+                      f"slips {r['acquire']['slips']}  track rms {r['track']['rms']:.3f}, "
+                      f"slips {r['track']['slips']}  ({r['track']['count']} crossings)")
+                print_rates("held in ACQUIRE", r["acquire"]["rates"])
+                print_rates("held in TRACK", r["track"]["rates"])
+                for drift, rates in r["drift"].items():
+                    print_rates(f"TRACK with drift {drift}", rates)
+            print(f"noise  rms {results['noise']['rms']:.3f}  ({results['noise']['count']})")
+            print_rates("held in ACQUIRE", results["noise"]["rates"])
 
-    for r in results:
-        label = "crosstalk" if r["xtalk"] else "no crosstalk"
-        print(f"{label:12s} snr {r['snr']:5.2f}  bits {r['counted']}  errors {r['errors']}  "
-              f"slips {r['slips']}  entries {len(r['entries'])}  exits {len(r['exits'])}  "
-              f"first track {r['entries'][0] if r['entries'] else None}")
-        print(f"  track |e| < 1.0/1.125/1.25/1.33 sample: {r['track']}  ({r['track_count']})")
-        print(f"  acquire |e|: {r['acquire']}  ({r['acquire_count']})")
-        print(f"  pull-in |rho|: {r['grid']}  ({r['residuals']}), "
-              f"clean windows {r['clean']} of {r['windows']}, by grid threshold "
-              f"{r['clean_by_grid']}")
-        print(f"  mean lms error magnitude, quarter LSB: {r['magnitude_quarters']}")
-        if "locked_average_quarters" in r:
-            print(f"  short average in track, quarter LSB: {r['locked_average_quarters']}")
-        if "jump_quarters" in r:
-            print(f"  after the jump, quarter LSB: {r['jump_quarters']:.1f}")
+        points = [dict(case=args.case, snr=snr, osr=osr, bits=args.bits, settings=settings)
+                  for osr in args.osr for snr in args.snr]
+        if args.losses:
+            for osr in args.osr:
+                for snr in (min(args.snr), max(args.snr)):
+                    for events in ({"phase_jumps": [{"bit": EVENT_BIT, "fraction": 0.5}]},
+                                   {"rate_steps": [{"bit": EVENT_BIT, "offset": -0.015}]}):
+                        points.append(dict(case=args.case, snr=snr, osr=osr,
+                                           bits=EVENT_BIT + 8000, settings=settings,
+                                           events=events))
+        results["loop"] = pool.map(lock_point, points, chunksize=1)
+    results["noise_loop"] = noise_point(settings)
+
+    print("settings " + json.dumps(settings))
+    for r in results["loop"]:
+        event = " " + json.dumps(r["events"]) if r.get("events") else ""
+        print(f"{r['osr']}x {r['snr']:4.1f} dB{event}  first TRACK at bit {r['lock']}  "
+              f"entries {len(r['entries'])}  exits {len(r['exits'])}  slips {r['slips']} "
+              f"({r['late_slips']} after bit {xtalk.SKIP})"
+              + (f"  TRACK left {r['exit_after']} bits after the event" if r.get("events")
+                 else ""))
+    noise = results["noise_loop"]
+    print(f"noise from bit {noise['switch_bit']}: TRACK at {noise['lock']}, exits "
+          f"{noise['exits']}, entries {noise['entries']}")
     if args.out:
         Path(args.out).parent.mkdir(parents=True, exist_ok=True)
         with open(args.out, "w") as handle:
             json.dump(results, handle, indent=1)
+
 
 if __name__ == "__main__":
     main()

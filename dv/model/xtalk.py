@@ -18,12 +18,25 @@ XTALK_WIDTH = 1.3
 XTALK_SIGN = -1.0
 SKIP = 6000
 # timing settings of this channel in register units, thresholds in 2^-7 sample
-LOCK_SETTINGS = dict(ph_lock_thr=170, ph_exit_thr=170, ph_exit_shift=6, fd_grid_thr=160,
-                     kp_trk_shift=6, ki_trk_shift=14, reacq_level=0)
+LOCK_SETTINGS = dict(fd_win_shift=7, ph_lock_thr=160, ph_exit_thr=160, ph_exit_shift=7,
+                     fd_grid_thr=144, kp_trk_shift=6, ki_trk_shift=14, reacq_level=0)
 REACQ_SHIFT = 4
 REACQ_FROM = 20000
 WINDOW = 4000
 STEP = 1000
+
+
+def receiver_params(settings):
+    """Floating-point receiver with timing fields in register units: phase thresholds in
+    2^-7 sample, the frequency lock threshold in 2^-13 sample per bit."""
+    fields = dict(settings)
+    fields.pop("reacq_level", None)
+    for name in ("ph_lock_thr", "ph_exit_thr", "fd_grid_thr"):
+        if name in fields:
+            fields[name] = fields[name] / 128
+    if "fd_lock_thr" in fields:
+        fields["fd_lock_thr"] = fields["fd_lock_thr"] / 2 ** 13
+    return float_rx.ReceiverParams(**fields)
 
 
 def tracks_params(case, bits, snr, xtalk_db):
@@ -70,13 +83,7 @@ def run_point(point):
     cases = channel.synthesize_tracks(params)
     beam = point["beam"]
     lock = point["lock"]
-    receiver = float_rx.ReceiverParams(xtc_taps=point["taps"], xtc_mu=point["mu"],
-                                       ph_lock_thr=lock["ph_lock_thr"] / 128,
-                                       ph_exit_thr=lock["ph_exit_thr"] / 128,
-                                       ph_exit_shift=lock["ph_exit_shift"],
-                                       fd_grid_thr=lock["fd_grid_thr"] / 128,
-                                       kp_trk_shift=lock["kp_trk_shift"],
-                                       ki_trk_shift=lock["ki_trk_shift"])
+    receiver = replace(receiver_params(lock), xtc_taps=point["taps"], xtc_mu=point["mu"])
     neighbours = None
     if point["cancel"]:
         neighbours = [cases[other] if 0 <= other < BEAMS else None for other in (beam - 1, beam + 1)]

@@ -151,7 +151,8 @@ class Core:
 
 
 def _taps(result):
-    eq = result.eq
+    # the histogram takes the detector input, the canceller output where there is one
+    eq = result.cancelled if result.cancelled is not None else result.eq
     beat = result.beat
     return Taps(
         phase_valid=int(result.phase_error is not None),

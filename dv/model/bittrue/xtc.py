@@ -10,7 +10,8 @@ CENTRE = (TAPS - 1) // 2
 NEIGHBOURS = 2
 SKEW_MAX = 8
 MAIN_DELAY = SKEW_MAX + CENTRE
-REF_DEPTH = 2 * SKEW_MAX
+EQ_DELAY = 5
+REF_DEPTH = 2 * SKEW_MAX + EQ_DELAY
 ALIGN_CYCLES = 6
 PIPE_DEPTH = 8
 STORE_DEPTH = 32
@@ -67,7 +68,7 @@ class ContractError(Exception):
 
 
 def skew_offset(skew):
-    return SKEW_MAX - clamp(signed(skew, 5), -SKEW_MAX, SKEW_MAX)
+    return SKEW_MAX + EQ_DELAY - clamp(signed(skew, 5), -SKEW_MAX, SKEW_MAX)
 
 
 class Xtc:
@@ -155,7 +156,7 @@ class Xtc:
                     self.window[j] = [(0, 0)] * self.taps
                     continue
                 offset = skew_offset(cfg.skew[j])
-                selected = arriving if offset == 0 else self.line[j][offset - 1]
+                selected = self.line[j][offset - 1]
                 self.line[j] = [arriving] + self.line[j][:REF_DEPTH - 1]
                 self.window[j] = [selected] + self.window[j][:self.taps - 1]
             oldest = self.main[MAIN_DELAY - 1]

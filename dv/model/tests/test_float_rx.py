@@ -153,3 +153,37 @@ def test_ceiling_is_clamped_to_its_range():
     assert runs[0] == runs[1]
     assert runs[2] == runs[3]
     assert runs[2][0] > runs[1][0]
+
+
+
+def counter_states(crossings, params):
+    """State of each used crossing from its error alone: a second account of the lock
+    counter and its two thresholds."""
+    ceiling = (1 << min(max(params.ph_exit_shift, 5), 10)) - 1
+    state, count = crossings[0][0], 0
+    states = []
+    for _, _, error in crossings:
+        states.append(state)
+        threshold = params.ph_exit_thr if state == float_rx.TRACK else params.ph_lock_thr
+        if abs(error) < threshold:
+            count = min(count + 1, ceiling if state == float_rx.TRACK else 31)
+        else:
+            count = max(count - 2, 0)
+        if state == float_rx.ACQUIRE and count == 31:
+            state, count = float_rx.TRACK, ceiling
+        elif state == float_rx.TRACK and count == 0:
+            state = float_rx.ACQUIRE
+    return states
+
+
+@pytest.mark.parametrize("entry, exit_thr, shift", [(1.0, 1.0, 5), (1.25, 1.0, 7),
+                                                    (1.0, 1.25, 6)])
+def test_recorded_crossings_drive_the_lock_counter(entry, exit_thr, shift):
+    z, _ = locked_then_noise()
+    params = float_rx.ReceiverParams(ph_lock_thr=entry, ph_exit_thr=exit_thr,
+                                     ph_exit_shift=shift)
+    crossings = []
+    _, _, _, lock, exits, entries = float_rx.recover_timing(z, params, np.zeros(z.size, bool),
+                                                            0.0, 2, crossings)
+    assert lock >= 0 and exits and entries
+    assert [state for state, _, _ in crossings] == counter_states(crossings, params)

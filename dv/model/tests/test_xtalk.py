@@ -87,13 +87,7 @@ def test_noise_does_not_enter_track_with_the_crosstalk_settings():
     from test_float_rx import locked_then_noise
 
     z, switch = locked_then_noise(bits=30000)
-    lock = xtalk.LOCK_SETTINGS
-    params = float_rx.ReceiverParams(ph_lock_thr=lock["ph_lock_thr"] / 128,
-                                     ph_exit_thr=lock["ph_exit_thr"] / 128,
-                                     ph_exit_shift=lock["ph_exit_shift"],
-                                     fd_grid_thr=lock["fd_grid_thr"] / 128,
-                                     kp_trk_shift=lock["kp_trk_shift"],
-                                     ki_trk_shift=lock["ki_trk_shift"])
+    params = xtalk.receiver_params(xtalk.LOCK_SETTINGS)
     _, times, _, _, exits, entries = float_rx.recover_timing(z, params, np.zeros(z.size, bool),
                                                              0.0, 2)
     assert exits and times[exits[0]] > switch

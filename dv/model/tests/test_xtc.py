@@ -1,6 +1,6 @@
 from bittrue.posteq import EqSample
-from bittrue.xtc import ALIGN_CYCLES, MAIN_DELAY, Neighbour, RefSample, TapWrite, Xtc, XtcCfg, \
-    skew_offset
+from bittrue.xtc import ALIGN_CYCLES, EQ_DELAY, MAIN_DELAY, Neighbour, RefSample, TapWrite, Xtc, \
+    XtcCfg, skew_offset
 
 LOCKED = [Neighbour(1, 1, 0), Neighbour(1, 1, 0)]
 
@@ -30,11 +30,11 @@ def write(model, neighbour, index, value):
 
 
 def test_skew_offset_clamps():
-    assert skew_offset(0) == 8
-    assert skew_offset(8) == 0
-    assert skew_offset(15) == 0
-    assert skew_offset(0x18) == 16
-    assert skew_offset(0x10) == 16
+    assert skew_offset(0) == 13
+    assert skew_offset(8) == 5
+    assert skew_offset(15) == 5
+    assert skew_offset(0x18) == 21
+    assert skew_offset(0x10) == 21
 
 
 def test_pass_through_latency_and_ticks():
@@ -50,12 +50,13 @@ def test_centre_tap_subtracts_aligned_reference_with_rounding():
     model = Xtc()
     write(model, 0, 2, 0x2000)
     # the first ALIGN_CYCLES strobes have no reference. Skew 0 aligns tap 2 with the
-    # reference of the same strobe: z = y - r / 2, rounded half up
+    # reference EQ_DELAY strobes before the sample: z = y - r / 2, rounded half up
     references = [0] * ALIGN_CYCLES + [3, -3, 20, -20, 1] * 5
     out = run(model, [50] * len(references), references, XtcCfg(subtract=1))
     samples = [o.eq.sample for o in out if o.eq.valid]
-    assert samples[:ALIGN_CYCLES] == [50] * ALIGN_CYCLES
-    assert samples[ALIGN_CYCLES:ALIGN_CYCLES + 5] == [49, 52, 40, 60, 50]
+    first = ALIGN_CYCLES + EQ_DELAY
+    assert samples[:first] == [50] * first
+    assert samples[first:first + 5] == [49, 52, 40, 60, 50]
 
 
 def test_adapt_without_subtract_keeps_taps():

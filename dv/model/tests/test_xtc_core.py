@@ -78,8 +78,8 @@ def test_reference_is_the_neighbour_at_the_own_strobe_with_the_skew(neighbour, s
     assert seen[0][0] == strobes and seen[2][0] == strobes
     assert xtc.MAIN_DELAY <= len(equalized) - len(cancelled) <= xtc.MAIN_DELAY + xtc.PIPE_DEPTH
 
-    # z[t] = y[t] - r[t + centre - m + skew], from the first output with a full line on
-    offset = xtc.CENTRE - index + skew
+    # z[t] = y[t] - r[t + centre - m + skew - 5], from the first output with a full line on
+    offset = xtc.CENTRE - index + skew - 5
     checked = 0
     for t in range(60, len(cancelled)):
         expected = clamp(equalized[t] - strobes[t + offset], -128, 127)
@@ -270,15 +270,13 @@ def test_rdc1_has_no_canceller():
     assert Beam(registers).canceller is None
 
 
-# the reference of strobe n meets the post-equalizer output of strobe n, which carries the
-# track at strobe n - 5 through the centre tap of POSTEQ_INIT, so the skew field that centres
-# a neighbour's crosstalk is the negated channel skew less five
-POSTEQ_CENTRE = 5
+# the channel model's skew counts how much later the beam picks up a neighbour than the
+# neighbour reads it, the opposite sense of the skew field
 TRACK_SKEWS = [[0.0, 2.3], [-2.6, 1.4], [-0.3, -1.2], [2.2, 0.0]]
 
 
 def skew_field(channel_skew):
-    return -round(channel_skew) - POSTEQ_CENTRE
+    return -round(channel_skew)
 
 
 def crosstalk_run(subtract, bits=26500, xtalk_db=-22, snr_db=30, skews=TRACK_SKEWS):
@@ -420,7 +418,7 @@ def test_reference_alignment_at_8x():
     _, seen = run_core(5000, writes, {0: pairs, 1: pairs, 2: pairs})
     strobes, equalized, cancelled = seen[1]
     assert 4 * len(strobes) == pytest.approx(5000, rel=0.03)
-    offset = xtc.CENTRE - 1 - 4
+    offset = xtc.CENTRE - 1 - 4 - 5
     for t in range(150, len(cancelled)):
         assert cancelled[t] == clamp(equalized[t] - strobes[t + offset], -128, 127), f"output {t}"
     assert sum(1 for t in range(150, len(cancelled)) if cancelled[t] != equalized[t]) > 500

@@ -114,10 +114,10 @@ When the beam's own case carries crosstalk, the result also holds `residual`, th
 python3 dv/model/xtalk.py dv/tests/cases/pr3443_nominal.json --snr 15 16 17 18 19 20 21 --bits 210000 --taps 5
 ```
 
-`lock_study.py` drives the bit-true beam (`bittrue.beam.Beam`, gain and offset closed through a plain VGA and ADC as in `afe_loop.py`) with the inner beam of the same head and reports, per point, slips against the transmitted bits, entries to and exits from `TRACK`, the fraction of phase errors in `ACQUIRE` and `TRACK` and of frequency detector residuals inside 1, 1.125, 1.25 and 1.33 samples, the fraction of pull-in windows that would be clean at each of those off-grid thresholds, and the LMS error magnitude in quarters of an LSB. `--timing` writes fields of `TIM_CTRL`, `TIM_GAIN`, `TIM_LOCK` and `TIM_TRACK`, `--clean` adds the same points without crosstalk, and `--jump` drops half a bit of input at a given cycle.
+`lock_study.py` runs the timing loop of the floating-point receiver alone on the inner beam of the same head, at each SNR of `--snr` and oversampling of `--osr`. `--settings` takes timing fields in register units, as `--lock` of `xtalk.py` does. For each point it reports the first entry to `TRACK`, the exits, and the slips, which it finds by placing every strobe on the bit grid of the track. `--losses` adds a half-bit jump of the track and a -1.5 % rate step at bit 22,000 and reports how long after the event the loop leaves `TRACK`. `--rates` first locks the loop on the crosstalk-free copy of the track up to bit 8,000 and then holds it in `ACQUIRE` or in `TRACK`. It then reports, for each threshold, the fraction of lock tests that pass on one error and on the sum of the newest 2, 4 and 8 errors. The same is reported for those errors with a steady phase drift added, and for the white noise of the noise test. Every run also puts the settings through that noise case.
 
 ```
-python3 dv/model/lock_study.py dv/tests/cases/pr3443_nominal.json --snr 15 16 17 21 --clean --timing '{"ph_lock_thr": 170}'
+python3 dv/model/lock_study.py dv/tests/cases/pr3443_nominal.json --snr 15 16 17 19 21 --osr 4 8 --bits 60000 --rates --losses --settings '{"ph_lock_thr": 160, "ph_exit_thr": 160, "ph_exit_shift": 7, "fd_win_shift": 7, "fd_grid_thr": 144, "kp_trk_shift": 6, "ki_trk_shift": 14}'
 ```
 
 ## Bit-true model
