@@ -2,22 +2,47 @@
 
 `include "nrc_tb_lock_loss_checks.svh"
 
-// settings for the crosstalk channel: entry and exit thresholds 170, TRACK ceiling 63,
-// off-grid threshold 160, TRACK gain shifts 6 and 14, no reacquisition level and the reset
-// guard_pre
-localparam logic [31:0] LockLossTimTrack = 32'h00A0_06AA;
-localparam logic [31:0] LockLossTimLock = 32'h0DAA_8006;
-localparam logic [31:0] LockLossTimGain = 32'h0E09_0602;
-localparam logic [31:0] LockLossSova = 32'h1C08_10A2;
+// The timing loop takes the crosstalk settings with reacq_level at 0, and the level is written
+// at bit LockLossReacqBit, once the canceller has converged, because before that the error
+// average of a locked beam reaches the level. guard_pre is 63, because the average reaches the
+// level 50 to 70 bits after the first mistimed bit.
+localparam logic [31:0] LockLossSova = 32'h1C08_3FA2;
+localparam int LockLossReacqLevel = 32;
+localparam int LockLossReacqBit = 16000;
 localparam logic [31:0] LockLossXtcCtrl = 32'h0014_0403;
 localparam int LockLossFrameBeats = 32;
 localparam int LockLossBeam = 1;
 
-// Skew fields of the lower and upper neighbour of each beam. A channel skew of s bits needs
-// -round(s) - 5, because the post-equalizer output of strobe n carries the track at strobe
-// n - 5 through its centre tap. The fields of the missing neighbours of the outer beams are
-// reserved and written 0.
-localparam int LockLossSkew[Beams][2] = '{'{0, -8}, '{-2, 3}, '{3, -7}, '{-6, 0}};
+// Skew fields of the lower and upper neighbour of each beam, -round(s) for a channel skew of
+// s bits. The fields of the missing neighbours of the outer beams are reserved and written 0.
+localparam int LockLossSkew[Beams][2] = '{'{0, -3}, '{3, 8}, '{8, -2}, '{-1, 0}};
+
+// short LMS error average of the fade unit, and whether it is running in this cycle
+function automatic int lock_loss_error_average(int beam);
+  case (beam)
+    0: return int'(u_dut.u_core.g_beam[0].u_beam.u_fade.reacq_average_q);
+    1: return int'(u_dut.u_core.g_beam[1].u_beam.u_fade.reacq_average_q);
+    2: return int'(u_dut.u_core.g_beam[2].u_beam.u_fade.reacq_average_q);
+    default: return int'(u_dut.u_core.g_beam[3].u_beam.u_fade.reacq_average_q);
+  endcase
+endfunction
+
+function automatic bit lock_loss_average_running(int beam);
+  case (beam)
+    0:
+    return u_dut.u_core.g_beam[0].u_beam.u_fade.locked_i === 1'b1 &&
+        u_dut.u_core.g_beam[0].u_beam.u_fade.unreliable_i === 1'b0;
+    1:
+    return u_dut.u_core.g_beam[1].u_beam.u_fade.locked_i === 1'b1 &&
+        u_dut.u_core.g_beam[1].u_beam.u_fade.unreliable_i === 1'b0;
+    2:
+    return u_dut.u_core.g_beam[2].u_beam.u_fade.locked_i === 1'b1 &&
+        u_dut.u_core.g_beam[2].u_beam.u_fade.unreliable_i === 1'b0;
+    default:
+    return u_dut.u_core.g_beam[3].u_beam.u_fade.locked_i === 1'b1 &&
+        u_dut.u_core.g_beam[3].u_beam.u_fade.unreliable_i === 1'b0;
+  endcase
+endfunction
 
 function automatic longint lock_loss_lines(int beam);
   case (beam)
@@ -45,10 +70,13 @@ task automatic lock_loss_start_head(string case_name);
 endtask
 
 task automatic lock_loss_configure();
-  write_reg("SOVA", LockLossSova);
-  write_reg("TIM_LOCK", LockLossTimLock);
-  write_reg("TIM_GAIN", LockLossTimGain);
-  write_reg("TIM_TRACK", LockLossTimTrack);
+  logic [31:0] sova = LockLossSova;
+  logic [31:0] track = xtalk_tim_track();
+  sova[13:8] = 6'(plusarg_int("guard_pre", int'(LockLossSova[13:8])));
+  write_reg("SOVA", sova);
+  write_xtalk_lock();
+  track[29:24] = '0;
+  write_reg("TIM_TRACK", track);
 
   // a build without the canceller refuses these writes, and the run goes on uncancelled so
   // that the lock loss checks still report
@@ -97,6 +125,60 @@ task automatic lock_loss_watch4(int beam, longint event_line, output int falls,
   final_status = value;
 endtask
 
+// bit of the inner beam's track that reaches the afe at a line, before or after the event
+function automatic longint lock_loss_bit_near(lock_loss_event_t found, real rate_before,
+                                              longint line);
+  if (2.0 * real'(line) >= found.time_samples) return lock_loss_bit_at(found, line);
+  return found.bit_index + longint'($floor((2.0 * real'(line) - found.time_samples) / rate_before));
+endfunction
+
+// line at which a bit before the event reaches the afe
+function automatic longint lock_loss_line_of(lock_loss_event_t found, real rate_before,
+                                             longint bit_index);
+  return longint'((found.time_samples - real'(found.bit_index - bit_index) * rate_before) / 2.0);
+endfunction
+
+// Error average of the beam in windows of bits, in units of reacq_level. The minimum and mean
+// take only the cycles in which the average runs.
+task automatic lock_loss_average_monitor(int beam, lock_loss_event_t found, real rate_before);
+  int window = int'(plusarg_int("average_window", 256));
+  longint current = -1;
+  int peak = 0;
+  int low = 0;
+  real sum = 0.0;
+  longint samples = 0;
+  forever begin
+    longint bit_index;
+    int value;
+    @(posedge clk);
+    bit_index = lock_loss_bit_near(found, rate_before, lock_loss_lines(beam));
+    if (bit_index < 0) continue;
+    if (bit_index / window != current) begin
+      if (current >= 0 && samples > 0)
+        $display(
+            "beam %0d: error average, bits %0d to %0d, max %.2f min %.2f mean %.2f",
+            beam,
+            current * window,
+            current * window + window - 1,
+            real'(peak) / 4.0,
+            real'(low) / 4.0,
+            sum / real'(samples) / 4.0
+        );
+      current = bit_index / window;
+      peak = 0;
+      low = 1 << 30;
+      sum = 0.0;
+      samples = 0;
+    end
+    if (!lock_loss_average_running(beam)) continue;
+    value = lock_loss_error_average(beam);
+    if (value > peak) peak = value;
+    if (value < low) low = value;
+    sum += real'(value);
+    samples++;
+  end
+endtask
+
 // the event on the inner beam of a head with each neighbour at -16 dB
 task automatic test_lock_loss4(string case_name);
   nrc_stream_checker frames[Beams];
@@ -111,11 +193,14 @@ task automatic test_lock_loss4(string case_name);
   longint relock_bit;
   logic [31:0] status;
   int frame_bits = 16 * LockLossFrameBeats;
-  real span = lock_loss_exit_span(LockLossTimTrack);
+  real span = lock_loss_exit_span(xtalk_tim_track());
   int allowed;
   int errors;
   int realigned;
   longint span_end;
+  real rate_before;
+  logic [31:0] track;
+  longint reacq_bit = longint'(plusarg_int("reacq_bit", LockLossReacqBit));
   string name = $sformatf("%s beam %0d", case_name, LockLossBeam);
 
   open_traces();
@@ -126,10 +211,25 @@ task automatic test_lock_loss4(string case_name);
     $fatal(1, "no timing event for beam %0d", LockLossBeam);
   lock_loss_read_marks($sformatf("%s/beam%0d.sync", run_dir, LockLossBeam), starts);
 
-  loss_bit = lock_loss_loss_bit(
-      found, lock_loss_start_rate($sformatf("%s/beam%0d.json", run_dir, LockLossBeam)));
+  rate_before = lock_loss_start_rate($sformatf("%s/beam%0d.json", run_dir, LockLossBeam));
+  loss_bit = lock_loss_loss_bit(found, rate_before);
   $display("%s: %s at bit %0d (line %0d), loss of lock taken at bit %0d, exit span %.0f bits",
            name, found.kind, found.bit_index, found.line, loss_bit, span);
+
+  fork
+    lock_loss_average_monitor(LockLossBeam, found, rate_before);
+  join_none
+
+  // error level on once the canceller has converged
+  if (reacq_bit != 0) begin
+    longint reacq_line = lock_loss_line_of(found, rate_before, reacq_bit);
+    while (lock_loss_lines(LockLossBeam) < reacq_line) core_clocks(1);
+    track = xtalk_tim_track();
+    track[29:24] = 6'(plusarg_int("reacq_level", LockLossReacqLevel));
+    write_reg("TIM_TRACK", track);
+    $display("%s: reacq_level %0d written at bit %0d", name, track[29:24], lock_loss_bit_near(
+             found, rate_before, lock_loss_lines(LockLossBeam)));
+  end
 
   lock_loss_watch4(LockLossBeam, found.line - 64, falls, fall_line, rise_line, status);
   wait_beams_end('0);

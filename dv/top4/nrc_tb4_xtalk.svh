@@ -1,10 +1,11 @@
 // included in tb_top4
 
 // lock settings for the crosstalk channel
-localparam int XtalkPhLockThr = 170;
-localparam int XtalkPhExitThr = 170;
-localparam int XtalkPhExitShift = 6;
-localparam int XtalkFdGridThr = 160;
+localparam int XtalkPhLockThr = 160;
+localparam int XtalkPhExitThr = 160;
+localparam int XtalkPhExitShift = 7;
+localparam int XtalkFdGridThr = 144;
+localparam int XtalkFdWinShift = 6;
 localparam int XtalkReacqLevel = 0;
 localparam int XtalkKpTrackShift = 6;
 localparam int XtalkKiTrackShift = 14;
@@ -75,13 +76,9 @@ task automatic load_head_bank(string case_path);
   end
 endtask
 
-// settings with every beam idle, the head's bank, then every beam enabled
-task automatic configure_xtalk_read(bit mode, string case_path);
-  logic [31:0] tim_gain;
-  logic [31:0] tim_lock;
-  logic [31:0] tim_track;
-  logic [31:0] sova;
-  tim_gain = {
+// timing loop settings of every test on the crosstalk channel, each field open to a plusarg
+function automatic logic [31:0] xtalk_tim_gain();
+  return {
     3'b000,
     5'(plusarg_int("ki_trk_shift", XtalkKiTrackShift)),
     8'h09,
@@ -89,8 +86,21 @@ task automatic configure_xtalk_read(bit mode, string case_path);
     5'(plusarg_int("kp_trk_shift", XtalkKpTrackShift)),
     8'h02
   };
-  tim_lock = {4'h0, 4'hD, 8'(plusarg_int("ph_lock_thr", XtalkPhLockThr)), 8'h80, 8'h06};
-  tim_track = {
+endfunction
+
+function automatic logic [31:0] xtalk_tim_lock();
+  return {
+    4'h0,
+    4'hD,
+    8'(plusarg_int("ph_lock_thr", XtalkPhLockThr)),
+    8'h80,
+    4'h0,
+    4'(plusarg_int("fd_win_shift", XtalkFdWinShift))
+  };
+endfunction
+
+function automatic logic [31:0] xtalk_tim_track();
+  return {
     2'b00,
     6'(plusarg_int("reacq_level", XtalkReacqLevel)),
     8'(plusarg_int("fd_grid_thr", XtalkFdGridThr)),
@@ -98,17 +108,27 @@ task automatic configure_xtalk_read(bit mode, string case_path);
     4'(plusarg_int("ph_exit_shift", XtalkPhExitShift)),
     8'(plusarg_int("ph_exit_thr", XtalkPhExitThr))
   };
+endfunction
+
+task automatic write_xtalk_lock();
+  write_reg("TIM_GAIN", xtalk_tim_gain());
+  write_reg("TIM_LOCK", xtalk_tim_lock());
+  write_reg("TIM_TRACK", xtalk_tim_track());
+  $display("xtalk lock: TIM_GAIN %h, TIM_LOCK %h, TIM_TRACK %h", xtalk_tim_gain(),
+           xtalk_tim_lock(), xtalk_tim_track());
+endtask
+
+// settings with every beam idle, the head's bank, then every beam enabled
+task automatic configure_xtalk_read(bit mode, string case_path);
+  logic [31:0] sova;
   sova = {8'h1C, 8'h08, 2'b00, 6'(plusarg_int("guard_pre", XtalkGuardPre)), 8'hA2};
   frame_beats = XtalkFrameBeats;
   write_reg("CTRL", 32'h0000_0000 | mode);
   write_reg("SYNC_PATTERN", SyncPattern);
   write_reg("FRAME_LEN", XtalkFrameBeats);
   write_reg("SOVA", sova);
-  write_reg("TIM_GAIN", tim_gain);
-  write_reg("TIM_LOCK", tim_lock);
-  write_reg("TIM_TRACK", tim_track);
-  $display("xtalk_acq: TIM_GAIN %h, TIM_LOCK %h, TIM_TRACK %h, SOVA %h", tim_gain, tim_lock,
-           tim_track, sova);
+  write_xtalk_lock();
+  $display("xtalk_acq: SOVA %h", sova);
   for (int b = 0; b < Beams; b++) write_beam(b, "EVENT_EN", 32'h3F);
   load_head_bank(case_path);
   write_reg("CTRL", 32'h0000_0F00 | mode);

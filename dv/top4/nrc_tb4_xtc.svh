@@ -176,12 +176,10 @@ task automatic xtc_configure(string case_name, int skews[Beams][2], logic [31:0]
   write_reg("CTRL", 32'h0000_0F00);
 endtask
 
-// The canceller's reference of strobe n meets the post-equalizer output of strobe n, which
-// carries the track at strobe n - 5 through the centre tap of POSTEQ_INIT. A neighbour whose
-// crosstalk a beam picks up s bits after that neighbour reads it (the channel model's skew) is
-// therefore centred by the skew field -round(s) - 5.
+// The channel model's skew s counts how many bits after the neighbour reads a place the beam
+// picks up its crosstalk, so the skew field is -round(s).
 function automatic int xtc_skew_field(real channel_skew);
-  return -int'($rtoi(channel_skew + (channel_skew < 0 ? -0.5 : 0.5))) - 5;
+  return -int'($rtoi(channel_skew + (channel_skew < 0 ? -0.5 : 0.5)));
 endfunction
 
 // a present neighbour's taps after convergence: the largest within one tap of the centre and
@@ -238,19 +236,6 @@ endtask
 // Every neighbour's crosstalk must be found next to the centre tap, and the taps of the inner
 // beams must settle within 20,000 bits. The outer beams keep the noise of the track outside
 // the band, so their taps wander more.
-// lock settings of the timing unit for the crosstalk channel
-task automatic xtc_crosstalk_lock();
-  logic [31:0] tim_gain;
-  logic [31:0] tim_track;
-  tim_gain = {3'b000, 5'(XtalkKiTrackShift), 8'h09, 3'b000, 5'(XtalkKpTrackShift), 8'h02};
-  tim_track = {
-    2'b00, 6'(XtalkReacqLevel), 8'(XtalkFdGridThr), 4'h0, 4'(XtalkPhExitShift), 8'(XtalkPhExitThr)
-  };
-  write_reg("TIM_GAIN", tim_gain);
-  write_reg("TIM_LOCK", {4'h0, 4'hD, 8'(XtalkPhLockThr), 8'h80, 8'h06});
-  write_reg("TIM_TRACK", tim_track);
-endtask
-
 task automatic test_xtc_converge();
   int skews[Beams][2] = '{
       '{0, xtc_skew_field(-2.6)},
@@ -264,7 +249,7 @@ task automatic test_xtc_converge();
   open_traces();
   xtc_open_taps();
   power_on();
-  xtc_crosstalk_lock();
+  write_xtalk_lock();
   xtc_configure("top4_xtc_converge", skews, XtcCtrlReset | 32'h3);
   xtc_read_all(last);
   for (int b = 0; b < Beams; b++)
@@ -287,8 +272,8 @@ task automatic test_xtc_converge();
   xtc_finish('1);
 endtask
 
-// skew fields at -8, 0 and +8 with a fractional part in the channel: every neighbour's taps
-// peak next to the centre
+// Skew fields of -8, 0 and +8 on channel skews of 8.3, 0.4, -7.6, 7.7, -0.35 and -8.4 bits.
+// Every neighbour's taps must peak next to the centre.
 task automatic test_xtc_skew();
   int skews[Beams][2] = '{'{0, -8}, '{0, 8}, '{-8, 0}, '{8, 0}};
   xtc_taps_t taps;

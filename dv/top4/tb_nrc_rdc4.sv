@@ -2186,6 +2186,14 @@ module tb_top4;
       "xtc_tap_write": test_xtc_tap_write();
       "xtc_neighbour_swap": test_xtc_neighbour_swap();
       "xtc_calibrate": test_xtc_calibrate();
+      "xtc_neighbour_dropout": test_xtc_neighbour_dropout();
+      "xtc_own_dropout": test_xtc_own_dropout();
+      "xtc_neighbour_enable": test_xtc_neighbour_enable();
+      "xtc_neighbour_mode": test_xtc_neighbour_mode();
+      "xtc_reset_core": test_xtc_reset_core();
+      "xtc_reset_bus": test_xtc_reset_bus();
+      "xtc_detect_latency_4x", "xtc_detect_latency_8x":
+      test_xtc_detect_latency(test_name == "xtc_detect_latency_8x");
       "lock_loss_jump4": test_lock_loss4(test_name);
       "lock_loss_step4": test_lock_loss4(test_name);
       default: $fatal(1, "unknown test %s", test_name);
@@ -2200,6 +2208,7 @@ module tb_top4;
   `include "nrc_tb4_stress.svh"
   `include "nrc_tb4_xtalk.svh"
   `include "nrc_tb4_xtc.svh"
+  `include "nrc_tb4_xtc_rules.svh"
   `include "nrc_tb4_lock_loss.svh"
 
 endmodule
