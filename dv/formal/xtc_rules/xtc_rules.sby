@@ -28,6 +28,7 @@ frozen: read_slang -DSYNTHESIS -Irtl/include -G RULE=2 -f rtl/detect/nrc_xtc.f d
 hold: read_slang -DSYNTHESIS -Irtl/include -G RULE=3 -f rtl/detect/nrc_xtc.f dv/formal/xtc_rules/nrc_xtc_rules_formal.sv --top nrc_xtc_rules_formal
 clear: read_slang -DSYNTHESIS -Irtl/include -G RULE=6 -f rtl/detect/nrc_xtc.f dv/formal/xtc_rules/nrc_xtc_rules_formal.sv --top nrc_xtc_rules_formal
 prep -top nrc_xtc_rules_formal
+bypass: cutpoint w:*.partial_high_q* w:*.partial_low_q*
 async2sync
 
 [files]
