@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # Draws mutant lines into the table. Rows already drawn, or removed, are never drawn again
-# and never rewritten, so a later draw only tops each kind up to the count given.
+# and never rewritten, so a later draw only tops each kind up to the count given. Files named
+# after the count limit the draw, and the count, to those files.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 removed=dv/mutants/removed.tsv
 per_kind=${1:-15}
+shift $(($# > 0 ? 1 : 0))
 seed=$(cat dv/mutants/seed)
 
 # reproducible byte stream for shuf, as in the coreutils manual
@@ -21,6 +23,7 @@ default_test() {
     rtl/detect/nrc_viterbi* | rtl/detect/nrc_sova*) echo detector/pr3443_run3_mixed_noisy ;;
     rtl/frame/nrc_outbuf.sv) echo outbuf/random_stall ;;
     rtl/top/nrc_apb_* | rtl/top/nrc_regbank*) echo apb/rw_random_near ;;
+    rtl/detect/nrc_xtc.sv | rtl/top/nrc_rdc4.sv) echo top4/xtc_subtract_on ;;
     *) echo top/read_4x ;;
   esac
 }
@@ -36,8 +39,13 @@ fi
 # candidates not drawn before
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
-git ls-files 'rtl/*.sv' | grep -v -e '_pkg\.sv$' -e '^rtl/lib/' | sort |
-  xargs python3 dv/mutants/operators.py list >"$work/all"
+limited=$(($# > 0))
+if ((limited)); then
+  printf '%s\n' "$@" >"$work/files"
+else
+  git ls-files 'rtl/*.sv' | grep -v -e '_pkg\.sv$' -e '^rtl/lib/' >"$work/files"
+fi
+sort "$work/files" | xargs python3 dv/mutants/operators.py list >"$work/all"
 {
   awk -F'\t' '$1 ~ /^m[0-9]+$/ { print $2 "\t" $6 }' "$table"
   awk -F'\t' '$1 ~ /^m[0-9]+$/ { print $2 "\t" $4 }' "$removed"
@@ -48,7 +56,9 @@ awk -F'\t' 'FILENAME == ARGV[1] { seen[$0] = 1; next } !(($1 "\t" $5) in seen)' 
 last=$(grep -hv '^#' "$table" "$removed" | awk -F'\t' '$1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }')
 
 for kind in control datapath; do
-  have=$(awk -F'\t' -v kind="$kind" '$4 == kind' "$table" | wc -l)
+  have=$(awk -F'\t' -v kind="$kind" -v every="$((!limited))" '
+    FILENAME == ARGV[1] { wanted[$0] = 1; next }
+    $4 == kind && (every || ($2 in wanted))' "$work/files" "$table" | wc -l)
   need=$((per_kind - have))
   ((need > 0)) || continue
 

@@ -152,7 +152,8 @@ def prove_equivalent(name, copy, module, jobs, row):
     problem = make_copy(copy, row)
     if problem:
         return name, {f"eqy/{module}": ("line gone", problem)}, time.time() - start
-    sources = [line.strip() for line in (ROOT / "rtl/nrc_rdc1.f").read_text().splitlines()
+    # the file list of nrc_rdc4 holds every unit, the canceller included
+    sources = [line.strip() for line in (ROOT / "rtl/nrc_rdc4.f").read_text().splitlines()
                if line.strip() and not line.lstrip().startswith(("+", "-", "#"))]
     sections = []
     for side, root in (("gold", ROOT), ("gate", copy)):
@@ -174,6 +175,52 @@ def prove_equivalent(name, copy, module, jobs, row):
     else:
         status = ("unclear", f"eqy ended without a result, see {log}")
     return name, {f"eqy/{module}": status}, time.time() - start
+
+
+def prove_miter(name, copy, module, row, timeout):
+    # sequential miter of the unmutated module and a renamed mutated copy, proved by induction
+    # with the invariants of the harness in dv/mutants/miter
+    start = time.time()
+    test = f"miter/{module}"
+    problem = make_copy(copy, row)
+    if problem:
+        return name, {test: ("line gone", problem)}, time.time() - start
+    mutated = copy / row["file"]
+    text, renamed = re.subn(rf"^module {module}\b", f"module {module}_mutant", mutated.read_text(),
+                            flags=re.M)
+    if renamed != 1:
+        return name, {test: ("unclear", f"module {module} not found once in {row['file']}")}, 0
+    mutated.write_text(text)
+
+    # the unmutated file list, then the mutated module and the harness
+    sources = [str(ROOT / line.strip())
+               for line in (ROOT / f"rtl/detect/{module}.f").read_text().splitlines()
+               if line.strip() and not line.lstrip().startswith(("+", "-", "#"))]
+    harness = ROOT / f"dv/mutants/miter/{module}_miter.sv"
+    number = int(row["id"].lstrip("m"))
+    config = copy / f"{module}_miter.sby"
+    config.write_text(
+        "[options]\nmode prove\ndepth 1\n\n"
+        "[engines]\nsmtbmc bitwuzla\n\n"
+        "[script]\n"
+        f"read_slang -DSYNTHESIS -I{ROOT / 'rtl/include'} -G TAPS=3 -G ROW={number} "
+        f"{' '.join(sources)} {mutated} {harness} --top {module}_miter\n"
+        f"prep -top {module}_miter\nflatten\nopt\nzinit -all\n")
+    log = copy / "miter.log"
+    try:
+        with log.open("w") as handle:
+            subprocess.run(["sby", "-f", "-d", str(copy / "miter"), str(config)], cwd=copy,
+                           stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return name, {test: ("timeout", f"no result in {timeout} s")}, time.time() - start
+    text = log.read_text(errors="replace")
+    if "DONE (PASS" in text:
+        status = ("equivalent", "the miter of the mutated module is proved by induction")
+    elif "DONE (FAIL" in text:
+        status = ("survived", f"the miter has a counterexample from reset, see {log}")
+    else:
+        status = ("unclear", f"the miter ended without a proof, see {log}")
+    return name, {test: status}, time.time() - start
 
 
 def verdict(passed, detail, log):
@@ -211,7 +258,7 @@ def main():
     # never counted as a kill; top-level builds go first because they take longest
     catching = {}
     for row in rows:
-        if not row["test"].startswith("eqy/"):
+        if not row["test"].startswith(("eqy/", "miter/")):
             catching.setdefault(row["test"].split("/")[0], set()).add(row["test"])
     work = [(f"clean-{suite}", build / f"clean-{suite}", tests, None)
             for suite, tests in catching.items()]
@@ -235,6 +282,9 @@ def main():
             if test.startswith("eqy/"):
                 jobs.append(pool.submit(prove_equivalent, name, copy, test.split("/", 1)[1],
                                         max(1, args.jobs // 2), row))
+            elif test.startswith("miter/"):
+                jobs.append(pool.submit(prove_miter, name, copy, test.split("/", 1)[1], row,
+                                        args.timeout))
             else:
                 suite = test.split("/")[0]
                 reference = None if row is None else build / f"clean-{suite}" / "build" / suite
