@@ -86,6 +86,7 @@ synth:
 # place and route of one unit at a time (outside per-landing CI)
 UNIT        ?= nrc_viterbi_acs
 UNIT_PARAMS ?=
+UNIT_LIST   ?= rtl/nrc_rdc1.f
 PNR_CORES   ?= 4
 PNR_WORK     = $(BUILD_DIR)/pnr/$(UNIT)
 PNR_FLOW     = $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -95,7 +96,7 @@ PNR_FLOW     = $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(C
 .PHONY: pnr pnr-signoff
 pnr:
 	@mkdir -p $(PNR_WORK)
-	@grep -v '^[[:space:]]*[-+#]' rtl/nrc_rdc1.f | sed '/^[[:space:]]*$$/d; s|^|$(CURDIR)/|' > $(PNR_WORK)/files.txt
+	@grep -v '^[[:space:]]*[-+#]' $(UNIT_LIST) | sed '/^[[:space:]]*$$/d; s|^|$(CURDIR)/|' > $(PNR_WORK)/files.txt
 	$(PNR_FLOW) finish
 	$(MAKE) --no-print-directory pnr-signoff UNIT=$(UNIT)
 
@@ -309,6 +310,26 @@ xtalk:
 	$(PYTHON) dv/model/xtalk.py $(ACCURACY_CASE) --snr $(XTALK_SNR) --jobs $(XTALK_JOBS) \
 	  --out $(BUILD_DIR)/xtalk/xtalk.json > $(BUILD_DIR)/xtalk/xtalk.txt; \
 	  status=$$?; cat $(BUILD_DIR)/xtalk/xtalk.txt; exit $$status
+
+# the nrc_rdc4 RTL on the crosstalk channel of make xtalk, beside the floating-point receiver
+# (outside per-landing CI)
+XTALK_RTL_BITS ?= 200000
+XTALK_RTL_DIR   = $(BUILD_DIR)/xtalk-rtl
+XTALK_RTL_SIM   = $(XTALK_RTL_DIR)/obj/sim
+
+.PHONY: xtalk-rtl
+xtalk-rtl: $(XTALK_RTL_SIM)
+	$(PYTHON) dv/accuracy/xtalk_rtl.py $(ACCURACY_CASE) --sim $(XTALK_RTL_SIM) \
+	  --work $(XTALK_RTL_DIR)/points --snr $(XTALK_SNR) --bits $(XTALK_RTL_BITS) \
+	  --jobs $(XTALK_JOBS) --report $(XTALK_RTL_DIR)/xtalk-rtl.txt
+
+$(XTALK_RTL_SIM): $(RTL_SOURCES) $(DV_SOURCES) dv/accuracy/tb_xtalk.f dv/top/nrc_regs_dpi.c $(wildcard sw/include/*.h)
+	@mkdir -p $(XTALK_RTL_DIR)
+	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	  -Irtl/include -j $(XTALK_JOBS) \
+	  -CFLAGS "-I$(CURDIR)/sw/include -I$(CURDIR)/dv/top" --top-module tb_xtalk \
+	  -f dv/accuracy/tb_xtalk.f -Mdir $(XTALK_RTL_DIR)/obj -o sim > $(XTALK_RTL_DIR)/build.log 2>&1 || \
+	  { tail -30 $(XTALK_RTL_DIR)/build.log; exit 1; }
 
 # line, branch and cover point coverage of the last make test
 .PHONY: coverage
