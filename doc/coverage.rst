@@ -166,6 +166,84 @@ earlier test reached are hit by these tests:
      - ``c_strobe_at_zero``, ``c_negative_carry``
      - 144,647, 1,871
 
+Canceller cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each rule of the document *Inter-track crosstalk canceller* has a cover point
+in the assertion section of ``nrc_xtc``, and the calibration sequencer's
+ownership has one at the APB port of ``nrc_rdc4``. A point inside the
+neighbour loop is counted once, over both neighbours and every beam. The hits
+below come from one coverage build of ``dv/top4`` with the canceller tests
+run on their suite seeds. ``top4/xtc_calibrate`` and ``top4/xtc_converge``
+are known failures, and their data is counted as for any failing test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - point
+     - rule and event
+     - top-level tests that hit it
+   * - ``c_adapt``
+     - a tap update with a nonzero term, subtraction and adaptation on and a
+       qualified neighbour
+     - every ``top4/xtc_*`` test but ``xtc_regs4``
+   * - ``c_subtract_off_blocks_update``
+     - a qualified update with ``adapt`` set and ``subtract`` clear, not
+       applied
+     - ``xtc_subtract_on``
+   * - ``c_unqualified_blocks_update``
+     - an update with both enables set and no hold, not applied because a
+       sample of the window is absent, carries the neighbour's defect or was
+       taken while it was unlocked
+     - every ``top4/xtc_*`` test but ``xtc_regs4``
+   * - ``c_hold_blocks_update``
+     - a qualified update during a defect or settling hold of the beam, not
+       applied
+     - every ``top4/xtc_*`` test but ``xtc_regs4``
+   * - ``c_restore_taps``
+     - the rising edge of a defect hold with a nonzero tap
+     - every ``top4/xtc_*`` test
+   * - ``c_swap_clears_taps``
+     - a neighbour's settling hold while a tap is nonzero
+     - ``xtc_neighbour_swap``, ``xtc_calibrate``
+   * - ``c_settle_ends``
+     - the end of a neighbour's settling hold
+     - every ``top4/xtc_*`` test but ``xtc_regs4``
+   * - ``c_flush_keeps_taps``
+     - a flush of the beam while a tap is nonzero
+     - ``xtc_regs4``
+   * - ``c_neighbour_stopped``
+     - a neighbour whose reference was present stops running (disabled or
+       flushed)
+     - none yet, see below
+   * - ``c_neighbour_other_mode``
+     - a neighbour whose reference was present runs in the other mode
+     - none yet, see below
+   * - ``c_reference_cleared``
+     - an input strobe that clears the reference line and window of a
+       neighbour whose reference was present
+     - none yet, see below
+   * - ``c_write_meets_update``
+     - a tap write at an edge at which an update of the same neighbour is
+       applied
+     - ``xtc_tap_write``
+   * - ``c_write_meets_clear``
+     - a tap write during the neighbour's settling hold
+     - none, hit only by the unit tests ``clear_write`` and ``model``
+   * - ``c_xtc_ctrl_owned`` (``nrc_rdc4``)
+     - a write of ``XTC_CTRL`` in a beam window that ends with PSLVERR while
+       the core is out of reset
+     - ``xtc_regs4``, ``xtc_calibrate``
+
+No top-level test stops a running neighbour, changes its mode or drops its
+reference, so ``c_neighbour_stopped``, ``c_neighbour_other_mode`` and
+``c_reference_cleared`` are hit only by the unit tests ``neighbours`` and
+``model`` of ``dv/unit/xtc``. The top-level tests of a neighbour's dropout, a
+neighbour disabled and enabled again, and a mode change are meant to reach
+them. No top-level test writes a tap while a neighbour swaps. With these
+points ``make coverage`` counts 34 cover points.
+
 Gaps
 ----
 

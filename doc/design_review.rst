@@ -321,8 +321,8 @@ current release is given in the known-issues list where the test is missing or f
      - Main delay S = 8 + (T - 1)/2 strobes, both streams indexed by the beam's strobe count,
        detection latency 82 strobes at T = 5.
      - ``top4/xtc_skew`` (fields of -8, 0 and +8 with fractional channel skews), ``xtc`` unit
-       tests, ``top4/regs4`` (``BUILD.detect_latency`` 82); the skew that the fields reach is
-       offset by the post-equalizer's centre tap (known issues)
+       tests, ``top4/regs4`` (``BUILD.detect_latency`` 82). The reference line also takes up
+       the 5 strobes of the post-equalizer's centre tap, so a field of 0 means no skew.
    * - XTC-03
      - Adapt set with subtract clear: the error no longer depends on the taps, each strobe
        adds a constant, and only leakage stops them.
@@ -336,8 +336,8 @@ current release is given in the known-issues list where the test is missing or f
      - medium
      - A neighbour's bank swap clears its taps, which stay zero and frozen until its settling
        span ends. The sequencer turns the cancellers on only after the last beam's sweep.
-     - ``top4/xtc_neighbour_swap``, ``top4/xtc_regs4``, ``calseq`` unit tests,
-       ``top4/xtc_calibrate`` (fails, see the known issues)
+     - ``top4/xtc_neighbour_swap``, ``top4/xtc_neighbour_mode``, ``top4/xtc_regs4``,
+       ``calseq`` unit tests, ``top4/xtc_calibrate``
    * - XTC-05
      - Whole windows per FIFO entry needed about 4,700 bits in the post-equalizer and 3,900 in
        the canceller, past the 4,096-bit limit for flops, and the unit at about 50,000 cells
@@ -345,8 +345,10 @@ current release is given in the known-issues list where the test is missing or f
      - low
      - The stores keep one sample per strobe in a delay line and read windows as consecutive
        entries. The canceller is laid out at a reduced size.
-     - ``make synth SYN_TOP=nrc_rdc4`` and ``make pnr UNIT=nrc_xtc`` (not yet run on the
-       design with the canceller, see the known issues)
+     - ``make synth SYN_TOP=nrc_rdc4`` (1,162,731 cells, +203.3 ps at the slow corner, the
+       canceller's largest store about 1,000 bits), ``make pnr UNIT=nrc_xtc
+       UNIT_PARAMS="TAPS 3" UNIT_LIST=rtl/nrc_rdc4.f`` (45,522 cells, WC setup +196.3 ps, BC
+       hold +21.8 ps, no DRC violation)
    * - XTC-06
      - Under crosstalk more than a third of the phase errors lie outside ``ph_lock_thr``, so
        the +1/-2 counter of an inner beam at 15 to 16 dB never reaches ``TRACK``, and a loop
@@ -366,9 +368,10 @@ current release is given in the known-issues list where the test is missing or f
      - high
      - The exit only chooses the gains. A reacquisition span also opens when a short average
        of the LMS error magnitude reaches ``TIM_TRACK.reacq_level``.
-     - ``top/lock_loss_*`` and ``top4/lock_loss_*``, ``model/test_beam``; on the crosstalk
-       channel at 15 to 21 dB no level separates a locked beam from a mistimed one (known
-       issues)
+     - ``top/lock_loss_*`` and ``top4/lock_loss_*``, ``model/test_beam``. On the crosstalk
+       channel at 26 dB a level of 32 written after the canceller has converged passes
+       ``top4/lock_loss_jump4``, and ``top4/lock_loss_step4`` fails (known issues). At 15 to
+       16 dB no level separates a locked beam from a mistimed one
    * - XTC-08
      - The span closed when phase lock returned, while the stream could still be a bit off
        until the next sync mark, so up to a frame of bits went out wrong and unerased.

@@ -4,8 +4,9 @@ Formal proofs
 The SymbiYosys proofs cover the properties that simulation reaches least
 easily: ordering and count of the detector output, the metric bound of the
 Viterbi detector, the loop holds, progress of the output buffer and the APB
-crossing, the reset rules of the APB crossing, and the pass-through, latency
-and tap rules of the crosstalk canceller. Each proof lives in its own
+crossing, the reset rules of the APB crossing, the pass-through, latency
+and tap rules of the crosstalk canceller, and the hold and detection latency
+of a beam of ``nrc_rdc4`` through the canceller. Each proof lives in its own
 folder under ``dv/formal`` and holds a ``.sby`` file and a wrapper module. The
 wrapper instantiates the unit, constrains its inputs with ``assume`` statements
 taken from the input rules of the unit specification, and states the property
@@ -158,7 +159,9 @@ Properties
        input strobes earlier (S = 8 + (T - 1) / 2) with its defect flag,
        8 cycles after the input strobe that produces it, for any taps,
        references, holds and writes. This is also the safe state of the
-       canceller with adaptation left on.
+       canceller with adaptation left on. The tap and reference products are
+       cut points in this task, so it holds for any product value and the
+       adaptation logic falls outside its cone.
    * - ``xtc_rules_latency``
      - ``nrc_xtc``
      - ``eq_o.valid`` is high exactly 8 cycles after every input strobe that
@@ -190,6 +193,32 @@ Properties
      - Every tap of a neighbour is 0 in the cycle after a cycle with its
        ``settle`` in ``neighbour_q``, whatever the writes, holds and
        adaptation, so the taps stay zero over the whole settling span.
+   * - ``hold_xtc``
+     - ``nrc_posteq``, ``nrc_xtc``
+     - The two units as in a beam of ``nrc_rdc4``, with the canceller's error
+       driving the post-equalizer. After every hold cycle (defect or settle)
+       that is not the rising edge of a defect hold, a flush or the first cycle
+       after reset, every post-equalizer and canceller accumulator keeps its
+       value, whatever errors the pipelines deliver. A canceller tap is exempt
+       only at an edge with a tap write to it or its neighbour's ``settle`` in
+       ``neighbour_q``. At the rising edge of a defect hold both units load
+       the older snapshot of one common snapshot instant, which the wrapper
+       keeps by the rule of the post-equalizer document (one every 128
+       cycles, none in a defect hold, in the cycle after one or in a flush).
+       The wrapper's snapshots take the initial coefficients at a reset or
+       flush for the post-equalizer, and follow the tap write and clear rules
+       for the canceller.
+   * - ``detect_xtc``
+     - ``nrc_posteq``, ``nrc_xtc``, ``nrc_viterbi``, ``nrc_sova``
+     - The datapath of a beam of ``nrc_rdc4`` from the post-equalizer input to
+       ``bit_o``, with the detector counting the canceller's ticks. For any
+       strobe spacing, holds and flushes, ``bit_o.valid`` is high exactly 2
+       cycles after tick k + L (L = 82) for every k and at no other time. The
+       post-equalizer's pairing store is never read empty by the canceller's
+       error nor written full, the canceller's store is never read empty by a
+       tentative decision nor written full, and the re-serializer and the
+       erasure decision queue of ``nrc_sova`` are never read empty nor written
+       full.
 
 Input rules
 -----------
@@ -251,6 +280,16 @@ Reset is asserted in the first cycle of every proof.
   ``settle`` set in every cycle, and no tap write addresses the other
   neighbour. The shadow registers of the wrapper (``neighbour_q``, the
   delayed mode and ``hold_q``) follow the unit document.
+* ``hold_xtc``: every input is free in every cycle, settings, strobes,
+  neighbour lanes, tap writes and ``tentative_i`` included. The wrapper
+  reads the snapshot registers and accumulators of both units by
+  hierarchical reference, and asserts that its own snapshots match them, as
+  helpers for the induction.
+* ``detect_xtc``: as ``detect_latency``, the target and SOVA settings change
+  only in flush cycles. The post-equalizer strobes, holds, flushes, the
+  canceller and post-equalizer settings, tap writes, neighbour lanes and NCO
+  strobes of the reference path are free. The tentative decisions and the
+  error come from the detector and the canceller, as in the beam.
 
 The canceller proofs that model the output (``xtc_rules_bypass`` and both
 ``xtc_rules_inactive`` tasks) run at T = 3 (``TAPS`` = 3), a legal build of the
@@ -273,9 +312,9 @@ which is the shortest case in which an access could run twice.
 Simulation form
 ---------------
 
-Every property except those of the canceller is also written as a concurrent
-assertion in the RTL, or in a checker bound into it, so Verilator checks it in
-every unit and top-level test with assertions on.
+Every property except the pass-through and tap rules of the canceller is also
+written as a concurrent assertion in the RTL, or in a checker bound into it, so
+Verilator checks it in every unit and top-level test with assertions on.
 
 .. list-table::
    :header-rows: 1
@@ -316,10 +355,24 @@ every unit and top-level test with assertions on.
      - ``a_single_execution`` and ``a_no_execution_in_epoch`` in
        ``nrc_apb_receiver``
    * - ``xtc_rules``
-     - none yet. The unit document names ``a_output_count`` and
-       ``a_clear_holds`` for the latency and clear rules, but ``nrc_xtc``
-       does not contain them, and the pass-through and tap rules have no
-       concurrent form.
+     - ``a_output_count`` and ``a_tick_per_strobe`` for the latency rule and
+       ``clear_holds`` for the clear rule in ``nrc_xtc``. The pass-through
+       and tap rules have no concurrent form. The unit tests compare every
+       output and tap with the bit-true model instead.
+   * - ``hold_xtc``
+     - ``a_frozen_in_hold`` and ``a_restore_from_snapshot`` in ``nrc_xtc``,
+       ``frozen_in_hold`` in ``nrc_posteq``, and ``a_posteq_restored`` and
+       ``a_xtc_restored`` in ``nrc_beam_snapshot_checker``
+       (``dv/top4/nrc_beam_snapshot_checker.sv``), bound into every
+       ``nrc_beam`` of the ``nrc_rdc4`` testbench, which keeps one snapshot
+       instant for both units from the beam's hold and flush
+   * - ``detect_xtc``
+     - ``a_output_count`` and ``a_tick_per_strobe`` in ``nrc_xtc``,
+       ``bit_per_strobe``, ``constant_latency``, ``bit_ready``,
+       ``no_overflow``, ``decision_ready`` and ``decision_room`` in
+       ``nrc_sova_output``, which count ticks with L = 82 in ``nrc_rdc4``,
+       ``store_read`` and ``store_write`` in ``nrc_xtc``, and
+       ``fifo_no_underflow`` and ``fifo_no_overflow`` in ``nrc_posteq``
 
 Latency margin
 --------------
@@ -329,6 +382,16 @@ smaller ``PIPE_DEPTH``. With L = 61 the proof still passes. With L = 60 or
 less the induction fails on the re-serializer being read empty, and a base case
 of 40 cycles is too short to show a real case. The shipped L = 64 is therefore
 proved with a margin of at least three strobes.
+
+``detect_xtc`` was run on copies of its wrapper with L smaller than the 82
+strobes of ``nrc_rdc4``. With L = 81 the proof still passes. With L = 80 the
+induction fails on the erasure decision queue being read empty
+(``a_decision_ready``), and with L = 78 or less on the decision count. A bit's
+erasure decision waits for the canceller output of the strobe 63 places later
+(``GUARD_MAX``), which trails the tick by S strobes and the P cycles of the
+filter pipeline. The smallest L that passes is 63 + S + P = 81, so the margin of
+``nrc_rdc4`` is one strobe, and a change of S, P or ``GUARD_MAX`` must keep L
+above that sum.
 
 Results
 -------
@@ -411,7 +474,7 @@ times are wall-clock times under load.
      - abc pdr and smtbmc yices
      - unbounded
      - pass
-     - 253
+     - 9
    * - ``xtc_rules_latency``
      - abc pdr
      - unbounded
@@ -432,6 +495,16 @@ times are wall-clock times under load.
      - unbounded, induction 6
      - pass
      - 9
+   * - ``hold_xtc``
+     - smtbmc yices
+     - unbounded, induction 4
+     - pass
+     - 133
+   * - ``detect_xtc``
+     - smtbmc yices
+     - unbounded, induction 8
+     - pass
+     - 172
 
 ``apb_progress`` needs 32 rounds. With 12, 16, 20 and 24 rounds the solver
 finds a counterexample, the longest being an access that starts after a bus
@@ -448,13 +521,25 @@ An unbounded ``viterbi_spread`` by induction over the whole ACS, alone or in
 lockstep with the reference, did not end within 15 minutes with yices, and
 ``abc pdr`` did not end either. The one-step form per state ends in seconds.
 
-The canceller times are from ``make formal FORMAL_PROOFS=xtc_rules
+The times of ``hold_xtc`` and ``detect_xtc`` are from ``make formal
+FORMAL_PROOFS="hold_xtc detect_xtc xtc_rules hold_posteq detect_latency"
+FORMAL_JOBS=4`` on a host with a load average of about 35 on 8 cores. Alone
+on the same host they took 38 and 44 seconds. Both are shorter than
+``apb_progress``, which sets the wall time of the target.
+Without its cut points ``xtc_rules_bypass`` took 495 seconds in that run, and
+with the reference line lengthened to 21 entries it passed the 900-second time-out
+in a ``.ci/run`` beside the mutants. With the products cut it passes in 9 seconds,
+and fails as it should on a copy whose adder leaves ignore ``subtract``. ``abc pdr`` on the ``detect_xtc`` wrapper without its helper assertions
+had proved 2 of its 10 properties when it reached 900 seconds, so the proof
+runs by induction with the helpers.
+
+The other canceller times are from ``make formal FORMAL_PROOFS=xtc_rules
 FORMAL_JOBS=3`` beside other jobs. The first runs of ``xtc_rules_bypass`` and the inactive
 tasks failed: the adder tree loaded its unused leaves only under reset, so the front end
 tied them to x and the solver gave three pair sums any value (at T = 5, eleven strobes
 of y = 0 after reset gave -79 instead of 0). The unused leaves are now written with zero
-on every strobe, and ``xtc_rules_bypass`` passes by ``abc pdr`` in 253 seconds beside
-other jobs. The output proofs run both engines, because the delay lines and windows can
+on every strobe, and ``xtc_rules_bypass`` then passed by ``abc pdr`` in 253 seconds
+beside other jobs, before its products were cut. The output proofs run both engines, because the delay lines and windows can
 keep a stale value for any number of cycles without a strobe, which defeats induction.
 The inactive tasks, ``xtc_rules_inactive0`` and ``xtc_rules_inactive1``, pass the base case
 of 24 steps, but ``abc pdr`` did not end within five minutes after the fix either, so
@@ -533,4 +618,43 @@ unbounded runs did not end within five minutes.
      - the clear by ``settle`` not allowed, on the copy with the undefined
        bits read as zero
      - ``a_inactive_taps`` fails at step 3
+
+``hold_xtc`` was run on copies with one change each to the canceller. The
+base case of 4 steps reaches neither a snapshot nor an update, so each change
+shows up in the induction step, and ``make formal`` reports the proof as
+undecided.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 52
+
+   * - change to ``nrc_xtc``
+     - result
+   * - snapshot taken in the cycle after a defect hold ends
+     - ``a_shadows`` fails in the induction step
+   * - ``hold_i.settle`` left out of ``freeze``
+     - ``a_xtc_frozen`` fails in the induction step
+   * - restore from the newer snapshot
+     - ``a_xtc_restored`` fails in the induction step
+
+On a copy whose post-equalizer restores the newer snapshot, the bound checker
+``nrc_beam_snapshot_checker`` fails ``top4/xtc_subtract_on`` with
+``a_posteq_restored`` on beam 3, while ``top4/xtc_regs4`` still passes.
+
+``detect_xtc`` was run on copies with one change each. Its helper assertions
+relate the counts of every store and pipeline to the ticks, so a change shows
+up in the induction step of 8 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 52
+
+   * - change
+     - result
+   * - ``tick_o`` only for input strobes that produce an output
+     - ``a_main_only`` and ``a_strobes_counted`` fail in the induction step
+   * - ``POSTEQ_STORE_DEPTH_XTC`` of 16
+     - ``a_posteq_count`` fails in the induction step
+   * - L = 80 in the wrapper and the soft-output unit
+     - ``a_decision_ready`` fails in the induction step
 

@@ -1039,8 +1039,10 @@ lower neighbour and beam 3 no upper one. The taps of a missing neighbour are
 unmapped, and its skew field and status bits are reserved. ``XTC_CTRL`` holds
 the subtraction and adaptation enables and the step and leakage shifts of the
 canceller, in the format of ``LMS``. A skew field is used clamped to -8 to +8.
-A positive skew means that the neighbour reads a place on its track that many
-bits after beam *b* picks up its crosstalk. ``present_lower`` and
+A skew of 0 lines the neighbour up with the bit that the beam detects from the
+same post-equalized sample, and a positive skew means that the neighbour reads
+a place on its track that many bits after beam *b* picks up its crosstalk.
+``present_lower`` and
 ``present_upper`` are set when the reference of the beam's last strobe came
 from an active neighbour, and ``clear_lower`` and ``clear_upper`` while a swap
 of that neighbour holds its taps at zero. The use of every field is defined in
@@ -1217,7 +1219,9 @@ Quality monitor (0x140 to 0x17F)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The quality monitor is controlled and read through these registers. Offsets in
-the range that are not listed are unmapped.
+the range that are not listed are unmapped. The histogram counts the samples
+at the detector input of the selected beam. In ``nrc_rdc4`` these are the
+canceller outputs, so the levels show what is left after cancellation.
 
 .. list-table::
    :header-rows: 1

@@ -25,13 +25,15 @@ Failing tests
        flag is still low. The bit-true replay agrees.
    * - ``top4/xtalk_acq_4x_plus2_15db``
      - A head of four beams at 4x, +2 % and 15 dB with each neighbour at -16 dB and no
-       canceller, under the calibration sequencer with the crosstalk settings of the timing
-       unit. Frequency lock comes at bits 455 to 828 and ``TRACK`` only at bits 1,253 to
-       1,927, so the phase step fails all four beams at bit 904. Beam 0 takes its first
-       frame at bit 3,612, and beams 0, 2 and 3 slip inside a frame. Beam 2 enters
-       ``TRACK`` at about bit 1,572, falls one bit behind its source at about bit 2,050 and
-       three bits by bit 2,435 without leaving ``TRACK``, as a loop locked on a wrong
-       frequency would. The bit-true replay agrees.
+       canceller, under the calibration sequencer with the crosstalk settings of the
+       testbench (both thresholds 160, ceiling 127, ``fd_grid_thr`` 144, ``TRACK`` shifts 6
+       and 14, ``fd_win_shift`` at its reset value 6). Frequency lock comes at bits 455 to
+       828 and ``TRACK`` at bits 1,627 to 2,935 on beams 0 to 2 and never on beam 3, so the
+       phase step fails all four beams at bit 904. The first frames of beams 0 and 1 come at
+       bits 3,612 and 3,664, and beams 1 and 2 carry 167 of 936 and 1,249 of 2,694 bit
+       errors. With ``fd_win_shift`` 7 the sequencer fails all four beams at bit 857 in
+       ``top4/xtalk_acq_8x_minus2_26db`` as well, which passes with 6, so the testbench
+       leaves it at 6. The bit-true replay agrees.
    * - ``top/lock_loss_step_4x``, ``top/lock_loss_step_8x``
      - A bit-rate step of 1.5 % at bit 6,000 on ``nrc_rdc1`` at 26 dB, with
        ``TIM_TRACK.reacq_level`` 40 and ``SOVA.guard_pre`` 63, leaves 26 unerased errors at
@@ -40,34 +42,30 @@ Failing tests
        back to them. ``TRACK`` is left 466 and 147 bits after the loss, inside the stated
        span, and the stream realigns at the next mark. The same test on channel seed 11 at
        8x, and the half-bit jumps at 4x and 8x, pass. The bit-true replay agrees.
-   * - ``top4/lock_loss_jump4``, ``top4/lock_loss_step4``
-     - The same events on beam 1 of ``nrc_rdc4`` with each neighbour at -16 dB, the
-       canceller on and the crosstalk lock settings of the timing unit, which leave
-       ``reacq_level`` at 0 because no level separates a locked beam from a mistimed one on
-       this channel. The half-bit jump leaves 11 unerased errors at bits 22,012 to 22,190
-       and ``TRACK`` is left 456 bits after it. The step leaves 5,710 unerased errors at
-       bits 22,042 to 33,304, ``TRACK`` is left only 11,312 bits after it, and the stream does
-       not realign on the mark grid after the relock. The bit-true replay agrees.
+   * - ``top4/lock_loss_step4``
+     - A bit-rate step of -1.5 % at bit 22,000 on beam 1 of ``nrc_rdc4`` with each
+       neighbour at -16 dB, the canceller on and the crosstalk settings of the testbench,
+       with ``reacq_level`` 32 written at bit 16,000 and ``SOVA.guard_pre`` 63. The level
+       opens the span in time, but 29 errors at bits 30,720 to 31,776 leave unerased.
+       ``TRACK`` is left at bit 29,054, inside the stated span of 9,144 bits. Phase lock
+       is declared again at about bit 30,300 while the bits are still mistimed, and it is
+       lost again at about bit 34,700. In that stretch the framer realigns at every mark,
+       each realignment ends the span, and the restarted error average takes up to 160
+       bits to reach the level again. The stream realigns at the mark at bit 36,229. On
+       channel seed 2 the test leaves 8 unerased errors, 4 of them before the average
+       reaches the level. The bit-true replay agrees.
    * - ``top4/xtc_converge``
-     - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB. The
-       inner beams do not hold ``TRACK`` on the uncancelled signal, find no sync mark, and
-       the taps that need a phase-locked neighbour stay at zero. The stream, the codes and
-       the tap reads agree with the bit-true model. It still fails with the crosstalk lock
-       settings of the timing unit, which the test now sets.
-   * - ``top4/xtc_calibrate``
-     - Calibration with acquisition and a one-point sweep on ``nrc_rdc4`` with the
-       cancellers. The post-equalizer taps of beam 0 leave the bit-true model around its
-       sweep swap (the bank it already runs, same cutoff code). ``POSTEQ_COEF[4]`` reads
-       0xfc91 in cycle 8,503 where the model has 0xfc82, while every read up to cycle 8,431
-       agrees. Later LLRs differ by 1 on every beam after its own sweep swap, and 23 of 30
-       canceller tap reads by 1 to 3 LSB. Bits and codes agree. Whether the RTL or the model
-       departs from the specification is not known.
+     - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with
+       the crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times,
+       and 4 of its frames and 2 of beam 1 do not match their source. The stream, the codes
+       and the tap reads agree with the bit-true model.
    * - ``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``
-     - With ``ph_lock_thr`` at 170, the largest value the timing unit allows, an unlocked
-       loop passes 66.4 % of its errors, so the counter hardly falls. On a 30 dB channel
-       whose signal is replaced by noise at bit 9,000, the floating-point loop left
-       ``TRACK`` after 566 used crossings and entered it again 274 bits later.
-
+     - With ``ph_lock_thr`` and ``ph_exit_thr`` at 160, white noise passes 64.2 % of its
+       errors, so the counter falls only slowly and its spread takes it to 31. On a 30 dB channel whose signal is replaced by noise at bit 8,999,
+       the floating-point loop left ``TRACK`` at bit 9,975 and entered it again at bit
+       11,957 and eight more times by bit 30,000. A test on the sum of the newest 2, 4 or 8
+       errors, studied in the floating-point loop, passes noise more often, not less
+       (*NCO, interpolator and timing loop*, section Lock under crosstalk).
 
 Targets missed or not measured
 ------------------------------
@@ -87,18 +85,21 @@ Targets missed or not measured
    * - dropout recovery, 95 % of 200 seeded dropouts within 100 bits with no slip
      - Met: ``make campaign`` recovered 199 of 200 seeded dropouts (99.5 %) at 4x and 197
        of 200 (98.5 %) at 8x (``CAMPAIGN_MODE=8x``) within 100 bits with no slip at 26 dB and
-       offsets across +-2 %. The miss at both ratios is seed 1013 (bit 13,491, 3,767 bits,
+       offsets across +-2 %, on the current design and in the release 1.0 run alike, with the
+       same misses. The miss at both ratios is seed 1013 (bit 13,491, 3,767 bits,
        -1.99 %, offset code). At 8x seed 1024 also misses twice (bit 7,465, 2,621 bits,
        errors in the span, and bit 38,311, 3,284 bits, offset code, both at -1.13 %).
    * - acquisition, lock and first sync within 3,000 bits from a +-2 % offset
-     - Met: ``make acquire`` finds the worst first sync at bit 2,489 over 20 seeds at each of
-       +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x and 40 beams on ``nrc_rdc4`` under the
-       calibration sequencer, and no beam fails a step. At 20 dB the ``acq20_*`` tests, which
-       load a bank designed for the channel, reached phase lock at bits 443 to 716 in 20 runs
-       at 4x and 8x and +-2 % (the suite seed of each test and seeds 2 to 5) and took the
-       first mark at bit 960 in every run. Copies of their cases at 23 dB gave phase lock
-       at bits 430 to 482 in 12 runs (seeds 1 to 3). With the pass-through bank the loop
-       does not lock at 8x and 20 dB (see acquisition with the pass-through bank).
+     - Met: on the current design ``make acquire`` finds the worst first sync at bit 2,489
+       over 20 seeds at each of +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x, and at bit 2,027
+       over 40 beams at each offset on ``nrc_rdc4`` under the calibration sequencer, and no
+       beam fails a step. The release 1.0 run gave bit 2,489 as the worst of the same cases.
+       At 20 dB the ``acq20_*`` tests, which load a bank designed for the channel, reached
+       phase lock at bits 443 to 716 in 20 runs at 4x and 8x and +-2 % (the suite seed of
+       each test and seeds 2 to 5) and took the first mark at bit 960 in every run. Copies
+       of their cases at 23 dB gave phase lock at bits 430 to 482 in 12 runs (seeds 1 to 3).
+       With the pass-through bank the loop does not lock at 8x and 20 dB (see acquisition
+       with the pass-through bank).
    * - 600 MHz on ASAP7 after routing
      - Routed with no router DRC violation and no negative setup or hold slack at WC and BC
        for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,
@@ -131,43 +132,59 @@ Targets missed or not measured
      - ``nrc_rdc1`` synthesizes to 253,603 cells (``make synth``), against the plan's estimate
        of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
        post-equalizer (about 48,000) dominate, shares measured on an earlier design.
-       ``make synth SYN_TOP=nrc_rdc4`` gave 906,680 cells (861,516 in the four beams, 44,452
-       in the shared units) and worst slack +196.5 ps at the slow corner, after 77 minutes
-       beside running layouts, on the design before the reacquisition and fade flags, the
-       no-signal level register, the beam enable reset and the registered preset read. It was
-       not rerun on the current design.
+       ``make synth SYN_TOP=nrc_rdc4`` with a canceller in every beam gives 1,162,731 cells
+       and worst slack +203.3 ps at the slow corner.
    * - crosstalk canceller (later work), inner beam of ``nrc_rdc4`` at BER 1e-3 within 0.5 dB
        of the channel without crosstalk, each neighbour at -16 dB and skews within +-8 bits,
        taps converged from zero within 20,000 bits
      - Missed in the floating-point receiver on each beam's own timing loop with the
        crosstalk lock settings (``make xtalk XTALK_JOBS=3``, about 203,800 counted bits per
-       point, T = 5): the inner beam with the canceller crosses 1e-3 at 16.07 dB against
-       15.17 dB without crosstalk (+0.90 dB). That crossing is uncertain, because the inner
-       beam lost the bit grid for the whole 15 dB point and its BER at 18 to 20 dB is above
-       that at 17 dB through slips. Taps converge in 4,000 to 16,000 bits where the grid
-       holds. The outer beams do not reach 1e-3 in 15 to 21 dB (best 1.03e-3, beam 3 at
-       21 dB). The RTL figure is not measured, because the beams of ``nrc_rdc4`` do not
-       hold lock on this channel (``top4/xtc_converge``). The crosstalk-free timing
+       point, T = 5). The inner beam with the canceller crosses 1e-3 at 16.76 dB, against
+       15.17 dB without crosstalk (+1.59 dB). Its points at 15 to 17 dB slip 3 to 8 times.
+       At 18 dB it has no slip and no exit but a BER of 1.43e-3, above the 5.7e-4 at
+       17 dB, which was not explained. The best value, with the earlier lock settings, was
+       16.07 dB (+0.90 dB). The inner beam's taps settle by bits 5,000 to 12,000 at 16 to
+       21 dB and only at bit 202,000 at 15 dB. Beam 0 settles by bit 4,000, and beam 3 does
+       not settle by the criterion at 15 to 20 dB. The outer beams do
+       not reach 1e-3 in 15 to 21 dB (best 1.35e-3, beam 0 at 21 dB). The bit-true RTL on the
+       same channel (``make xtalk-rtl XTALK_JOBS=4``) gives the best value: beam 2 crosses at
+       15.91 dB (+0.74 dB) and beam 1 at 16.15 dB (+0.98 dB). Its inner-beam taps settle by
+       bits 6,040 to 8,020 where no slip follows, by bit 25,030 on beam 2 at 17 dB, and only
+       after the last slip at 15, 16 and 19 dB (up to bit 192,040). The crosstalk-free timing
        diagnostic (``xtalk.py --oracle``) was not rerun.
+   * - bit-true RTL of ``nrc_rdc4`` within 0.3 dB of the floating-point receiver with the
+       canceller, inner beams, each neighbour at -16 dB
+     - Missed on beam 2 in the RTL's favour (``make xtalk-rtl XTALK_JOBS=4``, crosstalk
+       settings of the timing unit). Beam 2 crosses 1e-3 at 15.91 dB against 16.48 dB
+       (-0.57 dB), because the floating-point loop slipped 18 times at 16 dB. Beam 1 meets
+       it (16.15 dB against 16.16 dB). With the canceller the RTL slipped 103 times and left
+       ``TRACK`` 24 times over the 28 beam points, most of them at 15 dB and on the outer
+       beams. The first run of this target, before the skew fields reached every neighbour
+       of the channel, missed by +2.10 dB on beam 1.
    * - no slip and no exit from ``TRACK`` under crosstalk, 15 to 21 dB, 2x10^5 bits per
        point, canceller off and on
-     - Missed (``make xtalk``): 270 slips and 92 exits from ``TRACK`` over the 42 crosstalk
-       points with the settings of the timing unit (entry and exit thresholds 170, ceiling
-       63, off-grid threshold 160, ``TRACK`` shifts 6 and 14). Exit settings of 160 with a
-       ceiling of 255 gave 45 slips and 61 exits on the 21 points without the canceller,
-       against 125 and 46. On the bit-true loop of the inner beam with the reset settings
-       the loop left ``TRACK`` 9 times and slipped 12 times in 6x10^4 bits at 21 dB, and
-       never reached ``TRACK`` at 15 and 16 dB. These runs predate the entry into ``TRACK``
-       at the counter's ceiling, which is not measured on this channel.
+     - Missed (``make xtalk XTALK_JOBS=3``). With the settings of *NCO, interpolator and
+       timing loop*, section Lock under crosstalk (both thresholds 160, ceiling 127,
+       ``fd_win_shift`` 7, ``fd_grid_thr`` 144, ``TRACK`` shifts 6 and 14) the 42 crosstalk points gave 114 slips and 42 exits from ``TRACK``. Slips
+       and exits come at 15 to 17 dB on every beam, and on beam 3 also at 18, 20 and 21 dB.
+       The best value before was 270 slips and 92 exits. In the floating-point loop
+       alone most exits follow an entry into ``TRACK`` on a frequency a few tenths of a
+       percent off, soon after ``PULL_IN``. A lock test on the sum of the newest 2 to 8
+       errors made this worse in the floating-point loop, because it passes the errors of
+       unlocked loops as often as those of locked ones.
    * - erasure of a real loss of lock under crosstalk (no unerased error between the loss
        and the end of the span)
-     - Missed on the crosstalk channel. The short average of the LMS error of a locked beam
-       reaches 42 (inner beam with the canceller, 16 dB) to 60 (outer beam, 15 dB) in the
-       units of ``reacq_level``, while a half-bit phase jump lifts it only to 43 or 44, so
-       no level opens a span on a loss of lock without opening spans on a locked beam, and
-       the settings leave the test off. Bits between a loss of lock and the slow exit from
-       ``TRACK`` then leave unerased (``top4/lock_loss_jump4``, ``top4/lock_loss_step4``).
-       On ``nrc_rdc1`` at 26 dB the level works for the half-bit jumps but opens the span
+     - Missed on the crosstalk channel. At 26 dB, once the canceller has converged, the
+       short error average of beam 1 stays at 26.5 or less in the units of
+       ``reacq_level`` while locked, and reaches 49.5 after a half-bit jump and 36.75 to
+       51.5 in every 256-bit window after a bit-rate step, so a level of 32 written after
+       convergence separates them (*Beam datapath*, section Reacquisition flag).
+       ``top4/lock_loss_jump4`` passes with it. ``top4/lock_loss_step4`` still leaves 29
+       unerased errors, because phase lock is declared again while the bits are still
+       mistimed and the span ends at each realigned mark. At low SNR no level fits,
+       because a locked beam reaches 42 (inner beam with the canceller, 16 dB) to 60 (outer
+       beam, 15 dB) while a half-bit phase jump lifts the average only to 43 or 44. On
+       ``nrc_rdc1`` at 26 dB the level works for the half-bit jumps but opens the span
        late after a bit-rate step (``top/lock_loss_step_4x``, ``top/lock_loss_step_8x``).
    * - acquisition of ``nrc_rdc4`` under crosstalk, every beam in ``TRACK`` and at its first
        sync within 3,000 bits from +-2 % at 4x and 8x, 15 and 26 dB
@@ -175,19 +192,11 @@ Targets missed or not measured
        beams failed by the sequencer's phase budget). At 15 dB the beams also reach
        ``TRACK`` only at bits 978 to 1,266 without crosstalk. ``top4/xtalk_acq_8x_minus2_26db``
        passes on its suite seed, and fails on channel seeds 2 and 4. The grid of eight cases
-       of ``make acquire`` failed on every case with one seed on the design before this
-       change, and its 20 seeds were not run.
-   * - first-release figures after the lock and span changes
-     - ``make acquire``, ``make campaign`` at 4x and 8x and ``make accuracy`` were not rerun
-       on the design with the new lock fields and span end. At the reset values the loop is
-       unchanged cycle for cycle (the timing unit's stimulus and expected outputs of every
-       test came out byte-identical, and every top-level replay agrees), and the span end
-       only lengthens erasures, which those figures do not count. The timing-latency and
-       fade tests ran in ``make test``.
-   * - ``make synth SYN_TOP=nrc_rdc4`` and ``make pnr UNIT=nrc_xtc`` with the canceller
-     - Not run. ``nrc_rdc4`` with a canceller in every beam has not been synthesized, so its
-       size and slack and the rule that no array over 4,096 bits stays in flops (review row
-       XTC-05) are not measured, and the canceller has no layout.
+       of ``make acquire`` with 20 seeds each gives the best figure, on the design before the
+       canceller's reference line took in the post-equalizer centre tap: 391 of 640 beams reached ``TRACK`` and their first frame within 3,000 bits, 122 of
+       320 at 15 dB (28 never reached ``TRACK`` and 73 took no frame) and 269 of 320 at
+       26 dB. One run of 160 passed every check (8x, -2 %, 26 dB), and in 155 the
+       sequencer reported failed beams. The bit-true replay agreed in every run.
 
 Features not built
 ------------------
@@ -210,7 +219,7 @@ unit tests and at the top level. The model and the tests cover ``XTC_TAPS`` = 5 
 Restores under own defect holds, a neighbour leaving, changing mode and rejoining, its lock,
 defect flags and swaps, flushes under traffic, own settling holds and tap writes that meet
 updates are checked. At the top level the bit-true replay of ``nrc_rdc4`` covers the canceller
-through the core model. The RTL figures of the canceller are not measured yet.
+through the core model. The RTL figures of the canceller are measured by ``make xtalk-rtl``.
 
 Review cases without an RTL test
 --------------------------------
@@ -226,20 +235,14 @@ Weaknesses
 
    * - item
      - reason
-   * - skew reach of the canceller
-     - The reference of strobe n meets the post-equalizer output of strobe n, which carries
-       the track about 5 strobes earlier through the centre tap of the post-equalizer. The
-       skew field that centres a neighbour's crosstalk is therefore minus the channel skew
-       less 5, so the fields -8 to +8 reach neighbours that read the same place 3 bits
-       before to 13 bits after the beam, not +-8 bits as review row XTC-02 asks. The
-       top-level canceller tests set their fields by that rule. The main delay or the
-       reference depth must change to centre the range.
    * - entry into ``TRACK`` under crosstalk
-     - The entry threshold of 170 that the crosstalk channel needs at 15 dB passes 66.4 % of
-       the errors of an unlocked loop, so the counter hardly falls, and a loop can enter
-       ``TRACK`` on noise or on a wrong frequency (``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``, beam 2 of
-       ``top4/xtalk_acq_4x_plus2_15db``). At 15 dB a locked loop in ``ACQUIRE`` passes at
-       most 71 %, so no allowed threshold separates the two there.
+     - The entry threshold of 160 that the crosstalk channel needs at 15 dB passes 62 to
+       64 % of the errors of an unlocked loop, so the counter hardly falls, and a loop can
+       enter ``TRACK`` on noise or on a slightly wrong frequency after ``PULL_IN``
+       (``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``). At 15 dB a
+       locked loop in ``ACQUIRE`` passes 67 %, so no threshold separates the two there.
+       A test on the sum of several errors does not separate them either, because the
+       errors of a locked loop under crosstalk spread over nearly the whole bit.
    * - length of a reacquisition span
      - A span ends only when the framer accepts a mark after the loops lock, so it lasts
        about a frame after lock returns (``top/fade_slow_plus2``: lock at bit 13,430, mark
@@ -247,9 +250,6 @@ Weaknesses
        The plan asked for a span bounded by the miss limit. A span opened by the error level
        while the framer searches or has lost sync lasts a few cycles and opens again while
        the error stays high.
-   * - quality monitor input in ``nrc_rdc4``
-     - The histogram still takes the post-equalizer's output, as its port is specified,
-       while the detector now reads the canceller's output.
    * - ``TRACK`` gains for the crosstalk channel
      - The settings of the timing unit halve the proportional gain in ``TRACK`` (shifts 6
        and 14), which removed slips of the floating-point loop in ``TRACK`` at 15.5 and

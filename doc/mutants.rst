@@ -30,6 +30,15 @@ it to the first matching token. A later draw only tops each class up to 15. It
 appends rows, never rewrites one, and never draws a line that is already in
 the table or in ``dv/mutants/removed.tsv``.
 
+Files given after the count limit a draw to their lines, and the count then
+applies to the rows of those files only. The rows m31 to m38 of the canceller
+were drawn this way, after the first 30 had run::
+
+   dv/mutants/draw.sh 4 rtl/detect/nrc_xtc.sv rtl/top/nrc_rdc4.sv
+
+``nrc_rdc4.sv`` gives no candidate, because it holds only declarations and
+port connections, so all eight rows are in ``nrc_xtc``.
+
 Operators
 ---------
 
@@ -92,8 +101,8 @@ is gone, and then moves to ``dv/mutants/removed.tsv`` with the reason.
      - the line without its indentation, before and after
    * - ``test``
      - the catching test as ``suite/label``, with the label of
-       ``dv/run_tests.py``, or ``eqy/<module>`` for a mutant proved
-       equivalent
+       ``dv/run_tests.py``, or ``eqy/<module>`` or ``miter/<module>`` for a
+       mutant proved equivalent
    * - ``waiver``
      - empty, or the reason a survivor is accepted
 
@@ -102,6 +111,11 @@ The catching test is taken from the unit's own testbench where there is one
 for the Viterbi and SOVA modules, ``outbuf``, and ``apb`` for the APB bridge,
 receiver and register banks). The other units (front end, timing loop,
 post-equalizer, framer, beam) get a top-level test from ``dv/top/tests.txt``.
+The rows of ``nrc_xtc`` get a test of ``dv/top4/tests.txt``, which replays
+every beam in the bit-true model, and the draw names ``xtc_subtract_on`` for
+them. A canceller fault that no top-level test reaches is given a test of the
+canceller's unit testbench, which compares every output of ``nrc_xtc`` with
+the bit-true canceller in every cycle.
 The draw names a default test for each file. A row whose default test fails
 on the unmutated design, or lets the mutant survive, is given another test
 that passes unmutated and fails with the mutant, and a new test is written
@@ -154,15 +168,41 @@ kill. The wall-clock limit of 900 s per test is a safeguard only.
    * - ``line gone``
      - the old text is no longer found, and the row must leave the table
    * - ``equivalent``
-     - eqy proved the mutated module equivalent to the unmutated one
+     - eqy or the sequential miter proved the mutated module equivalent to
+       the unmutated one
    * - ``timeout``, ``unclear``, ``not run``
      - no verdict, and the run fails
 
 A row whose test is ``eqy/<module>`` is not simulated. Its copy is compared
 with the unmutated RTL by eqy, with ``<module>`` as the top of both designs
-read through ``read_slang`` and the ``sat`` strategy on every partition. The
+read through ``read_slang`` from the file list of ``nrc_rdc4``, which holds
+every unit, and the ``sat`` strategy on every partition. The
 row is ``equivalent`` when eqy proves the designs equivalent, and open
 otherwise.
+
+A row whose test is ``miter/<module>`` is not simulated either. Its copy of
+the module is renamed ``<module>_mutant`` and placed beside the unmutated
+module in the harness ``dv/mutants/miter/<module>_miter.sv``, which drives
+both from the same free inputs and asserts in every cycle that every output is
+equal. The harness also asserts invariants that relate the registers of the
+two copies, so that the proof closes by induction of depth 1 (SymbiYosys,
+``smtbmc`` with bitwuzla). The row number is passed to the harness, which
+selects the invariants that the fault needs. The row is ``equivalent`` when
+the proof passes. A failed base case is reported as ``survived``. A failed
+induction step is reported as ``unclear`` and leaves the row open, because
+its trace need not start from a reachable state.
+
+The harness of ``nrc_xtc`` is built with ``TAPS = 3``, as the other proofs of
+the canceller are. It follows the input rules of the canceller proofs, reset
+in the first cycle and free inputs after it, in the following form. The reset
+input of both copies is tied off and every register starts at zero, which is
+the reset value of every reset register of ``nrc_xtc`` and ``nrc_interp``.
+This is needed because the reset multiplexer that ``async2sync`` places after
+each register hides the equality of the two copies from the solver, and the
+induction step then did not finish within ten minutes. Zero is also taken as the
+power-up value of the interpolator stages, which have no reset. The pairing
+store, a memory without reset, starts with the same free contents in both
+copies.
 
 A build error or a wall-clock time-out is never counted as a kill. Results go
 to ``build/mutants/results.tsv`` and never into the table. The run fails
@@ -363,7 +403,120 @@ killed, one is proved equivalent and two are waived, and none is open. The
 last ``make mutants`` of ``.ci/run`` in a clean clone ran all 30 rows with this
 result.
 
-The equivalent row and the waived rows:
+Canceller rows
+~~~~~~~~~~~~~~
+
+The rows m31 to m38 were run with ``dv/mutants/run.py`` on the tree of this
+table, first all against ``top4/xtc_subtract_on``, the default test of the
+draw, which passes unmutated. It killed m33 and m38. Both are also killed by
+``top4/stream4``, which runs a quarter of the bits with the canceller off, so
+that test is now in the table. The rows m32 and m36 survive
+both tests and are proved equivalent by the sequential miter described under
+Run. The other rows survived ``xtc_subtract_on`` and were given the tests
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - kind
+     - fault
+     - catching test
+     - result
+   * - m31
+     - control
+     - the delayed mode of the beam's own strobes stays at 4x
+     - ``top4/xtalk_acq_8x_minus2_26db``
+     - killed
+   * - m32
+     - control
+     - filter stage 1 loads on every strobe or full main delay
+     - ``miter/nrc_xtc``
+     - equivalent
+   * - m33
+     - control
+     - the negative first term of the error level is taken when the two
+       bits differ and dropped when both are zero
+     - ``top4/stream4``
+     - killed
+   * - m34
+     - control
+     - the first term of a five-tap level pairs the wrong decisions
+     - ``xtc/model_mu-6_leak-0_five_tap-1``
+     - killed
+   * - m35
+     - datapath
+     - skew clamp at the lower bound taken with ``<=``
+     - ``eqy/nrc_xtc``
+     - equivalent
+   * - m36
+     - datapath
+     - a neighbour leaf is all ones in place of zero with subtraction off
+     - ``miter/nrc_xtc``
+     - equivalent
+   * - m37
+     - datapath
+     - the decision history resets to all ones
+     - ``xtc/model_subtract-0_adapt-0``
+     - killed
+   * - m38
+     - datapath
+     - the final adder takes the second half of the tree twice
+     - ``top4/stream4``
+     - killed
+
+In m31 the delayed mode that the canceller compares with each neighbour's
+mode stays at its reset value of 4x. At 8x every neighbour then seems to be in
+the other mode, its references are cleared and its taps never learn, while
+every 4x test lets the row survive. ``xtalk_acq_8x_minus2_26db`` switches the cancellers on at
+the end of its calibration run at 8x, and its bit-true replay fails at beat 10
+of beam 0 (LLR 10 where the model gives 11). The row m34 changes the level
+only under a five-tap target, which no test of ``dv/top4`` sets. The row m37
+changes a reset value that ``nrc_beam`` never lets the canceller read, because
+the datapath flush that holds every beam from reset until its enable also
+clears the decision history. Both are therefore caught in the canceller's unit
+testbench, which compares each output with the bit-true canceller in every
+cycle and leaves reset without a flush. There m34 gives 20,157 mismatches and
+m37 three, in the first three errors after reset.
+
+Of the eight rows, five are killed and three are proved equivalent. A run of
+the eight rows alone with the tests of the table at that time
+(``dv/mutants/run.py --jobs 3``, beside other work on the 8-core machine)
+took 619 s, with both unmutated copies and the eqy proof of m35 (300 s). The
+rows m32 and m36, then run against ``top4/stream4`` and waived, survived it
+and were left unknown by eqy, because eqy pairs the registers of the two
+designs by name and the registers that each row changes (``term_q`` for m36,
+the filter's stage 1 for m32) differ in cycles in which they are not read.
+Both are now proved by the sequential miter, in 19 s and 21 s with
+``dv/mutants/run.py --id m32 --id m36``. The table then holds two waived rows
+(m16 and m29), which is the limit in the requirements.
+
+The invariants of the miter for the canceller rows are listed below. All
+other registers are asserted equal in the two copies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - registers
+     - invariant
+   * - m32
+     - ``filter_defect_q[1]``, ``main_sample_q[1]``, ``subtract_q[1]``,
+       ``carry_q[1]``
+     - equal while ``filter_valid_q[1]`` is set
+   * - m36
+     - ``term_q``, ``pair_sum_q``, ``quad_sum_q``, ``octet_sum_q``,
+       ``filter_sum_q``
+     - each stage either equal, or holding a sample taken with subtraction
+       off, where the unmutated stage holds only the main sample in its first
+       entry (low 14 bits zero, within 8 bits after the shift) and zero in
+       the others, and each entry of the mutated stage is lower by the
+       number of neighbour leaves it sums
+
+As a check of the harness, the killed rows m33 and m38 and the row m36 with
+the invariants of an ordinary row all fail the induction step.
+
+The equivalent rows and the waived rows:
 
 .. list-table::
    :header-rows: 1
@@ -388,3 +541,21 @@ The equivalent row and the waived rows:
        cycle ``acc_q`` takes ``coef_init`` ahead of a restore, so the reset
        value is never read.
      - waived
+   * - m32
+     - Stage 1 of the canceller's filter (``main_sample_q[1]``,
+       ``subtract_q[1]``, ``filter_defect_q[1]``, ``carry_q[1]``) loads on
+       every strobe and in every cycle with a full main delay. It is read only
+       while ``filter_valid_q[1]`` is set, which is the cycle after a load made
+       with a strobe and a full main delay, as in the design, so the extra
+       loads are never read.
+     - proved equivalent by the miter
+   * - m35
+     - The skew clamp of ``nrc_xtc`` compares the skew with the lower bound
+       using ``<=``. At the bound itself both arms give the bound.
+     - proved equivalent by eqy
+   * - m36
+     - With subtraction off, each of the ``2 * TAPS`` neighbour leaves of the
+       adder tree holds -1 in place of 0. The sum is then ``2 * TAPS`` units
+       low (at most 14) in the 14 fraction bits, and the rounding constant of 8,192 leaves every
+       output sample and every stored sample unchanged.
+     - proved equivalent by the miter

@@ -1332,17 +1332,18 @@ edge in reset is checked.
      - Four tracks at 4x, 26 dB and +0.5 %, with track rates differing by up to 0.1 %,
        each neighbour at -16 dB with skews from -8 to +3 bits and every beam's canceller
        subtracting and adapting. A channel skew of *s* bits gets the skew field
-       -round(*s*) - 5, which centres the crosstalk on the canceller window because the
-       post-equalizer output of strobe *n* carries the track at strobe *n* - 5
+       -round(*s*), which centres the crosstalk on the canceller window
        (``top4_lock_loss_jump4.json``, ``top4_lock_loss_step4.json``, 512-bit frames).
        A refused canceller write fails the test, and the run goes on uncancelled. The
-       timing loop has the settings for the crosstalk channel of *NCO, interpolator and
-       timing loop*, section Lock under crosstalk (``ph_lock_thr`` and ``ph_exit_thr``
-       170, ``ph_exit_shift`` 6, ``fd_grid_thr`` 160, ``kp_trk_shift`` 6, ``ki_trk_shift``
-       14, ``reacq_level`` 0 and ``SOVA.guard_pre`` 16). At bit 22,000, after the
+       timing loop has the settings of the ``xtalk_acq`` tests below, written by the same
+       task of the testbench, with ``reacq_level`` 0 and ``SOVA.guard_pre`` 63. At bit
+       16,000 of track 1 the firmware sequence writes ``TIM_TRACK`` again with
+       ``reacq_level`` 32. The plusargs ``+reacq_bit`` and ``+reacq_level`` override the
+       bit and the level, and ``+reacq_bit=0`` leaves the level off. The testbench prints the error average of
+       beam 1 in windows of 256 bits (``+average_window``). At bit 22,000, after the
        canceller has had 20,000 bits to converge, track 1 alone jumps by half a bit, or
        the bit rate of the whole head steps by -1.5 %, and the step case runs to bit
-       84,000 to cover its exit span of 56,448 bits. The inner beam 1 passes the lock
+       84,000, past its exit span of 9,144 bits. The inner beam 1 passes the lock
        loss checks of ``lock_loss_jump_4x``, every stream passes the frame checks, and all
        four beams are replayed bit-true
    * - ``reset_stream4``
@@ -1429,6 +1430,16 @@ edge in reset is checked.
    * - ``xtc_regs4``
      - pass
      - the runner's seed (51,556), with ``+pclk_ratio=1.3``
+   * - ``xtc_neighbour_dropout``, ``xtc_own_dropout``,
+       ``xtc_neighbour_enable``, ``xtc_neighbour_mode``, ``xtc_reset_core``,
+       ``xtc_reset_bus``, ``xtc_detect_latency_4x``, ``xtc_detect_latency_8x``
+     - pass
+     - the runner's seed, and seed 3 of every test but the two latency tests
+       and seed 7 of ``xtc_own_dropout`` and ``xtc_reset_core``, with
+       ``+pclk_ratio=1.3``. The latency was 82 strobes in every beam at 4x and
+       8x. The read at the core reset release ended with PSLVERR in each run,
+       and the defect of ``xtc_own_dropout`` rose 41 to 48 cycles after the
+       first tap write
 
 Calibration tests
 ~~~~~~~~~~~~~~~~~
@@ -1536,8 +1547,7 @@ passed seeds 1 to 3, and ``cal_sweep`` seeds 2 and 3.
 ``cal_reset_bus`` and ``cal_reset_core`` pass with the runner's seeds and seeds 3 and 7 on the
 fast build. The write or read at the core reset release ended with PSLVERR in each.
 Over the 20 seeds of ``make acquire``, ``cal_acquire`` finds every first sync by bit
-2,027, but 8 runs fail its check because one or two beams reach frequency lock after the
-640 bits of the first three steps and are reported failed (see the known issues).
+2,027, and every run passes its checks with no beam failed by the sequencer.
 
 Acquisition under crosstalk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1576,13 +1586,13 @@ settings, and ``+case_file`` replaces the channel case.
      - 6, 14
    * - ``TIM_LOCK``
      - ``ph_lock_thr``
-     - 170
+     - 160
    * - ``TIM_TRACK``
      - ``ph_exit_thr``, ``ph_exit_shift``
-     - 170, 6
+     - 160, 7
    * -
      - ``fd_grid_thr``, ``reacq_level``
-     - 160, 0
+     - 144, 0
    * - ``SOVA``
      - ``guard_pre``
      - 16
@@ -1684,6 +1694,63 @@ count), so the sequencer fails them, although some still take the first mark
 in time. At 15 dB the entry is slow without crosstalk as well. The case at
 4x, +2 % and 15 dB with ``xtalk_db`` removed reached ``TRACK`` at bits 978 to
 1,266 with the reset lock settings, and the phase step failed every beam.
+
+On the design with the ``TRACK`` ceiling loaded on entry and the grid-confirmed
+span end, before the canceller's reference line took in the post-equalizer
+centre tap, ``make acquire`` ran the eight cases with 20 seeds each (160 runs,
+80 beams per case). One run passed every check, and in 155 the sequencer reported
+failed beams. Of the 640 beams, 391 reached ``TRACK`` and their first frame
+within 3,000 bits. The bit-true replay agreed in every run.
+
+.. list-table:: 20 seeds of each crosstalk case
+   :header-rows: 1
+   :widths: 22 14 16 24 24
+
+   * - case
+     - runs passed
+     - beams within 3,000 bits
+     - ``TRACK``
+     - first frame
+   * - 4x, +2 %, 15 dB
+     - 0
+     - 36
+     - 607 to 4,438, 8 none
+     - 1,074 to 4,076, 16 none
+   * - 4x, +2 %, 26 dB
+     - 0
+     - 66
+     - 455 to 4,439
+     - 1,031 to 4,075, 1 none
+   * - 4x, -2 %, 15 dB
+     - 0
+     - 23
+     - 608 to 4,351, 10 none
+     - 1,044 to 4,057, 32 none
+   * - 4x, -2 %, 26 dB
+     - 0
+     - 66
+     - 476 to 2,621
+     - 1,036 to 3,948, 3 none
+   * - 8x, +2 %, 15 dB
+     - 0
+     - 35
+     - 627 to 3,736, 2 none
+     - 1,043 to 4,091, 5 none
+   * - 8x, +2 %, 26 dB
+     - 0
+     - 67
+     - 434 to 3,405, 1 none
+     - 1,030 to 3,906, 3 none
+   * - 8x, -2 %, 15 dB
+     - 0
+     - 28
+     - 628 to 4,508, 8 none
+     - 1,042 to 4,090, 20 none
+   * - 8x, -2 %, 26 dB
+     - 1
+     - 70
+     - 450 to 2,336
+     - 1,042 to 3,805, 1 none
 
 Beams switched under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -78,8 +78,9 @@ Connections
        the inverse of ``timing_en`` of the same cycle
    * - monitor taps
      - ``phase_error_o`` is ``nrc_timing.phase_error_o``, ``eq_sample_o`` is
-       ``nrc_posteq.eq_o`` and ``beat_o`` is ``nrc_framer.beat_o``, each of the
-       same cycle, for the quality monitor
+       the detector input (``nrc_posteq.eq_o``, or ``nrc_xtc.eq_o`` in
+       ``nrc_rdc4``) and ``beat_o`` is ``nrc_framer.beat_o``, each of the same
+       cycle, for the quality monitor
    * - DAC codes
      - ``gain_code_o`` and ``offset_code_o`` come from ``nrc_fe_ctrl`` and
        ``cutoff_code_o`` from ``nrc_preeq``, without further registers
@@ -194,6 +195,89 @@ A disable clears both front-end lock bits at the edge at which
 both front-end loops lock again. The timing lock bit is cleared by every
 datapath clear together with ``phase_lock_q``, so the clear itself starts no
 span.
+
+Error level under crosstalk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``nrc_rdc4`` the LMS error is taken after the crosstalk canceller, so the
+error average of a locked beam falls as the taps converge. The table gives
+``reacq_average_q`` of beam 1 in ``top4/lock_loss_jump4`` and
+``top4/lock_loss_step4`` (4x, 26 dB, each neighbour at -16 dB, canceller on,
+timing loop with the crosstalk settings), in units of ``reacq_level``. It was
+read by the testbench in windows of 256 bits, over the cycles in which the
+average runs.
+
+.. list-table:: Error average of beam 1, 26 dB
+   :header-rows: 1
+   :widths: 40 22 18 20
+
+   * - state
+     - bits
+     - largest value
+     - window means
+   * - acquisition, taps converging
+     - 768 to 1,791
+     - 44.75 (jump), 53.25 (step)
+     - 20.8 to 35.9
+   * - locked, taps converged
+     - 8,192 to 22,015
+     - 26.0 (jump), 26.5 (step)
+     - 15.4 to 19.5
+   * - half-bit jump at bit 22,000
+     - 22,016 to 22,271
+     - 49.5
+     - 35.4
+   * - loop settling after the jump
+     - 22,272 to 23,295
+     - 36.5
+     - 18.4 to 25.1
+   * - bit-rate step of -1.5 % at bit 22,000, until the relock
+     - 22,016 to 34,559
+     - 36.75 to 51.5 in every window
+     - 24.7 to 37.2
+   * - after the relock of the step
+     - 36,096 to 84,000
+     - 34.75, and 29.0 or less from bit 36,352
+     - 12.8 to 20.9
+
+A level of 32 separates the converged locked beam from the mistimed one at
+this SNR. After both events the average first reaches 32 in the strobes of
+bits 22,064 to 22,079, while the first wrong bits are 22,012 (jump) and
+22,042 (step), so ``SOVA.guard_pre`` must be 63. The level must be written
+only after the canceller has converged, because during acquisition the
+average of a locked beam passes 32. The setting for ``nrc_rdc4`` under
+crosstalk is therefore ``reacq_level`` 0 until the taps have converged, then
+32, with ``guard_pre`` 63. The lock loss tests write the level at bit 16,000.
+
+.. list-table:: Lock loss tests with the level written at bit 16,000
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - result
+   * - ``top4/lock_loss_jump4``
+     - Passes. No span opens from bit 16,000 to the jump. The span opens on the
+       level, and no unerased error is left up to the realigned frame. The loop
+       does not leave ``TRACK``. While the loop settles the level opens one
+       more span near bit 23,100. The test also passes on channel seeds 2
+       and 3.
+   * - ``top4/lock_loss_step4``
+     - Fails with 29 unerased errors at bits 30,720 to 31,776. ``TRACK`` is
+       left at bit 29,054. Phase lock is declared again at about bit 30,300
+       while the bits are still mistimed, and it is lost again at about bit
+       34,700. In that stretch the framer realigns at every mark and the span
+       ends there. The average restarts from zero and takes up to 160 bits
+       to reach the level again, more than ``guard_pre`` reaches back.
+       Levels of 28 and 30 leave 24 errors in the same stretch. On channel
+       seed 2 the test leaves 8 unerased errors. Four of them (bits 22,042 to
+       22,054) come before the average reaches the level, three (bits 24,584
+       to 24,586) after a span has ended near bit 24,064, and one at bit
+       28,708 after the relock.
+
+The setting was measured at 26 dB only. The timing unit document (*NCO,
+interpolator and timing loop*, section Lock under crosstalk) gives 42 for a
+locked inner beam at 16 dB and 60 for an outer beam at 15 dB, so at low SNR a
+level of 32 would open spans on a locked beam.
 
 The RTL checks the flag with concurrent assertions in ``nrc_beam``.
 

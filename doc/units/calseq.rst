@@ -227,7 +227,10 @@ every *p* with ``preset_mask[p]`` set combined with every *c* with
 ``cutoff_mask[c]`` set. When ``cutoff_mask`` is zero there is one point per
 masked preset, with the preset's own cutoff code. Beams are swept in index
 order and points in increasing number. The sequencer steps through beams and
-point numbers at one per cycle.
+point numbers at one per cycle. Because the table answers a cycle after the
+address, ``preset_index_o`` gives the preset of the point scanned in the next
+cycle during the beam scan, the point scan and the next-point state, so the
+preset's own cutoff code is on ``preset_cutoff_i`` when its point is judged.
 
 For every point of beam *b*, with ``QM_CTRL.select`` replaced by *b*:
 

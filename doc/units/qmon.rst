@@ -2,7 +2,7 @@ Quality monitor (nrc_qmon)
 ==========================
 
 The quality monitor measures one beam at a time. It takes the phase detector
-error, the post-equalized samples, the framer beats and the defect flag of
+error, the detector input samples, the framer beats and the defect flag of
 every beam, and a selector picks the beam whose taps are registered into the
 monitor. Within one measurement window it forms the zero-crossing jitter as a
 percentage of the bit period, a 64-bin histogram of the detector input, and
@@ -63,7 +63,8 @@ because a start clears every datapath state it has.
    * - ``eq_sample_i``
      - in
      - ``eq_sample_t [NUM_BEAMS]``
-     - post-equalized sample of each beam
+     - detector input of each beam, the post-equalizer output in ``nrc_rdc1``
+       and the canceller output in ``nrc_rdc4``
    * - ``beat_i``
      - in
      - ``beat_t [NUM_BEAMS]``

@@ -399,15 +399,113 @@ Lock under crosstalk
 Crosstalk from the adjacent tracks is independent of the beam's own data, so
 in lock it adds zero-mean noise to every crossing and widens the spread of the
 phase error. On the inner beam of the crosstalk channel (each neighbour at
--16 dB, skews within 8 bits either way) the bit-true loop with the reset values
-passed only 57 % (15 dB) to 70 % (21 dB) of its errors inside 1 sample while
-held in ``TRACK``. The +1/-2 counter therefore ran down. At 21 dB the loop left
-``TRACK`` 9 times and slipped 12 times in 6x10^4 bits, and at 15 and 16 dB it
-never reached ``TRACK`` and slipped 37 and 41 times under the acquisition
-gains. Most of these slips happen under the acquisition gains, after the
-counter has taken the loop out of ``TRACK``. The settings below are for this
+-16 dB, skews within 8 bits either way) the error of a loop held in ``TRACK``
+has an rms value of 1.03 sample at 15 dB and 0.90 sample at 21 dB, against
+1.15 sample for an error spread evenly over the bit. A locked loop differs
+from an unlocked one only by a weak core in its error distribution, and the
++1/-2 counter with the reset thresholds loses it. In the floating-point loop
+with the reset thresholds and ``TRACK`` gains 6 and 14, the beam at 15 dB never reached ``TRACK`` and slipped 273
+times (4x) and 188 times (8x) in 6x10^4 bits under the acquisition gains. At
+21 dB it left ``TRACK`` 13 and 6 times. The settings below are for this
 channel, and the reset values stay as they are for a channel without
 crosstalk.
+
+A test on the sum of the newest 2^k errors against 2^k times the threshold
+was also studied, and it is not built because it does not help on this
+channel. The sums of a locked loop narrow by the same factor as those of
+noise, because the errors of both spread over the whole bit. The errors of a
+loop whose phase drifts are wrapped into the bit one at a time, so a sum over
+a stretch in which the phase moves by half a bit or more cancels out. In the
+table below, every sum threshold at which a locked loop in ``ACQUIRE`` passes
+more than two thirds of its sums also passes more than two thirds of the sums
+of noise.
+
+.. list-table:: Fraction of lock tests that pass, 4x
+   :header-rows: 1
+   :widths: 30 8 8 8 8 8 8 8 8
+
+   * - errors
+     - 1, 128
+     - 1, 150
+     - 1, 160
+     - 1, 170
+     - 2, 112
+     - 4, 80
+     - 8, 48
+     - 8, 64
+   * - locked, ``TRACK``, 15 dB
+     - 0.609
+     - 0.692
+     - 0.725
+     - 0.759
+     - 0.745
+     - 0.747
+     - 0.665
+     - 0.797
+   * - locked, ``TRACK``, 21 dB
+     - 0.701
+     - 0.784
+     - 0.814
+     - 0.842
+     - 0.796
+     - 0.795
+     - 0.703
+     - 0.831
+   * - locked, ``ACQUIRE``, 15 dB
+     - 0.548
+     - 0.632
+     - 0.669
+     - 0.706
+     - 0.705
+     - 0.717
+     - 0.632
+     - 0.776
+   * - locked, ``ACQUIRE``, 21 dB
+     - 0.655
+     - 0.734
+     - 0.767
+     - 0.797
+     - 0.778
+     - 0.797
+     - 0.744
+     - 0.855
+   * - drift of 0.5 %
+     - 0.501
+     - 0.585
+     - 0.624
+     - 0.658
+     - 0.670
+     - 0.681
+     - 0.596
+     - 0.734
+   * - drift of 2 %
+     - 0.506
+     - 0.592
+     - 0.634
+     - 0.673
+     - 0.671
+     - 0.694
+     - 0.638
+     - 0.779
+   * - white noise
+     - 0.518
+     - 0.603
+     - 0.642
+     - 0.682
+     - 0.730
+     - 0.747
+     - 0.683
+     - 0.817
+
+The column heads give the number of errors summed and the threshold. At 8x every fraction lies within
+0.03 of the 4x value. The loop was locked on the crosstalk-free copy of the
+track up to bit 8,000 and then took the crosstalk, because it can pull in on a
+wrong frequency under crosstalk. The errors were counted from bit 12,000 to
+bit 60,000 with the loop held in ``TRACK`` (an exit threshold above half a
+bit) or in ``ACQUIRE`` (``ph_lock_thr`` 0), with ``TRACK`` gains 6 and 14.
+The drift rows add a steady phase ramp to the 15 dB errors held in ``TRACK``
+and wrap each error into the bit. The noise row is the loop in ``ACQUIRE`` on
+the white noise of the model test below.
 
 .. list-table:: Settings for the crosstalk channel
    :header-rows: 1
@@ -417,216 +515,194 @@ crosstalk.
      - value
      - reason
    * - ``ph_lock_thr``
-     - 170
-     - A locked loop in ``ACQUIRE`` passes 71 % (15 dB) to 80 % (21 dB) of its
-       errors and an unlocked loop 66.4 %. This is the largest value allowed,
-       and the margin at 15 dB is small.
-   * - ``ph_exit_thr``
-     - 170
-     - A locked loop in ``TRACK`` passes 72 % (15 dB) to 84 % (21 dB) and an
-       unlocked loop 66.4 %. Measured while ``TRACK`` was still entered with
-       the counter at 31: with 160 the loop left ``TRACK`` within 1,000 bits of
-       entry at 17 and 21 dB, while it settled from the acquisition gains.
-   * - ``ph_exit_shift``
-     - 6
-     - C = 63. After a loss of lock the counter falls on average by only
-       0.008 per crossing, so the loop leaves ``TRACK`` through the spread of
-       the walk (566 used crossings in the noise case of the floating-point
-       receiver), and the stated span, 16,000 used crossings, is far longer.
-   * - ``fd_grid_thr``
      - 160
-     - 87 % to 93 % of the pull-in windows are clean under crosstalk, against
-       60 % to 70 % at 128, so four clean windows in a row come soon. The
-       count test still rejects wide-band noise.
+     - A locked loop in ``ACQUIRE`` passes 0.669 (15 dB) to 0.767 (21 dB)
+       and noise 0.642. At 150 the beam at 15 dB passes 0.632 and never
+       enters ``TRACK``.
+   * - ``ph_exit_thr``
+     - 160
+     - A locked loop in ``TRACK`` passes 0.725 to 0.814 and an unlocked one
+       0.62 to 0.64, so the counter rises in lock and falls after a loss.
+   * - ``ph_exit_shift``
+     - 7
+     - C = 127. No settled loop left ``TRACK``. With 6 the 8x beam at 15 dB
+       left ``TRACK`` once at bit 28,956, long after it had settled, and with
+       5 settled loops left it at 15 and 16 dB in both modes.
+   * - ``fd_win_shift``
+     - 6 under the calibration sequencer, 7 otherwise
+     - Windows of 128 bits average the crosstalk on the residuals, so
+       ``PULL_IN`` ends nearer the bit rate. The figures of ``make xtalk`` and
+       ``make xtalk-rtl`` use 7. The sequencer's acquisition needs the reset
+       value 6, because with 7 frequency lock comes too late for its phase
+       step and it fails every beam at bit 857 (``top4/xtalk_acq_8x_minus2_26db``
+       at 8x, -2 % and 26 dB).
+   * - ``fd_grid_thr``
+     - 144
+     - With ``fd_win_shift`` 7 every point reached ``TRACK`` by bit 2,418.
+       With windows of 64 bits a value of 160 pulled in on a wrong
+       frequency at 4x, 19 and 21 dB, and 128 reached ``TRACK`` only at bit
+       7,380 at 4x, 15 dB.
    * - ``kp_trk_shift``, ``ki_trk_shift``
      - 6, 14
-     - With the reset gains the floating-point loop slipped while in
-       ``TRACK`` at 15.5 and 16 dB. Half the proportional gain with the same
-       damping removed those slips in 1.2x10^5 bits.
+     - Half the proportional gain of the reset value with the same damping.
+       With ``ki_trk_shift`` 13 the loop slipped in ``TRACK`` at 15 to 17 dB.
    * - ``reacq_level``
-     - 0
-     - No level fits the field. The short error average of a locked loop
-       reaches 42 (inner beam with the canceller, 16 dB) and 60 (outer beam
-       with the canceller, 15 dB), while a half-bit phase jump without
-       crosstalk lifts it to only 43 or 44. Until the loop leaves ``TRACK``
-       nothing then erases the bits of a real loss of lock on this channel.
+     - 0, then 32
+     - 0 until the canceller has converged, then 32 at 26 dB (see *Beam
+       datapath*, section Reacquisition flag). At low SNR no level fits the
+       field. The short error average of a locked loop reaches 42 (inner
+       beam with the canceller, 16 dB) and 60 (outer beam with the
+       canceller, 15 dB), while a half-bit phase jump without crosstalk
+       lifts it to only 43 or 44. Until the loop leaves ``TRACK`` nothing
+       then erases the bits of a real loss of lock on this channel.
    * - ``SOVA.guard_pre``
-     - 16
-     - The reset value, because no span opens on the error level. A beam
-       that sets ``reacq_level`` needs 63, because the average reaches 40 only
-       40 to 50 strobes after a half-bit jump.
+     - 16, then 63
+     - The reset value while ``reacq_level`` is 0, and 63 with the level
+       set. The average of the inner beam at 26 dB reached 32 between 52
+       and 67 bits after the first wrong bit of a half-bit jump.
 
-The fractions were measured on the bit-true loop of the inner beam over
-6x10^4 bits per point. Each state was held for the measurement: ``TRACK``
-with both thresholds at 170, ``ACQUIRE`` with ``fd_en`` low and a threshold
-that is never met, and ``PULL_IN`` with ``ph_lock_thr`` at 0, which made
-every window fail the off-grid test of the reset design. The loop held in
-``ACQUIRE`` under crosstalk slipped about 37 times per point, so its fractions
-include those slips. An unlocked loop passes ``thr/256`` of its errors.
+The floating-point loop of the inner beam gave the following with these
+settings over 6x10^4 bits per point. Slips are counted from bit 6,000, as in
+the error count of ``make xtalk``.
 
-.. list-table:: Fraction of errors or windows that pass, at each threshold
+.. list-table:: Floating-point loop of the inner beam with the crosstalk settings
    :header-rows: 1
-   :widths: 34 9 9 9 9 9 9 12
 
-   * - measured
-     - crosstalk
+   * - mode
      - SNR (dB)
-     - 128
-     - 144
-     - 160
-     - 170
-     - count
-   * - phase error in ``TRACK``
-     - no
+     - first ``TRACK`` (bit)
+     - exits from ``TRACK``
+     - slips after bit 6,000
+   * - 4x
      - 15
-     - 0.802
-     - 0.853
-     - 0.893
-     - 0.912
-     - 12,377
-   * - phase error in ``TRACK``
-     - no
-     - 21
-     - 0.988
-     - 0.995
-     - 0.998
-     - 0.999
-     - 12,527
-   * - phase error in ``TRACK``
-     - yes
-     - 15
-     - 0.568
-     - 0.624
-     - 0.685
-     - 0.723
-     - 9,956
-   * - phase error in ``TRACK``
-     - yes
+     - 2,398
+     - 1
+     - 3
+   * - 4x
      - 16
-     - 0.628
-     - 0.686
-     - 0.739
-     - 0.770
-     - 11,989
-   * - phase error in ``TRACK``
-     - yes
+     - 2,418
+     - 1
+     - 4
+   * - 4x
      - 17
-     - 0.642
-     - 0.700
-     - 0.753
-     - 0.783
-     - 12,076
-   * - phase error in ``TRACK``
-     - yes
+     - 2,304
+     - 1
+     - 1
+   * - 4x
+     - 19
+     - 2,224
+     - 0
+     - 0
+   * - 4x
      - 21
-     - 0.700
-     - 0.757
-     - 0.811
-     - 0.838
-     - 12,403
-   * - phase error in ``ACQUIRE``
-     - no
+     - 2,045
+     - 0
+     - 0
+   * - 8x
      - 15
-     - 0.767
-     - 0.820
-     - 0.863
-     - 0.885
-     - 12,546
-   * - phase error in ``ACQUIRE``
-     - yes
-     - 15
-     - 0.543
-     - 0.606
-     - 0.670
-     - 0.706
-     - 12,461
-   * - phase error in ``ACQUIRE``
-     - yes
+     - 2,100
+     - 1
+     - 3
+   * - 8x
      - 16
-     - 0.553
-     - 0.617
-     - 0.679
-     - 0.716
-     - 12,533
-   * - phase error in ``ACQUIRE``
-     - yes
+     - 1,697
+     - 1
+     - 0
+   * - 8x
+     - 17
+     - 1,567
+     - 0
+     - 0
+   * - 8x
+     - 19
+     - 1,142
+     - 0
+     - 0
+   * - 8x
      - 21
-     - 0.651
-     - 0.713
-     - 0.767
-     - 0.796
-     - 12,604
-   * - clean pull-in window
-     - no
-     - 15
-     - 0.863
-     - 0.936
-     - 0.973
-     - 0.984
-     - 936
-   * - clean pull-in window
-     - yes
-     - 15
-     - 0.615
-     - 0.767
-     - 0.866
-     - 0.925
-     - 934
-   * - clean pull-in window
-     - yes
-     - 21
-     - 0.701
-     - 0.839
-     - 0.929
-     - 0.964
-     - 936
-   * - unlocked loop
-     -
-     -
-     - 0.500
-     - 0.563
-     - 0.625
-     - 0.664
-     -
+     - 2,019
+     - 0
+     - 0
 
-The short error average of the reacquisition test, in quarters of an LSB as
-``reacq_level``, was measured on locked loops, after the canceller had
-converged where it was used. Without crosstalk its largest value was 42 at
-15 dB and 28 at 21 dB on the bit-true loop. Under crosstalk without the
-canceller it reached 60 at 15 dB and 53 at 21 dB. In the floating-point
-receiver over 2x10^5 bits the canceller brought the inner beam down to 42 at
-16 dB and 35 at 21 dB, while the outer beams, which keep the track outside the
-band, reached 50 to 60.
+Every exit came 3,100 to 3,700 bits after the first entry and before bit
+6,200. ``PULL_IN`` still ends with the frequency a few tenths of a percent
+off, the counter lets that loop into ``TRACK``, and the ``TRACK`` gains do
+not pull it in. The loop slips a few times, leaves ``TRACK``, and enters it
+again at the right frequency within 2,400 bits. The slips after bit 6,000
+belong to this second acquisition. No loop left ``TRACK`` after it had
+settled.
 
-With these settings the bit-true loop of the inner beam did not slip at 15,
-16, 17 or 21 dB in 6x10^4 bits. It still left ``TRACK`` twice at 15 dB and
-twice at 17 dB, each time within 2,000 bits of an entry, while the counter
-had not yet climbed far above 31. The requirement allows no exit, so these
-settings alone do not meet it. In the floating-point receiver over
-2x10^5 bits per point at 15 to 21 dB (``make xtalk``) the beams with these
-settings slipped 270 times and left ``TRACK`` 92 times in 42 points with
-crosstalk. The inner beam slipped 17 to 20 times at 18 dB and lost the bit
-grid for the whole run at 15 dB, and the outer beams slipped at 15 to 17 dB.
-With ``ph_exit_thr`` 160 and ``ph_exit_shift`` 8 the same 21 points with the
-canceller off gave 45 slips and 61 exits, against 125 and 46, and one point
-(beam 0 at 17 dB) lost the grid instead.
+A forced loss of lock at bit 22,000 was run at 15 and 21 dB in both modes.
+After a rate step of -1.5 % the loop left ``TRACK`` 3,804 to 6,337 bits after
+the step and slipped 66 to 97 times on the way. The stated span for these
+settings is 2,032 used crossings, about 9,100 bits. After a half-bit jump of
+the track the loop pulled back in ``TRACK`` without a slip at 21 dB and at
+8x, 15 dB. At 4x, 15 dB it left ``TRACK`` 2,204 bits after the jump, with one
+slip.
 
-An entry threshold of 170 also passes noise. An unlocked loop passes 66.4 %
-of its errors, so the counter drifts down by only 0.008 per crossing and its
-spread alone takes it to 31 within a few hundred crossings. When the signal of
-a 30 dB channel gave way to noise, the floating-point loop left ``TRACK``
-after 566 used crossings and then entered it again on the noise, 274 bits
-later. ``phase_lock`` therefore does not tell a locked inner beam from an
-unlocked one on this channel. Under crosstalk a locked loop in ``ACQUIRE``
-passes no more than 71 % at 15 dB, so no entry threshold separates the two
-there.
+Noise still enters ``TRACK``. An unlocked loop passes 0.624 to 0.642 of its
+errors at 160, so the counter falls by only 0.07 to 0.13 per crossing and its
+spread alone takes it to 31 now and then. When the signal of a 30 dB channel
+gave way to white noise at bit 8,999, the loop left ``TRACK`` at bit 9,975 and
+entered it again at bit 11,957, and eight more times by bit 30,000.
+``phase_lock`` therefore does not tell a locked inner beam from an unlocked
+one on this channel. At 15 dB a locked loop in ``ACQUIRE`` passes only 0.669
+at 160, so no threshold separates the two there.
 
-At 15 dB the entry test has little margin. In one channel realization of
-1.2x10^5 bits the floating-point loop drifted off frequency under the
-acquisition gains, entered ``TRACK`` there and then left it again and again
-(``ph_exit_thr`` 160) or stayed in it without tracking the bits (166). The
-same realization locked and held the bit grid with ``fd_grid_thr`` at 128,
-which reached frequency lock later.
+The full floating-point receiver with these settings (``make xtalk
+XTALK_JOBS=3``, about 2x10^5 counted bits per point, 15 to 21 dB at 4x) still
+slips and leaves ``TRACK``. The slips and exits of each beam are the same with
+the canceller off and on, because the loop never reads the canceller's output.
+
+.. list-table:: Slips and exits from ``TRACK`` in ``make xtalk``, seven points per row
+   :header-rows: 1
+
+   * - beam
+     - canceller
+     - slips
+     - exits
+     - points with either
+   * - inner
+     - off
+     - 17
+     - 6
+     - 15, 16, 17 dB
+   * - inner
+     - on
+     - 18
+     - 6
+     - 15, 16, 17 dB
+   * - 0
+     - off
+     - 26
+     - 8
+     - 15, 16, 17 dB
+   * - 0
+     - on
+     - 25
+     - 8
+     - 15, 16, 17 dB
+   * - 3
+     - off
+     - 14
+     - 7
+     - 15, 16, 18, 20, 21 dB
+   * - 3
+     - on
+     - 14
+     - 7
+     - 15, 16, 18, 20, 21 dB
+
+Over the 42 points with crosstalk this gives 114 slips and 42 exits,
+against 270 and 92 with the settings that these replace (both thresholds
+170, ``ph_exit_shift`` 6, ``fd_grid_thr`` 160, windows of 64 bits), which
+were measured before ``TRACK`` was entered at the counter's ceiling. The inner
+beam without crosstalk left ``TRACK`` once at 15 dB with these settings and
+did not slip. Note that these settings are for the crosstalk channel only.
+
+These figures come from ``dv/model/lock_study.py`` on the floating-point loop
+(``--rates`` for the pass rates, ``--losses`` for the forced losses) and from
+``make xtalk``. The bit-true loop was not run with the new settings.
 
 Registers
 ~~~~~~~~~

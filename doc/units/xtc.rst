@@ -60,9 +60,13 @@ It is odd, from 3 to 7, and the rest follow from it.
    * - ``XTC_MAIN_DELAY`` (S)
      - 10
      - 8 + ``XTC_CENTRE``, main delay in strobes
+   * - ``XTC_EQ_DELAY``
+     - 5
+     - (``POSTEQ_TAPS`` - 1) / 2, the delay of the post-equalizer's centre tap in
+       strobes
    * - ``XTC_REF_DEPTH``
-     - 16
-     - 2 x ``XTC_SKEW_MAX``, reference delay line entries
+     - 21
+     - 2 x ``XTC_SKEW_MAX`` + ``XTC_EQ_DELAY``, reference delay line entries
    * - ``XTC_CROSS_CYCLES``
      - 2
      - registers on the lanes and strobes of the reference path
@@ -256,18 +260,19 @@ alignment does not depend on how the strobes are spaced in time.
      - content after the edge of input strobe *n*
    * - ``main_q[0..S-1]``
      - main_q[i] = (y, defect, valid) of strobe n - i
-   * - ``ref_line_q[j][0..15]``
+   * - ``ref_line_q[j][0..20]``
      - ref_line_q[j][i] = (r_j, good) of strobe n - i
    * - ``ref_window_q[j][0..T-1]``
      - ref_window_q[j][m] = (u_j, good) of strobe n - m
 
 The skew of neighbour *j* is δ_j = clamp(``cfg_i.skew[j]``, -8, 8), taken in
-the cycle of the input strobe. A positive skew means that the neighbour reads
-a place on its track δ bits after beam *k* picks up its crosstalk. The
-selected reference of input strobe *n* is u_j[n] = r_j[n - o_j] with
-o_j = 8 - δ_j (0 to 16), read from the arriving sample when o_j is 0 and from
-``ref_line_q[j][o_j - 1]`` before the shift otherwise. u_j[n] enters
-``ref_window_q[j][0]``.
+the cycle of the input strobe. The post-equalized sample y[t] carries the bit
+of strobe t - 5 through the centre tap of the post-equalizer. A skew of 0
+lines the neighbour up with that bit, and a positive skew means that the
+neighbour reads a place on its track δ bits after beam *k* picks up its
+crosstalk. The selected reference of input strobe *n* is u_j[n] = r_j[n - o_j]
+with o_j = 13 - δ_j (5 to 21), read from ``ref_line_q[j][o_j - 1]`` before the
+shift. u_j[n] enters ``ref_window_q[j][0]``.
 
 When the reference of neighbour *j* is absent at input strobe *n*, every entry
 of ``ref_line_q[j]`` and ``ref_window_q[j]`` is loaded with sample 0 and good
@@ -277,11 +282,13 @@ strobe *n* on, until good samples have filled the window again.
 Input strobe *n* produces the output of strobe t = n - S when
 ``main_q[S-1].valid`` is 1 before the shift. The first S input strobes after a
 flush or reset produce no output, and every later one produces exactly one.
-The window of that output holds u_j[n - m] = r_j[t + XTC_CENTRE - m + δ_j]
-for tap *m*. The newest reference the window can need (δ = 8, m = 0) is
-r_j[t + S], the reference of the arriving strobe, and the oldest (δ = -8,
-m = T - 1) is r_j[t + S - 16 - (T - 1)], so a skew of -8 to +8 bits reaches
-every tap at either end.
+The window of that output holds u_j[n - m] = r_j[t - 5 + XTC_CENTRE - m + δ_j]
+for tap *m*, so the centre tap meets r_j[t - 5 + δ_j]. The newest reference
+the window can need (δ = 8, m = 0) is r_j[t + S - 5], and the oldest (δ = -8,
+m = T - 1) is r_j[t + S - 21 - (T - 1)]. A skew of -8 to +8 bits therefore
+reaches every tap at either end. The 5 strobes of the post-equalizer are taken
+up by the reference line, so S and the detection latency do not depend on
+them.
 
 Filter
 ------
@@ -441,7 +448,8 @@ existing w += 2^-(mu_shift + 16) (level - z) x, which is w -= 2^-(mu_shift +
 16) e x. For a read in cycle *d* of the
 canceller's store, the canceller's taps change at the edge that closes cycle
 *d* + 4 and the post-equalizer's at the edge that closes cycle *d* + 6. The
-fade flag of ``nrc_beam`` takes the canceller's ``error_o``. In ``nrc_rdc1``
+fade flag of ``nrc_beam`` takes the canceller's ``error_o``, and the histogram
+of the quality monitor takes ``eq_o``, the detector input. In ``nrc_rdc1``
 the post-equalizer is built with ``EXTERNAL_ERROR`` = 0 and is unchanged.
 
 Snapshots
@@ -685,10 +693,10 @@ The top-level tests run every beam of ``nrc_rdc4`` on four adjacent tracks of
 the channel model. Each test replays all four beams in the bit-true model and
 compares the stream and the DAC codes, and it logs every tap read with the
 cycle that executed it and compares it with the model's tap of that cycle.
-The skew fields centre each neighbour's crosstalk. Because the reference of
-strobe *n* meets the post-equalizer output of strobe *n*, which carries the
-track at strobe *n* - 5 through the centre tap of ``POSTEQ_INIT``, a channel
-skew of *s* bits needs a skew field of -round(*s*) - 5.
+The skew fields centre each neighbour's crosstalk. The channel model gives
+the skew *s* as the bits by which the beam picks up a neighbour's place later
+than the neighbour reads it, so a channel skew of *s* bits needs a skew field
+of -round(*s*).
 
 .. list-table::
    :header-rows: 1
@@ -712,8 +720,8 @@ skew of *s* bits needs a skew field of -round(*s*) - 5.
        beams within a quarter of their norm of those at 20,000 bits, and
        ``BUILD.detect_latency`` read as 82
    * - ``top4/xtc_skew``
-     - skew fields of -8, 0 and +8 with fractional channel skews, the peak
-       check after 20,000 bits
+     - skew fields of -8, 0 and +8 on channel skews of 8.3, 0.4, -7.6, 7.7,
+       -0.35 and -8.4 bits, the peak check after 20,000 bits
    * - ``top4/xtc_neighbour_swap``
      - as ``xtc_tap_write`` without the writes, and after 10,000 bits a swap
        of beam 2 to the bank it runs, with a settling span of 1,023 cycles:
@@ -725,3 +733,60 @@ skew of *s* bits needs a skew field of -round(*s*) - 5.
        beam: ``XTC_CTRL`` refused and reading its register value while busy,
        ``subtract`` and ``adapt`` set in every beam after the run, and the
        peak check 12,000 bits later
+
+The rule tests below read four aligned tracks (``top4_xtc_rules*.json``) at
+30 dB with each neighbour at -22 dB, a channel on which every beam holds lock
+with the reset values of the lock fields. Every skew field is left at 0 and
+both enables are set before the beams start. A tap check that needs frozen
+taps reads every tap of the bank twice, at least 800 cycles apart, and
+requires the same values, while a check of learning taps requires at least
+one tap to change. A dropout falls to 10 % of the amplitude in the AFE model
+for about 1,000 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - stimulus and check
+   * - ``top4/xtc_neighbour_dropout``
+     - dropout of beam 2 after 6,000 bits: the taps that beams 1 and 3 hold
+       for it stay frozen and not zero during the defect, ``present_upper`` of
+       beam 1 and ``present_lower`` of beam 3 stay set, the taps of beam 1 for
+       beam 0 keep learning, and the frozen taps learn again after the defect
+   * - ``top4/xtc_own_dropout``
+     - dropout of beam 1 right after writes of its two centre taps. The
+       defect must rise within 128 cycles of the first write, so the restore
+       gives the written values. Every tap of beam 1 stays frozen during the
+       defect and learns again after it
+   * - ``top4/xtc_neighbour_enable``
+     - beam 2 disabled for about 1,000 bits: the present bits for it in beams
+       1 and 3 clear, their taps for it and the taps of beam 2 stay frozen and
+       not zero, and beam 1 keeps learning beam 0. Once beam 2 is enabled and
+       phase-locked the present bits are set and the taps learn again
+   * - ``top4/xtc_neighbour_mode``
+     - beam 2 swapped to 8x with the bank it runs and a settling span of
+       1,023 cycles: ``clear_upper`` of beam 1 and ``clear_lower`` of beam 3
+       set and their taps for beam 2 read 0. After the hold no reference is
+       present, those taps stay 0 for 1,500 bits and beam 2 keeps its own taps
+       frozen. Swapped back to 4x, beam 2 rejoins and the taps for it are no
+       longer zero 4,000 bits later
+   * - ``top4/xtc_reset_core``
+     - core reset after 5,000 bits with ``mu_shift`` 5 and ``leak_shift`` 18.
+       The traces up to the reset are compared with the model while the core
+       is held, then the replay starts again from the reset state. A read of
+       ``XTC_CTRL`` in reset ends with PSLVERR, a read that meets the release
+       gives the reset value or PSLVERR, and every canceller register of
+       every beam reads its reset value. The beams are set up again, learn
+       from zero taps and frame their own tracks
+   * - ``top4/xtc_reset_bus``
+     - bus reset after 5,000 bits while writes of two ``XTC_CTRL`` values to
+       beam 3 are in flight, with a tap read of beam 1 in the first bus cycle
+       after the release: the read ends with OKAY, beam 3 holds one of the two
+       values, the other settings and the present bits are kept, and every
+       bank keeps learning
+   * - ``top4/xtc_detect_latency_4x``, ``_8x``
+     - every beam at 4x or 8x with the canceller on. Probes on
+       ``nrc_posteq.eq_o`` and ``nrc_sova.bit_o`` count strobes and bits from
+       each flush. Every bit must leave 3 cycles after a post-equalized
+       strobe, at a distance equal to ``BUILD.detect_latency`` in every beam
