@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Draws mutant lines into the table. Rows already drawn, or removed, are never drawn again
 # and never rewritten, so a later draw only tops each kind up to the count given. Files named
-# after the count limit the draw, and the count, to those files.
+# after the count limit the draw, and the count, to those files. A file given as
+# file:first-last,line,... limits them to those lines of the committed tree.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -20,6 +21,7 @@ default_test() {
   case $1 in
     rtl/preeq/*) echo preeq/rand_4x ;;
     rtl/timing/nrc_nco.sv | rtl/timing/nrc_interp.sv) echo nco_interp/random_mode-0 ;;
+    rtl/timing/nrc_timing.sv) echo timing/random_mode-0 ;;
     rtl/detect/nrc_viterbi* | rtl/detect/nrc_sova*) echo detector/pr3443_run3_mixed_noisy ;;
     rtl/frame/nrc_outbuf.sv) echo outbuf/random_stall ;;
     rtl/top/nrc_apb_* | rtl/top/nrc_regbank*) echo apb/rw_random_near ;;
@@ -40,12 +42,34 @@ fi
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 limited=$(($# > 0))
+: >"$work/ranges"
+: >"$work/whole"
 if ((limited)); then
-  printf '%s\n' "$@" >"$work/files"
+  for item in "$@"; do
+    file=${item%%:*}
+    echo "$file" >>"$work/files"
+    if [[ $item == *:* ]]; then
+      tr , '\n' <<<"${item#*:}" | awk -F- -v file="$file" '
+        $1 !~ /^[0-9]+$/ || (NF == 2 && $2 !~ /^[0-9]+$/) || NF > 2 { exit 1 }
+        { print file "\t" $1 "\t" (NF == 2 ? $2 : $1) }' >>"$work/ranges" ||
+        { echo "draw.sh: bad line list in $item" >&2; exit 1; }
+    else
+      echo "$file" >>"$work/whole"
+    fi
+  done
 else
   git ls-files 'rtl/*.sv' | grep -v -e '_pkg\.sv$' -e '^rtl/lib/' >"$work/files"
+  cp "$work/files" "$work/whole"
 fi
-sort "$work/files" | xargs python3 dv/mutants/operators.py list >"$work/all"
+sort -u "$work/files" | xargs python3 dv/mutants/operators.py list >"$work/listed"
+
+# a file with line ranges keeps only the candidates inside them
+awk -F'\t' '
+  FILENAME == ARGV[1] { whole[$0] = 1; next }
+  FILENAME == ARGV[2] { ranged[$1] = 1; first[++n] = $1; low[n] = $2; high[n] = $3; next }
+  ($1 in whole) || !($1 in ranged) { print; next }
+  { for (i = 1; i <= n; i++) if (first[i] == $1 && $2 >= low[i] && $2 <= high[i]) { print; next } }
+' "$work/whole" "$work/ranges" "$work/listed" >"$work/all"
 {
   awk -F'\t' '$1 ~ /^m[0-9]+$/ { print $2 "\t" $6 }' "$table"
   awk -F'\t' '$1 ~ /^m[0-9]+$/ { print $2 "\t" $4 }' "$removed"
@@ -56,9 +80,12 @@ awk -F'\t' 'FILENAME == ARGV[1] { seen[$0] = 1; next } !(($1 "\t" $5) in seen)' 
 last=$(grep -hv '^#' "$table" "$removed" | awk -F'\t' '$1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }')
 
 for kind in control datapath; do
+  # rows of a whole file count by file, rows of a ranged file by their text on a line in range
   have=$(awk -F'\t' -v kind="$kind" -v every="$((!limited))" '
     FILENAME == ARGV[1] { wanted[$0] = 1; next }
-    $4 == kind && (every || ($2 in wanted))' "$work/files" "$table" | wc -l)
+    FILENAME == ARGV[2] { inside[$1 "\t" $5] = 1; next }
+    $4 == kind && (every || ($2 in wanted) || (($2 "\t" $6) in inside))' \
+    "$work/whole" "$work/all" "$table" | wc -l)
   need=$((per_kind - have))
   ((need > 0)) || continue
 
