@@ -39,6 +39,24 @@ were drawn this way, after the first 30 had run::
 ``nrc_rdc4.sv`` gives no candidate, because it holds only declarations and
 port connections, so all eight rows are in ``nrc_xtc``.
 
+A file can also be given as ``file:ranges``, where the ranges are line numbers
+of the committed tree or ``first-last`` pairs, separated by commas. Only the
+candidates on those lines are drawn, and the count then applies to the rows
+whose old text stands on one of them. Rows of a file given without ranges are
+counted by file, as before. The rows m39 to m44 on the lock entry, lock exit,
+off-grid test and gain choice of the timing loop were drawn this way, after
+the first 38 had run::
+
+   dv/mutants/draw.sh 3 rtl/timing/nrc_timing.sv:209,225-226,245-247,260-261,344-371,380-383,428,436,456-457
+
+The ranges hold the ``TRACK`` decode (line 209), the gain choice (225 and
+226), the three thresholds, the entry and exit flags of the first loop-filter
+stage, the ceiling, pass, entry and counter logic, the ``ACQUIRE`` and
+``TRACK`` transitions, and the off-grid test and count of the frequency
+detector. The two lines of the gain choice are selects on ``phase_lock`` that
+no operator changes, so they give no candidate. The row m24, on the reset of
+the grid registers, is outside the ranges and does not count.
+
 Operators
 ---------
 
@@ -107,10 +125,13 @@ is gone, and then moves to ``dv/mutants/removed.tsv`` with the reason.
      - empty, or the reason a survivor is accepted
 
 The catching test is taken from the unit's own testbench where there is one
-(``preeq``, ``nco_interp`` for ``nrc_nco`` and ``nrc_interp``, ``detector``
-for the Viterbi and SOVA modules, ``outbuf``, and ``apb`` for the APB bridge,
-receiver and register banks). The other units (front end, timing loop,
-post-equalizer, framer, beam) get a top-level test from ``dv/top/tests.txt``.
+(``preeq``, ``nco_interp`` for ``nrc_nco`` and ``nrc_interp``, ``timing`` for
+``nrc_timing``, ``detector`` for the Viterbi and SOVA modules, ``outbuf``, and
+``apb`` for the APB bridge, receiver and register banks). The other units
+(front end, post-equalizer, framer, beam) get a top-level test from
+``dv/top/tests.txt``. The draw names ``timing/random_mode-0`` for
+``nrc_timing`` since the rows m39 to m44; m24 was drawn with a top-level
+test.
 The rows of ``nrc_xtc`` get a test of ``dv/top4/tests.txt``, which replays
 every beam in the bit-true model, and the draw names ``xtc_subtract_on`` for
 them. A canceller fault that no top-level test reaches is given a test of the
@@ -515,6 +536,88 @@ other registers are asserted equal in the two copies.
 
 As a check of the harness, the killed rows m33 and m38 and the row m36 with
 the invariants of an ordinary row all fail the induction step.
+
+Lock rows
+~~~~~~~~~
+
+The rows m39 to m44 were run with ``dv/mutants/run.py`` on the tree of this
+table, first all against ``timing/random_mode-0``, the default test of the
+draw, which passes unmutated. It killed m39, m40 and m42. The rows m41, m43
+and m44 survived it and are killed by ``timing/grid_edge_mode-0``, which was
+written for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - kind
+     - fault
+     - catching test
+     - result
+   * - m39
+     - control
+     - a failing error takes 2 off a counter of 2 or less, which wraps, and
+       clears a higher one
+     - ``timing/random_mode-0``
+     - killed
+   * - m40
+     - control
+     - every update in ``ACQUIRE`` enters ``TRACK``
+     - ``timing/random_mode-0``
+     - killed
+   * - m41
+     - control
+     - the off-grid count takes the flag of the cycle alone, except at the
+       window close, where it counts up
+     - ``timing/grid_edge_mode-0``
+     - killed
+   * - m42
+     - datapath
+     - a clean window may hold off-grid residuals up to a quarter of the
+       used ones instead of a half
+     - ``timing/random_mode-0``
+     - killed
+   * - m43
+     - datapath
+     - the off-grid threshold is one NCO LSB higher
+     - ``timing/grid_edge_mode-0``
+     - killed
+   * - m44
+     - datapath
+     - a residual equal to ``+T_grid`` counts as on the grid
+     - ``timing/grid_edge_mode-0``
+     - killed
+
+The timing unit testbench compares every output with the bit-true timing
+model in every cycle. The row m39 stops on the assertion of ``nrc_timing``
+that caps a rising counter at its ceiling (cycle 685), m40 on the assertion of
+the exit bound (cycle 375), and m42 on 29,300 mismatches of the outputs.
+
+The rows m43 and m44 change the off-grid test only for a residual exactly on
+``+T_grid`` or ``-T_grid``, which the random read-back almost never gives, and
+m41 matters only for a window with a clean crossing count and more than half
+of its residuals off the grid. ``grid_edge`` sets the remainder in every
+cycle, so that the residuals of each crossing direction alternate between
+exactly ``+d`` and ``-d`` in runs of four bits, with a random ``fd_grid_thr``
+and ``fd_win_shift`` of 4 to 6. In every second episode ``d`` is ``T_grid``,
+every residual is off the grid, and the loop must stay in ``PULL_IN``. In the
+other episodes ``d`` is one LSB less, no residual is off the grid, and the loop
+must reach ``ACQUIRE``. The script of the test fails unless the model takes at
+least four residuals on each edge in every episode and locks in every episode
+inside the grid. Each of the three rows declares frequency lock in the first
+episode, which lies off the grid, at cycle 517, and fails with 9,996
+mismatches.
+
+Each row builds a copy of the timing unit testbench and runs one test of 2 to
+3 s. In the run of the six rows alone (``dv/mutants/run.py --id m39 ... --id
+m44 --jobs 2``, with a load average above 30 on the shared 8-core machine), a
+row took 24 to 34 s from the end of the unmutated build, and the unmutated
+timing copy took 22 s. ``make mutants`` adds these six copies, and the two new
+catching tests to the unmutated timing copy.
+
+The table then holds 44 rows, 22 in control logic and 22 in datapath. 38 are
+killed, four are proved equivalent, two are waived (m16 and m29) and none is
+open.
 
 The equivalent rows and the waived rows:
 

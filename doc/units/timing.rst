@@ -1216,3 +1216,12 @@ reached the cases of its test.
        stays in ``TRACK``, where a counter entered at 31 would leave it. The
        run fails unless the model enters ``TRACK`` at a ceiling above 31 and
        its counter later falls 32 or more below its peak in ``TRACK``
+   * - ``grid_edge``
+     - 24 episodes after a reset, each of seven windows of runs of four bits
+       with the remainder set in every cycle, so that the residuals of each
+       crossing direction alternate between exactly ``+d`` and ``-d``, with a
+       random ``fd_grid_thr`` (up to 127 at 8x) and ``fd_win_shift`` of 4 to
+       6. ``d`` is ``T_grid`` in every second episode, where every residual is
+       off the grid, and ``T_grid - 1`` in the others, where none is. The run
+       fails unless the model takes at least four residuals on each edge in
+       every episode and leaves ``PULL_IN`` in every episode inside the grid

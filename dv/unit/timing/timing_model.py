@@ -12,7 +12,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from bittrue.preeq import Lanes  # noqa: E402
-from bittrue.timing import ONE, Timing, TimingCfg  # noqa: E402
+from bittrue.timing import ONE, PULL_IN, Timing, TimingCfg  # noqa: E402
 
 CFG_FIELDS = ("timing_en", "fd_en", "exp_phase", "pd_amp_thr", "kp_acq_shift", "kp_trk_shift",
               "ki_acq_shift", "ki_trk_shift", "fd_win_shift", "fd_lock_thr", "ph_lock_thr",
@@ -338,6 +338,82 @@ def test_noise(rng, mode, offset):
     return cycles
 
 
+def test_grid_edge(rng, mode):
+    # runs of four bits whose residuals of each direction alternate between +d and -d, d being
+    # the off-grid threshold itself (every residual off the grid) or one LSB inside it (none
+    # off); the remainder is set in every cycle, so no error depends on the period
+    cycles = []
+    checks = []
+    lanes = 2 if mode == 0 else 1
+    bit_cycles = 4 // lanes
+    run_cycles = 4 * bit_cycles
+
+    # f is 8 for the samples 150 and -10, so tau is 2^21 at 4x (pair 1) and 0 at 8x (pair 0)
+    tau = ONE if mode == 0 else 0
+    for episode in range(24):
+        inside = episode % 2
+        grid_thr = rng.randint(1, 255 if mode == 0 else 127)
+        cfg = default_cfg(fd_grid_thr=grid_thr, fd_win_shift=rng.randint(4, 6),
+                          fd_lock_thr=rng.randint(1, 255), favg_shift=9)
+        step = (grid_thr << 14) - inside
+        low = tau - step if mode == 0 else -step
+        for _ in range(2):
+            cycle = Cycle(mode, cfg)
+            cycle.rst_n = 0
+            cycle.remainder = 0
+            cycles.append(cycle)
+
+        # seven windows, every window holds W/4 runs
+        upper = [0, 0]
+        sign = 1
+        first = len(cycles)
+        for n in range(run_cycles * (7 << (cfg.fd_win_shift - 2))):
+            cycle = Cycle(mode, cfg)
+            position = n % run_cycles
+            crossing = position == run_cycles - 1
+            if crossing:
+                direction = int(sign > 0)
+                cycle.remainder = tau - (low + step * upper[direction])
+                upper[direction] ^= 1
+            elif position % bit_cycles == bit_cycles - 1:
+                cycle.remainder = ONE // 2
+            else:
+                cycle.remainder = 3 * ONE
+            high, near = 150 * sign, 10 * sign
+            if mode == 0:
+                cycle.sample0, cycle.sample1 = (high, -near) if crossing else (near, near)
+            else:
+                cycle.sample0 = -near if crossing else (high if position == run_cycles - 2 else near)
+            if crossing:
+                sign = -sign
+            cycles.append(cycle)
+        checks.append((first, len(cycles), step, inside))
+
+    # the model must take residuals on both edges in every episode while it pulls in, and
+    # leave PULL_IN in every episode whose residuals lie inside the grid
+    model = Timing()
+    residuals = []
+    locked = set()
+    for n, cycle in enumerate(cycles):
+        if not cycle.rst_n:
+            model = Timing()
+            continue
+        model.remainder = cycle.remainder
+        model.carry = 0
+        model.step(lanes_of(cycle), cfg=cycle.cfg)
+        if model.state != PULL_IN:
+            locked.add(n)
+        elif model.stage1 is not None and model.stage1.rho_ok:
+            residuals.append((n, model.stage1.rho))
+    for first, last, step, inside in checks:
+        seen = [rho for n, rho in residuals if first <= n < last]
+        if seen.count(step) < 4 or seen.count(-step) < 4:
+            raise SystemExit(f"residuals of +-{step} not reached in cycles {first} to {last}")
+        if inside and not locked.intersection(range(first, last)):
+            raise SystemExit(f"no frequency lock on the grid in cycles {first} to {last}")
+    return cycles
+
+
 # model run
 
 def lanes_of(cycle):
@@ -416,6 +492,8 @@ def main():
         cycles = test_track_entry(rng, args.mode, args.offset)
     elif args.test == "noise":
         cycles = test_noise(rng, args.mode, args.offset)
+    elif args.test == "grid_edge":
+        cycles = test_grid_edge(rng, args.mode)
     else:
         raise SystemExit(f"unknown test {args.test}")
     # the reset that starts every test sees the settings of the first cycle
