@@ -12,7 +12,7 @@ import zlib
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-TOP_MODULES = {"top": "tb_nrc_rdc1"}
+TOP_MODULES = {"top": "tb_nrc_rdc1", "xtc_taps3": "tb_xtc", "xtc_taps7": "tb_xtc"}
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",

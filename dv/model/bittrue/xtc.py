@@ -67,13 +67,23 @@ class ContractError(Exception):
     pass
 
 
+LEGAL_TAPS = (3, 5, 7)
+
+
 def skew_offset(skew):
     return SKEW_MAX + EQ_DELAY - clamp(signed(skew, 5), -SKEW_MAX, SKEW_MAX)
 
 
+def main_delay(taps):
+    return SKEW_MAX + (taps - 1) // 2
+
+
 class Xtc:
     def __init__(self, taps=TAPS):
+        if taps not in LEGAL_TAPS:
+            raise ValueError(f"XTC_TAPS must be odd from 3 to 7, not {taps}")
         self.taps = taps
+        self.main_delay = main_delay(taps)
         self.acc = [[0] * taps for _ in range(NEIGHBOURS)]
         self.leak = [[0] * taps for _ in range(NEIGHBOURS)]
         self.snap_new = [[0] * taps for _ in range(NEIGHBOURS)]
@@ -85,7 +95,7 @@ class Xtc:
 
     def clear_datapath(self):
         taps = self.taps
-        self.main = [None] * MAIN_DELAY
+        self.main = [None] * self.main_delay
         self.line = [[(0, 0)] * REF_DEPTH for _ in range(NEIGHBOURS)]
         self.window = [[(0, 0)] * taps for _ in range(NEIGHBOURS)]
         self.align = [deque([None] * ALIGN_CYCLES) for _ in range(NEIGHBOURS)]
@@ -159,7 +169,7 @@ class Xtc:
                 selected = self.line[j][offset - 1]
                 self.line[j] = [arriving] + self.line[j][:REF_DEPTH - 1]
                 self.window[j] = [selected] + self.window[j][:self.taps - 1]
-            oldest = self.main[MAIN_DELAY - 1]
+            oldest = self.main[self.main_delay - 1]
             self.main = [(signed(eq.sample, 8), int(bool(eq.defect)))] + self.main[:-1]
             if oldest is not None:
                 window = [list(w) for w in self.window]

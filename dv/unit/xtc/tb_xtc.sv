@@ -1,9 +1,11 @@
-module tb_xtc;
+module tb_xtc #(
+    parameter int unsigned TAPS = nrc_pkg::XTC_TAPS
+);
   import nrc_pkg::*;
   import nrc_timing_pkg::*;
 
   localparam int unsigned NB = XTC_NEIGHBOURS;
-  localparam int unsigned S = XTC_MAIN_DELAY;
+  localparam int unsigned S = XTC_SKEW_MAX + (TAPS - 1) / 2;
   localparam int unsigned PIPE = XTC_PIPE_DEPTH;
   localparam int unsigned POSTEQ_DEPTH = 8;
   localparam int MAX_CYCLES = 200000;
@@ -23,13 +25,15 @@ module tb_xtc;
   eq_sample_t eq_out;
   logic tick;
   lms_error_t error;
-  xtc_coef_t coef[NB][XTC_TAPS];
+  xtc_coef_t coef[NB][TAPS];
   xtc_status_t status;
   strobe_t own_strobe;
 
   always #5 clk = ~clk;
 
-  nrc_xtc u_dut (
+  nrc_xtc #(
+      .TAPS(TAPS)
+  ) u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .flush_i     (flush),
@@ -103,13 +107,13 @@ module tb_xtc;
     int cycle;
     logic signed [EQ_W-1:0] y;
     bit defect;
-    int window[NB][XTC_TAPS];
+    int window[NB][TAPS];
     bit good[NB];
   } pending_t;
 
   typedef struct {
     int cycle;
-    longint term[NB][XTC_TAPS];
+    longint term[NB][TAPS];
     bit frozen[NB];
   } update_t;
 
@@ -141,8 +145,8 @@ module tb_xtc;
   interp_sample_t interp_samples[NB][$];
   int model_line[NB][XTC_REF_DEPTH];
   bit model_line_good[NB][XTC_REF_DEPTH];
-  int model_window[NB][XTC_TAPS];
-  bit model_good[NB][XTC_TAPS];
+  int model_window[NB][TAPS];
+  bit model_good[NB][TAPS];
   bit stop_strobes;
   bit settle[NB];
   bit check_frozen;
@@ -153,10 +157,10 @@ module tb_xtc;
   pending_t pending[$];
   update_t updates[$];
   bit model_taps;
-  longint tap_acc[NB][XTC_TAPS];
-  longint tap_leak[NB][XTC_TAPS];
-  longint snap_new[NB][XTC_TAPS];
-  longint snap_old[NB][XTC_TAPS];
+  longint tap_acc[NB][TAPS];
+  longint tap_leak[NB][TAPS];
+  longint snap_new[NB][TAPS];
+  longint snap_old[NB][TAPS];
   bit model_hold_q;
   int snap_count = 0;
   int flushes = 0;
@@ -173,11 +177,11 @@ module tb_xtc;
   osr_mode_e drive_mode[NB];
   bit defect_holds;
   int restores = 0;
-  int decision_window[NB][XTC_TAPS];
-  bit decision_good[NB][XTC_TAPS];
+  int decision_window[NB][TAPS];
+  bit decision_good[NB][TAPS];
   error_expect_t error_expected[$];
   bit decision_bits[$];
-  xtc_coef_t written[NB][XTC_TAPS];
+  xtc_coef_t written[NB][TAPS];
 
   function automatic void fail(input string message);
     $error("cycle %0d: %s", cycle, message);
@@ -230,7 +234,7 @@ module tb_xtc;
         selected = model_line[j][offset-1];
         for (int i = XTC_REF_DEPTH - 1; i > 0; i--) model_line[j][i] = model_line[j][i-1];
         model_line[j][0] = sample;
-        for (int m = XTC_TAPS - 1; m > 0; m--) begin
+        for (int m = TAPS - 1; m > 0; m--) begin
           model_window[j][m] = model_window[j][m-1];
           model_good[j][m]   = model_good[j][m-1];
         end
@@ -243,7 +247,7 @@ module tb_xtc;
           model_line[j][i] = 0;
           model_line_good[j][i] = 1'b0;
         end
-        for (int m = 0; m < XTC_TAPS; m++) begin
+        for (int m = 0; m < TAPS; m++) begin
           model_window[j][m] = 0;
           model_good[j][m]   = 1'b0;
         end
@@ -257,13 +261,13 @@ module tb_xtc;
   endfunction
 
   function automatic logic signed [EQ_W-1:0] filter_of(input logic signed [EQ_W-1:0] y,
-                                                       input int window[NB][XTC_TAPS]);
+                                                       input int window[NB][TAPS]);
     longint sum;
     longint z;
     sum = longint'(y) <<< 14;
     if (cfg.subtract) begin
       for (int j = 0; j < NB; j++) begin
-        for (int m = 0; m < XTC_TAPS; m++) begin
+        for (int m = 0; m < TAPS; m++) begin
           longint tap;
           tap = model_taps ? (tap_acc[j][m] >>> 16) : longint'($signed(written[j][m]));
           sum -= tap * longint'(window[j][m]);
@@ -440,7 +444,7 @@ module tb_xtc;
 
       if (check_frozen) begin
         for (int j = 0; j < NB; j++) begin
-          for (int m = 0; m < XTC_TAPS; m++) begin
+          for (int m = 0; m < TAPS; m++) begin
             if (coef[j][m] !== written[j][m]) begin
               fail($sformatf(
                    "tap %0d of neighbour %0d moved to %h from %h", m, j, coef[j][m], written[j][m]
@@ -506,14 +510,14 @@ module tb_xtc;
     e = -shared_error;
     update.cycle = cycle + 5;
     for (int j = 0; j < NB; j++) begin
-      for (int m = XTC_TAPS - 1; m > 0; m--) begin
+      for (int m = TAPS - 1; m > 0; m--) begin
         decision_window[j][m] = decision_window[j][m-1];
         decision_good[j][m]   = decision_good[j][m-1];
       end
       decision_window[j][0] = entry.selected[j];
       decision_good[j][0] = entry.good[j];
       update.frozen[j] = !cfg.adapt || !cfg.subtract || entry.defect;
-      for (int m = 0; m < XTC_TAPS; m++) begin
+      for (int m = 0; m < TAPS; m++) begin
         update.term[j][m] = ((e * longint'(decision_window[j][m])) <<< 14) >>> cfg.mu_shift;
         if (!decision_good[j][m]) update.frozen[j] = 1'b1;
       end
@@ -528,7 +532,7 @@ module tb_xtc;
     bit apply;
     update_t update;
     for (int j = 0; j < NB; j++) begin
-      for (int m = 0; m < XTC_TAPS; m++) begin
+      for (int m = 0; m < TAPS; m++) begin
         if (longint'($signed(coef[j][m])) != (tap_acc[j][m] >>> 16)) begin
           fail($sformatf(
                "tap %0d of neighbour %0d is %0d, expected %0d",
@@ -566,7 +570,7 @@ module tb_xtc;
     end
     if (restore) restores++;
     for (int j = 0; j < NB; j++) begin
-      for (int m = 0; m < XTC_TAPS; m++) begin
+      for (int m = 0; m < TAPS; m++) begin
         longint next;
         bit written_now;
         written_now = tap_write.write && (tap_write.neighbour == 1'(j)) &&
@@ -644,7 +648,7 @@ module tb_xtc;
         model_line[j][i] = 0;
         model_line_good[j][i] = 1'b0;
       end
-      for (int m = 0; m < XTC_TAPS; m++) begin
+      for (int m = 0; m < TAPS; m++) begin
         model_window[j][m] = 0;
         model_good[j][m] = 1'b0;
         decision_window[j][m] = 0;
@@ -679,6 +683,7 @@ module tb_xtc;
     tap_range = (test == "model" || test == "filter" || test == "adapt" || test == "restore" || test == "neighbours" ||
                  test == "flush" || test == "collide") ?
         32'h0800 : 32'h3000;
+    if (test == "model" && $test$plusargs("full_range=1")) tap_range = 32'h8000;
     void'($urandom(seed));
 
     cfg = '{subtract: 1'b1, adapt: 1'b1, mu_shift: 5'd4, leak_shift: 5'd20, skew: '0};
@@ -691,13 +696,13 @@ module tb_xtc;
     model_taps = 1'b0;
     for (int j = 0; j < NB; j++) begin
       for (int i = 0; i < XTC_REF_DEPTH; i++) model_line[j][i] = 0;
-      for (int m = 0; m < XTC_TAPS; m++) model_window[j][m] = 0;
+      for (int m = 0; m < TAPS; m++) model_window[j][m] = 0;
     end
     check_frozen = 1'b0;
     stop_strobes = 1'b0;
     for (int j = 0; j < NB; j++) begin
       settle[j] = 1'b0;
-      for (int m = 0; m < XTC_TAPS; m++) written[j][m] = '0;
+      for (int m = 0; m < TAPS; m++) written[j][m] = '0;
     end
     model_run  = test == "model";
     tie_off[0] = model_run && $test$plusargs("one_side=1");
@@ -708,7 +713,7 @@ module tb_xtc;
     @(posedge clk);
 
     for (int j = 0; j < NB; j++) begin
-      for (int m = 0; m < XTC_TAPS; m++) begin
+      for (int m = 0; m < TAPS; m++) begin
         write_tap(j, m, xtc_coef_t'(int'($urandom_range(2 * tap_range)) - tap_range));
       end
     end
@@ -735,7 +740,7 @@ module tb_xtc;
         run_cycles(500);
         settle[1] = 1'b1;
         run_cycles(4);
-        for (int m = 0; m < XTC_TAPS; m++) begin
+        for (int m = 0; m < TAPS; m++) begin
           if (coef[1][m] !== '0) fail($sformatf("tap %0d of neighbour 1 not cleared", m));
           if (coef[0][m] !== written[0][m]) fail($sformatf("tap %0d of neighbour 0 moved", m));
         end
@@ -767,7 +772,7 @@ module tb_xtc;
         cfg.leak_shift = 5'd8;
         cfg.skew = {5'sd2, -5'sd5};
         for (int j = 0; j < NB; j++) begin
-          for (int m = 0; m < XTC_TAPS; m++) begin
+          for (int m = 0; m < TAPS; m++) begin
             tap_acc[j][m] = longint'($signed(written[j][m])) <<< 16;
             tap_leak[j][m] = (cfg.leak_shift == 0) ? 0 : (tap_acc[j][m] >>> cfg.leak_shift);
             snap_new[j][m] = longint'($signed(written[j][m]));
@@ -788,7 +793,7 @@ module tb_xtc;
             tap_write <= '{
                 write: 1'b1,
                 neighbour: 1'($urandom),
-                index: 3'($urandom_range(XTC_TAPS - 1)),
+                index: 3'($urandom_range(TAPS - 1)),
                 value: xtc_coef_t'(int'($urandom_range(2 * tap_range)) - tap_range)
             };
             @(posedge clk);

@@ -46,7 +46,7 @@ typedef struct {
   int error;
   logic [NB-1:0] present;
   logic [NB-1:0] clear;
-  int coef[NB][XTC_TAPS];
+  int coef[NB][TAPS];
 } seen_t;
 
 bit model_run;
@@ -59,6 +59,9 @@ int hold_rises = 0;
 int neighbour_leaves[NB];
 int neighbour_swaps[NB];
 bit hold_before = 1'b0;
+bit error_before[2] = '{1'b0, 1'b0};
+bit flush_before[2] = '{1'b0, 1'b0};
+int writes_meeting = 0;
 
 // one stimulus line and the outputs of the same cycle, sampled between edges
 always @(negedge clk) begin
@@ -83,14 +86,21 @@ always @(negedge clk) begin
     now.present = status.present;
     now.clear = status.clear;
     for (int j = 0; j < NB; j++) begin
-      for (int m = 0; m < XTC_TAPS; m++) now.coef[j][m] = int'($signed(coef[j][m]));
+      for (int m = 0; m < TAPS; m++) now.coef[j][m] = int'($signed(coef[j][m]));
     end
     seen.push_back(now);
 
     if (flush) waiting_outputs = 0;
     else if (eq_out.valid) waiting_outputs++;
     if (hold.defect && !hold_before) hold_rises++;
-    hold_before = hold.defect;
+    // an error valid two cycles back is at E4 now, so its update lands at this edge
+    if (tap_write.write && error_before[1] && !flush && !flush_before[0] && !flush_before[1] &&
+        cfg.subtract && cfg.adapt && !hold.defect && !hold.settle) begin
+      writes_meeting++;
+    end
+    error_before = '{error.valid, error_before[0]};
+    flush_before = '{flush, flush_before[0]};
+    hold_before  = hold.defect;
     for (int j = 0; j < NB; j++) begin
       if (neighbour_reg[j].run && !neighbour[j].run) neighbour_leaves[j]++;
       if (neighbour[j].settle && !neighbour_reg[j].settle) neighbour_swaps[j]++;
@@ -125,6 +135,7 @@ task automatic model_open();
   if ($test$plusargs("five_tap=1")) begin
     target = '{tap_a: 4'd2, tap_b: 4'd5, tap_c: 4'd7, five_tap: 1'b1, min_run3: 1'b1};
   end
+  $fdisplay(model_fd, "xtc_taps %0d", TAPS);
   $fdisplay(model_fd, "target %0d %0d %0d %0d", target.tap_a, target.tap_b, target.tap_c,
             target.five_tap);
 endtask
@@ -134,6 +145,7 @@ task automatic model_test();
   int skew0, skew1, subtract, adapt, mu, leak;
   int exp_fd, line_count, mismatches, outputs_seen, errors_seen, tap_moves;
   int unsaturated_seen, writes_done, flushes_done, skew_changes;
+  int rail_high, rail_low, taps_at_limit, full_range;
   int holds, toggles, ctrl_toggles, ctrl_changes;
   string exp_path, command, rundir, root;
   bit adapting;
@@ -153,6 +165,7 @@ task automatic model_test();
   if (!$value$plusargs("toggles=%d", toggles)) toggles = 0;
   if (!$value$plusargs("flushes=%d", flushes_wanted)) flushes_wanted = 0;
   if (!$value$plusargs("writes=%d", writes_wanted)) writes_wanted = 0;
+  if (!$value$plusargs("full_range=%d", full_range)) full_range = 0;
   if (!$value$plusargs("rundir=%s", rundir)) rundir = ".";
   if (!$value$plusargs("root=%s", root)) root = ".";
   if (skew_random != 0) begin
@@ -191,7 +204,7 @@ task automatic model_test();
       tap_write <= '{
           write: 1'b1,
           neighbour: 1'($urandom),
-          index: 3'($urandom_range(XTC_TAPS - 1)),
+          index: 3'($urandom_range(TAPS - 1)),
           value: xtc_coef_t'(int'($urandom_range(2 * tap_range)) - tap_range)
       };
       writes_done++;
@@ -227,6 +240,9 @@ task automatic model_test();
   errors_seen = 0;
   tap_moves = 0;
   unsaturated_seen = 0;
+  rail_high = 0;
+  rail_low = 0;
+  taps_at_limit = 0;
   while (!$feof(
       exp_fd
   )) begin
@@ -252,7 +268,7 @@ task automatic model_test();
     if (fields <= 0) break;
     if (fields != 10) $fatal(1, "unparsed line %0d in %s", line_count + 1, exp_path);
     for (int j = 0; j < NB; j++) begin
-      for (int m = 0; m < XTC_TAPS; m++) begin
+      for (int m = 0; m < TAPS; m++) begin
         if ($fscanf(exp_fd, "%d", want.coef[j][m]) != 1)
           $fatal(1, "unparsed taps on line %0d in %s", line_count + 1, exp_path);
       end
@@ -264,7 +280,7 @@ task automatic model_test();
           got.error_valid !== 1'(error_valid) || (error_valid != 0 && got.error != want.error) ||
           got.present !== {1'(present1), 1'(present0)} || got.clear !== {1'(clear1), 1'(clear0)};
     for (int j = 0; j < NB; j++) begin
-      for (int m = 0; m < XTC_TAPS; m++) if (got.coef[j][m] != want.coef[j][m]) differs = 1'b1;
+      for (int m = 0; m < TAPS; m++) if (got.coef[j][m] != want.coef[j][m]) differs = 1'b1;
     end
     if (differs) begin
       mismatches++;
@@ -273,7 +289,7 @@ task automatic model_test();
         taps_got  = "";
         taps_want = "";
         for (int j = 0; j < NB; j++) begin
-          for (int m = 0; m < XTC_TAPS; m++) begin
+          for (int m = 0; m < TAPS; m++) begin
             taps_got  = {taps_got, $sformatf(" %0d", got.coef[j][m])};
             taps_want = {taps_want, $sformatf(" %0d", want.coef[j][m])};
           end
@@ -285,14 +301,21 @@ task automatic model_test();
             tick_want, error_valid, want.error, present1, present0, clear1, clear0, taps_want);
       end
     end
+    for (int j = 0; j < NB; j++) begin
+      for (int m = 0; m < TAPS; m++) begin
+        if (want.coef[j][m] == 32767 || want.coef[j][m] == -32768) taps_at_limit++;
+      end
+    end
     if (eq_valid != 0) begin
       outputs_seen++;
       if (want.eq_sample != 127 && want.eq_sample != -128) unsaturated_seen++;
+      if (want.eq_sample == 127) rail_high++;
+      if (want.eq_sample == -128) rail_low++;
     end
     if (error_valid != 0) errors_seen++;
     if (line_count > start_line) begin
       for (int j = 0; j < NB; j++) begin
-        for (int m = 0; m < XTC_TAPS; m++) begin
+        for (int m = 0; m < TAPS; m++) begin
           if (seen[line_count-1].coef[j][m] != got.coef[j][m]) tap_moves++;
         end
       end
@@ -308,7 +331,17 @@ task automatic model_test();
   end
   if (outputs_seen < 1000) fail($sformatf("only %0d outputs", outputs_seen));
   if (errors_seen < 500) fail($sformatf("only %0d errors", errors_seen));
-  if (subtract != 0 && unsaturated_seen < outputs_seen / 2) begin
+  if (full_range != 0) begin
+    if (rail_high < 100 || rail_low < 100 || unsaturated_seen < 100) begin
+      fail($sformatf(
+           "%0d outputs at 127, %0d at -128 and %0d inside the rails",
+           rail_high,
+           rail_low,
+           unsaturated_seen
+           ));
+    end
+    if (adapting && taps_at_limit == 0) fail("no tap reached the limit of its accumulator");
+  end else if (subtract != 0 && unsaturated_seen < outputs_seen / 2) begin
     fail($sformatf("only %0d of %0d outputs inside the rails", unsaturated_seen, outputs_seen));
   end
   if (adapting && !neighbour_toggles && ctrl_toggles == 0 && tap_moves < 1000) begin
@@ -322,6 +355,10 @@ task automatic model_test();
   end
   if (writes_wanted != 0 && writes_done < writes_wanted / 2) begin
     fail($sformatf("only %0d tap writes", writes_done));
+  end
+  if (adapting && writes_wanted != 0 && ctrl_toggles == 0 && !defect_holds &&
+      writes_meeting < writes_done / 4) begin
+    fail($sformatf("only %0d of %0d tap writes met an update", writes_meeting, writes_done));
   end
   if (defect_holds && hold_rises < 3) fail($sformatf("only %0d defect holds", hold_rises));
   if (neighbour_toggles) begin
@@ -341,9 +378,10 @@ task automatic model_test();
     fail($sformatf("subtract and adapt changed only %0d times", ctrl_changes));
   end
   $display(
-      "model: %0d cycles, %0d outputs (%0d inside the rails), %0d errors, %0d tap moves, %0d flushes, %0d writes, %0d holds, skews %0d %0d, %0d mismatches",
-      line_count, outputs_seen, unsaturated_seen, errors_seen, tap_moves, flushes_done,
-      writes_done, hold_rises, skew0, skew1, mismatches);
+      "model: %0d taps, %0d cycles, %0d outputs (%0d inside the rails, %0d at 127, %0d at -128), %0d taps at a limit, %0d errors, %0d tap moves, %0d flushes, %0d writes (%0d meeting an update), %0d holds, skews %0d %0d, %0d mismatches",
+      TAPS, line_count, outputs_seen, unsaturated_seen, rail_high, rail_low, taps_at_limit,
+      errors_seen, tap_moves, flushes_done, writes_done, writes_meeting, hold_rises, skew0, skew1,
+      mismatches);
   if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
   $display("TEST PASSED");
   $finish;

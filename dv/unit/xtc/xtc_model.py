@@ -2,6 +2,7 @@
 """Expected outputs of the crosstalk canceller, cycle by cycle, from the bit-true model.
 
 Stimulus lines:
+  xtc_taps <T>  (first line, the TAPS parameter of the build)
   target <tap_a> <tap_b> <tap_c> <five_tap>
   c <flush> <subtract> <adapt> <mu_shift> <leak_shift> <skew0> <skew1>
     <write> <neighbour> <index> <value> <hold_defect> <hold_settle>
@@ -26,7 +27,7 @@ from bittrue.xtc import ContractError, Neighbour, RefSample, TapWrite, Xtc, XtcC
 
 
 def main(stimulus_path, expected_path):
-    model = Xtc()
+    model = None
     taps, five_tap = (3, 4, 0), 0
     lines_out = []
     with open(stimulus_path) as stimulus:
@@ -34,6 +35,14 @@ def main(stimulus_path, expected_path):
             fields = line.split()
             if not fields:
                 continue
+            if fields[0] == "xtc_taps" and len(fields) == 2 and model is None:
+                try:
+                    model = Xtc(int(fields[1]))
+                except ValueError as error:
+                    sys.exit(f"{stimulus_path}:{number}: {error}")
+                continue
+            if model is None:
+                sys.exit(f"{stimulus_path}:{number}: the tap count must come first")
             if fields[0] == "target":
                 a, b, c, five_tap = (int(v) for v in fields[1:5])
                 taps = (a, b, c)

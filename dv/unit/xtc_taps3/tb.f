@@ -1,0 +1,2 @@
+-GTAPS=3
+-f dv/unit/xtc/tb.f

@@ -1,0 +1,2 @@
+-GTAPS=7
+-f dv/unit/xtc/tb.f
