@@ -212,10 +212,15 @@ leakage, the pass-through cases, the shared error and the clear by a neighbour s
 expected values of the older tests are written in the testbench by the author of the RTL.
 The ``model`` tests compare every output in every cycle (z, its defect flag, the tick, the
 shared error, the status and every tap) with the bit-true model of the canceller, which is
-written from the unit document alone, and they agree on fifteen seeded runs. The model takes
-the outputs of the two reference interpolators as its input, and the testbench builds them from ``nrc_interp`` with the
+written from the unit document alone. The unit testbench is built with 5 taps (suite ``xtc``)
+and also with 3 and 7 taps (suites ``xtc_taps3`` and ``xtc_taps7``), and the model runs at
+the tap count of the build. The model and the RTL agree on the 19 seeded runs with 5 taps and
+the 5 runs at each other size. The model takes the outputs of the two reference
+interpolators as its input, and the testbench builds them from ``nrc_interp`` with the
 reference path of the unit document, so the interpolator itself is checked only by its own
-unit tests and at the top level. The model and the tests cover ``XTC_TAPS`` = 5 only.
+unit tests and at the top level. Other tap counts are tested on the unit alone. ``nrc_rdc4``
+is built with 5 taps, and the register model, the core model and every top-level test use
+that count only.
 Restores under own defect holds, a neighbour leaving, changing mode and rejoining, its lock,
 defect flags and swaps, flushes under traffic, own settling holds and tap writes that meet
 updates are checked. At the top level the bit-true replay of ``nrc_rdc4`` covers the canceller

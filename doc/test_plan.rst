@@ -1788,3 +1788,82 @@ the final test, and passed seeds 1 to 4 before one stream per run was held. At
 the runner's seed 8 operations fit, among them a 9,278-cycle hold of beam 1
 that overflowed its buffer once while beams 0, 2 and 3 went on undisturbed.
 On a ``--no-coverage`` build beside other jobs it takes 85 to 180 s.
+
+Canceller tap counts
+--------------------
+
+The canceller unit testbench ``tb_xtc`` (``dv/unit/xtc``) has a parameter ``TAPS``, which
+it passes to ``nrc_xtc`` and which defaults to ``XTC_TAPS``. It is built three times: at 5
+taps as suite ``xtc``, and with ``-GTAPS=3`` and ``-GTAPS=7`` as suites ``xtc_taps3`` and
+``xtc_taps7``, whose file lists add the parameter to that of ``dv/unit/xtc``. A ``model``
+test writes the tap count as the first line of its stimulus, and the bit-true model of the
+canceller runs at that count, so its main delay is 9, 10 or 11 strobes. The testbench takes
+its own main delay from ``TAPS`` as well. The model self-checks of ``make test`` run the
+pass-through latency, the rounding of the centre tap, the alignment of every tap and
+adaptation with subtraction off at 3, 5 and 7 taps, with the main delays of the unit
+document, and they check that the model refuses any other tap count.
+
+Both extra suites run the five ``model`` tests below. Every output of every cycle is
+compared with the model, as in suite ``xtc``. Each test must also give at least 1,000
+outputs and 500 errors, keep half of its outputs inside the rails while it subtracts, and
+move the taps at least 1,000 times while it adapts with no neighbour or enable changes. The
+last test is also run at 5 taps in suite ``xtc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - plusargs of ``model``
+     - stimulus
+     - further check
+   * - ``+skew0=-8 +skew1=8 +writes=300 +gaps=1``
+     - skews at both limits, ``mu_shift`` 8 and ``leak_shift`` 8, 300 tap writes at random
+       times under adaptation, strobes with random gaps
+     - a quarter of the writes at an edge at which an update lands
+   * - ``+skew0=8 +skew1=-8 +ctrl_toggles=40 +mu=6 +leak=0``
+     - the opposite limits, ``subtract`` and ``adapt`` set to random values 40 times, no
+       leakage
+     - 20 changes of the enables
+   * - ``+subtract=0 +adapt=1 +gaps=1``
+     - adaptation enabled with subtraction off
+     - no tap moves
+   * - ``+holds=1 +toggles=1 +flushes=5 +writes=100 +skew_random=1 +gaps=1``
+     - defect and settling holds, neighbours leaving, rejoining, changing mode, losing lock
+       and swapping, flushes, tap writes, and skews drawn from -16 to 15 and changed under
+       traffic
+     - 3 defect holds, 2 leaves and 2 swaps of each neighbour, 2 flushes, 50 writes and a
+       skew change
+   * - ``+full_range=1 +mu=0 +leak=0 +writes=300 +gaps=1``
+     - taps written over the whole 16-bit range, ``mu_shift`` 0 and no leakage
+     - 100 outputs at each rail and 100 inside them, and a tap at the limit of its
+       accumulator
+
+A write is counted as meeting an update when the shared error was valid two cycles before
+it, both enables are set and no hold or flush falls in those cycles, because the update of
+that error lands at the edge that takes the write.
+
+.. list-table:: Results
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - suite
+     - build
+     - result
+   * - ``xtc_taps3``
+     - 35 s
+     - 5 of 5 pass in 10.8 s. In the first test 205 of 283 writes met an update, and in the
+       last 31,366 tap values sat at an accumulator limit.
+   * - ``xtc_taps7``
+     - 42 s
+     - 5 of 5 pass in 20.7 s. In the first test 231 of 314 writes met an update, and in the
+       last 55,794 tap values sat at an accumulator limit.
+   * - ``xtc``
+     - 38 s
+     - 36 of 36 pass, the full-range test in 2.5 s with 42,444 tap values at a limit
+
+The builds are coverage builds with two compile jobs, run as ``python3 dv/run_tests.py
+--suite <suite> --jobs 2``. The two extra suites therefore add two builds of about 40 s and
+about 34 s of tests to ``make test``. Outside CI, the 35 other lines of
+``dv/unit/xtc/tests.txt`` were run once on each extra build with the runner's seeds, and the
+five tests of each extra suite on seeds 101 to 105, in builds without coverage. All 120 runs
+passed.
