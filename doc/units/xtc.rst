@@ -689,6 +689,11 @@ the outputs of every cycle, and every output is compared. The model reads the
 outputs of the reference interpolators, which the testbench builds with
 ``nrc_interp`` and the reference path above.
 
+The testbench is built at 5 taps (``dv/unit/xtc``) and again at 3 and 7 taps
+(``dv/unit/xtc_taps3`` and ``dv/unit/xtc_taps7``), each with five seeded
+``model`` tests against the model at the same tap count. The top-level tests
+below run at 5 taps only.
+
 The top-level tests run every beam of ``nrc_rdc4`` on four adjacent tracks of
 the channel model. Each test replays all four beams in the bit-true model and
 compares the stream and the DAC codes, and it logs every tap read with the
