@@ -67,6 +67,18 @@ Failing tests
        errors, studied in the floating-point loop, passes noise more often, not less
        (*NCO, interpolator and timing loop*, section Lock under crosstalk).
 
+   * - ``xtc/model_own_mode-1_flushes-10``, ``xtc/model_own_mode-1_flushes-10_gaps-1``
+     - The canceller model test with the beam and both neighbours at 8x and ten flushes
+       under traffic. The canceller document passes ``mode_i`` through ``strobe_delay_q``,
+       which a flush clears, but ``nrc_xtc`` keeps the delayed mode through a flush. In the
+       two cycles after a flush at 8x the reference interpolators therefore stay active and
+       keep two words of neighbour lanes that the bit-true model clears, so the reference of
+       the first strobe after the flush, and the outputs and taps that use it, differ from
+       the model (11,230 and 10,190 mismatched cycles). The same test without flushes
+       passes. A copy of ``nrc_xtc`` that also clears the delayed mode on a flush passes both
+       tests. The same divergence follows a change from 8x to 4x while a neighbour already
+       runs at 4x. It is not reached at 4x, where the cleared mode equals the held one.
+
 Targets missed or not measured
 ------------------------------
 

@@ -171,6 +171,7 @@ module tb_xtc;
   bit drive_run[NB];
   bit drive_lock[NB];
   osr_mode_e drive_mode[NB];
+  osr_mode_e own_mode = MODE_4X;
   bit defect_holds;
   int restores = 0;
   int decision_window[NB][XTC_TAPS];
@@ -283,7 +284,7 @@ module tb_xtc;
     nco_strobe <= '{valid: strobe_now, base: 1'($urandom), mu: MU_W'($urandom)};
     own_lanes.valid <= 1'b1;
     own_lanes.defect <= 1'b0;
-    own_lanes.mode <= MODE_4X;
+    own_lanes.mode <= own_mode;
     own_lanes.sample <= {PEQ_W'($urandom), PEQ_W'($urandom)};
     for (int j = 0; j < NB; j++) begin
       neighbour[j].lanes.valid  <= 1'b1;
@@ -299,7 +300,7 @@ module tb_xtc;
       end else begin
         drive_run[j]  = run_neighbours;
         drive_lock[j] = 1'b1;
-        drive_mode[j] = MODE_4X;
+        drive_mode[j] = own_mode;
       end
       neighbour[j].run <= drive_run[j];
       neighbour[j].phase_lock <= drive_lock[j];
@@ -676,6 +677,7 @@ module tb_xtc;
     if (!$value$plusargs("test=%s", test)) test = "absent";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("gaps=%d", gaps)) gaps = 0;
+    if ($test$plusargs("own_mode=1")) own_mode = MODE_8X;
     tap_range = (test == "model" || test == "filter" || test == "adapt" || test == "restore" || test == "neighbours" ||
                  test == "flush" || test == "collide") ?
         32'h0800 : 32'h3000;
