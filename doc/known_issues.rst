@@ -72,12 +72,15 @@ Failing tests
        under traffic. The canceller document passes ``mode_i`` through ``strobe_delay_q``,
        which a flush clears, but ``nrc_xtc`` keeps the delayed mode through a flush. In the
        two cycles after a flush at 8x the reference interpolators therefore stay active and
-       keep two words of neighbour lanes that the bit-true model clears, so the reference of
-       the first strobe after the flush, and the outputs and taps that use it, differ from
-       the model (11,230 and 10,190 mismatched cycles). The same test without flushes
-       passes. A copy of ``nrc_xtc`` that also clears the delayed mode on a flush passes both
-       tests. The same divergence follows a change from 8x to 4x while a neighbour already
-       runs at 4x. It is not reached at 4x, where the cleared mode equals the held one.
+       keep two words of neighbour lanes that the bit-true model clears. A strobe in the
+       first word after the flush then gives a different reference, and the outputs and taps
+       that use it differ from the model (11,230 and 10,190 mismatched cycles). The same
+       test without flushes passes, and a copy of ``nrc_xtc`` that also clears the delayed
+       mode on a flush passes both. The fault is not reached at 4x, where the cleared mode
+       equals the held one. In ``nrc_beam`` the NCO is flushed with the canceller and its
+       first strobe after a flush has base 0 and mu 0, which gives the earlier word no
+       weight, so the beam output is not affected. A change of the beam from 8x to 4x while
+       a neighbour runs at 4x takes the other branch of the same rule and was not run.
 
 Targets missed or not measured
 ------------------------------
