@@ -67,7 +67,8 @@ Failing tests
        errors, studied in the floating-point loop, passes noise more often, not less
        (*NCO, interpolator and timing loop*, section Lock under crosstalk).
 
-   * - ``xtc/model_own_mode-1_flushes-10``, ``xtc/model_own_mode-1_flushes-10_gaps-1``
+   * - ``xtc/model_own_mode-1_flushes-10``, ``xtc/model_own_mode-1_flushes-10_gaps-1``,
+       ``xtc/model_own_toggles-10_gaps-1``
      - The canceller model test with the beam and both neighbours at 8x and ten flushes
        under traffic. The canceller document passes ``mode_i`` through ``strobe_delay_q``,
        which a flush clears, but ``nrc_xtc`` keeps the delayed mode through a flush. In the
@@ -80,7 +81,11 @@ Failing tests
        equals the held one. In ``nrc_beam`` the NCO is flushed with the canceller and its
        first strobe after a flush has base 0 and mu 0, which gives the earlier word no
        weight, so the beam output is not affected. A change of the beam from 8x to 4x while
-       a neighbour runs at 4x takes the other branch of the same rule and was not run.
+       both neighbours run at 4x takes the other branch of the same rule. There the held
+       mode flushes the reference interpolators for two cycles that the model leaves active,
+       and ``xtc/model_own_toggles-10_gaps-1`` (ten mode changes of the beam, each with a
+       flush) differs from the model in 167 cycles. The same changes with the neighbours at
+       8x pass, and so does the copy of ``nrc_xtc`` that clears the delayed mode.
 
 Targets missed or not measured
 ------------------------------

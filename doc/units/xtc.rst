@@ -681,7 +681,7 @@ rules above fix them.
        edge at which the taps also update: the written value is taken
 
 The ``model`` test runs the stimulus of the rows above, selected by its
-arguments (both or one neighbour, the beam at 4x or 8x, skews at both limits, at 0 and random and
+arguments (both or one neighbour, the beam at 4x or 8x or changing mode with a flush, skews at both limits, at 0 and random and
 changed under traffic, ``subtract`` and ``adapt`` in all four settings, holds,
 neighbour changes, flushes and tap writes under traffic). The testbench writes
 the inputs of every cycle to a file, the bit-true model of the canceller gives

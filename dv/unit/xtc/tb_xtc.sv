@@ -172,6 +172,7 @@ module tb_xtc;
   bit drive_lock[NB];
   osr_mode_e drive_mode[NB];
   osr_mode_e own_mode = MODE_4X;
+  osr_mode_e neighbour_mode = MODE_4X;
   bit defect_holds;
   int restores = 0;
   int decision_window[NB][XTC_TAPS];
@@ -300,7 +301,7 @@ module tb_xtc;
       end else begin
         drive_run[j]  = run_neighbours;
         drive_lock[j] = 1'b1;
-        drive_mode[j] = own_mode;
+        drive_mode[j] = neighbour_mode;
       end
       neighbour[j].run <= drive_run[j];
       neighbour[j].phase_lock <= drive_lock[j];
@@ -678,6 +679,7 @@ module tb_xtc;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("gaps=%d", gaps)) gaps = 0;
     if ($test$plusargs("own_mode=1")) own_mode = MODE_8X;
+    neighbour_mode = own_mode;
     tap_range = (test == "model" || test == "filter" || test == "adapt" || test == "restore" || test == "neighbours" ||
                  test == "flush" || test == "collide") ?
         32'h0800 : 32'h3000;

@@ -134,7 +134,8 @@ task automatic model_test();
   int skew0, skew1, subtract, adapt, mu, leak;
   int exp_fd, line_count, mismatches, outputs_seen, errors_seen, tap_moves;
   int unsaturated_seen, writes_done, flushes_done, skew_changes;
-  int holds, toggles, ctrl_toggles, ctrl_changes;
+  int holds, toggles, ctrl_toggles, ctrl_changes, own_toggles, own_changes;
+  bit mode_flush;
   string exp_path, command, rundir, root;
   bit adapting;
   int start_line;
@@ -153,6 +154,7 @@ task automatic model_test();
   if (!$value$plusargs("toggles=%d", toggles)) toggles = 0;
   if (!$value$plusargs("flushes=%d", flushes_wanted)) flushes_wanted = 0;
   if (!$value$plusargs("writes=%d", writes_wanted)) writes_wanted = 0;
+  if (!$value$plusargs("own_toggles=%d", own_toggles)) own_toggles = 0;
   if (!$value$plusargs("rundir=%s", rundir)) rundir = ".";
   if (!$value$plusargs("root=%s", root)) root = ".";
   if (skew_random != 0) begin
@@ -180,11 +182,24 @@ task automatic model_test();
   flushes_done = 0;
   skew_changes = 0;
   ctrl_changes = 0;
+  own_changes = 0;
+  mode_flush = 1'b0;
   for (int n = 0; n < cycles; n++) begin
     @(posedge clk);
     flush <= 1'b0;
     tap_write <= '0;
-    if (flushes_wanted != 0 && $urandom_range(cycles / flushes_wanted) == 0) begin
+
+    // a mode change of the beam comes with a datapath flush, and the new mode reaches the
+    // lanes in the second flush cycle
+    if (mode_flush) begin
+      flush <= 1'b1;
+      mode_flush = 1'b0;
+    end else if (own_toggles != 0 && $urandom_range(cycles / own_toggles) == 0) begin
+      flush <= 1'b1;
+      own_mode <= (own_mode == MODE_4X) ? MODE_8X : MODE_4X;
+      mode_flush = 1'b1;
+      own_changes++;
+    end else if (flushes_wanted != 0 && $urandom_range(cycles / flushes_wanted) == 0) begin
       flush <= 1'b1;
       flushes_done++;
     end else if (writes_wanted != 0 && $urandom_range(cycles / writes_wanted) == 0) begin
@@ -337,6 +352,9 @@ task automatic model_test();
     end
   end
   if (skew_random != 0 && skew_changes == 0) fail("the skew never changed");
+  if (own_toggles != 0 && own_changes < own_toggles / 2) begin
+    fail($sformatf("the mode of the beam changed only %0d times", own_changes));
+  end
   if (ctrl_toggles != 0 && ctrl_changes < ctrl_toggles / 2) begin
     fail($sformatf("subtract and adapt changed only %0d times", ctrl_changes));
   end
