@@ -182,8 +182,8 @@ task automatic model_test();
   flushes_done = 0;
   skew_changes = 0;
   ctrl_changes = 0;
-  own_changes = 0;
-  mode_flush = 1'b0;
+  own_changes  = 0;
+  mode_flush   = 1'b0;
   for (int n = 0; n < cycles; n++) begin
     @(posedge clk);
     flush <= 1'b0;
