@@ -356,7 +356,7 @@ Verilator checks it in every unit and top-level test with assertions on.
        ``nrc_apb_receiver``
    * - ``xtc_rules``
      - ``a_output_count`` and ``a_tick_per_strobe`` for the latency rule and
-       ``clear_holds`` for the clear rule in ``nrc_xtc``. The pass-through
+       ``a_clear_holds`` for the clear rule in ``nrc_xtc``. The pass-through
        and tap rules have no concurrent form. The unit tests compare every
        output and tap with the bit-true model instead.
    * - ``hold_xtc``
@@ -371,7 +371,7 @@ Verilator checks it in every unit and top-level test with assertions on.
        ``bit_per_strobe``, ``constant_latency``, ``bit_ready``,
        ``no_overflow``, ``decision_ready`` and ``decision_room`` in
        ``nrc_sova_output``, which count ticks with L = 82 in ``nrc_rdc4``,
-       ``store_read`` and ``store_write`` in ``nrc_xtc``, and
+       ``a_store_read`` and ``a_store_write`` in ``nrc_xtc``, and
        ``fifo_no_underflow`` and ``fifo_no_overflow`` in ``nrc_posteq``
 
 Latency margin

@@ -67,26 +67,6 @@ Failing tests
        errors, studied in the floating-point loop, passes noise more often, not less
        (*NCO, interpolator and timing loop*, section Lock under crosstalk).
 
-   * - ``xtc/model_own_mode-1_flushes-10``, ``xtc/model_own_mode-1_flushes-10_gaps-1``,
-       ``xtc/model_own_toggles-10_gaps-1``
-     - The canceller model test with the beam and both neighbours at 8x and ten flushes
-       under traffic. The canceller document passes ``mode_i`` through ``strobe_delay_q``,
-       which a flush clears, but ``nrc_xtc`` keeps the delayed mode through a flush. In the
-       two cycles after a flush at 8x the reference interpolators therefore stay active and
-       keep two words of neighbour lanes that the bit-true model clears. A strobe in the
-       first word after the flush then gives a different reference, and the outputs and taps
-       that use it differ from the model (11,230 and 10,190 mismatched cycles). The same
-       test without flushes passes, and a copy of ``nrc_xtc`` that also clears the delayed
-       mode on a flush passes both. The fault is not reached at 4x, where the cleared mode
-       equals the held one. In ``nrc_beam`` the NCO is flushed with the canceller and its
-       first strobe after a flush has base 0 and mu 0, which gives the earlier word no
-       weight, so the beam output is not affected. A change of the beam from 8x to 4x while
-       both neighbours run at 4x takes the other branch of the same rule. There the held
-       mode flushes the reference interpolators for two cycles that the model leaves active,
-       and ``xtc/model_own_toggles-10_gaps-1`` (ten mode changes of the beam, each with a
-       flush) differs from the model in 167 cycles. The same changes with the neighbours at
-       8x pass, and so does the copy of ``nrc_xtc`` that clears the delayed mode.
-
 Targets missed or not measured
 ------------------------------
 
@@ -260,6 +240,13 @@ Weaknesses
 
    * - item
      - reason
+   * - age of the canceller's reference samples after a neighbour's swap
+     - A neighbour's swap holds the taps at zero for its settling span (``PEQ_CFG.settle_span``,
+       128 cycles after reset), after which they adapt from zero. A reference sample waits in
+       the reference line (up to 21 strobes) and then in the error pairing store until its
+       error is formed, so at 8x, where a strobe comes every second cycle, a reference sample
+       made before the swap may still enter a tap update after a short settling span ends.
+       This was found by reading the design and has not been run.
    * - entry into ``TRACK`` under crosstalk
      - The entry threshold of 160 that the crosstalk channel needs at 15 dB passes 62 to
        64 % of the errors of an unlocked loop, so the counter hardly falls, and a loop can

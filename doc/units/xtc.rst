@@ -578,10 +578,10 @@ Calibration sequencer
 While ``CAL_STATUS.busy`` is set, the sequencer owns ``XTC_CTRL.subtract`` and
 ``XTC_CTRL.adapt`` of every beam and drives both to 0, so that no neighbour's
 sweep point is learned. A write of ``XTC_CTRL`` while busy ends with PSLVERR
-and changes nothing. At the end of a run that was not aborted, in the cycle
-in which ``busy`` falls, the sequencer sets ``subtract`` and ``adapt`` in the
-``XTC_CTRL`` register of every beam, after the sweep of the last beam, so both
-are 1 from the next cycle on. An abort returns them to their register values
+and changes nothing. A run that was not aborted sets ``subtract`` and
+``adapt`` in the ``XTC_CTRL`` register of every beam at the end of its last
+busy cycle, after the sweep of the last beam, so both are 1 from the first
+cycle in which ``busy`` is low. An abort returns them to their register values
 and sets nothing. ``XTC_SKEW`` and the taps are not owned.
 
 Collisions

@@ -172,7 +172,10 @@ module nrc_xtc
         mode_delay_q[s]   <= MODE_4X;
       end
     end else if (flush_i) begin
-      for (int s = 0; s < XTC_CROSS_CYCLES; s++) strobe_delay_q[s] <= '0;
+      for (int s = 0; s < XTC_CROSS_CYCLES; s++) begin
+        strobe_delay_q[s] <= '0;
+        mode_delay_q[s]   <= MODE_4X;
+      end
     end else begin
       strobe_delay_q[0] <= nco_strobe_i;
       mode_delay_q[0]   <= mode_i;
@@ -653,7 +656,7 @@ module nrc_xtc
 
       always_ff @(posedge clk_i) cleared_q <= neighbour_q[j].settle;
 
-      `NRC_ASSERT(clear_holds, !cleared_q || (acc_q[j][m] == '0), clk_i, rst_ni)
+      `NRC_ASSERT(a_clear_holds, !cleared_q || (acc_q[j][m] == '0), clk_i, rst_ni)
 `endif
     end
   end
@@ -672,14 +675,14 @@ module nrc_xtc
   end
 
   for (genvar j = 0; j < NB; j++) begin : gen_ref_checks
-    `NRC_ASSERT(ref_with_strobe, !ref_valid[j] || eq_i.valid || flush_i, clk_i, rst_ni)
+    `NRC_ASSERT(a_ref_with_strobe, !ref_valid[j] || eq_i.valid || flush_i, clk_i, rst_ni)
   end
-  `NRC_ASSERT(store_write, !(push && !write), clk_i, rst_ni)
-  `NRC_ASSERT(store_read, !(tentative_i.valid && (count_q == '0)), clk_i, rst_ni)
-  `NRC_ASSERT(output_follows_strobe, eq_o.valid == $past(filter_valid_q[7]) || $past(flush_i),
+  `NRC_ASSERT(a_store_write, !(push && !write), clk_i, rst_ni)
+  `NRC_ASSERT(a_store_read, !(tentative_i.valid && (count_q == '0)), clk_i, rst_ni)
+  `NRC_ASSERT(a_output_follows_strobe, eq_o.valid == $past(filter_valid_q[7]) || $past(flush_i),
               clk_i, rst_ni)
-  `NRC_ASSERT_KNOWN(eq_valid_known, eq_o.valid, clk_i, rst_ni)
-  `NRC_ASSERT(eq_sample_known, !eq_o.valid || !$isunknown(eq_o.sample), clk_i, rst_ni)
+  `NRC_ASSERT_KNOWN(a_eq_valid_known, eq_o.valid, clk_i, rst_ni)
+  `NRC_ASSERT(a_eq_sample_known, !eq_o.valid || !$isunknown(eq_o.sample), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // output count and tick
