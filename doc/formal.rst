@@ -186,8 +186,8 @@ Properties
        neighbour held in its settling clear, every output equals the input
        sample as in ``xtc_rules_bypass``, for any taps written to the inactive
        neighbour and with ``subtract`` and ``adapt`` free. Its taps follow the
-       tap rule of ``xtc_rules_frozen``. Not in the task list, because it is not
-       decided (see below).
+       tap rule of ``xtc_rules_frozen``. Task ``inactive0`` takes neighbour 0
+       as the inactive one and ``inactive1`` neighbour 1.
    * - ``xtc_rules_clear``
      - ``nrc_xtc``
      - Every tap of a neighbour is 0 in the cycle after a cycle with its
@@ -291,13 +291,19 @@ Reset is asserted in the first cycle of every proof.
   strobes of the reference path are free. The tentative decisions and the
   error come from the detector and the canceller, as in the beam.
 
-The canceller proofs that model the output (``xtc_rules_bypass`` and both
-``xtc_rules_inactive`` tasks) run at T = 3 (``TAPS`` = 3), a legal build of the
-unit. They keep both neighbours, every tap position class (centre and both
+``xtc_rules_bypass`` runs at T = 3 (``TAPS`` = 3), a legal build of the
+unit. It keeps both neighbours, every tap position class (centre and both
 ends) and the full reference delay line, and S and the pipeline scale with T
-as the unit document gives them, so the rule is the same at every T. At
-T = 5 ``abc pdr`` on ``xtc_rules_inactive0`` had not ended after four minutes.
-The latency and tap proofs run at the shipped T = 5.
+as the unit document gives them, so the rule is the same at every T. The
+inactive, latency and tap proofs run at the shipped T = 5.
+
+The wrapper of the inactive tasks clears its delayed mode in a flush, as the
+unit document gives it for ``strobe_delay_q`` and as the bit-true model does.
+``nrc_xtc`` keeps its ``mode_delay_q`` through a flush, so for two cycles after
+a flush the unit can count a neighbour as active that the wrapper counts as
+inactive. The tasks still pass, because the flush also clears the delayed
+strobes and the reference interpolator then takes no strobe in those two
+cycles. The difference is listed in the known issues.
 
 ``sova_run`` assumes the re-serializer bookkeeping that ``detect_latency``
 proves (never read empty, never written full, occupancy equal to the pointer
@@ -356,8 +362,8 @@ Verilator checks it in every unit and top-level test with assertions on.
        ``nrc_apb_receiver``
    * - ``xtc_rules``
      - ``a_output_count`` and ``a_tick_per_strobe`` for the latency rule and
-       ``clear_holds`` for the clear rule in ``nrc_xtc``. The pass-through
-       and tap rules have no concurrent form. The unit tests compare every
+       ``clear_holds`` for the clear rule in ``nrc_xtc``. The pass-through,
+       tap and inactive-neighbour rules have no concurrent form. The unit tests compare every
        output and tap with the bit-true model instead.
    * - ``hold_xtc``
      - ``a_frozen_in_hold`` and ``a_restore_from_snapshot`` in ``nrc_xtc``,
@@ -495,6 +501,16 @@ times are wall-clock times under load.
      - unbounded, induction 6
      - pass
      - 9
+   * - ``xtc_rules_inactive0``
+     - smtbmc yices
+     - unbounded, induction 4
+     - pass
+     - 39
+   * - ``xtc_rules_inactive1``
+     - smtbmc yices
+     - unbounded, induction 4
+     - pass
+     - 15
    * - ``hold_xtc``
      - smtbmc yices
      - unbounded, induction 4
@@ -534,16 +550,38 @@ had proved 2 of its 10 properties when it reached 900 seconds, so the proof
 runs by induction with the helpers.
 
 The other canceller times are from ``make formal FORMAL_PROOFS=xtc_rules
-FORMAL_JOBS=3`` beside other jobs. The first runs of ``xtc_rules_bypass`` and the inactive
+FORMAL_JOBS=3`` beside other jobs, those of the inactive tasks at a load average of about
+31 on 8 cores. Alone on one core (``taskset``) the inactive tasks took 8 and 7 seconds. The first runs of ``xtc_rules_bypass`` and the inactive
 tasks failed: the adder tree loaded its unused leaves only under reset, so the front end
 tied them to x and the solver gave three pair sums any value (at T = 5, eleven strobes
 of y = 0 after reset gave -79 instead of 0). The unused leaves are now written with zero
 on every strobe, and ``xtc_rules_bypass`` then passed by ``abc pdr`` in 253 seconds
-beside other jobs, before its products were cut. The output proofs run both engines, because the delay lines and windows can
-keep a stale value for any number of cycles without a strobe, which defeats induction.
-The inactive tasks, ``xtc_rules_inactive0`` and ``xtc_rules_inactive1``, pass the base case
-of 24 steps, but ``abc pdr`` did not end within five minutes after the fix either, so
-they are left out of the task list and the inactive rule is not proved.
+beside other jobs, before its products were cut. ``xtc_rules_bypass`` runs both engines,
+because its delay lines and windows can keep a stale value for any number of cycles
+without a strobe, which defeats induction without helpers.
+
+The inactive tasks did not end by ``abc pdr`` within five minutes, at T = 3 or T = 5, so
+they now run by induction with helper assertions, which are proved with the rule and
+tie every register that can hold a stale value to the wrapper or to zero:
+
+* ``a_shadows``: the neighbour registers, tick, hold and main delay line of the unit
+  equal the shadows of the wrapper, and where the delayed modes differ after a flush
+  the delayed strobe is invalid.
+* ``a_quiet_path``: every valid bit of the inactive neighbour's reference interpolator
+  and alignment shift is 0, and its reference line, window, pipeline carry, decision
+  window and window good flags are 0.
+* ``a_other_taps``: the taps and both snapshots of the settling neighbour are 0, and the
+  error pipeline is empty in any cycle in which its ``settle`` is not in ``neighbour_q``,
+  which happens only in the first cycle after reset.
+* ``a_store``: the store count is at most its depth, the write pointer is the read
+  pointer plus the count, and no entry between them holds a reference of the inactive
+  neighbour. The entries have no reset, so the entries outside that range are left free.
+* ``a_tree``: every partial product and every adder tree node that does not carry the
+  main term is 0.
+* ``a_stages``: each filter stage is valid exactly when the wrapper's expected output of
+  that strobe is, and then holds its defect flag and 2^14 times its sample.
+
+With these the rule is already 1-inductive, and the tasks run at a depth of 4.
 
 ``hold_timing`` was run on copies outside the project with one change each to
 the unit or the wrapper. A failure in the induction step leaves the proof
@@ -584,13 +622,11 @@ the entry to ``TRACK`` with the counter loaded above 31 in 35 steps.
      - ``a_exit_bound`` fails in the induction step
 
 Every canceller property was shown to fail on a copy outside the project
-with one change to the wrapper (the unit body was not changed). The changes
-for ``xtc_rules_bypass`` and ``xtc_rules_inactive1`` were made on the copy
-with the undefined bits read as zero. With ``subtract`` left free in
-``xtc_rules_bypass``, or the inactive neighbour allowed to run in
-``xtc_rules_inactive0``, no failure was found within 24 steps, because a
-present reference needs a longer run through the reference path, and the
-unbounded runs did not end within five minutes.
+with one change to the wrapper (the unit body was not changed). The change
+for ``xtc_rules_bypass`` was made on the copy with the undefined bits read as
+zero. With ``subtract`` left free in ``xtc_rules_bypass`` no failure was found
+within 24 steps, because a present reference needs a longer run through the
+reference path, and the unbounded run did not end within five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -614,10 +650,45 @@ unbounded runs did not end within five minutes.
    * - ``xtc_rules_clear``
      - taps required to stay zero one cycle after the settling span
      - fail at step 4
-   * - ``xtc_rules_inactive1``
-     - the clear by ``settle`` not allowed, on the copy with the undefined
-       bits read as zero
-     - ``a_inactive_taps`` fails at step 3
+   * - ``xtc_rules_inactive0``
+     - the clear by ``settle`` not allowed
+     - ``a_inactive_taps`` fails at step 3 of the base case
+
+The inactive tasks were also run on copies of ``nrc_xtc`` with one change
+each. In the task itself a change fails the induction step on the helper
+named below, so ``make formal`` reports the task as undecided. A bounded run
+of the task on the same copy with the helpers left out (``smtbmc yices``, 32
+or 50 steps) then gives a trace from reset that breaks the rule itself. For
+the output changes that run also holds the inputs steady (``eq_i`` and an NCO
+strobe with ``mu`` 0 in every cycle, constant lanes with phase lock, skews
++8, ``subtract`` set, no hold and no flush). This only narrows the traces,
+so every trace it finds is a trace of the task.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 22 30
+
+   * - change to ``nrc_xtc``
+     - task
+     - induction step
+     - bounded run
+   * - reference interpolator flushed by ``flush_i`` only
+     - ``inactive0``
+     - ``a_quiet_path`` fails
+     - ``a_inactive_output`` fails at step 34
+   * - neighbour active in either mode
+     - ``inactive1``
+     - ``a_quiet_path`` fails
+     - ``a_inactive_output`` fails at step 34
+   * - partial products of each neighbour formed from the other neighbour's
+       window
+     - ``inactive1``
+     - ``a_tree`` fails
+     - ``a_inactive_output`` fails at step 34
+   * - tap update not gated by the window good flags
+     - ``inactive0``, ``inactive1``
+     - ``a_inactive_taps`` fails (``inactive0``, ``inactive1`` not run)
+     - ``a_inactive_taps`` fails at step 24 in both, inputs not held steady
 
 ``hold_xtc`` was run on copies with one change each to the canceller. The
 base case of 4 steps reaches neither a snapshot nor an update, so each change

@@ -77,11 +77,12 @@ Targets missed or not measured
    * - target
      - state
    * - canceller rule for an inactive neighbour, proved
-     - Not met. ``xtc_rules_inactive0`` and ``xtc_rules_inactive1`` (a neighbour that is never
-       active adds nothing and its taps only follow writes and clears) pass a base case of 24
-       steps at T = 3, but ``abc pdr`` did not end within five minutes, so the two tasks are
-       left out of ``make formal``. The rule is checked in simulation by the neighbour tests
-       of ``dv/unit/xtc`` only.
+     - Met. ``xtc_rules_inactive0`` and ``xtc_rules_inactive1`` (a neighbour that is never
+       active adds nothing and its taps only follow writes and clears) are proved unbounded
+       at the shipped T = 5 by induction with helper assertions (``smtbmc yices``, depth 4)
+       and run in ``make formal``, in 39 and 15 seconds beside other jobs. The rule has no
+       concurrent assertion, so in simulation it is checked by the neighbour tests of
+       ``dv/unit/xtc`` against the bit-true model.
    * - dropout recovery, 95 % of 200 seeded dropouts within 100 bits with no slip
      - Met: ``make campaign`` recovered 199 of 200 seeded dropouts (99.5 %) at 4x and 197
        of 200 (98.5 %) at 8x (``CAMPAIGN_MODE=8x``) within 100 bits with no slip at 26 dB and

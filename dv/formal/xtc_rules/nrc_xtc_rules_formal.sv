@@ -232,6 +232,137 @@ module nrc_xtc_rules_formal
     end
   end
 
+  // strengthening invariants for the induction of the inactive rule, proved with it
+  if (RULE == RuleInactive0 || RULE == RuleInactive1) begin : gen_inactive_helpers
+    localparam int unsigned StoreDepth = XTC_STORE_DEPTH;
+    localparam int unsigned PointerWidth = $clog2(StoreDepth);
+
+    logic shadows_ok;
+    logic quiet_ok;
+    logic other_ok;
+    logic store_ok;
+    logic tree_ok;
+    logic stages_ok;
+
+    // the shadows of the wrapper against the unit
+    always_comb begin
+      shadows_ok = dut.tick_q == tick_q && dut.hold_q == hold_q;
+      for (int j = 0; j < XTC_NEIGHBOURS; j++) begin
+        if (dut.neighbour_q[j] != neighbour_q[j]) shadows_ok = 1'b0;
+      end
+
+      // a flush clears the delayed mode here but not in the unit, and clears the strobes in both
+      if (dut.mode_delay_q[0] != mode_delay_q[0] &&
+          (dut.strobe_delay_q[0].valid || dut.strobe_delay_q[1].valid))
+        shadows_ok = 1'b0;
+      if (dut.mode_delay_q[1] != mode_delay_q[1] && dut.strobe_delay_q[1].valid) shadows_ok = 1'b0;
+      for (int i = 0; i < MainDelay; i++) begin
+        if (dut.main_q[i].valid != main_line_q[i].valid ||
+            dut.main_q[i].defect != main_line_q[i].defect ||
+            dut.main_q[i].sample != main_line_q[i].sample)
+          shadows_ok = 1'b0;
+      end
+    end
+
+    // reference path of the quiet neighbour empty
+    always_comb begin
+      quiet_ok = dut.gen_reference[Quiet].u_interp.pending_q[0].valid == 1'b0 &&
+          dut.gen_reference[Quiet].u_interp.pending_q[1].valid == 1'b0 &&
+          dut.gen_reference[Quiet].u_interp.pending_q[2].valid == 1'b0 &&
+          !dut.gen_reference[Quiet].u_interp.s1_valid_q &&
+          !dut.gen_reference[Quiet].u_interp.s2_valid_q &&
+          !dut.gen_reference[Quiet].u_interp.s3_valid_q &&
+          !dut.gen_reference[Quiet].u_interp.s4_valid_q &&
+          !dut.gen_reference[Quiet].u_interp.s5_valid_q &&
+          !dut.gen_reference[Quiet].u_interp.s6_valid_q &&
+          !dut.gen_reference[Quiet].u_interp.s7_valid_q &&
+          !dut.gen_reference[Quiet].u_interp.s8_valid_q &&
+          !dut.gen_reference[Quiet].u_interp.out_valid_q && dut.align_valid_q[Quiet] == '0;
+      for (int i = 0; i < XTC_REF_DEPTH; i++) begin
+        if (dut.ref_line_q[Quiet][i] != '0) quiet_ok = 1'b0;
+      end
+      for (int m = 0; m < TAPS; m++) begin
+        if (dut.ref_window_q[Quiet][m] != '0 || dut.decision_window_q[Quiet][m] != '0)
+          quiet_ok = 1'b0;
+      end
+      for (int s = 1; s <= 7; s++) begin
+        if (dut.carry_q[s][Quiet] != '0) quiet_ok = 1'b0;
+      end
+      for (int s = 2; s <= 4; s++) begin
+        if (dut.window_good_q[s][Quiet]) quiet_ok = 1'b0;
+      end
+    end
+
+    // taps and snapshots of the other neighbour stay zero
+    always_comb begin
+      other_ok = dut.neighbour_q[Other].settle || dut.error_valid_q == '0;
+      for (int m = 0; m < TAPS; m++) begin
+        if (dut.acc_q[Other][m] != '0 || dut.snap_new_q[Other][m] != '0 ||
+            dut.snap_old_q[Other][m] != '0)
+          other_ok = 1'b0;
+      end
+    end
+
+    // live store entries carry no quiet reference
+    always_comb begin
+      logic [PointerWidth-1:0] place;
+      store_ok = dut.count_q <= (PointerWidth + 1)'(StoreDepth) &&
+          dut.write_ptr_q == dut.read_ptr_q + PointerWidth'(dut.count_q);
+      for (int k = 0; k < StoreDepth; k++) begin
+        place = PointerWidth'(k) - dut.read_ptr_q;
+        if ((PointerWidth + 1)'(place) < dut.count_q && dut.store_q[k].refs[Quiet] != '0)
+          store_ok = 1'b0;
+      end
+    end
+
+    // every product and every leaf but the main term is zero
+    always_comb begin
+      tree_ok = 1'b1;
+      for (int j = 0; j < XTC_NEIGHBOURS; j++) begin
+        for (int m = 0; m < TAPS; m++) begin
+          if (dut.partial_high_q[j][m] != '0 || dut.partial_low_q[j][m] != '0) tree_ok = 1'b0;
+        end
+      end
+      for (int i = 1; i < 16; i++) if (dut.term_q[i] != '0) tree_ok = 1'b0;
+      for (int i = 1; i < 8; i++) if (dut.pair_sum_q[i] != '0) tree_ok = 1'b0;
+      for (int i = 1; i < 4; i++) if (dut.quad_sum_q[i] != '0) tree_ok = 1'b0;
+      if (dut.octet_sum_q[1] != '0) tree_ok = 1'b0;
+    end
+
+    // each valid filter stage holds the expected sample of its strobe
+    logic signed [31:0] scaled[PipeDepth];
+
+    always_comb begin
+      for (int i = 0; i < PipeDepth; i++) scaled[i] = $signed(expect_q[i].sample) <<< XTC_COEF_FRAC;
+      stages_ok = 1'b1;
+      for (int s = 1; s <= 7; s++) begin
+        if (dut.filter_valid_q[s] != expect_q[s-1].valid) stages_ok = 1'b0;
+        if (dut.filter_valid_q[s] && dut.filter_defect_q[s] != expect_q[s-1].defect)
+          stages_ok = 1'b0;
+      end
+      if (dut.filter_valid_q[1] && dut.main_sample_q[1] != $signed(expect_q[0].sample))
+        stages_ok = 1'b0;
+      if (dut.filter_valid_q[2] && dut.main_sample_q[2] != $signed(expect_q[1].sample))
+        stages_ok = 1'b0;
+      if (dut.filter_valid_q[3] && dut.term_q[0] != scaled[2]) stages_ok = 1'b0;
+      if (dut.filter_valid_q[4] && dut.pair_sum_q[0] != scaled[3]) stages_ok = 1'b0;
+      if (dut.filter_valid_q[5] && dut.quad_sum_q[0] != scaled[4]) stages_ok = 1'b0;
+      if (dut.filter_valid_q[6] && dut.octet_sum_q[0] != scaled[5]) stages_ok = 1'b0;
+      if (dut.filter_valid_q[7] && dut.filter_sum_q != scaled[6]) stages_ok = 1'b0;
+    end
+
+    always_comb begin
+      if (started_q && rst_ni) begin
+        a_shadows : assert (shadows_ok);
+        a_quiet_path : assert (quiet_ok);
+        a_other_taps : assert (other_ok);
+        a_store : assert (store_ok);
+        a_tree : assert (tree_ok);
+        a_stages : assert (stages_ok);
+      end
+    end
+  end
+
   always_comb begin
     if (started_q && rst_ni) begin
       case (RULE)

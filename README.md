@@ -102,7 +102,7 @@ targets leave idle, and prints the wall time of each target.
 | gate-level check | netlist passes one top-level test, outputs known from X | on the netlist of the current design (257,936 cells), from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, every `DFFASRHQNx1` flip-flop has set or reset tied high (18,232 instances), and `top/read_4x` on the netlist flattened into the ASAP7 Liberty cell functions passes its bit-true compare (717 beats, every bit, LLR and flag equal to the model), in a 45 min 43 s build and run at 11.0 GB peak; the earlier netlist failed the compare by LLRs off by 1 to 4, from post-equalizer registers that the synthesis front end tied to x (review row DR-32); `make gate-faults` on this netlist: both planted faults fail `make gate` in the check their rows name (`frame_len_reset` by the Icarus register check, `llr_inverted` by `top/read_4x`, LLR -32 at beat 0) | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on a clean clone of the tree at "Cut the tap products in the canceller bypass proof..." (empty HOME), 8 cores: lint and elab 28 s, test 806 s (598 tests: 591 passed, 7 known failures), coverage 5 s, formal 401 s, mutants 2,016 s beside them, 33 min 37 s in all; the run before on the tree without that change failed only on `xtc_rules_bypass`, which reached its 900 s time-out beside the mutants; 59 min 34 s on 2 cores (`taskset`) on an earlier tree with fewer tests, not measured on this one | `.ci/run` |
 | coverage | 90 % of lines and branches, every cover point | 99.7 % of lines (2,320 of 2,327), 99.7 % of branches (1,977 of 1,983), 34 of 34 cover points (14 on the canceller's rules), with every exclusion of the coverage document; `nrc_xtc` 97.8 % of lines and 99.1 % of branches; not reached: two post-equalizer lines, five lines and two branches of the canceller, and one packer queue arm | `make coverage` |
-| formal | proofs first | every proof passes, `hold_timing` with the new lock fields free, `hold_xtc` (post-equalizer and canceller frozen through a hold, one snapshot) and `detect_xtc` (one bit per strobe at 82 strobes through the canceller), all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case), 401 s in the `.ci/run` above | `make formal` |
+| formal | proofs first | every proof passes, `hold_timing` with the new lock fields free, `hold_xtc` (post-equalizer and canceller frozen through a hold, one snapshot) and `detect_xtc` (one bit per strobe at 82 strobes through the canceller), `xtc_rules_inactive0` and `_inactive1` (a neighbour that is never active adds nothing, by induction in 39 and 15 s under load), all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case), 401 s in the `.ci/run` above | `make formal` |
 | mutants | every planted fault caught, at most two waived | 32 killed, 4 proved equivalent (m01 and m35 by eqy, m32 and m36 by the sequential miter of `dv/mutants/miter` at 3 taps), 2 waived (m16, m29) and 0 open of 38 deliberate test bugs, 8 of them (m31 to m38) on `nrc_xtc`, half in control logic, in the `.ci/run` above; no rows are drawn yet on the lock changes | `make mutants` |
 
 Unit layouts with `make pnr`, 600 MHz on `clk_i` and 100 MHz on `pclk_i`. The soft-output
