@@ -363,8 +363,8 @@ Verilator checks it in every unit and top-level test with assertions on.
    * - ``xtc_rules``
      - ``a_output_count`` and ``a_tick_per_strobe`` for the latency rule and
        ``clear_holds`` for the clear rule in ``nrc_xtc``. The pass-through,
-       tap and inactive-neighbour rules have no concurrent form. The unit tests compare every
-       output and tap with the bit-true model instead.
+       tap and inactive-neighbour rules have no concurrent form. The unit
+       tests compare every output and tap with the bit-true model instead.
    * - ``hold_xtc``
      - ``a_frozen_in_hold`` and ``a_restore_from_snapshot`` in ``nrc_xtc``,
        ``frozen_in_hold`` in ``nrc_posteq``, and ``a_posteq_restored`` and
@@ -551,18 +551,20 @@ runs by induction with the helpers.
 
 The other canceller times are from ``make formal FORMAL_PROOFS=xtc_rules
 FORMAL_JOBS=3`` beside other jobs, those of the inactive tasks at a load average of about
-31 on 8 cores. Alone on one core (``taskset``) the inactive tasks took 8 and 7 seconds. The first runs of ``xtc_rules_bypass`` and the inactive
-tasks failed: the adder tree loaded its unused leaves only under reset, so the front end
-tied them to x and the solver gave three pair sums any value (at T = 5, eleven strobes
-of y = 0 after reset gave -79 instead of 0). The unused leaves are now written with zero
-on every strobe, and ``xtc_rules_bypass`` then passed by ``abc pdr`` in 253 seconds
-beside other jobs, before its products were cut. ``xtc_rules_bypass`` runs both engines,
-because its delay lines and windows can keep a stale value for any number of cycles
-without a strobe, which defeats induction without helpers.
+31 on 8 cores. Alone on one core (``taskset``) the inactive tasks took 8 and 7 seconds.
+The first runs of ``xtc_rules_bypass`` and the inactive tasks failed: the adder tree
+loaded its unused leaves only under reset, so the front end tied them to x and the solver
+gave three pair sums any value (at T = 5, eleven strobes of y = 0 after reset gave -79
+instead of 0). The unused leaves are now written with zero on every strobe, and
+``xtc_rules_bypass`` then passed by ``abc pdr`` in 253 seconds beside other jobs, before
+its products were cut. ``xtc_rules_bypass`` runs both engines, because its delay lines and
+windows can keep a stale value for any number of cycles without a strobe, which defeats
+induction without helpers.
 
-The inactive tasks did not end by ``abc pdr`` within five minutes, at T = 3 or T = 5, so
-they now run by induction with helper assertions, which are proved with the rule and
-tie every register that can hold a stale value to the wrapper or to zero:
+The inactive tasks did not end by ``abc pdr`` within five minutes at T = 3, nor within
+four minutes at T = 5, so they now run by induction with helper assertions, which are
+proved with the rule and tie every register that can hold a stale value to the wrapper or
+to zero:
 
 * ``a_shadows``: the neighbour registers, tick, hold and main delay line of the unit
   equal the shadows of the wrapper, and where the delayed modes differ after a flush
@@ -650,12 +652,12 @@ reference path, and the unbounded run did not end within five minutes.
    * - ``xtc_rules_clear``
      - taps required to stay zero one cycle after the settling span
      - fail at step 4
-   * - ``xtc_rules_inactive0``
+   * - ``xtc_rules_inactive0``, ``xtc_rules_inactive1``
      - the clear by ``settle`` not allowed
      - ``a_inactive_taps`` fails at step 3 of the base case
 
 The inactive tasks were also run on copies of ``nrc_xtc`` with one change
-each. In the task itself a change fails the induction step on the helper
+each. In the task itself a change fails the induction step on the assertion
 named below, so ``make formal`` reports the task as undecided. A bounded run
 of the task on the same copy with the helpers left out (``smtbmc yices``, 32
 or 50 steps) then gives a trace from reset that breaks the rule itself. For
@@ -687,7 +689,7 @@ so every trace it finds is a trace of the task.
      - ``a_inactive_output`` fails at step 34
    * - tap update not gated by the window good flags
      - ``inactive0``, ``inactive1``
-     - ``a_inactive_taps`` fails (``inactive0``, ``inactive1`` not run)
+     - ``a_inactive_taps`` fails
      - ``a_inactive_taps`` fails at step 24 in both, inputs not held steady
 
 ``hold_xtc`` was run on copies with one change each to the canceller. The
