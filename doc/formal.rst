@@ -298,12 +298,12 @@ as the unit document gives them, so the rule is the same at every T. The
 inactive, latency and tap proofs run at the shipped T = 5.
 
 The wrapper of the inactive tasks clears its delayed mode in a flush, as the
-unit document gives it for ``strobe_delay_q`` and as the bit-true model does.
-``nrc_xtc`` keeps its ``mode_delay_q`` through a flush, so for two cycles after
-a flush the unit can count a neighbour as active that the wrapper counts as
-inactive. The tasks still pass, because the flush also clears the delayed
-strobes and the reference interpolator then takes no strobe in those two
-cycles. The difference is listed in the known issues.
+unit document gives it for ``strobe_delay_q``. ``nrc_xtc`` kept its
+``mode_delay_q`` through a flush when the tasks were first written, and they
+passed on it too, because the flush also clears the delayed strobes. A
+bounded miter against a copy that clears the delayed mode then showed a
+different z at 8x on the first output after a flush, and ``nrc_xtc`` now
+clears it (``xtc/model_own_mode-1_flushes-10``).
 
 ``sova_run`` assumes the re-serializer bookkeeping that ``detect_latency``
 proves (never read empty, never written full, occupancy equal to the pointer

@@ -468,18 +468,6 @@ Weaknesses
        clear), and a third beat would have to arrive at the next release. A full beat needs
        16 bits and nothing follows a clear, so no sequence reaching the arm was found, but
        this was not proved and the arm is left uncovered in ``make coverage``.
-   * - canceller mode delay through a flush
-     - The unit document passes ``mode_i`` through the two registers of ``strobe_delay_q``,
-       which a flush clears, and the bit-true model clears the delayed mode in a flush.
-       ``nrc_xtc`` keeps ``mode_delay_q`` through a flush. At 8x a neighbour in 8x therefore
-       stays active in the two cycles after a flush, and its reference interpolator takes
-       two lane words that the document and the model clear. A bounded miter at T = 3 of
-       ``nrc_xtc`` against a copy that clears ``mode_delay_q`` to 4x in a flush, with both
-       beams at 8x, constant neighbour lanes of 100, ``mu`` 128, taps of 1.0, ``y`` = 0 and
-       skews of +8, gave z = -100 against -106 at step 36, on the first output that uses the
-       first reference after a one-cycle flush at step 2. No test compares this case yet, and
-       the RTL was not changed. The inactive-neighbour proofs take the reading of the
-       document and pass on the RTL as it is.
    * - arms that Verilator does not count
      - Verilator 5.052 never counts an ``if`` arm that ends in a ``return`` inside a function.
        Two such places are excluded from coverage with the tests that reach them (see the
