@@ -58,7 +58,14 @@ Failing tests
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with
        the crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times,
        and 4 of its frames and 2 of beam 1 do not match their source. The stream, the codes
-       and the tap reads agree with the bit-true model.
+       and the tap reads agree with the bit-true model. In the bit-true replay of the run,
+       beam 3 leaves ``PULL_IN`` 0.31 % off, drifts to 1.6 % under the acquisition gains,
+       enters ``TRACK`` at bit 1,809 while 0.61 % off and slips 52 times before it settles
+       at bit 10,924. Beam 1 leaves ``TRACK`` once on frequency at bit 4,151 and slips twice.
+       The cause is the acquisition under crosstalk, which the timing loop sees uncancelled on
+       every beam, and not the canceller or the track outside the band. None of the changes of
+       the timing settings that were tried removed the slips on every beam (*NCO, interpolator and timing
+       loop*, section Lock under crosstalk), so the settings stay as they are.
    * - ``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``
      - With ``ph_lock_thr`` and ``ph_exit_thr`` at 160, white noise passes 64.2 % of its
        errors, so the counter falls only slowly and its spread takes it to 31. On a 30 dB channel whose signal is replaced by noise at bit 8,999,
@@ -141,8 +148,9 @@ Targets missed or not measured
        crosstalk lock settings (``make xtalk XTALK_JOBS=3``, about 203,800 counted bits per
        point, T = 5). The inner beam with the canceller crosses 1e-3 at 16.76 dB, against
        15.17 dB without crosstalk (+1.59 dB). Its points at 15 to 17 dB slip 3 to 8 times.
-       At 18 dB it has no slip and no exit but a BER of 1.43e-3, above the 5.7e-4 at
-       17 dB, which was not explained. The best value, with the earlier lock settings, was
+       At 18 dB its BER of 1.43e-3, above the 5.7e-4 at 17 dB, comes from a burst of 269
+       errors in the first 700 counted bits, while the loop still slips in ``ACQUIRE``, and
+       it is 1.1e-4 over the rest of the point (see the weakness slips in a long acquisition). The best value, with the earlier lock settings, was
        16.07 dB (+0.90 dB). The inner beam's taps settle by bits 5,000 to 12,000 at 16 to
        21 dB and only at bit 202,000 at 15 dB. Beam 0 settles by bit 4,000, and beam 3 does
        not settle by the criterion at 15 to 20 dB. The outer beams do
@@ -243,6 +251,24 @@ Weaknesses
        locked loop in ``ACQUIRE`` passes 67 %, so no threshold separates the two there.
        A test on the sum of several errors does not separate them either, because the
        errors of a locked loop under crosstalk spread over nearly the whole bit.
+   * - slips in a long acquisition
+     - ``make xtalk`` and the floating-point side of ``make xtalk-rtl`` start the error
+       count at bit 6,000 or 2,000 bits after frequency lock, not after entry into ``TRACK``,
+       and ``float_rx.count_errors`` finds a slip only
+       where a new alignment fits the next 256 bits. A loop that still slips every 100 bits
+       in ``ACQUIRE`` when the count starts therefore adds wrong bits but no slip and no exit.
+       The inner beam with the canceller at 18 dB in ``make xtalk`` slipped 5 times inside
+       its count that way, and 269 of its 292 errors lie there (RTL accuracy document, section
+       Inner beam at 18 dB in make xtalk). The slip figures of the floating-point receiver
+       are therefore lower bounds.
+   * - pull-in under crosstalk
+     - With each neighbour at -16 dB the frequency detector ends ``PULL_IN`` far from the bit
+       rate, 0.23 to 1.76 % off on the four beams of ``top4/xtc_converge`` at 26 dB and
+       3.3 % off on the inner beam at 18 dB in the floating-point receiver. The window means
+       stay small while the loop is far off. With ``fd_lock_thr`` 64 beam 1 still left
+       ``PULL_IN`` 1.58 % off, so its last window read less than 0.2 %. The acquisition gains
+       then slip under the crosstalk, and the lock counter can enter ``TRACK`` on a wrong
+       frequency that the ``TRACK`` gains do not pull in.
    * - length of a reacquisition span
      - A span ends only when the framer accepts a mark after the loops lock, so it lasts
        about a frame after lock returns (``top/fade_slow_plus2``: lock at bit 13,430, mark

@@ -702,7 +702,133 @@ did not slip. Note that these settings are for the crosstalk channel only.
 
 These figures come from ``dv/model/lock_study.py`` on the floating-point loop
 (``--rates`` for the pass rates, ``--losses`` for the forced losses) and from
-``make xtalk``. The bit-true loop was not run with the new settings.
+``make xtalk``. Apart from the run below, the bit-true loop was not run with
+the new settings.
+
+Slips at 26 dB
+^^^^^^^^^^^^^^
+
+The loop also slips at nominal SNR, on any beam whose acquisition goes wrong.
+``top4/xtc_converge`` (26 dB, each neighbour at -16 dB through the read
+response, these settings with ``fd_win_shift`` 6, the value for the
+calibration sequencer, which the testbench uses for every crosstalk read) was
+replayed through the bit-true model from the traces of its ``make test`` run,
+and the strobes of beam 3 slip 52 times against the bit grid of its track. The
+framer shows them as 14 frames with the slip flag. ``PULL_IN`` ends at bit 247
+with the frequency 0.31 % off, and under the acquisition gains the error grows
+to 1.6 % with 17 slips. At bit 1,809 the counter takes the loop into ``TRACK``
+while it is still 0.61 % off. A loop drifting at that rate passes 0.57 to 0.66
+of its errors at 160, so the counter falls only slowly and its spread reaches
+31 now and then. The ``TRACK`` gains cannot pull in such an error. The loop
+slips every 170 bits, 27 times, while the counter runs down from 127, and it
+leaves ``TRACK`` at bit 6,261. It enters again at bit 7,285 at -0.13 %, leaves
+at bit 10,488 and settles after a third entry at bit 10,924, within 0.08 %,
+with 8 more slips from the first exit on. Beam 1 leaves ``PULL_IN`` 1.58 % off
+and slips 18 times in ``ACQUIRE`` before its first frame. On frequency in
+``TRACK``, it then leaves at bit 4,151 after 1,000 bits in which only 0.52 to
+0.53 of its errors passed, and two slips at bits 4,277 and 4,340 cost the
+frame that does not match. Beams 0 and 2 left ``PULL_IN`` 0.23 % and 1.76 %
+off, entered ``TRACK`` within 0.05 % and slipped 3 and 12 times in all.
+
+The outer beam is not special. The loop reads the uncancelled signal on every
+beam, so the track outside the band adds as much phase error as a neighbour
+inside it, and the canceller removes neither. In the floating-point loop on
+the channel seed of the test, beam 3 slipped 47 times, 6 times with the
+out-of-band track left out, and beam 1 slipped 46 times. Over that seed and
+three more, beam 3 slipped 58 times, against 539, 303 and 168 for beams 0 to
+2. The slips follow from the acquisition under crosstalk. The frequency
+detector ends ``PULL_IN`` up to 1.8 % off, the acquisition gains slip under
+the spread of the errors, and the counter cannot tell a drifting loop from a
+locked one. The stream agrees with the bit-true model, and no fault of the RTL
+was found.
+
+None of the changes of these settings that were tried removed the slips on
+every beam of the run. The table gives the slips of each beam in the bit-true
+replay with the named fields changed and the others kept.
+
+.. list-table:: Slips of ``top4/xtc_converge`` in the bit-true replay, by setting
+   :header-rows: 1
+
+   * - fields changed
+     - beam 0
+     - beam 1
+     - beam 2
+     - beam 3
+   * - none (settings of the testbench)
+     - 3
+     - 20
+     - 12
+     - 52
+   * - every timing field at its reset value
+     - 105
+     - 141, no ``TRACK``
+     - 125, no ``TRACK``
+     - 130
+   * - ``fd_win_shift`` 7
+     - 0
+     - 43
+     - 2
+     - 48
+   * - ``fd_lock_thr`` 64
+     - 23
+     - 20
+     - 5
+     - 22
+   * - ``fd_grid_thr`` 128
+     - 10
+     - 20
+     - 12
+     - 52
+   * - ``ph_lock_thr`` 144
+     - 104
+     - 119
+     - 15
+     - 48
+   * - ``ki_acq_shift`` 10
+     - 12
+     - 23
+     - 395
+     - 2
+   * - ``kp_acq_shift`` 3, ``ki_acq_shift`` 10
+     - 3
+     - 24
+     - 108
+     - 2
+   * - ``pd_amp_thr`` 8
+     - 0
+     - 38
+     - 113
+     - 3
+   * - ``pd_amp_thr`` 12
+     - 11
+     - 38
+     - 25
+     - 3
+   * - ``fd_win_shift`` 7, ``ki_acq_shift`` 10
+     - 2
+     - 4
+     - 2
+     - 47
+   * - ``fd_win_shift`` 7, ``kp_acq_shift`` 3, ``ki_acq_shift`` 10
+     - 0
+     - 23
+     - 90
+     - 18
+
+A frequency lock threshold of 64 leaves the end of ``PULL_IN`` of beam 1 where
+it was, 1.58 % off, so under this crosstalk the mean of its last window lay
+within 0.2 %. A narrower acquisition loop settles beam 3, whose pull-in ends
+near the bit rate, and fails beam 2, whose pull-in ends 1.76 % off. Windows of
+128 bits help beams 0 and 2, and with a weaker acquisition integral beam 1 as
+well, but not beam 3. A higher crossing amplitude threshold helps beam 3 at
+the cost of beam 1 or 2. A lower entry threshold keeps the loop longer under
+the acquisition gains, which slip. The reset values are worse than all of
+these. Each row is one channel seed, so a row without slips would still have
+to hold on others. The settings of the testbench are therefore left as they
+are, and the test stays a known failure. These figures come from
+``dv/model/timing_trace.py`` on the run folder of the test and from
+``dv/model/lock_study.py --head`` on the channel case of the test at its seed
+and at seeds 1 to 3.
 
 Registers
 ~~~~~~~~~

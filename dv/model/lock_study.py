@@ -26,6 +26,17 @@ def inner_beam(path, snr, bits, osr, crosstalk=True, events=None):
     return channel.synthesize_tracks(params)[BEAM]
 
 
+def head_beam(path, beam, snr, seed, without=None):
+    """Beam of the case's own head, optionally without the crosstalk of one track."""
+    params = replace(channel.load_params(path), snr_db=snr, seed=seed)
+    case = channel.synthesize_tracks(params)[beam]
+    if without is not None:
+        term = case.crosstalk.pop(without)
+        case.samples = case.samples - term
+        case.clean = case.clean - term
+    return case
+
+
 def lanes_of(case, receiver):
     steady = replace(case.params, phase_jumps=[], rate_steps=[])
     coef = float_rx.design_preeq(steady, receiver)
@@ -137,8 +148,12 @@ def noise_rates(fixed):
 def lock_point(point):
     """TRACK entry, exits and slips of the closed loop with the given settings, and the exit
     after a forced loss of lock when the point carries one."""
-    case = inner_beam(point["case"], point["snr"], point["bits"], point["osr"],
-                      point.get("xtalk", True), point.get("events"))
+    if "head" in point:
+        case = head_beam(point["case"], point["head"], point["snr"], point["seed"],
+                         point.get("without"))
+    else:
+        case = inner_beam(point["case"], point["snr"], point["bits"], point["osr"],
+                          point.get("xtalk", True), point.get("events"))
     run = run_loop(case, point["settings"])
     run.pop("crossings")
     out = dict(point, **run)
@@ -178,6 +193,12 @@ def main():
                         help="JSON object of timing fields in register units for the closed loop")
     parser.add_argument("--losses", action="store_true",
                         help="also a half-bit jump and a 1.5 %% rate step at bit 22,000")
+    parser.add_argument("--head", type=int,
+                        help="run this beam of the case's own head instead of the inner beam "
+                             "of the crosstalk study")
+    parser.add_argument("--seeds", type=int, nargs="+", help="channel seeds of --head")
+    parser.add_argument("--without", type=int,
+                        help="track whose crosstalk is left out of the beam of --head")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--out", help="result file (JSON)")
     args = parser.parse_args()
@@ -206,6 +227,11 @@ def main():
 
         points = [dict(case=args.case, snr=snr, osr=osr, bits=args.bits, settings=settings)
                   for osr in args.osr for snr in args.snr]
+        if args.head is not None:
+            case = channel.load_params(args.case)
+            points = [dict(case=args.case, snr=snr, osr=case.osr, bits=case.bits,
+                           settings=settings, head=args.head, seed=seed, without=args.without)
+                      for seed in args.seeds or [case.seed] for snr in args.snr]
         if args.losses:
             for osr in args.osr:
                 for snr in (min(args.snr), max(args.snr)):
@@ -220,7 +246,8 @@ def main():
     print("settings " + json.dumps(settings))
     for r in results["loop"]:
         event = " " + json.dumps(r["events"]) if r.get("events") else ""
-        print(f"{r['osr']}x {r['snr']:4.1f} dB{event}  first TRACK at bit {r['lock']}  "
+        head = (f"beam {r['head']} seed {r['seed']} " if "head" in r else "")
+        print(f"{head}{r['osr']}x {r['snr']:4.1f} dB{event}  first TRACK at bit {r['lock']}  "
               f"entries {len(r['entries'])}  exits {len(r['exits'])}  slips {r['slips']} "
               f"({r['late_slips']} after bit {xtalk.SKIP})"
               + (f"  TRACK left {r['exit_after']} bits after the event" if r.get("events")

@@ -141,3 +141,11 @@ Measured with `make xtalk-rtl XTALK_JOBS=4` on the default case at 4x with the c
 Beam 1 meets the 0.3 dB target. Beam 2 misses it in the RTL's favour, because the floating-point loop slipped 18 times at 16 dB while the RTL did not. Where neither receiver slips the points agree within 0.07 dB (beam 1 at 16, 17, 18 and 21 dB, beam 2 at 17 dB) and 0.32 dB (beam 2 at 18 dB). Single slips make the outliers: beam 1 at 19 dB (one RTL slip, +3.14 dB) and beam 2 at 19 dB (12 floating-point slips). Against the channel without crosstalk (15.17 dB) the inner beams with the canceller lie +0.98 dB (beam 1) and +0.74 dB (beam 2) behind.
 
 Over the 28 beam points with the canceller the RTL slipped 103 times and left `TRACK` 24 times (62 and 12 on beam 0, 4 and 2 on beam 1, 13 and 2 on beam 2, 24 and 8 on beam 3), and 92 times and 24 times without it. Most of them fall at 15 dB. The taps of beam 1 settled by bits 6,040 to 8,020 at 17, 18, 20 and 21 dB and those of beam 2 by bits 6,040 to 7,030 from 18 dB and 25,030 at 17 dB. Where a beam slipped during the run the rule reports the settling after the last slip (beam 1 at 15, 16 and 19 dB: bits 163,030, 90,040 and 88,000; beam 2 at 15 and 16 dB: 32,020 and 192,040).
+
+### Inner beam at 18 dB in `make xtalk`
+
+`make xtalk` gave the inner beam with the canceller a BER of 1.43e-3 at 18 dB, above the 5.7e-4 at 17 dB, with no slip and no exit from `TRACK` reported. The point was run again alone (beam 1 of `xtalk.py` at 18 dB, 210,000 bits, T = 5, `LOCK_SETTINGS`) through `float_rx.receive` and `float_rx.count_errors`, and it gave the same 292 errors in 203,776 counted bits. Of these, 269 fall in the first 700 counted bits (detected bits 6,000 to 6,700), and the other 23 are single errors spread over the rest of the run, a BER of 1.1e-4 there. The excess is therefore one burst at the start of the count.
+
+The burst is the end of a long acquisition, not a tap excursion or a detector event (the floating-point receiver has no framer). The timing loop left `PULL_IN` at strobe 768 with its frequency 3.3 % off and stayed in `ACQUIRE` between 0.7 and 4.0 % off, slipping every 60 to 120 bits, 141 times in all against the bit grid of the track. Its frequency came within 0.1 % only at strobe 6,791, and it entered `TRACK` at strobe 7,188. The last 5 slips fall inside the count, at strobes 6,076 to 6,565. The residual crosstalk over the burst (7.2 dB) lies 0.1 dB above that of the 1,500 strobes before it and 0.7 dB above its level over the rest of the run, so the canceller follows the mistimed samples and does not diverge.
+
+The report missed this for two reasons. `xtalk.py` starts counting at bit 6,000 or 2,000 bits after the first strobe in `ACQUIRE`, whichever is later, and neither waits for `TRACK`. The error count finds a slip only where a new alignment fits the next 256 bits, which a loop that slips every 100 bits never allows, so the 5 slips inside the count are scored as wrong bits and not as slips. No exit is reported because the loop had not yet been in `TRACK`. The point therefore measures the acquisition of this channel seed and not the canceller. This is listed in the known issues.

@@ -114,7 +114,7 @@ When the beam's own case carries crosstalk, the result also holds `residual`, th
 python3 dv/model/xtalk.py dv/tests/cases/pr3443_nominal.json --snr 15 16 17 18 19 20 21 --bits 210000 --taps 5
 ```
 
-`lock_study.py` runs the timing loop of the floating-point receiver alone on the inner beam of the same head, at each SNR of `--snr` and oversampling of `--osr`. `--settings` takes timing fields in register units, as `--lock` of `xtalk.py` does. For each point it reports the first entry to `TRACK`, the exits, and the slips, which it finds by placing every strobe on the bit grid of the track. `--losses` adds a half-bit jump of the track and a -1.5 % rate step at bit 22,000 and reports how long after the event the loop leaves `TRACK`. `--rates` first locks the loop on the crosstalk-free copy of the track up to bit 8,000 and then holds it in `ACQUIRE` or in `TRACK`. It then reports, for each threshold, the fraction of lock tests that pass on one error and on the sum of the newest 2, 4 and 8 errors. The same is reported for those errors with a steady phase drift added, and for the white noise of the noise test. Every run also puts the settings through that noise case.
+`lock_study.py` runs the timing loop of the floating-point receiver alone on the inner beam of the same head, at each SNR of `--snr` and oversampling of `--osr`. `--settings` takes timing fields in register units, as `--lock` of `xtalk.py` does. For each point it reports the first entry to `TRACK`, the exits, and the slips, which it finds by placing every strobe on the bit grid of the track. `--losses` adds a half-bit jump of the track and a -1.5 % rate step at bit 22,000 and reports how long after the event the loop leaves `TRACK`. `--rates` first locks the loop on the crosstalk-free copy of the track up to bit 8,000 and then holds it in `ACQUIRE` or in `TRACK`. It then reports, for each threshold, the fraction of lock tests that pass on one error and on the sum of the newest 2, 4 and 8 errors. The same is reported for those errors with a steady phase drift added, and for the white noise of the noise test. Every run also puts the settings through that noise case. `--head B` runs beam B of the case's own head instead, at the case's oversampling and length, on each channel seed of `--seeds` (the case's seed by default). `--without T` leaves the crosstalk of track T out of that beam, for example the track outside the band beside an outer beam.
 
 ```
 python3 dv/model/lock_study.py dv/tests/cases/pr3443_nominal.json --snr 15 16 17 19 21 --osr 4 8 --bits 60000 --rates --losses --settings '{"ph_lock_thr": 160, "ph_exit_thr": 160, "ph_exit_shift": 7, "fd_win_shift": 7, "fd_grid_thr": 144, "kp_trk_shift": 6, "ki_trk_shift": 14}'
@@ -144,6 +144,12 @@ python3 dv/model/lock_study.py dv/tests/cases/pr3443_nominal.json --snr 15 16 17
 In a build of four beams every beam holds a canceller between the post-equalizer and the detector, as the canceller specification places it. The post-equalizer then pairs the canceller's error with its own stored samples, the detector counts its strobes on the canceller's ticks with a latency of 82, and the fade flag takes the canceller's error. `core.py` connects each beam's `neighbour_o`, loaded from the beam's lanes, run, phase lock and settling hold of the cycle before, to the canceller of the beam below and above it. The canceller registers of each beam window (`XTC_CTRL`, `XTC_SKEW`, `XTC_TAP[j][m]`) are decoded only in that build, a tap write is merged with the tap of its cycle under its strobes, and a write of `XTC_CTRL` is refused while the calibration sequencer is busy. The sequencer drives `subtract` and `adapt` of every beam to 0 while busy and sets both registers in the last busy cycle of a run that was not aborted. `Core.detect_latency` gives the value of `BUILD.detect_latency`. A build of one beam is unchanged.
 
 `xtc_taps.py` replays the traces of a four-beam run and compares every canceller tap read that the testbench logged (`<cycle> <beam> <neighbour> <tap> <hex value>`, with the cycle that executed the read) with the model's tap of that cycle. Its exit status follows `compare.py`, and a log without a read fails.
+
+`timing_trace.py` replays the traces of a top-level run folder through the core and logs the timing loop of each beam of `--beams`: every change of the loop state with the frequency error of that moment, every slip against the bit grid of the beam's track, and for each window of `--window` bits (500) the rms phase error of the used crossings and the fraction inside the threshold of their state. The bit grid comes from the channel's `beam<b>.json` in the run folder, and a strobe is placed on it from the first ADC row that carries the waveform, so bit positions are good to a few bits of AFE and pre-equalizer delay. `--settings` takes timing fields in register units and replaces them in every `TIM_GAIN`, `TIM_LOCK` and `TIM_TRACK` write of the regs trace. The gain, offset and timing loops do not depend on the canceller or on any later unit, so the timing loop of such a replay is the one the RTL would have run with those settings on the same ADC samples. In a run without the calibration sequencer a beam that is not replayed reads silence, which changes only the canceller of its neighbours.
+
+```
+python3 dv/model/timing_trace.py build/test/top4/runs/xtc_converge --beams 0,1,2,3 --settings '{"ki_acq_shift": 10}'
+```
 
 `replay.py` runs one beam (`--beam`, default 0) of a build of `--beams` beams (default 1) over a regs trace and an adc trace and writes the expected DAC codes per cycle, the accepted beats the interpolator strobes and the post-equalized samples at the detector input (`.strobes` and `.eq`, both `<cycle> <sample> <defect>`) for debugging. `compare.py` takes the same traces and the beat trace of the testbench. For the DAC codes and the defect flag it prints the first differing cycle with the signal, the expected and the seen value, then the first mismatch and the number of differing cycles of each signal. For the stream it prints the first differing beat with the cycle in which the model accepted it, the first differing field (bit, LLR, erasure, `tuser` bit or `tlast`) and both beats in full.
 
