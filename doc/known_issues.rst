@@ -150,8 +150,9 @@ Targets missed or not measured
        15.17 dB without crosstalk (+1.59 dB). Its points at 15 to 17 dB slip 3 to 8 times.
        At 18 dB its BER of 1.43e-3, above the 5.7e-4 at 17 dB, comes from a burst of 269
        errors in the first 700 counted bits, while the loop still slips in ``ACQUIRE``, and
-       it is 1.1e-4 over the rest of the point (see the weakness slips in a long acquisition). The best value, with the earlier lock settings, was
-       16.07 dB (+0.90 dB). The inner beam's taps settle by bits 5,000 to 12,000 at 16 to
+       it is 1.1e-4 over the rest of the point (see the weakness slips in a long
+       acquisition). The best value, with the earlier lock settings, was 16.07 dB
+       (+0.90 dB). The inner beam's taps settle by bits 5,000 to 12,000 at 16 to
        21 dB and only at bit 202,000 at 15 dB. Beam 0 settles by bit 4,000, and beam 3 does
        not settle by the criterion at 15 to 20 dB. The outer beams do
        not reach 1e-3 in 15 to 21 dB (best 1.35e-3, beam 0 at 21 dB). The bit-true RTL on the
@@ -254,8 +255,8 @@ Weaknesses
    * - slips in a long acquisition
      - ``make xtalk`` and the floating-point side of ``make xtalk-rtl`` start the error
        count at bit 6,000 or 2,000 bits after frequency lock, not after entry into ``TRACK``,
-       and ``float_rx.count_errors`` finds a slip only
-       where a new alignment fits the next 256 bits. A loop that still slips every 100 bits
+       and ``float_rx.count_errors`` finds a slip only where a new alignment fits the next
+       256 bits. A loop that still slips every 100 bits
        in ``ACQUIRE`` when the count starts therefore adds wrong bits but no slip and no exit.
        The inner beam with the canceller at 18 dB in ``make xtalk`` slipped 5 times inside
        its count that way, and 269 of its 292 errors lie there (RTL accuracy document, section
