@@ -1788,3 +1788,106 @@ the final test, and passed seeds 1 to 4 before one stream per run was held. At
 the runner's seed 8 operations fit, among them a 9,278-cycle hold of beam 1
 that overflowed its buffer once while beams 0, 2 and 3 went on undisturbed.
 On a ``--no-coverage`` build beside other jobs it takes 85 to 180 s.
+
+Collision rules of the canceller and the lock fields
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules below are those of the interface specification and the unit
+documents *Inter-track crosstalk canceller*, *NCO, interpolator and timing
+loop*, *Beam datapath* and *Calibration sequencer* where two requests meet on
+one register, tap or setting. Each has a stated outcome and at least one test
+that fails when the outcome is broken. The tests named ``audit_*`` were added
+for the rules that had none at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - rule
+     - section
+     - tests
+   * - a tap write and an update of that tap at one edge: the write is taken
+     - canceller, Collisions
+     - ``xtc/collide``, ``xtc/model +writes=300``, ``top4/xtc_tap_write``
+   * - a tap write and a restore at one edge: the write is taken
+     - canceller, Collisions
+     - ``top4/audit_tap_restore``
+   * - a tap write while a neighbour's swap clears its taps: OKAY, the tap
+       stays 0 and is not taken after the clear
+     - canceller, Collisions, and the interface Collisions
+     - ``xtc/clear_write``, ``top4/audit_swap_write``
+   * - a tap write during a flush or the beam's own settling hold: the write
+       is taken
+     - canceller, Tap update
+     - ``top4/xtc_regs4`` (beams disabled), ``top4/audit_swap_write``
+   * - a skew write under traffic: used from the next input strobe, taps kept
+     - canceller, Registers
+     - ``xtc/model +skew_random=1``, ``top4/audit_swap_write``
+   * - ``subtract`` or ``adapt`` changed under traffic, or both set together
+     - canceller, Collisions
+     - ``xtc/model +ctrl_toggles=40``, ``top4/xtc_subtract_on``,
+       ``top4/xtc_tap_write``
+   * - a write of ``XTC_CTRL`` while the sequencer is busy: PSLVERR, nothing
+       changes
+     - canceller, Calibration sequencer
+     - ``top4/xtc_regs4``, ``top4/xtc_calibrate``, ``top4/audit_cal_writes``
+   * - the set of ``subtract`` and ``adapt`` at the end of a run and a write
+       of ``XTC_CTRL`` just after it: the write is taken and kept
+     - calibration sequencer, Ownership
+     - ``calseq`` monitor of ``xtc_set_o``, ``top4/audit_cal_writes``
+   * - writes of ``XTC_SKEW``, the taps, ``TIM_TRACK`` and ``TIM_LOCK`` while
+       the sequencer is busy: OKAY, taken
+     - calibration sequencer, Ownership
+     - ``top4/xtc_regs4`` (skew), ``top4/audit_cal_writes``
+   * - the flush that ends a run with the beam disabled keeps the taps
+     - canceller, Flush and reset
+     - ``top4/audit_cal_writes``
+   * - a ``TIM_TRACK`` write between the two stages of a loop update, and a
+       ceiling lowered below the counter in ``TRACK``
+     - timing loop, Pipeline and Loop state
+     - ``timing/random`` and its two further seeds at each rate
+   * - ``reacq_level`` written under traffic
+     - beam datapath, Reacquisition flag
+     - ``top4/lock_loss_jump4``, ``top4/lock_loss_step4``,
+       ``top/lock_loss_*``, with the bit-true replay
+   * - an access in the first cycle after a core reset
+     - interface, Reset epoch
+     - ``top4/xtc_reset_core``, ``top4/reset_release4_*``,
+       ``top4/reset_values4`` (``TIM_TRACK`` in the map)
+   * - an access in the first cycle after a bus reset, and a write cut by it
+     - interface, Bus reset
+     - ``top4/xtc_reset_bus``, ``top4/reset_values4``
+
+``audit_tap_restore`` reads four aligned tracks at 30 dB with each neighbour
+at -22 dB (``top4_audit_restore.json``) with ``subtract`` set and ``adapt``
+clear, so that a tap changes only on a write or a restore. The ten taps of
+beam 1 are written back to back, each value different from the one before it
+on that tap, while beam 1 falls to 10 % of its amplitude. The write that
+reaches ``tap_write_i`` of the canceller in the cycle in which ``hold_i.defect``
+rises lands on the restore edge. After every dropout that gave such a write,
+and at the end, every tap must read its last written value. The test runs
+dropouts until one write has landed on a restore edge, at most 24, and fails
+if none has.
+
+``audit_swap_write`` (``top4_audit_swap.json``, 12,000 bits) lets every
+canceller learn for 4,000 bits and then clears ``adapt`` in beams 1 to 3.
+Skew writes of beam 1 (one beyond the clamp) must read back and leave its taps
+unchanged. Beam 2 then swaps to the bank it runs with a settling span of 1,023
+cycles. While ``clear_upper`` of beam 1 is set, writes of beam 1's taps for
+beam 2 and of beam 3's centre tap for beam 2 must end with OKAY and read 0,
+a write of beam 1's centre tap for beam 0 and one of a tap of beam 2 itself
+must be taken, and the clear bits must still be set after these checks. After
+the clear and 1,000 more bits the taps for beam 2 must still read 0. With
+``adapt`` set again they must leave zero within 3,000 bits.
+
+``audit_cal_writes`` starts an acquisition on every beam with no signal. While
+``busy`` is set, ``TIM_TRACK`` (all ones, then the crosstalk settings),
+``TIM_LOCK``, ``XTC_SKEW`` and two taps of beam 1 must be written with OKAY
+and read back, reserved bits 0, and a write of ``XTC_CTRL`` must end with
+PSLVERR. Writes of another value to ``XTC_CTRL`` of beam 2 then follow each
+other until one ends with OKAY. That value must be read in beam 2, the other
+beams must read ``subtract`` and ``adapt`` set by the end of the run, and the
+taps of beam 1 must keep the written values.
+
+Every test closes with the bit-true replay of all four beams and the
+comparison of every tap read with the model.
