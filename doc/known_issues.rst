@@ -255,6 +255,19 @@ Weaknesses
        and 14), which removed slips of the floating-point loop in ``TRACK`` at 15.5 and
        16 dB in 1.2x10^5 bits. The plan keeps the loop's gains, and these are register
        values, not a design change.
+   * - register model of the APB unit testbench
+     - The model in ``dv/unit/apb`` was typed before ``TIM_TRACK`` and the canceller registers
+       existed. It treats offset 0x04C as unmapped, its random traffic almost never draws
+       that address, and the canceller ports of the register bank are tied to zero there. The
+       access rules of these registers, their ownership by the calibration sequencer
+       included, are therefore checked only at the top level (``top4/xtc_regs4``,
+       ``top4/audit_cal_writes`` and the reset tests).
+   * - tap write on a restore edge
+     - ``top4/audit_tap_restore`` cannot place a write on the restore edge, because the
+       defect rises 20 to 29 cycles after the dropout and writes are at least 8 core cycles
+       apart. It repeats short dropouts until one write lands there, which took 6 dropouts
+       at the runner's seed and 3 at seed 3. A change of the bus or defect timing can leave
+       it without such a write in its 24 dropouts, and it then fails.
    * - frequency lock on noise
      - Lock needs four clean windows in a row, and a clean window has at most 24 used crossings
        per 64 bits. ``top/noise_only`` and ``top/noise_only_8x`` (about 60 crossings per window

@@ -113,9 +113,9 @@ formats agreed with the Python models.
 Observation points
 ------------------
 
-Six internal points are used, each named in a specification. All but the
-register bank port are reached by ``bind`` to the module, so no instance path
-is assumed.
+Seven internal points are used, each named in a specification. The register
+bank port and the canceller ports are reached by their instance paths, and the
+others by ``bind`` to the module.
 
 .. list-table::
    :header-rows: 1
@@ -136,6 +136,9 @@ is assumed.
        ``wdata_i``, ``strb_i``, ``done_o`` and ``error_o``
      - regs trace, a write is logged in its execution cycle when ``done_o``
        comes without ``error_o``
+   * - ``nrc_xtc`` ports ``hold_i.defect`` and ``tap_write_i`` of beam 1 in
+       ``nrc_rdc4``
+     - restore edges and the tap writes that meet them in ``audit_tap_restore``
 
 The bit-true replay (``dv/model/compare.py``) is called by the tests marked
 below with the adc, regs, beat and tready traces of the run. A mismatch, or a

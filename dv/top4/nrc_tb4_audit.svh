@@ -21,16 +21,17 @@ end
 always @(posedge clk) begin
   logic defect_now;
   logic write_now;
+  nrc_pkg::xtc_tap_write_t write;
   defect_now = u_dut.u_core.g_beam[1].u_beam.g_xtc.u_xtc.hold_i.defect === 1'b1;
-  write_now  = u_dut.u_core.g_beam[1].u_beam.g_xtc.u_xtc.tap_write_i.write === 1'b1;
+  write = u_dut.u_core.g_beam[1].u_beam.g_xtc.u_xtc.tap_write_i;
+  write_now = write.write === 1'b1;
   if (rst_n !== 1'b1) audit_hold_q <= 1'b0;
   else begin
     if (defect_now && !audit_hold_q) begin
       audit_restores++;
       if (write_now) begin
         audit_collisions++;
-        audit_collision_slot = XtcTaps * int'(u_dut.u_core.g_beam[1].u_beam.g_xtc.u_xtc.tap_write_i.neighbour)
-            + int'(u_dut.u_core.g_beam[1].u_beam.g_xtc.u_xtc.tap_write_i.index);
+        audit_collision_slot = XtcTaps * int'(write.neighbour) + int'(write.index);
         $display("audit: tap write of slot %0d at the restore edge of cycle %0d",
                  audit_collision_slot, cycle);
       end
@@ -75,8 +76,12 @@ task automatic audit_expect_written(string when);
            when,
            slot / XtcTaps,
            slot % XtcTaps,
-           $signed(tap),
-           $signed(audit_written[slot])
+           $signed(
+               tap
+           ),
+           $signed(
+               audit_written[slot]
+           )
            ));
   end
 endtask
@@ -125,7 +130,8 @@ task automatic test_audit_tap_restore();
 
     afe_scale(1, 1.0);
     xtc_wait_defect(1, 1'b0, 4000, reached, seen);
-    if (!reached) fail($sformatf("trial %0d: defect still set 4,000 cycles after the dropout", trial));
+    if (!reached)
+      fail($sformatf("trial %0d: defect still set 4,000 cycles after the dropout", trial));
     $display("audit trial %0d: restore %0d cycles after the dropout, defect low %0d cycles later",
              trial, restored - start, seen - restored);
     xtc_wait_bits(100);
@@ -192,22 +198,30 @@ task automatic test_audit_swap_write();
     if (status != APB_OKAY) fail($sformatf("beam 1 tap [1][%0d] write ended %s", m, status.name()));
   end
   bus.write(xtc_tap_addr(3, 0, XtcCentre), 32'h0000_0555, status);
-  if (status != APB_OKAY) fail($sformatf("beam 3 tap [0][%0d] write ended %s", XtcCentre, status.name()));
+  if (status != APB_OKAY)
+    fail($sformatf("beam 3 tap [0][%0d] write ended %s", XtcCentre, status.name()));
   bus.write(xtc_tap_addr(1, 0, XtcCentre), 32'(lower_value), status);
-  if (status != APB_OKAY) fail($sformatf("beam 1 tap [0][%0d] write ended %s", XtcCentre, status.name()));
+  if (status != APB_OKAY)
+    fail($sformatf("beam 1 tap [0][%0d] write ended %s", XtcCentre, status.name()));
   bus.write(xtc_tap_addr(2, 0, 1), 32'(own_value), status);
   if (status != APB_OKAY) fail($sformatf("beam 2 tap [0][1] write ended %s", status.name()));
   xtc_read_bank(1, 1, first);
-  if (!xtc_zero(first)) fail($sformatf("beam 1 taps of beam 2 after writes in its swap: %s", xtc_text(first)));
+  if (!xtc_zero(first))
+    fail($sformatf("beam 1 taps of beam 2 after writes in its swap: %s", xtc_text(first)));
   xtc_read_tap(3, 0, XtcCentre, tap);
-  if (tap !== 16'h0) fail($sformatf("beam 3 tap [0][%0d] reads %h in the swap of beam 2", XtcCentre, tap));
+  if (tap !== 16'h0)
+    fail($sformatf("beam 3 tap [0][%0d] reads %h in the swap of beam 2", XtcCentre, tap));
   lower[XtcCentre] = lower_value;
   xtc_read_bank(1, 0, lower_later);
-  xtc_expect_frozen("beam 1 taps of beam 0 with one written in the swap of beam 2", lower, lower_later);
+  xtc_expect_frozen("beam 1 taps of beam 0 with one written in the swap of beam 2", lower,
+                    lower_later);
   xtc_read_tap(2, 0, 1, tap);
   if (tap !== own_value)
-    fail($sformatf("beam 2 tap [0][1] reads %h after a write in its own settling hold, written %h",
-                   tap, own_value));
+    fail($sformatf(
+         "beam 2 tap [0][1] reads %h after a write in its own settling hold, written %h",
+         tap,
+         own_value
+         ));
   xtc_expect_status(1, XtcClearUpper, 1'b1, "clear_upper after the writes");
   xtc_expect_status(3, XtcClearLower, 1'b1, "clear_lower after the writes");
 
@@ -220,9 +234,11 @@ task automatic test_audit_swap_write();
   if (value[XtcClearUpper]) fail("beam 1: clear_upper still set after the settling hold");
   xtc_wait_bits(1000);
   xtc_read_bank(1, 1, first);
-  if (!xtc_zero(first)) fail($sformatf("frozen beam 1 taps of beam 2 after its swap: %s", xtc_text(first)));
+  if (!xtc_zero(first))
+    fail($sformatf("frozen beam 1 taps of beam 2 after its swap: %s", xtc_text(first)));
   xtc_read_bank(3, 0, first);
-  if (!xtc_zero(first)) fail($sformatf("frozen beam 3 taps of beam 2 after its swap: %s", xtc_text(first)));
+  if (!xtc_zero(first))
+    fail($sformatf("frozen beam 3 taps of beam 2 after its swap: %s", xtc_text(first)));
   xtc_read_bank(1, 0, lower_later);
   xtc_expect_frozen("beam 1 taps of beam 0 after the swap of beam 2", lower, lower_later);
 
@@ -277,14 +293,16 @@ task automatic test_audit_cal_writes();
   end
   for (int j = 0; j < 2; j++) begin
     xtc_read_tap(1, j, j + 1, tap);
-    if (tap !== taps[j]) fail($sformatf("beam 1 tap [%0d][%0d] reads %h while busy, written %h",
-                                        j, j + 1, tap, taps[j]));
+    if (tap !== taps[j])
+      fail($sformatf("beam 1 tap [%0d][%0d] reads %h while busy, written %h", j, j + 1, tap, taps[j]
+           ));
   end
 
   // owned: refused and unchanged
   expect_slverr_write(xtc_addr(2, XtcCtrl), AuditRaceCtrl);
   bus.read_ok(xtc_addr(2, XtcCtrl), value);
-  if (value !== XtcCtrlReset) fail($sformatf("beam 2 XTC_CTRL reads %h after a refused write", value));
+  if (value !== XtcCtrlReset)
+    fail($sformatf("beam 2 XTC_CTRL reads %h after a refused write", value));
   bus.read_ok(CalStatusAddr, status);
   if (!status[0]) fail($sformatf("CAL_STATUS %h, the run ended before the checks", status));
 
@@ -297,7 +315,8 @@ task automatic test_audit_cal_writes();
   bus.read_ok(CalStatusAddr, status);
   $display("audit_cal_writes: %0d XTC_CTRL writes refused, CAL_STATUS %h", refused, status);
   if (result != APB_OKAY) fail("XTC_CTRL still refused 20,000 cycles after the start");
-  if (status[1:0] !== 2'b10) fail($sformatf("CAL_STATUS %h after the first XTC_CTRL write taken", status));
+  if (status[1:0] !== 2'b10)
+    fail($sformatf("CAL_STATUS %h after the first XTC_CTRL write taken", status));
   for (int b = 0; b < Beams; b++) begin
     logic [31:0] expected = b == 2 ? AuditRaceCtrl : XtcCtrlReset | 32'h3;
     bus.read_ok(xtc_addr(b, XtcCtrl), value);
@@ -308,8 +327,9 @@ task automatic test_audit_cal_writes();
   // the flush that ends the run keeps the taps
   for (int j = 0; j < 2; j++) begin
     xtc_read_tap(1, j, j + 1, tap);
-    if (tap !== taps[j]) fail($sformatf("beam 1 tap [%0d][%0d] reads %h after the run, written %h",
-                                        j, j + 1, tap, taps[j]));
+    if (tap !== taps[j])
+      fail($sformatf(
+           "beam 1 tap [%0d][%0d] reads %h after the run, written %h", j, j + 1, tap, taps[j]));
   end
   read_reg("TIM_TRACK", value);
   if (value !== 32'h2090_07A0) fail($sformatf("TIM_TRACK reads %h after the run", value));
