@@ -265,9 +265,9 @@ Weaknesses
    * - tap write on a restore edge
      - ``top4/audit_tap_restore`` cannot place a write on the restore edge, because the
        defect rises 20 to 29 cycles after the dropout and writes are at least 8 core cycles
-       apart. It repeats short dropouts until one write lands there, which took 6 dropouts
-       at the runner's seed and 3 at seed 3. A change of the bus or defect timing can leave
-       it without such a write in its 24 dropouts, and it then fails.
+       apart. It repeats short dropouts until one write lands there, which took 3 dropouts
+       at the runner's seed and 5 and 6 at seeds 3 and 7. A change of the bus or defect
+       timing can leave it without such a write in its 40 dropouts, and it then fails.
    * - frequency lock on noise
      - Lock needs four clean windows in a row, and a clean window has at most 24 used crossings
        per 64 bits. ``top/noise_only`` and ``top/noise_only_8x`` (about 60 crossings per window

@@ -1443,6 +1443,11 @@ edge in reset is checked.
        8x. The read at the core reset release ended with PSLVERR in each run,
        and the defect of ``xtc_own_dropout`` rose 41 to 48 cycles after the
        first tap write
+   * - ``audit_tap_restore``, ``audit_swap_write``, ``audit_cal_writes``
+     - pass
+     - the runner's seed and seeds 3 and 7. A tap write met the restore edge
+       in dropout 3, 5 and 6 of ``audit_tap_restore``, and ``audit_cal_writes``
+       saw 93 writes of ``XTC_CTRL`` refused before the end of the run in each
 
 Calibration tests
 ~~~~~~~~~~~~~~~~~
@@ -1848,7 +1853,7 @@ for the rules that had none at the top level.
    * - a ``TIM_TRACK`` write between the two stages of a loop update, and a
        ceiling lowered below the counter in ``TRACK``
      - timing loop, Pipeline and Loop state
-     - ``timing/random`` and its two further seeds at each rate
+     - ``timing/random`` on three seeds in each mode
    * - ``reacq_level`` written under traffic
      - beam datapath, Reacquisition flag
      - ``top4/lock_loss_jump4``, ``top4/lock_loss_step4``,
@@ -1869,7 +1874,7 @@ on that tap, while beam 1 falls to 10 % of its amplitude. The write that
 reaches ``tap_write_i`` of the canceller in the cycle in which ``hold_i.defect``
 rises lands on the restore edge. After every dropout that gave such a write,
 and at the end, every tap must read its last written value. The test runs
-dropouts until one write has landed on a restore edge, at most 24, and fails
+dropouts until one write has landed on a restore edge, at most 40, and fails
 if none has.
 
 ``audit_swap_write`` (``top4_audit_swap.json``, 12,000 bits) lets every

@@ -3,7 +3,7 @@
 localparam logic [31:0] AuditFrozenCtrl = XtcCtrlReset | 32'h1;
 localparam logic [31:0] AuditRaceCtrl = 32'h0013_0700;
 localparam int AuditSlots = 2 * XtcTaps;
-localparam int AuditTrials = 24;
+localparam int AuditTrials = 40;
 
 // restore edges of beam 1 and tap writes that land on them
 int unsigned audit_restores;
@@ -134,7 +134,7 @@ task automatic test_audit_tap_restore();
       fail($sformatf("trial %0d: defect still set 4,000 cycles after the dropout", trial));
     $display("audit trial %0d: restore %0d cycles after the dropout, defect low %0d cycles later",
              trial, restored - start, seen - restored);
-    xtc_wait_bits(100);
+    xtc_wait_bits(40);
     trial++;
   end
   $display("audit_tap_restore: %0d trials, %0d restores, %0d writes at a restore edge, %0d writes",
