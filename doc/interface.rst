@@ -712,6 +712,11 @@ Every field resets to the value given by its register's reset value above.
      - fd_grid_thr
      - off-grid threshold of the frequency detector's clean-window test
    * -
+     - [12]
+     - reacq_confirm
+     - 1 ends a reacquisition span only at a sync mark found in its window
+       with no slip, 0 also at a realignment or a slip
+   * -
      - [29:24]
      - reacq_level
      - error level that opens a reacquisition span, 0 turns the test off
@@ -1438,7 +1443,10 @@ of span like a defect span, with the same guards.
   ``TIM_TRACK.reacq_level`` (0 turns this test off). It ends when every
   enabled loop is locked again and the framer has since accepted a sync mark,
   or has no grid to keep. A sync loss does not end it, so a span lasts until a
-  mark is accepted and stays open while the marks cannot be read. The rules
+  mark is accepted and stays open while the marks cannot be read. With
+  ``TIM_TRACK.reacq_confirm`` set, a realignment or a mark accepted with a slip
+  does not end it either, and the span lasts until a mark is found in its
+  window with no slip. The rules
   and their cycle timing are given in *Beam datapath*, section Reacquisition
   flag.
 

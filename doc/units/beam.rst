@@ -119,6 +119,14 @@ loss the framer realigns on the next mark it finds anywhere and raises
 ``sync_found``, so the span ends there. A span therefore lasts until a mark is
 accepted, and a channel whose marks cannot be read keeps it open.
 
+A realignment or a slip moves the grid to the mark just found, but it does not
+show that the loop now holds it. A loop that has declared phase lock on a wrong
+frequency keeps slipping, and the framer then realigns or slips at almost
+every mark. With ``TIM_TRACK.reacq_confirm`` set, a mark accepted with
+``realign`` or ``slip`` does not count, and the span ends only at a mark found
+in its window with no slip, at the earliest one frame after the realignment.
+At the reset value 0 every accepted mark counts.
+
 A loss of gain or offset lock alone starts no span. The gain loop leaves lock
 whenever it follows a fast change of the level, such as a 6 dB step, and the
 bits stay good while it does. Such a loss only delays the end of a span that
@@ -132,7 +140,8 @@ The signals below are taken in the same cycle. The lock bits are
 of ``nrc_fe_ctrl.status_o``. The enables are ``gain_en`` and ``offset_en`` of
 the beam's ``fe_cfg_i`` and ``timing_en`` of its ``timing_cfg_i``, which are
 the effective enables after the calibration sequencer. The framer signals are
-fields of ``nrc_framer.status_o`` and ``enable`` of ``frame_cfg_i``.
+fields of ``nrc_framer.status_o`` and ``enable`` of ``frame_cfg_i``, and
+``reacq_confirm`` is the field of ``timing_cfg_i``.
 
 .. list-table::
    :header-rows: 1
@@ -148,7 +157,8 @@ fields of ``nrc_framer.status_o`` and ``enable`` of ``frame_cfg_i``.
    * - ``set``
      - ``lost`` \| ``drift_disable`` \| ``error_high``
    * - ``grid``
-     - sync_found \| (state == SYNC_SEARCH) \| ~enable
+     - (sync_found & ~(reacq_confirm & (realign \| slip))) \| (state ==
+       SYNC_SEARCH) \| ~enable
 
 ``phase_lock_q``, ``grid_seen_q`` and ``reacquire_q`` are 0 after reset. At
 each edge the first row that applies sets them.
@@ -302,6 +312,9 @@ The RTL checks the flag with concurrent assertions in ``nrc_beam``.
    * - ``a_grid_not_by_loss``
      - ``grid_seen_q`` does not rise on a sync loss or in state ``SYNC_LOST``
        while framing is enabled
+   * - ``a_grid_not_by_realign``
+     - with ``reacq_confirm`` set, ``grid_seen_q`` does not rise on a
+       realignment or a slip while framing is enabled
 
 Fade flag
 ---------

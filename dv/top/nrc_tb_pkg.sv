@@ -100,7 +100,7 @@ package nrc_tb_pkg;
     add_reg(entries, "TIM_CTRL", 0, 0, 32'h0004_0003, 32'h00FF_FF03, ACC_RW);
     add_reg(entries, "TIM_GAIN", 0, 0, 32'h0C09_0502, 32'h1F1F_1F1F, ACC_RW);
     add_reg(entries, "TIM_LOCK", 0, 0, 32'h0D80_8006, 32'h0FFF_FF0F, ACC_RW);
-    add_reg(entries, "TIM_TRACK", 0, 0, 32'h0080_0580, 32'h3FFF_0FFF, ACC_RW);
+    add_reg(entries, "TIM_TRACK", 0, 0, 32'h0080_0580, 32'h3FFF_1FFF, ACC_RW);
     add_reg(entries, "PEQ_CFG", 0, 0, 32'h0080_0018, 32'h03FF_003F, ACC_RW);
     add_reg(entries, "TARGET", 0, 0, 32'h0002_0043, 32'h0003_0FFF, ACC_RW);
     add_reg(entries, "LMS", 0, 0, 32'h0014_0401, 32'h001F_1F01, ACC_RW);

@@ -66,7 +66,7 @@ function automatic void build_register_map();
   add_map("TIM_CTRL", 0, -1, 32'h0004_0003, ones, 32'h00FF_FF03, 1, 32'h0005_0003);
   add_map("TIM_GAIN", 0, -1, 32'h0C09_0502, ones, 32'h1F1F_1F1F, 1, 32'h0D09_0502);
   add_map("TIM_LOCK", 0, -1, 32'h0D80_8006, ones, 32'h0FFF_FF0F, 1, 32'h0D80_8106);
-  add_map("TIM_TRACK", 0, -1, 32'h0080_0580, ones, 32'h3FFF_0FFF, 1, 32'h0080_0581);
+  add_map("TIM_TRACK", 0, -1, 32'h0080_0580, ones, 32'h3FFF_1FFF, 1, 32'h0080_0581);
   add_map("PEQ_CFG", 0, -1, 32'h0080_0018, ones, 32'h03FF_003F, 1, 32'h0080_0019);
   add_map("TARGET", 0, -1, 32'h0002_0043, ones, 32'h0003_0FFF, 1, 32'h0002_0143);
   add_map("LMS", 0, -1, 32'h0014_0401, ones, 32'h001F_1F01, 1, 32'h0015_0401);

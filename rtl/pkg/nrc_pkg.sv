@@ -258,6 +258,7 @@ package nrc_pkg;
     logic [3:0] ph_exit_shift;
     logic [7:0] fd_grid_thr;
     logic [5:0] reacq_level;
+    logic reacq_confirm;
   } timing_cfg_t;
 
   typedef struct packed {

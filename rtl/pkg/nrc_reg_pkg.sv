@@ -223,6 +223,7 @@ package nrc_reg_pkg;
   localparam int unsigned TIM_TRACK_FD_GRID_THR_W = 8;
   localparam int unsigned TIM_TRACK_REACQ_LEVEL_LSB = 24;
   localparam int unsigned TIM_TRACK_REACQ_LEVEL_W = 6;
+  localparam int unsigned TIM_TRACK_REACQ_CONFIRM_LSB = 12;
 
   // PEQ_CFG
   localparam int unsigned PEQ_CFG_AFE_LATENCY_LSB = 0;
@@ -396,7 +397,7 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] TIM_CTRL_MASK = 32'h00FF_FF03;
   localparam logic [REG_W-1:0] TIM_GAIN_MASK = 32'h1F1F_1F1F;
   localparam logic [REG_W-1:0] TIM_LOCK_MASK = 32'h0FFF_FF0F;
-  localparam logic [REG_W-1:0] TIM_TRACK_MASK = 32'h3FFF_0FFF;
+  localparam logic [REG_W-1:0] TIM_TRACK_MASK = 32'h3FFF_1FFF;
   localparam logic [REG_W-1:0] PEQ_CFG_MASK = 32'h03FF_003F;
   localparam logic [REG_W-1:0] TARGET_MASK = 32'h0003_0FFF;
   localparam logic [REG_W-1:0] LMS_MASK = 32'h001F_1F01;

@@ -96,6 +96,8 @@ module nrc_beam
   logic reacquire_set;
   logic reacquire_q;
   logic error_high;
+  logic grid_moved;
+  logic grid_mark;
   logic grid;
   logic grid_seen_q;
   lms_error_t lms_error;
@@ -302,8 +304,11 @@ module nrc_beam
   // the bit stream can be a bit off after a lock loss, so a span ends only once the framer has
   // accepted a mark with the loops locked. a sync loss confirms nothing, because marks missed
   // while the loop was out of lock count towards it.
-  assign grid = frame_status_o.sync_found || (frame_status_o.state == SYNC_SEARCH) ||
-      !frame_cfg_i.enable;
+  // with reacq_confirm set a realignment or a slip only moves the grid, and the loop can still
+  // be slipping, so the span waits for a mark found in its window with no slip
+  assign grid_moved = timing_cfg_i.reacq_confirm && (frame_status_o.realign || frame_status_o.slip);
+  assign grid_mark = frame_status_o.sync_found && !grid_moved;
+  assign grid = grid_mark || (frame_status_o.state == SYNC_SEARCH) || !frame_cfg_i.enable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -417,6 +422,9 @@ module nrc_beam
   `NRC_ASSERT(a_grid_seen_keep,
               grid_seen_q && !datapath_flush && !reacquire_set && loops_locked |=> grid_seen_q,
               clk_i, rst_ni)
+
+  `NRC_ASSERT(a_grid_not_by_realign,
+              !grid_seen_q && grid_moved && frame_cfg_i.enable |=> !grid_seen_q, clk_i, rst_ni)
 
   // the sync_lost pulse comes with state SYNC_LOST
   `NRC_ASSERT(

@@ -448,6 +448,7 @@ module nrc_regbank
       tim_track_q[TIM_TRACK_PH_EXIT_SHIFT_LSB+:TIM_TRACK_PH_EXIT_SHIFT_W];
   assign timing_cfg_o.fd_grid_thr = tim_track_q[TIM_TRACK_FD_GRID_THR_LSB+:TIM_TRACK_FD_GRID_THR_W];
   assign timing_cfg_o.reacq_level = tim_track_q[TIM_TRACK_REACQ_LEVEL_LSB+:TIM_TRACK_REACQ_LEVEL_W];
+  assign timing_cfg_o.reacq_confirm = tim_track_q[TIM_TRACK_REACQ_CONFIRM_LSB];
 
   assign lms_cfg_o.lms_en = lms_q[LMS_EN_LSB];
   assign lms_cfg_o.mu_shift = lms_q[LMS_MU_SHIFT_LSB+:LMS_MU_SHIFT_W];

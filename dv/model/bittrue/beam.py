@@ -57,9 +57,11 @@ class DetectorCycles:
         return self.scheduled_tentative.get(t)
 
 
-def grid_confirmed(state, sync_found, enable):
-    """grid of the reacquisition flag from the framer's status_o and enable of one cycle."""
-    return int(bool(sync_found or state == framer_model.SEARCH or not enable))
+def grid_confirmed(state, sync_found, enable, realign=0, slip=0, confirm=0):
+    """grid of the reacquisition flag from the framer's status_o and enable of one cycle, and
+    TIM_TRACK.reacq_confirm, with which a realignment or a slip confirms no grid."""
+    mark = sync_found and not (confirm and (realign or slip))
+    return int(bool(mark or state == framer_model.SEARCH or not enable))
 
 
 class ReacquireFlag:
@@ -215,12 +217,15 @@ class FramerCycles:
     def events(self, t):
         """sync_found and sync_lost on the framer's status_o in cycle t, before the step of
         cycle t."""
+        found = self.found_events(t)
+        return found.sync_found, found.sync_lost
+
+    def found_events(self, t):
+        """Events on the framer's status_o in cycle t, before the step of cycle t."""
         if self.model is None or not self.model.events:
-            return 0, 0
+            return framer_model.Events()
         cycle, events = self.model.events[-1]
-        if cycle != t:
-            return 0, 0
-        return events.sync_found, events.sync_lost
+        return events if cycle == t else framer_model.Events()
 
     def output(self, t):
         if self.queue and self.queue[0][0] == t:
@@ -350,8 +355,9 @@ class Beam:
         lost = self.reacquire.phase_lock and not timing_status["phase_lock"] and timing_en
         reacquire_set = lost or fe_out.drift_disable
         framer_state = self.framer.state()
-        sync_found, _ = self.framer.events(t)
-        grid = grid_confirmed(framer_state, sync_found, settings["frame"].enable)
+        found = self.framer.found_events(t)
+        grid = grid_confirmed(framer_state, found.sync_found, settings["frame"].enable,
+                              found.realign, found.slip, settings["timing"].reacq_confirm)
         reacquire = self.reacquire.step(
             downstream_flush, fe_out.gain_lock, fe_out.offset_lock, timing_status["phase_lock"],
             fe_out.drift_disable, fe_cfg.gain_en, fe_cfg.offset_en, settings["timing"].timing_en,

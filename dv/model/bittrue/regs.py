@@ -185,7 +185,8 @@ class RegisterFile:
             fd_win_shift=field(lock, 0, 4), fd_lock_thr=field(lock, 8, 8),
             ph_lock_thr=field(lock, 16, 8), favg_shift=field(lock, 24, 4),
             ph_exit_thr=field(track, 0, 8), ph_exit_shift=field(track, 8, 4),
-            fd_grid_thr=field(track, 16, 8), reacq_level=field(track, 24, 6))
+            fd_grid_thr=field(track, 16, 8), reacq_level=field(track, 24, 6),
+            reacq_confirm=field(track, 12, 1))
 
     def target(self):
         value = self.g(0x060)

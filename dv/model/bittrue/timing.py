@@ -39,6 +39,7 @@ class TimingCfg:
     ph_exit_shift: int = 5
     fd_grid_thr: int = 128
     reacq_level: int = 0
+    reacq_confirm: int = 0
 
 
 def track_ceiling(cfg):

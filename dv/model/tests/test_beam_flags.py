@@ -9,12 +9,15 @@ class Script:
     """Stands in for the units around the flags of a beam, with lock bits, LMS error and
     framer status given per cycle."""
 
-    def __init__(self, cycles, phase_lock=None, error=None, state=f.LOCKED, found=(), lost=()):
+    def __init__(self, cycles, phase_lock=None, error=None, state=f.LOCKED, found=(), lost=(),
+                 realign=(), slip=()):
         self.phase_lock = phase_lock or [1] * cycles
         self.errors = error or [None] * cycles
         self.states = state if isinstance(state, list) else [state] * cycles
         self.found = found
         self.lost = lost
+        self.realign = realign
+        self.slip = slip
         self.erase = []
         self.cycle = 0
         self.error = None
@@ -53,6 +56,10 @@ class Script:
     def events(self, t):
         return int(t in self.found), int(t in self.lost)
 
+    def found_events(self, t):
+        return f.Events(sync_found=int(t in self.found), sync_lost=int(t in self.lost),
+                        realign=int(t in self.realign), slip=int(t in self.slip))
+
     def output(self, t):
         return None
 
@@ -60,9 +67,9 @@ class Script:
         pass
 
 
-def scripted_beam(script, reacq_level=0):
+def scripted_beam(script, reacq_level=0, confirm=0):
     beam = Beam()
-    beam.registers.write(0x04C, 0x0080_0580 | reacq_level << 24)
+    beam.registers.write(0x04C, 0x0080_0580 | reacq_level << 24 | confirm << 12)
 
     # fade flag off, so that reacquire_i shows the reacquisition flag alone
     sova = beam.registers.g(0x068)
@@ -76,12 +83,13 @@ def scripted_beam(script, reacq_level=0):
     beam.posteq.step = script.posteq_step
     beam.detector = SimpleNamespace(step=script.detector_step, tentative=script.tentative)
     beam.framer = SimpleNamespace(state=script.state, events=script.events,
-                                  output=script.output, step=script.framer_step, model=None)
+                                  found_events=script.found_events, output=script.output,
+                                  step=script.framer_step, model=None)
     return beam
 
 
-def run(script, cycles, reacq_level=0):
-    beam = scripted_beam(script, reacq_level)
+def run(script, cycles, reacq_level=0, confirm=0):
+    beam = scripted_beam(script, reacq_level, confirm)
     for _ in range(cycles):
         beam.step((0, 0))
     return script.erase
@@ -126,3 +134,32 @@ def test_high_lms_error_opens_a_span_from_tim_track():
     # level 0, the reset value, turns the test off
     script = Script(22, error=[63] * 22, state=f.SEARCH)
     assert run(script, 22) == [0] * 22
+
+
+def test_realignment_waits_for_a_confirming_mark_with_reacq_confirm():
+    # phase lock is lost in cycle 3 and back in cycle 5; the framer realigns with sync_found
+    # in cycle 14 and finds the next mark in its window with no slip in cycle 24
+    phase_lock = [1, 1, 1, 0, 0] + [1] * 25
+    state = [f.FLYWHEEL] * 8 + [f.LOST] * 6 + [f.LOCKED] * 16
+    script = Script(30, phase_lock=phase_lock, state=state, lost={8}, found={14, 24},
+                    realign={14})
+    assert run(script, 30, confirm=1) == [0] * 4 + [1] * 22 + [0] * 4
+
+    # at the reset value the realignment ends the span
+    script = Script(30, phase_lock=phase_lock, state=state, lost={8}, found={14, 24},
+                    realign={14})
+    assert run(script, 30) == [0] * 4 + [1] * 12 + [0] * 14
+
+
+def test_slip_confirms_no_grid_with_reacq_confirm():
+    # a mark taken in the window with a slip in cycle 10 leaves the span open, and the mark
+    # of cycle 20 without a slip ends it
+    phase_lock = [1, 1, 1, 0, 0] + [1] * 21
+    script = Script(26, phase_lock=phase_lock, found={10, 20}, slip={10})
+    assert run(script, 26, confirm=1) == [0] * 4 + [1] * 18 + [0] * 4
+    script = Script(26, phase_lock=phase_lock, found={10, 20}, slip={10})
+    assert run(script, 26) == [0] * 4 + [1] * 8 + [0] * 14
+
+    # a framer in SYNC_SEARCH still has no grid to keep
+    script = Script(16, phase_lock=phase_lock[:16], state=f.SEARCH)
+    assert run(script, 16, confirm=1) == [0] * 4 + [1] * 3 + [0] * 9

@@ -243,6 +243,7 @@ module tb_regmap;
                  TIM_TRACK_PH_EXIT_SHIFT_W);
     expect_field("NRC_TIM_TRACK_FD_GRID_THR", TIM_TRACK_FD_GRID_THR_LSB, TIM_TRACK_FD_GRID_THR_W);
     expect_field("NRC_TIM_TRACK_REACQ_LEVEL", TIM_TRACK_REACQ_LEVEL_LSB, TIM_TRACK_REACQ_LEVEL_W);
+    expect_field("NRC_TIM_TRACK_REACQ_CONFIRM", TIM_TRACK_REACQ_CONFIRM_LSB, 1);
     expect_value("NRC_TIM_TRACK_RESET", TIM_TRACK_RESET);
 
     expect_field("NRC_PEQ_CFG_AFE_LATENCY", PEQ_CFG_AFE_LATENCY_LSB, PEQ_CFG_AFE_LATENCY_W);
@@ -573,6 +574,7 @@ module tb_regmap;
       "NRC_TIM_TRACK_PH_EXIT_SHIFT": return timing_cfg.ph_exit_shift;
       "NRC_TIM_TRACK_FD_GRID_THR": return timing_cfg.fd_grid_thr;
       "NRC_TIM_TRACK_REACQ_LEVEL": return timing_cfg.reacq_level;
+      "NRC_TIM_TRACK_REACQ_CONFIRM": return timing_cfg.reacq_confirm;
       "NRC_PEQ_CFG_AFE_LATENCY": return peq_cfg.afe_latency;
       "NRC_PEQ_CFG_SETTLE_SPAN": return peq_cfg.settle_span;
       "NRC_TARGET_TAP_A": return target_cfg.tap_a;
@@ -647,6 +649,7 @@ module tb_regmap;
         '{"NRC_TIM_TRACK_ADDR", "NRC_TIM_TRACK_PH_EXIT_SHIFT"},
         '{"NRC_TIM_TRACK_ADDR", "NRC_TIM_TRACK_FD_GRID_THR"},
         '{"NRC_TIM_TRACK_ADDR", "NRC_TIM_TRACK_REACQ_LEVEL"},
+        '{"NRC_TIM_TRACK_ADDR", "NRC_TIM_TRACK_REACQ_CONFIRM"},
         '{"NRC_PEQ_CFG_ADDR", "NRC_PEQ_CFG_AFE_LATENCY"},
         '{"NRC_PEQ_CFG_ADDR", "NRC_PEQ_CFG_SETTLE_SPAN"},
         '{"NRC_TARGET_ADDR", "NRC_TARGET_TAP_A"},

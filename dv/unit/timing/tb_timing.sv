@@ -199,6 +199,7 @@ module tb_timing;
       cfg.ph_exit_shift = 4'(ph_exit_shift);
       cfg.fd_grid_thr = 8'(fd_grid_thr);
       cfg.reacq_level = 6'(reacq_level);
+      cfg.reacq_confirm = 1'b0;
       #3;
 
       if (!rst_value[0]) resets++;
