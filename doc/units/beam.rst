@@ -257,7 +257,8 @@ bits 22,064 to 22,079, while the first wrong bits are 22,012 (jump) and
 only after the canceller has converged, because during acquisition the
 average of a locked beam passes 32. The setting for ``nrc_rdc4`` under
 crosstalk is therefore ``reacq_level`` 0 until the taps have converged, then
-32, with ``guard_pre`` 63. The lock loss tests write the level at bit 16,000.
+32, with ``guard_pre`` 63 and ``reacq_confirm`` 1. The lock loss tests write
+the level at bit 16,000 and set ``reacq_confirm`` from the start.
 
 .. list-table:: Lock loss tests with the level written at bit 16,000
    :header-rows: 1
@@ -284,7 +285,38 @@ crosstalk is therefore ``reacq_level`` 0 until the taps have converged, then
        to 24,586) after a span has ended near bit 24,064, and one at bit
        28,708 after the relock.
 
-The setting was measured at 26 dB only. The timing unit document (*NCO,
+Error level without crosstalk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives ``reacq_average_q`` of ``nrc_rdc1`` at 26 dB with the
+pass-through bank, in units of ``reacq_level``, from the bit-true replay of
+``top/lock_loss_step_4x`` and ``top/lock_loss_step_8x`` on the suite seed of
+each test and channel seeds 2 to 4. The locked peak is the largest value from
+strobe 2,500 to the step, outside any span. The rise is the largest value from
+the step to the last strobe at which a span still erases the first mistimed bit
+with ``guard_pre`` 63, and the smallest of the four runs is given.
+
+.. list-table:: Error average of ``nrc_rdc1``, 26 dB
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - mode
+     - locked peak
+     - rise in time, smallest
+   * - 4x
+     - 24 to 27
+     - 35
+   * - 8x
+     - 29 to 32
+     - 36
+
+A level of 34 lies between the two in both modes, and the lock loss tests of
+``nrc_rdc1`` use it with ``reacq_confirm`` set. At 40 the average reaches the
+level only after the first mistimed bits in six of the eight runs. The margin
+above a locked beam at 8x is small, so a long read at 8x can open spans on a
+locked beam. Such a span erases good bits and loses none.
+
+The setting for ``nrc_rdc4`` was measured at 26 dB only. The timing unit document (*NCO,
 interpolator and timing loop*, section Lock under crosstalk) gives 42 for a
 locked inner beam at 16 dB and 60 for an outer beam at 15 dB, so at low SNR a
 level of 32 would open spans on a locked beam.

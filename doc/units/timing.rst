@@ -555,6 +555,12 @@ the white noise of the model test below.
        canceller, 15 dB), while a half-bit phase jump without crosstalk
        lifts it to only 43 or 44. Until the loop leaves ``TRACK`` nothing
        then erases the bits of a real loss of lock on this channel.
+   * - ``reacq_confirm``
+     - 1
+     - After a rate step the loop can declare lock on a wrong frequency, and
+       the framer then realigns at almost every mark. With 0 each
+       realignment ends the span (see *Beam datapath*, section Reacquisition
+       flag).
    * - ``SOVA.guard_pre``
      - 16, then 63
      - The reset value while ``reacq_level`` is 0, and 63 with the level

@@ -2,9 +2,9 @@
 
 `include "nrc_tb_lock_loss_checks.svh"
 
-// reacquisition level 40 with the other TIM_TRACK fields at reset, and guard_pre 63, which a
-// beam that sets the level needs
-localparam logic [31:0] LockLossTimTrack = 32'h2880_0580;
+// reacquisition level 34 and reacq_confirm with the other TIM_TRACK fields at reset, and
+// guard_pre 63, which a beam that sets the level needs
+localparam logic [31:0] LockLossTimTrack = 32'h2280_1580;
 localparam logic [31:0] LockLossSova = 32'h1C08_3FA2;
 localparam int LockLossFrameBeats = 64;
 

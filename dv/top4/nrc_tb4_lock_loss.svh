@@ -5,7 +5,8 @@
 // The timing loop takes the crosstalk settings with reacq_level at 0, and the level is written
 // at bit LockLossReacqBit, once the canceller has converged, because before that the error
 // average of a locked beam reaches the level. guard_pre is 63, because the average reaches the
-// level 50 to 70 bits after the first mistimed bit.
+// level 50 to 70 bits after the first mistimed bit. reacq_confirm is set, because a loop that
+// declares lock on a wrong frequency makes the framer realign at every mark.
 localparam logic [31:0] LockLossSova = 32'h1C08_3FA2;
 localparam int LockLossReacqLevel = 32;
 localparam int LockLossReacqBit = 16000;
@@ -76,6 +77,7 @@ task automatic lock_loss_configure();
   write_reg("SOVA", sova);
   write_xtalk_lock();
   track[29:24] = '0;
+  track[12] = 1'(plusarg_int("reacq_confirm", 1));
   write_reg("TIM_TRACK", track);
 
   // a build without the canceller refuses these writes, and the run goes on uncancelled so
@@ -226,6 +228,7 @@ task automatic test_lock_loss4(string case_name);
     while (lock_loss_lines(LockLossBeam) < reacq_line) core_clocks(1);
     track = xtalk_tim_track();
     track[29:24] = 6'(plusarg_int("reacq_level", LockLossReacqLevel));
+    track[12] = 1'(plusarg_int("reacq_confirm", 1));
     write_reg("TIM_TRACK", track);
     $display("%s: reacq_level %0d written at bit %0d", name, track[29:24], lock_loss_bit_near(
              found, rate_before, lock_loss_lines(LockLossBeam)));
