@@ -2,9 +2,9 @@
 
 `include "nrc_tb_lock_loss_checks.svh"
 
-// reacquisition level 34 and reacq_confirm with the other TIM_TRACK fields at reset, and
-// guard_pre 63, which a beam that sets the level needs
-localparam logic [31:0] LockLossTimTrack = 32'h2280_1580;
+// reacquisition level 34 with the other TIM_TRACK fields at reset, and guard_pre 63, which a
+// beam that sets the level needs
+localparam logic [31:0] LockLossTimTrack = 32'h2280_0580;
 localparam logic [31:0] LockLossSova = 32'h1C08_3FA2;
 localparam int LockLossFrameBeats = 64;
 
@@ -60,7 +60,7 @@ task automatic test_lock_loss(string case_name, bit mode);
   open_traces();
   power_on();
   write_reg("SOVA", LockLossSova);
-  write_reg("TIM_TRACK", LockLossTimTrack);
+  write_reg("TIM_TRACK", LockLossTimTrack | (32'(plusarg_int("reacq_confirm", 0)) << 12));
   configure_read(mode, LockLossFrameBeats);
   start_channel(case_name);
   if (!lock_loss_read_event({run_dir, "/channel.events"}, found))
