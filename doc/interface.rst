@@ -714,8 +714,8 @@ Every field resets to the value given by its register's reset value above.
    * -
      - [12]
      - reacq_confirm
-     - 1 ends a reacquisition span only at a sync mark found in its window, 0
-       also at a realignment
+     - 1 ends a reacquisition span only at a sync mark found in its window
+       with no slip, 0 also at a realignment or a slip
    * -
      - [29:24]
      - reacq_level
@@ -1444,8 +1444,9 @@ of span like a defect span, with the same guards.
   enabled loop is locked again and the framer has since accepted a sync mark,
   or has no grid to keep. A sync loss does not end it, so a span lasts until a
   mark is accepted and stays open while the marks cannot be read. With
-  ``TIM_TRACK.reacq_confirm`` set, a realignment does not end it either, and
-  the span lasts until the next mark is found in its window. The rules
+  ``TIM_TRACK.reacq_confirm`` set, a realignment or a mark accepted with a slip
+  does not end it either, and the span lasts until a mark is found in its
+  window with no slip. The rules
   and their cycle timing are given in *Beam datapath*, section Reacquisition
   flag.
 

@@ -119,15 +119,17 @@ loss the framer realigns on the next mark it finds anywhere and raises
 ``sync_found``, so the span ends there. A span therefore lasts until a mark is
 accepted, and a channel whose marks cannot be read keeps it open.
 
-A realignment moves the grid to the mark just found, but it does not show that
-the loop now holds it. A loop that has declared phase lock on a wrong
-frequency keeps slipping, and the framer then realigns at almost every mark.
-With ``TIM_TRACK.reacq_confirm`` set, a mark accepted with ``realign`` does not
-count, and the span ends only at the next mark found in its window, one frame
-after the realignment at the earliest. The frame that starts at the
-realignment is then erased end to end, which the ECC cannot rebuild. A mark
-accepted in the window with a slip still counts, because the window has
-checked the grid. At the reset value 0 every accepted mark counts.
+A realignment or a slip moves the grid to the mark just found, but it does not
+show that the loop now holds it. A loop that has declared phase lock on a wrong
+frequency keeps slipping, and the framer then realigns or slips at almost
+every mark. With ``TIM_TRACK.reacq_confirm`` set, a mark accepted with
+``realign`` or ``slip`` does not count, and the span ends only at a mark found
+in its window with no slip, at the earliest one frame after the realignment.
+The frame that starts at the realignment or slip is then erased end to end,
+which the ECC cannot rebuild. A slip in the window must count as well,
+because the loop of ``top4/lock_loss_step4`` slips by about one bit per frame
+and the framer takes most of those marks in its window. At the reset value 0
+every accepted mark counts.
 
 A loss of gain or offset lock alone starts no span. The gain loop leaves lock
 whenever it follows a fast change of the level, such as a 6 dB step, and the
@@ -159,8 +161,8 @@ fields of ``nrc_framer.status_o`` and ``enable`` of ``frame_cfg_i``, and
    * - ``set``
      - ``lost`` \| ``drift_disable`` \| ``error_high``
    * - ``grid``
-     - (sync_found & ~(reacq_confirm & realign)) \| (state == SYNC_SEARCH)
-       \| ~enable
+     - (sync_found & ~(reacq_confirm & (realign \| slip))) \| (state ==
+       SYNC_SEARCH) \| ~enable
 
 ``phase_lock_q``, ``grid_seen_q`` and ``reacquire_q`` are 0 after reset. At
 each edge the first row that applies sets them.
@@ -348,7 +350,7 @@ The RTL checks the flag with concurrent assertions in ``nrc_beam``.
        while framing is enabled
    * - ``a_grid_not_by_realign``
      - with ``reacq_confirm`` set, ``grid_seen_q`` does not rise on a
-       realignment while framing is enabled
+       realignment or a slip while framing is enabled
 
 Fade flag
 ---------

@@ -560,7 +560,7 @@ the white noise of the model test below.
      - After a rate step the loop can declare lock on a wrong frequency, and
        the framer then realigns at almost every mark. With 0 each
        realignment ends the span (see *Beam datapath*, section Reacquisition
-       flag). The frame at a realignment is then erased whole.
+       flag). With 1 the frame at a realignment or slip is erased whole.
    * - ``SOVA.guard_pre``
      - 16, then 63
      - The reset value while ``reacq_level`` is 0, and 63 with the level

@@ -304,9 +304,9 @@ module nrc_beam
   // the bit stream can be a bit off after a lock loss, so a span ends only once the framer has
   // accepted a mark with the loops locked. a sync loss confirms nothing, because marks missed
   // while the loop was out of lock count towards it.
-  // with reacq_confirm set a realignment only moves the grid, and a loop locked on a wrong
-  // frequency keeps slipping, so the span waits for the next mark found in its window
-  assign grid_moved = timing_cfg_i.reacq_confirm && frame_status_o.realign;
+  // with reacq_confirm set a realignment or a slip only moves the grid, and the loop can still
+  // be slipping, so the span waits for a mark found in its window with no slip
+  assign grid_moved = timing_cfg_i.reacq_confirm && (frame_status_o.realign || frame_status_o.slip);
   assign grid_mark = frame_status_o.sync_found && !grid_moved;
   assign grid = grid_mark || (frame_status_o.state == SYNC_SEARCH) || !frame_cfg_i.enable;
 

@@ -57,10 +57,10 @@ class DetectorCycles:
         return self.scheduled_tentative.get(t)
 
 
-def grid_confirmed(state, sync_found, enable, realign=0, confirm=0):
+def grid_confirmed(state, sync_found, enable, realign=0, slip=0, confirm=0):
     """grid of the reacquisition flag from the framer's status_o and enable of one cycle, and
-    TIM_TRACK.reacq_confirm, with which a realignment confirms no grid."""
-    mark = sync_found and not (confirm and realign)
+    TIM_TRACK.reacq_confirm, with which a realignment or a slip confirms no grid."""
+    mark = sync_found and not (confirm and (realign or slip))
     return int(bool(mark or state == framer_model.SEARCH or not enable))
 
 
@@ -357,7 +357,7 @@ class Beam:
         framer_state = self.framer.state()
         found = self.framer.found_events(t)
         grid = grid_confirmed(framer_state, found.sync_found, settings["frame"].enable,
-                              found.realign, settings["timing"].reacq_confirm)
+                              found.realign, found.slip, settings["timing"].reacq_confirm)
         reacquire = self.reacquire.step(
             downstream_flush, fe_out.gain_lock, fe_out.offset_lock, timing_status["phase_lock"],
             fe_out.drift_disable, fe_cfg.gain_en, fe_cfg.offset_en, settings["timing"].timing_en,

@@ -151,11 +151,14 @@ def test_realignment_waits_for_a_confirming_mark_with_reacq_confirm():
     assert run(script, 30) == [0] * 4 + [1] * 12 + [0] * 14
 
 
-def test_slip_in_the_window_still_ends_the_span_with_reacq_confirm():
-    # a mark taken in the window with a slip in cycle 10 ends the span as at the reset value
+def test_slip_confirms_no_grid_with_reacq_confirm():
+    # a mark taken in the window with a slip in cycle 10 leaves the span open, and the mark
+    # of cycle 20 without a slip ends it
     phase_lock = [1, 1, 1, 0, 0] + [1] * 21
     script = Script(26, phase_lock=phase_lock, found={10, 20}, slip={10})
-    assert run(script, 26, confirm=1) == [0] * 4 + [1] * 8 + [0] * 14
+    assert run(script, 26, confirm=1) == [0] * 4 + [1] * 18 + [0] * 4
+    script = Script(26, phase_lock=phase_lock, found={10, 20}, slip={10})
+    assert run(script, 26) == [0] * 4 + [1] * 8 + [0] * 14
 
     # a framer in SYNC_SEARCH still has no grid to keep
     script = Script(16, phase_lock=phase_lock[:16], state=f.SEARCH)

@@ -173,9 +173,11 @@ def test_reacquire_flag_reaches_the_detector_cycles():
     assert erased == list(range(44, 70))
 
 
-def test_realignment_confirms_no_grid_with_reacq_confirm():
+def test_realignment_and_slip_confirm_no_grid_with_reacq_confirm():
     assert grid_confirmed(f.LOCKED, 1, 1, realign=1) == 1
+    assert grid_confirmed(f.LOCKED, 1, 1, slip=1) == 1
     assert grid_confirmed(f.LOCKED, 1, 1, realign=1, confirm=1) == 0
+    assert grid_confirmed(f.LOCKED, 1, 1, slip=1, confirm=1) == 0
     assert grid_confirmed(f.LOCKED, 1, 1, confirm=1) == 1
     assert grid_confirmed(f.SEARCH, 0, 1, confirm=1) == 1
     assert grid_confirmed(f.LOCKED, 1, 0, realign=1, confirm=1) == 1
