@@ -368,14 +368,17 @@ current release is given in the known-issues list where the test is missing or f
      - high
      - The exit only chooses the gains. A reacquisition span also opens when a short average
        of the LMS error magnitude reaches ``TIM_TRACK.reacq_level``.
-     - ``top/lock_loss_*`` and ``top4/lock_loss_*``, ``model/test_beam``. On the crosstalk
-       channel at 26 dB a level of 32 written after the canceller has converged passes
-       ``top4/lock_loss_jump4``, and ``top4/lock_loss_step4`` fails (known issues). At 15 to
-       16 dB no level separates a locked beam from a mistimed one
+     - ``top/lock_loss_*`` and ``top4/lock_loss_*``, ``model/test_beam``. On ``nrc_rdc1`` at
+       26 dB a level of 34 passes every lock loss test. On the crosstalk channel at 26 dB a
+       level of 32 written after the canceller has converged passes both rdc4 tests, the step
+       with ``reacq_confirm`` set. At 15 to 16 dB no level separates a locked beam from a
+       mistimed one (known issues)
    * - XTC-08
      - The span closed when phase lock returned, while the stream could still be a bit off
        until the next sync mark, so up to a frame of bits went out wrong and unerased.
      - high
      - After any reacquisition span opens, it ends only when the loops are locked and the
-       framer has since accepted a sync mark, in its window or at a realignment.
+       framer has since accepted a sync mark, in its window or at a realignment. With
+       ``TIM_TRACK.reacq_confirm`` set, only a mark found in its window with no slip ends it,
+       because a loop locked on a wrong frequency realigns or slips at almost every mark.
      - ``top/fade_slow_plus2``, ``top/lock_loss_*``, ``model/test_beam``, ``make campaign``

@@ -34,26 +34,6 @@ Failing tests
        errors. With ``fd_win_shift`` 7 the sequencer fails all four beams at bit 857 in
        ``top4/xtalk_acq_8x_minus2_26db`` as well, which passes with 6, so the testbench
        leaves it at 6. The bit-true replay agrees.
-   * - ``top/lock_loss_step_4x``, ``top/lock_loss_step_8x``
-     - A bit-rate step of 1.5 % at bit 6,000 on ``nrc_rdc1`` at 26 dB, with
-       ``TIM_TRACK.reacq_level`` 40 and ``SOVA.guard_pre`` 63, leaves 26 unerased errors at
-       bits 6,035 to 6,131 at 4x and 5 at bits 6,024 to 6,051 at 8x. The error average
-       reaches the level only after the first mistimed bits, and the guard does not reach
-       back to them. ``TRACK`` is left 466 and 147 bits after the loss, inside the stated
-       span, and the stream realigns at the next mark. The same test on channel seed 11 at
-       8x, and the half-bit jumps at 4x and 8x, pass. The bit-true replay agrees.
-   * - ``top4/lock_loss_step4``
-     - A bit-rate step of -1.5 % at bit 22,000 on beam 1 of ``nrc_rdc4`` with each
-       neighbour at -16 dB, the canceller on and the crosstalk settings of the testbench,
-       with ``reacq_level`` 32 written at bit 16,000 and ``SOVA.guard_pre`` 63. The level
-       opens the span in time, but 29 errors at bits 30,720 to 31,776 leave unerased.
-       ``TRACK`` is left at bit 29,054, inside the stated span of 9,144 bits. Phase lock
-       is declared again at about bit 30,300 while the bits are still mistimed, and it is
-       lost again at about bit 34,700. In that stretch the framer realigns at every mark,
-       each realignment ends the span, and the restarted error average takes up to 160
-       bits to reach the level again. The stream realigns at the mark at bit 36,229. On
-       channel seed 2 the test leaves 8 unerased errors, 4 of them before the average
-       reaches the level. The bit-true replay agrees.
    * - ``top4/xtc_converge``
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with
        the crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times,
@@ -174,18 +154,40 @@ Targets missed or not measured
        unlocked loops as often as those of locked ones.
    * - erasure of a real loss of lock under crosstalk (no unerased error between the loss
        and the end of the span)
-     - Missed on the crosstalk channel. At 26 dB, once the canceller has converged, the
-       short error average of beam 1 stays at 26.5 or less in the units of
-       ``reacq_level`` while locked, and reaches 49.5 after a half-bit jump and 36.75 to
-       51.5 in every 256-bit window after a bit-rate step, so a level of 32 written after
-       convergence separates them (*Beam datapath*, section Reacquisition flag).
-       ``top4/lock_loss_jump4`` passes with it. ``top4/lock_loss_step4`` still leaves 29
-       unerased errors, because phase lock is declared again while the bits are still
-       mistimed and the span ends at each realigned mark. At low SNR no level fits,
-       because a locked beam reaches 42 (inner beam with the canceller, 16 dB) to 60 (outer
-       beam, 15 dB) while a half-bit phase jump lifts the average only to 43 or 44. On
-       ``nrc_rdc1`` at 26 dB the level works for the half-bit jumps but opens the span
-       late after a bit-rate step (``top/lock_loss_step_4x``, ``top/lock_loss_step_8x``).
+     - Met at 26 dB, missed at low SNR. Once the canceller has converged, the short error
+       average of beam 1 stays at 26.5 or less in the units of ``reacq_level`` while
+       locked, and reaches 49.5 after a half-bit jump and 36.75 to 51.5 in every 256-bit
+       window after a bit-rate step, so a level of 32 written after convergence separates
+       them (*Beam datapath*, section Reacquisition flag). With ``reacq_confirm`` set,
+       ``top4/lock_loss_step4`` leaves no unerased error and erases 12,937 bits from the
+       step to the end of the realigned frame. On channel seed 2 it left 8 unerased errors
+       before ``reacq_confirm``, four of them before the average reaches the level, and it
+       was not run again. At low SNR no level fits, because a locked beam reaches 42
+       (inner beam with the canceller, 16 dB) to 60 (outer beam, 15 dB) while a half-bit
+       phase jump lifts the average only to 43 or 44.
+   * - reacquisition level on ``nrc_rdc1``
+     - The lock loss tests of ``nrc_rdc1`` at 26 dB pass with ``reacq_level`` 34. The
+       short error average of a locked beam reached 27 at 4x and 32 at 8x in the bit-true
+       replay of four channel seeds, so the margin at 8x is small and a long read at 8x
+       can open spans on a locked beam (*Beam datapath*, section Error level without
+       crosstalk). In the same replays a count of error magnitudes of 14 LSB or more
+       among the newest 32 strobes separates the two better. A locked beam reached 2 at
+       4x, 4 at 8x and 2 on beam 1 of ``top4/lock_loss_step4`` after convergence, while
+       before the last strobe at which ``guard_pre`` 63 still reaches the first mistimed
+       bit the count reached at least 6 at 4x and 7 at 8x. That test is not built. On
+       channel seed 3 at 8x the step leaves 45 unerased errors at level 34 with
+       ``reacq_confirm`` at 0 and none with it set (bit-true replay). The suite runs
+       that seed at neither setting.
+   * - frames erased whole with ``reacq_confirm``
+     - With ``reacq_confirm`` set, the frame that starts at a realignment or at a slip
+       taken in the window lies inside the span and is erased end to end, which the ECC
+       cannot rebuild, even after a half-bit jump that the loop pulls back in ``TRACK``.
+       With the setting at 0 the same frame is delivered, but a loop that declares lock
+       on a wrong frequency slips at almost every mark, and each mark ends the span
+       (``top4/lock_loss_step4`` left 29 unerased errors so). The rdc1 lock loss checks
+       need the realigned frame to be placed by its unerased bits, and with the setting
+       at 1 ``top/lock_loss_jump_8x`` and ``top/lock_loss_step_8x`` on seed 11 fail that
+       check with no unerased error, so those tests run at 0.
    * - acquisition of ``nrc_rdc4`` under crosstalk, every beam in ``TRACK`` and at its first
        sync within 3,000 bits from +-2 % at 4x and 8x, 15 and 26 dB
      - Missed at 15 dB (``top4/xtalk_acq_4x_plus2_15db``, ``TRACK`` at bits 1,253 to 1,927,

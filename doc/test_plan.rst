@@ -700,8 +700,8 @@ Tests
    * - ``lock_loss_jump_4x``, ``lock_loss_jump_8x``
      - at 26 dB the read-back jumps by half a bit at bit 6,000, later at 4x and +1 %
        (``top_lock_loss_jump_4x.json``) and earlier at 8x and -1 %
-       (``top_lock_loss_jump_8x.json``). ``TIM_TRACK.reacq_level`` is 40 with the other
-       ``TIM_TRACK`` fields at reset, and ``SOVA.guard_pre`` is 63, which a beam that sets the
+       (``top_lock_loss_jump_8x.json``). ``TIM_TRACK.reacq_level`` is 34 with the other
+       ``TIM_TRACK`` fields at reset (``+reacq_confirm=1`` sets that field), and ``SOVA.guard_pre`` is 63, which a beam that sets the
        level needs. ``lock_loss_jump_4x``
        also runs on channel seed 11, where the loop pulls the phase back without leaving
        ``TRACK``. The lock loss checks below; bit-true replay
@@ -1336,7 +1336,8 @@ edge in reset is checked.
        (``top4_lock_loss_jump4.json``, ``top4_lock_loss_step4.json``, 512-bit frames).
        A refused canceller write fails the test, and the run goes on uncancelled. The
        timing loop has the settings of the ``xtalk_acq`` tests below, written by the same
-       task of the testbench, with ``reacq_level`` 0 and ``SOVA.guard_pre`` 63. At bit
+       task of the testbench, with ``reacq_level`` 0, ``reacq_confirm`` 1 (the plusarg
+       ``+reacq_confirm`` overrides it) and ``SOVA.guard_pre`` 63. At bit
        16,000 of track 1 the firmware sequence writes ``TIM_TRACK`` again with
        ``reacq_level`` 32. The plusargs ``+reacq_bit`` and ``+reacq_level`` override the
        bit and the level, and ``+reacq_bit=0`` leaves the level off. The testbench prints the error average of

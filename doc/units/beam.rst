@@ -126,7 +126,7 @@ every mark. With ``TIM_TRACK.reacq_confirm`` set, a mark accepted with
 ``realign`` or ``slip`` does not count, and the span ends only at a mark found
 in its window with no slip, at the earliest one frame after the realignment.
 The frame that starts at the realignment or slip is then erased end to end,
-which the ECC cannot rebuild. A slip in the window must count as well,
+which the ECC cannot rebuild. A slip taken in the window is excluded as well,
 because the loop of ``top4/lock_loss_step4`` slips by about one bit per frame
 and the framer takes most of those marks in its window. At the reset value 0
 every accepted mark counts.
@@ -277,17 +277,21 @@ the level at bit 16,000 and set ``reacq_confirm`` from the start.
        more span near bit 23,100. The test also passes on channel seeds 2
        and 3.
    * - ``top4/lock_loss_step4``
-     - Fails with 29 unerased errors at bits 30,720 to 31,776. ``TRACK`` is
-       left at bit 29,054. Phase lock is declared again at about bit 30,300
-       while the bits are still mistimed, and it is lost again at about bit
-       34,700. In that stretch the framer realigns at every mark and the span
-       ends there. The average restarts from zero and takes up to 160 bits
-       to reach the level again, more than ``guard_pre`` reaches back.
-       Levels of 28 and 30 leave 24 errors in the same stretch. On channel
-       seed 2 the test leaves 8 unerased errors. Four of them (bits 22,042 to
+     - Passes with ``reacq_confirm`` set, with no unerased error and 12,937 bits
+       erased from the step to the end of the frame realigned at bit 36,229.
+       ``TRACK`` is left at bit 29,054. Phase lock is declared again at about
+       bit 30,300 while the bits are still mistimed, and it is lost again at
+       about bit 34,700. In that stretch the framer realigns or slips at almost
+       every mark, and the span stays open. With ``reacq_confirm`` at 0 each
+       such mark ended the span, the average restarted from zero and took up
+       to 160 bits to reach the level again, and 29 errors at bits 30,720 to
+       31,776 were left unerased. Levels of 28 and 30 left 24. In the bit-true
+       replay, a rule that lets a slip in the window end the span leaves a gap
+       of 116 strobes without erasure near strobe 31,900. On channel seed 2 the test left 8
+       unerased errors before ``reacq_confirm``. Four of them (bits 22,042 to
        22,054) come before the average reaches the level, three (bits 24,584
        to 24,586) after a span has ended near bit 24,064, and one at bit
-       28,708 after the relock.
+       28,708 after the relock. That seed was not run again.
 
 Error level without crosstalk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
