@@ -271,11 +271,13 @@ the level at bit 16,000 and set ``reacq_confirm`` from the start.
    * - test
      - result
    * - ``top4/lock_loss_jump4``
-     - Passes. No span opens from bit 16,000 to the jump. The span opens on the
-       level, and no unerased error is left up to the realigned frame. The loop
-       does not leave ``TRACK``. While the loop settles the level opens one
-       more span near bit 23,100. The test also passes on channel seeds 2
-       and 3.
+     - Passes with ``reacq_confirm`` set. The span opens on the level, the
+       loop does not leave ``TRACK``, and the framer takes the next mark in
+       its window with no slip (bit 22,459), so no frame is erased whole. 575
+       bits are erased from the jump to the end of that frame and no error is
+       left. Before ``reacq_confirm`` no span opened from bit 16,000 to the
+       jump, and the test also passed on channel seeds 2 and 3, which were not
+       run again.
    * - ``top4/lock_loss_step4``
      - Passes with ``reacq_confirm`` set, with no unerased error and 12,937 bits
        erased from the step to the end of the frame realigned at bit 36,229.
