@@ -321,8 +321,11 @@ with ``guard_pre`` 63, and the smallest of the four runs is given.
      - 36
 
 A level of 34 lies between the two in both modes, and the lock loss tests of
-``nrc_rdc1`` use it with ``reacq_confirm`` at 0. At 40 the average reaches the
-level only after the first mistimed bits in six of the eight runs. The margin
+``nrc_rdc1`` use it with ``reacq_confirm`` at 0. ``top/lock_loss_step_4x`` and
+``top/lock_loss_step_8x`` then leave no unerased error and erase 3,860 and
+1,068 bits from the step to the end of the realigned frame (``make test``). At
+40 the average reaches the level only after the first mistimed bits in six of
+the eight runs. The margin
 above a locked beam at 8x is small, so a long read at 8x can open spans on a
 locked beam. Such a span erases good bits and loses none.
 
