@@ -160,9 +160,11 @@ Targets missed or not measured
        window after a bit-rate step, so a level of 32 written after convergence separates
        them (*Beam datapath*, section Reacquisition flag). With ``reacq_confirm`` set,
        ``top4/lock_loss_step4`` leaves no unerased error and erases 12,937 bits from the
-       step to the end of the realigned frame. On channel seed 2 it left 8 unerased errors
-       before ``reacq_confirm``, four of them before the average reaches the level, and it
-       was not run again. At low SNR no level fits, because a locked beam reaches 42
+       step to the end of the realigned frame. On channel seed 2, which the suite does not
+       run, it leaves 4 unerased errors at bits 22,042 to 22,054, before the average
+       reaches the level (8 before ``reacq_confirm``), and 17 more at bits 31,747 to 31,773,
+       after the realigned frame and outside the judged span. Their cause was not
+       investigated, and that run skipped the bit-true replay. At low SNR no level fits, because a locked beam reaches 42
        (inner beam with the canceller, 16 dB) to 60 (outer beam, 15 dB) while a half-bit
        phase jump lifts the average only to 43 or 44.
    * - reacquisition level on ``nrc_rdc1``

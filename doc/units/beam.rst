@@ -289,11 +289,10 @@ the level at bit 16,000 and set ``reacq_confirm`` from the start.
        to 160 bits to reach the level again, and 29 errors at bits 30,720 to
        31,776 were left unerased. Levels of 28 and 30 left 24. In the bit-true
        replay, a rule that lets a slip in the window end the span leaves a gap
-       of 116 strobes without erasure near strobe 31,900. On channel seed 2 the test left 8
-       unerased errors before ``reacq_confirm``. Four of them (bits 22,042 to
-       22,054) come before the average reaches the level, three (bits 24,584
-       to 24,586) after a span has ended near bit 24,064, and one at bit
-       28,708 after the relock. That seed was not run again.
+       of 116 strobes without erasure near strobe 31,900. On channel seed 2,
+       which the suite does not run, the test left 8 unerased errors before
+       ``reacq_confirm`` and leaves 4 with it, at bits 22,042 to 22,054, before
+       the average reaches the level (see the known issues).
 
 Error level without crosstalk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
