@@ -119,6 +119,18 @@ loss the framer realigns on the next mark it finds anywhere and raises
 ``sync_found``, so the span ends there. A span therefore lasts until a mark is
 accepted, and a channel whose marks cannot be read keeps it open.
 
+A realignment or a slip moves the grid to the mark just found, but it does not
+show that the loop now holds it. A loop that has declared phase lock on a wrong
+frequency keeps slipping, and the framer then realigns or slips at almost
+every mark. With ``TIM_TRACK.reacq_confirm`` set, a mark accepted with
+``realign`` or ``slip`` does not count, and the span ends only at a mark found
+in its window with no slip, at the earliest one frame after the realignment.
+The frame that starts at the realignment or slip is then erased end to end,
+which the ECC cannot rebuild. A slip taken in the window is excluded as well,
+because the loop of ``top4/lock_loss_step4`` slips by about one bit per frame
+and the framer takes most of those marks in its window. At the reset value 0
+every accepted mark counts.
+
 A loss of gain or offset lock alone starts no span. The gain loop leaves lock
 whenever it follows a fast change of the level, such as a 6 dB step, and the
 bits stay good while it does. Such a loss only delays the end of a span that
@@ -132,7 +144,8 @@ The signals below are taken in the same cycle. The lock bits are
 of ``nrc_fe_ctrl.status_o``. The enables are ``gain_en`` and ``offset_en`` of
 the beam's ``fe_cfg_i`` and ``timing_en`` of its ``timing_cfg_i``, which are
 the effective enables after the calibration sequencer. The framer signals are
-fields of ``nrc_framer.status_o`` and ``enable`` of ``frame_cfg_i``.
+fields of ``nrc_framer.status_o`` and ``enable`` of ``frame_cfg_i``, and
+``reacq_confirm`` is the field of ``timing_cfg_i``.
 
 .. list-table::
    :header-rows: 1
@@ -148,7 +161,8 @@ fields of ``nrc_framer.status_o`` and ``enable`` of ``frame_cfg_i``.
    * - ``set``
      - ``lost`` \| ``drift_disable`` \| ``error_high``
    * - ``grid``
-     - sync_found \| (state == SYNC_SEARCH) \| ~enable
+     - (sync_found & ~(reacq_confirm & (realign \| slip))) \| (state ==
+       SYNC_SEARCH) \| ~enable
 
 ``phase_lock_q``, ``grid_seen_q`` and ``reacquire_q`` are 0 after reset. At
 each edge the first row that applies sets them.
@@ -247,7 +261,8 @@ bits 22,064 to 22,079, while the first wrong bits are 22,012 (jump) and
 only after the canceller has converged, because during acquisition the
 average of a locked beam passes 32. The setting for ``nrc_rdc4`` under
 crosstalk is therefore ``reacq_level`` 0 until the taps have converged, then
-32, with ``guard_pre`` 63. The lock loss tests write the level at bit 16,000.
+32, with ``guard_pre`` 63 and ``reacq_confirm`` 1. The lock loss tests write
+the level at bit 16,000 and set ``reacq_confirm`` from the start.
 
 .. list-table:: Lock loss tests with the level written at bit 16,000
    :header-rows: 1
@@ -256,25 +271,64 @@ crosstalk is therefore ``reacq_level`` 0 until the taps have converged, then
    * - test
      - result
    * - ``top4/lock_loss_jump4``
-     - Passes. No span opens from bit 16,000 to the jump. The span opens on the
-       level, and no unerased error is left up to the realigned frame. The loop
-       does not leave ``TRACK``. While the loop settles the level opens one
-       more span near bit 23,100. The test also passes on channel seeds 2
-       and 3.
+     - Passes with ``reacq_confirm`` set. The span opens on the level, the
+       loop does not leave ``TRACK``, and the framer takes the next mark in
+       its window with no slip (bit 22,459), so no frame is erased whole. 575
+       bits are erased from the jump to the end of that frame and no error is
+       left. Before ``reacq_confirm`` no span opened from bit 16,000 to the
+       jump, and the test also passed on channel seeds 2 and 3, which were not
+       run again.
    * - ``top4/lock_loss_step4``
-     - Fails with 29 unerased errors at bits 30,720 to 31,776. ``TRACK`` is
-       left at bit 29,054. Phase lock is declared again at about bit 30,300
-       while the bits are still mistimed, and it is lost again at about bit
-       34,700. In that stretch the framer realigns at every mark and the span
-       ends there. The average restarts from zero and takes up to 160 bits
-       to reach the level again, more than ``guard_pre`` reaches back.
-       Levels of 28 and 30 leave 24 errors in the same stretch. On channel
-       seed 2 the test leaves 8 unerased errors. Four of them (bits 22,042 to
-       22,054) come before the average reaches the level, three (bits 24,584
-       to 24,586) after a span has ended near bit 24,064, and one at bit
-       28,708 after the relock.
+     - Passes with ``reacq_confirm`` set, with no unerased error and 12,937 bits
+       erased from the step to the end of the frame realigned at bit 36,229.
+       ``TRACK`` is left at bit 29,054. Phase lock is declared again at about
+       bit 30,300 while the bits are still mistimed, and it is lost again at
+       about bit 34,700. In that stretch the framer realigns or slips at almost
+       every mark, and the span stays open. With ``reacq_confirm`` at 0 each
+       such mark ended the span, the average restarted from zero and took up
+       to 160 bits to reach the level again, and 29 errors at bits 30,720 to
+       31,776 were left unerased. Levels of 28 and 30 left 24. In the bit-true
+       replay, a rule that lets a slip in the window end the span leaves a gap
+       of 116 strobes without erasure near strobe 31,900. On channel seed 2,
+       which the suite does not run, the test left 8 unerased errors before
+       ``reacq_confirm`` and leaves 4 with it, at bits 22,042 to 22,054, before
+       the average reaches the level (see the known issues).
 
-The setting was measured at 26 dB only. The timing unit document (*NCO,
+Error level without crosstalk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives ``reacq_average_q`` of ``nrc_rdc1`` at 26 dB with the
+pass-through bank, in units of ``reacq_level``, from the bit-true replay of
+``top/lock_loss_step_4x`` and ``top/lock_loss_step_8x`` on the suite seed of
+each test and channel seeds 2 to 4. The locked peak is the largest value from
+strobe 2,500 to the step, outside any span. The rise is the largest value from
+the step to the last strobe at which a span still erases the first mistimed bit
+with ``guard_pre`` 63, and the smallest of the four runs is given.
+
+.. list-table:: Error average of ``nrc_rdc1``, 26 dB
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - mode
+     - locked peak
+     - rise in time, smallest
+   * - 4x
+     - 24 to 27
+     - 35
+   * - 8x
+     - 29 to 32
+     - 36
+
+A level of 34 lies between the two in both modes, and the lock loss tests of
+``nrc_rdc1`` use it with ``reacq_confirm`` at 0. ``top/lock_loss_step_4x`` and
+``top/lock_loss_step_8x`` then leave no unerased error and erase 3,860 and
+1,068 bits from the step to the end of the realigned frame (``make test``). At
+40 the average reaches the level only after the first mistimed bits in six of
+the eight runs. The margin
+above a locked beam at 8x is small, so a long read at 8x can open spans on a
+locked beam. Such a span erases good bits and loses none.
+
+The setting for ``nrc_rdc4`` was measured at 26 dB only. The timing unit document (*NCO,
 interpolator and timing loop*, section Lock under crosstalk) gives 42 for a
 locked inner beam at 16 dB and 60 for an outer beam at 15 dB, so at low SNR a
 level of 32 would open spans on a locked beam.
@@ -302,6 +356,9 @@ The RTL checks the flag with concurrent assertions in ``nrc_beam``.
    * - ``a_grid_not_by_loss``
      - ``grid_seen_q`` does not rise on a sync loss or in state ``SYNC_LOST``
        while framing is enabled
+   * - ``a_grid_not_by_realign``
+     - with ``reacq_confirm`` set, ``grid_seen_q`` does not rise on a
+       realignment or a slip while framing is enabled
 
 Fade flag
 ---------
