@@ -2,6 +2,15 @@
 
 localparam logic [31:0] AuditFrozenCtrl = XtcCtrlReset | 32'h1;
 localparam logic [31:0] AuditRaceCtrl = 32'h0013_0700;
+
+function automatic logic [31:0] writable_bits(string name);
+  reg_desc_t entries[$];
+  register_table(entries);
+  foreach (entries[i]) if (entries[i].name == name) return entries[i].writable;
+  $fatal(1, "register %s is not in the testbench register table", name);
+  return '0;
+endfunction
+
 localparam int AuditSlots = 2 * XtcTaps;
 localparam int AuditTrials = 40;
 
@@ -276,7 +285,9 @@ task automatic test_audit_cal_writes();
   bus.write(global_addr("TIM_TRACK"), 32'hFFFF_FFFF, result);
   if (result != APB_OKAY) fail($sformatf("TIM_TRACK write while busy ended %s", result.name()));
   read_reg("TIM_TRACK", value);
-  if (value !== 32'h3FFF_0FFF) fail($sformatf("TIM_TRACK reads %h after writing ones", value));
+  if (value !== writable_bits("TIM_TRACK")) begin
+    fail($sformatf("TIM_TRACK reads %h after writing ones", value));
+  end
   bus.write(global_addr("TIM_TRACK"), 32'h2090_07A0, result);
   if (result != APB_OKAY) fail($sformatf("TIM_TRACK write while busy ended %s", result.name()));
   read_reg("TIM_TRACK", value);
