@@ -93,10 +93,14 @@ Targets missed or not measured
        for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,
        ``nrc_apb_receiver``, ``nrc_calseq``, ``nrc_framer``, ``nrc_qmon``, ``nrc_outbuf``,
        ``nrc_viterbi_acs``, ``nrc_posteq`` (TAPS 3), ``nrc_preeq`` and ``nrc_sova_memory``
-       (DEPTH 16) (``make pnr``). ``nrc_regbank`` (28,078 cells, 25 % utilization) passes
-       on its third layout, +33.2 ps WC setup and +32.2 ps BC hold, on the design with
-       ``TIM_TRACK`` and the fade fields of ``SOVA``, before the canceller decode of
-       ``nrc_rdc4`` was added. Its second layout (27,720 cells, +145.1 ps) followed the
+       (DEPTH 16) (``make pnr``). ``nrc_calseq`` was laid out again with the canceller
+       enables and the read-ahead of the preset table (3,635 cells, +17.7 ps WC setup on the
+       path from its ``cfg_i`` ports to ``xtc_set_o``). ``nrc_regbank`` with two beams and
+       the canceller decode of ``nrc_rdc4`` (``NUM_BEAMS`` 2, ``XTC_EN`` 1, 32,686 cells, 25 %
+       utilization) passes with +58.5 ps WC setup and +32.4 ps BC hold, on the design before
+       ``TIM_TRACK.reacq_confirm``, one register bit more, was added. Its third layout, of one
+       beam with ``TIM_TRACK`` and no canceller (28,078 cells), gave +33.2 ps and +32.2 ps.
+       Its second layout (27,720 cells, +145.1 ps) followed the
        registered read of the preset table for the calibration sequencer. Its first layout missed WC setup by 83.6 ps on
        the combinational path from its ``shared_i`` input ports through that read
        multiplexer to its ``shared_o`` output ports. The ``nrc_posteq`` layout is of the

@@ -98,10 +98,10 @@ targets leave idle, and prints the wall time of each target.
 | dropout recovery, 200 dropouts of 200 to 5,000 bits to 10 %, 26 dB | 95 % within 100 bits, no slip | 199 of 200 (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x, offsets across +-2 %, on the current design with the `TIM_TRACK` fields and the grid-confirmed span end. The release 1.0 run, on the design before the fade flag and the registered preset read, gave the same counts and the same misses, which are listed in the known issues | `make campaign`, `make campaign CAMPAIGN_MODE=8x` |
 | bit-true RTL against the floating-point model at BER 1e-3 | within 0.3 dB | 4x: RTL 15.22 dB against 15.21 dB (+0.01 dB, and +0.23 dB at 1e-4). 8x: RTL 15.17 dB against 15.11 dB (+0.06 dB, and +0.04 dB at 1e-4). 205,824 or 205,952 counted bits per point from 15 to 18 dB and no slip, on the current design with the `TIM_TRACK` fields and the grid-confirmed span end. The release 1.0 run, on the design before the fade flag and the registered preset read, gave the same crossings | `make accuracy ACCURACY_SNR="15 16 17 18"` |
 | errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x`, `top/fade_4x`, `top/fade_slow_20db`, `top/fade_slow_20db_8x`, `top/fade_slow_minus2`, `top/fade_edge_20db` and the fade cases on two further channel seeds at each ratio; missed by `top/fade_slow_plus2` (4x, 20 dB, +2 %, three errors within 93 bits after phase lock returns) and `top/fade_8x_20db` (8x, 20 dB, two errors 30 bits apart before off-track is flagged), after two designs of the erasure (known issues); since release 1.0 `top/fade_slow_plus2` passes, with reacquisition spans that end only on a mark accepted after the loops lock | `make test` |
-| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for every unit laid out (table below), `nrc_regbank` on its third layout with `TIM_TRACK`; after synthesis of the current design `nrc_rdc1` has 257,936 cells and worst slack +214.5 ps and `nrc_rdc4` with its four cancellers 1,162,731 cells and +203.3 ps (905,455 cells and +188.2 ps before the cancellers), at the slow corner; the canceller's largest store is its error-latency store of 32 entries, about 1,000 bits, so no array over 4,096 bits is left in flops | `make pnr`, `make synth` |
+| clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for every unit laid out (table below), `nrc_regbank` with two beams and the canceller decode; after synthesis of the current design `nrc_rdc1` has 257,936 cells and worst slack +214.5 ps and `nrc_rdc4` with its four cancellers 1,162,731 cells and +203.3 ps (905,455 cells and +188.2 ps before the cancellers), at the slow corner; the canceller's largest store is its error-latency store of 32 entries, about 1,000 bits, so no array over 4,096 bits is left in flops | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | on the netlist of the current design (257,936 cells), from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, every `DFFASRHQNx1` flip-flop has set or reset tied high (18,232 instances), and `top/read_4x` on the netlist flattened into the ASAP7 Liberty cell functions passes its bit-true compare (717 beats, every bit, LLR and flag equal to the model), in a 45 min 43 s build and run at 11.0 GB peak; the earlier netlist failed the compare by LLRs off by 1 to 4, from post-equalizer registers that the synthesis front end tied to x (review row DR-32); `make gate-faults` on this netlist: both planted faults fail `make gate` in the check their rows name (`frame_len_reset` by the Icarus register check, `llr_inverted` by `top/read_4x`, LLR -32 at beat 0) | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on a clean clone of the tree at "Cut the tap products in the canceller bypass proof..." (empty HOME), 8 cores: lint and elab 28 s, test 806 s (598 tests: 591 passed, 7 known failures), coverage 5 s, formal 401 s, mutants 2,016 s beside them, 33 min 37 s in all; the run before on the tree without that change failed only on `xtc_rules_bypass`, which reached its 900 s time-out beside the mutants; 59 min 34 s on 2 cores (`taskset`) on an earlier tree with fewer tests, not measured on this one | `.ci/run` |
-| coverage | 90 % of lines and branches, every cover point | 99.7 % of lines (2,320 of 2,327), 99.7 % of branches (1,977 of 1,983), 34 of 34 cover points (14 on the canceller's rules), with every exclusion of the coverage document; `nrc_xtc` 97.8 % of lines and 99.1 % of branches; not reached: two post-equalizer lines, five lines and two branches of the canceller, and one packer queue arm | `make coverage` |
+| coverage | 90 % of lines and branches, every cover point | 99.8 % of lines (2,325 of 2,329), 99.7 % of branches (1,977 of 1,983), 34 of 34 cover points (14 on the canceller's rules), with every exclusion of the coverage document; `nrc_xtc` 99.1 % of lines and 99.1 % of branches; not reached: two post-equalizer lines, two lines and two branches of the canceller's output saturation function (arms that end in a `return`, which Verilator does not count, although `xtc/model_full_range-1_mu-0_leak-0_writes-300_gaps-1` requires outputs at both rails), and one packer queue arm | `make coverage` |
 | formal | proofs first | every proof passes, `hold_timing` with the new lock fields free, `hold_xtc` (post-equalizer and canceller frozen through a hold, one snapshot) and `detect_xtc` (one bit per strobe at 82 strobes through the canceller), `xtc_rules_inactive0` and `_inactive1` (a neighbour that is never active adds nothing, by induction in 39 and 15 s under load), all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case), 401 s in the `.ci/run` above | `make formal` |
 | mutants | every planted fault caught, at most two waived | 32 killed, 4 proved equivalent (m01 and m35 by eqy, m32 and m36 by the sequential miter of `dv/mutants/miter` at 3 taps), 2 waived (m16, m29) and 0 open of 38 deliberate test bugs, 8 of them (m31 to m38) on `nrc_xtc`, half in control logic, in the `.ci/run` above; no rows are drawn yet on the lock changes | `make mutants` |
 
@@ -110,9 +110,10 @@ path memory and the post-equalizer are past 40,000 cells each at full size, so t
 reduced size through a parameter: `nrc_sova_memory` with `UNIT_PARAMS="DEPTH 16"` and
 `nrc_posteq` with `UNIT_PARAMS="TAPS 3"`, and `nrc_xtc` (past 40,000 cells even then) with `UNIT_PARAMS="TAPS 3"`. `nrc_viterbi_acs`, `nrc_regbank` and `nrc_outbuf`
 are laid out at 25 % core utilization instead of 40 %, because of their port count or the
-output buffer memory. The layouts of `nrc_qmon`, `nrc_calseq`, `nrc_framer`,
-`nrc_fe_ctrl` and `nrc_posteq` are of the release 1.0 design. `nrc_regbank` was laid out with
-`TIM_TRACK`, before the canceller decode of `nrc_rdc4` was added. The earlier
+output buffer memory. The layouts of `nrc_qmon`, `nrc_framer`, `nrc_fe_ctrl` and `nrc_posteq`
+are of the release 1.0 design, and `nrc_posteq` was not laid out again after the canceller's
+error was brought in. `nrc_regbank` was laid out with two beams and the canceller decode of
+`nrc_rdc4`, so that every neighbour case of the beam window is present. The earlier
 `nrc_posteq` layout (9,627 cells, +576.0 ps) was of a netlist that had lost its last tap to the
 fault of review row DR-32. `nrc_beam`, with the reacquisition and fade flags,
 and the soft-output unit around the path memory are covered by `make synth` only.
@@ -126,14 +127,14 @@ and the soft-output unit around the path memory are covered by `make synth` only
 | `nrc_fe_ctrl` | full | 8,930 | +148.6 ps | +36.0 ps | 0 | pass |
 | `nrc_viterbi_acs` | full | 12,975 | +472.9 ps | +38.4 ps | 0 | pass |
 | `nrc_apb_receiver` | full | 375 | +907.8 ps | +30.7 ps | 0 | pass |
-| `nrc_calseq` | full | 3,606 | +374.2 ps | +35.8 ps | 0 | pass |
+| `nrc_calseq` | full | 3,635 | +17.7 ps | +37.5 ps | 0 | pass, with the canceller enables and the read-ahead of the preset table, worst path from the `cfg_i` port through the next state to the `xtc_set_o` port (release 1.0: 3,606 cells, +374.2 ps, +35.8 ps) |
 | `nrc_framer` | full | 6,038 | +413.1 ps | +25.2 ps | 0 | pass |
 | `nrc_qmon` | full | 13,472 | +41.1 ps | +35.9 ps | 0 | pass |
 | `nrc_outbuf` | full | 9,890 | +493.7 ps | +8.4 ps | 0 | pass |
 | `nrc_posteq` | TAPS 3 | 16,111 | +354.0 ps | +23.6 ps | 0 | pass |
 | `nrc_preeq` | full | 26,721 | +188.8 ps | +23.7 ps | 0 | pass |
 | `nrc_sova_memory` | DEPTH 16 | 26,249 | +461.8 ps | +35.8 ps | 0 | pass |
-| `nrc_regbank` | full | 28,078 | +33.2 ps | +32.2 ps | 0 | pass, with `TIM_TRACK`, before the canceller decode of `nrc_rdc4` (the first layout missed WC setup by 83.6 ps on the preset table read, since registered) |
+| `nrc_regbank` | 2 beams with the canceller decode | 32,686 | +58.5 ps | +32.4 ps | 0 | pass, `UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"`, `UNIT_LIST=rtl/nrc_rdc4.f`, on the design before `TIM_TRACK.reacq_confirm` (one more register bit); its third layout, one beam with `TIM_TRACK` and no canceller: 28,078 cells, +33.2 ps, +32.2 ps (the first layout missed WC setup by 83.6 ps on the preset table read, since registered) |
 | `nrc_xtc` | TAPS 3 | 45,522 | +196.3 ps | +21.8 ps | 0 | pass, two neighbours with their interpolators, `UNIT_LIST=rtl/nrc_rdc4.f` |
 
 ## Release
@@ -150,7 +151,8 @@ missed or not measured is listed in [doc/known_issues.rst](doc/known_issues.rst)
   lock returns) and `top/fade_8x_20db` (8x, 20 dB, two errors 30 bits apart before off-track is
   flagged). These are channel errors with their LLRs, not corrupted data.
 - Since the release, `make gate-faults` has passed on the release netlist, and `nrc_regbank`
-  has been laid out again with the fade fields of `SOVA` and `TIM_TRACK`.
+  has been laid out again with the fade fields of `SOVA` and `TIM_TRACK`, and then with two
+  beams and the canceller decode.
 
 
 ## Inter-track crosstalk canceller (later work)
@@ -180,14 +182,17 @@ locked beam from a mistimed one, so several figures below are missed (see the kn
 lock test on the mean of the newest few errors was studied as a second attempt and not built,
 because under crosstalk the error of a locked loop is almost as wide as that of an unlocked one.
 `nrc_rdc4` with its cancellers is synthesized and timed at the slow corner, `nrc_xtc` is laid
-out at three taps, the hold and one-bit-per-strobe proofs run through the canceller, and the
-mutant table has rows on `nrc_xtc`.
+out at three taps, the hold and one-bit-per-strobe proofs run through the canceller, the rule for an inactive
+neighbour is proved, the canceller's unit model tests run at 3, 5 and 7 taps, and the mutant
+table has rows on `nrc_xtc` and on the lock logic of `nrc_timing`. `TIM_TRACK.reacq_confirm`
+lets a reacquisition span end only at a mark found in its window with no slip, for a loop that
+may declare lock on a wrong frequency.
 
 | figure | requirement | measured | make target |
 |---|---|---|---|
 | inner beam, each neighbour at -16 dB, BER 1e-3 with the canceller | within 0.5 dB of the channel without crosstalk | missed: floating-point receiver on each beam's own timing loop with the crosstalk lock settings, 16.76 dB against 15.17 dB without crosstalk (+1.59 dB; best earlier value +0.90 dB), about 203,800 counted bits per point, T = 5; slips at 15 to 17 dB; outer beams do not reach 1e-3 in 15 to 21 dB (best 1.35e-3); the bit-true RTL of `nrc_rdc4` on the same channel: beam 1 16.15 dB (+0.98 dB), beam 2 15.91 dB (+0.74 dB) | `make xtalk XTALK_JOBS=3`, `make xtalk-rtl XTALK_JOBS=4` |
-| taps converge from zero | within 20,000 bits | missed: inner beam 5,000 to 12,000 bits at 16 to 21 dB and 202,000 at 15 dB in the floating-point receiver; beam 0 4,000; beam 3 does not settle by the criterion at 15 to 20 dB; in the RTL the inner beams settle by bits 6,040 to 8,020 where no slip follows, and by 25,030 on beam 2 at 17 dB; `top4/xtc_converge` (26 dB) converges but fails on 14 slips of beam 3 | `make xtalk XTALK_JOBS=3`, `make xtalk-rtl XTALK_JOBS=4`, `make test` |
+| taps converge from zero | within 20,000 bits | missed: inner beam 5,000 to 12,000 bits at 16 to 21 dB and 202,000 at 15 dB in the floating-point receiver; beam 0 4,000; beam 3 does not settle by the criterion at 15 to 20 dB; in the RTL the inner beams settle by bits 6,040 to 8,020 where no slip follows, and by 25,030 on beam 2 at 17 dB; `top4/xtc_converge` (26 dB) converges but fails on 14 slips of beam 3, which leaves `PULL_IN` 0.31 % off and enters `TRACK` 0.61 % off in the bit-true replay | `make xtalk XTALK_JOBS=3`, `make xtalk-rtl XTALK_JOBS=4`, `make test` |
 | no slip and no exit from `TRACK`, 15 to 21 dB, canceller off and on | none in 2x10^5 bits per point | missed: 114 slips and 42 exits over 42 points of three beams (before: 270 and 92) | `make xtalk XTALK_JOBS=3` |
 | every beam of `nrc_rdc4` in `TRACK` and at first sync under calibration, +-2 %, 4x and 8x, 15 and 26 dB | within 3,000 bits | missed at 15 dB: with the crosstalk settings `TRACK` comes at bits 1,627 to 2,935 on beams 0 to 2 and never on beam 3, and the sequencer fails every beam at bit 904 (first attempt, thresholds 170: bits 1,253 to 1,927); 8x, -2 %, 26 dB passes on its suite seed and fails on channel seeds 2 and 4. Over 20 seeds of the eight cases, 391 of 640 beams reached `TRACK` and their first frame within 3,000 bits (122 of 320 at 15 dB and 269 of 320 at 26 dB), one run of 160 passed every check, and the bit-true replay agreed in every run, so `make acquire` reports a failure. The grid ran with the earlier crosstalk settings (thresholds 170, ceiling 63, off-grid 160) and before the canceller's reference line took in the post-equalizer centre tap | `make test` (`top4/xtalk_acq_*`), `make acquire` |
-| forced loss of lock, no unerased error to the end of the span, exit from `TRACK` within the stated span | as stated | `nrc_rdc1` at 26 dB with `reacq_level` 40: half-bit jumps at 4x and 8x pass, 1.5 % bit-rate steps leave 26 (4x) and 5 (8x) unerased errors before the span opens, exits within the span; `nrc_rdc4` with crosstalk at 26 dB and `reacq_level` 32 written after the canceller has converged: the half-bit jump passes, the bit-rate step leaves 29 unerased errors after the span ends at marks realigned while phase lock is falsely declared | `make test` (`top/lock_loss_*`, `top4/lock_loss_*`) |
+| forced loss of lock, no unerased error to the end of the span, exit from `TRACK` within the stated span | as stated | met at 26 dB on the suite's channel seeds: `nrc_rdc1` with `reacq_level` 34 (`reacq_confirm` 0), half-bit jumps and 1.5 % bit-rate steps at 4x and 8x pass, the steps erasing 3,860 and 1,068 bits (at level 40 they left 26 and 5 unerased errors); `nrc_rdc4` with crosstalk, `reacq_level` 32 written after the canceller has converged and `reacq_confirm` set, so that a span ends only at a mark found in its window with no slip, the half-bit jump and the bit-rate step pass, the step erasing 12,937 bits (before `reacq_confirm`: 29 unerased errors); exits within the span; not met on further seeds (rdc4 step on channel seed 2: 4 unerased errors before the level is reached, 17 after the span) and at low SNR, and `reacq_confirm` erases the realigned frame whole (known issues) | `make test` (`top/lock_loss_*`, `top4/lock_loss_*`) |
 | bit-true RTL against the floating-point receiver with the canceller | within 0.3 dB | beam 1 met: RTL 16.15 dB against 16.16 dB (-0.02 dB); beam 2 missed in the RTL's favour: 15.91 dB against 16.48 dB (-0.57 dB), the floating-point loop slipped 18 times at 16 dB; points where neither slips agree within 0.07 dB and at beam 2, 18 dB within 0.32 dB; about 206,000 counted bits per point, 15 to 21 dB, crosstalk lock settings; RTL with the canceller: 103 slips and 24 exits from `TRACK` over 28 beam points, 4 and 2 on beam 1, 13 and 2 on beam 2; inner-beam taps settled by bits 6,040 to 8,020 where no slip came after 17 dB (25,030 on beam 2 at 17 dB) | `make xtalk-rtl XTALK_JOBS=4` |
