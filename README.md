@@ -100,10 +100,10 @@ targets leave idle, and prints the wall time of each target.
 | errors left unerased in a fade to 40 % | no two within 64 bits, from the start of the fade to 1,000 bits after it (specification) | met by `top/fade_8x`, `top/fade_4x`, `top/fade_slow_20db`, `top/fade_slow_20db_8x`, `top/fade_slow_minus2`, `top/fade_edge_20db` and the fade cases on two further channel seeds at each ratio; missed by `top/fade_slow_plus2` (4x, 20 dB, +2 %, three errors within 93 bits after phase lock returns) and `top/fade_8x_20db` (8x, 20 dB, two errors 30 bits apart before off-track is flagged), after two designs of the erasure (known issues); since release 1.0 `top/fade_slow_plus2` passes, with reacquisition spans that end only on a mark accepted after the loops lock | `make test` |
 | clock on ASAP7 | 600 MHz, slow and fast corners, after routing | routed with no DRC violation and no negative setup or hold slack at WC and BC for every unit laid out (table below), `nrc_regbank` with two beams and the canceller decode; after synthesis of the current design `nrc_rdc1` has 257,936 cells and worst slack +214.5 ps and `nrc_rdc4` with its four cancellers 1,162,731 cells and +203.3 ps (905,455 cells and +188.2 ps before the cancellers), at the slow corner; the canceller's largest store is its error-latency store of 32 entries, about 1,000 bits, so no array over 4,096 bits is left in flops | `make pnr`, `make synth` |
 | gate-level check | netlist passes one top-level test, outputs known from X | on the netlist of the current design (257,936 cells), from X in Icarus every control output is known after reset and ID and 26 global registers read their header values, every `DFFASRHQNx1` flip-flop has set or reset tied high (18,232 instances), and `top/read_4x` on the netlist flattened into the ASAP7 Liberty cell functions passes its bit-true compare (717 beats, every bit, LLR and flag equal to the model), in a 45 min 43 s build and run at 11.0 GB peak; the earlier netlist failed the compare by LLRs off by 1 to 4, from post-equalizer registers that the synthesis front end tied to x (review row DR-32); `make gate-faults` on this netlist: both planted faults fail `make gate` in the check their rows name (`frame_len_reset` by the Icarus register check, `llr_inverted` by `top/read_4x`, LLR -32 at beat 0) | `make gate`, `make gate-faults` |
-| CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on a clean clone of the tree at "Cut the tap products in the canceller bypass proof..." (empty HOME), 8 cores: lint and elab 28 s, test 806 s (598 tests: 591 passed, 7 known failures), coverage 5 s, formal 401 s, mutants 2,016 s beside them, 33 min 37 s in all; the run before on the tree without that change failed only on `xtc_rules_bypass`, which reached its 900 s time-out beside the mutants; 59 min 34 s on 2 cores (`taskset`) on an earlier tree with fewer tests, not measured on this one | `.ci/run` |
+| CI time | half an hour on 8 cores, within 120 minutes on 2 cores | on a clean clone of the tree at "Take the writable bits of TIM_TRACK in the canceller audit test..." (empty HOME), 8 cores shared with a 32,686-cell layout for most of the run: lint and elab 59 s, test 2,070 s (644 tests: 640 passed, 4 known failures), coverage 10 s, formal 846 s, all passing; the mutants step, run beside them, had 28 of 44 rows decided after 54 min (24 killed, 4 proved equivalent, none survived) when this row was written, and its end and the total time were not recorded; the run before it on the same design failed only `top4/audit_cal_writes`, whose expected `TIM_TRACK` mask predated `reacq_confirm`; the quiet-machine figure of the earlier tree was 33 min 37 s, and 59 min 34 s on 2 cores (`taskset`) on an earlier tree with fewer tests; neither was measured on this tree | `.ci/run` |
 | coverage | 90 % of lines and branches, every cover point | 99.8 % of lines (2,325 of 2,329), 99.7 % of branches (1,977 of 1,983), 34 of 34 cover points (14 on the canceller's rules), with every exclusion of the coverage document; `nrc_xtc` 99.1 % of lines and 99.1 % of branches; not reached: two post-equalizer lines, two lines and two branches of the canceller's output saturation function (arms that end in a `return`, which Verilator does not count, although `xtc/model_full_range-1_mu-0_leak-0_writes-300_gaps-1` requires outputs at both rails), and one packer queue arm | `make coverage` |
-| formal | proofs first | every proof passes, `hold_timing` with the new lock fields free, `hold_xtc` (post-equalizer and canceller frozen through a hold, one snapshot) and `detect_xtc` (one bit per strobe at 82 strobes through the canceller), `xtc_rules_inactive0` and `_inactive1` (a neighbour that is never active adds nothing, by induction in 39 and 15 s under load), all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case), 401 s in the `.ci/run` above | `make formal` |
-| mutants | every planted fault caught, at most two waived | 32 killed, 4 proved equivalent (m01 and m35 by eqy, m32 and m36 by the sequential miter of `dv/mutants/miter` at 3 taps), 2 waived (m16, m29) and 0 open of 38 deliberate test bugs, 8 of them (m31 to m38) on `nrc_xtc`, half in control logic, in the `.ci/run` above; no rows are drawn yet on the lock changes | `make mutants` |
+| formal | proofs first | every proof passes, `hold_timing` with the new lock fields free, `hold_xtc` (post-equalizer and canceller frozen through a hold, one snapshot) and `detect_xtc` (one bit per strobe at 82 strobes through the canceller), `xtc_rules_inactive0` and `_inactive1` (a neighbour that is never active adds nothing, by induction in 39 and 15 s under load), all unbounded except `apb_reset` (bounded at 52 steps, past the 50 steps of its reset-epoch case), 846 s in the `.ci/run` above, beside a layout | `make formal` |
+| mutants | every planted fault caught, at most two waived | 38 killed, 4 proved equivalent (m01 and m35 by eqy, m32 and m36 by the sequential miter of `dv/mutants/miter` at 3 taps), 2 waived (m16, m29) and 0 open of 44 deliberate test bugs, 8 of them (m31 to m38) on `nrc_xtc` and 6 (m39 to m44) on the lock entry, exit and off-grid lines of `nrc_timing`, half in control logic, from the runs of each row by `dv/mutants/run.py`; in the `.ci/run` above 28 rows had been decided as before when the row was written | `make mutants` |
 
 Unit layouts with `make pnr`, 600 MHz on `clk_i` and 100 MHz on `pclk_i`. The soft-output
 path memory and the post-equalizer are past 40,000 cells each at full size, so they run at a
