@@ -515,6 +515,10 @@ Global window
      - PEQ_CFG
      - RW
      - 0x0080_0018
+   * - 0x054
+     - TIM_SETTLE
+     - RW
+     - 0x0000_2060
    * - 0x060
      - TARGET
      - RW-I
@@ -527,6 +531,22 @@ Global window
      - SOVA
      - RW-I
      - 0x1C08_10A2
+   * - 0x070
+     - HF_CTRL
+     - RW
+     - unmapped / 0x1083_02C0
+   * - 0x074
+     - HF_STATUS
+     - RO
+     - unmapped / 0x0000_0000
+   * - 0x078
+     - HF_FREQ
+     - RO
+     - unmapped / 0x0000_0000
+   * - 0x07C
+     - HF_SHARED
+     - RO
+     - unmapped / 0x0000_0000
    * - 0x080 + 4k
      - POSTEQ_INIT[k], k = 0 to 10
      - RW
@@ -720,6 +740,46 @@ Every field resets to the value given by its register's reset value above.
      - [29:24]
      - reacq_level
      - error level that opens a reacquisition span, 0 turns the test off
+   * - TIM_SETTLE
+     - [0]
+     - settle_en
+     - 1 lets a beam enter ``TRACK`` only when its integrator has settled
+   * -
+     - [7:4], [15:8]
+     - settle_shift, settle_thr
+     - settle block of 2^n phase updates (n below 2 acts as 2), and the
+       largest change of the integrator over a block in units of 32 NCO LSB
+   * - HF_CTRL
+     - [0]
+     - aid_en
+     - head frequency aiding of ``nrc_rdc4``; 0 drops H
+   * -
+     - [7:4], [11:8]
+     - step_shift, confirm_frames
+     - step 2^-k of H toward a confirmed beam, and marks in a row that
+       confirm a beam (0 acts as 1)
+   * -
+     - [23:16], [31:24]
+     - window, aided_limit
+     - half-width of the window around H in units of 256 NCO LSB, and frames
+       that a beam may stay aided unconfirmed (0 for no limit)
+   * - HF_STATUS
+     - [0], [1]
+     - valid, confirmed
+     - H is valid, and confirmed rather than provisional
+   * -
+     - [15:8], [23:16], [31:24]
+     - confirmed_set, shared_set, alone_set
+     - one bit per beam: confirmed, in the shared pull-in set, running alone
+   * - HF_FREQ
+     - [31:0]
+     - freq
+     - H in NCO LSB, the top 20 bits of the integrator word sign-extended, as
+       ``BEAM_FREQ``
+   * - HF_SHARED
+     - [31:0]
+     - shared_freq
+     - the shared pull-in integrator S in the same format
    * - PEQ_CFG
      - [5:0]
      - afe_latency

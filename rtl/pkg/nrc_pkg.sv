@@ -259,7 +259,37 @@ package nrc_pkg;
     logic [7:0] fd_grid_thr;
     logic [5:0] reacq_level;
     logic reacq_confirm;
+    logic settle_en;
+    logic [3:0] settle_shift;
+    logic [7:0] settle_thr;
   } timing_cfg_t;
+
+  // head frequency settings and status of nrc_rdc4
+  typedef struct packed {
+    logic aid_en;
+    logic [3:0] step_shift;
+    logic [3:0] confirm_frames;
+    logic [7:0] window;
+    logic [7:0] aided_limit;
+  } hf_cfg_t;
+
+  typedef struct packed {
+    logic valid;
+    logic confirmed;
+    logic [MAX_BEAMS-1:0] confirmed_set;
+    logic [MAX_BEAMS-1:0] shared_set;
+    logic [MAX_BEAMS-1:0] alone_set;
+    logic [FREQ_W-1:0] freq;
+    logic [FREQ_W-1:0] shared_freq;
+  } hf_status_t;
+
+  // one beam's framing events for the head frequency
+  typedef struct packed {
+    logic active;
+    logic strobe;
+    logic mark;
+    logic lost;
+  } hf_frame_t;
 
   typedef struct packed {
     logic [FREQ_W-1:0] freq;
@@ -349,6 +379,8 @@ package nrc_pkg;
     logic sync_lost;
     logic realign;
     logic slip;
+    logic window_mark;
+    logic miss_counted;
     logic [4:0] dropped_bits;
   } frame_status_t;
 

@@ -29,9 +29,14 @@ package nrc_reg_pkg;
   localparam logic [ADDR_W-1:0] ADDR_TIM_LOCK = 16'h0048;
   localparam logic [ADDR_W-1:0] ADDR_TIM_TRACK = 16'h004C;
   localparam logic [ADDR_W-1:0] ADDR_PEQ_CFG = 16'h0050;
+  localparam logic [ADDR_W-1:0] ADDR_TIM_SETTLE = 16'h0054;
   localparam logic [ADDR_W-1:0] ADDR_TARGET = 16'h0060;
   localparam logic [ADDR_W-1:0] ADDR_LMS = 16'h0064;
   localparam logic [ADDR_W-1:0] ADDR_SOVA = 16'h0068;
+  localparam logic [ADDR_W-1:0] ADDR_HF_CTRL = 16'h0070;
+  localparam logic [ADDR_W-1:0] ADDR_HF_STATUS = 16'h0074;
+  localparam logic [ADDR_W-1:0] ADDR_HF_FREQ = 16'h0078;
+  localparam logic [ADDR_W-1:0] ADDR_HF_SHARED = 16'h007C;
   localparam logic [ADDR_W-1:0] ADDR_POSTEQ_INIT = 16'h0080;
   localparam logic [ADDR_W-1:0] ADDR_SYNC_PATTERN = 16'h00C0;
   localparam logic [ADDR_W-1:0] ADDR_SYNC_MASK = 16'h00C4;
@@ -225,6 +230,30 @@ package nrc_reg_pkg;
   localparam int unsigned TIM_TRACK_REACQ_LEVEL_W = 6;
   localparam int unsigned TIM_TRACK_REACQ_CONFIRM_LSB = 12;
 
+  // TIM_SETTLE
+  localparam int unsigned TIM_SETTLE_EN_LSB = 0;
+  localparam int unsigned TIM_SETTLE_SHIFT_LSB = 4;
+  localparam int unsigned TIM_SETTLE_SHIFT_W = 4;
+  localparam int unsigned TIM_SETTLE_THR_LSB = 8;
+  localparam int unsigned TIM_SETTLE_THR_W = 8;
+
+  // HF_CTRL, HF_STATUS, HF_FREQ and HF_SHARED of nrc_rdc4
+  localparam int unsigned HF_CTRL_AID_EN_LSB = 0;
+  localparam int unsigned HF_CTRL_STEP_SHIFT_LSB = 4;
+  localparam int unsigned HF_CTRL_STEP_SHIFT_W = 4;
+  localparam int unsigned HF_CTRL_CONFIRM_FRAMES_LSB = 8;
+  localparam int unsigned HF_CTRL_CONFIRM_FRAMES_W = 4;
+  localparam int unsigned HF_CTRL_WINDOW_LSB = 16;
+  localparam int unsigned HF_CTRL_WINDOW_W = 8;
+  localparam int unsigned HF_CTRL_AIDED_LIMIT_LSB = 24;
+  localparam int unsigned HF_CTRL_AIDED_LIMIT_W = 8;
+  localparam int unsigned HF_STATUS_VALID_LSB = 0;
+  localparam int unsigned HF_STATUS_CONFIRMED_LSB = 1;
+  localparam int unsigned HF_STATUS_CONFIRMED_SET_LSB = 8;
+  localparam int unsigned HF_STATUS_SHARED_SET_LSB = 16;
+  localparam int unsigned HF_STATUS_ALONE_SET_LSB = 24;
+  localparam int unsigned HF_STATUS_SET_W = 8;
+
   // PEQ_CFG
   localparam int unsigned PEQ_CFG_AFE_LATENCY_LSB = 0;
   localparam int unsigned PEQ_CFG_AFE_LATENCY_W = 6;
@@ -369,6 +398,8 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] TIM_GAIN_RESET = 32'h0C09_0502;
   localparam logic [REG_W-1:0] TIM_LOCK_RESET = 32'h0D80_8006;
   localparam logic [REG_W-1:0] TIM_TRACK_RESET = 32'h0080_0580;
+  localparam logic [REG_W-1:0] TIM_SETTLE_RESET = 32'h0000_2060;
+  localparam logic [REG_W-1:0] HF_CTRL_RESET = 32'h1083_02C0;
   localparam logic [REG_W-1:0] PEQ_CFG_RESET = 32'h0080_0018;
   localparam logic [REG_W-1:0] TARGET_RESET = 32'h0002_0043;
   localparam logic [REG_W-1:0] LMS_RESET = 32'h0014_0401;
@@ -398,6 +429,8 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] TIM_GAIN_MASK = 32'h1F1F_1F1F;
   localparam logic [REG_W-1:0] TIM_LOCK_MASK = 32'h0FFF_FF0F;
   localparam logic [REG_W-1:0] TIM_TRACK_MASK = 32'h3FFF_1FFF;
+  localparam logic [REG_W-1:0] TIM_SETTLE_MASK = 32'h0000_FFF1;
+  localparam logic [REG_W-1:0] HF_CTRL_MASK = 32'hFFFF_0FF1;
   localparam logic [REG_W-1:0] PEQ_CFG_MASK = 32'h03FF_003F;
   localparam logic [REG_W-1:0] TARGET_MASK = 32'h0003_0FFF;
   localparam logic [REG_W-1:0] LMS_MASK = 32'h001F_1F01;

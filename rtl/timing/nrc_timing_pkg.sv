@@ -31,6 +31,11 @@ package nrc_timing_pkg;
   localparam int unsigned EST_SETTLED = 64;
   localparam int unsigned DEFECT_TAIL = 32;
   localparam int unsigned TIMING_LOOP_LATENCY = 11;
+  localparam int unsigned FD_STEP_W = NCO_FRAC;
+
+  // head frequency of nrc_rdc4: window clamp and settle test units in integrator lsb
+  localparam int unsigned HF_WINDOW_SHIFT = ACC_FRAC + 8;
+  localparam int unsigned SETTLE_THR_SHIFT = ACC_FRAC + 5;
 
   typedef struct packed {
     logic valid;
@@ -43,6 +48,30 @@ package nrc_timing_pkg;
     LOOP_ACQUIRE = 2'd1,
     LOOP_TRACK   = 2'd2
   } loop_state_e;
+
+  // one beam's timing loop to the head frequency unit
+  typedef struct packed {
+    logic pull_in;
+    logic held;
+    logic at_edge;
+    loop_state_e state;
+    logic result;
+    logic result_good;
+    logic signed [FD_STEP_W-1:0] step;
+    logic signed [ACC_W-1:0] acc;
+  } hf_beam_t;
+
+  // head frequency unit to one beam's timing loop
+  typedef struct packed {
+    logic aid;
+    logic valid;
+    logic member;
+    logic restart;
+    logic signed [ACC_W-1:0] freq;
+    logic signed [ACC_W-1:0] low;
+    logic signed [ACC_W-1:0] high;
+    logic signed [ACC_W-1:0] shared;
+  } hf_aid_t;
 
 endpackage
 /* verilator lint_on UNUSEDPARAM */
