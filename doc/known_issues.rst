@@ -1,9 +1,9 @@
 Known issues
 ============
 
-This list holds every test that fails, every target that is missed or not yet measured, every
-feature of the first release that is not built, and every weakness found by a review, a probe or
-a test. Failing tests stay in the suite and are named with their reason in
+This list holds every test that fails, every target with what was measured for it and, where it
+is missed or not yet measured, why, every feature that is not built, and every weakness found by
+a review, a probe or a test. Failing tests stay in the suite and are named with their reason in
 ``dv/known_failures.txt``, so ``make test`` reports them as known failures and does not count
 them as new ones. An open mutant row is listed there as ``mutants/<id>`` in the same way. A known
 failure never hides a test that has passed before.
@@ -35,27 +35,27 @@ Failing tests
        ``top4/xtalk_acq_8x_minus2_26db`` as well, which passes with 6, so the testbench
        leaves it at 6. The bit-true replay agrees.
    * - ``top4/xtc_converge``
-     - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with
-       the crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times,
-       and 4 of its frames and 2 of beam 1 do not match their source. The stream, the codes
-       and the tap reads agree with the bit-true model. In the bit-true replay of the run,
-       beam 3 leaves ``PULL_IN`` 0.31 % off, drifts to 1.6 % under the acquisition gains,
-       enters ``TRACK`` at bit 1,809 while 0.61 % off and slips 52 times before it settles
-       at bit 10,924. Beam 1 leaves ``TRACK`` once on frequency at bit 4,151 and slips twice.
-       The cause is the acquisition under crosstalk, which the timing loop sees uncancelled on
-       every beam, and not the canceller or the track outside the band. None of the changes of
-       the timing settings that were tried removed the slips on every beam (*NCO, interpolator and timing
+     - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with the
+       crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times, and 4
+       of its frames and 2 of beam 1 do not match their source. The stream, the codes and the
+       tap reads agree with the bit-true model. In the bit-true replay of the run, beam 3 leaves
+       ``PULL_IN`` 0.31 % off, drifts to 1.6 % under the acquisition gains, enters ``TRACK`` at
+       bit 1,809 while 0.61 % off and slips 52 times before it settles at bit 10,924. Beam 1
+       leaves ``TRACK`` once on frequency at bit 4,151 and slips twice. The cause is the
+       acquisition under crosstalk, which the timing loop sees uncancelled on every beam, and
+       not the canceller or the track outside the band. None of the changes of the timing
+       settings that were tried removed the slips on every beam (*NCO, interpolator and timing
        loop*, section Lock under crosstalk), so the settings stay as they are.
    * - ``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``
-     - With ``ph_lock_thr`` and ``ph_exit_thr`` at 160, white noise passes 64.2 % of its
-       errors, so the counter falls only slowly and its spread takes it to 31. On a 30 dB channel whose signal is replaced by noise at bit 8,999,
-       the floating-point loop left ``TRACK`` at bit 9,975 and entered it again at bit
-       11,957 and eight more times by bit 30,000. A test on the sum of the newest 2, 4 or 8
-       errors, studied in the floating-point loop, passes noise more often, not less
-       (*NCO, interpolator and timing loop*, section Lock under crosstalk).
+     - With ``ph_lock_thr`` and ``ph_exit_thr`` at 160, white noise passes 64.2 % of its errors,
+       so the counter falls only slowly and its spread takes it to 31. On a 30 dB channel whose
+       signal is replaced by noise at bit 8,999, the floating-point loop left ``TRACK`` at bit
+       9,975 and entered it again at bit 11,957 and eight more times by bit 30,000. A test on
+       the sum of the newest 2, 4 or 8 errors, studied in the floating-point loop, passes noise
+       more often, not less (*NCO, interpolator and timing loop*, section Lock under crosstalk).
 
-Targets missed or not measured
-------------------------------
+Targets
+-------
 
 .. list-table::
    :header-rows: 1
@@ -63,6 +63,21 @@ Targets missed or not measured
 
    * - target
      - state
+   * - timing-loop latency at most 12 cycles, detection latency constant and at most 96 bits
+     - Met (``make test``). From the ADC port to the first change of the NCO phase or mu the
+       worst case is 11 cycles at 4x and 8x, at 0 and +-2 % offset and at every strobe
+       alignment (``top/timing_latency_*``). The detection latency is 64 strobes in
+       ``nrc_rdc1`` and 82 strobes in ``nrc_rdc4`` with the canceller, constant at 4x and 8x
+       and equal to ``BUILD.detect_latency`` in each build (``top/detect_latency_4x``,
+       ``_8x``, ``top4/xtc_detect_latency_4x``, ``_8x``).
+   * - bit-true RTL within 0.3 dB of the floating-point model at BER 1e-3
+     - Met (``make accuracy ACCURACY_SNR="15 16 17 18"``). At 4x the RTL crosses 1e-3 at
+       15.22 dB against 15.21 dB (+0.01 dB, and +0.23 dB at 1e-4). At 8x it crosses at
+       15.17 dB against 15.11 dB (+0.06 dB, and +0.04 dB at 1e-4). Every point from 15 to
+       18 dB counts 205,824 or 205,952 bits and has no slip. This was measured on the current
+       design with the ``TIM_TRACK`` fields and the grid-confirmed span end. The release 1.0
+       run, on the design before the fade flag and the registered preset read, gave the same
+       crossings.
    * - canceller rule for an inactive neighbour, proved
      - Met. ``xtc_rules_inactive0`` and ``xtc_rules_inactive1`` (a neighbour that is never
        active adds nothing and its taps only follow writes and clears) are proved unbounded
@@ -78,10 +93,13 @@ Targets missed or not measured
        -1.99 %, offset code). At 8x seed 1024 also misses twice (bit 7,465, 2,621 bits,
        errors in the span, and bit 38,311, 3,284 bits, offset code, both at -1.13 %).
    * - acquisition, lock and first sync within 3,000 bits from a +-2 % offset
-     - Met: on the current design ``make acquire`` finds the worst first sync at bit 2,489
-       over 20 seeds at each of +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x, and at bit 2,027
-       over 40 beams at each offset on ``nrc_rdc4`` under the calibration sequencer, and no
-       beam fails a step. The release 1.0 run gave bit 2,489 as the worst of the same cases.
+     - Met: on the current design, with the ``TIM_TRACK`` fields and the grid-confirmed span
+       end, ``make acquire`` finds the worst first sync at bit 2,489 over 20 seeds at each of
+       +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x (worst 2,316 and 2,448 at 4x, 2,489 and
+       2,357 at 8x), and at bit 2,027 over 40 beams at each offset on ``nrc_rdc4`` under the
+       calibration sequencer, and no beam fails a step. The release 1.0 run, on the design
+       before the fade flag and the registered preset read, gave bit 2,489 as the worst of the
+       same cases.
        At 20 dB the ``acq20_*`` tests, which load a bank designed for the channel, reached
        phase lock at bits 443 to 716 in 20 runs at 4x and 8x and +-2 % (the suite seed of
        each test and seeds 2 to 5) and took the first mark at bit 960 in every run. Copies
@@ -92,40 +110,135 @@ Targets missed or not measured
      - Routed with no router DRC violation and no negative setup or hold slack at WC and BC
        for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,
        ``nrc_apb_receiver``, ``nrc_calseq``, ``nrc_framer``, ``nrc_qmon``, ``nrc_outbuf``,
-       ``nrc_viterbi_acs``, ``nrc_posteq`` (TAPS 3), ``nrc_preeq`` and ``nrc_sova_memory``
-       (DEPTH 16) (``make pnr``). ``nrc_calseq`` was laid out again with the canceller
-       enables and the read-ahead of the preset table (3,635 cells, +17.7 ps WC setup on the
-       path from its ``cfg_i`` ports to ``xtc_set_o``). ``nrc_regbank`` with two beams and
-       the canceller decode of ``nrc_rdc4`` (``NUM_BEAMS`` 2, ``XTC_EN`` 1, 32,686 cells, 25 %
-       utilization) passes with +58.5 ps WC setup and +32.4 ps BC hold, on the design before
-       ``TIM_TRACK.reacq_confirm``, one register bit more, was added. Its third layout, of one
-       beam with ``TIM_TRACK`` and no canceller (28,078 cells), gave +33.2 ps and +32.2 ps.
-       Its second layout (27,720 cells, +145.1 ps) followed the
-       registered read of the preset table for the calibration sequencer. Its first layout missed WC setup by 83.6 ps on
-       the combinational path from its ``shared_i`` input ports through that read
-       multiplexer to its ``shared_o`` output ports. The ``nrc_posteq`` layout is of the
-       design before the canceller's error was brought in. The first layout of
-       ``nrc_viterbi_acs`` was stopped in detailed routing when the host ran out of memory,
-       and the second, at 25 % core utilization, passes. The first layout of ``nrc_outbuf``
-       stopped in macro placement because the memory (88 um tall with its halo) did not fit
-       a core sized at 40 % utilization, and the second, at 25 %, passes. The reacquisition
-       and fade flags in ``nrc_beam`` and the second defect history of the soft-output unit
-       are timed by ``make synth`` only.
+       ``nrc_viterbi_acs``, ``nrc_posteq`` (TAPS 3), ``nrc_preeq``, ``nrc_sova_memory``
+       (DEPTH 16), ``nrc_regbank`` and ``nrc_xtc`` (TAPS 3) (``make pnr``), each unit on its
+       own at 600 MHz on ``clk_i`` and 100 MHz on ``pclk_i``. The soft-output path memory
+       and the post-equalizer are past 40,000 cells each at full size, so they are laid out
+       at a reduced size through a parameter (``UNIT_PARAMS="DEPTH 16"`` and
+       ``UNIT_PARAMS="TAPS 3"``). ``nrc_xtc`` is still past 40,000 cells at
+       ``UNIT_PARAMS="TAPS 3"`` and is laid out so.
+
+       A layout is stale when a logic change to one of the unit's module files follows the
+       commit that recorded the layout (``git log`` on the files). The assertions added to
+       the synchronizer wrappers of ``nrc_apb_bridge`` and ``nrc_apb_receiver`` and the
+       declarations split in ``nrc_viterbi_acs`` do not count. Stale are ``nrc_regbank``,
+       ``nrc_xtc`` and ``nrc_posteq``, as below, and ``nrc_timing``, whose RTL gains the head
+       frequency aiding and the settle test after its layout.
+
+       ``nrc_timing`` was laid out with the exit threshold, ceiling and off-grid fields of
+       ``TIM_TRACK`` (11,607 cells, +146.6 ps WC setup, +37.8 ps BC hold). Its release 1.0
+       layout gave 11,309 cells, +162.2 ps and +37.1 ps. ``nrc_calseq`` was laid out again
+       with the canceller enables and the read-ahead of the preset table (3,635 cells,
+       +17.7 ps WC setup on the path from its ``cfg_i`` ports through the next state to
+       ``xtc_set_o``, +37.5 ps BC hold). Its release 1.0 layout gave 3,606 cells, +374.2 ps
+       and +35.8 ps. ``nrc_xtc`` (45,522 cells, +196.3 ps, +21.8 ps) holds two neighbours
+       with their reference interpolators and is laid out from ``UNIT_LIST=rtl/nrc_rdc4.f``,
+       on the design before the flush cleared the canceller's delayed mode.
+
+       ``nrc_regbank`` with two beams and the canceller decode of ``nrc_rdc4``
+       (``UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``, 32,686 cells,
+       25 % utilization), so that every neighbour case of the beam window is present, passes
+       with +58.5 ps WC setup and +32.4 ps BC hold, on the design before
+       ``TIM_TRACK.reacq_confirm``, one register bit more, was added. The head frequency
+       registers are not in it either. Its third layout, of one beam with the fade fields of
+       ``SOVA`` and ``TIM_TRACK`` and no canceller (28,078 cells), gave +33.2 ps and
+       +32.2 ps. Its second layout (27,720 cells, +145.1 ps) followed the registered read of
+       the preset table for the calibration sequencer. Its first layout missed WC setup by
+       83.6 ps on the combinational path from its ``shared_i`` input ports through that read
+       multiplexer to its ``shared_o`` output ports.
+
+       The ``nrc_posteq`` layout of release 1.0 (TAPS 3, 16,111 cells, +354.0 ps WC setup,
+       +23.6 ps BC hold) is of the design before the canceller's error was brought in, and
+       the post-equalizer is being laid out again. The layout before that (9,627 cells,
+       +576.0 ps) was of a netlist that had lost its last tap to the fault of review row
+       DR-32. The layouts of ``nrc_nco``, ``nrc_interp``, ``nrc_apb_bridge``,
+       ``nrc_apb_receiver``, ``nrc_fe_ctrl``, ``nrc_preeq``, ``nrc_viterbi_acs``,
+       ``nrc_sova_memory``, ``nrc_framer``, ``nrc_outbuf`` and ``nrc_qmon`` are of the
+       release 1.0 design, and their RTL has not changed since.
+
+       ``nrc_viterbi_acs``, ``nrc_regbank`` and ``nrc_outbuf`` are laid out at 25 % core
+       utilization instead of 40 %, because of their port count or the output buffer memory.
+       The first layout of ``nrc_viterbi_acs`` was stopped in detailed routing when the host
+       ran out of memory, and the second, at 25 % core utilization, passes. The first layout
+       of ``nrc_outbuf`` stopped in macro placement because the memory (88 um tall with its
+       halo) did not fit a core sized at 40 % utilization, and the second, at 25 %, passes.
+       ``nrc_beam`` with the reacquisition and fade flags, and the soft-output unit around the
+       path memory with its second defect history, are timed by ``make synth`` only.
    * - faded spans, no two unerased errors within 64 bits
      - Missed at one of the conditions the rule names, after two designs of the erasure (a
        reacquisition flag, then a fade flag beside it). Measured with the testbench's fade
        check from the fade's start to 1,000 bits after its end (``make test``). Met by
        ``top/fade_8x``, ``top/fade_4x``, ``top/fade_slow_20db``, ``top/fade_slow_20db_8x``,
        ``top/fade_slow_minus2``, ``top/fade_slow_plus2``, ``top/fade_edge_20db`` and the
-       fade cases on further channel seeds (``top/fade_seeds_4x``, ``top/fade_seeds_8x``).
-       Missed by ``top/fade_8x_20db`` (8x, 20 dB, two errors 30 bits apart before off-track
-       is flagged), see Failing tests.
+       fade cases on two further channel seeds at each ratio (``top/fade_seeds_4x``,
+       ``top/fade_seeds_8x``). Missed by ``top/fade_8x_20db`` (8x, 20 dB, two errors 30 bits
+       apart before off-track is flagged), see Failing tests. These are channel errors with
+       their LLRs, not corrupted data. In release 1.0 ``top/fade_slow_plus2`` (4x, 20 dB,
+       +2 %) missed it as well, with three errors within 93 bits after phase lock returned.
+       It passes since reacquisition spans end only on a mark accepted after the loops
+       lock.
    * - cell count
-     - ``nrc_rdc1`` synthesizes to 253,603 cells (``make synth``), against the plan's estimate
-       of about 60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
-       post-equalizer (about 48,000) dominate, shares measured on an earlier design.
-       ``make synth SYN_TOP=nrc_rdc4`` with a canceller in every beam gives 1,162,731 cells
-       and worst slack +203.3 ps at the slow corner.
+     - On the release 1.0 design ``nrc_rdc1`` synthesizes to 257,936 cells with a worst slack
+       of +214.5 ps at the slow corner (``make synth``), and to 253,603 cells on a design just
+       before it, against the plan's estimate of about 60,000 per beam. The soft-output path
+       memory (about 68,000 cells) and the LMS post-equalizer (about 48,000) dominate, shares
+       measured on an earlier design. ``make synth SYN_TOP=nrc_rdc4`` with a canceller in
+       every beam gives 1,162,731 cells and worst slack +203.3 ps at the slow corner, on the
+       design before ``TIM_TRACK.reacq_confirm``, against 905,455 cells and +188.2 ps on the
+       release 1.0 design without the cancellers. The canceller's largest store is its
+       error-latency store of 32 entries, about 1,000 bits, so no array over 4,096 bits is
+       left in flops. Neither build has been synthesized since.
+   * - gate-level check, the netlist passes one top-level test and leaves reset from X with
+       every control output known
+     - Met on the release 1.0 netlist of ``nrc_rdc1`` (257,936 cells), ``make gate``. From X
+       in Icarus every control output is known after reset, and ID and 26 global registers
+       read their header values. Every ``DFFASRHQNx1`` flip-flop has its set or reset tied
+       high (18,232 instances). ``top/read_4x`` on the netlist flattened into the ASAP7
+       Liberty cell functions passes its bit-true compare (717 beats, every bit, LLR and flag
+       equal to the model), in a 45 min 43 s build and run at 11.0 GB peak. The netlist
+       before it failed the compare with LLRs off by 1 to 4, from post-equalizer registers
+       that the synthesis front end tied to x (review row DR-32). ``make gate-faults`` on the
+       release netlist, run after the release, fails ``make gate`` on both planted faults in
+       the check that their rows name (``frame_len_reset`` by the Icarus register check,
+       ``llr_inverted`` by ``top/read_4x``, LLR -32 at beat 0). No netlist of a later design
+       has been checked.
+   * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
+     - Not measured in full on the current tree. A clean clone at "Take the writable bits of
+       TIM_TRACK in the canceller audit test", whose RTL has only gained package declarations
+       since, ran ``.ci/run`` with an empty HOME on 8 cores shared with a 32,686-cell layout for
+       most of the run. Lint and elab took 59 s, test 2,070 s (644 tests, 640 passed and 4 known
+       failures), coverage 10 s and formal 846 s (49 min 45 s in all), all passing. The mutants
+       step, run beside them, had decided 28 of its 44 rows after 54 min (24 killed, 4 proved
+       equivalent, none survived) when the result was written down, and its end and the total
+       time were not recorded. The run before it, on the same design, failed only
+       ``top4/audit_cal_writes``, whose expected ``TIM_TRACK`` mask predated ``reacq_confirm``.
+       An earlier tree took 33 min 37 s on a quiet machine, and an earlier tree with fewer tests
+       59 min 34 s on 2 cores (``taskset``). Neither was measured on this tree.
+   * - coverage, 90 % of lines and branches and every cover point
+     - Met (``make coverage`` after ``make test``): 99.8 % of lines (2,325 of 2,329), 99.7 %
+       of branches (1,977 of 1,983) and 34 of 34 cover points, 14 of them on the canceller's
+       rules, with every exclusion of the coverage document. ``nrc_xtc`` reaches 99.1 % of
+       lines and 99.1 % of branches. Not reached are two post-equalizer lines, two lines and
+       two branches of the canceller's output saturation function, and one packer queue arm
+       (see output queue of the beat packer). The saturation function's arms end in a
+       ``return``, which Verilator does not count (see arms that Verilator does not count),
+       although ``xtc/model_full_range-1_mu-0_leak-0_writes-300_gaps-1`` requires outputs at
+       both rails.
+   * - proofs
+     - Met (``make formal``). Every proof passes, ``hold_timing`` with the new lock fields
+       free, ``hold_xtc`` (post-equalizer and canceller frozen through a hold, one snapshot),
+       ``detect_xtc`` (one bit per strobe at 82 strobes through the canceller) and
+       ``xtc_rules_inactive0`` and ``_inactive1`` included. All are unbounded except
+       ``apb_reset``, which is bounded at 52 steps, past the 50 steps of its reset-epoch
+       case. The target took 846 s in the ``.ci/run`` of the CI time entry, beside a layout.
+   * - mutants, every planted fault caught and at most two waived
+     - Met (``make mutants``). Of 44 rows, 38 are killed, 4 proved equivalent (m01 and m35 by
+       eqy, m32 and m36 by the sequential miter of ``dv/mutants/miter`` at 3 taps) and 2
+       waived (m16, m29), and none is open. Eight rows (m31 to m38) are on ``nrc_xtc`` and
+       six (m39 to m44) on the lock entry, exit and off-grid lines of ``nrc_timing``, and half
+       of the rows are in control logic. The figures come from the runs of each row by
+       ``dv/mutants/run.py``. In the ``.ci/run`` of the CI time entry 28 rows had been
+       decided with the same outcomes when the result was written down.
    * - crosstalk canceller (later work), inner beam of ``nrc_rdc4`` at BER 1e-3 within 0.5 dB
        of the channel without crosstalk, each neighbour at -16 dB and skews within +-8 bits,
        taps converged from zero within 20,000 bits
@@ -144,45 +257,58 @@ Targets missed or not measured
        same channel (``make xtalk-rtl XTALK_JOBS=4``) gives the best value: beam 2 crosses at
        15.91 dB (+0.74 dB) and beam 1 at 16.15 dB (+0.98 dB). Its inner-beam taps settle by
        bits 6,040 to 8,020 where no slip follows, by bit 25,030 on beam 2 at 17 dB, and only
-       after the last slip at 15, 16 and 19 dB (up to bit 192,040). The crosstalk-free timing
-       diagnostic (``xtalk.py --oracle``) was not rerun.
+       after the last slip at 15, 16 and 19 dB (up to bit 192,040). At 26 dB
+       ``top4/xtc_converge`` (``make test``) converges but fails on 14 slips of beam 3, which
+       leaves ``PULL_IN`` 0.31 % off and enters ``TRACK`` 0.61 % off in the bit-true replay
+       (see Failing tests). The crosstalk-free timing diagnostic (``xtalk.py --oracle``) was
+       not rerun.
    * - bit-true RTL of ``nrc_rdc4`` within 0.3 dB of the floating-point receiver with the
        canceller, inner beams, each neighbour at -16 dB
-     - Missed on beam 2 in the RTL's favour (``make xtalk-rtl XTALK_JOBS=4``, crosstalk
-       settings of the timing unit). Beam 2 crosses 1e-3 at 15.91 dB against 16.48 dB
-       (-0.57 dB), because the floating-point loop slipped 18 times at 16 dB. Beam 1 meets
-       it (16.15 dB against 16.16 dB). With the canceller the RTL slipped 103 times and left
-       ``TRACK`` 24 times over the 28 beam points, most of them at 15 dB and on the outer
-       beams. The first run of this target, before the skew fields reached every neighbour
-       of the channel, missed by +2.10 dB on beam 1.
+     - Missed on beam 2 in the RTL's favour (``make xtalk-rtl XTALK_JOBS=4``, crosstalk settings
+       of the timing unit, about 206,000 counted bits per point from 15 to 21 dB). Beam 2
+       crosses 1e-3 at 15.91 dB against 16.48 dB (-0.57 dB), because the floating-point loop
+       slipped 18 times at 16 dB. Beam 1 meets it (16.15 dB against 16.16 dB, -0.02 dB). At the
+       points where neither side slips the two agree within 0.07 dB, and on beam 2 at 18 dB
+       within 0.32 dB. With the canceller the RTL slipped 103 times and left ``TRACK`` 24 times
+       over the 28 beam points, most of them at 15 dB and on the outer beams, 4 slips and 2
+       exits on beam 1 and 13 and 2 on beam 2. The first run of this target, before the skew
+       fields reached every neighbour of the channel, missed by +2.10 dB on beam 1.
    * - no slip and no exit from ``TRACK`` under crosstalk, 15 to 21 dB, 2x10^5 bits per
        point, canceller off and on
-     - Missed (``make xtalk XTALK_JOBS=3``). With the settings of *NCO, interpolator and
-       timing loop*, section Lock under crosstalk (both thresholds 160, ceiling 127,
-       ``fd_win_shift`` 7, ``fd_grid_thr`` 144, ``TRACK`` shifts 6 and 14) the 42 crosstalk points gave 114 slips and 42 exits from ``TRACK``. Slips
-       and exits come at 15 to 17 dB on every beam, and on beam 3 also at 18, 20 and 21 dB.
-       The best value before was 270 slips and 92 exits. In the floating-point loop
-       alone most exits follow an entry into ``TRACK`` on a frequency a few tenths of a
-       percent off, soon after ``PULL_IN``. A lock test on the sum of the newest 2 to 8
-       errors made this worse in the floating-point loop, because it passes the errors of
-       unlocked loops as often as those of locked ones.
+     - Missed (``make xtalk XTALK_JOBS=3``). With the settings of *NCO, interpolator and timing
+       loop*, section Lock under crosstalk (both thresholds 160, ceiling 127, ``fd_win_shift``
+       7, ``fd_grid_thr`` 144, ``TRACK`` shifts 6 and 14) the 42 crosstalk points of three beams
+       gave 114 slips and 42 exits from ``TRACK``. Slips and exits come at 15 to 17 dB on every
+       beam, and on beam 3 also at 18, 20 and 21 dB. The best value before was 270 slips and 92
+       exits. In the floating-point loop alone most exits follow an entry into ``TRACK`` on a
+       frequency a few tenths of a percent off, soon after ``PULL_IN``. A lock test on the sum
+       of the newest 2 to 8 errors made this worse in the floating-point loop, because it passes
+       the errors of unlocked loops as often as those of locked ones. A lock test on the mean of
+       the newest few errors was studied as a second attempt and not built, because under
+       crosstalk the error of a locked loop is almost as wide as that of an unlocked one.
    * - erasure of a real loss of lock under crosstalk (no unerased error between the loss
        and the end of the span)
      - Met at 26 dB, missed at low SNR. Once the canceller has converged, the short error
-       average of beam 1 stays at 26.5 or less in the units of ``reacq_level`` while
-       locked, and reaches 49.5 after a half-bit jump and 36.75 to 51.5 in every 256-bit
-       window after a bit-rate step, so a level of 32 written after convergence separates
-       them (*Beam datapath*, section Reacquisition flag). With ``reacq_confirm`` set,
-       ``top4/lock_loss_step4`` leaves no unerased error and erases 12,937 bits from the
-       step to the end of the realigned frame. On channel seed 2, which the suite does not
-       run, it leaves 4 unerased errors at bits 22,042 to 22,054, before the average
-       reaches the level (8 before ``reacq_confirm``), and 17 more at bits 31,747 to 31,773,
-       after the realigned frame and outside the judged span. Their cause was not
-       investigated, and that run skipped the bit-true replay. At low SNR no level fits, because a locked beam reaches 42
-       (inner beam with the canceller, 16 dB) to 60 (outer beam, 15 dB) while a half-bit
+       average of beam 1 stays at 26.5 or less in the units of ``reacq_level`` while locked, and
+       reaches 49.5 after a half-bit jump and 36.75 to 51.5 in every 256-bit window after a
+       bit-rate step, so a level of 32 written after convergence separates them (*Beam
+       datapath*, section Reacquisition flag). With that level and ``reacq_confirm`` set, the
+       half-bit jump and the bit-rate step of ``nrc_rdc4`` pass on the suite's channel seeds
+       (``make test``, ``top4/lock_loss_*``), and each beam leaves ``TRACK`` within the stated
+       span. ``top4/lock_loss_step4`` leaves no unerased error and erases 12,937 bits from the
+       step to the end of the realigned frame. On channel seed 2, which the suite does not run,
+       it leaves 4 unerased errors at bits 22,042 to 22,054, before the average reaches the
+       level (8 before ``reacq_confirm``), and 17 more at bits 31,747 to 31,773, after the
+       realigned frame and outside the judged span. Their cause was not investigated, and that
+       run skipped the bit-true replay. At low SNR no level fits, because a locked beam reaches
+       42 (inner beam with the canceller, 16 dB) to 60 (outer beam, 15 dB) while a half-bit
        phase jump lifts the average only to 43 or 44.
    * - reacquisition level on ``nrc_rdc1``
-     - The lock loss tests of ``nrc_rdc1`` at 26 dB pass with ``reacq_level`` 34. The
+     - The lock loss tests of ``nrc_rdc1`` at 26 dB (``top/lock_loss_*``) pass with
+       ``reacq_level`` 34 and ``reacq_confirm`` at 0. The half-bit jumps and the 1.5 %
+       bit-rate steps at 4x and 8x leave no unerased error, the steps erase 3,860 and 1,068
+       bits, and each loop leaves ``TRACK`` within the stated span. At level 40 the steps
+       left 26 and 5 unerased errors. The
        short error average of a locked beam reached 27 at 4x and 32 at 8x in the bit-true
        replay of four channel seeds, so the margin at 8x is small and a long read at 8x
        can open spans on a locked beam (*Beam datapath*, section Error level without
@@ -206,21 +332,36 @@ Targets missed or not measured
        check with no unerased error, so those tests run at 0.
    * - acquisition of ``nrc_rdc4`` under crosstalk, every beam in ``TRACK`` and at its first
        sync within 3,000 bits from +-2 % at 4x and 8x, 15 and 26 dB
-     - Missed at 15 dB (``top4/xtalk_acq_4x_plus2_15db``, ``TRACK`` at bits 1,253 to 1,927,
-       beams failed by the sequencer's phase budget). At 15 dB the beams also reach
-       ``TRACK`` only at bits 978 to 1,266 without crosstalk. ``top4/xtalk_acq_8x_minus2_26db``
-       passes on its suite seed, and fails on channel seeds 2 and 4. The grid of eight cases
-       of ``make acquire`` with 20 seeds each gives the best figure, on the design before the
-       canceller's reference line took in the post-equalizer centre tap: 391 of 640 beams reached ``TRACK`` and their first frame within 3,000 bits, 122 of
-       320 at 15 dB (28 never reached ``TRACK`` and 73 took no frame) and 269 of 320 at
-       26 dB. One run of 160 passed every check (8x, -2 %, 26 dB), and in 155 the
-       sequencer reported failed beams. The bit-true replay agreed in every run.
+     - Missed at 15 dB (``make test``, ``top4/xtalk_acq_*``). With the crosstalk settings of
+       the testbench, ``top4/xtalk_acq_4x_plus2_15db`` reaches ``TRACK`` at bits 1,627 to
+       2,935 on beams 0 to 2 and never on beam 3, and the sequencer fails every beam at bit
+       904 (see Failing tests). The first attempt, with thresholds of 170, reached
+       ``TRACK`` at bits 1,253 to 1,927, and the sequencer's phase budget failed the beams.
+       At 15 dB the beams also reach ``TRACK`` only at bits 978 to 1,266 without crosstalk.
+       ``top4/xtalk_acq_8x_minus2_26db`` passes on its suite seed, and fails on channel seeds
+       2 and 4. The grid of eight cases of ``make acquire`` with 20 seeds each ran with the
+       earlier crosstalk settings (thresholds 170, ceiling 63, off-grid 160) and on the design
+       before the canceller's reference line took in the post-equalizer centre tap. There 391
+       of 640 beams reached ``TRACK`` and their first frame within 3,000 bits, 122 of 320 at
+       15 dB (28 never reached ``TRACK`` and 73 took no frame) and 269 of 320 at 26 dB. One
+       run of 160 passed every check (8x, -2 %, 26 dB), and in 155 the sequencer reported
+       failed beams, so ``make acquire`` reports a failure. The bit-true replay agreed in
+       every run.
+   * - recovery of ``nrc_rdc4`` with the head frequency from a speed step common to every
+       beam beyond the aiding window, and from a loss of lock on one beam while the others
+       stay confirmed, within the bound that the specification states and with no unerased
+       error in between
+     - Not measured. No test of this tree runs the head frequency.
 
 Features not built
 ------------------
 
 Every feature of the first release is built and runs at the top level. The layouts listed above
 are not complete.
+
+The head frequency unit ``nrc_head_freq`` of ``nrc_rdc4`` is specified (document *Head
+frequency*), and its registers, the settle fields of the timing loop, its types and its header
+entries are defined. Its RTL, the aiding in the timing loop and their tests are not in this tree.
 
 The inter-track crosstalk canceller of ``nrc_rdc4`` is specified (interface specification,
 section Beam window, and the document *Inter-track crosstalk canceller*) and built into every
@@ -462,26 +603,25 @@ Weaknesses
        pass-through bank). With a bank designed for the channel the loop locks, and
        ``top/fade_slow_20db_8x`` leaves one unerased error at 8x.
    * - acquisition with the pass-through bank
-     - Every top-level read except ``acq20_*``, ``fade_slow_20db_8x`` and ``fade_8x_20db``
-       runs with the pass-through reset bank and cutoff code 8 (``+designed_bank=1`` loads a
-       designed bank instead). At 8x that bank keeps every second ADC sample unfiltered, so the phase
-       detector sees the noise of the whole AFE band, whose corner at code 8 is twice the 8x
-       bit rate. At 20 dB more than half of the residuals of most pull-in windows then lie
-       off the grid, and the frequency detector never finds four clean windows in a row.
-       This is why the slow fade at 8x and 20 dB delivered no frame. The ``acquire`` test at
-       20 dB and 8x gave no frame in 8,000 bits in 6 runs (seeds 11 to 13, +-2 %). The beam
-       model closed through ``afe_loop.run``, with the testbench's one-pole low-pass added,
-       gave 33 clean windows of 112 over three seeds, no frequency lock within 3,000 bits in
-       10 runs at +-2 %, and none on the seeds of the fade runs (93452 and 1111 at -1 %,
-       93452 at 0 %) without the fade. The same bank is also slow at 4x and 20 dB and at 8x
-       and 23 dB. There the model reached phase lock at bits 602 to 2,419 and 755 to 2,444
-       (10 runs each), and ``acquire`` found its first sync at bit 3,512 (4x, 20 dB, seed
-       12, -2 %) and at bit 3,619 (8x, 23 dB, seed 13, +2 %). With the bank that
-       ``dv/model/preeq_bank.py`` designs for the channel, the model reached phase lock at
-       bits 452 to 815 in 40 runs at 20 and 23 dB, 4x and 8x, +-2 %, and at bits 457 to 489
-       on the three fade seeds. No RTL change was made. Firmware must load a bank designed
-       for the channel before it enables a beam, as the start-up sequence of the interface
-       specification gives. The pass-through bank suits only the nominal SNR.
+     - Every top-level read except ``acq20_*``, ``fade_slow_20db_8x`` and ``fade_8x_20db`` runs
+       with the pass-through reset bank and cutoff code 8 (``+designed_bank=1`` loads a designed
+       bank instead). At 8x that bank keeps every second ADC sample unfiltered, so the phase
+       detector sees the noise of the whole AFE band, whose corner at code 8 is twice the 8x bit
+       rate. At 20 dB more than half of the residuals of most pull-in windows then lie off the
+       grid, and the frequency detector never finds four clean windows in a row. This is why the
+       slow fade at 8x and 20 dB delivered no frame. The ``acquire`` test at 20 dB and 8x gave
+       no frame in 8,000 bits in 6 runs (seeds 11 to 13, +-2 %). The beam model closed through
+       ``afe_loop.run``, with the testbench's one-pole low-pass added, gave 33 clean windows of
+       112 over three seeds, no frequency lock within 3,000 bits in 10 runs at +-2 %, and none
+       on the seeds of the fade runs (93452 and 1111 at -1 %, 93452 at 0 %) without the fade.
+       The same bank is also slow at 4x and 20 dB and at 8x and 23 dB. There the model reached
+       phase lock at bits 602 to 2,419 and 755 to 2,444 (10 runs each), and ``acquire`` found
+       its first sync at bit 3,512 (4x, 20 dB, seed 12, -2 %) and at bit 3,619 (8x, 23 dB, seed
+       13, +2 %). With the bank that ``dv/model/preeq_bank.py`` designs for the channel, the
+       model reached phase lock at bits 452 to 815 in 40 runs at 20 and 23 dB, 4x and 8x, +-2 %,
+       and at bits 457 to 489 on the three fade seeds. No RTL change was made. Firmware must
+       load a bank designed for the channel before it enables a beam, as the start-up sequence
+       of the interface specification gives. The pass-through bank suits only the nominal SNR.
    * - erased frames in a fade
      - A fade to 40 % erases whole frames rather than leaving a burst of errors. Before the
        fade flag, ``top/fade_8x`` erased two frames of 1,024 bits end to end and 652 bits of
