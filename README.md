@@ -23,6 +23,7 @@ adc_i[b] -+-> nrc_fe_ctrl -------------------------> gain, offset and cutoff cod
                          +-> lanes to beams b-1 and b+1                   nrc_sova
                                                                              |
                              m_axis[b] <-- nrc_outbuf <-- nrc_framer <-------+
+
 nrc_rdc4
 
      adc_i[0]        adc_i[1]        adc_i[2]        adc_i[3]
