@@ -57,6 +57,13 @@ detector. The two lines of the gain choice are selects on ``phase_lock`` that
 no operator changes, so they give no candidate. The row m24, on the reset of
 the grid registers, is outside the ranges and does not count.
 
+The timing loop was later split into ``nrc_timing``, ``nrc_timing_fd``,
+``nrc_timing_lock`` and ``nrc_timing_avg``. The rows m39 to m44 moved with
+their lines, and the table gives the new file and line of each. The entry
+flag of m40 is now the port ``entry_pass_i``, and the formatter dropped an
+aligning space from the line of m43, so the old and new text of these two rows
+were changed to match. The operators are the same.
+
 Operators
 ---------
 

@@ -14,6 +14,9 @@ rtl/preeq/nrc_preeq.sv
 rtl/timing/nrc_timing_pkg.sv
 rtl/timing/nrc_nco.sv
 rtl/timing/nrc_interp.sv
+rtl/timing/nrc_timing_fd.sv
+rtl/timing/nrc_timing_lock.sv
+rtl/timing/nrc_timing_avg.sv
 rtl/timing/nrc_timing.sv
 rtl/detect/nrc_posteq.sv
 rtl/detect/nrc_xtc.sv

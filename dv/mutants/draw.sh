@@ -21,7 +21,7 @@ default_test() {
   case $1 in
     rtl/preeq/*) echo preeq/rand_4x ;;
     rtl/timing/nrc_nco.sv | rtl/timing/nrc_interp.sv) echo nco_interp/random_mode-0 ;;
-    rtl/timing/nrc_timing.sv) echo timing/random_mode-0 ;;
+    rtl/timing/nrc_timing.sv | rtl/timing/nrc_timing_*.sv) echo timing/random_mode-0 ;;
     rtl/detect/nrc_viterbi* | rtl/detect/nrc_sova*) echo detector/pr3443_run3_mixed_noisy ;;
     rtl/frame/nrc_outbuf.sv) echo outbuf/random_stall ;;
     rtl/top/nrc_apb_* | rtl/top/nrc_regbank*) echo apb/rw_random_near ;;

@@ -3,4 +3,7 @@ rtl/pkg/nrc_pkg.sv
 rtl/timing/nrc_timing_pkg.sv
 rtl/timing/nrc_nco.sv
 rtl/timing/nrc_interp.sv
+rtl/timing/nrc_timing_fd.sv
+rtl/timing/nrc_timing_lock.sv
+rtl/timing/nrc_timing_avg.sv
 rtl/timing/nrc_timing.sv

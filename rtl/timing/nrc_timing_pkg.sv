@@ -32,6 +32,7 @@ package nrc_timing_pkg;
   localparam int unsigned DEFECT_TAIL = 32;
   localparam int unsigned TIMING_LOOP_LATENCY = 11;
   localparam int unsigned FD_STEP_W = NCO_FRAC;
+  localparam int unsigned GRID_W = NCO_W + 3;
 
   // head frequency of nrc_rdc4: window clamp and settle test units in integrator lsb
   localparam int unsigned HF_WINDOW_SHIFT = ACC_FRAC + 8;

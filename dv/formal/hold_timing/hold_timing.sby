@@ -18,5 +18,8 @@ rtl/timing/nrc_timing.f rtl/timing/nrc_timing.f
 rtl/timing/nrc_timing_pkg.sv rtl/timing/nrc_timing_pkg.sv
 rtl/timing/nrc_nco.sv rtl/timing/nrc_nco.sv
 rtl/timing/nrc_interp.sv rtl/timing/nrc_interp.sv
+rtl/timing/nrc_timing_fd.sv rtl/timing/nrc_timing_fd.sv
+rtl/timing/nrc_timing_lock.sv rtl/timing/nrc_timing_lock.sv
+rtl/timing/nrc_timing_avg.sv rtl/timing/nrc_timing_avg.sv
 rtl/timing/nrc_timing.sv rtl/timing/nrc_timing.sv
 dv/formal/hold_timing/nrc_hold_timing_formal.sv dv/formal/hold_timing/nrc_hold_timing_formal.sv

@@ -35,6 +35,8 @@ module nrc_hold_timing_formal
       .lanes_i      (lanes_i),
       .remainder_i  (remainder_i),
       .strobe_i     (strobe_i),
+      .hf_i         ('0),
+      .hf_o         (),
       .freq_o       (freq),
       .corr_o       (corr),
       .status_o     (status),
@@ -97,8 +99,8 @@ module nrc_hold_timing_formal
   loop_state_e next_state;
   logic pull_in_free;
 
-  assign state = dut.state_q;
-  assign count = COUNT_W'(dut.lock_count_q);
+  assign state = dut.u_lock.state_q;
+  assign count = COUNT_W'(dut.u_lock.lock_count_q);
 
   always_comb begin
     exit_shift = cfg_i.ph_exit_shift;
@@ -184,7 +186,7 @@ module nrc_hold_timing_formal
   assign restart = (state != LOOP_PULL_IN && state_q == LOOP_PULL_IN) ||
       (state == LOOP_TRACK && state_q != LOOP_TRACK);
   assign coast_start = loop_hold && !loop_hold_q && !clear && state != LOOP_PULL_IN;
-  assign coast = restart ? dut.acc_q : dut.age_q == EST_SETTLED ? dut.est_q : dut.est_prev_q;
+  assign coast = restart ? dut.acc_q : dut.u_avg.age_q == EST_SETTLED ? dut.u_avg.est_q : dut.u_avg.est_prev_q;
 
   logic [COUNT_W-1:0] count_q;
   logic signed [ACC_W-1:0] acc_q;
@@ -218,11 +220,11 @@ module nrc_hold_timing_formal
     coast_q     <= coast;
     acc_q       <= dut.acc_q;
     freq_q      <= freq;
-    fd_sum_q    <= dut.fd_sum_q;
-    fd_win_q    <= dut.fd_win_q;
-    fd_used_q   <= dut.fd_used_q;
-    fd_off_q    <= dut.fd_off_q;
-    fd_streak_q <= dut.fd_streak_q;
+    fd_sum_q    <= dut.u_fd.fd_sum_q;
+    fd_win_q    <= dut.u_fd.fd_win_q;
+    fd_used_q   <= dut.u_fd.fd_used_q;
+    fd_off_q    <= dut.u_fd.fd_off_q;
+    fd_streak_q <= dut.u_fd.fd_streak_q;
   end
 
   logic check;
@@ -239,9 +241,9 @@ module nrc_hold_timing_formal
       a_acc_coast : assert (!coast_start_q || dut.acc_q == coast_q);
       a_freq_frozen : assert (!frozen_q || freq == freq_q);
       a_window_frozen :
-      assert (!pull_in_held_q || (dut.fd_sum_q == fd_sum_q && dut.fd_win_q == fd_win_q &&
-          dut.fd_used_q == fd_used_q && dut.fd_off_q == fd_off_q &&
-          dut.fd_streak_q == fd_streak_q));
+      assert (!pull_in_held_q || (dut.u_fd.fd_sum_q == fd_sum_q && dut.u_fd.fd_win_q == fd_win_q &&
+          dut.u_fd.fd_used_q == fd_used_q && dut.u_fd.fd_off_q == fd_off_q &&
+          dut.u_fd.fd_streak_q == fd_streak_q));
       a_no_phase_step : assert (!loop_hold_q || corr == '0);
 
       // lock counter and state
