@@ -1,4 +1,4 @@
-from collections import deque
+from collections import Counter, deque
 from dataclasses import dataclass
 from typing import NamedTuple
 
@@ -15,6 +15,7 @@ FIRST_SPAN = 6
 
 ENTRY_COUNT = 31
 COUNT_W = 10
+SETTLE_THR_SHIFT = 17
 
 PULL_IN = 0
 ACQUIRE = 1
@@ -40,6 +41,38 @@ class TimingCfg:
     fd_grid_thr: int = 128
     reacq_level: int = 0
     reacq_confirm: int = 0
+    settle_en: int = 0
+    settle_shift: int = 6
+    settle_thr: int = 32
+
+
+@dataclass
+class HfAid:
+    """hf_i of one beam: head frequency orders and bounds."""
+    aid: int = 0
+    valid: int = 0
+    member: int = 0
+    restart: int = 0
+    freq: int = 0
+    low: int = 0
+    high: int = 0
+    shared: int = 0
+
+
+NO_AID = HfAid()
+
+
+@dataclass
+class HfBeam:
+    """hf_o of one beam in one cycle."""
+    pull_in: int = 0
+    held: int = 0
+    at_edge: int = 0
+    state: int = PULL_IN
+    result: int = 0
+    result_good: int = 0
+    step: int = 0
+    acc: int = 0
 
 
 def track_ceiling(cfg):
@@ -92,6 +125,8 @@ class Timing:
 
     def __init__(self):
         self.period = NOMINAL_PERIOD
+        # counts of head frequency and settle events, which tests use to judge their stimulus
+        self.events = Counter()
         self.clear()
 
     def clear(self):
@@ -127,6 +162,14 @@ class Timing:
         self.est = 0
         self.est_prev = 0
         self.clear_estimator(FIRST_SPAN)
+        self.at_edge = 0
+        self.pending = 0
+        self.avg_restart = 0
+        self.settle_count = 0
+        self.settle_origin = 0
+        self.settled = 0
+        self.settle_mark = 1
+        self.settle_test = 0
 
     def clear_estimator(self, span):
         self.origin = 1
@@ -146,10 +189,21 @@ class Timing:
                 "freq_lock": int(self.state != PULL_IN), "phase_lock": int(self.state == TRACK),
                 "coasting": self.hold_prev}
 
-    def step(self, lanes, hold_defect=0, hold_settle=0, flush=0, cfg=None):
-        """lanes: preeq Lanes of this cycle. Returns (strobe_o or None, phase error or None,
-        remainder_q, mu of the NCO strobe or None) for this cycle."""
+    def beam_out(self, hold, clear):
+        """hf_o of the coming cycle, for its loop hold and clear."""
+        pull_in = int(self.state == PULL_IN and not hold and not clear)
+        result = int(self.fd_close is not None and bool(pull_in))
+        return HfBeam(pull_in=pull_in, held=int(bool(hold)), at_edge=self.at_edge,
+                      state=self.state, result=result,
+                      result_good=int(bool(result and self.fd_close[1])),
+                      step=self.fd_close[0] if result else 0, acc=self.acc)
+
+    def step(self, lanes, hold_defect=0, hold_settle=0, flush=0, cfg=None, hf=None):
+        """lanes: preeq Lanes of this cycle, hf: HfAid of this cycle. Returns (strobe_o or None,
+        phase error or None, remainder_q, mu of the NCO strobe or None) for this cycle, and
+        leaves hf_o of this cycle in self.hf_out."""
         cfg = cfg or TimingCfg()
+        hf = hf or NO_AID
         t = self.cycle_count
         self.cycle_count += 1
         strobe_out = self.interp_out.pop(t, None)
@@ -157,6 +211,7 @@ class Timing:
         remainder_now = self.remainder
         status = self.status()
         hold = int(bool(hold_defect or hold_settle or self.tail))
+        self.hf_out = self.beam_out(hold, flush or not cfg.timing_en)
 
         if flush:
             self.period = NOMINAL_PERIOD
@@ -216,7 +271,7 @@ class Timing:
         self.pd_pipe.append(error)
 
         # loop filter
-        self.loop(pd_out, strobe, hold, cfg, (lane_count, strobe, remainder_word))
+        self.loop(pd_out, strobe, hold, cfg, (lane_count, strobe, remainder_word), hf)
         self.tail = (64 if lanes.mode else 32) if hold_defect and cfg.timing_en else max(self.tail - 1, 0)
 
         # nco registers
@@ -253,7 +308,7 @@ class Timing:
         self.interp_out[arrival + INTERP_DELAY] = Strobe(interpolate(*window, mu),
                                                         self.words[k][1])
 
-    def loop(self, detected, strobe, hold, cfg, nco):
+    def loop(self, detected, strobe, hold, cfg, nco, hf=NO_AID):
         """detected is the phase error with the direction of its crossing (1 falling), or
         None."""
         freq_lock, phase_lock = self.state != PULL_IN, self.state == TRACK
@@ -269,10 +324,13 @@ class Timing:
         rho = None
         lock_count = self.lock_count
         state = self.state
+        update = False
+        exit_track = False
         if self.stage1 is not None:
             inc_q, rho_q, good_q, track_good_q, rho_ok_q = self.stage1
             if self.state != PULL_IN and not hold:
                 inc = inc_q
+                update = True
                 if state == TRACK:
                     ceiling = track_ceiling(cfg)
                     passed = track_good_q
@@ -281,12 +339,25 @@ class Timing:
                     passed = good_q
                 lock_count = min(lock_count + 1, ceiling) if passed else max(lock_count - 2, 0)
                 if state == ACQUIRE and lock_count == ENTRY_COUNT:
-                    state = TRACK
-                    lock_count = track_ceiling(cfg)
+                    if cfg.settle_en and not self.settled:
+                        lock_count = ENTRY_COUNT - 1
+                        self.events["settle_wait"] += 1
+                    else:
+                        state = TRACK
+                        lock_count = track_ceiling(cfg)
                 elif state == TRACK and lock_count == 0:
                     state = ACQUIRE
+                    exit_track = True
             if self.state == PULL_IN and not hold and rho_ok_q:
                 rho = rho_q
+
+        # head frequency orders of this cycle
+        aided = bool(hf.aid and hf.valid)
+        go_back = bool(not hold and (hf.restart or self.pending))
+        pending = int(bool(hold and (hf.restart or self.pending)))
+        load = aided and not hold and not go_back and (self.state == PULL_IN or exit_track)
+        member = (bool(hf.member) and self.state == PULL_IN and not hold and not go_back
+                  and not load)
 
         # first stage of this error, the correction leaves here
         corr = 0
@@ -352,33 +423,91 @@ class Timing:
             off_grid = 0
             streak = 0
 
-        # pull-in ends after a good window or at once without the detector
+        self.events["load_pull_in"] += int(load and self.state == PULL_IN)
+        self.events["load_exit"] += int(load and exit_track)
+        self.events["member"] += int(member)
+        self.events["return"] += int(go_back)
+        self.events["pending"] += int(pending and not self.pending)
+
+        # pull-in ends after a good window of its own, at once without the detector, or on a load
         if not hold and self.state == PULL_IN:
-            if not cfg.fd_en or (self.fd_close is not None and self.fd_close[1]):
+            if (load or not cfg.fd_en
+                    or (self.fd_close is not None and self.fd_close[1] and not member)):
                 state = ACQUIRE
+        if go_back:
+            state = PULL_IN
+            lock_count = 0
 
         # frequency register
         hold_start = hold and not self.hold_prev
         restart = (freq_lock and not self.locks_prev[0]) or (phase_lock and not self.locks_prev[1])
-        if restart:
+        applied = False
+        limited = False
+        moved = False
+        if go_back:
+            acc = self.acc if -PULL_IN_RANGE <= self.acc <= PULL_IN_RANGE else 0
+        elif restart:
             acc = self.acc
         elif hold_start and self.state != PULL_IN:
-            acc = self.est if self.age == ESTIMATE_AGE else self.est_prev
+            if self.avg_restart:
+                acc = self.acc
+            else:
+                acc = self.est if self.age == ESTIMATE_AGE else self.est_prev
         elif hold:
             acc = self.acc
+        elif load:
+            acc = hf.freq
+        elif member:
+            acc = hf.shared if -PULL_IN_RANGE <= hf.shared <= PULL_IN_RANGE else 0
         elif self.fd_close is not None:
             # a step out of the pull-in range restarts from the nominal period
             acc = self.acc + (self.fd_close[0] << 12)
             if not -PULL_IN_RANGE <= acc <= PULL_IN_RANGE:
                 acc = 0
         elif inc is not None:
-            acc = self.acc + inc
+            applied = True
+            total = self.acc + inc
+            if aided and total > hf.high:
+                acc, limited = hf.high, True
+            elif aided and total < hf.low:
+                acc, limited = hf.low, True
+            else:
+                acc = total
+            moved = limited and acc != self.acc
+            self.events["limited"] += int(limited)
+            self.events["moved"] += int(moved)
         else:
             acc = self.acc
         acc = clamp(acc, -(1 << 31), (1 << 31) - 1)
+        if go_back or load:
+            at_edge = 0
+        elif applied:
+            at_edge = int(limited)
+        else:
+            at_edge = self.at_edge
 
-        # frequency estimate
-        if restart:
+        # settle test, blocks of 2^n phase updates in ACQUIRE
+        settle_count = self.settle_count
+        origin = self.settle_origin
+        settled = self.settled
+        if self.settle_mark:
+            origin = self.acc
+            if self.settle_test:
+                settled = int(abs(self.acc - self.settle_origin)
+                              <= cfg.settle_thr << SETTLE_THR_SHIFT)
+                self.events["settled"] += settled
+                self.events["unsettled"] += 1 - settled
+        mark, test = 0, 0
+        if not hold and (self.state != ACQUIRE or moved):
+            settle_count, settled, mark = 0, 0, 1
+        elif update:
+            if settle_count >= (1 << max(cfg.settle_shift, 2)) - 1:
+                settle_count, mark, test = 0, 1, 1
+            else:
+                settle_count += 1
+
+        # frequency estimate, restarted also by a load or a moving clamp of the previous cycle
+        if restart or self.avg_restart:
             self.est = self.est_prev = self.acc
             self.clear_estimator(min(FIRST_SPAN, cfg.favg_shift))
         else:
@@ -394,6 +523,11 @@ class Timing:
         self.corr = corr
         self.locks_prev = (freq_lock, phase_lock)
         self.hold_prev = hold
+        self.at_edge = at_edge
+        self.pending = pending
+        self.avg_restart = int(bool(load or moved))
+        self.settle_count, self.settle_origin, self.settled = settle_count, origin, settled
+        self.settle_mark, self.settle_test = mark, test
 
     def estimate(self, cfg):
         finished = self.dev

@@ -14,6 +14,8 @@ module tb_timing;
   logic signed [NCO_W-1:0] corr;
   timing_status_t status;
   phase_error_t phase_error;
+  hf_aid_t hf_aid;
+  hf_beam_t hf_beam;
 
   always #5 clk = ~clk;
 
@@ -26,10 +28,12 @@ module tb_timing;
       .lanes_i      (lanes),
       .remainder_i  (remainder),
       .strobe_i     (nco_strobe),
+      .hf_i         (hf_aid),
       .freq_o       (freq),
       .corr_o       (corr),
       .status_o     (status),
-      .phase_error_o(phase_error)
+      .phase_error_o(phase_error),
+      .hf_o         (hf_beam)
   );
 
   int errors = 0;
@@ -46,6 +50,8 @@ module tb_timing;
   int ceiling_drops = 0;
   int high_entries = 0;
   int deep_falls = 0;
+  int hf_results = 0;
+  int hf_edges = 0;
 
   function automatic void mismatch(int cycle, string name, longint seen, longint expected);
     errors++;
@@ -101,6 +107,7 @@ module tb_timing;
     lanes = '0;
     remainder = '0;
     nco_strobe = '0;
+    hf_aid = '0;
     repeat (3) @(negedge clk);
 
     while ($fgets(
@@ -112,6 +119,10 @@ module tb_timing;
       int timing_en, fd_en, exp_phase, pd_amp_thr, kp_acq, kp_trk, ki_acq, ki_trk;
       int fd_win, fd_lock_thr, ph_lock_thr, favg_shift;
       int ph_exit_thr, ph_exit_shift, fd_grid_thr, reacq_level;
+      int settle_en, settle_shift, settle_thr, aid, aid_valid, member, restart;
+      longint hf_freq, hf_low, hf_high, hf_shared;
+      int e_pull_in, e_held, e_at_edge, e_state, e_result, e_result_good;
+      longint e_step, e_acc;
       int e_n, e_freq_lock, e_phase_lock, e_coasting, e_error_valid, e_lock_count;
       int ceiling;
       longint e_corr, e_freq, e_freq_avg, e_error;
@@ -119,7 +130,7 @@ module tb_timing;
 
       if ($sscanf(
               line,
-              "c %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "c %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               n,
               rst_value,
               flush_value,
@@ -149,13 +160,24 @@ module tb_timing;
               ph_exit_thr,
               ph_exit_shift,
               fd_grid_thr,
-              reacq_level
-          ) != 30)
+              reacq_level,
+              settle_en,
+              settle_shift,
+              settle_thr,
+              aid,
+              aid_valid,
+              member,
+              restart,
+              hf_freq,
+              hf_low,
+              hf_high,
+              hf_shared
+          ) != 41)
         $fatal(1, "unparsed stimulus line '%s'", line);
       if ($fgets(expected_line, exp_fd) == 0) $fatal(1, "expected outputs end before cycle %0d", n);
       if ($sscanf(
               expected_line,
-              "e %d %d %d %d %d %d %d %d %d %d",
+              "e %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               e_n,
               e_corr,
               e_freq,
@@ -165,8 +187,16 @@ module tb_timing;
               e_coasting,
               e_error_valid,
               e_error,
-              e_lock_count
-          ) != 10 || e_n != n)
+              e_lock_count,
+              e_pull_in,
+              e_held,
+              e_at_edge,
+              e_state,
+              e_result,
+              e_result_good,
+              e_step,
+              e_acc
+          ) != 18 || e_n != n)
         $fatal(1, "unparsed or misplaced expected line '%s' at cycle %0d", expected_line, n);
 
       // drive in the middle of the cycle, check just before the edge that takes it
@@ -200,13 +230,25 @@ module tb_timing;
       cfg.fd_grid_thr = 8'(fd_grid_thr);
       cfg.reacq_level = 6'(reacq_level);
       cfg.reacq_confirm = 1'b0;
+      cfg.settle_en = settle_en[0];
+      cfg.settle_shift = 4'(settle_shift);
+      cfg.settle_thr = 8'(settle_thr);
+      hf_aid.aid = aid[0];
+      hf_aid.valid = aid_valid[0];
+      hf_aid.member = member[0];
+      hf_aid.restart = restart[0];
+      hf_aid.freq = ACC_W'(hf_freq);
+      hf_aid.low = ACC_W'(hf_low);
+      hf_aid.high = ACC_W'(hf_high);
+      hf_aid.shared = ACC_W'(hf_shared);
       #3;
 
       if (!rst_value[0]) resets++;
       if (was_reset && rst_value[0] && valid != 0) first_words++;
       was_reset = !rst_value[0];
 
-      if ($isunknown({freq, corr, status, phase_error})) mismatch(n, "an unknown output bit", 0, 0);
+      if ($isunknown({freq, corr, status, phase_error, hf_beam}))
+        mismatch(n, "an unknown output bit", 0, 0);
       if (corr !== NCO_W'(e_corr)) mismatch(n, "corr_o", longint'(corr), e_corr);
       if (freq !== FREQ_W'(e_freq)) mismatch(n, "freq_o", longint'(freq), e_freq);
       if (status.freq !== FREQ_W'(e_freq)) mismatch(n, "status_o.freq", status.freq, e_freq);
@@ -223,7 +265,23 @@ module tb_timing;
       else if (e_error_valid != 0 && phase_error.error !== 12'(e_error))
         mismatch(n, "phase_error_o.error", longint'($signed(phase_error.error)), e_error);
 
+      if (hf_beam.pull_in !== e_pull_in[0])
+        mismatch(n, "hf_o.pull_in", hf_beam.pull_in, e_pull_in);
+      if (hf_beam.held !== e_held[0]) mismatch(n, "hf_o.held", hf_beam.held, e_held);
+      if (hf_beam.at_edge !== e_at_edge[0])
+        mismatch(n, "hf_o.at_edge", hf_beam.at_edge, e_at_edge);
+      if (hf_beam.state !== loop_state_e'(e_state))
+        mismatch(n, "hf_o.state", longint'(hf_beam.state), e_state);
+      if (hf_beam.result !== e_result[0]) mismatch(n, "hf_o.result", hf_beam.result, e_result);
+      if (hf_beam.result_good !== e_result_good[0])
+        mismatch(n, "hf_o.result_good", hf_beam.result_good, e_result_good);
+      if (hf_beam.step !== FD_STEP_W'(e_step))
+        mismatch(n, "hf_o.step", longint'(hf_beam.step), e_step);
+      if (hf_beam.acc !== ACC_W'(e_acc)) mismatch(n, "hf_o.acc", longint'(hf_beam.acc), e_acc);
+
       cycles++;
+      if (e_result != 0) hf_results++;
+      if (e_at_edge != 0) hf_edges++;
       if (e_error_valid != 0) phase_errors++;
       if (e_corr != 0) corrections++;
       if (e_phase_lock != 0) tracking++;
@@ -259,6 +317,8 @@ module tb_timing;
     $display(
         "timing: %0d entries to TRACK at a ceiling above 31, %0d cycles 32 or more below the peak",
         high_entries, deep_falls);
+    $display("timing: %0d window results on hf_o, %0d cycles at the window edge", hf_results,
+             hf_edges);
     if (cycles == 0 || phase_errors == 0 || corrections == 0) begin
       $error("the stimulus gave no phase error or no correction");
       errors++;

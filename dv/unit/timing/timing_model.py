@@ -12,11 +12,19 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from bittrue.preeq import Lanes  # noqa: E402
-from bittrue.timing import ONE, PULL_IN, Timing, TimingCfg  # noqa: E402
+from bittrue.timing import (  # noqa: E402
+    ACQUIRE, NO_AID, ONE, PULL_IN, TRACK, HfAid, Timing, TimingCfg)
 
 CFG_FIELDS = ("timing_en", "fd_en", "exp_phase", "pd_amp_thr", "kp_acq_shift", "kp_trk_shift",
               "ki_acq_shift", "ki_trk_shift", "fd_win_shift", "fd_lock_thr", "ph_lock_thr",
-              "favg_shift", "ph_exit_thr", "ph_exit_shift", "fd_grid_thr", "reacq_level")
+              "favg_shift", "ph_exit_thr", "ph_exit_shift", "fd_grid_thr", "reacq_level",
+              "settle_en", "settle_shift", "settle_thr")
+HF_FIELDS = ("aid", "valid", "member", "restart", "freq", "low", "high", "shared")
+HF_OUT_FIELDS = ("pull_in", "held", "at_edge", "state", "result", "result_good", "step", "acc")
+ACC_LIMIT = 1 << 31
+PULL_IN_LIMIT = 1 << 30
+# window half-widths in integrator LSB: 256 freq LSB per unit of HF_CTRL.window
+WINDOW_UNIT = 1 << 20
 REMAINDER_LIMIT = 4 * ONE + 3 * ONE // 4
 SAMPLE_LIMIT = 511
 
@@ -34,6 +42,7 @@ class Cycle:
         self.hold_settle = 0
         self.remainder = None
         self.cfg = cfg
+        self.hf = NO_AID
 
 
 class Waveform:
@@ -170,11 +179,13 @@ def test_first_word(rng, mode, clear):
     return cycles
 
 
-def test_random(rng, mode):
+def test_random(rng, mode, aid_rng=None):
     cycles = []
     cfg = random_cfg(rng)
     hold = 0
     wave = None
+    model = Timing() if aid_rng else None
+    hf = NO_AID
 
     # a bit takes twice the cycles at 8x, so read-back spans last longer there
     slow = 1.0 if mode == 0 else 0.5
@@ -216,7 +227,29 @@ def test_random(rng, mode):
         if clear:
             cycle.hold_defect = 0
             cycle.hold_settle = 0
+        if aid_rng:
+            # settle fields and hf_i from their own stream, near the integrator of the model
+            if aid_rng.random() < 0.002:
+                cfg = replace(cfg, settle_en=aid_rng.randint(0, 1),
+                              settle_shift=aid_rng.randint(0, 15),
+                              settle_thr=aid_rng.choice([0, 2, 16, 64, 255]))
+                cycle.cfg = cfg
+            if cycle.rst_n and cycle.remainder is not None:
+                model.remainder = cycle.remainder
+                model.carry = 0
+            hf = random_aid(aid_rng, model, hf, cycle.hold_defect or cycle.hold_settle)
+            cycle.hf = hf
+            if cycle.rst_n:
+                model.step(lanes_of(cycle), hold_defect=cycle.hold_defect,
+                           hold_settle=cycle.hold_settle, flush=cycle.flush, cfg=cfg, hf=hf)
+            else:
+                events = model.events
+                model = Timing()
+                model.events = events
         cycles.append(cycle)
+    if aid_rng:
+        require(model, load_pull_in=5, member=100, limited=10, moved=2, pending=1,
+                settle_wait=1, **{"return": 5})
     return cycles
 
 
@@ -414,6 +447,212 @@ def test_grid_edge(rng, mode):
     return cycles
 
 
+def acc_of(offset):
+    # integrator word of a bit rate 1 + offset times the nominal one
+    return int(round(4 * ONE * (1.0 / (1.0 + offset) - 1.0))) << 12
+
+
+def readback_cycle(wave, mode, cfg):
+    cycle = Cycle(mode, cfg)
+    cycle.sample0 = wave.sample()
+    cycle.sample1 = wave.sample() if mode == 0 else 0
+    return cycle
+
+
+def closed_loop(cycles, head):
+    """Runs the model over the cycles, with hf_i of each cycle from head, which sees the model's
+    registers before the cycle and its hf_o after it, as the head frequency unit would."""
+    model = Timing()
+    for n, cycle in enumerate(cycles):
+        cycle.hf = head.aid(n, model, cycle)
+        model.step(lanes_of(cycle), hold_defect=cycle.hold_defect, hold_settle=cycle.hold_settle,
+                   flush=cycle.flush, cfg=cycle.cfg, hf=cycle.hf)
+        head.seen(n, model)
+    return model
+
+
+def require(model, **least):
+    for name, count in least.items():
+        if model.events[name] < count:
+            raise SystemExit(f"the stimulus gave {model.events[name]} {name} events, "
+                             f"expected at least {count}")
+
+
+class FixedHead:
+    """H, its window and the orders of each cycle from a table of spans."""
+
+    def __init__(self, spans):
+        self.spans = spans
+
+    def aid(self, n, model, cycle):
+        value = NO_AID
+        for first, last, hf in self.spans:
+            if first <= n < last:
+                value = hf
+        return value
+
+    def seen(self, n, model):
+        pass
+
+
+def window(freq, half):
+    return dict(freq=freq, low=max(freq - half, -ACC_LIMIT), high=min(freq + half, ACC_LIMIT - 1))
+
+
+def test_settle(rng, mode, offset):
+    # episodes after resets with a tight and a loose settle threshold and random blocks
+    cycles = []
+    lanes = 2 if mode == 0 else 1
+    for episode in range(4):
+        cfg = default_cfg(favg_shift=9, settle_en=1, settle_shift=rng.choice([0, 1, 3, 5, 6]),
+                          settle_thr=rng.randint(1, 6) if episode % 2 == 0 else 255)
+        for _ in range(3):
+            cycle = Cycle(mode, cfg)
+            cycle.rst_n = 0
+            cycles.append(cycle)
+        wave = Waveform(rng, offset, amplitude=120.0, noise=4.0)
+        for n in range(12000 // lanes * 2 // 2):
+            cycle = readback_cycle(wave, mode, cfg)
+            if n == 3000:
+                cycle.hold_defect = 1
+            cycles.append(cycle)
+    model = Timing()
+    for cycle in cycles:
+        if not cycle.rst_n:
+            events = model.events
+            model = Timing()
+            model.events = events
+            continue
+        model.step(lanes_of(cycle), hold_defect=cycle.hold_defect, cfg=cycle.cfg)
+    require(model, settle_wait=1, settled=2, unsettled=2)
+    return cycles
+
+
+def test_load(rng, mode, offset):
+    # H near the bit rate from the start: a load in PULL_IN, then a step of the read-back of
+    # 1.2 % outside the window of 0.4 %, which the clamp holds at its edge until the loop leaves
+    # TRACK with a load, and a defect hold in TRACK after which nothing is loaded
+    lanes = 2 if mode == 0 else 1
+    total = 40000 // lanes
+    cfg = default_cfg(favg_shift=9)
+    truth = acc_of(offset)
+    h = truth + rng.randint(-1, 1) * (acc_of(0.0005) if offset else 0)
+    aided = HfAid(aid=1, valid=1, **window(h, 131 * WINDOW_UNIT))
+    wave = Waveform(rng, offset, amplitude=120.0, noise=4.0)
+    step_at = total // 2
+    hold_at = total // 4
+    cycles = []
+    for n in range(total):
+        if n == step_at:
+            wave.retune(offset + (-0.012 if offset > 0 else 0.012))
+        elif n == step_at + 12000 // lanes:
+            wave.retune(offset)
+        cycle = readback_cycle(wave, mode, cfg)
+        cycle.hold_defect = int(hold_at <= n < hold_at + 200)
+        cycles.append(cycle)
+    model = closed_loop(cycles, FixedHead([(0, total, aided)]))
+    require(model, load_pull_in=1, load_exit=1, limited=20, moved=1)
+    return cycles
+
+
+def test_clamp(rng, mode, offset):
+    # H 0.25 % off with a window of 0.1 %, so the integrator runs into the edge, then H walks
+    # back in steps of 1/64 of the error as a confirmed H would, and the window opens at the end
+    lanes = 2 if mode == 0 else 1
+    total = 36000 // lanes
+    cfg = default_cfg(favg_shift=9, settle_en=rng.randint(0, 1), settle_shift=4, settle_thr=64)
+    truth = acc_of(offset)
+    wrong = truth + (acc_of(-0.0025) if rng.randint(0, 1) else acc_of(0.0025))
+    narrow = 33 * WINDOW_UNIT
+    spans = []
+    first = 0
+    h = wrong
+    for k in range(16):
+        last = total // 3 + k * (total // 48)
+        spans.append((first, last, HfAid(aid=1, valid=1, **window(h, narrow))))
+        first = last
+        h += (truth - h) // 4
+    spans.append((first, total, HfAid(aid=1, valid=1, **window(truth, 131 * WINDOW_UNIT))))
+    wave = Waveform(rng, offset, amplitude=120.0, noise=4.0)
+    cycles = []
+    for n in range(total):
+        cycle = readback_cycle(wave, mode, cfg)
+        cycle.hold_defect = int(total // 2 <= n < total // 2 + 150)
+        cycles.append(cycle)
+    model = closed_loop(cycles, FixedHead(spans))
+    require(model, load_pull_in=1, limited=50, moved=5)
+    edges = sum(1 for cycle in cycles if cycle.hf.valid)
+    if edges == 0:
+        raise SystemExit("no aided cycle")
+    return cycles
+
+
+class SharedHead:
+    """A head frequency unit of one beam: shared pull-in, a provisional H from the beam's own
+    locked window, then ordered returns, one of them during a hold."""
+
+    def __init__(self, returns):
+        self.shared = 0
+        self.h = None
+        self.returns = returns
+
+    def aid(self, n, model, cycle):
+        restart, drop = self.returns.get(n, (0, 0))
+        if drop:
+            self.h = None
+            self.shared = 0
+        if self.h is None:
+            return HfAid(aid=1, valid=0, member=1, restart=restart, shared=self.shared)
+        return HfAid(aid=1, valid=1, member=0, restart=restart,
+                     **window(self.h, 131 * WINDOW_UNIT))
+
+    def seen(self, n, model):
+        out = model.hf_out
+        if self.h is None and out.result:
+            self.shared += out.step << 12
+            if not -PULL_IN_LIMIT <= self.shared <= PULL_IN_LIMIT:
+                self.shared = 0
+            if out.result_good:
+                self.h = self.shared
+
+
+def test_member(rng, mode, offset):
+    # shared pull-in of one member with holds, a provisional H and its load, a return in TRACK,
+    # a return during a hold that waits for its end, and a drop back to shared pull-in
+    lanes = 2 if mode == 0 else 1
+    total = 40000 // lanes
+    cfg = default_cfg(favg_shift=9, settle_en=1, settle_shift=5, settle_thr=16)
+    wave = Waveform(rng, offset, amplitude=120.0, noise=4.0)
+    quarter = total // 4
+    hold_spans = [(200 // lanes, 260 // lanes), (2 * quarter, 2 * quarter + 300)]
+    returns = {quarter: (1, 0), 2 * quarter + 100: (1, 0), 2 * quarter + 120: (1, 0),
+               3 * quarter: (1, 1)}
+    cycles = []
+    for n in range(total):
+        cycle = readback_cycle(wave, mode, cfg)
+        cycle.hold_defect = int(any(a <= n < b for a, b in hold_spans))
+        cycle.hold_settle = int(n == quarter + 3000 // lanes)
+        cycles.append(cycle)
+    model = closed_loop(cycles, SharedHead(returns))
+    require(model, member=200, load_pull_in=2, pending=1, **{"return": 3})
+    return cycles
+
+
+def random_aid(rng, model, hf, held):
+    # orders and bounds that change now and then, near the integrator or anywhere
+    if rng.random() < 0.02:
+        centre = model.acc if rng.random() < 0.8 else rng.randrange(-ACC_LIMIT, ACC_LIMIT)
+        half = rng.choice([0, 1 << 12, 33 * WINDOW_UNIT, 131 * WINDOW_UNIT, 1 << 28])
+        shared = (model.acc + rng.randint(-(1 << 22), 1 << 22) if rng.random() < 0.8
+                  else rng.randrange(-ACC_LIMIT, ACC_LIMIT))
+        hf = HfAid(aid=int(rng.random() < 0.8), valid=int(rng.random() < 0.5),
+                   member=int(rng.random() < 0.5), restart=0,
+                   shared=max(-ACC_LIMIT, min(ACC_LIMIT - 1, shared)), **window(centre, half))
+        if rng.random() < 0.05:
+            hf = replace(hf, low=hf.high, high=hf.low)
+    return replace(hf, restart=int(rng.random() < (0.01 if held else 0.0015)))
+
+
 # model run
 
 def lanes_of(cycle):
@@ -427,9 +666,9 @@ def status_fields(model):
             status["phase_lock"], status["coasting"]]
 
 
-def expected_line(n, outputs, lock_count):
+def expected_line(n, outputs, lock_count, hf_fields):
     # the lock counter is no port, it only lets the testbench judge its stimulus
-    return "e " + " ".join(str(v) for v in [n] + outputs + [lock_count]) + "\n"
+    return "e " + " ".join(str(v) for v in [n] + outputs + [lock_count] + hf_fields) + "\n"
 
 
 def run(cycles, stim_path, exp_path):
@@ -441,6 +680,8 @@ def run(cycles, stim_path, exp_path):
                 lock_count = model.lock_count
                 remainder = cycle.remainder if cycle.remainder is not None else 0
                 outputs = status_fields(model) + [0, 0]
+                hf_out = model.beam_out(cycle.hold_defect or cycle.hold_settle,
+                                        cycle.flush or not cycle.cfg.timing_en)
             else:
                 if cycle.remainder is not None:
                     model.remainder = cycle.remainder
@@ -450,8 +691,9 @@ def run(cycles, stim_path, exp_path):
                 lock_count = model.lock_count
                 _, error, _, _, _ = model.step(lanes_of(cycle), hold_defect=cycle.hold_defect,
                                                hold_settle=cycle.hold_settle, flush=cycle.flush,
-                                               cfg=cycle.cfg)
+                                               cfg=cycle.cfg, hf=cycle.hf)
                 outputs = before + ([1, error] if error is not None else [0, 0])
+                hf_out = model.hf_out
             lane_count = (2 if cycle.mode == 0 else 1) if cycle.valid else 0
             strobe = int(bool(cycle.valid) and remainder < lane_count * ONE)
             base = (remainder >> 21) & 1 if cycle.mode == 0 else 0
@@ -460,8 +702,10 @@ def run(cycles, stim_path, exp_path):
             fields = [n, cycle.rst_n, cycle.flush, cycle.valid, cycle.mode, cycle.sample0,
                       cycle.sample1, cycle.defect, cycle.hold_defect, cycle.hold_settle,
                       remainder, strobe, base, mu] + cfg
+            fields += [getattr(cycle.hf, name) for name in HF_FIELDS]
             stim.write("c " + " ".join(str(v) for v in fields) + "\n")
-            exp.write(expected_line(n, outputs, lock_count))
+            hf_fields = [getattr(hf_out, name) for name in HF_OUT_FIELDS]
+            exp.write(expected_line(n, outputs, lock_count, hf_fields))
 
 
 def main():
@@ -494,6 +738,16 @@ def main():
         cycles = test_noise(rng, args.mode, args.offset)
     elif args.test == "grid_edge":
         cycles = test_grid_edge(rng, args.mode)
+    elif args.test == "settle":
+        cycles = test_settle(rng, args.mode, args.offset)
+    elif args.test == "load":
+        cycles = test_load(rng, args.mode, args.offset)
+    elif args.test == "clamp":
+        cycles = test_clamp(rng, args.mode, args.offset)
+    elif args.test == "member":
+        cycles = test_member(rng, args.mode, args.offset)
+    elif args.test == "random_aid":
+        cycles = test_random(rng, args.mode, aid_rng=random.Random(args.seed + 1000))
     else:
         raise SystemExit(f"unknown test {args.test}")
     # the reset that starts every test sees the settings of the first cycle
