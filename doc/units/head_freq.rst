@@ -105,17 +105,21 @@ running alone is aided:
   hold in ``ACQUIRE`` or ``TRACK`` keeps its coast frequency and is never
   loaded from H, and the window applies again from its next update.
 
-A load, an exit from ``PULL_IN`` and an update that the window limits each
-restart the slow frequency average that the loop coasts on, so that the
-next hold never coasts on a frequency from before the change.
+A load, an exit from ``PULL_IN`` and a limited update that moves the
+integrator each restart the slow frequency average that the loop coasts on,
+so that the next hold never coasts on a frequency from before the change. A
+limited update that leaves the integrator where it was (already at the bound)
+restarts nothing. The cycle rules of the load, the window, membership and the
+return are given in the timing loop document (*NCO, interpolator and timing
+loop*, section Head frequency aiding).
 
 *Settled entry to TRACK.* In ``ACQUIRE`` the loop counts its phase updates
 in blocks of 2^n. At the end of a block the integrator is settled when it
 moved by no more than ``settle_thr`` over the block. With ``settle_en`` set,
 ``TRACK`` is entered only when the lock counter's entry condition holds and
 the last block was settled. The counter then waits at its entry ceiling
-less one. Entry to ``ACQUIRE``, a load and a limited update clear the
-settled flag and restart the block.
+less one. Entry to ``ACQUIRE`` (a load included) and a limited update that
+moves the integrator clear the settled flag and restart the block.
 
 *Confirmation.* A beam is confirmed while it is in ``TRACK`` and its framer
 has accepted a mark inside the search window with no slip for

@@ -121,6 +121,10 @@ keeps settings. The local types are in ``nrc_timing_pkg``.
      - in
      - ``nco_strobe_t``
      - ``nrc_nco.strobe_o``
+   * - ``hf_i``
+     - in
+     - ``hf_aid_t``
+     - head frequency orders and bounds, all zero in ``nrc_rdc1``
    * - ``freq_o``
      - out
      - logic signed [``FREQ_W``-1:0]
@@ -137,6 +141,10 @@ keeps settings. The local types are in ``nrc_timing_pkg``.
      - out
      - ``phase_error_t``
      - phase detector error for the quality monitor
+   * - ``hf_o``
+     - out
+     - ``hf_beam_t``
+     - loop state and window results for the head frequency unit
 
 NCO
 ---
@@ -344,9 +352,9 @@ ceiling of crossings from its first cycle. A loop that has just entered
 ``TRACK`` still settles from the acquisition gains, and with a wide exit
 threshold a counter started at 31 lets it drop back soon after entry. With the
 reset values ``C`` is 31, and nothing changes. ``TRACK`` returns to ``ACQUIRE``
-at the end of the update that takes the counter to 0. There is no way back to
-``PULL_IN`` other than a flush or ``timing_en`` low. Nothing changes state
-during a hold.
+at the end of the update that takes the counter to 0. The only ways back to
+``PULL_IN`` are a flush, ``timing_en`` low and a return ordered on ``hf_i``
+(see Head frequency aiding). Nothing changes state during a hold.
 
 The counter rises by 1 and falls by 2, so it climbs only while more than two
 thirds of the errors lie inside the threshold of the state. Entry and exit
@@ -1096,7 +1104,8 @@ Reset sets it to 6, because a reset value cannot depend on a setting, and with
 the default ``favg_shift`` of 13 the two agree. A lock restart happens in the first
 cycle in which ``freq_lock`` or ``phase_lock`` reads 1 after reading 0. It sets
 ``est_q`` and ``est_prev_q`` to ``acc_q`` of that cycle and the other estimator
-registers as a clear does. In a cycle with a clear or a restart nothing else in
+registers as a clear does. An average restart (see Head frequency aiding)
+acts on the estimator in the same way. In a cycle with a clear or a restart nothing else in
 the estimator changes, so the copies of the previous cycle and a result due in
 that cycle are dropped. The copy of a cycle with a clear carries no strobe. The
 copies of a restart cycle are used in the next cycle.
@@ -1120,12 +1129,22 @@ the previous cycle). It keeps that value for the rest of the hold, and the loop
 resumes from it when the hold ends. In ``PULL_IN`` a hold leaves ``acc_q`` as
 it is. ``status_o.coasting`` is the hold of the previous cycle.
 
-``acc_q`` takes the first matching rule of each cycle, in this order: flush,
-reset or ``timing_en`` low (0), lock restart (unchanged), start of a hold in
-``ACQUIRE`` or ``TRACK`` (coast value), hold (unchanged), window close of the
-previous cycle (``fd_step_q``, with the pull-in restart), integral update
-(``inc_q``). A hold that starts in the cycle of a lock restart therefore coasts
-on the frequency register.
+``acc_q`` takes the first matching rule of each cycle, in this order:
+
+#. flush, reset or ``timing_en`` low: 0
+#. return: unchanged, or 0 when ``acc_q`` lies outside the pull-in range
+#. lock restart: unchanged
+#. start of a hold in ``ACQUIRE`` or ``TRACK``: the coast value, or ``acc_q``
+   in a cycle with an average restart
+#. hold: unchanged
+#. load: ``hf_i.freq``
+#. shared pull-in: ``hf_i.shared``, or 0 when it lies outside the pull-in range
+#. window close of the previous cycle: ``fd_step_q``, with the pull-in restart
+#. integral update: ``inc_q``, limited by the window clamp
+
+A hold that starts in the cycle of a lock restart therefore coasts on the
+frequency register. Rules 2, 6, 7 and the clamp belong to head frequency
+aiding and never act while ``hf_i`` is all zero.
 
 Status
 ~~~~~~
@@ -1145,6 +1164,203 @@ Status
      - state is ``TRACK``
    * - ``coasting``
      - hold in the previous cycle
+
+Head frequency aiding
+---------------------
+
+In ``nrc_rdc4`` the head frequency unit (see *Head frequency*) drives ``hf_i``
+of every beam from its own registers and reads ``hf_o``. The loop uses
+``hf_i`` in the cycle it arrives, and every decision below is taken in that
+cycle from ``hf_i``, the loop hold, the clear and the registers of the loop.
+While ``hf_i`` is all zero the loop behaves exactly as described in the
+sections above. ``nrc_rdc1`` ties ``hf_i`` to zero.
+
+.. list-table:: ``hf_aid_t`` (``hf_i``)
+   :header-rows: 1
+   :widths: 18 82
+
+   * - field
+     - use in the cycle it is seen
+   * - ``aid``, ``valid``
+     - the beam is aided when both are set: loads and the window clamp act
+   * - ``member``
+     - the beam follows the shared integrator while it is in ``PULL_IN``
+   * - ``restart``
+     - one-cycle order to return to ``PULL_IN``
+   * - ``freq``
+     - H, the value of a load (``ACC_W`` bits, format of ``acc_q``)
+   * - ``low``, ``high``
+     - window bounds of the clamp, format of ``acc_q``
+   * - ``shared``
+     - shared integrator S, copied by a member
+
+.. list-table:: ``hf_beam_t`` (``hf_o``)
+   :header-rows: 1
+   :widths: 18 82
+
+   * - field
+     - value in a cycle
+   * - ``pull_in``
+     - the state is ``PULL_IN``, without a loop hold and without a clear
+   * - ``held``
+     - the loop hold of the cycle (defect, settling hold or defect tail)
+   * - ``at_edge``
+     - ``at_edge_q``
+   * - ``state``
+     - the loop state
+   * - ``result``
+     - ``fd_apply_q`` and ``pull_in`` (a window result of the previous cycle's
+       close, taken in this cycle)
+   * - ``result_good``
+     - ``fd_good_q`` and ``pull_in``
+   * - ``step``
+     - ``fd_step_q`` when ``result`` is set, else 0
+   * - ``acc``
+     - ``acc_q``
+
+Only ``pull_in``, ``held``, ``result`` and ``result_good`` depend on the
+inputs of the cycle (the holds, ``flush_i`` and ``timing_en``). The other
+fields are registers of the loop. A window result on ``hf_o`` is the one that
+the loop applies to its own integrator in the same cycle, unless the beam is a
+member.
+
+Orders of a cycle
+~~~~~~~~~~~~~~~~~
+
+With ``clear`` the flush or ``timing_en`` low and ``hold`` the loop hold of the
+cycle, the orders of a cycle are:
+
+.. code-block:: text
+
+   aided   = hf_i.aid and hf_i.valid
+   return  = not clear and not hold and (hf_i.restart or pending_q)
+   exit    = state is TRACK and a phase update that leaves TRACK
+   load    = aided and not clear and not hold and not return
+             and (state is PULL_IN or exit)
+   member  = hf_i.member and state is PULL_IN and not clear and not hold
+             and not return and not load
+   pending_q <= not clear and hold and (hf_i.restart or pending_q)
+
+A phase update is the second loop-filter stage of an error in ``ACQUIRE`` or
+``TRACK`` without a hold, as under Pipeline. ``exit`` is the update that takes
+the lock counter of ``TRACK`` to 0.
+
+*Return.* A return sets the state to ``PULL_IN`` and the lock counter to 0 from
+any state, ``TRACK`` included, and it takes precedence over every other state
+change of the cycle. The integral update of that cycle is dropped. ``acc_q``
+keeps its value unless it lies outside the pull-in range (``|acc_q| > 2^30``),
+where it is set to 0 as a window step out of the range is. A return in
+``PULL_IN`` keeps the window running. A ``restart`` seen in a hold is kept in
+``pending_q`` and acts in the first cycle without a hold. A clear drops it.
+
+*Load.* A load writes ``hf_i.freq`` into ``acc_q``. In ``PULL_IN`` it also moves
+the state to ``ACQUIRE``, whatever the window and ``fd_en`` give, so the first
+cycle of ``ACQUIRE`` is a lock restart that starts the slow average from H.
+At the exit from ``TRACK`` it replaces the integral update of that error, and
+the state becomes ``ACQUIRE`` as usual. A beam that resumes from a hold in
+``ACQUIRE`` or ``TRACK`` is never loaded, because neither condition can hold in
+the first cycle after a hold without a new exit.
+
+*Shared pull-in.* A member writes ``hf_i.shared`` into ``acc_q`` in every cycle,
+or 0 when the value lies outside the pull-in range. Its own window results are
+not applied, and a window that passes the lock test does not end ``PULL_IN``.
+They reach the head frequency unit on ``hf_o``, and the beam leaves
+``PULL_IN`` by a load once H is valid. ``fd_en`` low still ends ``PULL_IN`` as
+for any beam.
+
+Window clamp
+~~~~~~~~~~~~
+
+An integral update applied to ``acc_q`` (rule 9 under Holds and coasting) of an
+aided beam is limited to the window:
+
+.. code-block:: text
+
+   s        = acc_q + inc_q                        (exact)
+   high_hit = aided and s > hf_i.high
+   low_hit  = aided and not high_hit and s < hf_i.low
+   acc_q   <= hf_i.high  when high_hit
+              hf_i.low   when low_hit
+              clamp(s, -2^31, 2^31 - 1) otherwise
+
+The update is limited when ``high_hit`` or ``low_hit`` is set, and the clamp
+moves the integrator when it is limited and the bound it takes differs from
+``acc_q``. The comparisons are ``hf_i.high - acc_q - inc_q < 0`` and
+``acc_q + inc_q - hf_i.low < 0``, formed beside the sum in the same stage.
+Nothing else is limited. The coast value, a load, the copy of S and the window
+steps of ``PULL_IN`` go into ``acc_q`` unchanged, and an integral update that a
+lock restart or a return drops is not limited.
+
+``at_edge_q`` is set by a limited update and cleared by an applied update that
+is not limited. A clear, a return and a load clear it, and every other cycle
+keeps it. It is therefore 0 in ``PULL_IN``, and it keeps its value through a
+hold.
+
+Average restart
+~~~~~~~~~~~~~~~
+
+A load and a clamp that moves the integrator set ``avg_restart_q`` for the next
+cycle. There it restarts the slow frequency average exactly as a lock restart
+does (``est_q`` and ``est_prev_q`` take ``acc_q``, which holds the new value),
+but ``acc_q`` follows its rules as in any other cycle. A hold that starts in
+that cycle coasts on ``acc_q``. An exit from ``PULL_IN`` restarts the average
+through the lock restart of the first ``ACQUIRE`` cycle.
+
+Settled entry to TRACK
+----------------------
+
+In ``ACQUIRE`` the loop counts its phase updates in blocks of ``2^n``, with
+``n = max(settle_shift, 2)``, and at the end of each block it compares the
+integrator with its value at the start of the block:
+
+.. code-block:: text
+
+   settled = |acc_q - origin_q| <= settle_thr * 2^17
+
+With ``settle_en`` set, the update that would take the lock counter to 31
+enters ``TRACK`` only when ``settled_q`` is set. Otherwise the counter takes
+30 and waits there, and each further passing error tests again. With
+``settle_en`` clear the test has no effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - register
+     - width
+     - meaning
+   * - ``settle_count_q``
+     - 15
+     - phase updates in the current block
+   * - ``origin_q``
+     - 32, signed
+     - ``acc_q`` at the start of the block
+   * - ``settled_q``
+     - 1
+     - result of the last completed block
+   * - ``mark_q``, ``test_q``
+     - 1, 1
+     - take ``origin_q`` (and the result) in this cycle
+
+The block restarts in every cycle with a clear, and in every cycle without a
+hold in which the state is not ``ACQUIRE`` or a clamp moves the integrator. A
+restart sets ``settle_count_q`` and ``settled_q`` to 0 and ``mark_q`` to 1.
+Otherwise a phase update counts. When ``settle_count_q`` has reached
+``2^n - 1`` or more, that update ends the block: the count becomes 0 and
+``mark_q`` and ``test_q`` are set for the next cycle. ``mark_q`` and
+``test_q`` are 0 after every other cycle. In a cycle with ``mark_q`` set,
+``origin_q`` takes ``acc_q``, and with ``test_q`` also set ``settled_q`` takes
+the comparison of ``acc_q`` with the old ``origin_q``. A restart in that cycle
+clears ``settled_q`` instead.
+
+The first cycle of ``ACQUIRE`` therefore takes its origin from the value with
+which the state was entered (a window step, H or the integrator at the exit
+from ``TRACK``). The test of a block uses ``acc_q`` after the update that
+ended it, and an entry in the cycle after that update still sees the result
+of the block before. The comparison is the sign of two three-input sums,
+``acc_q + ~origin_q - thr`` and ``origin_q + ~acc_q - thr``, which are both
+negative exactly when the change lies within ``thr``. In a hold only a
+``mark_q`` of the previous cycle acts, and the count does not move.
 
 Latency
 -------
@@ -1284,15 +1500,27 @@ lowered ceiling is therefore legal in ``TRACK``. ``TRACK`` is entered only with
 the counter loaded with ``C`` and left only with it at 0. From a counter of ``c``, a run of passing errors in ``ACQUIRE`` enters
 ``TRACK`` on its (31 - ``c``)-th error, and a run of failing errors in
 ``TRACK`` leaves it on its ``ceil(c/2)``-th error, at most 512. Holds between
-the errors of a run do not break it.
+the errors of a run do not break it. With the settle test on, a run that
+reaches 30 unsettled waits there, and it enters ``TRACK`` on its first passing
+error after ``settled_q`` is set.
+
+For head frequency aiding the modules check that no load, copy of S or return
+happens in a hold, that a return ordered in a hold is kept until the hold ends
+and then leaves the loop in ``PULL_IN``, that a load writes ``hf_i.freq`` and
+restarts the average, that an aided update with ``low <= high`` leaves
+``acc_q`` inside the window, that ``at_edge_q`` is 0 in ``PULL_IN``, that
+``TRACK`` is entered only settled when ``settle_en`` is set, that the counter
+waits at 30, and that the settle count does not move in a hold and its result
+changes only in the first cycle of one.
 
 Test plan
 ---------
 
 The unit testbench (``dv/unit/timing``) drives the ports of ``nrc_timing``
-alone, including ``remainder_i`` and ``strobe_i``, and compares ``freq_o``,
-``corr_o``, ``status_o`` and ``phase_error_o`` in every cycle with the bit-true
-timing model. The script ``dv/unit/timing/timing_model.py`` writes the stimulus
+alone, including ``remainder_i``, ``strobe_i`` and ``hf_i``, and compares
+``freq_o``, ``corr_o``, ``status_o``, ``phase_error_o`` and every field of
+``hf_o`` in every cycle with the bit-true timing model. In the tests of the
+first release ``hf_i`` is zero and ``settle_en`` is clear. The script ``dv/unit/timing/timing_model.py`` writes the stimulus
 of each test and runs the model on it. The remainder follows the NCO of the
 model unless a test sets it, and the strobe flag, ``base`` and ``mu`` are
 formed from it as the NCO forms them. Every run starts with a reset from random
@@ -1357,3 +1585,34 @@ reached the cases of its test.
        off the grid, and ``T_grid - 1`` in the others, where none is. The run
        fails unless the model takes at least four residuals on each edge in
        every episode and leaves ``PULL_IN`` in every episode inside the grid
+   * - ``settle``
+     - four episodes of the read-back of ``track`` with ``settle_en`` set,
+       random ``settle_shift`` (0 and 1 included) and ``settle_thr`` of 1 to
+       6 or 255, with a defect hold. The run fails unless the model waits at
+       30 at least once and ends blocks both settled and unsettled
+   * - ``load``
+     - the read-back with H within 0.05 % of the bit rate and a window of
+       0.4 %, a defect hold in ``TRACK``, and a step of 1.2 % beyond the
+       window that the clamp holds at its edge until the loop leaves
+       ``TRACK``. The run fails unless the model loads in ``PULL_IN`` and at
+       the exit, and the clamp limits 20 updates and moves the integrator
+   * - ``clamp``
+     - H 0.25 % off with a window of 0.1 %, which steps towards the bit rate
+       by a quarter of its error 16 times and then opens to 0.4 %, with a
+       defect hold and a random ``settle_en``. The run fails unless the clamp
+       limits 50 updates and moves the integrator 5 times
+   * - ``member``
+     - a one-beam head frequency unit in the stimulus script: shared pull-in
+       with a hold, a provisional H from the beam's own locked window and its
+       load, a return in ``TRACK``, two returns during a defect hold, and a
+       drop of H with a return to shared pull-in. The run fails unless the
+       beam is a member for 200 cycles, is loaded twice and returns three
+       times, once after waiting for the end of a hold
+   * - ``random_aid``
+     - the stimulus of ``random`` with ``hf_i`` from a second random stream:
+       bounds around the model's integrator or anywhere in range (swapped in
+       5 % of the changes), random ``aid``, ``valid`` and ``member``,
+       ``restart`` pulses (more often in holds), and random settle fields.
+       The run fails unless the model loads 5 times, has a member for 100
+       cycles, limits 10 updates, moves the integrator twice, keeps a return
+       through a hold and waits for the settle test
