@@ -117,6 +117,22 @@ Properties
        Holds between the errors of a run do not break it. The frequency
        detector's lock decision, and with it ``fd_grid_thr``, is left free, so
        ``PULL_IN`` may move to ``ACQUIRE`` in any cycle without a hold.
+       With ``hf_i`` free, no load, copy of the shared integrator, window
+       clamp or return acts in a hold, so the properties above hold as
+       stated, and ``at_edge_q`` and the settle count, result and origin
+       stay frozen from the second cycle of a hold. A return ordered in a
+       hold is kept (``return_pending_q``) and takes the state to
+       ``PULL_IN`` with the counter at 0 in the first cycle without a hold.
+       Outside holds a load writes ``hf_i.freq`` and enters ``ACQUIRE``, a
+       member's integrator takes ``hf_i.shared`` (0 outside the pull-in
+       range), an aided update takes the exact clamped value of the unit
+       document and sets ``at_edge_q`` when limited, and ``at_edge_q`` is 0
+       in ``PULL_IN``. With ``settle_en`` set and the last block unsettled,
+       the entry update leaves the counter at 30 in ``ACQUIRE``, so a run of
+       passing errors enters ``TRACK`` on its (31 - ``c``)-th error or, after
+       a wait at 30, on its first error with ``settled_q`` set, and the
+       settle count steps by one per phase update and restarts at the end
+       of each block of 2^n.
    * - ``hold_posteq``
      - ``nrc_posteq``
      - ``coef_o`` does not change after a hold cycle (defect or settle) that is
@@ -247,9 +263,11 @@ Reset is asserted in the first cycle of every proof.
   state of the reference.
 * ``hold_timing`` and ``hold_posteq``: every input is free in every cycle,
   settings included (for ``hold_timing`` also ``ph_exit_thr``,
-  ``ph_exit_shift`` and ``fd_grid_thr``). The ``hold_timing`` wrapper reads
-  the phase detector's error register, the loop state, the counters and the
-  frequency registers of the unit by hierarchical reference.
+  ``ph_exit_shift``, ``fd_grid_thr``, the settle fields and every field of
+  ``hf_i``, including bounds with ``low`` above ``high``). The
+  ``hold_timing`` wrapper reads the phase detector's error register, the
+  integral increment, the loop state, the counters, the settle registers and
+  the frequency registers of the unit by hierarchical reference.
 * ``hold_fe``: samples, mode and flush are free. The loop enables and initial
   codes change only in flush cycles, because a disabled loop shows its initial
   code.
@@ -340,13 +358,18 @@ Verilator checks it in every unit and top-level test with assertions on.
      - ``run_two`` and ``run_three`` in ``nrc_sova_output``
    * - ``hold_timing``
      - ``a_no_corr_in_hold``, ``a_freq_frozen_in_hold``, ``a_coast_loaded``,
-       ``a_window_frozen_in_hold``, ``a_loop_frozen_in_hold``, the counter
-       ranges, ``a_count_rise_capped``, ``a_track_entered_full``,
-       ``a_track_left_at_zero``, ``a_entry_bound`` and ``a_exit_bound`` in
-       ``nrc_timing``. The exact counter step and the defect tail have no
-       concurrent form. The unit testbench checks them through
-       ``status_o.phase_lock`` and ``status_o.coasting`` against the bit-true
-       model.
+       ``a_no_edge_in_pull_in``, ``a_clamped_update`` and ``a_loaded`` in
+       ``nrc_timing``, ``a_window_frozen_in_hold`` in ``nrc_timing_fd``, and
+       ``a_loop_frozen_in_hold``, the counter ranges,
+       ``a_count_rise_capped``, ``a_track_entered_full``,
+       ``a_track_entered_settled``, ``a_wait_below_entry``,
+       ``a_track_left_at_zero``, ``a_no_order_in_hold``, ``a_return_kept``,
+       ``a_return_applied``, ``a_settle_frozen_in_hold``,
+       ``a_settle_result_once``, ``a_entry_bound`` and ``a_exit_bound`` in
+       ``nrc_timing_lock``. The exact counter step, the exact clamped value,
+       the settle count step and the defect tail have no concurrent form.
+       The unit testbench checks them through ``status_o`` and ``hf_o``
+       against the bit-true model.
    * - ``hold_posteq``
      - ``frozen_in_hold`` in ``nrc_posteq``
    * - ``hold_fe``
@@ -622,6 +645,21 @@ the entry to ``TRACK`` with the counter loaded above 31 in 35 steps.
      - ``a_tail`` fails at step 2
    * - exit bound in the wrapper one error shorter for odd ``c``
      - ``a_exit_bound`` fails in the induction step
+   * - window clamp takes ``high`` for an update below ``low``
+     - ``a_clamp`` fails in the induction step
+   * - ordered return not kept past the first cycle of a hold
+     - ``a_return_kept`` fails at step 3
+   * - ordered return applied in a hold
+     - ``a_state_frozen`` and ``a_state_step`` fail at step 3
+   * - settle test ignored at the entry to ``TRACK``
+     - ``a_count_step``, ``a_entry_count``, ``a_entry_run`` and
+       ``a_entry_wait`` fail in the induction step
+   * - shared integrator copied without the pull-in range test
+     - ``a_follow`` fails at step 2
+   * - load not gated by the hold
+     - pass, because the hold comes first in the rules of ``acc_q`` and of
+       the state, so the change only alters ``avg_restart_q``, which no
+       property of the proof covers
 
 Every canceller property was shown to fail on a copy outside the project
 with one change to the wrapper (the unit body was not changed). The change

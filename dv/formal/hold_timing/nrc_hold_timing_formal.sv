@@ -1,4 +1,4 @@
-// Every input of the timing loop is free in every cycle, settings included.
+// Every input of the timing loop is free in every cycle, settings and hf_i included.
 module nrc_hold_timing_formal
   import nrc_pkg::*;
   import nrc_timing_pkg::*;
@@ -10,7 +10,8 @@ module nrc_hold_timing_formal
     input hold_t                   hold_i,
     input peq_lanes_t              lanes_i,
     input logic        [NCO_W-1:0] remainder_i,
-    input nco_strobe_t             strobe_i
+    input nco_strobe_t             strobe_i,
+    input hf_aid_t                 hf_i
 );
 
   localparam int unsigned TAIL_W = 7;
@@ -25,6 +26,7 @@ module nrc_hold_timing_formal
   logic signed [NCO_W-1:0] corr;
   timing_status_t status;
   phase_error_t phase_error;
+  hf_beam_t hf;
 
   nrc_timing dut (
       .clk_i        (clk_i),
@@ -35,8 +37,8 @@ module nrc_hold_timing_formal
       .lanes_i      (lanes_i),
       .remainder_i  (remainder_i),
       .strobe_i     (strobe_i),
-      .hf_i         ('0),
-      .hf_o         (),
+      .hf_i         (hf_i),
+      .hf_o         (hf),
       .freq_o       (freq),
       .corr_o       (corr),
       .status_o     (status),
@@ -69,6 +71,19 @@ module nrc_hold_timing_formal
     else if (tail_q != '0) tail_q <= tail_q - 1'b1;
   end
 
+  // return ordered by the head frequency unit, kept through a hold
+  logic pending_q;
+  logic go_back;
+  logic aided;
+
+  assign go_back = !clear && !loop_hold && (hf_i.restart || pending_q);
+  assign aided   = hf_i.aid && hf_i.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pending_q <= 1'b0;
+    else pending_q <= !clear && loop_hold && (hf_i.restart || pending_q);
+  end
+
   // error tests of the first loop-filter stage
   logic signed [THR_W-1:0] error, entry_thr, exit_thr;
   logic error_valid_q, entry_pass_q, exit_pass_q;
@@ -94,13 +109,15 @@ module nrc_hold_timing_formal
   logic [COUNT_W-1:0] count;
   logic [3:0] exit_shift;
   logic [COUNT_W-1:0] ceiling, top;
-  logic update, pass;
+  logic update, pass, track_exit, load, follow, settled;
   logic [COUNT_W-1:0] next_count;
   loop_state_e next_state;
   logic pull_in_free;
 
-  assign state = dut.u_lock.state_q;
-  assign count = COUNT_W'(dut.u_lock.lock_count_q);
+  assign settled = dut.u_lock.settled_q || !cfg_i.settle_en;
+
+  assign state   = dut.u_lock.state_q;
+  assign count   = COUNT_W'(dut.u_lock.lock_count_q);
 
   always_comb begin
     exit_shift = cfg_i.ph_exit_shift;
@@ -110,22 +127,29 @@ module nrc_hold_timing_formal
     top = state == LOOP_TRACK ? ceiling : COUNT_W'(ENTRY_TOP);
     update = error_valid_q && state != LOOP_PULL_IN && !loop_hold && !clear;
     pass = state == LOOP_TRACK ? exit_pass_q : entry_pass_q;
+    track_exit = update && state == LOOP_TRACK && !pass && count <= COUNT_W'(2);
+    load = aided && !clear && !loop_hold && !go_back && (state == LOOP_PULL_IN || track_exit);
+    follow = hf_i.member && state == LOOP_PULL_IN && !clear && !loop_hold && !go_back && !load;
     next_count = count;
     next_state = state;
     pull_in_free = 1'b0;
-    if (clear) begin
+    if (clear || go_back) begin
       next_count = '0;
       next_state = LOOP_PULL_IN;
     end else if (update) begin
       if (pass) next_count = count + 1'b1 > top ? top : count + 1'b1;
       else next_count = count < COUNT_W'(2) ? '0 : count - COUNT_W'(2);
       if (state == LOOP_ACQUIRE && next_count == COUNT_W'(ENTRY_TOP)) begin
-        next_count = ceiling;
-        next_state = LOOP_TRACK;
+        if (settled) begin
+          next_count = ceiling;
+          next_state = LOOP_TRACK;
+        end else begin
+          next_count = COUNT_W'(ENTRY_TOP - 1);
+        end
       end
       if (state == LOOP_TRACK && next_count == '0) next_state = LOOP_ACQUIRE;
     end else if (state == LOOP_PULL_IN && !loop_hold) begin
-      if (!cfg_i.fd_en) next_state = LOOP_ACQUIRE;
+      if (load || !cfg_i.fd_en) next_state = LOOP_ACQUIRE;
       else pull_in_free = 1'b1;
     end
   end
@@ -150,8 +174,9 @@ module nrc_hold_timing_formal
   end
 
   // runs of passing errors in ACQUIRE and failing errors in TRACK, with the counter at their start
-  logic [4:0] pass_run_q;
+  logic [5:0] pass_run_q;
   logic [COUNT_W-1:0] pass_start_q;
+  logic wait_run_q;
   logic [LOCK_COUNT_W-1:0] fail_run_q;
   logic [COUNT_W-1:0] fail_start_q;
 
@@ -159,14 +184,18 @@ module nrc_hold_timing_formal
     if (!rst_ni) begin
       pass_run_q   <= '0;
       pass_start_q <= '0;
+      wait_run_q   <= 1'b0;
       fail_run_q   <= '0;
       fail_start_q <= '0;
     end else begin
       if (next_state != LOOP_ACQUIRE || state != LOOP_ACQUIRE || (update && !pass)) begin
         pass_run_q <= '0;
+        wait_run_q <= 1'b0;
       end else if (update) begin
         if (pass_run_q == '0) pass_start_q <= count;
-        pass_run_q <= pass_run_q + 1'b1;
+        if (pass_run_q != '1) pass_run_q <= pass_run_q + 1'b1;
+        if (count == COUNT_W'(ENTRY_TOP - 1) && !settled) wait_run_q <= 1'b1;
+        else if (pass_run_q == '0) wait_run_q <= 1'b0;
       end
       if (next_state != LOOP_TRACK || state != LOOP_TRACK || (update && pass)) begin
         fail_run_q <= '0;
@@ -186,7 +215,8 @@ module nrc_hold_timing_formal
   assign restart = (state != LOOP_PULL_IN && state_q == LOOP_PULL_IN) ||
       (state == LOOP_TRACK && state_q != LOOP_TRACK);
   assign coast_start = loop_hold && !loop_hold_q && !clear && state != LOOP_PULL_IN;
-  assign coast = restart ? dut.acc_q : dut.u_avg.age_q == EST_SETTLED ? dut.u_avg.est_q : dut.u_avg.est_prev_q;
+  assign coast = restart || dut.avg_restart_q ? dut.acc_q :
+      dut.u_avg.age_q == EST_SETTLED ? dut.u_avg.est_q : dut.u_avg.est_prev_q;
 
   logic [COUNT_W-1:0] count_q;
   logic signed [ACC_W-1:0] acc_q;
@@ -227,6 +257,78 @@ module nrc_hold_timing_formal
     fd_streak_q <= dut.u_fd.fd_streak_q;
   end
 
+  // the integrator step of a load, a member and an aided update, from the state of the design
+  localparam int unsigned SUM_W = ACC_W + ACC_FRAC + 6;
+  localparam logic signed [SUM_W-1:0] PULL_IN_TOP = SUM_W'(PULL_IN_RANGE) <<< ACC_FRAC;
+  localparam logic signed [SUM_W-1:0] ACC_TOP = (SUM_W'(1) <<< (ACC_W - 1)) - 1;
+
+  logic signed [SUM_W-1:0] sum, shared;
+  logic high_hit, low_hit, applied, moved;
+  logic signed [ACC_W-1:0] clamped;
+
+  assign sum = SUM_W'(dut.acc_q) + SUM_W'(dut.lf_inc_q);
+  assign shared = SUM_W'(hf_i.shared);
+  assign high_hit = aided && sum > SUM_W'(hf_i.high);
+  assign low_hit = aided && !high_hit && sum < SUM_W'(hf_i.low);
+  assign applied = update && !go_back && !restart && !load;
+  assign moved = applied && ((high_hit && dut.acc_q != hf_i.high) ||
+      (low_hit && dut.acc_q != hf_i.low));
+
+  always_comb begin
+    if (high_hit) clamped = hf_i.high;
+    else if (low_hit) clamped = hf_i.low;
+    else if (sum > ACC_TOP) clamped = ACC_W'(ACC_TOP);
+    else if (sum < -ACC_TOP - 1) clamped = ACC_W'(-ACC_TOP - 1);
+    else clamped = ACC_W'(sum);
+  end
+
+  // settle block
+  logic [3:0] settle_shift;
+  logic [14:0] settle_mask;
+  logic settle_restart;
+  logic [14:0] settle_next;
+
+  always_comb begin
+    settle_shift = cfg_i.settle_shift < 4'd2 ? 4'd2 : cfg_i.settle_shift;
+    settle_mask = 15'((16'd1 << settle_shift) - 1'b1);
+    settle_restart = clear || (!loop_hold && (state != LOOP_ACQUIRE || moved));
+    settle_next = dut.u_lock.settle_count_q;
+    if (settle_restart) settle_next = '0;
+    else if (update)
+      settle_next = dut.u_lock.settle_count_q >= settle_mask ? '0 :
+        dut.u_lock.settle_count_q + 1'b1;
+  end
+
+  logic load_q, follow_q, applied_q, edge_q;
+  logic signed [ACC_W-1:0] load_value_q, follow_value_q, clamped_q;
+  logic [14:0] settle_next_q, settle_count_q;
+  logic settled_q, at_edge_q;
+  logic signed [ACC_W-1:0] settle_origin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q    <= 1'b0;
+      follow_q  <= 1'b0;
+      applied_q <= 1'b0;
+    end else begin
+      load_q    <= load;
+      follow_q  <= follow;
+      applied_q <= applied;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    load_value_q <= hf_i.freq;
+    follow_value_q <= shared <= PULL_IN_TOP && shared >= -PULL_IN_TOP ? hf_i.shared : '0;
+    clamped_q <= clamped;
+    edge_q <= high_hit || low_hit;
+    settle_next_q <= settle_next;
+    settle_count_q <= dut.u_lock.settle_count_q;
+    settled_q <= dut.u_lock.settled_q;
+    settle_origin_q <= dut.u_lock.settle_origin_q;
+    at_edge_q <= dut.at_edge_q;
+  end
+
   logic check;
 
   assign check = started_q && rst_ni && checked_q;
@@ -245,6 +347,19 @@ module nrc_hold_timing_formal
           dut.u_fd.fd_used_q == fd_used_q && dut.u_fd.fd_off_q == fd_off_q &&
           dut.u_fd.fd_streak_q == fd_streak_q));
       a_no_phase_step : assert (!loop_hold_q || corr == '0);
+      a_settle_frozen :
+      assert (!frozen_q || (dut.u_lock.settle_count_q == settle_count_q &&
+          dut.u_lock.settled_q == settled_q && dut.u_lock.settle_origin_q == settle_origin_q));
+      a_edge_frozen : assert (!held_q || dut.at_edge_q == at_edge_q);
+      a_return_kept : assert (dut.u_lock.return_pending_q == pending_q);
+      a_held_out : assert (!hf.pull_in || !loop_hold);
+
+      // load, shared pull-in and window clamp outside holds
+      a_load : assert (!load_q || (dut.acc_q == load_value_q && state == LOOP_ACQUIRE));
+      a_follow : assert (!follow_q || dut.acc_q == follow_value_q);
+      a_clamp : assert (!applied_q || dut.acc_q == clamped_q);
+      a_edge : assert (!applied_q || dut.at_edge_q == edge_q);
+      a_no_edge_in_pull_in : assert (state != LOOP_PULL_IN || !dut.at_edge_q);
 
       // lock counter and state
       a_count_step : assert (count == next_count_q);
@@ -259,9 +374,15 @@ module nrc_hold_timing_formal
 
       // progress from any counter value
       a_entry_run : assert (state == LOOP_ACQUIRE || pass_run_q == '0);
-      a_entry_count : assert (pass_run_q == '0 || count == pass_start_q + COUNT_W'(pass_run_q));
+      a_entry_count :
+      assert (pass_run_q == '0 || count == (pass_start_q + COUNT_W'(pass_run_q) <
+          COUNT_W'(ENTRY_TOP) ? pass_start_q + COUNT_W'(pass_run_q) : COUNT_W'(ENTRY_TOP - 1)));
       a_entry_bound :
-      assert (pass_run_q == '0 || pass_start_q + COUNT_W'(pass_run_q) < COUNT_W'(ENTRY_TOP));
+      assert (pass_run_q == '0 || pass_start_q + COUNT_W'(pass_run_q) < COUNT_W'(ENTRY_TOP) ||
+          wait_run_q);
+      a_settle_step : assert (dut.u_lock.settle_count_q == settle_next_q);
+      a_entry_start : assert (pass_run_q == '0 || pass_start_q < COUNT_W'(ENTRY_TOP));
+      a_entry_wait : assert (!wait_run_q || count == COUNT_W'(ENTRY_TOP - 1));
       a_exit_run : assert (state == LOOP_TRACK || fail_run_q == '0);
       a_exit_count :
       assert (fail_run_q == '0 || count == fail_start_q - (COUNT_W'(fail_run_q) <<< 1));
