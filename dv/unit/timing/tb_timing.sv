@@ -265,11 +265,9 @@ module tb_timing;
       else if (e_error_valid != 0 && phase_error.error !== 12'(e_error))
         mismatch(n, "phase_error_o.error", longint'($signed(phase_error.error)), e_error);
 
-      if (hf_beam.pull_in !== e_pull_in[0])
-        mismatch(n, "hf_o.pull_in", hf_beam.pull_in, e_pull_in);
+      if (hf_beam.pull_in !== e_pull_in[0]) mismatch(n, "hf_o.pull_in", hf_beam.pull_in, e_pull_in);
       if (hf_beam.held !== e_held[0]) mismatch(n, "hf_o.held", hf_beam.held, e_held);
-      if (hf_beam.at_edge !== e_at_edge[0])
-        mismatch(n, "hf_o.at_edge", hf_beam.at_edge, e_at_edge);
+      if (hf_beam.at_edge !== e_at_edge[0]) mismatch(n, "hf_o.at_edge", hf_beam.at_edge, e_at_edge);
       if (hf_beam.state !== loop_state_e'(e_state))
         mismatch(n, "hf_o.state", longint'(hf_beam.state), e_state);
       if (hf_beam.result !== e_result[0]) mismatch(n, "hf_o.result", hf_beam.result, e_result);
