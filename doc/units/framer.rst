@@ -438,8 +438,16 @@ mark.
      - a mark accepted in ``SYNC_LOST``
    * - ``slip``
      - a mark accepted in the window with ``d`` not 0
+   * - ``window_mark``
+     - a mark accepted in the window with ``d`` = 0 (with ``sync_found``)
+   * - ``miss_counted``
+     - a miss that is not excused (with ``sync_missed``)
    * - ``dropped_bits``
      - ``d`` (1 to 7) at a late slip, 0 otherwise
+
+``window_mark`` is never set for the first mark after ``SYNC_SEARCH`` or for
+a realignment, and ``miss_counted`` is never set for an excused miss. The head
+frequency unit of ``nrc_rdc4`` counts confirmations on these two pulses.
 
 Latency
 -------

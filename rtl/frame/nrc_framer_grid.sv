@@ -168,6 +168,8 @@ module nrc_framer_grid
             if (!accept_low[3]) begin
               status_d.dropped_bits = {1'b0, accept_low};
             end
+          end else begin
+            status_d.window_mark = 1'b1;
           end
         end else if (window_end) begin
           tag_flywheel = 1'b1;
@@ -175,6 +177,7 @@ module nrc_framer_grid
           pos_d = window_high_i - frame_bits_i + 1'b1;
           status_d.sync_missed = 1'b1;
           if (!excused) begin
+            status_d.miss_counted = 1'b1;
             misses_d = misses_q + 1'b1;
             if (misses_q + 1'b1 >= loss_limit_i) begin
               tag.unsync = 1'b1;
@@ -253,6 +256,8 @@ module nrc_framer_grid
       status_q.sync_lost <= 1'b0;
       status_q.realign <= 1'b0;
       status_q.slip <= 1'b0;
+      status_q.window_mark <= 1'b0;
+      status_q.miss_counted <= 1'b0;
       status_q.dropped_bits <= '0;
     end
   end
@@ -272,6 +277,11 @@ module nrc_framer_grid
   `NRC_ASSERT(a_tag_in_line, step_i && tag_sync |-> 32'(tag_index) <= FRAME_DELAY_BITS - 2, clk_i,
               rst_ni)
   `NRC_ASSERT(a_hunt_state, hunt_q |-> hunting, clk_i, rst_ni)
+
+  `NRC_ASSERT(a_window_mark_found,
+              status_q.window_mark |-> status_q.sync_found && !status_q.slip && !status_q.realign,
+              clk_i, rst_ni)
+  `NRC_ASSERT(a_counted_miss, status_q.miss_counted |-> status_q.sync_missed, clk_i, rst_ni)
 
   `NRC_COVER(c_early_slip, step_i && status_d.slip && accept_low[3], clk_i, rst_ni)
   `NRC_COVER(c_late_slip, step_i && status_d.dropped_bits != '0, clk_i, rst_ni)
