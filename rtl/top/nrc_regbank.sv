@@ -6,6 +6,7 @@ module nrc_regbank
 #(
     parameter int unsigned NUM_BEAMS = 1,
     parameter bit XTC_EN = 1'b0,
+    parameter bit HF_EN = 1'b0,
     parameter int unsigned DETECT_LATENCY_VALUE = nrc_reg_pkg::DETECT_LATENCY,
     parameter int unsigned FRAMER_DELAY_VALUE = nrc_reg_pkg::FRAMER_DELAY
 ) (
@@ -32,6 +33,7 @@ module nrc_regbank
     output target_cfg_t                 target_cfg_o,
     output sova_cfg_t                   sova_cfg_o,
     output frame_cfg_t                  frame_cfg_o,
+    output hf_cfg_t                     hf_cfg_o,
 
     // per beam
     output fe_beam_cfg_t    [NUM_BEAMS-1:0] fe_beam_cfg_o,
@@ -55,6 +57,8 @@ module nrc_regbank
     // shared units
     output nrc_shared_pkg::shared_settings_t shared_o,
     input  nrc_shared_pkg::shared_status_t   shared_i,
+    input  hf_status_t                       hf_status_i,
+    input  logic                             hf_set_i,
 
     output logic irq_o
 );
@@ -91,6 +95,8 @@ module nrc_regbank
   logic [REG_W-1:0] tim_gain_q;
   logic [REG_W-1:0] tim_lock_q;
   logic [REG_W-1:0] tim_track_q;
+  logic [REG_W-1:0] tim_settle_q;
+  logic [REG_W-1:0] hf_ctrl_q;
   logic [REG_W-1:0] peq_cfg_q;
   logic [REG_W-1:0] target_q;
   logic [REG_W-1:0] lms_q;
@@ -104,6 +110,9 @@ module nrc_regbank
   logic [NUM_BEAMS-1:0] beam_irq;
   logic [REG_W-1:0] build_value;
   logic [REG_W-1:0] irq_status_value;
+  logic [REG_W-1:0] hf_status_value;
+  logic [REG_W-1:0] hf_freq_value;
+  logic [REG_W-1:0] hf_shared_value;
 
   always_comb begin
     build_value = '0;
@@ -114,6 +123,16 @@ module nrc_regbank
         BUILD_FRAMER_DELAY_W'(FRAMER_DELAY_VALUE);
     irq_status_value = '0;
     irq_status_value[IRQ_STATUS_BEAM_LSB+:NUM_BEAMS] = beam_irq;
+    hf_status_value = '0;
+    hf_status_value[HF_STATUS_VALID_LSB] = hf_status_i.valid;
+    hf_status_value[HF_STATUS_CONFIRMED_LSB] = hf_status_i.confirmed;
+    hf_status_value[HF_STATUS_CONFIRMED_SET_LSB+:NUM_BEAMS] = hf_status_i.confirmed_set[NUM_BEAMS-1:0];
+    hf_status_value[HF_STATUS_SHARED_SET_LSB+:NUM_BEAMS] = hf_status_i.shared_set[NUM_BEAMS-1:0];
+    hf_status_value[HF_STATUS_ALONE_SET_LSB+:NUM_BEAMS] = hf_status_i.alone_set[NUM_BEAMS-1:0];
+    hf_freq_value = '0;
+    hf_freq_value[FREQ_FIELD_LSB+:FREQ_FIELD_W] = hf_status_i.freq;
+    hf_shared_value = '0;
+    hf_shared_value[FREQ_FIELD_LSB+:FREQ_FIELD_W] = hf_status_i.shared_freq;
   end
 
   // global read mux
@@ -162,10 +181,30 @@ module nrc_regbank
         ADDR_TIM_GAIN: global_value = tim_gain_q;
         ADDR_TIM_LOCK: global_value = tim_lock_q;
         ADDR_TIM_TRACK: global_value = tim_track_q;
+        ADDR_TIM_SETTLE: global_value = tim_settle_q;
         ADDR_PEQ_CFG: global_value = peq_cfg_q;
         ADDR_TARGET: global_value = target_q;
         ADDR_LMS: global_value = lms_q;
         ADDR_SOVA: global_value = sova_q;
+        ADDR_HF_CTRL: begin
+          global_value  = hf_ctrl_q;
+          global_mapped = HF_EN;
+        end
+        ADDR_HF_STATUS: begin
+          global_value = hf_status_value;
+          global_mapped = HF_EN;
+          global_read_only = 1'b1;
+        end
+        ADDR_HF_FREQ: begin
+          global_value = hf_freq_value;
+          global_mapped = HF_EN;
+          global_read_only = 1'b1;
+        end
+        ADDR_HF_SHARED: begin
+          global_value = hf_shared_value;
+          global_mapped = HF_EN;
+          global_read_only = 1'b1;
+        end
         ADDR_SYNC_PATTERN: global_value = sync_pattern_q;
         ADDR_SYNC_MASK: global_value = sync_mask_q;
         ADDR_FRAME_CTRL: global_value = frame_ctrl_q;
@@ -201,10 +240,10 @@ module nrc_regbank
       .shared_i(shared_i)
   );
 
-  // registers holding fields that the running sequencer owns
+  // registers holding fields that the running sequencer owns, HF_CTRL because it sets aiding
   assign global_owned = (word == ADDR_CTRL[WINDOW_OFFSET_W-1:2]) ||
       (word == ADDR_FE_CTRL[WINDOW_OFFSET_W-1:2]) || (word == ADDR_TIM_CTRL[WINDOW_OFFSET_W-1:2]) ||
-      (word == ADDR_LMS[WINDOW_OFFSET_W-1:2]);
+      (word == ADDR_LMS[WINDOW_OFFSET_W-1:2]) || (word == ADDR_HF_CTRL[WINDOW_OFFSET_W-1:2]);
 
   // no-signal levels, detector and framer settings, refused while a beam runs
   logic held_setting;
@@ -242,6 +281,7 @@ module nrc_regbank
       tim_gain_q <= TIM_GAIN_RESET;
       tim_lock_q <= TIM_LOCK_RESET;
       tim_track_q <= TIM_TRACK_RESET;
+      tim_settle_q <= TIM_SETTLE_RESET;
       peq_cfg_q <= PEQ_CFG_RESET;
       target_q <= TARGET_RESET;
       lms_q <= LMS_RESET;
@@ -271,6 +311,7 @@ module nrc_regbank
         ADDR_TIM_GAIN: tim_gain_q <= written(tim_gain_q, TIM_GAIN_MASK);
         ADDR_TIM_LOCK: tim_lock_q <= written(tim_lock_q, TIM_LOCK_MASK);
         ADDR_TIM_TRACK: tim_track_q <= written(tim_track_q, TIM_TRACK_MASK);
+        ADDR_TIM_SETTLE: tim_settle_q <= written(tim_settle_q, TIM_SETTLE_MASK);
         ADDR_PEQ_CFG: peq_cfg_q <= written(peq_cfg_q, PEQ_CFG_MASK);
         ADDR_TARGET: target_q <= written(target_q, TARGET_MASK);
         ADDR_LMS: lms_q <= written(lms_q, LMS_MASK);
@@ -283,6 +324,36 @@ module nrc_regbank
       endcase
     end
   end
+
+  // head frequency control of nrc_rdc4
+  logic hf_ctrl_write;
+
+  assign hf_ctrl_write = global_write && (word == ADDR_HF_CTRL[WINDOW_OFFSET_W-1:2]);
+
+  if (HF_EN) begin : g_hf
+    // the set comes in the cycle a calibration run starts, and no write of HF_CTRL can meet it
+    // because the write that started the run is still being answered
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hf_ctrl_q <= HF_CTRL_RESET;
+      end else if (hf_set_i) begin
+        hf_ctrl_q[HF_CTRL_AID_EN_LSB] <= 1'b1;
+      end else if (hf_ctrl_write) begin
+        hf_ctrl_q <= written(hf_ctrl_q, HF_CTRL_MASK);
+      end
+    end
+  end else begin : g_no_hf
+    assign hf_ctrl_q = '0;
+
+    logic unused_hf;
+    assign unused_hf = ^{hf_set_i, hf_status_i, hf_ctrl_write};
+  end
+
+  assign hf_cfg_o.aid_en = hf_ctrl_q[HF_CTRL_AID_EN_LSB];
+  assign hf_cfg_o.step_shift = hf_ctrl_q[HF_CTRL_STEP_SHIFT_LSB+:HF_CTRL_STEP_SHIFT_W];
+  assign hf_cfg_o.confirm_frames = hf_ctrl_q[HF_CTRL_CONFIRM_FRAMES_LSB+:HF_CTRL_CONFIRM_FRAMES_W];
+  assign hf_cfg_o.window = hf_ctrl_q[HF_CTRL_WINDOW_LSB+:HF_CTRL_WINDOW_W];
+  assign hf_cfg_o.aided_limit = hf_ctrl_q[HF_CTRL_AIDED_LIMIT_LSB+:HF_CTRL_AIDED_LIMIT_W];
 
   // beam windows
   logic [NUM_BEAMS-1:0][REG_W-1:0] beam_rdata;
@@ -449,6 +520,9 @@ module nrc_regbank
   assign timing_cfg_o.fd_grid_thr = tim_track_q[TIM_TRACK_FD_GRID_THR_LSB+:TIM_TRACK_FD_GRID_THR_W];
   assign timing_cfg_o.reacq_level = tim_track_q[TIM_TRACK_REACQ_LEVEL_LSB+:TIM_TRACK_REACQ_LEVEL_W];
   assign timing_cfg_o.reacq_confirm = tim_track_q[TIM_TRACK_REACQ_CONFIRM_LSB];
+  assign timing_cfg_o.settle_en = tim_settle_q[TIM_SETTLE_EN_LSB];
+  assign timing_cfg_o.settle_shift = tim_settle_q[TIM_SETTLE_SHIFT_LSB+:TIM_SETTLE_SHIFT_W];
+  assign timing_cfg_o.settle_thr = tim_settle_q[TIM_SETTLE_THR_LSB+:TIM_SETTLE_THR_W];
 
   assign lms_cfg_o.lms_en = lms_q[LMS_EN_LSB];
   assign lms_cfg_o.mu_shift = lms_q[LMS_MU_SHIFT_LSB+:LMS_MU_SHIFT_W];
@@ -482,6 +556,7 @@ module nrc_regbank
   `NRC_ASSERT(a_held_while_running,
               beams_running |=> $stable({fe_quiet_q, target_q, sova_q, sync_pattern_q, sync_mask_q,
                                          frame_ctrl_q, frame_len_q}), clk_i, rst_ni)
+  `NRC_ASSERT(a_hf_ctrl_held, cal_busy && !hf_set_i |=> $stable(hf_ctrl_q), clk_i, rst_ni)
   `NRC_ASSERT(a_one_window, $onehot0({global_hit, beam_hit}), clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_access_known, access_i, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_payload_known, access_i ? {write_i, addr_i} : '0, clk_i, rst_ni)

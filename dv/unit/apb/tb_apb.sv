@@ -199,6 +199,7 @@ module tb_apb;
       .target_cfg_o     (target_cfg),
       .sova_cfg_o       (sova_cfg),
       .frame_cfg_o      (frame_cfg),
+      .hf_cfg_o         (),
       .fe_beam_cfg_o    (fe_beam_cfg),
       .peq_coef_write_o (peq_coef_write),
       .peq_swap_o       (peq_swap),
@@ -217,6 +218,8 @@ module tb_apb;
       .xtc_status_i     ('0),
       .shared_o         (shared_settings),
       .shared_i         (shared_status),
+      .hf_status_i      ('0),
+      .hf_set_i         (1'b0),
       .irq_o            (core_irq)
   );
 
@@ -286,6 +289,10 @@ module tb_apb;
       12'h050: begin
         writable = field(0, 6) | field(16, 10);
         reset_value = 24 | (128 << 16);
+      end
+      12'h054: begin
+        writable = field(0, 1) | field(4, 4) | field(8, 8);
+        reset_value = (6 << 4) | (32 << 8);
       end
       12'h060: begin
         writable = field(0, 4) | field(4, 4) | field(8, 4) | field(16, 1) | field(17, 1);

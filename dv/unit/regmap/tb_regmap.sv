@@ -69,9 +69,14 @@ module tb_regmap;
     expect_value("NRC_TIM_LOCK_ADDR", ADDR_TIM_LOCK);
     expect_value("NRC_TIM_TRACK_ADDR", ADDR_TIM_TRACK);
     expect_value("NRC_PEQ_CFG_ADDR", ADDR_PEQ_CFG);
+    expect_value("NRC_TIM_SETTLE_ADDR", ADDR_TIM_SETTLE);
     expect_value("NRC_TARGET_ADDR", ADDR_TARGET);
     expect_value("NRC_LMS_ADDR", ADDR_LMS);
     expect_value("NRC_SOVA_ADDR", ADDR_SOVA);
+    expect_value("NRC_HF_CTRL_ADDR", ADDR_HF_CTRL);
+    expect_value("NRC_HF_STATUS_ADDR", ADDR_HF_STATUS);
+    expect_value("NRC_HF_FREQ_ADDR", ADDR_HF_FREQ);
+    expect_value("NRC_HF_SHARED_ADDR", ADDR_HF_SHARED);
     expect_value("NRC_POSTEQ_INIT_ADDR(10)", ADDR_POSTEQ_INIT + 40);
     expect_value("NRC_POSTEQ_INIT_COUNT", POSTEQ_INIT_REGS);
     expect_value("NRC_SYNC_PATTERN_ADDR", ADDR_SYNC_PATTERN);
@@ -246,6 +251,24 @@ module tb_regmap;
     expect_field("NRC_TIM_TRACK_REACQ_CONFIRM", TIM_TRACK_REACQ_CONFIRM_LSB, 1);
     expect_value("NRC_TIM_TRACK_RESET", TIM_TRACK_RESET);
 
+    expect_field("NRC_TIM_SETTLE_EN", TIM_SETTLE_EN_LSB, 1);
+    expect_field("NRC_TIM_SETTLE_SHIFT", TIM_SETTLE_SHIFT_LSB, TIM_SETTLE_SHIFT_W);
+    expect_field("NRC_TIM_SETTLE_THR", TIM_SETTLE_THR_LSB, TIM_SETTLE_THR_W);
+    expect_value("NRC_TIM_SETTLE_RESET", TIM_SETTLE_RESET);
+
+    expect_field("NRC_HF_CTRL_AID_EN", HF_CTRL_AID_EN_LSB, 1);
+    expect_field("NRC_HF_CTRL_STEP_SHIFT", HF_CTRL_STEP_SHIFT_LSB, HF_CTRL_STEP_SHIFT_W);
+    expect_field("NRC_HF_CTRL_CONFIRM_FRAMES", HF_CTRL_CONFIRM_FRAMES_LSB,
+                 HF_CTRL_CONFIRM_FRAMES_W);
+    expect_field("NRC_HF_CTRL_WINDOW", HF_CTRL_WINDOW_LSB, HF_CTRL_WINDOW_W);
+    expect_field("NRC_HF_CTRL_AIDED_LIMIT", HF_CTRL_AIDED_LIMIT_LSB, HF_CTRL_AIDED_LIMIT_W);
+    expect_value("NRC_HF_CTRL_RESET", HF_CTRL_RESET);
+    expect_field("NRC_HF_STATUS_VALID", HF_STATUS_VALID_LSB, 1);
+    expect_field("NRC_HF_STATUS_CONFIRMED", HF_STATUS_CONFIRMED_LSB, 1);
+    expect_field("NRC_HF_STATUS_CONFIRMED_SET", HF_STATUS_CONFIRMED_SET_LSB, HF_STATUS_SET_W);
+    expect_field("NRC_HF_STATUS_SHARED_SET", HF_STATUS_SHARED_SET_LSB, HF_STATUS_SET_W);
+    expect_field("NRC_HF_STATUS_ALONE_SET", HF_STATUS_ALONE_SET_LSB, HF_STATUS_SET_W);
+
     expect_field("NRC_PEQ_CFG_AFE_LATENCY", PEQ_CFG_AFE_LATENCY_LSB, PEQ_CFG_AFE_LATENCY_W);
     expect_field("NRC_PEQ_CFG_SETTLE_SPAN", PEQ_CFG_SETTLE_SPAN_LSB, PEQ_CFG_SETTLE_SPAN_W);
     expect_value("NRC_PEQ_CFG_RESET", PEQ_CFG_RESET);
@@ -383,12 +406,16 @@ module tb_regmap;
   posteq_coef_t                     [NUM_BEAMS-1:0][POSTEQ_TAPS-1:0] posteq_coef;
   xtc_cfg_t                         [NUM_BEAMS-1:0]                  xtc_cfg;
   xtc_tap_write_t                   [NUM_BEAMS-1:0]                  xtc_tap_write;
+  hf_cfg_t                                                           hf_cfg;
+  hf_status_t                                                        hf_status;
+  logic                                                              hf_set;
   logic                                                              irq;
   nrc_shared_pkg::shared_settings_t                                  shared_settings;
   nrc_shared_pkg::shared_status_t                                    shared_status;
 
   nrc_regbank #(
-      .NUM_BEAMS(NUM_BEAMS)
+      .NUM_BEAMS(NUM_BEAMS),
+      .HF_EN    (1'b1)
   ) u_regbank (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -409,6 +436,7 @@ module tb_regmap;
       .target_cfg_o     (target_cfg),
       .sova_cfg_o       (sova_cfg),
       .frame_cfg_o      (frame_cfg),
+      .hf_cfg_o         (hf_cfg),
       .fe_beam_cfg_o    (fe_beam_cfg),
       .peq_coef_write_o (peq_coef_write),
       .peq_swap_o       (peq_swap),
@@ -427,6 +455,8 @@ module tb_regmap;
       .xtc_status_i     ('0),
       .shared_o         (shared_settings),
       .shared_i         (shared_status),
+      .hf_status_i      (hf_status),
+      .hf_set_i         (hf_set),
       .irq_o            (irq)
   );
 
@@ -473,6 +503,8 @@ module tb_regmap;
         '{"NRC_TIM_GAIN_ADDR", "NRC_TIM_GAIN_RESET"},
         '{"NRC_TIM_LOCK_ADDR", "NRC_TIM_LOCK_RESET"},
         '{"NRC_TIM_TRACK_ADDR", "NRC_TIM_TRACK_RESET"},
+        '{"NRC_TIM_SETTLE_ADDR", "NRC_TIM_SETTLE_RESET"},
+        '{"NRC_HF_CTRL_ADDR", "NRC_HF_CTRL_RESET"},
         '{"NRC_PEQ_CFG_ADDR", "NRC_PEQ_CFG_RESET"},
         '{"NRC_TARGET_ADDR", "NRC_TARGET_RESET"},
         '{"NRC_LMS_ADDR", "NRC_LMS_RESET"},
@@ -575,6 +607,14 @@ module tb_regmap;
       "NRC_TIM_TRACK_FD_GRID_THR": return timing_cfg.fd_grid_thr;
       "NRC_TIM_TRACK_REACQ_LEVEL": return timing_cfg.reacq_level;
       "NRC_TIM_TRACK_REACQ_CONFIRM": return timing_cfg.reacq_confirm;
+      "NRC_TIM_SETTLE_EN": return timing_cfg.settle_en;
+      "NRC_TIM_SETTLE_SHIFT": return timing_cfg.settle_shift;
+      "NRC_TIM_SETTLE_THR": return timing_cfg.settle_thr;
+      "NRC_HF_CTRL_AID_EN": return hf_cfg.aid_en;
+      "NRC_HF_CTRL_STEP_SHIFT": return hf_cfg.step_shift;
+      "NRC_HF_CTRL_CONFIRM_FRAMES": return hf_cfg.confirm_frames;
+      "NRC_HF_CTRL_WINDOW": return hf_cfg.window;
+      "NRC_HF_CTRL_AIDED_LIMIT": return hf_cfg.aided_limit;
       "NRC_PEQ_CFG_AFE_LATENCY": return peq_cfg.afe_latency;
       "NRC_PEQ_CFG_SETTLE_SPAN": return peq_cfg.settle_span;
       "NRC_TARGET_TAP_A": return target_cfg.tap_a;
@@ -650,6 +690,14 @@ module tb_regmap;
         '{"NRC_TIM_TRACK_ADDR", "NRC_TIM_TRACK_FD_GRID_THR"},
         '{"NRC_TIM_TRACK_ADDR", "NRC_TIM_TRACK_REACQ_LEVEL"},
         '{"NRC_TIM_TRACK_ADDR", "NRC_TIM_TRACK_REACQ_CONFIRM"},
+        '{"NRC_TIM_SETTLE_ADDR", "NRC_TIM_SETTLE_EN"},
+        '{"NRC_TIM_SETTLE_ADDR", "NRC_TIM_SETTLE_SHIFT"},
+        '{"NRC_TIM_SETTLE_ADDR", "NRC_TIM_SETTLE_THR"},
+        '{"NRC_HF_CTRL_ADDR", "NRC_HF_CTRL_AID_EN"},
+        '{"NRC_HF_CTRL_ADDR", "NRC_HF_CTRL_STEP_SHIFT"},
+        '{"NRC_HF_CTRL_ADDR", "NRC_HF_CTRL_CONFIRM_FRAMES"},
+        '{"NRC_HF_CTRL_ADDR", "NRC_HF_CTRL_WINDOW"},
+        '{"NRC_HF_CTRL_ADDR", "NRC_HF_CTRL_AIDED_LIMIT"},
         '{"NRC_PEQ_CFG_ADDR", "NRC_PEQ_CFG_AFE_LATENCY"},
         '{"NRC_PEQ_CFG_ADDR", "NRC_PEQ_CFG_SETTLE_SPAN"},
         '{"NRC_TARGET_ADDR", "NRC_TARGET_TAP_A"},
@@ -715,6 +763,60 @@ module tb_regmap;
     if (lms_cfg.coef_init[10] != 16'hA5C3) fail("POSTEQ_INIT[10] not in coef_init[10]");
   endtask
 
+  // head frequency status, its 20-bit frequency fields read as BEAM_FREQ does (bits 31:20 clear),
+  // the aiding set, and HF_CTRL refused while the sequencer runs
+  task automatic check_head_freq();
+    logic [31:0] value;
+    bit is_error;
+    logic [31:0] expected;
+    hf_status = '0;
+    hf_status.valid = 1'b1;
+    hf_status.confirmed_set = 8'h05;
+    hf_status.shared_set = 8'h0A;
+    hf_status.alone_set = 8'h02;
+    hf_status.freq = 20'h8_1234;
+    hf_status.shared_freq = 20'h0_0F0F;
+    bank_access(1'b0, 16'(header("NRC_HF_STATUS_ADDR")), '0, value, is_error);
+    expected = header("NRC_HF_STATUS_VALID_MASK") |
+        (32'h05 << header("NRC_HF_STATUS_CONFIRMED_SET_SHIFT")) |
+        (32'h0A << header("NRC_HF_STATUS_SHARED_SET_SHIFT")) |
+        (32'h02 << header("NRC_HF_STATUS_ALONE_SET_SHIFT"));
+    expect_read("HF_STATUS", value, is_error, expected);
+    hf_status.valid = 1'b0;
+    hf_status.confirmed = 1'b1;
+    bank_access(1'b0, 16'(header("NRC_HF_STATUS_ADDR")), '0, value, is_error);
+    expect_read("HF_STATUS confirmed", value, is_error, (expected & ~header(
+                "NRC_HF_STATUS_VALID_MASK")) | header("NRC_HF_STATUS_CONFIRMED_MASK"));
+    bank_access(1'b0, 16'(header("NRC_HF_FREQ_ADDR")), '0, value, is_error);
+    expect_read("HF_FREQ", value, is_error, 32'h0008_1234 & header("NRC_FREQ_MASK"));
+    bank_access(1'b0, 16'(header("NRC_HF_SHARED_ADDR")), '0, value, is_error);
+    expect_read("HF_SHARED", value, is_error, 32'h0000_0F0F);
+    foreach (hf_read_only[i]) begin
+      bank_access(1'b1, 16'(header(hf_read_only[i])), '1, value, is_error);
+      if (!is_error) fail($sformatf("write of %s accepted", hf_read_only[i]));
+    end
+
+    bank_access(1'b1, 16'(header("NRC_HF_CTRL_ADDR")), header("NRC_HF_CTRL_RESET"), value,
+                is_error);
+    shared_status.cal_status.busy = 1'b1;
+    bank_access(1'b1, 16'(header("NRC_HF_CTRL_ADDR")), 32'hFFFF_FFFF, value, is_error);
+    if (!is_error) fail("write of HF_CTRL accepted while the sequencer is busy");
+    @(negedge clk_i);
+    hf_set = 1'b1;
+    @(negedge clk_i);
+    hf_set = 1'b0;
+    bank_access(1'b0, 16'(header("NRC_HF_CTRL_ADDR")), '0, value, is_error);
+    expect_read("HF_CTRL after the set", value, is_error, header("NRC_HF_CTRL_RESET") | header(
+                "NRC_HF_CTRL_AID_EN_MASK"));
+    shared_status.cal_status.busy = 1'b0;
+    bank_access(1'b1, 16'(header("NRC_HF_CTRL_ADDR")), header("NRC_HF_CTRL_RESET"), value,
+                is_error);
+    if (is_error || hf_cfg.aid_en) fail("HF_CTRL write after the run");
+    hf_status = '0;
+  endtask
+
+  string hf_read_only[] = '{"NRC_HF_STATUS_ADDR", "NRC_HF_FREQ_ADDR", "NRC_HF_SHARED_ADDR"};
+
   initial begin
     access = 1'b0;
     write = 1'b0;
@@ -730,6 +832,8 @@ module tb_regmap;
     peq_active_coef = '0;
     posteq_coef = '0;
     shared_status = '0;
+    hf_status = '0;
+    hf_set = 1'b0;
     #1 rst_ni = 1'b0;
     #20 rst_ni = 1'b1;
     fork
@@ -742,6 +846,7 @@ module tb_regmap;
     check_constants();
     check_reset_values();
     check_fields();
+    check_head_freq();
 
     for (int i = 0; i < nrc_header_count(); i++) begin
       if (!checked.exists(i)) fail($sformatf("%s is not checked", nrc_header_name(i)));
