@@ -46,5 +46,6 @@ rtl/shared/nrc_qmon_hist.sv
 rtl/shared/nrc_qmon_pattern.sv
 rtl/shared/nrc_qmon.sv
 rtl/shared/nrc_calseq.sv
+rtl/shared/nrc_head_freq.sv
 rtl/top/nrc_rdc_core.sv
 rtl/top/nrc_rdc4.sv

@@ -38,6 +38,11 @@ module nrc_beam
     input xtc_cfg_t        xtc_cfg_i,
     input xtc_tap_write_t  xtc_tap_write_i,
 
+    // head frequency of nrc_rdc4
+    input  nrc_timing_pkg::hf_aid_t  hf_aid_i,
+    output nrc_timing_pkg::hf_beam_t hf_beam_o,
+    output hf_frame_t                hf_frame_o,
+
     // crosstalk canceller neighbours, 0 below and 1 above
     input  xtc_neighbour_t [XTC_NEIGHBOURS-1:0] xtc_neighbour_i,
     output xtc_neighbour_t                      xtc_neighbour_o,
@@ -193,10 +198,12 @@ module nrc_beam
       .lanes_i      (lanes),
       .remainder_i  (nco_remainder),
       .strobe_i     (nco_strobe),
+      .hf_i         (hf_aid_i),
       .freq_o       (timing_freq),
       .corr_o       (timing_corr),
       .status_o     (timing_status_o),
-      .phase_error_o(phase_error_o)
+      .phase_error_o(phase_error_o),
+      .hf_o         (hf_beam_o)
   );
 
   // equalizer, canceller and detector
@@ -394,6 +401,21 @@ module nrc_beam
       .m_axis_tlast_o (m_axis_tlast_o),
       .status_o       (outbuf_status_o)
   );
+
+  // framing events for the head frequency
+  assign hf_frame_o = '{
+          active: !datapath_flush,
+          strobe: nco_strobe.valid,
+          mark: frame_status_o.window_mark,
+          lost:
+          frame_status_o.miss_counted
+          ||
+          frame_status_o.slip
+          ||
+          frame_status_o.realign
+          ||
+          frame_status_o.sync_lost
+      };
 
   for (genvar tap = 0; tap < POSTEQ_TAPS; tap++) begin : g_posteq_coef
     assign posteq_coef_o[tap] = posteq_coef[tap];

@@ -39,6 +39,9 @@ module nrc_rdc_core
 
   // the canceller needs neighbours, so only a multi-beam build has it
   localparam bit XTC_EN = NUM_BEAMS > 1;
+
+  // the head frequency is shared by the beams of one head, so a single beam has none
+  localparam bit HF_EN = NUM_BEAMS > 1;
   localparam int unsigned DETECT_LATENCY_VALUE =
       nrc_detect_pkg::DETECT_LATENCY + (XTC_EN ? XTC_LATENCY : 0);
 
@@ -166,6 +169,9 @@ module nrc_rdc_core
   xtc_taps_t                        [NUM_BEAMS-1:0]                  xtc_coef;
   xtc_status_t                      [NUM_BEAMS-1:0]                  xtc_status;
   logic                                                              xtc_set;
+  hf_cfg_t                                                           hf_cfg;
+  hf_status_t                                                        hf_status;
+  logic                                                              hf_set;
 
   nrc_shared_pkg::shared_settings_t                                  shared_settings;
   nrc_shared_pkg::shared_status_t                                    shared_status;
@@ -173,6 +179,7 @@ module nrc_rdc_core
   nrc_regbank #(
       .NUM_BEAMS           (NUM_BEAMS),
       .XTC_EN              (XTC_EN),
+      .HF_EN               (HF_EN),
       .DETECT_LATENCY_VALUE(DETECT_LATENCY_VALUE),
       .FRAMER_DELAY_VALUE  (nrc_frame_pkg::FRAME_DELAY_BITS)
   ) u_regbank (
@@ -195,6 +202,7 @@ module nrc_rdc_core
       .target_cfg_o     (target_cfg),
       .sova_cfg_o       (sova_cfg),
       .frame_cfg_o      (frame_cfg),
+      .hf_cfg_o         (hf_cfg),
       .fe_beam_cfg_o    (fe_beam_cfg),
       .peq_coef_write_o (peq_coef_write),
       .peq_swap_o       (peq_swap),
@@ -213,6 +221,8 @@ module nrc_rdc_core
       .xtc_status_i     (xtc_status),
       .shared_o         (shared_settings),
       .shared_i         (shared_status),
+      .hf_status_i      (hf_status),
+      .hf_set_i         (hf_set),
       .irq_o            (core_irq)
   );
 
@@ -276,6 +286,7 @@ module nrc_rdc_core
       .xtc_en_i(xtc_en_register),
       .xtc_en_o(xtc_en),
       .xtc_set_o(xtc_set),
+      .hf_set_o(hf_set),
       .qm_status_i(qm_status),
       .qm_jitter_i(qm_jitter),
       .fe_status_i(fe_status),
@@ -353,6 +364,9 @@ module nrc_rdc_core
 
   // beams, each canceller sees the beams on either side
   xtc_neighbour_t [NUM_BEAMS-1:0] xtc_neighbour;
+  nrc_timing_pkg::hf_aid_t [NUM_BEAMS-1:0] hf_aid;
+  nrc_timing_pkg::hf_beam_t [NUM_BEAMS-1:0] hf_beam;
+  hf_frame_t [NUM_BEAMS-1:0] hf_frame;
 
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
     xtc_neighbour_t [XTC_NEIGHBOURS-1:0] neighbours;
@@ -398,6 +412,9 @@ module nrc_rdc_core
         .peq_swap_i       (cal_swap[b]),
         .xtc_cfg_i        (beam_xtc_cfg[b]),
         .xtc_tap_write_i  (xtc_tap_write[b]),
+        .hf_aid_i         (hf_aid[b]),
+        .hf_beam_o        (hf_beam[b]),
+        .hf_frame_o       (hf_frame[b]),
         .xtc_neighbour_i  (neighbours),
         .xtc_neighbour_o  (xtc_neighbour[b]),
         .fe_status_o      (fe_status[b]),
@@ -414,6 +431,28 @@ module nrc_rdc_core
         .eq_sample_o      (eq_sample[b]),
         .beat_o           (beat[b])
     );
+  end
+
+  // head frequency, nrc_rdc4 only
+  if (HF_EN) begin : g_hf
+    nrc_head_freq #(
+        .NUM_BEAMS(NUM_BEAMS)
+    ) u_head_freq (
+        .clk_i        (clk_i),
+        .rst_ni       (core_rst_n),
+        .cfg_i        (hf_cfg),
+        .frame_beats_i(frame_cfg.frame_beats),
+        .beam_i       (hf_beam),
+        .frame_i      (hf_frame),
+        .aid_o        (hf_aid),
+        .status_o     (hf_status)
+    );
+  end else begin : g_no_hf
+    assign hf_aid = '0;
+    assign hf_status = '0;
+
+    logic unused_hf;
+    assign unused_hf = ^{hf_cfg, hf_beam, hf_frame};
   end
 
   if (!XTC_EN) begin : g_no_xtc

@@ -274,6 +274,10 @@ module nrc_regbank_beam
   assign increment[CNT_SYNC_MISSED] = INC_W'(frame_status_i.sync_missed);
   assign increment[CNT_SLIPS] = INC_W'(frame_status_i.slip);
   assign increment[CNT_DROPPED_BITS] = INC_W'(frame_status_i.dropped_bits);
+
+  // the head frequency's framing events have no register
+  logic unused_frame_events;
+  assign unused_frame_events = frame_status_i.window_mark ^ frame_status_i.miss_counted;
   assign increment[CNT_LOST_BEATS] = INC_W'(outbuf_status_i.lost_beat);
   assign increment[CNT_DEFECTS] = INC_W'(fe_status_i.defect_start);
   assign count_clear = clear_write ? action[CNT_CLEAR_LSB+:CNT_CLEAR_W] : '0;
