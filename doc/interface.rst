@@ -772,12 +772,12 @@ Every field resets to the value given by its register's reset value above.
      - confirmed_set, shared_set, alone_set
      - one bit per beam: confirmed, in the shared pull-in set, running alone
    * - HF_FREQ
-     - [31:0]
+     - [19:0]
      - freq
-     - H in NCO LSB, the top 20 bits of the integrator word sign-extended, as
-       ``BEAM_FREQ``
+     - H in NCO LSB, the top 20 bits of the integrator word in two's
+       complement. Bits 31:20 read 0, as in ``FREQ`` of a beam window
    * - HF_SHARED
-     - [31:0]
+     - [19:0]
      - shared_freq
      - the shared pull-in integrator S in the same format
    * - PEQ_CFG
@@ -1265,7 +1265,10 @@ to a register that contains one of them ends with PSLVERR and changes nothing:
 ``TIM_CTRL.timing_en`` and ``fd_en``, ``LMS.lms_en``, ``PEQ_SWAP``,
 ``PEQ_SHADOW[k]``, the preset table, ``QM_CTRL.select`` and, in ``nrc_rdc4``,
 ``XTC_CTRL.subtract`` and ``adapt``, which it holds at 0 in every beam. At the
-end of a run that was not aborted it sets both in every beam. Writes of
+end of a run that was not aborted it sets both in every beam. In ``nrc_rdc4``
+it also sets ``HF_CTRL.aid_en`` in the cycle in which a run starts, and writes
+of ``HF_CTRL`` are refused while it is busy, so aiding stays on for the whole
+run and after it. Writes of
 ``CAL_TMO_GAIN``, ``CAL_TMO_TIMING``, ``CAL_TMO_LMS``, ``CAL_SETTLE`` and
 ``CAL_SWEEP`` are refused in the same way, because the sequencer reads them
 live. A write of ``CAL_CTRL`` while busy ends with OKAY and changes nothing

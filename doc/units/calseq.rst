@@ -87,6 +87,10 @@ monitor start leave the sequencer from registers.
      - out
      - logic
      - sets ``XTC_CTRL.subtract`` and ``adapt`` of every beam
+   * - ``hf_set_o``
+     - out
+     - logic
+     - sets ``HF_CTRL.aid_en`` (``nrc_rdc4``)
    * - ``qm_status_i``, ``qm_jitter_i``
      - in
      - ``qm_status_t``, logic [15:0]
@@ -217,6 +221,43 @@ The LMS step lasts until the framer has found its first sync, because sync
 search starts at phase lock and is not held up by the LMS. Its default limit
 covers the first frame of 2,048 bits and the mark, so the five limits sum to
 3,000 bits and the LMS step ends by bit 3,000 of the count.
+
+Acquisition with head frequency aiding
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``nrc_rdc4`` aiding is on from the start of every run (see Ownership), and
+the frequency and phase steps then work on the shared estimate and the
+provisional head frequency H. The limits and their sum are unchanged.
+
+The flush puts every masked beam in ``PULL_IN``. A masked beam that was
+confirmed before the run stops being confirmed in the flush, so a head
+frequency kept by masked beams alone is dropped there. From step 1 every masked
+beam that is in ``PULL_IN`` and not held is a member of the shared pull-in
+set. The first lock test that any member passes makes the shared estimate the
+provisional H, and every member then loads H and enters ``ACQUIRE`` in the same
+cycle. Step 3 therefore ends for all members together. Each window result
+moves the shared estimate by its share R(n), so the set pulls in at the rate of
+one beam on its own loop, and the 640 bits of steps 1 to 3 are the budget of
+that one lock. A beam that is held when the estimate locks leaves
+``PULL_IN`` from H when its hold ends, which step 4 covers.
+
+In step 4 every beam acquires phase from H, with its integrator kept within
+``HF_CTRL.window`` of H. The window is wider than the spread of bit rates
+between the tracks of one head, so the loop starts within that spread of its
+own rate and crosstalk cannot walk it further. The lock counter needs its 31
+crossings inside ``ph_lock_thr`` as before. With ``TIM_SETTLE.settle_en`` set,
+``TRACK`` is also held back until one settle block of 2^n phase updates has
+passed in ``ACQUIRE`` (64 at the reset value), about twice the crossings of
+the lock counter, so the phase step needs about 200 bits at minimum run 3
+instead of 100. Phase lock must still be reached by bit 820 of the count.
+
+The provisional H holds every beam through the LMS step and the first frames.
+A beam is confirmed only ``HF_CTRL.confirm_frames`` marks after its first
+sync, which at the reset values is after bit 3,000 of the count, so the run
+ends on the provisional H. ``HF_CTRL.aided_limit`` (16 frames at reset) must
+therefore be longer than a run, or the provisional H is dropped and the beams
+return to shared pull-in. These budgets follow from the rules above, and the
+cold start under crosstalk has not yet been measured with aiding.
 
 Sweep
 ~~~~~
@@ -368,6 +409,8 @@ sequencer drives these effective values.
      - the sequencer's only
    * - canceller subtraction and adaptation of every beam (``nrc_rdc4``)
      - 0
+   * - ``HF_CTRL`` (``nrc_rdc4``)
+     - register value, with ``aid_en`` set as the run starts
    * - ``CTRL.mode``, the preset table, unmasked beam enables and loop enables
      - register values, which cannot change
 
@@ -381,13 +424,24 @@ nothing, and the enables return to their register values. Every write of
 ``XTC_CTRL`` is refused while ``busy`` is set, so the set never meets a write.
 ``XTC_SKEW`` and the taps are not owned.
 
+Head frequency aiding is turned on instead of held. ``hf_set_o`` is high in
+the cycle in which a run starts (``start_i`` high, ``abort_i`` low, sequencer
+idle) and in no other cycle. The register bank sets ``HF_CTRL.aid_en`` at the
+end of that cycle, so it reads 1 from the first busy cycle. It stays set after
+the run, whether the run ends, fails or is aborted. ``HF_CTRL`` is owned like
+the other registers below, and an APB write of it while ``busy`` is set is
+refused, so firmware cannot turn aiding off in the middle of a run. The set
+cannot meet a write, because the ``CAL_CTRL`` write that starts the run is
+still being answered in that cycle. ``nrc_rdc1`` has no ``HF_CTRL`` and
+ignores ``hf_set_o``.
+
 The register bank refuses (PSLVERR, nothing changes) every write to a register
 that contains an owned field while ``CAL_STATUS.busy`` is set: ``CTRL``,
 ``FE_CTRL``, ``TIM_CTRL``, ``LMS``, ``PEQ_SWAP`` and ``PEQ_SHADOW[k]`` of every
 beam, ``QM_CTRL``, the preset table, and the sequencer's own settings
 ``CAL_TMO_GAIN``, ``CAL_TMO_TIMING``, ``CAL_TMO_LMS``, ``CAL_SETTLE`` and
 ``CAL_SWEEP``, which are read live, and in ``nrc_rdc4`` ``XTC_CTRL`` of every
-beam. A write of ``CAL_CTRL`` while busy is
+beam and ``HF_CTRL``. A write of ``CAL_CTRL`` while busy is
 accepted, but it changes nothing except through its abort bit. A beam
 therefore cannot be disabled and the mode cannot change in the middle of a
 run.
@@ -511,8 +565,9 @@ at most one shadow write or swap request is issued per cycle, that no shadow
 write is issued while ``swap_pending`` is high, that no monitor start is
 issued while a swap is pending, that every wait ends within its limit, that
 ``busy`` and ``done`` are never set together, that a restore runs only in
-the sweep after a sweep swap, and that the canceller set comes only in the
-last cycle of a run that was not aborted.
+the sweep after a sweep swap, that the canceller set comes only in the
+last cycle of a run that was not aborted, and that the aiding set is followed
+by a busy cycle.
 
 Test plan
 ---------
@@ -524,7 +579,9 @@ refusals are tested in the APB testbench (``owned`` tests). In every test a
 monitor drives random canceller enables and checks in every cycle that
 ``xtc_en_o`` is 0 while busy and the register value otherwise, and that
 ``xtc_set_o`` is high exactly in the last busy cycle of each run that ends
-with ``done``.
+with ``done``. A second monitor checks that ``hf_set_o`` is high exactly in
+the cycles with ``start_i`` high, ``abort_i`` low and ``busy`` low, and the
+``acquire`` test counts one aiding set.
 
 .. list-table::
    :header-rows: 1

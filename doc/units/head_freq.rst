@@ -20,6 +20,96 @@ Frequencies in this document are integrator words of the timing loop
 the top 20 bits are the NCO frequency word of ``BEAM_FREQ``). A bit-rate
 offset of +1 % is a frequency word of about -83,886 NCO LSB.
 
+Ports
+-----
+
+All ports are in the core clock domain. The unit is instantiated in
+``nrc_rdc_core`` when ``NUM_BEAMS`` is 2 to 4, and its R(n) table covers
+that range.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 26 48
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - core clock, asynchronous reset, active low
+   * - ``cfg_i``
+     - in
+     - ``hf_cfg_t``
+     - ``HF_CTRL`` fields
+   * - ``frame_beats_i``
+     - in
+     - logic [7:0]
+     - ``FRAME_LEN.frame_beats``, limited to 32 to 128 as in the framer
+   * - ``beam_i``
+     - in
+     - ``hf_beam_t [NUM_BEAMS]``
+     - state of each timing loop (below)
+   * - ``frame_i``
+     - in
+     - ``hf_frame_t [NUM_BEAMS]``
+     - framing events of each beam (below)
+   * - ``aid_o``
+     - out
+     - ``hf_aid_t [NUM_BEAMS]``
+     - orders and values for each timing loop, from registers (below)
+   * - ``status_o``
+     - out
+     - ``hf_status_t``
+     - ``HF_STATUS``, ``HF_FREQ`` and ``HF_SHARED``, from registers
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - field
+     - meaning
+   * - ``beam_i.pull_in``
+     - the loop is in ``PULL_IN``, not held and not cleared
+   * - ``beam_i.held``
+     - the loop is in a hold (defect, its tail or a settling span)
+   * - ``beam_i.at_edge``
+     - the last integrator update was limited by the window
+   * - ``beam_i.state``
+     - loop state
+   * - ``beam_i.result``, ``result_good``, ``step``
+     - a window result of the frequency detector in ``PULL_IN``, whether it
+       passes the loop's own lock test, and its step in NCO LSB
+   * - ``beam_i.acc``
+     - integrator word
+   * - ``frame_i.active``
+     - the beam is enabled and not flushed
+   * - ``frame_i.strobe``
+     - an NCO strobe of the beam
+   * - ``frame_i.mark``
+     - ``frame_status.window_mark`` of the framer
+   * - ``frame_i.lost``
+     - ``miss_counted``, ``slip``, ``realign`` or ``sync_lost`` of the framer
+   * - ``aid_o.aid``
+     - the beam is aided: ``aid_en`` set, H valid and the beam not running
+       alone. The loop loads and limits its integrator only with ``aid``
+       and ``valid`` both set
+   * - ``aid_o.valid``
+     - H is valid
+   * - ``aid_o.member``
+     - the beam is in the shared pull-in set, and its integrator follows
+       ``shared`` while it is in ``PULL_IN`` and not held
+   * - ``aid_o.restart``
+     - a one-cycle order to return to ``PULL_IN``. A loop in a hold keeps it
+       until the hold ends
+   * - ``aid_o.freq``
+     - H
+   * - ``aid_o.low``, ``high``
+     - H - W and H + W, limited to the integrator range
+   * - ``aid_o.shared``
+     - S
+
 Registers
 ---------
 
@@ -122,13 +212,17 @@ has accepted a mark inside the search window with no slip for
 ``confirm_frames`` frames in a row. The first mark after a search and a
 realignment do not count. A miss whose window overlaps a defect span
 neither counts nor ends the run. A counted miss, a slip, a realignment, a
-sync loss, an exit from ``TRACK``, a disable or a flush ends it.
+sync loss, an exit from ``TRACK``, a disable or a flush ends it. The run
+count saturates at 15, and runs are counted only while ``aid_en`` is set.
 
 *Confirmed H.* The first confirmation makes H confirmed. If H was invalid,
 it takes that beam's integrator (the lower-numbered beam's when two are
-confirmed in one cycle). While H is confirmed it steps toward each confirmed
-beam's integrator in turn, H += (acc - H) x 2^-k, visiting the beams in
-index order and skipping those that are not confirmed. There is no divider.
+confirmed in one cycle). A provisional H keeps its value. While H is
+confirmed it steps toward each confirmed beam's integrator in turn,
+H += (acc - H) >>> k, with an arithmetic shift that rounds toward minus
+infinity, so H never passes the integrator. The beams are visited in index
+order, those that are not confirmed are skipped, and the first visit after H
+becomes confirmed goes to the lowest confirmed beam.
 
 *Drop.* H is dropped when
 
@@ -138,10 +232,11 @@ index order and skipping those that are not confirmed. There is no divider.
   frames without being confirmed, or
 - ``aid_en`` is written 0.
 
-On a drop H becomes invalid, S starts from zero and every confirmation run
-ends. Every beam that was not confirmed, or that is at its window edge, is
-ordered back to ``PULL_IN``, from ``TRACK`` as well, so its phase lock falls
-and its reacquisition span opens. The other beams stay in ``TRACK`` on their
+On a drop H becomes invalid and reads 0, S starts from zero, every
+confirmation run ends and no beam runs alone. Every enabled beam that was not
+confirmed in the cycle of the drop, or that is at its window edge in that
+cycle, is ordered back to ``PULL_IN``, from ``TRACK`` as well, so its phase
+lock falls and its reacquisition span opens. The other beams stay in ``TRACK`` on their
 own loops and confirm H again after ``confirm_frames`` further marks. A beam
 that is in a hold when it is ordered back returns when its hold ends.
 
@@ -149,7 +244,84 @@ that is in a hold when it is ordered back returns when its hold ends.
 without being confirmed while H is confirmed returns to ``PULL_IN`` alone.
 It is then neither aided nor a member, so a wrong H cannot hold it. It
 stops running alone when it is confirmed, when H is dropped or when it is
-disabled.
+disabled or flushed.
+
+The aided frames of a beam are counted in its own strobes while it is
+enabled, aided and not confirmed, one frame per ``frame_beats`` x 16
+strobes, and the count restarts whenever one of these conditions fails. The
+limit is reached at the end of the frame that brings the count to
+``aided_limit``, unless the beam is confirmed in that cycle.
+
+Timing
+------
+
+Every state register of the unit is written at the end of a cycle from the
+inputs and ``cfg_i`` of that cycle, and ``status_o`` shows it from the next
+cycle. ``aid_o`` is a further register stage, so in cycle *u* it carries
+what ``status_o`` shows in *u* - 1, with ``low`` and ``high`` formed from H
+and ``window`` of *u* - 1. Loads, limits and the value that a member follows
+therefore always come with the H and the window they belong to. A beam is
+aided, a member or ordered back as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - inputs in cycle *t*
+     - effect
+   * - membership: ``aid_en``, H invalid and the beam not alone (as
+       ``status_o`` shows in *t*), ``active``, ``pull_in`` and not ``held``
+     - ``HF_STATUS.shared_set`` and ``aid_o.member`` in *t* + 1, and n for
+       the results of *t*
+   * - ``result``, ``result_good`` and ``step`` of the members
+     - S in *t* + 5, and H provisional in *t* + 5 after a lock
+   * - ``mark``, ``lost``, ``active``, ``state`` and ``aid_en``
+     - confirmed set in *t* + 1, H confirmed in *t* + 1 on the first
+       confirmation, taking ``acc`` of *t* if H was invalid
+   * - a drop decided in *t* (causes below)
+     - H invalid, S zero and the sets cleared in *t* + 1. ``aid_o.valid``
+       and ``aid`` fall in *t* + 2, and ``aid_o.restart`` is high in
+       *t* + 2 only
+   * - aided limit reached in *t* while H is confirmed
+     - ``alone_set`` in *t* + 1, ``aid_o.aid`` falls and ``restart`` is
+       high in *t* + 2
+   * - ``strobe``
+     - counted in the cycle it is high, against the frame length of
+       ``frame_beats_i`` in *t* - 1
+
+The drops are decided from ``status_o`` of cycle *t* and the inputs of *t*.
+(a) H is confirmed and no beam would be confirmed after the events of *t*.
+(b) A beam shown as confirmed is not confirmed after the events of *t* while
+its ``at_edge`` is set in *t*. (c) H is provisional and a beam reaches its
+aided limit in *t*. (d) H is valid and ``aid_en`` is clear in *t*.
+
+The shared integrator is a pipeline of one add per stage. The steps of the
+member results of *t* are summed in pairs by the end of *t* and in total by
+the end of *t* + 1. The total is scaled by R(n) of *t* in two stages, by the
+end of *t* + 3, because 21/64 needs two adds (16/64, 4/64 and 1/64). In
+*t* + 4 the scaled sum, shifted up by ``ACC_FRAC``, is added to S, and S is
+written at the end of *t* + 4 as the first of these that applies:
+
+1. zero when ``aid_en`` is clear in *t* + 4 or a drop is decided in *t* + 4,
+2. unchanged when H is valid in *t* + 4,
+3. zero when n of *t* was 0,
+4. zero when the sum lies outside the pull-in range of +-2^30,
+5. the sum.
+
+A lock in *t* makes H provisional at the end of *t* + 4 with the value
+written to S, when H is invalid, ``aid_en`` is set and no first confirmation
+comes in *t* + 4. The sum of the steps is exact, so scaling the sum equals
+scaling every step.
+
+While H is confirmed, the unit alternates between a pick cycle and an apply
+cycle, starting with a pick in the first cycle in which ``status_o`` shows H
+confirmed. A pick in cycle *p* takes the next confirmed beam after the one
+picked last, as shown in *p*, and stores ``acc`` of *p* less H. The apply in
+*p* + 1 adds that difference shifted by ``step_shift`` of *p* + 1, and the new
+H shows in *p* + 2. A drop in *p* or *p* + 1 cancels the step.
+
+H is written at the end of a cycle by the first of: a drop, a first
+confirmation, a lock, an apply.
 
 Events in one cycle
 -------------------
@@ -173,4 +345,33 @@ Events in one cycle
    * - an APB write of ``HF_CTRL`` while H is valid
      - the new fields act from the next cycle; ``aid_en`` written 0 drops H
    * - a drop and a confirmation in one cycle
-     - the drop wins and ends every confirmation run, the new one included
+     - the drop wins and ends every confirmation run, the new one included.
+       The newly confirmed beam counts as not confirmed for the orders
+   * - a first confirmation while a lock is in the pipeline
+     - the confirmation wins, and the lock finds H valid and is ignored
+   * - member results that reach S after H has become valid
+     - discarded, S keeps the value H was taken from
+   * - a beam reaches its aided limit in the cycle it is confirmed
+     - the confirmation wins, with no drop and no return alone
+   * - ``aid_en`` written 0 while H is invalid
+     - no drop and no orders. S, the runs and the membership clear
+   * - an enable or flush of a beam that runs alone
+     - a flush or disable ends running alone; the beam starts aided or as a
+       member when it runs again
+
+Assertions
+----------
+
+The RTL checks that a confirmed H has a non-empty confirmed set and a valid
+H, that an invalid H reads 0, that running alone needs a confirmed H and
+never meets membership, that S and a provisional H stay within the pull-in
+range, that a provisional H does not move, that a cleared ``aid_en`` leaves H
+invalid and S zero, that a drop clears the sets, that a step moves H toward
+the picked integrator and never past it, and that every order back comes from
+a drop or a limit. For the events in one cycle it checks that a first
+confirmation takes the lower-numbered beam, that a provisional H keeps its
+value when confirmed, that a loss together with a confirmation keeps H
+confirmed, that a drop beats a confirmation, that a lock takes S after the
+results of its cycle, and that a confirmation beats a lock. Cover points mark
+each drop cause, two confirmations in one cycle, a loss with a confirmation,
+a beam going alone, and a lock with n = 1 to ``NUM_BEAMS``.
