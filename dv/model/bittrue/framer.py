@@ -63,6 +63,8 @@ class Events:
     sync_lost: int = 0
     realign: int = 0
     slip: int = 0
+    window_mark: int = 0
+    miss_counted: int = 0
     dropped_bits: int = 0
 
 
@@ -179,6 +181,7 @@ class Framer:
                     self.accept(index, int(offset != 0))
                     events.sync_found = 1
                     events.slip = int(offset != 0)
+                    events.window_mark = int(offset == 0)
                     events.dropped_bits = max(offset, 0)
                 else:
                     span = 2 * window + length
@@ -186,6 +189,7 @@ class Framer:
                     events.sync_missed = 1
                     if not excused:
                         self.misses += 1
+                        events.miss_counted = 1
                     lost = not excused and self.misses >= limit
                     if lost:
                         self.state = LOST

@@ -20,6 +20,7 @@ RESET = {
     0x048: 0x0D80_8006,
     0x04C: 0x0080_0580,
     0x050: 0x0080_0018,
+    0x054: 0x0000_2060,
     0x060: 0x0002_0043,
     0x064: 0x0014_0401,
     0x068: 0x1C08_10A2,
@@ -177,6 +178,7 @@ class RegisterFile:
 
     def timing(self):
         ctrl, gain, lock, track = self.g(0x040), self.g(0x044), self.g(0x048), self.g(0x04C)
+        settle = self.g(0x054)
         return TimingCfg(
             timing_en=field(ctrl, 0, 1), fd_en=field(ctrl, 1, 1), exp_phase=field(ctrl, 8, 8),
             pd_amp_thr=field(ctrl, 16, 8),
@@ -186,7 +188,8 @@ class RegisterFile:
             ph_lock_thr=field(lock, 16, 8), favg_shift=field(lock, 24, 4),
             ph_exit_thr=field(track, 0, 8), ph_exit_shift=field(track, 8, 4),
             fd_grid_thr=field(track, 16, 8), reacq_level=field(track, 24, 6),
-            reacq_confirm=field(track, 12, 1))
+            reacq_confirm=field(track, 12, 1), settle_en=field(settle, 0, 1),
+            settle_shift=field(settle, 4, 4), settle_thr=field(settle, 8, 8))
 
     def target(self):
         value = self.g(0x060)

@@ -40,6 +40,9 @@ class TimingCfg:
     fd_grid_thr: int = 128
     reacq_level: int = 0
     reacq_confirm: int = 0
+    settle_en: int = 0
+    settle_shift: int = 6
+    settle_thr: int = 32
 
 
 def track_ceiling(cfg):
