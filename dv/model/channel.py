@@ -462,7 +462,7 @@ def track_params(params, track):
                    freq_offset=params.freq_offset + rates[track + 1], tracks=None,
                    track_rates=None, xtalk_db=None, xtalk_skew=None, xtalk_width=1.0,
                    xtalk_sign=1.0, phase_jumps=track_events(params.phase_jumps, track),
-                   rate_steps=steps)
+                   rate_steps=steps, defects=track_events(params.defects, track))
 
 
 def beam_skews(params):

@@ -14,6 +14,13 @@ localparam logic [31:0] LockLossXtcCtrl = 32'h0014_0403;
 localparam int LockLossFrameBeats = 32;
 localparam int LockLossBeam = 1;
 
+// aided runs poll HF_STATUS beside the beam and count every poll that breaks the head's rules
+bit lock_loss_aided = 1'b0;
+int lock_loss_hf_polls;
+int lock_loss_hf_invalid;
+int lock_loss_hf_others;
+int lock_loss_hf_unaided;
+
 // Skew fields of the lower and upper neighbour of each beam, -round(s) for a channel skew of
 // s bits. The fields of the missing neighbours of the outer beams are reserved and written 0.
 localparam int LockLossSkew[Beams][2] = '{'{0, -3}, '{3, 8}, '{8, -2}, '{-1, 0}};
@@ -76,6 +83,7 @@ task automatic lock_loss_configure();
   sova[13:8] = 6'(plusarg_int("guard_pre", int'(LockLossSova[13:8])));
   write_reg("SOVA", sova);
   write_xtalk_lock();
+  if (lock_loss_aided) write_head_freq();
   track[29:24] = '0;
   track[12] = 1'(plusarg_int("reacq_confirm", 1));
   write_reg("TIM_TRACK", track);
@@ -112,6 +120,7 @@ task automatic lock_loss_watch4(int beam, longint event_line, output int falls,
   while (!afe_exhausted(
       beam
   )) begin
+    if (lock_loss_aided) lock_loss_hf_poll(beam);
     read_beam(beam, "STATUS", value);
     if (value[3] != shown[3]) begin
       if (!value[3]) begin
@@ -125,6 +134,22 @@ task automatic lock_loss_watch4(int beam, longint event_line, output int falls,
     end
   end
   final_status = value;
+endtask
+
+// H valid, the other beams confirmed, and the beam reacquiring from H rather than in the
+// shared set or alone
+task automatic lock_loss_hf_poll(int beam);
+  logic [31:0] value;
+  logic [Beams-1:0] others = ~(Beams'(1) << beam);
+  hf_read(HfStatusAddr, value);
+  lock_loss_hf_polls++;
+  if (!value[0] || !value[1]) lock_loss_hf_invalid++;
+  if ((value[8+:Beams] & others) != others) lock_loss_hf_others++;
+  if (value[16+beam] || value[24+beam]) lock_loss_hf_unaided++;
+  if (lock_loss_hf_invalid + lock_loss_hf_others + lock_loss_hf_unaided == 1 &&
+      (!value[1] || (value[8+:Beams] & others) != others || value[16+beam] || value[24+beam]))
+    $display("beam %0d: line %0d, first HF_STATUS off the rules %h", beam, lock_loss_lines(beam),
+             value);
 endtask
 
 // bit of the inner beam's track that reaches the afe at a line, before or after the event
@@ -182,7 +207,7 @@ task automatic lock_loss_average_monitor(int beam, lock_loss_event_t found, real
 endtask
 
 // the event on the inner beam of a head with each neighbour at -16 dB
-task automatic test_lock_loss4(string case_name);
+task automatic test_lock_loss4(string case_name, bit aided = 1'b0);
   nrc_stream_checker frames[Beams];
   nrc_ber_meter meter;
   lock_loss_event_t found;
@@ -205,7 +230,13 @@ task automatic test_lock_loss4(string case_name);
   longint reacq_bit = longint'(plusarg_int("reacq_bit", LockLossReacqBit));
   string name = $sformatf("%s beam %0d", case_name, LockLossBeam);
 
+  lock_loss_aided = aided;
+  lock_loss_hf_polls = 0;
+  lock_loss_hf_invalid = 0;
+  lock_loss_hf_others = 0;
+  lock_loss_hf_unaided = 0;
   open_traces();
+  if (aided) hf_open_reads();
   power_on();
   lock_loss_configure();
   lock_loss_start_head({"top4_", case_name});
@@ -308,5 +339,13 @@ task automatic test_lock_loss4(string case_name);
           name, " (after the span, not judged)"
         }
     ));
-  bittrue_compare();
+  if (aided) begin
+    $display(
+        "%s: %0d HF_STATUS polls from the event on, %0d without a confirmed H, %0d with another beam unconfirmed, %0d with the beam shared or alone",
+        name, lock_loss_hf_polls, lock_loss_hf_invalid, lock_loss_hf_others, lock_loss_hf_unaided);
+    if (lock_loss_hf_polls == 0) fail({name, ": no HF_STATUS poll"});
+    if (lock_loss_hf_invalid != 0 || lock_loss_hf_others != 0 || lock_loss_hf_unaided != 0)
+      fail({name, ": the loss of lock of one beam disturbed the head frequency"});
+    hf_finish();
+  end else bittrue_compare();
 endtask

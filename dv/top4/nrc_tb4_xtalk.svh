@@ -128,6 +128,7 @@ task automatic configure_xtalk_read(bit mode, string case_path);
   write_reg("FRAME_LEN", XtalkFrameBeats);
   write_reg("SOVA", sova);
   write_xtalk_lock();
+  write_head_freq();
   $display("xtalk_acq: SOVA %h", sova);
   for (int b = 0; b < Beams; b++) write_beam(b, "EVENT_EN", 32'h3F);
   load_head_bank(case_path);
@@ -135,7 +136,8 @@ task automatic configure_xtalk_read(bit mode, string case_path);
 endtask
 
 // Every beam of a head with each neighbour at -16 dB acquires under the calibration sequencer
-// from +-2 % and random phase. The beams have no canceller, so the loops see the whole leak.
+// from +-2 % and random phase, aided by the head frequency. The beams have no canceller, so
+// the loops see the whole leak.
 task automatic test_xtalk_acq(string name);
   string case_name = {"top4_", name};
   string case_path = plusarg_string(
@@ -282,6 +284,12 @@ task automatic test_xtalk_acq(string name);
     for (int other = b - 1; other <= b + 1; other += 2)
     if (other >= 0 && other < Beams) check_foreign(b, other, frames[b], meter);
   end
+  // the head confirmed by every beam
+  read_reg("HF_STATUS", value);
+  $display("xtalk_acq: HF_STATUS %h at the end", value);
+  if (value[1:0] != 2'b11 || value[15:8] != 8'h0F)
+    fail($sformatf("HF_STATUS %h at the end, expected H confirmed by every beam", value));
+
   // a beam that never found sync is replayed as one that must send no beat
   for (int b = 0; b < Beams; b++) silent[b] = sink[b].beats.size() == 0;
   bittrue_compare(silent);

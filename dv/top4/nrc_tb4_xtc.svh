@@ -250,6 +250,7 @@ task automatic test_xtc_converge();
   xtc_open_taps();
   power_on();
   write_xtalk_lock();
+  write_head_freq();
   xtc_configure("top4_xtc_converge", skews, XtcCtrlReset | 32'h3);
   xtc_read_all(last);
   for (int b = 0; b < Beams; b++)

@@ -2196,6 +2196,17 @@ module tb_top4;
       test_xtc_detect_latency(test_name == "xtc_detect_latency_8x");
       "lock_loss_jump4": test_lock_loss4(test_name);
       "lock_loss_step4": test_lock_loss4(test_name);
+      "lock_loss_step4_seed2": test_lock_loss4("lock_loss_step4");
+      "hf_lock_loss_jump": test_lock_loss4("lock_loss_jump4", 1'b1);
+      "hf_lock_loss_step_seed2": test_lock_loss4("lock_loss_step4", 1'b1);
+      "hf_dropout_one", "hf_dropout_all": test_hf_dropout(test_name);
+      "hf_cold_dropout": test_hf_cold_dropout();
+      "hf_enable_load": test_hf_enable_load();
+      "hf_rate_step_1", "hf_rate_step_2": test_hf_rate_step(test_name);
+      "hf_pull_in_events": test_hf_pull_in_events();
+      "hf_regs": test_hf_regs();
+      "hf_reset_core": test_hf_reset_core();
+      "hf_reset_bus": test_hf_reset_bus();
       "audit_tap_restore", "audit_swap_write", "audit_cal_writes": test_audit(test_name);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -2211,6 +2222,7 @@ module tb_top4;
   `include "nrc_tb4_xtc.svh"
   `include "nrc_tb4_xtc_rules.svh"
   `include "nrc_tb4_lock_loss.svh"
+  `include "nrc_tb4_head_freq.svh"
   `include "nrc_tb4_audit.svh"
 
 endmodule

@@ -176,3 +176,25 @@ def test_rate_step_of_the_head_keeps_each_track_difference():
 def test_bad_events_are_refused(fields):
     with pytest.raises(ValueError):
         channel.synthesize(plain(**fields))
+
+
+def test_dropout_of_one_track_reaches_its_neighbours_only_through_crosstalk():
+    dropout = [{"type": "dropout", "start": 4000, "length": 1500, "depth": 0.1, "track": 2}]
+    base = channel.synthesize_tracks(head())
+    dropped = channel.synthesize_tracks(head(defects=dropout))
+    assert [len(case.defects) for case in dropped] == [0, 0, 1, 0]
+    assert "track" not in dropped[2].defects[0]
+
+    # only the leak of track 2 changes on beams 1 and 3, and beam 0 is untouched
+    np.testing.assert_array_equal(dropped[0].samples, base[0].samples)
+    for beam in (1, 3):
+        np.testing.assert_allclose(dropped[beam].samples - dropped[beam].crosstalk[2],
+                                   base[beam].samples - base[beam].crosstalk[2], atol=1e-9)
+        assert not np.allclose(dropped[beam].crosstalk[2], base[beam].crosstalk[2])
+    assert np.std(dropped[2].clean) < np.std(base[2].clean)
+
+
+def test_dropout_without_a_track_covers_every_track():
+    dropout = [{"type": "dropout", "start": 4000, "length": 1500, "depth": 0.1}]
+    assert [len(case.defects) for case in channel.synthesize_tracks(head(defects=dropout))] == [
+        1, 1, 1, 1]
