@@ -472,21 +472,21 @@ task automatic test_hf_dropout(string name);
 
     foreach (spans[i]) begin
       longint from = spans[i].last + HfRecoveryBits;
-      longint until = from + HfJudgedBits;
+      longint judged_end = from + HfJudgedBits;
       int errors;
       int erased;
       int exits;
       bit covered;
       if (spans[i].kind != "dropout") continue;
       judged++;
-      errors = meter.errors_between(from, until);
-      erased = meter.erased_between(from, until);
-      covered = meter.covered(frames[b].first_beat_of, sink[b].beats.size(), from, until);
-      exits = hf_track_exits(b, spans[i].first, until);
+      errors = meter.errors_between(from, judged_end);
+      erased = meter.erased_between(from, judged_end);
+      covered = meter.covered(frames[b].first_beat_of, sink[b].beats.size(), from, judged_end);
+      exits = hf_track_exits(b, spans[i].first, judged_end);
       $display(
           "%s: dropout at bits %0d to %0d (%0d bits), %0d errors and %0d erased bits from bit %0d to %0d, %0d polls out of TRACK",
           beam_name, spans[i].first, spans[i].last, spans[i].last - spans[i].first, errors, erased,
-          from, until, exits);
+          from, judged_end, exits);
       if (errors != 0 || erased != 0 || !covered || exits != 0)
         fail($sformatf("%s: the dropout at bit %0d did not recover within 100 bits", beam_name,
                        spans[i].first));
@@ -589,7 +589,7 @@ task automatic test_hf_enable_load();
   nrc_stream_checker frames[Beams];
   hf_defect_t spans[$];
   logic [31:0] value;
-  logic [31:0] before;
+  logic [31:0] avg_before;
   int coast_reads = 0;
   int expected_word;
   int coast_word = 0;
@@ -609,7 +609,7 @@ task automatic test_hf_enable_load();
   $display("beam %0d enabled at bit %0d, HF_STATUS %h", late, hf_position(late), value);
   if (value[1:0] != 2'b11 || value[15:8] != 8'h07)
     fail($sformatf("HF_STATUS %h before the enable, expected H confirmed by beams 0 to 2", value));
-  hf_read(beam_addr(late, "FREQ_AVG"), before);
+  hf_read(beam_addr(late, "FREQ_AVG"), avg_before);
   write_reg("CTRL", 32'h0000_0F00);
 
   // the load, seen as the first poll out of PULL_IN
@@ -636,7 +636,7 @@ task automatic test_hf_enable_load();
   end
   $display(
       "beam %0d: coast frequency %0d in %0d reads, its track %0d, FREQ_AVG before the enable %0d",
-      late, coast_word, coast_reads, expected_word, hf_signed20(before));
+      late, coast_word, coast_reads, expected_word, hf_signed20(avg_before));
   if (!coasting_seen) fail($sformatf("beam %0d never coasted in its dropout", late));
   else if (coast_word - expected_word > 2100 || expected_word - coast_word > 2100)
     fail($sformatf("beam %0d coasts on %0d, its track is at %0d", late, coast_word, expected_word));
