@@ -42,7 +42,13 @@ class ReceiverParams:
     ph_exit_thr: float = 1.0
     ph_exit_shift: int = 5
     fd_grid_thr: float = 1.0
+    fd_same_direction: bool = False
+    fd_short_drop: bool = False
+    fd_grid_drop: bool = False
     favg_shift: int = 13
+    settle_en: bool = False
+    settle_shift: int = 6
+    settle_thr: float = 32 * 32 / 2 ** 21
     lms_taps: int = 11
     lms_mu: float = 2.0 ** -20
     lms_leak: float = 2.0 ** -20
@@ -224,6 +230,19 @@ def recover_timing(z, params, hold, exp_phase, lanes, crossings=None):
     loop of the timing unit, one word of lanes samples per cycle, in samples. crossings,
     when given, collects the state, word and phase error of every crossing that moves the
     lock counter."""
+    loop = timing_loop(z, params, hold, exp_phase, lanes, crossings)
+    try:
+        while True:
+            next(loop)
+    except StopIteration as done:
+        return done.value
+
+
+def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
+    """The loop of recover_timing as a generator. Without port it never yields. With a port
+    of the head frequency unit (head_freq.BeamPort) it yields before every word, so that the
+    beams of a head run in step, and takes its shared pull-in, loads, clamp and returns from
+    the port."""
     z = z.tolist()
     hold = hold.tolist()
     fd_window = 1 << params.fd_win_shift
@@ -250,18 +269,55 @@ def recover_timing(z, params, hold, exp_phase, lanes, crossings=None):
     first_span = min(6, params.favg_shift)
     span = first_span
     hold_prev = False
+    crossing_prev = 0.0
+    pending = None
+    after_short = 0
+    same = params.fd_same_direction
+    side_prev = [0.0, 0.0]
+    side_ok = [False, False]
     corrections = [0.0, 0.0, 0.0]
     increments = [0.0, 0.0, 0.0, 0.0]
     strobes = []
     times = []
     periods = []
+
+    # settle test
+    settle_block = 1 << max(params.settle_shift, 2)
+    settle_updates = 0
+    settle_origin = 0.0
+    settled = False
+    if port is not None:
+        port.times = times
     words = (len(z) - 4) // lanes
     for word in range(1, words):
         first = word * lanes
-        period = 4.0 + freq
         now_hold = bool(hold[first])
         hold_start = now_hold and not hold_prev
         hold_prev = now_hold
+
+        # head frequency unit between words
+        restart = False
+        if port is not None:
+            port.state, port.freq, port.held = state, freq, now_hold
+            yield
+            if not now_hold:
+                if port.returned:
+                    port.returned = False
+                    if state == TRACK:
+                        exits.append(len(strobes))
+                    state = last_state = PULL_IN
+                    lock_count = streak = fd_strobes = fd_used = off_grid = 0
+                    pending, after_short = None, 0
+                    fd_sum = 0.0
+                    prev_ok = False
+                    side_ok = [False, False]
+                    settled = False
+                if state == PULL_IN and port.member:
+                    freq = port.shared
+                elif state == PULL_IN and port.aided:
+                    freq = port.head
+                    state = ACQUIRE
+        period = 4.0 + freq
 
         # nco
         correction = corrections.pop(0)
@@ -285,6 +341,7 @@ def recover_timing(z, params, hold, exp_phase, lanes, crossings=None):
             a, b = z[first + offset], z[first + offset + 1]
             if (a >= 0.0) != (b >= 0.0) and abs(a - b) >= params.pd_amp_thr:
                 qualified.append(offset + a / (a - b))
+                rising = b >= 0.0
         error = None
         if len(qualified) == 1:
             error = qualified[0] - grid - expected
@@ -305,37 +362,72 @@ def recover_timing(z, params, hold, exp_phase, lanes, crossings=None):
                     passed, top = abs(error) < params.ph_exit_thr, ceiling
                 else:
                     passed, top = abs(error) < params.ph_lock_thr, 31
+                    if params.settle_en:
+                        settle_updates += 1
+                        if settle_updates == settle_block:
+                            settled = abs(freq - settle_origin) <= params.settle_thr
+                            settle_origin = freq
+                            settle_updates = 0
+                        # the counter waits one short of entry until the frequency has settled
+                        top = 31 if settled else 30
                 if crossings is not None:
                     crossings.append((state, word, error))
                 lock_count = min(lock_count + 1, top) if passed else max(lock_count - 2, 0)
-            elif state == PULL_IN and not now_hold and prev_ok:
-                residual = error - e_prev
+            elif state == PULL_IN and not now_hold and (side_ok[rising] if same else prev_ok):
+                residual = error - (side_prev[rising] if same else e_prev)
                 if residual + period / 2.0 < 0.0:
                     residual += period
                 elif residual - period / 2.0 >= 0.0:
                     residual -= period
-                fd_sum += residual
-                fd_used += 1
-                off_grid += abs(residual) >= params.fd_grid_thr
+                if params.fd_short_drop:
+                    # a run shorter than the minimum is a false crossing, and it spoils the
+                    # residuals of the runs on either side, so all three are dropped
+                    short = first + qualified[0] - crossing_prev < (params.min_run - 0.5) * period
+                    if pending is not None and not short:
+                        outside = abs(pending) >= params.fd_grid_thr
+                        fd_sum += 0.0 if outside and params.fd_grid_drop else pending
+                        fd_used += 1
+                        off_grid += outside
+                    pending = None if short or after_short else residual
+                    after_short = (2 if same else 1) if short else max(after_short - 1, 0)
+                else:
+                    fd_sum += residual
+                    fd_used += 1
+                    off_grid += abs(residual) >= params.fd_grid_thr
             e_prev = error
+            crossing_prev = first + qualified[0]
             prev_ok = not now_hold
+            side_prev[rising] = error
+            side_ok[rising] = not now_hold
         if now_hold:
             prev_ok = False
+            side_ok = [False, False]
+            pending = None
         corrections.append(max(min(correction, 0.5), -0.5))
         increments.append(increment)
         increment = increments.pop(0)
         if not now_hold:
             freq += increment
+            if port is not None and port.aided and state != PULL_IN and increment:
+                bounded = min(max(freq, port.low), port.high)
+                port.at_edge = bounded != freq
+                if port.at_edge:
+                    freq = bounded
+                    restart = True
 
         if state == PULL_IN and not now_hold and strobe:
             fd_strobes += 1
             if fd_strobes == fd_window:
-                value = fd_sum / fd_window
-                freq += value
+                value = fd_sum / (2 * fd_window if same else fd_window)
                 clean = (max(1, fd_window >> 4) <= fd_used <= (fd_window >> 2) + (fd_window >> 3)
                          and off_grid <= fd_used // 2)
-                if clean and streak >= 3 and abs(value) < params.fd_lock_thr:
-                    state = ACQUIRE
+                locked = clean and streak >= 3 and abs(value) < params.fd_lock_thr
+                if port is not None and port.member:
+                    port.results.append((value, locked))
+                else:
+                    freq += value
+                    if locked:
+                        state = ACQUIRE
                 streak = min(streak + 1, 4) if clean else 0
                 fd_sum = 0.0
                 fd_used = fd_strobes = off_grid = 0
@@ -346,12 +438,21 @@ def recover_timing(z, params, hold, exp_phase, lanes, crossings=None):
         elif state == TRACK and lock_count == 0:
             state = ACQUIRE
             exits.append(len(strobes))
+            if port is not None and port.aided:
+                freq = port.head
+                restart = True
         if state > last_state:
             lock_strobe = len(strobes) if lock_strobe < 0 else lock_strobe
+            restart = True
+        if restart:
             estimate = estimate_prev = freq
             origin = None
             count = age = 0
             span = first_span
+        if state != ACQUIRE or restart:
+            settled = False
+            settle_updates = 0
+            settle_origin = freq
         last_state = state
 
         # coast frequency measured over spans of strobes since the last origin
@@ -374,6 +475,8 @@ def recover_timing(z, params, hold, exp_phase, lanes, crossings=None):
                 count += 1
             age = min(age + 1, 64)
         freq = max(min(freq, 0.25), -0.25)
+    if port is not None:
+        port.state, port.freq, port.held = state, freq, False
     return (np.array(strobes), np.array(times), np.array(periods), lock_strobe, exits, entries)
 
 

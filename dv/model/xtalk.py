@@ -28,7 +28,8 @@ STEP = 1000
 
 def receiver_params(settings):
     """Floating-point receiver with timing fields in register units: phase thresholds in
-    2^-7 sample, the frequency lock threshold in 2^-13 sample per bit."""
+    2^-7 sample, the frequency lock threshold in 2^-13 sample per bit, the settle threshold
+    in 32 NCO LSB."""
     fields = dict(settings)
     fields.pop("reacq_level", None)
     for name in ("ph_lock_thr", "ph_exit_thr", "fd_grid_thr"):
@@ -36,6 +37,8 @@ def receiver_params(settings):
             fields[name] = fields[name] / 128
     if "fd_lock_thr" in fields:
         fields["fd_lock_thr"] = fields["fd_lock_thr"] / 2 ** 13
+    if "settle_thr" in fields:
+        fields["settle_thr"] = fields["settle_thr"] * 32 / 2 ** 21
     return float_rx.ReceiverParams(**fields)
 
 
