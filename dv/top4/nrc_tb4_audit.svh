@@ -261,6 +261,164 @@ task automatic test_audit_swap_write();
   xtc_finish('1);
 endtask
 
+// writes of beam 1's taps for beam 2 against the clear of those taps, which follows
+// neighbour_i[1].settle of its canceller one cycle later
+int unsigned audit_clear_starts;
+int unsigned audit_clear_ends;
+int unsigned audit_clear_writes;
+int unsigned audit_first_writes;
+int unsigned audit_last_writes;
+int unsigned audit_after_writes;
+logic [15:0] audit_clear_expected[XtcTaps];
+logic audit_settle_q;
+logic audit_clear_q;
+logic audit_clear_write_q;
+
+initial begin
+  audit_clear_starts = 0;
+  audit_clear_ends = 0;
+  audit_clear_writes = 0;
+  audit_first_writes = 0;
+  audit_last_writes = 0;
+  audit_after_writes = 0;
+  audit_settle_q = 1'b0;
+  audit_clear_q = 1'b0;
+  audit_clear_write_q = 1'b0;
+end
+
+always @(posedge clk) begin
+  logic clear_now;
+  logic write_now;
+  nrc_pkg::xtc_tap_write_t write;
+  clear_now = audit_settle_q;
+  write = u_dut.u_core.g_beam[1].u_beam.g_xtc.u_xtc.tap_write_i;
+  write_now = write.write === 1'b1 && write.neighbour === 1'b1;
+  if (rst_n !== 1'b1) begin
+    audit_settle_q <= 1'b0;
+    audit_clear_q <= 1'b0;
+    audit_clear_write_q <= 1'b0;
+  end else begin
+    if (clear_now) begin
+      for (int m = 0; m < XtcTaps; m++) audit_clear_expected[m] = '0;
+      if (!audit_clear_q) audit_clear_starts++;
+      if (write_now) begin
+        audit_clear_writes++;
+        if (!audit_clear_q) audit_first_writes++;
+      end
+    end else begin
+      if (write_now) audit_clear_expected[int'(write.index)] = write.value;
+      if (audit_clear_q) begin
+        audit_clear_ends++;
+        if (audit_clear_write_q) audit_last_writes++;
+        if (write_now) audit_after_writes++;
+      end
+    end
+    audit_settle_q <= u_dut.u_core.g_beam[1].u_beam.g_xtc.u_xtc.neighbour_i[1].settle === 1'b1;
+    audit_clear_q <= clear_now;
+    audit_clear_write_q <= clear_now && write_now;
+  end
+end
+
+// never zero, so a write that is taken is told apart from a clear
+function automatic logic [15:0] audit_clear_value(int unsigned count);
+  int value = int'((count * 53) % 1000) - 500;
+  return 16'(value < 0 ? value - 12 : value + 12);
+endfunction
+
+task automatic audit_clear_write(ref int unsigned count);
+  apb_status_e status;
+  int m = int'(count % XtcTaps);
+  bus.write(xtc_tap_addr(1, 1, m), 32'(audit_clear_value(count)), status);
+  if (status != APB_OKAY) fail($sformatf("beam 1 tap [1][%0d] write ended %s", m, status.name()));
+  count++;
+endtask
+
+// audit_clear_edges. Beam 2 swaps to the bank it runs again and again while beam 1's taps for
+// it are written back to back with adaptation off, so that the writes land at random phases
+// of the clear. A write in the clear, also in its first or last cycle, leaves the tap at
+// zero, and one after the clear is taken. The trials go on until writes have landed in the
+// first and last cycle of a clear and in the cycle after one, at most 60.
+task automatic test_audit_clear_edges();
+  xtc_bank_t lower_first;
+  xtc_bank_t lower_later;
+  logic [31:0] status;
+  logic [31:0] code;
+  int unsigned count = 0;
+  int trial = 0;
+  xtc_rules_start("top4_xtc_rules");
+  xtc_wait_bits(2000);
+  bus.write_ok(xtc_addr(1, XtcCtrl), AuditFrozenCtrl);
+  for (int k = 0; k < 33; k++) begin
+    read_beam(2, "PEQ_ACTIVE", code, k);
+    write_beam(2, "PEQ_SHADOW", code, k);
+  end
+  xtc_read_bank(1, 0, lower_first);
+
+  // every tap written and taken before the first clear
+  for (int m = 0; m < XtcTaps; m++) audit_clear_write(count);
+  core_clocks(20);
+  for (int m = 0; m < XtcTaps; m++) begin
+    logic [15:0] tap;
+    xtc_read_tap(1, 1, m, tap);
+    if (tap !== audit_clear_expected[m] || tap === 16'h0)
+      fail($sformatf(
+           "beam 1 tap [1][%0d] reads %h before the swaps, written %h",
+           m,
+           tap,
+           audit_clear_expected[m]
+           ));
+  end
+
+  while (trial < 60 && (audit_first_writes == 0 || audit_last_writes == 0 ||
+                        audit_after_writes == 0)) begin
+    int unsigned ends_before = audit_clear_ends;
+    int unsigned writes_before = audit_clear_writes;
+    int unsigned idle = $urandom_range(15);
+    int after = 0;
+    do read_beam(2, "STATUS", status); while (status[14]);
+    audit_clear_write(count);
+    write_beam(2, "PEQ_SWAP", 32'h0000_0801);
+    core_clocks($urandom_range(15));
+
+    // back to back across the clear, with one gap that moves the phase at its end
+    for (int i = 0; after < 2 && i < 100; i++) begin
+      if (i == 6) core_clocks(idle);
+      audit_clear_write(count);
+      if (audit_clear_ends != ends_before) after++;
+    end
+    if (audit_clear_ends == ends_before) fail($sformatf("trial %0d: the clear did not end", trial));
+    if (audit_clear_writes == writes_before)
+      fail($sformatf("trial %0d: no tap write landed in the clear", trial));
+    core_clocks(10);
+    for (int m = 0; m < XtcTaps; m++) begin
+      logic [15:0] tap;
+      xtc_read_tap(1, 1, m, tap);
+      if (tap !== audit_clear_expected[m])
+        fail($sformatf(
+             "trial %0d: beam 1 tap [1][%0d] reads %0d, expected %0d",
+             trial,
+             m,
+             $signed(
+                 tap
+             ),
+             $signed(
+                 audit_clear_expected[m]
+             )
+             ));
+    end
+    trial++;
+  end
+  $display({"audit_clear_edges: %0d trials, %0d clears, %0d writes in a clear, %0d in its first",
+            " cycle, %0d in its last cycle, %0d in the cycle after"}, trial, audit_clear_ends,
+             audit_clear_writes, audit_first_writes, audit_last_writes, audit_after_writes);
+  if (audit_first_writes == 0) fail("no tap write landed in the first cycle of a clear");
+  if (audit_last_writes == 0) fail("no tap write landed in the last cycle of a clear");
+  if (audit_after_writes == 0) fail("no tap write landed in the cycle after a clear");
+  xtc_read_bank(1, 0, lower_later);
+  xtc_expect_frozen("beam 1 taps of beam 0 across the clears of beam 2", lower_first, lower_later);
+  xtc_finish('1);
+endtask
+
 // audit_cal_writes. While the sequencer runs, registers it does not own take writes, and
 // XTC_CTRL refuses them up to the end of the run, where the set comes before the first write
 // that is taken.
@@ -352,6 +510,7 @@ task automatic test_audit(string name);
   case (name)
     "audit_tap_restore": test_audit_tap_restore();
     "audit_swap_write": test_audit_swap_write();
+    "audit_clear_edges": test_audit_clear_edges();
     default: test_audit_cal_writes();
   endcase
 endtask

@@ -2196,7 +2196,8 @@ module tb_top4;
       test_xtc_detect_latency(test_name == "xtc_detect_latency_8x");
       "lock_loss_jump4": test_lock_loss4(test_name);
       "lock_loss_step4": test_lock_loss4(test_name);
-      "audit_tap_restore", "audit_swap_write", "audit_cal_writes": test_audit(test_name);
+      "audit_tap_restore", "audit_swap_write", "audit_cal_writes", "audit_clear_edges":
+      test_audit(test_name);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
