@@ -2207,7 +2207,8 @@ module tb_top4;
       "hf_regs": test_hf_regs();
       "hf_reset_core": test_hf_reset_core();
       "hf_reset_bus": test_hf_reset_bus();
-      "audit_tap_restore", "audit_swap_write", "audit_cal_writes": test_audit(test_name);
+      "audit_tap_restore", "audit_swap_write", "audit_cal_writes", "audit_clear_edges":
+      test_audit(test_name);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
