@@ -123,11 +123,11 @@ unit's module files shows a change of logic after the commit that recorded the l
 | `nrc_apb_receiver` | full | 375 | +907.8 ps | +30.7 ps | release 1.0 |
 | `nrc_fe_ctrl` | full | 8,930 | +148.6 ps | +36.0 ps | release 1.0 |
 | `nrc_preeq` | full | 26,721 | +188.8 ps | +23.7 ps | release 1.0 |
-| `nrc_posteq` | TAPS 3 |  |  |  | current RTL, layout running |
+| `nrc_posteq` | TAPS 3, EXTERNAL_ERROR 1 | 16,492 | +374.3 ps | +33.5 ps | with the canceller's error, as in `nrc_rdc4` |
 | `nrc_xtc` | TAPS 3 | 45,522 | +196.3 ps | +21.8 ps | before the flush clear of the delayed mode, stale |
 | `nrc_viterbi_acs` | full | 12,975 | +472.9 ps | +38.4 ps | release 1.0 |
 | `nrc_sova_memory` | DEPTH 16 | 26,249 | +461.8 ps | +35.8 ps | release 1.0 |
-| `nrc_framer` | full | 6,038 | +413.1 ps | +25.2 ps | release 1.0 |
+| `nrc_framer` | full | 6,038 | +413.1 ps | +25.2 ps | release 1.0, stale (window mark and counted miss added) |
 | `nrc_outbuf` | full | 9,890 | +493.7 ps | +8.4 ps | release 1.0 |
 | `nrc_qmon` | full | 13,472 | +41.1 ps | +35.9 ps | release 1.0 |
 | `nrc_calseq` | full | 3,635 | +17.7 ps | +37.5 ps | with the canceller enables |
