@@ -171,9 +171,11 @@ in that cycle: R(1) = 1, R(2) = 1/2, R(3) = 21/64 and R(4) = 1/4. A lone
 beam therefore pulls in as fast as on its own loop, and four beams average
 the crosstalk of four tracks. Results that arrive in the same cycle are
 summed. A sum beyond the pull-in range restarts S from zero, as the
-single-beam pull-in does. S is zero while the set is empty and H is
-invalid. A beam in a hold leaves the set with its integrator frozen and is
-not counted, and it rejoins when the hold ends.
+single-beam pull-in does. A beam in a hold leaves the set with its
+integrator frozen and is not counted, and it rejoins when the hold ends. S
+keeps its value while the set is empty only because its beams are held in
+``PULL_IN`` (a scratch across every track), so they rejoin at the estimate
+they left. Otherwise S is zero while the set is empty and H is invalid.
 
 *Provisional H.* A member's window result that passes that beam's own lock
 test (the clean-window streak and the window mean within ``fd_lock_thr``)
@@ -237,11 +239,16 @@ becomes confirmed goes to the lowest confirmed beam.
 - ``aid_en`` is written 0.
 
 On a drop H becomes invalid and reads 0, S starts from zero, every
-confirmation run ends and no beam runs alone. Every enabled beam that was not
-confirmed in the cycle of the drop, or that is at its window edge in that
-cycle, is ordered back to ``PULL_IN``, from ``TRACK`` as well, so its phase
-lock falls and its reacquisition span opens. The other beams stay in ``TRACK`` on their
-own loops and confirm H again after ``confirm_frames`` further marks. A beam
+confirmation run ends and no beam runs alone. A beam stays where it is only
+when it was confirmed before the events of the cycle of the drop, is still
+confirmed after them and is not at its window edge. A write of ``aid_en`` = 0
+ends no confirmation for this test. Every other enabled beam is ordered back
+to ``PULL_IN``, from ``TRACK`` as well, so its phase lock falls and its
+reacquisition span opens. This includes the beam whose loss causes the drop,
+because after a common speed step it can sit off frequency in ``TRACK``
+without being at its edge in that cycle. The beams that stay remain in
+``TRACK`` on their own loops and confirm H again after ``confirm_frames``
+further marks. A beam
 that is in a hold when it is ordered back returns when its hold ends.
 
 *Running alone.* A beam that has been aided for ``aided_limit`` frames
@@ -255,6 +262,46 @@ enabled, aided and not confirmed, one frame per ``frame_beats`` x 16
 strobes, and the count restarts whenever one of these conditions fails. The
 limit is reached at the end of the frame that brings the count to
 ``aided_limit``, unless the beam is confirmed in that cycle.
+
+Recovery after a common speed step
+----------------------------------
+
+A speed step common to every beam moves the beams together. While a step
+stays inside the window, the confirmed beams keep their marks and H follows
+them by its steps. A step beyond the window holds every aided beam at the
+window's edge. A confirmed beam that keeps its marks there still drags H
+after it, because each visit moves H by the distance to the edge times
+2^-k. A beam that slips or misses a mark at its edge drops H, and so does
+the loss of the last confirmed beam. Every beam that is not kept (see
+*Drop*) then returns to shared pull-in with its reacquisition span open,
+whether it was in ``ACQUIRE`` or ``TRACK``.
+
+The recovery bound is counted from the first slip or counted miss after the
+step, which is the first event that can leave bits wrong. With F the frame
+length in bits (``FRAME_LEN.frame_beats`` x 16), w the search window
+(``FRAME_CTRL.window``) and L the loss limit (``FRAME_CTRL.loss_limit``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - phase
+     - bound in bits
+   * - the framer reports the slip or miss, and H is dropped in that cycle
+     - F + w
+   * - shared pull-in and phase lock from a ±2 % offset (the sequencer's
+       acquisition budget)
+     - 820
+   * - a mark inside the window or a realignment after sync loss, which
+       closes the span
+     - (L + 1) x F + w
+   * - total
+     - (L + 2) x F + 2w + 820, which is 6,972 at the reset values
+
+Every bit between the slip and the end of the span must be correct or
+erased. The bound is derived from the rules above and has not been measured.
+The top-level tests ``top4/hf_rate_step_1`` and ``top4/hf_rate_step_2`` apply
+common steps of 1 % and 2 % and check it.
 
 Timing
 ------
@@ -344,13 +391,26 @@ Events in one cycle
    * - a window result of a member and a lock by another member
      - both results enter S, and H takes S after them
    * - an enable, flush, hold or mode change during shared pull-in
-     - membership and n follow the beams' states in that cycle; a flushed
-       beam leaves the set and rejoins after the flush
+     - membership and n follow the beams' states in that cycle. A flushed
+       or disabled beam leaves the set and rejoins after the flush, with its
+       integrator at S. A mode change flushes the beam behind the
+       pre-equalizer and acts as a flush. A held beam leaves the set with its
+       integrator frozen and rejoins when its hold ends
    * - an APB write of ``HF_CTRL`` while H is valid
      - the new fields act from the next cycle; ``aid_en`` written 0 drops H
    * - a drop and a confirmation in one cycle
      - the drop wins and ends every confirmation run, the new one included.
        The newly confirmed beam counts as not confirmed for the orders
+   * - a confirmed beam lost in the cycle of a drop (the drop's own cause
+       included)
+     - the beam is ordered back to ``PULL_IN``
+   * - every member held in one cycle
+     - the set is empty and n is 0, S keeps its value, and each beam rejoins
+       when its own hold ends
+   * - a hold ending in a cycle in which the beam has a window result
+     - the result counts in S. The loop follows S only from the next cycle,
+       so it also applies the result to its own integrator and can leave
+       ``PULL_IN`` on it
    * - a first confirmation while a lock is in the pipeline
      - the confirmation wins, and the lock finds H valid and is ignored
    * - member results that reach S after H has become valid
@@ -372,7 +432,12 @@ never meets membership, that S and a provisional H stay within the pull-in
 range, that a provisional H does not move, that a cleared ``aid_en`` leaves H
 invalid and S zero, that a drop clears the sets, that a step moves H toward
 the picked integrator and never past it, and that every order back comes from
-a drop or a limit. For the events in one cycle it checks that a first
+a drop or a limit. It also checks that a valid H has a source (a
+confirmed H a non-empty confirmed set, a provisional H the value of S) and
+becomes valid only on a first confirmation or a lock, that a held beam is
+neither a member nor counted and gives no result, that S does not move while
+the set is empty only by holds, that an aided beam sees H valid, and that a
+beam lost in the cycle of a drop is ordered back. For the events in one cycle it checks that a first
 confirmation takes the lower-numbered beam, that a provisional H keeps its
 value when confirmed, that a loss together with a confirmation keeps H
 confirmed, that a drop beats a confirmation, that a lock takes S after the

@@ -1504,8 +1504,10 @@ the errors of a run do not break it. With the settle test on, a run that
 reaches 30 unsettled waits there, and it enters ``TRACK`` on its first passing
 error after ``settled_q`` is set.
 
-For head frequency aiding the modules check that no load, copy of S or return
-happens in a hold, that a return ordered in a hold is kept until the hold ends
+For head frequency aiding the modules check that no load, copy of S, return
+or limited update happens in a hold, that a loop held in ``PULL_IN`` keeps its
+integrator and state and offers no window result, that a load or a moving
+limit comes only with ``aid`` and ``valid`` set, that a return ordered in a hold is kept until the hold ends
 and then leaves the loop in ``PULL_IN``, that a load writes ``hf_i.freq`` and
 restarts the average, that an aided update with ``low <= high`` leaves
 ``acc_q`` inside the window, that ``at_edge_q`` is 0 in ``PULL_IN``, that

@@ -83,6 +83,7 @@ module nrc_head_freq
 
   // shared pull-in set and the window results of its members
   logic [NUM_BEAMS-1:0] member;
+  logic [NUM_BEAMS-1:0] parked;
   logic [NUM_BEAMS-1:0] result;
   logic [MEMBERS_W-1:0] members;
   logic lock;
@@ -93,6 +94,8 @@ module nrc_head_freq
     for (int b = 0; b < NUM_BEAMS; b++) begin
       member[b] = cfg_i.aid_en && !valid_q && !alone_q[b] && frame_i[b].active &&
           beam_i[b].pull_in && !beam_i[b].held;
+      parked[b] = cfg_i.aid_en && !valid_q && !alone_q[b] && frame_i[b].active &&
+          beam_i[b].state == LOOP_PULL_IN && beam_i[b].held;
       result[b] = member[b] && beam_i[b].result;
       members = members + MEMBERS_W'(member[b]);
       lock = lock || (result[b] && beam_i[b].result_good);
@@ -158,12 +161,15 @@ module nrc_head_freq
   assign go_alone = (valid_q && confirmed_h_q && !drop) ? limit_reached : '0;
 
   // per-beam registers
+  logic [NUM_BEAMS-1:0] kept;
   logic [NUM_BEAMS-1:0] restart_next;
 
+  // a beam that loses its confirmation in the cycle of the drop is ordered back as well, because
+  // it may sit off frequency in TRACK without being at its edge in that cycle
   always_comb begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      restart_next[b] = frame_i[b].active &&
-          (go_alone[b] || (drop && (!confirmed_q[b] || at_edge[b])));
+      kept[b] = confirmed_q[b] && !at_edge[b] && (confirmed_next[b] || !cfg_i.aid_en);
+      restart_next[b] = frame_i[b].active && (go_alone[b] || (drop && !kept[b]));
     end
   end
 
@@ -276,11 +282,13 @@ module nrc_head_freq
   assign shared_out = !shared_above[SUM_W-1] || shared_below[SUM_W-1];
   assign shared_next = shared_out ? '0 : shared_sum;
 
+  // a set emptied by holds keeps S, so that its beams rejoin where they left it
   always_comb begin
     if (!cfg_i.aid_en || drop) shared_d = '0;
     else if (valid_q) shared_d = shared_q;
-    else if (members_d_q == '0) shared_d = '0;
-    else shared_d = shared_next;
+    else if (members_d_q != '0) shared_d = shared_next;
+    else if (member != '0 || parked != '0) shared_d = shared_q;
+    else shared_d = '0;
   end
 
   // round-robin steps of a confirmed H, a pick cycle then an apply cycle
@@ -440,6 +448,12 @@ module nrc_head_freq
   `NRC_ASSERT(a_step_only_confirmed, apply_q |-> valid_q && confirmed_h_q, clk_i, rst_ni)
   `NRC_ASSERT(a_restart_cause, restart_q != '0 |-> $past(drop) || $past(go_alone != '0), clk_i,
               rst_ni)
+  `NRC_ASSERT(a_valid_has_source,
+              valid_q |-> confirmed_h_q ? confirmed_q != '0 : head_q == shared_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_valid_rises_on_source, valid_q && !$past(valid_q) |-> $past(confirm_new != '0)
+                                       || $past(lock_d_q), clk_i, rst_ni)
+  `NRC_ASSERT(a_held_not_counted, members == MEMBERS_W'($countones(member)
+              ) && (member & parked) == '0, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_aid_known, aid_o, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_status_known, status_o, clk_i, rst_ni)
 
@@ -479,6 +493,16 @@ module nrc_head_freq
                 clk_i, rst_ni)
     `NRC_ASSERT(a_mark_or_loss, !(frame_i[b].mark && frame_i[b].lost), clk_i, rst_ni)
     `NRC_ASSERT(a_alone_unaided, alone_q[b] |=> !aid_o[b].aid, clk_i, rst_ni)
+    `NRC_ASSERT(a_held_out_of_set, beam_i[b].held |-> !member[b] && !result[b], clk_i, rst_ni)
+    `NRC_ASSERT(a_aid_needs_valid, aid_o[b].aid |-> aid_o[b].valid, clk_i, rst_ni)
+    `NRC_ASSERT(a_parked_keeps_shared,
+                parked[b] && cfg_i.aid_en && !drop && member == '0 && members_d_q == '0 |=> $stable(
+                    shared_q
+                ),
+                clk_i, rst_ni)
+    `NRC_ASSERT(a_lost_ordered_back,
+                drop && confirm_lost[b] && cfg_i.aid_en && frame_i[b].active |=> restart_q[b],
+                clk_i, rst_ni)
   end
 
   `NRC_COVER(c_drop_empty, drop_empty, clk_i, rst_ni)

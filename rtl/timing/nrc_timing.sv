@@ -443,6 +443,13 @@ module nrc_timing
               rst_ni)
   `NRC_ASSERT(a_clamped_update, update_applied && aided && hf_i.low <= hf_i.high |=> acc_q >= $past
                                 (hf_i.low) && acc_q <= $past(hf_i.high), clk_i, rst_ni)
+  `NRC_ASSERT(a_no_load_or_clamp_in_hold, hold |-> !load && !follow && !update_applied, clk_i,
+              rst_ni)
+  `NRC_ASSERT(a_load_needs_valid, load || clamp_moved |-> hf_i.valid && hf_i.aid, clk_i, rst_ni)
+  `NRC_ASSERT(a_held_pull_in_frozen, hold && !clear && state == LOOP_PULL_IN |=> $stable(acc_q)
+                                     && state == LOOP_PULL_IN, clk_i, rst_ni)
+  `NRC_ASSERT(a_held_not_offered, hold |-> !hf_o.pull_in && !hf_o.result && hf_o.step == '0, clk_i,
+              rst_ni)
   `NRC_ASSERT(a_loaded, load && !clear |=> acc_q == $past(hf_i.freq) && avg_restart_q, clk_i,
               rst_ni)
 
