@@ -351,7 +351,9 @@ Targets
        beam beyond the aiding window, and from a loss of lock on one beam while the others
        stay confirmed, within the bound that the specification states and with no unerased
        error in between
-     - Not measured. No test of this tree runs the head frequency.
+     - Not measured. The bound is stated in the document *Head frequency*, section Recovery
+       after a common speed step, and derived from its rules. ``top4/hf_rate_step_1`` and
+       ``top4/hf_rate_step_2`` apply the steps.
 
 Features not built
 ------------------
@@ -359,9 +361,10 @@ Features not built
 Every feature of the first release is built and runs at the top level. The layouts listed above
 are not complete.
 
-The head frequency unit ``nrc_head_freq`` of ``nrc_rdc4`` is specified (document *Head
-frequency*), and its registers, the settle fields of the timing loop, its types and its header
-entries are defined. Its RTL, the aiding in the timing loop and their tests are not in this tree.
+The head frequency unit ``nrc_head_freq`` of ``nrc_rdc4`` and the aiding in the timing loop are
+built. The unit suites ``timing``, ``regmap``, ``calseq`` and ``apb`` pass on it. The unit has no
+testbench of its own and runs only in the ``top4`` suite, whose bit-true replay does not yet model
+it, so its cycle rules are checked there by its assertions alone.
 
 The inter-track crosstalk canceller of ``nrc_rdc4`` is specified (interface specification,
 section Beam window, and the document *Inter-track crosstalk canceller*) and built into every

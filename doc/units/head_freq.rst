@@ -84,7 +84,8 @@ that range.
    * - ``beam_i.acc``
      - integrator word
    * - ``frame_i.active``
-     - the beam is enabled and not flushed
+     - the beam is enabled and not flushed: neither the beam flush (the beam
+       enable of the cycle before, inverted) nor the mode flush is set
    * - ``frame_i.strobe``
      - an NCO strobe of the beam
    * - ``frame_i.mark``
@@ -92,8 +93,9 @@ that range.
    * - ``frame_i.lost``
      - ``miss_counted``, ``slip``, ``realign`` or ``sync_lost`` of the framer
    * - ``aid_o.aid``
-     - the beam is aided: ``aid_en`` set, H valid and the beam not running
-       alone. The loop loads and limits its integrator only with ``aid``
+     - the beam is aided: H valid and the beam not running alone, as
+       ``status_o`` shows them in the cycle before. A write of ``aid_en`` = 0
+       drops H, so ``aid`` falls with ``valid``. The loop loads and limits its integrator only with ``aid``
        and ``valid`` both set
    * - ``aid_o.valid``
      - H is valid
@@ -261,7 +263,9 @@ The aided frames of a beam are counted in its own strobes while it is
 enabled, aided and not confirmed, one frame per ``frame_beats`` x 16
 strobes, and the count restarts whenever one of these conditions fails. The
 limit is reached at the end of the frame that brings the count to
-``aided_limit``, unless the beam is confirmed in that cycle.
+``aided_limit``, unless the beam is confirmed in that cycle. The count
+saturates at 255, and when ``aided_limit`` is written below the count the
+limit is reached at the end of the next frame.
 
 Recovery after a common speed step
 ----------------------------------

@@ -394,7 +394,7 @@ module nrc_head_freq
     end else begin
       for (int b = 0; b < NUM_BEAMS; b++) begin
         aid_q[b] <= '{
-            aid: cfg_i.aid_en && valid_q && !alone_q[b],
+            aid: valid_q && !alone_q[b],
             valid: valid_q,
             member: member[b],
             restart: restart_q[b],

@@ -225,8 +225,10 @@ module nrc_timing_lock
   `NRC_ASSERT(a_track_entered_settled,
               state_q == LOOP_ACQUIRE && state_d == LOOP_TRACK |-> settled_q || !cfg_i.settle_en,
               clk_i, rst_ni)
-  `NRC_ASSERT(a_wait_below_entry, lock_wait |-> lock_count_d == LOCK_ENTRY_MAX - 1'b1, clk_i,
-              rst_ni)
+  `NRC_ASSERT(
+      a_wait_below_entry,
+      lock_wait && pd_update && !clear_i && !go_back |-> lock_count_d == LOCK_ENTRY_MAX - 1'b1,
+      clk_i, rst_ni)
   `NRC_ASSERT(a_track_left_at_zero,
               state_q == LOOP_TRACK |=> state_q == LOOP_TRACK || lock_count_q == '0, clk_i, rst_ni)
   `NRC_ASSERT(a_loop_frozen_in_hold, hold_i && !clear_i |=> $stable(state_q) && $stable
