@@ -402,6 +402,19 @@ Weaknesses
 
    * - item
      - reason
+   * - early lock of the shared pull-in of ``nrc_rdc4``
+     - The shared estimate locks on the first member result that passes its own beam's lock
+       test, and with four members a chance pass comes sooner. In ``top4/hf_cold_dropout``
+       (4x, 26 dB, +0.5 %, each neighbour at -16 dB) H became provisional at bit 353 about
+       0.95 % off, 0.35 to 0.55 % from the beams' rates and so at or past the window. Only
+       one beam was confirmed, H was dropped at bit 2,504 and the others reached ``TRACK``
+       only at bits 5,074 to 6,817. The rule of the lock is left to the study of the shared
+       pull-in in the floating-point receiver.
+   * - a beam that rejoins the shared set with a window result in the same cycle
+     - The loop follows S from the cycle after it rejoins, so a window result in the
+       rejoining cycle moves S and the beam's own integrator, and it can take the beam out of
+       ``PULL_IN`` on its own lock test. This was found by reading the design and has not
+       been run. The outcome is stated in the document *Head frequency*.
    * - age of the canceller's reference samples after a neighbour's swap
      - A neighbour's swap holds the taps at zero for its settling span (``PEQ_CFG.settle_span``,
        128 cycles after reset), after which they adapt from zero. A reference sample waits in
