@@ -1979,3 +1979,45 @@ about 34 s of tests to ``make test``. Outside CI, the 35 other lines of
 ``dv/unit/xtc/tests.txt`` were run once on each extra build with the runner's seeds, and the
 five tests of each extra suite on seeds 101 to 105, in builds without coverage. All 120 runs
 passed.
+
+Head frequency unit
+-------------------
+
+The unit testbench ``tb_head_freq`` (``dv/unit/head_freq``) drives ``nrc_head_freq`` with four
+beams through a port-level model of each timing loop. The model obeys the orders of
+``aid_o`` as the timing loop document states them (a load leaves ``PULL_IN``, a member
+follows S, a return waits for the end of a hold), forms window results from a bit rate per
+track within ±0.1 % of a common rate within ±2 %, clamps an aided integrator to the window
+and reports a mark or a loss at the end of every 512-strobe frame in ``TRACK``. Holds,
+disables, writes of ``aid_en``, ``window`` and ``step_shift`` and changes of the common rate
+come at random on the fixed seed of each test. The unit's own assertions run throughout, and
+the testbench checks at the ports, from the rules of the document *Head frequency*:
+
+- an aided beam sees H valid, and a provisional H reads the value of S,
+- a beam held in a cycle is not in the shared set of the next,
+- S keeps its value when the set is empty only by holds, and is 0 when it is empty with no
+  held beam in ``PULL_IN``,
+- after a drop with ``aid_en`` set, every active beam that was not confirmed or lost its
+  confirmation in the cycle of the drop is ordered back, and a confirmed beam that keeps its
+  confirmation away from its edge is not.
+
+A test fails unless it has seen at least one drop, one provisional H, one confirmed H, one
+step of a confirmed H and one confirmed beam lost at a drop, and ``holds`` also a set emptied
+by holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - test
+     - stimulus
+   * - ``random``
+     - a hold every 4,000 cycles per beam on average, a loss at one frame end in 12, 400,000
+       cycles (seeds 1 and 2)
+   * - ``holds``
+     - a hold every 600 cycles per beam, a loss at one frame end in 30
+   * - ``drops``
+     - a loss at one frame end in 4 and ``aid_en`` written 0 about every 40,000 cycles
+
+With the drop orders of an earlier design (a beam lost in the cycle of the drop not ordered
+back) every test fails, and with S cleared whenever the set empties ``holds`` fails.

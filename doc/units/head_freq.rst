@@ -445,6 +445,7 @@ beam lost in the cycle of a drop is ordered back. For the events in one cycle it
 confirmation takes the lower-numbered beam, that a provisional H keeps its
 value when confirmed, that a loss together with a confirmation keeps H
 confirmed, that a drop beats a confirmation, that a lock takes S after the
-results of its cycle, and that a confirmation beats a lock. Cover points mark
+results of its cycle, and that a confirmation beats a lock. The unit testbench
+that runs them is described in the test plan, section Head frequency unit. Cover points mark
 each drop cause, two confirmations in one cycle, a loss with a confirmation,
 a beam going alone, and a lock with n = 1 to ``NUM_BEAMS``.
