@@ -2015,9 +2015,11 @@ by holds.
      - a hold every 4,000 cycles per beam on average, a loss at one frame end in 12, 400,000
        cycles (seeds 1 and 2)
    * - ``holds``
-     - a hold every 600 cycles per beam, a loss at one frame end in 30
+     - a hold every 600 cycles per beam, a loss at one frame end in 30, and one window
+       result in 40 passing its lock test instead of one in 6, so that shared pull-in lasts
    * - ``drops``
      - a loss at one frame end in 4 and ``aid_en`` written 0 about every 40,000 cycles
 
+Each of two faults was applied alone to a copy of the unit with its own assertion disabled.
 With the drop orders of an earlier design (a beam lost in the cycle of the drop not ordered
-back) every test fails, and with S cleared whenever the set empties ``holds`` fails.
+back) every test failed, and with S cleared whenever the set empties ``holds`` failed.

@@ -38,6 +38,7 @@ module tb_head_freq;
   int hold_rate;
   int lost_rate;
   int aid_off_rate;
+  int good_rate;
   int failures = 0;
 
   task automatic fail(input string what);
@@ -129,7 +130,7 @@ module tb_head_freq;
               (longint'(1) << (FD_STEP_W - 1)) - 1
           );
           out.result = 1;
-          out.result_good = chance(6);
+          out.result_good = chance(good_rate);
           out.step = FD_STEP_W'(step);
           if (!aid[b].member) begin
             acc[b] = clip(acc[b] + (step <<< ACC_FRAC), -PULL_IN_LIMIT, PULL_IN_LIMIT);
@@ -227,7 +228,9 @@ module tb_head_freq;
           status.shared_freq != status_prev.shared_freq) begin
         fail("S moved while every member was held");
       end
-      if (set_empty && parked_prev != '0 && aid_en_prev && !status_prev.valid) parked_keeps++;
+      if (set_empty && parked_prev != '0 && aid_en_prev && !status_prev.valid &&
+          status_prev.shared_freq != '0)
+        parked_keeps++;
       if (set_empty && parked_prev == '0 && aid_en_prev && !status.valid &&
           status.shared_freq != '0) begin
         fail("S not zero with an empty set and no held member");
@@ -309,11 +312,13 @@ module tb_head_freq;
     hold_rate = 4000;
     lost_rate = 12;
     aid_off_rate = 150000;
+    good_rate = 6;
     case (test)
       "random": ;
       "holds": begin
         hold_rate = 600;
         lost_rate = 30;
+        good_rate = 40;
       end
       "drops": begin
         hold_rate = 20000;
