@@ -362,9 +362,15 @@ Every feature of the first release is built and runs at the top level. The layou
 are not complete.
 
 The head frequency unit ``nrc_head_freq`` of ``nrc_rdc4`` and the aiding in the timing loop are
-built. The unit suites ``timing``, ``regmap``, ``calseq`` and ``apb`` pass on it. The unit has no
-testbench of its own and runs only in the ``top4`` suite, whose bit-true replay does not yet model
-it, so its cycle rules are checked there by its assertions alone.
+built. The unit suites ``timing``, ``regmap``, ``calseq``, ``apb`` and ``head_freq`` pass on it.
+The ``head_freq`` suite checks the unit against a port-level model of the timing loops and its own
+assertions, not against the bit-true model, which does not yet contain the unit. The ``top4``
+tests of the feature (``hf_dropout_one``, ``hf_dropout_all``, ``hf_cold_dropout``,
+``hf_enable_load`` and ``hf_pull_in_events``) were run on this design with the runner's seeds and fail
+with no assertion firing. The first failure of each is an acquisition figure (``TRACK``, the
+first frame or the first confirmation late or missing), as expected from the early lock of the
+shared pull-in listed under Weaknesses. The ``hf_*`` lines of ``dv/known_failures.txt`` belong
+to the tests' own list.
 
 The inter-track crosstalk canceller of ``nrc_rdc4`` is specified (interface specification,
 section Beam window, and the document *Inter-track crosstalk canceller*) and built into every
