@@ -369,8 +369,7 @@ tests of the feature (``hf_dropout_one``, ``hf_dropout_all``, ``hf_cold_dropout`
 ``hf_enable_load`` and ``hf_pull_in_events``) were run on this design with the runner's seeds and fail
 with no assertion firing. The first failure of each is an acquisition figure (``TRACK``, the
 first frame or the first confirmation late or missing), as expected from the early lock of the
-shared pull-in listed under Weaknesses. The ``hf_*`` lines of ``dv/known_failures.txt`` belong
-to the tests' own list.
+shared pull-in listed under Weaknesses.
 
 The inter-track crosstalk canceller of ``nrc_rdc4`` is specified (interface specification,
 section Beam window, and the document *Inter-track crosstalk canceller*) and built into every

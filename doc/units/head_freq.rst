@@ -95,8 +95,8 @@ that range.
    * - ``aid_o.aid``
      - the beam is aided: H valid and the beam not running alone, as
        ``status_o`` shows them in the cycle before. A write of ``aid_en`` = 0
-       drops H, so ``aid`` falls with ``valid``. The loop loads and limits its integrator only with ``aid``
-       and ``valid`` both set
+       drops H, so ``aid`` falls with ``valid``. The loop loads and limits
+       its integrator only with ``aid`` and ``valid`` both set
    * - ``aid_o.valid``
      - H is valid
    * - ``aid_o.member``
@@ -250,8 +250,8 @@ reacquisition span opens. This includes the beam whose loss causes the drop,
 because after a common speed step it can sit off frequency in ``TRACK``
 without being at its edge in that cycle. The beams that stay remain in
 ``TRACK`` on their own loops and confirm H again after ``confirm_frames``
-further marks. A beam
-that is in a hold when it is ordered back returns when its hold ends.
+further marks. A beam that is in a hold when it is ordered back returns
+when its hold ends.
 
 *Running alone.* A beam that has been aided for ``aided_limit`` frames
 without being confirmed while H is confirmed returns to ``PULL_IN`` alone.
@@ -303,7 +303,9 @@ length in bits (``FRAME_LEN.frame_beats`` x 16), w the search window
      - (L + 2) x F + 2w + 820, which is 6,972 at the reset values
 
 Every bit between the slip and the end of the span must be correct or
-erased. The bound is derived from the rules above and has not been measured.
+erased. The second phase assumes that shared pull-in meets the acquisition
+budget, which it does not yet do under crosstalk (see *Known issues*,
+Weaknesses). The bound is derived from the rules above and has not been measured.
 The top-level tests ``top4/hf_rate_step_1`` and ``top4/hf_rate_step_2`` apply
 common steps of 1 % and 2 % and check it.
 
@@ -359,9 +361,12 @@ written at the end of *t* + 4 as the first of these that applies:
 
 1. zero when ``aid_en`` is clear in *t* + 4 or a drop is decided in *t* + 4,
 2. unchanged when H is valid in *t* + 4,
-3. zero when n of *t* was 0,
-4. zero when the sum lies outside the pull-in range of +-2^30,
-5. the sum.
+3. zero when n of *t* was not 0 and the sum lies outside the pull-in range
+   of +-2^30,
+4. the sum when n of *t* was not 0,
+5. unchanged when a beam is a member in *t* + 4, or is held in ``PULL_IN``
+   while active, not alone and ``aid_en`` is set,
+6. zero.
 
 A lock in *t* makes H provisional at the end of *t* + 4 with the value
 written to S, when H is invalid, ``aid_en`` is set and no first confirmation
