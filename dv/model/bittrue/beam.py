@@ -4,6 +4,7 @@ from dataclasses import dataclass, replace
 from . import detector as detector_model
 from . import framer as framer_model
 from .fe_ctrl import FeCtrl
+from .head_freq import HfFrame
 from .outbuf import Outbuf
 from .posteq import Posteq
 from .preeq import Preeq
@@ -248,6 +249,8 @@ class CycleResult:
     phase_error: object = None
     beat: object = None
     cancelled: object = None
+    hf_beam: object = None
+    hf_frame: object = None
 
 
 class Beam:
@@ -292,12 +295,12 @@ class Beam:
                 "xtc": regs.xtc()}
         return self.settings
 
-    def step(self, adc, tready=1, writes=(), control=None, neighbours=None):
+    def step(self, adc, tready=1, writes=(), control=None, neighbours=None, hf=None):
         """One core cycle with adc on the port; writes are (address, data) or (address, data,
         strobes) executed this cycle. control holds the effective beam enable, loop enables,
         shadow write and swap request of a calibration sequencer in place of the registers,
         and whether it owns the canceller enables. neighbours are the neighbour_i ports of the
-        canceller, absent when not given."""
+        canceller, absent when not given. hf is hf_i of the timing loop, zero when not given."""
         t = self.cycle
         regs = self.registers
         settings = self.register_settings()
@@ -328,7 +331,10 @@ class Beam:
         hold_settle = peq_out.settle
         strobe, phase_error, _, _, timing_status = self.timing.step(
             peq_out.lanes, hold_defect=hold_defect, hold_settle=hold_settle,
-            flush=downstream_flush, cfg=settings["timing"])
+            flush=downstream_flush, cfg=settings["timing"], hf=hf)
+        nco_strobe = int(bool(peq_out.lanes.valid and not downstream_flush
+                              and self.timing.word_strobes
+                              and self.timing.word_strobes[-1] is not None))
         target = settings["target"]
         target_taps = (target.tap_a, target.tap_b, target.tap_c)
         canceller = self.canceller
@@ -356,6 +362,10 @@ class Beam:
         reacquire_set = lost or fe_out.drift_disable
         framer_state = self.framer.state()
         found = self.framer.found_events(t)
+        hf_frame = HfFrame(active=int(bool(settings["enable"] and not downstream_flush)),
+                           strobe=nco_strobe, mark=found.window_mark,
+                           lost=int(bool(found.miss_counted or found.slip or found.realign
+                                         or found.sync_lost)))
         grid = grid_confirmed(framer_state, found.sync_found, settings["frame"].enable,
                               found.realign, found.slip, settings["timing"].reacq_confirm)
         reacquire = self.reacquire.step(
@@ -409,7 +419,8 @@ class Beam:
         self.cycle += 1
         return CycleResult(fe_out.gain_code & 255, fe_out.offset_code & 255, peq_out.cutoff,
                            fe_out.defect, accepted, strobe, equalized, status, peq_out,
-                           phase_error, framer_beat, eq if canceller is not None else None)
+                           phase_error, framer_beat, eq if canceller is not None else None,
+                           self.timing.hf_out, hf_frame)
 
 
 @dataclass

@@ -1,6 +1,7 @@
 from . import detector
 from . import xtc
 from .beam import Beam
+from .head_freq import HF_CTRL, HF_CTRL_RESET, HF_CTRL_WRITABLE, HeadFreq, hf_cfg
 from .calseq import PRESETS, TAPS, BeamStatus, CalConfig, CalInputs, Calseq, LoopEnable
 from .qmon import Qmon, Taps
 from .regs import RegisterFile, field, merge
@@ -34,6 +35,10 @@ class Core:
         self.qmon = Qmon(built_beams)
         self.registers = dict(CORE_RESET)
         self.presets = [[[256] + [0] * (TAPS - 1), 8] for _ in range(PRESETS)]
+        self.head_freq = None
+        if built_beams > 1:
+            self.head_freq = HeadFreq(built_beams)
+            self.registers[HF_CTRL] = HF_CTRL_RESET
         self.start = 0
         self.abort = 0
         self.qm_start = 0
@@ -82,6 +87,8 @@ class Core:
         of the beams."""
         inputs = self.cal_inputs()
         owned = self.calseq.outputs(inputs)
+        idle = not self.calseq.busy
+        aids = self.head_freq.outputs() if self.head_freq else [None] * self.built_beams
 
         # the beams see the effective values of this cycle, and the neighbour ports as the
         # registers of the cycle before left them
@@ -96,7 +103,14 @@ class Core:
             neighbours = [ports[beam - 1] if beam > 0 else absent,
                           ports[beam + 1] if beam + 1 < self.built_beams else absent]
             results.append(unit.step(adcs[beam], tready=readies[beam], writes=writes,
-                                     control=control, neighbours=neighbours))
+                                     control=control, neighbours=neighbours, hf=aids[beam]))
+
+        # the head frequency unit takes the loops and framers of this cycle
+        if self.head_freq:
+            self.head_freq.step(hf_cfg(self.registers[HF_CTRL]),
+                                self.beams[0].registers.frame().frame_beats,
+                                [result.hf_beam for result in results],
+                                [result.hf_frame for result in results])
 
         # monitor taps of every beam, then the sequencer on this cycle's status
         regs = self.beams[0].registers
@@ -112,6 +126,10 @@ class Core:
         inputs.qm_invalid = monitor.invalid
         inputs.qm_jitter = monitor.jitter
         self.calseq.step(inputs)
+
+        # a run that starts sets aiding at the end of its first cycle
+        if self.head_freq and idle and inputs.start and not inputs.abort:
+            self.registers[HF_CTRL] |= 1
         if self.calseq.finished:
             for unit in self.beams:
                 unit.registers.set_xtc_enables()
@@ -135,6 +153,10 @@ class Core:
             if not busy:
                 self.start = field(data, 0, 1)
                 self.registers[CAL_CTRL] = merge(self.registers[CAL_CTRL], data, strobes) & 0xFF0C
+        elif offset == HF_CTRL:
+            if HF_CTRL in self.registers and not busy:
+                written = merge(self.registers[HF_CTRL], data, strobes)
+                self.registers[HF_CTRL] = written & HF_CTRL_WRITABLE
         elif offset in self.registers:
             self.registers[offset] = merge(self.registers[offset], data, strobes)
             if offset == QM_CTRL:
@@ -148,6 +170,22 @@ class Core:
                 coefficients = self.presets[preset][0]
                 coefficients[word // 4] = merge(coefficients[word // 4] & 0x3FF, data,
                                                 strobes) & 0x3FF
+
+
+    def read(self, address):
+        """A register as a read executed in the last stepped cycle returns it."""
+        window, offset = address >> 12, address & 0xFFF
+        if window:
+            status = self.beams[window - 1].timing.status()
+            if offset == 0x018:
+                return status["freq"] & 0xFFFFF
+            if offset == 0x01C:
+                return status["freq_avg"] & 0xFFFFF
+        elif self.head_freq and offset == HF_CTRL:
+            return self.registers[HF_CTRL]
+        elif self.head_freq and offset in (0x074, 0x078, 0x07C):
+            return self.head_freq.read(offset)
+        raise KeyError(f"the model does not read {address:04x}")
 
 
 def _taps(result):
