@@ -332,9 +332,9 @@ class Beam:
         strobe, phase_error, _, _, timing_status = self.timing.step(
             peq_out.lanes, hold_defect=hold_defect, hold_settle=hold_settle,
             flush=downstream_flush, cfg=settings["timing"], hf=hf)
-        nco_strobe = int(bool(peq_out.lanes.valid and not downstream_flush
-                              and self.timing.word_strobes
-                              and self.timing.word_strobes[-1] is not None))
+        strobe_seen = int(bool(peq_out.lanes.valid and not downstream_flush
+                               and self.timing.word_strobes
+                               and self.timing.word_strobes[-1] is not None))
         target = settings["target"]
         target_taps = (target.tap_a, target.tap_b, target.tap_c)
         canceller = self.canceller
@@ -363,7 +363,7 @@ class Beam:
         framer_state = self.framer.state()
         found = self.framer.found_events(t)
         hf_frame = HfFrame(active=int(bool(settings["enable"] and not downstream_flush)),
-                           strobe=nco_strobe, mark=found.window_mark,
+                           strobe=strobe_seen, mark=found.window_mark,
                            lost=int(bool(found.miss_counted or found.slip or found.realign
                                          or found.sync_lost)))
         grid = grid_confirmed(framer_state, found.sync_found, settings["frame"].enable,

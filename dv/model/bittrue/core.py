@@ -1,7 +1,8 @@
 from . import detector
 from . import xtc
 from .beam import Beam
-from .head_freq import HF_CTRL, HF_CTRL_RESET, HF_CTRL_WRITABLE, HeadFreq, hf_cfg
+from .head_freq import (HF_CTRL, HF_CTRL_RESET, HF_CTRL_WRITABLE, HF_FREQ, HF_SHARED, HF_STATUS,
+                        HeadFreq, hf_cfg, hf_read)
 from .calseq import PRESETS, TAPS, BeamStatus, CalConfig, CalInputs, Calseq, LoopEnable
 from .qmon import Qmon, Taps
 from .regs import RegisterFile, field, merge
@@ -88,7 +89,10 @@ class Core:
         inputs = self.cal_inputs()
         owned = self.calseq.outputs(inputs)
         idle = not self.calseq.busy
-        aids = self.head_freq.outputs() if self.head_freq else [None] * self.built_beams
+        aids = [None] * self.built_beams
+        if self.head_freq:
+            aids = self.head_freq.outputs()
+            self.shown = (self.head_freq.state, self.registers[HF_CTRL])
 
         # the beams see the effective values of this cycle, and the neighbour ports as the
         # registers of the cycle before left them
@@ -173,7 +177,10 @@ class Core:
 
 
     def read(self, address):
-        """A register as a read executed in the last stepped cycle returns it."""
+        """A register as a read executed in the last stepped cycle returns it. The head
+        frequency registers give the status of that cycle, as the unit showed it before its
+        step. FREQ and FREQ_AVG of a beam keep the convention of reg_reads.py, the loop's
+        value after the cycle."""
         window, offset = address >> 12, address & 0xFFF
         if window:
             status = self.beams[window - 1].timing.status()
@@ -182,9 +189,9 @@ class Core:
             if offset == 0x01C:
                 return status["freq_avg"] & 0xFFFFF
         elif self.head_freq and offset == HF_CTRL:
-            return self.registers[HF_CTRL]
-        elif self.head_freq and offset in (0x074, 0x078, 0x07C):
-            return self.head_freq.read(offset)
+            return self.shown[1]
+        elif self.head_freq and offset in (HF_STATUS, HF_FREQ, HF_SHARED):
+            return hf_read(self.shown[0], offset)
         raise KeyError(f"the model does not read {address:04x}")
 
 

@@ -65,6 +65,17 @@ def _bits(flags):
     return sum(int(bool(flag)) << beam for beam, flag in enumerate(flags))
 
 
+def hf_read(state, offset):
+    if offset == HF_STATUS:
+        return (state.valid | state.confirmed << 1 | _bits(state.confirmed_set) << 8
+                | _bits(state.shared_set) << 16 | _bits(state.alone_set) << 24)
+    if offset == HF_FREQ:
+        return (state.freq >> ACC_FRAC) & 0xFFFFF
+    if offset == HF_SHARED:
+        return (state.shared >> ACC_FRAC) & 0xFFFFF
+    raise KeyError(offset)
+
+
 class HeadFreq:
     """nrc_head_freq of a build of 2 to 4 beams, cycle by cycle."""
 
@@ -90,19 +101,9 @@ class HeadFreq:
         """aid_o of the coming cycle."""
         return [HfAid(**vars(aid)) for aid in self.aid]
 
-    def status_word(self):
-        state = self.state
-        return (state.valid | state.confirmed << 1 | _bits(state.confirmed_set) << 8
-                | _bits(state.shared_set) << 16 | _bits(state.alone_set) << 24)
-
     def read(self, offset):
-        if offset == HF_STATUS:
-            return self.status_word()
-        if offset == HF_FREQ:
-            return (self.state.freq >> ACC_FRAC) & 0xFFFFF
-        if offset == HF_SHARED:
-            return (self.state.shared >> ACC_FRAC) & 0xFFFFF
-        raise KeyError(offset)
+        """HF_STATUS, HF_FREQ or HF_SHARED as status_o shows them in the coming cycle."""
+        return hf_read(self.state, offset)
 
     def count(self, name):
         self.events[name] = self.events.get(name, 0) + 1
@@ -173,8 +174,7 @@ class HeadFreq:
         # orders back to PULL_IN, and beams that go alone
         alone_go = [int(limit_hit[b] and state.confirmed and not drop) for b in beams]
         if drop:
-            kept = [state.confirmed_set[b] and confirmed[b] and not beam_in[b].at_edge
-                    for b in beams]
+            kept = [state.confirmed_set[b] and not beam_in[b].at_edge for b in beams]
             orders = [int(frame_in[b].active and not kept[b]) for b in beams]
         else:
             orders = list(alone_go)

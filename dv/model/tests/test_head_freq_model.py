@@ -348,8 +348,9 @@ def test_last_confirmed_lost_drops_h():
     assert bench.unit.read(HF_FREQ) == 0
     assert bench.aid[t + 1][1].valid == 1
     assert (bench.aid[t + 2][1].valid, bench.aid[t + 2][1].aid) == (0, 0)
+    # beam 0 was confirmed in the cycle of the drop, so it stays on its own loop
     restarts = [[aid.restart for aid in bench.aid[u]] for u in range(t, t + 4)]
-    assert restarts == [[0] * BEAMS, [0] * BEAMS, [1] * BEAMS, [0] * BEAMS]
+    assert restarts == [[0] * BEAMS, [0] * BEAMS, [0, 1, 1, 1], [0] * BEAMS]
     assert bench.unit.events["drop_last"] == 1
 
 
@@ -398,8 +399,7 @@ def test_aid_en_cleared_drops_h():
     t = bench.cycle(cfg=replace(AIDED, aid_en=0))
     bench.run(3)
     assert bench.status[t + 1].valid == 0
-    # runs end while aid_en is clear, so beam 0 is not confirmed after the events of t either
-    assert [aid.restart for aid in bench.aid[t + 2]] == [1, 1, 1, 1]
+    assert [aid.restart for aid in bench.aid[t + 2]] == [0, 1, 1, 1]
     assert bench.unit.events["drop_disable"] == 1
 
 
