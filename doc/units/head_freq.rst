@@ -240,11 +240,8 @@ On a drop H becomes invalid and reads 0, S starts from zero, every
 confirmation run ends and no beam runs alone. Every enabled beam that was not
 confirmed in the cycle of the drop, or that is at its window edge in that
 cycle, is ordered back to ``PULL_IN``, from ``TRACK`` as well, so its phase
-lock falls and its reacquisition span opens. Confirmed here means shown in
-``HF_STATUS.confirmed_set`` in that cycle, so a beam whose loss causes the drop
-stays on its own loop unless it is at its window edge. The other beams stay in
-``TRACK`` on their own loops and confirm H again after ``confirm_frames``
-further marks. A beam
+lock falls and its reacquisition span opens. The other beams stay in ``TRACK`` on their
+own loops and confirm H again after ``confirm_frames`` further marks. A beam
 that is in a hold when it is ordered back returns when its hold ends.
 
 *Running alone.* A beam that has been aided for ``aided_limit`` frames
