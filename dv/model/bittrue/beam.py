@@ -362,7 +362,7 @@ class Beam:
         reacquire_set = lost or fe_out.drift_disable
         framer_state = self.framer.state()
         found = self.framer.found_events(t)
-        hf_frame = HfFrame(active=int(bool(settings["enable"] and not downstream_flush)),
+        hf_frame = HfFrame(active=int(not downstream_flush),
                            strobe=strobe_seen, mark=found.window_mark,
                            lost=int(bool(found.miss_counted or found.slip or found.realign
                                          or found.sync_lost)))

@@ -120,6 +120,9 @@ class HeadFreq:
                       and frame_in[b].active and beam_in[b].pull_in and not beam_in[b].held)
                   for b in beams]
         members = sum(member)
+        parked = [int(aid_en and not state.valid and not state.alone_set[b]
+                      and frame_in[b].active and beam_in[b].state == PULL_IN
+                      and beam_in[b].held) for b in beams]
         total = sum(beam_in[b].step for b in beams if member[b] and beam_in[b].result)
         lock = any(member[b] and beam_in[b].result and beam_in[b].result_good for b in beams)
         self.pipe.append((total, members, lock))
@@ -153,7 +156,9 @@ class HeadFreq:
                 if strobes[b] == frame_len:
                     strobes[b] = 0
                     frames[b] = min(frames[b] + 1, 255)
-                    if cfg.aided_limit and frames[b] == cfg.aided_limit and not confirmed[b]:
+
+                    # a limit written below the count is reached at the next frame end
+                    if cfg.aided_limit and frames[b] >= cfg.aided_limit and not confirmed[b]:
                         limit_hit[b] = 1
 
         # drops
@@ -174,7 +179,9 @@ class HeadFreq:
         # orders back to PULL_IN, and beams that go alone
         alone_go = [int(limit_hit[b] and state.confirmed and not drop) for b in beams]
         if drop:
-            kept = [state.confirmed_set[b] and not beam_in[b].at_edge for b in beams]
+            # a write of aid_en = 0 ends no confirmation for this test
+            kept = [state.confirmed_set[b] and not beam_in[b].at_edge
+                    and (confirmed[b] or not aid_en) for b in beams]
             orders = [int(frame_in[b].active and not kept[b]) for b in beams]
         else:
             orders = list(alone_go)
@@ -207,13 +214,13 @@ class HeadFreq:
             shared = 0
         elif state.valid:
             pass
-        elif members == 0:
-            shared = 0
-        else:
+        elif members:
             value = state.shared + int(Fraction(total << ACC_FRAC) * SHARE[members])
             shared = value if -PULL_IN_RANGE <= value <= PULL_IN_RANGE else 0
             if lock and not first:
                 provisional = shared
+        elif not (any(member) or any(parked)):
+            shared = 0
         if arriving is not None and arriving[2] and state.valid:
             self.count("lock_ignored")
 

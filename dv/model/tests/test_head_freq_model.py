@@ -153,6 +153,27 @@ def test_empty_set_zeroes_shared():
     assert bench.status[t + 5].shared == 0
 
 
+def test_shared_is_kept_while_every_member_is_held():
+    bench = Bench()
+    bench.run(2)
+    bench.cycle(beams={0: result(400), 1: result(400)})
+    bench.run(6)
+    assert bench.shown().shared == 200 * STEP
+    for b in range(BEAMS):
+        bench.beams[b] = idle_beam(held=1)
+    t = bench.cycle()
+    bench.run(8)
+    assert bench.status[t + 1].shared_set == [0] * BEAMS
+    assert bench.shown().shared == 200 * STEP
+
+    # a flushed beam is not parked, and S is zeroed in the first cycle with neither
+    bench.frames = [HfFrame(active=0) for _ in range(BEAMS)]
+    t = bench.cycle()
+    bench.run(2)
+    assert bench.status[t].shared == 200 * STEP
+    assert bench.status[t + 1].shared == 0
+
+
 # provisional H
 
 
@@ -348,9 +369,9 @@ def test_last_confirmed_lost_drops_h():
     assert bench.unit.read(HF_FREQ) == 0
     assert bench.aid[t + 1][1].valid == 1
     assert (bench.aid[t + 2][1].valid, bench.aid[t + 2][1].aid) == (0, 0)
-    # beam 0 was confirmed in the cycle of the drop, so it stays on its own loop
+    # the beam whose loss drops H is ordered back with the others
     restarts = [[aid.restart for aid in bench.aid[u]] for u in range(t, t + 4)]
-    assert restarts == [[0] * BEAMS, [0] * BEAMS, [0, 1, 1, 1], [0] * BEAMS]
+    assert restarts == [[0] * BEAMS, [0] * BEAMS, [1] * BEAMS, [0] * BEAMS]
     assert bench.unit.events["drop_last"] == 1
 
 
@@ -537,4 +558,16 @@ def test_frame_length_follows_frame_beats():
     bench.run(511, frames={0: HfFrame(active=1, strobe=1)})
     assert bench.shown().valid
     bench.cycle(frames={0: HfFrame(active=1, strobe=1)})
+    assert not bench.shown().valid
+
+
+def test_limit_written_below_the_count_hits_at_the_next_frame_end():
+    bench = aided_limit_bench(replace(AIDED, aided_limit=16))
+    strobe = {0: HfFrame(active=1, strobe=1)}
+    bench.run(3 * 512, frames=strobe)
+    assert bench.shown().valid
+    bench.cfg = replace(AIDED, aided_limit=2)
+    bench.run(511, frames=strobe)
+    assert bench.shown().valid
+    bench.cycle(frames=strobe)
     assert not bench.shown().valid
