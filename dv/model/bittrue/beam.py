@@ -283,6 +283,7 @@ class Beam:
         self.strobe = None
         self.settings = None
         self.beam_flush = True
+        self.timing_shown = self.timing.status()
 
     def register_settings(self):
         """Settings from the register bank in this cycle, before any owner takes a field."""
@@ -332,6 +333,7 @@ class Beam:
         strobe, phase_error, _, _, timing_status = self.timing.step(
             peq_out.lanes, hold_defect=hold_defect, hold_settle=hold_settle,
             flush=downstream_flush, cfg=settings["timing"], hf=hf)
+        self.timing_shown = timing_status
         strobe_seen = int(bool(peq_out.lanes.valid and not downstream_flush
                                and self.timing.word_strobes
                                and self.timing.word_strobes[-1] is not None))

@@ -177,13 +177,11 @@ class Core:
 
 
     def read(self, address):
-        """A register as a read executed in the last stepped cycle returns it. The head
-        frequency registers give the status of that cycle, as the unit showed it before its
-        step. FREQ and FREQ_AVG of a beam keep the convention of reg_reads.py, the loop's
-        value after the cycle."""
+        """A register as a read executed in the last stepped cycle returns it, with the status
+        of that cycle as the units showed it before their step."""
         window, offset = address >> 12, address & 0xFFF
         if window:
-            status = self.beams[window - 1].timing.status()
+            status = self.beams[window - 1].timing_shown
             if offset == 0x018:
                 return status["freq"] & 0xFFFFF
             if offset == 0x01C:
