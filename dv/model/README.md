@@ -135,6 +135,7 @@ python3 dv/model/lock_study.py dv/tests/cases/pr3443_nominal.json --snr 15 16 17
 | `framer.py` | sync and framing | step, with cycle timing |
 | `outbuf.py` | output buffer | cycle |
 | `qmon.py` | quality monitor | cycle |
+| `head_freq.py` | head frequency unit of a build of two to four beams | cycle |
 | `calseq.py` | calibration sequencer | cycle |
 | `regs.py` | register fields as the units see them | |
 | `core.py` | every beam of a build with the shared sequencer, monitor and registers | cycle |
@@ -142,6 +143,8 @@ python3 dv/model/lock_study.py dv/tests/cases/pr3443_nominal.json --snr 15 16 17
 `beam.py` follows the connections of the beam datapath specification. A register write reaches its unit one cycle after the cycle in the regs trace, and a `PEQ_SHADOW` or `PEQ_SWAP` write is taken as the pre-equalizer's write or swap request in that cycle. The registers start from the reset values of the interface specification, so every beam is disabled in `CTRL` until the trace enables it. A row of the regs trace is `<cycle> <addr> <data>`, a whole-register write, or `<cycle> <addr> <data> <strobes>`, which writes only the strobed bytes. A partial `PEQ_SHADOW` write keeps the other bytes of the shadow coefficient, and a `PEQ_SWAP` write swaps only with byte 0 strobed and keeps the stored cutoff code without byte 1. Both top-level testbenches log the strobes. A write of `TARGET`, `SOVA`, `SYNC_PATTERN`, `SYNC_MASK`, `FRAME_CTRL` or `FRAME_LEN` while a built beam is enabled in `CTRL` is refused and changes nothing, as in the register bank. The trace holds only writes that the register bank accepted, so the model does not refuse writes to fields that the calibration sequencer owns. `afe_loop.idle_writes` places such settings between a `CTRL` write that keeps the beams disabled and one that enables them.
 
 In a build of four beams every beam holds a canceller between the post-equalizer and the detector, as the canceller specification places it. The post-equalizer then pairs the canceller's error with its own stored samples, the detector counts its strobes on the canceller's ticks with a latency of 82, and the fade flag takes the canceller's error. `core.py` connects each beam's `neighbour_o`, loaded from the beam's lanes, run, phase lock and settling hold of the cycle before, to the canceller of the beam below and above it. The canceller registers of each beam window (`XTC_CTRL`, `XTC_SKEW`, `XTC_TAP[j][m]`) are decoded only in that build, a tap write is merged with the tap of its cycle under its strobes, and a write of `XTC_CTRL` is refused while the calibration sequencer is busy. The sequencer drives `subtract` and `adapt` of every beam to 0 while busy and sets both registers in the last busy cycle of a run that was not aborted. `Core.detect_latency` gives the value of `BUILD.detect_latency`. A build of one beam is unchanged.
+
+The head frequency unit of a four-beam build sits in `core.py` after the beams. In each cycle every timing loop takes its `hf_i` from the unit's output register, and the unit then takes each loop's `hf_o` and the framer events, NCO strobe and active flag of the same cycle. `HF_CTRL` is decoded only in that build, is refused while the calibration sequencer is busy, and gets `aid_en` at the end of the cycle in which a run starts. `Core.read` gives `HF_CTRL`, `HF_STATUS`, `HF_FREQ`, `HF_SHARED` and each beam's `FREQ` and `FREQ_AVG` as they are in the cycle that executes the read, which `reg_reads.py` compares with the reads that a top-level test logs. `HeadFreq.events` counts the drops by cause, locks, first confirmations and beams that go alone, for tests that judge their stimulus. Where the unit document left a choice, the model takes the reading that the document states on the branch of the unit, listed in its unit tests (`tests/test_head_freq_model.py`).
 
 `xtc_taps.py` replays the traces of a four-beam run and compares every canceller tap read that the testbench logged (`<cycle> <beam> <neighbour> <tap> <hex value>`, with the cycle that executed the read) with the model's tap of that cycle. Its exit status follows `compare.py`, and a log without a read fails.
 
