@@ -193,9 +193,13 @@ def prove_miter(name, copy, module, row, timeout):
     mutated.write_text(text)
 
     # the unmutated file list, then the mutated module and the harness
+    listed = ROOT / f"rtl/detect/{module}.f"
+    if not listed.exists():
+        listed = ROOT / "rtl/nrc_rdc4.f"
     sources = [str(ROOT / line.strip())
-               for line in (ROOT / f"rtl/detect/{module}.f").read_text().splitlines()
+               for line in listed.read_text().splitlines()
                if line.strip() and not line.lstrip().startswith(("+", "-", "#"))]
+    parameters = "-G TAPS=3 " if module == "nrc_xtc" else ""
     harness = ROOT / f"dv/mutants/miter/{module}_miter.sv"
     number = int(row["id"].lstrip("m"))
     config = copy / f"{module}_miter.sby"
@@ -203,7 +207,7 @@ def prove_miter(name, copy, module, row, timeout):
         "[options]\nmode prove\ndepth 1\n\n"
         "[engines]\nsmtbmc bitwuzla\n\n"
         "[script]\n"
-        f"read_slang -DSYNTHESIS -I{ROOT / 'rtl/include'} -G TAPS=3 -G ROW={number} "
+        f"read_slang -DSYNTHESIS -I{ROOT / 'rtl/include'} {parameters}-G ROW={number} "
         f"{' '.join(sources)} {mutated} {harness} --top {module}_miter\n"
         f"prep -top {module}_miter\nflatten\nopt\nzinit -all\n")
     log = copy / "miter.log"
@@ -221,6 +225,37 @@ def prove_miter(name, copy, module, row, timeout):
     else:
         status = ("unclear", f"the miter ended without a proof, see {log}")
     return name, {test: status}, time.time() - start
+
+
+def prove_formal(name, copy, targets, row, timeout):
+    # proofs of dv/formal on the copy, as formal/<proof> or formal/<proof>:<task>; only a failed
+    # base case, a trace from reset, kills a row
+    start = time.time()
+    problem = make_copy(copy, row)
+    if problem:
+        return name, {test: ("line gone", problem) for test in targets}, time.time() - start
+    outcomes = {}
+    for test in sorted(targets):
+        proof, _, task = test.split("/", 1)[1].partition(":")
+        run = copy / "formal" / (proof + (f"_{task}" if task else ""))
+        log = run.with_suffix(".log")
+        run.parent.mkdir(parents=True, exist_ok=True)
+        try:
+            with log.open("w") as handle:
+                subprocess.run(["sby", "-f", "-d", str(run), f"dv/formal/{proof}/{proof}.sby",
+                                *([task] if task else [])], cwd=copy, stdout=handle,
+                               stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            outcomes[test] = ("timeout", f"no result in {timeout} s")
+            continue
+        text = log.read_text(errors="replace")
+        if "DONE (PASS" in text:
+            outcomes[test] = ("survived", "the proof passes")
+        elif "DONE (FAIL" in text:
+            outcomes[test] = ("killed", f"the proof fails from reset, see {log}")
+        else:
+            outcomes[test] = ("unclear", f"the proof ended without a result, see {log}")
+    return name, outcomes, time.time() - start
 
 
 def verdict(passed, detail, log):
@@ -285,6 +320,8 @@ def main():
             elif test.startswith("miter/"):
                 jobs.append(pool.submit(prove_miter, name, copy, test.split("/", 1)[1], row,
                                         args.timeout))
+            elif test.startswith("formal/"):
+                jobs.append(pool.submit(prove_formal, name, copy, tests, row, args.timeout))
             else:
                 suite = test.split("/")[0]
                 reference = None if row is None else build / f"clean-{suite}" / "build" / suite
