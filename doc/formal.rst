@@ -6,7 +6,9 @@ easily: ordering and count of the detector output, the metric bound of the
 Viterbi detector, the loop holds, progress of the output buffer and the APB
 crossing, the reset rules of the APB crossing, the pass-through, latency
 and tap rules of the crosstalk canceller, and the hold and detection latency
-of a beam of ``nrc_rdc4`` through the canceller. Each proof lives in its own
+of a beam of ``nrc_rdc4`` through the canceller, progress of the timing loop
+under the head frequency unit, and the rules by which the head frequency
+changes. Each proof lives in its own
 folder under ``dv/formal`` and holds a ``.sby`` file and a wrapper module. The
 wrapper instantiates the unit, constrains its inputs with ``assume`` statements
 taken from the input rules of the unit specification, and states the property
@@ -133,6 +135,46 @@ Properties
        a wait at 30, on its first error with ``settled_q`` set, and the
        settle count steps by one per phase update and restarts at the end
        of each block of 2^n.
+   * - ``timing_progress``
+     - ``nrc_timing``, ``nrc_head_freq``
+     - One timing loop (beam 0) on a head frequency unit of two beams, whose
+       beam 1 is free within the rules of ``hf_o``. A beam in ``PULL_IN``
+       that is loaded (``aid`` and ``valid`` set, outside holds, with no
+       return ordered or owed) is in ``ACQUIRE`` in the next cycle
+       (``a_load_leaves``). After a passing window result of beam 0 as a
+       member of the shared set, the beam leaves ``PULL_IN`` within 7 cycles,
+       as long as aiding stays on, its framer stays active and it sees no
+       hold and no clear (``a_shared_entry``). The 7 cycles are the four
+       stages of the shared integrator, the provisional H, the registered
+       ``aid_o`` and the load. A return ordered by the unit is taken in the
+       first cycle without a loop hold, with the state at ``PULL_IN`` and
+       the counter at 0 (``a_return_taken``). It is owed for at most 64
+       cycles after the last cycle with a defect or settle hold input, which
+       is the defect tail at 8x (``a_return_bound``). An aided move of
+       the integrator in ``ACQUIRE`` or ``TRACK`` outside a hold ends inside
+       the window ``[low, high]`` of its cycle, unless it returns the beam
+       to ``PULL_IN`` (``a_clamp_inside``). The helpers tie the wrapper's
+       defect tail and owed return to the unit and bound the tail and the
+       quiet count together.
+   * - ``head_freq``
+     - ``nrc_head_freq``
+     - At two beams. H is 0 while it is not valid, and it is valid only
+       while aiding was on in the cycle before. H changes only in these
+       ways: a drop, which clears it, the provisional H, which takes the
+       shared integrator in the pull-in range and needs a passing window
+       result of a member five cycles before, the first confirmation, which
+       takes the integrator of a beam confirmed in that cycle and in
+       ``TRACK`` in the cycle before (or keeps a provisional H), and a step
+       of a confirmed H, which ends between the old H and the integrator of
+       a beam that was confirmed two cycles before, read in that cycle.
+       A provisional H is dropped only with aiding off or at the end of an
+       aided frame that reaches ``aided_limit``, counted by the wrapper from
+       the frame length and the strobes. A confirmed H is dropped only with
+       aiding off or when a confirmed beam ends its run (it leaves ``TRACK``,
+       its framer goes inactive or loses the frame, or ``confirm_frames``
+       changes). The helpers tie the confirmed flag to the confirmed set,
+       keep the alone set empty without a confirmed H, and compare the frame
+       and strobe counts of the wrapper with those of the unit (``a_frames``).
    * - ``hold_posteq``
      - ``nrc_posteq``
      - ``coef_o`` does not change after a hold cycle (defect or settle) that is
@@ -268,6 +310,24 @@ Reset is asserted in the first cycle of every proof.
   ``hold_timing`` wrapper reads the phase detector's error register, the
   integral increment, the loop state, the counters, the settle registers and
   the frequency registers of the unit by hierarchical reference.
+* ``timing_progress``: every input of the timing loop is free in every
+  cycle, as in ``hold_timing``, and so are the head frequency settings, the
+  frame length and the framer events of both beams. ``hf_i`` of the loop is
+  the ``aid_o`` of the unit, so its bounds and H are those of the unit. Beam 1
+  stands for any legal timing loop: its state is one of the three states,
+  ``pull_in`` implies ``PULL_IN`` without a hold, a window result (with its
+  good flag) comes only with ``pull_in``, ``step`` is 0 without a result, and
+  ``at_edge`` is clear in ``PULL_IN``. A framer never reports a mark and a
+  loss in one cycle. The shared entry bound is claimed only over a wait with
+  ``aid_en`` set, beam 0's framer active and no clear or loop hold of beam
+  0. A hold or a drop of aiding during the wait ends the claim, and the next
+  passing result starts a new one.
+* ``head_freq``: the rules of a beam and a framer of ``timing_progress``
+  hold for both beams. Settings, the frame length and every other input are
+  free. The wrapper reads H, its flags, the shared integrator and the frame
+  counts of the unit by hierarchical reference, and its own frame count
+  restarts in the cycle of a drop or of a move to pull-in alone, which it
+  reads from the unit.
 * ``hold_fe``: samples, mode and flush are free. The loop enables and initial
   codes change only in flush cycles, because a disabled loop shows its initial
   code.
@@ -370,6 +430,26 @@ Verilator checks it in every unit and top-level test with assertions on.
        the settle count step and the defect tail have no concurrent form.
        The unit testbench checks them through ``status_o`` and ``hf_o``
        against the bit-true model.
+   * - ``timing_progress``
+     - ``a_load_leaves``, ``a_return_taken``, ``a_return_bound`` and
+       ``a_clamp_inside`` in ``nrc_timing_progress_checker``
+       (``dv/unit/timing/nrc_timing_progress_checker.sv``), bound into
+       ``nrc_timing`` in the timing testbench, and ``a_lock_takes_shared``
+       and ``a_provisional_held`` in ``nrc_head_freq``. In the checker
+       ``a_clamp_inside`` also covers a load and excludes only a load from
+       outside the window, because the unit testbench drives ``hf_i`` from
+       the model with any H. The shared entry bound has no concurrent form
+       across both units. Its two halves are ``a_load_leaves`` and
+       ``a_hf_provisional_source`` with ``a_lock_takes_shared``.
+   * - ``head_freq``
+     - ``a_hf_valid_aided``, ``a_hf_provisional_source``,
+       ``a_hf_provisional_range``, ``a_hf_first_source``,
+       ``a_hf_step_toward``, ``a_hf_kept``, ``a_hf_drop_provisional`` and
+       ``a_hf_drop_confirmed`` in ``nrc_head_freq_checker``
+       (``dv/formal/head_freq/nrc_head_freq_checker.sv``), bound into
+       ``nrc_head_freq`` in the ``nrc_rdc4`` testbench with all four beams.
+       The frame count of the wrapper against the unit is a helper and has
+       no concurrent form.
    * - ``hold_posteq``
      - ``frozen_in_hold`` in ``nrc_posteq``
    * - ``hold_fe``
@@ -469,6 +549,16 @@ times are wall-clock times under load.
      - unbounded, induction 4
      - pass
      - 3
+   * - ``timing_progress``
+     - smtbmc yices
+     - unbounded, induction 12
+     - pass
+     - 21
+   * - ``head_freq``
+     - smtbmc yices
+     - unbounded, induction 8, at two beams
+     - pass
+     - 6
    * - ``hold_posteq``
      - smtbmc yices
      - unbounded, induction 4
@@ -769,3 +859,58 @@ up in the induction step of 8 cycles.
    * - L = 80 in the wrapper and the soft-output unit
      - ``a_decision_ready`` fails in the induction step
 
+
+``timing_progress`` and ``head_freq`` were run on copies outside the project
+with one change each to the RTL. A change that fails in the base case gives
+a trace from reset. The base case of 12 steps cannot reach a window result of
+the frequency detector, so a change that only delays the exit from shared
+pull-in shows up in the induction step, and ``make formal`` reports the proof
+as undecided.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 14 38
+
+   * - change
+     - proof
+     - result
+   * - ``load`` left out of the exit from ``PULL_IN``
+     - ``timing_progress``
+     - ``a_load_leaves`` fails in the base case
+   * - ``load`` only at an exit from ``TRACK``
+     - ``timing_progress``
+     - ``a_load_leaves`` fails in the base case
+   * - a return ordered in a hold kept for one cycle only
+     - ``timing_progress``
+     - ``a_owed`` fails in the base case, and ``a_return_taken`` with
+       ``a_owed`` left out
+   * - lower clamp limit taken only above ``high`` (row m52)
+     - ``timing_progress``
+     - ``a_clamp_inside`` fails in the base case
+   * - ``aid_o.aid`` only with a confirmed H
+     - ``timing_progress``
+     - ``a_shared_entry`` fails in the induction step
+   * - provisional H taken from ``shared_q`` instead of the new sum
+     - ``head_freq``
+     - ``a_provisional_source`` fails in the base case
+   * - step of H away from the picked integrator
+     - ``head_freq``
+     - ``a_step_toward`` fails in the base case
+   * - first confirmed H taken from beam 0 always
+     - ``head_freq``
+     - ``a_first_source`` fails in the base case
+   * - drop on any beam at the edge (row m47)
+     - ``head_freq``
+     - ``a_drop_confirmed`` fails in the base case
+   * - frame count restarted at 255 (row m50)
+     - ``head_freq``
+     - ``a_frames`` fails in the base case
+
+The shared entry bound of 7 cycles is exact for the path through the unit.
+With a bound of 5 or 6 the induction step fails. ``head_freq`` runs at two
+beams. At four beams its base case of 8 steps passed in 36 seconds, but the
+induction step did not end within the 300-second time-out at depths 8 and 6,
+and at depth 4 it fails on ``a_provisional_source``, which needs five cycles
+of history. The round-robin pick, the share of one to four members and the
+first-confirmation priority at four beams are therefore checked only by the
+concurrent assertions in the ``nrc_rdc4`` testbench.

@@ -231,13 +231,20 @@ Targets
        ``xtc_rules_inactive0`` and ``_inactive1`` included. All are unbounded except
        ``apb_reset``, which is bounded at 52 steps, past the 50 steps of its reset-epoch
        case. The target took 846 s in the ``.ci/run`` of the CI time entry, beside a layout.
+       The progress proof of the timing loop on the head frequency unit
+       (``timing_progress``) and the head frequency proof (``head_freq``, at two beams) were
+       added later and pass (``make formal FORMAL_PROOFS="hold_timing timing_progress
+       head_freq"``). Every other proof was run again one by one with ``sby`` on the same
+       tree and passes, except ``viterbi_spread``, which was not run again.
    * - mutants, every planted fault caught and at most two waived
-     - Met (``make mutants``). Of 44 rows, 38 are killed, 4 proved equivalent (m01 and m35 by
-       eqy, m32 and m36 by the sequential miter of ``dv/mutants/miter`` at 3 taps) and 2
-       waived (m16, m29), and none is open. Eight rows (m31 to m38) are on ``nrc_xtc`` and
-       six (m39 to m44) on the lock entry, exit and off-grid lines of ``nrc_timing``, and half
-       of the rows are in control logic. The figures come from the runs of each row by
-       ``dv/mutants/run.py``. In the ``.ci/run`` of the CI time entry 28 rows had been
+     - Met (``make mutants``). Of 52 rows, 45 are killed, 5 proved equivalent (m01 and m35 by
+       eqy, m32 and m36 by the sequential miter of ``dv/mutants/miter`` at 3 taps, m49 by the
+       miter of ``nrc_head_freq``) and 2 waived (m16, m29), and none is open. Eight rows (m31
+       to m38) are on ``nrc_xtc``, six (m39 to m44) on the lock entry, exit and off-grid lines
+       of ``nrc_timing``, and eight (m45 to m52) on ``nrc_head_freq`` and the load, clamp,
+       shared pull-in and return lines of the timing loop, and half of the rows are in control
+       logic. The figures come from the runs of each row by ``dv/mutants/run.py``, and the
+       rows m45 to m52 have not yet run in a ``make mutants``. In the ``.ci/run`` of the CI time entry 28 rows had been
        decided with the same outcomes when the result was written down.
    * - crosstalk canceller (later work), inner beam of ``nrc_rdc4`` at BER 1e-3 within 0.5 dB
        of the channel without crosstalk, each neighbour at -16 dB and skews within +-8 bits,
@@ -399,6 +406,19 @@ Weaknesses
 
    * - item
      - reason
+   * - head frequency proof at two beams
+     - ``head_freq`` runs on a unit of two beams. At four beams the induction step did not
+       end within 300 s at depths 6 and 8 and fails at depth 4, so the round-robin pick over
+       four beams, the share of three and four members and the first-confirmation priority
+       among four beams are checked only by the concurrent assertions bound into the
+       ``nrc_rdc4`` testbench.
+   * - shared pull-in exit of the timing loop in simulation
+     - The bound of 7 cycles from a passing window result of a shared pull-in member to its
+       exit from ``PULL_IN`` is proved on one timing loop and the head frequency unit, but
+       it has no concurrent form across the two units. The testbenches check its halves (the
+       provisional H five cycles after the result, and the load that leaves ``PULL_IN``). The
+       base case of the proof does not reach a window result, so a change that only delays
+       the exit makes the proof undecided rather than giving a trace.
    * - age of the canceller's reference samples after a neighbour's swap
      - A neighbour's swap holds the taps at zero for its settling span (``PEQ_CFG.settle_span``,
        128 cycles after reset), after which they adapt from zero. A reference sample waits in

@@ -64,6 +64,20 @@ flag of m40 is now the port ``entry_pass_i``, and the formatter dropped an
 aligning space from the line of m43, so the old and new text of these two rows
 were changed to match. The operators are the same.
 
+The rows m45 to m52 were drawn over the head frequency unit and the lines of
+the timing loop that serve it, after the first 44 had run::
+
+   dv/mutants/draw.sh 4 rtl/shared/nrc_head_freq.sv rtl/timing/nrc_timing.sv:339-348,351-352,359-361,366,370-371,382-383,398,414 rtl/timing/nrc_timing_lock.sv:54-65,81-127,157-158,166,180,184
+
+The ranges of ``nrc_timing`` hold the window clamp and its flags (339 to
+348, 351 and 352), the pull-in range test of the shared value (359 to 361),
+the return, load and follow arms of the integrator (366, 370 and 371), the
+edge flag (382 and 383), the restart of the slow average (398) and the
+``pull_in`` flag to the unit (414). Those of ``nrc_timing_lock`` hold the
+orders of the unit and the kept return (54 to 65), the settle test (81 to
+127), the settled entry to ``TRACK`` (157 and 158), the counter clear on a
+return (166) and the exits from ``PULL_IN`` (180 and 184).
+
 Operators
 ---------
 
@@ -126,8 +140,9 @@ is gone, and then moves to ``dv/mutants/removed.tsv`` with the reason.
      - the line without its indentation, before and after
    * - ``test``
      - the catching test as ``suite/label``, with the label of
-       ``dv/run_tests.py``, or ``eqy/<module>`` or ``miter/<module>`` for a
-       mutant proved equivalent
+       ``dv/run_tests.py``, a proof as ``formal/<proof>`` (or
+       ``formal/<proof>:<task>``), or ``eqy/<module>`` or ``miter/<module>``
+       for a mutant proved equivalent
    * - ``waiver``
      - empty, or the reason a survivor is accepted
 
@@ -231,6 +246,22 @@ induction step then did not finish within ten minutes. Zero is also taken as the
 power-up value of the interpolator stages, which have no reset. The pairing
 store, a memory without reset, starts with the same free contents in both
 copies.
+
+A row whose test is ``formal/<proof>`` runs that proof of ``dv/formal`` on
+its copy with SymbiYosys. The row is killed when the proof fails in its base
+case, which is a trace from reset. A pass leaves it ``survived``, and an
+induction step that fails alone leaves it ``unclear``, because its trace need
+not start from a reachable state. The unmutated copy runs every proof named
+in the table in the same way, and a proof that does not pass there kills
+nothing.
+
+The miter of ``nrc_head_freq`` (``dv/mutants/miter/nrc_head_freq_miter.sv``,
+four beams) differs from that of the canceller in its reset. Its rows change
+reset values, so both copies share a reset input that is asserted in the
+first cycle, as in the proofs, and the copies are compared from the second
+cycle on. A unit without a file list of its own in ``rtl/detect`` is read
+from the file list of ``nrc_rdc4``, and ``TAPS`` is set only for the
+canceller.
 
 A build error or a wall-clock time-out is never counted as a kill. Results go
 to ``build/mutants/results.tsv`` and never into the table. The run fails
@@ -669,3 +700,100 @@ The equivalent rows and the waived rows:
        low (at most 14) in the 14 fraction bits, and the rounding constant of 8,192 leaves every
        output sample and every stored sample unchanged.
      - proved equivalent by the miter
+   * - m49
+     - ``pair_high_q`` of ``nrc_head_freq`` resets to all ones. The sum it
+       feeds runs down the shared pipeline beside a member count of 0, and
+       the shared integrator and the provisional H take no sum with a count
+       of 0, so the value is never read.
+     - proved equivalent by the miter
+
+Head frequency rows
+~~~~~~~~~~~~~~~~~~~
+
+The rows m45 to m52 were run with ``dv/mutants/run.py --id <row> --jobs 1``
+on the tree of this table. The rows of the timing loop were first run
+against ``timing/random_mode-0``, the default test of the draw, which passes
+unmutated. It killed m45 and m46. It leaves the head frequency inputs at 0,
+so m48 and m52 survived it and are killed by the aided tests of the same
+testbench, and m51 survived it and is killed by ``hold_timing``. The draw
+named ``top/read_4x`` for ``nrc_head_freq``, which ``nrc_rdc1`` does not hold,
+so its rows were given the head frequency proof or the miter instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - kind
+     - fault
+     - catching test
+     - result
+   * - m45
+     - control
+     - a phase update is applied even with a clear, a return, a restart or
+       a load
+     - ``timing/random_mode-0``
+     - killed
+   * - m46
+     - control
+     - a beam in ``PULL_IN`` is loaded without aiding
+     - ``timing/random_mode-0``
+     - killed
+   * - m47
+     - control
+     - a valid H is dropped when any beam is at the window edge or any
+       confirmation ends
+     - ``formal/head_freq``
+     - killed
+   * - m48
+     - control
+     - a beam is aided with ``aid`` or ``valid`` alone
+     - ``timing/random_aid_mode-0``
+     - killed
+   * - m49
+     - datapath
+     - the upper pair sum of the shared integrator resets to all ones
+     - ``miter/nrc_head_freq``
+     - equivalent
+   * - m50
+     - datapath
+     - the aided frame count restarts at 255 instead of 0
+     - ``formal/head_freq``
+     - killed
+   * - m51
+     - datapath
+     - a shared value exactly at the lower edge of the pull-in range is
+       taken as outside it
+     - ``formal/hold_timing``
+     - killed
+   * - m52
+     - datapath
+     - the lower window limit is taken only when the update is also above
+       ``high``
+     - ``timing/clamp_mode-0_offset-0.02``
+     - killed
+
+The row m45 stops on ``a_update_alone`` of ``nrc_timing`` and m46 on 117,465
+mismatches with the bit-true timing model. In m48 a beam with a provisional
+or confirmed H that the unit does not aid is clamped and loaded anyway, and
+in m52 an update below the window passes the clamp. ``hold_timing`` fails
+m51 on ``a_follow`` at step 2 of its base case, with ``hf_i.shared`` at
+exactly ``-PULL_IN_RANGE``. The head frequency proof fails m47 on
+``a_drop_confirmed`` and m50 on its frame count ``a_frames``, both in the
+base case. The count that m50 corrupts reaches a drop only at the end of an
+aided frame, at least 512 strobes later, so the frame count of the wrapper
+is compared with the unit in every cycle.
+
+In m49 the reset value of ``pair_high_q`` runs down the pipeline of the
+shared integrator beside a member count of 0, which is its reset value in
+every stage, and the shared integrator ignores a sum whose member count is
+0, so the value is never read. The miter proves it with the invariants that
+``pair_high_q``, ``total_q``, ``part_q`` with ``total_c_q``, and ``scaled_q``
+each equal the unmutated register or stand beside a member count of 0, and
+every other register equal, in 10 s. As a check of the harness, m47 fails its
+induction step.
+
+The run of m47, m50 and m51 took 3 to 4 s a row after 17 s for the
+unmutated proofs, m49 took 10 s, and a timing row 36 to 57 s with its copy
+built. The table holds 52 rows, 26 in control logic and 26 in datapath. 45
+are killed, five are proved equivalent, two are waived (m16 and m29) and
+none is open.
