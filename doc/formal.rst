@@ -553,12 +553,12 @@ times are wall-clock times under load.
      - smtbmc yices
      - unbounded, induction 12
      - pass
-     - 21
+     - 14
    * - ``head_freq``
      - smtbmc yices
      - unbounded, induction 8, at two beams
      - pass
-     - 6
+     - 9
    * - ``hold_posteq``
      - smtbmc yices
      - unbounded, induction 4
@@ -661,6 +661,10 @@ in a ``.ci/run`` beside the mutants. With the products cut it passes in 9 second
 and fails as it should on a copy whose adder leaves ignore ``subtract``. ``abc pdr`` on the ``detect_xtc`` wrapper without its helper assertions
 had proved 2 of its 10 properties when it reached 900 seconds, so the proof
 runs by induction with the helpers.
+
+The times of ``timing_progress`` and ``head_freq`` are from ``make formal
+FORMAL_PROOFS="hold_timing timing_progress head_freq" FORMAL_JOBS=2`` at a
+load average of about 40 on 8 cores, where ``hold_timing`` took 6 seconds.
 
 The other canceller times are from ``make formal FORMAL_PROOFS=xtc_rules
 FORMAL_JOBS=3`` beside other jobs, those of the inactive tasks at a load average of about
