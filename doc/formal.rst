@@ -135,7 +135,7 @@ Properties
        a wait at 30, on its first error with ``settled_q`` set, and the
        settle count steps by one per phase update and restarts at the end
        of each block of 2^n.
-   * - ``timing_progress``
+   * - ``timing_progress_prove``
      - ``nrc_timing``, ``nrc_head_freq``
      - One timing loop (beam 0) on a head frequency unit of two beams, whose
        beam 1 is free within the rules of ``hf_o``. A beam in ``PULL_IN``
@@ -156,6 +156,11 @@ Properties
        to ``PULL_IN`` (``a_clamp_inside``). The helpers tie the wrapper's
        defect tail and owed return to the unit and bound the tail and the
        quiet count together.
+   * - ``timing_progress_reach``
+     - ``nrc_timing``, ``nrc_head_freq``
+     - Cover of the same wrapper: a passing window result of beam 0 in the
+       shared set followed by its exit from ``PULL_IN`` is reached from
+       reset, so the shared entry bound is not vacuous.
    * - ``head_freq``
      - ``nrc_head_freq``
      - At two beams. H is 0 while it is not valid, and it is valid only
@@ -549,11 +554,16 @@ times are wall-clock times under load.
      - unbounded, induction 4
      - pass
      - 3
-   * - ``timing_progress``
+   * - ``timing_progress_prove``
      - smtbmc yices
      - unbounded, induction 12
      - pass
      - 14
+   * - ``timing_progress_reach``
+     - smtbmc yices
+     - cover within 30 steps
+     - reached at step 20
+     - 7
    * - ``head_freq``
      - smtbmc yices
      - unbounded, induction 8, at two beams
@@ -662,9 +672,11 @@ and fails as it should on a copy whose adder leaves ignore ``subtract``. ``abc p
 had proved 2 of its 10 properties when it reached 900 seconds, so the proof
 runs by induction with the helpers.
 
-The times of ``timing_progress`` and ``head_freq`` are from ``make formal
-FORMAL_PROOFS="hold_timing timing_progress head_freq" FORMAL_JOBS=2`` at a
-load average of about 40 on 8 cores, where ``hold_timing`` took 6 seconds.
+The times of ``timing_progress_prove`` and ``head_freq`` are from ``make
+formal FORMAL_PROOFS="hold_timing timing_progress head_freq" FORMAL_JOBS=2``
+at a load average of about 40 on 8 cores, where ``hold_timing`` took 6
+seconds. The reach task was added after that run and took 7 seconds in
+``make formal FORMAL_PROOFS=timing_progress FORMAL_JOBS=2`` at the same load.
 
 The other canceller times are from ``make formal FORMAL_PROOFS=xtc_rules
 FORMAL_JOBS=3`` beside other jobs, those of the inactive tasks at a load average of about
@@ -864,12 +876,14 @@ up in the induction step of 8 cycles.
      - ``a_decision_ready`` fails in the induction step
 
 
-``timing_progress`` and ``head_freq`` were run on copies outside the project
-with one change each to the RTL. A change that fails in the base case gives
-a trace from reset. The base case of 12 steps cannot reach a window result of
-the frequency detector, so a change that only delays the exit from shared
-pull-in shows up in the induction step, and ``make formal`` reports the proof
-as undecided.
+``timing_progress_prove`` and ``head_freq`` were run on copies outside the
+project with one change each to the RTL. A change that fails in the base case
+gives a trace from reset. The shared exit is first reached at step 20
+(``timing_progress_reach``), beyond the base case of 12 steps, so a change
+that only delays the exit from shared pull-in shows up in the induction step,
+and ``make formal`` reports the proof as undecided. With a depth of 24 the
+proof took 130 seconds and still failed such a change only in the induction
+step, so the depth stays at 12.
 
 .. list-table::
    :header-rows: 1

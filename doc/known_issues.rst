@@ -232,8 +232,8 @@ Targets
        ``apb_reset``, which is bounded at 52 steps, past the 50 steps of its reset-epoch
        case. The target took 846 s in the ``.ci/run`` of the CI time entry, beside a layout.
        The progress proof of the timing loop on the head frequency unit
-       (``timing_progress``) and the head frequency proof (``head_freq``, at two beams) were
-       added later and pass (``make formal FORMAL_PROOFS="hold_timing timing_progress
+       (``timing_progress``, with a cover of the shared exit) and the head frequency proof
+       (``head_freq``, at two beams) were added later and pass (``make formal FORMAL_PROOFS="hold_timing timing_progress
        head_freq"``). Every other proof was run again one by one with ``sby`` on the same
        tree and passes, except ``viterbi_spread``, which was not run again.
    * - mutants, every planted fault caught and at most two waived
@@ -417,8 +417,8 @@ Weaknesses
        exit from ``PULL_IN`` is proved on one timing loop and the head frequency unit, but
        it has no concurrent form across the two units. The testbenches check its halves (the
        provisional H five cycles after the result, and the load that leaves ``PULL_IN``). The
-       base case of the proof does not reach a window result, so a change that only delays
-       the exit makes the proof undecided rather than giving a trace.
+       exit is first reached at step 20, beyond the base case of 12 steps, so a change that
+       only delays the exit makes the proof undecided rather than giving a trace.
    * - age of the canceller's reference samples after a neighbour's swap
      - A neighbour's swap holds the taps at zero for its settling span (``PEQ_CFG.settle_span``,
        128 cycles after reset), after which they adapt from zero. A reference sample waits in

@@ -188,6 +188,9 @@ module nrc_timing_progress_formal
       assert (!update_q || state == LOOP_PULL_IN || dut.acc_q == acc_q ||
           (dut.acc_q >= low_q && dut.acc_q <= high_q));
 
+      // a shared lock of beam 0 followed by its exit from PULL_IN, for the reach task
+      c_shared_exit : cover (wait_q != '0 && state == LOOP_ACQUIRE);
+
       // helpers
       a_tail : assert (tail_q == QUIET_W'(dut.tail_q));
       a_owed : assert (owed_q == dut.u_lock.return_pending_q);

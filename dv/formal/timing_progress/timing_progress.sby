@@ -1,7 +1,13 @@
+[tasks]
+prove
+reach
+
 [options]
-mode prove
+prove: mode prove
+prove: depth 12
+reach: mode cover
+reach: depth 30
 timeout 300
-depth 12
 
 [engines]
 smtbmc yices
