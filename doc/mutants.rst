@@ -792,8 +792,10 @@ each equal the unmutated register or stand beside a member count of 0, and
 every other register equal, in 10 s. As a check of the harness, m47 fails its
 induction step.
 
-The run of m47, m50 and m51 took 3 to 4 s a row after 17 s for the
-unmutated proofs, m49 took 10 s, and a timing row 36 to 57 s with its copy
-built. The table holds 52 rows, 26 in control logic and 26 in datapath. 45
+A run of the eight rows alone (``dv/mutants/run.py --id m45 ... --id m52
+--jobs 2``, at a load average of about 40 on the 8-core machine) gave the
+results of the table. The unmutated copies took 6 s for the proofs and 20 s
+for the timing build and its three tests, and each row took 1 to 18 s after
+them, m49 4 s. The table holds 52 rows, 26 in control logic and 26 in datapath. 45
 are killed, five are proved equivalent, two are waived (m16 and m29) and
 none is open.

@@ -98,7 +98,7 @@ make -k lint elab test coverage formal mutants
 | CI time | half an hour on 8 cores | lint to formal 49 min 45 s beside a layout, total not recorded, see the known issues | `.ci/run` |
 | coverage | 90 %, every cover point | 99.8 % lines, 99.7 % branches, 34 of 34 | `make coverage` |
 | formal | every proof passes | every proof passes, all unbounded but `apb_reset` (52 steps) | `make formal` |
-| mutants | caught, two waived at most | 38 killed, 4 equivalent, 2 waived of 44 | `make mutants` |
+| mutants | caught, two waived at most | 45 killed, 5 equivalent, 2 waived of 52 | `make mutants`, rows m45 to m52 by `dv/mutants/run.py` |
 | canceller, inner beam | within 0.5 dB of no crosstalk | missed, +1.59 dB (floating point), +0.74 dB (RTL), see the known issues | `make xtalk`, `make xtalk-rtl` |
 | canceller, RTL gap | within 0.3 dB | beam 1 -0.02 dB, beam 2 missed, see the known issues | `make xtalk-rtl` |
 | canceller tap settling | within 20,000 bits | missed, 202,000 bits at 15 dB, see the known issues | `make xtalk`, `make xtalk-rtl`, `make test` |
