@@ -485,7 +485,7 @@ below.
    * - m31
      - control
      - the delayed mode of the beam's own strobes stays at 4x
-     - ``top4/xtalk_acq_8x_minus2_26db``
+     - ``xtc/model_own_mode-1``
      - killed
    * - m32
      - control
@@ -529,7 +529,12 @@ mode stays at its reset value of 4x. At 8x every neighbour then seems to be in
 the other mode, its references are cleared and its taps never learn, while
 every 4x test lets the row survive. ``xtalk_acq_8x_minus2_26db`` switches the cancellers on at
 the end of its calibration run at 8x, and its bit-true replay fails at beat 10
-of beam 0 (LLR 10 where the model gives 11). The row m34 changes the level
+of beam 0 (LLR 10 where the model gives 11). Since the head frequency unit was
+merged, the calibration sequencer of that test turns aiding on and the test
+fails unmutated (``CAL_STATUS`` 0x0F06, every ``CAL_RESULT`` 0x40), so the
+row now names ``xtc/model_own_mode-1`` of the canceller's unit testbench,
+which passes unmutated and fails m31 in 38 s with the taps never moving at
+8x. The row m34 changes the level
 only under a five-tap target, which no test of ``dv/top4`` sets. The row m37
 changes a reset value that ``nrc_beam`` never lets the canceller read, because
 the datapath flush that holds every beam from reset until its enable also
