@@ -233,8 +233,8 @@ Targets
        case. The target took 846 s in the ``.ci/run`` of the CI time entry, beside a layout.
        The progress proof of the timing loop on the head frequency unit
        (``timing_progress``, with a cover of the shared exit) and the head frequency proof
-       (``head_freq``, at two beams) were added later and pass (``make formal FORMAL_PROOFS="hold_timing timing_progress
-       head_freq"``). Every other proof was run again one by one with ``sby`` on the same
+       (``head_freq``, at two beams) were added later and pass (``make formal
+       FORMAL_PROOFS="hold_timing timing_progress head_freq"``). Every other proof was run again one by one with ``sby`` on the same
        tree and passes, except ``viterbi_spread``, which was not run again.
    * - mutants, every planted fault caught and at most two waived
      - Met (``make mutants``). Of 52 rows, 45 are killed, 5 proved equivalent (m01 and m35 by
@@ -244,7 +244,9 @@ Targets
        of ``nrc_timing``, and eight (m45 to m52) on ``nrc_head_freq`` and the load, clamp,
        shared pull-in and return lines of the timing loop, and half of the rows are in control
        logic. The figures come from the runs of each row by ``dv/mutants/run.py``, and the
-       rows m45 to m52 have not yet run in a ``make mutants``. In the ``.ci/run`` of the CI time entry 28 rows had been
+       rows m45 to m52 have not yet run in a ``make mutants``. The row m31 is now caught by
+       ``xtc/model_own_mode-1``, because its earlier test fails unmutated. In the
+       ``.ci/run`` of the CI time entry 28 rows had been
        decided with the same outcomes when the result was written down.
    * - crosstalk canceller (later work), inner beam of ``nrc_rdc4`` at BER 1e-3 within 0.5 dB
        of the channel without crosstalk, each neighbour at -16 dB and skews within +-8 bits,
@@ -409,9 +411,10 @@ Weaknesses
    * - head frequency proof at two beams
      - ``head_freq`` runs on a unit of two beams. At four beams the induction step did not
        end within 300 s at depths 6 and 8 and fails at depth 4, so the round-robin pick over
-       four beams, the share of three and four members and the first-confirmation priority
-       among four beams are checked only by the concurrent assertions bound into the
-       ``nrc_rdc4`` testbench.
+       four beams and the first-confirmation priority among four beams are checked only by
+       the concurrent assertions bound into the ``nrc_rdc4`` testbench. The step of the
+       shared integrator, scaled by the number of members, is not a property of the proof
+       at any size.
    * - shared pull-in exit of the timing loop in simulation
      - The bound of 7 cycles from a passing window result of a shared pull-in member to its
        exit from ``PULL_IN`` is proved on one timing loop and the head frequency unit, but
