@@ -929,7 +929,7 @@ With a bound of 5 or 6 the induction step fails. ``head_freq`` runs at two
 beams. At four beams its base case of 8 steps passed in 36 seconds, but the
 induction step did not end within the 300-second time-out at depths 8 and 6,
 and at depth 4 it fails on ``a_provisional_source``, which needs five cycles
-of history. The round-robin pick and the first-confirmation priority at four
+of history. ``abc pdr`` at four beams did not end within 600 seconds either. The round-robin pick and the first-confirmation priority at four
 beams are therefore checked only by the concurrent assertions in the
 ``nrc_rdc4`` testbench. The step of the shared integrator, scaled by the
 number of members, is not a property of the proof.

@@ -410,7 +410,8 @@ Weaknesses
      - reason
    * - head frequency proof at two beams
      - ``head_freq`` runs on a unit of two beams. At four beams the induction step did not
-       end within 300 s at depths 6 and 8 and fails at depth 4, so the round-robin pick over
+       end within 300 s at depths 6 and 8 and fails at depth 4, and ``abc pdr`` did not end
+       within 600 s, so the round-robin pick over
        four beams and the first-confirmation priority among four beams are checked only by
        the concurrent assertions bound into the ``nrc_rdc4`` testbench. The step of the
        shared integrator, scaled by the number of members, is not a property of the proof
