@@ -647,11 +647,13 @@ def front(case, params, coef, gains=None):
     return preequalize(raw, coef, osr), hold[::osr // 4]
 
 
-def receive(case, params, neighbours=None, timing=None, errors=None):
+def receive(case, params, neighbours=None, timing=None, errors=None, recovered=None):
     """One beam. neighbours, when given, holds the cases of the beams on the left and right
     track (None where the track is read by no beam), which feed the crosstalk canceller.
     timing, a case of the same track, lends its strobe instants instead of this beam's own
-    timing loop, to study the detector apart from the timing loop."""
+    timing loop, to study the detector apart from the timing loop. recovered, the result of
+    this beam's own loop run elsewhere (as head_freq.run_head runs the beams of a head in
+    step), replaces the loop run here."""
     osr = case.params.osr
     if params.exp_phase is None:
         params = replace(params, exp_phase=0.0 if len(params.target) % 2 == 0 else 0.5)
@@ -662,7 +664,9 @@ def receive(case, params, neighbours=None, timing=None, errors=None):
     z, hold_z = front(case, params, coef, gains)
     hold_z = hold_z[:z.size]
     lanes = 2 if osr == 4 else 1
-    if timing is None:
+    if recovered is not None:
+        strobes, times, periods, lock, exits, entries = recovered
+    elif timing is None:
         strobes, times, periods, lock, exits, entries = recover_timing(z, params, hold_z,
                                                                        params.exp_phase, lanes)
     else:

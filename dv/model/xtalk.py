@@ -19,7 +19,8 @@ XTALK_SIGN = -1.0
 SKIP = 6000
 # timing settings of this channel in register units, thresholds in 2^-7 sample
 LOCK_SETTINGS = dict(fd_win_shift=7, ph_lock_thr=160, ph_exit_thr=160, ph_exit_shift=7,
-                     fd_grid_thr=144, kp_trk_shift=6, ki_trk_shift=14, reacq_level=0)
+                     fd_grid_thr=144, kp_trk_shift=6, ki_trk_shift=14, reacq_level=0,
+                     settle_en=1)
 REACQ_SHIFT = 4
 REACQ_FROM = 20000
 WINDOW = 4000
@@ -32,6 +33,8 @@ def receiver_params(settings):
     in 32 NCO LSB."""
     fields = dict(settings)
     fields.pop("reacq_level", None)
+    if "settle_en" in fields:
+        fields["settle_en"] = bool(fields["settle_en"])
     for name in ("ph_lock_thr", "ph_exit_thr", "fd_grid_thr"):
         if name in fields:
             fields[name] = fields[name] / 128
@@ -94,8 +97,17 @@ def run_point(point):
     timing = None
     if point["oracle"] and point["xtalk_db"] is not None:
         timing = channel.synthesize_tracks(replace(params, xtalk_db=None))[beam]
+    recovered = None
+    if point.get("aid") and timing is None:
+        # every beam of the head runs its own loop in step with the head frequency unit
+        import head_freq
+
+        coef = float_rx.design_preeq(cases[beam].params, receiver)
+        receiver = replace(receiver, preeq_coef=coef)
+        run = head_freq.run_head(cases, receiver, head_freq.HeadSettings(aid_en=True), coef)
+        recovered = run["results"][beam]
     errors_seen = []
-    result = float_rx.receive(cases[beam], receiver, neighbours, timing, errors_seen)
+    result = float_rx.receive(cases[beam], receiver, neighbours, timing, errors_seen, recovered)
     errors, total, slips = float_rx.count_errors(cases[beam].bits, result.bits,
                                                  max(SKIP, result.lock_strobe + 2000))
     out = dict(point, errors=errors, counted=total, ber=errors / total if total else float("nan"),
@@ -174,6 +186,8 @@ def main():
     parser.add_argument("--oracle", action="store_true",
                         help="diagnostic only: strobe instants from the crosstalk-free copy of "
                              "each beam")
+    parser.add_argument("--no-aid", action="store_true",
+                        help="every beam on its own loop alone, without the head frequency")
     parser.add_argument("--out", help="result file (JSON)")
     args = parser.parse_args()
     lock = dict(LOCK_SETTINGS, **json.loads(args.lock))
@@ -182,7 +196,7 @@ def main():
     for name, config in configurations(args.taps):
         for snr in args.snr:
             points.append(dict(config, name=name, snr=snr, case=args.case, bits=args.bits,
-                               mu=args.mu, oracle=args.oracle, lock=lock))
+                               mu=args.mu, oracle=args.oracle, lock=lock, aid=not args.no_aid))
     with Pool(min(args.jobs, 3)) as pool:
         results = pool.map(run_point, points, chunksize=1)
 
@@ -190,6 +204,8 @@ def main():
         print("DIAGNOSTIC: strobes from a crosstalk-free copy of each track, not the beams' own "
               "timing loops; no requirement is judged")
     print("lock settings: " + ", ".join(f"{key} {value}" for key, value in lock.items()))
+    print("head frequency: " + ("off, every beam alone" if args.no_aid or args.oracle else
+                                "aiding on, reset fields of HF_CTRL"))
     for name, _ in configurations(args.taps):
         rows = [r for r in results if r["name"] == name]
         found = crossing(rows)
