@@ -45,6 +45,7 @@ class ReceiverParams:
     fd_same_direction: bool = False
     fd_short_drop: bool = False
     fd_grid_drop: bool = False
+    fd_block_shift: int = 0
     favg_shift: int = 13
     settle_en: bool = False
     settle_shift: int = 6
@@ -275,6 +276,10 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
     same = params.fd_same_direction
     side_prev = [0.0, 0.0]
     side_ok = [False, False]
+    block = 1 << params.fd_block_shift if params.fd_block_shift else 0
+    block_sum = product_sum = 0j
+    block_prev = None
+    shot = 0
     corrections = [0.0, 0.0, 0.0]
     increments = [0.0, 0.0, 0.0, 0.0]
     strobes = []
@@ -311,9 +316,19 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
                     fd_sum = 0.0
                     prev_ok = False
                     side_ok = [False, False]
+                    block_sum = product_sum = 0j
+                    block_prev = None
                     settled = False
                 if state == PULL_IN and port.member:
                     freq = port.shared
+
+                    # a new shot of the shared pull-in starts every member's window afresh
+                    if block and port.block_shift and (port.shot != shot
+                                                       or 1 << port.block_shift != block):
+                        shot = port.shot
+                        block, block_prev, block_sum = 1 << port.block_shift, None, 0j
+                        product_sum = 0j
+                        fd_strobes = 0
                 elif state == PULL_IN and port.aided:
                     freq = port.head
                     state = ACQUIRE
@@ -373,6 +388,9 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
                 if crossings is not None:
                     crossings.append((state, word, error))
                 lock_count = min(lock_count + 1, top) if passed else max(lock_count - 2, 0)
+            elif state == PULL_IN and not now_hold and block:
+                block_sum += complex(math.cos(2.0 * math.pi * error / period),
+                                     math.sin(2.0 * math.pi * error / period))
             elif state == PULL_IN and not now_hold and (side_ok[rising] if same else prev_ok):
                 residual = error - (side_prev[rising] if same else e_prev)
                 if residual + period / 2.0 < 0.0:
@@ -403,6 +421,8 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
             prev_ok = False
             side_ok = [False, False]
             pending = None
+            block_sum = 0j
+            block_prev = None
         corrections.append(max(min(correction, 0.5), -0.5))
         increments.append(increment)
         increment = increments.pop(0)
@@ -417,13 +437,26 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
 
         if state == PULL_IN and not now_hold and strobe:
             fd_strobes += 1
+
+            # phasor sums of blocks of strobes, turned from block to block by the drift
+            if block and fd_strobes % block == 0:
+                if block_prev is not None:
+                    product_sum += block_prev.conjugate() * block_sum
+                block_prev, block_sum = block_sum, 0j
             if fd_strobes == fd_window:
-                value = fd_sum / (2 * fd_window if same else fd_window)
-                clean = (max(1, fd_window >> 4) <= fd_used <= (fd_window >> 2) + (fd_window >> 3)
-                         and off_grid <= fd_used // 2)
+                products, scale = product_sum, period / max(block, 1)
+                if block:
+                    value = math.atan2(product_sum.imag, product_sum.real) / (2.0 * math.pi)
+                    value *= scale
+                    clean = product_sum != 0
+                    product_sum = 0j
+                else:
+                    value = fd_sum / (2 * fd_window if same else fd_window)
+                    clean = (max(1, fd_window >> 4) <= fd_used
+                             <= (fd_window >> 2) + (fd_window >> 3) and off_grid <= fd_used // 2)
                 locked = clean and streak >= 3 and abs(value) < params.fd_lock_thr
                 if port is not None and port.member:
-                    port.results.append((value, locked))
+                    port.results.append((value, locked, products, scale))
                 else:
                     freq += value
                     if locked:

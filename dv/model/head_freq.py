@@ -32,6 +32,8 @@ class HeadSettings:
     confirm_frames: int = 2
     window: int = 131
     aided_limit: int = 16
+    shot_blocks: tuple = ()
+    shot_results: int = 16
 
 
 @dataclass
@@ -50,6 +52,8 @@ class BeamPort:
     low: float = 0.0
     high: float = 0.0
     returned: bool = False
+    block_shift: int = 0
+    shot: int = 0
 
 
 class MarkFramer:
@@ -158,6 +162,9 @@ class HeadFrequency:
         self.head = 0.0
         self.shared = 0.0
         self.members = 0
+        self.gathered = 0
+        self.shot = 0
+        self.products = 0j
         self.pointer = 0
         self.alone = [False] * beams
         self.is_confirmed = [False] * beams
@@ -173,6 +180,7 @@ class HeadFrequency:
         self.note("drop", value=reason)
         self.valid = self.confirmed = False
         self.shared = 0.0
+        self.restart_shots()
         for beam, port in enumerate(self.ports):
             if not self.is_confirmed[beam] or port.at_edge:
                 port.returned = True
@@ -188,10 +196,28 @@ class HeadFrequency:
         results = [item for port in ports for item in port.results]
         for port in ports:
             port.results = []
-        if results and not self.valid:
-            total = self.shared + sum(value for value, _ in results) * SHARE[self.members]
+        if results and not self.valid and settings.shot_blocks:
+            # S stays put for a shot, so the phasor products of every member and window add
+            # up coherently, and one angle at the end of the shot moves S
+            for _, _, products, scale in results:
+                self.products += products
+                self.gathered += 1
+            if self.gathered >= settings.shot_results:
+                angle = math.atan2(self.products.imag, self.products.real)
+                total = self.shared + angle / (2.0 * math.pi) * scale
+                self.shared = total if abs(total) <= PULL_IN_RANGE else 0.0
+                self.note("shot", value=self.shared)
+                self.shot += 1
+                self.gathered = 0
+                self.products = 0j
+                if self.shot == len(settings.shot_blocks):
+                    self.valid = True
+                    self.head = self.shared
+                    self.note("provisional", value=self.head)
+        elif results and not self.valid:
+            total = self.shared + sum(item[0] for item in results) * SHARE[self.members]
             self.shared = total if abs(total) <= PULL_IN_RANGE else 0.0
-            if any(locked for _, locked in results):
+            if any(item[1] for item in results):
                 self.valid = True
                 self.head = self.shared
                 self.note("provisional", value=self.head)
@@ -230,8 +256,16 @@ class HeadFrequency:
             port.low, port.high = self.head - self.width, self.head + self.width
         if self.members == 0 and not self.valid:
             self.shared = 0.0
+            self.restart_shots()
+        blocks = settings.shot_blocks
         for port in ports:
             port.shared = self.shared
+            port.block_shift = blocks[min(self.shot, len(blocks) - 1)] if blocks else 0
+            port.shot = self.shot
+
+    def restart_shots(self):
+        self.gathered = self.shot = 0
+        self.products = 0j
 
     def confirm(self, was_confirmed):
         settings = self.settings
@@ -344,6 +378,8 @@ VARIANTS = {
     "same": dict(head=AIDED, timing=dict(settle_en=True, fd_same_direction=True)),
     "same+drop": dict(head=AIDED, timing=dict(settle_en=True, fd_same_direction=True,
                                               fd_short_drop=True)),
+    "phasor": dict(head=dict(AIDED, shot_blocks=[3, 4, 4], shot_results=16),
+                   timing=dict(settle_en=True, fd_block_shift=3, fd_win_shift=8)),
 }
 
 def study_params(base, seed, snr, osr, bits):

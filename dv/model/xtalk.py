@@ -21,6 +21,9 @@ SKIP = 6000
 LOCK_SETTINGS = dict(fd_win_shift=7, ph_lock_thr=160, ph_exit_thr=160, ph_exit_shift=7,
                      fd_grid_thr=144, kp_trk_shift=6, ki_trk_shift=14, reacq_level=0,
                      settle_en=1)
+# shared pull-in of the head, in shots of phasor products over blocks of 8 and then 16 strobes
+HEAD_SETTINGS = dict(aid_en=True, shot_blocks=(3, 4, 4), shot_results=16)
+HEAD_TIMING = dict(fd_block_shift=3, fd_win_shift=8)
 REACQ_SHIFT = 4
 REACQ_FROM = 20000
 WINDOW = 4000
@@ -98,20 +101,26 @@ def run_point(point):
     if point["oracle"] and point["xtalk_db"] is not None:
         timing = channel.synthesize_tracks(replace(params, xtalk_db=None))[beam]
     recovered = None
+    out_head = None
     if point.get("aid") and timing is None:
         # every beam of the head runs its own loop in step with the head frequency unit
         import head_freq
 
         coef = float_rx.design_preeq(cases[beam].params, receiver)
         receiver = replace(receiver, preeq_coef=coef)
-        run = head_freq.run_head(cases, receiver, head_freq.HeadSettings(aid_en=True), coef)
+        head = replace(receiver, **{key: value for key, value in HEAD_TIMING.items()})
+        run = head_freq.run_head(cases, head, head_freq.HeadSettings(**HEAD_SETTINGS), coef)
         recovered = run["results"][beam]
+        provisional = [e["value"] for e in run["unit"].events if e["kind"] == "provisional"]
+        if provisional:
+            out_head = [case.samples_per_bit / (4.0 + provisional[0]) - 1.0 for case in cases]
     errors_seen = []
     result = float_rx.receive(cases[beam], receiver, neighbours, timing, errors_seen, recovered)
     errors, total, slips = float_rx.count_errors(cases[beam].bits, result.bits,
                                                  max(SKIP, result.lock_strobe + 2000))
     out = dict(point, errors=errors, counted=total, ber=errors / total if total else float("nan"),
-               slips=slips, lock_strobe=result.lock_strobe, exits=len(result.track_exits))
+               slips=slips, lock_strobe=result.lock_strobe, exits=len(result.track_exits),
+               head_error=out_head)
     out["reacq_max"], out["reacq_openings"] = reacquisition_average(errors_seen,
                                                                      lock["reacq_level"])
     if result.residual is not None:
@@ -205,7 +214,8 @@ def main():
               "timing loops; no requirement is judged")
     print("lock settings: " + ", ".join(f"{key} {value}" for key, value in lock.items()))
     print("head frequency: " + ("off, every beam alone" if args.no_aid or args.oracle else
-                                "aiding on, reset fields of HF_CTRL"))
+                                "aiding on, " + ", ".join(f"{key} {value}" for key, value in
+                                              dict(HEAD_SETTINGS, **HEAD_TIMING).items())))
     for name, _ in configurations(args.taps):
         rows = [r for r in results if r["name"] == name]
         found = crossing(rows)
@@ -218,6 +228,8 @@ def main():
                 line += f"  residual {r['residual_db']:.1f} dB"
             if r["cancel"]:
                 line += f"  settled by bit {r['converged']}"
+            if r.get("head_error"):
+                line += "  H off " + "/".join(f"{100 * e:+.2f}" for e in r["head_error"]) + " %"
             if r["reacq_max"] is not None:
                 line += (f"  error average max {r['reacq_max']:.1f}, "
                          f"{r['reacq_openings']} at reacq_level")

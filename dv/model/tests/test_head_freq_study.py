@@ -29,7 +29,7 @@ def window_results(case, receiver, rate_error):
     for _ in loop:
         port.member, port.shared = True, freq
     drift = case.samples_per_bit - (4.0 + freq)
-    return np.array([value for value, _ in port.results[4:]]), drift
+    return np.array([item[0] for item in port.results[4:]]), drift
 
 
 def detector_gain(cases):
@@ -60,6 +60,18 @@ def test_shared_pull_in_ends_within_the_window_under_crosstalk():
     run = head_freq.run_head(cases, receiver, settings)
     found = [event for event in run["unit"].events if event["kind"] == "provisional"]
     assert found, "the shared estimate never locked"
+    width = settings.window * head_freq.WINDOW_UNIT
+    errors = [case.samples_per_bit - 4.0 - found[0]["value"] for case in cases]
+    assert max(abs(error) for error in errors) <= width, errors
+
+
+def test_phasor_shots_bring_h_within_the_window():
+    cases = head(21.0, 3600)
+    receiver = xtalk.receiver_params(dict(xtalk.LOCK_SETTINGS, **xtalk.HEAD_TIMING))
+    settings = head_freq.HeadSettings(**xtalk.HEAD_SETTINGS)
+    run = head_freq.run_head(cases, receiver, settings)
+    found = [event for event in run["unit"].events if event["kind"] == "provisional"]
+    assert found, "the shots never ended"
     width = settings.window * head_freq.WINDOW_UNIT
     errors = [case.samples_per_bit - 4.0 - found[0]["value"] for case in cases]
     assert max(abs(error) for error in errors) <= width, errors
