@@ -46,13 +46,19 @@ Failing tests
        not the canceller or the track outside the band. None of the changes of the timing
        settings that were tried removed the slips on every beam (*NCO, interpolator and timing
        loop*, section Lock under crosstalk), so the settings stay as they are.
-   * - ``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``
-     - With ``ph_lock_thr`` and ``ph_exit_thr`` at 160, white noise passes 64.2 % of its errors,
-       so the counter falls only slowly and its spread takes it to 31. On a 30 dB channel whose
-       signal is replaced by noise at bit 8,999, the floating-point loop left ``TRACK`` at bit
-       9,975 and entered it again at bit 11,957 and eight more times by bit 30,000. A test on
-       the sum of the newest 2, 4 or 8 errors, studied in the floating-point loop, passes noise
-       more often, not less (*NCO, interpolator and timing loop*, section Lock under crosstalk).
+   * - ``model/test_window_result_follows_the_offset_under_crosstalk``
+     - At 15 dB with each neighbour at -16 dB and the NCO of beam 1 held 1 % fast and 1 %
+       slow, the window mean of the run-length detector should follow 60 % to 140 % of the
+       track's drift per strobe, as it does without crosstalk at 26 dB. It follows -3 % and
+       +31 %, because the residuals of the jittered crossings wrap at half a period.
+   * - ``model/test_shared_pull_in_ends_within_the_window_under_crosstalk``
+     - Four beams at 4x and 15 dB, each neighbour at -16 dB, a +2 % head and aiding on with
+       the specified shared pull-in. The provisional H should lie within the window (about
+       0.4 %) of every beam's rate, but it locks 0.0268 to 0.0333 sample per bit (about
+       0.7 % to 0.85 %) away. The phasor pull-in in shots of the floating-point receiver
+       brings H within the window at 21 dB (``model/test_phasor_shots_bring_h_within_the_window``)
+       and is described in the document *Head frequency*, section Field choice. It is not
+       in the RTL.
 
 Targets
 -------
@@ -409,11 +415,22 @@ Weaknesses
    * - entry into ``TRACK`` under crosstalk
      - The entry threshold of 160 that the crosstalk channel needs at 15 dB passes 62 to
        64 % of the errors of an unlocked loop, so the counter hardly falls, and a loop can
-       enter ``TRACK`` on noise or on a slightly wrong frequency after ``PULL_IN``
-       (``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``). At 15 dB a
+       enter ``TRACK`` on a slightly wrong frequency after ``PULL_IN``. At 15 dB a
        locked loop in ``ACQUIRE`` passes 67 %, so no threshold separates the two there.
        A test on the sum of several errors does not separate them either, because the
-       errors of a locked loop under crosstalk spread over nearly the whole bit.
+       errors of a locked loop under crosstalk spread over nearly the whole bit. With the
+       settle test on at its reset block and threshold, noise no longer enters ``TRACK``
+       (``model/test_noise_does_not_enter_track_with_the_crosstalk_settings`` passes). The
+       crosstalk settings of ``dv/model/xtalk.py`` now include the settle test.
+   * - shared pull-in of the head frequency under crosstalk
+     - In the floating-point study the specified shared pull-in locks the provisional H at
+       bits 250 to 915, 2 % off (median of the worst beam) and up to 4.9 % off at 15 dB and
+       up to 1.4 % off at 26 dB, because one window of the run-length detector passes its
+       lock test by chance and its mean under crosstalk follows only a fraction of the drift.
+       The RTL cold-start tests show the same. The phasor pull-in in shots brings H within
+       the window on 6 of 10 seeds at 15 dB and needs about 3,050 bits, past the 3,000-bit
+       first-sync budget. With H on frequency most beams at 15 dB still take more than
+       20,000 bits to reach ``TRACK`` (document *Head frequency*, section Field choice).
    * - slips in a long acquisition
      - ``make xtalk`` and the floating-point side of ``make xtalk-rtl`` start the error
        count at bit 6,000 or 2,000 bits after frequency lock, not after entry into ``TRACK``,

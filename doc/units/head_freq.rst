@@ -379,3 +379,107 @@ confirmed, that a drop beats a confirmation, that a lock takes S after the
 results of its cycle, and that a confirmation beats a lock. Cover points mark
 each drop cause, two confirmations in one cycle, a loss with a confirmation,
 a beam going alone, and a lock with n = 1 to ``NUM_BEAMS``.
+
+Field choice
+------------
+
+The fields were studied in the floating-point receiver on a head of four
+tracks, each neighbour at -16 dB, skews within 8 bits, a common offset of
++2 % or -2 % and track rates within 0.1 % of it, so that the bit rates of one
+head differ by up to 0.2 %. The design accepts that spread between the beams
+of one head, and no wider. The study is run by ``python3
+dv/model/head_freq.py dv/tests/cases/pr3443_nominal.json --jobs 2`` with
+20,000 bits per point. Its variants are every beam on its own loop
+(``single``), the design as specified (``aided``), two changes of the
+run-length detector (``same`` and ``same+drop``), and a phasor pull-in in
+shots (``phasor``, described below).
+
+With the run-length detector as specified, the shared pull-in does not end
+within the window. The provisional H locks at bits 250 to 915, at the first
+windows that can pass the lock test, because under crosstalk one window
+cannot tell a loop 2 % off from one on frequency. The crossing phase is
+almost uniform over the bit, the residual between consecutive crossings
+wraps at half a period, and the window mean follows only -3 % to +31 % of
+the true drift at 15 dB, against 60 % to 140 % without crosstalk at 26 dB
+(``model/test_window_result_follows_the_offset_under_crosstalk`` and
+``_without_crosstalk``). Pairing crossings of one direction and dropping the
+runs shorter than the minimum together with their neighbours did not bring
+H within the window either.
+
+The phasor pull-in removes that bias. Every member turns the phase error of
+each crossing into a unit phasor, sums it over blocks of 2^b strobes and
+adds the product of each block sum with the conjugate of the one before.
+S is held for a shot of 16 member windows of 256 strobes, and at the end of
+the shot it moves once by the angle of the summed products. Three shots
+with b = 3, 4 and 4 make H provisional near bit 3,050. The block of 8
+strobes in the first shot keeps a 2.5 % offset clear of the half-turn
+ambiguity. This scheme is a model result and is not in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - measure (4x, worst beam of the head)
+     - variant
+     - result
+   * - provisional H, 15 dB, 10 seeds
+     - ``aided``
+     - 1.99 % off (median), 4.86 % (max), no beam in ``TRACK``
+   * - provisional H, 26 dB, seeds 1 to 3
+     - ``aided``
+     - 0.90 % off (median), 1.36 % (max)
+   * - provisional H, 15 dB, 10 seeds
+     - ``same+drop``
+     - 2.45 % off (median), 4.61 % (max)
+   * - provisional H, 15 dB, 10 seeds
+     - ``phasor``
+     - within 0.4 % on 6 seeds (0.08 % to 0.33 %), then 0.45 %, 0.67 %,
+       0.93 % and 3.9 %
+   * - own loops, 15 dB, 10 seeds
+     - ``single``
+     - 39 of 40 beams in ``TRACK``, 13 within 0.1 % of their rate, 10 with
+       no slip
+
+With H within 0.1 %, most aided beams at 15 dB still did not reach
+``TRACK`` within 20,000 bits, because the lock counter climbs slowly at
+``ph_lock_thr`` 160. The beams that entered ``TRACK`` on such an H did not
+slip. No beam was confirmed often enough to measure the fields that act on a
+confirmed H.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - field
+     - value
+     - what was measured
+   * - ``window``
+     - 131
+     - About 0.4 %, twice the spread. An H from the phasor shots lay within
+       it on 6 of 10 seeds at 15 dB and on every beam of the ``make xtalk``
+       channel at 21 dB (0.11 %). H from the specified detector lay outside
+       it on every seed (table above). A wider window would not hold an
+       aided beam on frequency, so the reset value is kept.
+   * - ``step_shift``
+     - 12
+     - Not measured, too few beams were confirmed. Reset value kept.
+   * - ``confirm_frames``
+     - 2
+     - Not measured, too few beams were confirmed. Reset value kept.
+   * - ``aided_limit``
+     - 16
+     - An H 1 % to 5 % off held all four beams out of ``TRACK`` until the
+       drop after 16 frames (16,384 bits at 1,024-bit frames), once per run.
+       A shorter limit was not run. Reset value kept.
+   * - ``settle_shift``
+     - 6
+     - With the crosstalk settings and the settle test on, a loop whose 30 dB
+       signal gives way to noise at bit 9,000 leaves ``TRACK`` at bit 9,976
+       and does not enter it again by bit 30,000
+       (``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``).
+       The same test with 7 and with 8 entered ``TRACK`` on noise again at
+       bits 14,322 and 21,931.
+   * - ``settle_thr``
+     - 32
+     - The same test passes with 32 and with 16. With 32 the loop first
+       enters ``TRACK`` at bit 1,145, with 16 at bit 1,771.
