@@ -429,8 +429,9 @@ Weaknesses
        lock test by chance and its mean under crosstalk follows only a fraction of the drift.
        The RTL cold-start tests show the same. The phasor pull-in in shots brings H within
        the window on 6 of 10 seeds at 15 dB and needs about 3,050 bits, past the 3,000-bit
-       first-sync budget. With H on frequency most beams at 15 dB still take more than
-       20,000 bits to reach ``TRACK`` (document *Head frequency*, section Field choice).
+       first-sync budget. With H on frequency the settle test at its reset values keeps
+       6 of 8 beams at 15 dB out of ``TRACK`` for 20,000 bits, and with the test off they
+       enter and slip up to 41 times (document *Head frequency*, section Field choice).
    * - slips in a long acquisition
      - ``make xtalk`` and the floating-point side of ``make xtalk-rtl`` start the error
        count at bit 6,000 or 2,000 bits after frequency lock, not after entry into ``TRACK``,

@@ -440,11 +440,12 @@ ambiguity. This scheme is a model result and is not in the RTL.
      - 39 of 40 beams in ``TRACK``, 13 within 0.1 % of their rate, 10 with
        no slip
 
-With H within 0.1 %, most aided beams at 15 dB still did not reach
-``TRACK`` within 20,000 bits, because the lock counter climbs slowly at
-``ph_lock_thr`` 160. The beams that entered ``TRACK`` on such an H did not
-slip. No beam was confirmed often enough to measure the fields that act on a
-confirmed H.
+With H within 0.2 % (seeds 6 and 9 at 15 dB), the settle test keeps most
+aided beams out of ``TRACK``. Two of the eight beams entered it within
+20,000 bits with the reset settle fields and four with ``settle_thr`` 64.
+With the settle test off all eight entered at bits 3,487 to 5,703, and then
+slipped 0 to 41 times. No beam was confirmed often enough to measure the
+fields that act on a confirmed H.
 
 .. list-table::
    :header-rows: 1
@@ -481,5 +482,9 @@ confirmed H.
        bits 14,322 and 21,931.
    * - ``settle_thr``
      - 32
-     - The same test passes with 32 and with 16. With 32 the loop first
-       enters ``TRACK`` at bit 1,145, with 16 at bit 1,771.
+     - The same test passes with 16, 32 and 64, and fails with 128, where
+       noise enters ``TRACK`` again at bit 21,638. On the head at 15 dB, 32
+       let 2 of 8 aided beams into ``TRACK`` and 64 let 4 of 8 in (study
+       command with ``--seeds 6 9`` and the settle fields of the ``phasor``
+       variant changed). No value studied both keeps noise out and lets the
+       aided beams in, so the reset value is kept.
