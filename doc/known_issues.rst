@@ -248,19 +248,18 @@ Targets
    * - crosstalk canceller (later work), inner beam of ``nrc_rdc4`` at BER 1e-3 within 0.5 dB
        of the channel without crosstalk, each neighbour at -16 dB and skews within +-8 bits,
        taps converged from zero within 20,000 bits
-     - Missed in the floating-point receiver on each beam's own timing loop with the
-       crosstalk lock settings (``make xtalk XTALK_JOBS=3``, about 203,800 counted bits per
-       point, T = 5). The inner beam with the canceller crosses 1e-3 at 16.76 dB, against
-       15.17 dB without crosstalk (+1.59 dB). Its points at 15 to 17 dB slip 3 to 8 times.
-       At 18 dB its BER of 1.43e-3, above the 5.7e-4 at 17 dB, comes from a burst of 269
-       errors in the first 700 counted bits, while the loop still slips in ``ACQUIRE``, and
-       it is 1.1e-4 over the rest of the point (see the weakness slips in a long
-       acquisition). The best value, with the earlier lock settings, was 16.07 dB
-       (+0.90 dB). The inner beam's taps settle by bits 5,000 to 12,000 at 16 to
-       21 dB and only at bit 202,000 at 15 dB. Beam 0 settles by bit 4,000, and beam 3 does
-       not settle by the criterion at 15 to 20 dB. The outer beams do
-       not reach 1e-3 in 15 to 21 dB (best 1.35e-3, beam 0 at 21 dB). The bit-true RTL on the
-       same channel (``make xtalk-rtl XTALK_JOBS=4``) gives the best value: beam 2 crosses at
+     - Missed in the floating-point receiver on each beam's own timing loop, with the
+       crosstalk lock settings, the settle test at its reset fields and head frequency aiding
+       with the phasor pull-in in shots (``make xtalk XTALK_JOBS=2``, about 203,500 counted
+       bits per point, T = 5, every SNR from 15 to 21 dB). The inner beam with the canceller
+       crosses 1e-3 at 17.70 dB, against 15.18 dB without crosstalk (+2.52 dB). Its points
+       at 15 to 17 dB and 19 dB slip 13 to 65 times, and 2 to 4 times at the others. The earlier run without aiding gave
+       16.76 dB (+1.59 dB). The inner beam's taps settle by bits 5,000 to 9,000 at 18 to
+       21 dB, 18,000 at 15 dB, 46,000 at 17 dB and 68,000 at 16 dB. The outer beams settle
+       by bit 4,000 and do not reach 1e-3 in 15 to 21 dB (best 1.40e-3, beam 3 at 21 dB).
+       The provisional H lay within 0.10 % to 0.54 % of the worst beam's rate, outside the
+       window of about 0.4 % at 15 and 17 dB. The bit-true RTL on the
+       same channel (``make xtalk-rtl XTALK_JOBS=4``, without aiding) gives the best value: beam 2 crosses at
        15.91 dB (+0.74 dB) and beam 1 at 16.15 dB (+0.98 dB). Its inner-beam taps settle by
        bits 6,040 to 8,020 where no slip follows, by bit 25,030 on beam 2 at 17 dB, and only
        after the last slip at 15, 16 and 19 dB (up to bit 192,040). At 26 dB
@@ -281,17 +280,17 @@ Targets
        fields reached every neighbour of the channel, missed by +2.10 dB on beam 1.
    * - no slip and no exit from ``TRACK`` under crosstalk, 15 to 21 dB, 2x10^5 bits per
        point, canceller off and on
-     - Missed (``make xtalk XTALK_JOBS=3``). With the settings of *NCO, interpolator and timing
-       loop*, section Lock under crosstalk (both thresholds 160, ceiling 127, ``fd_win_shift``
-       7, ``fd_grid_thr`` 144, ``TRACK`` shifts 6 and 14) the 42 crosstalk points of three beams
-       gave 114 slips and 42 exits from ``TRACK``. Slips and exits come at 15 to 17 dB on every
-       beam, and on beam 3 also at 18, 20 and 21 dB. The best value before was 270 slips and 92
-       exits. In the floating-point loop alone most exits follow an entry into ``TRACK`` on a
-       frequency a few tenths of a percent off, soon after ``PULL_IN``. A lock test on the sum
-       of the newest 2 to 8 errors made this worse in the floating-point loop, because it passes
-       the errors of unlocked loops as often as those of locked ones. A lock test on the mean of
-       the newest few errors was studied as a second attempt and not built, because under
-       crosstalk the error of a locked loop is almost as wide as that of an unlocked one.
+     - Missed (``make xtalk XTALK_JOBS=2``, the run above, aided). The 42 crosstalk points
+       of three beams gave 1,178 slips and 16 exits from ``TRACK``, 0 to 116 slips and 0 to
+       3 exits per point. By SNR from 15 to 21 dB the slips were 352, 299, 307, 74, 87, 43
+       and 16, and the exits 8, 4, 2 and 2 at 15 to 18 dB. Two points had neither. Beams
+       slip even where H lies within 0.17 % of every rate (18 to 21 dB). The cause was not
+       traced per point. In the study of the document *Head frequency* the settle test keeps
+       aided beams in ``ACQUIRE``, whose gains slip under crosstalk. The same settings without aiding (``xtalk.py
+       --no-aid``) were not run. With the earlier lock settings of *NCO, interpolator and
+       timing loop*, section Lock under crosstalk, and no aiding, the same target gave 114
+       slips and 42 exits. A run of the 15 and 21 dB points with the specified shared
+       pull-in (before the phasor pull-in) gave 322 slips and 14 exits over 12 points.
    * - erasure of a real loss of lock under crosstalk (no unerased error between the loss
        and the end of the span)
      - Met at 26 dB, missed at low SNR. Once the canceller has converged, the short error

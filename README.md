@@ -99,10 +99,10 @@ make -k lint elab test coverage formal mutants
 | coverage | 90 %, every cover point | 99.8 % lines, 99.7 % branches, 34 of 34 | `make coverage` |
 | formal | every proof passes | every proof passes, all unbounded but `apb_reset` (52 steps) | `make formal` |
 | mutants | caught, two waived at most | 38 killed, 4 equivalent, 2 waived of 44 | `make mutants` |
-| canceller, inner beam | within 0.5 dB of no crosstalk | missed, +1.59 dB (floating point), +0.74 dB (RTL), see the known issues | `make xtalk`, `make xtalk-rtl` |
+| canceller, inner beam | within 0.5 dB of no crosstalk | missed, +2.52 dB (floating point, aided), +0.74 dB (RTL), see the known issues | `make xtalk`, `make xtalk-rtl` |
 | canceller, RTL gap | within 0.3 dB | beam 1 -0.02 dB, beam 2 missed, see the known issues | `make xtalk-rtl` |
-| canceller tap settling | within 20,000 bits | missed, 202,000 bits at 15 dB, see the known issues | `make xtalk`, `make xtalk-rtl`, `make test` |
-| no slip or exit from `TRACK` | none, 15 to 21 dB | missed, 114 slips, 42 exits, see the known issues | `make xtalk` |
+| canceller tap settling | within 20,000 bits | missed, 68,000 bits at 16 dB (floating point, aided), see the known issues | `make xtalk`, `make xtalk-rtl`, `make test` |
+| no slip or exit from `TRACK` | none, 15 to 21 dB | missed, 0 to 116 slips and 0 to 3 exits per point, 1,178 and 16 in 42 points (aided), see the known issues | `make xtalk` |
 | first sync under crosstalk | within 3,000 bits | missed at 15 dB, beam 3 never in `TRACK`, see the known issues | `make acquire`, `make test` |
 | forced loss of lock | erased, exit within the span | met at 26 dB on the suite's seeds, see the known issues | `make test` |
 | head frequency recovery | within the stated bound | not measured | `make test` |
