@@ -387,12 +387,20 @@ The fields were studied in the floating-point receiver on a head of four
 tracks, each neighbour at -16 dB, skews within 8 bits, a common offset of
 +2 % or -2 % and track rates within 0.1 % of it, so that the bit rates of one
 head differ by up to 0.2 %. The design accepts that spread between the beams
-of one head, and no wider. The study is run by ``python3
-dv/model/head_freq.py dv/tests/cases/pr3443_nominal.json --jobs 2`` with
-20,000 bits per point. Its variants are every beam on its own loop
+of one head, and no wider. The study script is ``dv/model/head_freq.py``
+(20,000 bits per point). Its variants are every beam on its own loop
 (``single``), the design as specified (``aided``), two changes of the
 run-length detector (``same`` and ``same+drop``), and a phasor pull-in in
-shots (``phasor``, described below).
+shots (``phasor``, described below). The runs were:
+
+- ``head_freq.py dv/tests/cases/pr3443_nominal.json --osr 4 --snr 15 --jobs 2``
+  with the variants ``single``, ``aided``, ``same`` and ``same+drop``, seeds
+  1 to 10, and the same at 26 dB for seeds 1 to 3,
+- the same command with ``--variants`` set to ``aided`` and ``phasor`` at 4x,
+  15 and 26 dB, seeds 1 to 10, and at 8x, 15 and 26 dB, seeds 1 to 5.
+
+The variants ``same`` and ``same+drop`` were not run at 8x, and ``single``
+was not run at 8x or at 26 dB beyond seed 3.
 
 With the run-length detector as specified, the shared pull-in does not end
 within the window. The provisional H locks at bits 250 to 915, at the first
@@ -417,35 +425,58 @@ ambiguity. This scheme is a model result and is not in the RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 64
+   :widths: 16 12 36 36
 
-   * - measure (4x, worst beam of the head)
+   * - point
      - variant
-     - result
-   * - provisional H, 15 dB, 10 seeds
+     - H off the worst beam's rate (median, max, seeds within 0.4 %)
+     - beams in ``TRACK``, without a slip, confirmed
+   * - 4x, 15 dB
      - ``aided``
-     - 1.99 % off (median), 4.86 % (max), no beam in ``TRACK``
-   * - provisional H, 26 dB, seeds 1 to 3
-     - ``aided``
-     - 0.90 % off (median), 1.36 % (max)
-   * - provisional H, 15 dB, 10 seeds
+     - 1.99 %, 4.86 %, 0 of 10
+     - 0, 0, 0 of 40
+   * - 4x, 15 dB
      - ``same+drop``
-     - 2.45 % off (median), 4.61 % (max)
-   * - provisional H, 15 dB, 10 seeds
+     - 2.45 %, 4.61 %, 0 of 10
+     - 0, 0, 0 of 40
+   * - 4x, 15 dB
      - ``phasor``
-     - within 0.4 % on 6 seeds (0.08 % to 0.33 %), then 0.45 %, 0.67 %,
-       0.93 % and 3.9 %
-   * - own loops, 15 dB, 10 seeds
+     - 0.33 %, 3.92 %, 6 of 10
+     - 4, 2, 2 of 40
+   * - 4x, 26 dB
+     - ``aided``
+     - 0.90 %, 2.02 %, 0 of 10
+     - 4, 4, 2 of 40
+   * - 4x, 26 dB
+     - ``phasor``
+     - 0.15 %, 0.29 %, 10 of 10
+     - 33, 31, 31 of 40
+   * - 8x, 15 dB
+     - ``aided``
+     - 1.33 %, 4.29 %, 0 of 5
+     - 1, 1, 0 of 20
+   * - 8x, 15 dB
+     - ``phasor``
+     - 0.26 %, 0.53 %, 4 of 5
+     - 3, 2, 2 of 20
+   * - 8x, 26 dB
+     - ``aided``
+     - 0.65 %, 1.98 %, 0 of 5
+     - 0, 0, 0 of 20
+   * - 8x, 26 dB
+     - ``phasor``
+     - 0.11 %, 0.16 %, 5 of 5
+     - 18, 17, 17 of 20
+   * - 4x, 15 dB
      - ``single``
-     - 39 of 40 beams in ``TRACK``, 13 within 0.1 % of their rate, 10 with
-       no slip
+     - no H
+     - 39, 10, none of 40 (9,000 slips in all)
 
-With H within 0.2 % (seeds 6 and 9 at 15 dB), the settle test keeps most
-aided beams out of ``TRACK``. Two of the eight beams entered it within
+At 15 dB the settle test keeps most aided beams out of ``TRACK`` even with
+H within 0.2 % (seeds 6 and 9). Two of their eight beams entered it within
 20,000 bits with the reset settle fields and four with ``settle_thr`` 64.
 With the settle test off all eight entered at bits 3,487 to 5,703, and then
-slipped 0 to 41 times. No beam was confirmed often enough to measure the
-fields that act on a confirmed H.
+slipped 0 to 41 times.
 
 .. list-table::
    :header-rows: 1
@@ -457,16 +488,17 @@ fields that act on a confirmed H.
    * - ``window``
      - 131
      - About 0.4 %, twice the spread. An H from the phasor shots lay within
-       it on 6 of 10 seeds at 15 dB and on every beam of the ``make xtalk``
-       channel at 21 dB (0.11 %). H from the specified detector lay outside
-       it on every seed (table above). A wider window would not hold an
-       aided beam on frequency, so the reset value is kept.
+       it on every seed at 26 dB and on 10 of 15 at 15 dB, and on the
+       ``make xtalk`` channel 0.10 % to 0.54 % off over 15 to 21 dB. H from
+       the specified detector lay outside it on every seed. A wider window
+       would not hold an aided beam on frequency, so the reset value is kept.
    * - ``step_shift``
      - 12
-     - Not measured, too few beams were confirmed. Reset value kept.
+     - Not varied. At 26 dB with the phasor pull-in, 31 of 40 beams at 4x
+       and 17 of 20 at 8x were confirmed with it. Reset value kept.
    * - ``confirm_frames``
      - 2
-     - Not measured, too few beams were confirmed. Reset value kept.
+     - Not varied, as for ``step_shift``. Reset value kept.
    * - ``aided_limit``
      - 16
      - An H 1 % to 5 % off held all four beams out of ``TRACK`` until the
@@ -484,7 +516,7 @@ fields that act on a confirmed H.
      - 32
      - The same test passes with 16, 32 and 64, and fails with 128, where
        noise enters ``TRACK`` again at bit 21,638. On the head at 15 dB, 32
-       let 2 of 8 aided beams into ``TRACK`` and 64 let 4 of 8 in (study
-       command with ``--seeds 6 9`` and the settle fields of the ``phasor``
-       variant changed). No value studied both keeps noise out and lets the
-       aided beams in, so the reset value is kept.
+       let 2 of 8 aided beams into ``TRACK`` and 64 let 4 of 8 in (``--seeds
+       6 9`` with the settle fields of the ``phasor`` variant changed). No
+       value studied both keeps noise out and lets the aided beams in at
+       15 dB, so the reset value is kept.
