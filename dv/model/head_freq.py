@@ -373,7 +373,7 @@ def run_head(cases, receiver, settings, coef=None, phase=None):
 
 AIDED = dict(asdict(HeadSettings(aid_en=True)))
 VARIANTS = {
-    "single": dict(head={}, timing={}),
+    "single": dict(head={}, timing=dict(settle_en=False)),
     "aided": dict(head=AIDED, timing=dict(settle_en=True)),
     "same": dict(head=AIDED, timing=dict(settle_en=True, fd_same_direction=True)),
     "same+drop": dict(head=AIDED, timing=dict(settle_en=True, fd_same_direction=True,
