@@ -412,7 +412,8 @@ the true drift at 15 dB, against 60 % to 140 % without crosstalk at 26 dB
 (``model/test_window_result_follows_the_offset_under_crosstalk`` and
 ``_without_crosstalk``). Pairing crossings of one direction and dropping the
 runs shorter than the minimum together with their neighbours did not bring
-H within the window either.
+H within the window at 15 dB either, and at 26 dB only on one of three
+seeds each.
 
 The phasor pull-in removes that bias. Every member turns the phase error of
 each crossing into a unit phasor, sums it over blocks of 2^b strobes and
