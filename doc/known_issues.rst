@@ -46,13 +46,19 @@ Failing tests
        not the canceller or the track outside the band. None of the changes of the timing
        settings that were tried removed the slips on every beam (*NCO, interpolator and timing
        loop*, section Lock under crosstalk), so the settings stay as they are.
-   * - ``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``
-     - With ``ph_lock_thr`` and ``ph_exit_thr`` at 160, white noise passes 64.2 % of its errors,
-       so the counter falls only slowly and its spread takes it to 31. On a 30 dB channel whose
-       signal is replaced by noise at bit 8,999, the floating-point loop left ``TRACK`` at bit
-       9,975 and entered it again at bit 11,957 and eight more times by bit 30,000. A test on
-       the sum of the newest 2, 4 or 8 errors, studied in the floating-point loop, passes noise
-       more often, not less (*NCO, interpolator and timing loop*, section Lock under crosstalk).
+   * - ``model/test_window_result_follows_the_offset_under_crosstalk``
+     - At 15 dB with each neighbour at -16 dB and the NCO of beam 1 held 1 % fast and 1 %
+       slow, the window mean of the run-length detector should follow 60 % to 140 % of the
+       track's drift per strobe, as it does without crosstalk at 26 dB. It follows -3 % and
+       +31 %, because the residuals of the jittered crossings wrap at half a period.
+   * - ``model/test_shared_pull_in_ends_within_the_window_under_crosstalk``
+     - Four beams at 4x and 15 dB, each neighbour at -16 dB, a +2 % head and aiding on with
+       the specified shared pull-in. The provisional H should lie within the window (about
+       0.4 %) of every beam's rate, but it locks 0.0268 to 0.0333 sample per bit (about
+       0.7 % to 0.85 %) away. The phasor pull-in in shots of the floating-point receiver
+       brings H within the window at 21 dB (``model/test_phasor_shots_bring_h_within_the_window``)
+       and is described in the document *Head frequency*, section Field choice. It is not
+       in the RTL.
 
 Targets
 -------
@@ -251,19 +257,18 @@ Targets
    * - crosstalk canceller (later work), inner beam of ``nrc_rdc4`` at BER 1e-3 within 0.5 dB
        of the channel without crosstalk, each neighbour at -16 dB and skews within +-8 bits,
        taps converged from zero within 20,000 bits
-     - Missed in the floating-point receiver on each beam's own timing loop with the
-       crosstalk lock settings (``make xtalk XTALK_JOBS=3``, about 203,800 counted bits per
-       point, T = 5). The inner beam with the canceller crosses 1e-3 at 16.76 dB, against
-       15.17 dB without crosstalk (+1.59 dB). Its points at 15 to 17 dB slip 3 to 8 times.
-       At 18 dB its BER of 1.43e-3, above the 5.7e-4 at 17 dB, comes from a burst of 269
-       errors in the first 700 counted bits, while the loop still slips in ``ACQUIRE``, and
-       it is 1.1e-4 over the rest of the point (see the weakness slips in a long
-       acquisition). The best value, with the earlier lock settings, was 16.07 dB
-       (+0.90 dB). The inner beam's taps settle by bits 5,000 to 12,000 at 16 to
-       21 dB and only at bit 202,000 at 15 dB. Beam 0 settles by bit 4,000, and beam 3 does
-       not settle by the criterion at 15 to 20 dB. The outer beams do
-       not reach 1e-3 in 15 to 21 dB (best 1.35e-3, beam 0 at 21 dB). The bit-true RTL on the
-       same channel (``make xtalk-rtl XTALK_JOBS=4``) gives the best value: beam 2 crosses at
+     - Missed in the floating-point receiver on each beam's own timing loop, with the
+       crosstalk lock settings, the settle test at its reset fields and head frequency aiding
+       with the phasor pull-in in shots (``make xtalk XTALK_JOBS=2``, about 203,500 counted
+       bits per point, T = 5, every SNR from 15 to 21 dB). The inner beam with the canceller
+       crosses 1e-3 at 17.70 dB, against 15.18 dB without crosstalk (+2.52 dB). Its points
+       at 15 to 17 dB and 19 dB slip 13 to 65 times, and 2 to 4 times at the others. The earlier run without aiding gave
+       16.76 dB (+1.59 dB). The inner beam's taps settle by bits 5,000 to 9,000 at 18 to
+       21 dB, 18,000 at 15 dB, 46,000 at 17 dB and 68,000 at 16 dB. The outer beams settle
+       by bit 4,000 and do not reach 1e-3 in 15 to 21 dB (best 1.40e-3, beam 3 at 21 dB).
+       The provisional H lay within 0.10 % to 0.54 % of the worst beam's rate, outside the
+       window of about 0.4 % at 15 and 17 dB. The bit-true RTL on the
+       same channel (``make xtalk-rtl XTALK_JOBS=4``, without aiding) gives the best value: beam 2 crosses at
        15.91 dB (+0.74 dB) and beam 1 at 16.15 dB (+0.98 dB). Its inner-beam taps settle by
        bits 6,040 to 8,020 where no slip follows, by bit 25,030 on beam 2 at 17 dB, and only
        after the last slip at 15, 16 and 19 dB (up to bit 192,040). At 26 dB
@@ -284,17 +289,17 @@ Targets
        fields reached every neighbour of the channel, missed by +2.10 dB on beam 1.
    * - no slip and no exit from ``TRACK`` under crosstalk, 15 to 21 dB, 2x10^5 bits per
        point, canceller off and on
-     - Missed (``make xtalk XTALK_JOBS=3``). With the settings of *NCO, interpolator and timing
-       loop*, section Lock under crosstalk (both thresholds 160, ceiling 127, ``fd_win_shift``
-       7, ``fd_grid_thr`` 144, ``TRACK`` shifts 6 and 14) the 42 crosstalk points of three beams
-       gave 114 slips and 42 exits from ``TRACK``. Slips and exits come at 15 to 17 dB on every
-       beam, and on beam 3 also at 18, 20 and 21 dB. The best value before was 270 slips and 92
-       exits. In the floating-point loop alone most exits follow an entry into ``TRACK`` on a
-       frequency a few tenths of a percent off, soon after ``PULL_IN``. A lock test on the sum
-       of the newest 2 to 8 errors made this worse in the floating-point loop, because it passes
-       the errors of unlocked loops as often as those of locked ones. A lock test on the mean of
-       the newest few errors was studied as a second attempt and not built, because under
-       crosstalk the error of a locked loop is almost as wide as that of an unlocked one.
+     - Missed (``make xtalk XTALK_JOBS=2``, the run above, aided). The 42 crosstalk points
+       of three beams gave 1,178 slips and 16 exits from ``TRACK``, 0 to 116 slips and 0 to
+       3 exits per point. By SNR from 15 to 21 dB the slips were 352, 299, 307, 74, 87, 43
+       and 16, and the exits 8, 4, 2 and 2 at 15 to 18 dB. Two points had neither. Beams
+       slip even where H lies within 0.17 % of every rate (18 to 21 dB). The cause was not
+       traced per point. In the study of the document *Head frequency* the settle test keeps
+       aided beams in ``ACQUIRE``, whose gains slip under crosstalk. The same settings without aiding (``xtalk.py
+       --no-aid``) were not run. With the earlier lock settings of *NCO, interpolator and
+       timing loop*, section Lock under crosstalk, and no aiding, the same target gave 114
+       slips and 42 exits. A run of the 15 and 21 dB points with the specified shared
+       pull-in (before the phasor pull-in) gave 322 slips and 14 exits over 12 points.
    * - erasure of a real loss of lock under crosstalk (no unerased error between the loss
        and the end of the span)
      - Met at 26 dB, missed at low SNR. Once the canceller has converged, the short error
@@ -454,11 +459,23 @@ Weaknesses
    * - entry into ``TRACK`` under crosstalk
      - The entry threshold of 160 that the crosstalk channel needs at 15 dB passes 62 to
        64 % of the errors of an unlocked loop, so the counter hardly falls, and a loop can
-       enter ``TRACK`` on noise or on a slightly wrong frequency after ``PULL_IN``
-       (``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``). At 15 dB a
+       enter ``TRACK`` on a slightly wrong frequency after ``PULL_IN``. At 15 dB a
        locked loop in ``ACQUIRE`` passes 67 %, so no threshold separates the two there.
        A test on the sum of several errors does not separate them either, because the
-       errors of a locked loop under crosstalk spread over nearly the whole bit.
+       errors of a locked loop under crosstalk spread over nearly the whole bit. With the
+       settle test on at its reset block and threshold, noise no longer enters ``TRACK``
+       (``model/test_noise_does_not_enter_track_with_the_crosstalk_settings`` passes). The
+       crosstalk settings of ``dv/model/xtalk.py`` now include the settle test.
+   * - shared pull-in of the head frequency under crosstalk
+     - In the floating-point study the specified shared pull-in locks the provisional H at
+       bits 250 to 915, 2 % off (median of the worst beam) and up to 4.9 % off at 15 dB and
+       up to 1.4 % off at 26 dB, because one window of the run-length detector passes its
+       lock test by chance and its mean under crosstalk follows only a fraction of the drift.
+       The RTL cold-start tests show the same. The phasor pull-in in shots brings H within
+       the window on 6 of 10 seeds at 15 dB and needs about 3,050 bits, past the 3,000-bit
+       first-sync budget. With H on frequency the settle test at its reset values keeps
+       6 of 8 beams at 15 dB out of ``TRACK`` for 20,000 bits, and with the test off they
+       enter and slip up to 41 times (document *Head frequency*, section Field choice).
    * - slips in a long acquisition
      - ``make xtalk`` and the floating-point side of ``make xtalk-rtl`` start the error
        count at bit 6,000 or 2,000 bits after frequency lock, not after entry into ``TRACK``,

@@ -454,3 +454,145 @@ results of its cycle, and that a confirmation beats a lock. The unit testbench
 that runs them is described in the test plan, section Head frequency unit. Cover points mark
 each drop cause, two confirmations in one cycle, a loss with a confirmation,
 a beam going alone, and a lock with n = 1 to ``NUM_BEAMS``.
+
+Field choice
+------------
+
+The fields were studied in the floating-point receiver on a head of four
+tracks, each neighbour at -16 dB, skews within 8 bits, a common offset of
++2 % or -2 % and track rates within 0.1 % of it, so that the bit rates of one
+head differ by up to 0.2 %. The design accepts that spread between the beams
+of one head, and no wider. The study script is ``dv/model/head_freq.py``
+(20,000 bits per point). Its variants are every beam on its own loop
+(``single``), the design as specified (``aided``), two changes of the
+run-length detector (``same`` and ``same+drop``), and a phasor pull-in in
+shots (``phasor``, described below). The runs were:
+
+- ``head_freq.py dv/tests/cases/pr3443_nominal.json --osr 4 --snr 15 --jobs 2``
+  with the variants ``single``, ``aided``, ``same`` and ``same+drop``, seeds
+  1 to 10, and the same at 26 dB for seeds 1 to 3,
+- the same command with ``--variants`` set to ``aided`` and ``phasor`` at 4x,
+  15 and 26 dB, seeds 1 to 10, and at 8x, 15 and 26 dB, seeds 1 to 5.
+
+The variants ``same`` and ``same+drop`` were not run at 8x, and ``single``
+was not run at 8x or at 26 dB beyond seed 3.
+
+With the run-length detector as specified, the shared pull-in does not end
+within the window. The provisional H locks at bits 250 to 915, at the first
+windows that can pass the lock test, because under crosstalk one window
+cannot tell a loop 2 % off from one on frequency. The crossing phase is
+almost uniform over the bit, the residual between consecutive crossings
+wraps at half a period, and the window mean follows only -3 % to +31 % of
+the true drift at 15 dB, against 60 % to 140 % without crosstalk at 26 dB
+(``model/test_window_result_follows_the_offset_under_crosstalk`` and
+``_without_crosstalk``). Pairing crossings of one direction and dropping the
+runs shorter than the minimum together with their neighbours did not bring
+H within the window at 15 dB either, and at 26 dB only on one of three
+seeds each.
+
+The phasor pull-in removes that bias. Every member turns the phase error of
+each crossing into a unit phasor, sums it over blocks of 2^b strobes and
+adds the product of each block sum with the conjugate of the one before.
+S is held for a shot of 16 member windows of 256 strobes, and at the end of
+the shot it moves once by the angle of the summed products. Three shots
+with b = 3, 4 and 4 make H provisional near bit 3,050. The block of 8
+strobes in the first shot keeps a 2.5 % offset clear of the half-turn
+ambiguity. This scheme is a model result and is not in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 36 36
+
+   * - point
+     - variant
+     - H off the worst beam's rate (median, max, seeds within 0.4 %)
+     - beams in ``TRACK``, without a slip, confirmed
+   * - 4x, 15 dB
+     - ``aided``
+     - 1.99 %, 4.86 %, 0 of 10
+     - 0, 0, 0 of 40
+   * - 4x, 15 dB
+     - ``same+drop``
+     - 2.45 %, 4.61 %, 0 of 10
+     - 0, 0, 0 of 40
+   * - 4x, 15 dB
+     - ``phasor``
+     - 0.33 %, 3.92 %, 6 of 10
+     - 4, 2, 2 of 40
+   * - 4x, 26 dB
+     - ``aided``
+     - 0.90 %, 2.02 %, 0 of 10
+     - 4, 4, 2 of 40
+   * - 4x, 26 dB
+     - ``phasor``
+     - 0.15 %, 0.29 %, 10 of 10
+     - 33, 31, 31 of 40
+   * - 8x, 15 dB
+     - ``aided``
+     - 1.33 %, 4.29 %, 0 of 5
+     - 1, 1, 0 of 20
+   * - 8x, 15 dB
+     - ``phasor``
+     - 0.26 %, 0.53 %, 4 of 5
+     - 3, 2, 2 of 20
+   * - 8x, 26 dB
+     - ``aided``
+     - 0.65 %, 1.98 %, 0 of 5
+     - 0, 0, 0 of 20
+   * - 8x, 26 dB
+     - ``phasor``
+     - 0.11 %, 0.16 %, 5 of 5
+     - 18, 17, 17 of 20
+   * - 4x, 15 dB
+     - ``single``
+     - no H
+     - 39, 10, none of 40 (9,000 slips in all)
+
+At 15 dB the settle test keeps most aided beams out of ``TRACK`` even with
+H within 0.2 % (seeds 6 and 9). Two of their eight beams entered it within
+20,000 bits with the reset settle fields and four with ``settle_thr`` 64.
+With the settle test off all eight entered at bits 3,487 to 5,703, and then
+slipped 0 to 41 times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - field
+     - value
+     - what was measured
+   * - ``window``
+     - 131
+     - About 0.4 %, twice the spread. An H from the phasor shots lay within
+       it on every seed at 26 dB and on 10 of 15 at 15 dB, and on the
+       ``make xtalk`` channel 0.10 % to 0.54 % off over 15 to 21 dB. H from
+       the specified detector lay outside it on every seed. A wider window
+       would not hold an aided beam on frequency, so the reset value is kept.
+   * - ``step_shift``
+     - 12
+     - Not varied. At 26 dB with the phasor pull-in, 31 of 40 beams at 4x
+       and 17 of 20 at 8x were confirmed with it. Reset value kept.
+   * - ``confirm_frames``
+     - 2
+     - Not varied, as for ``step_shift``. Reset value kept.
+   * - ``aided_limit``
+     - 16
+     - An H 1 % to 5 % off held all four beams out of ``TRACK`` until the
+       drop after 16 frames (16,384 bits at 1,024-bit frames), once per run.
+       A shorter limit was not run. Reset value kept.
+   * - ``settle_shift``
+     - 6
+     - With the crosstalk settings and the settle test on, a loop whose 30 dB
+       signal gives way to noise at bit 9,000 leaves ``TRACK`` at bit 9,976
+       and does not enter it again by bit 30,000
+       (``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``).
+       The same test with 7 and with 8 entered ``TRACK`` on noise again at
+       bits 14,322 and 21,931.
+   * - ``settle_thr``
+     - 32
+     - The same test passes with 16, 32 and 64, and fails with 128, where
+       noise enters ``TRACK`` again at bit 21,638. On the head at 15 dB, 32
+       let 2 of 8 aided beams into ``TRACK`` and 64 let 4 of 8 in (``--seeds
+       6 9`` with the settle fields of the ``phasor`` variant changed). No
+       value studied both keeps noise out and lets the aided beams in at
+       15 dB, so the reset value is kept.
