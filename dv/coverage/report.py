@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Merge the coverage data of the last test run and write the RTL line, branch and cover point summary."""
 
+import argparse
 import re
 import subprocess
 import sys
@@ -91,8 +92,48 @@ def ranges(numbers):
     return " ".join(str(first) if first == last else f"{first}-{last}" for first, last in spans)
 
 
+def point_hits(runs, names):
+    # per test, so a point can be traced to the tests that reach it
+    hits = defaultdict(list)
+    missing = []
+    absent = []
+    for suite_dir in suites():
+        if not (runs / suite_dir.name / "runs").is_dir():
+            absent.append(suite_dir.name)
+            continue
+        for _, label, _ in read_tests(suite_dir):
+            path = runs / suite_dir.name / "runs" / label / "coverage.dat"
+            if not path.exists():
+                missing.append(f"{suite_dir.name}/{label}")
+                continue
+            for (source, name), count in read_cover_points(path).items():
+                if name in names:
+                    hits[(source, name)].append((f"{suite_dir.name}/{label}", count))
+    report = []
+    for name in names:
+        found = sorted(key for key in hits if key[1] == name)
+        if not found:
+            report.append(f"{name}: no test data holds this point")
+        for source, _ in found:
+            tests = [f"{test} {count}" for test, count in hits[(source, name)] if count]
+            report.append(f"{name} ({source}): {', '.join(tests) if tests else 'MISSED'}")
+    if absent:
+        report.append(f"suites not run in {runs}: {' '.join(absent)}")
+    if missing:
+        report.append(f"tests without data in {runs}: {' '.join(missing)}")
+    print("\n".join(report))
+    return 0 if all(any(key[1] == name for key in hits) for name in names) else 1
+
+
 def main():
-    runs = Path(sys.argv[1]).resolve()
+    parser = argparse.ArgumentParser()
+    parser.add_argument("runs", help="build folder of a run of dv/run_tests.py")
+    parser.add_argument("--hits", nargs="+", metavar="POINT",
+                        help="list the tests that hit these cover points, and merge nothing")
+    args = parser.parse_args()
+    runs = Path(args.runs).resolve()
+    if args.hits:
+        return point_hits(runs, args.hits)
     out = runs / "coverage"
     out.mkdir(parents=True, exist_ok=True)
     problems = []
