@@ -269,10 +269,15 @@ int unsigned audit_clear_writes;
 int unsigned audit_first_writes;
 int unsigned audit_last_writes;
 int unsigned audit_after_writes;
+int unsigned audit_tap_checks;
 logic [15:0] audit_clear_expected[XtcTaps];
 logic audit_settle_q;
 logic audit_clear_q;
 logic audit_clear_write_q;
+bit audit_clear_check;
+logic audit_check_q;
+int audit_check_index;
+logic [15:0] audit_check_value;
 
 initial begin
   audit_clear_starts = 0;
@@ -281,9 +286,14 @@ initial begin
   audit_first_writes = 0;
   audit_last_writes = 0;
   audit_after_writes = 0;
+  audit_tap_checks = 0;
   audit_settle_q = 1'b0;
   audit_clear_q = 1'b0;
   audit_clear_write_q = 1'b0;
+  audit_clear_check = 1'b0;
+  audit_check_q = 1'b0;
+  audit_check_index = 0;
+  audit_check_value = '0;
 end
 
 always @(posedge clk) begin
@@ -297,7 +307,32 @@ always @(posedge clk) begin
     audit_settle_q <= 1'b0;
     audit_clear_q <= 1'b0;
     audit_clear_write_q <= 1'b0;
+    audit_check_q <= 1'b0;
   end else begin
+    // the written tap one cycle after its write, so a write on an edge of the clear is seen
+    // before a later cycle of the clear or a later write can hide it
+    if (audit_clear_check && audit_check_q) begin
+      logic [15:0] tap;
+      for (int m = 0; m < XtcTaps; m++)
+      if (m == audit_check_index) tap = u_dut.u_core.g_beam[1].u_beam.g_xtc.u_xtc.coef_o[1][m];
+      audit_tap_checks++;
+      if (tap !== audit_check_value)
+        fail($sformatf(
+             "beam 1 tap [1][%0d] is %0d in cycle %0d, the cycle after its write, expected %0d",
+             audit_check_index,
+             $signed(
+                 tap
+             ),
+             cycle,
+             $signed(
+                 audit_check_value
+             )
+             ));
+    end
+    audit_check_q <= write_now;
+    audit_check_index <= int'(write.index);
+    audit_check_value <= clear_now ? 16'h0 : write.value;
+
     if (clear_now) begin
       for (int m = 0; m < XtcTaps; m++) audit_clear_expected[m] = '0;
       if (!audit_clear_q) audit_clear_starts++;
@@ -336,8 +371,14 @@ endtask
 // audit_clear_edges. Beam 2 swaps to the bank it runs again and again while beam 1's taps for
 // it are written back to back with adaptation off, so that the writes land at random phases
 // of the clear. A write in the clear, also in its first or last cycle, leaves the tap at
-// zero, and one after the clear is taken. The trials go on until writes have landed in the
-// first and last cycle of a clear and in the cycle after one, at most 60.
+// zero, and one after the clear is taken. Each tap is checked in the cycle after its write and
+// again when the trial reads it. The trials go on until writes have landed in the first and
+// last cycle of a clear and in the cycle after one, at most 120.
+//
+// Every swap changes the cutoff code between 8 and 9 and waits a random AFE latency of 8 to
+// 40 cycles, and the settling span is drawn from 40 to 72 cycles. Without the wait the clear
+// starts about 8 cycles after the swap write, before the next write can reach the core, and
+// with a fixed span its end keeps one phase to the bus clock.
 task automatic test_audit_clear_edges();
   xtc_bank_t lower_first;
   xtc_bank_t lower_later;
@@ -345,7 +386,7 @@ task automatic test_audit_clear_edges();
   logic [31:0] code;
   int unsigned count = 0;
   int trial = 0;
-  xtc_rules_start("top4_xtc_rules");
+  xtc_rules_start("top4_xtc_rules_long");
   xtc_wait_bits(2000);
   bus.write_ok(xtc_addr(1, XtcCtrl), AuditFrozenCtrl);
   for (int k = 0; k < 33; k++) begin
@@ -369,16 +410,18 @@ task automatic test_audit_clear_edges();
            ));
   end
 
-  while (trial < 60 && (audit_first_writes == 0 || audit_last_writes == 0 ||
+  audit_clear_check = 1'b1;
+  while (trial < 120 && (audit_first_writes == 0 || audit_last_writes == 0 ||
                         audit_after_writes == 0)) begin
     int unsigned ends_before = audit_clear_ends;
     int unsigned writes_before = audit_clear_writes;
     int unsigned idle = $urandom_range(15);
     int after = 0;
     do read_beam(2, "STATUS", status); while (status[14]);
+    write_reg("PEQ_CFG", {6'h0, 10'($urandom_range(40, 72)), 10'h0, 6'($urandom_range(8, 40))});
     audit_clear_write(count);
-    write_beam(2, "PEQ_SWAP", 32'h0000_0801);
-    core_clocks($urandom_range(15));
+    write_beam(2, "PEQ_SWAP", trial % 2 == 0 ? 32'h0000_0901 : 32'h0000_0801);
+    core_clocks($urandom_range(3));
 
     // back to back across the clear, with one gap that moves the phase at its end
     for (int i = 0; after < 2 && i < 100; i++) begin
@@ -408,9 +451,11 @@ task automatic test_audit_clear_edges();
     end
     trial++;
   end
-  $display({"audit_clear_edges: %0d trials, %0d clears, %0d writes in a clear, %0d in its first",
-            " cycle, %0d in its last cycle, %0d in the cycle after"}, trial, audit_clear_ends,
-             audit_clear_writes, audit_first_writes, audit_last_writes, audit_after_writes);
+  audit_clear_check = 1'b0;
+  $display("audit_clear_edges: %0d trials, %0d clears, %0d writes in a clear, %0d in its first %s",
+           trial, audit_clear_ends, audit_clear_writes, audit_first_writes,
+           $sformatf("cycle, %0d in its last cycle, %0d in the cycle after, %0d taps checked",
+                     audit_last_writes, audit_after_writes, audit_tap_checks));
   if (audit_first_writes == 0) fail("no tap write landed in the first cycle of a clear");
   if (audit_last_writes == 0) fail("no tap write landed in the last cycle of a clear");
   if (audit_after_writes == 0) fail("no tap write landed in the cycle after a clear");
