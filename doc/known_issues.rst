@@ -457,6 +457,23 @@ Weaknesses
        apart. It repeats short dropouts until one write lands there, which took 3 dropouts
        at the runner's seed and 5 and 6 at seeds 3 and 7. A change of the bus or defect
        timing can leave it without such a write in its 40 dropouts, and it then fails.
+   * - edges of a swap's clear in ``top4/audit_clear_edges``
+     - The clear of a neighbour's taps starts about 8 core cycles after the ``PEQ_SWAP`` write,
+       sooner than the next write can reach the core, and with a fixed settling span its end
+       keeps one phase to the bus clock at a ratio of 1.3. The test therefore changes the
+       cutoff code with every swap and draws the AFE latency (8 to 40 cycles) and the settling
+       span (40 to 72 cycles) at random. A write then lands on a given edge in roughly one
+       trial in 15. At the runner's seed 28 trials gave a write in the first cycle of a clear,
+       three in its last cycle and one in the cycle after it. The test fails when 120 trials
+       leave an edge without a write.
+   * - resets at power-on of the ``nrc_rdc4`` testbench
+     - ``power_on`` holds both resets high for the first 555 ps and only then drives them low,
+       so a bus clock faster than the core clock can clock the APB bridge from its random
+       initial state with its assertions enabled. ``top4/audit_clear_edges`` with
+       ``+pclk_ratio=0.37`` failed ``a_req_after_flush`` at 468 ps at seeds 59,516 and 11, and
+       ran past that point at seeds 1, 3 and 7. It now runs at a ratio of 1.3, where the first
+       bus clock edge comes after the resets fall. ``top4/audit_tap_restore`` runs at 0.37
+       through the same ``power_on`` and depends on its seed in the same way.
    * - frequency lock on noise
      - Lock needs four clean windows in a row, and a clean window has at most 24 used crossings
        per 64 bits. ``top/noise_only`` and ``top/noise_only_8x`` (about 60 crossings per window

@@ -1449,6 +1449,12 @@ edge in reset is checked.
      - the runner's seed and seeds 3 and 7. A tap write met the restore edge
        in dropout 3, 5 and 6 of ``audit_tap_restore``, and ``audit_cal_writes``
        saw 93 writes of ``XTC_CTRL`` refused before the end of the run in each
+   * - ``audit_clear_edges``
+     - pass
+     - the runner's seed (59,516), with ``+pclk_ratio=1.3``. In 28 trials 107 tap
+       writes landed in a clear, one in its first cycle, three in its last cycle
+       and one in the cycle after it, and 225 taps were checked in the cycle
+       after their write
 
 Calibration tests
 ~~~~~~~~~~~~~~~~~
@@ -1824,7 +1830,7 @@ for the rules that had none at the top level.
    * - a tap write while a neighbour's swap clears its taps: OKAY, the tap
        stays 0 and is not taken after the clear
      - canceller, Collisions, and the interface Collisions
-     - ``xtc/clear_write``, ``top4/audit_swap_write``
+     - ``xtc/clear_write``, ``top4/audit_swap_write``, ``top4/audit_clear_edges``
    * - a tap write during a flush or the beam's own settling hold: the write
        is taken
      - canceller, Tap update
