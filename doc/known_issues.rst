@@ -46,6 +46,13 @@ Failing tests
        not the canceller or the track outside the band. None of the changes of the timing
        settings that were tried removed the slips on every beam (*NCO, interpolator and timing
        loop*, section Lock under crosstalk), so the settings stay as they are.
+   * - ``top4/xtc_calibrate``
+     - The calibration run now turns head frequency aiding on, and the bit-true model of
+       ``nrc_rdc4`` has no head frequency unit yet. The replay therefore differs from the
+       first beats of every beam (beam 0, beat 0: LLR -28 against -27 in the model), and 26
+       of the 30 tap reads differ from the model by 1 to 4 LSB. Every other check of the test
+       passes: no bit errors, the taps converge, and ``XTC_CTRL`` is refused while the
+       sequencer is busy and set after the run.
    * - ``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``
      - With ``ph_lock_thr`` and ``ph_exit_thr`` at 160, white noise passes 64.2 % of its errors,
        so the counter falls only slowly and its spread takes it to 31. On a 30 dB channel whose
