@@ -33,6 +33,12 @@ files under ``rtl/``, applies the exclusions and writes
 
 A line or branch counts as hit when any instance in any test executed it.
 
+``dv/coverage/report.py <build folder> --hits <point> ...`` merges nothing.
+It lists, for each named cover point, every test run in that build folder
+whose data holds a hit, with the count of that test, and names the suites and
+tests that left no data there. It fails when no data file holds a named
+point. The canceller table below was made with it.
+
 A test that fails still writes its data. Every testbench is linked with
 ``dv/coverage/write_on_stop.cpp``, which replaces the Verilator library's
 ``vl_stop`` (``-DVL_USER_STOP``). A ``$fatal``, a ``$stop``, a failed
@@ -172,77 +178,150 @@ Canceller cover points
 Each rule of the document *Inter-track crosstalk canceller* has a cover point
 in the assertion section of ``nrc_xtc``, and the calibration sequencer's
 ownership has one at the APB port of ``nrc_rdc4``. A point inside the
-neighbour loop is counted once, over both neighbours and every beam. The hits
-below come from one coverage build of ``dv/top4`` with the canceller tests
-run on their suite seeds. ``top4/xtc_calibrate`` and ``top4/xtc_converge``
-are known failures, and their data is counted as for any failing test.
+neighbour loop is counted once, over both neighbours and every beam. The table
+names the tests whose data holds at least one hit of each point, as listed by
+``report.py build/cov --hits`` on one coverage build of ``dv/top4`` and one of
+``dv/unit/xtc``, each test on its suite seed and two at a time. Top-level
+tests are named without ``top4/`` and unit tests without ``xtc/``. A unit test
+that appears in ``tests.txt`` with several argument sets counts as hit when
+any of its runs hits.
+
+Every line of ``dv/top4/tests.txt`` (62 tests) and of ``dv/unit/xtc``
+(43 runs) was run for the table. The five runs each of ``dv/unit/xtc_taps3``
+and ``dv/unit/xtc_taps7`` hit every point of ``nrc_xtc`` as well and are not
+listed. The data of a failing test counts up to where it stopped. In this tree
+29 of the top-level tests fail: every ``hf_*`` and ``xtalk_acq_*`` test, every
+``cal_*`` test but ``cal_sweep``, ``xtc_calibrate``, ``xtc_converge`` and
+``lock_loss_step4_seed2``. The tests that run the calibration sequencer,
+``xtc_calibrate`` among them, fail their bit-true replay, which does not yet
+model the head frequency aiding that the calibration run now switches on, or
+see the sequencer fail beams. ``xtc_converge`` stopped at the
+assertion ``a_wait_below_entry`` of beam 3 near cycle 39,100.
+``hf_rate_step_1`` and ``hf_rate_step_2`` stopped before the beams started,
+because their channel cases place a timing event outside the channel, and the
+other ``hf_*`` tests report ``HF_FREQ`` and ``HF_SHARED`` reads that the
+testbench takes as not sign-extended. ``lock_loss_step4_seed2`` left four
+unerased errors on beam 1 after the frequency step.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 40 34
+   :widths: 20 28 30 22
 
    * - point
      - rule and event
      - top-level tests that hit it
+     - unit tests that hit it
    * - ``c_adapt``
      - a tap update with a nonzero term, subtraction and adaptation on and a
        qualified neighbour
-     - every ``top4/xtc_*`` test but ``xtc_regs4``
+     - ``xtalk_acq_4x_minus2_26db``, every ``xtc_*`` test but ``xtc_regs4``
+       and ``xtc_converge``, every ``lock_loss*`` test, ``audit_swap_write``,
+       ``audit_clear_edges``, ``hf_dropout_one``, ``hf_dropout_all``,
+       ``hf_cold_dropout``, ``hf_enable_load``, ``hf_lock_loss_jump``,
+       ``hf_lock_loss_step_seed2``, ``hf_regs``
+     - every run but ``absent``, ``subtract_off``, ``clear_write``,
+       ``filter`` and the ``model`` runs with ``subtract`` or ``adapt`` clear
    * - ``c_subtract_off_blocks_update``
      - a qualified update with ``adapt`` set and ``subtract`` clear, not
        applied
      - ``xtc_subtract_on``
+     - ``subtract_off``, ``clear_write``, ``model +subtract=0 +adapt=1``,
+       ``model +ctrl_toggles=40``
    * - ``c_unqualified_blocks_update``
      - an update with both enables set and no hold, not applied because a
        sample of the window is absent, carries the neighbour's defect or was
        taken while it was unlocked
-     - every ``top4/xtc_*`` test but ``xtc_regs4``
+     - every ``cal_*`` test but ``cal_ownership`` and ``cal_abort``, every
+       ``xtalk_acq_*`` test, every ``xtc_*`` test but ``xtc_regs4``, every
+       ``lock_loss*`` test, ``audit_swap_write``, ``audit_clear_edges``,
+       every ``hf_*`` test but ``hf_rate_step_1`` and ``hf_rate_step_2``
+     - every run but ``subtract_off``, ``clear_write``, ``filter`` and the
+       ``model`` runs with ``subtract`` or ``adapt`` clear
    * - ``c_hold_blocks_update``
      - a qualified update during a defect or settling hold of the beam, not
        applied
-     - every ``top4/xtc_*`` test but ``xtc_regs4``
+     - ``cal_reset_bus``, ``xtalk_acq_4x_minus2_26db``, every ``xtc_*`` test
+       but ``xtc_regs4`` and ``xtc_converge``, every ``lock_loss*`` test,
+       ``audit_swap_write``, ``audit_clear_edges``, ``hf_dropout_all``,
+       ``hf_cold_dropout``, ``hf_enable_load``, ``hf_lock_loss_jump``,
+       ``hf_lock_loss_step_seed2``
+     - ``restore`` and the three ``model`` runs with ``+holds=1``
    * - ``c_restore_taps``
      - the rising edge of a defect hold with a nonzero tap
-     - every ``top4/xtc_*`` test
+     - ``xtalk_acq_4x_minus2_26db``, every ``xtc_*`` test but
+       ``xtc_converge``, every ``lock_loss*`` test, every ``audit_*`` test
+       but ``audit_cal_writes``, ``hf_dropout_all``, ``hf_cold_dropout``,
+       ``hf_enable_load``, ``hf_lock_loss_jump``, ``hf_lock_loss_step_seed2``
+     - ``restore`` and the three ``model`` runs with ``+holds=1``
    * - ``c_swap_clears_taps``
      - a neighbour's settling hold while a tap is nonzero
-     - ``xtc_neighbour_swap``, ``xtc_calibrate``
+     - ``xtc_neighbour_swap``, ``xtc_calibrate``, ``xtc_neighbour_mode``,
+       every ``audit_*`` test but ``audit_cal_writes``
+     - ``clear_write``, ``neighbours`` and the four ``model`` runs with
+       ``+toggles=1``
    * - ``c_settle_ends``
      - the end of a neighbour's settling hold
-     - every ``top4/xtc_*`` test but ``xtc_regs4``
+     - ``regs4``, ``cal_ownership``, ``cal_sweep``, ``cal_abort``,
+       ``reset_values4``, every ``xtalk_acq_*`` test, every ``xtc_*`` test
+       but ``xtc_regs4``, every ``audit_*`` test but ``audit_cal_writes``,
+       ``hf_dropout_one``, ``hf_dropout_all``, ``hf_cold_dropout``,
+       ``hf_enable_load``, ``hf_pull_in_events``, ``hf_regs``,
+       ``hf_reset_core``, ``hf_reset_bus``
+     - ``clear_write``, ``neighbours`` and the four ``model`` runs with
+       ``+toggles=1``
    * - ``c_flush_keeps_taps``
      - a flush of the beam while a tap is nonzero
-     - ``xtc_regs4``
+     - ``xtc_regs4``, ``xtc_neighbour_enable``, ``xtc_neighbour_mode``,
+       ``audit_cal_writes``
+     - ``flush`` and the six ``model`` runs with ``+flushes`` or
+       ``+own_toggles``
    * - ``c_neighbour_stopped``
      - a neighbour whose reference was present stops running (disabled or
        flushed)
-     - none yet, see below
+     - ``regs4``, ``beam_enable4``, ``cal_ownership``, ``cal_sweep``,
+       ``cal_abort``, ``settings_held4``, ``stress_beams4``,
+       ``xtc_neighbour_enable``, ``xtc_neighbour_mode``,
+       ``hf_pull_in_events``
+     - ``neighbours`` and the four ``model`` runs with ``+toggles=1``
    * - ``c_neighbour_other_mode``
      - a neighbour whose reference was present runs in the other mode
-     - none yet, see below
+     - ``regs4``, ``xtc_neighbour_mode``, ``hf_pull_in_events``
+     - ``neighbours`` and the four ``model`` runs with ``+toggles=1``
    * - ``c_reference_cleared``
      - an input strobe that clears the reference line and window of a
        neighbour whose reference was present
-     - none yet, see below
+     - ``regs4``, ``beam_enable4``, ``cal_ownership``, ``cal_sweep``,
+       ``cal_abort``, ``settings_held4``, ``stress_beams4``,
+       ``xtc_neighbour_enable``, ``xtc_neighbour_mode``,
+       ``hf_pull_in_events``
+     - ``neighbours`` and the four ``model`` runs with ``+toggles=1``
    * - ``c_write_meets_update``
      - a tap write at an edge at which an update of the same neighbour is
        applied
-     - ``xtc_tap_write``
+     - ``xtc_tap_write``, ``xtc_own_dropout``
+     - ``collide`` and the four ``model`` runs with ``+writes``
    * - ``c_write_meets_clear``
      - a tap write during the neighbour's settling hold
-     - none, hit only by the unit tests ``clear_write`` and ``model``
-   * - ``c_xtc_ctrl_owned`` (``nrc_rdc4``)
+     - ``audit_swap_write``, ``audit_clear_edges``
+     - ``clear_write`` and the ``model`` run with ``+toggles=1`` and
+       ``+writes=100``
+   * - ``c_xtc_ctrl_owned``
      - a write of ``XTC_CTRL`` in a beam window that ends with PSLVERR while
-       the core is out of reset
-     - ``xtc_regs4``, ``xtc_calibrate``
+       the core is out of reset (``nrc_rdc4``)
+     - ``xtc_regs4``, ``xtc_calibrate``, ``audit_cal_writes``
+     - none, the point is in ``nrc_rdc4``
 
-No top-level test stops a running neighbour, changes its mode or drops its
-reference, so ``c_neighbour_stopped``, ``c_neighbour_other_mode`` and
-``c_reference_cleared`` are hit only by the unit tests ``neighbours`` and
-``model`` of ``dv/unit/xtc``. The top-level tests of a neighbour's dropout, a
-neighbour disabled and enabled again, and a mode change are meant to reach
-them. No top-level test writes a tap while a neighbour swaps. With these
-points ``make coverage`` counts 34 cover points.
+``xtc_neighbour_enable`` and ``xtc_neighbour_mode`` reach
+``c_neighbour_stopped`` and ``c_reference_cleared``. A mode change takes effect
+with a swap and flushes the datapath of the swapped beam for one cycle, after
+which it runs in the other mode while the reference of its last strobe is still
+present, so ``xtc_neighbour_mode`` also reaches ``c_neighbour_other_mode``.
+``xtc_neighbour_dropout`` keeps the reference present, as a neighbour's defect
+requires, and reaches ``c_unqualified_blocks_update`` instead.
+``audit_swap_write`` writes taps inside a swap's clear, and
+``audit_clear_edges`` places writes in the first and the last cycle of a clear
+and in the cycle after it, and checks each written tap in the next cycle. With
+these points ``make coverage`` counts 34 cover points.
 
 Gaps
 ----
