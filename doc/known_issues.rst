@@ -470,9 +470,8 @@ Weaknesses
        keeps one phase to the bus clock at a ratio of 1.3. The test therefore changes the
        cutoff code with every swap and draws the AFE latency (8 to 40 cycles) and the settling
        span (40 to 72 cycles) at random. A write then lands on a given edge in roughly one
-       trial in 15. At the runner's seed 28 trials gave a write in the first cycle of a clear,
-       three in its last cycle and one in the cycle after it. The test fails when 120 trials
-       leave an edge without a write.
+       trial in 15. The runner's seed and seeds 3 and 7 needed 28, 32 and 47 trials. The test
+       fails when 120 trials leave an edge without a write.
    * - resets at power-on of the ``nrc_rdc4`` testbench
      - ``power_on`` holds both resets high for the first 555 ps and only then drives them low,
        so a bus clock faster than the core clock can clock the APB bridge from its random

@@ -1451,10 +1451,11 @@ edge in reset is checked.
        saw 93 writes of ``XTC_CTRL`` refused before the end of the run in each
    * - ``audit_clear_edges``
      - pass
-     - the runner's seed (59,516), with ``+pclk_ratio=1.3``. In 28 trials 107 tap
-       writes landed in a clear, one in its first cycle, three in its last cycle
-       and one in the cycle after it, and 225 taps were checked in the cycle
-       after their write
+     - the runner's seed (59,516) and seeds 3 and 7, with ``+pclk_ratio=1.3``.
+       They took 28, 32 and 47 trials until writes had landed in the first and
+       the last cycle of a clear and in the cycle after one (1, 1 and 5 in a
+       first cycle, 3, 4 and 3 in a last cycle), and each written tap was
+       checked in the cycle after its write
 
 Calibration tests
 ~~~~~~~~~~~~~~~~~
