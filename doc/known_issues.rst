@@ -59,6 +59,13 @@ Failing tests
        brings H within the window at 21 dB (``model/test_phasor_shots_bring_h_within_the_window``)
        and is described in the document *Head frequency*, section Field choice. It is not
        in the RTL.
+   * - ``top4/xtc_calibrate``
+     - The calibration run now turns head frequency aiding on, and the bit-true model of
+       ``nrc_rdc4`` has no head frequency unit yet. The replay therefore differs from the
+       first beats of every beam (beam 0, beat 0: LLR -28 against -27 in the model), and 26
+       of the 30 tap reads differ from the model by 1 to 4 LSB. Every other check of the test
+       passes: no bit errors, the taps converge, and ``XTC_CTRL`` is refused while the
+       sequencer is busy and set after the run.
 
 Targets
 -------
@@ -519,6 +526,22 @@ Weaknesses
        apart. It repeats short dropouts until one write lands there, which took 3 dropouts
        at the runner's seed and 5 and 6 at seeds 3 and 7. A change of the bus or defect
        timing can leave it without such a write in its 40 dropouts, and it then fails.
+   * - edges of a swap's clear in ``top4/audit_clear_edges``
+     - The clear of a neighbour's taps starts about 8 core cycles after the ``PEQ_SWAP`` write,
+       sooner than the next write can reach the core, and with a fixed settling span its end
+       keeps one phase to the bus clock at a ratio of 1.3. The test therefore changes the
+       cutoff code with every swap and draws the AFE latency (8 to 40 cycles) and the settling
+       span (40 to 72 cycles) at random. A write then lands on a given edge in roughly one
+       trial in 15. The runner's seed and seeds 3 and 7 needed 28, 32 and 47 trials. The test
+       fails when 120 trials leave an edge without a write.
+   * - resets at power-on of the ``nrc_rdc4`` testbench
+     - ``power_on`` holds both resets high for the first 555 ps and only then drives them low,
+       so a bus clock faster than the core clock can clock the APB bridge from its random
+       initial state with its assertions enabled. ``top4/audit_clear_edges`` with
+       ``+pclk_ratio=0.37`` failed ``a_req_after_flush`` at 468 ps at seeds 59,516 and 11, and
+       ran past that point at seeds 1, 3 and 7. It now runs at a ratio of 1.3, where the first
+       bus clock edge comes after the resets fall. ``top4/audit_tap_restore`` runs at 0.37
+       through the same ``power_on`` and depends on its seed in the same way.
    * - frequency lock on noise
      - Lock needs four clean windows in a row, and a clean window has at most 24 used crossings
        per 64 bits. ``top/noise_only`` and ``top/noise_only_8x`` (about 60 crossings per window

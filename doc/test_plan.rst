@@ -1449,6 +1449,13 @@ edge in reset is checked.
      - the runner's seed and seeds 3 and 7. A tap write met the restore edge
        in dropout 3, 5 and 6 of ``audit_tap_restore``, and ``audit_cal_writes``
        saw 93 writes of ``XTC_CTRL`` refused before the end of the run in each
+   * - ``audit_clear_edges``
+     - pass
+     - the runner's seed (59,516) and seeds 3 and 7, with ``+pclk_ratio=1.3``.
+       They took 28, 32 and 47 trials until writes had landed in the first and
+       the last cycle of a clear and in the cycle after one (1, 1 and 5 in a
+       first cycle, 3, 4 and 3 in a last cycle), and each written tap was
+       checked in the cycle after its write
 
 Calibration tests
 ~~~~~~~~~~~~~~~~~
@@ -1824,7 +1831,7 @@ for the rules that had none at the top level.
    * - a tap write while a neighbour's swap clears its taps: OKAY, the tap
        stays 0 and is not taken after the clear
      - canceller, Collisions, and the interface Collisions
-     - ``xtc/clear_write``, ``top4/audit_swap_write``
+     - ``xtc/clear_write``, ``top4/audit_swap_write``, ``top4/audit_clear_edges``
    * - a tap write during a flush or the beam's own settling hold: the write
        is taken
      - canceller, Tap update
