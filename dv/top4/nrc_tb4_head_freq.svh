@@ -100,8 +100,8 @@ task automatic hf_compare_reads();
   );
   $display("reads: %s", command);
   status = $system(command);
-  if (status != 0) fail($sformatf("register reads differ from the model or could not run (%0d)",
-                                  status));
+  if (status != 0)
+    fail($sformatf("register reads differ from the model or could not run (%0d)", status));
 endtask
 
 task automatic hf_finish(logic [Beams-1:0] silent = '0);
@@ -157,8 +157,11 @@ endtask
 function automatic longint hf_bit_at(int beam, longint line);
   real now = 2.0 * real'(line);
   hf_segment_t segment = hf_segments[beam][0];
-  foreach (hf_segments[beam][i]) if (hf_segments[beam][i].time_samples <= now) segment = hf_segments[beam][i];
-  return segment.bit_index + longint'($floor((now - segment.time_samples) / segment.samples_per_bit));
+  foreach (hf_segments[beam][i])
+  if (hf_segments[beam][i].time_samples <= now) segment = hf_segments[beam][i];
+  return segment.bit_index + longint'($floor(
+      (now - segment.time_samples) / segment.samples_per_bit
+  ));
 endfunction
 
 function automatic longint hf_position(int beam);
@@ -230,7 +233,9 @@ task automatic hf_schedule(int beam, longint bit_index, logic [15:0] addr, logic
 endtask
 
 task automatic hf_run_actions();
-  while (hf_actions.size() > 0 && hf_position(hf_actions[0].beam) >= hf_actions[0].bit_index) begin
+  while (hf_actions.size() > 0 && hf_position(
+      hf_actions[0].beam
+  ) >= hf_actions[0].bit_index) begin
     hf_action_t action = hf_actions.pop_front();
     bus.write_ok(action.addr, action.data);
     $display("beam %0d bit %0d: %s (%h to %h)", action.beam, hf_position(action.beam), action.what,
@@ -243,7 +248,7 @@ task automatic hf_poll_once();
   hf_poll_t poll;
   logic [31:0] value;
   hf_run_actions();
-  poll.cycle = cycle;
+  poll.cycle  = cycle;
   poll.defect = defect;
   for (int b = 0; b < Beams; b++) poll.position[b] = hf_position(b);
   hf_read(HfStatusAddr, poll.hf_status);
@@ -274,7 +279,8 @@ task automatic hf_poll_until_end();
     if (ended) break;
     hf_poll_once();
   end
-  if (hf_actions.size() != 0) fail($sformatf("%0d writes not made before the end", hf_actions.size()));
+  if (hf_actions.size() != 0)
+    fail($sformatf("%0d writes not made before the end", hf_actions.size()));
 endtask
 
 task automatic hf_poll_to_bit(int beam, longint bit_index);
@@ -282,8 +288,7 @@ task automatic hf_poll_to_bit(int beam, longint bit_index);
 endtask
 
 // first poll at or after a bit of a beam with a status bit at a level, -1 when none
-function automatic longint hf_first_beam_bit(int beam, int bit_index, bit level,
-                                             longint from = 0);
+function automatic longint hf_first_beam_bit(int beam, int bit_index, bit level, longint from = 0);
   foreach (hf_polls[i])
   if (hf_polls[i].position[beam] >= from && hf_polls[i].beam_status[beam][bit_index] == level)
     return hf_polls[i].position[beam];
@@ -305,8 +310,9 @@ function automatic int hf_status_misses(longint first, longint last, logic [31:0
     if (hf_polls[i].position[0] < first || hf_polls[i].position[0] >= last) continue;
     if ((hf_polls[i].hf_status & mask) != expected) begin
       if (misses < 4)
-        $display("%s: HF_STATUS %h at bit %0d", what, hf_polls[i].hf_status,
-                 hf_polls[i].position[0]);
+        $display(
+            "%s: HF_STATUS %h at bit %0d", what, hf_polls[i].hf_status, hf_polls[i].position[0]
+        );
       misses++;
     end
   end
@@ -377,7 +383,7 @@ task automatic hf_start(string case_name, bit mode, logic [Beams-1:0] enables,
 endtask
 
 typedef struct {
-  string kind;
+  string  kind;
   longint first;
   longint last;
 } hf_defect_t;
@@ -417,8 +423,16 @@ function automatic int hf_grid_faults(int beam, nrc_stream_checker frames, nrc_b
         (last_mark >= 0 && mark != last_mark + 1) || user[3:1] != 3'b000 ||
         stop - frames.first_beat_of[f] != frame_beats) begin
       if (faults < 6)
-        $display("%s: frame %0d at bit %0d, mark %0d after %0d, %0d beats, tuser %b", name, f,
-                 meter.frame_position[f], mark, last_mark, stop - frames.first_beat_of[f], user);
+        $display(
+            "%s: frame %0d at bit %0d, mark %0d after %0d, %0d beats, tuser %b",
+            name,
+            f,
+            meter.frame_position[f],
+            mark,
+            last_mark,
+            stop - frames.first_beat_of[f],
+            user
+        );
       faults++;
     end
     last_mark = mark;
@@ -428,7 +442,8 @@ endfunction
 
 // first frame of a beam that matches its own source, its start bit or -1
 function automatic longint hf_first_frame(nrc_ber_meter meter);
-  foreach (meter.frame_position[f]) if (meter.frame_position[f] >= 0) return meter.frame_position[f];
+  foreach (meter.frame_position[f])
+  if (meter.frame_position[f] >= 0) return meter.frame_position[f];
   return -1;
 endfunction
 
@@ -479,21 +494,22 @@ task automatic test_hf_dropout(string name);
       bit covered;
       if (spans[i].kind != "dropout") continue;
       judged++;
-      errors = meter.errors_between(from, judged_end);
-      erased = meter.erased_between(from, judged_end);
+      errors  = meter.errors_between(from, judged_end);
+      erased  = meter.erased_between(from, judged_end);
       covered = meter.covered(frames[b].first_beat_of, sink[b].beats.size(), from, judged_end);
-      exits = hf_track_exits(b, spans[i].first, judged_end);
+      exits   = hf_track_exits(b, spans[i].first, judged_end);
       $display(
           "%s: dropout at bits %0d to %0d (%0d bits), %0d errors and %0d erased bits from bit %0d to %0d, %0d polls out of TRACK",
           beam_name, spans[i].first, spans[i].last, spans[i].last - spans[i].first, errors, erased,
           from, judged_end, exits);
       if (errors != 0 || erased != 0 || !covered || exits != 0)
-        fail($sformatf("%s: the dropout at bit %0d did not recover within 100 bits", beam_name,
-                       spans[i].first));
+        fail($sformatf(
+             "%s: the dropout at bit %0d did not recover within 100 bits", beam_name, spans[i].first
+             ));
       else recovered++;
       if (!hf_defect_within(b, spans[i].first, spans[i].last))
-        fail($sformatf("%s: no defect flagged for the dropout at bit %0d", beam_name,
-                       spans[i].first));
+        fail($sformatf("%s: no defect flagged for the dropout at bit %0d", beam_name, spans[i].first
+             ));
 
       // confirmed again within confirm_frames and two frames of the end
       begin
@@ -503,8 +519,12 @@ task automatic test_hf_dropout(string name);
           again = hf_polls[p].position[b];
         $display("%s: confirmed again at bit %0d", beam_name, again);
         if (again < 0 || again > spans[i].last + (HfConfirmFrames + 2) * HfFrameBits)
-          fail($sformatf("%s: not confirmed again within %0d bits of the dropout at bit %0d",
-                         beam_name, (HfConfirmFrames + 2) * HfFrameBits, spans[i].first));
+          fail($sformatf(
+               "%s: not confirmed again within %0d bits of the dropout at bit %0d",
+               beam_name,
+               (HfConfirmFrames + 2) * HfFrameBits,
+               spans[i].first
+               ));
       end
     end
   end
@@ -565,13 +585,15 @@ task automatic test_hf_cold_dropout();
     $display("%s: TRACK at bit %0d, first frame at bit %0d, counted from bit %0d", beam_name,
              first_track, first_frame, origin);
     if (first_track < 0 || first_track - origin > HfAcquireBits)
-      fail($sformatf("%s: TRACK at bit %0d, limit %0d", beam_name, first_track,
-                     origin + HfAcquireBits));
+      fail($sformatf(
+           "%s: TRACK at bit %0d, limit %0d", beam_name, first_track, origin + HfAcquireBits));
     if (first_frame < 0 || first_frame - origin > HfAcquireBits)
-      fail($sformatf("%s: first frame at bit %0d, limit %0d", beam_name, first_frame,
-                     origin + HfAcquireBits));
-    if (first_frame >= 0 &&
-        hf_grid_faults(b, frames[b], meter, mark_of, starts, first_frame, beam_name) != 0)
+      fail($sformatf(
+           "%s: first frame at bit %0d, limit %0d", beam_name, first_frame, origin + HfAcquireBits
+           ));
+    if (first_frame >= 0 && hf_grid_faults(
+            b, frames[b], meter, mark_of, starts, first_frame, beam_name
+        ) != 0)
       fail($sformatf("%s: frames left the mark grid after the first", beam_name));
     if (first_track >= 0 && hf_track_exits(b, first_track, longint'(1) << 40) != 0)
       fail($sformatf("%s: out of TRACK after reaching it", beam_name));
@@ -613,7 +635,9 @@ task automatic test_hf_enable_load();
   write_reg("CTRL", 32'h0000_0F00);
 
   // the load, seen as the first poll out of PULL_IN
-  while (hf_position(late) < spans[0].first) begin
+  while (hf_position(
+      late
+  ) < spans[0].first) begin
     hf_poll_once();
     if (hf_polls[$].hf_status[16+late]) fail($sformatf("beam %0d in the shared set", late));
     if (loaded < 0 && hf_polls[$].beam_status[late][2]) loaded = hf_polls[$].position[late];
@@ -624,7 +648,9 @@ task automatic test_hf_enable_load();
 
   // coast frequency read back through the dropout
   expected_word = hf_word_of(hf_start_rate[late]);
-  while (hf_position(late) < spans[0].last) begin
+  while (hf_position(
+      late
+  ) < spans[0].last) begin
     read_beam(late, "STATUS", value);
     if (value[9]) begin
       coasting_seen = 1'b1;
@@ -649,22 +675,35 @@ task automatic test_hf_enable_load();
   lock_loss_frame_marks(starts, meter, HfFrameBits, mark_of);
   if (hf_first_frame(meter) < 0 || hf_first_frame(meter) > spans[0].first)
     fail($sformatf("beam %0d: no frame before its dropout", late));
-  else if (hf_grid_faults(late, frames[late], meter, mark_of, starts, hf_first_frame(meter),
-                          "hf_enable_load beam 3") != 0)
+  else if (hf_grid_faults(
+          late, frames[late], meter, mark_of, starts, hf_first_frame(meter), "hf_enable_load beam 3"
+      ) != 0)
     fail($sformatf("beam %0d: slip across the dropout", late));
-  if (meter.errors_between(spans[0].last + HfRecoveryBits,
-                           spans[0].last + HfRecoveryBits + HfJudgedBits) != 0)
+  if (meter.errors_between(
+          spans[0].last + HfRecoveryBits, spans[0].last + HfRecoveryBits + HfJudgedBits
+      ) != 0)
     fail($sformatf("beam %0d: errors from bit 100 to 1,100 after the dropout", late));
   for (int b = 0; b < late; b++) begin
     nrc_ber_meter other = measure_against(b, b, frames[b]);
     read_syncs(b, starts);
     lock_loss_frame_marks(starts, other, HfFrameBits, mark_of);
-    if (hf_grid_faults(b, frames[b], other, mark_of, starts, hf_first_frame(other),
-                       $sformatf("hf_enable_load beam %0d", b)) != 0)
+    if (hf_grid_faults(
+            b,
+            frames[b],
+            other,
+            mark_of,
+            starts,
+            hf_first_frame(
+                other
+            ),
+            $sformatf(
+                "hf_enable_load beam %0d", b)
+        ) != 0)
       fail($sformatf("beam %0d: frames left the mark grid", b));
   end
-  if (hf_status_misses(enable_bit, longint'(1) << 40, 32'h0000_0703, 32'h0000_0703,
-                       "hf_enable_load") != 0)
+  if (hf_status_misses(
+          enable_bit, longint'(1) << 40, 32'h0000_0703, 32'h0000_0703, "hf_enable_load"
+      ) != 0)
     fail("beams 0 to 2 not kept confirmed through the enable of beam 3");
   hf_finish();
 endtask
@@ -694,8 +733,8 @@ task automatic test_hf_rate_step(string case_name);
   if (hf_segments[0].size() < 2) $fatal(1, "%s has no rate step", case_name);
   step_bit = hf_segments[0][1].bit_index;
   for (int b = 1; b < Beams; b++)
-  if (hf_segments[b].size() < 2 || hf_segments[b][1].bit_index != step_bit)
-    $fatal(1, "%s: the step is not common to every beam", case_name);
+    if (hf_segments[b].size() < 2 || hf_segments[b][1].bit_index != step_bit)
+      $fatal(1, "%s: the step is not common to every beam", case_name);
 
   // the lock loss settings, aided
   write_reg("SOVA", LockLossSova);
@@ -757,19 +796,29 @@ task automatic test_hf_rate_step(string case_name);
         ) != 0)
       fail($sformatf("%s: the stream did not realign on the mark grid", name));
     span_end = realigned >= 0 ? starts[realigned] + HfFrameBits : longint'(meter.tx.size());
-    errors = lock_loss_unerased(sink[b].beats, frames[b].first_beat_of, mark_of, starts, meter,
-                                HfFrameBits, step_bit, span_end, name);
+    errors = lock_loss_unerased(
+        sink[b].beats,
+        frames[b].first_beat_of,
+        mark_of,
+        starts,
+        meter,
+        HfFrameBits,
+        step_bit,
+        span_end,
+        name
+    );
     if (errors != 0)
-      fail($sformatf("%s: %0d unerased errors between the step and the realigned frame", name,
-                     errors));
+      fail($sformatf(
+           "%s: %0d unerased errors between the step and the realigned frame", name, errors));
     if (realigned >= 0 && starts[realigned] > recovered) recovered = starts[realigned];
     $display("%s: phase lock again from bit %0d, realigned at bit %0d, %0d bits after the step",
              name, relock, realigned >= 0 ? starts[realigned] : -1,
              realigned >= 0 ? starts[realigned] - step_bit : -1);
   end
   if (recovered < 0 || recovered - step_bit > bound)
-    fail($sformatf("%s: recovery %0d bits after the step, bound %0d", case_name,
-                   recovered - step_bit, bound));
+    fail($sformatf(
+         "%s: recovery %0d bits after the step, bound %0d", case_name, recovered - step_bit, bound
+         ));
 
   // H back on the new rate
   hf_read(HfStatusAddr, value);
@@ -781,8 +830,8 @@ task automatic test_hf_rate_step(string case_name);
     int window_lsb = HfWindow * 256;
     $display("%s: HF_FREQ %0d at the end, beam 1 track %0d", case_name, hf_signed20(value), word);
     if (hf_signed20(value) - word > window_lsb || word - hf_signed20(value) > window_lsb)
-      fail($sformatf("HF_FREQ %0d more than the window from the new rate %0d", hf_signed20(value),
-                     word));
+      fail($sformatf(
+           "HF_FREQ %0d more than the window from the new rate %0d", hf_signed20(value), word));
   end
   hf_finish();
 endtask
@@ -837,11 +886,11 @@ task automatic test_hf_pull_in_events();
     $display("%s: TRACK at bit %0d, first frame at bit %0d, counted from bit %0d", name,
              first_track, first_frame, origin[b]);
     if (first_track < 0 || first_track - origin[b] > HfAcquireBits)
-      fail($sformatf("%s: TRACK at bit %0d, limit %0d", name, first_track,
-                     origin[b] + HfAcquireBits));
+      fail($sformatf("%s: TRACK at bit %0d, limit %0d", name, first_track, origin[b] + HfAcquireBits
+           ));
     if (first_frame < 0 || first_frame - origin[b] > HfAcquireBits)
-      fail($sformatf("%s: first frame at bit %0d, limit %0d", name, first_frame,
-                     origin[b] + HfAcquireBits));
+      fail($sformatf(
+           "%s: first frame at bit %0d, limit %0d", name, first_frame, origin[b] + HfAcquireBits));
     else if (hf_grid_faults(b, frames[b], meter, mark_of, starts, first_frame, name) != 0)
       fail($sformatf("%s: frames left the mark grid after the first", name));
   end
@@ -871,25 +920,40 @@ task automatic test_hf_regs();
     if (!value[8+b]) continue;
     hf_read(beam_addr(b, "FREQ"), own);
     $display("hf_regs: HF_FREQ %0d, beam %0d FREQ %0d", hf_signed20(freq), b, hf_signed20(own));
-    if (hf_signed20(freq) - hf_signed20(own) > HfWindow * 256 ||
-        hf_signed20(own) - hf_signed20(freq) > HfWindow * 256)
-      fail($sformatf("HF_FREQ %0d beyond the window from beam %0d at %0d", hf_signed20(freq), b,
-                     hf_signed20(own)));
+    if (hf_signed20(
+            freq
+        ) - hf_signed20(
+            own
+        ) > HfWindow * 256 || hf_signed20(
+            own
+        ) - hf_signed20(
+            freq
+        ) > HfWindow * 256)
+      fail($sformatf(
+           "HF_FREQ %0d beyond the window from beam %0d at %0d",
+           hf_signed20(
+               freq
+           ),
+           b,
+           hf_signed20(
+               own
+           )
+           ));
   end
 
   // random fields and strobes
   for (int i = 0; i < 40; i++) begin
     logic [31:0] data = $urandom;
-    logic [3:0] strb = 4'($urandom);
+    logic [ 3:0] strb = 4'($urandom);
     logic [31:0] byte_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
     bus.write(HfCtrlAddr, data, status, strb);
-    if (status != APB_OKAY) fail($sformatf("HF_CTRL write %h/%b ended %s", data, strb,
-                                           status.name()));
+    if (status != APB_OKAY)
+      fail($sformatf("HF_CTRL write %h/%b ended %s", data, strb, status.name()));
     model = ((model & ~byte_mask) | (data & byte_mask)) & HfCtrlWritable;
     core_clocks($urandom_range(200, 20));
     hf_read(HfCtrlAddr, value);
-    if (value !== model) fail($sformatf("HF_CTRL reads %h after %h/%b, expected %h", value, data,
-                                        strb, model));
+    if (value !== model)
+      fail($sformatf("HF_CTRL reads %h after %h/%b, expected %h", value, data, strb, model));
     hf_read(HfStatusAddr, value);
     if ((value & ~HfStatusDefined) != 0) fail($sformatf("HF_STATUS %h, reserved bits set", value));
     if (!model[0] && value !== 32'h0)
@@ -910,7 +974,9 @@ task automatic test_hf_regs();
   if (value !== 32'h0) fail($sformatf("HF_SHARED %h after aid_en was cleared, expected 0", value));
   hf_poll_to_bit(0, cleared + 1000);
   bus.write_ok(HfCtrlAddr, hf_ctrl_aided());
-  while (again < 0 && hf_position(0) < cleared + 1000 + (HfConfirmFrames + 2) * HfFrameBits) begin
+  while (again < 0 && hf_position(
+      0
+  ) < cleared + 1000 + (HfConfirmFrames + 2) * HfFrameBits) begin
     hf_poll_once();
     if (hf_polls[$].hf_status[1:0] == 2'b11) again = hf_polls[$].position[0];
   end
@@ -981,13 +1047,18 @@ task automatic test_hf_reset_core();
     frames[b].check(sink[b].beats, first_after[b]);
     if (frames[b].failures != 0) fail($sformatf("beam %0d: frame format failures", b));
     meter = measure_against(b, b, frames[b]);
-    $display("hf_reset_core beam %0d: TRACK at bit %0d after the restart at bit %0d, %0d frames aligned",
-             b, first_track, restart, meter.frames_aligned);
+    $display(
+        "hf_reset_core beam %0d: TRACK at bit %0d after the restart at bit %0d, %0d frames aligned",
+        b, first_track, restart, meter.frames_aligned);
     if (first_track < 0 || first_track - restart > HfAcquireBits)
       fail($sformatf("beam %0d: not in TRACK within 3,000 bits of the restart", b));
     if (meter.frames_aligned < 4 || meter.frames_unaligned > 1)
-      fail($sformatf("beam %0d: %0d frames match and %0d do not after the reset", b,
-                     meter.frames_aligned, meter.frames_unaligned));
+      fail($sformatf(
+           "beam %0d: %0d frames match and %0d do not after the reset",
+           b,
+           meter.frames_aligned,
+           meter.frames_unaligned
+           ));
   end
   hf_finish();
 endtask
@@ -1014,8 +1085,9 @@ task automatic test_hf_reset_bus();
           wait (presetn || traffic_stop);
           continue;
         end
-        bus.write(HfCtrlAddr, {hf_ctrl_aided()[31:8], 4'($urandom_range(13, 10)),
-                               hf_ctrl_aided()[3:0]}, status);
+        bus.write(HfCtrlAddr, {
+                  hf_ctrl_aided() [31:8], 4'($urandom_range(13, 10)), hf_ctrl_aided() [3:0]},
+                  status);
       end
       traffic_done = 1'b1;
     end
@@ -1027,7 +1099,8 @@ task automatic test_hf_reset_bus();
     fail($sformatf("HF_STATUS read at the release ended %s with %h", status.name(), value));
   hf_read(HfCtrlAddr, value);
   if ((value & ~32'hF0) !== (hf_ctrl_aided() & ~32'hF0) || value[7:4] < 10 || value[7:4] > 13)
-    fail($sformatf("HF_CTRL %h after the bus reset, neither the old value nor a written one", value));
+    fail($sformatf("HF_CTRL %h after the bus reset, neither the old value nor a written one", value
+         ));
 
   hf_poll_until_end();
   wait_beams_end('0);

@@ -148,8 +148,9 @@ task automatic lock_loss_hf_poll(int beam);
   if (value[16+beam] || value[24+beam]) lock_loss_hf_unaided++;
   if (lock_loss_hf_invalid + lock_loss_hf_others + lock_loss_hf_unaided == 1 &&
       (!value[1] || (value[8+:Beams] & others) != others || value[16+beam] || value[24+beam]))
-    $display("beam %0d: line %0d, first HF_STATUS off the rules %h", beam, lock_loss_lines(beam),
-             value);
+    $display(
+        "beam %0d: line %0d, first HF_STATUS off the rules %h", beam, lock_loss_lines(beam), value
+    );
 endtask
 
 // bit of the inner beam's track that reaches the afe at a line, before or after the event
