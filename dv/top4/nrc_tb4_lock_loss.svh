@@ -16,6 +16,7 @@ localparam int LockLossBeam = 1;
 
 // aided runs poll HF_STATUS beside the beam and count every poll that breaks the head's rules
 bit lock_loss_aided = 1'b0;
+bit lock_loss_common = 1'b0;
 int lock_loss_hf_polls;
 int lock_loss_hf_invalid;
 int lock_loss_hf_others;
@@ -143,6 +144,12 @@ task automatic lock_loss_hf_poll(int beam);
   logic [Beams-1:0] others = ~(Beams'(1) << beam);
   hf_read(HfStatusAddr, value);
   lock_loss_hf_polls++;
+
+  // a step of the whole head beyond the window drops H, which the head frequency rules require
+  if (lock_loss_common) begin
+    if (!value[1]) lock_loss_hf_invalid++;
+    return;
+  end
   if (!value[0] || !value[1]) lock_loss_hf_invalid++;
   if ((value[8+:Beams] & others) != others) lock_loss_hf_others++;
   if (value[16+beam] || value[24+beam]) lock_loss_hf_unaided++;
@@ -243,6 +250,14 @@ task automatic test_lock_loss4(string case_name, bit aided = 1'b0);
   lock_loss_start_head({"top4_", case_name});
   if (!lock_loss_read_event($sformatf("%s/beam%0d.events", run_dir, LockLossBeam), found))
     $fatal(1, "no timing event for beam %0d", LockLossBeam);
+  lock_loss_common = 1'b1;
+  for (int b = 0; b < Beams; b++) begin
+    lock_loss_event_t other;
+    if (!lock_loss_read_event(
+            $sformatf("%s/beam%0d.events", run_dir, b), other
+        ) || other.kind != found.kind || other.bit_index != found.bit_index)
+      lock_loss_common = 1'b0;
+  end
   lock_loss_read_marks($sformatf("%s/beam%0d.sync", run_dir, LockLossBeam), starts);
 
   rate_before = lock_loss_start_rate($sformatf("%s/beam%0d.json", run_dir, LockLossBeam));
@@ -345,7 +360,14 @@ task automatic test_lock_loss4(string case_name, bit aided = 1'b0);
         "%s: %0d HF_STATUS polls from the event on, %0d without a confirmed H, %0d with another beam unconfirmed, %0d with the beam shared or alone",
         name, lock_loss_hf_polls, lock_loss_hf_invalid, lock_loss_hf_others, lock_loss_hf_unaided);
     if (lock_loss_hf_polls == 0) fail({name, ": no HF_STATUS poll"});
-    if (lock_loss_hf_invalid != 0 || lock_loss_hf_others != 0 || lock_loss_hf_unaided != 0)
+    if (lock_loss_common) begin
+      hf_read(HfStatusAddr, status);
+      $display("%s: the %s is common to the head, HF_STATUS %h at the end", name, found.kind,
+               status);
+      if (lock_loss_hf_invalid == 0) fail({name, ": H not dropped by the common step"});
+      if (status[1:0] != 2'b11 || status[15:8] != 8'h0F)
+        fail({name, ": H not confirmed again by every beam after the common step"});
+    end else if (lock_loss_hf_invalid != 0 || lock_loss_hf_others != 0 || lock_loss_hf_unaided != 0)
       fail({name, ": the loss of lock of one beam disturbed the head frequency"});
     hf_finish();
   end else bittrue_compare();
