@@ -195,9 +195,9 @@ function automatic int hf_signed20(logic [31:0] value);
   return int'($signed(value[19:0]));
 endfunction
 
-// A 32-bit read of H or S must be the 20-bit word sign-extended.
-function automatic bit hf_sign_extended(logic [31:0] value);
-  return value[31:19] == '0 || value[31:19] == '1;
+// H and S read as the 20-bit word with bits 31:20 at 0, as FREQ of a beam does
+function automatic bit hf_word_only(logic [31:0] value);
+  return value[31:20] == '0;
 endfunction
 
 // polls of the head frequency and of every beam, with writes scheduled at a beam's bit
@@ -263,9 +263,9 @@ task automatic hf_poll_once();
     $display("bit %0d: HF_STATUS %h", poll.position[0], poll.hf_status);
   if (hf_polls.size() % 8 == 0) begin
     hf_read(HfFreqAddr, value);
-    if (!hf_sign_extended(value)) fail($sformatf("HF_FREQ %h not sign-extended", value));
+    if (!hf_word_only(value)) fail($sformatf("HF_FREQ %h, bits 31:20 set", value));
     hf_read(HfSharedAddr, value);
-    if (!hf_sign_extended(value)) fail($sformatf("HF_SHARED %h not sign-extended", value));
+    if (!hf_word_only(value)) fail($sformatf("HF_SHARED %h, bits 31:20 set", value));
     hf_freq_reads++;
   end
   hf_polls.push_back(poll);
@@ -1111,6 +1111,191 @@ task automatic test_hf_reset_bus();
     check_reading_beam(b, '0, frames[b], 4);
     if (frames[b].slips != 0 || frames[b].unsynced != 0)
       fail($sformatf("beam %0d: slip or unsynchronized frame across the bus reset", b));
+  end
+  hf_finish();
+endtask
+
+// skew fields of the cold start heads, -round(s) of each channel skew, 0 for a neighbour
+// outside the band
+function automatic int hf_cold_skew(string name, int beam, int side);
+  int table_4x_15db[Beams][2] = '{'{0, -5}, '{-8, 4}, '{-2, 8}, '{6, 0}};
+  int table_4x_26db[Beams][2] = '{'{0, 8}, '{-8, 2}, '{8, -5}, '{-6, 0}};
+  int table_8x_15db[Beams][2] = '{'{0, -7}, '{8, -2}, '{-5, 6}, '{-8, 0}};
+  int table_8x_26db[Beams][2] = '{'{0, 3}, '{4, -8}, '{7, 8}, '{-2, 0}};
+  case (name)
+    "hf_cold_4x_15db": return table_4x_15db[beam][side];
+    "hf_cold_4x_26db": return table_4x_26db[beam][side];
+    "hf_cold_8x_15db": return table_8x_15db[beam][side];
+    default: return table_8x_26db[beam][side];
+  endcase
+endfunction
+
+// Cold start of a head with each neighbour at -16 dB under the calibration sequencer, from
+// +-2 % and random phase, with HF_CTRL at its reset value so that the sequencer turns aiding
+// on. Every beam must reach TRACK and its first sync within 3,000 bits, and H must stay valid
+// from the shared lock to the end with every aided integrator inside its window.
+task automatic test_hf_cold(string name);
+  string case_name = {"top4_", name};
+  string case_path = $sformatf("%s/dv/tests/cases/%s.json", root_dir, case_name);
+  bit mode = name_has(name, "_8x_");
+  int cycles_per_bit = mode ? 4 : 2;
+  logic [31:0] sova = {8'h1C, 8'h08, 2'b00, 6'(plusarg_int("guard_pre", XtalkGuardPre)), 8'hA2};
+  logic [31:0] value;
+  logic [31:0] cal_status = '0;
+  longint unsigned started;
+  bit busy = 1'b1;
+  bit aid_seen = 1'b0;
+  longint provisional = -1;
+  longint shared_seen = -1;
+  longint dropped = -1;
+  int window_misses = 0;
+  int window_checks = 0;
+  nrc_stream_checker frames[Beams];
+
+  afe_run = '0;
+  hf_polls.delete();
+  hf_actions.delete();
+  hf_freq_reads = 0;
+  open_traces();
+  hf_open_reads();
+  power_on();
+  hf_make_head(case_name);
+  hf_load_timing(mode ? 8 : 4);
+
+  // crosstalk settings with every beam idle; HF_CTRL stays at reset
+  frame_beats = XtalkFrameBeats;
+  write_reg("CTRL", 32'(mode));
+  write_reg("SYNC_PATTERN", SyncPattern);
+  write_reg("FRAME_LEN", frame_beats);
+  write_reg("SOVA", sova);
+  write_xtalk_lock();
+  write_reg("TIM_SETTLE", tim_settle_aided());
+  for (int b = 0; b < Beams; b++) begin
+    write_beam(b, "EVENT_EN", 32'h3F);
+    bus.write_ok(xtc_addr(b, XtcSkew), xtc_skew_word(
+                 hf_cold_skew(name, b, 0), hf_cold_skew(name, b, 1)));
+  end
+  load_head_bank(case_path);
+  hf_read(HfCtrlAddr, value);
+  if (value !== HfCtrlReset) fail($sformatf("HF_CTRL %h before the run, expected reset", value));
+  write_reg("CTRL", 32'h0000_0F00 | 32'(mode));
+
+  for (int b = 0; b < Beams; b++) afe_open(b, $sformatf("%s/beam%0d.wave", run_dir, b));
+  afe_run = '1;
+  started = cycle;
+  bus.write_ok(CalCtrlAddr, cal_ctrl(8'h0F, 1'b1, 1'b0));
+  hf_read(HfCtrlAddr, value);
+  aid_seen = value[0];
+  if (value !== (HfCtrlReset | 32'h1))
+    fail($sformatf("HF_CTRL %h after the start, expected the reset value with aid_en", value));
+
+  // sequencer, head and beams polled until a source ends
+  forever begin
+    bit ended = 1'b0;
+    logic [31:0] freq;
+    hf_poll_t poll;
+    for (int b = 0; b < Beams; b++) ended |= afe_exhausted(b);
+    if (ended) break;
+    if (busy) begin
+      bus.read_ok(CalStatusAddr, cal_status);
+      busy = cal_status[0];
+      if (busy && cycle - started > longint'(XtalkLimitBits + 200) * cycles_per_bit) begin
+        fail($sformatf(
+             "sequencer still busy %0d bits after the start", (cycle - started) / cycles_per_bit));
+        busy = 1'b0;
+      end
+    end
+    hf_poll_once();
+    poll = hf_polls[$];
+    if (poll.hf_status[23:16] != 0 && shared_seen < 0) shared_seen = poll.position[0];
+    if (poll.hf_status[0] && provisional < 0) begin
+      provisional = poll.position[0];
+      hf_read(HfFreqAddr, freq);
+      $display("%s: H valid at bit %0d, HF_STATUS %h, HF_FREQ %0d", name, provisional,
+               poll.hf_status, hf_signed20(freq));
+      for (int b = 0; b < Beams; b++) begin
+        int word = hf_word_of(hf_start_rate[b]);
+        $display("%s: beam %0d track at %0d, %0d from H", name, b, word, word - hf_signed20(freq));
+        if (word - hf_signed20(freq) > HfWindow * 256 || hf_signed20(freq) - word > HfWindow * 256)
+          fail($sformatf(
+               "%s: H %0d more than the window from beam %0d's track %0d",
+               name,
+               hf_signed20(
+                   freq
+               ),
+               b,
+               word
+               ));
+      end
+    end
+    if (provisional >= 0 && !poll.hf_status[0] && dropped < 0) dropped = poll.position[0];
+
+    // every aided integrator within the window of a provisional H, which does not move
+    if (poll.hf_status[1:0] == 2'b01 && hf_polls.size() % 4 == 0) begin
+      hf_read(HfFreqAddr, freq);
+      for (int b = 0; b < Beams; b++) begin
+        logic [31:0] own;
+        logic [31:0] status;
+        read_beam(b, "STATUS", status);
+        if (!status[2] || status[6]) continue;
+        hf_read(beam_addr(b, "FREQ"), own);
+        window_checks++;
+        if (hf_signed20(
+                own
+            ) - hf_signed20(
+                freq
+            ) > HfWindow * 256 + 1 || hf_signed20(
+                freq
+            ) - hf_signed20(
+                own
+            ) > HfWindow * 256 + 1) begin
+          if (window_misses < 4)
+            $display("%s: beam %0d FREQ %0d, H %0d", name, b, hf_signed20(own), hf_signed20(freq));
+          window_misses++;
+        end
+      end
+    end
+  end
+
+  $display("%s: shared set from bit %0d, H valid from bit %0d, dropped at bit %0d", name,
+           shared_seen, provisional, dropped);
+  if (!aid_seen) fail("aid_en not set by the start of the run");
+  if (busy) fail("the sources ended before the sequencer");
+  if (cal_status[2:0] !== 3'b010 || cal_status[15:4] !== '0)
+    fail($sformatf("CAL_STATUS %h after the run, expected done without fail", cal_status));
+  for (int b = 0; b < Beams; b++) expect_result(b, 32'h0);
+  if (shared_seen < 0) fail("no poll saw the shared pull-in set");
+  if (provisional < 0) fail("H never valid");
+  if (dropped >= 0) fail($sformatf("H dropped at bit %0d", dropped));
+  if (window_checks == 0) fail("no aided integrator read while H was provisional");
+  if (window_misses != 0)
+    fail($sformatf("%0d of %0d integrator reads outside the window", window_misses, window_checks));
+  hf_read(HfCtrlAddr, value);
+  if (value !== (HfCtrlReset | 32'h1)) fail($sformatf("HF_CTRL %h after the run", value));
+
+  wait_beams_end('0);
+  for (int b = 0; b < Beams; b++) frames[b] = check_stream(b);
+  for (int b = 0; b < Beams; b++) begin
+    longint starts[$];
+    int mark_of[$];
+    nrc_ber_meter meter = measure_against(b, b, frames[b]);
+    longint first_track = hf_first_beam_bit(b, 3, 1'b1);
+    longint first_frame = hf_first_frame(meter);
+    string beam_name = $sformatf("%s beam %0d", name, b);
+    read_syncs(b, starts);
+    lock_loss_frame_marks(starts, meter, frame_beats * 16, mark_of);
+    $display("%s: frequency lock at bit %0d, TRACK at bit %0d, first frame at bit %0d, mark at %0d",
+             beam_name, hf_first_beam_bit(b, 2, 1'b1), first_track, first_frame, starts[0]);
+    if (first_track < 0 || first_track > HfAcquireBits)
+      fail($sformatf("%s: TRACK at bit %0d, limit 3,000", beam_name, first_track));
+    if (first_frame < 0 || first_frame > HfAcquireBits)
+      fail($sformatf("%s: first frame at bit %0d, limit 3,000", beam_name, first_frame));
+    else if (hf_grid_faults(b, frames[b], meter, mark_of, starts, first_frame, beam_name) != 0)
+      fail($sformatf("%s: frames left the mark grid after the first", beam_name));
+    if (first_track >= 0 && hf_track_exits(b, first_track, longint'(1) << 40) != 0)
+      fail($sformatf("%s: out of TRACK after reaching it", beam_name));
+    if (frames[b].truncated != 0 || frames[b].overflows != 0)
+      fail($sformatf("%s: truncation or overflow with a free stream", beam_name));
   end
   hf_finish();
 endtask

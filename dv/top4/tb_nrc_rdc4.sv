@@ -2201,6 +2201,8 @@ module tb_top4;
       "hf_lock_loss_step_seed2": test_lock_loss4("lock_loss_step4", 1'b1);
       "hf_dropout_one", "hf_dropout_all": test_hf_dropout(test_name);
       "hf_cold_dropout": test_hf_cold_dropout();
+      "hf_cold_4x_15db", "hf_cold_4x_26db", "hf_cold_8x_15db", "hf_cold_8x_26db":
+      test_hf_cold(test_name);
       "hf_enable_load": test_hf_enable_load();
       "hf_rate_step_1", "hf_rate_step_2": test_hf_rate_step(test_name);
       "hf_pull_in_events": test_hf_pull_in_events();
