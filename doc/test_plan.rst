@@ -1761,6 +1761,151 @@ within 3,000 bits. The bit-true replay agreed in every run.
      - 450 to 2,336
      - 1,042 to 3,805, 1 none
 
+Head frequency
+~~~~~~~~~~~~~~
+
+The tests ``hf_*`` (``dv/top4/nrc_tb4_head_freq.svh``) read a head of four
+adjacent tracks written by one run of the channel model. Each neighbouring
+track leaks into a beam at -16 dB with skews of up to 8 bits either way, and
+every track runs at the head's offset plus a rate of its own of at most
+0.1 %. Unless a row says otherwise the head is at 4x, 26 dB and +0.5 % with
+512-bit frames, every beam's canceller subtracts and adapts at the skews of
+``lock_loss_jump4``, and the testbench writes ``HF_CTRL`` with ``aid_en`` set
+and the other fields at their reset values and ``TIM_SETTLE`` with
+``settle_en`` set (n = 6, threshold 32). Plusargs of the field names replace
+them.
+
+``HF_STATUS`` and the ``STATUS`` of every beam are polled about every 60 core
+cycles, and ``HF_FREQ`` and ``HF_SHARED`` every eighth poll. Each poll is placed
+on the bit grid of each beam's own track from the channel timing, rate steps
+included. Every poll checks that no reserved bit of ``HF_STATUS`` is set, that
+no bit names a beam that is not built, that ``confirmed`` never comes without
+``valid``, and that bits 31:20 of ``HF_FREQ`` and ``HF_SHARED`` read 0. Every
+register read of these tests is logged with the cycle in which it was executed
+and compared with the bit-true model (``dv/model/reg_reads.py``), and every
+test ends with the bit-true replay of all four beams.
+
+A frame is on the mark grid when it starts at a mark of the beam's own track,
+at the mark after that of the frame before it, with neither slip,
+unsynchronized nor truncated flag. A slip shows as a frame off the grid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - stimulus and checks
+   * - ``hf_cold_4x_15db``, ``hf_cold_4x_26db``, ``hf_cold_8x_15db``,
+       ``hf_cold_8x_26db``
+     - A cold start under the calibration sequencer at 4x or 8x and 15 or
+       26 dB, from +2 % (4x at 15 dB, 8x at 26 dB) or -2 % (the other two), with
+       random phase and first sync and 2,048-bit frames
+       (``top4_hf_cold_*.json``, 4,600 bits). The skews differ per beam and
+       case, whole and fractional, and reach 8 bits either way. The canceller
+       skew fields are written for the case, and the sequencer sets
+       ``subtract`` and ``adapt`` at the end of its run. The testbench writes
+       the crosstalk settings of the ``xtalk_acq`` tests and ``TIM_SETTLE``,
+       and leaves ``HF_CTRL`` at its reset value. ``HF_CTRL`` must read its
+       reset value with ``aid_en`` set from the start of the run to the end.
+       The run must end within 3,200 bits with ``done`` set, ``fail`` clear
+       and every ``CAL_RESULT`` at 0. A poll must see the shared set, H must
+       become valid and never be dropped, and when it becomes valid it must lie
+       within the window of every track's frequency. While H is provisional,
+       every fourth poll reads ``HF_FREQ`` and the ``FREQ`` of every beam out
+       of ``PULL_IN`` and not in a defect, which must lie within the window of
+       H (one NCO LSB is allowed for the truncation of both reads). Every beam
+       must reach ``TRACK`` by bit 3,000 and stay there, its first frame that
+       matches its own source must start by bit 3,000, every later frame must
+       be on the mark grid, and no frame may be truncated or overflow.
+   * - ``hf_dropout_one``, ``hf_dropout_all``
+     - Dropouts to 10 % of 200, 2,000 and 5,000 bits on beam 1
+       (``top4_hf_dropout_one.json``) and of 300, 5,000 and 1,200 bits on all
+       four beams at once (``top4_hf_dropout_all.json``), 21,000 bits. Every
+       beam must take its first frame by bit 3,000 and be in ``TRACK`` before
+       the first dropout, and its frames must stay on the mark grid from the
+       first on with no sync loss. For each dropout, bits 100 to 1,100 after
+       its end must carry no error and no erasure and be covered by frames,
+       the beam must not leave ``TRACK`` from the start of the dropout to the
+       end of that span, ``defect_o`` must rise inside it, and the beam must
+       be confirmed again within ``confirm_frames`` plus two frames of its
+       end. H must stay valid and confirmed from its first confirmation to
+       the end.
+   * - ``hf_cold_dropout``
+     - All four beams start cold and beam 2 drops to 10 % from bit 500 for
+       1,500 bits (``top4_hf_cold_dropout.json``, 9,000 bits). No poll in
+       beam 2's defect may show it in the shared set. Beams 0, 1 and 3 must
+       reach ``TRACK`` and their first frame within 3,000 bits of the start,
+       and beam 2 within 3,000 bits of the end of its dropout, every later
+       frame on the mark grid and no beam out of ``TRACK`` after reaching it.
+   * - ``hf_enable_load``
+     - Beams 0 to 2 start cold. At bit 7,000, with H confirmed by all three,
+       beam 3 is enabled, and it drops to 10 % from bit 7,300 for 2,000 bits
+       (``top4_hf_enable_load.json``, 13,000 bits). Beam 3 must never be in
+       the shared set and must be out of ``PULL_IN`` within 100 bits of the
+       enable. In its dropout it must coast, and ``FREQ_AVG`` read while it
+       coasts must lie within 2,100 NCO LSB (0.025 %) of its track's
+       frequency, the coast that 2,000 bits allow with no slip. Its first
+       frame must come before the dropout, its frames must stay on the mark
+       grid across it, and bits 100 to 1,100 after its end must be free of
+       errors. Beams 0 to 2 must stay on the mark grid and confirmed.
+   * - ``hf_rate_step_1``, ``hf_rate_step_2``
+     - At bit 18,000, with H confirmed by every beam, the bit rate of the
+       whole head steps from +0.5 % to -0.5 % or to -1.5 %
+       (``top4_hf_rate_step_*.json``, 26,000 bits), with the lock loss settings
+       of ``lock_loss_jump4`` and ``reacq_level`` 32 from bit 16,000. H must be
+       dropped after the step. Each beam must realign on the mark grid within
+       four frames of regaining phase lock, with no unerased error between
+       the step and the end of its realigned frame, and the last beam must be
+       realigned within the framer's loss limit of four frames plus its window
+       of four bits plus 3,000 bits of acquisition after the step. At the end H
+       must be confirmed by every beam and lie within the window of the new
+       rate.
+   * - ``hf_lock_loss_jump``, ``hf_lock_loss_step_seed2``
+     - ``lock_loss_jump4`` and ``lock_loss_step4`` (channel seed 2) with
+       aiding and the settle test on, and the lock loss checks of those tests
+       on beam 1. After the half-bit jump of track 1 alone, every poll of
+       ``HF_STATUS`` from the event on must show H valid and confirmed, the
+       other three beams confirmed and beam 1 neither in the shared set nor
+       alone. The rate step of ``lock_loss_step4`` moves the whole head by
+       1.5 %, beyond the window, so there H must be dropped at least once
+       after the step and be confirmed by every beam at the end.
+   * - ``hf_pull_in_events``
+     - During the shared pull-in of a cold start (``top4_hf_pull_in.json``,
+       9,000 bits) beam 1 is disabled at bit 150 and enabled again at bit 350,
+       and at bit 200 ``CTRL.mode`` is written to 8x with a swap of beam 2 and
+       back to 4x with a second swap at bit 350. Beam 1 must read ``STATUS``
+       0 in bits 9:0 and be out of the shared set while disabled. Every beam
+       must reach ``TRACK`` and its first frame within 3,000 bits of its own
+       start (bit 350 for beams 1 and 2), with every later frame on the mark
+       grid.
+   * - ``hf_regs``
+     - With H confirmed at bit 6,000 (``top4_hf_regs.json``, 14,000 bits),
+       ``HF_FREQ`` must lie within the window of every confirmed beam's
+       ``FREQ``. Forty writes of ``HF_CTRL`` with random data and strobes under
+       traffic must end with OKAY and read back through a model of the
+       writable bits, and ``HF_STATUS`` must read 0 whenever ``aid_en`` is
+       clear. Writes of ``HF_STATUS``, ``HF_FREQ`` and ``HF_SHARED`` must end
+       with PSLVERR. Clearing ``aid_en`` must leave ``HF_STATUS`` and
+       ``HF_SHARED`` at 0, and setting it again must bring H confirmed within
+       ``confirm_frames`` plus two frames.
+   * - ``hf_reset_core``
+     - A core reset alone of 20 cycles at bit 6,000 with H confirmed
+       (``top4_hf_reset.json``). A read in the reset must end with PSLVERR and
+       data 0. A write of ``HF_CTRL`` in the first bus cycle of the release
+       must either end with OKAY and read back or end with PSLVERR and leave
+       the reset value. ``HF_STATUS``, ``HF_FREQ`` and ``HF_SHARED`` must read 0
+       and ``TIM_SETTLE`` its reset value. After the settings are written
+       again every beam must reach ``TRACK`` within 3,000 bits, H must be
+       confirmed again, and every beam must send at least four frames that
+       match its source, with at most one that does not.
+   * - ``hf_reset_bus``
+     - A bus reset alone at bit 6,000 with H confirmed, under back-to-back
+       writes of ``HF_CTRL.step_shift`` (10 to 13). A read of ``HF_STATUS`` in
+       the first bus cycle after the release must end with OKAY and show H
+       confirmed, and ``HF_CTRL`` must read either its old value or one of the
+       written ones. H must stay confirmed in every poll, and every beam must
+       pass the checks of a reading beam with no slip or unsynchronized frame.
+
 Beams switched under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

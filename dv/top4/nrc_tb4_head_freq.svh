@@ -1151,6 +1151,7 @@ task automatic test_hf_cold(string name);
   int window_misses = 0;
   int window_checks = 0;
   nrc_stream_checker frames[Beams];
+  logic [Beams-1:0] silent;
 
   afe_run = '0;
   hf_polls.delete();
@@ -1297,5 +1298,7 @@ task automatic test_hf_cold(string name);
     if (frames[b].truncated != 0 || frames[b].overflows != 0)
       fail($sformatf("%s: truncation or overflow with a free stream", beam_name));
   end
-  hf_finish();
+  // a beam that never found sync is replayed as one that must send no beat
+  for (int b = 0; b < Beams; b++) silent[b] = sink[b].beats.size() == 0;
+  hf_finish(silent);
 endtask
