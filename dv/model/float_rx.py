@@ -123,7 +123,7 @@ def design_preeq(channel_params, receiver_params, bits=6000):
     decimation = osr // 4
     training = replace(channel_params, bits=bits, snr_db=None, jitter_rms=0.0, freq_offset=0.0,
                        phase=0.0, defects=[], random_dropouts=None, offset=0.0,
-                       seed=channel_params.seed + 7919)
+                       phase_jumps=[], rate_steps=[], seed=channel_params.seed + 7919)
     case = channel.synthesize(training)
     scale = receiver_params.agc_target / channel_params.amplitude
     x = case.clean * scale
