@@ -33,7 +33,9 @@ Failing tests
        bits 3,612 and 3,664, and beams 1 and 2 carry 167 of 936 and 1,249 of 2,694 bit
        errors. With ``fd_win_shift`` 7 the sequencer fails all four beams at bit 857 in
        ``top4/xtalk_acq_8x_minus2_26db`` as well, which passes with 6, so the testbench
-       leaves it at 6. The bit-true replay agrees.
+       leaves it at 6. The bit-true replay agrees. Now that the test runs with head frequency
+       aiding and the settle test, frequency lock comes at bits 359 to 414, no beam reaches
+       ``TRACK`` and H stays provisional.
    * - ``top4/xtc_converge``
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with the
        crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times, and 4
@@ -45,7 +47,59 @@ Failing tests
        acquisition under crosstalk, which the timing loop sees uncancelled on every beam, and
        not the canceller or the track outside the band. None of the changes of the timing
        settings that were tried removed the slips on every beam (*NCO, interpolator and timing
-       loop*, section Lock under crosstalk), so the settings stay as they are.
+       loop*, section Lock under crosstalk), so the settings stay as they are. On the present
+       tree the timing loop assertion ``a_wait_below_entry`` of beam 3 stops the run near cycle
+       39,000.
+   * - ``top4/hf_cold_4x_15db``, ``top4/hf_cold_4x_26db``, ``top4/hf_cold_8x_15db``,
+       ``top4/hf_cold_8x_26db``
+     - Cold start of the crosstalk head under the calibration sequencer with aiding and the
+       settle test, which must bring every beam to ``TRACK`` and its first sync by bit 3,000.
+       In no case does a beam meet it, and the sequencer fails all four beams at the phase
+       step. At 4x and -2 % (26 dB) and at 8x and -2 % (15 dB) the shared pull-in locks by bit
+       355 with H at 104,014 and -59,644 NCO LSB, while the tracks lie at 162,470 to 179,939,
+       far outside the window of 33,536. At 4x and +2 % (15 dB) and at 8x and +2 % (26 dB) H
+       lies within 11,600 NCO LSB of every track, yet no beam enters ``TRACK`` in time. With
+       ``settle_en`` cleared the 8x case at 26 dB reaches ``TRACK`` at bits 551 to 848 and every
+       first mark, and the 4x case at 15 dB still fails three beams. A wrong provisional H is
+       kept for ``aided_limit`` frames, 32,768 bits at 2,048-bit frames. The bit-true model of
+       the head frequency agrees with the RTL on every head frequency read.
+   * - ``top4/hf_dropout_one``, ``top4/hf_dropout_all``, ``top4/hf_cold_dropout``,
+       ``top4/hf_enable_load``, ``top4/hf_pull_in_events``, ``top4/hf_regs``,
+       ``top4/hf_reset_bus``
+     - Each needs beams aided at 26 dB and +0.5 % to be confirmed within a few frames of a
+       cold start. The provisional H comes at bits 285 to 676 and is often outside the window
+       of some tracks (-8,000 NCO LSB against tracks at -33,400 to -50,000 in ``hf_regs``), so
+       no more than two beams are confirmed by bit 6,000, and ``hf_dropout_all`` takes the
+       first frames of beams 1 and 2 only at bits 15,796 and 16,317. In ``hf_enable_load``
+       beam 3 coasts on -54,968 NCO LSB against its track at -36,748. On this tree the timing
+       loop assertion ``a_wait_below_entry`` also stops several runs near bit 9,600, and the
+       bit-true model has no head frequency unit, so the replay and the register reads of
+       every aided test fail.
+   * - ``top4/hf_rate_step_1``, ``top4/hf_rate_step_2``, ``top4/hf_lock_loss_step_seed2``,
+       ``top4/hf_lock_loss_jump``, ``top4/hf_reset_core``
+     - A step of the whole head's bit rate with aiding must be recovered within the framer's
+       loss limit and window plus one acquisition (5,052 bits at 512-bit frames) with no
+       unerased error. In ``hf_rate_step_2`` (+0.5 % to -1.5 %) H is dropped at bit 18,535,
+       the beams realign 2,766 to 6,847 bits after the step, and beam 1 carries 13 unerased
+       errors. In ``hf_lock_loss_step_seed2`` (-1.5 %) H is dropped and confirmed again by
+       every beam, beam 1 regains phase lock only at bit 35,477 and carries the four unerased
+       errors of ``lock_loss_step4_seed2``. These runs were made with the head frequency
+       changes of the RTL and of the bit-true model that were under way, which disagree
+       after a drop. In ``hf_lock_loss_jump`` beam 1 leaves ``TRACK`` 921 bits after the
+       jump, regains phase lock at bit 27,425 and does not realign on the mark grid, and 275
+       of 788 polls show another beam unconfirmed, with the replay in agreement.
+       ``hf_rate_step_1`` and ``hf_reset_core`` were not judged in this session (the bank
+       design of the rate step cases failed before the training channel dropped its timing
+       events), so they stay listed.
+   * - ``top4/lock_loss_step4_seed2``
+     - The whole head steps from +0.5 % to -1 % at bit 22,000 on channel seed 2, without
+       aiding. Beam 1 carries four unerased errors at bits 22,042 to 22,054, before its
+       reacquisition span opens, and leaves ``TRACK`` at bit 26,661. The bit-true replay
+       agrees.
+   * - ``top4/audit_clear_edges``
+     - No tap write of beam 1 lands in the first or last cycle of a clear that a swap of beam
+       2 causes, so the test's aim misses the edges it must hit. Every stream is clean, and
+       the replay and the tap reads agree.
    * - ``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``
      - With ``ph_lock_thr`` and ``ph_exit_thr`` at 160, white noise passes 64.2 % of its errors,
        so the counter falls only slowly and its spread takes it to 31. On a 30 dB channel whose
@@ -346,7 +400,8 @@ Targets
        15 dB (28 never reached ``TRACK`` and 73 took no frame) and 269 of 320 at 26 dB. One
        run of 160 passed every check (8x, -2 %, 26 dB), and in 155 the sequencer reported
        failed beams, so ``make acquire`` reports a failure. The bit-true replay agreed in
-       every run.
+       every run. With head frequency aiding (``top4/hf_cold_*``, one seed per case at 4x and
+       8x, 15 and 26 dB) no beam met the target (see Failing tests).
    * - recovery of ``nrc_rdc4`` with the head frequency from a speed step common to every
        beam beyond the aiding window, and from a loss of lock on one beam while the others
        stay confirmed, within the bound that the specification states and with no unerased
