@@ -1906,6 +1906,49 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        written ones. H must stay confirmed in every poll, and every beam must
        pass the checks of a reading beam with no slip or unsynchronized frame.
 
+Every ``hf_*`` test fails on the runner's seed and is listed in
+``dv/known_failures.txt``. They were run through ``dv/run_tests.py`` (the runner
+of ``make test``) on a build without coverage, once on this tree and once with
+the head frequency changes of the RTL and of the bit-true model that were under
+way. On this tree the bit-true model has no head frequency unit, so the replay
+and the register reads fail in every aided test, and the timing loop assertion
+``a_wait_below_entry`` stops several runs near bit 9,600. With the changes
+under way the replay agrees in ``hf_cold_8x_26db``, ``hf_dropout_one`` and
+``hf_lock_loss_jump``, and the figures themselves fail as the table shows.
+``hf_rate_step_1`` and ``hf_reset_core`` were not judged.
+
+.. list-table:: Head frequency results, runner's seed
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - seen
+   * - ``hf_cold_*``
+     - no beam in ``TRACK`` and at its first sync by bit 3,000 in any case. H is
+       provisional by bit 355, far outside the window at -2 % (4x at 26 dB and 8x at
+       15 dB) and within it at +2 %, where the beams still enter ``TRACK`` late or never.
+       With ``+settle_en=0`` the 8x case at 26 dB reaches ``TRACK`` by bit 848 and every
+       first mark
+   * - ``hf_dropout_one``, ``hf_dropout_all``
+     - first frames at bits 3,414 to 16,317, and the beams that are late recover from
+       none of their dropouts
+   * - ``hf_cold_dropout``
+     - H dropped at bit 2,504, ``TRACK`` at bits 3,815 and 5,775 on beams 0 and 2 and
+       never on beam 1, and beam 3 slips twice
+   * - ``hf_enable_load``
+     - only beams 1 and 2 confirmed at the enable, and beam 3 coasts on -54,968 NCO
+       LSB against its track at -36,748
+   * - ``hf_rate_step_2``, ``hf_lock_loss_step_seed2``
+     - H dropped and confirmed again, realignment up to 6,847 bits after the step
+       against a bound of 5,052, and 13 and 4 unerased errors on beam 1
+   * - ``hf_lock_loss_jump``
+     - beam 1 does not realign on the mark grid after its relock, and another beam is
+       unconfirmed in 275 of 788 polls
+   * - ``hf_regs``, ``hf_reset_bus``, ``hf_pull_in_events``
+     - no more than one beam confirmed by bit 6,000 (none in ``hf_reset_bus`` and
+       ``hf_pull_in_events``), so the checks under traffic and across the resets start
+       from a head that is not confirmed
+
 Beams switched under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
