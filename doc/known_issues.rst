@@ -88,9 +88,10 @@ Failing tests
        after a drop. In ``hf_lock_loss_jump`` beam 1 leaves ``TRACK`` 921 bits after the
        jump, regains phase lock at bit 27,425 and does not realign on the mark grid, and 275
        of 788 polls show another beam unconfirmed, with the replay in agreement.
-       ``hf_rate_step_1`` and ``hf_reset_core`` were not judged in this session (the bank
-       design of the rate step cases failed before the training channel dropped its timing
-       events), so they stay listed.
+       In ``hf_rate_step_1`` (+0.5 % to -0.5 %) the provisional H after the drop lies at
+       -1,310 NCO LSB against the new rate at 37,919, outside the window, and no beam
+       realigns by bit 26,000. ``hf_reset_core`` was not judged in this session, so it stays
+       listed.
    * - ``top4/lock_loss_step4_seed2``
      - The whole head steps from +0.5 % to -1 % at bit 22,000 on channel seed 2, without
        aiding. Beam 1 carries four unerased errors at bits 22,042 to 22,054, before its

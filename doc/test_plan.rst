@@ -1915,7 +1915,7 @@ and the register reads fail in every aided test, and the timing loop assertion
 ``a_wait_below_entry`` stops several runs near bit 9,600. With the changes
 under way the replay agrees in ``hf_cold_8x_26db``, ``hf_dropout_one`` and
 ``hf_lock_loss_jump``, and the figures themselves fail as the table shows.
-``hf_rate_step_1`` and ``hf_reset_core`` were not judged.
+``hf_reset_core`` was not judged.
 
 .. list-table:: Head frequency results, runner's seed
    :header-rows: 1
@@ -1938,6 +1938,9 @@ under way the replay agrees in ``hf_cold_8x_26db``, ``hf_dropout_one`` and
    * - ``hf_enable_load``
      - only beams 1 and 2 confirmed at the enable, and beam 3 coasts on -54,968 NCO
        LSB against its track at -36,748
+   * - ``hf_rate_step_1``
+     - H provisional again after the drop at 0.47 % from the new rate, outside the
+       window, and no beam realigned by bit 26,000
    * - ``hf_rate_step_2``, ``hf_lock_loss_step_seed2``
      - H dropped and confirmed again, realignment up to 6,847 bits after the step
        against a bound of 5,052, and 13 and 4 unerased errors on beam 1
