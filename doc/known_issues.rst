@@ -50,6 +50,12 @@ Failing tests
        loop*, section Lock under crosstalk), so the settings stay as they are. On the present
        tree the timing loop assertion ``a_wait_below_entry`` of beam 3 stops the run near cycle
        39,000.
+   * - the other seven ``top4/xtalk_acq_*`` cases
+     - Since the tests run with head frequency aiding and the settle test, no beam reaches
+       ``TRACK`` by bit 4,600 in six of them and one beam of ``xtalk_acq_4x_minus2_26db``
+       does at bit 928, and the sequencer fails all four beams at the phase step in each.
+       ``xtalk_acq_8x_minus2_26db`` passed before aiding was added. The cause is that of the
+       ``hf_cold`` tests below.
    * - ``top4/hf_cold_4x_15db``, ``top4/hf_cold_4x_26db``, ``top4/hf_cold_8x_15db``,
        ``top4/hf_cold_8x_26db``
      - Cold start of the crosstalk head under the calibration sequencer with aiding and the

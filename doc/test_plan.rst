@@ -1625,6 +1625,10 @@ The checks are:
   is replayed as one that must send none.
 
 Each run prints the first ``TRACK`` bit and the first frame bit of every beam.
+With head frequency aiding and the settle test written by ``configure_xtalk_read``,
+all eight cases fail on the runner's seed, with no beam in ``TRACK`` by bit 4,600 but
+one (``xtalk_acq_4x_minus2_26db``, bit 928), and are listed in
+``dv/known_failures.txt``. The figures and tables below were measured before aiding.
 CI runs ``xtalk_acq_4x_plus2_15db`` and ``xtalk_acq_8x_minus2_26db``, and
 ``make acquire`` runs all eight cases (4x and 8x, +2 % and -2 %, 15 and 26 dB).
 
