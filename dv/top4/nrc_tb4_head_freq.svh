@@ -976,7 +976,9 @@ task automatic test_hf_regs();
   if (value !== 32'h0) fail($sformatf("HF_SHARED %h after aid_en was cleared, expected 0", value));
   hf_poll_to_bit(0, cleared + 1000);
   bus.write_ok(HfCtrlAddr, hf_ctrl_aided());
-  while (again < 0 && hf_position(
+  while (again < 0 && !afe_exhausted(
+      0
+  ) && hf_position(
       0
   ) < cleared + 1000 + (HfConfirmFrames + 2) * HfFrameBits) begin
     hf_poll_once();
