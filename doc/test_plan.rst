@@ -1883,7 +1883,7 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        start (bit 350 for beams 1 and 2), with every later frame on the mark
        grid.
    * - ``hf_regs``
-     - With H confirmed at bit 6,000 (``top4_hf_regs.json``, 14,000 bits),
+     - With H confirmed at bit 6,000 (``top4_hf_regs.json``, 17,000 bits),
        ``HF_FREQ`` must lie within the window of every confirmed beam's
        ``FREQ``. Forty writes of ``HF_CTRL`` with random data and strobes under
        traffic must end with OKAY and read back through a model of the
