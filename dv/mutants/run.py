@@ -112,7 +112,8 @@ def reuse_objects(reference, obj_dir):
             shutil.copy2(path, obj_dir / path.name)
 
 
-def run_copy(name, copy, tests, timeout, build_jobs, row=None, clean_built=None, reference=None):
+def run_copy(name, copy, tests, timeout, build_jobs, row=None, clean_built=None, reference=None,
+             test_jobs=1):
     # one build of the copy, then its catching tests one after the other
     start = time.time()
     try:
@@ -133,16 +134,21 @@ def run_copy(name, copy, tests, timeout, build_jobs, row=None, clean_built=None,
             clean_built.set()
     if not ok:
         return name, {test: ("does not build", f"see {log}") for test in tests}, time.time() - start
-    outcomes = {}
-    for test in sorted(tests):
+
+    def outcome(test):
         entry = test_entry(copy, test)
         if entry is None:
-            outcomes[test] = ("not run", "catching test is not in the test list")
-            continue
+            return "not run", "catching test is not in the test list"
         label = test.split("/", 1)[1]
         _, passed, detail, _ = run_test(suite, binary, entry[0], label, entry[1], timeout,
                                         copy / "build", coverage=False, root=copy)
-        outcomes[test] = verdict(passed, detail, copy / "build" / suite / "runs" / label / "sim.log")
+        return verdict(passed, detail, copy / "build" / suite / "runs" / label / "sim.log")
+
+    # the unmutated copy runs its catching tests side by side, because one after the other they
+    # outlast the top-level mutants
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, test_jobs)) as runners:
+        ordered = sorted(tests)
+        outcomes = dict(zip(ordered, runners.map(outcome, ordered)))
     return name, outcomes, time.time() - start
 
 
@@ -288,8 +294,12 @@ def main():
             else:
                 suite = test.split("/")[0]
                 reference = None if row is None else build / f"clean-{suite}" / "build" / suite
-                jobs.append(pool.submit(run_copy, name, copy, tests, args.timeout, 1, row,
-                                        clean_built[suite], reference))
+                # an unmutated top-level build holds up every mutant of its suite, so it gets
+                # every core, and its tests run side by side
+                build_jobs = args.jobs if row is None and suite in ("top", "top4") else 1
+                test_jobs = args.jobs if row is None else 1
+                jobs.append(pool.submit(run_copy, name, copy, tests, args.timeout, build_jobs, row,
+                                        clean_built[suite], reference, test_jobs))
         for job in concurrent.futures.as_completed(jobs):
             name, outcomes, seconds = job.result()
             results[name] = (outcomes, seconds)
