@@ -112,9 +112,17 @@ def reuse_objects(reference, obj_dir):
             shutil.copy2(path, obj_dir / path.name)
 
 
+def wait_and_reuse(clean_built, reference, obj_dir):
+    # the mutated copy is verilated before the unmutated build is done, and only its C++
+    # compile waits for the objects to take over
+    clean_built.wait()
+    if (reference / "sim").exists():
+        reuse_objects(reference, obj_dir)
+
+
 def run_copy(name, copy, tests, timeout, build_jobs, row=None, clean_built=None, reference=None,
              test_jobs=1):
-    # one build of the copy, then its catching tests one after the other
+    # one build of the copy, then its catching tests
     start = time.time()
     try:
         problem = make_copy(copy, row)
@@ -123,9 +131,7 @@ def run_copy(name, copy, tests, timeout, build_jobs, row=None, clean_built=None,
         suite = next(iter(tests)).split("/")[0]
         prepare = None
         if reference:
-            clean_built.wait()
-            if (reference / "sim").exists():
-                prepare = functools.partial(reuse_objects, reference)
+            prepare = functools.partial(wait_and_reuse, clean_built, reference)
         _, ok, binary, log, _ = compile_suite(suite_dir(copy, suite), copy / "build", SPLIT_FLAGS,
                                               build_jobs, root=copy, make_flags=FAST_BUILD_FLAGS,
                                               prepare=prepare)
@@ -261,7 +267,7 @@ def main():
     (build / "results.tsv").unlink(missing_ok=True)
 
     # an unmutated copy per suite runs every catching test, so a test that already fails is
-    # never counted as a kill; top-level builds go first because they take longest
+    # never counted as a kill
     catching = {}
     for row in rows:
         if not row["test"].startswith(("eqy/", "miter/")):
@@ -270,41 +276,45 @@ def main():
             for suite, tests in catching.items()]
     work += [(row["id"], build / row["id"], {row["test"]}, row) for row in rows]
 
-    # clean copies first, top level ahead, and the top-level mutants last, because each of
-    # them waits for the clean build of its suite to reuse its objects
-    def order(item):
-        name, _, tests, _ = item
-        top = next(iter(tests)).split("/")[0] in ("top", "top4")
-        return (0, not top) if name.startswith("clean-") else (1, top)
+    # The top-level copies have a pool of their own, so that their mutants are verilated beside
+    # the unmutated build, which is the long pole, while the unit rows run in the other pool.
+    # Each pool takes its unmutated copies first, so that a mutant waiting for the objects of
+    # its suite never holds up the build it waits for.
+    def top_level(tests):
+        return next(iter(tests)).split("/")[0] in ("top", "top4")
 
-    work.sort(key=order)
+    work.sort(key=lambda item: (not top_level(item[2]), not item[0].startswith("clean-")))
     clean_built = {suite: threading.Event() for suite in catching}
 
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = []
-        for name, copy, tests, row in work:
-            test = next(iter(tests))
-            if test.startswith("eqy/"):
-                jobs.append(pool.submit(prove_equivalent, name, copy, test.split("/", 1)[1],
-                                        max(1, args.jobs // 2), row))
-            elif test.startswith("miter/"):
-                jobs.append(pool.submit(prove_miter, name, copy, test.split("/", 1)[1], row,
-                                        args.timeout))
-            else:
-                suite = test.split("/")[0]
-                reference = None if row is None else build / f"clean-{suite}" / "build" / suite
-                # an unmutated top-level build holds up every mutant of its suite, so it gets
-                # every core, and its tests run side by side
-                build_jobs = args.jobs if row is None and suite in ("top", "top4") else 1
-                test_jobs = args.jobs if row is None else 1
-                jobs.append(pool.submit(run_copy, name, copy, tests, args.timeout, build_jobs, row,
-                                        clean_built[suite], reference, test_jobs))
-        for job in concurrent.futures.as_completed(jobs):
-            name, outcomes, seconds = job.result()
-            results[name] = (outcomes, seconds)
-            print(f"{name}  {', '.join(status for status, _ in outcomes.values())}  {seconds:.0f} s",
-                  flush=True)
+    pools = {top: concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+             for top in (True, False)}
+    jobs = []
+    for name, copy, tests, row in work:
+        test = next(iter(tests))
+        pool = pools[top_level(tests)]
+        if test.startswith("eqy/"):
+            jobs.append(pool.submit(prove_equivalent, name, copy, test.split("/", 1)[1],
+                                    max(1, args.jobs // 2), row))
+        elif test.startswith("miter/"):
+            jobs.append(pool.submit(prove_miter, name, copy, test.split("/", 1)[1], row,
+                                    args.timeout))
+        else:
+            suite = test.split("/")[0]
+            reference = None if row is None else build / f"clean-{suite}" / "build" / suite
+            # an unmutated top-level build holds up every mutant of its suite, so it gets
+            # every core, and its tests run side by side
+            build_jobs = args.jobs if row is None and top_level(tests) else 1
+            test_jobs = args.jobs if row is None else 1
+            jobs.append(pool.submit(run_copy, name, copy, tests, args.timeout, build_jobs, row,
+                                    clean_built[suite], reference, test_jobs))
+    for job in concurrent.futures.as_completed(jobs):
+        name, outcomes, seconds = job.result()
+        results[name] = (outcomes, seconds)
+        print(f"{name}  {', '.join(status for status, _ in outcomes.values())}  {seconds:.0f} s",
+              flush=True)
+    for pool in pools.values():
+        pool.shutdown()
 
     clean = {}
     for suite in catching:
