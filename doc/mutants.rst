@@ -169,17 +169,22 @@ reported as ``line gone`` and fails the run.
 Every copy is built without coverage and with ``-O0`` for the C++ compiler.
 A top-level build then takes about a quarter of the compile time of the
 optimized build and its tests run about half as fast, which is the cheaper
-trade for a build that runs one test. The copies are built and run as many at
-a time as there are cores, each build with one compile job, and Verilator
-writes one object per output file (``--output-groups 0``). The unmutated
-copies go first, the top-level one ahead of the others. A mutated copy waits
-for the unmutated build of its suite and takes over its objects for every
-output file that came out identical, so that make compiles only the files
-that the mutated line changed (one and three of about 70 for m02 and m06).
-Nothing is taken over when a generated header differs. The top-level rows run
-last, because they wait longest. A mutant that stops the design from making
-progress is ended by the testbench's own cycle watchdog, which counts as a
-kill. The wall-clock limit of 900 s per test is a safeguard only.
+trade for a build that runs one test. Verilator writes one object per output
+file (``--output-groups 0``). The top-level copies run in a pool of their
+own and the other copies in a second pool, each with as many copies at a time
+as there are cores. Each pool starts its unmutated copies first. The
+unmutated top-level copy is built with a compile job per core and runs its
+catching tests side by side, because it holds up every top-level mutant.
+Every other copy is built with one compile job.
+
+A mutated copy is verilated at once, which takes about 6 minutes of one core
+for the top-level testbench, and then waits for the unmutated build of its
+suite. It takes over the objects of every output file that came out
+identical, so that make compiles only the files that the mutated line changed
+(one and three of about 70 for m02 and m06). Nothing is taken over when a
+generated header differs. A mutant that stops the design from making progress
+is ended by the testbench's own cycle watchdog, which counts as a kill. The
+wall-clock limit of 900 s per test is a safeguard only.
 
 .. list-table::
    :header-rows: 1
