@@ -232,8 +232,8 @@ Targets
        ``apb_reset``, which is bounded at 52 steps, past the 50 steps of its reset-epoch
        case. The target took 846 s in the ``.ci/run`` of the CI time entry, beside a layout.
    * - mutants, every planted fault caught and at most two waived
-     - Met (``make mutants``). Of 44 rows, 38 are killed, 4 proved equivalent (m01 and m35 by
-       eqy, m32 and m36 by the sequential miter of ``dv/mutants/miter`` at 3 taps) and 2
+     - Met (``make mutants``). Of 44 rows, 38 are killed, 4 proved equivalent (m01 by eqy,
+       m32, m35 and m36 by the sequential miter of ``dv/mutants/miter`` at 3 taps) and 2
        waived (m16, m29), and none is open. Eight rows (m31 to m38) are on ``nrc_xtc`` and
        six (m39 to m44) on the lock entry, exit and off-grid lines of ``nrc_timing``, and half
        of the rows are in control logic. The figures come from the runs of each row by

@@ -344,7 +344,7 @@ replay is a known failure.
    * - m16
      - ``nrc_posteq``
      - datapath
-     - ``top/read_4x``
+     - ``detector/posteq_loop_mixed``
      - survived, waived
    * - m17
      - ``nrc_fe_ctrl``
@@ -409,7 +409,7 @@ replay is a known failure.
    * - m29
      - ``nrc_posteq``
      - datapath
-     - ``top/dropout_sync_compare-0``
+     - ``detector/posteq_loop_flush``
      - survived, waived
    * - m30
      - ``nrc_sova_output``
@@ -459,7 +459,7 @@ below.
    * - m31
      - control
      - the delayed mode of the beam's own strobes stays at 4x
-     - ``top4/xtalk_acq_8x_minus2_26db``
+     - ``xtc/model_own_mode-1``
      - killed
    * - m32
      - control
@@ -470,7 +470,7 @@ below.
      - control
      - the negative first term of the error level is taken when the two
        bits differ and dropped when both are zero
-     - ``top4/stream4``
+     - ``xtc/model_skew0--8_skew1-8``
      - killed
    * - m34
      - control
@@ -480,7 +480,7 @@ below.
    * - m35
      - datapath
      - skew clamp at the lower bound taken with ``<=``
-     - ``eqy/nrc_xtc``
+     - ``miter/nrc_xtc``
      - equivalent
    * - m36
      - datapath
@@ -495,7 +495,7 @@ below.
    * - m38
      - datapath
      - the final adder takes the second half of the tree twice
-     - ``top4/stream4``
+     - ``xtc/model_skew0--8_skew1-8``
      - killed
 
 In m31 the delayed mode that the canceller compares with each neighbour's
@@ -667,10 +667,57 @@ The equivalent rows and the waived rows:
    * - m35
      - The skew clamp of ``nrc_xtc`` compares the skew with the lower bound
        using ``<=``. At the bound itself both arms give the bound.
-     - proved equivalent by eqy
+     - proved equivalent by the miter
    * - m36
      - With subtraction off, each of the ``2 * TAPS`` neighbour leaves of the
        adder tree holds -1 in place of 0. The sum is then ``2 * TAPS`` units
        low (at most 14) in the 14 fraction bits, and the rounding constant of 8,192 leaves every
        output sample and every stored sample unchanged.
      - proved equivalent by the miter
+
+Catching tests chosen for run time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every top-level row verilates the whole top-level testbench again, about 6
+minutes of one core, and its test then runs without optimization. The rows
+below were moved to a unit testbench or a proof, which decides them as well
+as the earlier test did, so that ``make mutants`` fits the CI time. Each was
+run again with ``dv/mutants/run.py`` on its new test, and each new test passes
+on the unmutated copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - earlier test
+     - test now
+     - result and reason
+   * - m31
+     - ``top4/xtalk_acq_8x_minus2_26db``
+     - ``xtc/model_own_mode-1``
+     - Killed. The earlier test failed unmutated in the ``.ci/run`` of the
+       merged tree (LLR 10 where the model gives 11 at beat 10 of beam 0), so
+       the row was open. The unit test runs the beam and its neighbours at 8x,
+       and the mutant stops on the check that the taps moved (0 moves).
+   * - m33, m38
+     - ``top4/stream4``
+     - ``xtc/model_skew0--8_skew1-8``
+     - Killed, with 20,161 and 20,195 mismatches of the outputs against the
+       bit-true canceller, which the unit testbench compares in every cycle.
+       Both rows were also killed by ``model_own_mode-1`` and
+       ``model_skew_random-1_gaps-1``. No row is left on the suite ``top4``,
+       so no unmutated ``top4`` copy is built.
+   * - m35
+     - ``eqy/nrc_xtc``
+     - ``miter/nrc_xtc``
+     - Proved equivalent by the miter with the invariants of an ordinary row
+       (every register equal) in 24 s, where eqy took 966 s in the
+       ``.ci/run`` of the merged tree. The killed row m38 fails the induction
+       step of the same harness.
+   * - m16, m29
+     - ``top/read_4x``, ``top/dropout_sync_compare-0``
+     - ``detector/posteq_loop_mixed``, ``detector/posteq_loop_flush``
+     - Survived, and still waived. Each waiver rests on a reset value that the
+       post-equalizer never reads, which holds in every testbench, and the
+       detector testbench starts the post-equalizer loop from reset. Both rows
+       also survived ``posteq_loop_burst`` and ``posteq_loop_rails``.
