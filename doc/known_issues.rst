@@ -203,17 +203,26 @@ Targets
        ``llr_inverted`` by ``top/read_4x``, LLR -32 at beat 0). No netlist of a later design
        has been checked.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
-     - Not measured in full on the current tree. A clean clone at "Take the writable bits of
-       TIM_TRACK in the canceller audit test", whose RTL has only gained package declarations
-       since, ran ``.ci/run`` with an empty HOME on 8 cores shared with a 32,686-cell layout for
-       most of the run. Lint and elab took 59 s, test 2,070 s (644 tests, 640 passed and 4 known
-       failures), coverage 10 s and formal 846 s (49 min 45 s in all), all passing. The mutants
-       step, run beside them, had decided 28 of its 44 rows after 54 min (24 killed, 4 proved
-       equivalent, none survived) when the result was written down, and its end and the total
-       time were not recorded. The run before it, on the same design, failed only
-       ``top4/audit_cal_writes``, whose expected ``TIM_TRACK`` mask predated ``reacq_confirm``.
-       An earlier tree took 33 min 37 s on a quiet machine, and an earlier tree with fewer tests
-       59 min 34 s on 2 cores (``taskset``). Neither was measured on this tree.
+     - Not shown. The ``.ci/run`` of the merged tree took 3,717 s and failed, with the mutants
+       (3,682 s) setting the end, and an earlier tree took 33 min 54 s on a quiet machine, with
+       the mutants at 2,025 s. The mutant run now builds no ``top4`` copy and 12 ``top`` copies
+       (11 mutated) in place of 18 top-level copies (see the catching tests chosen for run time
+       in the mutation document), m35 is proved by the miter in 24 s in place of 966 s of eqy,
+       the top-level mutants are verilated beside their unmutated build, and formal runs beside
+       the tests. A ``.ci/run`` of these changes in a clean clone, with an empty HOME, ran on
+       the 8-core machine beside seven other build and test jobs and a layout, at a load
+       average of 30 to 55, and had not ended after 55 minutes. Lint and elab took 569 s and
+       failed only on the format of ``dv/top4/nrc_tb4_head_freq.svh`` and
+       ``dv/top4/nrc_tb4_lock_loss.svh``. Formal took 1,804 s, and ``apb_progress``,
+       ``apb_reset``, ``detect_xtc`` and ``hold_xtc`` reached the wall-clock time-outs of their
+       ``.sby`` files, so the tests now run niced below formal. That change has not been run.
+       The test target was ended by a signal from outside the run after 626 s and was started
+       again beside the mutants, and neither it nor ``make coverage`` had ended. Of the
+       mutants, the 33 rows outside ``dv/top`` were decided within 48 minutes with the outcomes
+       of the table (m31 killed by ``xtc/model_own_mode-1``). The unmutated ``top`` build and
+       the first seven top-level mutants, niced, had then received about 4 minutes of a core
+       each, of the 6 to 7 minutes that the top-level testbench takes to verilate. The 2-core
+       time was neither measured nor estimated, because no run on this tree ended.
    * - coverage, 90 % of lines and branches and every cover point
      - Met (``make coverage`` after ``make test``): 99.8 % of lines (2,325 of 2,329), 99.7 %
        of branches (1,977 of 1,983) and 34 of 34 cover points, 14 of them on the canceller's
