@@ -177,8 +177,8 @@ unmutated top-level copy is built with a compile job per core and runs its
 catching tests side by side, because it holds up every top-level mutant.
 Every other copy is built with one compile job.
 
-A mutated copy is verilated at once, which takes about 6 minutes of one core
-for the top-level testbench, and then waits for the unmutated build of its
+A mutated copy is verilated at once, which takes 394 to 401 s of one core
+and 600 MB for the top-level testbench, and then waits for the unmutated build of its
 suite. It takes over the objects of every output file that came out
 identical, so that make compiles only the files that the mutated line changed
 (one and three of about 70 for m02 and m06). Nothing is taken over when a
@@ -678,8 +678,8 @@ The equivalent rows and the waived rows:
 Catching tests chosen for run time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every top-level row verilates the whole top-level testbench again, about 6
-minutes of one core, and its test then runs without optimization. The rows
+Every top-level row verilates the whole top-level testbench again, about 400 s
+of one core, and its test then runs without optimization. The rows
 below were moved to a unit testbench or a proof, which decides them as well
 as the earlier test did, so that ``make mutants`` fits the CI time. Each was
 run again with ``dv/mutants/run.py`` on its new test, and each new test passes
