@@ -211,20 +211,22 @@ Targets
        the top-level mutants are verilated beside their unmutated build, and formal runs beside
        the tests. A ``.ci/run`` of these changes in a clean clone, with an empty HOME, ran on
        the 8-core machine beside seven other build and test jobs and a layout, at a load
-       average of 30 to 55, and had not ended after 77 minutes. Lint and elab took 569 s and
-       failed only on the format of ``dv/top4/nrc_tb4_head_freq.svh`` and
-       ``dv/top4/nrc_tb4_lock_loss.svh``. Formal took 1,804 s, and ``apb_progress``,
-       ``apb_reset``, ``detect_xtc`` and ``hold_xtc`` reached the wall-clock time-outs of their
-       ``.sby`` files, so the tests now run niced below formal. That change has not been run.
-       The test target was ended by a signal from outside the run after 626 s and was started
-       again beside the mutants, and neither it nor ``make coverage`` had ended. Of the
-       mutants, the 33 rows outside ``dv/top`` were decided within 48 minutes with the outcomes
-       of the table (m31 killed by ``xtc/model_own_mode-1``). The top-level testbench takes 394
-       to 401 s of one core and 600 MB to verilate without coverage. The niced verilations of
-       the unmutated ``top`` build and of the first seven top-level mutants, side by side, took
-       70 minutes at that load, and the C++ compile and the tests of those copies had not
-       ended. The 2-core time was neither measured nor estimated, because no run on this tree
-       ended.
+       average of 20 to 55, and took 88 min 17 s. Lint and elab took 569 s and failed only on
+       the format of ``dv/top4/nrc_tb4_head_freq.svh`` and ``dv/top4/nrc_tb4_lock_loss.svh``.
+       Formal took 1,804 s, and ``apb_progress``, ``apb_reset``, ``detect_xtc`` and
+       ``hold_xtc`` reached the wall-clock time-outs of their ``.sby`` files, so the tests now
+       run niced below formal. That change has not been run. The test target was ended by a
+       signal from outside the run after 626 s and was started again beside the mutants, and it
+       had not ended when this was written (``top`` built in 3,110 s), so ``make coverage`` of
+       that run failed for want of a test run. ``make mutants`` passed in 5,296 s, niced: 38
+       killed, 4 proved equivalent, 2 waived, none open (m31 killed by
+       ``xtc/model_own_mode-1``). The 33 rows outside ``dv/top`` were decided within 48
+       minutes. The top-level testbench takes 394 to 401 s of one core and 600 MB to verilate
+       without coverage, and the niced verilations of the unmutated ``top`` build and of the
+       first seven top-level mutants, side by side, took 70 minutes at that load. Lint, elab,
+       formal and the mutants, with the first 626 s of the test target, used 6,688 s of CPU
+       (user and system), so on 2 cores they alone need at least 56 minutes. The CPU time of
+       the test target was not recorded, so the 2-core time was neither measured nor estimated.
    * - coverage, 90 % of lines and branches and every cover point
      - Met (``make coverage`` after ``make test``): 99.8 % of lines (2,325 of 2,329), 99.7 %
        of branches (1,977 of 1,983) and 34 of 34 cover points, 14 of them on the canceller's
