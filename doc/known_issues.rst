@@ -216,17 +216,20 @@ Targets
        Formal took 1,804 s, and ``apb_progress``, ``apb_reset``, ``detect_xtc`` and
        ``hold_xtc`` reached the wall-clock time-outs of their ``.sby`` files, so the tests now
        run niced below formal. That change has not been run. The test target was ended by a
-       signal from outside the run after 626 s and was started again beside the mutants, and it
-       had not ended when this was written (``top`` built in 3,110 s), so ``make coverage`` of
-       that run failed for want of a test run. ``make mutants`` passed in 5,296 s, niced: 38
-       killed, 4 proved equivalent, 2 waived, none open (m31 killed by
-       ``xtc/model_own_mode-1``). The 33 rows outside ``dv/top`` were decided within 48
-       minutes. The top-level testbench takes 394 to 401 s of one core and 600 MB to verilate
-       without coverage, and the niced verilations of the unmutated ``top`` build and of the
-       first seven top-level mutants, side by side, took 70 minutes at that load. Lint, elab,
-       formal and the mutants, with the first 626 s of the test target, used 6,688 s of CPU
-       (user and system), so on 2 cores they alone need at least 56 minutes. The CPU time of
-       the test target was not recorded, so the 2-core time was neither measured nor estimated.
+       signal from outside the run after 626 s and was started again beside the mutants, and
+       took 3,432 s (``top`` built in 3,110 s) with 645 passed, 28 failed in ``dv/top4`` and 4
+       known failures, and its ``make coverage`` failed on an exclusion line of
+       ``nrc_framer_grid.sv``. No test or RTL file was changed by these changes. ``make
+       mutants`` passed in 5,296 s, niced: 38 killed, 4 proved equivalent, 2 waived, none open
+       (m31 killed by ``xtc/model_own_mode-1``). The 33 rows outside ``dv/top`` were decided
+       within 48 minutes. The top-level testbench takes 394 to 401 s of one core and 600 MB to
+       verilate without coverage, and the niced verilations of the unmutated ``top`` build and
+       of the first seven top-level mutants, side by side, took 70 minutes at that load. Lint,
+       elab, formal and the mutants, with the first 626 s of the test target, used 6,688 s of
+       CPU (user and system), so on 2 cores they alone need at least 56 minutes. The test
+       target used 6,240 s, so the whole run used about 12,900 s of CPU, which gives an
+       estimate of at least 108 minutes on 2 cores if both cores are kept busy, close to the
+       limit. This is an estimate, not a 2-core measurement.
    * - coverage, 90 % of lines and branches and every cover point
      - Met (``make coverage`` after ``make test``): 99.8 % of lines (2,325 of 2,329), 99.7 %
        of branches (1,977 of 1,983) and 34 of 34 cover points, 14 of them on the canceller's
