@@ -136,8 +136,8 @@ task automatic configure_xtalk_read(bit mode, string case_path);
 endtask
 
 // Every beam of a head with each neighbour at -16 dB acquires under the calibration sequencer
-// from +-2 % and random phase, aided by the head frequency. The beams have no canceller, so
-// the loops see the whole leak.
+// from +-2 % and random phase, aided by the head frequency unless +hf_aid=0. The beams have no
+// canceller, so the loops see the whole leak.
 task automatic test_xtalk_acq(string name);
   string case_name = {"top4_", name};
   string case_path = plusarg_string(

@@ -32,7 +32,6 @@ module nrc_calseq
     input  cal_xtc_en_t     [  NUM_BEAMS-1:0] xtc_en_i,
     output cal_xtc_en_t     [  NUM_BEAMS-1:0] xtc_en_o,
     output logic                              xtc_set_o,
-    output logic                              hf_set_o,
 
     // quality monitor
     input qm_status_t                   qm_status_i,
@@ -653,9 +652,6 @@ module nrc_calseq
 
   assign xtc_set_o = busy && (state_d == CS_IDLE) && done_d;
 
-  // head frequency aiding is switched on as a run starts and stays on after it
-  assign hf_set_o = !busy && start_i && !abort_i;
-
   assign qm_select_o = ((step_q == CAL_STEP_SWEEP) && beam_in_range) ?
       QM_SELECT_W'(beam_q) : qm_select_i;
   assign qm_start_o = busy ? qm_start_q : qm_start_i;
@@ -716,7 +712,6 @@ module nrc_calseq
               rst_ni)
   `NRC_ASSERT(a_xtc_set_ends_run, xtc_set_o |=> !busy && done_q, clk_i, rst_ni)
   `NRC_ASSERT(a_xtc_set_not_aborted, xtc_set_o |-> !abort_i, clk_i, rst_ni)
-  `NRC_ASSERT(a_hf_set_starts_run, hf_set_o |=> busy, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_command_known, {start_i, abort_i}, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
 

@@ -171,7 +171,6 @@ module nrc_rdc_core
   logic                                                              xtc_set;
   hf_cfg_t                                                           hf_cfg;
   hf_status_t                                                        hf_status;
-  logic                                                              hf_set;
 
   nrc_shared_pkg::shared_settings_t                                  shared_settings;
   nrc_shared_pkg::shared_status_t                                    shared_status;
@@ -222,7 +221,6 @@ module nrc_rdc_core
       .shared_o         (shared_settings),
       .shared_i         (shared_status),
       .hf_status_i      (hf_status),
-      .hf_set_i         (hf_set),
       .irq_o            (core_irq)
   );
 
@@ -286,7 +284,6 @@ module nrc_rdc_core
       .xtc_en_i(xtc_en_register),
       .xtc_en_o(xtc_en),
       .xtc_set_o(xtc_set),
-      .hf_set_o(hf_set),
       .qm_status_i(qm_status),
       .qm_jitter_i(qm_jitter),
       .fe_status_i(fe_status),

@@ -58,7 +58,6 @@ module nrc_regbank
     output nrc_shared_pkg::shared_settings_t shared_o,
     input  nrc_shared_pkg::shared_status_t   shared_i,
     input  hf_status_t                       hf_status_i,
-    input  logic                             hf_set_i,
 
     output logic irq_o
 );
@@ -331,13 +330,9 @@ module nrc_regbank
   assign hf_ctrl_write = global_write && (word == ADDR_HF_CTRL[WINDOW_OFFSET_W-1:2]);
 
   if (HF_EN) begin : g_hf
-    // the set comes in the cycle a calibration run starts, and no write of HF_CTRL can meet it
-    // because the write that started the run is still being answered
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hf_ctrl_q <= HF_CTRL_RESET;
-      end else if (hf_set_i) begin
-        hf_ctrl_q[HF_CTRL_AID_EN_LSB] <= 1'b1;
       end else if (hf_ctrl_write) begin
         hf_ctrl_q <= written(hf_ctrl_q, HF_CTRL_MASK);
       end
@@ -346,7 +341,7 @@ module nrc_regbank
     assign hf_ctrl_q = '0;
 
     logic unused_hf;
-    assign unused_hf = ^{hf_set_i, hf_status_i, hf_ctrl_write};
+    assign unused_hf = ^{hf_status_i, hf_ctrl_write};
   end
 
   assign hf_cfg_o.aid_en = hf_ctrl_q[HF_CTRL_AID_EN_LSB];
@@ -556,7 +551,7 @@ module nrc_regbank
   `NRC_ASSERT(a_held_while_running,
               beams_running |=> $stable({fe_quiet_q, target_q, sova_q, sync_pattern_q, sync_mask_q,
                                          frame_ctrl_q, frame_len_q}), clk_i, rst_ni)
-  `NRC_ASSERT(a_hf_ctrl_held, cal_busy && !hf_set_i |=> $stable(hf_ctrl_q), clk_i, rst_ni)
+  `NRC_ASSERT(a_hf_ctrl_held, cal_busy |=> $stable(hf_ctrl_q), clk_i, rst_ni)
   `NRC_ASSERT(a_one_window, $onehot0({global_hit, beam_hit}), clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_access_known, access_i, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_payload_known, access_i ? {write_i, addr_i} : '0, clk_i, rst_ni)

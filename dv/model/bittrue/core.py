@@ -88,7 +88,6 @@ class Core:
         of the beams."""
         inputs = self.cal_inputs()
         owned = self.calseq.outputs(inputs)
-        idle = not self.calseq.busy
         aids = [None] * self.built_beams
         if self.head_freq:
             aids = self.head_freq.outputs()
@@ -131,9 +130,6 @@ class Core:
         inputs.qm_jitter = monitor.jitter
         self.calseq.step(inputs)
 
-        # a run that starts sets aiding at the end of its first cycle
-        if self.head_freq and idle and inputs.start and not inputs.abort:
-            self.registers[HF_CTRL] |= 1
         if self.calseq.finished:
             for unit in self.beams:
                 unit.registers.set_xtc_enables()

@@ -219,7 +219,6 @@ module tb_apb;
       .shared_o         (shared_settings),
       .shared_i         (shared_status),
       .hf_status_i      ('0),
-      .hf_set_i         (1'b0),
       .irq_o            (core_irq)
   );
 

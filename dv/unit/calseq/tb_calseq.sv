@@ -72,7 +72,6 @@ module tb_calseq;
   cal_result_t [NB-1:0] result;
   cal_xtc_en_t [NB-1:0] xtc_reg = '0, xtc_en;
   logic xtc_set;
-  logic hf_set;
 
   // preset table, loaded through its register port
   logic tw = 0;
@@ -121,7 +120,6 @@ module tb_calseq;
       .xtc_en_i(xtc_reg),
       .xtc_en_o(xtc_en),
       .xtc_set_o(xtc_set),
-      .hf_set_o(hf_set),
       .qm_status_i(monitor_status),
       .qm_jitter_i(monitor_jitter),
       .fe_status_i(fe_st),
@@ -805,8 +803,6 @@ module tb_calseq;
     check("canceller enable errors", xtc_errors, 0);
     if (test == "acquire") check("canceller sets after one run", xtc_sets, 1);
     if (test == "abort") check("canceller sets after an abort", xtc_sets, 0);
-    check("aiding set errors", hf_errors, 0);
-    if (test == "acquire") check("aiding sets in one run", hf_sets, 1);
     check("monitor start while pending", select_errors, 0);
     if (failures != 0) $fatal(1, "TEST FAILED with %0d errors", failures);
     $display("TEST PASSED");
@@ -850,21 +846,6 @@ module tb_calseq;
     end else begin
       busy_before = 0;
       set_before  = 0;
-    end
-  end
-
-  // aiding set: high in the cycle in which a run starts and in no other
-  int hf_sets = 0;
-  int hf_errors = 0;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (hf_set !== (start && !abort && !status.busy)) begin
-        $error("cycle %0d: aiding set %b with start %b, abort %b, busy %b", cycle, hf_set, start,
-               abort, status.busy);
-        hf_errors++;
-      end
-      if (hf_set === 1'b1) hf_sets++;
     end
   end
 

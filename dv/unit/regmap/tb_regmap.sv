@@ -408,7 +408,6 @@ module tb_regmap;
   xtc_tap_write_t                   [NUM_BEAMS-1:0]                  xtc_tap_write;
   hf_cfg_t                                                           hf_cfg;
   hf_status_t                                                        hf_status;
-  logic                                                              hf_set;
   logic                                                              irq;
   nrc_shared_pkg::shared_settings_t                                  shared_settings;
   nrc_shared_pkg::shared_status_t                                    shared_status;
@@ -456,7 +455,6 @@ module tb_regmap;
       .shared_o         (shared_settings),
       .shared_i         (shared_status),
       .hf_status_i      (hf_status),
-      .hf_set_i         (hf_set),
       .irq_o            (irq)
   );
 
@@ -801,13 +799,8 @@ module tb_regmap;
     shared_status.cal_status.busy = 1'b1;
     bank_access(1'b1, 16'(header("NRC_HF_CTRL_ADDR")), 32'hFFFF_FFFF, value, is_error);
     if (!is_error) fail("write of HF_CTRL accepted while the sequencer is busy");
-    @(negedge clk_i);
-    hf_set = 1'b1;
-    @(negedge clk_i);
-    hf_set = 1'b0;
     bank_access(1'b0, 16'(header("NRC_HF_CTRL_ADDR")), '0, value, is_error);
-    expect_read("HF_CTRL after the set", value, is_error, header("NRC_HF_CTRL_RESET") | header(
-                "NRC_HF_CTRL_AID_EN_MASK"));
+    expect_read("HF_CTRL after the refused write", value, is_error, header("NRC_HF_CTRL_RESET"));
     shared_status.cal_status.busy = 1'b0;
     bank_access(1'b1, 16'(header("NRC_HF_CTRL_ADDR")), header("NRC_HF_CTRL_RESET"), value,
                 is_error);
@@ -833,7 +826,6 @@ module tb_regmap;
     posteq_coef = '0;
     shared_status = '0;
     hf_status = '0;
-    hf_set = 1'b0;
     #1 rst_ni = 1'b0;
     #20 rst_ni = 1'b1;
     fork
