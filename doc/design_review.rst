@@ -6,7 +6,7 @@ from the requirements and the plan alone. Each finding below was shown with a co
 case, and the plan was changed before the RTL was written. A second review of the plan added
 DR-15 to DR-20, and reviews of the RTL added DR-21 to DR-32. The crosstalk canceller of the later
 work was reviewed in the same way (XTC-01 to XTC-05), and so were the timing loop's lock tests
-under crosstalk (XTC-06 to XTC-08). The last column names the test or run that covers the case, and its state in the
+under crosstalk (XTC-06 to XTC-08) and the head frequency of ``nrc_rdc4`` (HF-01 to HF-05). The last column names the test or run that covers the case, and its state in the
 current release is given in the known-issues list where the test is missing or failing.
 
 .. list-table::
@@ -382,3 +382,59 @@ current release is given in the known-issues list where the test is missing or f
        ``TIM_TRACK.reacq_confirm`` set, only a mark found in its window with no slip ends it,
        because a loop locked on a wrong frequency realigns or slips at almost every mark.
      - ``top/fade_slow_plus2``, ``top/lock_loss_*``, ``model/test_beam``, ``make campaign``
+   * - HF-01
+     - A beam was confirmed only a frame after its first sync, so H first became valid near
+       bits 3,500 to 5,000 of a cold start. Until then the acquisition gains let the
+       integrator wander (beam 3 of ``top4/xtc_converge``, 0.31 % to 1.6 % off), and first
+       sync within 3,000 bits under crosstalk could not be met.
+     - high
+     - The locked shared pull-in estimate becomes a provisional H, and every beam is clamped
+       around it in ``ACQUIRE`` and ``TRACK`` until a beam is confirmed. The sequencer turns
+       aiding on when it starts and restates its step budgets.
+     - ``top4/hf_cold_4x_15db``, ``hf_cold_4x_26db``, ``hf_cold_8x_15db``,
+       ``hf_cold_8x_26db`` (all fail, so the sequencer leaves aiding to firmware, see the
+       known issues), ``model/test_shared_pull_in_ends_within_the_window_under_crosstalk``
+       (fails). ``make acquire`` with aiding was not run.
+   * - HF-02
+     - A dropout that covered a mark ended the beam's confirmation, and after its hold the beam
+       was loaded from H, replacing a coast frequency good to 4e-5 with one up to the spread
+       between tracks (0.15 %) off. The phase error then peaked near 0.23 bit about 330 bits
+       later. A scratch across all four tracks dropped H altogether.
+     - high
+     - A miss whose window overlaps a defect span neither counts toward confirmation nor ends
+       it. A beam that resumes from a hold keeps its own coast frequency and is never loaded
+       from H.
+     - ``top4/hf_dropout_one``, ``top4/hf_dropout_all`` (both fail on the
+       acquisition, see the known issues), ``formal/head_freq``, ``head_freq`` unit tests
+       ``holds`` and ``random``. ``make campaign`` on ``nrc_rdc1`` was not run again.
+   * - HF-03
+     - A beam held during shared pull-in kept following the shared integrator, so its period
+       moved by up to 2 % in the hold and it could leave ``PULL_IN`` inside it, and the held
+       beam slowed the pull-in of the others by its share.
+     - medium
+     - A held beam leaves the shared set with its own period frozen and is not counted. It
+       rejoins, or takes H, only when its hold ends.
+     - ``formal/hold_timing`` (the shared set and the load included),
+       ``formal/timing_progress``, ``head_freq`` unit test ``holds``, ``top4/hf_cold_dropout``
+       (fails on the acquisition)
+   * - HF-04
+     - A load from H while a beam was already in ``ACQUIRE`` did not restart the slow frequency
+       average, so a later dropout coasted on a frequency about 1 % off and slipped.
+     - high
+     - A load, an exit from pull-in and a clamp that moves the integrator each restart the slow
+       frequency average.
+     - ``timing`` unit tests ``load``, ``clamp`` and ``random_aid``,
+       ``top4/hf_enable_load`` (fails on the acquisition)
+   * - HF-05
+     - A common speed step beyond the window left every beam in ``TRACK``, unclamped and about
+       0.6 % off once H was dropped, with no way back to pull-in. The timing unit slipped
+       every 170 bits and left ``TRACK`` only 4,452 bits later.
+     - high
+     - When the last confirmed beam is lost, a beam is lost at the window's edge, or a
+       provisional H confirms no beam within a programmable number of frames, H is dropped
+       and every unconfirmed beam returns to shared pull-in, from ``TRACK`` as well, with its
+       reacquisition span open.
+     - ``head_freq`` unit test ``drops``, ``formal/head_freq`` (every drop has a
+       legal cause), ``top4/hf_rate_step_1``, ``hf_rate_step_2`` and
+       ``hf_lock_loss_step_seed2`` (fail, see the known issues). The recovery bound of the
+       document *Head frequency* is derived, not measured.

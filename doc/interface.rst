@@ -1266,9 +1266,8 @@ to a register that contains one of them ends with PSLVERR and changes nothing:
 ``PEQ_SHADOW[k]``, the preset table, ``QM_CTRL.select`` and, in ``nrc_rdc4``,
 ``XTC_CTRL.subtract`` and ``adapt``, which it holds at 0 in every beam. At the
 end of a run that was not aborted it sets both in every beam. In ``nrc_rdc4``
-it also sets ``HF_CTRL.aid_en`` in the cycle in which a run starts, and writes
-of ``HF_CTRL`` are refused while it is busy, so aiding stays on for the whole
-run and after it. Writes of
+writes of ``HF_CTRL`` are refused while it is busy, so aiding keeps the value
+firmware wrote before the run. Writes of
 ``CAL_TMO_GAIN``, ``CAL_TMO_TIMING``, ``CAL_TMO_LMS``, ``CAL_SETTLE`` and
 ``CAL_SWEEP`` are refused in the same way, because the sequencer reads them
 live. A write of ``CAL_CTRL`` while busy ends with OKAY and changes nothing

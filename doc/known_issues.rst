@@ -33,9 +33,8 @@ Failing tests
        bits 3,612 and 3,664, and beams 1 and 2 carry 167 of 936 and 1,249 of 2,694 bit
        errors. With ``fd_win_shift`` 7 the sequencer fails all four beams at bit 857 in
        ``top4/xtalk_acq_8x_minus2_26db`` as well, which passes with 6, so the testbench
-       leaves it at 6. The bit-true replay agrees. Now that the test runs with head frequency
-       aiding and the settle test, frequency lock comes at bits 359 to 414, no beam reaches
-       ``TRACK`` and H stays provisional.
+       leaves it at 6. The bit-true replay agrees. The test now runs without aiding
+       (``+hf_aid=0 +settle_en=0``) and fails in the same way.
    * - ``top4/xtc_converge``
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with the
        crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times, and 4
@@ -71,12 +70,16 @@ Failing tests
        loop*, section Lock under crosstalk), so the settings stay as they are. On the present
        tree the timing loop assertion ``a_wait_below_entry`` of beam 3 stops the run near cycle
        39,000.
-   * - the other seven ``top4/xtalk_acq_*`` cases
-     - Since the tests run with head frequency aiding and the settle test, no beam reaches
-       ``TRACK`` by bit 4,600 in six of them and one beam of ``xtalk_acq_4x_minus2_26db``
-       does at bit 928, and the sequencer fails all four beams at the phase step in each.
-       ``xtalk_acq_8x_minus2_26db`` passed before aiding was added. The cause is that of the
-       ``hf_cold`` tests below.
+   * - six other ``top4/xtalk_acq_*`` cases
+     - The tests run without head frequency aiding (``+hf_aid=0 +settle_en=0``), as the
+       sequencer no longer turns it on. Before the head frequency was merged seven of the
+       eight cases passed. On this tree ``4x_minus2_15db``, ``4x_plus2_26db``,
+       ``8x_minus2_15db`` and ``8x_plus2_15db`` fail the phase step of the sequencer on three
+       or four beams, ``4x_minus2_26db`` on beams 2 and 3 (beam 3 never in ``TRACK``), and
+       ``8x_plus2_26db`` fails beams 0 and 1 and leaves 360 to 1,253 bit errors on three
+       beams. Only ``xtalk_acq_8x_minus2_26db`` passes. The cause of the change, whether the
+       split timing loop with aiding off, the channel model's per-track rates and defects or
+       the settings, has not been found. ``dv/known_failures.txt`` gives the errors of each.
    * - ``top4/hf_cold_4x_15db``, ``top4/hf_cold_4x_26db``, ``top4/hf_cold_8x_15db``,
        ``top4/hf_cold_8x_26db``
      - Cold start of the crosstalk head under the calibration sequencer with aiding and the
@@ -514,6 +517,13 @@ Weaknesses
 
    * - item
      - reason
+   * - aiding not turned on by the calibration sequencer
+     - The plan has the sequencer of ``nrc_rdc4`` turn aiding on as a run starts. With the
+       shared pull-in as built this made every cold start under the sequencer fail: the
+       ``cal_*`` tests of ``nrc_rdc4`` (no crosstalk) failed the phase step on every beam,
+       and the ``hf_cold`` tests fail. The sequencer therefore leaves ``HF_CTRL.aid_en`` to
+       firmware, which may set it before a run, and the ``cal_*`` tests pass again. The
+       figure of HF-01 stays missed until the shared pull-in locks on frequency.
    * - early lock of the shared pull-in of ``nrc_rdc4``
      - The shared estimate locks on the first member result that passes its own beam's lock
        test, and with four members a chance pass comes sooner. In ``top4/hf_cold_dropout``

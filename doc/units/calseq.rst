@@ -87,10 +87,6 @@ monitor start leave the sequencer from registers.
      - out
      - logic
      - sets ``XTC_CTRL.subtract`` and ``adapt`` of every beam
-   * - ``hf_set_o``
-     - out
-     - logic
-     - sets ``HF_CTRL.aid_en`` (``nrc_rdc4``)
    * - ``qm_status_i``, ``qm_jitter_i``
      - in
      - ``qm_status_t``, logic [15:0]
@@ -225,9 +221,14 @@ covers the first frame of 2,048 bits and the mark, so the five limits sum to
 Acquisition with head frequency aiding
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In ``nrc_rdc4`` aiding is on from the start of every run (see Ownership), and
-the frequency and phase steps then work on the shared estimate and the
-provisional head frequency H. The limits and their sum are unchanged.
+The sequencer does not turn aiding on. Firmware sets ``HF_CTRL.aid_en``
+before it starts a run when it wants the run aided, and the write is refused
+while the sequencer is busy (see Ownership). With aiding on, the frequency and
+phase steps work on the shared estimate and the provisional head frequency H.
+The limits and their sum are unchanged. Aiding is left to firmware because the
+shared pull-in as built locks off frequency under crosstalk, so an aided cold
+start fails the phase step where the same run without aiding passes (see the
+known issues).
 
 The flush puts every masked beam in ``PULL_IN``. A masked beam that was
 confirmed before the run stops being confirmed in the flush, so a head
@@ -256,8 +257,9 @@ A beam is confirmed only ``HF_CTRL.confirm_frames`` marks after its first
 sync, which at the reset values is after bit 3,000 of the count, so the run
 ends on the provisional H. ``HF_CTRL.aided_limit`` (16 frames at reset) must
 therefore be longer than a run, or the provisional H is dropped and the beams
-return to shared pull-in. These budgets follow from the rules above, and the
-cold start under crosstalk has not yet been measured with aiding.
+return to shared pull-in. These budgets follow from the rules above. The
+aided cold start under crosstalk was measured by the ``hf_cold`` tests of
+``nrc_rdc4`` and fails (see the known issues).
 
 Sweep
 ~~~~~
@@ -410,7 +412,7 @@ sequencer drives these effective values.
    * - canceller subtraction and adaptation of every beam (``nrc_rdc4``)
      - 0
    * - ``HF_CTRL`` (``nrc_rdc4``)
-     - register value, with ``aid_en`` set as the run starts
+     - register value, which cannot change
    * - ``CTRL.mode``, the preset table, unmasked beam enables and loop enables
      - register values, which cannot change
 
@@ -424,16 +426,9 @@ nothing, and the enables return to their register values. Every write of
 ``XTC_CTRL`` is refused while ``busy`` is set, so the set never meets a write.
 ``XTC_SKEW`` and the taps are not owned.
 
-Head frequency aiding is turned on instead of held. ``hf_set_o`` is high in
-the cycle in which a run starts (``start_i`` high, ``abort_i`` low, sequencer
-idle) and in no other cycle. The register bank sets ``HF_CTRL.aid_en`` at the
-end of that cycle, so it reads 1 from the first busy cycle. It stays set after
-the run, whether the run ends, fails or is aborted. ``HF_CTRL`` is owned like
-the other registers below, and an APB write of it while ``busy`` is set is
-refused, so firmware cannot turn aiding off in the middle of a run. The set
-cannot meet a write, because the ``CAL_CTRL`` write that starts the run is
-still being answered in that cycle. ``nrc_rdc1`` has no ``HF_CTRL`` and
-ignores ``hf_set_o``.
+``HF_CTRL`` is owned like the other registers below, and an APB write of it
+while ``busy`` is set is refused, so firmware cannot turn aiding on or off in
+the middle of a run. ``nrc_rdc1`` has no ``HF_CTRL``.
 
 The register bank refuses (PSLVERR, nothing changes) every write to a register
 that contains an owned field while ``CAL_STATUS.busy`` is set: ``CTRL``,
@@ -565,9 +560,8 @@ at most one shadow write or swap request is issued per cycle, that no shadow
 write is issued while ``swap_pending`` is high, that no monitor start is
 issued while a swap is pending, that every wait ends within its limit, that
 ``busy`` and ``done`` are never set together, that a restore runs only in
-the sweep after a sweep swap, that the canceller set comes only in the
-last cycle of a run that was not aborted, and that the aiding set is followed
-by a busy cycle.
+the sweep after a sweep swap, and that the canceller set comes only in the
+last cycle of a run that was not aborted.
 
 Test plan
 ---------
@@ -579,9 +573,7 @@ refusals are tested in the APB testbench (``owned`` tests). In every test a
 monitor drives random canceller enables and checks in every cycle that
 ``xtc_en_o`` is 0 while busy and the register value otherwise, and that
 ``xtc_set_o`` is high exactly in the last busy cycle of each run that ends
-with ``done``. A second monitor checks that ``hf_set_o`` is high exactly in
-the cycles with ``start_i`` high, ``abort_i`` low and ``busy`` low, and the
-``acquire`` test counts one aiding set.
+with ``done``.
 
 .. list-table::
    :header-rows: 1

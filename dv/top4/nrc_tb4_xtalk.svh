@@ -287,7 +287,7 @@ task automatic test_xtalk_acq(string name);
   // the head confirmed by every beam
   read_reg("HF_STATUS", value);
   $display("xtalk_acq: HF_STATUS %h at the end", value);
-  if (value[1:0] != 2'b11 || value[15:8] != 8'h0F)
+  if (plusarg_int("hf_aid", 1) && (value[1:0] != 2'b11 || value[15:8] != 8'h0F))
     fail($sformatf("HF_STATUS %h at the end, expected H confirmed by every beam", value));
 
   // a beam that never found sync is replayed as one that must send no beat

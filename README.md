@@ -51,7 +51,7 @@ nrc_rdc4
 - Sync window, flywheel and slip handling, and a two-frame output buffer.
 - `nrc_xtc` cancels the crosstalk of each neighbour with 5 adaptive taps on the neighbour's
   lanes, interpolated at the beam's own strobes, at a skew of up to 8 bits either way.
-- With aiding on, `nrc_head_freq` pulls the beams in together and keeps every timing loop in a
+- With aiding on (`HF_CTRL.aid_en`, set by firmware), `nrc_head_freq` pulls the beams in together and keeps every timing loop in a
   window around the head frequency H, which follows the beams that have confirmed their marks.
 
 The specification is [doc/interface.rst](doc/interface.rst), with one document per unit under
@@ -106,6 +106,7 @@ make -k lint elab test coverage formal mutants
 | first sync under crosstalk | within 3,000 bits | missed at 15 dB, beam 3 never in `TRACK`, see the known issues | `make acquire`, `make test` |
 | forced loss of lock | erased, exit within the span | met at 26 dB on the suite's seeds, see the known issues | `make test` |
 | head frequency recovery | within the stated bound | not measured | `make test` |
+| aided cold start under crosstalk | first sync within 3,000 bits | missed, the shared pull-in locks 0.9 % to 5 % off, no beam in `TRACK`, see the known issues | `make test` (`top4/hf_cold_*`) |
 
 ## Layout
 
@@ -117,7 +118,8 @@ unit's module files shows a change of logic after the commit that recorded the l
 | unit | size | cells | WC setup | BC hold | design |
 |---|---|---|---|---|---|
 | `nrc_nco` | full | 967 | +269.6 ps | +45.1 ps | release 1.0 |
-| `nrc_timing` | full | 11,607 | +146.6 ps | +37.8 ps | with the `TIM_TRACK` lock fields, stale |
+| `nrc_timing` | full, `nrc_rdc4` | 13,658 | +125.5 ps | +38.0 ps | split loop with the head frequency load, clamp and settle test |
+| `nrc_head_freq` | 4 beams | 5,038 | +299.1 ps | +29.2 ps | before the drop and held-set changes, stale |
 | `nrc_interp` | full | 5,365 | +193.4 ps | +27.9 ps | release 1.0 |
 | `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | release 1.0 |
 | `nrc_apb_receiver` | full | 375 | +907.8 ps | +30.7 ps | release 1.0 |
@@ -131,4 +133,4 @@ unit's module files shows a change of logic after the commit that recorded the l
 | `nrc_outbuf` | full | 9,890 | +493.7 ps | +8.4 ps | release 1.0 |
 | `nrc_qmon` | full | 13,472 | +41.1 ps | +35.9 ps | release 1.0 |
 | `nrc_calseq` | full | 3,635 | +17.7 ps | +37.5 ps | with the canceller enables |
-| `nrc_regbank` | 2 beams | 32,686 | +58.5 ps | +32.4 ps | with the canceller decode, before `reacq_confirm`, stale |
+| `nrc_regbank` | 2 beams | 32,973 | +95.9 ps | +32.5 ps | with the head frequency registers and the sequencer's aiding set, stale |
