@@ -78,7 +78,7 @@ def scripted_beam(script, reacq_level=0, confirm=0):
     beam.beam_flush = False
     beam.fe = SimpleNamespace(step=script.fe_step)
     beam.preeq = SimpleNamespace(step=script.preeq_step, mode=0)
-    beam.timing = SimpleNamespace(step=script.timing_step)
+    beam.timing = SimpleNamespace(step=script.timing_step, hf_out=None)
     beam.posteq = script
     beam.posteq.step = script.posteq_step
     beam.detector = SimpleNamespace(step=script.detector_step, tentative=script.tentative)
