@@ -517,6 +517,16 @@ Weaknesses
 
    * - item
      - reason
+   * - cover points ``c_two_confirmed`` and ``c_lost_with_confirm`` of ``nrc_head_freq``
+     - No test confirms two beams in one cycle, or loses one beam while another is confirmed
+       in the same cycle. The random and drop tests of the unit testbench at nine seeds and
+       every ``top4`` test leave both at 0. They are listed in ``dv/known_failures.txt`` as
+       ``coverage/<point>``, which ``make coverage`` reports without failing, until a directed
+       case reaches them.
+   * - ``head_freq/random_seed-6``
+     - The random test of the head frequency unit checks that its stimulus reached a drop
+       that orders a confirmed beam back. At seed 6 none comes in 400,000 cycles, and the run
+       has no other error.
    * - aiding not turned on by the calibration sequencer
      - The plan has the sequencer of ``nrc_rdc4`` turn aiding on as a run starts. With the
        shared pull-in as built this made every cold start under the sequencer fail: the

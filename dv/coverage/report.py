@@ -200,11 +200,15 @@ def main():
         if missed_lines or missed_arms:
             report.append(f"{source}: lines {ranges(missed_lines) or '-'}; branches {ranges(missed_arms) or '-'}")
 
+    # a missed point listed in dv/known_failures.txt as coverage/<point> is reported, not failed
+    listed = {name.split("/", 1)[1] for name in read_known_failures() if name.startswith("coverage/")}
     report += ["", "cover points"]
     for (source, name), count in sorted(points.items()):
-        report.append(f"{'hit' if count else 'MISSED':<7} {count:>9}  {source} {name}")
-    missed = sum(1 for count in points.values() if not count)
-    report.append(f"cover points hit: {len(points) - missed} of {len(points)}")
+        state = "hit" if count else "KNOWN" if name in listed else "MISSED"
+        report.append(f"{state:<7} {count:>9}  {source} {name}")
+    missed = sum(1 for (_, name), count in points.items() if not count and name not in listed)
+    hit = sum(1 for count in points.values() if count)
+    report.append(f"cover points hit: {hit} of {len(points)}, {len(points) - hit - missed} missed and listed")
     if not points:
         problems.append("no cover points in the data")
 

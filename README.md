@@ -96,7 +96,7 @@ make -k lint elab test coverage formal mutants
 | clock after routing | 600 MHz, WC and BC | every layout below, and after synthesis +214.5 ps (`nrc_rdc1`, release 1.0) and +203.3 ps (`nrc_rdc4`, before `reacq_confirm`) | `make pnr`, `make synth` |
 | gate-level check | one test, outputs known from X | `top/read_4x` passes on the release 1.0 netlist, outputs known, both planted faults caught | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, two hours on 2 cores | not shown, 88 min 17 s for a clean clone of this tree at a load average of 20 to 55 on 8 cores, with the mutants passing in 5,296 s and the test target rerun after an outside signal, see the known issues | `.ci/run` |
-| coverage | 90 %, every cover point | 99.8 % lines, 99.7 % branches, 34 of 34 | `make coverage` |
+| coverage | 90 %, every cover point | missed, 40 of 42 cover points (two of `nrc_head_freq` unreached, see the known issues) | `make coverage` |
 | formal | every proof passes | every proof passes, all unbounded but `apb_reset` (52 steps) | `make formal` |
 | mutants | caught, two waived at most | 45 killed, 5 equivalent, 2 waived of 52 | `make mutants`, rows m45 to m52 by `dv/mutants/run.py` |
 | canceller, inner beam | within 0.5 dB of no crosstalk | missed, +2.52 dB (floating point, aided), +0.74 dB (RTL), see the known issues | `make xtalk`, `make xtalk-rtl` |
