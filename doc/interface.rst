@@ -316,9 +316,11 @@ Core reset
 A core reset returns every register, loop, coefficient bank, counter and
 buffer of every beam to its reset value. While it lasts, ``tvalid`` is low, the
 DAC outputs carry their reset values and ``defect_o`` is low. Beats in the
-output buffer are lost. The bus side stays up and ends every access that starts
-or is pending during the reset with PSLVERR, without waiting for the reset to
-end (see Reset epoch). ``irq_o``
+output buffer are lost. The bus side stays up. It ends with PSLVERR every
+access whose request was up during the reset and every access that starts once
+it sees the reset, without waiting for the reset to end. An access that starts
+before the bus side sees a short reset can be executed normally after it (see
+Reset epoch). ``irq_o``
 falls within one core clock plus three bus clocks because every event register
 is cleared. ``CTRL.beam_en`` is cleared as well, so every beam is idle after a
 core reset until firmware enables it (see Beam enables and start-up).
