@@ -354,9 +354,12 @@ whose ``pstrb_i`` bit is set, and a bit of an action field (``EVENT``,
 Whether an access ends with PSLVERR does not depend on ``pstrb_i``.
 
 Every access crosses into the core domain once. An access takes at most 5
-``pclk_i`` cycles plus 8 ``clk_i`` cycles from the start of its access phase to
-``pready_o``, as long as neither reset is asserted during it or shortly before
-(the first access after a bus reset also waits for the idle confirmation).
+``pclk_i`` cycles plus 9 ``clk_i`` cycles from the start of its access phase to
+``pready_o``, at any clock ratio and also when it follows another access at
+once. The bound does not apply to an access during which either reset is
+asserted, to an access whose access phase starts while the reset-epoch flag can
+still be visible to the bus side (see Reset epoch), or to the first access
+after a bus reset, which also waits for the idle confirmation.
 
 .. list-table:: Access outcomes
    :header-rows: 1
@@ -1382,7 +1385,7 @@ Latencies
      - *Sync and framing*, section Delay line
    * - APB access, start of the access phase to ``pready_o``
      -
-     - at most 5 ``pclk_i`` + 8 ``clk_i`` cycles
+     - at most 5 ``pclk_i`` + 9 ``clk_i`` cycles
      - this document, APB transfers
 
 Defect recovery
