@@ -308,7 +308,9 @@ Each reset is asserted asynchronously and released synchronously to its own
 clock through a two-stage reset synchronizer, so the logic leaves reset on the
 second rising clock edge after the reset input rises. Either reset can be
 applied alone, at any time and for any length, including less than one period
-of the other clock.
+of the other clock. Either clock can also stop, ``clk_i`` at any time and
+``pclk_i`` while no access is in progress. A stopped clock acts as a slow one,
+because the rules of this document are counted in clock edges.
 
 Core reset
 ~~~~~~~~~~
