@@ -901,7 +901,12 @@ registers show the following.
    * - ``defect_o``
      - low
    * - ``STATUS``
-     - bits [9:0] read 0 (no lock, sync state search, no defect, not coasting)
+     - bits [8:0] read 0 (no lock, sync state search, no defect). ``coasting``
+       (bit 9) is set during the settling hold of a swap, which an idle beam
+       also takes, and is 0 otherwise.
+   * - ``XTC_STATUS`` (``nrc_rdc4``)
+     - ``present_lower`` and ``present_upper`` read 0. ``clear_lower`` and
+       ``clear_upper`` follow the swaps of the neighbours as in a running beam.
    * - ``CODES``
      - the three codes at the ports (0x0008_0080 after reset)
    * - ``EVENT``, the counters, ``OUTBUF_LEVEL``
