@@ -936,6 +936,11 @@ enables the masked beams for the length of its run. A masked beam whose
 the bits of the beams to keep running before it starts the sequencer (see the
 calibration sequencer unit specification, End of a run).
 
+An enabled beam locks and finds its first sync mark within 3,000 channel bits,
+from a frequency offset of up to ±2 % and any phase. The bits count from the
+enable, or from the first bit of the signal for a beam that is enabled on
+silence or on noise.
+
 Settings held while beams run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
