@@ -202,6 +202,8 @@ only on rising edges of ``clk_i``.
      - 8
      - unsigned index of the anti-alias low-pass. A larger code gives a higher
        cutoff. It changes only when a pre-equalizer swap carries a new code.
+       The figures of this specification assume a one-pole low-pass with its
+       corner at 75 MHz x 2^(code/4), which is 300 MHz at code 8.
    * - ``defect_o``
      - 0
      - 1 while the beam's front end flags a dropout or off-track defect and
@@ -1414,7 +1416,9 @@ at 4x and at 8x, at frequency offsets up to ±2 % and at the nominal SNR of
 
 SNR is 20 log10(A / s), where A is the signal amplitude of a long run measured
 from the centre level at nominal gain, and s is the rms noise in the band up to
-half the channel bit rate. The defect detector must work with its register
+half the channel bit rate. The noise is white ahead of the front end, where s
+is measured, and the anti-alias low-pass (see DAC codes) filters signal and
+noise alike at code 8. The defect detector must work with its register
 defaults from 20 dB to 32 dB SNR, as stated in the document *Front-end
 control*.
 
