@@ -844,7 +844,12 @@ Every field resets to the value given by its register's reset value above.
    * - SYNC_PATTERN
      - [31:0]
      - sync_pattern
-     - sync mark
+     - sync mark. The mark must not occur in the data within ``err_tol`` bit
+       errors, because the framer takes such a copy for a mark. The reset
+       value 0xFF1C_7C3C occurs within the reset ``err_tol`` of 3 in data with
+       max-entropic runs of 3 to 9 bits. The figures of this specification
+       assume the mark 0xF000_FFF0, whose runs of 12 bits such data does not
+       contain.
    * - SYNC_MASK
      - [31:0]
      - sync_mask
@@ -860,7 +865,7 @@ Every field resets to the value given by its register's reset value above.
    * -
      - [19:16]
      - err_tol
-     - bit errors allowed in a sync mark
+     - bit errors allowed in a sync mark (see ``SYNC_PATTERN``)
    * -
      - [22:20]
      - window
