@@ -397,19 +397,21 @@ Targets
        pull-in (before the phasor pull-in) gave 322 slips and 14 exits over 12 points.
    * - erasure of a real loss of lock under crosstalk (no unerased error between the loss
        and the end of the span)
-     - Met at 26 dB, missed at low SNR. Once the canceller has converged, the short error
-       average of beam 1 stays at 26.5 or less in the units of ``reacq_level`` while locked, and
+     - Missed at 26 dB on channel seed 2, and at low SNR. Once the canceller has converged,
+       the short error average of beam 1 stays at 26.5 or less in the units of
+       ``reacq_level`` while locked, and
        reaches 49.5 after a half-bit jump and 36.75 to 51.5 in every 256-bit window after a
        bit-rate step, so a level of 32 written after convergence separates them (*Beam
        datapath*, section Reacquisition flag). With that level and ``reacq_confirm`` set, the
-       half-bit jump and the bit-rate step of ``nrc_rdc4`` pass on the suite's channel seeds
-       (``make test``, ``top4/lock_loss_*``), and each beam leaves ``TRACK`` within the stated
-       span. ``top4/lock_loss_step4`` leaves no unerased error and erases 12,937 bits from the
-       step to the end of the realigned frame. On channel seed 2, which the suite does not run,
-       it leaves 4 unerased errors at bits 22,042 to 22,054, before the average reaches the
-       level (8 before ``reacq_confirm``), and 17 more at bits 31,747 to 31,773, after the
-       realigned frame and outside the judged span. Their cause was not investigated, and that
-       run skipped the bit-true replay. At low SNR no level fits, because a locked beam reaches
+       half-bit jump and the bit-rate step of ``nrc_rdc4`` pass on the default channel seed
+       (``make test``, ``top4/lock_loss_jump4`` and ``top4/lock_loss_step4``), and each beam
+       leaves ``TRACK`` within the stated span. ``top4/lock_loss_step4`` leaves no unerased
+       error and erases 12,937 bits from the step to the end of the realigned frame. The suite
+       also runs the step on channel seed 2 (``top4/lock_loss_step4_seed2``), where it fails
+       (see Failing tests). Beam 1 leaves four unerased errors at bits 22,042 to 22,054,
+       before the average reaches the level, and the bit-true replay agrees. Another 17
+       unerased errors at bits 31,747 to 31,773 lie after the realigned frame, outside the
+       judged span. At low SNR no level fits, because a locked beam reaches
        42 (inner beam with the canceller, 16 dB) to 60 (outer beam, 15 dB) while a half-bit
        phase jump lifts the average only to 43 or 44.
    * - reacquisition level on ``nrc_rdc1``
