@@ -141,7 +141,11 @@ Their meaning is:
    * - ``HF_CTRL.aided_limit``
      - 16
      - frames that a beam may stay aided without being confirmed (0 for no
-       limit); a frame is ``FRAME_LEN.frame_beats`` x 16 strobes of the beam
+       limit). A frame is the framer's frame, ``FRAME_LEN.frame_beats``
+       clamped to 32 to 128, times 16 strobes of the beam. A limit that does
+       not cover the frames up to the first sync plus ``confirm_frames``
+       marks is not allowed, because H is then dropped before any beam is
+       confirmed, over and over.
    * - ``TIM_SETTLE.settle_en``
      - 0
      - 1 lets a beam enter ``TRACK`` only on a settled integrator
