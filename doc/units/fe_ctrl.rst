@@ -376,7 +376,8 @@ Defect detection
 
 Four flags feed the defect decision. Each is a register with hysteresis. A
 flag takes the next value 0 in every cycle in which ``warm_q`` is 0 and in a
-restart cycle (see No signal), and ``flush_i`` clears it.
+restart cycle (see No signal), and ``flush_i`` clears it. The no-signal flag
+``quiet_q`` follows the same rules.
 
 The two amplitude flags judge a noise-robust amplitude measure rather than the
 trackers, because the trackers follow noise peaks. The samples are first
@@ -530,9 +531,9 @@ No signal
 
 A short level below the set level 2 x ``quiet_set`` counts as no signal.
 ``quiet_q`` is set when short_level_q < 2 x ``quiet_set`` and cleared when
-short_level_q >= 2 x ``quiet_clear``. The clear level should lie above the set
-level, because the flag does not settle while the short level lies between a
-clear level and a higher set level. Both fields are in ``FE_QUIET``, which
+short_level_q >= 2 x ``quiet_clear``. A ``quiet_clear`` below ``quiet_set`` is
+not allowed, because the flag does not settle while the short level lies
+between the two levels. Both fields are in ``FE_QUIET``, which
 cannot be written while a beam runs.
 
 Silence reads -75 at gain code 128, a dropout to 10 % of the model channel
