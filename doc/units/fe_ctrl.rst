@@ -820,7 +820,8 @@ The defaults of the defect detector must work on the model channel at 4x and
 8x over an SNR of 20 to 32 dB (``snr_db`` of the channel model). Over that
 range a fade to 40 % must be flagged as off-track, a dropout to 10 % must be
 flagged within the detection delay above, and a genuine 6 dB step of the level
-after lock must not cause repeated holds. The dropout campaign runs at the
+after lock must not cause repeated holds. Holds that start within 100 bits of
+the end of the hold before them count as one. The dropout campaign runs at the
 nominal SNR of 26 dB.
 
 The thresholds are input-referred, so their defaults assume a signal that
