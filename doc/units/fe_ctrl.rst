@@ -439,9 +439,13 @@ LOG converts an 11-bit magnitude v through the table. With o = 3 for v >=
 ``short_level_q`` is the input-referred level of the short measure. It is
 referred to ``gain_ref_q`` (see Input-referred level) in the same way as the
 peak-to-peak levels, and the constant 53 places the channel of the model
-(PR(3,4,4,3) class, Gaussian PW50 of 2.5 bits, runs of 3 to 9 bits, 48 LSB
-amplitude at gain code 128) at level 389, close to the level 390 of its
-peak-to-peak envelope at the default target.
+(PR(3,4,4,3) class, Gaussian PW50 of 2.5 bits, max-entropic runs of 3 to 9
+bits, 48 LSB amplitude at gain code 128, seen through the anti-alias low-pass
+of the interface specification at code 8) at level 389, close to the level 390
+of its peak-to-peak envelope at the default target. The levels in this document
+hold for that channel only. With run lengths drawn uniformly from 3 to 9 bits
+the same channel reads about 1 dB (10 steps) higher, enough that a fade to 40 %
+is not reliably flagged.
 
 Smoothed level
 ~~~~~~~~~~~~~~
