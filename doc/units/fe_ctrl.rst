@@ -571,13 +571,39 @@ Off-track
 track_level >= ``track_clear_q``. It takes the next value 0 while
 ``track_mute_q`` is 1 and in a cycle in which ``mute_d`` is 1 (see below).
 
-On the model channel with the loops closed, the smoothed level of a good
-track reads 385 to 391, that of a track 6 dB weaker 325 to 336 and that of a
-track at 40 % 309 to 323, at 4x and 8x and over the SNR range of 20 to 32 dB.
-The default set
-level 320 lies between the last two, so a fade to 40 % is flagged and a
-genuine 6 dB change of level is followed by the gain loop without a hold.
-After a step of the level from 389 to 300 the smoothed level crosses 320
+The smoothed level reads as follows on the model channel with the loops
+closed through the front end of the interface specification (four cycles from
+a code to the ADC) and the defect holds off. A weaker track is the model
+channel with its signal scaled from the first bit and its noise unchanged. The
+range covers bits 4,000 to 20,000 of channel seeds 1 to 8 at 4x and 8x and at
+20, 23, 26, 29 and 32 dB, and the mean is that of one run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - track
+     - smoothed level
+     - mean
+   * - good
+     - 383 to 397
+     - 389
+   * - 6 dB weaker
+     - 323 to 340
+     - 330 to 332
+   * - at 40 %
+     - 304 to 321
+     - 310 to 313
+
+The lowest reading of a track 6 dB weaker lies 3 steps above the default set
+level 320, so a genuine 6 dB change of level is followed by the gain loop
+without an off-track hold. The code drift test below can still hold the loops
+once after such a change, as it did in 3 of 18 runs of a 6 dB step over 200
+bits (seeds 1 to 3, 20, 26 and 32 dB, 4x and 8x). A track at 40 % reads 7 to 10
+steps below the set level on average, and its highest readings reach 320 or
+321 in 7 of the 80 runs, all at 20 and 23 dB. It is flagged at its first
+reading below 320 and stays flagged, because it never reaches the clear level
+328. After a step of the level from 389 to 300 the smoothed level crosses 320
 after about 2^(9 + m) x ln(89 / 20) cycles.
 
 Two further off-track tests watch quantities that the loops steer, the centre
