@@ -848,8 +848,8 @@ Every field resets to the value given by its register's reset value above.
        errors, because the framer takes such a copy for a mark. The reset
        value 0xFF1C_7C3C occurs within the reset ``err_tol`` of 3 in data with
        max-entropic runs of 3 to 9 bits. The figures of this specification
-       assume the mark 0xF000_FFF0, whose runs of 12 bits such data does not
-       contain.
+       assume the mark 0xF000_FFF0, whose runs of 12 bits do not occur in
+       such data.
    * - SYNC_MASK
      - [31:0]
      - sync_mask

@@ -576,7 +576,8 @@ closed through the front end of the interface specification (four cycles from
 a code to the ADC) and the defect holds off. A weaker track is the model
 channel with its signal scaled from the first bit and its noise unchanged. The
 range covers bits 4,000 to 20,000 of channel seeds 1 to 8 at 4x and 8x and at
-20, 23, 26, 29 and 32 dB, and the mean is that of one run.
+20, 23, 26, 29 and 32 dB, and the mean column gives the range of the means of
+single runs.
 
 .. list-table::
    :header-rows: 1
