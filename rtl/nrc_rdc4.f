@@ -37,6 +37,7 @@ rtl/frame/nrc_outbuf.sv
 rtl/lib/nrc_ram_1p.sv
 rtl/lib/nrc_sync.sv
 rtl/lib/nrc_rst_sync.sv
+rtl/lib/nrc_rst_stage.sv
 rtl/top/nrc_beam_fade.sv
 rtl/top/nrc_beam.sv
 rtl/top/nrc_apb_bridge.sv

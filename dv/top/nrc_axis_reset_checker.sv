@@ -12,12 +12,14 @@ module nrc_axis_reset_checker (
     input logic [4:0] tuser
 );
 
-  // The logic leaves reset at the second clock edge after the reset input rises, and tvalid
-  // stays low for the cycle after it, so the first three edges must see tvalid low. Checks
+  // The logic leaves reset at the fourth clock edge after the reset input rises, and tvalid
+  // stays low for the cycle after it, so the first five edges must see tvalid low. Checks
   // start once a clock edge has passed in reset, because flops that start from random state
   // are cleared only by that edge.
+  localparam int unsigned LowEdges = 5;
+
   bit reset_edge_seen = 1'b0;
-  int unsigned edges_after = 3;
+  int unsigned edges_after = LowEdges;
   bit first_beat_due = 1'b0;
   logic stalled;
 
@@ -33,11 +35,11 @@ module nrc_axis_reset_checker (
 
   always @(posedge clk) begin
     if (rst_n !== 1'b1) reset_edge_seen = 1'b1;
-    else if (edges_after < 3) begin
+    else if (edges_after < LowEdges) begin
       edges_after++;
       if (reset_edge_seen && tvalid !== 1'b0)
         $error("axis: tvalid high at edge %0d after the core reset input rose", edges_after);
-      if (edges_after == 3 && reset_edge_seen) first_beat_due = 1'b1;
+      if (edges_after == LowEdges && reset_edge_seen) first_beat_due = 1'b1;
     end
 
     // the first beat taken after a reset opens a frame

@@ -155,7 +155,7 @@ task automatic idle_release(bit core, bit bus_side, string name, logic [31:0] da
     begin
       if (core) begin
         wait (rst_n === 1'b1 && presetn === 1'b1);
-        #(6 * ClkPeriod + 4 * pclk_period);
+        #(8 * ClkPeriod + 4 * pclk_period);
       end
       bus.write(16'(reg_addr(name, 0)), data, status);
     end

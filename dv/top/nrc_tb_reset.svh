@@ -340,7 +340,7 @@ task automatic release_sweep(bit bus_reset, int first_position, int last_positio
                              output int okay_first, output int error_first, output int okay_window,
                              output int error_window);
   localparam logic [31:0] ResetValue = 32'h0080_00C0;
-  int unsigned window = 6 * ClkPeriod + 3 * pclk_period;
+  int unsigned window = 8 * ClkPeriod + 3 * pclk_period;
   int okay_at[int];
   int error_at[int];
   release_addr = 16'(reg_addr("CAL_TMO_GAIN", 0));
@@ -462,7 +462,7 @@ task automatic test_reset_release();
   int error_first;
   int okay_window;
   int error_window;
-  int last_position = int'((6 * ClkPeriod + 3 * pclk_period) / pclk_period) + 2;
+  int last_position = int'((8 * ClkPeriod + 3 * pclk_period) / pclk_period) + 2;
   power_on();
 
   lengths = '{ClkPeriod / 3, 2 * ClkPeriod, pclk_period / 2, 2 * pclk_period};

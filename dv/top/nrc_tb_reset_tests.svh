@@ -56,7 +56,7 @@ task automatic test_reset_values();
   core_clocks(1 + $urandom_range(30));
   stop_reset_traffic();
   release_core_reset();
-  #(6 * ClkPeriod + 4 * pclk_period);
+  #(8 * ClkPeriod + 4 * pclk_period);
   read_register_map();
   void'(check_map_reset("core reset"));
   if (irq_high_at_reset == 0) fail("irq_o was low when the core reset came");
@@ -121,7 +121,7 @@ task automatic test_reset_stream();
     if (i % 3 == 0) #(ClkPeriod / 3);
     else core_clocks(1 + $urandom_range(20));
     release_core_reset();
-    #(6 * ClkPeriod + 4 * pclk_period);
+    #(8 * ClkPeriod + 4 * pclk_period);
     write_stream_settings();
   end
   wait_beats(12, 12000, "after the last core reset");

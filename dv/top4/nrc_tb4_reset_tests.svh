@@ -75,7 +75,7 @@ task automatic test_reset_values4();
   stop_reset_traffic();
   #($urandom_range(ClkPeriod - 1));
   rst_n = 1'b1;
-  #(6 * ClkPeriod + 4 * pclk_period);
+  #(8 * ClkPeriod + 4 * pclk_period);
   read_register_map();
   void'(check_map_reset("core reset"));
   if (irq_high_at_reset == 0) fail("irq_o was low when the core reset came");
@@ -149,7 +149,7 @@ task automatic test_reset_stream4();
     else core_clocks(1 + $urandom_range(20));
     #($urandom_range(ClkPeriod - 1));
     rst_n = 1'b1;
-    #(6 * ClkPeriod + 4 * pclk_period);
+    #(8 * ClkPeriod + 4 * pclk_period);
     write_stream_settings();
   end
   wait_all_beats(12, 12000, "after the last core reset");

@@ -111,9 +111,97 @@ module nrc_beam
   logic sync_search_en;
   beat_t beat;
 
+  // reset leaves
+  // Each leaf is placed with the unit it resets, and that unit's layout times the net from its
+  // reset port.
+  logic local_rst_n;
+  logic fe_rst_n;
+  logic preeq_rst_n;
+  logic nco_rst_n;
+  logic interp_rst_n;
+  logic timing_rst_n;
+  logic posteq_rst_n;
+  logic viterbi_rst_n;
+  logic fade_rst_n;
+  logic sova_rst_n;
+  logic framer_rst_n;
+  logic outbuf_rst_n;
+
+  nrc_rst_stage u_local_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(local_rst_n)
+  );
+
+  nrc_rst_stage u_fe_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(fe_rst_n)
+  );
+
+  nrc_rst_stage u_preeq_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(preeq_rst_n)
+  );
+
+  nrc_rst_stage u_nco_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(nco_rst_n)
+  );
+
+  nrc_rst_stage u_interp_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(interp_rst_n)
+  );
+
+  nrc_rst_stage u_timing_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(timing_rst_n)
+  );
+
+  nrc_rst_stage u_posteq_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(posteq_rst_n)
+  );
+
+  nrc_rst_stage u_viterbi_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(viterbi_rst_n)
+  );
+
+  nrc_rst_stage u_fade_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(fade_rst_n)
+  );
+
+  nrc_rst_stage u_sova_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(sova_rst_n)
+  );
+
+  nrc_rst_stage u_framer_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(framer_rst_n)
+  );
+
+  nrc_rst_stage u_outbuf_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(outbuf_rst_n)
+  );
+
   // adc input register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       adc_q <= '0;
       beam_flush_q <= 1'b1;
     end else begin
@@ -130,7 +218,7 @@ module nrc_beam
   // front end
   nrc_fe_ctrl u_fe_ctrl (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (fe_rst_n),
       .flush_i      (beam_flush_q),
       .cfg_i        (fe_cfg_i),
       .beam_cfg_i   (fe_beam_cfg_i),
@@ -146,7 +234,7 @@ module nrc_beam
 
   nrc_preeq u_preeq (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (preeq_rst_n),
       .flush_i      (beam_flush_q),
       .cfg_i        (peq_cfg_i),
       .mode_req_i   (mode_i),
@@ -171,7 +259,7 @@ module nrc_beam
   // timing recovery
   nrc_nco u_nco (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (nco_rst_n),
       .flush_i    (datapath_flush),
       .lanes_i    (lanes),
       .freq_i     (timing_freq),
@@ -182,7 +270,7 @@ module nrc_beam
 
   nrc_interp u_interp (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (interp_rst_n),
       .flush_i (datapath_flush),
       .lanes_i (lanes),
       .strobe_i(nco_strobe),
@@ -191,7 +279,7 @@ module nrc_beam
 
   nrc_timing u_timing (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (timing_rst_n),
       .flush_i      (datapath_flush),
       .cfg_i        (timing_cfg_i),
       .hold_i       (hold),
@@ -211,7 +299,7 @@ module nrc_beam
       .EXTERNAL_ERROR(XTC_EN)
   ) u_posteq (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (posteq_rst_n),
       .flush_i    (datapath_flush),
       .cfg_i      (lms_cfg_i),
       .target_i   (target_cfg_i),
@@ -230,8 +318,8 @@ module nrc_beam
     xtc_coef_t xtc_coef[XTC_NEIGHBOURS][XTC_TAPS];
 
     // the neighbours' cancellers see this beam through one register stage
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge local_rst_n) begin
+      if (!local_rst_n) begin
         neighbour_q <= '0;
       end else begin
         neighbour_q <= '{
@@ -250,9 +338,17 @@ module nrc_beam
       end
     end
 
+    logic xtc_rst_n;
+
+    nrc_rst_stage u_xtc_rst_stage (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .rst_no(xtc_rst_n)
+    );
+
     nrc_xtc u_xtc (
         .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
+        .rst_ni      (xtc_rst_n),
         .flush_i     (datapath_flush),
         .cfg_i       (xtc_cfg_i),
         .tap_write_i (xtc_tap_write_i),
@@ -290,7 +386,7 @@ module nrc_beam
 
   nrc_viterbi u_viterbi (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (viterbi_rst_n),
       .flush_i    (datapath_flush),
       .target_i   (target_cfg_i),
       .eq_i       (detect_sample),
@@ -317,8 +413,8 @@ module nrc_beam
   assign grid_mark = frame_status_o.sync_found && !grid_moved;
   assign grid = grid_mark || (frame_status_o.state == SYNC_SEARCH) || !frame_cfg_i.enable;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       phase_lock_q <= 1'b0;
       grid_seen_q  <= 1'b0;
       reacquire_q  <= 1'b0;
@@ -344,7 +440,7 @@ module nrc_beam
   // faded span, judged on the signal itself while every loop stays locked
   nrc_beam_fade u_fade (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (fade_rst_n),
       .flush_i      (datapath_flush),
       .cfg_i        (sova_cfg_i),
       .reacq_level_i(timing_cfg_i.reacq_level),
@@ -363,7 +459,7 @@ module nrc_beam
       .TICKED (XTC_EN)
   ) u_sova (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (sova_rst_n),
       .flush_i    (datapath_flush),
       .target_i   (target_cfg_i),
       .cfg_i      (sova_cfg_i),
@@ -381,7 +477,7 @@ module nrc_beam
   // framing and output
   nrc_framer u_framer (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (framer_rst_n),
       .flush_i    (datapath_flush),
       .search_en_i(sync_search_en),
       .cfg_i      (frame_cfg_i),
@@ -392,7 +488,7 @@ module nrc_beam
 
   nrc_outbuf u_outbuf (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (outbuf_rst_n),
       .beat_i         (beat),
       .m_axis_tvalid_o(m_axis_tvalid_o),
       .m_axis_tready_i(m_axis_tready_i),

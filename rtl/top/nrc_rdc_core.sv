@@ -63,6 +63,55 @@ module nrc_rdc_core
       .rst_no(bus_rst_n)
   );
 
+  // core reset tree
+  // The synchronized reset reaches every unit through two stage flops, a branch for the shared
+  // units or for one beam and then a leaf per unit, so a reset net outside a unit drives only a
+  // few flops. Every unit leaves reset at the same edge.
+  logic shared_rst_n;
+  logic receiver_rst_n;
+  logic regbank_rst_n;
+  logic calseq_rst_n;
+  logic qmon_rst_n;
+  logic [NUM_BEAMS-1:0] beam_rst_n;
+
+  nrc_rst_stage u_shared_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(core_rst_n),
+      .rst_no(shared_rst_n)
+  );
+
+  nrc_rst_stage u_receiver_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(shared_rst_n),
+      .rst_no(receiver_rst_n)
+  );
+
+  nrc_rst_stage u_regbank_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(shared_rst_n),
+      .rst_no(regbank_rst_n)
+  );
+
+  nrc_rst_stage u_calseq_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(shared_rst_n),
+      .rst_no(calseq_rst_n)
+  );
+
+  nrc_rst_stage u_qmon_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(shared_rst_n),
+      .rst_no(qmon_rst_n)
+  );
+
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam_rst
+    nrc_rst_stage u_beam_rst_stage (
+        .clk_i (clk_i),
+        .rst_ni(core_rst_n),
+        .rst_no(beam_rst_n[b])
+    );
+  end
+
   // apb crossing
   logic                  req;
   logic                  idle_req;
@@ -119,7 +168,7 @@ module nrc_rdc_core
 
   nrc_apb_receiver u_receiver (
       .clk_i     (clk_i),
-      .rst_ni    (core_rst_n),
+      .rst_ni    (receiver_rst_n),
       .req_i     (req),
       .idle_req_i(idle_req),
       .write_i   (req_write),
@@ -183,7 +232,7 @@ module nrc_rdc_core
       .FRAMER_DELAY_VALUE  (nrc_frame_pkg::FRAME_DELAY_BITS)
   ) u_regbank (
       .clk_i            (clk_i),
-      .rst_ni           (core_rst_n),
+      .rst_ni           (regbank_rst_n),
       .access_i         (reg_access),
       .write_i          (reg_write),
       .addr_i           (reg_addr),
@@ -255,7 +304,7 @@ module nrc_rdc_core
       .NUM_BEAMS(NUM_BEAMS)
   ) u_calseq (
       .clk_i(clk_i),
-      .rst_ni(core_rst_n),
+      .rst_ni(calseq_rst_n),
       .start_i(shared_settings.cal_start),
       .abort_i(shared_settings.cal_abort),
       .ctrl_i(shared_settings.cal_ctrl),
@@ -322,7 +371,7 @@ module nrc_rdc_core
       .NUM_BEAMS(NUM_BEAMS)
   ) u_qmon (
       .clk_i         (clk_i),
-      .rst_ni        (core_rst_n),
+      .rst_ni        (qmon_rst_n),
       .start_i       (qm_start),
       .select_i      (qm_select),
       .window_shift_i(shared_settings.qm_shift),
@@ -384,7 +433,7 @@ module nrc_rdc_core
         .XTC_EN(XTC_EN)
     ) u_beam (
         .clk_i            (clk_i),
-        .rst_ni           (core_rst_n),
+        .rst_ni           (beam_rst_n[b]),
         .enable_i         (cal_beam_enable[b]),
         .adc_i            (adc_i[b]),
         .gain_code_o      (gain_code_o[b]),
@@ -432,11 +481,19 @@ module nrc_rdc_core
 
   // head frequency, nrc_rdc4 only
   if (HF_EN) begin : g_hf
+    logic head_freq_rst_n;
+
+    nrc_rst_stage u_head_freq_rst_stage (
+        .clk_i (clk_i),
+        .rst_ni(shared_rst_n),
+        .rst_no(head_freq_rst_n)
+    );
+
     nrc_head_freq #(
         .NUM_BEAMS(NUM_BEAMS)
     ) u_head_freq (
         .clk_i        (clk_i),
-        .rst_ni       (core_rst_n),
+        .rst_ni       (head_freq_rst_n),
         .cfg_i        (hf_cfg),
         .frame_beats_i(frame_cfg.frame_beats),
         .beam_i       (hf_beam),
