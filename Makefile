@@ -66,7 +66,7 @@ format:
 clean:
 	rm -rf $(BUILD_DIR)
 
-# synthesis and post-synthesis timing at the slow corner (outside per-landing CI)
+# synthesis and post-synthesis timing, with the reset tree at both corners (outside per-landing CI)
 SYN_TOP     ?= nrc_rdc1
 SYN_LIST    ?= rtl/$(SYN_TOP).f
 SYN_WORK     = $(BUILD_DIR)/syn/$(SYN_TOP)
@@ -79,9 +79,11 @@ synth:
 	$(ORFS) synth
 	STA_TOP=$(SYN_TOP) STA_SDC=$(CURDIR)/syn/constraints.sdc \
 	STA_NETLIST=$(SYN_WORK)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v \
-	STA_LIBS="$$($(ORFS) --no-print-directory print-WC_NLDM_LIB_FILES | sed 's/^WC_NLDM_LIB_FILES: *//') \
+	STA_WC_LIBS="$$($(ORFS) --no-print-directory print-WC_NLDM_LIB_FILES | sed 's/^WC_NLDM_LIB_FILES: *//') \
 	  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib" \
-	  sta -exit syn/sta.tcl | tee $(SYN_WORK)/timing.rpt
+	STA_BC_LIBS="$$($(ORFS) --no-print-directory print-BC_NLDM_LIB_FILES | sed 's/^BC_NLDM_LIB_FILES: *//') \
+	  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib" \
+	  sta -exit syn/sta.tcl > $(SYN_WORK)/timing.rpt; status=$$?; cat $(SYN_WORK)/timing.rpt; exit $$status
 
 # place and route of one unit at a time (outside per-landing CI)
 UNIT        ?= nrc_viterbi_acs

@@ -6,9 +6,12 @@ from pathlib import Path
 SIGNOFF_LINES = {
     "routing": re.compile(r"nets (\d+) unrouted (\d+)$"),
     "drc": re.compile(r"drc (\d+)$"),
-    "timing": re.compile(r"(WC|BC) (setup|hold) wns (-?[\d.]+) tns (-?[\d.]+) endpoints (\d+)$"),
+    "timing": re.compile(r"(WC|BC) (setup|hold|recovery|removal) wns (-?[\d.]+) tns (-?[\d.]+) "
+                         r"endpoints (\d+)$"),
 }
-TIMING_KEYS = {(scene, check) for scene in ("WC", "BC") for check in ("setup", "hold")}
+TIMING_ORDER = (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold"), ("WC", "recovery"),
+                ("BC", "removal"))
+TIMING_KEYS = set(TIMING_ORDER)
 
 
 def fail(message):
@@ -65,7 +68,8 @@ def main():
         elif name == "drc":
             drc = int(match.group(1))
         else:
-            timing[(match.group(1), match.group(2))] = (float(match.group(3)), float(match.group(4)))
+            timing[(match.group(1), match.group(2))] = (float(match.group(3)), float(match.group(4)),
+                                                         int(match.group(5)))
     if routing is None:
         fail(f"{signoff}: no routing section")
     if drc is None:
@@ -81,13 +85,15 @@ def main():
         problems.append(f"{routing[1]} unrouted nets")
     if drc:
         problems.append(f"{drc} drc violations")
-    for (scene, check), (wns, tns) in sorted(timing.items()):
+    for (scene, check), (wns, tns, endpoints) in sorted(timing.items()):
+        if endpoints == 0:
+            problems.append(f"{scene} {check} timed no endpoint")
         if wns < 0:
             problems.append(f"{scene} {check} wns {wns} ps tns {tns} ps")
 
-    print("unit cells nets unrouted drc WC_setup WC_hold BC_setup BC_hold (wns/tns ps) status")
-    figures = " ".join(f"{timing[key][0]}/{timing[key][1]}" for key in
-                       (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")))
+    print("unit cells nets unrouted drc WC_setup WC_hold BC_setup BC_hold WC_recovery BC_removal "
+          "(wns/tns ps) status")
+    figures = " ".join(f"{timing[key][0]}/{timing[key][1]}" for key in TIMING_ORDER)
     status = "pass" if not problems else "fail"
     print(f"{unit} {cells} {routing[0]} {routing[1]} {drc} {figures} {status}")
     for problem in problems:

@@ -4,6 +4,11 @@ set pclk_period 10000
 set io_max_pct 0.30
 set io_min_pct 0.05
 
+# reset stage flop and its clock to output at no load, slow and fast corner
+set reset_stage_cell DFFASRHQNx1_ASAP7_75t_R
+set reset_stage_max 70
+set reset_stage_min 31
+
 set core_clock_port [get_ports -quiet clk_i]
 set bus_clock_port [get_ports -quiet pclk_i]
 set clocks {}
@@ -34,10 +39,13 @@ set bus_inputs {}
 set bus_outputs {}
 set other_inputs {}
 set other_outputs {}
+set reset_inputs {}
 foreach port [all_inputs] {
   set name [get_full_name $port]
   if {[regexp {^(clk_i|pclk_i)$} $name]} {
     continue
+  } elseif {[regexp {^(rst_ni|prst_ni|presetn_i)$} $name]} {
+    lappend reset_inputs $port
   } elseif {[regexp {^(psel_i|penable_i|pwrite_i|paddr_i|pwdata_i|pstrb_i|pprot_i)(\[|$)} $name]} {
     lappend bus_inputs $port
   } else {
@@ -75,9 +83,26 @@ if {[llength $clocks] == 2} {
   set_false_path -hold -from [get_clocks core_clock] -to [get_clocks bus_clock]
 }
 
+# resets
 # Top-level resets are asynchronous and enter through reset synchronizers, so their ports are
-# false paths there. A unit gets its reset already synchronized and keeps the timed port delay.
-set reset_ports [get_ports -quiet presetn_i]
-if {[llength $reset_ports] > 0} {
-  set_false_path -from [get_ports {rst_ni presetn_i}]
+# false paths there. A unit's reset port is driven by a reset stage or synchronizer flop placed
+# beside the unit and clocked from its tree, so the port is constrained as the output of that
+# flop, launched at the clock of a register of the unit. The driving cell adds only the delay
+# of the load, so the input delays carry the flop's own clock to output.
+if {[llength [get_ports -quiet presetn_i]] > 0} {
+  set_false_path -from $reset_inputs
+} else {
+  foreach port $reset_inputs {
+    set core_reset [expr {[get_full_name $port] eq "rst_ni" && [lsearch $clocks core_clock] >= 0}]
+    set reset_clock [expr {$core_reset ? "core_clock" : "bus_clock"}]
+    set reference [lindex [all_registers -clock [get_clocks $reset_clock] -clock_pins] 0]
+    set_driving_cell -lib_cell $reset_stage_cell -from_pin CLK -pin QN $port
+    foreach {limit delay} [list -max $reset_stage_max -min $reset_stage_min] {
+      if {$reference eq ""} {
+        set_input_delay $limit $delay -clock $reset_clock $port
+      } else {
+        set_input_delay $limit $delay -clock $reset_clock -reference_pin $reference $port
+      }
+    }
+  }
 }

@@ -58,4 +58,23 @@ foreach scene {WC BC} {
   }
 }
 
+# reset release, recovery at the slow corner and removal at the fast one
+# A unit without an endpoint in the asynchronous group writes no line, which fails the check.
+foreach {scene check delay} {WC recovery max BC removal min} {
+  set ends [find_timing_paths -path_group asynchronous -path_delay $delay -scenes $scene \
+    -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $ends] == 0} {
+    continue
+  }
+  set total 0.0
+  foreach end $ends {
+    set slack [$end slack]
+    if {$slack < 0} {
+      set total [expr {$total + $slack}]
+    }
+  }
+  puts $report [format "%s %s wns %s tns %s endpoints %d" $scene $check \
+    [sta::format_time [[lindex $ends 0] slack] 1] [sta::format_time $total 1] [llength $ends]]
+}
+
 close $report
