@@ -342,8 +342,12 @@ Reset is asserted in the first cycle of every proof.
   top-level inputs under ``multiclock on``, so every ratio and phase of
   ``pclk_i`` and ``clk_i`` is covered and either reset can be asserted at any
   instant, even for less than one clock. The resets reach the units through
-  ``nrc_rst_sync`` as in ``nrc_rdc_core``. The APB master follows APB4 and is
-  reset with ``presetn_i``. The register bank is replaced by its timing (done
+  ``nrc_rst_sync``. The two reset stages that follow it in ``nrc_rdc_core``
+  are left out, because they only delay the release of the core reset by two
+  core edges, which a later rise of the free ``rst_ni`` gives as well. The wait
+  bound of ``apb_progress`` therefore counts from two core edges after
+  ``rst_ni`` rises in ``nrc_rdc_core``. The APB master follows APB4 and is reset
+  with ``presetn_i``. The register bank is replaced by its timing (done
   two core cycles after the access) with free read data and error. Each
   payload field carries a two-bit seed in its low bits and zeros above (in
   ``apb_progress`` the payload and read data are zero, because they never

@@ -305,10 +305,13 @@ Clocks and resets
      - APB4 slave, interrupt synchronizer
 
 Each reset is asserted asynchronously and released synchronously to its own
-clock through a two-stage reset synchronizer, so the logic leaves reset on the
-second rising clock edge after the reset input rises. Either reset can be
-applied alone, at any time and for any length, including less than one period
-of the other clock.
+clock through a two-stage reset synchronizer. The bus logic leaves reset on the
+second rising edge of ``pclk_i`` after ``presetn_i`` rises. The synchronized
+core reset then passes two register stages on its way to the units, so the
+core logic leaves reset on the fourth rising edge of ``clk_i`` after ``rst_ni``
+rises, and every unit of both builds leaves reset on that same edge. Either
+reset can be applied alone, at any time and for any length, including less
+than one period of the other clock.
 
 Core reset
 ~~~~~~~~~~
@@ -417,7 +420,7 @@ shorter than a bus clock:
   7 ``pclk_i`` cycles after the later of the reset assertion and the start of
   its access phase.
 
-The flag is visible to the bus side for at most 6 ``clk_i`` cycles plus 3
+The flag is visible to the bus side for at most 8 ``clk_i`` cycles plus 3
 ``pclk_i`` cycles after the later of two events, the release of ``rst_ni``
 and the end of an access that was pending during the reset. An access whose
 access phase starts later than that is executed normally.

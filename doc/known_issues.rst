@@ -517,6 +517,17 @@ Weaknesses
 
    * - item
      - reason
+   * - release of the core reset
+     - The core reset reaches the units through a branch and a leaf stage (``nrc_rst_stage``).
+       ``make synth`` times recovery at WC and removal at BC on the nets from the reset
+       synchronizer to the branch stages and from these to the leaves, which drive a few
+       stage flops each, but without wires, because nothing is placed. The net from a leaf
+       into its unit is timed only in that unit's layout (``make pnr``), from the reset port
+       constrained as the output of the stage flop. Logic outside every layout (the registers
+       of ``nrc_beam``, ``nrc_beam_fade``, ``nrc_viterbi`` apart from ``nrc_viterbi_acs`` and
+       ``nrc_sova`` apart from its path memory) has its reset net timed by no run, and the
+       layouts listed under Targets were made before these checks were added, so none of
+       them reports recovery or removal yet.
    * - cover points ``c_two_confirmed`` and ``c_lost_with_confirm`` of ``nrc_head_freq``
      - No test confirms two beams in one cycle, or loses one beam while another is confirmed
        in the same cycle. The random and drop tests of the unit testbench at nine seeds and

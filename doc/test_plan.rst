@@ -150,7 +150,7 @@ Checks common to every test
 The stream is checked on every accepted beat: ``tvalid`` is never dropped and
 the payload never changes while stalled, nothing is unknown on a valid beat,
 and ``tvalid`` is low during a core reset and in the first cycle after it, so
-at the first three clock edges after ``rst_ni`` rises. The first beat taken
+at the first five clock edges after ``rst_ni`` rises. The first beat taken
 after a core reset must carry frame start (``nrc_axis_reset_checker``, bound
 into every stream checker).
 Every APB access outside a reset must finish within 5 ``pclk_i`` plus 8
@@ -284,7 +284,7 @@ Tests
      - core resets of a third of a core cycle to two bus cycles, at four
        phases of the bus clock, each followed by one write or read of
        ``CAL_TMO_GAIN``. The bus cycle in which ``psel_i`` rises is swept from
-       two cycles before the release to past the reset epoch (6 ``clk_i`` plus
+       two cycles before the release to past the reset epoch (8 ``clk_i`` plus
        3 ``pclk_i`` cycles). An access that ends with OKAY must have been
        executed exactly once at the register bank port, a read must return
        the reset value and a write must be in the register afterwards. An

@@ -2,8 +2,11 @@
 // every ratio and phase of pclk_i and clk_i is covered. The wait of an access is
 // counted in rounds (see below) from the later of the start of its access phase
 // and the release of the last reset at the top-level inputs. The resets pass through
-// nrc_rst_sync as in nrc_rdc_core. The register bank is replaced by its done
-// timing (two core cycles after the access) with free read data and error.
+// nrc_rst_sync. The two reset stages that follow it in nrc_rdc_core are left out,
+// because they only delay the release by two core edges, which a later rise of the
+// free rst_ni gives as well, so in nrc_rdc_core the rounds count from two core edges
+// after rst_ni rises. The register bank is replaced by its done timing (two core
+// cycles after the access) with free read data and error.
 module nrc_apb_progress_formal
   import nrc_pkg::*;
 (

@@ -1,8 +1,10 @@
 // Both clocks and both resets are free top-level inputs under multiclock, so
 // every ratio and phase of pclk_i and clk_i is covered, and either reset can be
 // asserted at any instant, even for less than one clock. The resets pass through
-// nrc_rst_sync as in nrc_rdc_core. The register bank is replaced by its done
-// timing (two core cycles after the access) with free read data and error.
+// nrc_rst_sync. The two reset stages that follow it in nrc_rdc_core are left out,
+// because they only delay the release by two core edges, which a later rise of the
+// free rst_ni gives as well. The register bank is replaced by its done timing (two
+// core cycles after the access) with free read data and error.
 //
 // The check is bounded at 52 solver steps, in each of which either clock may
 // toggle, because an unbounded run (abc pdr) did not end within 15 minutes. The
