@@ -272,7 +272,10 @@ Targets
        design before ``TIM_TRACK.reacq_confirm``, against 905,455 cells and +188.2 ps on the
        release 1.0 design without the cancellers. The canceller's largest store is its
        error-latency store of 32 entries, about 1,000 bits, so no array over 4,096 bits is
-       left in flops. Neither build has been synthesized since.
+       left in flops. With the core reset tree ``nrc_rdc1`` synthesizes to 260,553 cells
+       with a worst data slack of +296.2 ps at the slow corner, and its 18 reset stage flops
+       meet recovery at WC by +1,561.5 ps and removal at BC by +25.9 ps (``make synth``).
+       ``nrc_rdc4`` has not been synthesized since.
    * - gate-level check, the netlist passes one top-level test and leaves reset from X with
        every control output known
      - Met on the release 1.0 netlist of ``nrc_rdc1`` (257,936 cells), ``make gate``. From X

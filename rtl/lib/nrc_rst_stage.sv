@@ -18,6 +18,13 @@ module nrc_rst_stage (
     end
   end
 
+  // A clear is a level in silicon but an edge in an RTL simulator, so a stage that starts from
+  // random state as released under a parent that is already low would stay released until the
+  // first clock. The simulation model gates the output with the parent to match the silicon.
+`ifdef SYNTHESIS
   assign rst_no = release_q;
+`else
+  assign rst_no = release_q && rst_ni;
+`endif
 
 endmodule

@@ -5,5 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 
 // The only clocked reader of the interpolator's reset leaf is the disable of its assertions,
 // which Verilator merges with the inverted reset of its flops and then reports as a synchronous
-// use. The waiver names that one stage.
-lint_off -rule SYNCASYNCNET -file "*rtl/lib/nrc_rst_stage.sv" -match "*u_interp_rst_stage.release_q*"
+// use. The waiver names that one net.
+lint_off -rule SYNCASYNCNET -file "*rtl/top/nrc_beam.sv" -match "*u_beam.interp_rst_n*"
