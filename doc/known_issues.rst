@@ -272,7 +272,10 @@ Targets
        design before ``TIM_TRACK.reacq_confirm``, against 905,455 cells and +188.2 ps on the
        release 1.0 design without the cancellers. The canceller's largest store is its
        error-latency store of 32 entries, about 1,000 bits, so no array over 4,096 bits is
-       left in flops. Neither build has been synthesized since.
+       left in flops. With the core reset tree ``nrc_rdc1`` synthesizes to 260,553 cells
+       with a worst data slack of +296.2 ps at the slow corner, and its 18 reset stage flops
+       meet recovery at WC by +1,561.5 ps and removal at BC by +25.9 ps (``make synth``).
+       ``nrc_rdc4`` has not been synthesized since.
    * - gate-level check, the netlist passes one top-level test and leaves reset from X with
        every control output known
      - Met on the release 1.0 netlist of ``nrc_rdc1`` (257,936 cells), ``make gate``. From X
@@ -519,6 +522,17 @@ Weaknesses
 
    * - item
      - reason
+   * - release of the core reset
+     - The core reset reaches the units through a branch and a leaf stage (``nrc_rst_stage``).
+       ``make synth`` times recovery at WC and removal at BC on the nets from the reset
+       synchronizer to the branch stages and from these to the leaves, which drive a few
+       stage flops each, but without wires, because nothing is placed. The net from a leaf
+       into its unit is timed only in that unit's layout (``make pnr``), from the reset port
+       constrained as the output of the stage flop. Logic outside every layout (the registers
+       of ``nrc_beam``, ``nrc_beam_fade``, ``nrc_viterbi`` apart from ``nrc_viterbi_acs`` and
+       ``nrc_sova`` apart from its path memory) has its reset net timed by no run, and the
+       layouts listed under Targets were made before these checks were added, so none of
+       them reports recovery or removal yet.
    * - cover points ``c_two_confirmed`` and ``c_lost_with_confirm`` of ``nrc_head_freq``
      - No test confirms two beams in one cycle, or loses one beam while another is confirmed
        in the same cycle. The random and drop tests of the unit testbench at nine seeds and
