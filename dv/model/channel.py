@@ -21,6 +21,7 @@ class ChannelParams:
     osr: int = 4
     min_run: int = 3
     max_run: int = 9
+    run_distribution: str = "maxentropic"
     frame_len: int = 1024
     sync_pattern: str = DEFAULT_SYNC
     first_sync: int | None = None
@@ -102,6 +103,15 @@ def maxentropic_runs(min_run, max_run):
     return lengths, probability / probability.sum()
 
 
+def run_distribution(params):
+    if params.run_distribution == "maxentropic":
+        return maxentropic_runs(params.min_run, params.max_run)
+    if params.run_distribution == "uniform":
+        lengths = np.arange(params.min_run, params.max_run + 1)
+        return lengths, np.full(lengths.size, 1.0 / lengths.size)
+    raise ValueError(f"unknown run distribution {params.run_distribution}")
+
+
 def fill_runs(rng, total, count_parity, lengths, probability):
     """Draws run lengths that sum to total with a run count of the given parity."""
     min_run, max_run = lengths[0], lengths[-1]
@@ -165,7 +175,7 @@ def make_bits(params, rng):
         raise ValueError("sync pattern violates the minimum run")
     if params.frame_len <= sync.size + 2 * params.min_run:
         raise ValueError("frame too short for its sync")
-    lengths, probability = maxentropic_runs(params.min_run, params.max_run)
+    lengths, probability = run_distribution(params)
 
     first_sync = params.first_sync
     if first_sync is None:

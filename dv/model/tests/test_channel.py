@@ -95,6 +95,33 @@ def test_dropout_depth():
     assert np.max(np.abs(inside)) == pytest.approx(0.1 * np.max(np.abs(outside)), rel=0.05)
 
 
+
+def test_uniform_run_lengths():
+    params = channel.ChannelParams(bits=60000, seed=12, snr_db=None, run_distribution="uniform")
+    runs = internal_runs(channel.synthesize(params).bits)
+    counts = np.bincount(runs[runs <= params.max_run], minlength=params.max_run + 1)[params.min_run:params.max_run + 1]
+    assert counts.min() > 0.8 * counts.mean()
+    assert counts.max() < 1.2 * counts.mean()
+
+    # the default draws short runs far more often
+    default = internal_runs(channel.synthesize(channel.ChannelParams(bits=60000, seed=12,
+                                                                     snr_db=None)).bits)
+    assert np.mean(default == params.min_run) > 2.0 * np.mean(runs == params.min_run)
+
+
+def test_unknown_run_distribution():
+    with pytest.raises(ValueError):
+        channel.synthesize(channel.ChannelParams(bits=2000, run_distribution="flat"))
+
+
+def test_dropout_to_silence_keeps_the_noise():
+    params = channel.ChannelParams(bits=20000, seed=6, snr_db=26.0, defects=[
+        {"type": "dropout", "start": 8000, "length": 2000, "depth": 0.0, "onset": 16}])
+    case = channel.synthesize(params)
+    inside = slice(int(case.bit_time(8100)), int(case.bit_time(9900)))
+    assert np.all(case.clean[inside] == 0.0)
+    assert np.std(case.samples[inside]) == pytest.approx(case.noise_sigma, rel=0.05)
+
 def test_seeded_and_files(tmp_path):
     params = channel.ChannelParams(bits=3000, seed=9, jitter_rms=0.03, freq_offset=-0.01)
     first = channel.synthesize(params)
