@@ -495,6 +495,15 @@ Tests
        no frame may carry the slip, unsynchronized or truncated flag; grid
        kept; bit-true replay
      - level changes in *Front-end control*, "hold budgets"
+   * - ``level_rise_20db``, ``level_fall_20db``, ``level_rise_32db``, ``level_fall_32db``,
+       ``level_rise_8x_20db``, ``level_fall_8x_20db``
+     - with a bank designed for the channel (+0.5 %, 20 or 32 dB), the AFE input is scaled
+       by 2 or 0.5 at bit 6,000 at 4x or bit 5,000 at 8x, after ``STATUS`` has shown all
+       four locks. The loops have followed once ``STATUS`` shows gain and offset lock again
+       after gain lock was lost. Holds (rises of ``defect_o``) that start within 100 bits of
+       the end of the one before count as one. The step may cause one hold, and no hold may
+       start after the loops have followed
+     - Register defaults in *Front-end control*, no repeated holds after a 6 dB step
    * - ``sync_loss``
      - the waveform skips 300 bits at 30 dB, more than the window: ``EVENT``
        shows ``sync_lost`` and ``realign``. The frame open at the realignment
@@ -551,6 +560,15 @@ Tests
        must recover, the frames keep the sync grid and sync is never lost. CI
        runs 2 dropouts, and ``make campaign`` runs the full campaign.
      - defect recovery within 100 bits, "soft-onset snapshot"
+   * - ``dropout_delay_4x``, ``dropout_delay_8x``
+     - four dropouts to 10 % of 200 to 5,000 bits with 16-bit edges, each 2,200 to 3,500
+       bits after the one before, from bit 4,500 of the model channel at +1 % and 26 dB
+       (28 dB at 8x). t0 is the first wave line whose two samples both lie at full depth,
+       taken from the bit clock of the channel. ``defect_o`` must be high in every cycle
+       from t0 + 32 at 4x (t0 + 64 at 8x) to the last line at full depth. The 4x test also
+       runs at 23 dB and -1.37 % with uniform run lengths (``+runs=uniform``) and with
+       dropouts to silence (``+depth=0``)
+     - Detection delay in *Front-end control*
    * - ``acquire``
      - a channel at ``+freq_offset`` (2 % by default), 26 dB, random phase and
        2,048-bit frames at 4x or 8x (``+mode``), with its first sync mark
@@ -558,6 +576,16 @@ Tests
        lock: the first frame that matches the transmitted bits must start
        within 3,000 bits and the grid must hold. Run by ``make acquire`` only.
      - first sync within 3,000 bits
+   * - ``weak_enable_4x``, ``weak_enable_8x``, ``noise_enable_4x``, ``noise_enable_8x``
+     - a 26 dB channel at an offset drawn within +-2 % starts with the track at 10 % of its
+       amplitude, back at full amplitude at a bit drawn from 200 to 700, or with the
+       channel's noise alone and the track back at a bit drawn from 300 to 3,000. The beam
+       is enabled at wave line 100 with the reset settings, LMS on. The first frame that
+       matches the transmitted bits must start within 3,000 bits of the return. From it
+       on, every full frame is compared at the transmitted mark nearest to where the BER
+       meter places it. It must start exactly on that mark and hold at most one unerased
+       error in its 1,024 bits, and every mark must have its frame
+     - first sync within 3,000 bits, Beam enables and start-up
    * - ``acq20_4x_plus2``, ``acq20_4x_minus2``, ``acq20_8x_plus2``, ``acq20_8x_minus2``
      - a 20 dB channel at +2 % or -2 % with random phase and 2,048-bit frames whose first
        mark is at bit 960 (``top_acq20_*.json``). The bank that ``dv/model/preeq_bank.py``
@@ -676,6 +704,19 @@ Tests
    * - ``fade_8x_20db``
      - ``fade_8x`` at 20 dB, with the checks of ``fade_slow_plus2``
      - the fade rule at 8x and the lowest SNR
+   * - ``fade_4x_20db``, ``fade_8x_minus17``
+     - a fade to 40 % with edges of 2,250 bits and 1,400 bits at full depth from bit 7,825,
+       at 4x, 20 dB and +0.5 % with a bank designed for the channel, and at 8x, 26 dB and
+       -1.7 % with the reset bank, with the checks of ``fade_slow_plus2``
+     - the fade rule at 4x and 20 dB, and at 8x and 26 dB near the largest offset
+   * - ``fade_baseline_loops_off``
+     - ``FE_CTRL`` with ``gain_en`` and ``offset_en`` 0, ``TIM_CTRL.timing_en`` 0 and
+       ``SOVA.fade_level`` 1, below the error average of any noisy signal. A 26 dB channel
+       without frequency offset (``+phase`` sets its phase) starts, and the beam is
+       enabled 200 lines later. The gain code then equals the baseline, so no bit may be
+       erased from the first frame that matches the transmitted bits to 200 bits before
+       the end
+     - Faded spans, the baseline is the gain code on the good signal
    * - ``read_bp_4x``, ``read_bp_8x``
      - ``read_4x`` and ``read_8x`` with ``tready`` high 40 and 60 % of cycles and stalls of
        3,000 and 5,000 cycles; bit-true replay with the tready trace
@@ -689,6 +730,15 @@ Tests
        ``drift_hold_limit`` of 0. The clear level and hold limit registers of the front end
        must equal the formulas of its unit specification. Not runnable on the netlist
      - clear levels and hold limit in *Front-end control*
+   * - ``fe_init_in_hold_gain``, ``fe_init_in_hold_offset``
+     - ``FE_INIT`` holds the codes 150 and 12, away from the settled codes, and a 26 dB
+       channel drops out to 10 % from bit 5,000 for 3,000 bits. 200 cycles into the hold
+       ``FE_CTRL`` is written with ``gain_en`` (or ``offset_en``) 0. From 16 cycles after
+       the write to the end of the hold, the code of the disabled loop must equal its
+       ``FE_INIT`` code and the other code must not move, and the run must end without
+       an assertion
+     - Gain loop in *Front-end control*, a disabled loop follows ``FE_INIT`` and ranks
+       above the hold
    * - ``sync_lost_grid``
      - ``FRAME_CTRL.loss_limit`` 0 and a 30 dB channel whose marks 4 to 7 are inverted
        (``top_sync_lost_grid.json``). A limit of 0 acts as 1, so the frame after the one at
@@ -834,6 +884,14 @@ the target.
        from an unknown state. From 8 bus clocks later every control output must
        be known, and ID and every global register that ``nrc_regs.h`` gives a
        reset value must read that value.
+   * - ``lock_loss_late_step_4x``, ``lock_loss_late_jump_4x``, ``lock_loss_late_step_8x``,
+       ``lock_loss_late_jump_8x``
+     - at 26 dB and +0.5 % the bit rate steps to -1 %, or the read-back jumps by half a
+       bit, at bit 9,000 (``top_lock_loss_late_*.json``). ``TIM_TRACK`` starts with
+       ``reacq_level`` 0 and gets the level 34 at bit 4,000, after lock (``+level_bit``),
+       and ``SOVA.guard_pre`` is 63. The lock loss checks below; bit-true replay
+     - every bit from the event to the end of the span correct or erased (*Beam datapath*,
+       Error level without crosstalk)
    * - ``top/read_4x``
      - Yosys flattens the netlist into the cell functions of the ASAP7 Liberty
        files, keeping the register bank as a module, and Verilator runs

@@ -73,6 +73,8 @@ task automatic run_fade_rule_test(string name);
     "fade_seeds_8x": test_fade_rule("fade_8x", 1);
     "fade_slow_plus2", "fade_slow_minus2", "fade_edge_20db": test_fade_rule(name, 0);
     "fade_8x_20db": test_fade_rule(name, 1);
+    "fade_4x_20db": test_fade_rule(name, 0);
+    "fade_8x_minus17": test_fade_rule(name, 1);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

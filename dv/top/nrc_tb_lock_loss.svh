@@ -56,11 +56,13 @@ task automatic test_lock_loss(string case_name, bit mode);
   int errors;
   int realigned;
   longint span_end;
+  int level_bit = plusarg_int("level_bit", 0);
+  logic [31:0] tim_track = LockLossTimTrack | (32'(plusarg_int("reacq_confirm", 0)) << 12);
 
   open_traces();
   power_on();
   write_reg("SOVA", LockLossSova);
-  write_reg("TIM_TRACK", LockLossTimTrack | (32'(plusarg_int("reacq_confirm", 0)) << 12));
+  write_reg("TIM_TRACK", level_bit > 0 ? tim_track & ~32'h3F00_0000 : tim_track);
   configure_read(mode, LockLossFrameBeats);
   start_channel(case_name);
   if (!lock_loss_read_event({run_dir, "/channel.events"}, found))
@@ -70,6 +72,15 @@ task automatic test_lock_loss(string case_name, bit mode);
   loss_bit = lock_loss_loss_bit(found, lock_loss_start_rate({run_dir, "/channel.json"}));
   $display("%s: %s at bit %0d (line %0d), loss of lock taken at bit %0d, exit span %.0f bits",
            case_name, found.kind, found.bit_index, found.line, loss_bit, span);
+
+  // reacquisition level written after lock
+  if (level_bit > 0) begin
+    wait (u_afe.lines >= longint'(real'(level_bit) * lock_loss_start_rate(
+        {run_dir, "/channel.json"}
+    ) / 2.0));
+    write_reg("TIM_TRACK", tim_track);
+    $display("%s: reacquisition level written at bit %0d", case_name, level_bit);
+  end
 
   lock_loss_watch(found.line - 64, falls, fall_line, rise_line, status);
   wait_channel_end();

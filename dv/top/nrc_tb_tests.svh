@@ -1746,12 +1746,19 @@ task automatic run_test(string name);
     run_low_snr_test(name);
     "stress_bp", "stress_regs", "stress_reset": run_stress_test(name);
     "fade_seeds_4x", "fade_seeds_8x", "fade_slow_plus2", "fade_slow_minus2", "fade_edge_20db",
-        "fade_8x_20db":
+        "fade_8x_20db", "fade_4x_20db", "fade_8x_minus17":
     run_fade_rule_test(name);
     "lock_loss_jump_4x": test_lock_loss(name, 0);
     "lock_loss_jump_8x": test_lock_loss(name, 1);
     "lock_loss_step_4x": test_lock_loss(name, 0);
     "lock_loss_step_8x": test_lock_loss(name, 1);
+    "lock_loss_late_step_4x", "lock_loss_late_jump_4x": test_lock_loss(name, 0);
+    "lock_loss_late_step_8x", "lock_loss_late_jump_8x": test_lock_loss(name, 1);
+    "weak_enable_4x", "weak_enable_8x", "noise_enable_4x", "noise_enable_8x", "dropout_delay_4x",
+        "dropout_delay_8x", "level_rise_20db", "level_fall_20db", "level_rise_32db",
+        "level_fall_32db", "level_rise_8x_20db", "level_fall_8x_20db", "fade_baseline_loops_off",
+        "fe_init_in_hold_gain", "fe_init_in_hold_offset":
+    run_rule_test(name);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -2099,3 +2106,4 @@ endtask
 `include "nrc_tb_stress.svh"
 `include "nrc_tb_fade2.svh"
 `include "nrc_tb_lock_loss.svh"
+`include "nrc_tb_rules.svh"
