@@ -707,7 +707,8 @@ Tests
    * - ``fade_4x_20db``, ``fade_8x_minus17``
      - a fade to 40 % with edges of 2,250 bits and 1,400 bits at full depth from bit 7,825,
        at 4x, 20 dB and +0.5 % with a bank designed for the channel, and at 8x, 26 dB and
-       -1.7 % with the reset bank, with the checks of ``fade_slow_plus2``
+       -1.7 % with the reset bank, with the checks of ``fade_slow_plus2``. The 4x case
+       runs on seeds 4, 5 and 6
      - the fade rule at 4x and 20 dB, and at 8x and 26 dB near the largest offset
    * - ``fade_baseline_loops_off``
      - ``FE_CTRL`` with ``gain_en`` and ``offset_en`` 0, ``TIM_CTRL.timing_en`` 0 and

@@ -122,7 +122,7 @@ function automatic int count_wrong_frames(nrc_stream_checker frames, nrc_ber_met
   return wrong;
 endfunction
 
-// A beam enabled on a weak track or on noise alone must acquire once the track is back
+// enable on a weak track or on noise, acquisition once the track is back
 task automatic test_weak_enable(bit mode, real depth, int shortest, int longest);
   int return_bit = $urandom_range(longest, shortest);
   real offset = real'(int'($urandom_range(4000)) - 2000) / 100000.0;
