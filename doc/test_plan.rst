@@ -561,9 +561,10 @@ Tests
        runs 2 dropouts, and ``make campaign`` runs the full campaign.
      - defect recovery within 100 bits, "soft-onset snapshot"
    * - ``dropout_delay_4x``, ``dropout_delay_8x``
-     - four dropouts to 10 % of 200 to 5,000 bits with 16-bit edges, each 2,200 to 3,500
+     - dropouts to 10 % of 200 to 5,000 bits with 16-bit edges, each 2,200 to 3,500
        bits after the one before, from bit 4,500 of the model channel at +1 % and 26 dB
-       (28 dB at 8x). t0 is the first wave line whose two samples both lie at full depth,
+       (28 dB at 8x). Four are drawn (``+dropouts``), and eight at 8x and in the uniform
+       run. t0 is the first wave line whose two samples both lie at full depth,
        taken from the bit clock of the channel. ``defect_o`` must be high in every cycle
        from t0 + 32 at 4x (t0 + 64 at 8x) to the last line at full depth. The 4x test also
        runs at 23 dB and -1.37 % with uniform run lengths (``+runs=uniform``) and with
@@ -714,9 +715,10 @@ Tests
      - ``FE_CTRL`` with ``gain_en`` and ``offset_en`` 0, ``TIM_CTRL.timing_en`` 0 and
        ``SOVA.fade_level`` 1, below the error average of any noisy signal. A 26 dB channel
        without frequency offset (``+phase`` sets its phase) starts, and the beam is
-       enabled 200 lines later. The gain code then equals the baseline, so no bit may be
-       erased from the first frame that matches the transmitted bits to 200 bits before
-       the end
+       enabled 200 lines later. The gain code then equals the baseline, so no bit whose
+       hard decision is right may be erased, from the first frame to 200 bits before the
+       end. Frames are placed by their hard decisions, because a frame erased whole gives
+       the BER meter nothing to align
      - Faded spans, the baseline is the gain code on the good signal
    * - ``read_bp_4x``, ``read_bp_8x``
      - ``read_4x`` and ``read_8x`` with ``tready`` high 40 and 60 % of cycles and stalls of
