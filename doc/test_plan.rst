@@ -1350,6 +1350,29 @@ edge in reset is checked.
        84,000, past its exit span of 9,144 bits. The inner beam 1 passes the lock
        loss checks of ``lock_loss_jump_4x``, every stream passes the frame checks, and all
        four beams are replayed bit-true
+   * - ``reacq_step_4x``, ``reacq_step_8x``, ``reacq_jump_4x``, ``reacq_jump_8x``
+     - Every beam reads its own channel at +0.5 % and 26 dB without crosstalk
+       (``top4_reacq_*.json``, 15,000 bits, 1,024-bit frames) at the reset
+       settings, except ``SOVA.guard_pre`` 63 and ``TIM_TRACK.reacq_confirm``
+       (``+reacq_confirm``, 1 in ``reacq_step_4x`` and ``reacq_jump_8x``, 0 in
+       the others). Once the beams are locked, at bit 6,000 of beam 0,
+       ``TIM_TRACK`` is written again with ``reacq_level`` 34. At bit 9,000
+       the bit rate of every track steps to -1.0 %, or its phase jumps by half
+       a bit. Every beam must have phase and frequency lock 64 lines before the
+       event, and every bit from the event to the end of its realigned frame,
+       found as in ``lock_loss_jump4``, must be correct or erased. A late
+       realignment is printed and not judged, and a beam that never realigns
+       is judged to the end of its channel. ``+xtalk_lock=1`` replaces the
+       timing settings with those of the ``xtalk_acq`` tests
+   * - ``dropout_delay_4x``, ``dropout_delay_8x``
+     - Every beam reads its own model channel at -0.3 % and 28 dB
+       (``top4_dropout_delay_*.json``, 16,000 bits) with dropouts to 10 % with
+       16-bit edges of 300, 1,200, 200 and 500 bits from bits 4,500, 7,400,
+       11,700 and 14,200, gaps of 2,300 to 3,100 bits. t0 is the first cycle
+       whose pair on ``adc_i`` is at full depth, taken from the channel's timing
+       and the AFE model's line count. ``defect_o``, sampled at the falling edge
+       with the pair of the same cycle, must be high in every cycle from t0 + 32
+       at 4x or t0 + 64 at 8x to the last pair at full depth
    * - ``reset_stream4``
      - the checks of ``reset_stream`` on ``nrc_rdc4``. A core reset aimed at a
        waiting beat is made while a beat of any beam waits for ``tready``
@@ -1564,6 +1587,69 @@ passed seeds 1 to 3, and ``cal_sweep`` seeds 2 and 3.
 fast build. The write or read at the core reset release ended with PSLVERR in each.
 Over the 20 seeds of ``make acquire``, ``cal_acquire`` finds every first sync by bit
 2,027, and every run passes its checks with no beam failed by the sequencer.
+
+Acquisition at reset settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/top4/nrc_tb4_acquire.svh`` run every beam at the register
+reset values, except for the sync mark, the frame length and, for 8x,
+``CTRL.mode`` with a swap of the reset bank. The AFE model delays its codes by
+16 cycles (``+afe_latency=16``). Each beam is judged against the marks of its
+own track. The first frame placed exactly on a mark must start within 3,000
+bits of the bit from which the track can be read. Every complete frame with 48
+or more unerased bits and no slip, unsynchronized or truncated flag must sit
+exactly on a mark, and the unerased bits of the frames on their marks must
+have an error rate below 1e-3, the accuracy point of the requirements. The
+packet open when the channel ends is not judged. The testbench prints
+``STATUS`` and ``POSTEQ_COEF`` of every beam at the end, and all four beams are
+replayed bit-true.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - test
+     - stimulus and checks
+   * - ``lms_weak_4x``, ``lms_weak_8x``
+     - Four tracks at +2.0, -2.0, +1.1 and -1.4 % and 26 dB, with 1,024-bit
+       frames (``top4_lms_weak_4x.json``, ``top4_lms_weak_8x.json``, 8,000
+       bits). Each track is at 10 % of its amplitude until bit 300, 460, 600 or
+       740, where it returns with a 16-bit edge, and the beams are enabled at
+       bit 40 of track 0. The track can be read from its return.
+   * - ``lms_noise_4x``
+     - as ``lms_weak_4x``, with each track absent, so that ``adc_i`` carries
+       the noise alone, until bit 340, 1,140, 2,040 or 2,990
+       (``top4_lms_noise_4x.json``)
+   * - ``lms_mode``
+     - Every beam reads 5,000 bits without noise at -0.40 % and 4x
+       (``top4_lms_mode_4x.json``) followed by 5,000 bits at 8x
+       (``top4_lms_mode_8x.json``, another seed), enabled with the first
+       sample. Halfway through the 4x part the bank that
+       ``dv/model/preeq_bank.py`` designs for the 8x case is written to every
+       shadow bank and ``CTRL.mode`` is set, and each swap is requested 40
+       lines before the beam's channel changes rate. The first frame of the
+       8x part must sit on a mark within 3,000 bits of the change, and the
+       frame cut by the change may be truncated.
+   * - ``acq_8x_plus2``, ``acq_8x_minus2``
+     - 8x and 26 dB, every beam at +2.0 % or -2.0 % with its own data and
+       random phase (``top4_acq_8x_*.json``, 6,000 bits, 2,048-bit frames),
+       enabled with the first sample. The first mark of each track falls in
+       the second half of its first frame, so the beam must be locked before
+       it.
+   * - ``acq_cal_8x``
+     - Acquisition alone under the calibration sequencer at 8x, with the
+       tracks at +1.37, -1.62, +0.44 and -1.91 % and 26 dB
+       (``top4_acq_cal_8x.json``, 6,000 bits, 2,048-bit frames).
+       ``CAL_STATUS`` must end with
+       ``done``, no ``fail`` and no failed beam, and every ``CAL_RESULT``
+       must read 0.
+   * - ``settle_4x``, ``settle_4x_aided``
+     - 4x and 26 dB with 2,048-bit frames and ``TIM_SETTLE`` 0x0000_2061
+       (blocks of 64 updates, threshold 32), 6,000 bits. ``settle_4x`` reads
+       tracks at +2.0, -2.0, +1.1 and -1.4 % with aiding off
+       (``top4_settle_4x.json``). ``settle_4x_aided`` reads a head at -1.9 %
+       whose tracks differ by up to 0.1 % (``top4_settle_4x_aided.json``) with
+       ``HF_CTRL`` at its reset fields and ``aid_en`` set.
 
 Acquisition under crosstalk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

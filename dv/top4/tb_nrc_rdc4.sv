@@ -2211,6 +2211,14 @@ module tb_top4;
       "hf_reset_bus": test_hf_reset_bus();
       "audit_tap_restore", "audit_swap_write", "audit_cal_writes", "audit_clear_edges":
       test_audit(test_name);
+      "lms_weak_4x", "lms_weak_8x", "lms_noise_4x": test_acq_weak_start(test_name);
+      "lms_mode": test_acq_mode_change(test_name);
+      "acq_8x_plus2", "acq_8x_minus2", "settle_4x", "settle_4x_aided":
+      test_acq_steady(test_name);
+      "acq_cal_8x": test_acq_cal(test_name);
+      "reacq_step_4x", "reacq_step_8x", "reacq_jump_4x", "reacq_jump_8x":
+      test_reacq_event(test_name);
+      "dropout_delay_4x", "dropout_delay_8x": test_dropout_delay(test_name);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
@@ -2227,5 +2235,7 @@ module tb_top4;
   `include "nrc_tb4_lock_loss.svh"
   `include "nrc_tb4_head_freq.svh"
   `include "nrc_tb4_audit.svh"
+  `include "nrc_tb4_acquire.svh"
+  `include "nrc_tb4_recovery.svh"
 
 endmodule
