@@ -427,6 +427,7 @@ task automatic test_xtc_reset_core();
            value);
   if (!(status == APB_OKAY && value === XtcCtrlReset) && !(status == APB_SLVERR && value === '0))
     fail($sformatf("XTC_CTRL read at core reset release ended %s with %h", status.name(), value));
+  #(8 * ClkPeriod + 4 * pclk_period);
   xtc_expect_reset_values();
 
   // every canceller learns again from zero taps
