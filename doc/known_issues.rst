@@ -530,7 +530,10 @@ Weaknesses
        of ``nrc_beam``, ``nrc_beam_fade``, ``nrc_viterbi`` apart from ``nrc_viterbi_acs`` and
        ``nrc_sova`` apart from its path memory) has its reset net timed by no run, and the
        layouts listed under Targets were made before these checks were added, so none of
-       them reports recovery or removal yet.
+       them reports recovery or removal yet. In simulation a stage's output is gated with its
+       parent, which the netlist does not contain, because an RTL flop sees only the edge of
+       its clear and a stage that starts released from random state would otherwise stay so
+       until the first clock.
    * - cover points ``c_two_confirmed`` and ``c_lost_with_confirm`` of ``nrc_head_freq``
      - No test confirms two beams in one cycle, or loses one beam while another is confirmed
        in the same cycle. The random and drop tests of the unit testbench at nine seeds and
@@ -702,11 +705,14 @@ Weaknesses
      - An access that starts right after a core reset is executed only once the reset epoch
        has ended on both sides. With ``pclk_i`` 5.4 or more times slower than ``clk_i`` a
        short reset and its epoch can fall between two bus clock edges, and an access in the
-       first bus cycle ended with OKAY in 11 to 48 of 56 cases (``apb/release_access_slow_*``,
-       ``top/reset_release_slow``, ``top4/reset_release4_slow``). With ``pclk_i`` at 0.3 to 2
-       times the core clock period it always ended with PSLVERR, and the first OKAY came 1 to
-       13 bus cycles after the release, inside the bound of 6 ``clk_i`` plus 3 ``pclk_i``
-       cycles. Firmware must expect PSLVERR in that span and repeat the access.
+       first bus cycle ended with OKAY in 11 to 48 of 56 cases in the tests of the bridge and
+       receiver alone (``apb/release_access_slow_*``), and in 8 of 26 in
+       ``top/reset_release_slow`` and ``top4/reset_release4_slow``, where the core reset
+       passes its two stages as well. With ``pclk_i`` at 0.3 to 2 times the core clock period
+       it always ended with PSLVERR, and the first OKAY came 1 to 16 bus cycles after the
+       release (16 in ``top/reset_release_fast`` and ``top4/reset_release4_fast``, 4 in
+       ``top/reset_release_near``), inside the bound of 8 ``clk_i`` plus 3 ``pclk_i`` cycles.
+       Firmware must expect PSLVERR in that span and repeat the access.
    * - bit-true replay
      - The top-level testbenches of both builds record the ADC codes, the register writes that
        the register bank executed with their strobes, and ``tready`` of every beam. The
