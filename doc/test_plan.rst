@@ -585,7 +585,8 @@ Tests
        matches the transmitted bits must start within 3,000 bits of the return. From it
        on, every full frame is compared at the transmitted mark nearest to where the BER
        meter places it. It must start exactly on that mark and hold at most one unerased
-       error in its 1,024 bits, and every mark must have its frame
+       error in its 1,024 bits, and every mark must have its frame. Each runs on two
+       seeds
      - first sync within 3,000 bits, Beam enables and start-up
    * - ``acq20_4x_plus2``, ``acq20_4x_minus2``, ``acq20_8x_plus2``, ``acq20_8x_minus2``
      - a 20 dB channel at +2 % or -2 % with random phase and 2,048-bit frames whose first
