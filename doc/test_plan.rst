@@ -567,8 +567,8 @@ Tests
        run. t0 is the first wave line whose two samples both lie at full depth,
        taken from the bit clock of the channel. ``defect_o`` must be high in every cycle
        from t0 + 32 at 4x (t0 + 64 at 8x) to the last line at full depth. The 4x test also
-       runs at 23 dB and -1.37 % with uniform run lengths (``+runs=uniform``) and with
-       dropouts to silence (``+depth=0``)
+       runs at 23 dB and -1.37 % with uniform run lengths (``+runs=uniform``), with
+       dropouts to silence (``+depth=0``) and at 20 dB
      - Detection delay in *Front-end control*
    * - ``acquire``
      - a channel at ``+freq_offset`` (2 % by default), 26 dB, random phase and
