@@ -567,8 +567,8 @@ Tests
        run. t0 is the first wave line whose two samples both lie at full depth,
        taken from the bit clock of the channel. ``defect_o`` must be high in every cycle
        from t0 + 32 at 4x (t0 + 64 at 8x) to the last line at full depth. The 4x test also
-       runs at 23 dB and -1.37 % with uniform run lengths (``+runs=uniform``) and with
-       dropouts to silence (``+depth=0``)
+       runs at 23 dB and -1.37 % with uniform run lengths (``+runs=uniform``), with
+       dropouts to silence (``+depth=0``) and at 20 dB
      - Detection delay in *Front-end control*
    * - ``acquire``
      - a channel at ``+freq_offset`` (2 % by default), 26 dB, random phase and
@@ -585,7 +585,8 @@ Tests
        matches the transmitted bits must start within 3,000 bits of the return. From it
        on, every full frame is compared at the transmitted mark nearest to where the BER
        meter places it. It must start exactly on that mark and hold at most one unerased
-       error in its 1,024 bits, and every mark must have its frame
+       error in its 1,024 bits, and every mark must have its frame. Each runs on two
+       seeds
      - first sync within 3,000 bits, Beam enables and start-up
    * - ``acq20_4x_plus2``, ``acq20_4x_minus2``, ``acq20_8x_plus2``, ``acq20_8x_minus2``
      - a 20 dB channel at +2 % or -2 % with random phase and 2,048-bit frames whose first
