@@ -279,7 +279,20 @@ A pair is a falling crossing when ``a >= 0`` and ``b < 0`` and a rising
 crossing when ``a < 0`` and ``b >= 0``. It qualifies when its swing
 ``|a - b|`` (the sum of the magnitudes of the two samples around the crossing)
 is at least ``pd_amp_thr``. A word gives a phase error when exactly
-one pair qualifies. At 4x two qualified pairs in one word are both ignored.
+one pair qualifies and that pair is not pair 0 directly after a qualified last
+pair of the previous valid word (pair 1 at 4x, pair 0 at 8x). At 4x two
+qualified pairs in one word are both ignored.
+
+Two crossings one sample apart are a noise glitch on one edge, so only the
+first is used. The flag ``last_cross_q`` holds whether the last pair of the
+previous valid word qualified, and a clear resets it. The rule matters at 8x,
+where a word holds one pair and nothing else drops a glitch. With the
+pass-through bank the 8x lanes keep every second sample of the AFE output, so
+their noise is 3 dB higher than at 4x and glitches are far more common. Their
+residuals lie near half a bit, and without the rule the window means of the
+frequency detector scatter past ``fd_lock_thr``, so that frequency lock at 8x
+comes late or several tenths of a percent off and phase lock misses the
+acquisition budget of the calibration sequencer.
 
 The crossing point is found without a divider by eight comparisons, for the
 odd ``m`` from 1 to 15:
@@ -1566,6 +1579,11 @@ reached the cases of its test.
    * - ``noise``
      - wide-band noise that walks the frequency register out of the pull-in
        range, followed by the read-back of ``track`` at -2 %
+   * - ``glitch``
+     - the read-back of ``track`` in which 15 % of the crossings are followed
+       by a sample of the opposite sign, so that crossings come one sample
+       apart inside words and across word boundaries. The run fails unless the
+       model drops at least 100 such crossings and ends in ``TRACK``
    * - ``track_exit``
      - the read-back of ``track`` with ``ph_exit_thr`` 150 and a ceiling of
        255, which after lock steps to a frequency 8 % away, so that the

@@ -115,6 +115,8 @@ module nrc_timing
   end
 
   logic [PAIRS-1:0] pd1_cross_q;
+  logic pd1_after_q;
+  logic last_cross_q;
   logic [PAIRS-1:0] pd1_fall_q;
   logic [PAIRS-1:0][TAUS-1:0] pd1_therm_q;
   grid_t [GRIDS-1:0] pd1_base_q;
@@ -127,15 +129,20 @@ module nrc_timing
     if (!rst_ni) begin
       prev_sample_q    <= '0;
       prev_sample_ok_q <= 1'b0;
+      last_cross_q     <= 1'b0;
       pd1_cross_q      <= '0;
+      pd1_after_q      <= 1'b0;
     end else begin
       if (clear) begin
         prev_sample_ok_q <= 1'b0;
+        last_cross_q     <= 1'b0;
       end else if (lanes_i.valid) begin
         prev_sample_q    <= (lanes_i.mode == MODE_4X) ? lanes_i.sample[1] : lanes_i.sample[0];
         prev_sample_ok_q <= 1'b1;
+        last_cross_q     <= (lanes_i.mode == MODE_4X) ? pair_cross[1] : pair_cross[0];
       end
       pd1_cross_q <= clear ? '0 : pair_cross;
+      pd1_after_q <= last_cross_q;
     end
   end
 
@@ -157,7 +164,9 @@ module nrc_timing
   grid_t pd_err_sel;
 
   always_comb begin
-    pd_one_cross = pd1_cross_q[0] ^ pd1_cross_q[1];
+    // a crossing one sample after a qualified one is a noise glitch of the same edge, and only
+    // the first is used
+    pd_one_cross = (pd1_cross_q[0] ^ pd1_cross_q[1]) && !(pd1_cross_q[0] && pd1_after_q);
     pd_pair = pd1_cross_q[1];
     pd_f = '0;
     for (int i = 0; i < TAUS; i++) pd_f = pd_f + 4'(pd1_therm_q[pd_pair][i]);

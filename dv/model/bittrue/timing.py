@@ -138,6 +138,7 @@ class Timing:
         self.cycle_count = getattr(self, "cycle_count", 0)
         self.pd_pipe = deque([None] * PD_DELAY)
         self.prev_sample = None
+        self.last_qualified = False
         self.clear_loop()
 
     def clear_loop(self):
@@ -257,7 +258,11 @@ class Timing:
                 crossing = (a >= 0 and b < 0) or (a < 0 and b >= 0)
                 if crossing and abs(a - b) >= cfg.pd_amp_thr:
                     qualified.append((a, b, offset))
-            if len(qualified) == 1:
+            # a crossing one sample after a qualified one is a noise glitch of the same edge
+            after = bool(qualified) and qualified[0][2] == -1 and self.last_qualified
+            self.last_qualified = bool(qualified) and (qualified[-1][2] == 0 or lanes.mode == 1)
+            self.events["glitch"] += int(after)
+            if len(qualified) == 1 and not after:
                 a, b, offset = qualified[0]
                 error = (signed(crossing_error(a, b, offset, remainder_word, period_word,
                                                cfg.exp_phase << 15), 24),

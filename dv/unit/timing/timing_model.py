@@ -294,6 +294,32 @@ def test_track(rng, mode, offset, level=0.0):
     return cycles
 
 
+def test_glitch(rng, mode, offset):
+    # the read-back of track with one-sample glitches after some crossings, so that crossings
+    # follow each other one sample apart, inside a word and across word boundaries
+    cfg = default_cfg(favg_shift=9)
+    wave = Waveform(rng, offset, amplitude=120.0, noise=4.0)
+    lanes = 2 if mode == 0 else 1
+    stream = [wave.sample() for _ in range(24000 if mode == 0 else 40000)]
+    for index in range(1, len(stream) - 2):
+        crossed = (stream[index - 1] < 0) != (stream[index] < 0)
+        if crossed and rng.random() < 0.15:
+            stream[index + 1] = -stream[index]
+    cycles = []
+    for n in range(len(stream) // lanes):
+        cycle = Cycle(mode, cfg)
+        cycle.sample0 = stream[lanes * n]
+        cycle.sample1 = stream[lanes * n + 1] if lanes == 2 else 0
+        cycles.append(cycle)
+    model = Timing()
+    for cycle in cycles:
+        model.step(lanes_of(cycle), cfg=cycle.cfg)
+    require(model, glitch=100)
+    if model.state != TRACK:
+        raise SystemExit("the glitched read-back did not reach TRACK")
+    return cycles
+
+
 def test_track_exit(rng, mode, offset):
     # lock with a wide exit threshold and a high ceiling, then a frequency step far outside
     # the tracking range takes the loop out of lock
@@ -730,6 +756,8 @@ def main():
         cycles = test_track(rng, args.mode, args.offset)
     elif args.test == "track_level":
         cycles = test_track(rng, args.mode, args.offset, level=30.0)
+    elif args.test == "glitch":
+        cycles = test_glitch(rng, args.mode, args.offset)
     elif args.test == "track_exit":
         cycles = test_track_exit(rng, args.mode, args.offset)
     elif args.test == "track_entry":
