@@ -748,7 +748,7 @@ Every field resets to the value given by its register's reset value above.
      - [7:4], [15:8]
      - settle_shift, settle_thr
      - settle block of 2^n phase updates (n below 2 acts as 2), and the
-       largest change of the integrator over a block in units of 32 NCO LSB
+       largest change of the integrator over a block in units of 256 NCO LSB
    * - HF_CTRL
      - [0]
      - aid_en

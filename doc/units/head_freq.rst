@@ -151,8 +151,8 @@ Their meaning is:
        as 2)
    * - ``TIM_SETTLE.settle_thr``
      - 32
-     - largest change of the integrator over one block, in units of 2^17
-       (32 NCO LSB)
+     - largest change of the integrator over one block, in units of 2^20
+       (256 NCO LSB)
 
 ``TIM_SETTLE`` belongs to the timing loop of both builds. With its reset
 value the settle test passes at once, and with ``HF_CTRL.aid_en`` clear no
@@ -195,6 +195,10 @@ running alone is aided:
 - Every integrator update in ``ACQUIRE`` and ``TRACK`` is limited to the
   window [H - W, H + W]. An update that the window limits puts the beam at
   its edge until the next update that it does not limit.
+- A beam at its edge fails the lock test of every update. It leaves
+  ``TRACK`` at its next update and cannot enter ``TRACK`` while the window
+  holds it, so its phase lock stays low and its reacquisition span stays
+  open.
 - Nothing is loaded or limited during a hold. A beam that resumes from a
   hold in ``ACQUIRE`` or ``TRACK`` keeps its coast frequency and is never
   loaded from H, and the window applies again from its next update.
@@ -272,16 +276,19 @@ Recovery after a common speed step
 
 A speed step common to every beam moves the beams together. While a step
 stays inside the window, the confirmed beams keep their marks and H follows
-them by its steps. A step beyond the window holds every aided beam at the
-window's edge. A confirmed beam that keeps its marks there still drags H
-after it, because each visit moves H by the distance to the edge times
-2^-k. A beam that slips or misses a mark at its edge drops H, and so does
-the loss of the last confirmed beam. Every beam that is not kept (see
-*Drop*) then returns to shared pull-in with its reacquisition span open,
-whether it was in ``ACQUIRE`` or ``TRACK``.
+them by its steps. A step beyond the window takes every aided beam out of
+``TRACK``, through its phase errors or at its first update at the edge, and
+the window then holds it at the edge in ``ACQUIRE`` with its reacquisition
+span open. Each exit ends that beam's confirmation. A beam that slips or
+misses a mark at its edge drops H, and so does the loss of the last
+confirmed beam. Every beam that is not kept (see *Drop*) then returns to
+shared pull-in with its reacquisition span open, whether it was in
+``ACQUIRE`` or ``TRACK``.
 
-The recovery bound is counted from the first slip or counted miss after the
-step, which is the first event that can leave bits wrong. With F the frame
+Until a beam leaves ``TRACK``, its bits after the step are erased only by
+its reacquisition flag, exactly as without aiding (see *Beam datapath*,
+section Reacquisition flag). The recovery bound is counted from the first
+slip or counted miss after the step. With F the frame
 length in bits (``FRAME_LEN.frame_beats`` x 16), w the search window
 (``FRAME_CTRL.window``) and L the loss limit (``FRAME_CTRL.loss_limit``):
 
@@ -302,7 +309,7 @@ length in bits (``FRAME_LEN.frame_beats`` x 16), w the search window
    * - total
      - (L + 2) x F + 2w + 820, which is 6,972 at the reset values
 
-Every bit between the slip and the end of the span must be correct or
+Every bit between the step and the end of the span must be correct or
 erased. The second phase assumes that shared pull-in meets the acquisition
 budget, which it does not yet do under crosstalk (see *Known issues*,
 Weaknesses). The bound is derived from the rules above and has not been measured.
@@ -550,7 +557,8 @@ ambiguity. This scheme is a model result and is not in the RTL.
 
 At 15 dB the settle test keeps most aided beams out of ``TRACK`` even with
 H within 0.2 % (seeds 6 and 9). Two of their eight beams entered it within
-20,000 bits with the reset settle fields and four with ``settle_thr`` 64.
+20,000 bits with a threshold of 1,024 NCO LSB per block of 64 updates and four
+with 2,048.
 With the settle test off all eight entered at bits 3,487 to 5,703, and then
 slipped 0 to 41 times.
 
@@ -590,9 +598,12 @@ slipped 0 to 41 times.
        bits 14,322 and 21,931.
    * - ``settle_thr``
      - 32
-     - The same test passes with 16, 32 and 64, and fails with 128, where
-       noise enters ``TRACK`` again at bit 21,638. On the head at 15 dB, 32
-       let 2 of 8 aided beams into ``TRACK`` and 64 let 4 of 8 in (``--seeds
-       6 9`` with the settle fields of the ``phasor`` variant changed). No
-       value studied both keeps noise out and lets the aided beams in at
-       15 dB, so the reset value is kept.
+     - The floating-point test above passes with thresholds of 512, 1,024 and
+       2,048 NCO LSB per block and fails with 4,096, where noise enters
+       ``TRACK`` again at bit 21,638. A locked loop in ``ACQUIRE`` at 26 dB
+       wanders by a few thousand NCO LSB over a block of 64 updates (*NCO,
+       interpolator and timing loop*, section Settled entry to TRACK), so no
+       threshold both keeps noise out and lets a locked loop in. The unit of the field is 256 NCO LSB, and 64 (16,384
+       NCO LSB) is the setting for acquisition (*Calibration sequencer*,
+       section Acquisition with head frequency aiding). The reset value of
+       32 is kept, and it has no effect while ``settle_en`` is clear.

@@ -934,6 +934,8 @@ Cycle *u*\ +1 (second stage), with the state and ``hold`` of that cycle:
   ``min(count + 1, C)`` when ``track_good_q`` is set, otherwise
   ``max(count - 2, 0)``. A counter above a ceiling that was lowered by a
   register write therefore drops to the ceiling on its next passing error.
+  While ``at_edge_q`` is set (see Window clamp) every error fails, and in
+  ``TRACK`` the counter takes 0, so that the update leaves ``TRACK``.
 * In ``PULL_IN`` without a hold, ``rho_q`` joins ``sum_q`` when ``rho_ok_q`` is
   set.
 
@@ -1146,17 +1148,19 @@ it is. ``status_o.coasting`` is the hold of the previous cycle.
 
 #. flush, reset or ``timing_en`` low: 0
 #. return: unchanged, or 0 when ``acc_q`` lies outside the pull-in range
+#. load: ``hf_i.freq``
 #. lock restart: unchanged
 #. start of a hold in ``ACQUIRE`` or ``TRACK``: the coast value, or ``acc_q``
    in a cycle with an average restart
 #. hold: unchanged
-#. load: ``hf_i.freq``
 #. shared pull-in: ``hf_i.shared``, or 0 when it lies outside the pull-in range
 #. window close of the previous cycle: ``fd_step_q``, with the pull-in restart
 #. integral update: ``inc_q``, limited by the window clamp
 
 A hold that starts in the cycle of a lock restart therefore coasts on the
-frequency register. Rules 2, 6, 7 and the clamp belong to head frequency
+frequency register. A load never meets a hold, and it meets a lock restart
+only when the update after an entry to ``TRACK`` leaves it at the window's
+edge (see Window clamp). Rules 2, 3, 7 and the clamp belong to head frequency
 aiding and never act while ``hf_i`` is all zero.
 
 Status
@@ -1309,6 +1313,18 @@ is not limited. A clear, a return and a load clear it, and every other cycle
 keeps it. It is therefore 0 in ``PULL_IN``, and it keeps its value through a
 hold.
 
+A loop at the edge of its window cannot follow its track, and its strobes
+drift against the bits. Every phase update with ``at_edge_q`` set therefore
+fails the lock test, whatever its error. In ``TRACK`` the first such update is
+an exit (the counter takes 0, and an aided beam is loaded with H), and in
+``ACQUIRE`` the counter falls by 2, so the loop cannot enter ``TRACK`` while
+the window holds it. Phase lock stays low and the reacquisition span of the
+beam stays open for as long as the window holds the loop. The edge is reached
+in ``TRACK`` only when the track drifts slowly out of the window. A rate step
+beyond the window takes the loop out of ``TRACK`` through its phase errors,
+and the load at that exit puts it back in the middle of the window, where the
+acquisition gains carry it to the edge.
+
 Average restart
 ~~~~~~~~~~~~~~~
 
@@ -1328,7 +1344,15 @@ integrator with its value at the start of the block:
 
 .. code-block:: text
 
-   settled = |acc_q - origin_q| <= settle_thr * 2^17
+   settled = |acc_q - origin_q| <= settle_thr * 2^20
+
+The unit of ``settle_thr`` is 256 NCO LSB, as for the window of the head
+frequency unit. It must fit the integral gain of ``ACQUIRE``, which moves the
+integrator by ``(e * 2^12) >>> ki_acq_shift`` per update, 2,048 NCO LSB for
+an error of half a sample at the reset gain. The errors of a locked loop are
+anticorrelated under the proportional path, so its integrator wanders by a
+few thousand NCO LSB over a block of 64 updates, and a threshold must lie
+above that.
 
 With ``settle_en`` set, the update that would take the lock counter to 31
 enters ``TRACK`` only when ``settled_q`` is set. Otherwise the counter takes
@@ -1512,8 +1536,9 @@ its state, except on the update that enters ``TRACK``. A counter left above a
 lowered ceiling is therefore legal in ``TRACK``. ``TRACK`` is entered only with
 the counter loaded with ``C`` and left only with it at 0. From a counter of ``c``, a run of passing errors in ``ACQUIRE`` enters
 ``TRACK`` on its (31 - ``c``)-th error, and a run of failing errors in
-``TRACK`` leaves it on its ``ceil(c/2)``-th error, at most 512. Holds between
-the errors of a run do not break it. With the settle test on, a run that
+``TRACK`` leaves it on its ``ceil(c/2)``-th error, at most 512, or on the
+first update with ``at_edge_q`` set. Holds between the errors of a run do not
+break it. With the settle test on, a run that
 reaches 30 unsettled waits there, and it enters ``TRACK`` on its first passing
 error after ``settled_q`` is set.
 
@@ -1524,8 +1549,9 @@ limit comes only with ``aid`` and ``valid`` set, that a return ordered in a hold
 and then leaves the loop in ``PULL_IN``, that a load writes ``hf_i.freq`` and
 restarts the average, that an aided update with ``low <= high`` leaves
 ``acc_q`` inside the window, that ``at_edge_q`` is 0 in ``PULL_IN``, that
-``TRACK`` is entered only settled when ``settle_en`` is set, that the counter
-waits at 30, and that the settle count does not move in a hold and its result
+``TRACK`` is entered only settled when ``settle_en`` is set and never with
+``at_edge_q`` set, that an update in ``TRACK`` with ``at_edge_q`` set leaves it
+with the counter at 0, that the counter waits at 30, and that the settle count does not move in a hold and its result
 changes only in the first cycle of one.
 
 Test plan
@@ -1610,12 +1636,23 @@ reached the cases of its test.
        random ``settle_shift`` (0 and 1 included) and ``settle_thr`` of 1 to
        6 or 255, with a defect hold. The run fails unless the model waits at
        30 at least once and ends blocks both settled and unsettled
+   * - ``settle_entry``
+     - four episodes after resets of the read-back of ``track`` at +2 % and
+       -2 %, with ``settle_en`` set, ``settle_shift`` 6 and ``settle_thr``
+       64. The run fails unless the model enters ``TRACK`` within 600 bits of
+       its entry to ``ACQUIRE`` in every episode
    * - ``load``
      - the read-back with H within 0.05 % of the bit rate and a window of
        0.4 %, a defect hold in ``TRACK``, and a step of 1.2 % beyond the
        window that the clamp holds at its edge until the loop leaves
        ``TRACK``. The run fails unless the model loads in ``PULL_IN`` and at
        the exit, and the clamp limits 20 updates and moves the integrator
+   * - ``edge``
+     - H on the bit rate with a window of 0.4 %, and a drift of the read-back
+       by 0.6 % over 3,000 bits that ``TRACK`` follows to the window's edge.
+       The run fails unless the model leaves ``TRACK`` at the edge and is loaded
+       there, and stays out of ``TRACK`` from 2,000 bits after the drift ends
+       until the read-back returns to its rate 1,000 bits later
    * - ``clamp``
      - H 0.25 % off with a window of 0.1 %, which steps towards the bit rate
        by a quarter of its error 16 times and then opens to 0.4 %, with a
@@ -1630,8 +1667,9 @@ reached the cases of its test.
        times, once after waiting for the end of a hold
    * - ``random_aid``
      - the stimulus of ``random`` with ``hf_i`` from a second random stream:
-       bounds around the model's integrator or anywhere in range (swapped in
-       5 % of the changes), random ``aid``, ``valid`` and ``member``,
+       bounds on the rate of a read-back span (at least 0.4 % wide), around the
+       model's integrator or anywhere in range (swapped in 5 % of the changes),
+       changed less often on read-back spans, random ``aid``, ``valid`` and ``member``,
        ``restart`` pulses (more often in holds), and random settle fields.
        The run fails unless the model loads 5 times, has a member for 100
        cycles, limits 10 updates, moves the integrator twice, keeps a return

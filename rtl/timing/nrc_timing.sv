@@ -209,6 +209,7 @@ module nrc_timing
   logic fd_apply, fd_good;
   logic signed [FD_STEP_W-1:0] fd_step;
   logic lf_valid_q, lf_good_q, lf_track_good_q;
+  logic at_edge_q, at_edge_d;
 
   nrc_timing_lock u_lock (
       .clk_i        (clk_i),
@@ -224,6 +225,7 @@ module nrc_timing
       .result_good_i(fd_good),
       .acc_i        (acc_q),
       .clamp_moved_i(clamp_moved),
+      .at_edge_i    (at_edge_q),
       .state_o      (state),
       .update_o     (pd_update),
       .restart_o    (lock_restart),
@@ -342,7 +344,6 @@ module nrc_timing
   logic aided;
   logic signed [ACC_SUM_W:0] clamp_over, clamp_under;
   logic limit_high, limit_low, update_applied;
-  logic at_edge_q, at_edge_d;
   logic acc_in_range, shared_in_range;
 
   assign aided = hf_i.aid && hf_i.valid;
@@ -373,10 +374,10 @@ module nrc_timing
     acc_d = acc_q;
     if (clear) acc_d = '0;
     else if (go_back) acc_d = acc_in_range ? acc_q : '0;
+    else if (load) acc_d = hf_i.freq;
     else if (lock_restart) acc_d = acc_q;
     else if (coast_start) acc_d = coast;
     else if (hold) acc_d = acc_q;
-    else if (load) acc_d = hf_i.freq;
     else if (follow) acc_d = shared_in_range ? hf_i.shared : '0;
     else if (fd_apply) begin
       // a step out of the pull-in range restarts from the nominal period, because past the range

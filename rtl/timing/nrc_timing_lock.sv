@@ -20,6 +20,7 @@ module nrc_timing_lock
     input  logic                    result_good_i,
     input  logic signed [ACC_W-1:0] acc_i,
     input  logic                    clamp_moved_i,
+    input  logic                    at_edge_i,
     output loop_state_e             state_o,
     output logic                    update_o,
     output logic                    restart_o,
@@ -53,8 +54,10 @@ module nrc_timing_lock
 
   assign aided = hf_i.aid && hf_i.valid;
   assign go_back = !clear_i && !hold_i && (hf_i.restart || return_pending_q);
-  assign track_exit = state_q == LOOP_TRACK && pd_update && !exit_pass_i &&
-      lock_count_q <= LOCK_COUNT_W'(2);
+  // a loop that the window holds at its edge cannot follow its track, so its updates fail and
+  // the first one in TRACK leaves it
+  assign track_exit = state_q == LOOP_TRACK && pd_update &&
+      (at_edge_i || (!exit_pass_i && lock_count_q <= LOCK_COUNT_W'(2)));
   assign load = aided && !clear_i && !hold_i && !go_back && (state_q == LOOP_PULL_IN || track_exit);
   assign follow = hf_i.member && state_q == LOOP_PULL_IN && !clear_i && !hold_i && !go_back &&
       !load;
@@ -149,11 +152,11 @@ module nrc_timing_lock
 
   assign track_ceiling = ~({LOCK_COUNT_W{1'b1}} << exit_shift);
   assign lock_ceiling = phase_lock ? track_ceiling : LOCK_ENTRY_MAX;
-  assign lock_pass = phase_lock ? exit_pass_i : entry_pass_i;
+  assign lock_pass = (phase_lock ? exit_pass_i : entry_pass_i) && !at_edge_i;
 
   // the error that takes the counter to the entry ceiling fills it to the TRACK ceiling instead,
   // because a loop that has just entered TRACK still settles from the acquisition gains
-  assign lock_enter = state_q == LOOP_ACQUIRE && entry_pass_i && lock_count_q >= LOCK_ENTRY_MAX - 1'b1;
+  assign lock_enter = state_q == LOOP_ACQUIRE && lock_pass && lock_count_q >= LOCK_ENTRY_MAX - 1'b1;
   assign track_enter = lock_enter && (settled_q || !cfg_i.settle_en);
   assign lock_wait = lock_enter && !track_enter;
 
@@ -167,6 +170,7 @@ module nrc_timing_lock
     else if (pd_update) begin
       if (track_enter) lock_count_d = track_ceiling;
       else if (lock_wait) lock_count_d = LOCK_ENTRY_MAX - 1'b1;
+      else if (phase_lock && at_edge_i) lock_count_d = '0;
       else if (lock_pass) lock_count_d = lock_at_ceiling ? lock_ceiling : lock_count_q + 1'b1;
       else if (lock_count_q > LOCK_COUNT_W'(2)) lock_count_d = lock_count_q - LOCK_COUNT_W'(2);
       else lock_count_d = '0;
@@ -211,6 +215,10 @@ module nrc_timing_lock
   assign follow_o  = follow;
 
   // checks
+  logic edge_update;
+
+  assign edge_update = pd_update && phase_lock && at_edge_i && !clear_i && !go_back;
+
   `NRC_ASSERT(a_state_legal, state_q != 2'd3, clk_i, rst_ni)
   `NRC_ASSERT(a_pull_in_count_zero, state_q == LOOP_PULL_IN |-> lock_count_q == '0, clk_i, rst_ni)
   `NRC_ASSERT(a_acquire_count_in_range, state_q == LOOP_ACQUIRE |-> lock_count_q < LOCK_ENTRY_MAX,
@@ -229,6 +237,9 @@ module nrc_timing_lock
       a_wait_below_entry,
       lock_wait && pd_update && !clear_i && !go_back |-> lock_count_d == LOCK_ENTRY_MAX - 1'b1,
       clk_i, rst_ni)
+  `NRC_ASSERT(a_edge_leaves_track, edge_update |-> state_d == LOOP_ACQUIRE && lock_count_d == '0,
+              clk_i, rst_ni)
+  `NRC_ASSERT(a_no_entry_at_edge, at_edge_i |-> !track_enter, clk_i, rst_ni)
   `NRC_ASSERT(a_track_left_at_zero,
               state_q == LOOP_TRACK |=> state_q == LOOP_TRACK || lock_count_q == '0, clk_i, rst_ni)
   `NRC_ASSERT(a_loop_frozen_in_hold, hold_i && !clear_i |=> $stable(state_q) && $stable

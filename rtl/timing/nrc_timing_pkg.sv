@@ -36,7 +36,7 @@ package nrc_timing_pkg;
 
   // head frequency of nrc_rdc4: window clamp and settle test units in integrator lsb
   localparam int unsigned HF_WINDOW_SHIFT = ACC_FRAC + 8;
-  localparam int unsigned SETTLE_THR_SHIFT = ACC_FRAC + 5;
+  localparam int unsigned SETTLE_THR_SHIFT = ACC_FRAC + 8;
 
   typedef struct packed {
     logic valid;

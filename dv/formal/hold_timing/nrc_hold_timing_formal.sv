@@ -126,8 +126,9 @@ module nrc_hold_timing_formal
     ceiling = (COUNT_W'(1) << exit_shift) - 1'b1;
     top = state == LOOP_TRACK ? ceiling : COUNT_W'(ENTRY_TOP);
     update = error_valid_q && state != LOOP_PULL_IN && !loop_hold && !clear;
-    pass = state == LOOP_TRACK ? exit_pass_q : entry_pass_q;
-    track_exit = update && state == LOOP_TRACK && !pass && count <= COUNT_W'(2);
+    // a loop held at the edge of its window fails every update and leaves TRACK at once
+    pass = (state == LOOP_TRACK ? exit_pass_q : entry_pass_q) && !dut.at_edge_q;
+    track_exit = update && state == LOOP_TRACK && (dut.at_edge_q || (!pass && count <= COUNT_W'(2)));
     load = aided && !clear && !loop_hold && !go_back && (state == LOOP_PULL_IN || track_exit);
     follow = hf_i.member && state == LOOP_PULL_IN && !clear && !loop_hold && !go_back && !load;
     next_count = count;
@@ -139,6 +140,7 @@ module nrc_hold_timing_formal
     end else if (update) begin
       if (pass) next_count = count + 1'b1 > top ? top : count + 1'b1;
       else next_count = count < COUNT_W'(2) ? '0 : count - COUNT_W'(2);
+      if (state == LOOP_TRACK && dut.at_edge_q) next_count = '0;
       if (state == LOOP_ACQUIRE && next_count == COUNT_W'(ENTRY_TOP)) begin
         if (settled) begin
           next_count = ceiling;

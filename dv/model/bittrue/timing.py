@@ -15,7 +15,7 @@ FIRST_SPAN = 6
 
 ENTRY_COUNT = 31
 COUNT_W = 10
-SETTLE_THR_SHIFT = 17
+SETTLE_THR_SHIFT = 20
 
 PULL_IN = 0
 ACQUIRE = 1
@@ -342,7 +342,12 @@ class Timing:
                 else:
                     ceiling = ENTRY_COUNT
                     passed = good_q
+                # a loop that the window holds at its edge cannot follow its track
+                passed = passed and not self.at_edge
                 lock_count = min(lock_count + 1, ceiling) if passed else max(lock_count - 2, 0)
+                if state == TRACK and self.at_edge:
+                    lock_count = 0
+                    self.events["edge_exit"] += 1
                 if state == ACQUIRE and lock_count == ENTRY_COUNT:
                     if cfg.settle_en and not self.settled:
                         lock_count = ENTRY_COUNT - 1
@@ -451,6 +456,9 @@ class Timing:
         moved = False
         if go_back:
             acc = self.acc if -PULL_IN_RANGE <= self.acc <= PULL_IN_RANGE else 0
+        elif load:
+            # an exit at the edge can fall in the cycle of the lock restart after an entry
+            acc = hf.freq
         elif restart:
             acc = self.acc
         elif hold_start and self.state != PULL_IN:
@@ -460,8 +468,6 @@ class Timing:
                 acc = self.est if self.age == ESTIMATE_AGE else self.est_prev
         elif hold:
             acc = self.acc
-        elif load:
-            acc = hf.freq
         elif member:
             acc = hf.shared if -PULL_IN_RANGE <= hf.shared <= PULL_IN_RANGE else 0
         elif self.fd_close is not None:

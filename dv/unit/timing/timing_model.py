@@ -230,14 +230,15 @@ def test_random(rng, mode, aid_rng=None):
         if aid_rng:
             # settle fields and hf_i from their own stream, near the integrator of the model
             if aid_rng.random() < 0.002:
-                cfg = replace(cfg, settle_en=aid_rng.randint(0, 1),
+                cfg = replace(cfg, settle_en=int(aid_rng.random() < 0.8),
                               settle_shift=aid_rng.randint(0, 15),
-                              settle_thr=aid_rng.choice([0, 2, 16, 64, 255]))
+                              settle_thr=aid_rng.choice([0, 1, 2, 8, 32, 255]))
                 cycle.cfg = cfg
             if cycle.rst_n and cycle.remainder is not None:
                 model.remainder = cycle.remainder
                 model.carry = 0
-            hf = random_aid(aid_rng, model, hf, cycle.hold_defect or cycle.hold_settle)
+            truth = acc_of(wave.step * 4.0 - 1.0) if wave else None
+            hf = random_aid(aid_rng, model, hf, cycle.hold_defect or cycle.hold_settle, truth)
             cycle.hf = hf
             if cycle.rst_n:
                 model.step(lanes_of(cycle), hold_defect=cycle.hold_defect,
@@ -554,6 +555,46 @@ def test_settle(rng, mode, offset):
     return cycles
 
 
+def test_settle_entry(rng, mode, offset):
+    # episodes after resets with the settle test on at the block and threshold of the
+    # specification, which must let a locked loop into TRACK within 600 bits of its entry to
+    # ACQUIRE
+    cycles = []
+    lanes = 2 if mode == 0 else 1
+    per_bit = 4 // lanes
+    cfg = default_cfg(favg_shift=9, settle_en=1, settle_shift=6, settle_thr=64)
+    episodes = []
+    for episode in range(4):
+        for _ in range(3):
+            cycle = Cycle(mode, cfg)
+            cycle.rst_n = 0
+            cycles.append(cycle)
+        first = len(cycles)
+        wave = Waveform(rng, offset if episode % 2 == 0 else -offset, amplitude=120.0, noise=4.0)
+        for _ in range(2400 * per_bit):
+            cycles.append(readback_cycle(wave, mode, cfg))
+        episodes.append((first, len(cycles)))
+    model = Timing()
+    entries = {}
+    for n, cycle in enumerate(cycles):
+        if not cycle.rst_n:
+            events = model.events
+            model = Timing()
+            model.events = events
+            continue
+        before = model.state
+        model.step(lanes_of(cycle), cfg=cycle.cfg)
+        if model.state != before:
+            entries.setdefault((model.state, next(e for e in episodes if e[0] <= n < e[1])), n)
+    for episode in episodes:
+        acquire, track = entries.get((ACQUIRE, episode)), entries.get((TRACK, episode))
+        if acquire is None or track is None or track - acquire > 600 * per_bit:
+            raise SystemExit(f"the episode from cycle {episode[0]} entered ACQUIRE at {acquire} "
+                             f"and TRACK at {track}, more than 600 bits later")
+    require(model, settled=4)
+    return cycles
+
+
 def test_load(rng, mode, offset):
     # H near the bit rate from the start: a load in PULL_IN, then a step of the read-back of
     # 1.2 % outside the window of 0.4 %, which the clamp holds at its edge until the loop leaves
@@ -578,6 +619,43 @@ def test_load(rng, mode, offset):
         cycles.append(cycle)
     model = closed_loop(cycles, FixedHead([(0, total, aided)]))
     require(model, load_pull_in=1, load_exit=1, limited=20, moved=1)
+    return cycles
+
+
+def test_edge(rng, mode, offset):
+    # H on the bit rate with a window of 0.4 %, then a slow drift of the read-back by 0.6 % that
+    # TRACK follows to the edge of the window, where the loop must leave TRACK
+    lanes = 2 if mode == 0 else 1
+    total = 48000 // lanes
+    cfg = default_cfg(favg_shift=9)
+    aided = HfAid(aid=1, valid=1, **window(acc_of(offset), 131 * WINDOW_UNIT))
+    wave = Waveform(rng, offset, amplitude=120.0, noise=4.0)
+    step_at = total // 3
+    back_at = step_at + 24000 // lanes
+    drift = -0.006 if offset > 0 else 0.006
+    ramp = 12000 // lanes
+    cycles = []
+    for n in range(total):
+        if step_at <= n < step_at + ramp and (n - step_at) % 100 == 0:
+            wave.retune(offset + drift * (n - step_at + 100) / ramp)
+        elif n == back_at:
+            wave.retune(offset)
+        cycles.append(readback_cycle(wave, mode, cfg))
+
+    class Watch(FixedHead):
+        track_beyond = 0
+
+        def seen(self, n, model):
+            if settled_at <= n < back_at and model.state == TRACK:
+                self.track_beyond += 1
+
+    # the drift ends 0.2 % beyond the window, where the loop must be out of TRACK
+    settled_at = step_at + ramp + 8000 // lanes
+    head = Watch([(0, total, aided)])
+    model = closed_loop(cycles, head)
+    require(model, edge_exit=1, load_exit=1)
+    if head.track_beyond:
+        raise SystemExit(f"TRACK for {head.track_beyond} cycles beyond the window")
     return cycles
 
 
@@ -664,11 +742,20 @@ def test_member(rng, mode, offset):
     return cycles
 
 
-def random_aid(rng, model, hf, held):
-    # orders and bounds that change now and then, near the integrator or anywhere
-    if rng.random() < 0.02:
-        centre = model.acc if rng.random() < 0.8 else rng.randrange(-ACC_LIMIT, ACC_LIMIT)
+def random_aid(rng, model, hf, held, truth):
+    # orders and bounds that change now and then, on the rate of the read-back, near the
+    # integrator or anywhere. They change less often on a read-back, because a loop that a
+    # window holds at its edge fails every update and must have time to lock
+    if rng.random() < (0.02 if truth is None else 0.002):
+        pick = rng.random()
         half = rng.choice([0, 1 << 12, 33 * WINDOW_UNIT, 131 * WINDOW_UNIT, 1 << 28])
+        if truth is not None and pick < 0.7:
+            centre = truth
+            half = max(half, 131 * WINDOW_UNIT)
+        elif pick < 0.85:
+            centre = model.acc
+        else:
+            centre = rng.randrange(-ACC_LIMIT, ACC_LIMIT)
         shared = (model.acc + rng.randint(-(1 << 22), 1 << 22) if rng.random() < 0.8
                   else rng.randrange(-ACC_LIMIT, ACC_LIMIT))
         hf = HfAid(aid=int(rng.random() < 0.8), valid=int(rng.random() < 0.5),
@@ -768,8 +855,12 @@ def main():
         cycles = test_grid_edge(rng, args.mode)
     elif args.test == "settle":
         cycles = test_settle(rng, args.mode, args.offset)
+    elif args.test == "settle_entry":
+        cycles = test_settle_entry(rng, args.mode, args.offset)
     elif args.test == "load":
         cycles = test_load(rng, args.mode, args.offset)
+    elif args.test == "edge":
+        cycles = test_edge(rng, args.mode, args.offset)
     elif args.test == "clamp":
         cycles = test_clamp(rng, args.mode, args.offset)
     elif args.test == "member":
