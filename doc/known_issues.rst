@@ -533,8 +533,7 @@ Weaknesses
    * - bits after a rate step before the loop leaves ``TRACK``
      - A common rate step of 1 % drives the phase error of a loop in ``TRACK`` past the
        detector's margin about 30 to 60 bits after the step, before the lock counter or the
-       window clamp acts. With aiding, as without it, those bits are erased only by the
-       reacquisition flag of the beam. At the reset ``reacq_level`` of 0 the bit-true model of
+       window clamp acts. Those bits are erased only by the reacquisition flag of the beam. At the reset ``reacq_level`` of 0 the bit-true model of
        ``nrc_rdc4`` left unerased errors on every beam in the first 100 bits after a step from
        -0.5 % to +0.5 %, with aiding as without it. With ``reacq_level`` 34 and ``guard_pre``
        63 it left none after that step, and one on each of two beams after a step from +0.5 %

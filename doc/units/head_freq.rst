@@ -603,7 +603,8 @@ slipped 0 to 41 times.
        ``TRACK`` again at bit 21,638. A locked loop in ``ACQUIRE`` at 26 dB
        wanders by a few thousand NCO LSB over a block of 64 updates (*NCO,
        interpolator and timing loop*, section Settled entry to TRACK), so no
-       threshold both keeps noise out and lets a locked loop in. The unit of the field is 256 NCO LSB, and 64 (16,384
-       NCO LSB) is the setting for acquisition (*Calibration sequencer*,
-       section Acquisition with head frequency aiding). The reset value of
-       32 is kept, and it has no effect while ``settle_en`` is clear.
+       threshold both keeps noise out and lets a locked loop in. The unit of
+       the field is 256 NCO LSB, and 64 (16,384 NCO LSB) is the setting for
+       acquisition (*Calibration sequencer*, section Acquisition with head
+       frequency aiding). The reset value of 32 is kept, and it has no
+       effect while ``settle_en`` is clear.

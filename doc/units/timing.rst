@@ -1542,17 +1542,18 @@ break it. With the settle test on, a run that
 reaches 30 unsettled waits there, and it enters ``TRACK`` on its first passing
 error after ``settled_q`` is set.
 
-For head frequency aiding the modules check that no load, copy of S, return
-or limited update happens in a hold, that a loop held in ``PULL_IN`` keeps its
-integrator and state and offers no window result, that a load or a moving
-limit comes only with ``aid`` and ``valid`` set, that a return ordered in a hold is kept until the hold ends
-and then leaves the loop in ``PULL_IN``, that a load writes ``hf_i.freq`` and
-restarts the average, that an aided update with ``low <= high`` leaves
-``acc_q`` inside the window, that ``at_edge_q`` is 0 in ``PULL_IN``, that
-``TRACK`` is entered only settled when ``settle_en`` is set and never with
-``at_edge_q`` set, that an update in ``TRACK`` with ``at_edge_q`` set leaves it
-with the counter at 0, that the counter waits at 30, and that the settle count does not move in a hold and its result
-changes only in the first cycle of one.
+For head frequency aiding the modules check that no load, copy of S, return or
+limited update happens in a hold, that a loop held in ``PULL_IN`` keeps its
+integrator and state and offers no window result, that a load or a moving limit
+comes only with ``aid`` and ``valid`` set, that a return ordered in a hold is
+kept until the hold ends and then leaves the loop in ``PULL_IN``, that a load
+writes ``hf_i.freq`` and restarts the average, that an aided update with
+``low <= high`` leaves ``acc_q`` inside the window, that ``at_edge_q`` is 0 in
+``PULL_IN``, that ``TRACK`` is entered only settled when ``settle_en`` is set
+and never with ``at_edge_q`` set, that an update in ``TRACK`` with
+``at_edge_q`` set leaves it with the counter at 0, that the counter waits at
+30, and that the settle count does not move in a hold and its result changes
+only in the first cycle of one.
 
 Test plan
 ---------
@@ -1668,9 +1669,10 @@ reached the cases of its test.
    * - ``random_aid``
      - the stimulus of ``random`` with ``hf_i`` from a second random stream:
        bounds on the rate of a read-back span (at least 0.4 % wide), around the
-       model's integrator or anywhere in range (swapped in 5 % of the changes),
-       changed less often on read-back spans, random ``aid``, ``valid`` and ``member``,
-       ``restart`` pulses (more often in holds), and random settle fields.
+       model's integrator or anywhere in range (swapped in 5 % of the changes)
+       and changed less often on read-back spans, random ``aid``, ``valid``
+       and ``member``, ``restart`` pulses (more often in holds), and random
+       settle fields.
        The run fails unless the model loads 5 times, has a member for 100
        cycles, limits 10 updates, moves the integrator twice, keeps a return
        through a hold and waits for the settle test
