@@ -88,7 +88,8 @@ Failing tests
        step. At 4x and -2 % (26 dB) and at 8x and -2 % (15 dB) the shared pull-in locks by bit
        355 with H at 104,014 and -59,644 NCO LSB, while the tracks lie at 162,470 to 179,939,
        far outside the window of 33,536. At 4x and +2 % (15 dB) and at 8x and +2 % (26 dB) H
-       lies within 11,600 NCO LSB of every track, yet no beam enters ``TRACK`` in time. With
+       lies within 11,600 NCO LSB of every track, yet the beams enter ``TRACK`` late (at 8x
+       and 26 dB at bits 1,427 to 3,228 with the settle threshold in its present unit). With
        ``settle_en`` cleared the 8x case at 26 dB reaches ``TRACK`` at bits 551 to 848 and every
        first mark, and the 4x case at 15 dB still fails three beams. A wrong provisional H is
        kept for ``aided_limit`` frames, 32,768 bits at 2,048-bit frames. The bit-true model of
@@ -109,18 +110,19 @@ Failing tests
        ``top4/hf_lock_loss_jump``, ``top4/hf_reset_core``
      - A step of the whole head's bit rate with aiding must be recovered within the framer's
        loss limit and window plus one acquisition (5,052 bits at 512-bit frames) with no
-       unerased error. In ``hf_rate_step_2`` (+0.5 % to -1.5 %) H is dropped at bit 18,535,
-       the beams realign 2,766 to 6,847 bits after the step, and beam 1 carries 13 unerased
-       errors. In ``hf_lock_loss_step_seed2`` (-1.5 %) H is dropped and confirmed again by
+       unerased error. In ``hf_rate_step_2`` (+0.5 % to -1.5 %) H is dropped at bit 18,535
+       and provisional again at bit 18,799. No bit is left wrong and unerased, because every
+       beam held at its window edge stays out of ``TRACK``, but only beams 0 and 1 realign,
+       3,427 and 7,359 bits after the step. In ``hf_lock_loss_step_seed2`` (-1.5 %) H is dropped and confirmed again by
        every beam, beam 1 regains phase lock only at bit 35,477 and carries the four unerased
        errors of ``lock_loss_step4_seed2``. These runs were made with the head frequency
        changes of the RTL and of the bit-true model that were under way, which disagree
        after a drop. In ``hf_lock_loss_jump`` beam 1 leaves ``TRACK`` 921 bits after the
        jump, regains phase lock at bit 27,425 and does not realign on the mark grid, and 275
        of 788 polls show another beam unconfirmed, with the replay in agreement.
-       In ``hf_rate_step_1`` (+0.5 % to -0.5 %) the provisional H after the drop lies at
-       -1,310 NCO LSB against the new rate at 37,919, outside the window, and no beam
-       realigns by bit 26,000. ``hf_reset_core`` was not judged in this session, so it stays
+       In ``hf_rate_step_1`` (+0.5 % to -0.5 %) the provisional H after the drop lies outside
+       the window of the new rate, every beam stays erased at its window edge, and no beam
+       realigns by bit 26,000. The bit-true replay of both rate steps agrees with the RTL. ``hf_reset_core`` was not judged in this session, so it stays
        listed.
    * - ``top4/lock_loss_step4_seed2``
      - The whole head steps from +0.5 % to -1 % at bit 22,000 on channel seed 2, without

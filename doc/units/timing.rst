@@ -1419,8 +1419,9 @@ and at every strobe alignment (``TIMING_LOOP_LATENCY``, limit 12).
 
 A sample that is not next to a crossing moves the loop only where changing it
 creates a crossing. A single sample of the opposite sign inside a run creates
-two crossings. In lane 0 of a 4x word both lie in one word and are dropped, and
-in lane 1 they fall in two words and both are used. A latency measurement must
+two crossings one sample apart. In lane 0 of a 4x word both lie in one word
+and are dropped. In lane 1 at 4x and at 8x they fall in two words, and the
+first is used while the second is dropped as a glitch. A latency measurement must
 therefore perturb a sample next to a crossing, and in the pass-through
 configuration of the pre-equalizer a lane 0 sample inside a run changes
 nothing.
