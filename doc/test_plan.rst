@@ -1602,7 +1602,9 @@ exactly on a mark, and the unerased bits of the frames on their marks must
 have an error rate below 1e-3, the accuracy point of the requirements. The
 packet open when the channel ends is not judged. The testbench prints
 ``STATUS`` and ``POSTEQ_COEF`` of every beam at the end, and all four beams are
-replayed bit-true.
+replayed bit-true. The plusarg ``+lms_en=0`` clears ``LMS.lms_en`` before the
+enable. With it ``lms_weak_4x`` and ``lms_noise_4x`` pass on the runner's
+seed, and ``settle_4x`` passes with ``+settle=0`` in front of its plusargs.
 
 .. list-table::
    :header-rows: 1
@@ -1948,15 +1950,25 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
    * - ``hf_rate_step_1``, ``hf_rate_step_2``
      - At bit 18,000, with H confirmed by every beam, the bit rate of the
        whole head steps from +0.5 % to -0.5 % or to -1.5 %
-       (``top4_hf_rate_step_*.json``, 26,000 bits), with the lock loss settings
-       of ``lock_loss_jump4`` and ``reacq_level`` 32 from bit 16,000. H must be
-       dropped after the step. Each beam must realign on the mark grid within
-       four frames of regaining phase lock, with no unerased error between
-       the step and the end of its realigned frame, and the last beam must be
-       realigned within the framer's loss limit of four frames plus its window
-       of four bits plus 3,000 bits of acquisition after the step. At the end H
-       must be confirmed by every beam and lie within the window of the new
-       rate.
+       (``top4_hf_rate_step_1.json``, ``top4_hf_rate_step_2.json``, 26,000
+       bits), with the lock loss settings of ``lock_loss_jump4`` and
+       ``reacq_level`` 32 from bit 16,000. H must be dropped after the step.
+       Each beam must realign on the mark grid within four frames of regaining
+       phase lock, with no unerased error between the step and the end of its
+       realigned frame, and the last beam must be realigned within the
+       framer's loss limit of four frames plus its window of four bits plus
+       3,000 bits of acquisition after the step. Every frame after the step
+       that the meter places must sit exactly on a mark unless it carries the
+       slip, unsynchronized or truncated flag. At the end H must be confirmed
+       by every beam and lie within the window of the new rate.
+   * - ``hf_rate_step_3``, ``hf_rate_step_4``
+     - The checks of ``hf_rate_step_1`` on a head of four tracks at one rate
+       without crosstalk, 26 dB and 1,024-bit frames (``+frame_beats=64``),
+       with the canceller left at its reset value (``+canceller=0``). At bit
+       9,000 the rate steps from -0.5 % to +0.5 % or from +0.5 % to -1.0 %
+       (``top4_hf_rate_step_3.json``, ``top4_hf_rate_step_4.json``, 18,000
+       bits), and ``reacq_level`` 32 is written at bit 6,000
+       (``+reacq_bit=6000``).
    * - ``hf_lock_loss_jump``, ``hf_lock_loss_step_seed2``
      - ``lock_loss_jump4`` and ``lock_loss_step4`` (channel seed 2) with
        aiding and the settle test on, and the lock loss checks of those tests

@@ -350,7 +350,7 @@ endtask
 task automatic hf_configure(string case_name, bit mode, logic [Beams-1:0] enables,
                             bit canceller = 1'b1);
   logic [31:0] status;
-  frame_beats = HfFrameBeats;
+  frame_beats = plusarg_int("frame_beats", HfFrameBeats);
   write_reg("CTRL", 32'(mode));
   write_reg("SYNC_PATTERN", SyncPattern);
   write_reg("FRAME_LEN", frame_beats);
@@ -711,15 +711,17 @@ task automatic test_hf_enable_load();
 endtask
 
 // A common bit-rate step on all four beams after H is confirmed. Recovery is bounded by the
-// framer's loss limit and window plus one acquisition, and no error leaves unerased between the
-// step and the realigned frame of each beam.
+// framer's loss limit and window plus one acquisition, no error leaves unerased between the
+// step and the realigned frame of each beam, and no frame after the step leaves its marks
+// without a flag.
 task automatic test_hf_rate_step(string case_name);
   nrc_stream_checker frames[Beams];
   longint step_bit = -1;
   longint reacq_bit = longint'(plusarg_int("reacq_bit", LockLossReacqBit));
   int loss_limit = 4;
   int window = 4;
-  longint bound = loss_limit * HfFrameBits + window + HfAcquireBits;
+  int frame_bits = 16 * plusarg_int("frame_beats", HfFrameBeats);
+  longint bound = loss_limit * frame_bits + window + HfAcquireBits;
   longint recovered = -1;
   logic [31:0] track;
   logic [31:0] value;
@@ -740,7 +742,7 @@ task automatic test_hf_rate_step(string case_name);
 
   // the lock loss settings, aided
   write_reg("SOVA", LockLossSova);
-  hf_configure({"top4_", case_name}, 1'b0, '1);
+  hf_configure({"top4_", case_name}, 1'b0, '1, 1'(plusarg_int("canceller", 1)));
   track = xtalk_tim_track();
   track[29:24] = '0;
   track[12] = 1'(plusarg_int("reacq_confirm", 1));
@@ -777,7 +779,7 @@ task automatic test_hf_rate_step(string case_name);
     string name = $sformatf("%s beam %0d", case_name, b);
     nrc_ber_meter meter = measure_against(b, b, frames[b]);
     read_syncs(b, starts);
-    lock_loss_frame_marks(starts, meter, HfFrameBits, mark_of);
+    lock_loss_frame_marks(starts, meter, frame_bits, mark_of);
     begin
       longint fall = hf_first_beam_bit(b, 3, 1'b0, step_bit);
       if (fall >= 0) relock = hf_first_beam_bit(b, 3, 1'b1, fall);
@@ -789,7 +791,7 @@ task automatic test_hf_rate_step(string case_name);
             mark_of,
             starts,
             meter,
-            HfFrameBeats,
+            frame_bits / 16,
             step_bit,
             relock,
             4,
@@ -797,14 +799,14 @@ task automatic test_hf_rate_step(string case_name);
             realigned
         ) != 0)
       fail($sformatf("%s: the stream did not realign on the mark grid", name));
-    span_end = realigned >= 0 ? starts[realigned] + HfFrameBits : longint'(meter.tx.size());
+    span_end = realigned >= 0 ? starts[realigned] + frame_bits : longint'(meter.tx.size());
     errors = lock_loss_unerased(
         sink[b].beats,
         frames[b].first_beat_of,
         mark_of,
         starts,
         meter,
-        HfFrameBits,
+        frame_bits,
         step_bit,
         span_end,
         name
@@ -812,6 +814,9 @@ task automatic test_hf_rate_step(string case_name);
     if (errors != 0)
       fail($sformatf(
            "%s: %0d unerased errors between the step and the realigned frame", name, errors));
+    errors = acq_off_grid(b, frames[b], meter, starts, step_bit, name);
+    if (errors != 0)
+      fail($sformatf("%s: %0d frames off their marks without a flag after the step", name, errors));
     if (realigned >= 0 && starts[realigned] > recovered) recovered = starts[realigned];
     $display("%s: phase lock again from bit %0d, realigned at bit %0d, %0d bits after the step",
              name, relock, realigned >= 0 ? starts[realigned] : -1,
