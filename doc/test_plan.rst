@@ -1641,7 +1641,7 @@ seed, and ``settle_4x`` passes with ``+settle=0`` in front of its plusargs.
    * - ``acq_cal_8x``
      - Acquisition alone under the calibration sequencer at 8x, with the
        tracks at +1.37, -1.62, +0.44 and -1.91 % and 26 dB
-       (``top4_acq_cal_8x.json``, 6,000 bits, 2,048-bit frames).
+       (``top4_acq_cal_8x.json``, 6,000 bits, 2,048-bit frames, seed 3).
        ``CAL_STATUS`` must end with
        ``done``, no ``fail`` and no failed beam, and every ``CAL_RESULT``
        must read 0.
@@ -1966,8 +1966,8 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        without crosstalk, 26 dB and 1,024-bit frames (``+frame_beats=64``),
        with the canceller left at its reset value (``+canceller=0``). At bit
        9,000 the rate steps from -0.5 % to +0.5 % or from +0.5 % to -1.0 %
-       (``top4_hf_rate_step_3.json``, ``top4_hf_rate_step_4.json``, 18,000
-       bits), and ``reacq_level`` 32 is written at bit 6,000
+       (``top4_hf_rate_step_3.json`` on seed 3, ``top4_hf_rate_step_4.json``,
+       18,000 bits), and ``reacq_level`` 32 is written at bit 6,000
        (``+reacq_bit=6000``).
    * - ``hf_lock_loss_jump``, ``hf_lock_loss_step_seed2``
      - ``lock_loss_jump4`` and ``lock_loss_step4`` (channel seed 2) with
