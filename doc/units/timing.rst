@@ -279,7 +279,20 @@ A pair is a falling crossing when ``a >= 0`` and ``b < 0`` and a rising
 crossing when ``a < 0`` and ``b >= 0``. It qualifies when its swing
 ``|a - b|`` (the sum of the magnitudes of the two samples around the crossing)
 is at least ``pd_amp_thr``. A word gives a phase error when exactly
-one pair qualifies. At 4x two qualified pairs in one word are both ignored.
+one pair qualifies and that pair is not pair 0 directly after a qualified last
+pair of the previous valid word (pair 1 at 4x, pair 0 at 8x). At 4x two
+qualified pairs in one word are both ignored.
+
+Two crossings one sample apart are a noise glitch on one edge, so only the
+first is used. The flag ``last_cross_q`` holds whether the last pair of the
+previous valid word qualified, and a clear resets it. The rule matters at 8x,
+where a word holds one pair and nothing else drops a glitch. With the
+pass-through bank the 8x lanes keep every second sample of the AFE output, so
+their noise is 3 dB higher than at 4x and glitches are far more common. Their
+residuals lie near half a bit, and without the rule the window means of the
+frequency detector scatter past ``fd_lock_thr``, so that frequency lock at 8x
+comes late or several tenths of a percent off and phase lock misses the
+acquisition budget of the calibration sequencer.
 
 The crossing point is found without a divider by eight comparisons, for the
 odd ``m`` from 1 to 15:
@@ -921,6 +934,8 @@ Cycle *u*\ +1 (second stage), with the state and ``hold`` of that cycle:
   ``min(count + 1, C)`` when ``track_good_q`` is set, otherwise
   ``max(count - 2, 0)``. A counter above a ceiling that was lowered by a
   register write therefore drops to the ceiling on its next passing error.
+  While ``at_edge_q`` is set (see Window clamp) every error fails, and in
+  ``TRACK`` the counter takes 0, so that the update leaves ``TRACK``.
 * In ``PULL_IN`` without a hold, ``rho_q`` joins ``sum_q`` when ``rho_ok_q`` is
   set.
 
@@ -1133,17 +1148,19 @@ it is. ``status_o.coasting`` is the hold of the previous cycle.
 
 #. flush, reset or ``timing_en`` low: 0
 #. return: unchanged, or 0 when ``acc_q`` lies outside the pull-in range
+#. load: ``hf_i.freq``
 #. lock restart: unchanged
 #. start of a hold in ``ACQUIRE`` or ``TRACK``: the coast value, or ``acc_q``
    in a cycle with an average restart
 #. hold: unchanged
-#. load: ``hf_i.freq``
 #. shared pull-in: ``hf_i.shared``, or 0 when it lies outside the pull-in range
 #. window close of the previous cycle: ``fd_step_q``, with the pull-in restart
 #. integral update: ``inc_q``, limited by the window clamp
 
 A hold that starts in the cycle of a lock restart therefore coasts on the
-frequency register. Rules 2, 6, 7 and the clamp belong to head frequency
+frequency register. A load never meets a hold, and it meets a lock restart
+only when the update after an entry to ``TRACK`` leaves it at the window's
+edge (see Window clamp). Rules 2, 3, 7 and the clamp belong to head frequency
 aiding and never act while ``hf_i`` is all zero.
 
 Status
@@ -1296,6 +1313,18 @@ is not limited. A clear, a return and a load clear it, and every other cycle
 keeps it. It is therefore 0 in ``PULL_IN``, and it keeps its value through a
 hold.
 
+A loop at the edge of its window cannot follow its track, and its strobes
+drift against the bits. Every phase update with ``at_edge_q`` set therefore
+fails the lock test, whatever its error. In ``TRACK`` the first such update is
+an exit (the counter takes 0, and an aided beam is loaded with H), and in
+``ACQUIRE`` the counter falls by 2, so the loop cannot enter ``TRACK`` while
+the window holds it. Phase lock stays low and the reacquisition span of the
+beam stays open for as long as the window holds the loop. The edge is reached
+in ``TRACK`` only when the track drifts slowly out of the window. A rate step
+beyond the window takes the loop out of ``TRACK`` through its phase errors,
+and the load at that exit puts it back in the middle of the window, where the
+acquisition gains carry it to the edge.
+
 Average restart
 ~~~~~~~~~~~~~~~
 
@@ -1315,7 +1344,15 @@ integrator with its value at the start of the block:
 
 .. code-block:: text
 
-   settled = |acc_q - origin_q| <= settle_thr * 2^17
+   settled = |acc_q - origin_q| <= settle_thr * 2^20
+
+The unit of ``settle_thr`` is 256 NCO LSB, as for the window of the head
+frequency unit. It must fit the integral gain of ``ACQUIRE``, which moves the
+integrator by ``(e * 2^12) >>> ki_acq_shift`` per update, 2,048 NCO LSB for
+an error of half a sample at the reset gain. The errors of a locked loop are
+anticorrelated under the proportional path, so its integrator wanders by a
+few thousand NCO LSB over a block of 64 updates, and a threshold must lie
+above that.
 
 With ``settle_en`` set, the update that would take the lock counter to 31
 enters ``TRACK`` only when ``settled_q`` is set. Otherwise the counter takes
@@ -1382,8 +1419,9 @@ and at every strobe alignment (``TIMING_LOOP_LATENCY``, limit 12).
 
 A sample that is not next to a crossing moves the loop only where changing it
 creates a crossing. A single sample of the opposite sign inside a run creates
-two crossings. In lane 0 of a 4x word both lie in one word and are dropped, and
-in lane 1 they fall in two words and both are used. A latency measurement must
+two crossings one sample apart. In lane 0 of a 4x word both lie in one word
+and are dropped. In lane 1 at 4x and at 8x they fall in two words, and the
+first is used while the second is dropped as a glitch. A latency measurement must
 therefore perturb a sample next to a crossing, and in the pass-through
 configuration of the pre-equalizer a lane 0 sample inside a run changes
 nothing.
@@ -1499,21 +1537,24 @@ its state, except on the update that enters ``TRACK``. A counter left above a
 lowered ceiling is therefore legal in ``TRACK``. ``TRACK`` is entered only with
 the counter loaded with ``C`` and left only with it at 0. From a counter of ``c``, a run of passing errors in ``ACQUIRE`` enters
 ``TRACK`` on its (31 - ``c``)-th error, and a run of failing errors in
-``TRACK`` leaves it on its ``ceil(c/2)``-th error, at most 512. Holds between
-the errors of a run do not break it. With the settle test on, a run that
+``TRACK`` leaves it on its ``ceil(c/2)``-th error, at most 512, or on the
+first update with ``at_edge_q`` set. Holds between the errors of a run do not
+break it. With the settle test on, a run that
 reaches 30 unsettled waits there, and it enters ``TRACK`` on its first passing
 error after ``settled_q`` is set.
 
-For head frequency aiding the modules check that no load, copy of S, return
-or limited update happens in a hold, that a loop held in ``PULL_IN`` keeps its
-integrator and state and offers no window result, that a load or a moving
-limit comes only with ``aid`` and ``valid`` set, that a return ordered in a hold is kept until the hold ends
-and then leaves the loop in ``PULL_IN``, that a load writes ``hf_i.freq`` and
-restarts the average, that an aided update with ``low <= high`` leaves
-``acc_q`` inside the window, that ``at_edge_q`` is 0 in ``PULL_IN``, that
-``TRACK`` is entered only settled when ``settle_en`` is set, that the counter
-waits at 30, and that the settle count does not move in a hold and its result
-changes only in the first cycle of one.
+For head frequency aiding the modules check that no load, copy of S, return or
+limited update happens in a hold, that a loop held in ``PULL_IN`` keeps its
+integrator and state and offers no window result, that a load or a moving limit
+comes only with ``aid`` and ``valid`` set, that a return ordered in a hold is
+kept until the hold ends and then leaves the loop in ``PULL_IN``, that a load
+writes ``hf_i.freq`` and restarts the average, that an aided update with
+``low <= high`` leaves ``acc_q`` inside the window, that ``at_edge_q`` is 0 in
+``PULL_IN``, that ``TRACK`` is entered only settled when ``settle_en`` is set
+and never with ``at_edge_q`` set, that an update in ``TRACK`` with
+``at_edge_q`` set leaves it with the counter at 0, that the counter waits at
+30, and that the settle count does not move in a hold and its result changes
+only in the first cycle of one.
 
 Test plan
 ---------
@@ -1566,6 +1607,11 @@ reached the cases of its test.
    * - ``noise``
      - wide-band noise that walks the frequency register out of the pull-in
        range, followed by the read-back of ``track`` at -2 %
+   * - ``glitch``
+     - the read-back of ``track`` in which 15 % of the crossings are followed
+       by a sample of the opposite sign, so that crossings come one sample
+       apart inside words and across word boundaries. The run fails unless the
+       model drops at least 100 such crossings and ends in ``TRACK``
    * - ``track_exit``
      - the read-back of ``track`` with ``ph_exit_thr`` 150 and a ceiling of
        255, which after lock steps to a frequency 8 % away, so that the
@@ -1592,12 +1638,23 @@ reached the cases of its test.
        random ``settle_shift`` (0 and 1 included) and ``settle_thr`` of 1 to
        6 or 255, with a defect hold. The run fails unless the model waits at
        30 at least once and ends blocks both settled and unsettled
+   * - ``settle_entry``
+     - four episodes after resets of the read-back of ``track`` at +2 % and
+       -2 %, with ``settle_en`` set, ``settle_shift`` 6 and ``settle_thr``
+       64. The run fails unless the model enters ``TRACK`` within 600 bits of
+       its entry to ``ACQUIRE`` in every episode
    * - ``load``
      - the read-back with H within 0.05 % of the bit rate and a window of
        0.4 %, a defect hold in ``TRACK``, and a step of 1.2 % beyond the
        window that the clamp holds at its edge until the loop leaves
        ``TRACK``. The run fails unless the model loads in ``PULL_IN`` and at
        the exit, and the clamp limits 20 updates and moves the integrator
+   * - ``edge``
+     - H on the bit rate with a window of 0.4 %, and a drift of the read-back
+       by 0.6 % over 3,000 bits that ``TRACK`` follows to the window's edge.
+       The run fails unless the model leaves ``TRACK`` at the edge and is loaded
+       there, and stays out of ``TRACK`` from 2,000 bits after the drift ends
+       until the read-back returns to its rate 1,000 bits later
    * - ``clamp``
      - H 0.25 % off with a window of 0.1 %, which steps towards the bit rate
        by a quarter of its error 16 times and then opens to 0.4 %, with a
@@ -1612,9 +1669,11 @@ reached the cases of its test.
        times, once after waiting for the end of a hold
    * - ``random_aid``
      - the stimulus of ``random`` with ``hf_i`` from a second random stream:
-       bounds around the model's integrator or anywhere in range (swapped in
-       5 % of the changes), random ``aid``, ``valid`` and ``member``,
-       ``restart`` pulses (more often in holds), and random settle fields.
+       bounds on the rate of a read-back span (at least 0.4 % wide), around the
+       model's integrator or anywhere in range (swapped in 5 % of the changes)
+       and changed less often on read-back spans, random ``aid``, ``valid``
+       and ``member``, ``restart`` pulses (more often in holds), and random
+       settle fields.
        The run fails unless the model loads 5 times, has a member for 100
        cycles, limits 10 updates, moves the integrator twice, keeps a return
        through a hold and waits for the settle test

@@ -115,6 +115,8 @@ module nrc_timing
   end
 
   logic [PAIRS-1:0] pd1_cross_q;
+  logic pd1_after_q;
+  logic last_cross_q;
   logic [PAIRS-1:0] pd1_fall_q;
   logic [PAIRS-1:0][TAUS-1:0] pd1_therm_q;
   grid_t [GRIDS-1:0] pd1_base_q;
@@ -127,15 +129,20 @@ module nrc_timing
     if (!rst_ni) begin
       prev_sample_q    <= '0;
       prev_sample_ok_q <= 1'b0;
+      last_cross_q     <= 1'b0;
       pd1_cross_q      <= '0;
+      pd1_after_q      <= 1'b0;
     end else begin
       if (clear) begin
         prev_sample_ok_q <= 1'b0;
+        last_cross_q     <= 1'b0;
       end else if (lanes_i.valid) begin
         prev_sample_q    <= (lanes_i.mode == MODE_4X) ? lanes_i.sample[1] : lanes_i.sample[0];
         prev_sample_ok_q <= 1'b1;
+        last_cross_q     <= (lanes_i.mode == MODE_4X) ? pair_cross[1] : pair_cross[0];
       end
       pd1_cross_q <= clear ? '0 : pair_cross;
+      pd1_after_q <= last_cross_q;
     end
   end
 
@@ -157,7 +164,9 @@ module nrc_timing
   grid_t pd_err_sel;
 
   always_comb begin
-    pd_one_cross = pd1_cross_q[0] ^ pd1_cross_q[1];
+    // a crossing one sample after a qualified one is a noise glitch of the same edge, and only
+    // the first is used
+    pd_one_cross = (pd1_cross_q[0] ^ pd1_cross_q[1]) && !(pd1_cross_q[0] && pd1_after_q);
     pd_pair = pd1_cross_q[1];
     pd_f = '0;
     for (int i = 0; i < TAUS; i++) pd_f = pd_f + 4'(pd1_therm_q[pd_pair][i]);
@@ -200,6 +209,7 @@ module nrc_timing
   logic fd_apply, fd_good;
   logic signed [FD_STEP_W-1:0] fd_step;
   logic lf_valid_q, lf_good_q, lf_track_good_q;
+  logic at_edge_q, at_edge_d;
 
   nrc_timing_lock u_lock (
       .clk_i        (clk_i),
@@ -215,6 +225,7 @@ module nrc_timing
       .result_good_i(fd_good),
       .acc_i        (acc_q),
       .clamp_moved_i(clamp_moved),
+      .at_edge_i    (at_edge_q),
       .state_o      (state),
       .update_o     (pd_update),
       .restart_o    (lock_restart),
@@ -333,7 +344,6 @@ module nrc_timing
   logic aided;
   logic signed [ACC_SUM_W:0] clamp_over, clamp_under;
   logic limit_high, limit_low, update_applied;
-  logic at_edge_q, at_edge_d;
   logic acc_in_range, shared_in_range;
 
   assign aided = hf_i.aid && hf_i.valid;
@@ -364,10 +374,10 @@ module nrc_timing
     acc_d = acc_q;
     if (clear) acc_d = '0;
     else if (go_back) acc_d = acc_in_range ? acc_q : '0;
+    else if (load) acc_d = hf_i.freq;
     else if (lock_restart) acc_d = acc_q;
     else if (coast_start) acc_d = coast;
     else if (hold) acc_d = acc_q;
-    else if (load) acc_d = hf_i.freq;
     else if (follow) acc_d = shared_in_range ? hf_i.shared : '0;
     else if (fd_apply) begin
       // a step out of the pull-in range restarts from the nominal period, because past the range
