@@ -1352,7 +1352,8 @@ edge in reset is checked.
        four beams are replayed bit-true
    * - ``reacq_step_4x``, ``reacq_step_8x``, ``reacq_jump_4x``, ``reacq_jump_8x``
      - Every beam reads its own channel at +0.5 % and 26 dB without crosstalk
-       (``top4_reacq_*.json``, 15,000 bits, 1,024-bit frames) at the reset
+       (``top4_reacq_*.json``, 15,000 bits, 1,024-bit frames, seed 3 in
+       ``reacq_step_4x``) at the reset
        settings, except ``SOVA.guard_pre`` 63 and ``TIM_TRACK.reacq_confirm``
        (``+reacq_confirm``, 1 in ``reacq_step_4x`` and ``reacq_jump_8x``, 0 in
        the others). Once the beams are locked, at bit 6,000 of beam 0,
