@@ -1654,6 +1654,34 @@ seed, and ``settle_4x`` passes with ``+settle=0`` in front of its plusargs.
        whose tracks differ by up to 0.1 % (``top4_settle_4x_aided.json``) with
        ``HF_CTRL`` at its reset fields and ``aid_en`` set.
 
+The table gives what the failing tests see on the runner's seed or the seed
+that ``dv/top4/tests.txt`` sets. The bit-true replay agrees with the RTL in
+every run.
+
+.. list-table:: Results of the acquisition and recovery tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - seen
+   * - ``lms_weak_4x``
+     - beams 1 and 2 end with post-equalizer taps far from any equalizer, deliver
+       21 and 159 unerased errors on their marks, and beam 2 one unflagged frame
+       off its marks
+   * - ``lms_weak_8x``
+     - beams 1 and 2 deliver no frame in 8,000 bits with every lock bit set, and
+       beam 3 carries 6 unerased errors in 5,120 bits
+   * - ``lms_noise_4x``
+     - beams 2 and 3 deliver no frame in 8,000 bits with every lock bit set
+   * - ``settle_4x``, ``settle_4x_aided``
+     - first syncs at bits 3,161 to 3,995 on two beams of each, and none on beam 2
+       of the aided case
+   * - ``acq_cal_8x``
+     - the sequencer fails beam 1 at the phase step (seed 3)
+   * - ``reacq_step_4x``
+     - 3 and 13 unerased wrong bits on beams 0 and 2 from bits 9,040 and 9,099
+       (seed 3)
+
 Acquisition under crosstalk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2051,6 +2079,10 @@ under way the replay agrees in ``hf_cold_8x_26db``, ``hf_dropout_one`` and
    * - ``hf_rate_step_1``
      - H provisional again after the drop at 0.47 % from the new rate, outside the
        window, and no beam realigned by bit 26,000
+   * - ``hf_rate_step_3``, ``hf_rate_step_4``
+     - one unerased wrong bit on beam 2 at bit 9,098 (seed 3), and four on beam 0 at
+       bits 9,040 to 9,057, before any span erases them. No frame after the step
+       leaves its marks without a flag in any of the four rate step tests
    * - ``hf_rate_step_2``, ``hf_lock_loss_step_seed2``
      - H dropped and confirmed again, realignment up to 6,847 bits after the step
        against a bound of 5,052, and 13 and 4 unerased errors on beam 1
