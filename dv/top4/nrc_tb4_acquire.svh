@@ -50,8 +50,7 @@ endtask
 // flag must be placed exactly on a mark of its own source. Placed frames before a bit are left
 // out. The packet open when the source ended is not judged.
 function automatic int acq_off_grid(int beam, nrc_stream_checker frames, nrc_ber_meter meter,
-                                    input longint starts[$], input longint from,
-                                    input string name);
+                                    input longint starts[$], input longint from, input string name);
   bit mark[longint];
   int faults = 0;
   foreach (starts[j]) mark[starts[j]] = 1'b1;
@@ -65,10 +64,17 @@ function automatic int acq_off_grid(int beam, nrc_stream_checker frames, nrc_ber
     if (kept < 48 || user[3:1] != 3'b000) continue;
     if (position >= 0 && (position < from || mark.exists(position))) continue;
     if (faults < 6)
-      $display("%s: frame %0d (cycle %0d, %0d unerased bits, tuser %b) %s", name, f,
-               sink[beam].beats[first].cycle, kept, user,
-               position < 0 ? "matches no place of its source" :
-               $sformatf("placed at bit %0d, off its marks", position));
+      $display(
+          "%s: frame %0d (cycle %0d, %0d unerased bits, tuser %b) %s",
+          name,
+          f,
+          sink[beam].beats[first].cycle,
+          kept,
+          user,
+          position < 0 ? "matches no place of its source" : $sformatf(
+              "placed at bit %0d, off its marks", position
+          )
+      );
     faults++;
   end
   return faults;
@@ -77,8 +83,7 @@ endfunction
 // first frame on a mark, unflagged frames off the marks, and the unerased errors of the
 // frames on their marks
 task automatic acq_judge(int beam, nrc_stream_checker frames, nrc_ber_meter meter,
-                         input longint starts[$], input string name,
-                         output acq_result_t result);
+                         input longint starts[$], input string name, output acq_result_t result);
   bit mark[longint];
   foreach (starts[j]) mark[starts[j]] = 1'b1;
   result.first_sync = -1;
@@ -99,8 +104,9 @@ task automatic acq_judge(int beam, nrc_stream_checker frames, nrc_ber_meter mete
       end
     end
   end
-  $display("%s: first frame on a mark at bit %0d, %0d frames off the marks unflagged, %0d errors in %0d unerased bits",
-           name, result.first_sync, result.off_grid, result.errors, result.compared);
+  $display(
+      "%s: first frame on a mark at bit %0d, %0d frames off the marks unflagged, %0d errors in %0d unerased bits",
+      name, result.first_sync, result.off_grid, result.errors, result.compared);
 endtask
 
 // The first sync must come within 3,000 bits of the bit from which the track can be read,
@@ -194,7 +200,9 @@ task automatic acq_watch_lock(output longint locked_bit[Beams]);
     bit0[b] = channel_number($sformatf("%s/beam%0d.json", run_dir, b), "bit0_time");
     locked_bit[b] = -1;
   end
-  while (left > 0 && !afe_exhausted(0)) begin
+  while (left > 0 && !afe_exhausted(
+      0
+  )) begin
     for (int b = 0; b < Beams; b++) begin
       if (locked_bit[b] >= 0) continue;
       read_beam(b, "STATUS", value);
@@ -249,8 +257,9 @@ task automatic test_acq_cal(string name);
     if (!status[0]) break;
     step = int'(status[6:4]);
     if (step != last_step)
-      $display("cycle %0d, bit %0d: step %0d, CAL_STATUS %h", cycle, (cycle - start) / 4, step,
-               status);
+      $display(
+          "cycle %0d, bit %0d: step %0d, CAL_STATUS %h", cycle, (cycle - start) / 4, step, status
+      );
     last_step = step;
     if (cycle - start > 4 * 6400) begin
       fail($sformatf("sequencer still busy %0d bits after the start", (cycle - start) / 4));
@@ -290,15 +299,35 @@ task automatic test_acq_mode_change(string name);
           " && cat %s/first%0d.wave %s/second%0d.wave > %s/beam%0d.wave",
           " && cat %s/first%0d.bits %s/second%0d.bits > %s/beam%0d.bits"
         },
-        root_dir, root_dir, first_case, run_dir, b, seed + 101 * b,
-        root_dir, root_dir, second_case, run_dir, b, seed + 101 * b + 53,
-        run_dir, b, run_dir, b, run_dir, b,
-        run_dir, b, run_dir, b, run_dir, b
+        root_dir,
+        root_dir,
+        first_case,
+        run_dir,
+        b,
+        seed + 101 * b,
+        root_dir,
+        root_dir,
+        second_case,
+        run_dir,
+        b,
+        seed + 101 * b + 53,
+        run_dir,
+        b,
+        run_dir,
+        b,
+        run_dir,
+        b,
+        run_dir,
+        b,
+        run_dir,
+        b,
+        run_dir,
+        b
     );
     $display("channel: %s", command);
     if ($system(command) != 0) $fatal(1, "channel model failed for beam %0d", b);
     first_lines[b] = longint'(channel_number($sformatf("%s/first%0d.json", run_dir, b), "cycles"));
-    first_bits[b] = longint'(channel_number($sformatf("%s/first%0d.json", run_dir, b), "bits"));
+    first_bits[b]  = longint'(channel_number($sformatf("%s/first%0d.json", run_dir, b), "bits"));
     lock_loss_read_marks($sformatf("%s/first%0d.sync", run_dir, b), starts[b]);
     lock_loss_read_marks($sformatf("%s/second%0d.sync", run_dir, b), part);
     foreach (part[j]) starts[b].push_back(part[j] + first_bits[b]);
@@ -333,8 +362,9 @@ task automatic test_acq_mode_change(string name);
     acq_judge(b, frames[b], meter, starts[b], beam_name, result);
     foreach (starts[b][j]) mark[starts[b][j]] = 1'b1;
     foreach (meter.frame_position[f])
-    if (first_new < 0 && meter.frame_position[f] >= first_bits[b] &&
-        mark.exists(meter.frame_position[f]))
+    if (first_new < 0 && meter.frame_position[f] >= first_bits[b] && mark.exists(
+            meter.frame_position[f]
+        ))
       first_new = meter.frame_position[f];
     acq_report_beam(b);
     $display("%s: first frame of the 8x part at bit %0d, %0d bits into it", beam_name, first_new,
@@ -342,16 +372,28 @@ task automatic test_acq_mode_change(string name);
     if (result.first_sync < 0 || result.first_sync > AcqLimitBits)
       fail($sformatf("%s: first sync at bit %0d, limit 3,000", beam_name, result.first_sync));
     if (first_new < 0 || first_new - first_bits[b] > AcqLimitBits)
-      fail($sformatf("%s: first 8x frame on a mark at bit %0d, limit %0d", beam_name, first_new,
-                     first_bits[b] + AcqLimitBits));
+      fail($sformatf(
+           "%s: first 8x frame on a mark at bit %0d, limit %0d",
+           beam_name,
+           first_new,
+           first_bits[b] + AcqLimitBits
+           ));
     if (result.off_grid != 0)
       fail($sformatf("%s: %0d frames off their marks without a flag", beam_name, result.off_grid));
     if (result.errors * 1000 > result.compared)
-      fail($sformatf("%s: %0d unerased errors in %0d bits on the marks", beam_name, result.errors,
-                     result.compared));
+      fail($sformatf(
+           "%s: %0d unerased errors in %0d bits on the marks",
+           beam_name,
+           result.errors,
+           result.compared
+           ));
     if (frames[b].overflows != 0 || frames[b].truncated > 1)
-      fail($sformatf("%s: %0d overflows and %0d truncated frames, expected at most the one cut by the change",
-                     beam_name, frames[b].overflows, frames[b].truncated));
+      fail($sformatf(
+           "%s: %0d overflows and %0d truncated frames, expected at most the one cut by the change",
+           beam_name,
+           frames[b].overflows,
+           frames[b].truncated
+           ));
   end
   acq_compare();
 endtask

@@ -104,8 +104,14 @@ task automatic test_reacq_event(string name);
     lock_loss_read_marks($sformatf("%s/beam%0d.sync", run_dir, b), starts);
     lock_loss_frame_marks(starts, meter, frame_bits, mark_of);
     if (reacq_falls[b] > 0)
-      $display("%s: TRACK left at bit %0d, %0d exits", beam_name,
-               lock_loss_bit_at(found[b], reacq_fall_line[b]), reacq_falls[b]);
+      $display(
+          "%s: TRACK left at bit %0d, %0d exits",
+          beam_name,
+          lock_loss_bit_at(
+              found[b], reacq_fall_line[b]
+          ),
+          reacq_falls[b]
+      );
     else $display("%s: TRACK not left", beam_name);
     relock_bit = reacq_rise_line[b] >= 0 ? lock_loss_bit_at(found[b], reacq_rise_line[b]) :
         found[b].bit_index;
@@ -124,8 +130,9 @@ task automatic test_reacq_event(string name);
             beam_name,
             realigned
         ) != 0)
-      $display("%s: realignment not as lock_loss_jump4 requires, not judged by this test",
-               beam_name);
+      $display(
+          "%s: realignment not as lock_loss_jump4 requires, not judged by this test", beam_name
+      );
     span_end = realigned >= 0 ? starts[realigned] + frame_bits : longint'(meter.tx.size());
     errors = lock_loss_unerased(
         sink[b].beats,
@@ -201,7 +208,7 @@ task automatic delay_load_spans(int beam);
   foreach (spans[d]) begin
     real full = bit0 + real'(spans[d].first) * spb + onset * spb;
     real ends = bit0 + real'(spans[d].last) * spb - onset * spb;
-    int n = delay_count[beam];
+    int  n = delay_count[beam];
     if (n == DelaySpans) $fatal(1, "more than %0d dropouts on beam %0d", DelaySpans, beam);
     delay_first[beam][n] = longint'($ceil(full / 2.0));
     delay_last[beam][n] = longint'($floor((ends - 1.0) / 2.0));
@@ -231,13 +238,12 @@ task automatic test_dropout_delay(string name);
   for (int b = 0; b < Beams; b++) begin
     for (int d = 0; d < delay_count[b]; d++) begin
       judged++;
-      $display("beam %0d dropout %0d: full depth lines %0d to %0d, defect_o %s, low in %0d of %0d cycles from t0 + %0d on%s",
-               b, d, delay_first[b][d], delay_last[b][d],
-               delay_rise[b][d] < 0 ? "never high" :
-               $sformatf("high from t0 + %0d", delay_rise[b][d] - delay_first[b][d]),
-               delay_low[b][d], delay_judged[b][d], delay_cycles,
-               delay_low[b][d] == 0 ? "" :
-               $sformatf(", first at t0 + %0d", delay_first_low[b][d] - delay_first[b][d]));
+      $display(
+          "beam %0d dropout %0d: full depth lines %0d to %0d, defect_o %s, low in %0d of %0d cycles from t0 + %0d on%s",
+          b, d, delay_first[b][d], delay_last[b][d], delay_rise[b][d] < 0 ? "never high" : $sformatf
+          ("high from t0 + %0d", delay_rise[b][d] - delay_first[b][d]), delay_low[b][d],
+          delay_judged[b][d], delay_cycles, delay_low[b][d] == 0 ? "" : $sformatf
+          (", first at t0 + %0d", delay_first_low[b][d] - delay_first[b][d]));
       if (delay_judged[b][d] == 0) fail($sformatf("beam %0d dropout %0d: no cycle judged", b, d));
       if (delay_low[b][d] != 0) late++;
     end
