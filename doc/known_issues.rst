@@ -890,3 +890,14 @@ Weaknesses
      - Verilator 5.052 never counts an ``if`` arm that ends in a ``return`` inside a function.
        Two such places are excluded from coverage with the tests that reach them (see the
        coverage document). Any new function written that way hides its arms from the report.
+   * - realignment after a rate step or jump
+     - Some ``top4/reacq_*`` runs realign later than the lock loss tests allow, or never
+       within the run. In ``top4/reacq_step_4x`` at seed 2 beam 2 stays erased to the end of
+       its channel. The ``reacq_*`` tests print the realignment and do not judge it, because
+       their rule is that every bit up to the end of the span is correct or erased. No cause
+       has been traced.
+   * - late errors with the crosstalk lock settings
+     - With the timing settings for the crosstalk channel (``+xtalk_lock=1``) on a channel
+       without crosstalk, ``top4/reacq_step_8x`` leaves 9 unerased errors on beam 1 near bit
+       14,365, about 5,000 bits after its step and after the span closed. No test judges this
+       case and no cause has been traced.
