@@ -272,6 +272,7 @@ class Beam:
         self.pending_tap_write = None
         self.reacquire = ReacquireFlag()
         self.fade = FadeFlag()
+        self.lms_adapt = 0
         self.framer = FramerCycles()
         self.outbuf = Outbuf()
         self.cycle = 0
@@ -346,7 +347,7 @@ class Beam:
             strobe=(strobe.sample, strobe.defect) if strobe is not None else None,
             tentative=tentative, hold_defect=hold_defect, hold_settle=hold_settle,
             flush=downstream_flush, cfg=settings["lms"], taps=target_taps,
-            five_tap=target.five_tap, error=external_error)
+            five_tap=target.five_tap, error=external_error, adapt=self.lms_adapt)
         eq, tick, lms_error = equalized, 0, self.posteq.error
         if canceller is not None:
             nco_strobe = None
@@ -356,7 +357,7 @@ class Beam:
             xtc_out = canceller.step(
                 downstream_flush, settings["xtc"], tap_write, hold_defect, hold_settle,
                 peq_out.lanes.mode, nco_strobe, neighbours or [NeighbourPort(), NeighbourPort()],
-                equalized, tentative, target_taps, target.five_tap)
+                equalized, tentative, target_taps, target.five_tap, self.lms_adapt)
             eq, tick = xtc_out.eq, xtc_out.tick
             lms_error = xtc_out.error if xtc_out.error_valid else None
         timing_en = settings["timing"].timing_en
@@ -381,6 +382,8 @@ class Beam:
                               lms_error, locked,
                               fe_out.defect or reacquire or reacquire_set,
                               settings["timing"].reacq_level)
+        self.lms_adapt = int(bool(locked and not reacquire and not fade
+                                  and not downstream_flush))
         soft_bit, _ = self.detector.step(t, eq, downstream_flush, target, settings["sova"],
                                          int(bool(reacquire or fade)), tick)
         beat = self.framer.output(t)

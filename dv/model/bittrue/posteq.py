@@ -67,11 +67,11 @@ class Posteq:
         return [signed(a >> 16, 16) for a in self.acc]
 
     def step(self, strobe=None, tentative=None, hold_defect=0, hold_settle=0, flush=0,
-             cfg=None, taps=(3, 4, 0), five_tap=0, error=None):
+             cfg=None, taps=(3, 4, 0), five_tap=0, error=None, adapt=1):
         """One cycle. strobe is (sample, defect) or None, tentative a bit or None, error the
-        value of error_i when valid, else None. A post-equalizer built with an external error
-        pairs error_i with its stored samples and ignores tentative. Returns eq_o and coef_o of
-        this cycle."""
+        value of error_i when valid, else None, and adapt the adapt_i level of the beam. A
+        post-equalizer built with an external error pairs error_i with its stored samples and
+        ignores tentative. Returns eq_o and coef_o of this cycle."""
         cfg = cfg or LmsCfg()
         out = EqSample(self.eq.valid, self.eq.sample, self.eq.defect)
         coef = self.coefficients()
@@ -129,7 +129,8 @@ class Posteq:
         self.error_paired = read[0] if read is not None else None
 
         # accumulator update
-        freeze = (not cfg.lms_en) or hold_defect or hold_settle or (e4 is not None and e4[1])
+        freeze = ((not cfg.lms_en) or (not adapt) or hold_defect or hold_settle
+                  or (e4 is not None and e4[1]))
         if self.init:
             new_acc = [signed(c, 16) << 16 for c in cfg.coef_init]
         elif hold_defect and not self.hold_q:

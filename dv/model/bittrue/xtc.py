@@ -113,10 +113,11 @@ class Xtc:
         return [[signed(a >> 16, 16) for a in row] for row in self.acc]
 
     def step(self, flush=0, cfg=None, tap_write=None, hold_defect=0, hold_settle=0,
-             neighbours=None, refs=None, eq=None, tentative=None, taps=(3, 4, 0), five_tap=0):
+             neighbours=None, refs=None, eq=None, tentative=None, taps=(3, 4, 0), five_tap=0,
+             adapt=1):
         """One cycle. neighbours are the neighbour_i ports, refs the outputs of the two
-        reference interpolators, eq the eq_i port and tentative a bit or None. Returns the
-        outputs of this cycle."""
+        reference interpolators, eq the eq_i port, tentative a bit or None and adapt the
+        adapt_i level of the own beam. Returns the outputs of this cycle."""
         cfg = cfg or XtcCfg()
         tap_write = tap_write or TapWrite()
         neighbours = neighbours or [Neighbour() for _ in range(NEIGHBOURS)]
@@ -206,7 +207,7 @@ class Xtc:
         e1_next = read
 
         # taps
-        freeze = (not cfg.adapt or not cfg.subtract or hold_defect or hold_settle
+        freeze = (not cfg.adapt or not cfg.subtract or not adapt or hold_defect or hold_settle
                   or (e4 is not None and e4[0]))
         restore = hold_defect and not self.hold_q
         take = self.snap_count == SNAP_PERIOD - 1 and not hold_defect and not self.hold_q \
@@ -345,7 +346,7 @@ class CancellerPath:
         return self.xtc.coefficients()
 
     def step(self, flush, cfg, tap_write, hold_defect, hold_settle, mode, strobe, neighbours,
-             eq, tentative, taps, five_tap):
+             eq, tentative, taps, five_tap, adapt=1):
         """strobe is the own NCO strobe (base, mu) or None and mode the mode of the own lanes,
         both of this cycle; neighbours are the two neighbour_i ports (NeighbourPort)."""
         delayed_strobe, delayed_mode = self.strobe_delay[1]
@@ -359,7 +360,7 @@ class CancellerPath:
         self.out = self.xtc.step(flush=flush, cfg=cfg, tap_write=tap_write,
                                  hold_defect=hold_defect, hold_settle=hold_settle,
                                  neighbours=ports, refs=refs, eq=eq, tentative=tentative,
-                                 taps=taps, five_tap=five_tap)
+                                 taps=taps, five_tap=five_tap, adapt=adapt)
         self.lanes_q = [n.lanes for n in neighbours]
         self.strobe_delay = [(strobe, mode), self.strobe_delay[0]]
         if flush:
