@@ -15,6 +15,7 @@ module nrc_posteq
     input  target_cfg_t  target_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  hold_t        hold_i,
+    input  logic         adapt_i,
     input  strobe_t      strobe_i,
     input  tentative_t   tentative_i,
     input  lms_error_t   error_i,
@@ -377,7 +378,7 @@ module nrc_posteq
   end
 
   // coefficient update with leakage, restore and freeze
-  assign freeze = !cfg_i.lms_en || hold_i.defect || hold_i.settle || error_defect_q[4];
+  assign freeze = !cfg_i.lms_en || !adapt_i || hold_i.defect || hold_i.settle || error_defect_q[4];
   assign restore = hold_i.defect && !hold_q;
   assign snap_take = (snap_count_q == '1) && !hold_i.defect && !hold_q;
 
@@ -453,6 +454,15 @@ module nrc_posteq
     end
 
     `NRC_ASSERT(frozen_in_hold, !frozen_prev_q || (acc_q[i] == acc_prev_q), clk_i, rst_ni)
+
+    // no adaptation until the beam qualifies it
+    logic idle_prev_q;
+
+    always_ff @(posedge clk_i) begin
+      idle_prev_q <= !adapt_i && !restore && !flush_i && !init_q;
+    end
+
+    `NRC_ASSERT(frozen_unqualified, !idle_prev_q || (acc_q[i] == acc_prev_q), clk_i, rst_ni)
 `endif
   end
 

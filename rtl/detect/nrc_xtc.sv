@@ -16,6 +16,7 @@ module nrc_xtc
     input target_cfg_t target_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input hold_t hold_i,
+    input logic adapt_i,
     input osr_mode_e mode_i,
     input nco_strobe_t nco_strobe_i,
     input xtc_neighbour_t neighbour_i[XTC_NEIGHBOURS],
@@ -578,7 +579,7 @@ module nrc_xtc
   end
 
   // tap update with leakage, restore, neighbour clear and freeze
-  assign freeze = !cfg_i.adapt || !cfg_i.subtract || hold_i.defect || hold_i.settle ||
+  assign freeze = !cfg_i.adapt || !cfg_i.subtract || !adapt_i || hold_i.defect || hold_i.settle ||
       error_defect_q[4];
   assign restore = hold_i.defect && !hold_q;
   assign snap_take = (snap_count_q == '1) && !hold_i.defect && !hold_q;
@@ -762,8 +763,8 @@ module nrc_xtc
 
       assign written = tap_write_i.write && (tap_write_i.neighbour == XTC_NEIGHBOUR_IDX_W'(j)) &&
           (tap_write_i.index == XTC_TAP_IDX_W'(m));
-      assign kept = (hold_i.defect || hold_i.settle || flush_i) && !check_restore && !written &&
-          !neighbour_settle_q;
+      assign kept = (hold_i.defect || hold_i.settle || flush_i || !adapt_i) && !check_restore &&
+          !written && !neighbour_settle_q;
       assign restored = check_restore && !written && !neighbour_settle_q;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -107,6 +107,7 @@ module nrc_beam
   logic grid_seen_q;
   lms_error_t lms_error;
   logic fade;
+  logic lms_adapt_q;
   logic unreliable;
   logic sync_search_en;
   beat_t beat;
@@ -207,6 +208,18 @@ module nrc_beam
   );
 
   // equalizer, canceller and detector
+  // the lms learns only on a beam whose loops are all locked, outside a reacquisition span and a
+  // fade, because it can settle on a wrong solution that its own decisions then support
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lms_adapt_q <= 1'b0;
+    end else if (datapath_flush) begin
+      lms_adapt_q <= 1'b0;
+    end else begin
+      lms_adapt_q <= loops_locked && !reacquire_q && !fade;
+    end
+  end
+
   nrc_posteq #(
       .EXTERNAL_ERROR(XTC_EN)
   ) u_posteq (
@@ -216,6 +229,7 @@ module nrc_beam
       .cfg_i      (lms_cfg_i),
       .target_i   (target_cfg_i),
       .hold_i     (hold),
+      .adapt_i    (lms_adapt_q),
       .strobe_i   (strobe),
       .tentative_i(tentative),
       .error_i    (xtc_error),
@@ -258,6 +272,7 @@ module nrc_beam
         .tap_write_i (xtc_tap_write_i),
         .target_i    (target_cfg_i),
         .hold_i      (hold),
+        .adapt_i     (lms_adapt_q),
         .mode_i      (lanes.mode),
         .nco_strobe_i(nco_strobe),
         .neighbour_i (neighbour),

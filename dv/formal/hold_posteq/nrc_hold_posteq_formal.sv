@@ -8,6 +8,7 @@ module nrc_hold_posteq_formal
     input lms_cfg_t    cfg_i,
     input target_cfg_t target_i,
     input hold_t       hold_i,
+    input logic        adapt_i,
     input strobe_t     strobe_i,
     input tentative_t  tentative_i
 );
@@ -22,6 +23,7 @@ module nrc_hold_posteq_formal
       .cfg_i      (cfg_i),
       .target_i   (target_i),
       .hold_i     (hold_i),
+      .adapt_i    (adapt_i),
       .strobe_i   (strobe_i),
       .tentative_i(tentative_i),
       .error_i    ('0),
@@ -40,7 +42,7 @@ module nrc_hold_posteq_formal
       else assume (rst_ni);
   end
 
-  // a hold cycle that is neither the restore, a flush nor the load after reset
+  // a hold or unqualified cycle that is neither the restore, a flush nor the load after reset
   logic first_q, defect_q, frozen_q;
   posteq_coef_t coef_q[POSTEQ_TAPS];
 
@@ -52,8 +54,8 @@ module nrc_hold_posteq_formal
     end else begin
       first_q <= 1'b0;
       defect_q <= hold_i.defect && !flush_i;
-      frozen_q <= (hold_i.defect || hold_i.settle) && !(hold_i.defect && !defect_q) && !flush_i &&
-          !first_q;
+      frozen_q <= (hold_i.defect || hold_i.settle || !adapt_i) && !(hold_i.defect && !defect_q) &&
+          !flush_i && !first_q;
     end
   end
 

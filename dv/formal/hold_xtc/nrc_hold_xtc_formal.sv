@@ -14,6 +14,7 @@ module nrc_hold_xtc_formal
     input xtc_tap_write_t tap_write_i,
     input target_cfg_t    target_i,
     input hold_t          hold_i,
+    input logic           adapt_i,
     input osr_mode_e      mode_i,
     input nco_strobe_t    nco_strobe_i,
     input xtc_neighbour_t neighbour_i [XTC_NEIGHBOURS],
@@ -38,6 +39,7 @@ module nrc_hold_xtc_formal
       .cfg_i      (lms_cfg_i),
       .target_i   (target_i),
       .hold_i     (hold_i),
+      .adapt_i    (adapt_i),
       .strobe_i   (strobe_i),
       .tentative_i(tentative_i),
       .error_i    (xtc_error),
@@ -56,6 +58,7 @@ module nrc_hold_xtc_formal
       .tap_write_i (tap_write_i),
       .target_i    (target_i),
       .hold_i      (hold_i),
+      .adapt_i     (adapt_i),
       .mode_i      (mode_i),
       .nco_strobe_i(nco_strobe_i),
       .neighbour_i (neighbour_i),
@@ -88,7 +91,7 @@ module nrc_hold_xtc_formal
 
   assign instant = count_q == '1 && !hold_i.defect && !hold_q && !flush_i && !init_q;
   assign restore = hold_i.defect && !hold_q && !flush_i && !init_q;
-  assign held    = (hold_i.defect || hold_i.settle) && !restore && !flush_i && !init_q;
+  assign held    = (hold_i.defect || hold_i.settle || !adapt_i) && !restore && !flush_i && !init_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,7 +169,8 @@ module nrc_hold_xtc_formal
     end
   end
 
-  // expected state after the edge: frozen in a hold, restored at its rising edge
+  // expected state after the edge: frozen in a hold or unqualified, restored at a hold's rising
+  // edge
   logic                held_q;
   logic                restore_q;
   logic                by_register_q[         NB] [TAPS];

@@ -38,6 +38,7 @@ module tb_detector;
       .cfg_i      (lms_cfg),
       .target_i   (target),
       .hold_i     ('0),
+      .adapt_i    (1'b1),
       .strobe_i   (strobe),
       .tentative_i(posteq_tentative),
       .error_i    ('0),

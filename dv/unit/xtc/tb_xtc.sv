@@ -17,6 +17,7 @@ module tb_xtc #(
   xtc_tap_write_t tap_write;
   target_cfg_t target;
   hold_t hold;
+  logic own_adapt = 1'b1;
   peq_lanes_t own_lanes;
   nco_strobe_t nco_strobe;
   xtc_neighbour_t neighbour[NB];
@@ -41,6 +42,7 @@ module tb_xtc #(
       .tap_write_i (tap_write),
       .target_i    (target),
       .hold_i      (hold),
+      .adapt_i     (own_adapt),
       .mode_i      (own_lanes.mode),
       .nco_strobe_i(nco_strobe),
       .neighbour_i (neighbour),
@@ -314,10 +316,12 @@ module tb_xtc #(
     end
   end
 
-  // defect holds of random length, a new one rarely
+  // defect holds and spans of an unlocked beam, of random length, a new one rarely
   int hold_left = 0;
 
   int settle_left = 0;
+
+  int unlocked_left = 0;
 
   always @(posedge clk) begin
     if (hold_left > 0) begin
@@ -330,8 +334,14 @@ module tb_xtc #(
     end else if (defect_holds && $urandom_range(2999) == 0) begin
       settle_left = $urandom_range(200, 10);
     end
+    if (unlocked_left > 0) begin
+      unlocked_left--;
+    end else if (defect_holds && $urandom_range(2499) == 0) begin
+      unlocked_left = $urandom_range(400, 20);
+    end
     hold.defect <= (hold_left > 0);
     hold.settle <= (settle_left > 0);
+    own_adapt   <= (unlocked_left == 0);
   end
 
   // scoreboard, sampled just before each edge
@@ -585,7 +595,7 @@ module tb_xtc #(
           tap_writes++;
         end else if (restore) begin
           next = snap_old[j][m] <<< 16;
-        end else if (apply && !update.frozen[j] && !hold.defect && !hold.settle) begin
+        end else if (apply && !update.frozen[j] && !hold.defect && !hold.settle && own_adapt) begin
           next = tap_acc[j][m] + update.term[j][m] - tap_leak[j][m];
           if (next > 64'sd2147483647) next = 64'sd2147483647;
           if (next < -64'sd2147483648) next = -64'sd2147483648;

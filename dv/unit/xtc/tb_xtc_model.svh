@@ -56,9 +56,11 @@ int model_fd;
 seen_t seen[$];
 int waiting_outputs = 0;
 int hold_rises = 0;
+int unlocked_rises = 0;
 int neighbour_leaves[NB];
 int neighbour_swaps[NB];
 bit hold_before = 1'b0;
+bit adapt_before = 1'b1;
 bit error_before[2] = '{1'b0, 1'b0};
 bit flush_before[2] = '{1'b0, 1'b0};
 int writes_meeting = 0;
@@ -69,14 +71,14 @@ always @(negedge clk) begin
     seen_t now;
     $fdisplay(
         model_fd,
-        "c %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+        "c %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
         flush, cfg.subtract, cfg.adapt, cfg.mu_shift, cfg.leak_shift, cfg.skew[0], cfg.skew[1],
         tap_write.write, tap_write.neighbour, tap_write.index, tap_write.value, hold.defect,
         hold.settle, neighbour[0].run, neighbour[0].phase_lock, neighbour[0].settle,
         neighbour[1].run, neighbour[1].phase_lock, neighbour[1].settle, ref_interp[0].valid,
         ref_interp[0].defect, ref_interp[0].sample, ref_interp[1].valid, ref_interp[1].defect,
         ref_interp[1].sample, eq_in.valid, eq_in.defect, eq_in.sample, tentative.valid,
-        tentative.bit_value);
+        tentative.bit_value, own_adapt);
     now.eq_valid = eq_out.valid;
     now.eq_defect = eq_out.defect;
     now.eq_sample = int'($signed(eq_out.sample));
@@ -93,14 +95,16 @@ always @(negedge clk) begin
     if (flush) waiting_outputs = 0;
     else if (eq_out.valid) waiting_outputs++;
     if (hold.defect && !hold_before) hold_rises++;
+    if (!own_adapt && adapt_before) unlocked_rises++;
     // an error valid two cycles back is at E4 now, so its update lands at this edge
     if (tap_write.write && error_before[1] && !flush && !flush_before[0] && !flush_before[1] &&
-        cfg.subtract && cfg.adapt && !hold.defect && !hold.settle) begin
+        cfg.subtract && cfg.adapt && !hold.defect && !hold.settle && own_adapt) begin
       writes_meeting++;
     end
     error_before = '{error.valid, error_before[0]};
     flush_before = '{flush, flush_before[0]};
     hold_before  = hold.defect;
+    adapt_before = own_adapt;
     for (int j = 0; j < NB; j++) begin
       if (neighbour_reg[j].run && !neighbour[j].run) neighbour_leaves[j]++;
       if (neighbour[j].settle && !neighbour_reg[j].settle) neighbour_swaps[j]++;
@@ -376,6 +380,9 @@ task automatic model_test();
     fail($sformatf("only %0d of %0d tap writes met an update", writes_meeting, writes_done));
   end
   if (defect_holds && hold_rises < 3) fail($sformatf("only %0d defect holds", hold_rises));
+  if (defect_holds && unlocked_rises < 3) begin
+    fail($sformatf("only %0d spans of an unlocked beam", unlocked_rises));
+  end
   if (neighbour_toggles) begin
     for (int j = one_side; j < NB; j++) begin
       if (neighbour_leaves[j] < 2 || neighbour_swaps[j] < 2) begin

@@ -8,7 +8,7 @@ Stimulus lines:
     <write> <neighbour> <index> <value> <hold_defect> <hold_settle>
     <run0> <lock0> <settle0> <run1> <lock1> <settle1>
     <ref0_valid> <ref0_defect> <ref0_sample> <ref1_valid> <ref1_defect> <ref1_sample>
-    <eq_valid> <eq_defect> <eq_sample> <tentative_valid> <tentative_bit>
+    <eq_valid> <eq_defect> <eq_sample> <tentative_valid> <tentative_bit> <adapt>
   (all on one line, fields as unsigned bit patterns)
 
 Expected lines, one per cycle:
@@ -47,7 +47,7 @@ def main(stimulus_path, expected_path):
                 a, b, c, five_tap = (int(v) for v in fields[1:5])
                 taps = (a, b, c)
                 continue
-            if fields[0] != "c" or len(fields) != 31:
+            if fields[0] != "c" or len(fields) != 32:
                 sys.exit(f"{stimulus_path}:{number}: unparsed line")
             v = [int(x) for x in fields[1:]]
             cfg = XtcCfg(v[1], v[2], v[3], v[4], [v[5], v[6]])
@@ -59,7 +59,8 @@ def main(stimulus_path, expected_path):
             try:
                 out = model.step(flush=v[0], cfg=cfg, tap_write=write, hold_defect=v[11],
                                  hold_settle=v[12], neighbours=neighbours, refs=refs, eq=eq,
-                                 tentative=tentative, taps=taps, five_tap=five_tap)
+                                 tentative=tentative, taps=taps, five_tap=five_tap,
+                                 adapt=v[30])
             except ContractError as error:
                 sys.exit(f"{stimulus_path}:{number}: {error}")
             row = [out.eq.valid, out.eq.defect, signed(out.eq.sample, 8), out.tick,
