@@ -70,3 +70,15 @@ def test_target_level_formula():
     assert posteq.target_level(1, [1, 1, 1], (3, 4, 0), 0) == 56
     assert posteq.target_level(1, [1, 0, 0, 0], (3, 4, 0), 0) == 4 * (3 * 0 + 4 * 0)
     assert posteq.target_level(1, [0, 0, 0, 0], (1, 2, 3), 1) == 4 * (1 * 0 - 4 - 3)
+
+
+def test_update_waits_for_adapt():
+    cfg = LmsCfg(lms_en=1, mu_shift=4, leak_shift=0, coef_init=[0] * 11)
+    cycles = [{}, {"strobe": (50, 0)}] + [{}] * 7 + [{"tentative": 1}] + [{}] * 8
+
+    # the update of test_one_lms_update_by_hand, with adapt low only in the cycle that applies it
+    for low in (12, 13, 14):
+        model = Posteq()
+        out = [model.step(cfg=cfg, adapt=int(t != low), **item) for t, item in enumerate(cycles)]
+        expected = 0 if low == 13 else -25
+        assert out[-1][1][0] == expected, low
