@@ -918,6 +918,18 @@ after a core reset as follows.
    run. Each enabled beam leaves flush in the next core cycle and acquires
    from its flush state.
 
+A beam acquires in the order gain, offset, frequency and phase, and its LMS
+adapts only after that. The post-equalizer coefficients keep the values of
+``POSTEQ_INIT`` from the flush, and in ``nrc_rdc4`` the canceller taps of the
+beam keep theirs, until every enabled loop reads locked in ``STATUS``
+(``gain_lock``, ``offset_lock`` and ``phase_lock``, where a loop disabled in
+``FE_CTRL`` or ``TIM_CTRL`` counts as locked). An update is applied in a cycle
+only if, in the cycle before, those loops were locked and neither a
+reacquisition span nor a faded span was open (see Faded spans and the
+document *Beam datapath*). A beam enabled on a weak track or on noise
+therefore keeps its initial equalizer until the track is read with every loop
+locked.
+
 Instead of the last step, firmware can start the calibration sequencer, which
 enables the masked beams for the length of its run. A masked beam whose
 ``beam_en`` bit is clear returns to flush when the run ends, so firmware sets

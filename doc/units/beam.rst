@@ -38,6 +38,11 @@ Connections
    * - settling hold
      - ``hold.settle`` is the pre-equalizer's ``settle_o`` of the same cycle.
        ``nrc_timing``, ``nrc_posteq`` and ``nrc_xtc`` take ``hold``
+   * - LMS qualifier
+     - ``lms_adapt_q`` takes ``locked`` and not ``reacquire_q`` and not
+       ``fade_q`` (see below) at every clock edge, and reset and the datapath
+       clear load it with zero. It is ``adapt_i`` of ``nrc_posteq`` and
+       ``nrc_xtc`` in the same cycle
    * - pre-equalized lanes
      - ``lanes_o`` feeds ``nrc_nco``, ``nrc_interp`` and ``nrc_timing`` in the
        same cycle

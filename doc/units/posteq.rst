@@ -11,9 +11,14 @@ later and in order, so the unit keeps its outputs and input samples in a small
 FIFO and pairs each error with its input window by order. It never assumes a
 detector latency in cycles.
 
-Adaptation stops during a hold and while it is disabled. The coefficients are
-kept in snapshots, and the rising edge of a defect hold restores the snapshot
-taken before the defect began.
+Adaptation stops during a hold, while it is disabled and while the beam does
+not qualify it on ``adapt_i``. The beam sets that level only once every enabled
+loop is locked and no reacquisition span or fade is open, because
+decision-directed adaptation on the decisions of a beam that is still pulling
+in, or that reads a weak signal or noise, can settle on a wrong equalizer that
+its own decisions then support. The coefficients are kept in snapshots, and the
+rising edge of a defect hold restores the snapshot taken before the defect
+began.
 
 Everything below is defined cycle by cycle on the rising edges of ``clk_i``.
 A name with the suffix ``_q`` is a register, and its value in a cycle is the
@@ -70,6 +75,10 @@ All ports are in the core clock domain. Types are from ``nrc_pkg``.
      - in
      - ``hold_t``
      - defect and settling holds
+   * - ``adapt_i``
+     - in
+     - logic
+     - adaptation qualified by the beam's lock state
    * - ``strobe_i``
      - in
      - ``strobe_t``
@@ -243,8 +252,8 @@ A leak register ``leak_q[i]`` is loaded in every cycle.
    leak_q[i]' = acc_q[i] >> ``leak_shift`` when ``leak_shift`` is not 0, and 0
    when it is 0
 
-The update is frozen in a cycle when ``freeze`` = ~lms_en | hold_i.defect |
-hold_i.settle | error_defect_q[4] is 1, where ``error_defect_q[4]`` is the defect flag of the
+The update is frozen in a cycle when ``freeze`` = ~lms_en | ~adapt_i |
+hold_i.defect | hold_i.settle | error_defect_q[4] is 1, where ``error_defect_q[4]`` is the defect flag of the
 sample in stage E4. The previous defect hold is kept in ``hold_q``
 (``hold_q'`` = hold_i.defect). The first row that applies sets the next value
 of every accumulator.

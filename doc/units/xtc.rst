@@ -133,6 +133,11 @@ All ports are in the core clock domain. Types are from ``nrc_pkg``, except
      - in
      - ``hold_t``
      - defect and settling holds of beam *k*
+   * - ``adapt_i``
+     - in
+     - logic
+     - adaptation qualified by beam *k*'s lock state, the level that drives
+       the post-equalizer's ``adapt_i``
    * - ``mode_i``
      - in
      - ``osr_mode_e``
@@ -399,10 +404,11 @@ each with its own leakage 2^-leak_shift of the tap. A leak register
 ``leak_q[j][m]`` takes acc_q[j][m] >> ``leak_shift`` in every cycle, or 0 when
 ``leak_shift`` is 0.
 
-``freeze`` is ~``adapt`` | ~``subtract`` | hold_i.defect | hold_i.settle |
-``error_defect_q[4]``, and ``freeze[j]`` is ``freeze`` |
+``freeze`` is ~``adapt`` | ~``subtract`` | ~adapt_i | hold_i.defect |
+hold_i.settle | ``error_defect_q[4]``, and ``freeze[j]`` is ``freeze`` |
 ~``window_good_q[4][j]``, all of the cycle of E4. The taps of a neighbour
-therefore adapt only while subtraction is enabled, and they are frozen while
+therefore adapt only while subtraction is enabled and beam *k* qualifies its
+own adaptation as the post-equalizer's does, and they are frozen while
 any sample of the update window is absent, carries the neighbour's defect
 flag or was taken while the neighbour was not phase-locked. The previous
 defect hold is kept in ``hold_q``. The first row that applies sets
@@ -664,9 +670,10 @@ rules above fix them.
        ``mu_shift`` 8 and ``leak_shift`` 8, random defects on the own
        samples: z and every tap in every cycle, and at least 1,000 tap changes
    * - ``restore``
-     - as ``adapt``, with defect holds of 20 to 300 cycles and settling holds
-       of 10 to 200 cycles: taps frozen over each hold, restored from the older
-       snapshot at the rising edge of a defect hold, at least 5 restores
+     - as ``adapt``, with defect holds of 20 to 300 cycles, settling holds
+       of 10 to 200 cycles and spans of 20 to 400 cycles with ``adapt_i`` low:
+       taps frozen over each hold and span, restored from the older snapshot
+       at the rising edge of a defect hold, at least 5 restores
    * - ``neighbours``
      - as ``adapt``, with each neighbour leaving and rejoining, changing mode,
        losing and regaining phase lock and swapping at random, and defect
@@ -682,8 +689,8 @@ rules above fix them.
 
 The ``model`` test runs the stimulus of the rows above, selected by its
 arguments (both or one neighbour, the beam at 4x or 8x or changing mode with a flush, skews at both limits, at 0 and random and
-changed under traffic, ``subtract`` and ``adapt`` in all four settings, holds,
-neighbour changes, flushes and tap writes under traffic). The testbench writes
+changed under traffic, ``subtract`` and ``adapt`` in all four settings, holds
+and spans with ``adapt_i`` low, neighbour changes, flushes and tap writes under traffic). The testbench writes
 the inputs of every cycle to a file, the bit-true model of the canceller gives
 the outputs of every cycle, and every output is compared. The model reads the
 outputs of the reference interpolators, which the testbench builds with
