@@ -6,6 +6,7 @@ import pytest
 import afe_loop as closed_loop
 import channel
 from bittrue.beam import Beam
+from bittrue.regs import RegisterFile
 
 SYNC = closed_loop.idle_writes([(0x0C0, 0xF000FFF0)], 1)
 SYNC_8X = {**closed_loop.idle_writes([(0x0C0, 0xF000FFF0)], 1, ctrl=0x101),
@@ -16,14 +17,14 @@ def pole_weight(code):
     return 1.0 - math.exp(-2.0 * math.pi * 75.0e6 * 2.0 ** (code / 4.0) / 1.2e9)
 
 
-def run_with_afe(case, writes, latency, probe):
+def run_with_afe(samples, writes, latency, probe, registers=None):
     """Beam model behind a VGA, offset DAC and one-pole anti-alias filter whose codes take
     effect latency cycles after the beam sets them."""
-    beam = Beam()
+    beam = Beam(registers)
     codes = [(128, 0, 8)] * latency
     filtered = 0.0
     beats = []
-    for t, pair in enumerate(case.samples.reshape(-1, 2)):
+    for t, pair in enumerate(samples.reshape(-1, 2)):
         gain, offset, cutoff = codes[-1]
         scale = 10 ** ((gain - 128) * 26 / 256 / 20)
         level = 0.5 * (offset - 256 if offset > 127 else offset)
@@ -87,7 +88,7 @@ def test_lms_waits_for_lock_and_the_track_is_read(kind, osr, seed, back, offset,
         if beam.posteq.coefficients() != init:
             first.setdefault("move", beam.cycle)
 
-    beats = run_with_afe(case, SYNC if osr == 4 else SYNC_8X, latency, probe)
+    beats = run_with_afe(case.samples, SYNC if osr == 4 else SYNC_8X, latency, probe)
 
     # no coefficient leaves its initial value before every loop has locked
     assert "lock" in first
@@ -98,3 +99,27 @@ def test_lms_waits_for_lock_and_the_track_is_read(kind, osr, seed, back, offset,
     placed = [placement(case.bits, frame) for frame in frames]
     assert all(errors == 0 for _, errors in placed), placed
     assert placed[0][0] - back <= 3000, placed
+
+
+@pytest.mark.long
+def test_frames_stay_on_the_grid_after_a_mode_change():
+    # a beam of nrc_rdc4 reads a clean 4x track, and 8x is swapped in with a bank designed for
+    # the 8x track that follows; the first frame of the new mode must match its own bits
+    first = channel.ChannelParams(bits=3000, seed=11, snr_db=None, osr=4, frame_len=1024,
+                                  freq_offset=0.0016272928667200488)
+    second = channel.ChannelParams(bits=6000, seed=788, snr_db=None, osr=8, frame_len=1024,
+                                   freq_offset=0.0016272928667200488)
+    old, new = channel.synthesize(first), channel.synthesize(second)
+    switch = old.samples.size // 2 - 40
+    writes = {**SYNC, switch: [(0x008, 0x101)]}
+    writes.update(closed_loop.preeq_writes(second, switch + 1))
+    beats = run_with_afe(np.concatenate([old.samples, new.samples]), writes, 23,
+                         lambda beam, result: None, RegisterFile(0, 4))
+
+    # the frame cut by the flush is shorter, and every full frame after it is one of the 8x part
+    frames = frames_of(beats)
+    cut = next(k for k, frame in enumerate(frames) if frame.size < 1024)
+    placed = [placement(new.bits, frame) for frame in frames[cut + 1:]]
+    assert placed, "no frame after the mode change"
+    assert all(errors == 0 for _, errors in placed), placed
+    assert all((start - placed[0][0]) % 1024 == 0 for start, _ in placed), placed
