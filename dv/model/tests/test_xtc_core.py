@@ -8,7 +8,7 @@ from bittrue.beam import Beam
 from bittrue.common import clamp
 from bittrue.core import Core
 from bittrue.posteq import Posteq
-from bittrue.regs import RegisterFile
+from bittrue.regs import RESET, RegisterFile
 
 LMS_OFF = (0x064, 0x0014_0400)
 XTC_CTRL = 0x400
@@ -137,7 +137,11 @@ def test_external_error_moves_a_tap_against_the_canceller_error():
 
 def lms_run(canceller, cycles=6000):
     beam = Beam(RegisterFile(0, 4 if canceller else 1))
-    writes = afe_loop.idle_writes([(0x064, 0x0014_0601)], 1, ctrl=0x100)
+
+    # gain and offset loops off, because nothing closes them around these ADC samples, and an
+    # unlocked gain loop would keep the LMS from adapting at all
+    fe_ctrl = RESET[0x020] & ~0x3
+    writes = afe_loop.idle_writes([(0x064, 0x0014_0601), (0x020, fe_ctrl)], 1, ctrl=0x100)
     pairs = adc_pairs(cycles, seed=11, snr_db=24)
     for t in range(cycles):
         beam.step(pairs[t], writes=writes.get(t, ()))
