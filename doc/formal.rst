@@ -182,9 +182,9 @@ Properties
        and strobe counts of the wrapper with those of the unit (``a_frames``).
    * - ``hold_posteq``
      - ``nrc_posteq``
-     - ``coef_o`` does not change after a hold cycle (defect or settle) that is
-       not the rising edge of a defect hold, a flush or the first cycle after
-       reset.
+     - ``coef_o`` does not change after a hold cycle (defect or settle) or a
+       cycle with ``adapt_i`` low that is not the rising edge of a defect
+       hold, a flush or the first cycle after reset.
    * - ``hold_fe``
      - ``nrc_fe_ctrl``
      - ``gain_code_o`` and ``offset_code_o`` do not change while ``defect_o``
@@ -241,7 +241,10 @@ Properties
    * - ``xtc_rules_hold``
      - ``nrc_xtc``
      - The tap rule of ``xtc_rules_frozen``, with ``subtract`` free, in every
-       cycle with ``hold_i.defect`` or ``hold_i.settle`` set.
+       cycle with ``hold_i.defect`` or ``hold_i.settle`` set or ``adapt_i``
+       clear. The partial products of the filter and the update are cut
+       points, free in every cycle, because the rule does not depend on their
+       values.
    * - ``xtc_rules_inactive0``, ``xtc_rules_inactive1``
      - ``nrc_xtc``
      - A neighbour that is never active (``run`` clear, or lanes in the other
@@ -260,8 +263,9 @@ Properties
      - ``nrc_posteq``, ``nrc_xtc``
      - The two units as in a beam of ``nrc_rdc4``, with the canceller's error
        driving the post-equalizer. After every hold cycle (defect or settle)
-       that is not the rising edge of a defect hold, a flush or the first cycle
-       after reset, every post-equalizer and canceller accumulator keeps its
+       or cycle with ``adapt_i`` low that is not the rising edge of a defect
+       hold, a flush or the first cycle after reset, every post-equalizer and
+       canceller accumulator keeps its
        value, whatever errors the pipelines deliver. A canceller tap is exempt
        only at an edge with a tap write to it or its neighbour's ``settle`` in
        ``neighbour_q``. At the rising edge of a defect hold both units load
@@ -270,7 +274,8 @@ Properties
        cycles, none in a defect hold, in the cycle after one or in a flush).
        The wrapper's snapshots take the initial coefficients at a reset or
        flush for the post-equalizer, and follow the tap write and clear rules
-       for the canceller.
+       for the canceller. The partial products of both units are cut points,
+       as in ``xtc_rules_hold``.
    * - ``detect_xtc``
      - ``nrc_posteq``, ``nrc_xtc``, ``nrc_viterbi``, ``nrc_sova``
      - The datapath of a beam of ``nrc_rdc4`` from the post-equalizer input to
@@ -456,7 +461,7 @@ Verilator checks it in every unit and top-level test with assertions on.
        The frame count of the wrapper against the unit is a helper and has
        no concurrent form.
    * - ``hold_posteq``
-     - ``frozen_in_hold`` in ``nrc_posteq``
+     - ``frozen_in_hold`` and ``frozen_unqualified`` in ``nrc_posteq``
    * - ``hold_fe``
      - ``codes_frozen_in_hold`` in ``nrc_fe_ctrl``
    * - ``outbuf_progress``
@@ -475,7 +480,7 @@ Verilator checks it in every unit and top-level test with assertions on.
        tests compare every output and tap with the bit-true model instead.
    * - ``hold_xtc``
      - ``a_frozen_in_hold`` and ``a_restore_from_snapshot`` in ``nrc_xtc``,
-       ``frozen_in_hold`` in ``nrc_posteq``, and ``a_posteq_restored`` and
+       ``frozen_in_hold`` and ``frozen_unqualified`` in ``nrc_posteq``, and ``a_posteq_restored`` and
        ``a_xtc_restored`` in ``nrc_beam_snapshot_checker``
        (``dv/top4/nrc_beam_snapshot_checker.sv``), bound into every
        ``nrc_beam`` of the ``nrc_rdc4`` testbench, which keeps one snapshot
@@ -618,7 +623,7 @@ times are wall-clock times under load.
      - smtbmc yices
      - unbounded, induction 6
      - pass
-     - 14
+     - 65
    * - ``xtc_rules_clear``
      - smtbmc yices
      - unbounded, induction 6
@@ -638,7 +643,7 @@ times are wall-clock times under load.
      - smtbmc yices
      - unbounded, induction 4
      - pass
-     - 133
+     - 117
    * - ``detect_xtc``
      - smtbmc yices
      - unbounded, induction 8
@@ -671,6 +676,15 @@ in a ``.ci/run`` beside the mutants. With the products cut it passes in 9 second
 and fails as it should on a copy whose adder leaves ignore ``subtract``. ``abc pdr`` on the ``detect_xtc`` wrapper without its helper assertions
 had proved 2 of its 10 properties when it reached 900 seconds, so the proof
 runs by induction with the helpers.
+
+The times of ``hold_xtc`` and ``xtc_rules_hold`` are from ``sby`` on their
+``.sby`` files, as ``make formal`` calls it, one proof at a time at a load
+average of about 27 on 8 cores, after ``adapt_i`` was added to both units.
+With the partial products not cut, ``make formal FORMAL_PROOFS="hold_xtc
+hold_posteq detect_xtc xtc_rules" FORMAL_JOBS=3`` at that load took 585
+seconds for ``hold_xtc``, and ``xtc_rules_hold`` reached its 900-second
+time-out, so both now cut them. The other ``xtc_rules`` tasks, ``hold_posteq``
+and ``detect_xtc`` passed in that run in 13 to 130 seconds.
 
 The times of ``timing_progress_prove`` and ``head_freq`` are from ``make
 formal FORMAL_PROOFS="hold_timing timing_progress head_freq" FORMAL_JOBS=2``

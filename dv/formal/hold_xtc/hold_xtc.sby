@@ -9,6 +9,7 @@ smtbmc yices
 [script]
 read_slang -DSYNTHESIS -Irtl/include -f rtl/detect/nrc_posteq.f -f rtl/detect/nrc_xtc.f dv/formal/hold_xtc/nrc_hold_xtc_formal.sv --top nrc_hold_xtc_formal
 prep -top nrc_hold_xtc_formal
+cutpoint w:*.partial_high_q* w:*.partial_low_q* w:*.error_partial_high_q* w:*.error_partial_low_q*
 async2sync
 
 [files]

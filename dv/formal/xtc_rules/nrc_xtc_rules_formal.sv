@@ -210,7 +210,7 @@ module nrc_xtc_rules_formal
     check_tap = '{default: 1'b1};
     case (RULE)
       RuleBypass, RuleFrozen: frozen = 1'b1;
-      RuleHold: frozen = hold_i.defect || hold_i.settle;
+      RuleHold: frozen = hold_i.defect || hold_i.settle || !adapt_i;
       RuleInactive0, RuleInactive1: begin
         frozen = 1'b1;
         check_tap[Other] = 1'b0;

@@ -37,6 +37,7 @@ inactive1: read_slang -DSYNTHESIS -Irtl/include -G RULE=5 -f rtl/detect/nrc_xtc.
 clear: read_slang -DSYNTHESIS -Irtl/include -G RULE=6 -f rtl/detect/nrc_xtc.f dv/formal/xtc_rules/nrc_xtc_rules_formal.sv --top nrc_xtc_rules_formal
 prep -top nrc_xtc_rules_formal
 bypass: cutpoint w:*.partial_high_q* w:*.partial_low_q*
+hold: cutpoint w:*.partial_high_q* w:*.partial_low_q* w:*.error_partial_high_q* w:*.error_partial_low_q*
 async2sync
 
 [files]
