@@ -851,3 +851,9 @@ Weaknesses
      - Verilator 5.052 never counts an ``if`` arm that ends in a ``return`` inside a function.
        Two such places are excluded from coverage with the tests that reach them (see the
        coverage document). Any new function written that way hides its arms from the report.
+   * - one wrong bit on a clean 4x read
+     - A closed-loop run of the bit-true model of one beam of ``nrc_rdc4`` (noise-free model
+       channel, 4x, +1.38 %, channel seed 19, reset settings, AFE codes delayed by 10 cycles)
+       delivered one unerased wrong bit in the last full frame before a mode change to 8x was
+       requested, with ``LMS.lms_en`` 1 and 0 alike. The cause has not been traced and no RTL
+       test reproduces it.
