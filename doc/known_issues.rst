@@ -901,3 +901,9 @@ Weaknesses
        without crosstalk, ``top4/reacq_step_8x`` leaves 9 unerased errors on beam 1 near bit
        14,365, about 5,000 bits after its step and after the span closed. No test judges this
        case and no cause has been traced.
+   * - one wrong bit on a clean 4x read
+     - A closed-loop run of the bit-true model of one beam of ``nrc_rdc4`` (noise-free model
+       channel, 4x, +1.38 %, channel seed 19, reset settings, AFE codes delayed by 10 cycles)
+       delivered one unerased wrong bit in the last full frame before a mode change to 8x was
+       requested, with ``LMS.lms_en`` 1 and 0 alike. The cause has not been traced and no RTL
+       test reproduces it.

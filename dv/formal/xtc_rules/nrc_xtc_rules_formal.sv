@@ -12,6 +12,7 @@ module nrc_xtc_rules_formal
     input xtc_tap_write_t tap_write_i,
     input target_cfg_t    target_i,
     input hold_t          hold_i,
+    input logic           adapt_i,
     input osr_mode_e      mode_i,
     input nco_strobe_t    nco_strobe_i,
     input xtc_neighbour_t neighbour_i [XTC_NEIGHBOURS],
@@ -48,6 +49,7 @@ module nrc_xtc_rules_formal
       .tap_write_i (tap_write_i),
       .target_i    (target_i),
       .hold_i      (hold_i),
+      .adapt_i     (adapt_i),
       .mode_i      (mode_i),
       .nco_strobe_i(nco_strobe_i),
       .neighbour_i (neighbour_i),
@@ -208,7 +210,7 @@ module nrc_xtc_rules_formal
     check_tap = '{default: 1'b1};
     case (RULE)
       RuleBypass, RuleFrozen: frozen = 1'b1;
-      RuleHold: frozen = hold_i.defect || hold_i.settle;
+      RuleHold: frozen = hold_i.defect || hold_i.settle || !adapt_i;
       RuleInactive0, RuleInactive1: begin
         frozen = 1'b1;
         check_tap[Other] = 1'b0;
