@@ -298,8 +298,8 @@ module nrc_beam
   // equalizer, canceller and detector
   // the lms learns only on a beam whose loops are all locked, outside a reacquisition span and a
   // fade, because it can settle on a wrong solution that its own decisions then support
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       lms_adapt_q <= 1'b0;
     end else if (datapath_flush) begin
       lms_adapt_q <= 1'b0;
