@@ -1492,25 +1492,25 @@ The ECC corrects isolated errors but needs erasures for a burst, so the
 errors that a fade leaves unerased must stay apart. Each beam erases two kinds
 of span like a defect span, with the same guards.
 
-* A fade span lasts while the gain code stands ``SOVA.fade_rise`` codes or more
-  above its baseline and the short average of the LMS error magnitude is at
-  ``SOVA.fade_level`` or above. The baseline is the gain code on the good
-  signal, averaged over about 4,096 bits and held while a span of either kind
-  is open. The rule and its cycle timing are given in *Beam datapath*, section
-  Fade flag. It covers the errors of the faded signal while every loop is
-  still locked.
+* A fade span lasts while the gain code stands ``SOVA.fade_rise`` codes or
+  more above its baseline and the short average of the LMS error magnitude is
+  at ``SOVA.fade_level`` or above. Once open, it lasts until the gain code
+  falls back or the average falls below three quarters of ``fade_level``. The
+  baseline is the gain code on the good signal, averaged over about 4,096 bits
+  and held while a span of either kind is open. The rule and its cycle timing
+  are given in *Beam datapath*, section Fade flag. It covers the errors of the
+  faded signal while every loop is still locked.
 * A reacquisition span starts when the front end releases the loops after the
   off-track budget (``drift_disable``), when the timing loop loses phase lock,
   or when the short average of the LMS error magnitude reaches
   ``TIM_TRACK.reacq_level`` (0 turns this test off). It ends when every
-  enabled loop is locked again and the framer has since accepted a sync mark,
-  or has no grid to keep. A sync loss does not end it, so a span lasts until a
-  mark is accepted and stays open while the marks cannot be read. With
-  ``TIM_TRACK.reacq_confirm`` set, a realignment or a mark accepted with a slip
-  does not end it either, and the span lasts until a mark is found in its
-  window with no slip. The rules
-  and their cycle timing are given in *Beam datapath*, section Reacquisition
-  flag.
+  enabled loop is locked again with the error average below the level, and the
+  framer has since accepted a sync mark, or has no grid to keep. A sync loss
+  does not end it, so a span lasts until a mark is accepted and stays open
+  while the marks cannot be read. With ``TIM_TRACK.reacq_confirm`` set, a
+  realignment or a mark accepted with a slip does not end it either, and the
+  span lasts until a mark is found in its window with no slip. The rules and
+  their cycle timing are given in *Beam datapath*, section Reacquisition flag.
 
 A level change that leaves the SNR high opens no fade span because the error
 stays low, and a steady low SNR opens none because the gain code stays near

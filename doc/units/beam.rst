@@ -105,8 +105,13 @@ crosstalk does not trip it (see *NCO, interpolator and timing loop*, section
 Loop state). A loop that really loses lock would then leave mistimed bits
 unerased for a long time, so the span also opens when the short average of
 the LMS error magnitude reaches ``TIM_TRACK.reacq_level`` (``error_high``,
-from ``nrc_beam_fade``). This average restarts from zero at every unreliable
-cycle, so a span that closes does not open again on the errors that opened it.
+from ``nrc_beam_fade``). This average runs on while a span is open and restarts
+from zero only in a defect or while a loop is out of lock. ``error_high`` sets
+the flag in every cycle in which it is 1, so a span cannot end before the errors
+that opened it have left the average, and it is not opened again by them. A
+span that closed at the first mark after it opened, and restarted the average
+there, would leave the mistimed bits after that mark unerased until the average
+had climbed back.
 
 After a loss of lock the bit stream can be a bit off until the framer has
 checked it against a sync mark. A span therefore ends only when every enabled
@@ -375,25 +380,33 @@ The flag needs two things at once. The gain code must stand
 ``SOVA.fade_rise`` codes or more above a baseline taken on the good signal,
 which tells a fade from a steady low SNR. The short average of the LMS error
 magnitude must reach ``SOVA.fade_level``, which tells a fade from a level
-change that leaves the SNR high, such as a 6 dB step at 26 dB. The baseline is
-loaded with the gain code when every enabled loop is first locked after a
-clear. It then follows the gain code with a time constant of 4,096 strobes,
-and it stands still while the flag is set and while a defect or reacquisition
-span is open, so that a fade cannot drag it along. The average is held over a
-defect or reacquisition span, so a fade that is still weak when the span ends
-is flagged at once. It restarts from zero when a loop is out of lock outside
-such a span. A fast level step makes the gain loop leave lock, and the large
-errors of the step would otherwise keep the average up for about 60 strobes
-after the gain code has settled.
+change that leaves the SNR high, such as a 6 dB step at 26 dB. Once the flag is
+set, the average must fall below three quarters of ``fade_level`` to clear it.
+On a fade at 20 dB the average can stay a little under ``fade_level`` for
+several hundred strobes while the detector already makes errors.
+
+The baseline is loaded with the gain code when every enabled loop is first
+locked after a clear. ``gain_q`` also follows the code during the clear, so a
+beam whose loops are all disabled, and which is therefore locked in the first
+cycle after the clear, still loads the code. The baseline then follows the gain
+code with a time constant of 4,096 strobes, and it stands still while the flag
+is set and while a defect or reacquisition span is open, so that a fade cannot
+drag it along. The average is held over a defect or reacquisition span, so a
+fade that is still weak when the span ends is flagged at once. It is also held
+while a loop is out of lock with the flag set, because the gain loop can leave
+lock on the steep part of a fade. Outside these spans it restarts from zero
+when a loop is out of lock. A fast level step makes the gain loop leave lock,
+and the large errors of the step would otherwise keep the average up for about
+60 strobes after the gain code has settled.
 
 The error magnitude of strobe k is m_k = min(\|e_k\|, 63), where e_k is
-``nrc_posteq.error_o.value``. Every register below is 0 after reset and after
-a datapath clear. At each edge outside a clear the registers take the values
+``nrc_posteq.error_o.value``. Every register below is 0 after reset and, except
+``gain_q``, after a datapath clear. At each edge outside a clear the registers take the values
 below, all computed from the values before the edge. ``unreliable`` is
 ``defect_o``, ``reacquire_q``, ``lost`` or ``drift_disable``, and ``locked``
 is the signal of the reacquisition flag, all of the same cycle. ``lost`` and
 ``drift_disable`` are included because ``reacquire_q`` follows them one cycle
-later.
+later. ``defect`` is ``defect_o`` alone.
 
 .. list-table::
    :header-rows: 1
@@ -405,11 +418,12 @@ later.
      - ``error_o.valid``, and m_k when it is set (``magnitude_q`` unchanged
        otherwise)
    * - ``gain_q``
-     - ``gain_code_o``
+     - ``gain_code_o``, also in a clear
    * - ``average_q`` (12 bits)
-     - unchanged when ``unreliable`` is 1, else 0 when ``locked`` is 0, else
-       average_q + magnitude_q - (average_q >> 6) when ``magnitude_valid_q``,
-       else unchanged
+     - unchanged when ``unreliable`` is 1 or when ``fade_q`` is 1 and
+       ``locked`` is 0, else 0 when ``locked`` is 0, else average_q +
+       magnitude_q - (average_q >> 6) when ``magnitude_valid_q``, else
+       unchanged
    * - ``base_valid_q``, ``base_q`` (20 bits)
      - 1 and gain_q << 12 when ``base_valid_q`` is 0, ``locked`` is 1 and
        ``unreliable`` is 0. Otherwise ``base_q`` takes base_q + gain_q -
@@ -419,14 +433,17 @@ later.
      - (base_q >> 12) + ``fade_rise``
    * - ``gain_late_q``
      - ``gain_q``
+   * - ``exit_level_q``
+     - (``fade_level`` << 4) - (``fade_level`` << 2)
    * - ``level_hit_q``
-     - average_q >= ``fade_level`` << 4
+     - average_q >= exit_level_q when ``fade_q`` is 1, else average_q >=
+       ``fade_level`` << 4
    * - ``enabled_q``
      - ``base_valid_q`` and ``fade_level`` != 0
    * - ``fade_q``
      - ``enabled_q`` and ``level_hit_q`` and gain_late_q >= rise_threshold_q
    * - ``reacq_average_q`` (10 bits)
-     - 0 when ``unreliable`` is 1 or ``locked`` is 0, else
+     - 0 when ``defect`` is 1 or ``locked`` is 0, else
        reacq_average_q + magnitude_q - (reacq_average_q >> 4) when
        ``magnitude_valid_q``, else unchanged
    * - ``reacq_hit_q``
@@ -465,11 +482,14 @@ value) turns the test off.
    * - ``a_fade_clear``
      - a datapath clear clears the flag and the baseline
    * - ``a_average_restart``, ``a_average_held``
-     - the average is 0 after a cycle out of lock outside an unreliable span, and
-       unchanged after an unreliable cycle
+     - the average is 0 after a cycle out of lock outside an unreliable span
+       with the flag low, and unchanged after an unreliable cycle or a cycle
+       out of lock with the flag set
+   * - ``a_base_from_code``
+     - a baseline loaded outside a clear is the gain code of two cycles before
    * - ``a_reacq_average_restart``, ``a_reacq_average_range``
-     - the reacquisition average is 0 after an unreliable cycle or a cycle out
-       of lock, and never exceeds 1,008
+     - the reacquisition average is 0 after a defect cycle or a cycle out of
+       lock, and never exceeds 1,008
    * - ``a_error_high_off``
      - ``reacq_hit_q`` is 0 after a cycle with ``reacq_level`` = 0
 

@@ -351,6 +351,7 @@ module nrc_beam
       .gain_code_i  (gain_code_o),
       .error_i      (lms_error),
       .locked_i     (loops_locked),
+      .defect_i     (fe_defect),
       .unreliable_i (fe_defect || reacquire_q || lock_lost || fe_status_o.drift_disable),
       .fade_o       (fade),
       .error_high_o (error_high)

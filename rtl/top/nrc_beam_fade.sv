@@ -11,6 +11,7 @@ module nrc_beam_fade
     input  logic       [GAIN_W-1:0] gain_code_i,
     input  lms_error_t              error_i,
     input  logic                    locked_i,
+    input  logic                    defect_i,
     input  logic                    unreliable_i,
     output logic                    fade_o,
     output logic                    error_high_o
@@ -21,6 +22,7 @@ module nrc_beam_fade
   localparam int unsigned AVG_SHIFT = 6;
   localparam int unsigned AVG_W = MAG_W + AVG_SHIFT;
   localparam int unsigned FADE_LEVEL_SHIFT = AVG_SHIFT - 2;
+  localparam int unsigned FADE_EXIT_SHIFT = AVG_SHIFT - 4;
   localparam int unsigned BASE_SHIFT = 12;
   localparam int unsigned BASE_W = GAIN_W + BASE_SHIFT;
   localparam int unsigned REACQ_SHIFT = 4;
@@ -64,26 +66,33 @@ module nrc_beam_fade
   logic base_update;
 
   // the baseline stands still over a fade, a defect or a reacquisition, so it keeps the level
-  // of the good signal before them. the average is held over a defect or reacquisition and
-  // restarts after any other lock loss, because the gain loop leaves lock on a fast level step
-  // and the errors of the step would otherwise outlast it.
+  // of the good signal before them. the average is held over any of these spans and restarts
+  // after any other lock loss, because the gain loop leaves lock on a fast level step and the
+  // errors of the step would otherwise outlast it.
   assign base_load   = !base_valid_q && locked_i && !unreliable_i;
   assign base_update = base_valid_q && magnitude_valid_q && !fade_q && !unreliable_i;
 
+  // gain_q runs through a clear, so a baseline loaded in the first cycle after it takes the
+  // code and not 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain_q <= '0;
+    end else begin
+      gain_q <= gain_code_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       average_q <= '0;
       base_valid_q <= 1'b0;
       base_q <= '0;
     end else if (flush_i) begin
-      gain_q <= '0;
       average_q <= '0;
       base_valid_q <= 1'b0;
       base_q <= '0;
     end else begin
-      gain_q <= gain_code_i;
-      if (unreliable_i) begin
+      if (unreliable_i || (fade_q && !locked_i)) begin
         average_q <= average_q;
       end else if (!locked_i) begin
         average_q <= '0;
@@ -100,26 +109,36 @@ module nrc_beam_fade
   end
 
   // thresholds
+  // a set flag falls only below three quarters of the level, because the average of a fading
+  // signal can dip under the level for hundreds of strobes while the detector already errs
   logic [GAIN_W:0] rise_threshold_q;
   logic [GAIN_W:0] gain_late_q;
+  logic [AVG_W-1:0] exit_level_q;
+  logic [AVG_W-1:0] hit_level;
   logic level_hit_q;
   logic enabled_q;
+
+  assign hit_level = fade_q ? exit_level_q : AVG_W'(cfg_i.fade_level) << FADE_LEVEL_SHIFT;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rise_threshold_q <= '0;
       gain_late_q <= '0;
+      exit_level_q <= '0;
       level_hit_q <= 1'b0;
       enabled_q <= 1'b0;
     end else if (flush_i) begin
       rise_threshold_q <= '0;
       gain_late_q <= '0;
+      exit_level_q <= '0;
       level_hit_q <= 1'b0;
       enabled_q <= 1'b0;
     end else begin
       rise_threshold_q <= (GAIN_W + 1)'(base_q[BASE_W-1-:GAIN_W]) + (GAIN_W + 1)'(cfg_i.fade_rise);
       gain_late_q <= (GAIN_W + 1)'(gain_q);
-      level_hit_q <= average_q >= (AVG_W'(cfg_i.fade_level) << FADE_LEVEL_SHIFT);
+      exit_level_q <= (AVG_W'(cfg_i.fade_level) << FADE_LEVEL_SHIFT) -
+          (AVG_W'(cfg_i.fade_level) << FADE_EXIT_SHIFT);
+      level_hit_q <= average_q >= hit_level;
       enabled_q <= base_valid_q && (cfg_i.fade_level != '0);
     end
   end
@@ -138,8 +157,8 @@ module nrc_beam_fade
   assign fade_o = fade_q;
 
   // fast average for the reacquisition flag
-  // it restarts at every unreliable cycle, so a span that closes is not opened again by the
-  // errors that opened it
+  // it runs on through a span, so the span stays open until the errors that opened it have
+  // left the average, and restarts only in a defect or out of lock
   logic [REACQ_W-1:0] reacq_average_q;
   logic reacq_hit_q;
 
@@ -151,7 +170,7 @@ module nrc_beam_fade
       reacq_average_q <= '0;
       reacq_hit_q <= 1'b0;
     end else begin
-      if (unreliable_i || !locked_i) begin
+      if (defect_i || !locked_i) begin
         reacq_average_q <= '0;
       end else if (magnitude_valid_q) begin
         reacq_average_q <= reacq_average_q + REACQ_W'(magnitude_q) -
@@ -168,10 +187,15 @@ module nrc_beam_fade
   `NRC_ASSERT(a_fade_needs_base, fade_q |-> base_valid_q, clk_i, rst_ni)
   `NRC_ASSERT(a_base_still_in_fade, fade_q && !flush_i |=> $stable(base_q), clk_i, rst_ni)
   `NRC_ASSERT(a_fade_clear, flush_i |=> !fade_q && !base_valid_q, clk_i, rst_ni)
-  `NRC_ASSERT(a_average_restart, !locked_i && !unreliable_i |=> average_q == '0, clk_i, rst_ni)
-  `NRC_ASSERT(a_average_held, unreliable_i && !flush_i |=> $stable(average_q), clk_i, rst_ni)
+  `NRC_ASSERT(a_average_restart, !locked_i && !unreliable_i && !fade_q |=> average_q == '0, clk_i,
+              rst_ni)
+  `NRC_ASSERT(a_average_held, (unreliable_i || fade_q && !locked_i) && !flush_i |=> $stable
+                              (average_q), clk_i, rst_ni)
+  `NRC_ASSERT(a_base_from_code,
+              !base_valid_q && !flush_i && locked_i && !unreliable_i |=> base_q == {$past
+              (gain_code_i, 2), BASE_SHIFT'(0)}, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_error_high_known, error_high_o, clk_i, rst_ni)
-  `NRC_ASSERT(a_reacq_average_restart, unreliable_i || !locked_i |=> reacq_average_q == '0, clk_i,
+  `NRC_ASSERT(a_reacq_average_restart, defect_i || !locked_i |=> reacq_average_q == '0, clk_i,
               rst_ni)
   `NRC_ASSERT(a_reacq_average_range, reacq_average_q <= (REACQ_W'(MAG_MAX) << REACQ_SHIFT), clk_i,
               rst_ni)

@@ -122,6 +122,7 @@ class FadeFlag:
         self.gain = 0
         self.rise_threshold = 0
         self.gain_late = 0
+        self.exit_level = 0
         self.level_hit = 0
         self.enabled = 0
         self.value = 0
@@ -133,16 +134,18 @@ class FadeFlag:
         """reacq_hit_q of this cycle, which sets the reacquisition flag."""
         return self.reacq_hit
 
-    def step(self, clear, cfg, gain_code, error, locked, unreliable, reacq_level=0):
+    def step(self, clear, cfg, gain_code, error, locked, unreliable, reacq_level=0, defect=0):
         """Takes the signals of one cycle (error is the error_o value when valid, else None)
-        and returns fade_o of that cycle. reacq_level is the field of TIM_TRACK."""
+        and returns fade_o of that cycle. reacq_level is the field of TIM_TRACK, and defect is
+        defect_o."""
         value = self.value
         if clear:
             self.clear()
+            self.gain = gain_code
             return value
         self.reacq_hit = int(bool(reacq_level
                                   and self.reacq_average >= reacq_level << (REACQ_AVG_SHIFT - 2)))
-        if unreliable or not locked:
+        if defect or not locked:
             self.reacq_average = 0
         elif self.magnitude_valid:
             self.reacq_average += self.magnitude - (self.reacq_average >> REACQ_AVG_SHIFT)
@@ -152,7 +155,9 @@ class FadeFlag:
         self.value = int(bool(self.enabled and self.level_hit
                               and self.gain_late >= self.rise_threshold))
         self.enabled = int(bool(self.base_valid and cfg.fade_level))
-        self.level_hit = int(self.average >= cfg.fade_level << (FADE_AVG_SHIFT - 2))
+        level = self.exit_level if value else cfg.fade_level << (FADE_AVG_SHIFT - 2)
+        self.level_hit = int(self.average >= level)
+        self.exit_level = (cfg.fade_level << (FADE_AVG_SHIFT - 2)) - (cfg.fade_level << (FADE_AVG_SHIFT - 4))
         self.gain_late = self.gain
         self.rise_threshold = (self.base >> FADE_BASE_SHIFT) + cfg.fade_rise
         if base_load:
@@ -160,7 +165,7 @@ class FadeFlag:
             self.base = self.gain << FADE_BASE_SHIFT
         elif base_update:
             self.base += self.gain - (self.base >> FADE_BASE_SHIFT)
-        if unreliable:
+        if unreliable or (value and not locked):
             pass
         elif not locked:
             self.average = 0
@@ -380,7 +385,7 @@ class Beam:
         fade = self.fade.step(downstream_flush, settings["sova"], fe_out.gain_code & 255,
                               lms_error, locked,
                               fe_out.defect or reacquire or reacquire_set,
-                              settings["timing"].reacq_level)
+                              settings["timing"].reacq_level, fe_out.defect)
         soft_bit, _ = self.detector.step(t, eq, downstream_flush, target, settings["sova"],
                                          int(bool(reacquire or fade)), tick)
         beat = self.framer.output(t)

@@ -122,14 +122,32 @@ def test_span_outlasts_a_sync_loss_until_the_realignment():
     assert run(script, 20) == [0] * 4 + [1] * 16
 
 
+def error_high_cycles(errors, level):
+    """Cycles in which error_high is 1, from the average of Beam datapath, Fade flag: the
+    error of cycle t is registered at its edge and joins the average at the next one, and
+    reacq_hit_q compares the average of the cycle before."""
+    average = [0, 0]
+    for t in range(2, len(errors)):
+        average.append(average[-1] + abs(errors[t - 2]) - (average[-1] >> 4))
+    return [t for t in range(1, len(errors)) if average[t - 1] >= level << 2]
+
+
 def test_high_lms_error_opens_a_span_from_tim_track():
     # error 63 from cycle 0: the average passes level 63 (252) in cycle 6 and error_high is
-    # 1 in cycles 7 to 9, so reacquire_i is 1 from cycle 8; the framer has no grid to keep,
-    # so the span ends after cycle 11; the average restarts at the edge of cycle 12 with the
-    # magnitude already registered, one cycle ahead of the first climb, and error_high is 1
-    # again in cycle 18
+    # 1 from cycle 7, so reacquire_i is 1 from cycle 8, and the span stays open while the
+    # average stays above the level although the framer has no grid to keep
     script = Script(22, error=[63] * 22, state=f.SEARCH)
-    assert run(script, 22, reacq_level=63) == [0] * 8 + [1] * 4 + [0] * 7 + [1] * 3
+    assert run(script, 22, reacq_level=63) == [0] * 8 + [1] * 14
+
+    # once the errors stop, the average decays through the level; error_high falls, the
+    # grid is taken at the next edge and reacquire_i is 0 from the third cycle after the last
+    # cycle of error_high
+    errors = [63] * 10 + [0] * 50
+    high = error_high_cycles(errors, 63)
+    assert high[0] == 7 and high == list(range(7, high[-1] + 1))
+    script = Script(60, error=errors, state=f.SEARCH)
+    expected = [0] * 8 + [1] * (high[-1] - 5) + [0] * (60 - high[-1] - 3)
+    assert run(script, 60, reacq_level=63) == expected
 
     # level 0, the reset value, turns the test off
     script = Script(22, error=[63] * 22, state=f.SEARCH)

@@ -78,17 +78,49 @@ def test_baseline_follows_slowly_outside_a_fade():
     assert 102 <= flag.base >> 12 <= 104
 
 
-def test_lock_loss_restarts_the_average():
+def test_lock_loss_restarts_the_average_outside_a_fade():
     flag = settled_flag()
-    run(flag, 4, 130)
-    assert flag.value
+    run(flag, 4, 105)
+    assert not flag.value and flag.level_hit
 
-    # the average is cleared at the first edge out of lock, so the flag falls three cycles
-    # later and stays low while the average climbs back
-    assert run(flag, 4, 130, locked=0) == [1, 1, 1, 0]
+    # the average is cleared at the first edge out of lock and climbs back from zero
+    run(flag, 2, 130, locked=0)
     assert flag.average == 0
     assert run(flag, 100, 130) == [0] * 100
     assert not flag.level_hit
+
+
+def test_lock_loss_inside_a_fade_holds_the_average():
+    flag = settled_flag()
+    run(flag, 4, 130)
+    assert flag.value
+    average = flag.average
+
+    # the gain loop leaves lock on the faded signal: the average and the flag stay
+    assert run(flag, 50, 130, error=40, locked=0) == [1] * 50
+    assert flag.average == average
+    assert run(flag, 10, 130) == [1] * 10
+
+
+def test_flag_falls_below_three_quarters_of_the_level():
+    flag = settled_flag()
+    run(flag, 4, 130)
+    assert flag.value and flag.exit_level == 28 * 12
+
+    # a magnitude of 6 takes the average from 512 to 447, under the entry level of 448 and
+    # above the exit level of 336, and the flag stays
+    assert run(flag, 400, 130, error=6) == [1] * 400
+    assert flag.average == 447
+
+    # a magnitude of 4 settles at 319, and the flag falls once the average passes 336
+    out = run(flag, 400, 130, error=4)
+    assert out[0] == 1 and out[-1] == 0
+    assert out == sorted(out, reverse=True)
+
+    # once it is low the entry level applies again, and a magnitude of 6 from below stops at
+    # 384
+    assert run(flag, 400, 130, error=6) == [0] * 400
+    assert flag.average == 384
 
 
 def test_unreliable_span_holds_the_average():
@@ -107,6 +139,16 @@ def test_level_zero_turns_the_flag_off():
     run(flag, 4, 100, locked=0, cfg=off)
     run(flag, 400, 100, error=63, cfg=off)
     assert run(flag, 10, 200, error=63, cfg=off) == [0] * 10
+
+
+def test_baseline_after_a_clear_that_finds_every_loop_locked():
+    # with every front-end loop and the timing loop disabled, locked is 1 in the first cycle
+    # after a clear, and the baseline must still take the gain code
+    flag = settled_flag(gain=100)
+    flag.step(1, CFG, 120, 8, 1, 0)
+    flag.step(0, CFG, 120, 8, 1, 0)
+    assert flag.base_valid and flag.base == 120 << 12
+    assert run(flag, 400, 120) == [0] * 400
 
 
 def test_clear_drops_the_flag_and_the_baseline():
@@ -152,14 +194,26 @@ def test_error_high_level_zero_turns_the_test_off():
     assert flag.reacq_average == 1008
 
 
-def test_error_high_average_restarts_on_unreliable_and_unlocked_cycles():
-    for locked, unreliable in ((0, 0), (1, 1), (0, 1)):
+def run_error_defect(flag, errors, level, defect):
+    out = []
+    for error in errors:
+        out.append(flag.error_high)
+        flag.step(0, CFG, 100, error, 1, defect, reacq_level=level, defect=defect)
+    return out
+
+
+def test_error_high_average_restarts_in_a_defect_and_out_of_lock():
+    for locked, defect in ((0, 0), (1, 1), (0, 1)):
         flag = FadeFlag()
         run_error_high(flag, [63] * 20, 20)
         assert flag.error_high
 
         # cleared at the first such edge, so error_high falls one cycle later
-        assert run_error_high(flag, [63] * 3, 20, locked=locked, unreliable=unreliable) == [1, 1, 0]
+        out = []
+        for _ in range(3):
+            out.append(flag.error_high)
+            flag.step(0, CFG, 100, 63, locked, defect, reacq_level=20, defect=defect)
+        assert out == [1, 1, 0]
         assert flag.reacq_average == 0
 
         # restarted from zero: 63 after the first edge back, one cycle after the error
@@ -174,6 +228,21 @@ def test_error_high_average_restarts_on_unreliable_and_unlocked_cycles():
     assert flag.reacq_average == average + 8 - (average >> 4)
     run_error_high(flag, [None] * 5, 20)
     assert flag.reacq_average == average + 8 - (average >> 4)
+
+
+def test_error_high_average_runs_through_a_span():
+    flag = FadeFlag()
+    run_error_high(flag, [63] * 20, 20)
+    average = flag.reacq_average
+
+    # an open span without a defect leaves the average running, so error_high stays up while
+    # the errors stay high and falls only once they have left the average
+    assert run_error_high(flag, [63] * 20, 20, unreliable=1) == [1] * 20
+    assert flag.reacq_average > average
+    out = run_error_high(flag, [0] * 80, 20, unreliable=1)
+    assert out[0] == 1 and out[-1] == 0
+    assert out == sorted(out, reverse=True)
+    assert flag.reacq_average < 20 << 2
 
 
 def test_clear_drops_the_error_average():
