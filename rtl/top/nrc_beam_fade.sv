@@ -181,7 +181,67 @@ module nrc_beam_fade
     end
   end
 
-  assign error_high_o = reacq_hit_q;
+  // count of large errors among the newest strobes
+  // a strobe is large when its magnitude reaches 1.625 times the mean that reacq_level stands
+  // for. the first mistimed bits come in short bursts that can leave the average a few LSB
+  // under the level for tens of strobes, while a locked beam seldom has more than four large
+  // strobes in the window. the count stands at 0 while the level is 0, so a level written
+  // under traffic opens no span on strobes judged against a level of 0.
+  localparam int unsigned LARGE_WINDOW = 32;
+  localparam int unsigned LARGE_COUNT_W = $clog2(LARGE_WINDOW + 1);
+  localparam logic [LARGE_COUNT_W-1:0] LARGE_COUNT = 6;
+  localparam int unsigned LARGE_LEVEL_W = MAG_W + 2;
+
+  logic [LARGE_LEVEL_W-1:0] large_base_q;
+  logic [LARGE_LEVEL_W-1:0] large_level_q;
+  logic large_valid_q;
+  logic large_q;
+  logic [LARGE_WINDOW-1:0] large_history_q;
+  logic [LARGE_COUNT_W-1:0] large_count_q;
+  logic large_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      large_base_q <= '0;
+      large_level_q <= '0;
+      large_valid_q <= 1'b0;
+      large_q <= 1'b0;
+      large_history_q <= '0;
+      large_count_q <= '0;
+      large_hit_q <= 1'b0;
+    end else if (flush_i) begin
+      large_base_q <= '0;
+      large_level_q <= '0;
+      large_valid_q <= 1'b0;
+      large_q <= 1'b0;
+      large_history_q <= '0;
+      large_count_q <= '0;
+      large_hit_q <= 1'b0;
+    end else begin
+      large_base_q  <= LARGE_LEVEL_W'(reacq_level_i) + LARGE_LEVEL_W'(reacq_level_i >> 1);
+      large_level_q <= large_base_q + LARGE_LEVEL_W'(reacq_level_i >> 3);
+      if (defect_i || !locked_i || (large_level_q == '0)) begin
+        large_valid_q <= 1'b0;
+        large_q <= 1'b0;
+        large_history_q <= '0;
+        large_count_q <= '0;
+      end else begin
+        large_valid_q <= magnitude_valid_q;
+        large_q <= {magnitude_q, 2'b00} >= large_level_q;
+        if (large_valid_q) begin
+          large_history_q <= {large_history_q[LARGE_WINDOW-2:0], large_q};
+          if (large_q && !large_history_q[LARGE_WINDOW-1]) begin
+            large_count_q <= large_count_q + 1'b1;
+          end else if (!large_q && large_history_q[LARGE_WINDOW-1]) begin
+            large_count_q <= large_count_q - 1'b1;
+          end
+        end
+      end
+      large_hit_q <= (reacq_level_i != '0) && (large_count_q >= LARGE_COUNT);
+    end
+  end
+
+  assign error_high_o = reacq_hit_q || large_hit_q;
 
   `NRC_ASSERT_KNOWN(a_fade_known, fade_o, clk_i, rst_ni)
   `NRC_ASSERT(a_fade_needs_base, fade_q |-> base_valid_q, clk_i, rst_ni)
@@ -199,6 +259,8 @@ module nrc_beam_fade
               rst_ni)
   `NRC_ASSERT(a_reacq_average_range, reacq_average_q <= (REACQ_W'(MAG_MAX) << REACQ_SHIFT), clk_i,
               rst_ni)
-  `NRC_ASSERT(a_error_high_off, reacq_level_i == '0 |=> !reacq_hit_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_error_high_off, reacq_level_i == '0 |=> !reacq_hit_q && !large_hit_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_large_count, large_count_q == LARGE_COUNT_W'($countones(large_history_q)), clk_i,
+              rst_ni)
 
 endmodule

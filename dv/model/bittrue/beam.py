@@ -104,6 +104,8 @@ FADE_AVG_SHIFT = 6
 FADE_BASE_SHIFT = 12
 FADE_MAG_MAX = 63
 REACQ_AVG_SHIFT = 4
+LARGE_WINDOW = 32
+LARGE_COUNT = 6
 
 
 class FadeFlag:
@@ -128,11 +130,18 @@ class FadeFlag:
         self.value = 0
         self.reacq_average = 0
         self.reacq_hit = 0
+        self.large_base = 0
+        self.large_level = 0
+        self.large_valid = 0
+        self.large = 0
+        self.large_history = [0] * LARGE_WINDOW
+        self.large_count = 0
+        self.large_hit = 0
 
     @property
     def error_high(self):
-        """reacq_hit_q of this cycle, which sets the reacquisition flag."""
-        return self.reacq_hit
+        """reacq_hit_q or large_hit_q of this cycle, which sets the reacquisition flag."""
+        return int(bool(self.reacq_hit or self.large_hit))
 
     def step(self, clear, cfg, gain_code, error, locked, unreliable, reacq_level=0, defect=0):
         """Takes the signals of one cycle (error is the error_o value when valid, else None)
@@ -149,6 +158,21 @@ class FadeFlag:
             self.reacq_average = 0
         elif self.magnitude_valid:
             self.reacq_average += self.magnitude - (self.reacq_average >> REACQ_AVG_SHIFT)
+        large_hit = int(bool(reacq_level and self.large_count >= LARGE_COUNT))
+        if defect or not locked or not self.large_level:
+            self.large_valid = 0
+            self.large = 0
+            self.large_history = [0] * LARGE_WINDOW
+            self.large_count = 0
+        else:
+            if self.large_valid:
+                self.large_count += self.large - self.large_history[0]
+                self.large_history = self.large_history[1:] + [self.large]
+            self.large_valid = self.magnitude_valid
+            self.large = int(4 * self.magnitude >= self.large_level)
+        self.large_level = self.large_base + (reacq_level >> 3)
+        self.large_base = reacq_level + (reacq_level >> 1)
+        self.large_hit = large_hit
         base_load = not self.base_valid and locked and not unreliable
         base_update = (self.base_valid and self.magnitude_valid and not self.value
                        and not unreliable)

@@ -133,25 +133,48 @@ def error_high_cycles(errors, level):
 
 
 def test_high_lms_error_opens_a_span_from_tim_track():
-    # error 63 from cycle 0: the average passes level 63 (252) in cycle 6 and error_high is
-    # 1 from cycle 7, so reacquire_i is 1 from cycle 8, and the span stays open while the
-    # average stays above the level although the framer has no grid to keep
-    script = Script(22, error=[63] * 22, state=f.SEARCH)
-    assert run(script, 22, reacq_level=63) == [0] * 8 + [1] * 14
+    # at level 63 a strobe is large from magnitude 26 (4 m >= 63 + 31 + 7), so errors of 25
+    # exercise the average alone. It reaches 252 while the errors last, error_high follows
+    # one cycle later and reacquire_i one more, and the span stays open while the average
+    # stays above the level although the framer has no grid to keep
+    errors = [25] * 40
+    high = error_high_cycles(errors, 63)
+    script = Script(40, error=errors, state=f.SEARCH)
+    assert run(script, 40, reacq_level=63) == [0] * (high[0] + 1) + [1] * (39 - high[0])
 
     # once the errors stop, the average decays through the level; error_high falls, the
     # grid is taken at the next edge and reacquire_i is 0 from the third cycle after the last
     # cycle of error_high
-    errors = [63] * 10 + [0] * 50
+    errors = [25] * 40 + [0] * 60
     high = error_high_cycles(errors, 63)
-    assert high[0] == 7 and high == list(range(7, high[-1] + 1))
-    script = Script(60, error=errors, state=f.SEARCH)
-    expected = [0] * 8 + [1] * (high[-1] - 5) + [0] * (60 - high[-1] - 3)
-    assert run(script, 60, reacq_level=63) == expected
+    assert high == list(range(high[0], high[-1] + 1))
+    script = Script(100, error=errors, state=f.SEARCH)
+    expected = [0] * (high[0] + 1) + [1] * (high[-1] - high[0] + 2) + [0] * (97 - high[-1])
+    assert run(script, 100, reacq_level=63) == expected
 
     # level 0, the reset value, turns the test off
     script = Script(22, error=[63] * 22, state=f.SEARCH)
     assert run(script, 22) == [0] * 22
+
+
+def test_large_errors_open_a_span_before_the_average():
+    # at level 34 a strobe is large from magnitude 14 (4 m >= 34 + 17 + 4). One error of 14
+    # in every fourth cycle keeps the average at about 56, far under 136, and the sixth large
+    # strobe within 32 opens the span: the error of cycle t is large in cycle t + 2, counted
+    # in cycle t + 3, error_high is 1 in cycle t + 4 and reacquire_i in cycle t + 5
+    errors = [14 if t >= 4 and t % 4 == 0 else 0 for t in range(60)]
+    assert not error_high_cycles(errors, 34)
+    sixth = [t for t, error in enumerate(errors) if error][5]
+    script = Script(60, error=errors, state=f.SEARCH)
+    assert run(script, 60, reacq_level=34) == [0] * (sixth + 5) + [1] * (55 - sixth)
+
+    # magnitude 13 is not large, and five large strobes in a window are not enough
+    errors = [13 if t >= 4 and t % 4 == 0 else 0 for t in range(60)]
+    script = Script(60, error=errors, state=f.SEARCH)
+    assert run(script, 60, reacq_level=34) == [0] * 60
+    errors = [14 if t >= 4 and t % 7 == 0 else 0 for t in range(90)]
+    script = Script(90, error=errors, state=f.SEARCH)
+    assert run(script, 90, reacq_level=34) == [0] * 90
 
 
 def test_realignment_waits_for_a_confirming_mark_with_reacq_confirm():
