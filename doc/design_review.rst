@@ -281,7 +281,7 @@ current release is given in the known-issues list where the test is missing or f
        reacquisition span.
      - ``top/fade_slow_20db``, ``top/fade_seeds_4x``, ``top/fade_seeds_8x``,
        ``top/fade_slow_minus2``, ``top/fade_edge_20db``, ``top/fade_slow_plus2`` and
-       ``top/fade_8x_20db`` (see the known issues), ``top/fade_slow_20db_8x``,
+       ``top/fade_8x_20db``, ``top/fade_slow_20db_8x``,
        ``model/test_fade``
    * - DR-31
      - The calibration sequencer document gave the loop enables of the masked beams as both

@@ -739,7 +739,8 @@ Every field resets to the value given by its register's reset value above.
    * -
      - [29:24]
      - reacq_level
-     - error level that opens a reacquisition span, 0 turns the test off
+     - error level that opens a reacquisition span, by the short error
+       average or by a count of large errors, 0 turns both tests off
    * - TIM_SETTLE
      - [0]
      - settle_en
@@ -1502,15 +1503,17 @@ of span like a defect span, with the same guards.
   faded signal while every loop is still locked.
 * A reacquisition span starts when the front end releases the loops after the
   off-track budget (``drift_disable``), when the timing loop loses phase lock,
-  or when the short average of the LMS error magnitude reaches
-  ``TIM_TRACK.reacq_level`` (0 turns this test off). It ends when every
-  enabled loop is locked again with the error average below the level, and the
-  framer has since accepted a sync mark, or has no grid to keep. A sync loss
-  does not end it, so a span lasts until a mark is accepted and stays open
-  while the marks cannot be read. With ``TIM_TRACK.reacq_confirm`` set, a
-  realignment or a mark accepted with a slip does not end it either, and the
-  span lasts until a mark is found in its window with no slip. The rules and
-  their cycle timing are given in *Beam datapath*, section Reacquisition flag.
+  when the short average of the LMS error magnitude reaches
+  ``TIM_TRACK.reacq_level``, or when six of the newest 32 strobes carry an
+  error magnitude of 1.625 times that level or more (level 0 turns both tests
+  off). It ends when every enabled loop is locked again, neither error test is
+  met, and the framer has since accepted a sync mark, or has no grid to keep.
+  A sync loss does not end it, so a span lasts until a mark is accepted and
+  stays open while the marks cannot be read. With ``TIM_TRACK.reacq_confirm``
+  set, a realignment or a mark accepted with a slip does not end it either,
+  and the span lasts until a mark is found in its window with no slip. The
+  rules and their cycle timing are given in *Beam datapath*, section
+  Reacquisition flag.
 
 A level change that leaves the SNR high opens no fade span because the error
 stays low, and a steady low SNR opens none because the gain code stays near

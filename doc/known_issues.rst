@@ -17,12 +17,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top/fade_8x_20db``
-     - ``top/fade_8x`` at 20 dB and -1 %, with ``+designed_bank=1`` because the pass-through
-       bank does not lock at 8x and 20 dB, fails the fade rule with two unerased errors
-       about 30 bits apart (bits 6,735 and 6,765). They come after the gain loop leaves lock
-       at about bit 6,670 and before off-track is flagged at about bit 6,944, while the fade
-       flag is still low. The bit-true replay agrees.
    * - ``top4/xtalk_acq_4x_plus2_15db``
      - A head of four beams at 4x, +2 % and 15 dB with each neighbour at -16 dB and no
        canceller, under the calibration sequencer with the crosstalk settings of the
@@ -250,18 +244,16 @@ Targets
        ``nrc_beam`` with the reacquisition and fade flags, and the soft-output unit around the
        path memory with its second defect history, are timed by ``make synth`` only.
    * - faded spans, no two unerased errors within 64 bits
-     - Missed at one of the conditions the rule names, after two designs of the erasure (a
-       reacquisition flag, then a fade flag beside it). Measured with the testbench's fade
-       check from the fade's start to 1,000 bits after its end (``make test``). Met by
-       ``top/fade_8x``, ``top/fade_4x``, ``top/fade_slow_20db``, ``top/fade_slow_20db_8x``,
-       ``top/fade_slow_minus2``, ``top/fade_slow_plus2``, ``top/fade_edge_20db`` and the
-       fade cases on two further channel seeds at each ratio (``top/fade_seeds_4x``,
-       ``top/fade_seeds_8x``). Missed by ``top/fade_8x_20db`` (8x, 20 dB, two errors 30 bits
-       apart before off-track is flagged), see Failing tests. These are channel errors with
-       their LLRs, not corrupted data. In release 1.0 ``top/fade_slow_plus2`` (4x, 20 dB,
-       +2 %) missed it as well, with three errors within 93 bits after phase lock returned.
-       It passes since reacquisition spans end only on a mark accepted after the loops
-       lock.
+     - Met at every condition the suite runs. Measured with the testbench's fade check from
+       the fade's start to 1,000 bits after its end (``make test``) by ``top/fade_8x``,
+       ``top/fade_4x``, ``top/fade_slow_20db``, ``top/fade_slow_20db_8x``,
+       ``top/fade_slow_minus2``, ``top/fade_slow_plus2``, ``top/fade_edge_20db``, the fade
+       cases on two further channel seeds at each ratio (``top/fade_seeds_4x``,
+       ``top/fade_seeds_8x``), ``top/fade_8x_20db``, ``top/fade_4x_20db`` (seeds 4 to 6) and
+       ``top/fade_8x_minus17``. The fade flag stays set until the error average falls below
+       three quarters of ``fade_level``, and its average is held while a loop is out of lock
+       with the flag set. The errors left are channel errors with their LLRs, not corrupted
+       data.
    * - cell count
      - On the release 1.0 design ``nrc_rdc1`` synthesizes to 257,936 cells with a worst slack
        of +214.5 ps at the slow corner (``make synth``), and to 253,603 cells on a design just
@@ -425,7 +417,8 @@ Targets
        among the newest 32 strobes separates the two better. A locked beam reached 2 at
        4x, 4 at 8x and 2 on beam 1 of ``top4/lock_loss_step4`` after convergence, while
        before the last strobe at which ``guard_pre`` 63 still reaches the first mistimed
-       bit the count reached at least 6 at 4x and 7 at 8x. That test is not built. On
+       bit the count reached at least 6 at 4x and 7 at 8x. The span now also opens on six
+       such strobes in 32, with the magnitude scaled from ``reacq_level`` (14 LSB at 34). On
        channel seed 3 at 8x the step leaves 45 unerased errors at level 34 with
        ``reacq_confirm`` at 0 and none with it set (bit-true replay). The suite runs
        that seed at neither setting.
@@ -775,8 +768,15 @@ Weaknesses
        bit-true model at the register reset values erased no bit at steady SNRs of 15, 16,
        17, 18 and 26 dB (36,000 bits at 4x and 16,000 at 8x each). The baseline stands still
        while the flag is set, so a lasting drop of the level with a low SNR keeps the flag set
-       until the next datapath clear. ``nrc_beam_fade`` is timed by ``make synth`` of
-       ``nrc_rdc1`` only, not laid out on its own.
+       until the next datapath clear. A set flag falls only below three quarters of
+       ``fade_level`` (an average of 336), and a locked beam at 8x and 26 dB with the
+       pass-through bank averages about 346, so there a lasting level drop that sets the
+       flag keeps it for longer. In the bit-true model closed through a plain VGA and ADC
+       (``dv/model/afe_loop.py``), steps of -3 and -6 dB at 26 dB erased 193 to 598 bits
+       around the step against 0 to 598 before the exit level, and none from 2,000 bits
+       after the step. ``nrc_beam_fade`` is timed by ``make synth`` of ``nrc_rdc1`` only,
+       not laid out on its own, and was not synthesized again after the exit level and the
+       count of large errors were added.
    * - level step on channel seed 0
      - ``top/level_step`` passes on its own seed. Run with ``+seed=0`` it fails on this design
        and on the design before the fade flag alike. The run has one hold after the step and

@@ -67,8 +67,8 @@ Connections
        ``nrc_sova.reacquire_i``
    * - fade flag
      - ``nrc_beam_fade`` takes ``gain_code_o``, ``nrc_posteq.error_o``,
-       ``locked``, ``unreliable`` (see below), ``sova_cfg_i`` and
-       ``timing_cfg_i.reacq_level`` of the same cycle, and returns
+       ``locked``, ``defect_o``, ``unreliable`` (see below), ``sova_cfg_i``
+       and ``timing_cfg_i.reacq_level`` of the same cycle, and returns
        ``fade_q`` and ``error_high``
    * - detected bits
      - ``nrc_sova.bit_o`` feeds ``nrc_framer``, and ``nrc_framer.beat_o``
@@ -103,15 +103,16 @@ LLR and erasure).
 The exit from ``TRACK`` can be set to judge hundreds of crossings, so that
 crosstalk does not trip it (see *NCO, interpolator and timing loop*, section
 Loop state). A loop that really loses lock would then leave mistimed bits
-unerased for a long time, so the span also opens when the short average of
-the LMS error magnitude reaches ``TIM_TRACK.reacq_level`` (``error_high``,
-from ``nrc_beam_fade``). This average runs on while a span is open and restarts
-from zero only in a defect or while a loop is out of lock. ``error_high`` sets
-the flag in every cycle in which it is 1, so a span cannot end before the errors
-that opened it have left the average, and it is not opened again by them. A
-span that closed at the first mark after it opened, and restarted the average
-there, would leave the mistimed bits after that mark unerased until the average
-had climbed back.
+unerased for a long time, so the span also opens when the short average of the
+LMS error magnitude reaches ``TIM_TRACK.reacq_level``, or when six of the
+newest 32 strobes carry a large error (``error_high``, from
+``nrc_beam_fade``). The first mistimed bits after a bit-rate step come in
+short bursts that can leave the average a few LSB under the level for tens of
+strobes, and the count catches them. The average and the count run on while a
+span is open and restart from zero only in a defect or while a loop is out of
+lock. ``error_high`` sets the flag in every cycle in which it is 1, so a span
+cannot end before the errors that opened it have left the average and the
+window, and it is not opened again by them.
 
 After a loss of lock the bit stream can be a bit off until the framer has
 checked it against a sync mark. A span therefore ends only when every enabled
@@ -333,6 +334,26 @@ the eight runs. The margin
 above a locked beam at 8x is small, so a long read at 8x can open spans on a
 locked beam. Such a span erases good bits and loses none.
 
+The average can miss the level by a few LSB on the first mistimed burst. In
+the bit-true replay of ``top/lock_loss_late_step_4x`` on channel seed 1 it
+reached 33.75 about 24 strobes after the first mistimed bit and the level only
+75 strobes after it. The count of large errors covers that case. The table
+gives its largest value in the same replays, with ``reacq_level`` 34 (a large
+strobe has a magnitude of 14 LSB or more).
+
+.. list-table:: Large strobes among the newest 32, ``nrc_rdc1``, 26 dB
+   :header-rows: 1
+   :widths: 40 60
+
+   * - replay
+     - count
+   * - locked, ``lock_loss_step_4x``
+     - 2 or less
+   * - locked, ``lock_loss_step_8x`` and ``lock_loss_jump_8x``
+     - 4 or less
+   * - ``lock_loss_late_step_4x``, seed 1, after the step
+     - 6 reached 52 strobes before the average reached the level
+
 The setting for ``nrc_rdc4`` was measured at 26 dB only. The timing unit document (*NCO,
 interpolator and timing loop*, section Lock under crosstalk) gives 42 for a
 locked inner beam at 16 dB and 60 for an outer beam at 15 dB, so at low SNR a
@@ -448,6 +469,19 @@ later. ``defect`` is ``defect_o`` alone.
        ``magnitude_valid_q``, else unchanged
    * - ``reacq_hit_q``
      - ``reacq_level`` != 0 and reacq_average_q >= ``reacq_level`` << 2
+   * - ``large_base_q``
+     - ``reacq_level`` + (``reacq_level`` >> 1)
+   * - ``large_level_q``
+     - large_base_q + (``reacq_level`` >> 3)
+   * - ``large_valid_q``, ``large_q``
+     - 0 when ``defect`` is 1, ``locked`` is 0 or large_level_q is 0, else
+       ``magnitude_valid_q``, and (magnitude_q << 2) >= large_level_q
+   * - ``large_history_q`` (32 bits), ``large_count_q``
+     - cleared under the same condition as ``large_q``, else, when
+       ``large_valid_q`` is 1, ``large_q`` shifts in and the count is the
+       number of ones in the history
+   * - ``large_hit_q``
+     - ``reacq_level`` != 0 and large_count_q >= 6
 
 A strobe that arrives at ``nrc_sova`` in cycle *t* is unreliable when
 ``fade_q`` is 1 in cycle *t*. The error of a strobe reaches the flag 10 to 20
@@ -463,11 +497,14 @@ average holds 64 times the mean magnitude, so the compare is made at
 levels are +-56. A target with other levels needs a level scaled with them.
 ``fade_level`` = 0 turns the flag off.
 
-``reacq_hit_q`` is the ``error_high`` of the reacquisition flag. Its average
-holds 16 times the mean magnitude, over a time constant of 16 strobes, so that
-it follows a loss of lock within a few tens of strobes. ``reacq_level`` of
-``TIM_TRACK`` is in quarters of an LSB like ``fade_level``, and 0 (the reset
-value) turns the test off.
+``reacq_hit_q`` or ``large_hit_q`` is the ``error_high`` of the reacquisition
+flag. Its average holds 16 times the mean magnitude, over a time constant of 16
+strobes, so that it follows a loss of lock within a few tens of strobes.
+``reacq_level`` of ``TIM_TRACK`` is in quarters of an LSB like ``fade_level``,
+and 0 (the reset value) turns both tests off. A strobe is large when its
+magnitude reaches 1.625 times the mean that the level stands for (14 LSB at
+level 34). The level registers lag a write by two cycles, and the count stands
+at 0 until they hold a level other than 0.
 
 .. list-table::
    :header-rows: 1
@@ -491,7 +528,10 @@ value) turns the test off.
      - the reacquisition average is 0 after a defect cycle or a cycle out of
        lock, and never exceeds 1,008
    * - ``a_error_high_off``
-     - ``reacq_hit_q`` is 0 after a cycle with ``reacq_level`` = 0
+     - ``reacq_hit_q`` and ``large_hit_q`` are 0 after a cycle with
+       ``reacq_level`` = 0
+   * - ``a_large_count``
+     - the count equals the number of large strobes in the history
 
 Settings reach the beam from the register bank, whose timing is given in the
 interface specification.
