@@ -1409,6 +1409,30 @@ edge in reset is checked.
        84,000, past its exit span of 9,144 bits. The inner beam 1 passes the lock
        loss checks of ``lock_loss_jump_4x``, every stream passes the frame checks, and all
        four beams are replayed bit-true
+   * - ``reacq_step_4x``, ``reacq_step_8x``, ``reacq_jump_4x``, ``reacq_jump_8x``
+     - Every beam reads its own channel at +0.5 % and 26 dB without crosstalk
+       (``top4_reacq_*.json``, 15,000 bits, 1,024-bit frames, seed 3 in
+       ``reacq_step_4x``) at the reset
+       settings, except ``SOVA.guard_pre`` 63 and ``TIM_TRACK.reacq_confirm``
+       (``+reacq_confirm``, 1 in ``reacq_step_4x`` and ``reacq_jump_8x``, 0 in
+       the others). Once the beams are locked, at bit 6,000 of beam 0,
+       ``TIM_TRACK`` is written again with ``reacq_level`` 34. At bit 9,000
+       the bit rate of every track steps to -1.0 %, or its phase jumps by half
+       a bit. Every beam must have phase and frequency lock 64 lines before the
+       event, and every bit from the event to the end of its realigned frame,
+       found as in ``lock_loss_jump4``, must be correct or erased. A late
+       realignment is printed and not judged, and a beam that never realigns
+       is judged to the end of its channel. ``+xtalk_lock=1`` replaces the
+       timing settings with those of the ``xtalk_acq`` tests
+   * - ``dropout_delay_4x``, ``dropout_delay_8x``
+     - Every beam reads its own model channel at -0.3 % and 28 dB
+       (``top4_dropout_delay_*.json``, 16,000 bits) with dropouts to 10 % with
+       16-bit edges of 300, 1,200, 200 and 500 bits from bits 4,500, 7,400,
+       11,700 and 14,200, gaps of 2,300 to 3,100 bits. t0 is the first cycle
+       whose pair on ``adc_i`` is at full depth, taken from the channel's timing
+       and the AFE model's line count. ``defect_o``, sampled at the falling edge
+       with the pair of the same cycle, must be high in every cycle from t0 + 32
+       at 4x or t0 + 64 at 8x to the last pair at full depth
    * - ``reset_stream4``
      - the checks of ``reset_stream`` on ``nrc_rdc4``. A core reset aimed at a
        waiting beat is made while a beat of any beam waits for ``tready``
@@ -1623,6 +1647,99 @@ passed seeds 1 to 3, and ``cal_sweep`` seeds 2 and 3.
 fast build. The write or read at the core reset release ended with PSLVERR in each.
 Over the 20 seeds of ``make acquire``, ``cal_acquire`` finds every first sync by bit
 2,027, and every run passes its checks with no beam failed by the sequencer.
+
+Acquisition at reset settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/top4/nrc_tb4_acquire.svh`` run every beam at the register
+reset values, except for the sync mark, the frame length and, for 8x,
+``CTRL.mode`` with a swap of the reset bank. The AFE model delays its codes by
+16 cycles (``+afe_latency=16``). Each beam is judged against the marks of its
+own track. The first frame placed exactly on a mark must start within 3,000
+bits of the bit from which the track can be read. Every complete frame with 48
+or more unerased bits and no slip, unsynchronized or truncated flag must sit
+exactly on a mark, and the unerased bits of the frames on their marks must
+have an error rate below 1e-3, the accuracy point of the requirements. The
+packet open when the channel ends is not judged. The testbench prints
+``STATUS`` and ``POSTEQ_COEF`` of every beam at the end, and all four beams are
+replayed bit-true. The plusarg ``+lms_en=0`` clears ``LMS.lms_en`` before the
+enable. With it ``lms_weak_4x`` and ``lms_noise_4x`` pass on the runner's
+seed, and ``settle_4x`` passes with ``+settle=0`` in front of its plusargs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - test
+     - stimulus and checks
+   * - ``lms_weak_4x``, ``lms_weak_8x``
+     - Four tracks at +2.0, -2.0, +1.1 and -1.4 % and 26 dB, with 1,024-bit
+       frames (``top4_lms_weak_4x.json``, ``top4_lms_weak_8x.json``, 8,000
+       bits). Each track is at 10 % of its amplitude until bit 300, 460, 600 or
+       740, where it returns with a 16-bit edge, and the beams are enabled at
+       bit 40 of track 0. The track can be read from its return.
+   * - ``lms_noise_4x``
+     - as ``lms_weak_4x``, with each track absent, so that ``adc_i`` carries
+       the noise alone, until bit 340, 1,140, 2,040 or 2,990
+       (``top4_lms_noise_4x.json``)
+   * - ``lms_mode``
+     - Every beam reads 5,000 bits without noise at -0.40 % and 4x
+       (``top4_lms_mode_4x.json``) followed by 5,000 bits at 8x
+       (``top4_lms_mode_8x.json``, another seed), enabled with the first
+       sample. Halfway through the 4x part the bank that
+       ``dv/model/preeq_bank.py`` designs for the 8x case is written to every
+       shadow bank and ``CTRL.mode`` is set, and each swap is requested 40
+       lines before the beam's channel changes rate. The first frame of the
+       8x part must sit on a mark within 3,000 bits of the change, and the
+       frame cut by the change may be truncated.
+   * - ``acq_8x_plus2``, ``acq_8x_minus2``
+     - 8x and 26 dB, every beam at +2.0 % or -2.0 % with its own data and
+       random phase (``top4_acq_8x_*.json``, 6,000 bits, 2,048-bit frames),
+       enabled with the first sample. The first mark of each track falls in
+       the second half of its first frame, so the beam must be locked before
+       it.
+   * - ``acq_cal_8x``
+     - Acquisition alone under the calibration sequencer at 8x, with the
+       tracks at +1.37, -1.62, +0.44 and -1.91 % and 26 dB
+       (``top4_acq_cal_8x.json``, 6,000 bits, 2,048-bit frames, seed 3).
+       ``CAL_STATUS`` must end with
+       ``done``, no ``fail`` and no failed beam, and every ``CAL_RESULT``
+       must read 0.
+   * - ``settle_4x``, ``settle_4x_aided``
+     - 4x and 26 dB with 2,048-bit frames and ``TIM_SETTLE`` 0x0000_2061
+       (blocks of 64 updates, threshold 32), 6,000 bits. ``settle_4x`` reads
+       tracks at +2.0, -2.0, +1.1 and -1.4 % with aiding off
+       (``top4_settle_4x.json``). ``settle_4x_aided`` reads a head at -1.9 %
+       whose tracks differ by up to 0.1 % (``top4_settle_4x_aided.json``) with
+       ``HF_CTRL`` at its reset fields and ``aid_en`` set.
+
+The table gives what the failing tests see on the runner's seed or the seed
+that ``dv/top4/tests.txt`` sets. The bit-true replay agrees with the RTL in
+every run.
+
+.. list-table:: Results of the acquisition and recovery tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - seen
+   * - ``lms_weak_4x``
+     - beams 1 and 2 end with post-equalizer taps far from any equalizer, deliver
+       21 and 159 unerased errors on their marks, and beam 2 one unflagged frame
+       off its marks
+   * - ``lms_weak_8x``
+     - beams 1 and 2 deliver no frame in 8,000 bits with every lock bit set, and
+       beam 3 carries 6 unerased errors in 5,120 bits
+   * - ``lms_noise_4x``
+     - beams 2 and 3 deliver no frame in 8,000 bits with every lock bit set
+   * - ``settle_4x``, ``settle_4x_aided``
+     - first syncs at bits 3,161 to 3,995 on two beams of each, and none on beam 2
+       of the aided case
+   * - ``acq_cal_8x``
+     - the sequencer fails beam 1 at the phase step (seed 3)
+   * - ``reacq_step_4x``
+     - 3 and 13 unerased wrong bits on beams 0 and 2 from bits 9,040 and 9,099
+       (seed 3)
 
 Acquisition under crosstalk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1921,15 +2038,25 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
    * - ``hf_rate_step_1``, ``hf_rate_step_2``
      - At bit 18,000, with H confirmed by every beam, the bit rate of the
        whole head steps from +0.5 % to -0.5 % or to -1.5 %
-       (``top4_hf_rate_step_*.json``, 26,000 bits), with the lock loss settings
-       of ``lock_loss_jump4`` and ``reacq_level`` 32 from bit 16,000. H must be
-       dropped after the step. Each beam must realign on the mark grid within
-       four frames of regaining phase lock, with no unerased error between
-       the step and the end of its realigned frame, and the last beam must be
-       realigned within the framer's loss limit of four frames plus its window
-       of four bits plus 3,000 bits of acquisition after the step. At the end H
-       must be confirmed by every beam and lie within the window of the new
-       rate.
+       (``top4_hf_rate_step_1.json``, ``top4_hf_rate_step_2.json``, 26,000
+       bits), with the lock loss settings of ``lock_loss_jump4`` and
+       ``reacq_level`` 32 from bit 16,000. H must be dropped after the step.
+       Each beam must realign on the mark grid within four frames of regaining
+       phase lock, with no unerased error between the step and the end of its
+       realigned frame, and the last beam must be realigned within the
+       framer's loss limit of four frames plus its window of four bits plus
+       3,000 bits of acquisition after the step. Every frame after the step
+       that the meter places must sit exactly on a mark unless it carries the
+       slip, unsynchronized or truncated flag. At the end H must be confirmed
+       by every beam and lie within the window of the new rate.
+   * - ``hf_rate_step_3``, ``hf_rate_step_4``
+     - The checks of ``hf_rate_step_1`` on a head of four tracks at one rate
+       without crosstalk, 26 dB and 1,024-bit frames (``+frame_beats=64``),
+       with the canceller left at its reset value (``+canceller=0``). At bit
+       9,000 the rate steps from -0.5 % to +0.5 % or from +0.5 % to -1.0 %
+       (``top4_hf_rate_step_3.json`` on seed 3, ``top4_hf_rate_step_4.json``,
+       18,000 bits), and ``reacq_level`` 32 is written at bit 6,000
+       (``+reacq_bit=6000``).
    * - ``hf_lock_loss_jump``, ``hf_lock_loss_step_seed2``
      - ``lock_loss_jump4`` and ``lock_loss_step4`` (channel seed 2) with
        aiding and the settle test on, and the lock loss checks of those tests
@@ -2011,6 +2138,10 @@ under way the replay agrees in ``hf_cold_8x_26db``, ``hf_dropout_one`` and
    * - ``hf_rate_step_1``
      - H provisional again after the drop at 0.47 % from the new rate, outside the
        window, and no beam realigned by bit 26,000
+   * - ``hf_rate_step_3``, ``hf_rate_step_4``
+     - one unerased wrong bit on beam 2 at bit 9,098 (seed 3), and four on beam 0 at
+       bits 9,040 to 9,057, before any span erases them. No frame after the step
+       leaves its marks without a flag in any of the four rate step tests
    * - ``hf_rate_step_2``, ``hf_lock_loss_step_seed2``
      - H dropped and confirmed again, realignment up to 6,847 bits after the step
        against a bound of 5,052, and 13 and 4 unerased errors on beam 1
