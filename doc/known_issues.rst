@@ -116,11 +116,6 @@ Failing tests
        -1,310 NCO LSB against the new rate at 37,919, outside the window, and no beam
        realigns by bit 26,000. ``hf_reset_core`` was not judged in this session, so it stays
        listed.
-   * - ``top4/lock_loss_step4_seed2``
-     - The whole head steps from +0.5 % to -1 % at bit 22,000 on channel seed 2, without
-       aiding. Beam 1 carries four unerased errors at bits 22,042 to 22,054, before its
-       reacquisition span opens, and leaves ``TRACK`` at bit 26,661. The bit-true replay
-       agrees.
    * - ``top4/audit_clear_edges``
      - No tap write of beam 1 lands in the first or last cycle of a clear that a swap of beam
        2 causes, so the test's aim misses the edges it must hit. Every stream is clean, and
@@ -397,12 +392,9 @@ Targets
        half-bit jump and the bit-rate step of ``nrc_rdc4`` pass on the suite's channel seeds
        (``make test``, ``top4/lock_loss_*``), and each beam leaves ``TRACK`` within the stated
        span. ``top4/lock_loss_step4`` leaves no unerased error and erases 12,937 bits from the
-       step to the end of the realigned frame. On channel seed 2, which the suite does not run,
-       it leaves 4 unerased errors at bits 22,042 to 22,054, before the average reaches the
-       level (8 before ``reacq_confirm``), and 17 more at bits 31,747 to 31,773, after the
-       realigned frame and outside the judged span. Their cause was not investigated, and that
-       run skipped the bit-true replay. At low SNR no level fits, because a locked beam reaches
-       42 (inner beam with the canceller, 16 dB) to 60 (outer beam, 15 dB) while a half-bit
+       step to the end of the realigned frame, and ``top4/lock_loss_step4_seed2`` (channel seed
+       2) none with 7,793 bits erased to the end of its realigned frame. At low SNR no level
+       fits, because a locked beam reaches 42 (inner beam with the canceller, 16 dB) to 60 (outer beam, 15 dB) while a half-bit
        phase jump lifts the average only to 43 or 44.
    * - reacquisition level on ``nrc_rdc1``
      - The lock loss tests of ``nrc_rdc1`` at 26 dB (``top/lock_loss_*``) pass with

@@ -295,10 +295,12 @@ the level at bit 16,000 and set ``reacq_confirm`` from the start.
        to 160 bits to reach the level again, and 29 errors at bits 30,720 to
        31,776 were left unerased. Levels of 28 and 30 left 24. In the bit-true
        replay, a rule that lets a slip in the window end the span leaves a gap
-       of 116 strobes without erasure near strobe 31,900. On channel seed 2,
-       which the suite does not run, the test left 8 unerased errors before
-       ``reacq_confirm`` and leaves 4 with it, at bits 22,042 to 22,054, before
-       the average reaches the level (see the known issues).
+       of 116 strobes without erasure near strobe 31,900.
+   * - ``top4/lock_loss_step4_seed2``
+     - The step of ``lock_loss_step4`` on channel seed 2. Passes with no
+       unerased error and 7,793 bits erased from the step to the end of the
+       frame realigned at bit 30,605. The span opens on the count of large
+       errors.
 
 Error level without crosstalk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
