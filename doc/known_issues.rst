@@ -410,10 +410,15 @@ Targets
        4x, 4 at 8x and 2 on beam 1 of ``top4/lock_loss_step4`` after convergence, while
        before the last strobe at which ``guard_pre`` 63 still reaches the first mistimed
        bit the count reached at least 6 at 4x and 7 at 8x. The span now also opens on six
-       such strobes in 32, with the magnitude scaled from ``reacq_level`` (14 LSB at 34). On
-       channel seed 3 at 8x the step leaves 45 unerased errors at level 34 with
-       ``reacq_confirm`` at 0 and none with it set (bit-true replay). The suite runs
-       that seed at neither setting.
+       such strobes in 32, with the magnitude scaled from ``reacq_level`` (14 LSB at 34).
+       With it ``top/lock_loss_late_step_4x`` passes on channel seeds 1 and 4, and
+       ``top4/reacq_step_4x`` on seed 3 still fails on beam 0 (three errors at bits 9,040
+       to 9,051). There the first mistimed burst lifts the average to 131 against 136 and
+       the count to 3, while a locked beam of the same run reaches 103 and 2, so neither
+       test opens the span within the 63 strobes of ``guard_pre``. Lower thresholds would
+       come close to the locked beam and were not tried. On channel seed 3 at 8x the step leaves
+       45 unerased errors at level 34 with ``reacq_confirm`` at 0 and none with it set
+       (bit-true replay, before the count). The suite runs that seed at neither setting.
    * - frames erased whole with ``reacq_confirm``
      - With ``reacq_confirm`` set, the frame that starts at a realignment or at a slip
        taken in the window lies inside the span and is erased end to end, which the ECC
