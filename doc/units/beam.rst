@@ -72,8 +72,8 @@ Connections
        ``nrc_sova.reacquire_i``
    * - fade flag
      - ``nrc_beam_fade`` takes ``gain_code_o``, ``nrc_posteq.error_o``,
-       ``locked``, ``unreliable`` (see below), ``sova_cfg_i`` and
-       ``timing_cfg_i.reacq_level`` of the same cycle, and returns
+       ``locked``, ``defect_o``, ``unreliable`` (see below), ``sova_cfg_i``
+       and ``timing_cfg_i.reacq_level`` of the same cycle, and returns
        ``fade_q`` and ``error_high``
    * - detected bits
      - ``nrc_sova.bit_o`` feeds ``nrc_framer``, and ``nrc_framer.beat_o``
@@ -108,10 +108,16 @@ LLR and erasure).
 The exit from ``TRACK`` can be set to judge hundreds of crossings, so that
 crosstalk does not trip it (see *NCO, interpolator and timing loop*, section
 Loop state). A loop that really loses lock would then leave mistimed bits
-unerased for a long time, so the span also opens when the short average of
-the LMS error magnitude reaches ``TIM_TRACK.reacq_level`` (``error_high``,
-from ``nrc_beam_fade``). This average restarts from zero at every unreliable
-cycle, so a span that closes does not open again on the errors that opened it.
+unerased for a long time, so the span also opens when the short average of the
+LMS error magnitude reaches ``TIM_TRACK.reacq_level``, or when six of the
+newest 32 strobes carry a large error (``error_high``, from
+``nrc_beam_fade``). The first mistimed bits after a bit-rate step come in
+short bursts that can leave the average a few LSB under the level for tens of
+strobes, and the count catches them. The average and the count run on while a
+span is open and restart from zero only in a defect or while a loop is out of
+lock. ``error_high`` sets the flag in every cycle in which it is 1, so a span
+cannot end before the errors that opened it have left the average and the
+window, and it is not opened again by them.
 
 After a loss of lock the bit stream can be a bit off until the framer has
 checked it against a sync mark. A span therefore ends only when every enabled
@@ -294,10 +300,12 @@ the level at bit 16,000 and set ``reacq_confirm`` from the start.
        to 160 bits to reach the level again, and 29 errors at bits 30,720 to
        31,776 were left unerased. Levels of 28 and 30 left 24. In the bit-true
        replay, a rule that lets a slip in the window end the span leaves a gap
-       of 116 strobes without erasure near strobe 31,900. On channel seed 2,
-       which the suite does not run, the test left 8 unerased errors before
-       ``reacq_confirm`` and leaves 4 with it, at bits 22,042 to 22,054, before
-       the average reaches the level (see the known issues).
+       of 116 strobes without erasure near strobe 31,900.
+   * - ``top4/lock_loss_step4_seed2``
+     - The step of ``lock_loss_step4`` on channel seed 2. Passes with no
+       unerased error and 7,793 bits erased from the step to the end of the
+       frame realigned at bit 30,605. The span opens on the count of large
+       errors.
 
 Error level without crosstalk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -332,6 +340,26 @@ A level of 34 lies between the two in both modes, and the lock loss tests of
 the eight runs. The margin
 above a locked beam at 8x is small, so a long read at 8x can open spans on a
 locked beam. Such a span erases good bits and loses none.
+
+The average can miss the level by a few LSB on the first mistimed burst. In
+the bit-true replay of ``top/lock_loss_late_step_4x`` on channel seed 1 it
+reached 33.75 about 24 strobes after the first mistimed bit and the level only
+75 strobes after it. The count of large errors covers that case. The table
+gives its largest value in the same replays, with ``reacq_level`` 34 (a large
+strobe has a magnitude of 14 LSB or more).
+
+.. list-table:: Large strobes among the newest 32, ``nrc_rdc1``, 26 dB
+   :header-rows: 1
+   :widths: 40 60
+
+   * - replay
+     - count
+   * - locked, ``lock_loss_step_4x``
+     - 2 or less
+   * - locked, ``lock_loss_step_8x`` and ``lock_loss_jump_8x``
+     - 4 or less
+   * - ``lock_loss_late_step_4x``, seed 1, after the step
+     - 6 reached 52 strobes before the average reached the level
 
 The setting for ``nrc_rdc4`` was measured at 26 dB only. The timing unit document (*NCO,
 interpolator and timing loop*, section Lock under crosstalk) gives 42 for a
@@ -380,25 +408,33 @@ The flag needs two things at once. The gain code must stand
 ``SOVA.fade_rise`` codes or more above a baseline taken on the good signal,
 which tells a fade from a steady low SNR. The short average of the LMS error
 magnitude must reach ``SOVA.fade_level``, which tells a fade from a level
-change that leaves the SNR high, such as a 6 dB step at 26 dB. The baseline is
-loaded with the gain code when every enabled loop is first locked after a
-clear. It then follows the gain code with a time constant of 4,096 strobes,
-and it stands still while the flag is set and while a defect or reacquisition
-span is open, so that a fade cannot drag it along. The average is held over a
-defect or reacquisition span, so a fade that is still weak when the span ends
-is flagged at once. It restarts from zero when a loop is out of lock outside
-such a span. A fast level step makes the gain loop leave lock, and the large
-errors of the step would otherwise keep the average up for about 60 strobes
-after the gain code has settled.
+change that leaves the SNR high, such as a 6 dB step at 26 dB. Once the flag is
+set, the average must fall below three quarters of ``fade_level`` to clear it.
+On a fade at 20 dB the average can stay a little under ``fade_level`` for
+several hundred strobes while the detector already makes errors.
+
+The baseline is loaded with the gain code when every enabled loop is first
+locked after a clear. ``gain_q`` also follows the code during the clear, so a
+beam whose loops are all disabled, and which is therefore locked in the first
+cycle after the clear, still loads the code. The baseline then follows the gain
+code with a time constant of 4,096 strobes, and it stands still while the flag
+is set and while a defect or reacquisition span is open, so that a fade cannot
+drag it along. The average is held over a defect or reacquisition span, so a
+fade that is still weak when the span ends is flagged at once. It is also held
+while a loop is out of lock with the flag set, because the gain loop can leave
+lock on the steep part of a fade. Outside these spans it restarts from zero
+when a loop is out of lock. A fast level step makes the gain loop leave lock,
+and the large errors of the step would otherwise keep the average up for about
+60 strobes after the gain code has settled.
 
 The error magnitude of strobe k is m_k = min(\|e_k\|, 63), where e_k is
-``nrc_posteq.error_o.value``. Every register below is 0 after reset and after
-a datapath clear. At each edge outside a clear the registers take the values
+``nrc_posteq.error_o.value``. Every register below is 0 after reset and, except
+``gain_q``, after a datapath clear. At each edge outside a clear the registers take the values
 below, all computed from the values before the edge. ``unreliable`` is
 ``defect_o``, ``reacquire_q``, ``lost`` or ``drift_disable``, and ``locked``
 is the signal of the reacquisition flag, all of the same cycle. ``lost`` and
 ``drift_disable`` are included because ``reacquire_q`` follows them one cycle
-later.
+later. ``defect`` is ``defect_o`` alone.
 
 .. list-table::
    :header-rows: 1
@@ -410,11 +446,12 @@ later.
      - ``error_o.valid``, and m_k when it is set (``magnitude_q`` unchanged
        otherwise)
    * - ``gain_q``
-     - ``gain_code_o``
+     - ``gain_code_o``, also in a clear
    * - ``average_q`` (12 bits)
-     - unchanged when ``unreliable`` is 1, else 0 when ``locked`` is 0, else
-       average_q + magnitude_q - (average_q >> 6) when ``magnitude_valid_q``,
-       else unchanged
+     - unchanged when ``unreliable`` is 1 or when ``fade_q`` is 1 and
+       ``locked`` is 0, else 0 when ``locked`` is 0, else average_q +
+       magnitude_q - (average_q >> 6) when ``magnitude_valid_q``, else
+       unchanged
    * - ``base_valid_q``, ``base_q`` (20 bits)
      - 1 and gain_q << 12 when ``base_valid_q`` is 0, ``locked`` is 1 and
        ``unreliable`` is 0. Otherwise ``base_q`` takes base_q + gain_q -
@@ -424,18 +461,34 @@ later.
      - (base_q >> 12) + ``fade_rise``
    * - ``gain_late_q``
      - ``gain_q``
+   * - ``exit_level_q``
+     - (``fade_level`` << 4) - (``fade_level`` << 2)
    * - ``level_hit_q``
-     - average_q >= ``fade_level`` << 4
+     - average_q >= exit_level_q when ``fade_q`` is 1, else average_q >=
+       ``fade_level`` << 4
    * - ``enabled_q``
      - ``base_valid_q`` and ``fade_level`` != 0
    * - ``fade_q``
      - ``enabled_q`` and ``level_hit_q`` and gain_late_q >= rise_threshold_q
    * - ``reacq_average_q`` (10 bits)
-     - 0 when ``unreliable`` is 1 or ``locked`` is 0, else
+     - 0 when ``defect`` is 1 or ``locked`` is 0, else
        reacq_average_q + magnitude_q - (reacq_average_q >> 4) when
        ``magnitude_valid_q``, else unchanged
    * - ``reacq_hit_q``
      - ``reacq_level`` != 0 and reacq_average_q >= ``reacq_level`` << 2
+   * - ``large_base_q``
+     - ``reacq_level`` + (``reacq_level`` >> 1)
+   * - ``large_level_q``
+     - large_base_q + (``reacq_level`` >> 3)
+   * - ``large_valid_q``, ``large_q``
+     - 0 when ``defect`` is 1, ``locked`` is 0 or large_level_q is 0, else
+       ``magnitude_valid_q``, and (magnitude_q << 2) >= large_level_q
+   * - ``large_history_q`` (32 bits), ``large_count_q``
+     - cleared under the same condition as ``large_q``, else, when
+       ``large_valid_q`` is 1, ``large_q`` shifts in and the count is the
+       number of ones in the history
+   * - ``large_hit_q``
+     - ``reacq_level`` != 0 and large_count_q >= 6
 
 A strobe that arrives at ``nrc_sova`` in cycle *t* is unreliable when
 ``fade_q`` is 1 in cycle *t*. The error of a strobe reaches the flag 10 to 20
@@ -451,11 +504,14 @@ average holds 64 times the mean magnitude, so the compare is made at
 levels are +-56. A target with other levels needs a level scaled with them.
 ``fade_level`` = 0 turns the flag off.
 
-``reacq_hit_q`` is the ``error_high`` of the reacquisition flag. Its average
-holds 16 times the mean magnitude, over a time constant of 16 strobes, so that
-it follows a loss of lock within a few tens of strobes. ``reacq_level`` of
-``TIM_TRACK`` is in quarters of an LSB like ``fade_level``, and 0 (the reset
-value) turns the test off.
+``reacq_hit_q`` or ``large_hit_q`` is the ``error_high`` of the reacquisition
+flag. Its average holds 16 times the mean magnitude, over a time constant of 16
+strobes, so that it follows a loss of lock within a few tens of strobes.
+``reacq_level`` of ``TIM_TRACK`` is in quarters of an LSB like ``fade_level``,
+and 0 (the reset value) turns both tests off. A strobe is large when its
+magnitude reaches 1.625 times the mean that the level stands for (14 LSB at
+level 34). The level registers lag a write by two cycles, and the count stands
+at 0 until they hold a level other than 0.
 
 .. list-table::
    :header-rows: 1
@@ -470,13 +526,19 @@ value) turns the test off.
    * - ``a_fade_clear``
      - a datapath clear clears the flag and the baseline
    * - ``a_average_restart``, ``a_average_held``
-     - the average is 0 after a cycle out of lock outside an unreliable span, and
-       unchanged after an unreliable cycle
+     - the average is 0 after a cycle out of lock outside an unreliable span
+       with the flag low, and unchanged after an unreliable cycle or a cycle
+       out of lock with the flag set
+   * - ``a_base_from_code``
+     - a baseline loaded outside a clear is the gain code of two cycles before
    * - ``a_reacq_average_restart``, ``a_reacq_average_range``
-     - the reacquisition average is 0 after an unreliable cycle or a cycle out
-       of lock, and never exceeds 1,008
+     - the reacquisition average is 0 after a defect cycle or a cycle out of
+       lock, and never exceeds 1,008
    * - ``a_error_high_off``
-     - ``reacq_hit_q`` is 0 after a cycle with ``reacq_level`` = 0
+     - ``reacq_hit_q`` and ``large_hit_q`` are 0 after a cycle with
+       ``reacq_level`` = 0
+   * - ``a_large_count``
+     - the count equals the number of large strobes in the history
 
 Settings reach the beam from the register bank, whose timing is given in the
 interface specification.
