@@ -382,9 +382,18 @@ The two amplitude flags judge a noise-robust amplitude measure rather than the
 trackers, because the trackers follow noise peaks. The samples are first
 averaged over one channel bit, which removes most of the noise of an
 oversampled channel and little of the signal. The mean magnitude of the
-averaged signal about the tracked centre is then filtered twice: a short
-filter for the dropout test, and a smoothed level for the off-track test,
-which also serves as the reference of the dropout test.
+averaged signal about the centre is then filtered twice: a short filter for
+the dropout test, and a smoothed level for the off-track test, which also
+serves as the reference of the dropout test.
+
+The short filter is kept twice, once about the tracked centre and once about
+a slow average of it, and the smaller of the two is used. After a long run
+the trackers' centre can sit several ADC LSB off, and it stays there while the
+trackers decay through a dropout that starts at that moment. The deviation
+from a wrong centre reads as signal, so one measure about that centre alone
+would flag such a dropout late or let the flag fall inside it. The slow
+average hardly moves in a long run. The tracked centre in turn follows a
+dropout whose level sits away from the old centre.
 
 Amplitude measure
 ~~~~~~~~~~~~~~~~~
@@ -416,9 +425,18 @@ centre defined above, in units of half an ADC LSB.
      - 15
      - short_q + (((amp_q << 4) - short_q) >> k), with k =
        ``dropout_win_shift`` + 2 + m
+   * - ``amp_avg_q``
+     - 11
+     - min(\|bit_q - (centre_avg_q >> 6)\|, 2047)
+   * - ``short_avg_q``
+     - 15
+     - short_avg_q + (((amp_avg_q << 4) - short_avg_q) >> k)
+   * - ``pick_q``
+     - 1
+     - 1 when short_avg_q < short_q
    * - ``short_log_q``
      - 10
-     - LOG(short_q >> 4)
+     - LOG(short_avg_q >> 4) when ``pick_q`` is 1, else LOG(short_q >> 4)
    * - ``short_level_q``
      - signed 12
      - short_log_q + 53 - gain_ref_q
@@ -428,7 +446,20 @@ both modes, so ``amp_q`` is the deviation of that mean from the centre in
 units of 1/8 ADC LSB. ``short_q`` carries 4 fraction bits, and the difference
 in its rule is a signed 16-bit value shifted arithmetically, so ``short_q``
 stays between 0 and 2047 x 16. Its time constant of 2^k cycles is 4 channel
-bits at the default ``dropout_win_shift`` of 1 in both modes.
+bits at the default ``dropout_win_shift`` of 1 in both modes. ``amp_avg_q``
+and ``short_avg_q`` follow the same rules about the slow centre. Note that
+``pick_q`` compares the two filters one cycle before the table reads them.
+
+The slow centre ``centre_avg_q`` is a first-order average of ``centre`` with a
+time constant of 2^(8 + m) cycles (64 channel bits). ``centre_diff_q`` is
+signed 19-bit and ``centre_avg_q`` signed 18-bit, both with 8 fraction bits,
+so centre_avg_q >> 6 is four times the slow centre, in the units of
+``bit_q``.
+
+   centre_diff_q' = (centre << 8) - centre_avg_q
+
+   centre_avg_q' = centre << 8 while ``warm_q`` is 0, else centre_avg_q +
+   (centre_diff_q >> (8 + m))
 
 LOG converts an 11-bit magnitude v through the table. With o = 3 for v >=
 1024, o = 2 for v >= 512, o = 1 for v >= 256 and o = 0 otherwise,
@@ -640,6 +671,18 @@ average is frozen, the hold never ends. The steered tests are therefore armed
 only while both loops are locked, and the time spent in the holds they cause
 is bounded.
 
+The tests are also armed only some time after the loops lock. After a genuine
+step of the input level the gain loop follows within a few updates and locks
+again, while the smoothed level takes several of its time constants to follow.
+The drift quantity moves by the part of the step that the smoothed level has
+not yet followed, and armed at once the drift test would flag it. The count
+``settle_q`` (3 bits) counts level periods of 2^(9 + m) cycles, which end in
+the cycles in which the low 9 + m bits of ``cyc_q`` are all 1. It is 0 after
+reset and flush, takes 0 in every cycle with ``flush_i``, ``disable_d`` or a
+lock bit at 0, and otherwise adds 1 at the end of each level period until it
+reaches 4. The tests are therefore armed between 3 and 4 level periods after
+both loops lock (1,536 to 2,048 cycles at 4x).
+
 ``arm_q`` is 0 after reset and flush. The following combinational signals are
 defined in every cycle.
 
@@ -650,8 +693,8 @@ defined in every cycle.
    * - signal
      - definition
    * - ``arm_d``
-     - arm_q = 0, gain_lock_q = 1, offset_lock_q = 1, defect_q = 0 and no
-       ``flush_i``
+     - arm_q = 0, gain_lock_q = 1, offset_lock_q = 1, settle_q = 4,
+       defect_q = 0 and no ``flush_i``
    * - ``steered``
      - (centre_q & mask[2]) \| (drift_q & mask[3])
    * - ``amplitude``
@@ -686,9 +729,10 @@ A disable clears both lock bits and counts, so both loops reacquire with their
 acquisition shifts from the codes they hold. Both snapshot registers of each
 code take the current code, the steered flags are 0 at the same edge, and
 ``disable_q`` pulses for one cycle. The averages follow the drift quantities
-while the tests are disarmed. The tests stay off until both loops lock again,
-and they then start from averages equal to the locked values, so a change that
-has been absorbed does not trigger them again.
+while the tests are disarmed. The tests stay off until both loops have been
+locked again for the wait above, and they then start from averages equal to
+the values at arming, so a change that has been absorbed does not trigger them
+again.
 
 The off-track level test has a budget of its own. It is not steered by the
 loops, but a level that sits at the set level would otherwise hold the loops

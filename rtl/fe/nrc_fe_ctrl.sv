@@ -34,6 +34,11 @@ module nrc_fe_ctrl
   localparam int unsigned AVG_W = LEVEL_W + LEVEL_FRAC;
   localparam int unsigned AVG_SHIFT = 9;
   localparam int unsigned DRIFT_W = 20;
+  localparam int unsigned CENTRE_FRAC = 8;
+  localparam int unsigned CENTRE_AVG_W = ERR_W + CENTRE_FRAC;
+  localparam int unsigned CENTRE_SHIFT = 8;
+  localparam int unsigned SETTLE_W = 3;
+  localparam logic [SETTLE_W-1:0] ARM_WAIT = 3'd4;
 
   typedef enum logic {
     DRIFT_IDLE  = 1'b0,
@@ -71,6 +76,11 @@ module nrc_fe_ctrl
   logic signed [BIT_W-1:0] bit_q;
   logic [AMP_W-1:0] amp_q;
   logic [SHORT_W-1:0] short_q;
+  logic signed [CENTRE_AVG_W:0] centre_diff_q;
+  logic signed [CENTRE_AVG_W-1:0] centre_avg_q;
+  logic [AMP_W-1:0] amp_avg_q;
+  logic [SHORT_W-1:0] short_avg_q;
+  logic pick_q;
   logic [LOG_W-1:0] short_log_q;
   logic signed [LEVEL_W-1:0] short_level_q;
   logic signed [LEVEL_W-1:0] drop_rel_q;
@@ -91,6 +101,7 @@ module nrc_fe_ctrl
   logic disable_q;
   drift_state_e arm_q;
   logic [7:0] hold_count_q;
+  logic [SETTLE_W-1:0] settle_q;
   logic [1:0] blank_q;
 
   logic mode_shift;
@@ -101,11 +112,17 @@ module nrc_fe_ctrl
   logic signed [BIT_W:0] bit_dev;
   logic [BIT_W:0] bit_mag;
   logic signed [SHORT_W:0] short_diff;
+  logic signed [BIT_W:0] avg_dev;
+  logic [BIT_W:0] avg_mag;
+  logic signed [SHORT_W:0] short_avg_diff;
   logic [3:0] short_shift;
   logic [AMP_W-1:0] short_int;
   logic [LOG_W-1:0] short_log;
   logic tick;
   logic snap_tick;
+  logic [CYC_W-1:0] level_mask;
+  logic level_tick;
+  logic locked;
   logic warm_next;
   logic restart;
   logic [3:0] gain_shift;
@@ -145,6 +162,8 @@ module nrc_fe_ctrl
   // the gain code to full scale within two updates
   assign tick = warm_q && ((cyc_q & tick_mask) == tick_mask);
   assign snap_tick = (cyc_q & snap_mask) == snap_mask;
+  assign level_mask = ~({CYC_W{1'b1}} << (5'(AVG_SHIFT) + 5'(mode_shift)));
+  assign level_tick = (cyc_q & level_mask) == level_mask;
   assign warm_next = mode_shift ? (cyc_q[CYC_W-1:7] != '0) : (cyc_q[CYC_W-1:6] != '0);
 
   // no-signal levels
@@ -287,7 +306,10 @@ module nrc_fe_ctrl
   assign bit_mag = bit_dev[BIT_W] ? (BIT_W + 1)'(-bit_dev) : (BIT_W + 1)'(bit_dev);
   assign short_shift = 4'(cfg_i.dropout_win_shift) + 4'd2 + 4'(mode_shift);
   assign short_diff = $signed({1'b0, amp_q, SHORT_FRAC'(0)}) - $signed({1'b0, short_q});
-  assign short_int = short_q[SHORT_W-1:SHORT_FRAC];
+  assign avg_dev = (BIT_W + 1)'(bit_q) - (BIT_W + 1)'(centre_avg_q >>> (CENTRE_FRAC - 2));
+  assign avg_mag = avg_dev[BIT_W] ? (BIT_W + 1)'(-avg_dev) : (BIT_W + 1)'(avg_dev);
+  assign short_avg_diff = $signed({1'b0, amp_avg_q, SHORT_FRAC'(0)}) - $signed({1'b0, short_avg_q});
+  assign short_int = pick_q ? short_avg_q[SHORT_W-1:SHORT_FRAC] : short_q[SHORT_W-1:SHORT_FRAC];
 
   // octave shift ahead of the table
   always_comb begin
@@ -311,6 +333,9 @@ module nrc_fe_ctrl
       bit_q <= '0;
       amp_q <= '0;
       short_q <= '0;
+      amp_avg_q <= '0;
+      short_avg_q <= '0;
+      pick_q <= 1'b0;
       short_log_q <= '0;
       short_level_q <= '0;
       drop_rel_q <= '0;
@@ -322,6 +347,9 @@ module nrc_fe_ctrl
       bit_q <= '0;
       amp_q <= '0;
       short_q <= '0;
+      amp_avg_q <= '0;
+      short_avg_q <= '0;
+      pick_q <= 1'b0;
       short_log_q <= '0;
       short_level_q <= '0;
       drop_rel_q <= '0;
@@ -333,6 +361,9 @@ module nrc_fe_ctrl
       bit_q <= bit_sum;
       amp_q <= (bit_mag > (BIT_W + 1)'(2047)) ? AMP_W'(2047) : AMP_W'(bit_mag);
       short_q <= short_q + SHORT_W'(short_diff >>> short_shift);
+      amp_avg_q <= (avg_mag > (BIT_W + 1)'(2047)) ? AMP_W'(2047) : AMP_W'(avg_mag);
+      short_avg_q <= short_avg_q + SHORT_W'(short_avg_diff >>> short_shift);
+      pick_q <= short_avg_q < short_q;
       short_log_q <= short_log;
       short_level_q <= $signed(
           {2'b00, short_log_q}
@@ -340,6 +371,29 @@ module nrc_fe_ctrl
           {4'h0, gain_ref_q}
       );
       drop_rel_q <= short_level_q - track_level;
+    end
+  end
+
+  // slow centre
+  // the dropout measure also takes the deviation from a slow average of the centre, because
+  // the trackers' own centre can sit far off after a long run just as a dropout starts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      centre_diff_q <= '0;
+      centre_avg_q  <= '0;
+    end else if (flush_i) begin
+      centre_diff_q <= '0;
+      centre_avg_q  <= '0;
+    end else begin
+      centre_diff_q <= (CENTRE_AVG_W + 1)'($signed(
+          {centre, CENTRE_FRAC'(0)}
+      )) - (CENTRE_AVG_W + 1)'(centre_avg_q);
+      if (!warm_q) begin
+        centre_avg_q <= {centre, CENTRE_FRAC'(0)};
+      end else begin
+        centre_avg_q <= centre_avg_q + CENTRE_AVG_W'(
+            centre_diff_q >>> (CENTRE_SHIFT + 32'(mode_shift)));
+      end
     end
   end
 
@@ -374,7 +428,8 @@ module nrc_fe_ctrl
   assign mute_d = track_count_d && (track_count_q >= hold_limit_q);
   assign track_back = track_level >= $signed({2'b00, track_clear_q});
   assign disable_d = (count_d && (hold_count_q >= hold_limit_q)) || mute_d;
-  assign arm_d = (arm_q == DRIFT_IDLE) && gain_lock && offset_lock && !defect_q && !flush_i;
+  assign locked = gain_lock && offset_lock;
+  assign arm_d = (arm_q == DRIFT_IDLE) && locked && (settle_q == ARM_WAIT) && !defect_q && !flush_i;
   assign steered_run = warm_q && (arm_q == DRIFT_ARMED) && !disable_d && (blank_q == '0);
 
   always_comb begin
@@ -466,6 +521,18 @@ module nrc_fe_ctrl
       hold_count_q <= '0;
     end else if (count_d) begin
       hold_count_q <= hold_count_q + 8'd1;
+    end
+  end
+
+  // the smoothed level still follows a genuine level change when the loops lock again, so the
+  // steered tests are armed only after ARM_WAIT level periods of lock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (flush_i || disable_d || !locked) begin
+      settle_q <= '0;
+    end else if (level_tick && (settle_q != ARM_WAIT)) begin
+      settle_q <= settle_q + SETTLE_W'(1);
     end
   end
 
@@ -570,6 +637,8 @@ module nrc_fe_ctrl
   `NRC_ASSERT(codes_frozen_in_hold, !($past(defect_q) && defect_q && !$past(flush_i) && $stable
               (beam_cfg_i) && $stable({cfg_i.gain_en, cfg_i.offset_en})) || ($stable(gain_code_o)
               && $stable(offset_code_o)), clk_i, rst_ni)
+  `NRC_ASSERT(armed_after_wait, !(arm_q == DRIFT_ARMED && $past(arm_q == DRIFT_IDLE)) || $past
+              (settle_q == ARM_WAIT), clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(defect_known, defect_o, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(codes_known, {gain_code_o, offset_code_o}, clk_i, rst_ni)
   `NRC_COVER(drift_disable_seen, disable_q, clk_i, rst_ni)

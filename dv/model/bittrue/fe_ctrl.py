@@ -6,6 +6,9 @@ from .common import clamp, signed
 LEVEL_FRAC = 12
 LEVEL_SHIFT = 9
 SHORT_OFFSET = 53
+CENTRE_FRAC = 8
+CENTRE_SHIFT = 8
+ARM_WAIT = 4
 
 DB = [0] + [int(math.floor(20.0 * math.log10(n) * 256.0 / 26.0 + 0.5)) for n in range(1, 256)]
 
@@ -103,6 +106,11 @@ class FeCtrl:
         self.bit = 0
         self.amp = 0
         self.short = 0
+        self.centre_diff = 0
+        self.centre_avg = 0
+        self.amp_avg = 0
+        self.short_avg = 0
+        self.pick = 0
         self.short_log = 0
         self.short_level = 0
         self.drop_rel = 0
@@ -116,6 +124,7 @@ class FeCtrl:
         self.disable = 0
         self.arm = 0
         self.hold_count = 0
+        self.settle = 0
         self.blank = 0
 
     def outputs(self):
@@ -186,9 +195,19 @@ class FeCtrl:
         else:
             bit = 2 * (self.pair[0] + self.pair[1])
         amp = min(abs(self.bit - 4 * centre), 2047)
+        amp_avg = min(abs(self.bit - (self.centre_avg >> (CENTRE_FRAC - 2))), 2047)
         k = cfg.dropout_win_shift + 2 + m
         short = self.short + (signed((self.amp << 4) - self.short, 16) >> k)
-        short_log = log_level(self.short >> 4)
+        short_avg = self.short_avg + (signed((self.amp_avg << 4) - self.short_avg, 16) >> k)
+        pick = int(self.short_avg < self.short)
+        short_log = log_level((self.short_avg if self.pick else self.short) >> 4)
+
+        # slow centre, which long runs and noise peaks hardly move
+        centre_diff = signed((centre << CENTRE_FRAC) - self.centre_avg, 19)
+        if not self.warm:
+            centre_avg = centre << CENTRE_FRAC
+        else:
+            centre_avg = self.centre_avg + (self.centre_diff >> (CENTRE_SHIFT + m))
         short_level = signed(self.short_log + SHORT_OFFSET - self.gain_ref, 12)
 
         # smoothed level
@@ -212,7 +231,20 @@ class FeCtrl:
         mute_d = track_count_d and self.track_count >= self.hold_limit
         disable_d = (count_d and self.hold_count >= self.hold_limit) or mute_d
         track_back = track_level >= self.track_clear
-        arm_d = (not self.arm and gain.lock and offset.lock and not self.defect and not flush)
+        locked = bool(gain.lock and offset.lock)
+        arm_d = (not self.arm and locked and self.settle == ARM_WAIT and not self.defect
+                 and not flush)
+
+        # the smoothed level follows a genuine level change for a few of its time constants
+        # after the loops lock, so arming waits ARM_WAIT level periods
+        k = LEVEL_SHIFT + m
+        level_tick = low_bits(k) == (1 << k) - 1
+        if flush or disable_d or not locked:
+            settle = 0
+        elif level_tick and self.settle < ARM_WAIT:
+            settle = self.settle + 1
+        else:
+            settle = self.settle
 
         # a beam without a signal since reset or flush warms up again once the signal arrives
         restart = bool(self.warm and not self.signal and self.quiet
@@ -375,6 +407,8 @@ class FeCtrl:
         self.gain_lag1, self.gain_lag2, self.gain_ref = gain_lag1, gain_lag2, gain_ref
         self.pair = [pair] + self.pair[:3]
         self.bit, self.amp, self.short = bit, amp, short
+        self.amp_avg, self.short_avg, self.pick = amp_avg, short_avg, pick
+        self.centre_diff, self.centre_avg = centre_diff, centre_avg
         self.short_log, self.short_level, self.drop_rel = short_log, short_level, drop_rel
         self.track_diff, self.track_avg = track_diff, track_avg
         self.dropout, self.track, self.centre_flag, self.drift = dropout, track, centre_flag, drift
@@ -383,6 +417,7 @@ class FeCtrl:
         self.disable = int(bool(disable_d))
         self.arm, self.hold_count = int(bool(arm)), hold_count
         self.blank = blank
+        self.settle = settle
         self.track_count, self.track_mute = track_count, track_mute
         return out
 

@@ -169,9 +169,11 @@ def test_short_level_pairs_each_measure_with_the_reference_of_its_cycle():
         gain_init = 128 if t < 203 else 100
         amplitude = 40 if t < 250 else 12
         model.step(square(t, amplitude), cfg=cfg, gain_init=gain_init)
-        history.append((model.short, model.gain_ref, model.short_level))
+        picked = model.short_avg if model.pick else model.short
+        history.append((picked, model.gain_ref, model.short_level))
 
-    # short_log_q one edge after short_q, short_level_q one edge later with gain_ref_q
+    # short_log_q one edge after the picked short measure, short_level_q one edge later with
+    # gain_ref_q
     for t in range(100, len(history) - 2):
         short, _, _ = history[t]
         _, reference, _ = history[t + 1]
@@ -429,3 +431,131 @@ def test_no_signal_hysteresis_between_the_two_levels():
     assert all(quiet[2000:4500])
     assert not any(quiet[4600:])
     assert model.signal
+
+
+def test_smaller_short_measure_is_picked_one_cycle_late():
+    cfg = FeCfg(gain_en=0, offset_en=0, defect_mask=0)
+    model = FeCtrl()
+    picks = []
+    for t in range(600):
+        model.step(square(t, 30), cfg=cfg)
+        picks.append((model.short, model.short_avg, model.pick))
+    for t in range(len(picks) - 1):
+        short, short_avg, _ = picks[t]
+        assert picks[t + 1][2] == int(short_avg < short)
+
+
+def test_slow_centre_follows_the_tracked_centre():
+    model = FeCtrl()
+    model.warm = 1
+    model.sum = 40 << 8
+    model.step((0, 0), cfg=FeCfg(defect_mask=0))
+
+    # the difference is registered first: (40 << 8) - 0, then the average moves by it >> 8
+    assert model.centre_diff == 40 << 8 and model.centre_avg == 0
+    model.sum = 40 << 8
+    model.step((0, 0), cfg=FeCfg(defect_mask=0))
+    assert model.centre_avg == 40
+
+
+def afe_loop(params, mode=0, latency=16, cutoff=8, scale=None):
+    """Closes the loops through the testbench AFE: code latency, VGA, offset DAC and the
+    one-pole anti-alias low-pass at the cutoff code's corner."""
+    import channel
+
+    case = channel.synthesize(params)
+    weight = 1.0 - math.exp(-2.0 * math.pi * 75.0e6 * 2.0 ** (cutoff / 4.0) / 1.2e9)
+    model = FeCtrl()
+    gains = [128] * (latency + 1)
+    offsets = [0] * (latency + 1)
+    filtered = 0.0
+    adc = (0, 0)
+    outs = []
+    for t, pair in enumerate(case.samples.reshape(-1, 2)):
+        out = model.step(adc, mode=mode)
+        outs.append(out)
+        gains.append(out.gain_code)
+        offsets.append(out.offset_code)
+        gain = 10 ** ((gains[-latency - 1] - 128) * 26 / 256 / 20)
+        level = 1.0 if scale is None else scale(t)
+        values = []
+        for value in pair:
+            filtered += weight * (gain * value * level + 0.5 * offsets[-latency - 1] - filtered)
+            rounded = filtered + 0.5 if filtered >= 0 else filtered - 0.5
+            values.append(int(max(-128, min(127, math.trunc(rounded)))))
+        adc = tuple(values)
+    return case, outs
+
+
+def dropout_in_mark(mode, snr_db, seed, offset, onset, depth, latency=16):
+    import channel
+
+    # the mark at bit 2,648 ends in runs of 12, after which the trackers' centre sits far off
+    start = 600 + 2048 + offset
+    length = 600
+    params = channel.ChannelParams(bits=4000, seed=seed, snr_db=snr_db, osr=4 << mode,
+                                   first_sync=600, defects=[
+                                       {"type": "dropout", "start": start, "length": length,
+                                        "depth": depth, "onset": onset}])
+    case, outs = afe_loop(params, mode=mode, latency=latency)
+    full_depth = int(case.bit_cycle(start + onset)) + latency + 1
+    last = int(case.bit_cycle(start + length - onset)) + latency - 3
+    return full_depth, last, outs
+
+
+@pytest.mark.parametrize("mode, snr_db, seed, offset, onset, depth", [
+    (0, 20, 4, 6, 16, 0.1),
+    (0, 24, 4, 9, 16, 0.1),
+    (1, 20, 1, 9, 16, 0.1),
+    (1, 20, 1, 9, 1, 0.1),
+    (1, 20, 1, 9, 1, 0.0),
+])
+def test_dropout_in_a_mark_is_held_from_the_detection_delay(mode, snr_db, seed, offset, onset,
+                                                           depth):
+    full_depth, last, outs = dropout_in_mark(mode, snr_db, seed, offset, onset, depth)
+    low = [t - full_depth for t in range(full_depth + (32 << mode), last) if not outs[t].defect]
+    assert low == []
+
+    # one span, so the restore loads codes from before the dropout
+    starts = [t for t in range(full_depth - 200, last) if outs[t].defect_start]
+    assert len(starts) == 1
+
+
+def holds_after_step(mode, snr_db, seed, gain_db):
+    import channel
+
+    step = 6000 if mode == 0 else 5000
+    params = channel.ChannelParams(bits=step + 5000, seed=seed, snr_db=snr_db, osr=4 << mode,
+                                   defects=[{"type": "drift", "start": step, "length": 1,
+                                             "gain_db": gain_db, "centre": 0.0}])
+    case, outs = afe_loop(params, mode=mode)
+    first = int(case.bit_cycle(step))
+    bit_cycles = case.samples_per_bit / 2
+
+    # holds that start within 100 bits of the end of the one before count as one
+    holds = 0
+    end = None
+    last_start = 0
+    for t in range(first, len(outs)):
+        if outs[t].defect and not outs[t - 1].defect:
+            if end is None or t - end > 100 * bit_cycles:
+                holds += 1
+            last_start = (t - first) / bit_cycles
+        if not outs[t].defect and outs[t - 1].defect:
+            end = t
+    return holds, last_start
+
+
+@pytest.mark.parametrize("mode, snr_db, seed, gain_db", [
+    (0, 20, 1, 6.0),
+    (0, 32, 1, 6.0),
+    (0, 20, 4, -6.0),
+    (1, 20, 3, 6.0),
+    (1, 32, 2, 6.0),
+])
+def test_genuine_6db_step_causes_no_repeated_hold(mode, snr_db, seed, gain_db):
+    # the gain loop follows the step and locks again within about 80 bits, and no hold may
+    # start once it has
+    holds, last_start = holds_after_step(mode, snr_db, seed, gain_db)
+    assert holds <= 1
+    assert last_start < 150
