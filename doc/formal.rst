@@ -187,8 +187,8 @@ Properties
        reset.
    * - ``hold_fe``
      - ``nrc_fe_ctrl``
-     - ``gain_code_o`` and ``offset_code_o`` do not change while ``defect_o``
-       stays high and no flush occurs.
+     - a code does not change after a cycle in which ``defect_o`` was high,
+       its loop was enabled and no flush occurred.
    * - ``outbuf_progress``
      - ``nrc_outbuf``
      - While a beat is stored (``status_o.level`` above 0) and ``tready`` is
@@ -333,9 +333,8 @@ Reset is asserted in the first cycle of every proof.
   counts of the unit by hierarchical reference, and its own frame count
   restarts in the cycle of a drop or of a move to pull-in alone, which it
   reads from the unit.
-* ``hold_fe``: samples, mode and flush are free. The loop enables and initial
-  codes change only in flush cycles, because a disabled loop shows its initial
-  code.
+* ``hold_fe``: samples, mode, flush, the loop enables and the initial codes are
+  free in every cycle.
 * ``outbuf_progress``: beats arrive at most once every ``BEAT_GAP`` (8)
   cycles with free content.
 * ``apb_progress`` and ``apb_reset``: both clocks and both resets are free
@@ -458,7 +457,8 @@ Verilator checks it in every unit and top-level test with assertions on.
    * - ``hold_posteq``
      - ``frozen_in_hold`` in ``nrc_posteq``
    * - ``hold_fe``
-     - ``codes_frozen_in_hold`` in ``nrc_fe_ctrl``
+     - ``gain_frozen_in_hold`` and ``offset_frozen_in_hold`` in
+       ``nrc_fe_ctrl``
    * - ``outbuf_progress``
      - ``a_output_progress`` and ``a_level_bound`` in ``nrc_outbuf``
    * - ``apb_progress``

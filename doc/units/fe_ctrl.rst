@@ -243,7 +243,8 @@ update. The first row that applies sets the next value.
      - gain_acc_q
 
 A disabled loop therefore follows ``beam_cfg_i.gain_init``, which gives
-firmware direct control of the code.
+firmware direct control of the code. The code shows a change of ``gain_en`` or
+of ``gain_init`` one cycle after it, in a hold as well.
 
 Offset loop
 -----------

@@ -634,9 +634,10 @@ module nrc_fe_ctrl
   `NRC_ASSERT(disable_clears_locks, !disable_q || (!gain_lock && !offset_lock), clk_i, rst_ni)
   `NRC_ASSERT(no_track_when_muted, !(track_mute_q && track_q), clk_i, rst_ni)
   `NRC_ASSERT(no_flag_when_cold, warm_q || !defect_q, clk_i, rst_ni)
-  `NRC_ASSERT(codes_frozen_in_hold, !($past(defect_q) && defect_q && !$past(flush_i) && $stable
-              (beam_cfg_i) && $stable({cfg_i.gain_en, cfg_i.offset_en})) || ($stable(gain_code_o)
-              && $stable(offset_code_o)), clk_i, rst_ni)
+  `NRC_ASSERT(gain_frozen_in_hold, !($past(defect_q) && $past(cfg_i.gain_en) && !$past(flush_i)
+              ) || $stable(gain_code_o), clk_i, rst_ni)
+  `NRC_ASSERT(offset_frozen_in_hold, !($past(defect_q) && $past(cfg_i.offset_en) && !$past(flush_i)
+              ) || $stable(offset_code_o), clk_i, rst_ni)
   `NRC_ASSERT(armed_after_wait, !(arm_q == DRIFT_ARMED && $past(arm_q == DRIFT_IDLE)) || $past
               (settle_q == ARM_WAIT), clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(defect_known, defect_o, clk_i, rst_ni)

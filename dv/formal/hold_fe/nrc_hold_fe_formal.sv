@@ -1,6 +1,6 @@
-// Samples, mode and flush are free in every cycle. The loop enables and initial
-// codes are settings that firmware changes with the beam disabled, and a
-// disabled loop shows its initial code, so they change only in flush cycles here.
+// Samples, mode, flush, loop enables and initial codes are free in every cycle. A
+// disabled loop follows its initial code, so only a loop that was enabled in the
+// cycle before must keep its code.
 module nrc_hold_fe_formal
   import nrc_pkg::*;
 (
@@ -33,47 +33,44 @@ module nrc_hold_fe_formal
   );
 
   logic started_q = 1'b0;
-  logic gain_en_q, offset_en_q;
-  fe_beam_cfg_t beam_cfg_q;
 
   always_ff @(posedge clk_i) begin
-    started_q   <= 1'b1;
-    gain_en_q   <= cfg_i.gain_en;
-    offset_en_q <= cfg_i.offset_en;
-    beam_cfg_q  <= beam_cfg_i;
+    started_q <= 1'b1;
   end
 
   always_comb begin
     if (!started_q)
       assume (!rst_ni);
       else assume (rst_ni);
-    if (started_q && !flush_i) begin
-      assume (cfg_i.gain_en == gain_en_q && cfg_i.offset_en == offset_en_q);
-      assume (beam_cfg_i == beam_cfg_q);
-    end
   end
 
-  // codes of the previous cycle, and whether that cycle held them
+  // codes and enables of the previous cycle, and whether that cycle held them
   logic held_q;
+  logic gain_en_q;
+  logic offset_en_q;
   logic [GAIN_W-1:0] gain_q;
   logic [OFFSET_W-1:0] offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q   <= 1'b0;
-      gain_q   <= '0;
-      offset_q <= '0;
+      held_q      <= 1'b0;
+      gain_en_q   <= 1'b0;
+      offset_en_q <= 1'b0;
+      gain_q      <= '0;
+      offset_q    <= '0;
     end else begin
-      held_q   <= defect && !flush_i;
-      gain_q   <= gain_code;
-      offset_q <= offset_code;
+      held_q      <= defect && !flush_i;
+      gain_en_q   <= cfg_i.gain_en;
+      offset_en_q <= cfg_i.offset_en;
+      gain_q      <= gain_code;
+      offset_q    <= offset_code;
     end
   end
 
   always_comb begin
-    if (started_q && rst_ni && held_q && defect) begin
-      a_gain_frozen : assert (gain_code == gain_q);
-      a_offset_frozen : assert (offset_code == offset_q);
+    if (started_q && rst_ni && held_q) begin
+      if (gain_en_q) a_gain_frozen : assert (gain_code == gain_q);
+      if (offset_en_q) a_offset_frozen : assert (offset_code == offset_q);
     end
   end
 
