@@ -851,3 +851,18 @@ Weaknesses
      - Verilator 5.052 never counts an ``if`` arm that ends in a ``return`` inside a function.
        Two such places are excluded from coverage with the tests that reach them (see the
        coverage document). Any new function written that way hides its arms from the report.
+   * - dropout whose level sits away from the centre
+     - The dropout measure takes the smaller deviation about the tracked centre and about its
+       slow average, and a dropout whose own level sits 10 LSB or more from the old centre
+       reads as signal about both until the trackers converge on it. In the bit-true model with
+       the testbench AFE at 4x and 20 to 32 dB, a dropout to 10 % whose level sits 10 LSB above
+       the centre was flagged up to 58 cycles after t0 (at 32 dB), and one 20 LSB below it 125 cycles
+       after t0 at 20 dB or with the flag low for 7 or 8 cycles at 26 to 32 dB. The detection
+       delay of the specification covers the model channel, whose dropouts keep the centre.
+   * - dropout holds after a genuine 6 dB fall of the level
+     - A fall of 6 dB comes within a few steps of the dropout depth of 8.7 dB, so the data
+       pattern can set the dropout flag for a few bits after the fall. Each such hold freezes
+       the smoothed level, which then follows the new level more slowly. In the bit-true model
+       with the testbench AFE, 1 of 24 falls at 8x (20 dB, seed 1) gave a short dropout hold
+       163 bits after the end of the holds at the fall, so two holds counted with a gap of
+       100 bits. No drift hold followed any of 96 steps of +-6 dB.
