@@ -452,7 +452,7 @@ and ``short_avg_q`` follow the same rules about the slow centre. Note that
 ``pick_q`` compares the two filters one cycle before the table reads them.
 
 The slow centre ``centre_avg_q`` is a first-order average of ``centre`` with a
-time constant of 2^(8 + m) cycles (64 channel bits). ``centre_diff_q`` is
+time constant of 2^(8 + m) cycles (128 channel bits). ``centre_diff_q`` is
 signed 19-bit and ``centre_avg_q`` signed 18-bit, both with 8 fraction bits,
 so centre_avg_q >> 6 is four times the slow centre, in the units of
 ``bit_q``.

@@ -554,8 +554,8 @@ def holds_after_step(mode, snr_db, seed, gain_db):
     (1, 32, 2, 6.0),
 ])
 def test_genuine_6db_step_causes_no_repeated_hold(mode, snr_db, seed, gain_db):
-    # the gain loop follows the step and locks again within about 80 bits, and no hold may
-    # start once it has
+    # the gain loop follows the step and both loops are locked again about 150 bits after it,
+    # and no hold may start once they are
     holds, last_start = holds_after_step(mode, snr_db, seed, gain_db)
     assert holds <= 1
     assert last_start < 150
