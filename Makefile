@@ -351,6 +351,11 @@ campaign:
 	$(PYTHON) dv/top/campaign.py --build $(BUILD_DIR)/test --dropouts $(CAMPAIGN_DROPOUTS) \
 	  --chunk $(CAMPAIGN_CHUNK) --mode $(CAMPAIGN_MODE) --seed $(CAMPAIGN_SEED) --jobs $(CAMPAIGN_JOBS)
 
+# smoothed level of the front end on the model channel, for its off-track table (outside CI)
+.PHONY: fe-levels
+fe-levels:
+	$(PYTHON) dv/model/fe_levels.py --jobs $(CAMPAIGN_JOBS)
+
 # first sync from +-2 % on rdc1 at 4x and 8x and on rdc4 under calibration (outside per-landing CI)
 ACQUIRE_SEEDS ?= 20
 ACQUIRE_JOBS  ?= 4

@@ -630,9 +630,9 @@ single runs.
 
 The lowest reading of a track 6 dB weaker lies 3 steps above the default set
 level 320, so a genuine 6 dB change of level is followed by the gain loop
-without an off-track hold. The code drift test below can still hold the loops
-once after such a change, as it did in 3 of 18 runs of a 6 dB step over 200
-bits (seeds 1 to 3, 20, 26 and 32 dB, 4x and 8x). A track at 40 % reads 7 to 10
+without an off-track hold. The steered tests below arm only once the loops have
+stayed locked for 3 to 4 level periods, so such a change causes no drift hold
+either. A track at 40 % reads 7 to 10
 steps below the set level on average, and its highest readings reach 320 or
 321 in 7 of the 80 runs, all at 20 and 23 dB. It is flagged at its first
 reading below 320 and stays flagged, because it never reaches the clear level
