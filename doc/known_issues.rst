@@ -147,13 +147,13 @@ Targets
        and equal to ``BUILD.detect_latency`` in each build (``top/detect_latency_4x``,
        ``_8x``, ``top4/xtc_detect_latency_4x``, ``_8x``).
    * - bit-true RTL within 0.3 dB of the floating-point model at BER 1e-3
-     - Met (``make accuracy ACCURACY_SNR="15 16 17 18"``). At 4x the RTL crosses 1e-3 at
+     - Not measured on this tree. The last run (``make accuracy ACCURACY_SNR="15 16 17
+       18"``) was made on a design before the split timing loop, and every later change of
+       the timing loop, the LMS qualifier, the fade and reacquisition flags and the front-end
+       dropout measure can move it. On that design the RTL crossed 1e-3 at
        15.22 dB against 15.21 dB (+0.01 dB, and +0.23 dB at 1e-4). At 8x it crosses at
        15.17 dB against 15.11 dB (+0.06 dB, and +0.04 dB at 1e-4). Every point from 15 to
-       18 dB counts 205,824 or 205,952 bits and has no slip. This was measured on the current
-       design with the ``TIM_TRACK`` fields and the grid-confirmed span end. The release 1.0
-       run, on the design before the fade flag and the registered preset read, gave the same
-       crossings.
+       18 dB counted 205,824 or 205,952 bits and had no slip.
    * - canceller rule for an inactive neighbour, proved
      - Met. ``xtc_rules_inactive0`` and ``xtc_rules_inactive1`` (a neighbour that is never
        active adds nothing and its taps only follow writes and clears) are proved unbounded
@@ -162,20 +162,22 @@ Targets
        concurrent assertion, so in simulation it is checked by the neighbour tests of
        ``dv/unit/xtc`` against the bit-true model.
    * - dropout recovery, 95 % of 200 seeded dropouts within 100 bits with no slip
-     - Met: ``make campaign`` recovered 199 of 200 seeded dropouts (99.5 %) at 4x and 197
+     - Not measured on this tree. ``make campaign`` was last run on a design before the
+       split timing loop and the later changes of the timing loop, the LMS qualifier, the fade
+       and reacquisition flags and the front-end dropout measure and arming, each of which
+       can change it. That run recovered 199 of 200 seeded dropouts (99.5 %) at 4x and 197
        of 200 (98.5 %) at 8x (``CAMPAIGN_MODE=8x``) within 100 bits with no slip at 26 dB and
-       offsets across +-2 %, on the current design and in the release 1.0 run alike, with the
-       same misses. The miss at both ratios is seed 1013 (bit 13,491, 3,767 bits,
+       offsets across +-2 %. The miss at both ratios is seed 1013 (bit 13,491, 3,767 bits,
        -1.99 %, offset code). At 8x seed 1024 also misses twice (bit 7,465, 2,621 bits,
        errors in the span, and bit 38,311, 3,284 bits, offset code, both at -1.13 %).
    * - acquisition, lock and first sync within 3,000 bits from a +-2 % offset
-     - Met: on the current design, with the ``TIM_TRACK`` fields and the grid-confirmed span
-       end, ``make acquire`` finds the worst first sync at bit 2,489 over 20 seeds at each of
+     - Not measured on this tree. ``make acquire`` was last run on a design before the split
+       timing loop and the later changes of the phase detector, the lock and settle tests, the
+       LMS qualifier and the front end, each of which can change it. That run found the
+       worst first sync at bit 2,489 over 20 seeds at each of
        +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x (worst 2,316 and 2,448 at 4x, 2,489 and
        2,357 at 8x), and at bit 2,027 over 40 beams at each offset on ``nrc_rdc4`` under the
-       calibration sequencer, and no beam fails a step. The release 1.0 run, on the design
-       before the fade flag and the registered preset read, gave bit 2,489 as the worst of the
-       same cases.
+       calibration sequencer, and no beam failed a step.
        At 20 dB the ``acq20_*`` tests, which load a bank designed for the channel, reached
        phase lock at bits 443 to 716 in 20 runs at 4x and 8x and +-2 % (the suite seed of
        each test and seeds 2 to 5) and took the first mark at bit 960 in every run. Copies

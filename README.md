@@ -89,9 +89,9 @@ make -k lint elab test coverage formal mutants
 |---|---|---|---|
 | timing-loop latency | at most 12 cycles | 11 cycles, 4x and 8x, 0 and +-2 %, every strobe alignment | `make test` |
 | detection latency | constant, at most 96 bits | 64 (`nrc_rdc1`) and 82 (`nrc_rdc4`) strobes | `make test` |
-| first sync from +-2 % | within 3,000 bits | worst bit 2,489 (`nrc_rdc1`), 2,027 (`nrc_rdc4`) | `make acquire` |
-| dropout recovery | 95 % within 100 bits, no slip | 99.5 % at 4x, 98.5 % at 8x | `make campaign` |
-| RTL against floating point | within 0.3 dB at 1e-3 | +0.01 dB at 4x, +0.06 dB at 8x | `make accuracy` |
+| first sync from +-2 % | within 3,000 bits | not measured on this tree (worst bit 2,489 on an earlier design), see the known issues | `make acquire` |
+| dropout recovery | 95 % within 100 bits, no slip | not measured on this tree (99.5 % at 4x, 98.5 % at 8x on an earlier design), see the known issues | `make campaign` |
+| RTL against floating point | within 0.3 dB at 1e-3 | not measured on this tree (+0.01 dB at 4x, +0.06 dB at 8x on an earlier design), see the known issues | `make accuracy` |
 | unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` | `make test` |
 | clock after routing | 600 MHz, WC and BC | every layout below, and after synthesis +214.5 ps (`nrc_rdc1`, release 1.0) and +203.3 ps (`nrc_rdc4`, before `reacq_confirm`) | `make pnr`, `make synth` |
 | gate-level check | one test, outputs known from X | `top/read_4x` passes on the release 1.0 netlist, outputs known, both planted faults caught | `make gate`, `make gate-faults` |
