@@ -605,11 +605,11 @@ track_level >= ``track_clear_q``. It takes the next value 0 while
 
 The smoothed level reads as follows on the model channel with the loops
 closed through the front end of the interface specification (four cycles from
-a code to the ADC) and the defect holds off. A weaker track is the model
-channel with its signal scaled from the first bit and its noise unchanged. The
-range covers bits 4,000 to 20,000 of channel seeds 1 to 8 at 4x and 8x and at
-20, 23, 26, 29 and 32 dB, and the mean column gives the range of the means of
-single runs.
+a code to the ADC) and the defect holds off (``make fe-levels``). A weaker track
+is the model channel with its signal scaled from the first bit and its noise
+unchanged. The range covers bits 4,000 to 20,000 of channel seeds 1 to 8 at 4x
+and 8x and at 20, 23, 26, 29 and 32 dB, and the mean column gives the range of
+the means of single runs.
 
 .. list-table::
    :header-rows: 1
@@ -619,23 +619,22 @@ single runs.
      - smoothed level
      - mean
    * - good
-     - 383 to 397
-     - 389
+     - 382 to 396
+     - 388 to 389
    * - 6 dB weaker
-     - 323 to 340
-     - 330 to 332
+     - 322 to 339
+     - 329 to 331
    * - at 40 %
-     - 304 to 321
-     - 310 to 313
+     - 302 to 320
+     - 310 to 312
 
-The lowest reading of a track 6 dB weaker lies 3 steps above the default set
+The lowest reading of a track 6 dB weaker lies 2 steps above the default set
 level 320, so a genuine 6 dB change of level is followed by the gain loop
 without an off-track hold. The steered tests below arm only once the loops have
 stayed locked for 3 to 4 level periods, so such a change causes no drift hold
-either. A track at 40 % reads 7 to 10
-steps below the set level on average, and its highest readings reach 320 or
-321 in 7 of the 80 runs, all at 20 and 23 dB. It is flagged at its first
-reading below 320 and stays flagged, because it never reaches the clear level
+either. A track at 40 % reads 8 to 10 steps below the set level on average and
+at most reaches it. It is flagged at its first reading below 320 and stays
+flagged, because it never reaches the clear level
 328. After a step of the level from 389 to 300 the smoothed level crosses 320
 after about 2^(9 + m) x ln(89 / 20) cycles.
 
