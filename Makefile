@@ -353,8 +353,9 @@ campaign:
 
 # smoothed level of the front end on the model channel, for its off-track table (outside CI)
 .PHONY: fe-levels
+FE_LEVELS_RUNS ?= maxentropic
 fe-levels:
-	$(PYTHON) dv/model/fe_levels.py --jobs $(CAMPAIGN_JOBS)
+	$(PYTHON) dv/model/fe_levels.py --runs $(FE_LEVELS_RUNS) --jobs $(CAMPAIGN_JOBS)
 
 # first sync from +-2 % on rdc1 at 4x and 8x and on rdc4 under calibration (outside per-landing CI)
 ACQUIRE_SEEDS ?= 20

@@ -476,8 +476,9 @@ bits, 48 LSB amplitude at gain code 128, seen through the anti-alias low-pass
 of the interface specification at code 8) at level 389, close to the level 390
 of its peak-to-peak envelope at the default target. The levels in this document
 hold for that channel only. With run lengths drawn uniformly from 3 to 9 bits
-the same channel reads about 1 dB (10 steps) higher, enough that a fade to 40 %
-is not reliably flagged.
+the same channel reads about 1 dB (10 steps) higher (``make fe-levels
+FE_LEVELS_RUNS=uniform``, seeds 1 to 4), enough that a fade to 40 % is not
+reliably flagged.
 
 Smoothed level
 ~~~~~~~~~~~~~~
