@@ -93,7 +93,7 @@ make -k lint elab test coverage formal mutants
 | dropout recovery | 95 % within 100 bits, no slip | not measured on this tree (99.5 % at 4x, 98.5 % at 8x on an earlier design), see the known issues | `make campaign` |
 | RTL against floating point | within 0.3 dB at 1e-3 | not measured on this tree (+0.01 dB at 4x, +0.06 dB at 8x on an earlier design), see the known issues | `make accuracy` |
 | unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` | `make test` |
-| clock after routing | 600 MHz, WC and BC | every layout below, and after synthesis +214.5 ps (`nrc_rdc1`, release 1.0) and +203.3 ps (`nrc_rdc4`, before `reacq_confirm`) | `make pnr`, `make synth` |
+| clock after routing | 600 MHz, WC and BC | every layout below; after synthesis of `nrc_rdc1` with the reset tree, before the LMS, fade, front-end and timing mends, 260,553 cells, +296.2 ps, reset stages +1,561.5 ps recovery (WC) and +25.9 ps removal (BC); `nrc_rdc4` +203.3 ps before `reacq_confirm` and the reset tree | `make pnr`, `make synth` |
 | gate-level check | one test, outputs known from X | `top/read_4x` passes on the release 1.0 netlist, outputs known, both planted faults caught | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, two hours on 2 cores | not shown, 88 min 17 s for a clean clone of this tree at a load average of 20 to 55 on 8 cores, with the mutants passing in 5,296 s and the test target rerun after an outside signal, see the known issues | `.ci/run` |
 | coverage | 90 %, every cover point | missed, 40 of 42 cover points (two of `nrc_head_freq` unreached, see the known issues) | `make coverage` |
@@ -112,25 +112,28 @@ make -k lint elab test coverage formal mutants
 
 Units are laid out one by one by `make pnr`, from one configuration and SDC, at 600 MHz on
 `clk_i` and 100 MHz on `pclk_i`, and units past 40,000 cells at a reduced size. Every layout
-routed with no DRC violation and no negative slack. A layout is stale when `git log` on the
-unit's module files shows a change of logic after the commit that recorded the layout.
+routed with no DRC violation and no negative slack. A unit's reset port is constrained as the
+output of the reset stage flop placed with it, and recovery at WC and removal at BC are timed
+from it in the layouts made with the reset tree; older layouts predate that check. A layout is
+stale when `git log` on the unit's module files shows a change of logic after the commit that
+recorded the layout.
 
-| unit | size | cells | WC setup | BC hold | design |
-|---|---|---|---|---|---|
-| `nrc_nco` | full | 967 | +269.6 ps | +45.1 ps | release 1.0 |
-| `nrc_timing` | full, `nrc_rdc4` | 13,658 | +125.5 ps | +38.0 ps | split loop with the head frequency load, clamp and settle test |
-| `nrc_head_freq` | 4 beams | 5,038 | +299.1 ps | +29.2 ps | before the drop and held-set changes, stale |
-| `nrc_interp` | full | 5,365 | +193.4 ps | +27.9 ps | release 1.0 |
-| `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | release 1.0 |
-| `nrc_apb_receiver` | full | 375 | +907.8 ps | +30.7 ps | release 1.0 |
-| `nrc_fe_ctrl` | full | 8,930 | +148.6 ps | +36.0 ps | release 1.0 |
-| `nrc_preeq` | full | 26,721 | +188.8 ps | +23.7 ps | release 1.0 |
-| `nrc_posteq` | TAPS 3, EXTERNAL_ERROR 1 | 16,492 | +374.3 ps | +33.5 ps | with the canceller's error, as in `nrc_rdc4` |
-| `nrc_xtc` | TAPS 3 | 45,522 | +196.3 ps | +21.8 ps | before the flush clear of the delayed mode, stale |
-| `nrc_viterbi_acs` | full | 12,975 | +472.9 ps | +38.4 ps | release 1.0 |
-| `nrc_sova_memory` | DEPTH 16 | 26,249 | +461.8 ps | +35.8 ps | release 1.0 |
-| `nrc_framer` | full | 6,038 | +413.1 ps | +25.2 ps | release 1.0, stale (window mark and counted miss added) |
-| `nrc_outbuf` | full | 9,890 | +493.7 ps | +8.4 ps | release 1.0 |
-| `nrc_qmon` | full | 13,472 | +41.1 ps | +35.9 ps | release 1.0 |
-| `nrc_calseq` | full | 3,635 | +17.7 ps | +37.5 ps | with the canceller enables |
-| `nrc_regbank` | 2 beams | 32,973 | +95.9 ps | +32.5 ps | with the head frequency registers and the sequencer's aiding set, stale |
+| unit | size | cells | WC setup | BC hold | WC recovery | BC removal | design |
+|---|---|---|---|---|---|---|---|
+| `nrc_nco` | full | 949 | +293.7 ps | +35.4 ps | +1,379.2 ps | +35.4 ps | with the reset tree |
+| `nrc_timing` | full, `nrc_rdc4` | 13,658 | +125.5 ps | +38.0 ps | not timed | not timed | split loop with the head frequency load, clamp and settle test, stale (glitch drop, edge exit) |
+| `nrc_head_freq` | 4 beams | 5,038 | +299.1 ps | +29.2 ps | not timed | not timed | before the drop and held-set changes, stale |
+| `nrc_interp` | full | 5,365 | +194.5 ps | +27.1 ps | +1,385.3 ps | +27.1 ps | with the reset tree |
+| `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | +9,693.6 ps | +38.1 ps | with the reset tree |
+| `nrc_apb_receiver` | full | 375 | +823.7 ps | +30.4 ps | +1,359.0 ps | +32.0 ps | with the reset tree |
+| `nrc_fe_ctrl` | full | 8,930 | +148.6 ps | +36.0 ps | not timed | not timed | release 1.0, stale (dropout measure, late arming) |
+| `nrc_preeq` | full | 26,721 | +188.8 ps | +23.7 ps | not timed | not timed | release 1.0 |
+| `nrc_posteq` | TAPS 3, EXTERNAL_ERROR 1 | 16,492 | +374.3 ps | +33.5 ps | not timed | not timed | with the canceller's error, as in `nrc_rdc4`, stale (LMS qualifier) |
+| `nrc_xtc` | TAPS 3 | 45,522 | +196.3 ps | +21.8 ps | not timed | not timed | before the flush clear of the delayed mode, stale |
+| `nrc_viterbi_acs` | full | 12,975 | +472.9 ps | +38.4 ps | not timed | not timed | release 1.0 |
+| `nrc_sova_memory` | DEPTH 16 | 26,249 | +461.8 ps | +35.8 ps | not timed | not timed | release 1.0 |
+| `nrc_framer` | full | 6,038 | +413.1 ps | +25.2 ps | not timed | not timed | release 1.0, stale (window mark and counted miss added) |
+| `nrc_outbuf` | full | 9,890 | +493.7 ps | +8.4 ps | not timed | not timed | release 1.0 |
+| `nrc_qmon` | full | 13,472 | +41.1 ps | +35.9 ps | not timed | not timed | release 1.0 |
+| `nrc_calseq` | full | 3,635 | +17.7 ps | +37.5 ps | not timed | not timed | with the canceller enables |
+| `nrc_regbank` | 2 beams | 32,973 | +95.9 ps | +32.5 ps | not timed | not timed | with the head frequency registers and the sequencer's aiding set, stale |
