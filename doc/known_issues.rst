@@ -147,13 +147,10 @@ Targets
        and equal to ``BUILD.detect_latency`` in each build (``top/detect_latency_4x``,
        ``_8x``, ``top4/xtc_detect_latency_4x``, ``_8x``).
    * - bit-true RTL within 0.3 dB of the floating-point model at BER 1e-3
-     - Not measured on this tree. The last run (``make accuracy ACCURACY_SNR="15 16 17
-       18"``) was made on a design before the split timing loop, and every later change of
-       the timing loop, the LMS qualifier, the fade and reacquisition flags and the front-end
-       dropout measure can move it. On that design the RTL crossed 1e-3 at
+     - Met at commit 474670a (``make accuracy``, 15 to 20 dB). At 4x the RTL crosses 1e-3 at
        15.22 dB against 15.21 dB (+0.01 dB, and +0.23 dB at 1e-4). At 8x it crosses at
        15.17 dB against 15.11 dB (+0.06 dB, and +0.04 dB at 1e-4). Every point from 15 to
-       18 dB counted 205,824 or 205,952 bits and had no slip.
+       20 dB counts at least 205,824 bits and has no slip.
    * - canceller rule for an inactive neighbour, proved
      - Met. ``xtc_rules_inactive0`` and ``xtc_rules_inactive1`` (a neighbour that is never
        active adds nothing and its taps only follow writes and clears) are proved unbounded
@@ -162,22 +159,17 @@ Targets
        concurrent assertion, so in simulation it is checked by the neighbour tests of
        ``dv/unit/xtc`` against the bit-true model.
    * - dropout recovery, 95 % of 200 seeded dropouts within 100 bits with no slip
-     - Not measured on this tree. ``make campaign`` was last run on a design before the
-       split timing loop and the later changes of the timing loop, the LMS qualifier, the fade
-       and reacquisition flags and the front-end dropout measure and arming, each of which
-       can change it. That run recovered 199 of 200 seeded dropouts (99.5 %) at 4x and 197
+     - Met at commit 474670a. ``make campaign`` recovers 199 of 200 seeded dropouts (99.5 %) at 4x and 197
        of 200 (98.5 %) at 8x (``CAMPAIGN_MODE=8x``) within 100 bits with no slip at 26 dB and
        offsets across +-2 %. The miss at both ratios is seed 1013 (bit 13,491, 3,767 bits,
        -1.99 %, offset code). At 8x seed 1024 also misses twice (bit 7,465, 2,621 bits,
        errors in the span, and bit 38,311, 3,284 bits, offset code, both at -1.13 %).
    * - acquisition, lock and first sync within 3,000 bits from a +-2 % offset
-     - Not measured on this tree. ``make acquire`` was last run on a design before the split
-       timing loop and the later changes of the phase detector, the lock and settle tests, the
-       LMS qualifier and the front end, each of which can change it. That run found the
-       worst first sync at bit 2,489 over 20 seeds at each of
-       +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x (worst 2,316 and 2,448 at 4x, 2,489 and
+     - Met at commit 474670a. ``make acquire`` finds the worst first sync at bit 2,448 over 20 seeds at each of
+       +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x (worst 2,316 and 2,448 at 4x, 2,406 and
        2,357 at 8x), and at bit 2,027 over 40 beams at each offset on ``nrc_rdc4`` under the
-       calibration sequencer, and no beam failed a step.
+       calibration sequencer (1,991 at +2 %), and no beam fails a step. The same target fails
+       on its crosstalk grid (see acquisition of ``nrc_rdc4`` under crosstalk).
        At 20 dB the ``acq20_*`` tests, which load a bank designed for the channel, reached
        phase lock at bits 443 to 716 in 20 runs at 4x and 8x and +-2 % (the suite seed of
        each test and seeds 2 to 5) and took the first mark at bit 960 in every run. Copies
@@ -452,7 +444,10 @@ Targets
        of 640 beams reached ``TRACK`` and their first frame within 3,000 bits, 122 of 320 at
        15 dB (28 never reached ``TRACK`` and 73 took no frame) and 269 of 320 at 26 dB. One
        run of 160 passed every check (8x, -2 %, 26 dB), and in 155 the sequencer reported
-       failed beams, so ``make acquire`` reports a failure. The bit-true replay agreed in
+       failed beams, so ``make acquire`` reports a failure. At commit 474670a, with the
+       crosstalk cases run as ``dv/top/acquire.py`` runs them (without the ``+hf_aid=0
+       +settle_en=0`` of the test list), the sequencer reported failed beams in all 160 runs
+       (``CAL_STATUS`` 0x0f06 in most) and some runs took no frame. The bit-true replay agreed in
        every run. With head frequency aiding (``top4/hf_cold_*``, one seed per case at 4x and
        8x, 15 and 26 dB) no beam met the target (see Failing tests).
    * - recovery of ``nrc_rdc4`` with the head frequency from a speed step common to every

@@ -89,9 +89,9 @@ make -k lint elab test coverage formal mutants
 |---|---|---|---|
 | timing-loop latency | at most 12 cycles | 11 cycles, 4x and 8x, 0 and +-2 %, every strobe alignment | `make test` |
 | detection latency | constant, at most 96 bits | 64 (`nrc_rdc1`) and 82 (`nrc_rdc4`) strobes | `make test` |
-| first sync from +-2 % | within 3,000 bits | not measured on this tree (worst bit 2,489 on an earlier design), see the known issues | `make acquire` |
-| dropout recovery | 95 % within 100 bits, no slip | not measured on this tree (99.5 % at 4x, 98.5 % at 8x on an earlier design), see the known issues | `make campaign` |
-| RTL against floating point | within 0.3 dB at 1e-3 | not measured on this tree (+0.01 dB at 4x, +0.06 dB at 8x on an earlier design), see the known issues | `make accuracy` |
+| first sync from +-2 % | within 3,000 bits | worst bit 2,448 (`nrc_rdc1`), 2,027 (`nrc_rdc4`), at 474670a | `make acquire` |
+| dropout recovery | 95 % within 100 bits, no slip | 99.5 % at 4x, 98.5 % at 8x, at 474670a | `make campaign` |
+| RTL against floating point | within 0.3 dB at 1e-3 | +0.01 dB at 4x, +0.06 dB at 8x, at 474670a | `make accuracy` |
 | unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` | `make test` |
 | clock after routing | 600 MHz, WC and BC | every layout below; after synthesis of `nrc_rdc1` with the reset tree, before the LMS, fade, front-end and timing mends, 260,553 cells, +296.2 ps, reset stages +1,561.5 ps recovery (WC) and +25.9 ps removal (BC); `nrc_rdc4` +203.3 ps before `reacq_confirm` and the reset tree | `make pnr`, `make synth` |
 | gate-level check | one test, outputs known from X | `top/read_4x` passes on the release 1.0 netlist, outputs known, both planted faults caught | `make gate`, `make gate-faults` |
@@ -103,7 +103,7 @@ make -k lint elab test coverage formal mutants
 | canceller, RTL gap | within 0.3 dB | beam 1 -0.02 dB, beam 2 missed, see the known issues | `make xtalk-rtl` |
 | canceller tap settling | within 20,000 bits | missed, 68,000 bits at 16 dB (floating point, aided), see the known issues | `make xtalk`, `make xtalk-rtl`, `make test` |
 | no slip or exit from `TRACK` | none, 15 to 21 dB | missed, 0 to 116 slips and 0 to 3 exits per point, 1,178 and 16 in 42 points (aided), see the known issues | `make xtalk` |
-| first sync under crosstalk | within 3,000 bits | missed at 15 dB, beam 3 never in `TRACK`, see the known issues | `make acquire`, `make test` |
+| first sync under crosstalk | within 3,000 bits | missed, the sequencer fails beams in all 160 runs of the crosstalk grid at 474670a, see the known issues | `make acquire`, `make test` |
 | forced loss of lock | erased, exit within the span | missed on channel seed 2, four unerased errors in `top4/lock_loss_step4_seed2`, see the known issues | `make test` |
 | head frequency recovery | within the stated bound | not measured | `make test` |
 | aided cold start under crosstalk | first sync within 3,000 bits | missed, the shared pull-in locks 0.9 % to 5 % off, no beam in `TRACK`, see the known issues | `make test` (`top4/hf_cold_*`) |
