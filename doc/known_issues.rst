@@ -100,24 +100,36 @@ Failing tests
        loop assertion ``a_wait_below_entry`` also stops several runs near bit 9,600, and the
        bit-true model has no head frequency unit, so the replay and the register reads of
        every aided test fail.
-   * - ``top4/hf_rate_step_1``, ``top4/hf_rate_step_2``, ``top4/hf_lock_loss_step_seed2``,
-       ``top4/hf_lock_loss_jump``, ``top4/hf_reset_core``
+   * - ``top4/hf_rate_step_1``, ``top4/hf_rate_step_2``, ``top4/hf_lock_loss_jump``,
+       ``top4/hf_reset_core``
      - A step of the whole head's bit rate with aiding must be recovered within the framer's
        loss limit and window plus one acquisition (5,052 bits at 512-bit frames) with no
        unerased error. In ``hf_rate_step_2`` (+0.5 % to -1.5 %) H is dropped at bit 18,535
        and provisional again at bit 18,799. No bit is left wrong and unerased, because every
        beam held at its window edge stays out of ``TRACK``, but only beams 0 and 1 realign,
-       3,427 and 7,359 bits after the step. In ``hf_lock_loss_step_seed2`` (-1.5 %) H is dropped and confirmed again by
-       every beam, beam 1 regains phase lock only at bit 35,477 and carries the four unerased
-       errors of ``lock_loss_step4_seed2``. These runs were made with the head frequency
-       changes of the RTL and of the bit-true model that were under way, which disagree
-       after a drop. In ``hf_lock_loss_jump`` beam 1 leaves ``TRACK`` 921 bits after the
+       3,427 and 7,359 bits after the step. In ``hf_lock_loss_jump`` beam 1 leaves ``TRACK`` 921 bits after the
        jump, regains phase lock at bit 27,425 and does not realign on the mark grid, and 275
        of 788 polls show another beam unconfirmed, with the replay in agreement.
        In ``hf_rate_step_1`` (+0.5 % to -0.5 %) the provisional H after the drop lies outside
        the window of the new rate, every beam stays erased at its window edge, and no beam
        realigns by bit 26,000. The bit-true replay of both rate steps agrees with the RTL. ``hf_reset_core`` was not judged in this session, so it stays
        listed.
+   * - ``top4/lock_loss_step4_seed2``
+     - The whole head steps from +0.5 % to -1 % at bit 22,000 on channel seed 2, without
+       aiding. Beam 1 carries four unerased errors at bits 22,042 to 22,054, before its
+       reacquisition span opens. The span's opening on a count of large errors made this test
+       pass on its own, but not together with the phase detector's drop of a second crossing
+       and the exit of a loop held at its window edge, and the cause of the difference has not
+       been traced.
+   * - ``top4/reacq_step_4x``
+     - A rate step from +0.5 % to -1.0 % at bit 9,000 at 4x on channel seed 3 leaves three
+       unerased errors on beam 0 at bits 9,040 to 9,051, before the span opens (see
+       reacquisition level on ``nrc_rdc1``).
+   * - ``top4/hf_rate_step_4``
+     - A common step from +0.5 % to -1.0 % at bit 9,000 with aiding leaves four unerased
+       errors on beam 0 at bits 9,040 to 9,057, before any span erases them. They come
+       before the lock counter or the window clamp can act (see bits after a rate step before
+       the loop leaves ``TRACK``).
    * - ``top4/audit_clear_edges``
      - No tap write of beam 1 lands in the first or last cycle of a clear that a swap of beam
        2 causes, so the test's aim misses the edges it must hit. Every stream is clean, and
@@ -392,8 +404,8 @@ Targets
        half-bit jump and the bit-rate step of ``nrc_rdc4`` pass on the suite's channel seeds
        (``make test``, ``top4/lock_loss_*``), and each beam leaves ``TRACK`` within the stated
        span. ``top4/lock_loss_step4`` leaves no unerased error and erases 12,937 bits from the
-       step to the end of the realigned frame, and ``top4/lock_loss_step4_seed2`` (channel seed
-       2) none with 7,793 bits erased to the end of its realigned frame. At low SNR no level
+       step to the end of the realigned frame. ``top4/lock_loss_step4_seed2`` (channel seed 2)
+       fails (see Failing tests). At low SNR no level
        fits, because a locked beam reaches 42 (inner beam with the canceller, 16 dB) to 60 (outer beam, 15 dB) while a half-bit
        phase jump lifts the average only to 43 or 44.
    * - reacquisition level on ``nrc_rdc1``

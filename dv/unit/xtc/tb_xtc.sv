@@ -821,7 +821,7 @@ module tb_xtc #(
             flush <= 1'b0;
           end
         end else begin
-          run_cycles(20000);
+          run_cycles((test == "restore") ? 40000 : 20000);
         end
         defect_holds = 1'b0;
       end
