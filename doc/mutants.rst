@@ -62,7 +62,10 @@ The timing loop was later split into ``nrc_timing``, ``nrc_timing_fd``,
 their lines, and the table gives the new file and line of each. The entry
 flag of m40 is now the port ``entry_pass_i``, and the formatter dropped an
 aligning space from the line of m43, so the old and new text of these two rows
-were changed to match. The operators are the same.
+were changed to match. The entry test of m40 later became the local
+``lock_pass``, which also fails a phase update made at the window edge, and the
+row's text and line were changed to match again (killed by
+``timing/random_mode-0`` after the change). The operators are the same.
 
 The rows m45 to m52 were drawn over the head frequency unit and the lines of
 the timing loop that serve it, after the first 44 had run::
