@@ -1027,12 +1027,14 @@ task automatic test_hf_reset_core();
     #($urandom_range(ClkPeriod - 1)) rst_n = 1'b1;
     bus.write(HfCtrlAddr, hf_ctrl_aided(), status);
   join
+  #(8 * ClkPeriod + 4 * pclk_period);
   hf_read(HfCtrlAddr, value);
   $display("hf_reset_core: HF_CTRL write at the release ended %s, HF_CTRL %h", status.name(),
            value);
   if (status == APB_OKAY && value !== hf_ctrl_aided()) fail("OKAY write at the release not taken");
   if (status == APB_SLVERR && value !== HfCtrlReset) fail("refused write at the release taken");
   if (status != APB_OKAY && status != APB_SLVERR) fail("write at the release did not complete");
+  #(8 * ClkPeriod + 4 * pclk_period);
   hf_read(HfStatusAddr, value);
   if (value !== 32'h0) fail($sformatf("HF_STATUS %h after the core reset", value));
   hf_read(HfFreqAddr, value);

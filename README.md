@@ -126,7 +126,7 @@ recorded the layout.
 | `nrc_interp` | full | 5,365 | +194.5 ps | +27.1 ps | +1,385.3 ps | +27.1 ps | with the reset tree |
 | `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | +9,693.6 ps | +38.1 ps | with the reset tree |
 | `nrc_apb_receiver` | full | 375 | +823.7 ps | +30.4 ps | +1,359.0 ps | +32.0 ps | with the reset tree |
-| `nrc_fe_ctrl` | full | 8,930 | +148.6 ps | +36.0 ps | not timed | not timed | release 1.0, stale (dropout measure, late arming) |
+| `nrc_fe_ctrl` | full | 9,570 | +145.4 ps | +34.8 ps | +1,011.7 ps | +34.8 ps | with the dropout measure about the slow centre and the late arming, and the reset tree |
 | `nrc_preeq` | full | 26,721 | +188.8 ps | +23.7 ps | not timed | not timed | release 1.0 |
 | `nrc_posteq` | TAPS 3, EXTERNAL_ERROR 1 | 16,492 | +374.3 ps | +33.5 ps | not timed | not timed | with the canceller's error, as in `nrc_rdc4`, stale (LMS qualifier) |
 | `nrc_xtc` | TAPS 3 | 45,522 | +196.3 ps | +21.8 ps | not timed | not timed | before the flush clear of the delayed mode, stale |
