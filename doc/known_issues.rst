@@ -112,8 +112,9 @@ Failing tests
        of 788 polls show another beam unconfirmed, with the replay in agreement.
        In ``hf_rate_step_1`` (+0.5 % to -0.5 %) the provisional H after the drop lies outside
        the window of the new rate, every beam stays erased at its window edge, and no beam
-       realigns by bit 26,000. The bit-true replay of both rate steps agrees with the RTL. ``hf_reset_core`` was not judged in this session, so it stays
-       listed.
+       realigns by bit 26,000. The bit-true replay of both rate steps agrees with the RTL. In ``hf_reset_core`` no beam
+       reaches ``TRACK`` within 3,000 bits of the restart after the core reset, H is not
+       confirmed again, and the bit-true replay of beam 0 disagrees.
    * - ``top4/lock_loss_step4_seed2``
      - The whole head steps from +0.5 % to -1 % at bit 22,000 on channel seed 2, without
        aiding. Beam 1 carries four unerased errors at bits 22,042 to 22,054, before its
