@@ -302,10 +302,9 @@ the level at bit 16,000 and set ``reacq_confirm`` from the start.
        replay, a rule that lets a slip in the window end the span leaves a gap
        of 116 strobes without erasure near strobe 31,900.
    * - ``top4/lock_loss_step4_seed2``
-     - The step of ``lock_loss_step4`` on channel seed 2. Passes with no
-       unerased error and 7,793 bits erased from the step to the end of the
-       frame realigned at bit 30,605. The span opens on the count of large
-       errors.
+     - The step of ``lock_loss_step4`` on channel seed 2. Fails with four
+       unerased errors on beam 1 before its span opens (see *Known issues*,
+       Failing tests).
 
 Error level without crosstalk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
