@@ -118,11 +118,14 @@ module tb_nrc_rdc1_gate;
   endtask
 
   task automatic read_expect(input logic [8*32-1:0] name, input logic [15:0] addr,
-                             input logic [31:0] expected);
+                             input logic [31:0] expected, input logic unmapped = 1'b0);
     logic [31:0] value;
     logic error;
     apb_access(1'b0, addr, '0, value, error);
-    if (error !== 1'b0) fail($sformatf("read of %0s at %h ended with PSLVERR", name, addr));
+    if (unmapped) begin
+      if (error !== 1'b1) fail($sformatf("read of unmapped %0s at %h ended without PSLVERR", name,
+                                         addr));
+    end else if (error !== 1'b0) fail($sformatf("read of %0s at %h ended with PSLVERR", name, addr));
     else if (value !== expected)
       fail($sformatf("%0s at %h reads %h, expected %h", name, addr, value, expected));
   endtask
@@ -131,6 +134,7 @@ module tb_nrc_rdc1_gate;
   logic [8*32-1:0] names[MaxRegisters];
   logic [15:0] addresses[MaxRegisters];
   logic [31:0] resets[MaxRegisters];
+  logic unmapped[MaxRegisters];
   int count = 0;
   logic [31:0] id_value;
 
@@ -143,8 +147,8 @@ module tb_nrc_rdc1_gate;
     if (file == 0) $fatal(1, "cannot open %s", path);
     if ($fscanf(file, "ID_VALUE %h\n", id_value) != 1) $fatal(1, "%s: no ID_VALUE line", path);
     while (count < MaxRegisters && $fscanf(
-        file, "%s %h %h\n", names[count], addresses[count], resets[count]
-    ) == 3)
+        file, "%s %h %h %b\n", names[count], addresses[count], resets[count], unmapped[count]
+    ) == 4)
     count++;
     if (!$feof(file)) $fatal(1, "%s: unparsed line after %0d registers", path, count);
     $fclose(file);
@@ -162,7 +166,7 @@ module tb_nrc_rdc1_gate;
     // reset values
     read_expect("ID", 16'h0000, id_value);
     for (int i = 0; i < count; i++) begin
-      read_expect(names[i], addresses[i], resets[i]);
+      read_expect(names[i], addresses[i], resets[i], unmapped[i]);
       $display("[%0t] %0s read", $time, names[i]);
     end
     repeat (16) @(posedge clk);

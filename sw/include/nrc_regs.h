@@ -36,6 +36,8 @@
 #define NRC_HF_STATUS_ADDR 0x074u
 #define NRC_HF_FREQ_ADDR 0x078u
 #define NRC_HF_SHARED_ADDR 0x07Cu
+
+/* initial taps and framing */
 #define NRC_POSTEQ_INIT_ADDR(k) (0x080u + 4u * (k))
 #define NRC_POSTEQ_INIT_COUNT 11u
 #define NRC_SYNC_PATTERN_ADDR 0x0C0u
