@@ -202,42 +202,18 @@ Targets
        ``UNIT_PARAMS="TAPS 3"`` and is laid out so.
 
        A layout is stale when a logic change to one of the unit's module files follows the
-       commit that recorded the layout (``git log`` on the files). The assertions added to
-       the synchronizer wrappers of ``nrc_apb_bridge`` and ``nrc_apb_receiver`` and the
-       declarations split in ``nrc_viterbi_acs`` do not count. Stale are ``nrc_regbank``,
-       ``nrc_xtc`` and ``nrc_posteq``, as below, and ``nrc_timing``, whose RTL gains the head
-       frequency aiding and the settle test after its layout.
-
-       ``nrc_timing`` was laid out with the exit threshold, ceiling and off-grid fields of
-       ``TIM_TRACK`` (11,607 cells, +146.6 ps WC setup, +37.8 ps BC hold). Its release 1.0
-       layout gave 11,309 cells, +162.2 ps and +37.1 ps. ``nrc_calseq`` was laid out again
-       with the canceller enables and the read-ahead of the preset table (3,635 cells,
-       +17.7 ps WC setup on the path from its ``cfg_i`` ports through the next state to
-       ``xtc_set_o``, +37.5 ps BC hold). Its release 1.0 layout gave 3,606 cells, +374.2 ps
-       and +35.8 ps. ``nrc_xtc`` (45,522 cells, +196.3 ps, +21.8 ps) holds two neighbours
-       with their reference interpolators and is laid out from ``UNIT_LIST=rtl/nrc_rdc4.f``,
-       on the design before the flush cleared the canceller's delayed mode.
-
+       commit that recorded the layout (``git log`` on the files). The README gives each
+       layout with the commit of its design. The layouts of ``nrc_timing``,
+       ``nrc_head_freq``, ``nrc_posteq``, ``nrc_xtc``, ``nrc_viterbi_acs``, ``nrc_framer``
+       and ``nrc_calseq`` are of d7d0ca3 and time recovery and removal from the reset port.
+       ``nrc_preeq``, ``nrc_sova_memory``, ``nrc_outbuf`` and ``nrc_qmon`` were laid out on
+       the release 1.0 design, before that check, and their RTL has not changed since.
        ``nrc_regbank`` with two beams and the canceller decode of ``nrc_rdc4``
-       (``UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``, 32,686 cells,
-       25 % utilization), so that every neighbour case of the beam window is present, passes
-       with +58.5 ps WC setup and +32.4 ps BC hold, on the design before
-       ``TIM_TRACK.reacq_confirm``, one register bit more, was added. The head frequency
-       registers are not in it either. Its third layout, of one beam with the fade fields of
-       ``SOVA`` and ``TIM_TRACK`` and no canceller (28,078 cells), gave +33.2 ps and
-       +32.2 ps. Its second layout (27,720 cells, +145.1 ps) followed the registered read of
-       the preset table for the calibration sequencer. Its first layout missed WC setup by
-       83.6 ps on the combinational path from its ``shared_i`` input ports through that read
-       multiplexer to its ``shared_o`` output ports.
-
-       The ``nrc_posteq`` layout of release 1.0 (TAPS 3, 16,111 cells, +354.0 ps WC setup,
-       +23.6 ps BC hold) is of the design before the canceller's error was brought in, and
-       the post-equalizer is being laid out again. The layout before that (9,627 cells,
-       +576.0 ps) was of a netlist that had lost its last tap to the fault of review row
-       DR-32. The layouts of ``nrc_nco``, ``nrc_interp``, ``nrc_apb_bridge``,
-       ``nrc_apb_receiver``, ``nrc_fe_ctrl``, ``nrc_preeq``, ``nrc_viterbi_acs``,
-       ``nrc_sova_memory``, ``nrc_framer``, ``nrc_outbuf`` and ``nrc_qmon`` are of the
-       release 1.0 design, and their RTL has not changed since.
+       (``UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``) was laid out
+       before ``TIM_TRACK.reacq_confirm`` and the head frequency registers, and is stale.
+       Its first layout missed WC setup by 83.6 ps on the combinational path from its
+       ``shared_i`` input ports through the preset table's read multiplexer to its
+       ``shared_o`` output ports, and the registered read of the table mended it.
 
        ``nrc_viterbi_acs``, ``nrc_regbank`` and ``nrc_outbuf`` are laid out at 25 % core
        utilization instead of 40 %, because of their port count or the output buffer memory.
@@ -271,7 +247,9 @@ Targets
        left in flops. With the core reset tree ``nrc_rdc1`` synthesizes to 260,553 cells
        with a worst data slack of +296.2 ps at the slow corner, and its 18 reset stage flops
        meet recovery at WC by +1,561.5 ps and removal at BC by +25.9 ps (``make synth``).
-       ``nrc_rdc4`` has not been synthesized since.
+       At d7d0ca3 ``nrc_rdc1`` synthesizes to 261,621 cells with +140.6 ps and ``nrc_rdc4``
+       to 1,184,188 cells with +121.2 ps at the slow corner, and their reset stage flops meet
+       recovery by +1,561.5 and +1,560.1 ps and removal by +25.9 and +31.8 ps.
    * - gate-level check, the netlist passes one top-level test and leaves reset from X with
        every control output known
      - Met on the release 1.0 netlist of ``nrc_rdc1`` (257,936 cells), ``make gate``. From X
@@ -284,8 +262,11 @@ Targets
        that the synthesis front end tied to x (review row DR-32). ``make gate-faults`` on the
        release netlist, run after the release, fails ``make gate`` on both planted faults in
        the check that their rows name (``frame_len_reset`` by the Icarus register check,
-       ``llr_inverted`` by ``top/read_4x``, LLR -32 at beat 0). No netlist of a later design
-       has been checked.
+       ``llr_inverted`` by ``top/read_4x``, LLR -32 at beat 0). ``make gate`` on the netlist
+       of d7d0ca3 passes (18,492 flip-flops, 221 with the reset and 18,271 with the set tied
+       high, ID and 28 global registers read with their header values, ``HF_CTRL`` ending
+       with PSLVERR because ``nrc_rdc1`` does not map it, and ``top/read_4x`` equal to the
+       model) in 2,782 s. ``make gate-faults`` has not been run on a later netlist.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
      - Not shown. The ``.ci/run`` of the merged tree took 3,717 s and failed, with the mutants
        (3,682 s) setting the end, and an earlier tree took 33 min 54 s on a quiet machine, with
@@ -531,9 +512,9 @@ Weaknesses
        into its unit is timed only in that unit's layout (``make pnr``), from the reset port
        constrained as the output of the stage flop. Logic outside every layout (the registers
        of ``nrc_beam``, ``nrc_beam_fade``, ``nrc_viterbi`` apart from ``nrc_viterbi_acs`` and
-       ``nrc_sova`` apart from its path memory) has its reset net timed by no run, and the
-       layouts listed under Targets were made before these checks were added, so none of
-       them reports recovery or removal yet. In simulation a stage's output is gated with its
+       ``nrc_sova`` apart from its path memory) has its reset net timed by no run. The
+       layouts of ``nrc_preeq``, ``nrc_sova_memory``, ``nrc_outbuf``, ``nrc_qmon`` and
+       ``nrc_regbank`` were made before the check and report neither. In simulation a stage's output is gated with its
        parent, which the netlist does not contain, because an RTL flop sees only the edge of
        its clear and a stage that starts released from random state would otherwise stay so
        until the first clock.

@@ -93,8 +93,8 @@ make -k lint elab test coverage formal mutants
 | dropout recovery | 95 % within 100 bits, no slip | 99.5 % at 4x, 98.5 % at 8x, at 474670a | `make campaign` |
 | RTL against floating point | within 0.3 dB at 1e-3 | +0.01 dB at 4x, +0.06 dB at 8x, at 474670a | `make accuracy` |
 | unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` | `make test` |
-| clock after routing | 600 MHz, WC and BC | every layout below; after synthesis of `nrc_rdc1` with the reset tree, before the LMS, fade, front-end and timing mends, 260,553 cells, +296.2 ps, reset stages +1,561.5 ps recovery (WC) and +25.9 ps removal (BC); `nrc_rdc4` +203.3 ps before `reacq_confirm` and the reset tree | `make pnr`, `make synth` |
-| gate-level check | one test, outputs known from X | `top/read_4x` passes on the release 1.0 netlist, outputs known, both planted faults caught | `make gate`, `make gate-faults` |
+| clock after routing | 600 MHz, WC and BC | every layout below; synthesis at d7d0ca3, `nrc_rdc1` 261,621 cells +140.6 ps and `nrc_rdc4` 1,184,188 cells +121.2 ps, reset stages +1,561.5 and +1,560.1 ps recovery (WC), +25.9 and +31.8 ps removal (BC) | `make pnr`, `make synth` |
+| gate-level check | one test, outputs known from X | `top/read_4x` passes on the netlist of d7d0ca3 with outputs known; both planted faults caught on the release 1.0 netlist | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, two hours on 2 cores | not shown, 88 min 17 s for a clean clone of this tree at a load average of 20 to 55 on 8 cores, with the mutants passing in 5,296 s and the test target rerun after an outside signal, see the known issues | `.ci/run` |
 | coverage | 90 %, every cover point | missed, 40 of 42 cover points (two of `nrc_head_freq` unreached, see the known issues) | `make coverage` |
 | formal | every proof passes | every proof passes, all unbounded but `apb_reset` (52 steps) | `make formal` |
@@ -120,20 +120,20 @@ recorded the layout.
 
 | unit | size | cells | WC setup | BC hold | WC recovery | BC removal | design |
 |---|---|---|---|---|---|---|---|
-| `nrc_nco` | full | 949 | +293.7 ps | +35.4 ps | +1,379.2 ps | +35.4 ps | with the reset tree |
-| `nrc_timing` | full, `nrc_rdc4` | 13,658 | +125.5 ps | +38.0 ps | not timed | not timed | split loop with the head frequency load, clamp and settle test, stale (glitch drop, edge exit) |
-| `nrc_head_freq` | 4 beams | 5,038 | +299.1 ps | +29.2 ps | not timed | not timed | before the drop and held-set changes, stale |
-| `nrc_interp` | full | 5,365 | +194.5 ps | +27.1 ps | +1,385.3 ps | +27.1 ps | with the reset tree |
-| `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | +9,693.6 ps | +38.1 ps | with the reset tree |
-| `nrc_apb_receiver` | full | 375 | +823.7 ps | +30.4 ps | +1,359.0 ps | +32.0 ps | with the reset tree |
-| `nrc_fe_ctrl` | full | 9,570 | +145.4 ps | +34.8 ps | +1,011.7 ps | +34.8 ps | with the dropout measure about the slow centre and the late arming, and the reset tree |
+| `nrc_nco` | full | 949 | +293.7 ps | +35.4 ps | +1,379.2 ps | +35.4 ps | 2e2581b |
+| `nrc_timing` | full, `nrc_rdc4` | 14,016 | +161.1 ps | +34.8 ps | +1,077.0 ps | +36.9 ps | d7d0ca3 |
+| `nrc_head_freq` | 4 beams | 5,028 | +214.2 ps | +26.8 ps | +1,219.1 ps | +34.5 ps | d7d0ca3 |
+| `nrc_interp` | full | 5,365 | +194.5 ps | +27.1 ps | +1,385.3 ps | +27.1 ps | 2e2581b |
+| `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | +9,693.6 ps | +38.1 ps | 2e2581b |
+| `nrc_apb_receiver` | full | 375 | +823.7 ps | +30.4 ps | +1,359.0 ps | +32.0 ps | 2e2581b |
+| `nrc_fe_ctrl` | full | 9,570 | +145.4 ps | +34.8 ps | +1,011.7 ps | +34.8 ps | d52e116 |
 | `nrc_preeq` | full | 26,721 | +188.8 ps | +23.7 ps | not timed | not timed | release 1.0 |
-| `nrc_posteq` | TAPS 3, EXTERNAL_ERROR 1 | 16,492 | +374.3 ps | +33.5 ps | not timed | not timed | with the canceller's error, as in `nrc_rdc4`, stale (LMS qualifier) |
-| `nrc_xtc` | TAPS 3 | 45,522 | +196.3 ps | +21.8 ps | not timed | not timed | before the flush clear of the delayed mode, stale |
-| `nrc_viterbi_acs` | full | 12,975 | +472.9 ps | +38.4 ps | not timed | not timed | release 1.0 |
+| `nrc_posteq` | TAPS 3, EXTERNAL_ERROR 1 | 16,538 | +381.6 ps | +33.7 ps | +1,016.6 ps | +37.3 ps | d7d0ca3 |
+| `nrc_xtc` | TAPS 3 | 46,338 | +205.0 ps | +25.9 ps | +948.7 ps | +39.8 ps | d7d0ca3 |
+| `nrc_viterbi_acs` | full | 12,975 | +506.2 ps | +35.1 ps | +1,004.3 ps | +35.1 ps | d7d0ca3 |
 | `nrc_sova_memory` | DEPTH 16 | 26,249 | +461.8 ps | +35.8 ps | not timed | not timed | release 1.0 |
-| `nrc_framer` | full | 6,038 | +413.1 ps | +25.2 ps | not timed | not timed | release 1.0, stale (window mark and counted miss added) |
+| `nrc_framer` | full | 5,989 | +434.6 ps | +23.8 ps | +1,008.9 ps | +36.6 ps | d7d0ca3 |
 | `nrc_outbuf` | full | 9,890 | +493.7 ps | +8.4 ps | not timed | not timed | release 1.0 |
 | `nrc_qmon` | full | 13,472 | +41.1 ps | +35.9 ps | not timed | not timed | release 1.0 |
-| `nrc_calseq` | full | 3,635 | +17.7 ps | +37.5 ps | not timed | not timed | with the canceller enables |
-| `nrc_regbank` | 2 beams | 32,973 | +95.9 ps | +32.5 ps | not timed | not timed | with the head frequency registers and the sequencer's aiding set, stale |
+| `nrc_calseq` | full | 3,635 | +17.6 ps | +36.3 ps | +1,043.9 ps | +36.3 ps | d7d0ca3 |
+| `nrc_regbank` | 2 beams | 32,973 | +95.9 ps | +32.5 ps | not timed | not timed | before the head frequency registers, stale |
