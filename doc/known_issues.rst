@@ -518,6 +518,12 @@ Weaknesses
        parent, which the netlist does not contain, because an RTL flop sees only the edge of
        its clear and a stage that starts released from random state would otherwise stay so
        until the first clock.
+   * - several carry chains in one stage of ``nrc_fe_ctrl``
+     - The amplitude measures (``amp_q``, ``amp_avg_q``) take a difference, its magnitude
+       and a saturation in one cycle, and the one-pole averages (``short_q``,
+       ``short_avg_q``, ``short_level_q``) a difference and a sum. The unit meets 600 MHz
+       in its layout with +145.4 ps at WC. Whether its worst path runs through these
+       stages, and what they leave in a placed beam, has not been looked at.
    * - cover points ``c_two_confirmed`` and ``c_lost_with_confirm`` of ``nrc_head_freq``
      - No test confirms two beams in one cycle, or loses one beam while another is confirmed
        in the same cycle. The random and drop tests of the unit testbench at nine seeds and
