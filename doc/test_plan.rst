@@ -71,9 +71,9 @@ run as ``build/test/top/sim +test=<name> +root=<repository> +rundir=<folder>``.
      - number of dropouts in ``dropout_campaign``
    * - ``+mode``
      - 0
-     - 1 runs ``dropout_campaign`` and ``acquire`` at 8x
+     - 1 runs ``dropout_campaign``, ``acquire`` and ``acq_cal`` at 8x
    * - ``+freq_offset``, ``+snr_db``
-     - 0.01 and 26 in ``dropout_campaign``, 0.02 and 26 in ``acquire``
+     - 0.01 and 26 in ``dropout_campaign``, 0.02 and 26 in ``acquire`` and ``acq_cal``
      - channel frequency offset and SNR of the tests that write their own
        channel parameters
    * - ``+report_only``
@@ -87,6 +87,15 @@ run as ``build/test/top/sim +test=<name> +root=<repository> +rundir=<folder>``.
      - 1 loads the pre-equalizer bank that ``dv/model/preeq_bank.py`` designs for the
        channel case in place of the pass-through bank, in the tests that start a read from
        a case file
+   * - ``+sinc_cutoff``
+     - 0
+     - a cutoff in units of the bit rate loads a Hamming-windowed sinc with a DC gain of
+       one (17 taps at 4x, 33 at 8x, from ``dv/model/preeq_bank.py --sinc``) in place of
+       the pass-through bank in ``acq_cal`` and the ``nrc_rdc4`` acquisition tests
+   * - ``+tim_settle``
+     -
+     - ``TIM_SETTLE`` in hex, written before the enable in ``acq_cal`` and the
+       ``nrc_rdc4`` acquisition tests
 
 Files written
 -------------
@@ -577,6 +586,15 @@ Tests
        lock: the first frame that matches the transmitted bits must start
        within 3,000 bits and the grid must hold. Run by ``make acquire`` only.
      - first sync within 3,000 bits
+   * - ``acq_cal``
+     - a channel at ``+freq_offset`` (2 % by default), 26 dB, random phase and 2,048-bit
+       frames at 4x or 8x (``+mode``), 6,000 bits, with acquisition alone under the
+       calibration sequencer from the first sample. ``CAL_STATUS`` must end with ``done``
+       and no failed beam, ``CAL_RESULT[0]`` must read 0, the poll of ``STATUS`` before
+       the first one that shows phase lock must come by bit 820 of the count, the first
+       frame that matches the transmitted bits must start within 3,000 bits and the grid
+       must hold; bit-true replay
+     - *Calibration sequencer* Acquisition, first sync within 3,000 bits
    * - ``weak_enable_4x``, ``weak_enable_8x``, ``noise_enable_4x``, ``noise_enable_8x``
      - a 26 dB channel at an offset drawn within +-2 % starts with the track at 10 % of its
        amplitude, back at full amplitude at a bit drawn from 200 to 700, or with the
@@ -1655,8 +1673,9 @@ Acquisition at reset settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests of ``dv/top4/nrc_tb4_acquire.svh`` run every beam at the register
-reset values, except for the sync mark, the frame length and, for 8x,
-``CTRL.mode`` with a swap of the reset bank. The AFE model delays its codes by
+reset values, except for the sync mark, the frame length, for 8x
+``CTRL.mode`` with a swap of the reset bank, and the bank and
+``TIM_SETTLE`` that ``+sinc_cutoff`` and ``+tim_settle`` set. The AFE model delays its codes by
 16 cycles (``+afe_latency=16``). Each beam is judged against the marks of its
 own track. The first frame placed exactly on a mark must start within 3,000
 bits of the bit from which the track can be read. Every complete frame with 48
@@ -1701,13 +1720,17 @@ seed, and ``settle_4x`` passes with ``+settle=0`` in front of its plusargs.
        enabled with the first sample. The first mark of each track falls in
        the second half of its first frame, so the beam must be locked before
        it.
-   * - ``acq_cal_8x``
-     - Acquisition alone under the calibration sequencer at 8x, with the
-       tracks at +1.37, -1.62, +0.44 and -1.91 % and 26 dB
-       (``top4_acq_cal_8x.json``, 6,000 bits, 2,048-bit frames, seed 3).
-       ``CAL_STATUS`` must end with
-       ``done``, no ``fail`` and no failed beam, and every ``CAL_RESULT``
-       must read 0.
+   * - ``acq_cal_8x``, ``acq_cal_4x``
+     - Acquisition alone under the calibration sequencer on all four beams at
+       8x or 4x and 26 dB, with 6,000 bits and 2,048-bit frames. The tracks
+       are at +1.37, -1.62, +0.44 and -1.91 % (``top4_acq_cal_8x.json``, seed
+       3), or every track is at ``+freq_offset`` with its own data and random
+       phase. ``+sinc_cutoff`` swaps in a Hamming-windowed sinc in place of
+       the reset bank, and ``+tim_settle`` writes ``TIM_SETTLE`` before the
+       run (see the plusargs). ``CAL_STATUS`` must end with ``done``, no
+       ``fail`` and no failed beam, and every ``CAL_RESULT`` must read 0. The
+       poll of ``STATUS`` before the first one that shows phase lock must
+       come by bit 820 of the count.
    * - ``settle_4x``, ``settle_4x_aided``
      - 4x and 26 dB with 2,048-bit frames and ``TIM_SETTLE`` 0x0000_2061
        (blocks of 64 updates, threshold 32), 6,000 bits. ``settle_4x`` reads

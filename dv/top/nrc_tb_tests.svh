@@ -1438,6 +1438,136 @@ task automatic test_acquire();
   if (plusarg_int("compare", 0)) bittrue_compare();
 endtask
 
+// a Hamming-windowed sinc with its cutoff in units of the bit rate, into the shadow bank
+task automatic load_sinc_bank(bit mode, real cutoff);
+  string case_path = {run_dir, "/bank.json"};
+  string bank_path = {run_dir, "/bank.txt"};
+  string command;
+  int fd;
+  logic [9:0] code;
+  int count = 0;
+  fd = $fopen(case_path, "w");
+  if (fd == 0) $fatal(1, "cannot write %s", case_path);
+  $fdisplay(fd, "{\"osr\": %0d}", mode ? 8 : 4);
+  $fclose(fd);
+  command = $sformatf(
+      "python3 %s/dv/model/preeq_bank.py %s --out %s --sinc %.4f",
+      root_dir,
+      case_path,
+      bank_path,
+      cutoff
+  );
+  $display("bank: %s", command);
+  if ($system(command) != 0) $fatal(1, "windowed sinc bank failed");
+  fd = $fopen(bank_path, "r");
+  if (fd == 0) $fatal(1, "cannot read %s", bank_path);
+  while ($fscanf(
+      fd, "%h", code
+  ) == 1) begin
+    write_beam("PEQ_SHADOW", 32'(code), count);
+    count++;
+  end
+  $fclose(fd);
+  if (count != 33) fail($sformatf("bank file holds %0d coefficients, expected 33", count));
+endtask
+
+// Acquisition alone under the calibration sequencer from a frequency offset and random phase
+// at 2,048-bit frames, from the reset bank or a windowed sinc (+sinc_cutoff), with TIM_SETTLE
+// given in hex by +tim_settle.
+task automatic test_acq_cal();
+  bit mode = plusarg_int("mode", 0) != 0;
+  int clocks_per_bit = mode ? 4 : 2;
+  real offset = plusarg_real("freq_offset", 0.02);
+  real cutoff = plusarg_real("sinc_cutoff", 0.0);
+  int bits = 6000;
+  int first;
+  int step;
+  int last_step = 0;
+  longint count;
+  longint polled = 0;
+  longint locked_bit = -1;
+  longint unsigned start;
+  logic [31:0] settle;
+  logic [31:0] status;
+  logic [31:0] value;
+  nrc_stream_checker frames;
+  nrc_ber_meter meter;
+  write_channel_json($sformatf(
+                     "{\"bits\": %0d, \"osr\": %0d, \"frame_len\": 2048, \"snr_db\": %.2f, \"freq_offset\": %.6f}",
+                     bits,
+                     mode ? 8 : 4,
+                     plusarg_real(
+                         "snr_db", 26.0
+                     ),
+                     offset
+                     ));
+  max_cycles = 64'(bits) * clocks_per_bit + 20000;
+  open_traces();
+  power_on();
+
+  // settings with the beam idle, the bank swapped in, then the enable
+  frame_beats = 128;
+  write_reg("CTRL", 32'(mode));
+  write_reg("SYNC_PATTERN", SyncPattern);
+  write_reg("FRAME_LEN", frame_beats);
+  if ($value$plusargs("tim_settle=%h", settle)) write_reg("TIM_SETTLE", settle);
+  if (cutoff > 0.0) load_sinc_bank(mode, cutoff);
+  write_beam("PEQ_SWAP", 32'h0000_0801);
+  do read_beam("STATUS", status); while (status[14]);
+  write_reg("CTRL", 32'h0000_0100 | 32'(mode));
+  record_mode = mode;
+
+  start_channel_json();
+  start = cycle;
+  write_reg("CAL_CTRL", 32'h0000_0105);
+
+  // steps, and the first poll that shows phase lock, in bits of the count
+  forever begin
+    read_reg("CAL_STATUS", status);
+    if (!status[0]) break;
+    step  = int'(status[6:4]);
+    count = longint'(cycle - start) / clocks_per_bit;
+    if (step != last_step)
+      $display("cycle %0d, bit %0d: step %0d, CAL_STATUS %h", cycle, count, step, status);
+    last_step = step;
+    if (locked_bit < 0) begin
+      read_beam("STATUS", value);
+      count = longint'(cycle - start) / clocks_per_bit;
+      if (value[3]) begin
+        locked_bit = count;
+        $display("phase lock seen at bit %0d of the count, the poll before at bit %0d", count,
+                 polled);
+        if (polled > 820)
+          fail($sformatf("no phase lock at bit %0d of the count, limit 820", polled));
+      end
+      polled = count;
+    end
+    if (cycle - start > 6400 * clocks_per_bit) begin
+      fail($sformatf(
+           "sequencer still busy %0d bits after the start", (cycle - start) / clocks_per_bit));
+      break;
+    end
+  end
+  read_reg("CAL_RESULT", value);
+  $display("acq_cal: CAL_STATUS %h, CAL_RESULT[0] %h by bit %0d", status, value,
+           (cycle - start) / clocks_per_bit);
+  if (status[2:0] !== 3'b010 || status[15:8] !== '0)
+    fail($sformatf("CAL_STATUS %h after the run, expected done with no failed beam", status));
+  if (value !== '0) fail($sformatf("CAL_RESULT[0] reads %h, expected 00000000", value));
+
+  wait_channel_end();
+  frames = check_stream();
+  if (frames.truncated != 0 || frames.overflows != 0)
+    fail("truncation or overflow with a free stream");
+  meter = measure_ber(frames);
+  first = first_frame_position(meter);
+  $display("acq_cal: seed %0d offset %.4f mode %0dx, first sync at bit %0d", seed, offset,
+           mode ? 8 : 4, first);
+  if (first < 0 || first > 3000) fail($sformatf("first sync at bit %0d, limit 3,000", first));
+  if (check_grid(frames, meter) != 0) fail("frames left the sync grid");
+  if (plusarg_int("compare", 1)) bittrue_compare();
+endtask
+
 // a 6 dB fall of the level after lock, which the gain loop must follow with at most one hold
 task automatic test_level_step();
   nrc_stream_checker frames;
@@ -1698,6 +1828,7 @@ task automatic run_test(string name);
     "dropout_lock": test_dropout("dropout_lock", 64);
     "dropout_long_run": test_dropout_long_run();
     "acquire": test_acquire();
+    "acq_cal": test_acq_cal();
     "level_step": test_level_step();
     "sync_loss": test_sync_loss();
     "settings_held": test_settings_held();

@@ -11,23 +11,61 @@ typedef struct {
   longint compared;
 } acq_result_t;
 
+// a Hamming-windowed sinc with its cutoff in units of the bit rate, into every shadow bank
+task automatic acq_load_sinc(bit mode, real cutoff);
+  string case_path = {run_dir, "/bank.json"};
+  string bank_path = {run_dir, "/bank.txt"};
+  string command;
+  int fd;
+  logic [9:0] code;
+  int count = 0;
+  fd = $fopen(case_path, "w");
+  if (fd == 0) $fatal(1, "cannot write %s", case_path);
+  $fdisplay(fd, "{\"osr\": %0d}", mode ? 8 : 4);
+  $fclose(fd);
+  command = $sformatf(
+      "python3 %s/dv/model/preeq_bank.py %s --out %s --sinc %.4f",
+      root_dir,
+      case_path,
+      bank_path,
+      cutoff
+  );
+  $display("bank: %s", command);
+  if ($system(command) != 0) $fatal(1, "windowed sinc bank failed");
+  fd = $fopen(bank_path, "r");
+  if (fd == 0) $fatal(1, "cannot read %s", bank_path);
+  while ($fscanf(
+      fd, "%h", code
+  ) == 1) begin
+    for (int b = 0; b < Beams; b++) write_beam(b, "PEQ_SHADOW", 32'(code), count);
+    count++;
+  end
+  $fclose(fd);
+  if (count != 33) fail($sformatf("bank file holds %0d coefficients, expected 33", count));
+endtask
+
 // reset settings but for the format: sync mark, frame length, events, and for 8x the mode
-// taken with a swap of the reset bank
+// taken with a swap of the reset bank. +sinc_cutoff swaps in a windowed sinc instead, and
+// +tim_settle (hex) sets TIM_SETTLE.
 task automatic acq_configure(bit mode, int unsigned beats, bit enable);
   logic [31:0] status;
+  logic [31:0] settle;
+  real cutoff = plusarg_real("sinc_cutoff", 0.0);
   frame_beats = beats;
   write_reg("CTRL", 32'(mode));
   write_reg("SYNC_PATTERN", SyncPattern);
   write_reg("FRAME_LEN", beats);
   for (int b = 0; b < Beams; b++) write_beam(b, "EVENT_EN", 32'h3F);
   if (plusarg_int("lms_en", 1) == 0) write_reg("LMS", LmsReset & ~32'h1);
-  if (mode) begin
+  if ($value$plusargs("tim_settle=%h", settle)) write_reg("TIM_SETTLE", settle);
+  if (cutoff > 0.0) acq_load_sinc(mode, cutoff);
+  if (mode || cutoff > 0.0) begin
     for (int b = 0; b < Beams; b++) write_beam(b, "PEQ_SWAP", 32'h0000_0801);
     for (int b = 0; b < Beams; b++) begin
       longint unsigned start = cycle;
       do read_beam(b, "STATUS", status); while (status[14] && cycle - start < 4000);
-      if (status[14] || status[12] !== 1'b1)
-        fail($sformatf("beam %0d: STATUS %h after the 8x swap", b, status));
+      if (status[14] || status[12] !== mode)
+        fail($sformatf("beam %0d: STATUS %h after the swap", b, status));
     end
   end
   if (enable) write_reg("CTRL", 32'h0000_0F00 | 32'(mode));
@@ -238,35 +276,87 @@ task automatic test_acq_steady(string name);
   acq_compare();
 endtask
 
-// Acquisition alone under the calibration sequencer at 8x with the reset bank, each beam at
-// its own offset within +-2 %.
+// four tracks at one offset from the nominal rate, each with its own seed and random phase
+task automatic acq_start_offset(bit mode, real offset);
+  string case_path = {run_dir, "/case.json"};
+  string command;
+  int fd = $fopen(case_path, "w");
+  if (fd == 0) $fatal(1, "cannot write %s", case_path);
+  $fdisplay(
+      fd,
+      "{\"bits\": 6000, \"osr\": %0d, \"frame_len\": 2048, \"snr_db\": %.2f, \"tracks\": 4, \"freq_offset\": %.6f}",
+      mode ? 8 : 4, plusarg_real("snr_db", 26.0), offset);
+  $fclose(fd);
+  command = $sformatf(
+      "python3 %s/dv/model/channel.py %s --out %s/beam{beam} --seed %0d",
+      root_dir,
+      case_path,
+      run_dir,
+      seed
+  );
+  $display("channel: %s", command);
+  if ($system(command) != 0) $fatal(1, "channel model failed for %s", case_path);
+  for (int b = 0; b < Beams; b++) afe_open(b, $sformatf("%s/beam%0d.wave", run_dir, b));
+  afe_run = '1;
+endtask
+
+// Acquisition alone under the calibration sequencer from the reset bank, each beam at its own
+// offset within +-2 % from the case file, or every beam at +freq_offset.
 task automatic test_acq_cal(string name);
+  bit mode = !name_has(name, "_4x");
+  int clocks_per_bit = mode ? 4 : 2;
+  real offset = plusarg_real("freq_offset", 1.0);
   logic [31:0] status;
+  logic [31:0] value;
   int step;
   int last_step = 0;
+  longint count;
+  longint polled[Beams];
+  longint locked_bit[Beams];
   longint unsigned start;
   afe_run = '0;
   open_traces();
   power_on();
-  acq_configure(1'b1, plusarg_int("frame_beats", 64), 1'b1);
-  acq_start({"top4_", name}, 1'b1);
+  acq_configure(mode, plusarg_int("frame_beats", 64), 1'b1);
+  if (offset < 1.0) acq_start_offset(mode, offset);
+  else acq_start({"top4_", name}, 1'b1);
   start = cycle;
   bus.write_ok(CalCtrlAddr, cal_ctrl(8'h0F, 1'b1, 1'b0));
+  for (int b = 0; b < Beams; b++) begin
+    polled[b] = 0;
+    locked_bit[b] = -1;
+  end
+
+  // steps, and the first poll of each beam that shows phase lock, in bits of the count
   forever begin
     bus.read_ok(CalStatusAddr, status);
     if (!status[0]) break;
-    step = int'(status[6:4]);
+    step  = int'(status[6:4]);
+    count = longint'(cycle - start) / clocks_per_bit;
     if (step != last_step)
-      $display(
-          "cycle %0d, bit %0d: step %0d, CAL_STATUS %h", cycle, (cycle - start) / 4, step, status
-      );
+      $display("cycle %0d, bit %0d: step %0d, CAL_STATUS %h", cycle, count, step, status);
     last_step = step;
-    if (cycle - start > 4 * 6400) begin
-      fail($sformatf("sequencer still busy %0d bits after the start", (cycle - start) / 4));
+    for (int b = 0; b < Beams; b++) begin
+      if (locked_bit[b] >= 0) continue;
+      read_beam(b, "STATUS", value);
+      count = longint'(cycle - start) / clocks_per_bit;
+      if (value[3]) begin
+        locked_bit[b] = count;
+        $display("beam %0d: phase lock seen at bit %0d of the count, the poll before at bit %0d",
+                 b, count, polled[b]);
+        if (polled[b] > 820)
+          fail($sformatf("beam %0d: no phase lock at bit %0d of the count, limit 820", b, polled[b]
+               ));
+      end
+      polled[b] = count;
+    end
+    if (cycle - start > 6400 * clocks_per_bit) begin
+      fail($sformatf(
+           "sequencer still busy %0d bits after the start", (cycle - start) / clocks_per_bit));
       break;
     end
   end
-  $display("%s: CAL_STATUS %h by bit %0d", name, status, (cycle - start) / 4);
+  $display("%s: CAL_STATUS %h by bit %0d", name, status, (cycle - start) / clocks_per_bit);
   if (status[2:0] !== 3'b010 || status[15:8] !== '0)
     fail($sformatf("CAL_STATUS %h after the run, expected done with no failed beam", status));
   for (int b = 0; b < Beams; b++) expect_result(b, 32'h0);
