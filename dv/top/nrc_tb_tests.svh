@@ -1518,8 +1518,10 @@ task automatic test_acq_cal();
   record_mode = mode;
 
   start_channel_json();
-  start = cycle;
+  // the count is taken from the end of the start write, so it never runs ahead of the
+  // sequencer's own count, which starts after the flush
   write_reg("CAL_CTRL", 32'h0000_0105);
+  start = cycle;
 
   // steps, and the first poll that shows phase lock, in bits of the count
   forever begin

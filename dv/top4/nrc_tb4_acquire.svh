@@ -320,8 +320,10 @@ task automatic test_acq_cal(string name);
   acq_configure(mode, plusarg_int("frame_beats", 64), 1'b1);
   if (offset < 1.0) acq_start_offset(mode, offset);
   else acq_start({"top4_", name}, 1'b1);
-  start = cycle;
+  // the count is taken from the end of the start write, so it never runs ahead of the
+  // sequencer's own count, which starts after the flush
   bus.write_ok(CalCtrlAddr, cal_ctrl(8'h0F, 1'b1, 1'b0));
+  start = cycle;
   for (int b = 0; b < Beams; b++) begin
     polled[b] = 0;
     locked_bit[b] = -1;
