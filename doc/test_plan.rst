@@ -593,7 +593,8 @@ Tests
        and no failed beam, ``CAL_RESULT[0]`` must read 0, the poll of ``STATUS`` before
        the first one that shows phase lock must come by bit 820 of the count, the first
        frame that matches the transmitted bits must start within 3,000 bits and the grid
-       must hold; bit-true replay
+       must hold; bit-true replay. ``tests.txt`` runs it at +1.58 % from a sinc with a
+       cutoff of 0.6 of the bit rate (``+sinc_cutoff``), with ``TIM_SETTLE`` 0x0000_4061
      - *Calibration sequencer* Acquisition, first sync within 3,000 bits
    * - ``weak_enable_4x``, ``weak_enable_8x``, ``noise_enable_4x``, ``noise_enable_8x``
      - a 26 dB channel at an offset drawn within +-2 % starts with the track at 10 % of its
@@ -1720,7 +1721,7 @@ seed, and ``settle_4x`` passes with ``+settle=0`` in front of its plusargs.
        enabled with the first sample. The first mark of each track falls in
        the second half of its first frame, so the beam must be locked before
        it.
-   * - ``acq_cal_8x``, ``acq_cal_4x``
+   * - ``acq_cal_8x``, ``acq_cal_phase_8x``, ``acq_cal_settle_4x``, ``acq_cal_settle_8x``
      - Acquisition alone under the calibration sequencer on all four beams at
        8x or 4x and 26 dB, with 6,000 bits and 2,048-bit frames. The tracks
        are at +1.37, -1.62, +0.44 and -1.91 % (``top4_acq_cal_8x.json``, seed
@@ -1730,7 +1731,10 @@ seed, and ``settle_4x`` passes with ``+settle=0`` in front of its plusargs.
        run (see the plusargs). ``CAL_STATUS`` must end with ``done``, no
        ``fail`` and no failed beam, and every ``CAL_RESULT`` must read 0. The
        poll of ``STATUS`` before the first one that shows phase lock must
-       come by bit 820 of the count.
+       come by bit 820 of the count. ``acq_cal_phase_8x`` runs every track at
+       +1.14 % from the reset bank. ``acq_cal_settle_4x`` and
+       ``acq_cal_settle_8x`` run every track at +0.89 % and +0.13 % from a sinc
+       with a cutoff of 0.6 of the bit rate, with ``TIM_SETTLE`` 0x0000_4061.
    * - ``settle_4x``, ``settle_4x_aided``
      - 4x and 26 dB with 2,048-bit frames and ``TIM_SETTLE`` 0x0000_2061
        (blocks of 64 updates, threshold 32), 6,000 bits. ``settle_4x`` reads
@@ -1763,6 +1767,9 @@ every run.
        of the aided case
    * - ``acq_cal_8x``
      - the sequencer fails beam 1 at the phase step (seed 3)
+   * - ``acq_cal_settle_4x``
+     - the sequencer fails beam 3 at the phase step, whose phase lock is first seen at
+       bit 864 of the count (seed 3)
    * - ``reacq_step_4x``
      - 3 and 13 unerased wrong bits on beams 0 and 2 from bits 9,040 and 9,099
        (seed 3)
