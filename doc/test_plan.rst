@@ -1770,6 +1770,9 @@ every run.
    * - ``acq_cal_settle_4x``
      - the sequencer fails beam 3 at the phase step, whose phase lock is first seen at
        bit 864 of the count (seed 3)
+   * - ``acq_cal_settle_8x``
+     - the sequencer fails beams 1 and 2 at the phase step, whose phase lock is first
+       seen at bits 884 and 891 of the count (seed 6)
    * - ``reacq_step_4x``
      - 3 and 13 unerased wrong bits on beams 0 and 2 from bits 9,040 and 9,099
        (seed 3)
