@@ -1769,10 +1769,10 @@ every run.
      - the sequencer fails beam 1 at the phase step (seed 3)
    * - ``acq_cal_settle_4x``
      - the sequencer fails beam 3 at the phase step, whose phase lock is first seen at
-       bit 864 of the count (seed 3)
+       bit 850 of the count (seed 3)
    * - ``acq_cal_settle_8x``
      - the sequencer fails beams 1 and 2 at the phase step, whose phase lock is first
-       seen at bits 884 and 891 of the count (seed 6)
+       seen at bits 877 and 884 of the count (seed 6)
    * - ``reacq_step_4x``
      - 3 and 13 unerased wrong bits on beams 0 and 2 from bits 9,040 and 9,099
        (seed 3)
