@@ -5,6 +5,8 @@ import argparse
 from dataclasses import replace
 from pathlib import Path
 
+import numpy as np
+
 import channel
 import float_rx
 
@@ -19,16 +21,33 @@ def bank_codes(params):
     return [code & 0x3FF for code in codes] + [0] * (TAPS - len(codes))
 
 
+def lowpass_codes(params, cutoff):
+    """Hamming-windowed sinc of 17 taps at 4x or 33 at 8x, cutoff in units of the bit rate.
+
+    The rounding residue goes to the centre tap, so that the DC gain is exactly 256."""
+    count = 17 if params.osr == 4 else 33
+    fc = cutoff / params.osr
+    n = np.arange(count) - (count - 1) / 2
+    taps = 2 * fc * np.sinc(2 * fc * n) * np.hamming(count)
+    codes = [int(round(value)) for value in taps / taps.sum() * 256]
+    codes[count // 2] += 256 - sum(codes)
+    if any(not -512 <= code <= 511 for code in codes):
+        raise ValueError(f"coefficient outside the 10-bit range: {codes}")
+    return [code & 0x3FF for code in codes] + [0] * (TAPS - count)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("case", help="channel parameter file (JSON)")
     parser.add_argument("--out", required=True, help="bank file, one hex code per line")
     parser.add_argument("--seed", type=int, help="overrides the seed of the case")
+    parser.add_argument("--lowpass", type=float,
+                        help="windowed-sinc low-pass at this cutoff, in units of the bit rate")
     args = parser.parse_args()
     params = channel.load_params(args.case)
     if args.seed is not None:
         params = replace(params, seed=args.seed)
-    codes = bank_codes(params)
+    codes = lowpass_codes(params, args.lowpass) if args.lowpass else bank_codes(params)
     Path(args.out).write_text("".join(f"{code:03x}\n" for code in codes))
 
 

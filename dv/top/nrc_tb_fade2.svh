@@ -63,7 +63,9 @@ task automatic test_fade_rule(string case_name, bit mode);
   if (!offtrack_seen) fail("the fade never flagged off-track");
   read_beam("EVENT", value);
   if (!value[4]) fail("EVENT.defect_start not set by the fade");
-  void'(check_unerased_errors(frames, meter, first_bit, end_bit + FadeSpanAfter, case_name));
+  void'(check_unerased_errors(
+      sink.beats, frames, meter, first_bit, end_bit + FadeSpanAfter, case_name
+  ));
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 

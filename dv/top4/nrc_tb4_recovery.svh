@@ -55,6 +55,8 @@ task automatic test_reacq_event(string name);
   real spb;
   longint write_line;
   longint first_event_line = -1;
+  string case_name = plusarg_string("channel", {"top4_", name});
+  int write_cycle = plusarg_int("reacq_cycle", 0);
 
   afe_run = '0;
   open_traces();
@@ -69,7 +71,7 @@ task automatic test_reacq_event(string name);
   track[12] = 1'(confirm);
   write_reg("TIM_TRACK", track);
   write_reg("CTRL", 32'h0000_0F00 | 32'(mode));
-  start_beams({"top4_", name}, '0);
+  start_beams(case_name, '0);
   for (int b = 0; b < Beams; b++) begin
     if (!lock_loss_read_event($sformatf("%s/beam%0d.events", run_dir, b), found[b]))
       $fatal(1, "no timing event for beam %0d", b);
@@ -82,6 +84,7 @@ task automatic test_reacq_event(string name);
   // error level on once every beam is locked
   spb = rate_before[0];
   write_line = longint'(real'(plusarg_int("reacq_bit", ReacqWriteBit)) * spb / 2.0);
+  if (write_cycle > 0) write_line = longint'(write_cycle);
   while (lock_loss_lines(0) < write_line) core_clocks(1);
   track[29:24] = 6'(plusarg_int("reacq_level", ReacqLevel));
   write_reg("TIM_TRACK", track);
@@ -115,7 +118,7 @@ task automatic test_reacq_event(string name);
     else $display("%s: TRACK not left", beam_name);
     relock_bit = reacq_rise_line[b] >= 0 ? lock_loss_bit_at(found[b], reacq_rise_line[b]) :
         found[b].bit_index;
-    // the realigned frame only closes the judged span here, and a late realignment is shown
+    // the realigned frame closes the judged span, and +realign=1 also judges the realignment
     allowed = found[b].kind == "step" ? 4 : (reacq_falls[b] > 0 ? 0 : 1);
     if (lock_loss_realigned(
             sink[b].beats,
@@ -129,10 +132,15 @@ task automatic test_reacq_event(string name);
             allowed,
             beam_name,
             realigned
-        ) != 0)
-      $display(
-          "%s: realignment not as lock_loss_jump4 requires, not judged by this test", beam_name
-      );
+        ) != 0) begin
+      if (plusarg_int("realign", 0) != 0)
+        fail($sformatf("%s: the stream did not realign on the mark grid after the relock", beam_name
+             ));
+      else
+        $display(
+            "%s: realignment not as lock_loss_jump4 requires, not judged by this test", beam_name
+        );
+    end
     span_end = realigned >= 0 ? starts[realigned] + frame_bits : longint'(meter.tx.size());
     errors = lock_loss_unerased(
         sink[b].beats,
