@@ -21,18 +21,19 @@ def bank_codes(params):
     return [code & 0x3FF for code in codes] + [0] * (TAPS - len(codes))
 
 
-def sinc_codes(osr, cutoff):
-    """Hamming-windowed sinc with its cutoff in units of the bit rate, scaled to a DC gain of one."""
-    count = 17 if osr == 4 else 33
-    middle = (count - 1) // 2
-    offsets = np.arange(count) - middle
-    width = 2.0 * cutoff / osr
-    taps = width * np.sinc(width * offsets) * np.hamming(count)
-    codes = np.round(taps / taps.sum() * 256).astype(int)
+def lowpass_codes(params, cutoff):
+    """Hamming-windowed sinc of 17 taps at 4x or 33 at 8x, cutoff in units of the bit rate.
 
-    # the rounding error goes to the centre tap so that the codes sum to exactly 256
-    codes[middle] += 256 - int(codes.sum())
-    return [int(code) & 0x3FF for code in codes] + [0] * (TAPS - count)
+    The rounding residue goes to the centre tap, so that the DC gain is exactly 256."""
+    count = 17 if params.osr == 4 else 33
+    fc = cutoff / params.osr
+    n = np.arange(count) - (count - 1) / 2
+    taps = 2 * fc * np.sinc(2 * fc * n) * np.hamming(count)
+    codes = [int(round(value)) for value in taps / taps.sum() * 256]
+    codes[count // 2] += 256 - sum(codes)
+    if any(not -512 <= code <= 511 for code in codes):
+        raise ValueError(f"coefficient outside the 10-bit range: {codes}")
+    return [code & 0x3FF for code in codes] + [0] * (TAPS - count)
 
 
 def main():
@@ -40,14 +41,13 @@ def main():
     parser.add_argument("case", help="channel parameter file (JSON)")
     parser.add_argument("--out", required=True, help="bank file, one hex code per line")
     parser.add_argument("--seed", type=int, help="overrides the seed of the case")
-    parser.add_argument("--sinc", type=float,
-                        help="writes a windowed sinc with this cutoff, in units of the bit rate, "
-                             "instead of the designed bank")
+    parser.add_argument("--lowpass", type=float,
+                        help="windowed-sinc low-pass at this cutoff, in units of the bit rate")
     args = parser.parse_args()
     params = channel.load_params(args.case)
     if args.seed is not None:
         params = replace(params, seed=args.seed)
-    codes = sinc_codes(params.osr, args.sinc) if args.sinc else bank_codes(params)
+    codes = lowpass_codes(params, args.lowpass) if args.lowpass else bank_codes(params)
     Path(args.out).write_text("".join(f"{code:03x}\n" for code in codes))
 
 

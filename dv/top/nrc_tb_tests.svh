@@ -1451,7 +1451,7 @@ task automatic load_sinc_bank(bit mode, real cutoff);
   $fdisplay(fd, "{\"osr\": %0d}", mode ? 8 : 4);
   $fclose(fd);
   command = $sformatf(
-      "python3 %s/dv/model/preeq_bank.py %s --out %s --sinc %.4f",
+      "python3 %s/dv/model/preeq_bank.py %s --out %s --lowpass %.4f",
       root_dir,
       case_path,
       bank_path,
