@@ -1742,7 +1742,8 @@ task automatic run_test(string name);
     "fade_slow_20db": test_fade("fade_slow_20db", 0);
     "clear_levels": test_clear_levels();
     "sync_lost_grid": test_sync_lost_grid();
-    "acq20_4x_plus2", "acq20_4x_minus2", "acq20_8x_plus2", "acq20_8x_minus2", "fade_slow_20db_8x":
+    "acq20_4x_plus2", "acq20_4x_minus2", "acq20_8x_plus2", "acq20_8x_minus2", "fade_slow_20db_8x",
+        "cal_settle_4x":
     run_low_snr_test(name);
     "stress_bp", "stress_regs", "stress_reset": run_stress_test(name);
     "fade_seeds_4x", "fade_seeds_8x", "fade_slow_plus2", "fade_slow_minus2", "fade_edge_20db",

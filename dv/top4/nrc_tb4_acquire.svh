@@ -3,6 +3,7 @@
 localparam int AcqLimitBits = 3000;
 localparam logic [31:0] TimTrackReset = 32'h0080_0580;
 localparam logic [31:0] TimSettleBlock64 = 32'h0000_2061;
+localparam logic [31:0] TimSettleAcquire = 32'h0000_4061;
 
 typedef struct {
   longint first_sync;
@@ -11,9 +12,36 @@ typedef struct {
   longint compared;
 } acq_result_t;
 
+// windowed-sinc bank with its cutoff at 0.6 of the bit rate, in the shadow of every beam
+task automatic acq_load_lowpass(string case_name);
+  string bank_path = {run_dir, "/bank.txt"};
+  int fd;
+  logic [9:0] code;
+  int count = 0;
+  string command = $sformatf(
+      "python3 %s/dv/model/preeq_bank.py %s/dv/tests/cases/%s.json --out %s --lowpass 0.6",
+      root_dir,
+      root_dir,
+      case_name,
+      bank_path
+  );
+  $display("bank: %s", command);
+  if ($system(command) != 0) $fatal(1, "low-pass bank failed for %s", case_name);
+  fd = $fopen(bank_path, "r");
+  if (fd == 0) $fatal(1, "cannot read %s", bank_path);
+  while ($fscanf(
+      fd, "%h", code
+  ) == 1) begin
+    for (int b = 0; b < Beams; b++) write_beam(b, "PEQ_SHADOW", 32'(code), count);
+    count++;
+  end
+  $fclose(fd);
+  if (count != 33) fail($sformatf("bank file holds %0d coefficients, expected 33", count));
+endtask
+
 // reset settings but for the format: sync mark, frame length, events, and for 8x the mode
-// taken with a swap of the reset bank
-task automatic acq_configure(bit mode, int unsigned beats, bit enable);
+// taken with a swap of the reset bank, or of the low-pass bank of a case when one is named
+task automatic acq_configure(bit mode, int unsigned beats, bit enable, string lowpass_case = "");
   logic [31:0] status;
   frame_beats = beats;
   write_reg("CTRL", 32'(mode));
@@ -21,7 +49,8 @@ task automatic acq_configure(bit mode, int unsigned beats, bit enable);
   write_reg("FRAME_LEN", beats);
   for (int b = 0; b < Beams; b++) write_beam(b, "EVENT_EN", 32'h3F);
   if (plusarg_int("lms_en", 1) == 0) write_reg("LMS", LmsReset & ~32'h1);
-  if (mode) begin
+  if (lowpass_case != "") acq_load_lowpass(lowpass_case);
+  if (mode || lowpass_case != "") begin
     for (int b = 0; b < Beams; b++) write_beam(b, "PEQ_SWAP", 32'h0000_0801);
     for (int b = 0; b < Beams; b++) begin
       longint unsigned start = cycle;
@@ -238,9 +267,13 @@ task automatic test_acq_steady(string name);
   acq_compare();
 endtask
 
-// Acquisition alone under the calibration sequencer at 8x with the reset bank, each beam at
-// its own offset within +-2 %.
+// Acquisition alone under the calibration sequencer, each beam at its own offset within
+// +-2 % (the reset bank at 8x), or every beam at the offset of the case with the low-pass
+// bank and the settle test at its acquisition setting (cal_settle).
 task automatic test_acq_cal(string name);
+  bit mode = name_has(name, "_8x");
+  bit settle = name_has(name, "cal_settle");
+  int unsigned bit_cycles = mode ? 4 : 2;
   logic [31:0] status;
   int step;
   int last_step = 0;
@@ -248,8 +281,9 @@ task automatic test_acq_cal(string name);
   afe_run = '0;
   open_traces();
   power_on();
-  acq_configure(1'b1, plusarg_int("frame_beats", 64), 1'b1);
-  acq_start({"top4_", name}, 1'b1);
+  acq_configure(mode, plusarg_int("frame_beats", 64), 1'b1, settle ? {"top4_", name} : "");
+  if (settle) write_reg("TIM_SETTLE", TimSettleAcquire);
+  acq_start({"top4_", name}, !settle);
   start = cycle;
   bus.write_ok(CalCtrlAddr, cal_ctrl(8'h0F, 1'b1, 1'b0));
   forever begin
@@ -258,15 +292,19 @@ task automatic test_acq_cal(string name);
     step = int'(status[6:4]);
     if (step != last_step)
       $display(
-          "cycle %0d, bit %0d: step %0d, CAL_STATUS %h", cycle, (cycle - start) / 4, step, status
+          "cycle %0d, bit %0d: step %0d, CAL_STATUS %h",
+          cycle,
+          (cycle - start) / bit_cycles,
+          step,
+          status
       );
     last_step = step;
-    if (cycle - start > 4 * 6400) begin
-      fail($sformatf("sequencer still busy %0d bits after the start", (cycle - start) / 4));
+    if (cycle - start > bit_cycles * 6400) begin
+      fail($sformatf("sequencer still busy %0d bits after the start", (cycle - start) / bit_cycles));
       break;
     end
   end
-  $display("%s: CAL_STATUS %h by bit %0d", name, status, (cycle - start) / 4);
+  $display("%s: CAL_STATUS %h by bit %0d", name, status, (cycle - start) / bit_cycles);
   if (status[2:0] !== 3'b010 || status[15:8] !== '0)
     fail($sformatf("CAL_STATUS %h after the run, expected done with no failed beam", status));
   for (int b = 0; b < Beams; b++) expect_result(b, 32'h0);
