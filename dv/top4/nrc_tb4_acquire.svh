@@ -55,8 +55,8 @@ task automatic acq_configure(bit mode, int unsigned beats, bit enable, string lo
     for (int b = 0; b < Beams; b++) begin
       longint unsigned start = cycle;
       do read_beam(b, "STATUS", status); while (status[14] && cycle - start < 4000);
-      if (status[14] || status[12] !== 1'b1)
-        fail($sformatf("beam %0d: STATUS %h after the 8x swap", b, status));
+      if (status[14] || status[12] !== mode)
+        fail($sformatf("beam %0d: STATUS %h after the swap", b, status));
     end
   end
   if (enable) write_reg("CTRL", 32'h0000_0F00 | 32'(mode));
