@@ -543,13 +543,6 @@ Weaknesses
        every ``top4`` test leave both at 0. They are listed in ``dv/known_failures.txt`` as
        ``coverage/<point>``, which ``make coverage`` reports without failing, until a directed
        case reaches them.
-   * - settle test without aiding
-     - With ``settle_en`` and the acquisition setting (``settle_shift`` 6, ``settle_thr`` 64),
-       a beam that leaves ``PULL_IN`` a few tenths of a percent off frequency is held in
-       ``ACQUIRE`` until its integrator settles. From ±2 % at 8x and 26 dB without aiding, the
-       bit-true model then reached phase lock after bit 820 in 7 of 20 runs (2 of 20 at 4x),
-       although every first sync came before bit 3,000. The calibration sequencer would fail
-       such a beam at its phase step. Aided runs were not measured.
    * - bits after a rate step before the loop leaves ``TRACK``
      - A common rate step of 1 % drives the phase error of a loop in ``TRACK`` past the
        detector's margin about 30 to 60 bits after the step, before the lock counter or the

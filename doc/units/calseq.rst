@@ -247,15 +247,16 @@ In step 4 every beam acquires phase from H, with its integrator kept within
 between the tracks of one head, so the loop starts within that spread of its
 own rate and crosstalk cannot walk it further. The lock counter needs its 31
 crossings inside ``ph_lock_thr`` as before. With ``TIM_SETTLE.settle_en`` set,
-``TRACK`` is also held back until a settle block of 2^n phase updates in
-``ACQUIRE`` has moved the integrator by no more than ``settle_thr``. The
-setting for acquisition is ``settle_shift`` 6 and ``settle_thr`` 64 (16,384
-NCO LSB per 64 updates, ``TIM_SETTLE`` = 0x0000_4061). A block of 64 updates
-is about twice the crossings of the lock counter, so the phase step needs
-about 200 bits more at minimum run 3. Phase lock must still be reached by bit
-820 of the count. A beam that leaves ``PULL_IN`` a few tenths of a percent
-off frequency is held until its integrator has settled, and without aiding
-that can take it past bit 820 (see the known issues).
+``TRACK`` is also held back until the integrator has moved by no more than
+``settle_thr`` over the last 2^n phase updates in ``ACQUIRE``, a test made at
+every quarter of them. The setting for acquisition is ``settle_shift`` 6 and
+``settle_thr`` 64 (16,384 NCO LSB per 64 updates, ``TIM_SETTLE`` =
+0x0000_4061). A span of 64 updates is about twice the crossings of the lock
+counter, so the phase step needs about 200 bits more at minimum run 3. Phase
+lock must still be reached by bit 820 of the count, with aiding and without
+it. A beam that leaves ``PULL_IN`` a few tenths of a percent off frequency
+enters ``TRACK`` within 16 updates of the end of the first span of 64 updates
+in which its integrator stayed within the threshold.
 
 The provisional H holds every beam through the LMS step and the first frames.
 A beam is confirmed only ``HF_CTRL.confirm_frames`` marks after its first

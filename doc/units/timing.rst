@@ -1338,21 +1338,27 @@ through the lock restart of the first ``ACQUIRE`` cycle.
 Settled entry to TRACK
 ----------------------
 
-In ``ACQUIRE`` the loop counts its phase updates in blocks of ``2^n``, with
-``n = max(settle_shift, 2)``, and at the end of each block it compares the
-integrator with its value at the start of the block:
+In ``ACQUIRE`` the loop judges whether its integrator has stopped moving over
+the last ``2^n`` phase updates, with ``n = max(settle_shift, 2)``. It counts
+the updates in parts of ``2^(n-2)``, keeps the integrator of the last four part
+ends, and at the end of each part compares the integrator with its value four
+parts back:
 
 .. code-block:: text
 
-   settled = |acc_q - origin_q| <= settle_thr * 2^20
+   settled = |acc_q - origin_q[pointer_q]| <= settle_thr * 2^20
 
 The unit of ``settle_thr`` is 256 NCO LSB, as for the window of the head
 frequency unit. It must fit the integral gain of ``ACQUIRE``, which moves the
 integrator by ``(e * 2^12) >>> ki_acq_shift`` per update, 2,048 NCO LSB for
 an error of half a sample at the reset gain. The errors of a locked loop are
 anticorrelated under the proportional path, so its integrator wanders by a
-few thousand NCO LSB over a block of 64 updates, and a threshold must lie
-above that.
+few thousand NCO LSB over 64 updates, and a threshold must lie above that.
+
+The span is judged at every quarter, so a loop that has stayed settled for a
+whole span is found settled within a quarter span more, wherever the pull from
+the end of ``PULL_IN`` ended. This keeps the phase step of the calibration
+sequencer within its budget.
 
 With ``settle_en`` set, the update that would take the lock counter to 31
 enters ``TRACK`` only when ``settled_q`` is set. Otherwise the counter takes
@@ -1368,36 +1374,44 @@ enters ``TRACK`` only when ``settled_q`` is set. Otherwise the counter takes
      - meaning
    * - ``settle_count_q``
      - 15
-     - phase updates in the current block
+     - phase updates in the current part
    * - ``origin_q``
-     - 32, signed
-     - ``acc_q`` at the start of the block
+     - 4 x 32, signed
+     - ``acc_q`` at the end of each of the last four parts
+   * - ``pointer_q``
+     - 2
+     - entry of ``origin_q`` written next, which holds the oldest value
+   * - ``filled_q``
+     - 3
+     - entries written since the last restart, at most 4
    * - ``settled_q``
      - 1
-     - result of the last completed block
+     - result of the last test
    * - ``mark_q``, ``test_q``
      - 1, 1
-     - take ``origin_q`` (and the result) in this cycle
+     - write ``origin_q`` (and test) in this cycle
 
-The block restarts in every cycle with a clear, and in every cycle without a
+The span restarts in every cycle with a clear, and in every cycle without a
 hold in which the state is not ``ACQUIRE`` or a clamp moves the integrator. A
-restart sets ``settle_count_q`` and ``settled_q`` to 0 and ``mark_q`` to 1.
-Otherwise a phase update counts. When ``settle_count_q`` has reached
-``2^n - 1`` or more, that update ends the block: the count becomes 0 and
-``mark_q`` and ``test_q`` are set for the next cycle. ``mark_q`` and
+restart sets ``settle_count_q``, ``filled_q`` and ``settled_q`` to 0 and
+``mark_q`` to 1. Otherwise a phase update counts. When ``settle_count_q`` has
+reached ``2^(n-2) - 1`` or more, that update ends the part: the count becomes
+0 and ``mark_q`` and ``test_q`` are set for the next cycle. ``mark_q`` and
 ``test_q`` are 0 after every other cycle. In a cycle with ``mark_q`` set,
-``origin_q`` takes ``acc_q``, and with ``test_q`` also set ``settled_q`` takes
-the comparison of ``acc_q`` with the old ``origin_q``. A restart in that cycle
-clears ``settled_q`` instead.
+entry ``pointer_q`` of ``origin_q`` takes ``acc_q`` and ``pointer_q`` moves on
+by one. If ``filled_q`` is below 4 it counts up, and otherwise, with
+``test_q`` set, ``settled_q`` takes the comparison of ``acc_q`` with the old
+value of that entry. A restart in that cycle clears ``settled_q`` and
+``filled_q`` instead.
 
-The first cycle of ``ACQUIRE`` therefore takes its origin from the value with
-which the state was entered (a window step, H or the integrator at the exit
-from ``TRACK``). The test of a block uses ``acc_q`` after the update that
-ended it, and an entry in the cycle after that update still sees the result
-of the block before. The comparison is the sign of two three-input sums,
-``acc_q + ~origin_q - thr`` and ``origin_q + ~acc_q - thr``, which are both
-negative exactly when the change lies within ``thr``. In a hold only a
-``mark_q`` of the previous cycle acts, and the count does not move.
+The first cycle of ``ACQUIRE`` therefore writes the value with which the state
+was entered (a window step, H or the integrator at the exit from ``TRACK``),
+and the first test comes ``2^n`` updates later. The test of a part uses
+``acc_q`` after the update that ended it, and an entry in the cycle after that
+update still sees the result of the test before. The comparison is the sign of
+two three-input sums, ``acc_q + ~origin - thr`` and ``origin + ~acc_q - thr``,
+which are both negative exactly when the change lies within ``thr``. In a hold
+only a ``mark_q`` of the previous cycle acts, and the count does not move.
 
 Latency
 -------

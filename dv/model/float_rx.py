@@ -286,10 +286,10 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
     times = []
     periods = []
 
-    # settle test
-    settle_block = 1 << max(params.settle_shift, 2)
+    # settle test over the last 2^n updates, made at every quarter of them
+    settle_part = (1 << max(params.settle_shift, 2)) // 4
     settle_updates = 0
-    settle_origin = 0.0
+    settle_origins = [0.0]
     settled = False
     if port is not None:
         port.times = times
@@ -379,9 +379,12 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
                     passed, top = abs(error) < params.ph_lock_thr, 31
                     if params.settle_en:
                         settle_updates += 1
-                        if settle_updates == settle_block:
-                            settled = abs(freq - settle_origin) <= params.settle_thr
-                            settle_origin = freq
+                        if settle_updates == settle_part:
+                            if len(settle_origins) == 5:
+                                settle_origins.pop(0)
+                            if len(settle_origins) == 4:
+                                settled = abs(freq - settle_origins[0]) <= params.settle_thr
+                            settle_origins.append(freq)
                             settle_updates = 0
                         # the counter waits one short of entry until the frequency has settled
                         top = 31 if settled else 30
@@ -485,7 +488,7 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
         if state != ACQUIRE or restart:
             settled = False
             settle_updates = 0
-            settle_origin = freq
+            settle_origins = [freq]
         last_state = state
 
         # coast frequency measured over spans of strobes since the last origin

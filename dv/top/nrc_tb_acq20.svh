@@ -157,7 +157,8 @@ task automatic test_cal_settle(string case_name, bit mode);
       );
     last_step = step;
     if (cycle - start > bit_cycles * 6400) begin
-      fail($sformatf("sequencer still busy %0d bits after the start", (cycle - start) / bit_cycles));
+      fail($sformatf("sequencer still busy %0d bits after the start", (cycle - start) / bit_cycles
+           ));
       break;
     end
   end

@@ -300,7 +300,8 @@ task automatic test_acq_cal(string name);
       );
     last_step = step;
     if (cycle - start > bit_cycles * 6400) begin
-      fail($sformatf("sequencer still busy %0d bits after the start", (cycle - start) / bit_cycles));
+      fail($sformatf("sequencer still busy %0d bits after the start", (cycle - start) / bit_cycles
+           ));
       break;
     end
   end

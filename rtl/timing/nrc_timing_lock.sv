@@ -32,6 +32,8 @@ module nrc_timing_lock
   localparam int unsigned SETTLE_SHIFT_MIN = 2;
   localparam int unsigned SETTLE_COUNT_W = 15;
   localparam int unsigned SETTLE_SUM_W = ACC_W + 2;
+  localparam int unsigned SETTLE_PART_W = 2;
+  localparam int unsigned SETTLE_PARTS = 1 << SETTLE_PART_W;
 
   // loop state
   loop_state_e state_q, state_d;
@@ -68,15 +70,19 @@ module nrc_timing_lock
     else return_pending_q <= !clear_i && hold_i && (hf_i.restart || return_pending_q);
   end
 
-  // settle test, blocks of 2^n phase updates in ACQUIRE
+  // settle test over the last 2^n phase updates in ACQUIRE, judged at the end of every
+  // quarter of them
   logic [3:0] settle_shift;
   logic [SETTLE_COUNT_W-1:0] settle_mask;
   logic [SETTLE_COUNT_W-1:0] settle_count_q, settle_count_d;
-  logic signed [ACC_W-1:0] settle_origin_q, settle_origin_d;
+  logic [SETTLE_PARTS-1:0][ACC_W-1:0] settle_origin_q, settle_origin_d;
+  logic [SETTLE_PART_W-1:0] settle_pointer_q, settle_pointer_d;
+  logic [SETTLE_PART_W:0] settle_filled_q, settle_filled_d;
   logic settled_q, settled_d;
   logic settle_mark_q, settle_mark_d;
   logic settle_test_q, settle_test_d;
   logic settle_end, settle_restart, settle_within;
+  logic signed [ACC_W-1:0] settle_oldest;
   logic signed [SETTLE_SUM_W-1:0] settle_thr, settle_rise, settle_fall;
 
   always_comb begin
@@ -84,31 +90,42 @@ module nrc_timing_lock
     if (settle_shift < 4'(SETTLE_SHIFT_MIN)) settle_shift = 4'(SETTLE_SHIFT_MIN);
   end
 
-  assign settle_mask = ~({SETTLE_COUNT_W{1'b1}} << settle_shift);
+  assign settle_mask = ~({SETTLE_COUNT_W{1'b1}} << (settle_shift - 4'(SETTLE_PART_W)));
   assign settle_end = (settle_count_q & ~settle_mask) != '0 ||
       (settle_count_q & settle_mask) == settle_mask;
   assign settle_restart = clear_i || (!hold_i && (state_q != LOOP_ACQUIRE || clamp_moved_i));
 
-  // |acc - origin| <= thr as the signs of two three-input sums, a - b - thr - 1 = a + ~b - thr
+  // the oldest origin is the integrator 2^n updates back once all parts have been filled
+  assign settle_oldest = settle_origin_q[settle_pointer_q];
+
+  // |acc - oldest| <= thr as the signs of two three-input sums, a - b - thr - 1 = a + ~b - thr
   assign settle_thr = SETTLE_SUM_W'({cfg_i.settle_thr, SETTLE_THR_SHIFT'(0)});
-  assign settle_rise = SETTLE_SUM_W'(acc_i) + ~SETTLE_SUM_W'(settle_origin_q) - settle_thr;
-  assign settle_fall = SETTLE_SUM_W'(settle_origin_q) + ~SETTLE_SUM_W'(acc_i) - settle_thr;
+  assign settle_rise = SETTLE_SUM_W'(acc_i) + ~SETTLE_SUM_W'(settle_oldest) - settle_thr;
+  assign settle_fall = SETTLE_SUM_W'(settle_oldest) + ~SETTLE_SUM_W'(acc_i) - settle_thr;
   assign settle_within = settle_rise[SETTLE_SUM_W-1] && settle_fall[SETTLE_SUM_W-1];
 
   always_comb begin
-    settle_count_d  = settle_count_q;
-    settle_origin_d = settle_origin_q;
-    settled_d       = settled_q;
-    settle_mark_d   = 1'b0;
-    settle_test_d   = 1'b0;
+    settle_count_d   = settle_count_q;
+    settle_origin_d  = settle_origin_q;
+    settle_pointer_d = settle_pointer_q;
+    settle_filled_d  = settle_filled_q;
+    settled_d        = settled_q;
+    settle_mark_d    = 1'b0;
+    settle_test_d    = 1'b0;
     if (settle_mark_q) begin
-      settle_origin_d = acc_i;
-      if (settle_test_q) settled_d = settle_within;
+      settle_origin_d[settle_pointer_q] = acc_i;
+      settle_pointer_d = settle_pointer_q + 1'b1;
+      if (settle_filled_q != (SETTLE_PART_W + 1)'(SETTLE_PARTS)) begin
+        settle_filled_d = settle_filled_q + 1'b1;
+      end else if (settle_test_q) begin
+        settled_d = settle_within;
+      end
     end
     if (settle_restart) begin
-      settle_count_d = '0;
-      settled_d      = 1'b0;
-      settle_mark_d  = 1'b1;
+      settle_count_d  = '0;
+      settle_filled_d = '0;
+      settled_d       = 1'b0;
+      settle_mark_d   = 1'b1;
     end else if (pd_update) begin
       if (settle_end) begin
         settle_count_d = '0;
@@ -122,17 +139,21 @@ module nrc_timing_lock
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settle_count_q  <= '0;
-      settle_origin_q <= '0;
-      settled_q       <= 1'b0;
-      settle_mark_q   <= 1'b0;
-      settle_test_q   <= 1'b0;
+      settle_count_q   <= '0;
+      settle_origin_q  <= '0;
+      settle_pointer_q <= '0;
+      settle_filled_q  <= '0;
+      settled_q        <= 1'b0;
+      settle_mark_q    <= 1'b0;
+      settle_test_q    <= 1'b0;
     end else begin
-      settle_count_q  <= settle_count_d;
-      settle_origin_q <= settle_origin_d;
-      settled_q       <= settled_d;
-      settle_mark_q   <= settle_mark_d;
-      settle_test_q   <= settle_test_d;
+      settle_count_q   <= settle_count_d;
+      settle_origin_q  <= settle_origin_d;
+      settle_pointer_q <= settle_pointer_d;
+      settle_filled_q  <= settle_filled_d;
+      settled_q        <= settled_d;
+      settle_mark_q    <= settle_mark_d;
+      settle_test_q    <= settle_test_d;
     end
   end
 

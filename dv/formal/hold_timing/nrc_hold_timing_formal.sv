@@ -284,7 +284,7 @@ module nrc_hold_timing_formal
     else clamped = ACC_W'(sum);
   end
 
-  // settle block
+  // settle part, a quarter of the block
   logic [3:0] settle_shift;
   logic [14:0] settle_mask;
   logic settle_restart;
@@ -292,7 +292,7 @@ module nrc_hold_timing_formal
 
   always_comb begin
     settle_shift = cfg_i.settle_shift < 4'd2 ? 4'd2 : cfg_i.settle_shift;
-    settle_mask = 15'((16'd1 << settle_shift) - 1'b1);
+    settle_mask = 15'((16'd1 << (settle_shift - 4'd2)) - 1'b1);
     settle_restart = clear || (!loop_hold && (state != LOOP_ACQUIRE || moved));
     settle_next = dut.u_lock.settle_count_q;
     if (settle_restart) settle_next = '0;
@@ -305,7 +305,7 @@ module nrc_hold_timing_formal
   logic signed [ACC_W-1:0] load_value_q, follow_value_q, clamped_q;
   logic [14:0] settle_next_q, settle_count_q;
   logic settled_q, at_edge_q;
-  logic signed [ACC_W-1:0] settle_origin_q;
+  logic [3:0][ACC_W-1:0] settle_origin_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

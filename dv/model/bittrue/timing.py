@@ -16,6 +16,7 @@ FIRST_SPAN = 6
 ENTRY_COUNT = 31
 COUNT_W = 10
 SETTLE_THR_SHIFT = 20
+SETTLE_PARTS = 4
 
 PULL_IN = 0
 ACQUIRE = 1
@@ -167,7 +168,9 @@ class Timing:
         self.pending = 0
         self.avg_restart = 0
         self.settle_count = 0
-        self.settle_origin = 0
+        self.settle_origins = [0] * SETTLE_PARTS
+        self.settle_pointer = 0
+        self.settle_filled = 0
         self.settled = 0
         self.settle_mark = 1
         self.settle_test = 0
@@ -497,22 +500,27 @@ class Timing:
         else:
             at_edge = self.at_edge
 
-        # settle test, blocks of 2^n phase updates in ACQUIRE
+        # settle test over the last 2^n phase updates in ACQUIRE, judged every quarter of them
         settle_count = self.settle_count
-        origin = self.settle_origin
+        origins = list(self.settle_origins)
+        pointer = self.settle_pointer
+        filled = self.settle_filled
         settled = self.settled
         if self.settle_mark:
-            origin = self.acc
-            if self.settle_test:
-                settled = int(abs(self.acc - self.settle_origin)
+            if filled < SETTLE_PARTS:
+                filled += 1
+            elif self.settle_test:
+                settled = int(abs(self.acc - origins[pointer])
                               <= cfg.settle_thr << SETTLE_THR_SHIFT)
                 self.events["settled"] += settled
                 self.events["unsettled"] += 1 - settled
+            origins[pointer] = self.acc
+            pointer = (pointer + 1) % SETTLE_PARTS
         mark, test = 0, 0
         if not hold and (self.state != ACQUIRE or moved):
-            settle_count, settled, mark = 0, 0, 1
+            settle_count, filled, settled, mark = 0, 0, 0, 1
         elif update:
-            if settle_count >= (1 << max(cfg.settle_shift, 2)) - 1:
+            if settle_count >= (1 << max(cfg.settle_shift, 2)) // SETTLE_PARTS - 1:
                 settle_count, mark, test = 0, 1, 1
             else:
                 settle_count += 1
@@ -537,7 +545,8 @@ class Timing:
         self.at_edge = at_edge
         self.pending = pending
         self.avg_restart = int(bool(load or moved))
-        self.settle_count, self.settle_origin, self.settled = settle_count, origin, settled
+        self.settle_count, self.settled = settle_count, settled
+        self.settle_origins, self.settle_pointer, self.settle_filled = origins, pointer, filled
         self.settle_mark, self.settle_test = mark, test
 
     def estimate(self, cfg):
