@@ -978,7 +978,7 @@ completes the window closes it in that cycle:
    clean      = max(1, W >> 4) <= n <= (W >> 2) + (W >> 3)  and  x <= (n >> 1)
    fd_step_q <= clamp(v, -2^20, 2^20 - 1)
    fd_good_q <= clean  and  streak_q >= 3  and  -T_fd < v < T_fd
-                T_fd = fd_lock_thr * 2^8
+                T_fd = fd_lock_thr * 2^8 at 4x, fd_lock_thr * 2^9 at 8x
    streak_q  <= clean ? min(streak_q + 1, 4) : 0
    sum_q     <= rho of this cycle (or 0), a new window starts
    n, x      <= counts of the rho of this cycle alone (0 or 1 each)
@@ -992,7 +992,9 @@ stay inside the pull-in range:
    acc_q <= s   when -2^30 <= s <= 2^30, else 0
 
 and the state becomes ``ACQUIRE`` when ``fd_good_q`` is set. ``fd_lock_thr``
-is therefore the residual frequency error in units of 2^-13 sample per bit.
+is therefore the residual frequency error in units of 2^-13 sample per bit at
+4x and 2^-12 sample per bit at 8x. The mode is ``lanes_i.mode`` of the cycle
+that closes the window.
 The window counter, ``n``, ``x``, ``sum_q`` and ``streak_q`` (3 bits) are
 cleared outside ``PULL_IN``. Every window applies its mean, whether it is clean
 or not.
@@ -1038,8 +1040,22 @@ bit-true chain at minimum run three, where all windows were clean at 30 and
 20 dB and 94 % at 16 dB. The window that declares lock also applies its own
 mean, so the frequency error handed to ``ACQUIRE`` is that scatter whatever
 the threshold, and the integral path removes it. The default of 128 (0.0156
-sample per bit, 0.4 %) lets nearly every clean window near the right frequency
-declare lock at the nominal SNR.
+sample per bit, 0.4 %, at 4x) lets nearly every clean window near the right
+frequency declare lock at the nominal SNR.
+
+The 8x lanes of the pass-through bank carry the noise of the whole AFE band,
+and an edge often crosses zero two or three times. The crossing errors then
+spread by about half a sample at 26 dB. A window shares its first crossing of
+each direction with the last of the window before, which has already set the
+frequency, so near the right frequency the means of successive windows
+alternate in sign and scatter by about 0.3 % of the bit rate. With the 4x
+threshold the lock test at 8x failed for up to four windows in a row while the
+window means swung between +0.6 % and -0.6 %, and frequency lock came at bit
+508 of the sequencer's count instead of 255 (``top4/acq_cal_8x_plus114`` at
+seed 3, beam 3, replayed by the bit-true model). The doubled threshold of 8x
+(0.8 %) let every beam of the replays at +1.14 % (seeds 2, 3 and 7) lock at
+the fourth window. Lock on noise is kept out by the count test, not by the
+mean.
 
 Frequency estimate
 ~~~~~~~~~~~~~~~~~~
@@ -1500,7 +1516,7 @@ Register defaults
      - 64 bits
    * - ``fd_lock_thr``
      - 128
-     - 2^-13 sample per bit
+     - 2^-13 sample per bit at 4x, 2^-12 at 8x
    * - ``ph_lock_thr``
      - 128
      - 2^-7 sample

@@ -238,9 +238,11 @@ task automatic test_acq_steady(string name);
   acq_compare();
 endtask
 
-// Acquisition alone under the calibration sequencer at 8x with the reset bank, each beam at
-// its own offset within +-2 %.
+// Acquisition alone under the calibration sequencer with the reset bank, the offsets of the
+// tracks given by the case.
 task automatic test_acq_cal(string name);
+  bit mode = !name_has(name, "_4x");
+  int cycles_per_bit = mode ? 4 : 2;
   logic [31:0] status;
   int step;
   int last_step = 0;
@@ -248,7 +250,7 @@ task automatic test_acq_cal(string name);
   afe_run = '0;
   open_traces();
   power_on();
-  acq_configure(1'b1, plusarg_int("frame_beats", 64), 1'b1);
+  acq_configure(mode, plusarg_int("frame_beats", 64), 1'b1);
   acq_start({"top4_", name}, 1'b1);
   start = cycle;
   bus.write_ok(CalCtrlAddr, cal_ctrl(8'h0F, 1'b1, 1'b0));
@@ -258,15 +260,20 @@ task automatic test_acq_cal(string name);
     step = int'(status[6:4]);
     if (step != last_step)
       $display(
-          "cycle %0d, bit %0d: step %0d, CAL_STATUS %h", cycle, (cycle - start) / 4, step, status
+          "cycle %0d, bit %0d: step %0d, CAL_STATUS %h",
+          cycle,
+          (cycle - start) / cycles_per_bit,
+          step,
+          status
       );
     last_step = step;
-    if (cycle - start > 4 * 6400) begin
-      fail($sformatf("sequencer still busy %0d bits after the start", (cycle - start) / 4));
+    if (cycle - start > cycles_per_bit * 6400) begin
+      fail($sformatf(
+           "sequencer still busy %0d bits after the start", (cycle - start) / cycles_per_bit));
       break;
     end
   end
-  $display("%s: CAL_STATUS %h by bit %0d", name, status, (cycle - start) / 4);
+  $display("%s: CAL_STATUS %h by bit %0d", name, status, (cycle - start) / cycles_per_bit);
   if (status[2:0] !== 3'b010 || status[15:8] !== '0)
     fail($sformatf("CAL_STATUS %h after the run, expected done with no failed beam", status));
   for (int b = 0; b < Beams; b++) expect_result(b, 32'h0);

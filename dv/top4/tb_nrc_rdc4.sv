@@ -2215,7 +2215,9 @@ module tb_top4;
       "lms_weak_4x", "lms_weak_8x", "lms_noise_4x": test_acq_weak_start(test_name);
       "lms_mode": test_acq_mode_change(test_name);
       "acq_8x_plus2", "acq_8x_minus2", "settle_4x", "settle_4x_aided": test_acq_steady(test_name);
-      "acq_cal_8x": test_acq_cal(test_name);
+      "acq_cal_8x", "acq_cal_8x_plus114", "acq_cal_8x_plus2", "acq_cal_8x_minus2",
+      "acq_cal_4x_plus2", "acq_cal_4x_minus2":
+      test_acq_cal(test_name);
       "reacq_step_4x", "reacq_step_8x", "reacq_jump_4x", "reacq_jump_8x":
       test_reacq_event(test_name);
       "dropout_delay_4x", "dropout_delay_8x": test_dropout_delay(test_name);

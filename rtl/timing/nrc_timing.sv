@@ -272,6 +272,7 @@ module nrc_timing
       .hold_i            (hold),
       .cfg_i             (cfg_i),
       .pull_in_i         (state == LOOP_PULL_IN),
+      .mode_8x_i         (lanes_i.mode == MODE_8X),
       .strobe_i          (strobe_i.valid),
       .error_valid_i     (pd_valid_q),
       .error_fall_i      (pd_fall_q),

@@ -13,6 +13,7 @@ module nrc_timing_fd
     input  timing_cfg_t                 cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        pull_in_i,
+    input  logic                        mode_8x_i,
     input  logic                        strobe_i,
     input  logic                        error_valid_i,
     input  logic                        error_fall_i,
@@ -106,7 +107,9 @@ module nrc_timing_fd
   assign fd_rho_off = lf_rho_ok_q && !(lf_rho_q > -grid_thr && lf_rho_q < grid_thr);
   // every residual spans two runs, so the sum holds the window drift twice
   assign fd_window_mean = fd_sum_q >>> ({1'b0, cfg_i.fd_win_shift} + 5'd1);
-  assign fd_thr = FD_SUM_W'({cfg_i.fd_lock_thr, FD_THR_SHIFT'(0)});
+  // the 8x lanes are noisier, and their window means spread about twice as far at 26 dB
+  assign fd_thr = mode_8x_i ? FD_SUM_W'({cfg_i.fd_lock_thr, (FD_THR_SHIFT + 1)'(0)}) :
+      FD_SUM_W'({cfg_i.fd_lock_thr, FD_THR_SHIFT'(0)});
 
   // clean window, as many crossings as data gives and most of them on the grid
   assign fd_cap = (fd_window >> 2) + (fd_window >> 3);

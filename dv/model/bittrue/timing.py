@@ -125,6 +125,7 @@ class Timing:
 
     def __init__(self):
         self.period = NOMINAL_PERIOD
+        self.mode_8x = False
         # counts of head frequency and settle events, which tests use to judge their stimulus
         self.events = Counter()
         self.clear()
@@ -227,6 +228,7 @@ class Timing:
 
         valid = lanes.valid
         lane_count = (2 if lanes.mode == 0 else 1) if valid else 0
+        self.mode_8x = lanes.mode == 1
 
         # nco
         strobe = bool(valid and self.remainder < lane_count * ONE)
@@ -416,7 +418,7 @@ class Timing:
                 window = 1 << cfg.fd_win_shift
                 if window_count == window:
                     value = self.sum >> (cfg.fd_win_shift + 1)
-                    threshold = cfg.fd_lock_thr << 8
+                    threshold = cfg.fd_lock_thr << (9 if self.mode_8x else 8)
                     clean = (max(1, window >> 4) <= self.used <= (window >> 2) + (window >> 3)
                              and self.off_grid <= self.used >> 1)
                     good = clean and self.streak >= 3 and -threshold < value < threshold
