@@ -109,11 +109,14 @@ The exit from ``TRACK`` can be set to judge hundreds of crossings, so that
 crosstalk does not trip it (see *NCO, interpolator and timing loop*, section
 Loop state). A loop that really loses lock would then leave mistimed bits
 unerased for a long time, so the span also opens when the short average of the
-LMS error magnitude reaches ``TIM_TRACK.reacq_level``, or when six of the
-newest 32 strobes carry a large error (``error_high``, from
+LMS error magnitude reaches ``TIM_TRACK.reacq_level``, when six of the
+newest 32 strobes carry a large error, or when the average stands at 15/16 of
+the level while three of the newest 32 strobes are large (``error_high``, from
 ``nrc_beam_fade``). The first mistimed bits after a bit-rate step come in
-short bursts that can leave the average a few LSB under the level for tens of
-strobes, and the count catches them. The average and the count run on while a
+short bursts that can leave the average a few LSB under the level and the
+count under six for tens of strobes. Noise on a locked beam seldom raises the
+average and the count together, so the third test catches these bursts
+without a lower level. The average and the count run on while a
 span is open and restart from zero only in a defect or while a loop is out of
 lock. ``error_high`` sets the flag in every cycle in which it is 1, so a span
 cannot end before the errors that opened it have left the average and the
@@ -489,6 +492,11 @@ later. ``defect`` is ``defect_o`` alone.
        number of ones in the history
    * - ``large_hit_q``
      - ``reacq_level`` != 0 and large_count_q >= 6
+   * - ``near_level_q``
+     - (``reacq_level`` << 2) - (``reacq_level`` >> 2)
+   * - ``near_hit_q``
+     - ``reacq_level`` != 0, near_level_q != 0, reacq_average_q >=
+       near_level_q and large_count_q >= 3
 
 A strobe that arrives at ``nrc_sova`` in cycle *t* is unreliable when
 ``fade_q`` is 1 in cycle *t*. The error of a strobe reaches the flag 10 to 20
@@ -504,8 +512,8 @@ average holds 64 times the mean magnitude, so the compare is made at
 levels are +-56. A target with other levels needs a level scaled with them.
 ``fade_level`` = 0 turns the flag off.
 
-``reacq_hit_q`` or ``large_hit_q`` is the ``error_high`` of the reacquisition
-flag. Its average holds 16 times the mean magnitude, over a time constant of 16
+``reacq_hit_q``, ``large_hit_q`` or ``near_hit_q`` is the ``error_high`` of
+the reacquisition flag. Its average holds 16 times the mean magnitude, over a time constant of 16
 strobes, so that it follows a loss of lock within a few tens of strobes.
 ``reacq_level`` of ``TIM_TRACK`` is in quarters of an LSB like ``fade_level``,
 and 0 (the reset value) turns both tests off. A strobe is large when its

@@ -161,14 +161,17 @@ module nrc_beam_fade
   // left the average, and restarts only in a defect or out of lock
   logic [REACQ_W-1:0] reacq_average_q;
   logic reacq_hit_q;
+  logic [REACQ_W-1:0] near_level_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reacq_average_q <= '0;
       reacq_hit_q <= 1'b0;
+      near_level_q <= '0;
     end else if (flush_i) begin
       reacq_average_q <= '0;
       reacq_hit_q <= 1'b0;
+      near_level_q <= '0;
     end else begin
       if (defect_i || !locked_i) begin
         reacq_average_q <= '0;
@@ -178,6 +181,8 @@ module nrc_beam_fade
       end
       reacq_hit_q <= (reacq_level_i != '0) &&
           (reacq_average_q >= (REACQ_W'(reacq_level_i) << REACQ_LEVEL_SHIFT));
+      near_level_q <= (REACQ_W'(reacq_level_i) << REACQ_LEVEL_SHIFT) -
+          REACQ_W'(reacq_level_i >> REACQ_LEVEL_SHIFT);
     end
   end
 
@@ -187,9 +192,13 @@ module nrc_beam_fade
   // under the level for tens of strobes, while a locked beam seldom has more than four large
   // strobes in the window. the count stands at 0 while the level is 0, so a level written
   // under traffic opens no span on strobes judged against a level of 0.
+  // the first burst often leaves both a little short, so half the count together with an
+  // average at 15/16 of the level also opens the span. noise on a locked beam seldom raises
+  // both at once.
   localparam int unsigned LARGE_WINDOW = 32;
   localparam int unsigned LARGE_COUNT_W = $clog2(LARGE_WINDOW + 1);
   localparam logic [LARGE_COUNT_W-1:0] LARGE_COUNT = 6;
+  localparam logic [LARGE_COUNT_W-1:0] NEAR_COUNT = 3;
   localparam int unsigned LARGE_LEVEL_W = MAG_W + 2;
 
   logic [LARGE_LEVEL_W-1:0] large_base_q;
@@ -199,6 +208,7 @@ module nrc_beam_fade
   logic [LARGE_WINDOW-1:0] large_history_q;
   logic [LARGE_COUNT_W-1:0] large_count_q;
   logic large_hit_q;
+  logic near_hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,6 +219,7 @@ module nrc_beam_fade
       large_history_q <= '0;
       large_count_q <= '0;
       large_hit_q <= 1'b0;
+      near_hit_q <= 1'b0;
     end else if (flush_i) begin
       large_base_q <= '0;
       large_level_q <= '0;
@@ -217,6 +228,7 @@ module nrc_beam_fade
       large_history_q <= '0;
       large_count_q <= '0;
       large_hit_q <= 1'b0;
+      near_hit_q <= 1'b0;
     end else begin
       large_base_q  <= LARGE_LEVEL_W'(reacq_level_i) + LARGE_LEVEL_W'(reacq_level_i >> 1);
       large_level_q <= large_base_q + LARGE_LEVEL_W'(reacq_level_i >> 3);
@@ -238,10 +250,12 @@ module nrc_beam_fade
         end
       end
       large_hit_q <= (reacq_level_i != '0) && (large_count_q >= LARGE_COUNT);
+      near_hit_q <= (reacq_level_i != '0) && (near_level_q != '0) &&
+          (reacq_average_q >= near_level_q) && (large_count_q >= NEAR_COUNT);
     end
   end
 
-  assign error_high_o = reacq_hit_q || large_hit_q;
+  assign error_high_o = reacq_hit_q || large_hit_q || near_hit_q;
 
   `NRC_ASSERT_KNOWN(a_fade_known, fade_o, clk_i, rst_ni)
   `NRC_ASSERT(a_fade_needs_base, fade_q |-> base_valid_q, clk_i, rst_ni)
@@ -259,7 +273,8 @@ module nrc_beam_fade
               rst_ni)
   `NRC_ASSERT(a_reacq_average_range, reacq_average_q <= (REACQ_W'(MAG_MAX) << REACQ_SHIFT), clk_i,
               rst_ni)
-  `NRC_ASSERT(a_error_high_off, reacq_level_i == '0 |=> !reacq_hit_q && !large_hit_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_error_high_off, reacq_level_i == '0 |=> !reacq_hit_q && !large_hit_q && !near_hit_q,
+              clk_i, rst_ni)
   `NRC_ASSERT(a_large_count, large_count_q == LARGE_COUNT_W'($countones(large_history_q)), clk_i,
               rst_ni)
 

@@ -106,6 +106,7 @@ FADE_MAG_MAX = 63
 REACQ_AVG_SHIFT = 4
 LARGE_WINDOW = 32
 LARGE_COUNT = 6
+NEAR_COUNT = 3
 
 
 class FadeFlag:
@@ -137,11 +138,14 @@ class FadeFlag:
         self.large_history = [0] * LARGE_WINDOW
         self.large_count = 0
         self.large_hit = 0
+        self.near_level = 0
+        self.near_hit = 0
 
     @property
     def error_high(self):
-        """reacq_hit_q or large_hit_q of this cycle, which sets the reacquisition flag."""
-        return int(bool(self.reacq_hit or self.large_hit))
+        """reacq_hit_q, large_hit_q or near_hit_q of this cycle, which sets the reacquisition
+        flag."""
+        return int(bool(self.reacq_hit or self.large_hit or self.near_hit))
 
     def step(self, clear, cfg, gain_code, error, locked, unreliable, reacq_level=0, defect=0):
         """Takes the signals of one cycle (error is the error_o value when valid, else None)
@@ -152,6 +156,11 @@ class FadeFlag:
             self.clear()
             self.gain = gain_code
             return value
+        near_hit = int(bool(reacq_level and self.near_level
+                            and self.reacq_average >= self.near_level
+                            and self.large_count >= NEAR_COUNT))
+        self.near_level = ((reacq_level << (REACQ_AVG_SHIFT - 2))
+                           - (reacq_level >> (REACQ_AVG_SHIFT - 2)))
         self.reacq_hit = int(bool(reacq_level
                                   and self.reacq_average >= reacq_level << (REACQ_AVG_SHIFT - 2)))
         if defect or not locked:
@@ -173,6 +182,7 @@ class FadeFlag:
         self.large_level = self.large_base + (reacq_level >> 3)
         self.large_base = reacq_level + (reacq_level >> 1)
         self.large_hit = large_hit
+        self.near_hit = near_hit
         base_load = not self.base_valid and locked and not unreliable
         base_update = (self.base_valid and self.magnitude_valid and not self.value
                        and not unreliable)
