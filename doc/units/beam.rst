@@ -364,6 +364,16 @@ strobe has a magnitude of 14 LSB or more).
    * - ``lock_loss_late_step_4x``, seed 1, after the step
      - 6 reached 52 strobes before the average reached the level
 
+The first burst can also leave both tests short. In the bit-true replay of
+``top4/reacq_step_4x`` on channel seed 3 the average of beam 0 reached 32 about
+247 strobes after the step line and 34 only at 306, while three large strobes
+stood in the window from strobe 246. The combined test (average at 15/16 of the
+level, 32 at level 34, with three large strobes) opens the span at strobe 249.
+On ``top/lock_loss_late_step_4x`` seed 6 it opens the span 66 strobes before
+the average does. In the replays of the locked beams of ``top4/reacq_step_4x``
+(seed 3), ``top4/reacq_step_8x`` (seed 1), ``top/lock_loss_late_step_4x``
+(seed 6) and ``top/lock_loss_step_8x`` it never fired before the step.
+
 The setting for ``nrc_rdc4`` was measured at 26 dB only. The timing unit document (*NCO,
 interpolator and timing loop*, section Lock under crosstalk) gives 42 for a
 locked inner beam at 16 dB and 60 for an outer beam at 15 dB, so at low SNR a
