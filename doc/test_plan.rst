@@ -1436,6 +1436,16 @@ edge in reset is checked.
        and the AFE model's line count. ``defect_o``, sampled at the falling edge
        with the pair of the same cycle, must be high in every cycle from t0 + 32
        at 4x or t0 + 64 at 8x to the last pair at full depth
+   * - ``fade_4x_20db``, ``fade_8x_26db``
+     - Every beam reads its own model channel (``top4_fade_*.json``, 2,048-bit
+       frames, a seed of its own per beam) with a fade to 40 % from bit 7,825 to
+       bit 14,019, with edges of 2,300 bits and 1,594 bits at full depth. The 4x
+       case runs at 20 dB and +0.52 % with a 17-tap Hamming-windowed sinc
+       low-pass bank (cutoff 0.6 of the bit rate, unity gain at DC) swapped in
+       before the enable (``+lowpass=0.6``), and the 8x case at 26 dB and
+       -1.7 % with the reset bank. Every beam must be locked at the fade's
+       start, and the check of the fade rule of ``fade_4x`` applies to each
+       beam from the fade's start to bit 1,000 after its end
    * - ``reset_stream4``
      - the checks of ``reset_stream`` on ``nrc_rdc4``. A core reset aimed at a
        waiting beat is made while a beat of any beam waits for ``tready``

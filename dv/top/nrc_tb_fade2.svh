@@ -30,6 +30,7 @@ task automatic test_fade_rule(string case_name, bit mode);
   longint end_cycle;
   longint stop_cycle;
   real bits_per_cycle;
+  string fault;
   start_read_traffic(case_name, mode, 64);
   read_fade_span(first_bit, end_bit, first_cycle, end_cycle);
   bits_per_cycle = real'(end_bit - first_bit) / real'(end_cycle - first_cycle);
@@ -63,7 +64,10 @@ task automatic test_fade_rule(string case_name, bit mode);
   if (!offtrack_seen) fail("the fade never flagged off-track");
   read_beam("EVENT", value);
   if (!value[4]) fail("EVENT.defect_start not set by the fade");
-  void'(check_unerased_errors(frames, meter, first_bit, end_bit + FadeSpanAfter, case_name));
+  if (unerased_clusters(
+          sink.beats, frames, meter, first_bit, end_bit + FadeSpanAfter, case_name, fault
+      ) != 0)
+    fail(fault);
   if (plusarg_int("compare", 1)) bittrue_compare();
 endtask
 

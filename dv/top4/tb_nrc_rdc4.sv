@@ -2219,6 +2219,7 @@ module tb_top4;
       "reacq_step_4x", "reacq_step_8x", "reacq_jump_4x", "reacq_jump_8x":
       test_reacq_event(test_name);
       "dropout_delay_4x", "dropout_delay_8x": test_dropout_delay(test_name);
+      "fade_4x_20db", "fade_8x_26db": test_fade4(test_name);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
@@ -2237,5 +2238,6 @@ module tb_top4;
   `include "nrc_tb4_audit.svh"
   `include "nrc_tb4_acquire.svh"
   `include "nrc_tb4_recovery.svh"
+  `include "nrc_tb4_fade.svh"
 
 endmodule
