@@ -839,8 +839,8 @@ Every field resets to the value given by its register's reset value above.
      - [29:24]
      - fade_level
      - short average of the LMS error magnitude, in quarters of an LSB of the
-       equalized sample, that a fade span needs (reset 28). 0 turns fade spans
-       off
+       equalized sample, against which fade spans are judged (reset 28). 0 turns
+       fade spans off
    * - POSTEQ_INIT[k]
      - [15:0]
      - coef_init
@@ -1534,10 +1534,11 @@ The ECC corrects isolated errors but needs erasures for a burst, so the
 errors that a fade leaves unerased must stay apart. Each beam erases two kinds
 of span like a defect span, with the same guards.
 
-* A fade span lasts while the gain code stands ``SOVA.fade_rise`` codes or
+* A fade span opens when the gain code stands ``SOVA.fade_rise`` codes or
   more above its baseline and the short average of the LMS error magnitude is
-  at ``SOVA.fade_level`` or above. Once open, it lasts until the gain code
-  falls back or the average falls below three quarters of ``fade_level``. The
+  at seven eighths of ``SOVA.fade_level`` or above. Once open, it lasts until
+  the gain code falls back or the average falls below three quarters of
+  ``fade_level``. The
   baseline is the gain code on the good signal, averaged over about 4,096 bits
   and held while a span of either kind is open. The rule and its cycle timing
   are given in *Beam datapath*, section Fade flag. It covers the errors of the

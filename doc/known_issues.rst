@@ -248,8 +248,10 @@ Targets
        ``nrc_beam`` with the reacquisition and fade flags, and the soft-output unit around the
        path memory with its second defect history, are timed by ``make synth`` only.
    * - faded spans, no two unerased errors within 64 bits
-     - Met at every condition the suite runs. Measured with the testbench's fade check from
-       the fade's start to 1,000 bits after its end (``make test``) by ``top/fade_8x``,
+     - Met on ``nrc_rdc1`` at every condition the suite ran before the flag's entry level
+       moved from ``fade_level`` to seven eighths of it, and not rerun since. Measured with
+       the testbench's fade check from the fade's start to 1,000 bits after its end
+       (``make test``) by ``top/fade_8x``,
        ``top/fade_4x``, ``top/fade_slow_20db``, ``top/fade_slow_20db_8x``,
        ``top/fade_slow_minus2``, ``top/fade_slow_plus2``, ``top/fade_edge_20db``, the fade
        cases on two further channel seeds at each ratio (``top/fade_seeds_4x``,
@@ -257,7 +259,14 @@ Targets
        ``top/fade_8x_minus17``. The fade flag stays set until the error average falls below
        three quarters of ``fade_level``, and its average is held while a loop is out of lock
        with the flag set. The errors left are channel errors with their LLRs, not corrupted
-       data.
+       data. On ``nrc_rdc4`` the rule was missed before the change at 4x, 20 dB and +0.52 %
+       with a 17-tap windowed-sinc low-pass bank (cutoff 0.6 of the bit rate), where beam 0
+       delivered unerased wrong bits at bits 8,726 and 8,777 before the flag rose. With that
+       bank the error average before the fade sits near 320 in the bit-true model, and it
+       reaches only 380 to 394 about 1,000 bits into the edge, where the gain code passes
+       ``fade_rise`` and the detector already errs. ``top4/fade_4x_20db`` and
+       ``top4/fade_8x_26db`` check the rule on every beam of ``nrc_rdc4`` and have not yet
+       run on the changed design.
    * - cell count
      - On the release 1.0 design ``nrc_rdc1`` synthesizes to 257,936 cells with a worst slack
        of +214.5 ps at the slow corner (``make synth``), and to 253,603 cells on a design just
@@ -813,15 +822,17 @@ Weaknesses
        bit-true model at the register reset values erased no bit at steady SNRs of 15, 16,
        17, 18 and 26 dB (36,000 bits at 4x and 16,000 at 8x each). The baseline stands still
        while the flag is set, so a lasting drop of the level with a low SNR keeps the flag set
-       until the next datapath clear. A set flag falls only below three quarters of
-       ``fade_level`` (an average of 336), and a locked beam at 8x and 26 dB with the
+       until the next datapath clear. The flag rises at seven eighths of ``fade_level`` (an
+       average of 392) and falls only below three quarters of it (336), and a locked beam at 8x and 26 dB with the
        pass-through bank averages about 346, so there a lasting level drop that sets the
        flag keeps it for longer. In the bit-true model closed through a plain VGA and ADC
        (``dv/model/afe_loop.py``), steps of -3 and -6 dB at 26 dB erased 193 to 598 bits
        around the step against 0 to 598 before the exit level, and none from 2,000 bits
        after the step. ``nrc_beam_fade`` is timed by ``make synth`` of ``nrc_rdc1`` only,
-       not laid out on its own, and was not synthesized again after the exit level and the
-       count of large errors were added.
+       not laid out on its own, and was not synthesized again after the exit level, the count
+       of large errors and the entry level were added. In the model closed through a plain
+       VGA and ADC the entry level erased no bit of ``top_level_step.json`` at 26 dB without
+       its step (seed 1), as before.
    * - level step on channel seed 0
      - ``top/level_step`` passes on its own seed. Run with ``+seed=0`` it fails on this design
        and on the design before the fade flag alike. The run has one hold after the step and

@@ -407,11 +407,13 @@ unreliable in the same way as ``reacquire_q``.
 The flag needs two things at once. The gain code must stand
 ``SOVA.fade_rise`` codes or more above a baseline taken on the good signal,
 which tells a fade from a steady low SNR. The short average of the LMS error
-magnitude must reach ``SOVA.fade_level``, which tells a fade from a level
-change that leaves the SNR high, such as a 6 dB step at 26 dB. Once the flag is
-set, the average must fall below three quarters of ``fade_level`` to clear it.
-On a fade at 20 dB the average can stay a little under ``fade_level`` for
-several hundred strobes while the detector already makes errors.
+magnitude must reach seven eighths of ``SOVA.fade_level``, which tells a fade
+from a level change that leaves the SNR high, such as a 6 dB step at 26 dB.
+Once the flag is set, the average must fall below three quarters of
+``fade_level`` to clear it. The PRML detector already makes errors on a fade
+at 20 dB while the average stays some tens of LSB under ``fade_level``, for
+several hundred strobes, and with an equalizer that leaves little noise the
+gain code passes ``fade_rise`` in that stretch too.
 
 The baseline is loaded with the gain code when every enabled loop is first
 locked after a clear. ``gain_q`` also follows the code during the clear, so a
@@ -461,11 +463,13 @@ later. ``defect`` is ``defect_o`` alone.
      - (base_q >> 12) + ``fade_rise``
    * - ``gain_late_q``
      - ``gain_q``
+   * - ``entry_level_q``
+     - (``fade_level`` << 4) - (``fade_level`` << 1)
    * - ``exit_level_q``
      - (``fade_level`` << 4) - (``fade_level`` << 2)
    * - ``level_hit_q``
      - average_q >= exit_level_q when ``fade_q`` is 1, else average_q >=
-       ``fade_level`` << 4
+       entry_level_q
    * - ``enabled_q``
      - ``base_valid_q`` and ``fade_level`` != 0
    * - ``fade_q``
@@ -494,12 +498,13 @@ A strobe that arrives at ``nrc_sova`` in cycle *t* is unreliable when
 ``fade_q`` is 1 in cycle *t*. The error of a strobe reaches the flag 10 to 20
 strobes after the strobe, because the tentative decision is taken at depth 8,
 and ``SOVA.guard_pre`` reaches back over most of that delay. A gain code that rises by ``fade_rise`` sets ``fade_q`` three cycles
-later when the average is already at the level. The flag adds nothing to the
+later when the average is already at the entry level. The flag adds nothing to the
 detection latency and takes nothing from the timing loop.
 
 ``fade_level`` is in quarters of an LSB of the equalized sample, and the
-average holds 64 times the mean magnitude, so the compare is made at
-``fade_level`` << 4. The reset values (``fade_rise`` 10, about 1 dB, and
+average holds 64 times the mean magnitude, so the level stands for
+``fade_level`` << 4 in the average. At the reset value the flag rises at an
+average of 392 and falls below 336. The reset values (``fade_rise`` 10, about 1 dB, and
 ``fade_level`` 28, a mean magnitude of 7 LSB) suit PR(3,4,4,3), whose outer
 levels are +-56. A target with other levels needs a level scaled with them.
 ``fade_level`` = 0 turns the flag off.

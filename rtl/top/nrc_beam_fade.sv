@@ -22,6 +22,7 @@ module nrc_beam_fade
   localparam int unsigned AVG_SHIFT = 6;
   localparam int unsigned AVG_W = MAG_W + AVG_SHIFT;
   localparam int unsigned FADE_LEVEL_SHIFT = AVG_SHIFT - 2;
+  localparam int unsigned FADE_ENTRY_SHIFT = AVG_SHIFT - 5;
   localparam int unsigned FADE_EXIT_SHIFT = AVG_SHIFT - 4;
   localparam int unsigned BASE_SHIFT = 12;
   localparam int unsigned BASE_W = GAIN_W + BASE_SHIFT;
@@ -109,33 +110,39 @@ module nrc_beam_fade
   end
 
   // thresholds
-  // a set flag falls only below three quarters of the level, because the average of a fading
-  // signal can dip under the level for hundreds of strobes while the detector already errs
+  // the flag rises at seven eighths of the level and falls only below three quarters of it,
+  // because the PRML detector of a fading signal already errs while the average stays some
+  // tens of LSB under the level, for hundreds of strobes
   logic [GAIN_W:0] rise_threshold_q;
   logic [GAIN_W:0] gain_late_q;
+  logic [AVG_W-1:0] entry_level_q;
   logic [AVG_W-1:0] exit_level_q;
   logic [AVG_W-1:0] hit_level;
   logic level_hit_q;
   logic enabled_q;
 
-  assign hit_level = fade_q ? exit_level_q : AVG_W'(cfg_i.fade_level) << FADE_LEVEL_SHIFT;
+  assign hit_level = fade_q ? exit_level_q : entry_level_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rise_threshold_q <= '0;
       gain_late_q <= '0;
+      entry_level_q <= '0;
       exit_level_q <= '0;
       level_hit_q <= 1'b0;
       enabled_q <= 1'b0;
     end else if (flush_i) begin
       rise_threshold_q <= '0;
       gain_late_q <= '0;
+      entry_level_q <= '0;
       exit_level_q <= '0;
       level_hit_q <= 1'b0;
       enabled_q <= 1'b0;
     end else begin
       rise_threshold_q <= (GAIN_W + 1)'(base_q[BASE_W-1-:GAIN_W]) + (GAIN_W + 1)'(cfg_i.fade_rise);
       gain_late_q <= (GAIN_W + 1)'(gain_q);
+      entry_level_q <= (AVG_W'(cfg_i.fade_level) << FADE_LEVEL_SHIFT) -
+          (AVG_W'(cfg_i.fade_level) << FADE_ENTRY_SHIFT);
       exit_level_q <= (AVG_W'(cfg_i.fade_level) << FADE_LEVEL_SHIFT) -
           (AVG_W'(cfg_i.fade_level) << FADE_EXIT_SHIFT);
       level_hit_q <= average_q >= hit_level;

@@ -124,6 +124,7 @@ class FadeFlag:
         self.gain = 0
         self.rise_threshold = 0
         self.gain_late = 0
+        self.entry_level = 0
         self.exit_level = 0
         self.level_hit = 0
         self.enabled = 0
@@ -179,8 +180,9 @@ class FadeFlag:
         self.value = int(bool(self.enabled and self.level_hit
                               and self.gain_late >= self.rise_threshold))
         self.enabled = int(bool(self.base_valid and cfg.fade_level))
-        level = self.exit_level if value else cfg.fade_level << (FADE_AVG_SHIFT - 2)
+        level = self.exit_level if value else self.entry_level
         self.level_hit = int(self.average >= level)
+        self.entry_level = (cfg.fade_level << (FADE_AVG_SHIFT - 2)) - (cfg.fade_level << (FADE_AVG_SHIFT - 5))
         self.exit_level = (cfg.fade_level << (FADE_AVG_SHIFT - 2)) - (cfg.fade_level << (FADE_AVG_SHIFT - 4))
         self.gain_late = self.gain
         self.rise_threshold = (self.base >> FADE_BASE_SHIFT) + cfg.fade_rise

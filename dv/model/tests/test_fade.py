@@ -45,12 +45,17 @@ def test_rise_of_the_gain_sets_the_flag_three_cycles_later():
 def test_flag_needs_the_error_level():
     flag = settled_flag()
 
-    # a magnitude of 6 brings the average from 512 under 448 (7 LSB) after about 70
-    # strobes, because the truncated shift takes off only one per strobe near the end, so
-    # the gain rise alone does not set the flag
-    run(flag, 100, 100, error=6)
+    # a magnitude of 5 brings the average from 512 under the entry level of 392 (seven
+    # eighths of 7 LSB) after about 110 strobes, so the gain rise alone does not set the flag
+    run(flag, 200, 100, error=5)
+    assert not flag.level_hit and flag.entry_level == 28 * 14
+    assert run(flag, 10, 120, error=5) == [0] * 10
+
+    # a magnitude of 6 settles at 384 and a magnitude of 7 passes 392
+    run(flag, 400, 100, error=6)
     assert not flag.level_hit
-    assert run(flag, 10, 120, error=6) == [0] * 10
+    run(flag, 200, 100, error=7)
+    assert flag.level_hit
 
 
 def test_baseline_stands_still_while_flagged_and_unreliable():
@@ -86,7 +91,7 @@ def test_lock_loss_restarts_the_average_outside_a_fade():
     # the average is cleared at the first edge out of lock and climbs back from zero
     run(flag, 2, 130, locked=0)
     assert flag.average == 0
-    assert run(flag, 100, 130) == [0] * 100
+    assert run(flag, 80, 130) == [0] * 80
     assert not flag.level_hit
 
 
@@ -107,8 +112,8 @@ def test_flag_falls_below_three_quarters_of_the_level():
     run(flag, 4, 130)
     assert flag.value and flag.exit_level == 28 * 12
 
-    # a magnitude of 6 takes the average from 512 to 447, under the entry level of 448 and
-    # above the exit level of 336, and the flag stays
+    # a magnitude of 6 takes the average from 512 to 447, above the exit level of 336, and
+    # the flag stays
     assert run(flag, 400, 130, error=6) == [1] * 400
     assert flag.average == 447
 
@@ -117,8 +122,8 @@ def test_flag_falls_below_three_quarters_of_the_level():
     assert out[0] == 1 and out[-1] == 0
     assert out == sorted(out, reverse=True)
 
-    # once it is low the entry level applies again, and a magnitude of 6 from below stops at
-    # 384
+    # once it is low the entry level of 392 applies again, and a magnitude of 6 from below
+    # stops at 384
     assert run(flag, 400, 130, error=6) == [0] * 400
     assert flag.average == 384
 

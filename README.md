@@ -92,7 +92,7 @@ make -k lint elab test coverage formal mutants
 | first sync from +-2 % | within 3,000 bits | worst bit 2,448 (`nrc_rdc1`), 2,027 (`nrc_rdc4`), at 474670a | `make acquire` |
 | dropout recovery | 95 % within 100 bits, no slip | 99.5 % at 4x, 98.5 % at 8x, at 474670a | `make campaign` |
 | RTL against floating point | within 0.3 dB at 1e-3 | +0.01 dB at 4x, +0.06 dB at 8x, at 474670a | `make accuracy` |
-| unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` | `make test` |
+| unerased errors in a fade | none within 64 bits | `nrc_rdc1` met by every fade test before the flag's entry level moved to seven eighths of `fade_level`, not rerun since; `nrc_rdc4` missed before that change at 4x and 20 dB with a low-pass bank (two errors 51 bits apart on beam 0), `top4/fade_4x_20db` and `top4/fade_8x_26db` not yet run, see the known issues | `make test` |
 | clock after routing | 600 MHz, WC and BC | every layout below; after synthesis of `nrc_rdc1` with the reset tree, before the LMS, fade, front-end and timing mends, 260,553 cells, +296.2 ps, reset stages +1,561.5 ps recovery (WC) and +25.9 ps removal (BC); `nrc_rdc4` +203.3 ps before `reacq_confirm` and the reset tree | `make pnr`, `make synth` |
 | gate-level check | one test, outputs known from X | `top/read_4x` passes on the release 1.0 netlist, outputs known, both planted faults caught | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, two hours on 2 cores | not shown, 88 min 17 s for a clean clone of this tree at a load average of 20 to 55 on 8 cores, with the mutants passing in 5,296 s and the test target rerun after an outside signal, see the known issues | `.ci/run` |
