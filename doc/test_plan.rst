@@ -1455,6 +1455,14 @@ edge in reset is checked.
        and the AFE model's line count. ``defect_o``, sampled at the falling edge
        with the pair of the same cycle, must be high in every cycle from t0 + 32
        at 4x or t0 + 64 at 8x to the last pair at full depth
+   * - ``fade_4x_20db``
+     - Every beam reads the model channel ``top4_fade_4x_20db.json`` (4x, 20 dB,
+       +0.52 %, 2,048-bit frames) with a fade to 40 % from bit 7,825 to bit
+       14,019, with edges of 2,300 bits and 1,594 bits at full depth, and a
+       17-tap Hamming-windowed sinc low-pass bank (cutoff 0.6 of the bit rate,
+       unity gain at DC) swapped in before the enable. The check of the fade
+       rule of ``fade_4x`` applies to each beam from the fade's start to bit
+       1,000 after its end
    * - ``reset_stream4``
      - the checks of ``reset_stream`` on ``nrc_rdc4``. A core reset aimed at a
        waiting beat is made while a beat of any beam waits for ``tready``
