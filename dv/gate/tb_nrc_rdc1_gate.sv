@@ -123,9 +123,10 @@ module tb_nrc_rdc1_gate;
     logic error;
     apb_access(1'b0, addr, '0, value, error);
     if (unmapped) begin
-      if (error !== 1'b1) fail($sformatf("read of unmapped %0s at %h ended without PSLVERR", name,
-                                         addr));
-    end else if (error !== 1'b0) fail($sformatf("read of %0s at %h ended with PSLVERR", name, addr));
+      if (error !== 1'b1)
+        fail($sformatf("read of unmapped %0s at %h ended without PSLVERR", name, addr));
+    end else if (error !== 1'b0)
+      fail($sformatf("read of %0s at %h ended with PSLVERR", name, addr));
     else if (value !== expected)
       fail($sformatf("%0s at %h reads %h, expected %h", name, addr, value, expected));
   endtask

@@ -280,8 +280,8 @@ module nrc_beam_fade
               rst_ni)
   `NRC_ASSERT(a_reacq_average_range, reacq_average_q <= (REACQ_W'(MAG_MAX) << REACQ_SHIFT), clk_i,
               rst_ni)
-  `NRC_ASSERT(a_error_high_off, reacq_level_i == '0 |=> !reacq_hit_q && !large_hit_q && !near_hit_q,
-              clk_i, rst_ni)
+  `NRC_ASSERT(a_error_high_off,
+              reacq_level_i == '0 |=> !reacq_hit_q && !large_hit_q && !near_hit_q, clk_i, rst_ni)
   `NRC_ASSERT(a_large_count, large_count_q == LARGE_COUNT_W'($countones(large_history_q)), clk_i,
               rst_ni)
 
