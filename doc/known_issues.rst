@@ -204,10 +204,12 @@ Targets
        A layout is stale when a logic change to one of the unit's module files follows the
        commit that recorded the layout (``git log`` on the files). The README gives each
        layout with the commit of its design. The layouts of ``nrc_timing``,
-       ``nrc_head_freq``, ``nrc_posteq``, ``nrc_xtc``, ``nrc_viterbi_acs``, ``nrc_framer``
-       and ``nrc_calseq`` are of d7d0ca3 and time recovery and removal from the reset port.
-       ``nrc_preeq``, ``nrc_sova_memory``, ``nrc_outbuf`` and ``nrc_qmon`` were laid out on
-       the release 1.0 design, before that check, and their RTL has not changed since.
+       ``nrc_head_freq``, ``nrc_posteq``, ``nrc_xtc``, ``nrc_viterbi_acs``, ``nrc_framer``,
+       ``nrc_calseq`` and ``nrc_outbuf`` are of d7d0ca3 and time recovery and removal from
+       the reset port. ``nrc_timing`` is stale, because its frequency lock threshold at 8x
+       and its settle test changed after it. ``nrc_preeq``, ``nrc_sova_memory`` and
+       ``nrc_qmon`` were laid out on the release 1.0 design, before that check, and their
+       RTL has not changed since. ``nrc_outbuf`` meets hold at WC by only +4.1 ps.
        ``nrc_regbank`` with two beams and the canceller decode of ``nrc_rdc4``
        (``UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``) was laid out
        before ``TIM_TRACK.reacq_confirm`` and the head frequency registers, and is stale.
@@ -522,8 +524,8 @@ Weaknesses
        constrained as the output of the stage flop. Logic outside every layout (the registers
        of ``nrc_beam``, ``nrc_beam_fade``, ``nrc_viterbi`` apart from ``nrc_viterbi_acs`` and
        ``nrc_sova`` apart from its path memory) has its reset net timed by no run. The
-       layouts of ``nrc_preeq``, ``nrc_sova_memory``, ``nrc_outbuf``, ``nrc_qmon`` and
-       ``nrc_regbank`` were made before the check and report neither. In simulation a stage's output is gated with its
+       layouts of ``nrc_preeq``, ``nrc_sova_memory``, ``nrc_qmon`` and ``nrc_regbank``
+       were made before the check and report neither. In simulation a stage's output is gated with its
        parent, which the netlist does not contain, because an RTL flop sees only the edge of
        its clear and a stage that starts released from random state would otherwise stay so
        until the first clock.

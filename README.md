@@ -121,7 +121,7 @@ recorded the layout.
 | unit | size | cells | WC setup | BC hold | WC recovery | BC removal | design |
 |---|---|---|---|---|---|---|---|
 | `nrc_nco` | full | 949 | +293.7 ps | +35.4 ps | +1,379.2 ps | +35.4 ps | 2e2581b |
-| `nrc_timing` | full, `nrc_rdc4` | 14,016 | +161.1 ps | +34.8 ps | +1,077.0 ps | +36.9 ps | d7d0ca3 |
+| `nrc_timing` | full, `nrc_rdc4` | 14,016 | +161.1 ps | +34.8 ps | +1,077.0 ps | +36.9 ps | d7d0ca3, stale |
 | `nrc_head_freq` | 4 beams | 5,028 | +214.2 ps | +26.8 ps | +1,219.1 ps | +34.5 ps | d7d0ca3 |
 | `nrc_interp` | full | 5,365 | +194.5 ps | +27.1 ps | +1,385.3 ps | +27.1 ps | 2e2581b |
 | `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | +9,693.6 ps | +38.1 ps | 2e2581b |
@@ -133,7 +133,7 @@ recorded the layout.
 | `nrc_viterbi_acs` | full | 12,975 | +506.2 ps | +35.1 ps | +1,004.3 ps | +35.1 ps | d7d0ca3 |
 | `nrc_sova_memory` | DEPTH 16 | 26,249 | +461.8 ps | +35.8 ps | not timed | not timed | release 1.0 |
 | `nrc_framer` | full | 5,989 | +434.6 ps | +23.8 ps | +1,008.9 ps | +36.6 ps | d7d0ca3 |
-| `nrc_outbuf` | full | 9,890 | +493.7 ps | +8.4 ps | not timed | not timed | release 1.0 |
+| `nrc_outbuf` | full | 9,890 | +481.2 ps | +8.3 ps | +1,156.4 ps | +34.2 ps | d7d0ca3 |
 | `nrc_qmon` | full | 13,472 | +41.1 ps | +35.9 ps | not timed | not timed | release 1.0 |
 | `nrc_calseq` | full | 3,635 | +17.6 ps | +36.3 ps | +1,043.9 ps | +36.3 ps | d7d0ca3 |
 | `nrc_regbank` | 2 beams | 32,973 | +95.9 ps | +32.5 ps | not timed | not timed | before the head frequency registers, stale |
