@@ -260,7 +260,9 @@ Targets
        meet recovery at WC by +1,561.5 ps and removal at BC by +25.9 ps (``make synth``).
        At d7d0ca3 ``nrc_rdc1`` synthesizes to 261,621 cells with +140.6 ps and ``nrc_rdc4``
        to 1,184,188 cells with +121.2 ps at the slow corner, and their reset stage flops meet
-       recovery by +1,561.5 and +1,560.1 ps and removal by +25.9 and +31.8 ps.
+       recovery by +1,561.5 and +1,560.1 ps and removal by +25.9 and +31.8 ps. The changes
+       to the fade flag, the reacquisition flag, the frequency lock test at 8x and the settle
+       test that followed d7d0ca3 have not been synthesized.
    * - gate-level check, the netlist passes one top-level test and leaves reset from X with
        every control output known
      - Met on the release 1.0 netlist of ``nrc_rdc1`` (257,936 cells), ``make gate``. From X
