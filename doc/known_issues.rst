@@ -115,22 +115,12 @@ Failing tests
        realigns by bit 26,000. The bit-true replay of both rate steps agrees with the RTL. In ``hf_reset_core`` no beam
        reaches ``TRACK`` within 3,000 bits of the restart after the core reset, H is not
        confirmed again, and the bit-true replay of beam 0 disagrees.
-   * - ``top4/lock_loss_step4_seed2``
-     - The whole head steps from +0.5 % to -1 % at bit 22,000 on channel seed 2, without
-       aiding. Beam 1 carries four unerased errors at bits 22,042 to 22,054, before its
-       reacquisition span opens. The span's opening on a count of large errors made this test
-       pass on its own, but not together with the phase detector's drop of a second crossing
-       and the exit of a loop held at its window edge, and the cause of the difference has not
-       been traced.
-   * - ``top4/reacq_step_4x``
-     - A rate step from +0.5 % to -1.0 % at bit 9,000 at 4x on channel seed 3 leaves three
-       unerased errors on beam 0 at bits 9,040 to 9,051, before the span opens (see
-       reacquisition level on ``nrc_rdc1``).
-   * - ``top4/hf_rate_step_4``
-     - A common step from +0.5 % to -1.0 % at bit 9,000 with aiding leaves four unerased
-       errors on beam 0 at bits 9,040 to 9,057, before any span erases them. They come
-       before the lock counter or the window clamp can act (see bits after a rate step before
-       the loop leaves ``TRACK``).
+   * - ``top4/reacq_step_8x`` (channel ``top4_reacq_early_step_8x``, seed 2)
+     - A rate step from +0.5 % to -1.0 % at bit 7,000 at 8x, with ``reacq_level`` 34 written
+       at core cycle 8,000 and ``guard_pre`` 63, leaves nine unerased errors on beam 0 at
+       bits 7,044 to 7,087, before its reacquisition span opens. The third error test of
+       the reacquisition flag (the average at 15/16 of the level with three large strobes)
+       mends the 4x cases but not this one.
    * - ``top4/audit_clear_edges``
      - No tap write of beam 1 lands in the first or last cycle of a clear that a swap of beam
        2 causes, so the test's aim misses the edges it must hit. Every stream is clean, and
@@ -242,9 +232,9 @@ Targets
        delivered unerased wrong bits at bits 8,726 and 8,777 before the flag rose. With that
        bank the error average before the fade sits near 320 in the bit-true model, and it
        reaches only 380 to 394 about 1,000 bits into the edge, where the gain code passes
-       ``fade_rise`` and the detector already errs. ``top4/fade_4x_20db`` and
-       ``top4/fade_8x_26db`` check the rule on every beam of ``nrc_rdc4`` and have not yet
-       run on the changed design.
+       ``fade_rise`` and the detector already errs. ``top4/fade_4x_20db`` checks the rule on every beam of
+       ``nrc_rdc4`` with that bank and passes after the change (seed 1). It passed on the
+       design before the change too, so the reported miss is not reproduced by the suite.
    * - cell count
      - On the release 1.0 design ``nrc_rdc1`` synthesizes to 257,936 cells with a worst slack
        of +214.5 ps at the slow corner (``make synth``), and to 253,603 cells on a design just
@@ -400,7 +390,7 @@ Targets
        (``make test``, ``top4/lock_loss_*``), and each beam leaves ``TRACK`` within the stated
        span. ``top4/lock_loss_step4`` leaves no unerased error and erases 12,937 bits from the
        step to the end of the realigned frame. ``top4/lock_loss_step4_seed2`` (channel seed 2)
-       fails (see Failing tests). At low SNR no level
+       leaves none and erases 6,225 bits. At low SNR no level
        fits, because a locked beam reaches 42 (inner beam with the canceller, 16 dB) to 60 (outer beam, 15 dB) while a half-bit
        phase jump lifts the average only to 43 or 44.
    * - reacquisition level on ``nrc_rdc1``
@@ -418,12 +408,12 @@ Targets
        before the last strobe at which ``guard_pre`` 63 still reaches the first mistimed
        bit the count reached at least 6 at 4x and 7 at 8x. The span now also opens on six
        such strobes in 32, with the magnitude scaled from ``reacq_level`` (14 LSB at 34).
-       With it ``top/lock_loss_late_step_4x`` passes on channel seeds 1 and 4, and
-       ``top4/reacq_step_4x`` on seed 3 still fails on beam 0 (three errors at bits 9,040
-       to 9,051). There the first mistimed burst lifts the average to 131 against 136 and
-       the count to 3, while a locked beam of the same run reaches 103 and 2, so neither
-       test opens the span within the 63 strobes of ``guard_pre``. Lower thresholds would
-       come close to the locked beam and were not tried. On channel seed 3 at 8x the step leaves
+       With it ``top/lock_loss_late_step_4x`` passes on channel seeds 1 and 4. A third test,
+       the average at 15/16 of the level with three large strobes, opens the span within
+       ``guard_pre`` on ``top4/reacq_step_4x`` (seeds 3 and 4), ``top4/hf_rate_step_4`` and
+       ``top4/lock_loss_step4_seed2``, which failed before it. At 8x on the channel with
+       the step at bit 7,000 (seed 2) beam 0 still carries nine unerased errors (see Failing
+       tests). On channel seed 3 at 8x the step leaves
        45 unerased errors at level 34 with ``reacq_confirm`` at 0 and none with it set
        (bit-true replay, before the count). The suite runs that seed at neither setting.
    * - frames erased whole with ``reacq_confirm``
@@ -531,6 +521,10 @@ Weaknesses
        parent, which the netlist does not contain, because an RTL flop sees only the edge of
        its clear and a stage that starts released from random state would otherwise stay so
        until the first clock.
+   * - good bits erased after a lock loss at 8x
+     - With the third error test of the reacquisition flag, ``top/lock_loss_step_8x`` erases
+       169 good bits after its span has closed (bits 7,979 to 16,000), against 59 before.
+       They are erasures, not errors, and the test does not judge them.
    * - several carry chains in one stage of ``nrc_fe_ctrl``
      - The amplitude measures (``amp_q``, ``amp_avg_q``) take a difference, its magnitude
        and a saturation in one cycle, and the one-pole averages (``short_q``,
@@ -689,8 +683,13 @@ Weaknesses
      - Frequency lock needs four clean 64-bit windows, so it takes at least 256 bits, and phase
        lock follows by 150 to 350 bits. On the bit-true chain (20 dB, +-2 %, 40 runs each) the
        worst phase lock is at bit 744 at 4x and 746 at 8x, against the budget of 820. A replay of
-       RTL traces at 8x and 26 dB gave one run of twelve at 839 bits. Minimum run two and 16 dB
-       were not measured with this detector.
+       RTL traces at 8x and 26 dB gave one run of twelve at 839 bits. At 8x the lock test now
+       allows twice the window mean of 4x, because the noise of the 8x lanes spread the means
+       past the reset ``fd_lock_thr`` and held frequency lock back by several windows. The
+       failing 8x run under the sequencer (all tracks at +1.14 %) was not reproduced on the
+       suite's seeds before that change, and in the bit-true replay of ``acq_cal_8x_plus114``
+       seed 2 beam 3 still reaches phase lock only at about bit 706 of the count. Minimum run
+       two and 16 dB were not measured with this detector.
    * - absolute off-track level
      - The off-track set level is an absolute input-referred level chosen for the model
        channel (a good track reads about 389). A channel of another shape or amplitude needs

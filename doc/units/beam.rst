@@ -305,9 +305,8 @@ the level at bit 16,000 and set ``reacq_confirm`` from the start.
        replay, a rule that lets a slip in the window end the span leaves a gap
        of 116 strobes without erasure near strobe 31,900.
    * - ``top4/lock_loss_step4_seed2``
-     - The step of ``lock_loss_step4`` on channel seed 2. Fails with four
-       unerased errors on beam 1 before its span opens (see *Known issues*,
-       Failing tests).
+     - The step of ``lock_loss_step4`` on channel seed 2. Passes with no
+       unerased error and 6,225 bits erased from the step to bit 29,069.
 
 Error level without crosstalk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -92,7 +92,7 @@ make -k lint elab test coverage formal mutants
 | first sync from +-2 % | within 3,000 bits | worst bit 2,448 (`nrc_rdc1`), 2,027 (`nrc_rdc4`), at 474670a | `make acquire` |
 | dropout recovery | 95 % within 100 bits, no slip | 99.5 % at 4x, 98.5 % at 8x, at 474670a | `make campaign` |
 | RTL against floating point | within 0.3 dB at 1e-3 | +0.01 dB at 4x, +0.06 dB at 8x, at 474670a | `make accuracy` |
-| unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` | `make test` |
+| unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` and by `top4/fade_4x_20db` on every beam of `nrc_rdc4` (4x, 20 dB, low-pass bank) | `make test` |
 | clock after routing | 600 MHz, WC and BC | every layout below; synthesis at d7d0ca3, `nrc_rdc1` 261,621 cells +140.6 ps and `nrc_rdc4` 1,184,188 cells +121.2 ps, reset stages +1,561.5 and +1,560.1 ps recovery (WC), +25.9 and +31.8 ps removal (BC) | `make pnr`, `make synth` |
 | gate-level check | one test, outputs known from X | `top/read_4x` passes on the netlist of d7d0ca3 with outputs known; both planted faults caught on the release 1.0 netlist | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, two hours on 2 cores | not shown, 88 min 17 s for a clean clone of this tree at a load average of 20 to 55 on 8 cores, with the mutants passing in 5,296 s and the test target rerun after an outside signal, see the known issues | `.ci/run` |
@@ -104,7 +104,7 @@ make -k lint elab test coverage formal mutants
 | canceller tap settling | within 20,000 bits | missed, 68,000 bits at 16 dB (floating point, aided), see the known issues | `make xtalk`, `make xtalk-rtl`, `make test` |
 | no slip or exit from `TRACK` | none, 15 to 21 dB | missed, 0 to 116 slips and 0 to 3 exits per point, 1,178 and 16 in 42 points (aided), see the known issues | `make xtalk` |
 | first sync under crosstalk | within 3,000 bits | missed, the sequencer fails beams in all 160 runs of the crosstalk grid at 474670a, see the known issues | `make acquire`, `make test` |
-| forced loss of lock | erased, exit within the span | missed, unerased errors before the span opens on beam 1 of `top4/lock_loss_step4_seed2` (4), beam 0 of `top4/reacq_step_4x` (3) and, aided, `top4/hf_rate_step_4` (4), see the known issues | `make test` |
+| forced loss of lock | erased, exit within the span | missed at 8x, nine unerased errors before the span opens on beam 0 of `top4/reacq_step_8x` (step at bit 7,000, seed 2); the 4x, aided and crosstalk-free `nrc_rdc4` cases of the suite pass, see the known issues | `make test` |
 | head frequency recovery | within the stated bound | not measured | `make test` |
 | aided cold start under crosstalk | first sync within 3,000 bits | missed, the shared pull-in locks 0.9 % to 5 % off, no beam in `TRACK`, see the known issues | `make test` (`top4/hf_cold_*`) |
 
