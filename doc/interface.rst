@@ -752,7 +752,8 @@ Every field resets to the value given by its register's reset value above.
      - [29:24]
      - reacq_level
      - error level that opens a reacquisition span, by the short error
-       average or by a count of large errors, 0 turns both tests off
+       average or by counts of large and moderate errors, 0 turns every test
+       off
    * - TIM_SETTLE
      - [0]
      - settle_en

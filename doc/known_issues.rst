@@ -115,12 +115,6 @@ Failing tests
        realigns by bit 26,000. The bit-true replay of both rate steps agrees with the RTL. In ``hf_reset_core`` no beam
        reaches ``TRACK`` within 3,000 bits of the restart after the core reset, H is not
        confirmed again, and the bit-true replay of beam 0 disagrees.
-   * - ``top4/reacq_step_8x`` (channel ``top4_reacq_early_step_8x``, seed 2)
-     - A rate step from +0.5 % to -1.0 % at bit 7,000 at 8x, with ``reacq_level`` 34 written
-       at core cycle 8,000 and ``guard_pre`` 63, leaves nine unerased errors on beam 0 at
-       bits 7,044 to 7,087, before its reacquisition span opens. The third error test of
-       the reacquisition flag (the average at 15/16 of the level with three large strobes)
-       mends the 4x cases but not this one.
    * - ``top4/audit_clear_edges``
      - No tap write of beam 1 lands in the first or last cycle of a clear that a swap of beam
        2 causes, so the test's aim misses the edges it must hit. Every stream is clean, and

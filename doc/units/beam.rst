@@ -110,13 +110,16 @@ crosstalk does not trip it (see *NCO, interpolator and timing loop*, section
 Loop state). A loop that really loses lock would then leave mistimed bits
 unerased for a long time, so the span also opens when the short average of the
 LMS error magnitude reaches ``TIM_TRACK.reacq_level``, when six of the
-newest 32 strobes carry a large error, or when the average stands at 15/16 of
-the level while three of the newest 32 strobes are large (``error_high``, from
+newest 32 strobes carry a large error, when the average stands at 15/16 of
+the level while three of the newest 32 strobes are large, or when eight of the
+newest 16 strobes carry a moderate error (``error_high``, from
 ``nrc_beam_fade``). The first mistimed bits after a bit-rate step come in
 short bursts that can leave the average a few LSB under the level and the
 count under six for tens of strobes. Noise on a locked beam seldom raises the
 average and the count together, so the third test catches these bursts
-without a lower level. The average and the count run on while a
+without a lower level. At 8x the errors of such a burst can also stay just
+under the large magnitude while they come in most strobes, which the fourth
+test catches. The average and the count run on while a
 span is open and restart from zero only in a defect or while a loop is out of
 lock. ``error_high`` sets the flag in every cycle in which it is 1, so a span
 cannot end before the errors that opened it have left the average and the
@@ -372,6 +375,34 @@ the average does. In the replays of the locked beams of ``top4/reacq_step_4x``
 (seed 3), ``top4/reacq_step_8x`` (seed 1), ``top/lock_loss_late_step_4x``
 (seed 6) and ``top/lock_loss_step_8x`` it never fired before the step.
 
+At 8x the first burst can leave all three tests short. On beam 0 of
+``top4/reacq_step_8x`` with the channel ``top4_reacq_early_step_8x`` (seed 2,
++0.5 % to -1.0 % at bit 7,000) the first wrong bit is bit 7,044. Most errors of
+the burst have magnitudes of 12 or 13 LSB, so the average peaks at 130 (32.5 in
+units of the level) with two large strobes in the window, and a second burst
+leaves it at 127 with three. The combined test then opens the span 127 strobes
+after the strobe of the first wrong bit, which ``guard_pre`` 63 cannot reach.
+The count of moderate strobes among the newest 16 reached 8 six strobes after
+that strobe. The table gives its largest value before the step in the
+bit-true replay of every beam of the same case on channel seeds 2 to 4, from
+the write of the level to the step.
+
+.. list-table:: Moderate strobes among the newest 16, ``nrc_rdc4``, 8x, 26 dB
+   :header-rows: 1
+   :widths: 40 60
+
+   * - replay
+     - count
+   * - locked, ``top4/reacq_step_8x``, channel ``top4_reacq_early_step_8x``,
+       seeds 2 to 4, every beam
+     - 4 to 6
+   * - beam 0, seed 2, after the step
+     - 8 within six strobes of the first wrong bit
+
+In the replay of seed 2 the count of large strobes of beam 1 reached 6 while
+the beam was locked, at strobe 3,077, and the span stayed open for 904 strobes
+until the next mark. No test judges erasures on a locked beam before the step.
+
 The setting for ``nrc_rdc4`` was measured at 26 dB only. The timing unit document (*NCO,
 interpolator and timing loop*, section Lock under crosstalk) gives 42 for a
 locked inner beam at 16 dB and 60 for an outer beam at 15 dB, so at low SNR a
@@ -509,6 +540,14 @@ later. ``defect`` is ``defect_o`` alone.
    * - ``near_hit_q``
      - ``reacq_level`` != 0, near_level_q != 0, reacq_average_q >=
        near_level_q and large_count_q >= 3
+   * - ``dense_level_q``
+     - ``reacq_level`` + (``reacq_level`` >> 2) + (``reacq_level`` >> 3)
+   * - ``dense_q``, ``dense_history_q`` (16 bits), ``dense_count_q``
+     - cleared under the same condition as ``large_q``, else
+       (magnitude_q << 2) >= dense_level_q, and, when ``large_valid_q`` is 1,
+       ``dense_q`` shifts in and the count is the number of ones in the history
+   * - ``dense_hit_q``
+     - ``reacq_level`` != 0 and dense_count_q >= 8
 
 A strobe that arrives at ``nrc_sova`` in cycle *t* is unreliable when
 ``fade_q`` is 1 in cycle *t*. The error of a strobe reaches the flag 10 to 20
@@ -525,14 +564,15 @@ average of 392 and falls below 336. The reset values (``fade_rise`` 10, about 1 
 levels are +-56. A target with other levels needs a level scaled with them.
 ``fade_level`` = 0 turns the flag off.
 
-``reacq_hit_q``, ``large_hit_q`` or ``near_hit_q`` is the ``error_high`` of
-the reacquisition flag. Its average holds 16 times the mean magnitude, over a time constant of 16
+``reacq_hit_q``, ``large_hit_q``, ``near_hit_q`` or ``dense_hit_q`` is the
+``error_high`` of the reacquisition flag. Its average holds 16 times the mean magnitude, over a time constant of 16
 strobes, so that it follows a loss of lock within a few tens of strobes.
 ``reacq_level`` of ``TIM_TRACK`` is in quarters of an LSB like ``fade_level``,
-and 0 (the reset value) turns both tests off. A strobe is large when its
+and 0 (the reset value) turns every test off. A strobe is large when its
 magnitude reaches 1.625 times the mean that the level stands for (14 LSB at
-level 34). The level registers lag a write by two cycles, and the count stands
-at 0 until they hold a level other than 0.
+level 34), and moderate from 1.375 times that mean (12 LSB at level 34). The
+level registers lag a write by two cycles, and the counts stand at 0 until
+they hold a level other than 0.
 
 .. list-table::
    :header-rows: 1

@@ -201,12 +201,17 @@ module nrc_beam_fade
   // under traffic opens no span on strobes judged against a level of 0.
   // the first burst often leaves both a little short, so half the count together with an
   // average at 15/16 of the level also opens the span. noise on a locked beam seldom raises
-  // both at once.
+  // both at once. at 8x the burst can also stay just under the large magnitude while it errs
+  // in most strobes, so eight moderate strobes (1.375 times the mean) among the newest 16 open
+  // the span as well.
   localparam int unsigned LARGE_WINDOW = 32;
   localparam int unsigned LARGE_COUNT_W = $clog2(LARGE_WINDOW + 1);
   localparam logic [LARGE_COUNT_W-1:0] LARGE_COUNT = 6;
   localparam logic [LARGE_COUNT_W-1:0] NEAR_COUNT = 3;
   localparam int unsigned LARGE_LEVEL_W = MAG_W + 2;
+  localparam int unsigned DENSE_WINDOW = 16;
+  localparam int unsigned DENSE_COUNT_W = $clog2(DENSE_WINDOW + 1);
+  localparam logic [DENSE_COUNT_W-1:0] DENSE_COUNT = 8;
 
   logic [LARGE_LEVEL_W-1:0] large_base_q;
   logic [LARGE_LEVEL_W-1:0] large_level_q;
@@ -216,6 +221,11 @@ module nrc_beam_fade
   logic [LARGE_COUNT_W-1:0] large_count_q;
   logic large_hit_q;
   logic near_hit_q;
+  logic [LARGE_LEVEL_W-1:0] dense_level_q;
+  logic dense_q;
+  logic [DENSE_WINDOW-1:0] dense_history_q;
+  logic [DENSE_COUNT_W-1:0] dense_count_q;
+  logic dense_hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,6 +237,11 @@ module nrc_beam_fade
       large_count_q <= '0;
       large_hit_q <= 1'b0;
       near_hit_q <= 1'b0;
+      dense_level_q <= '0;
+      dense_q <= 1'b0;
+      dense_history_q <= '0;
+      dense_count_q <= '0;
+      dense_hit_q <= 1'b0;
     end else if (flush_i) begin
       large_base_q <= '0;
       large_level_q <= '0;
@@ -236,17 +251,28 @@ module nrc_beam_fade
       large_count_q <= '0;
       large_hit_q <= 1'b0;
       near_hit_q <= 1'b0;
+      dense_level_q <= '0;
+      dense_q <= 1'b0;
+      dense_history_q <= '0;
+      dense_count_q <= '0;
+      dense_hit_q <= 1'b0;
     end else begin
-      large_base_q  <= LARGE_LEVEL_W'(reacq_level_i) + LARGE_LEVEL_W'(reacq_level_i >> 1);
+      large_base_q <= LARGE_LEVEL_W'(reacq_level_i) + LARGE_LEVEL_W'(reacq_level_i >> 1);
       large_level_q <= large_base_q + LARGE_LEVEL_W'(reacq_level_i >> 3);
+      dense_level_q <= LARGE_LEVEL_W'(reacq_level_i) + LARGE_LEVEL_W'(reacq_level_i >> 2) +
+          LARGE_LEVEL_W'(reacq_level_i >> 3);
       if (defect_i || !locked_i || (large_level_q == '0)) begin
         large_valid_q <= 1'b0;
         large_q <= 1'b0;
         large_history_q <= '0;
         large_count_q <= '0;
+        dense_q <= 1'b0;
+        dense_history_q <= '0;
+        dense_count_q <= '0;
       end else begin
         large_valid_q <= magnitude_valid_q;
         large_q <= {magnitude_q, 2'b00} >= large_level_q;
+        dense_q <= {magnitude_q, 2'b00} >= dense_level_q;
         if (large_valid_q) begin
           large_history_q <= {large_history_q[LARGE_WINDOW-2:0], large_q};
           if (large_q && !large_history_q[LARGE_WINDOW-1]) begin
@@ -254,15 +280,22 @@ module nrc_beam_fade
           end else if (!large_q && large_history_q[LARGE_WINDOW-1]) begin
             large_count_q <= large_count_q - 1'b1;
           end
+          dense_history_q <= {dense_history_q[DENSE_WINDOW-2:0], dense_q};
+          if (dense_q && !dense_history_q[DENSE_WINDOW-1]) begin
+            dense_count_q <= dense_count_q + 1'b1;
+          end else if (!dense_q && dense_history_q[DENSE_WINDOW-1]) begin
+            dense_count_q <= dense_count_q - 1'b1;
+          end
         end
       end
       large_hit_q <= (reacq_level_i != '0) && (large_count_q >= LARGE_COUNT);
       near_hit_q <= (reacq_level_i != '0) && (near_level_q != '0) &&
           (reacq_average_q >= near_level_q) && (large_count_q >= NEAR_COUNT);
+      dense_hit_q <= (reacq_level_i != '0) && (dense_count_q >= DENSE_COUNT);
     end
   end
 
-  assign error_high_o = reacq_hit_q || large_hit_q || near_hit_q;
+  assign error_high_o = reacq_hit_q || large_hit_q || near_hit_q || dense_hit_q;
 
   `NRC_ASSERT_KNOWN(a_fade_known, fade_o, clk_i, rst_ni)
   `NRC_ASSERT(a_fade_needs_base, fade_q |-> base_valid_q, clk_i, rst_ni)
@@ -281,8 +314,11 @@ module nrc_beam_fade
   `NRC_ASSERT(a_reacq_average_range, reacq_average_q <= (REACQ_W'(MAG_MAX) << REACQ_SHIFT), clk_i,
               rst_ni)
   `NRC_ASSERT(a_error_high_off,
-              reacq_level_i == '0 |=> !reacq_hit_q && !large_hit_q && !near_hit_q, clk_i, rst_ni)
+              reacq_level_i == '0 |=> !reacq_hit_q && !large_hit_q && !near_hit_q && !dense_hit_q,
+              clk_i, rst_ni)
   `NRC_ASSERT(a_large_count, large_count_q == LARGE_COUNT_W'($countones(large_history_q)), clk_i,
+              rst_ni)
+  `NRC_ASSERT(a_dense_count, dense_count_q == DENSE_COUNT_W'($countones(dense_history_q)), clk_i,
               rst_ni)
 
 endmodule

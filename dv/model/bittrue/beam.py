@@ -107,6 +107,8 @@ REACQ_AVG_SHIFT = 4
 LARGE_WINDOW = 32
 LARGE_COUNT = 6
 NEAR_COUNT = 3
+DENSE_WINDOW = 16
+DENSE_COUNT = 8
 
 
 class FadeFlag:
@@ -141,12 +143,17 @@ class FadeFlag:
         self.large_hit = 0
         self.near_level = 0
         self.near_hit = 0
+        self.dense_level = 0
+        self.dense = 0
+        self.dense_history = [0] * DENSE_WINDOW
+        self.dense_count = 0
+        self.dense_hit = 0
 
     @property
     def error_high(self):
-        """reacq_hit_q, large_hit_q or near_hit_q of this cycle, which sets the reacquisition
-        flag."""
-        return int(bool(self.reacq_hit or self.large_hit or self.near_hit))
+        """reacq_hit_q, large_hit_q, near_hit_q or dense_hit_q of this cycle, which sets the
+        reacquisition flag."""
+        return int(bool(self.reacq_hit or self.large_hit or self.near_hit or self.dense_hit))
 
     def step(self, clear, cfg, gain_code, error, locked, unreliable, reacq_level=0, defect=0):
         """Takes the signals of one cycle (error is the error_o value when valid, else None)
@@ -169,21 +176,30 @@ class FadeFlag:
         elif self.magnitude_valid:
             self.reacq_average += self.magnitude - (self.reacq_average >> REACQ_AVG_SHIFT)
         large_hit = int(bool(reacq_level and self.large_count >= LARGE_COUNT))
+        dense_hit = int(bool(reacq_level and self.dense_count >= DENSE_COUNT))
         if defect or not locked or not self.large_level:
             self.large_valid = 0
             self.large = 0
             self.large_history = [0] * LARGE_WINDOW
             self.large_count = 0
+            self.dense = 0
+            self.dense_history = [0] * DENSE_WINDOW
+            self.dense_count = 0
         else:
             if self.large_valid:
                 self.large_count += self.large - self.large_history[0]
                 self.large_history = self.large_history[1:] + [self.large]
+                self.dense_count += self.dense - self.dense_history[0]
+                self.dense_history = self.dense_history[1:] + [self.dense]
             self.large_valid = self.magnitude_valid
             self.large = int(4 * self.magnitude >= self.large_level)
+            self.dense = int(4 * self.magnitude >= self.dense_level)
         self.large_level = self.large_base + (reacq_level >> 3)
         self.large_base = reacq_level + (reacq_level >> 1)
+        self.dense_level = reacq_level + (reacq_level >> 2) + (reacq_level >> 3)
         self.large_hit = large_hit
         self.near_hit = near_hit
+        self.dense_hit = dense_hit
         base_load = not self.base_valid and locked and not unreliable
         base_update = (self.base_valid and self.magnitude_valid and not self.value
                        and not unreliable)

@@ -133,11 +133,12 @@ def error_high_cycles(errors, level):
 
 
 def test_high_lms_error_opens_a_span_from_tim_track():
-    # at level 63 a strobe is large from magnitude 26 (4 m >= 63 + 31 + 7), so errors of 25
-    # exercise the average alone. It reaches 252 while the errors last, error_high follows
-    # one cycle later and reacquire_i one more, and the span stays open while the average
-    # stays above the level although the framer has no grid to keep
-    errors = [25] * 40
+    # at level 63 a strobe is large from magnitude 26 (4 m >= 63 + 31 + 7) and moderate from
+    # 22 (4 m >= 63 + 15 + 7), so errors of 21 exercise the average alone. It reaches 252
+    # while the errors last, error_high follows one cycle later and reacquire_i one more, and
+    # the span stays open while the average stays above the level although the framer has no
+    # grid to keep
+    errors = [21] * 40
     high = error_high_cycles(errors, 63)
     script = Script(40, error=errors, state=f.SEARCH)
     assert run(script, 40, reacq_level=63) == [0] * (high[0] + 1) + [1] * (39 - high[0])
@@ -145,7 +146,7 @@ def test_high_lms_error_opens_a_span_from_tim_track():
     # once the errors stop, the average decays through the level; error_high falls, the
     # grid is taken at the next edge and reacquire_i is 0 from the third cycle after the last
     # cycle of error_high
-    errors = [25] * 40 + [0] * 60
+    errors = [21] * 40 + [0] * 60
     high = error_high_cycles(errors, 63)
     assert high == list(range(high[0], high[-1] + 1))
     script = Script(100, error=errors, state=f.SEARCH)
@@ -173,6 +174,26 @@ def test_large_errors_open_a_span_before_the_average():
     script = Script(60, error=errors, state=f.SEARCH)
     assert run(script, 60, reacq_level=34) == [0] * 60
     errors = [14 if t >= 4 and t % 7 == 0 else 0 for t in range(90)]
+    script = Script(90, error=errors, state=f.SEARCH)
+    assert run(script, 90, reacq_level=34) == [0] * 90
+
+
+def test_dense_moderate_errors_open_a_span():
+    # at level 34 a strobe is moderate from magnitude 12 (4 m >= 34 + 8 + 4) and large only
+    # from 14. An error of 12 in every other cycle keeps the average at about 96, under the
+    # 128 of the combined test, and the eighth moderate strobe within 16 opens the span with
+    # the timing of the large count
+    errors = [12 if t >= 4 and t % 2 == 0 else 0 for t in range(60)]
+    assert not error_high_cycles(errors, 34)
+    eighth = [t for t, error in enumerate(errors) if error][7]
+    script = Script(60, error=errors, state=f.SEARCH)
+    assert run(script, 60, reacq_level=34) == [0] * (eighth + 5) + [1] * (55 - eighth)
+
+    # magnitude 11 is not moderate, and six moderate strobes in 16 are not enough
+    errors = [11 if t >= 4 and t % 2 == 0 else 0 for t in range(60)]
+    script = Script(60, error=errors, state=f.SEARCH)
+    assert run(script, 60, reacq_level=34) == [0] * 60
+    errors = [12 if t >= 4 and t % 3 == 0 else 0 for t in range(90)]
     script = Script(90, error=errors, state=f.SEARCH)
     assert run(script, 90, reacq_level=34) == [0] * 90
 
