@@ -518,7 +518,15 @@ Weaknesses
    * - good bits erased after a lock loss at 8x
      - With the third error test of the reacquisition flag, ``top/lock_loss_step_8x`` erases
        169 good bits after its span has closed (bits 7,979 to 16,000), against 59 before.
-       They are erasures, not errors, and the test does not judge them.
+       They are erasures, not errors, and the test does not judge them. The count of
+       moderate errors leaves both numbers unchanged.
+   * - good bits erased on a locked beam at 8x
+     - In ``top4/reacq_step_8x`` on the channel ``top4_reacq_early_step_8x`` (seed 2, 26 dB,
+       no crosstalk) six of the newest 32 strobes of beam 1 are large at strobe 3,077, long
+       before the step, while the beam is locked. The span erases 904 strobes up to the next
+       mark. Locked beams of that case reach 3 to 6 large strobes on seeds 2 to 4, so the
+       count of large errors has no margin at 8x on ``nrc_rdc4``. No test judges erasures
+       before the step.
    * - several carry chains in one stage of ``nrc_fe_ctrl``
      - The amplitude measures (``amp_q``, ``amp_avg_q``) take a difference, its magnitude
        and a saturation in one cycle, and the one-pole averages (``short_q``,

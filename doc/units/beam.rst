@@ -383,11 +383,11 @@ units of the level) with two large strobes in the window, and a second burst
 leaves it at 127 with three. The combined test then opens the span 127 strobes
 after the strobe of the first wrong bit, which ``guard_pre`` 63 cannot reach.
 The count of moderate strobes among the newest 16 reached 8 six strobes after
-that strobe. The table gives its largest value before the step in the
-bit-true replay of every beam of the same case on channel seeds 2 to 4, from
-the write of the level to the step.
+that strobe. The table gives its largest value on locked beams in the bit-true
+replay, from the write of the level (``nrc_rdc4``) or from cycle 10,000
+(``nrc_rdc1``) to the step.
 
-.. list-table:: Moderate strobes among the newest 16, ``nrc_rdc4``, 8x, 26 dB
+.. list-table:: Moderate strobes among the newest 16, 8x, 26 dB
    :header-rows: 1
    :widths: 40 60
 
@@ -396,12 +396,10 @@ the write of the level to the step.
    * - locked, ``top4/reacq_step_8x``, channel ``top4_reacq_early_step_8x``,
        seeds 2 to 4, every beam
      - 4 to 6
+   * - locked, ``top/lock_loss_step_8x``, suite seed and seed 11
+     - 4 and 5
    * - beam 0, seed 2, after the step
      - 8 within six strobes of the first wrong bit
-
-In the replay of seed 2 the count of large strobes of beam 1 reached 6 while
-the beam was locked, at strobe 3,077, and the span stayed open for 904 strobes
-until the next mark. No test judges erasures on a locked beam before the step.
 
 The setting for ``nrc_rdc4`` was measured at 26 dB only. The timing unit document (*NCO,
 interpolator and timing loop*, section Lock under crosstalk) gives 42 for a

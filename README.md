@@ -104,7 +104,7 @@ make -k lint elab test coverage formal mutants
 | canceller tap settling | within 20,000 bits | missed, 68,000 bits at 16 dB (floating point, aided), see the known issues | `make xtalk`, `make xtalk-rtl`, `make test` |
 | no slip or exit from `TRACK` | none, 15 to 21 dB | missed, 0 to 116 slips and 0 to 3 exits per point, 1,178 and 16 in 42 points (aided), see the known issues | `make xtalk` |
 | first sync under crosstalk | within 3,000 bits | missed, the sequencer fails beams in all 160 runs of the crosstalk grid at 474670a, see the known issues | `make acquire`, `make test` |
-| forced loss of lock | erased, exit within the span | missed at 8x, nine unerased errors before the span opens on beam 0 of `top4/reacq_step_8x` (step at bit 7,000, seed 2); the 4x, aided and crosstalk-free `nrc_rdc4` cases of the suite pass, see the known issues | `make test` |
+| forced loss of lock | erased, exit within the span | met at 26 dB, no unerased error in the lock loss tests of `nrc_rdc1` and the `top4/reacq_*` and lock loss cases of `nrc_rdc4`, see the known issues for erasures on locked beams | `make test` |
 | head frequency recovery | within the stated bound | not measured | `make test` |
 | aided cold start under crosstalk | first sync within 3,000 bits | missed, the shared pull-in locks 0.9 % to 5 % off, no beam in `TRACK`, see the known issues | `make test` (`top4/hf_cold_*`) |
 
