@@ -594,10 +594,11 @@ they hold a level other than 0.
      - the reacquisition average is 0 after a defect cycle or a cycle out of
        lock, and never exceeds 1,008
    * - ``a_error_high_off``
-     - ``reacq_hit_q`` and ``large_hit_q`` are 0 after a cycle with
-       ``reacq_level`` = 0
-   * - ``a_large_count``
-     - the count equals the number of large strobes in the history
+     - ``reacq_hit_q``, ``large_hit_q``, ``near_hit_q`` and ``dense_hit_q`` are
+       0 after a cycle with ``reacq_level`` = 0
+   * - ``a_large_count``, ``a_dense_count``
+     - each count equals the number of large or moderate strobes in its
+       history
 
 Settings reach the beam from the register bank, whose timing is given in the
 interface specification.
