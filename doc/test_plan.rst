@@ -1463,6 +1463,10 @@ edge in reset is checked.
        unity gain at DC) swapped in before the enable. The check of the fade
        rule of ``fade_4x`` applies to each beam from the fade's start to bit
        1,000 after its end
+   * - ``fade_4x_20db_uniform``
+     - ``fade_4x_20db`` on ``top4_fade_4x_20db_uniform.json``, whose run lengths
+       are drawn uniformly from 3 to 9 bits, so that the front end reads a level
+       about 10 steps higher than on the max-entropic channel
    * - ``reset_stream4``
      - the checks of ``reset_stream`` on ``nrc_rdc4``. A core reset aimed at a
        waiting beat is made while a beat of any beam waits for ``tready``
@@ -1729,7 +1733,8 @@ seed, and ``settle_4x`` passes with ``+settle=0`` in front of its plusargs.
        enabled with the first sample. The first mark of each track falls in
        the second half of its first frame, so the beam must be locked before
        it.
-   * - ``acq_cal_8x``, ``acq_cal_phase_8x``, ``acq_cal_settle_4x``, ``acq_cal_settle_8x``
+   * - ``acq_cal_8x``, ``acq_cal_phase_8x``, ``acq_cal_phase_8x_seed162``,
+       ``acq_cal_settle_4x``, ``acq_cal_settle_8x``
      - Acquisition alone under the calibration sequencer on all four beams at
        8x or 4x and 26 dB, with 6,000 bits and 2,048-bit frames. The tracks
        are at +1.37, -1.62, +0.44 and -1.91 % (``top4_acq_cal_8x.json``, seed
@@ -1740,7 +1745,8 @@ seed, and ``settle_4x`` passes with ``+settle=0`` in front of its plusargs.
        ``fail`` and no failed beam, and every ``CAL_RESULT`` must read 0. The
        poll of ``STATUS`` before the first one that shows phase lock must
        come by bit 820 of the count. ``acq_cal_phase_8x`` runs every track at
-       +1.14 % from the reset bank. ``acq_cal_settle_4x`` and
+       +1.14 % from the reset bank, on seed 2 and on seed 162.
+       ``acq_cal_settle_4x`` and
        ``acq_cal_settle_8x`` run every track at +0.89 % and +0.13 % from a sinc
        with a cutoff of 0.6 of the bit rate, with ``TIM_SETTLE`` 0x0000_4061.
    * - ``settle_4x``, ``settle_4x_aided``
@@ -1775,6 +1781,9 @@ every run.
        of the aided case
    * - ``acq_cal_8x``
      - the sequencer fails beam 1 at the phase step (seed 3)
+   * - ``acq_cal_phase_8x_seed162``
+     - the frequency step ends at bit 580 of the count, and the sequencer fails beam 3
+       at the phase step, whose phase lock is first seen at bit 837 of the count
    * - ``acq_cal_settle_4x``
      - the sequencer fails beam 3 at the phase step, whose phase lock is first seen at
        bit 850 of the count (seed 3)

@@ -2217,10 +2217,11 @@ module tb_top4;
       "acq_8x_plus2", "acq_8x_minus2", "settle_4x", "settle_4x_aided": test_acq_steady(test_name);
       "acq_cal_8x", "acq_cal_phase_8x", "acq_cal_settle_4x", "acq_cal_settle_8x":
       test_acq_cal(test_name);
+      "acq_cal_phase_8x_seed162": test_acq_cal("acq_cal_phase_8x");
       "reacq_step_4x", "reacq_step_8x", "reacq_jump_4x", "reacq_jump_8x":
       test_reacq_event(test_name);
       "dropout_delay_4x", "dropout_delay_8x": test_dropout_delay(test_name);
-      "fade_4x_20db": test_fade4(test_name);
+      "fade_4x_20db", "fade_4x_20db_uniform": test_fade4(test_name);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
