@@ -29,6 +29,16 @@ Failing tests
        ``top4/xtalk_acq_8x_minus2_26db`` as well, which passes with 6, so the testbench
        leaves it at 6. The bit-true replay agrees. The test now runs without aiding
        (``+hf_aid=0 +settle_en=0``) and fails in the same way.
+   * - ``top4/acq_cal_phase_8x_seed162``
+     - Acquisition alone under the calibration sequencer on all four beams at 8x and 26 dB,
+       reset bank, ``FRAME_LEN`` 128, every track at +1.14 % with random phase, AFE latency 16,
+       seed 162. The frequency step ends at bit 580 of the count, against 276 to 411 in 190 of
+       208 runs of this stimulus on seeds 1 to 208. Beam 3 first reads phase lock at bit 837,
+       after the budget of 820, and the run ends with ``CAL_STATUS`` 0x806 and
+       ``CAL_RESULT[3]`` 0x40 (beam 3 failed at the phase step). The bit-true replay agrees.
+       Seeds 53, 63 and 147 fail in the same way on channels with run lengths drawn uniformly
+       from 3 to 9 bits, so 4 of the 208 runs fail. The doubled lock threshold at 8x did not
+       remove it. The cause has not been traced.
    * - ``top4/xtc_converge``
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with the
        crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times, and 4
@@ -187,16 +197,18 @@ Targets
 
        A layout is stale when a logic change to one of the unit's module files follows the
        commit that recorded the layout (``git log`` on the files). The README gives each
-       layout with the commit of its design. The layouts of ``nrc_timing``,
-       ``nrc_head_freq``, ``nrc_posteq``, ``nrc_xtc``, ``nrc_viterbi_acs``, ``nrc_framer``,
-       ``nrc_calseq`` and ``nrc_outbuf`` are of d7d0ca3 and time recovery and removal from
-       the reset port. ``nrc_timing`` is stale, because its frequency lock threshold at 8x
-       and its settle test changed after it. ``nrc_preeq``, ``nrc_sova_memory`` and
-       ``nrc_qmon`` were laid out on the release 1.0 design, before that check, and their
-       RTL has not changed since. ``nrc_outbuf`` meets hold at WC by only +4.1 ps.
+       layout with the commit of its design. The layouts of ``nrc_head_freq``,
+       ``nrc_posteq``, ``nrc_xtc``, ``nrc_viterbi_acs``, ``nrc_framer``, ``nrc_calseq`` and
+       ``nrc_outbuf`` are of d7d0ca3, those of ``nrc_timing`` and ``nrc_preeq`` of f50a54d
+       and that of ``nrc_beam_fade`` of ac9b3d3, and all of them time recovery and removal
+       from the reset port. ``nrc_sova_memory`` and ``nrc_qmon`` were laid out on the release
+       1.0 design, before that check, and their RTL has not changed since.
+       ``nrc_outbuf`` meets hold at WC by only +4.1 ps and ``nrc_beam_fade`` by +10.4 ps.
        ``nrc_regbank`` with two beams and the canceller decode of ``nrc_rdc4``
        (``UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``) was laid out
-       before ``TIM_TRACK.reacq_confirm`` and the head frequency registers, and is stale.
+       before ``TIM_TRACK.reacq_confirm`` and the head frequency registers, and is stale. Its
+       layout at f50a54d was stopped in detailed routing at 20 % (10.3 GB) when the host ran
+       out of memory beside a gate-level build, and was not run again.
        Its first layout missed WC setup by 83.6 ps on the combinational path from its
        ``shared_i`` input ports through the preset table's read multiplexer to its
        ``shared_o`` output ports, and the registered read of the table mended it.
@@ -207,11 +219,10 @@ Targets
        ran out of memory, and the second, at 25 % core utilization, passes. The first layout
        of ``nrc_outbuf`` stopped in macro placement because the memory (88 um tall with its
        halo) did not fit a core sized at 40 % utilization, and the second, at 25 %, passes.
-       ``nrc_beam`` with the reacquisition and fade flags, and the soft-output unit around the
-       path memory with its second defect history, are timed by ``make synth`` only.
+       ``nrc_beam`` and the soft-output unit around the path memory with its second defect
+       history are timed by ``make synth`` only.
    * - faded spans, no two unerased errors within 64 bits
-     - Met on ``nrc_rdc1`` at every condition the suite ran before the flag's entry level
-       moved from ``fade_level`` to seven eighths of it, and not rerun since. Measured with
+     - Met on ``nrc_rdc1`` at every condition the suite runs. Measured with
        the testbench's fade check from the fade's start to 1,000 bits after its end
        (``make test``) by ``top/fade_8x``,
        ``top/fade_4x``, ``top/fade_slow_20db``, ``top/fade_slow_20db_8x``,
@@ -229,6 +240,10 @@ Targets
        ``fade_rise`` and the detector already errs. ``top4/fade_4x_20db`` checks the rule on every beam of
        ``nrc_rdc4`` with that bank and passes after the change (seed 1). It passed on the
        design before the change too, so the reported miss is not reproduced by the suite.
+       ``top4/fade_4x_20db_uniform`` runs the same fade on run lengths drawn uniformly from 3
+       to 9 bits and passes. In 81 runs of that channel (seeds 1 to 81, AFE latency 10 to 24,
+       edges of 2,300 to 2,497 bits) no beam had two unerased errors in the judged span, and
+       seven beams had one.
    * - cell count
      - On the release 1.0 design ``nrc_rdc1`` synthesizes to 257,936 cells with a worst slack
        of +214.5 ps at the slow corner (``make synth``), and to 253,603 cells on a design just
@@ -244,9 +259,9 @@ Targets
        meet recovery at WC by +1,561.5 ps and removal at BC by +25.9 ps (``make synth``).
        At d7d0ca3 ``nrc_rdc1`` synthesizes to 261,621 cells with +140.6 ps and ``nrc_rdc4``
        to 1,184,188 cells with +121.2 ps at the slow corner, and their reset stage flops meet
-       recovery by +1,561.5 and +1,560.1 ps and removal by +25.9 and +31.8 ps. The changes
-       to the fade flag, the reacquisition flag, the frequency lock test at 8x and the settle
-       test that followed d7d0ca3 have not been synthesized.
+       recovery by +1,561.5 and +1,560.1 ps and removal by +25.9 and +31.8 ps. At ac9b3d3
+       ``nrc_rdc1`` synthesizes to 261,902 cells with +220.5 ps, recovery +1,561.5 ps and
+       removal +25.9 ps. ``nrc_rdc4`` was not synthesized at ac9b3d3.
    * - gate-level check, the netlist passes one top-level test and leaves reset from X with
        every control output known
      - Met on the release 1.0 netlist of ``nrc_rdc1`` (257,936 cells), ``make gate``. From X
@@ -263,7 +278,11 @@ Targets
        of d7d0ca3 passes (18,492 flip-flops, 221 with the reset and 18,271 with the set tied
        high, ID and 28 global registers read with their header values, ``HF_CTRL`` ending
        with PSLVERR because ``nrc_rdc1`` does not map it, and ``top/read_4x`` equal to the
-       model) in 2,782 s. ``make gate-faults`` has not been run on a later netlist.
+       model) in 2,782 s. On the netlist of ac9b3d3 the flip-flop check (18,641 instances,
+       221 with the reset and 18,420 with the set tied high) and the Icarus reset and register
+       check pass, and ``top/read_4x`` did not run, because the Verilator build of the
+       flattened netlist was killed when the host ran out of memory beside the CI run.
+       ``make gate-faults`` has not been run on a later netlist.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
      - Not shown. The ``.ci/run`` of the merged tree took 3,717 s and failed, with the mutants
        (3,682 s) setting the end, and an earlier tree took 33 min 54 s on a quiet machine, with
@@ -508,10 +527,10 @@ Weaknesses
        stage flops each, but without wires, because nothing is placed. The net from a leaf
        into its unit is timed only in that unit's layout (``make pnr``), from the reset port
        constrained as the output of the stage flop. Logic outside every layout (the registers
-       of ``nrc_beam``, ``nrc_beam_fade``, ``nrc_viterbi`` apart from ``nrc_viterbi_acs`` and
-       ``nrc_sova`` apart from its path memory) has its reset net timed by no run. The
-       layouts of ``nrc_preeq``, ``nrc_sova_memory``, ``nrc_qmon`` and ``nrc_regbank``
-       were made before the check and report neither. In simulation a stage's output is gated with its
+       of ``nrc_beam``, ``nrc_viterbi`` apart from ``nrc_viterbi_acs`` and ``nrc_sova`` apart
+       from its path memory) has its reset net timed by no run. The layouts of
+       ``nrc_sova_memory``, ``nrc_qmon`` and ``nrc_regbank`` were made before the check and
+       report neither. In simulation a stage's output is gated with its
        parent, which the netlist does not contain, because an RTL flop sees only the edge of
        its clear and a stage that starts released from random state would otherwise stay so
        until the first clock.
@@ -687,11 +706,10 @@ Weaknesses
        worst phase lock is at bit 744 at 4x and 746 at 8x, against the budget of 820. A replay of
        RTL traces at 8x and 26 dB gave one run of twelve at 839 bits. At 8x the lock test now
        allows twice the window mean of 4x, because the noise of the 8x lanes spread the means
-       past the reset ``fd_lock_thr`` and held frequency lock back by several windows. The
-       failing 8x run under the sequencer (all tracks at +1.14 %) was not reproduced on the
-       suite's seeds before that change, and in the bit-true replay of ``acq_cal_8x_plus114``
-       seed 2 beam 3 still reaches phase lock only at about bit 706 of the count. Minimum run
-       two and 16 dB were not measured with this detector.
+       past the reset ``fd_lock_thr`` and held frequency lock back by several windows. Under
+       the sequencer at 8x with every track at +1.14 %, 4 of 208 runs still fail a beam at the
+       phase step (``top4/acq_cal_phase_8x_seed162`` above). Minimum run two and 16 dB were not
+       measured with this detector.
    * - absolute off-track level
      - The off-track set level is an absolute input-referred level chosen for the model
        channel (a good track reads about 389). A channel of another shape or amplitude needs
@@ -813,9 +831,7 @@ Weaknesses
        flag keeps it for longer. In the bit-true model closed through a plain VGA and ADC
        (``dv/model/afe_loop.py``), steps of -3 and -6 dB at 26 dB erased 193 to 598 bits
        around the step against 0 to 598 before the exit level, and none from 2,000 bits
-       after the step. ``nrc_beam_fade`` is timed by ``make synth`` of ``nrc_rdc1`` only,
-       not laid out on its own, and was not synthesized again after the exit level, the count
-       of large errors and the entry level were added. In the model closed through a plain
+       after the step. In the model closed through a plain
        VGA and ADC the entry level erased no bit of ``top_level_step.json`` at 26 dB without
        its step (seed 1), as before.
    * - level step on channel seed 0

@@ -93,8 +93,8 @@ make -k lint elab test coverage formal mutants
 | dropout recovery | 95 % within 100 bits, no slip | 99.5 % at 4x, 98.5 % at 8x, at 474670a | `make campaign` |
 | RTL against floating point | within 0.3 dB at 1e-3 | +0.01 dB at 4x, +0.06 dB at 8x, at 474670a | `make accuracy` |
 | unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` and by `top4/fade_4x_20db` on every beam of `nrc_rdc4` (4x, 20 dB, low-pass bank) | `make test` |
-| clock after routing | 600 MHz, WC and BC | every layout below; synthesis at d7d0ca3, `nrc_rdc1` 261,621 cells +140.6 ps and `nrc_rdc4` 1,184,188 cells +121.2 ps, reset stages +1,561.5 and +1,560.1 ps recovery (WC), +25.9 and +31.8 ps removal (BC) | `make pnr`, `make synth` |
-| gate-level check | one test, outputs known from X | `top/read_4x` passes on the netlist of d7d0ca3 with outputs known; both planted faults caught on the release 1.0 netlist | `make gate`, `make gate-faults` |
+| clock after routing | 600 MHz, WC and BC | every layout below; synthesis of `nrc_rdc1` at ac9b3d3, 261,902 cells +220.5 ps, reset stages +1,561.5 ps recovery (WC) and +25.9 ps removal (BC); `nrc_rdc4` at d7d0ca3, 1,184,188 cells +121.2 ps, reset stages +1,560.1 and +31.8 ps; `nrc_regbank` stale | `make pnr`, `make synth` |
+| gate-level check | one test, outputs known from X | `top/read_4x` passes on the netlist of d7d0ca3 with outputs known; on that of ac9b3d3 the reset and register checks pass and `top/read_4x` was not run; both planted faults caught on the release 1.0 netlist | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, two hours on 2 cores | not shown, 88 min 17 s for a clean clone of this tree at a load average of 20 to 55 on 8 cores, with the mutants passing in 5,296 s and the test target rerun after an outside signal, see the known issues | `.ci/run` |
 | coverage | 90 %, every cover point | missed, 40 of 42 cover points (two of `nrc_head_freq` unreached, see the known issues) | `make coverage` |
 | formal | every proof passes | every proof passes, all unbounded but `apb_reset` (52 steps) | `make formal` |
@@ -121,17 +121,18 @@ recorded the layout.
 | unit | size | cells | WC setup | BC hold | WC recovery | BC removal | design |
 |---|---|---|---|---|---|---|---|
 | `nrc_nco` | full | 949 | +293.7 ps | +35.4 ps | +1,379.2 ps | +35.4 ps | 2e2581b |
-| `nrc_timing` | full, `nrc_rdc4` | 14,016 | +161.1 ps | +34.8 ps | +1,077.0 ps | +36.9 ps | d7d0ca3, stale |
+| `nrc_timing` | full, `nrc_rdc4` | 14,096 | +135.5 ps | +31.0 ps | +964.6 ps | +31.0 ps | f50a54d |
 | `nrc_head_freq` | 4 beams | 5,028 | +214.2 ps | +26.8 ps | +1,219.1 ps | +34.5 ps | d7d0ca3 |
 | `nrc_interp` | full | 5,365 | +194.5 ps | +27.1 ps | +1,385.3 ps | +27.1 ps | 2e2581b |
 | `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | +9,693.6 ps | +38.1 ps | 2e2581b |
 | `nrc_apb_receiver` | full | 375 | +823.7 ps | +30.4 ps | +1,359.0 ps | +32.0 ps | 2e2581b |
 | `nrc_fe_ctrl` | full | 9,570 | +145.4 ps | +34.8 ps | +1,011.7 ps | +34.8 ps | d52e116 |
-| `nrc_preeq` | full | 26,721 | +188.8 ps | +23.7 ps | not timed | not timed | release 1.0 |
+| `nrc_preeq` | full | 26,721 | +169.2 ps | +26.8 ps | +1,062.4 ps | +31.2 ps | f50a54d |
 | `nrc_posteq` | TAPS 3, EXTERNAL_ERROR 1 | 16,538 | +381.6 ps | +33.7 ps | +1,016.6 ps | +37.3 ps | d7d0ca3 |
 | `nrc_xtc` | TAPS 3 | 46,338 | +205.0 ps | +25.9 ps | +948.7 ps | +39.8 ps | d7d0ca3 |
 | `nrc_viterbi_acs` | full | 12,975 | +506.2 ps | +35.1 ps | +1,004.3 ps | +35.1 ps | d7d0ca3 |
 | `nrc_sova_memory` | DEPTH 16 | 26,249 | +461.8 ps | +35.8 ps | not timed | not timed | release 1.0 |
+| `nrc_beam_fade` | full | 1,374 | +758.1 ps | +33.7 ps | +1,252.1 ps | +33.7 ps | ac9b3d3 |
 | `nrc_framer` | full | 5,989 | +434.6 ps | +23.8 ps | +1,008.9 ps | +36.6 ps | d7d0ca3 |
 | `nrc_outbuf` | full | 9,890 | +481.2 ps | +8.3 ps | +1,156.4 ps | +34.2 ps | d7d0ca3 |
 | `nrc_qmon` | full | 13,472 | +41.1 ps | +35.9 ps | not timed | not timed | release 1.0 |
