@@ -32,13 +32,15 @@ Failing tests
    * - ``top4/acq_cal_phase_8x_seed162``
      - Acquisition alone under the calibration sequencer on all four beams at 8x and 26 dB,
        reset bank, ``FRAME_LEN`` 128, every track at +1.14 % with random phase, AFE latency 16,
-       seed 162. The frequency step ends at bit 580 of the count, against 276 to 411 in 190 of
-       208 runs of this stimulus on seeds 1 to 208. Beam 3 first reads phase lock at bit 837,
-       after the budget of 820, and the run ends with ``CAL_STATUS`` 0x806 and
-       ``CAL_RESULT[3]`` 0x40 (beam 3 failed at the phase step). The bit-true replay agrees.
-       Seeds 53, 63 and 147 fail in the same way on channels with run lengths drawn uniformly
-       from 3 to 9 bits, so 4 of the 208 runs fail. The doubled lock threshold at 8x did not
-       remove it. The cause has not been traced.
+       seed 162. The frequency step ends at bit 580 of the count, against 276 to 411 in 270 of
+       320 runs of this stimulus (seeds 1 to 320, AFE latency 10 to 24). Beam 3 first reads
+       phase lock at bit 837, after the budget of 820, and the run ends with ``CAL_STATUS``
+       0x806 and ``CAL_RESULT[3]`` 0x40 (beam 3 failed at the phase step). The bit-true
+       replay agrees. Seeds 263 and 286 fail in the same way (seed 263 with beam 2,
+       ``CAL_STATUS`` 0x406), and so do seeds 53, 63 and 147 on channels with run lengths
+       drawn uniformly from 3 to 9 bits. In all, 3 of 222 runs on the max-entropic channel and
+       3 of 98 on uniform run lengths fail, with phase lock at bits 830 to 843. The doubled
+       lock threshold at 8x did not remove it. The cause has not been traced.
    * - ``top4/xtc_converge``
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with the
        crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times, and 4
@@ -241,9 +243,10 @@ Targets
        ``nrc_rdc4`` with that bank and passes after the change (seed 1). It passed on the
        design before the change too, so the reported miss is not reproduced by the suite.
        ``top4/fade_4x_20db_uniform`` runs the same fade on run lengths drawn uniformly from 3
-       to 9 bits and passes. In 81 runs of that channel (seeds 1 to 81, AFE latency 10 to 24,
-       edges of 2,300 to 2,497 bits) no beam had two unerased errors in the judged span, and
-       seven beams had one.
+       to 9 bits and passes. In 141 runs of that channel (seeds 1 to 141, AFE latency 10 to
+       24, raised-cosine edges of 2,300 to 2,497 bits) no beam had two unerased errors within
+       64 bits in the judged span, and no beam more than one. Edges of unequal length were
+       not run, because the channel model makes both edges alike.
    * - cell count
      - On the release 1.0 design ``nrc_rdc1`` synthesizes to 257,936 cells with a worst slack
        of +214.5 ps at the slow corner (``make synth``), and to 253,603 cells on a design just
@@ -707,9 +710,9 @@ Weaknesses
        RTL traces at 8x and 26 dB gave one run of twelve at 839 bits. At 8x the lock test now
        allows twice the window mean of 4x, because the noise of the 8x lanes spread the means
        past the reset ``fd_lock_thr`` and held frequency lock back by several windows. Under
-       the sequencer at 8x with every track at +1.14 %, 4 of 208 runs still fail a beam at the
-       phase step (``top4/acq_cal_phase_8x_seed162`` above). Minimum run two and 16 dB were not
-       measured with this detector.
+       the sequencer at 8x with every track at +1.14 %, 6 of 320 runs still fail a beam at the
+       phase step (``top4/acq_cal_phase_8x_seed162`` above). Minimum run two and 16 dB were
+       not measured with this detector.
    * - absolute off-track level
      - The off-track set level is an absolute input-referred level chosen for the model
        channel (a good track reads about 389). A channel of another shape or amplitude needs

@@ -1698,8 +1698,7 @@ have an error rate below 1e-3, the accuracy point of the requirements. The
 packet open when the channel ends is not judged. The testbench prints
 ``STATUS`` and ``POSTEQ_COEF`` of every beam at the end, and all four beams are
 replayed bit-true. The plusarg ``+lms_en=0`` clears ``LMS.lms_en`` before the
-enable. With it ``lms_weak_4x`` and ``lms_noise_4x`` pass on the runner's
-seed, and ``settle_4x`` passes with ``+settle=0`` in front of its plusargs.
+enable, and ``+settle=1`` writes ``TIM_SETTLE`` 0x0000_2061 before it.
 
 .. list-table::
    :header-rows: 1
@@ -1757,42 +1756,9 @@ seed, and ``settle_4x`` passes with ``+settle=0`` in front of its plusargs.
        whose tracks differ by up to 0.1 % (``top4_settle_4x_aided.json``) with
        ``HF_CTRL`` at its reset fields and ``aid_en`` set.
 
-The table gives what the failing tests see on the runner's seed or the seed
-that ``dv/top4/tests.txt`` sets. The bit-true replay agrees with the RTL in
-every run.
-
-.. list-table:: Results of the acquisition and recovery tests
-   :header-rows: 1
-   :widths: 24 76
-
-   * - test
-     - seen
-   * - ``lms_weak_4x``
-     - beams 1 and 2 end with post-equalizer taps far from any equalizer, deliver
-       21 and 159 unerased errors on their marks, and beam 2 one unflagged frame
-       off its marks
-   * - ``lms_weak_8x``
-     - beams 1 and 2 deliver no frame in 8,000 bits with every lock bit set, and
-       beam 3 carries 6 unerased errors in 5,120 bits
-   * - ``lms_noise_4x``
-     - beams 2 and 3 deliver no frame in 8,000 bits with every lock bit set
-   * - ``settle_4x``, ``settle_4x_aided``
-     - first syncs at bits 3,161 to 3,995 on two beams of each, and none on beam 2
-       of the aided case
-   * - ``acq_cal_8x``
-     - the sequencer fails beam 1 at the phase step (seed 3)
-   * - ``acq_cal_phase_8x_seed162``
-     - the frequency step ends at bit 580 of the count, and the sequencer fails beam 3
-       at the phase step, whose phase lock is first seen at bit 837 of the count
-   * - ``acq_cal_settle_4x``
-     - the sequencer fails beam 3 at the phase step, whose phase lock is first seen at
-       bit 850 of the count (seed 3)
-   * - ``acq_cal_settle_8x``
-     - the sequencer fails beams 1 and 2 at the phase step, whose phase lock is first
-       seen at bits 877 and 884 of the count (seed 6)
-   * - ``reacq_step_4x``
-     - 3 and 13 unerased wrong bits on beams 0 and 2 from bits 9,040 and 9,099
-       (seed 3)
+Every test of this group passes except ``acq_cal_phase_8x_seed162``. There the frequency
+step ends at bit 580 of the count and the sequencer fails beam 3 at the phase step, whose
+phase lock is first seen at bit 837 of the count. The bit-true replay agrees with the RTL.
 
 Acquisition under crosstalk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
