@@ -375,17 +375,12 @@ the average does. In the replays of the locked beams of ``top4/reacq_step_4x``
 (seed 3), ``top4/reacq_step_8x`` (seed 1), ``top/lock_loss_late_step_4x``
 (seed 6) and ``top/lock_loss_step_8x`` it never fired before the step.
 
-At 8x the first burst can leave all three tests short. On beam 0 of
-``top4/reacq_step_8x`` with the channel ``top4_reacq_early_step_8x`` (seed 2,
-+0.5 % to -1.0 % at bit 7,000) the first wrong bit is bit 7,044. Most errors of
-the burst have magnitudes of 12 or 13 LSB, so the average peaks at 130 (32.5 in
-units of the level) with two large strobes in the window, and a second burst
-leaves it at 127 with three. The combined test then opens the span 127 strobes
-after the strobe of the first wrong bit, which ``guard_pre`` 63 cannot reach.
-The count of moderate strobes among the newest 16 reached 8 six strobes after
-that strobe. The table gives its largest value on locked beams in the bit-true
-replay, from the write of the level (``nrc_rdc4``) or from cycle 10,000
-(``nrc_rdc1``) to the step.
+At 8x the first burst after a rate step can leave all three tests short for
+more than 63 strobes, the widest ``guard_pre``, because most of its errors are
+12 or 13 LSB at level 34, just under the large magnitude. The count of moderate
+strobes reaches 8 within a few strobes of the first wrong bit. The table gives
+its largest value on locked beams in the bit-true replay, from the write of the
+level (``nrc_rdc4``) or from cycle 10,000 (``nrc_rdc1``) to the step.
 
 .. list-table:: Moderate strobes among the newest 16, 8x, 26 dB
    :header-rows: 1
