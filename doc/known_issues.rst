@@ -40,7 +40,17 @@ Failing tests
        ``CAL_STATUS`` 0x406), and so do seeds 53, 63 and 147 on channels with run lengths
        drawn uniformly from 3 to 9 bits. In all, 3 of 222 runs on the max-entropic channel and
        3 of 98 on uniform run lengths fail, with phase lock at bits 830 to 843. The doubled
-       lock threshold at 8x did not remove it. The cause has not been traced.
+       lock threshold at 8x did not remove it. In the bit-true replay of seeds 162, 53 and 63
+       one window of the frequency detector has one residual off the grid too many (7 of 13
+       against 6 on beam 3 of seed 162), which restarts the count of four clean windows, so
+       frequency lock comes at bit 508 to 569 instead of about 254 and the phase step, 166 to
+       316 bits, no longer fits the budget. A wrapped residual moves a window mean by 0.78 %,
+       the lock threshold at 8x, and delayed seed 162 by one more window. On seed 147 the
+       window that declares lock holds a wrapped residual, so ``ACQUIRE`` starts 0.65 % off
+       frequency, and on seed 286 the phase step takes 554 bits for a reason not traced. A
+       lock test that needs the closing window and three of the four before it clean brings
+       frequency lock of seeds 162, 53 and 63 to bits 317 and 318 in the model. It has not
+       been run on the RTL and is not in the design.
    * - ``top4/xtc_converge``
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with the
        crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times, and 4
