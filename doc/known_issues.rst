@@ -218,9 +218,11 @@ Targets
        ``nrc_outbuf`` meets hold at WC by only +4.1 ps and ``nrc_beam_fade`` by +10.4 ps.
        ``nrc_regbank`` with two beams and the canceller decode of ``nrc_rdc4``
        (``UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``) was laid out
-       before ``TIM_TRACK.reacq_confirm`` and the head frequency registers, and is stale. Its
-       layout at f50a54d was stopped in detailed routing at 20 % (10.3 GB) when the host ran
-       out of memory beside a gate-level build, and was not run again.
+       before ``TIM_TRACK.reacq_confirm`` and the head frequency registers, and is stale. Two
+       layouts at f50a54d were stopped in detailed routing when the host ran out of memory
+       beside other jobs, the first at 20 % (10.3 GB, beside a gate-level build) and the
+       second at about 55 % (11.4 GB, two router threads, beside the CI run), so it needs a
+       run with the host to itself.
        Its first layout missed WC setup by 83.6 ps on the combinational path from its
        ``shared_i`` input ports through the preset table's read multiplexer to its
        ``shared_o`` output ports, and the registered read of the table mended it.
