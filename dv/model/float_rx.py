@@ -260,7 +260,7 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
     fd_sum = 0.0
     fd_used = 0
     off_grid = 0
-    streak = 0
+    clean_history = 0
     fd_strobes = 0
     e_prev = 0.0
     prev_ok = False
@@ -311,7 +311,7 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
                     if state == TRACK:
                         exits.append(len(strobes))
                     state = last_state = PULL_IN
-                    lock_count = streak = fd_strobes = fd_used = off_grid = 0
+                    lock_count = clean_history = fd_strobes = fd_used = off_grid = 0
                     pending, after_short = None, 0
                     fd_sum = 0.0
                     prev_ok = False
@@ -457,14 +457,16 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
                     value = fd_sum / (2 * fd_window if same else fd_window)
                     clean = (max(1, fd_window >> 4) <= fd_used
                              <= (fd_window >> 2) + (fd_window >> 3) and off_grid <= fd_used // 2)
-                locked = clean and streak >= 3 and abs(value) < params.fd_lock_thr
+                # the closing window and three of the four before it clean
+                locked = (clean and bin(clean_history).count("1") >= 3
+                          and abs(value) < params.fd_lock_thr)
                 if port is not None and port.member:
                     port.results.append((value, locked, products, scale))
                 else:
                     freq += value
                     if locked:
                         state = ACQUIRE
-                streak = min(streak + 1, 4) if clean else 0
+                clean_history = (clean_history << 1 | int(clean)) & 0xF
                 fd_sum = 0.0
                 fd_used = fd_strobes = off_grid = 0
         elif state == ACQUIRE and lock_count == 31:

@@ -31,7 +31,7 @@ module nrc_timing_fd
   localparam int unsigned PH_THR_SHIFT = NCO_FRAC - 7;
   localparam int unsigned FD_THR_SHIFT = 8;
   localparam int unsigned FD_MIN_USED_SHIFT = 4;
-  localparam int unsigned STREAK_W = $clog2(FD_CLEAN_WINDOWS + 1);
+  localparam int unsigned CLEAN_COUNT_W = $clog2(FD_CLEAN_WINDOWS + 1);
 
   typedef logic signed [GRID_W-1:0] grid_t;
 
@@ -93,7 +93,8 @@ module nrc_timing_fd
   logic [WIN_W-1:0] fd_used_q, fd_used_d;
   logic [WIN_W-1:0] fd_off_q, fd_off_d;
   logic [WIN_W-1:0] fd_window, fd_cap;
-  logic [STREAK_W-1:0] fd_streak_q, fd_streak_d;
+  logic [FD_CLEAN_WINDOWS-1:0] fd_history_q, fd_history_d;
+  logic [CLEAN_COUNT_W-1:0] fd_clean_before;
   logic fd_enough, fd_clean, fd_rho_off, fd_lock;
   logic fd_count, fd_close;
   logic signed [FD_SUM_W-1:0] fd_thr;
@@ -115,21 +116,24 @@ module nrc_timing_fd
   assign fd_cap = (fd_window >> 2) + (fd_window >> 3);
   assign fd_enough = fd_used_q != '0 && fd_used_q >= fd_window >> FD_MIN_USED_SHIFT;
   assign fd_clean = fd_enough && fd_used_q <= fd_cap && fd_off_q <= (fd_used_q >> 1);
-  assign fd_lock = fd_clean && fd_streak_q >= STREAK_W'(FD_CLEAN_WINDOWS - 1) &&
+  // one unclean window among the four before is tolerated, because at 26 dB a window can hold
+  // one off-grid residual too many while the frequency is already right
+  assign fd_clean_before = CLEAN_COUNT_W'($countones(fd_history_q));
+  assign fd_lock = fd_clean && fd_clean_before >= CLEAN_COUNT_W'(FD_CLEAN_WINDOWS - 1) &&
       fd_window_mean > -fd_thr && fd_window_mean < fd_thr;
 
   always_comb begin
-    fd_sum_d    = fd_sum_q;
-    fd_win_d    = fd_win_q;
-    fd_used_d   = fd_used_q;
-    fd_off_d    = fd_off_q;
-    fd_streak_d = fd_streak_q;
+    fd_sum_d     = fd_sum_q;
+    fd_win_d     = fd_win_q;
+    fd_used_d    = fd_used_q;
+    fd_off_d     = fd_off_q;
+    fd_history_d = fd_history_q;
     if (clear_i || !pull_in_i) begin
-      fd_sum_d    = '0;
-      fd_win_d    = '0;
-      fd_used_d   = '0;
-      fd_off_d    = '0;
-      fd_streak_d = '0;
+      fd_sum_d     = '0;
+      fd_win_d     = '0;
+      fd_used_d    = '0;
+      fd_off_d     = '0;
+      fd_history_d = '0;
     end else if (!hold_i) begin
       fd_sum_d = fd_close ? fd_rho_add : fd_sum_q + fd_rho_add;
       if (fd_close) fd_used_d = WIN_W'(lf_rho_ok_q);
@@ -138,30 +142,28 @@ module nrc_timing_fd
       else if (fd_rho_off && fd_off_q != '1) fd_off_d = fd_off_q + 1'b1;
       if (fd_close) fd_win_d = '0;
       else if (fd_count) fd_win_d = fd_win_q + 1'b1;
-      if (fd_close && !fd_clean) fd_streak_d = '0;
-      else if (fd_close && fd_streak_q != STREAK_W'(FD_CLEAN_WINDOWS))
-        fd_streak_d = fd_streak_q + 1'b1;
+      if (fd_close) fd_history_d = {fd_history_q[FD_CLEAN_WINDOWS-2:0], fd_clean};
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fd_sum_q    <= '0;
-      fd_win_q    <= '0;
-      fd_used_q   <= '0;
-      fd_off_q    <= '0;
-      fd_streak_q <= '0;
-      fd_apply_q  <= 1'b0;
-      fd_good_q   <= 1'b0;
-      fd_step_q   <= '0;
+      fd_sum_q     <= '0;
+      fd_win_q     <= '0;
+      fd_used_q    <= '0;
+      fd_off_q     <= '0;
+      fd_history_q <= '0;
+      fd_apply_q   <= 1'b0;
+      fd_good_q    <= 1'b0;
+      fd_step_q    <= '0;
     end else begin
-      fd_sum_q    <= fd_sum_d;
-      fd_win_q    <= fd_win_d;
-      fd_used_q   <= fd_used_d;
-      fd_off_q    <= fd_off_d;
-      fd_streak_q <= fd_streak_d;
-      fd_apply_q  <= fd_close;
-      fd_good_q   <= fd_close && fd_lock;
+      fd_sum_q     <= fd_sum_d;
+      fd_win_q     <= fd_win_d;
+      fd_used_q    <= fd_used_d;
+      fd_off_q     <= fd_off_d;
+      fd_history_q <= fd_history_d;
+      fd_apply_q   <= fd_close;
+      fd_good_q    <= fd_close && fd_lock;
       if (fd_window_mean > FD_SUM_W'(CORR_MAX)) fd_step_q <= FD_STEP_W'(CORR_MAX);
       else if (fd_window_mean < FD_SUM_W'(CORR_MIN)) fd_step_q <= FD_STEP_W'(CORR_MIN);
       else fd_step_q <= FD_STEP_W'(fd_window_mean);
@@ -173,14 +175,13 @@ module nrc_timing_fd
   assign step_o = fd_step_q;
 
   // checks
-  `NRC_ASSERT(a_streak_in_range, fd_streak_q <= STREAK_W'(FD_CLEAN_WINDOWS), clk_i, rst_ni)
   `NRC_ASSERT(a_good_on_result, fd_good_q |-> fd_apply_q, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  logic [FD_SUM_W+3*WIN_W+STREAK_W-1:0] check_window;
+  logic [FD_SUM_W+3*WIN_W+FD_CLEAN_WINDOWS-1:0] check_window;
   logic window_held;
 
-  assign check_window = {fd_sum_q, fd_win_q, fd_used_q, fd_off_q, fd_streak_q};
+  assign check_window = {fd_sum_q, fd_win_q, fd_used_q, fd_off_q, fd_history_q};
   assign window_held  = pull_in_i && hold_i && !clear_i;
 
   `NRC_ASSERT(a_window_frozen_in_hold, window_held |=> $stable(check_window), clk_i, rst_ni)

@@ -17,6 +17,7 @@ ENTRY_COUNT = 31
 COUNT_W = 10
 SETTLE_THR_SHIFT = 20
 SETTLE_PARTS = 4
+FD_CLEAN_WINDOWS = 4
 
 PULL_IN = 0
 ACQUIRE = 1
@@ -150,7 +151,7 @@ class Timing:
         self.window_count = 0
         self.used = 0
         self.off_grid = 0
-        self.streak = 0
+        self.clean_history = 0
         self.lock_count = 0
         self.corr = 0
         self.stage1 = None
@@ -407,7 +408,7 @@ class Timing:
         window_count = self.window_count
         used = self.used
         off_grid = self.off_grid
-        streak = self.streak
+        clean_history = self.clean_history
         if self.state == PULL_IN and not hold:
             off = None
             if rho is not None:
@@ -424,9 +425,12 @@ class Timing:
                     threshold = cfg.fd_lock_thr << (9 if self.mode_8x else 8)
                     clean = (max(1, window >> 4) <= self.used <= (window >> 2) + (window >> 3)
                              and self.off_grid <= self.used >> 1)
-                    good = clean and self.streak >= 3 and -threshold < value < threshold
+                    # the closing window and three of the four before it clean
+                    good = (clean and bin(self.clean_history).count("1") >= FD_CLEAN_WINDOWS - 1
+                            and -threshold < value < threshold)
                     fd_close = (clamp(value, -(1 << 20), (1 << 20) - 1), good)
-                    streak = min(self.streak + 1, 4) if clean else 0
+                    clean_history = ((self.clean_history << 1 | int(clean))
+                                     & ((1 << FD_CLEAN_WINDOWS) - 1))
                     total = rho if rho is not None else 0
                     used = 1 if rho is not None else 0
                     off_grid = off if off is not None else 0
@@ -436,7 +440,7 @@ class Timing:
             window_count = 0
             used = 0
             off_grid = 0
-            streak = 0
+            clean_history = 0
 
         self.events["load_pull_in"] += int(load and self.state == PULL_IN)
         self.events["load_exit"] += int(load and exit_track)
@@ -537,7 +541,7 @@ class Timing:
 
         self.acc = acc
         self.sum, self.window_count, self.used = total, window_count, used
-        self.off_grid, self.streak = off_grid, streak
+        self.off_grid, self.clean_history = off_grid, clean_history
         self.fd_close = fd_close
         self.lock_count = lock_count
         self.state = state

@@ -206,27 +206,61 @@ def test_hold_in_pull_in_keeps_the_frequency():
     assert model.acc == 7 << 12
 
 
-def close_window(streak, used, off_grid, mean):
-    model = tm.Timing()
+def close_window(history, used, off_grid, mean, model=None):
+    # without a model, a fresh one is given the history; with one, its own history is kept
+    if model is None:
+        model = tm.Timing()
+        model.clean_history = history
     cfg = tm.TimingCfg()
     model.window_count = (1 << cfg.fd_win_shift) - 1
-    model.used, model.off_grid, model.streak = used, off_grid, streak
+    model.used, model.off_grid = used, off_grid
     model.sum = mean << (cfg.fd_win_shift + 1)
     model.loop(None, True, 0, cfg, (2, True, 0))
     return model
 
 
-def test_frequency_lock_needs_four_clean_windows():
+def test_frequency_lock_needs_three_of_four_clean_windows():
     # 64-strobe window: clean with 4 to 24 used residuals and at most half of them off the grid
-    assert close_window(3, 13, 6, 100).fd_close == (100, True)
-    assert close_window(2, 13, 6, 100).fd_close == (100, False)
-    assert close_window(3, 13, 7, 100).fd_close == (100, False)
-    assert close_window(3, 25, 0, 100).fd_close == (100, False)
-    assert close_window(3, 3, 0, 100).fd_close == (100, False)
-    assert close_window(3, 13, 0, 128 << 8).fd_close == (128 << 8, False)
-    assert close_window(2, 13, 6, 100).streak == 3
-    assert close_window(4, 13, 6, 100).streak == 4
-    assert close_window(4, 30, 6, 100).streak == 0
+    assert close_window(0b0111, 13, 6, 100).fd_close == (100, True)
+    assert close_window(0b1011, 13, 6, 100).fd_close == (100, True)
+    assert close_window(0b1101, 13, 6, 100).fd_close == (100, True)
+    assert close_window(0b0011, 13, 6, 100).fd_close == (100, False)
+    assert close_window(0b1001, 13, 6, 100).fd_close == (100, False)
+    assert close_window(0b1111, 13, 7, 100).fd_close == (100, False)
+    assert close_window(0b1111, 25, 0, 100).fd_close == (100, False)
+    assert close_window(0b1111, 3, 0, 100).fd_close == (100, False)
+    assert close_window(0b1111, 13, 0, 128 << 8).fd_close == (128 << 8, False)
+    assert close_window(0b0011, 13, 6, 100).clean_history == 0b0111
+    assert close_window(0b1111, 13, 6, 100).clean_history == 0b1111
+    assert close_window(0b1111, 30, 6, 100).clean_history == 0b1110
+
+
+def window_sequence(windows):
+    # closes one window after the other in pull-in, each with its used and off-grid counts
+    model = tm.Timing()
+    results = []
+    for used, off_grid in windows:
+        close_window(None, used, off_grid, 100, model)
+        results.append(model.fd_close[1])
+        model.fd_close = None
+    return results
+
+
+def test_first_lock_on_the_fourth_window():
+    assert window_sequence([(13, 6)] * 4) == [False, False, False, True]
+
+
+def test_one_unclean_window_does_not_delay_lock():
+    # 7 of 13 residuals off the grid make the third window unclean, and lock still comes with
+    # the fifth window instead of the seventh
+    assert window_sequence([(13, 6), (13, 6), (13, 7), (13, 6), (13, 6)]) == [
+        False, False, False, False, True]
+    assert window_sequence([(13, 6), (13, 7), (13, 6), (13, 6)]) == [False, False, False, False]
+    assert window_sequence([(13, 7), (13, 6), (13, 6), (13, 6), (13, 6)]) == [
+        False, False, False, False, True]
+    # two unclean windows among the four before still hold lock off
+    assert window_sequence([(13, 6), (13, 7), (13, 7), (13, 6), (13, 6), (13, 6), (13, 6)]) == [
+        False, False, False, False, False, False, True]
 
 
 def test_window_mean_is_half_the_residual_sum():
@@ -234,7 +268,7 @@ def test_window_mean_is_half_the_residual_sum():
     model = tm.Timing()
     cfg = tm.TimingCfg()
     model.window_count = (1 << cfg.fd_win_shift) - 1
-    model.used, model.off_grid, model.streak = 13, 6, 3
+    model.used, model.off_grid, model.clean_history = 13, 6, 0b0111
     model.sum = 12800
     model.loop(None, True, 0, cfg, (2, True, 0))
     assert model.fd_close == (100, True)
