@@ -217,10 +217,11 @@ current release is given in the known-issues list where the test is missing or f
      - Frequency lock could be declared on a noise-only input, because one window whose
        residual sum passed through zero was enough.
      - medium
-     - Lock needs the mean test and four clean windows in a row, each with a bounded crossing
-       density and at most half of its residuals off the bit grid.
-     - ``model/test_frequency_lock_needs_four_clean_windows`` (the rule, on the bit-true
-       model), ``top/noise_only`` and ``top/noise_only_8x`` (44,000 bits of noise 10 dB below
+     - Lock needs the mean test, a clean closing window and three clean windows of the four
+       before it, a clean window having a bounded crossing density and at most half of its
+       residuals off the bit grid.
+     - ``model/test_frequency_lock_needs_three_of_four_clean_windows`` (the rule, on the
+       bit-true model), ``top/noise_only`` and ``top/noise_only_8x`` (44,000 bits of noise 10 dB below
        the nominal signal, beam unheld, no frequency or phase lock, no sync and no beat)
    * - DR-24
      - The peak trackers follow noise peaks, so a fade to 40 % at 8x or at 20 dB read above the

@@ -105,8 +105,8 @@ Properties
        the timing unit document, whose tail counter the RTL matches. In every
        hold cycle without a flush or ``timing_en`` low the loop state and
        ``lock_count_q`` keep their values, and in ``PULL_IN`` so do ``acc_q``
-       and the frequency detector's window, counts and streak. In ``ACQUIRE``
-       and ``TRACK`` the first hold cycle loads the coast value (or keeps
+       and the frequency detector's window, counts and clean history. In
+       ``ACQUIRE`` and ``TRACK`` the first hold cycle loads the coast value (or keeps
        ``acc_q`` on a lock restart), and ``acc_q`` and ``freq_o`` then stay
        until the hold ends. ``corr_o`` is 0 after every hold cycle. Outside
        holds every lock counter update and state change follows the unit

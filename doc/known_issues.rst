@@ -29,28 +29,6 @@ Failing tests
        ``top4/xtalk_acq_8x_minus2_26db`` as well, which passes with 6, so the testbench
        leaves it at 6. The bit-true replay agrees. The test now runs without aiding
        (``+hf_aid=0 +settle_en=0``) and fails in the same way.
-   * - ``top4/acq_cal_phase_8x_seed162``
-     - Acquisition alone under the calibration sequencer on all four beams at 8x and 26 dB,
-       reset bank, ``FRAME_LEN`` 128, every track at +1.14 % with random phase, AFE latency 16,
-       seed 162. The frequency step ends at bit 580 of the count, against 276 to 411 in 270 of
-       320 runs of this stimulus (seeds 1 to 320, AFE latency 10 to 24). Beam 3 first reads
-       phase lock at bit 837, after the budget of 820, and the run ends with ``CAL_STATUS``
-       0x806 and ``CAL_RESULT[3]`` 0x40 (beam 3 failed at the phase step). The bit-true
-       replay agrees. Seeds 263 and 286 fail in the same way (seed 263 with beam 2,
-       ``CAL_STATUS`` 0x406), and so do seeds 53, 63 and 147 on channels with run lengths
-       drawn uniformly from 3 to 9 bits. In all, 3 of 222 runs on the max-entropic channel and
-       3 of 98 on uniform run lengths fail, with phase lock at bits 830 to 843. The doubled
-       lock threshold at 8x did not remove it. In the bit-true replay of seeds 162, 53 and 63
-       one window of the frequency detector has one residual off the grid too many (7 of 13
-       against 6 on beam 3 of seed 162), which restarts the count of four clean windows, so
-       frequency lock comes at bit 508 to 569 instead of about 254 and the phase step, 166 to
-       316 bits, no longer fits the budget. A wrapped residual moves a window mean by 0.78 %,
-       the lock threshold at 8x, and delayed seed 162 by one more window. On seed 147 the
-       window that declares lock holds a wrapped residual, so ``ACQUIRE`` starts 0.65 % off
-       frequency, and on seed 286 the phase step takes 554 bits for a reason not traced. A
-       lock test that needs the closing window and three of the four before it clean brings
-       frequency lock of seeds 162, 53 and 63 to bits 317 and 318 in the model. It has not
-       been run on the RTL and is not in the design.
    * - ``top4/xtc_converge``
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with the
        crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times, and 4
@@ -708,24 +686,31 @@ Weaknesses
        bus clock edge comes after the resets fall. ``top4/audit_tap_restore`` runs at 0.37
        through the same ``power_on`` and depends on its seed in the same way.
    * - frequency lock on noise
-     - Lock needs four clean windows in a row, and a clean window has at most 24 used crossings
-       per 64 bits. ``top/noise_only`` and ``top/noise_only_8x`` (about 60 crossings per window
-       through the testbench's AFE model) never lock or find a sync, and wide-band noise on the
-       bit-true chain (63 crossings) gave no clean window in 183. Noise shaped by the
-       pre-equalizer of the acquisition tests has about 19 crossings per window, passes the count
-       test, and the bit-true chain locked on it after about 780 bits. On noise the frequency
+     - Lock needs a clean closing window and three clean windows of the four before it, and a
+       clean window has at most 24 used crossings per 64 bits. ``top/noise_only`` and
+       ``top/noise_only_8x`` (about 60 crossings per window through the testbench's AFE model)
+       never lock or find a sync, and wide-band noise on the bit-true chain (63 crossings) gave
+       no clean window in 183. Noise shaped by the pre-equalizer of the acquisition tests has
+       about 19 crossings per window and passes the count test. The bit-true chain locked on it
+       after about 780 bits with a test of four clean windows in a row, and the present test,
+       which locks whenever that one does, locks on it no later. On noise the frequency
        register stays inside the pull-in range of 3.125 %, and a step out of it restarts the
        pull-in from the nominal period. Noise below the no-signal level is held as silence.
    * - acquisition margin
-     - Frequency lock needs four clean 64-bit windows, so it takes at least 256 bits, and phase
+     - Frequency lock needs at least four 64-bit windows, so it takes at least 256 bits, and phase
        lock follows by 150 to 350 bits. On the bit-true chain (20 dB, +-2 %, 40 runs each) the
        worst phase lock is at bit 744 at 4x and 746 at 8x, against the budget of 820. A replay of
        RTL traces at 8x and 26 dB gave one run of twelve at 839 bits. At 8x the lock test now
        allows twice the window mean of 4x, because the noise of the 8x lanes spread the means
        past the reset ``fd_lock_thr`` and held frequency lock back by several windows. Under
-       the sequencer at 8x with every track at +1.14 %, 6 of 320 runs still fail a beam at the
-       phase step (``top4/acq_cal_phase_8x_seed162`` above). Minimum run two and 16 dB were
-       not measured with this detector.
+       the sequencer at 8x and 26 dB with every track at +1.14 % and AFE latency 16 (the
+       stimulus of ``top4/acq_cal_phase_8x``), seeds 162 and 263 pass, and so do seeds 53 and
+       63 on run lengths drawn uniformly from 3 to 9 bits. Two seeds still fail a beam at the
+       phase step, which starts at bit 344 of the count. With seed 286 beam 2 is first seen in
+       phase lock at bit 830 (the poll before at bit 816). Seed 147 on uniform run lengths
+       leaves beam 0 out of phase lock until bit 1,134, and the run ends with that beam failed.
+       The bit-true replay agrees in both, and the cause is not traced. Minimum run two and
+       16 dB were not measured with this detector.
    * - absolute off-track level
      - The off-track set level is an absolute input-referred level chosen for the model
        channel (a good track reads about 389). A channel of another shape or amplitude needs

@@ -642,7 +642,7 @@ written for them.
 The timing unit testbench compares every output with the bit-true timing
 model in every cycle. The row m39 stops on the assertion of ``nrc_timing``
 that caps a rising counter at its ceiling (cycle 685), m40 on the assertion of
-the exit bound (cycle 375), and m42 on 29,300 mismatches of the outputs.
+the exit bound (cycle 375), and m42 on 17,612 failed checks of the outputs.
 
 The rows m43 and m44 change the off-grid test only for a residual exactly on
 ``+T_grid`` or ``-T_grid``, which the random read-back almost never gives, and
@@ -656,8 +656,8 @@ other episodes ``d`` is one LSB less, no residual is off the grid, and the loop
 must reach ``ACQUIRE``. The script of the test fails unless the model takes at
 least four residuals on each edge in every episode and locks in every episode
 inside the grid. Each of the three rows declares frequency lock in the first
-episode, which lies off the grid, at cycle 517, and fails with 9,996
-mismatches.
+episode, which lies off the grid, at cycle 516, and fails with 18,324 failed
+checks.
 
 Each row builds a copy of the timing unit testbench and runs one test of 2 to
 3 s. In the run of the six rows alone (``dv/mutants/run.py --id m39 ... --id

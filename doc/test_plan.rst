@@ -1756,9 +1756,9 @@ enable, and ``+settle=1`` writes ``TIM_SETTLE`` 0x0000_2061 before it.
        whose tracks differ by up to 0.1 % (``top4_settle_4x_aided.json``) with
        ``HF_CTRL`` at its reset fields and ``aid_en`` set.
 
-Every test of this group passes except ``acq_cal_phase_8x_seed162``. There the frequency
-step ends at bit 580 of the count and the sequencer fails beam 3 at the phase step, whose
-phase lock is first seen at bit 837 of the count. The bit-true replay agrees with the RTL.
+Every test of this group passes. In ``acq_cal_phase_8x_seed162`` the frequency step ends at
+bit 344 of the count and beam 3, the last, is first seen in phase lock at bit 675. The
+bit-true replay agrees with the RTL.
 
 Acquisition under crosstalk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -183,10 +183,9 @@ keeps its value while the set is empty only because its beams are held in
 ``PULL_IN`` (a scratch across every track), so they rejoin at the estimate
 they left. Otherwise S is zero while the set is empty and H is invalid.
 
-*Provisional H.* A member's window result that passes that beam's own lock
-test (the clean-window streak and the window mean within ``fd_lock_thr``)
-locks the shared estimate. H takes the value of S after that result and is
-provisional.
+*Provisional H.* A member's window result that passes that beam's own
+frequency lock test locks the shared estimate. H takes the value of S after
+that result and is provisional.
 
 *Aiding.* While H is valid and ``aid_en`` is set, every beam that is not
 running alone is aided:

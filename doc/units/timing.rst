@@ -977,9 +977,9 @@ completes the window closes it in that cycle:
    v          = sum_q >>> (fd_win_shift + 1)
    clean      = max(1, W >> 4) <= n <= (W >> 2) + (W >> 3)  and  x <= (n >> 1)
    fd_step_q <= clamp(v, -2^20, 2^20 - 1)
-   fd_good_q <= clean  and  streak_q >= 3  and  -T_fd < v < T_fd
+   fd_good_q <= clean  and  popcount(hist_q) >= 3  and  -T_fd < v < T_fd
                 T_fd = fd_lock_thr * 2^8 at 4x, fd_lock_thr * 2^9 at 8x
-   streak_q  <= clean ? min(streak_q + 1, 4) : 0
+   hist_q    <= {hist_q[2:0], clean}
    sum_q     <= rho of this cycle (or 0), a new window starts
    n, x      <= counts of the rho of this cycle alone (0 or 1 each)
 
@@ -995,9 +995,9 @@ and the state becomes ``ACQUIRE`` when ``fd_good_q`` is set. ``fd_lock_thr``
 is therefore the residual frequency error in units of 2^-13 sample per bit at
 4x and 2^-12 sample per bit at 8x. The mode is ``lanes_i.mode`` of the cycle
 that closes the window.
-The window counter, ``n``, ``x``, ``sum_q`` and ``streak_q`` (3 bits) are
-cleared outside ``PULL_IN``. Every window applies its mean, whether it is clean
-or not.
+The window counter, ``n``, ``x``, ``sum_q`` and ``hist_q`` (4 bits, the clean
+flags of the last four windows, newest in bit 0) are cleared outside
+``PULL_IN``. Every window applies its mean, whether it is clean or not.
 
 The pull-in range of plus or minus 2^18 NCO LSB (0.125 sample per bit,
 3.125 %) covers the 2 % offset of the specification with margin. A step that
@@ -1011,10 +1011,10 @@ by a read-back at 2 % offset, the bit-true model locked 255 to 330 bits after
 the noise with the restart and about 1,800 bits after it with the register
 held at the edge. The range does not apply in ``ACQUIRE`` and ``TRACK``.
 
-Frequency lock is thus declared at the close of a window whose mean lies inside
-``T_fd`` when that window and the three before it are clean. A clean window has
-at least one used crossing per 16 bits, at most three per 8 bits, and no more
-than half of its residuals off the grid. The mean test alone cannot tell noise
+Frequency lock is thus declared at the close of a clean window whose mean lies
+inside ``T_fd`` when at least three of the four windows before it are clean. A
+clean window has at least one used crossing per 16 bits, at most three per 8
+bits, and no more than half of its residuals off the grid. The mean test alone cannot tell noise
 from data, because the crossings of a noise-only input fall anywhere on the bit
 grid and the residual sum of a window is a random walk through zero. The count
 test tells them apart when the noise that reaches the detector is wide-band.
@@ -1024,11 +1024,16 @@ window. Noise through a pass-through pre-equalizer gave 63 per window
 off the grid, and none of 183 windows was clean. The top-level testbench with
 its AFE model gives about 60. Noise shaped by the pre-equalizer that the
 acquisition tests load for their channel is narrower. On the bit-true chain it
-gave about 19 crossings per window, five of the first eight windows were clean
-and the detector locked after about 780 bits, so the count test does not guard
-against lock on such noise. The streak makes frequency lock take at least four
-windows (256 bits with the default window), which the acquisition budget of the
-calibration sequencer allows.
+gave about 19 crossings per window and five of the first eight windows were
+clean, so the count test does not guard against lock on such noise. The
+history makes frequency lock take at least four windows (256 bits with the
+default window), which the acquisition budget of the calibration sequencer
+allows. One unclean window among the four before is tolerated, because near
+the right frequency at 8x and 26 dB a single window can hold one off-grid
+residual too many (7 of 13). A test that needed four clean windows in a row
+would restart on such a window and delay frequency lock by up to four windows,
+enough to push the phase step of ``top4/acq_cal_phase_8x_seed162`` past the
+acquisition budget.
 
 Like the phase lock threshold, ``T_fd`` must sit above the spread of the
 window mean and not at the wanted frequency accuracy. The residuals of one
@@ -1556,11 +1561,11 @@ stays in its range. The loop checks that ``acc_q`` does not change in a hold
 after the cycle in which the hold started, or in any cycle of a hold in
 ``PULL_IN``, that the first cycle of a hold in ``ACQUIRE`` or ``TRACK`` loads
 the coast value, that ``est_q`` changes only on a span result, a restart or a
-clear, that ``count_q`` never passes ``2^span_q``, that the lock streak never
-exceeds 4, and that ``acc_q`` stays inside the pull-in range in ``PULL_IN``.
+clear, that ``count_q`` never passes ``2^span_q``, and that ``acc_q`` stays
+inside the pull-in range in ``PULL_IN``.
 
 For the loop state it checks that the state and ``lock_count_q`` do not change
-in a hold, nor the window, ``n``, ``x`` and ``streak_q`` of a hold in
+in a hold, nor the window, ``n``, ``x`` and ``hist_q`` of a hold in
 ``PULL_IN``. ``lock_count_q`` reads 0 in ``PULL_IN``, 0 to 30 in ``ACQUIRE``
 and 1 or more in ``TRACK``, and a rising counter never passes the ceiling of
 its state, except on the update that enters ``TRACK``. A counter left above a
@@ -1663,6 +1668,13 @@ reached the cases of its test.
        off the grid, and ``T_grid - 1`` in the others, where none is. The run
        fails unless the model takes at least four residuals on each edge in
        every episode and leaves ``PULL_IN`` in every episode inside the grid
+   * - ``unclean_window``
+     - 8 episodes after a reset of the runs of ``grid_edge`` with ``fd_grid_thr``
+       of 16 to 48, ``fd_lock_thr`` 255 and ``fd_win_shift`` of 4 to 6, in
+       which every residual of the third window lies off the grid and none of
+       the others does. The run fails unless, by the clean test recomputed from
+       the model's counts, the third window alone of the first five is
+       unclean, and the model declares frequency lock with the fifth window
    * - ``settle``
      - four episodes of the read-back of ``track`` with ``settle_en`` set,
        random ``settle_shift`` (0 and 1 included) and ``settle_thr`` of 1 to

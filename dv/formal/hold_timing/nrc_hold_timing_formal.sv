@@ -20,7 +20,6 @@ module nrc_hold_timing_formal
   localparam int unsigned COUNT_W = LOCK_COUNT_W + 1;
   localparam int unsigned ENTRY_TOP = 31;
   localparam int unsigned WINDOW_W = 16;
-  localparam int unsigned STREAK_W = $clog2(FD_CLEAN_WINDOWS + 1);
 
   logic signed [FREQ_W-1:0] freq;
   logic signed [NCO_W-1:0] corr;
@@ -227,7 +226,7 @@ module nrc_hold_timing_formal
   logic [WINDOW_W-1:0] fd_win_q;
   logic [WINDOW_W-1:0] fd_used_q;
   logic [WINDOW_W-1:0] fd_off_q;
-  logic [STREAK_W-1:0] fd_streak_q;
+  logic [FD_CLEAN_WINDOWS-1:0] fd_history_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -248,15 +247,15 @@ module nrc_hold_timing_formal
   end
 
   always_ff @(posedge clk_i) begin
-    count_q     <= count;
-    coast_q     <= coast;
-    acc_q       <= dut.acc_q;
-    freq_q      <= freq;
-    fd_sum_q    <= dut.u_fd.fd_sum_q;
-    fd_win_q    <= dut.u_fd.fd_win_q;
-    fd_used_q   <= dut.u_fd.fd_used_q;
-    fd_off_q    <= dut.u_fd.fd_off_q;
-    fd_streak_q <= dut.u_fd.fd_streak_q;
+    count_q      <= count;
+    coast_q      <= coast;
+    acc_q        <= dut.acc_q;
+    freq_q       <= freq;
+    fd_sum_q     <= dut.u_fd.fd_sum_q;
+    fd_win_q     <= dut.u_fd.fd_win_q;
+    fd_used_q    <= dut.u_fd.fd_used_q;
+    fd_off_q     <= dut.u_fd.fd_off_q;
+    fd_history_q <= dut.u_fd.fd_history_q;
   end
 
   // the integrator step of a load, a member and an aided update, from the state of the design
@@ -347,7 +346,7 @@ module nrc_hold_timing_formal
       a_window_frozen :
       assert (!pull_in_held_q || (dut.u_fd.fd_sum_q == fd_sum_q && dut.u_fd.fd_win_q == fd_win_q &&
           dut.u_fd.fd_used_q == fd_used_q && dut.u_fd.fd_off_q == fd_off_q &&
-          dut.u_fd.fd_streak_q == fd_streak_q));
+          dut.u_fd.fd_history_q == fd_history_q));
       a_no_phase_step : assert (!loop_hold_q || corr == '0);
       a_settle_frozen :
       assert (!frozen_q || (dut.u_lock.settle_count_q == settle_count_q &&

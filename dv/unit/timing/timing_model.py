@@ -398,79 +398,131 @@ def test_noise(rng, mode, offset):
     return cycles
 
 
-def test_grid_edge(rng, mode):
-    # runs of four bits whose residuals of each direction alternate between +d and -d, d being
-    # the off-grid threshold itself (every residual off the grid) or one LSB inside it (none
-    # off); the remainder is set in every cycle, so no error depends on the period
-    cycles = []
-    checks = []
+def grid_runs(cycles, mode, cfg, steps):
+    # runs of four bits whose residuals of each direction alternate between +d and -d, one
+    # window of W/4 runs for every d of steps; the remainder is set in every cycle, so no error
+    # depends on the period
     lanes = 2 if mode == 0 else 1
     bit_cycles = 4 // lanes
     run_cycles = 4 * bit_cycles
+    window_cycles = run_cycles << (cfg.fd_win_shift - 2)
 
     # f is 8 for the samples 150 and -10, so tau is 2^21 at 4x (pair 1) and 0 at 8x (pair 0)
     tau = ONE if mode == 0 else 0
-    for episode in range(24):
-        inside = episode % 2
-        grid_thr = rng.randint(1, 255 if mode == 0 else 127)
-        cfg = default_cfg(fd_grid_thr=grid_thr, fd_win_shift=rng.randint(4, 6),
-                          fd_lock_thr=rng.randint(1, 255), favg_shift=9)
-        step = (grid_thr << 14) - inside
+    for _ in range(2):
+        cycle = Cycle(mode, cfg)
+        cycle.rst_n = 0
+        cycle.remainder = 0
+        cycles.append(cycle)
+    upper = [0, 0]
+    sign = 1
+    for n in range(window_cycles * len(steps)):
+        step = steps[n // window_cycles]
         low = tau - step if mode == 0 else -step
-        for _ in range(2):
-            cycle = Cycle(mode, cfg)
-            cycle.rst_n = 0
-            cycle.remainder = 0
-            cycles.append(cycle)
+        cycle = Cycle(mode, cfg)
+        position = n % run_cycles
+        crossing = position == run_cycles - 1
+        if crossing:
+            direction = int(sign > 0)
+            cycle.remainder = tau - (low + step * upper[direction])
+            upper[direction] ^= 1
+        elif position % bit_cycles == bit_cycles - 1:
+            cycle.remainder = ONE // 2
+        else:
+            cycle.remainder = 3 * ONE
+        high, near = 150 * sign, 10 * sign
+        if mode == 0:
+            cycle.sample0, cycle.sample1 = (high, -near) if crossing else (near, near)
+        else:
+            cycle.sample0 = -near if crossing else (high if position == run_cycles - 2 else near)
+        if crossing:
+            sign = -sign
+        cycles.append(cycle)
 
-        # seven windows, every window holds W/4 runs
-        upper = [0, 0]
-        sign = 1
-        first = len(cycles)
-        for n in range(run_cycles * (7 << (cfg.fd_win_shift - 2))):
-            cycle = Cycle(mode, cfg)
-            position = n % run_cycles
-            crossing = position == run_cycles - 1
-            if crossing:
-                direction = int(sign > 0)
-                cycle.remainder = tau - (low + step * upper[direction])
-                upper[direction] ^= 1
-            elif position % bit_cycles == bit_cycles - 1:
-                cycle.remainder = ONE // 2
-            else:
-                cycle.remainder = 3 * ONE
-            high, near = 150 * sign, 10 * sign
-            if mode == 0:
-                cycle.sample0, cycle.sample1 = (high, -near) if crossing else (near, near)
-            else:
-                cycle.sample0 = -near if crossing else (high if position == run_cycles - 2 else near)
-            if crossing:
-                sign = -sign
-            cycles.append(cycle)
-        checks.append((first, len(cycles), step, inside))
 
-    # the model must take residuals on both edges in every episode while it pulls in, and
-    # leave PULL_IN in every episode whose residuals lie inside the grid
+def replay(cycles):
+    """Runs the model over stimulus with the remainder set in every cycle. Gives the residuals
+    taken in PULL_IN, the cycles outside PULL_IN and the closed windows, each as its cycle, its
+    counts of used and off-grid residuals and its lock result."""
     model = Timing()
     residuals = []
     locked = set()
+    windows = []
     for n, cycle in enumerate(cycles):
         if not cycle.rst_n:
             model = Timing()
             continue
         model.remainder = cycle.remainder
         model.carry = 0
+        counts = (model.used, model.off_grid)
         model.step(lanes_of(cycle), cfg=cycle.cfg)
         if model.state != PULL_IN:
             locked.add(n)
         elif model.stage1 is not None and model.stage1.rho_ok:
             residuals.append((n, model.stage1.rho))
+        if model.fd_close is not None:
+            windows.append((n, *counts, model.fd_close[1]))
+    return residuals, locked, windows
+
+
+def test_grid_edge(rng, mode):
+    # d is the off-grid threshold itself (every residual off the grid) or one LSB inside it
+    # (none off)
+    cycles = []
+    checks = []
+    for episode in range(24):
+        inside = episode % 2
+        grid_thr = rng.randint(1, 255 if mode == 0 else 127)
+        cfg = default_cfg(fd_grid_thr=grid_thr, fd_win_shift=rng.randint(4, 6),
+                          fd_lock_thr=rng.randint(1, 255), favg_shift=9)
+        step = (grid_thr << 14) - inside
+        first = len(cycles)
+        grid_runs(cycles, mode, cfg, [step] * 7)
+        checks.append((first, len(cycles), step, inside))
+
+    # the model must take residuals on both edges in every episode while it pulls in, and
+    # leave PULL_IN in every episode whose residuals lie inside the grid
+    residuals, locked, _ = replay(cycles)
     for first, last, step, inside in checks:
         seen = [rho for n, rho in residuals if first <= n < last]
         if seen.count(step) < 4 or seen.count(-step) < 4:
             raise SystemExit(f"residuals of +-{step} not reached in cycles {first} to {last}")
         if inside and not locked.intersection(range(first, last)):
             raise SystemExit(f"no frequency lock on the grid in cycles {first} to {last}")
+    return cycles
+
+
+def test_unclean_window(rng, mode):
+    # windows on the grid except the third, whose residuals all lie off it, and lock must still
+    # come with the fifth window
+    cycles = []
+    episodes = []
+    configs = []
+    for _ in range(8):
+        grid_thr = rng.randint(16, 48)
+        cfg = default_cfg(fd_grid_thr=grid_thr, fd_win_shift=rng.randint(4, 6), fd_lock_thr=255,
+                          favg_shift=9)
+        inside, outside = (grid_thr << 14) - 1, grid_thr << 14
+        first = len(cycles)
+        grid_runs(cycles, mode, cfg, [inside, inside, outside] + [inside] * 4)
+        episodes.append((first, len(cycles)))
+        configs.append(cfg)
+
+    _, _, windows = replay(cycles)
+    for (first, last), cfg in zip(episodes, configs):
+        closed = [(used, off, good) for n, used, off, good in windows if first <= n < last]
+        if len(closed) < 5:
+            raise SystemExit(f"{len(closed)} windows closed in cycles {first} to {last}")
+        window = 1 << cfg.fd_win_shift
+        cleans = [int(max(1, window >> 4) <= used <= (window >> 2) + (window >> 3)
+                      and off <= used >> 1) for used, off, _ in closed[:5]]
+        if cleans != [1, 1, 0, 1, 1]:
+            raise SystemExit(f"clean flags {cleans} of the first windows in cycles {first} to "
+                             f"{last}, expected the third alone unclean")
+        goods = [good for _, _, good in closed[:5]]
+        if goods != [False, False, False, False, True]:
+            raise SystemExit(f"lock results {goods} in cycles {first} to {last}, expected lock "
+                             f"with the fifth window")
     return cycles
 
 
@@ -853,6 +905,8 @@ def main():
         cycles = test_noise(rng, args.mode, args.offset)
     elif args.test == "grid_edge":
         cycles = test_grid_edge(rng, args.mode)
+    elif args.test == "unclean_window":
+        cycles = test_unclean_window(rng, args.mode)
     elif args.test == "settle":
         cycles = test_settle(rng, args.mode, args.offset)
     elif args.test == "settle_entry":
