@@ -641,8 +641,9 @@ written for them.
 
 The timing unit testbench compares every output with the bit-true timing
 model in every cycle. The row m39 stops on the assertion of ``nrc_timing``
-that caps a rising counter at its ceiling (cycle 685), m40 on the assertion of
-the exit bound (cycle 375), and m42 on 17,612 failed checks of the outputs.
+that caps a rising counter at its ceiling (simulation time 375), m40 on a
+mismatch of ``status_o.phase_lock`` with the model (cycle 35), and m42 on
+17,612 failed checks of the outputs.
 
 The rows m43 and m44 change the off-grid test only for a residual exactly on
 ``+T_grid`` or ``-T_grid``, which the random read-back almost never gives, and
