@@ -194,14 +194,10 @@ Targets
        from the reset port. ``nrc_sova_memory`` and ``nrc_qmon`` were laid out on the release
        1.0 design, before that check, and their RTL has not changed since.
        ``nrc_outbuf`` meets hold at WC by only +4.1 ps and ``nrc_beam_fade`` by +10.4 ps.
-       ``nrc_regbank`` with two beams and the canceller decode of ``nrc_rdc4``
-       (``UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``) was laid out
-       before ``TIM_TRACK.reacq_confirm`` and the head frequency registers, and is stale. Two
-       layouts at f50a54d were stopped in detailed routing when the host ran out of memory
-       beside other jobs, the first at 20 % (10.3 GB, beside a gate-level build) and the
-       second at about 55 % (11.4 GB, two router threads, beside the CI run), so it needs a
-       run with the host to itself.
-       Its first layout missed WC setup by 83.6 ps on the combinational path from its
+       ``nrc_regbank`` is laid out with two beams and the canceller decode of ``nrc_rdc4``
+       (``UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``), of bff1fda.
+       Its detailed routing peaks at 14.1 GB with four threads, so it needs the host nearly
+       to itself. Its first layout missed WC setup by 83.6 ps on the combinational path from its
        ``shared_i`` input ports through the preset table's read multiplexer to its
        ``shared_o`` output ports, and the registered read of the table mended it.
 
