@@ -189,8 +189,9 @@ Targets
        commit that recorded the layout (``git log`` on the files). The README gives each
        layout with the commit of its design. The layouts of ``nrc_head_freq``,
        ``nrc_posteq``, ``nrc_xtc``, ``nrc_viterbi_acs``, ``nrc_framer``, ``nrc_calseq`` and
-       ``nrc_outbuf`` are of d7d0ca3, those of ``nrc_timing`` and ``nrc_preeq`` of f50a54d
-       and that of ``nrc_beam_fade`` of ac9b3d3, and all of them time recovery and removal
+       ``nrc_outbuf`` are of d7d0ca3, that of ``nrc_preeq`` of f50a54d, that of
+       ``nrc_beam_fade`` of ac9b3d3, that of ``nrc_regbank`` of bff1fda and that of
+       ``nrc_timing`` of 844d87e, and all of them time recovery and removal
        from the reset port. ``nrc_sova_memory`` and ``nrc_qmon`` were laid out on the release
        1.0 design, before that check, and their RTL has not changed since.
        ``nrc_outbuf`` meets hold at WC by only +4.1 ps and ``nrc_beam_fade`` by +10.4 ps.
@@ -248,8 +249,8 @@ Targets
        meet recovery at WC by +1,561.5 ps and removal at BC by +25.9 ps (``make synth``).
        At d7d0ca3 ``nrc_rdc1`` synthesizes to 261,621 cells with +140.6 ps and ``nrc_rdc4``
        to 1,184,188 cells with +121.2 ps at the slow corner, and their reset stage flops meet
-       recovery by +1,561.5 and +1,560.1 ps and removal by +25.9 and +31.8 ps. At ac9b3d3
-       ``nrc_rdc1`` synthesizes to 261,902 cells with +220.5 ps, recovery +1,561.5 ps and
+       recovery by +1,561.5 and +1,560.1 ps and removal by +25.9 and +31.8 ps. At 844d87e
+       ``nrc_rdc1`` synthesizes to 262,091 cells with +171.7 ps, recovery +1,561.5 ps and
        removal +25.9 ps. The synthesis of ``nrc_rdc4`` at ac9b3d3 was stopped after two hours in technology mapping, beside the CI run and two layouts, and has no result.
    * - gate-level check, the netlist passes one top-level test and leaves reset from X with
        every control output known
