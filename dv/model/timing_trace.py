@@ -44,9 +44,9 @@ class RecordingTiming(timing_model.Timing):
             self.strobes.append((cycle, result[2], lanes.mode))
         return result
 
-    def loop(self, detected, strobe, hold, cfg, nco):
+    def loop(self, detected, strobe, hold, cfg, nco, hf=timing_model.NO_AID):
         before = self.state
-        super().loop(detected, strobe, hold, cfg, nco)
+        super().loop(detected, strobe, hold, cfg, nco, hf)
         if detected is not None and self.state != timing_model.PULL_IN and not hold:
             threshold = cfg.ph_exit_thr if before == timing_model.TRACK else cfg.ph_lock_thr
             self.crossings.append((self.cycle_count, detected[0], before,
