@@ -706,7 +706,20 @@ Weaknesses
        phase step, which starts at bit 344 of the count. With seed 286 beam 2 is first seen in
        phase lock at bit 830 (the poll before at bit 816). Seed 147 on uniform run lengths
        leaves beam 0 out of phase lock until bit 1,134, and the run ends with that beam failed.
-       The bit-true replay agrees in both, and the cause is not traced. Minimum run two and
+       The bit-true replay agrees in both. On seed 147 one falling crossing of beam 0 lies
+       2.2 samples early, one of its two residuals wraps by a whole period, and the window
+       that declares frequency lock passes with a mean moved by that period, so ``ACQUIRE``
+       starts 0.68 % off against 0.13 %. On both seeds the offset loop locks on its first
+       updates with tracker readings biased by the data, because the peak tracker decays
+       between short runs of one polarity. The offset code stands 12 (seed 286, beam 2) and
+       -18 (seed 147, beam 0) codes from its settled value, the DC error parts rising and
+       falling crossings by 1 to 1.8 samples, and a third of the errors of the locked loop
+       fail ``ph_lock_thr``, so the lock count climbs slowly. In the bit-true model two
+       changes bring both seeds to phase lock by bits 550 and 428 and keep seeds 1 to 20 of
+       both channels passing: residuals of 3/8 of a period or more kept out of the window sum,
+       and lock tests that judge each error less a running half difference of the rising and
+       falling errors. They are not in the design. A lower offset acquisition gain fixes the
+       two seeds but leaves about 20 codes of a real input offset at lock. Minimum run two and
        16 dB were not measured with this detector.
    * - absolute off-track level
      - The off-track set level is an absolute input-referred level chosen for the model
