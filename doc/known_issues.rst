@@ -274,8 +274,8 @@ Targets
        flattened netlist was killed when the host ran out of memory beside the CI run.
        ``make gate-faults`` has not been run on a later netlist.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
-     - Not shown. The CI run of f50a54d on the 8-core machine passed in
-       4,349 s (72 min 29 s). The ``.ci/run`` of an earlier merged tree took 3,717 s and failed, with the mutants
+     - Not shown. The CI run of bff1fda on the 8-core machine passed in
+       4,638 s (77 min 18 s), and that of f50a54d in 4,349 s (72 min 29 s). The ``.ci/run`` of an earlier merged tree took 3,717 s and failed, with the mutants
        (3,682 s) setting the end, and an earlier tree took 33 min 54 s on a quiet machine, with
        the mutants at 2,025 s. The mutant run now builds no ``top4`` copy and 12 ``top`` copies
        (11 mutated) in place of 18 top-level copies (see the catching tests chosen for run time
