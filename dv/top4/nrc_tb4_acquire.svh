@@ -276,16 +276,18 @@ task automatic test_acq_steady(string name);
   acq_compare();
 endtask
 
-// four tracks at one offset from the nominal rate, each with its own seed and random phase
+// four tracks at one offset from the nominal rate, each with its own seed and random phase,
+// on max-entropic run lengths or with +runs=uniform on lengths drawn uniformly from 3 to 9 bits
 task automatic acq_start_offset(bit mode, real offset);
   string case_path = {run_dir, "/case.json"};
+  string runs = plusarg_string("runs", "maxentropic");
   string command;
   int fd = $fopen(case_path, "w");
   if (fd == 0) $fatal(1, "cannot write %s", case_path);
   $fdisplay(
       fd,
-      "{\"bits\": 6000, \"osr\": %0d, \"frame_len\": 2048, \"snr_db\": %.2f, \"tracks\": 4, \"freq_offset\": %.6f}",
-      mode ? 8 : 4, plusarg_real("snr_db", 26.0), offset);
+      "{\"bits\": 6000, \"osr\": %0d, \"frame_len\": 2048, \"snr_db\": %.2f, \"tracks\": 4, \"freq_offset\": %.6f, \"run_distribution\": \"%s\"}",
+      mode ? 8 : 4, plusarg_real("snr_db", 26.0), offset, runs);
   $fclose(fd);
   command = $sformatf(
       "python3 %s/dv/model/channel.py %s --out %s/beam{beam} --seed %0d",
