@@ -29,6 +29,24 @@ Failing tests
        ``top4/xtalk_acq_8x_minus2_26db`` as well, which passes with 6, so the testbench
        leaves it at 6. The bit-true replay agrees. The test now runs without aiding
        (``+hf_aid=0 +settle_en=0``) and fails in the same way.
+   * - ``top4/acq_cal_phase_8x_seed286``
+     - Acquisition alone under the calibration sequencer on all four beams at 8x and 26 dB,
+       reset bank, ``FRAME_LEN`` 128, every track at +1.14 % with random phase, AFE latency 16,
+       seed 286. Every beam must be in phase lock by bit 820 of the count, and ``CAL_STATUS``
+       must end done with no failed beam. The frequency step ends at bit 344 of the count, as
+       in most passing runs, but beam 2 is first seen in phase lock at bit 830 (the poll before
+       at bit 816). The sequencer fails it at the phase step, and the run ends with
+       ``CAL_STATUS`` 0x406 and ``CAL_RESULT[2]`` 0x40. The bit-true replay agrees. The cause
+       of the long phase step is not traced.
+   * - ``top4/acq_cal_phase_8x_uniform_seed147``
+     - The stimulus of ``top4/acq_cal_phase_8x_seed286`` on seed 147 with run lengths drawn
+       uniformly from 3 to 9 bits (``+runs=uniform``), with the same expected result. The
+       frequency step ends at bit 344 of the count, and beam 0 is first seen in phase lock at
+       bit 1,134 (the poll before at bit 1,120). The run ends with ``CAL_STATUS`` 0x106 and
+       ``CAL_RESULT[0]`` 0x40 (beam 0 failed at the phase step). The bit-true replay agrees.
+       The frequency step and every phase lock end on the same bits as under the lock test of
+       four clean windows in a row, so the present test does not change this run. The cause is
+       not traced.
    * - ``top4/xtc_converge``
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with the
        crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times, and 4
