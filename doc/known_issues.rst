@@ -47,6 +47,18 @@ Failing tests
        The frequency step and every phase lock end on the same bits as under the lock test of
        four clean windows in a row, so the present test does not change this run. The cause is
        not traced.
+   * - ``top4/acq_cal_phase_8x_seed185``
+     - The stimulus of ``top4/acq_cal_phase_8x_seed286`` on seed 185 with AFE latency 15, with
+       the same expected result. The frequency step ends at bit 344 of the count, and beam 3
+       is first seen in phase lock at bit 830 (the poll before at bit 816). The run ends with
+       ``CAL_STATUS`` 0x806 and ``CAL_RESULT[3]`` 0x40. The bit-true replay agrees, and the
+       cause is not traced.
+   * - ``top4/acq_cal_phase_8x_uniform_seed46``
+     - The stimulus of ``top4/acq_cal_phase_8x_uniform_seed147`` on seed 46 with AFE latency
+       11, with the same expected result. The frequency step ends at bit 276 of the count,
+       the earliest seen, and beam 1 is first seen in phase lock at bit 1,026 (the poll before
+       at bit 1,012). The run ends with ``CAL_STATUS`` 0x206 and ``CAL_RESULT[1]`` 0x40. The
+       bit-true replay agrees, and the cause is not traced.
    * - ``top4/xtc_converge``
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with the
        crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times, and 4
@@ -721,14 +733,21 @@ Weaknesses
        RTL traces at 8x and 26 dB gave one run of twelve at 839 bits. At 8x the lock test now
        allows twice the window mean of 4x, because the noise of the 8x lanes spread the means
        past the reset ``fd_lock_thr`` and held frequency lock back by several windows. Under
-       the sequencer at 8x and 26 dB with every track at +1.14 % and AFE latency 16 (the
-       stimulus of ``top4/acq_cal_phase_8x``), seeds 162 and 263 pass, and so do seeds 53 and
-       63 on run lengths drawn uniformly from 3 to 9 bits. Two seeds still fail a beam at the
-       phase step, which starts at bit 344 of the count. With seed 286 beam 2 is first seen in
-       phase lock at bit 830 (the poll before at bit 816). Seed 147 on uniform run lengths
-       leaves beam 0 out of phase lock until bit 1,134, and the run ends with that beam failed.
-       The bit-true replay agrees in both, and the cause is not traced. Minimum run two and
-       16 dB were not measured with this detector.
+       the sequencer at 8x and 26 dB with every track at +1.14 % (the stimulus of
+       ``top4/acq_cal_phase_8x``), seeds 1 to 200 on the max-entropic channel and seeds 1 to 100
+       on run lengths drawn uniformly from 3 to 9 bits were run, each at an AFE latency of 10
+       plus the seed modulo 15, through the top4 testbench of ``dv/run_tests.py`` built without
+       coverage. One run of each fails a beam at the phase step (seed 185 and uniform seed 46),
+       and with seeds 286 and 147 they are the failing tests listed above. The frequency step
+       ends at bit 276, 344, 411 or 513 of the count in 127, 48, 23 and 2 of the max-entropic
+       runs, and at bit 276, 344 or 411 in 41, 53 and 6 of the uniform runs. In the passing
+       runs the last beam is first seen in phase lock by bit 816 on the max-entropic channel
+       (seed 155, the poll before at bit 803) and by bit 756 on uniform run lengths, so the
+       margin to the budget can be a few bits. The bit-true replay agrees in every run. With
+       the lock test of four clean windows in a row, the same uniform runs fail 4 of 100 (seeds
+       25, 46, 53 and 63), the max-entropic runs of seeds 1 to 45 pass, and seeds 162, 185 and
+       286 fail, so seeds 46, 185, 286 and 147 fail under both tests.
+       Minimum run two and 16 dB were not measured with this detector.
    * - absolute off-track level
      - The off-track set level is an absolute input-referred level chosen for the model
        channel (a good track reads about 389). A channel of another shape or amplitude needs

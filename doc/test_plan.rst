@@ -1733,7 +1733,8 @@ enable, and ``+settle=1`` writes ``TIM_SETTLE`` 0x0000_2061 before it.
        the second half of its first frame, so the beam must be locked before
        it.
    * - ``acq_cal_8x``, ``acq_cal_phase_8x``, ``acq_cal_phase_8x_seed162``,
-       ``acq_cal_phase_8x_seed286``, ``acq_cal_phase_8x_uniform_seed53``,
+       ``acq_cal_phase_8x_seed185``, ``acq_cal_phase_8x_seed286``,
+       ``acq_cal_phase_8x_uniform_seed46``, ``acq_cal_phase_8x_uniform_seed53``,
        ``acq_cal_phase_8x_uniform_seed63``, ``acq_cal_phase_8x_uniform_seed147``,
        ``acq_cal_settle_4x``, ``acq_cal_settle_8x``
      - Acquisition alone under the calibration sequencer on all four beams at
@@ -1746,9 +1747,9 @@ enable, and ``+settle=1`` writes ``TIM_SETTLE`` 0x0000_2061 before it.
        ``fail`` and no failed beam, and every ``CAL_RESULT`` must read 0. The
        poll of ``STATUS`` before the first one that shows phase lock must
        come by bit 820 of the count. ``acq_cal_phase_8x`` runs every track at
-       +1.14 % from the reset bank, on seeds 2, 162 and 286, and on seeds 53,
-       63 and 147 with run lengths drawn uniformly from 3 to 9 bits
-       (``+runs=uniform``).
+       +1.14 % from the reset bank, on seeds 2, 162, 185 and 286, and on
+       seeds 46, 53, 63 and 147 with run lengths drawn uniformly from 3 to 9
+       bits (``+runs=uniform``).
        ``acq_cal_settle_4x`` and
        ``acq_cal_settle_8x`` run every track at +0.89 % and +0.13 % from a sinc
        with a cutoff of 0.6 of the bit rate, with ``TIM_SETTLE`` 0x0000_4061.
@@ -1760,7 +1761,8 @@ enable, and ``+settle=1`` writes ``TIM_SETTLE`` 0x0000_2061 before it.
        whose tracks differ by up to 0.1 % (``top4_settle_4x_aided.json``) with
        ``HF_CTRL`` at its reset fields and ``aid_en`` set.
 
-Every test of this group passes except ``acq_cal_phase_8x_seed286`` and
+Every test of this group passes except ``acq_cal_phase_8x_seed185``,
+``acq_cal_phase_8x_seed286``, ``acq_cal_phase_8x_uniform_seed46`` and
 ``acq_cal_phase_8x_uniform_seed147``, in which the sequencer fails one beam at the phase step
 (see the known issues). In ``acq_cal_phase_8x_seed162`` the frequency step ends at bit 344 of
 the count and beam 3, the last, is first seen in phase lock at bit 675. The bit-true replay

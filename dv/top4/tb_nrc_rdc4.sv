@@ -2217,7 +2217,8 @@ module tb_top4;
       "acq_8x_plus2", "acq_8x_minus2", "settle_4x", "settle_4x_aided": test_acq_steady(test_name);
       "acq_cal_8x", "acq_cal_phase_8x", "acq_cal_settle_4x", "acq_cal_settle_8x":
       test_acq_cal(test_name);
-      "acq_cal_phase_8x_seed162", "acq_cal_phase_8x_seed286", "acq_cal_phase_8x_uniform_seed53",
+      "acq_cal_phase_8x_seed162", "acq_cal_phase_8x_seed185", "acq_cal_phase_8x_seed286",
+          "acq_cal_phase_8x_uniform_seed46", "acq_cal_phase_8x_uniform_seed53",
           "acq_cal_phase_8x_uniform_seed63", "acq_cal_phase_8x_uniform_seed147":
       test_acq_cal("acq_cal_phase_8x");
       "reacq_step_4x", "reacq_step_8x", "reacq_jump_4x", "reacq_jump_8x":
