@@ -29,6 +29,36 @@ Failing tests
        ``top4/xtalk_acq_8x_minus2_26db`` as well, which passes with 6, so the testbench
        leaves it at 6. The bit-true replay agrees. The test now runs without aiding
        (``+hf_aid=0 +settle_en=0``) and fails in the same way.
+   * - ``top4/acq_cal_phase_8x_seed286``
+     - Acquisition alone under the calibration sequencer on all four beams at 8x and 26 dB,
+       reset bank, ``FRAME_LEN`` 128, every track at +1.14 % with random phase, AFE latency 16,
+       seed 286. Every beam must be in phase lock by bit 820 of the count, and ``CAL_STATUS``
+       must end done with no failed beam. The frequency step ends at bit 344 of the count, as
+       in most passing runs, but beam 2 is first seen in phase lock at bit 830 (the poll before
+       at bit 816). The sequencer fails it at the phase step, and the run ends with
+       ``CAL_STATUS`` 0x406 and ``CAL_RESULT[2]`` 0x40. The bit-true replay agrees. The cause
+       of the long phase step is not traced.
+   * - ``top4/acq_cal_phase_8x_uniform_seed147``
+     - The stimulus of ``top4/acq_cal_phase_8x_seed286`` on seed 147 with run lengths drawn
+       uniformly from 3 to 9 bits (``+runs=uniform``), with the same expected result. The
+       frequency step ends at bit 344 of the count, and beam 0 is first seen in phase lock at
+       bit 1,134 (the poll before at bit 1,120). The run ends with ``CAL_STATUS`` 0x106 and
+       ``CAL_RESULT[0]`` 0x40 (beam 0 failed at the phase step). The bit-true replay agrees.
+       The frequency step and every phase lock end on the same bits as under the lock test of
+       four clean windows in a row, so the present test does not change this run. The cause is
+       not traced.
+   * - ``top4/acq_cal_phase_8x_seed185``
+     - The stimulus of ``top4/acq_cal_phase_8x_seed286`` on seed 185 with AFE latency 15, with
+       the same expected result. The frequency step ends at bit 344 of the count, and beam 3
+       is first seen in phase lock at bit 830 (the poll before at bit 816). The run ends with
+       ``CAL_STATUS`` 0x806 and ``CAL_RESULT[3]`` 0x40. The bit-true replay agrees, and the
+       cause is not traced.
+   * - ``top4/acq_cal_phase_8x_uniform_seed46``
+     - The stimulus of ``top4/acq_cal_phase_8x_uniform_seed147`` on seed 46 with AFE latency
+       11, with the same expected result. The frequency step ends at bit 276 of the count,
+       the earliest seen, and beam 1 is first seen in phase lock at bit 1,026 (the poll before
+       at bit 1,012). The run ends with ``CAL_STATUS`` 0x206 and ``CAL_RESULT[1]`` 0x40. The
+       bit-true replay agrees, and the cause is not traced.
    * - ``top4/xtc_converge``
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with the
        crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times, and 4
@@ -700,13 +730,21 @@ Weaknesses
        RTL traces at 8x and 26 dB gave one run of twelve at 839 bits. At 8x the lock test now
        allows twice the window mean of 4x, because the noise of the 8x lanes spread the means
        past the reset ``fd_lock_thr`` and held frequency lock back by several windows. Under
-       the sequencer at 8x and 26 dB with every track at +1.14 % and AFE latency 16 (the
-       stimulus of ``top4/acq_cal_phase_8x``), seeds 162 and 263 pass, and so do seeds 53 and
-       63 on run lengths drawn uniformly from 3 to 9 bits. Two seeds still fail a beam at the
-       phase step, which starts at bit 344 of the count. With seed 286 beam 2 is first seen in
-       phase lock at bit 830 (the poll before at bit 816). Seed 147 on uniform run lengths
-       leaves beam 0 out of phase lock until bit 1,134, and the run ends with that beam failed.
-       The bit-true replay agrees in both. On seed 147 one falling crossing of beam 0 lies
+       the sequencer at 8x and 26 dB with every track at +1.14 % (the stimulus of
+       ``top4/acq_cal_phase_8x``), seeds 1 to 200 on the max-entropic channel and seeds 1 to 100
+       on run lengths drawn uniformly from 3 to 9 bits were run, each at an AFE latency of 10
+       plus the seed modulo 15, through the top4 testbench of ``dv/run_tests.py`` built without
+       coverage. One run of each fails a beam at the phase step (seed 185 and uniform seed 46),
+       and with seeds 286 and 147 they are the failing tests listed above. The frequency step
+       ends at bit 276, 344, 411 or 513 of the count in 127, 48, 23 and 2 of the max-entropic
+       runs, and at bit 276, 344 or 411 in 41, 53 and 6 of the uniform runs. In the passing
+       runs the last beam is first seen in phase lock by bit 816 on the max-entropic channel
+       (seed 155, the poll before at bit 803) and by bit 756 on uniform run lengths, so the
+       margin to the budget can be a few bits. The bit-true replay agrees in every run. With
+       the lock test of four clean windows in a row, the same uniform runs fail 4 of 100 (seeds
+       25, 46, 53 and 63), the max-entropic runs of seeds 1 to 45 pass, and seeds 162, 185 and
+       286 fail, so seeds 46, 185, 286 and 147 fail under both tests.
+       The bit-true replay traces seeds 147 and 286. On seed 147 one falling crossing of beam 0 lies
        2.2 samples early, one of its two residuals wraps by a whole period, and the window
        that declares frequency lock passes with a mean moved by that period, so ``ACQUIRE``
        starts 0.68 % off against 0.13 %. On both seeds the offset loop locks on its first
