@@ -36,8 +36,8 @@ Failing tests
        must end done with no failed beam. The frequency step ends at bit 344 of the count, as
        in most passing runs, but beam 2 is first seen in phase lock at bit 830 (the poll before
        at bit 816). The sequencer fails it at the phase step, and the run ends with
-       ``CAL_STATUS`` 0x406 and ``CAL_RESULT[2]`` 0x40. The bit-true replay agrees. The cause
-       of the long phase step is not traced.
+       ``CAL_STATUS`` 0x406 and ``CAL_RESULT[2]`` 0x40. The bit-true replay agrees, and its
+       trace (an offset code biased by the data) is given under acquisition margin.
    * - ``top4/acq_cal_phase_8x_uniform_seed147``
      - The stimulus of ``top4/acq_cal_phase_8x_seed286`` on seed 147 with run lengths drawn
        uniformly from 3 to 9 bits (``+runs=uniform``), with the same expected result. The
@@ -45,8 +45,9 @@ Failing tests
        bit 1,134 (the poll before at bit 1,120). The run ends with ``CAL_STATUS`` 0x106 and
        ``CAL_RESULT[0]`` 0x40 (beam 0 failed at the phase step). The bit-true replay agrees.
        The frequency step and every phase lock end on the same bits as under the lock test of
-       four clean windows in a row, so the present test does not change this run. The cause is
-       not traced.
+       four clean windows in a row, so the present test does not change this run. The trace of
+       the bit-true replay (a wrapped residual in the locking window and an offset code biased
+       by the data) is given under acquisition margin.
    * - ``top4/acq_cal_phase_8x_seed185``
      - The stimulus of ``top4/acq_cal_phase_8x_seed286`` on seed 185 with AFE latency 15, with
        the same expected result. The frequency step ends at bit 344 of the count, and beam 3
