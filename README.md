@@ -135,6 +135,6 @@ recorded the layout.
 | `nrc_beam_fade` | full | 1,374 | +758.1 ps | +33.7 ps | +1,252.1 ps | +33.7 ps | ac9b3d3 |
 | `nrc_framer` | full | 5,989 | +434.6 ps | +23.8 ps | +1,008.9 ps | +36.6 ps | d7d0ca3 |
 | `nrc_outbuf` | full | 9,890 | +481.2 ps | +8.3 ps | +1,156.4 ps | +34.2 ps | d7d0ca3 |
-| `nrc_qmon` | full | 13,472 | +41.1 ps | +35.9 ps | not timed | not timed | release 1.0 |
+| `nrc_qmon` | full | 13,472 | +8.0 ps | +34.4 ps | +1,000.8 ps | +34.6 ps | 844d87e |
 | `nrc_calseq` | full | 3,635 | +17.6 ps | +36.3 ps | +1,043.9 ps | +36.3 ps | d7d0ca3 |
 | `nrc_regbank` | 2 beams, `nrc_rdc4` | 33,086 | +97.4 ps | +32.5 ps | +838.9 ps | +41.5 ps | bff1fda |
