@@ -282,7 +282,8 @@ Targets
        to 1,184,188 cells with +121.2 ps at the slow corner, and their reset stage flops meet
        recovery by +1,561.5 and +1,560.1 ps and removal by +25.9 and +31.8 ps. At 844d87e
        ``nrc_rdc1`` synthesizes to 262,091 cells with +171.7 ps, recovery +1,561.5 ps and
-       removal +25.9 ps. The synthesis of ``nrc_rdc4`` at ac9b3d3 was stopped after two hours in technology mapping, beside the CI run and two layouts, and has no result.
+       removal +25.9 ps, and ``nrc_rdc4`` to 1,186,812 cells with +119.3 ps, recovery
+       +1,560.1 ps and removal +31.8 ps, in 72 min.
    * - gate-level check, the netlist passes one top-level test and leaves reset from X with
        every control output known
      - Met on the release 1.0 netlist of ``nrc_rdc1`` (257,936 cells), ``make gate``. From X
