@@ -321,7 +321,8 @@ requires, and reaches ``c_unqualified_blocks_update`` instead.
 ``audit_swap_write`` writes taps inside a swap's clear, and
 ``audit_clear_edges`` places writes in the first and the last cycle of a clear
 and in the cycle after it, and checks each written tap in the next cycle. With
-these points ``make coverage`` counts 34 cover points.
+these points and the eight of ``nrc_head_freq`` ``make coverage`` counts 42 cover
+points.
 
 Gaps
 ----

@@ -346,10 +346,9 @@ current release is given in the known-issues list where the test is missing or f
      - low
      - The stores keep one sample per strobe in a delay line and read windows as consecutive
        entries. The canceller is laid out at a reduced size.
-     - ``make synth SYN_TOP=nrc_rdc4`` (1,162,731 cells, +203.3 ps at the slow corner, the
-       canceller's largest store about 1,000 bits), ``make pnr UNIT=nrc_xtc
-       UNIT_PARAMS="TAPS 3" UNIT_LIST=rtl/nrc_rdc4.f`` (45,522 cells, WC setup +196.3 ps, BC
-       hold +21.8 ps, no DRC violation)
+     - ``make synth SYN_TOP=nrc_rdc4`` (the canceller's largest store about 1,000 bits),
+       ``make pnr UNIT=nrc_xtc UNIT_PARAMS="TAPS 3" UNIT_LIST=rtl/nrc_rdc4.f`` (no DRC
+       violation and no negative slack)
    * - XTC-06
      - Under crosstalk more than a third of the phase errors lie outside ``ph_lock_thr``, so
        the +1/-2 counter of an inner beam at 15 to 16 dB never reaches ``TRACK``, and a loop
@@ -436,6 +435,6 @@ current release is given in the known-issues list where the test is missing or f
        and every unconfirmed beam returns to shared pull-in, from ``TRACK`` as well, with its
        reacquisition span open.
      - ``head_freq`` unit test ``drops``, ``formal/head_freq`` (every drop has a
-       legal cause), ``top4/hf_rate_step_1``, ``hf_rate_step_2`` and
-       ``hf_lock_loss_step_seed2`` (fail, see the known issues). The recovery bound of the
+       legal cause), ``top4/hf_lock_loss_step_seed2``, ``hf_rate_step_1`` and
+       ``hf_rate_step_2`` (the two rate steps fail, see the known issues). The recovery bound of the
        document *Head frequency* is derived, not measured.

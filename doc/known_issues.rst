@@ -44,10 +44,8 @@ Failing tests
        frequency step ends at bit 344 of the count, and beam 0 is first seen in phase lock at
        bit 1,134 (the poll before at bit 1,120). The run ends with ``CAL_STATUS`` 0x106 and
        ``CAL_RESULT[0]`` 0x40 (beam 0 failed at the phase step). The bit-true replay agrees.
-       The frequency step and every phase lock end on the same bits as under the lock test of
-       four clean windows in a row, so the present test does not change this run. The trace of
-       the bit-true replay (a wrapped residual in the locking window and an offset code biased
-       by the data) is given under acquisition margin.
+       The trace of the bit-true replay (a wrapped residual in the locking window and an
+       offset code biased by the data) is given under acquisition margin.
    * - ``top4/acq_cal_phase_8x_seed185``
      - The stimulus of ``top4/acq_cal_phase_8x_seed286`` on seed 185 with AFE latency 15, with
        the same expected result. The frequency step ends at bit 344 of the count, and beam 3
@@ -71,7 +69,9 @@ Failing tests
        acquisition under crosstalk, which the timing loop sees uncancelled on every beam, and
        not the canceller or the track outside the band. None of the changes of the timing
        settings that were tried removed the slips on every beam (*NCO, interpolator and timing
-       loop*, section Lock under crosstalk), so the settings stay as they are.
+       loop*, section Lock under crosstalk), so the settings stay as they are. On the present
+       tree the timing loop assertion ``a_wait_below_entry`` of beam 3 stops the run near cycle
+       39,000.
    * - ``model/test_window_result_follows_the_offset_under_crosstalk``
      - At 15 dB with each neighbour at -16 dB and the NCO of beam 1 held 1 % fast and 1 %
        slow, the window mean of the run-length detector should follow 60 % to 140 % of the
@@ -85,16 +85,6 @@ Failing tests
        brings H within the window at 21 dB (``model/test_phasor_shots_bring_h_within_the_window``)
        and is described in the document *Head frequency*, section Field choice. It is not
        in the RTL.
-   * - ``top4/xtc_calibrate``
-     - The calibration run now turns head frequency aiding on, and the bit-true model of
-       ``nrc_rdc4`` has no head frequency unit yet. The replay therefore differs from the
-       first beats of every beam (beam 0, beat 0: LLR -28 against -27 in the model), and 26
-       of the 30 tap reads differ from the model by 1 to 4 LSB. Every other check of the test
-       passes: no bit errors, the taps converge, and ``XTC_CTRL`` is refused while the
-       sequencer is busy and set after the run.
-       loop*, section Lock under crosstalk), so the settings stay as they are. On the present
-       tree the timing loop assertion ``a_wait_below_entry`` of beam 3 stops the run near cycle
-       39,000.
    * - six other ``top4/xtalk_acq_*`` cases
      - The tests run without head frequency aiding (``+hf_aid=0 +settle_en=0``), as the
        sequencer no longer turns it on. Before the head frequency was merged seven of the
@@ -128,9 +118,7 @@ Failing tests
        no more than two beams are confirmed by bit 6,000, and ``hf_dropout_all`` takes the
        first frames of beams 1 and 2 only at bits 15,796 and 16,317. In ``hf_enable_load``
        beam 3 coasts on -54,968 NCO LSB against its track at -36,748. On this tree the timing
-       loop assertion ``a_wait_below_entry`` also stops several runs near bit 9,600, and the
-       bit-true model has no head frequency unit, so the replay and the register reads of
-       every aided test fail.
+       loop assertion ``a_wait_below_entry`` also stops several runs near bit 9,600.
    * - ``top4/hf_rate_step_1``, ``top4/hf_rate_step_2``, ``top4/hf_lock_loss_jump``,
        ``top4/hf_reset_core``
      - A step of the whole head's bit rate with aiding must be recovered within the framer's
@@ -146,17 +134,6 @@ Failing tests
        realigns by bit 26,000. The bit-true replay of both rate steps agrees with the RTL. In ``hf_reset_core`` no beam
        reaches ``TRACK`` within 3,000 bits of the restart after the core reset, H is not
        confirmed again, and the bit-true replay of beam 0 disagrees.
-   * - ``top4/audit_clear_edges``
-     - No tap write of beam 1 lands in the first or last cycle of a clear that a swap of beam
-       2 causes, so the test's aim misses the edges it must hit. Every stream is clean, and
-       the replay and the tap reads agree.
-   * - ``model/test_noise_does_not_enter_track_with_the_crosstalk_settings``
-     - With ``ph_lock_thr`` and ``ph_exit_thr`` at 160, white noise passes 64.2 % of its errors,
-       so the counter falls only slowly and its spread takes it to 31. On a 30 dB channel whose
-       signal is replaced by noise at bit 8,999, the floating-point loop left ``TRACK`` at bit
-       9,975 and entered it again at bit 11,957 and eight more times by bit 30,000. A test on
-       the sum of the newest 2, 4 or 8 errors, studied in the floating-point loop, passes noise
-       more often, not less (*NCO, interpolator and timing loop*, section Lock under crosstalk).
 
 Targets
 -------
@@ -197,7 +174,9 @@ Targets
        +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x (worst 2,316 and 2,448 at 4x, 2,406 and
        2,357 at 8x), and at bit 2,027 over 40 beams at each offset on ``nrc_rdc4`` under the
        calibration sequencer (1,991 at +2 %), and no beam fails a step. The same target fails
-       on its crosstalk grid (see acquisition of ``nrc_rdc4`` under crosstalk).
+       on its crosstalk grid (see acquisition of ``nrc_rdc4`` under crosstalk). Under the
+       sequencer at 8x, 26 dB and +1.14 %, four of the eight seeds of ``top4/acq_cal_phase_8x``
+       in the suite fail a beam at the phase step (see Failing tests and acquisition margin).
        At 20 dB the ``acq20_*`` tests, which load a bank designed for the channel, reached
        phase lock at bits 443 to 716 in 20 runs at 4x and 8x and +-2 % (the suite seed of
        each test and seeds 2 to 5) and took the first mark at bit 960 in every run. Copies
@@ -209,10 +188,10 @@ Targets
        for ``nrc_nco``, ``nrc_timing``, ``nrc_interp``, ``nrc_apb_bridge``, ``nrc_fe_ctrl``,
        ``nrc_apb_receiver``, ``nrc_calseq``, ``nrc_framer``, ``nrc_qmon``, ``nrc_outbuf``,
        ``nrc_viterbi_acs``, ``nrc_posteq`` (TAPS 3), ``nrc_preeq``, ``nrc_sova_memory``
-       (DEPTH 16), ``nrc_regbank`` and ``nrc_xtc`` (TAPS 3) (``make pnr``), each unit on its
-       own at 600 MHz on ``clk_i`` and 100 MHz on ``pclk_i``. The soft-output path memory
-       and the post-equalizer are past 40,000 cells each at full size, so they are laid out
-       at a reduced size through a parameter (``UNIT_PARAMS="DEPTH 16"`` and
+       (DEPTH 16), ``nrc_regbank``, ``nrc_head_freq``, ``nrc_beam_fade`` and ``nrc_xtc``
+       (TAPS 3) (``make pnr``), each unit on its own at 600 MHz on ``clk_i`` and 100 MHz on
+       ``pclk_i``. The soft-output path memory and the post-equalizer are past 40,000 cells
+       each at full size, so they are laid out at a reduced size through a parameter (``UNIT_PARAMS="DEPTH 16"`` and
        ``UNIT_PARAMS="TAPS 3"``). ``nrc_xtc`` is still past 40,000 cells at
        ``UNIT_PARAMS="TAPS 3"`` and is laid out so.
 
@@ -221,10 +200,10 @@ Targets
        layout with the commit of its design. The layouts of ``nrc_head_freq``,
        ``nrc_posteq``, ``nrc_xtc``, ``nrc_viterbi_acs``, ``nrc_framer``, ``nrc_calseq`` and
        ``nrc_outbuf`` are of d7d0ca3, that of ``nrc_preeq`` of f50a54d, that of
-       ``nrc_beam_fade`` of ac9b3d3, that of ``nrc_regbank`` of bff1fda and that of
-       ``nrc_timing`` of 844d87e, and all of them time recovery and removal
-       from the reset port. ``nrc_sova_memory`` and ``nrc_qmon`` were laid out on the release
-       1.0 design, before that check, and their RTL has not changed since.
+       ``nrc_beam_fade`` of ac9b3d3, that of ``nrc_regbank`` of bff1fda and those of
+       ``nrc_timing`` and ``nrc_qmon`` of 844d87e, and all of them time recovery and removal
+       from the reset port. ``nrc_sova_memory`` was laid out on the release 1.0 design, before
+       that check, and its RTL has not changed since.
        ``nrc_outbuf`` meets hold at WC by only +4.1 ps and ``nrc_beam_fade`` by +10.4 ps.
        ``nrc_regbank`` is laid out with two beams and the canceller decode of ``nrc_rdc4``
        (``UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``), of bff1fda.
@@ -267,23 +246,16 @@ Targets
        not run, because the channel model makes both edges alike.
    * - cell count
      - On the release 1.0 design ``nrc_rdc1`` synthesizes to 257,936 cells with a worst slack
-       of +214.5 ps at the slow corner (``make synth``), and to 253,603 cells on a design just
-       before it, against the plan's estimate of about 60,000 per beam. The soft-output path
-       memory (about 68,000 cells) and the LMS post-equalizer (about 48,000) dominate, shares
-       measured on an earlier design. ``make synth SYN_TOP=nrc_rdc4`` with a canceller in
-       every beam gives 1,162,731 cells and worst slack +203.3 ps at the slow corner, on the
-       design before ``TIM_TRACK.reacq_confirm``, against 905,455 cells and +188.2 ps on the
-       release 1.0 design without the cancellers. The canceller's largest store is its
-       error-latency store of 32 entries, about 1,000 bits, so no array over 4,096 bits is
-       left in flops. With the core reset tree ``nrc_rdc1`` synthesizes to 260,553 cells
-       with a worst data slack of +296.2 ps at the slow corner, and its 18 reset stage flops
-       meet recovery at WC by +1,561.5 ps and removal at BC by +25.9 ps (``make synth``).
-       At d7d0ca3 ``nrc_rdc1`` synthesizes to 261,621 cells with +140.6 ps and ``nrc_rdc4``
-       to 1,184,188 cells with +121.2 ps at the slow corner, and their reset stage flops meet
-       recovery by +1,561.5 and +1,560.1 ps and removal by +25.9 and +31.8 ps. At 844d87e
-       ``nrc_rdc1`` synthesizes to 262,091 cells with +171.7 ps, recovery +1,561.5 ps and
-       removal +25.9 ps, and ``nrc_rdc4`` to 1,186,812 cells with +119.3 ps, recovery
-       +1,560.1 ps and removal +31.8 ps, in 72 min.
+       of +214.5 ps at the slow corner (``make synth``), against the plan's estimate of about
+       60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
+       post-equalizer (about 48,000) dominate, shares measured on an earlier design. At 844d87e
+       ``nrc_rdc1`` synthesizes to 262,091 cells with +171.7 ps, and its reset stage flops meet
+       recovery at WC by +1,561.5 ps and removal at BC by +25.9 ps. ``make synth
+       SYN_TOP=nrc_rdc4`` with a canceller in every beam gives 1,186,812 cells with +119.3 ps,
+       recovery +1,560.1 ps and removal +31.8 ps at 844d87e, in 72 min, against 905,455 cells
+       and +188.2 ps on the release 1.0 design without the cancellers. The canceller's largest
+       store is its error-latency store of 32 entries, about 1,000 bits, so no array over
+       4,096 bits is left in flops.
    * - gate-level check, the netlist passes one top-level test and leaves reset from X with
        every control output known
      - Met on the release 1.0 netlist of ``nrc_rdc1`` (257,936 cells), ``make gate``. From X
@@ -337,10 +309,13 @@ Targets
        estimate of at least 108 minutes on 2 cores if both cores are kept busy, close to the
        limit. This is an estimate, not a 2-core measurement.
    * - coverage, 90 % of lines and branches and every cover point
-     - Met (``make coverage`` after ``make test``): 99.8 % of lines (2,325 of 2,329), 99.7 %
-       of branches (1,977 of 1,983) and 34 of 34 cover points, 14 of them on the canceller's
-       rules, with every exclusion of the coverage document. ``nrc_xtc`` reaches 99.1 % of
-       lines and 99.1 % of branches. Not reached are two post-equalizer lines, two lines and
+     - Missed on the cover points (``make coverage`` after ``make test``). 40 of the 42 cover
+       points are hit, and ``c_two_confirmed`` and ``c_lost_with_confirm`` of
+       ``nrc_head_freq`` are not (see their entry under weaknesses). On a tree before the
+       cover points of ``nrc_head_freq`` were added, the same target gave 99.8 % of lines
+       (2,325 of 2,329), 99.7 % of branches (1,977 of 1,983) and 34 of 34 cover points, 14 of
+       them on the canceller's rules, with every exclusion of the coverage document. On that
+       tree ``nrc_xtc`` reaches 99.1 % of lines and 99.1 % of branches. Not reached are two post-equalizer lines, two lines and
        two branches of the canceller's output saturation function, and one packer queue arm
        (see output queue of the beat packer). The saturation function's arms end in a
        ``return``, which Verilator does not count (see arms that Verilator does not count),
@@ -502,12 +477,12 @@ are not complete.
 The head frequency unit ``nrc_head_freq`` of ``nrc_rdc4`` and the aiding in the timing loop are
 built. The unit suites ``timing``, ``regmap``, ``calseq``, ``apb`` and ``head_freq`` pass on it.
 The ``head_freq`` suite checks the unit against a port-level model of the timing loops and its own
-assertions, not against the bit-true model, which does not yet contain the unit. The ``top4``
+assertions, not against the bit-true model. The ``top4``
 tests of the feature (``hf_dropout_one``, ``hf_dropout_all``, ``hf_cold_dropout``,
 ``hf_enable_load`` and ``hf_pull_in_events``) were run on this design with the runner's seeds and fail
-with no assertion firing. The first failure of each is an acquisition figure (``TRACK``, the
-first frame or the first confirmation late or missing), as expected from the early lock of the
-shared pull-in listed under Weaknesses.
+on an acquisition figure (``TRACK``, the first frame or the first confirmation late or missing),
+as expected from the early lock of the shared pull-in listed under Weaknesses. The timing loop
+assertion ``a_wait_below_entry`` also stops several of them (see Failing tests).
 
 The inter-track crosstalk canceller of ``nrc_rdc4`` is specified (interface specification,
 section Beam window, and the document *Inter-track crosstalk canceller*) and built into every
@@ -744,10 +719,7 @@ Weaknesses
        runs, and at bit 276, 344 or 411 in 41, 53 and 6 of the uniform runs. In the passing
        runs the last beam is first seen in phase lock by bit 816 on the max-entropic channel
        (seed 155, the poll before at bit 803) and by bit 756 on uniform run lengths, so the
-       margin to the budget can be a few bits. The bit-true replay agrees in every run. With
-       the lock test of four clean windows in a row, the same uniform runs fail 4 of 100 (seeds
-       25, 46, 53 and 63), the max-entropic runs of seeds 1 to 45 pass, and seeds 162, 185 and
-       286 fail, so seeds 46, 185, 286 and 147 fail under both tests.
+       margin to the budget can be a few bits. The bit-true replay agrees in every run.
        The bit-true replay traces seeds 147 and 286. On seed 147 one falling crossing of beam 0 lies
        2.2 samples early, one of its two residuals wraps by a whole period, and the window
        that declares frequency lock passes with a mean moved by that period, so ``ACQUIRE``
@@ -909,8 +881,9 @@ Weaknesses
        bank instead). At 8x that bank keeps every second ADC sample unfiltered, so the phase
        detector sees the noise of the whole AFE band, whose corner at code 8 is twice the 8x bit
        rate. At 20 dB more than half of the residuals of most pull-in windows then lie off the
-       grid, and the frequency detector never finds four clean windows in a row. This is why the
-       slow fade at 8x and 20 dB delivered no frame. The ``acquire`` test at 20 dB and 8x gave
+       grid, and few windows are clean. This is why the slow fade at 8x and 20 dB delivered no
+       frame. The runs of this entry were made with a lock test of four clean windows in a row
+       and have not been repeated with the present one. The ``acquire`` test at 20 dB and 8x gave
        no frame in 8,000 bits in 6 runs (seeds 11 to 13, +-2 %). The beam model closed through
        ``afe_loop.run``, with the testbench's one-pole low-pass added, gave 33 clean windows of
        112 over three seeds, no frequency lock within 3,000 bits in 10 runs at +-2 %, and none

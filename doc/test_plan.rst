@@ -793,6 +793,14 @@ Tests
        tracking range. The lock loss checks below; bit-true replay
      - exit from ``TRACK`` within the span of *NCO, interpolator and timing loop*, section
        Loop state
+   * - ``lock_loss_late_step_4x``, ``lock_loss_late_jump_4x``, ``lock_loss_late_step_8x``,
+       ``lock_loss_late_jump_8x``
+     - at 26 dB and +0.5 % the bit rate steps to -1 %, or the read-back jumps by half a
+       bit, at bit 9,000 (``top_lock_loss_late_*.json``). ``TIM_TRACK`` starts with
+       ``reacq_level`` 0 and gets the level 34 at bit 4,000, after lock (``+level_bit``),
+       and ``SOVA.guard_pre`` is 63. The lock loss checks below; bit-true replay
+     - every bit from the event to the end of the span correct or erased (*Beam datapath*,
+       Error level without crosstalk)
 
 The lock loss checks judge a run against the timing event that the channel model lists
 with its transmitted bit and waveform line. ``STATUS`` is polled from 64 lines before the
@@ -907,14 +915,6 @@ the target.
        from an unknown state. From 8 bus clocks later every control output must
        be known, and ID and every global register that ``nrc_regs.h`` gives a
        reset value must read that value.
-   * - ``lock_loss_late_step_4x``, ``lock_loss_late_jump_4x``, ``lock_loss_late_step_8x``,
-       ``lock_loss_late_jump_8x``
-     - at 26 dB and +0.5 % the bit rate steps to -1 %, or the read-back jumps by half a
-       bit, at bit 9,000 (``top_lock_loss_late_*.json``). ``TIM_TRACK`` starts with
-       ``reacq_level`` 0 and gets the level 34 at bit 4,000, after lock (``+level_bit``),
-       and ``SOVA.guard_pre`` is 63. The lock loss checks below; bit-true replay
-     - every bit from the event to the end of the span correct or erased (*Beam datapath*,
-       Error level without crosstalk)
    * - ``top/read_4x``
      - Yosys flattens the netlist into the cell functions of the ASAP7 Liberty
        files, keeping the register bank as a module, and Verilator runs
@@ -970,7 +970,7 @@ Results
 ~~~~~~~
 
 The figures below come from one ``make gate`` and one ``make gate-faults`` on
-the netlist of the current RTL (257,736 cells, worst slack +262.5 ps at the
+an earlier netlist of ``nrc_rdc1`` (257,736 cells, worst slack +262.5 ps at the
 slow corner after ``make synth``, which took 12 min 10 s). The machine had 8
 cores and 23 GB and was shared with other jobs, so the times are only a guide.
 
@@ -2130,16 +2130,13 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        written ones. H must stay confirmed in every poll, and every beam must
        pass the checks of a reading beam with no slip or unsynchronized frame.
 
-Every ``hf_*`` test fails on the runner's seed and is listed in
-``dv/known_failures.txt``. They were run through ``dv/run_tests.py`` (the runner
-of ``make test``) on a build without coverage, once on this tree and once with
-the head frequency changes of the RTL and of the bit-true model that were under
-way. On this tree the bit-true model has no head frequency unit, so the replay
-and the register reads fail in every aided test, and the timing loop assertion
-``a_wait_below_entry`` stops several runs near bit 9,600. With the changes
-under way the replay agrees in ``hf_cold_8x_26db``, ``hf_dropout_one`` and
-``hf_lock_loss_jump``, and the figures themselves fail as the table shows.
-``hf_reset_core`` was not judged.
+Every ``hf_*`` test but ``hf_rate_step_3``, ``hf_rate_step_4`` and
+``hf_lock_loss_step_seed2`` fails on the runner's seed and is listed in
+``dv/known_failures.txt`` with what was seen. The timing loop assertion
+``a_wait_below_entry`` stops several runs near bit 9,600. The replay agrees in
+``hf_cold_8x_26db``, ``hf_dropout_one``, ``hf_rate_step_1``, ``hf_rate_step_2``
+and ``hf_lock_loss_jump``, and the figures themselves fail as the table shows.
+In ``hf_reset_core`` the replay of beam 0 disagrees.
 
 .. list-table:: Head frequency results, runner's seed
    :header-rows: 1
@@ -2165,13 +2162,10 @@ under way the replay agrees in ``hf_cold_8x_26db``, ``hf_dropout_one`` and
    * - ``hf_rate_step_1``
      - H provisional again after the drop at 0.47 % from the new rate, outside the
        window, and no beam realigned by bit 26,000
-   * - ``hf_rate_step_3``, ``hf_rate_step_4``
-     - one unerased wrong bit on beam 2 at bit 9,098 (seed 3), and four on beam 0 at
-       bits 9,040 to 9,057, before any span erases them. No frame after the step
-       leaves its marks without a flag in any of the four rate step tests
-   * - ``hf_rate_step_2``, ``hf_lock_loss_step_seed2``
-     - H dropped and confirmed again, realignment up to 6,847 bits after the step
-       against a bound of 5,052, and 13 and 4 unerased errors on beam 1
+   * - ``hf_rate_step_2``
+     - H dropped at bit 18,535 and provisional again at bit 18,799, no unerased
+       error, beams 0 and 1 realigned 3,427 and 7,359 bits after the step against a
+       bound of 5,052, and beams 2 and 3 not by bit 26,000
    * - ``hf_lock_loss_jump``
      - beam 1 does not realign on the mark grid after its relock, and another beam is
        unconfirmed in 275 of 788 polls
