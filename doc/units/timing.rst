@@ -1056,8 +1056,8 @@ frequency, so near the right frequency the means of successive windows
 alternate in sign and scatter by about 0.3 % of the bit rate. With the 4x
 threshold the lock test at 8x failed for up to four windows in a row while the
 window means swung between +0.6 % and -0.6 %, and frequency lock came at bit
-508 of the sequencer's count instead of 255 (``top4/acq_cal_8x_plus114`` at
-seed 3, beam 3, replayed by the bit-true model). The doubled threshold of 8x
+508 of the sequencer's count instead of 255 (the stimulus of
+``top4/acq_cal_phase_8x`` at seed 3, beam 3, replayed by the bit-true model). The doubled threshold of 8x
 (0.8 %) let every beam of the replays at +1.14 % (seeds 2, 3 and 7) lock at
 the fourth window. Lock on noise is kept out by the count test, not by the
 mean.
