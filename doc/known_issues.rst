@@ -201,9 +201,8 @@ Targets
        ``nrc_posteq``, ``nrc_xtc``, ``nrc_viterbi_acs``, ``nrc_framer``, ``nrc_calseq`` and
        ``nrc_outbuf`` are of d7d0ca3, that of ``nrc_preeq`` of f50a54d, that of
        ``nrc_beam_fade`` of ac9b3d3, that of ``nrc_regbank`` of bff1fda and those of
-       ``nrc_timing`` and ``nrc_qmon`` of 844d87e, and all of them time recovery and removal
-       from the reset port. ``nrc_sova_memory`` was laid out on the release 1.0 design, before
-       that check, and its RTL has not changed since.
+       ``nrc_timing``, ``nrc_qmon`` and ``nrc_sova_memory`` of 844d87e, and all of them time
+       recovery and removal from the reset port.
        ``nrc_outbuf`` meets hold at WC by only +4.1 ps and ``nrc_beam_fade`` by +10.4 ps.
        ``nrc_regbank`` is laid out with two beams and the canceller decode of ``nrc_rdc4``
        (``UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``), of bff1fda.
@@ -528,9 +527,7 @@ Weaknesses
        into its unit is timed only in that unit's layout (``make pnr``), from the reset port
        constrained as the output of the stage flop. Logic outside every layout (the registers
        of ``nrc_beam``, ``nrc_viterbi`` apart from ``nrc_viterbi_acs`` and ``nrc_sova`` apart
-       from its path memory) has its reset net timed by no run. The layouts of
-       ``nrc_sova_memory``, ``nrc_qmon`` and ``nrc_regbank`` were made before the check and
-       report neither. In simulation a stage's output is gated with its
+       from its path memory) has its reset net timed by no run. In simulation a stage's output is gated with its
        parent, which the netlist does not contain, because an RTL flop sees only the edge of
        its clear and a stage that starts released from random state would otherwise stay so
        until the first clock.

@@ -131,7 +131,7 @@ recorded the layout.
 | `nrc_posteq` | TAPS 3, EXTERNAL_ERROR 1 | 16,538 | +381.6 ps | +33.7 ps | +1,016.6 ps | +37.3 ps | d7d0ca3 |
 | `nrc_xtc` | TAPS 3 | 46,338 | +205.0 ps | +25.9 ps | +948.7 ps | +39.8 ps | d7d0ca3 |
 | `nrc_viterbi_acs` | full | 12,975 | +506.2 ps | +35.1 ps | +1,004.3 ps | +35.1 ps | d7d0ca3 |
-| `nrc_sova_memory` | DEPTH 16 | 26,249 | +461.8 ps | +35.8 ps | not timed | not timed | release 1.0 |
+| `nrc_sova_memory` | DEPTH 16 | 26,249 | +471.0 ps | +28.8 ps | +999.3 ps | +28.8 ps | 844d87e |
 | `nrc_beam_fade` | full | 1,374 | +758.1 ps | +33.7 ps | +1,252.1 ps | +33.7 ps | ac9b3d3 |
 | `nrc_framer` | full | 5,989 | +434.6 ps | +23.8 ps | +1,008.9 ps | +36.6 ps | d7d0ca3 |
 | `nrc_outbuf` | full | 9,890 | +481.2 ps | +8.3 ps | +1,156.4 ps | +34.2 ps | d7d0ca3 |
