@@ -273,10 +273,10 @@ Targets
        with PSLVERR because ``nrc_rdc1`` does not map it, and ``top/read_4x`` equal to the
        model) in 2,782 s. On the netlist of 844d87e the flip-flop check (18,642 instances,
        221 with the reset and 18,421 with the set tied high), the flip-flop model check and
-       the Icarus reset and register check (30 registers read) pass, and ``top/read_4x`` did
-       not run, because the Verilator build of the flattened netlist (about 11 GB) was killed
-       twice when the host ran out of memory beside the CI run and a layout. The same
-       happened on the netlist of ac9b3d3.
+       the Icarus reset and register check (30 registers read) pass, and ``top/read_4x`` on the
+       flattened netlist is equal to the model (717 beats, no bit error), in 33 min with a
+       1,730 s build at about 11.2 GB. Two earlier builds of it were killed when the host ran
+       out of memory beside the CI run and a layout.
        ``make gate-faults`` has not been run on a later netlist.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
      - Not shown. The CI run of bff1fda on the 8-core machine passed in
