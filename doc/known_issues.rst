@@ -134,6 +134,22 @@ Failing tests
        realigns by bit 26,000. The bit-true replay of both rate steps agrees with the RTL. In ``hf_reset_core`` no beam
        reaches ``TRACK`` within 3,000 bits of the restart after the core reset, H is not
        confirmed again, and the bit-true replay of beam 0 disagrees.
+   * - ``top4/reacq_step_4x`` on ``top4_reacq_step_4x_uniform`` (seeds 4, 6 and 2 aided),
+       ``top/lock_loss_late_step_4x`` on ``top_reacq_step_4x_uniform`` (seed 5)
+     - After the rate step at bit 9,000 with ``reacq_level`` 34 and ``guard_pre`` 63, a beam
+       slips one bit while it is still in ``TRACK`` and delivers wrong bits 3 to 9 bits
+       apart, 30 to 260 bits after the step, before its reacquisition span opens. On seed 4
+       of ``nrc_rdc4`` beam 0 is wrong at bits 9,036 to 9,061 and erased from bit 9,065,
+       and beam 2 at bits 9,043 to 9,120 and erased from bit 9,127. On seed 6 beam 3 also
+       delivers the frame of the mark at bit 9,006 one bit early without the slip flag. With
+       aiding (seed 2) beam 1 is wrong at bits 9,103 to 9,126. On ``nrc_rdc1`` (seed 5) 29
+       bits from 9,166 to 9,263 are wrong. In the seed runs of the uniform-run case 6 of 10
+       ``nrc_rdc4`` runs and 2 of 10 ``nrc_rdc1`` runs failed so.
+   * - ``top/lock_loss_late_step_4x`` on ``top_reacq_step_4x_uniform`` (seed 10,
+       ``reacq_confirm`` set)
+     - No bit is left wrong and unerased, but after the relock at bit 9,862 the framer
+       places frames by the flywheel and realigns on the mark grid only near bit 13,300,
+       later than the lock loss checks allow. The cause is not traced.
 
 Targets
 -------

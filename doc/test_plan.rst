@@ -798,7 +798,10 @@ Tests
      - at 26 dB and +0.5 % the bit rate steps to -1 %, or the read-back jumps by half a
        bit, at bit 9,000 (``top_lock_loss_late_*.json``). ``TIM_TRACK`` starts with
        ``reacq_level`` 0 and gets the level 34 at bit 4,000, after lock (``+level_bit``),
-       and ``SOVA.guard_pre`` is 63. The lock loss checks below; bit-true replay
+       and ``SOVA.guard_pre`` is 63. ``+channel`` names another case, such as
+       ``top_reacq_step_4x_uniform`` (run lengths drawn uniformly from 3 to 9 bits) or
+       ``top_reacq_step_8x`` (13,000 bits, step at bit 7,000). The lock loss checks below;
+       bit-true replay
      - every bit from the event to the end of the span correct or erased (*Beam datapath*,
        Error level without crosstalk)
 
@@ -827,6 +830,8 @@ event.
   to the end of the realigned frame below, where the reacquisition span must have closed,
   no bit may be in error unless it is erased, and the frame of every mark in that span must
   reach the stream. Errors after it are printed and not judged.
+* A full frame that holds a bit of that span and that the BER meter places off its own mark
+  must carry the slip or the unsynchronized flag. The erased runs of the span are printed.
 * Every full frame before the event starts exactly on the next mark with no slip,
   unsynchronized or truncated flag. The stream is realigned at the first full frame that
   starts exactly on a mark, at or after the first mark transmitted after ``phase_lock``
@@ -1445,7 +1450,12 @@ edge in reset is checked.
        found as in ``lock_loss_jump4``, must be correct or erased. A late
        realignment is printed and not judged, and a beam that never realigns
        is judged to the end of its channel. ``+xtalk_lock=1`` replaces the
-       timing settings with those of the ``xtalk_acq`` tests
+       timing settings with those of the ``xtalk_acq`` tests. ``+channel``
+       names another case (``top4_reacq_step_4x_uniform`` and
+       ``top4_reacq_step_8x_uniform`` draw run lengths uniformly from 3 to 9
+       bits, the latter with its step at bit 7,000), ``+reacq_cycle`` writes
+       the level at that core cycle instead, and ``+hf_aid=1`` sets
+       ``HF_CTRL.aid_en`` with the other fields at reset before the enable
    * - ``dropout_delay_4x``, ``dropout_delay_8x``
      - Every beam reads its own model channel at -0.3 % and 28 dB
        (``top4_dropout_delay_*.json``, 16,000 bits) with dropouts to 10 % with

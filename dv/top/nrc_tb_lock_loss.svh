@@ -64,7 +64,7 @@ task automatic test_lock_loss(string case_name, bit mode);
   write_reg("SOVA", LockLossSova);
   write_reg("TIM_TRACK", level_bit > 0 ? tim_track & ~32'h3F00_0000 : tim_track);
   configure_read(mode, LockLossFrameBeats);
-  start_channel(case_name);
+  start_channel(plusarg_string("channel", case_name));
   if (!lock_loss_read_event({run_dir, "/channel.events"}, found))
     $fatal(1, "no timing event in channel.events");
   lock_loss_read_marks({run_dir, "/channel.sync"}, starts);
@@ -137,6 +137,18 @@ task automatic test_lock_loss(string case_name, bit mode);
     fail($sformatf(
          "%0d unerased errors between the %s and the end of the realigned frame", errors, found.kind
          ));
+  if (lock_loss_off_marks(
+          sink.beats,
+          frames.first_beat_of,
+          mark_of,
+          starts,
+          meter,
+          LockLossFrameBeats,
+          found.bit_index,
+          span_end,
+          case_name
+      ) != 0)
+    fail($sformatf("a frame off its mark without a slip flag after the %s", found.kind));
   if (span_end < longint'(meter.tx.size()))
     void'(lock_loss_unerased(
         sink.beats,

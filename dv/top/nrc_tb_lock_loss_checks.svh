@@ -220,3 +220,50 @@ function automatic int lock_loss_realigned(
   end
   return faults;
 endfunction
+
+// A full frame that holds a bit from first to last, is placed by the meter off its own mark and
+// carries neither tuser[1] nor tuser[2] has slipped unseen. The erased runs from first on, at
+// the marks, are printed beside it.
+function automatic int lock_loss_off_marks(
+    const ref beat_rec_t beats[$], const ref int first_beat_of[$], const ref int mark_of[$],
+    const ref longint starts[$], input nrc_ber_meter meter, input int frame_beats,
+    input longint first, input longint last, input string name);
+  int faults = 0;
+  bit erased[longint];
+  longint run_start = -1;
+  int runs = 0;
+  string text = "";
+  foreach (first_beat_of[f]) begin
+    int start = first_beat_of[f];
+    int stop = f + 1 < first_beat_of.size() ? first_beat_of[f+1] : beats.size();
+    int mark = mark_of[f];
+    logic [4:0] user = beats[start].user;
+    if (mark < 0 || mark >= starts.size()) continue;
+    if (starts[mark] + 16 * frame_beats <= first || starts[mark] >= last) continue;
+    for (int i = 0; i < 16 * (stop - start); i++) begin
+      longint nominal = starts[mark] + i;
+      if (nominal >= first && nominal < last)
+        erased[nominal] = erased[nominal] | beats[start+i/16].data[112+i%16];
+    end
+    if (stop - start != frame_beats || meter.frame_position[f] < 0) continue;
+    if (meter.frame_position[f] != starts[mark] && user[2:1] == 2'b00) begin
+      $display("%s: frame %0d of the mark at bit %0d delivered at bit %0d without a slip flag (tuser %b)",
+               name, f, starts[mark], meter.frame_position[f], user);
+      faults++;
+    end
+  end
+
+  // erased runs
+  for (longint n = first; n <= last; n++) begin
+    bit here = n < last && erased.exists(n) && erased[n];
+    if (here && run_start < 0) run_start = n;
+    if (!here && run_start >= 0) begin
+      if (runs < 6) text = {text, $sformatf(" %0d+%0d", run_start, n - run_start)};
+      runs++;
+      run_start = -1;
+    end
+  end
+  $display("%s: %0d erased runs from bit %0d (start+length):%s; %0d frames off their marks unflagged",
+           name, runs, first, text, faults);
+  return faults;
+endfunction

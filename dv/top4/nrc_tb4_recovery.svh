@@ -70,6 +70,7 @@ task automatic test_reacq_event(string name);
   track[29:24] = '0;
   track[12] = 1'(confirm);
   write_reg("TIM_TRACK", track);
+  if (plusarg_int("hf_aid", 0) != 0) bus.write_ok(HfCtrlAddr, HfCtrlReset | 32'h1);
   write_reg("CTRL", 32'h0000_0F00 | 32'(mode));
   start_beams(case_name, '0);
   for (int b = 0; b < Beams; b++) begin
@@ -160,6 +161,19 @@ task automatic test_reacq_event(string name);
            errors,
            found[b].kind
            ));
+    if (lock_loss_off_marks(
+            sink[b].beats,
+            frames[b].first_beat_of,
+            mark_of,
+            starts,
+            meter,
+            frame_bits / 16,
+            found[b].bit_index,
+            span_end,
+            beam_name
+        ) != 0)
+      fail($sformatf("%s: a frame off its mark without a slip flag after the %s", beam_name,
+                     found[b].kind));
   end
   acq_compare();
 endtask
