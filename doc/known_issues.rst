@@ -135,6 +135,7 @@ Failing tests
        reaches ``TRACK`` within 3,000 bits of the restart after the core reset, H is not
        confirmed again, and the bit-true replay of beam 0 disagrees.
    * - ``top4/reacq_step_4x`` on ``top4_reacq_step_4x_uniform`` (seeds 4, 6 and 2 aided),
+       ``top4/reacq_step_8x`` on ``top4_reacq_step_8x_uniform`` (seed 1),
        ``top/lock_loss_late_step_4x`` on ``top_reacq_step_4x_uniform`` (seed 5)
      - After the rate step at bit 9,000 with ``reacq_level`` 34 and ``guard_pre`` 63, a beam
        slips one bit while it is still in ``TRACK`` and delivers wrong bits 3 to 9 bits
@@ -143,8 +144,8 @@ Failing tests
        and beam 2 at bits 9,043 to 9,120 and erased from bit 9,127. On seed 6 beam 3 also
        delivers the frame of the mark at bit 9,006 one bit early without the slip flag. With
        aiding (seed 2) beam 1 is wrong at bits 9,103 to 9,126. On ``nrc_rdc1`` (seed 5) 29
-       bits from 9,166 to 9,263 are wrong. In the seed runs of the uniform-run case 6 of 10
-       ``nrc_rdc4`` runs and 2 of 10 ``nrc_rdc1`` runs failed so.
+       bits from 9,166 to 9,263 are wrong. At 8x (step at bit 7,000) beam 0 of seed 1 is
+       wrong at bits 7,033, 7,040 and 7,043 and erased from bit 7,048.
    * - ``top/lock_loss_late_step_4x`` on ``top_reacq_step_4x_uniform`` (seed 10,
        ``reacq_confirm`` set)
      - No bit is left wrong and unerased, but after the relock at bit 9,862 the framer

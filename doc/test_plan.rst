@@ -799,9 +799,8 @@ Tests
        bit, at bit 9,000 (``top_lock_loss_late_*.json``). ``TIM_TRACK`` starts with
        ``reacq_level`` 0 and gets the level 34 at bit 4,000, after lock (``+level_bit``),
        and ``SOVA.guard_pre`` is 63. ``+channel`` names another case, such as
-       ``top_reacq_step_4x_uniform`` (run lengths drawn uniformly from 3 to 9 bits) or
-       ``top_reacq_step_8x`` (13,000 bits, step at bit 7,000). The lock loss checks below;
-       bit-true replay
+       ``top_reacq_step_4x_uniform`` with run lengths drawn uniformly from 3 to 9 bits.
+       The lock loss checks below; bit-true replay
      - every bit from the event to the end of the span correct or erased (*Beam datapath*,
        Error level without crosstalk)
 
