@@ -143,7 +143,8 @@ Failing tests
        of ``nrc_rdc4`` beam 0 is wrong at bits 9,036 to 9,061 and erased from bit 9,065,
        and beam 2 at bits 9,043 to 9,120 and erased from bit 9,127. On seed 6 beam 3 also
        delivers the frame of the mark at bit 9,006 one bit early without the slip flag. With
-       aiding (seed 2) beam 1 is wrong at bits 9,103 to 9,126. On ``nrc_rdc1`` (seed 5) 29
+       aiding (seed 2) beam 1 is erased at bits 9,002 to 9,101 only, and wrong at bits 9,103
+       to 9,126 before its erasure opens again at bit 9,130. On ``nrc_rdc1`` (seed 5) 29
        bits from 9,166 to 9,263 are wrong. At 8x (step at bit 7,000) beam 0 of seed 1 is
        wrong at bits 7,033, 7,040 and 7,043 and erased from bit 7,048.
    * - ``top/lock_loss_late_step_4x`` on ``top_reacq_step_4x_uniform`` (seed 10,
