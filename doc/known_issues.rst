@@ -139,14 +139,16 @@ Failing tests
        ``top/lock_loss_late_step_4x`` on ``top_reacq_step_4x_uniform`` (seed 5)
      - After the rate step at bit 9,000 with ``reacq_level`` 34 and ``guard_pre`` 63, a beam
        slips one bit while it is still in ``TRACK`` and delivers wrong bits 3 to 9 bits
-       apart, 30 to 260 bits after the step, before its reacquisition span opens. On seed 4
+       apart, 30 to 260 bits after the step, before its reacquisition span opens or after a
+       first short span has closed. On seed 4
        of ``nrc_rdc4`` beam 0 is wrong at bits 9,036 to 9,061 and erased from bit 9,065,
        and beam 2 at bits 9,043 to 9,120 and erased from bit 9,127. On seed 6 beam 3 also
        delivers the frame of the mark at bit 9,006 one bit early without the slip flag. With
        aiding (seed 2) beam 1 is erased at bits 9,002 to 9,101 only, and wrong at bits 9,103
-       to 9,126 before its erasure opens again at bit 9,130. On ``nrc_rdc1`` (seed 5) 29
-       bits from 9,166 to 9,263 are wrong. At 8x (step at bit 7,000) beam 0 of seed 1 is
-       wrong at bits 7,033, 7,040 and 7,043 and erased from bit 7,048.
+       to 9,126 before its erasure opens again at bit 9,130. On ``nrc_rdc1`` (seed 5) the span
+       erases bits 9,000 to 9,157 and closes, 29 bits from 9,166 to 9,263 are wrong, and
+       the erasure opens again at bit 9,266. At 8x, with the step at bit 7,000, beam 0 of seed 1
+       is wrong at bits 7,033, 7,040 and 7,043 and erased from bit 7,048.
    * - ``top/lock_loss_late_step_4x`` on ``top_reacq_step_4x_uniform`` (seed 10,
        ``reacq_confirm`` set)
      - No bit is left wrong and unerased, but after the relock at bit 9,862 the framer
