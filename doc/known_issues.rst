@@ -136,6 +136,7 @@ Failing tests
        confirmed again, and the bit-true replay of beam 0 disagrees.
    * - ``top4/reacq_step_4x`` on ``top4_reacq_step_4x_uniform`` (seeds 4, 6 and 2 aided),
        ``top4/reacq_step_8x`` on ``top4_reacq_step_8x_uniform`` (seed 1),
+       ``top4/reacq_step_4x`` on the model channel (seed 7),
        ``top/lock_loss_late_step_4x`` on ``top_reacq_step_4x_uniform`` (seed 5)
      - After the rate step at bit 9,000 with ``reacq_level`` 34 and ``guard_pre`` 63, a beam
        slips one bit while it is still in ``TRACK`` and delivers wrong bits 3 to 9 bits
@@ -148,7 +149,8 @@ Failing tests
        to 9,126 before its erasure opens again at bit 9,130. On ``nrc_rdc1`` (seed 5) the span
        erases bits 9,000 to 9,157 and closes, 29 bits from 9,166 to 9,263 are wrong, and
        the erasure opens again at bit 9,266. At 8x, with the step at bit 7,000, beam 0 of seed 1
-       is wrong at bits 7,033, 7,040 and 7,043 and erased from bit 7,048.
+       is wrong at bits 7,033, 7,040 and 7,043 and erased from bit 7,048. On the model channel
+       beam 3 of seed 7 is wrong at bits 9,038 to 9,062 and erased from bit 9,064.
    * - ``top/lock_loss_late_step_4x`` on ``top_reacq_step_4x_uniform`` (seed 10,
        ``reacq_confirm`` set)
      - No bit is left wrong and unerased, but after the relock at bit 9,862 the framer
