@@ -31,6 +31,34 @@ foreach pin [all_registers -async_pins] {
 }
 puts "reset stages [llength $stages] asynchronous pins [llength $stage_pins]"
 
+# leaves that drive flops alone
+# A leaf whose net reaches no submodule (the beam's own logic, the NCO and the bus receiver) drives
+# a few tens of flops, so its unbuffered net is timed here as well. A leaf that feeds a submodule
+# is timed in that unit's layout.
+set async_names [dict create]
+foreach pin [all_registers -async_pins] {
+  dict set async_names [get_full_name $pin] 1
+}
+set flop_leaves 0
+set leaf_pins {}
+foreach stage $stages {
+  set output [get_pins -of_objects $stage -filter "direction == output"]
+  set loads {}
+  set other 0
+  foreach pin [get_pins -of_objects [get_nets -of_objects $output]] {
+    if {[dict exists $async_names [get_full_name $pin]]} {
+      lappend loads $pin
+    } elseif {[get_full_name $pin] ne [get_full_name $output]} {
+      incr other
+    }
+  }
+  if {$other == 0 && [llength $loads] > 0} {
+    incr flop_leaves
+    set leaf_pins [concat $leaf_pins $loads]
+  }
+}
+puts "leaves with flops alone $flop_leaves asynchronous pins [llength $leaf_pins]"
+
 set failed 0
 if {[llength $stages] == 0 || [llength $stage_pins] == 0} {
   puts "no reset stage found in $::env(STA_TOP)"
@@ -46,6 +74,23 @@ if {[llength $stages] == 0 || [llength $stage_pins] == 0} {
     set worst [expr {[llength $ends] > 0 ? [sta::format_time [[lindex $ends 0] slack] 1] : "none"}]
     puts "reset tree $scene $check wns $worst endpoints [llength $ends] of [llength $stages] stages"
     if {[llength $ends] < [llength $stages] || ($worst ne "none" && $worst < 0)} {
+      set failed 1
+    }
+  }
+}
+
+if {$flop_leaves == 0} {
+  puts "no leaf with flops alone found in $::env(STA_TOP)"
+  set failed 1
+} else {
+  foreach {scene check delay} {WC recovery max BC removal min} {
+    report_checks -to $leaf_pins -path_delay $delay -scenes $scene -fields {slew cap fanout} \
+      -digits 1
+    set ends [find_timing_paths -to $leaf_pins -path_delay $delay -scenes $scene \
+      -group_path_count [llength $leaf_pins] -endpoint_path_count 1 -sort_by_slack]
+    set worst [expr {[llength $ends] > 0 ? [sta::format_time [[lindex $ends 0] slack] 1] : "none"}]
+    puts "leaf flops $scene $check wns $worst endpoints [llength $ends] of [llength $leaf_pins]"
+    if {[llength $ends] < [llength $leaf_pins] || ($worst ne "none" && $worst < 0)} {
       set failed 1
     }
   }

@@ -5,7 +5,10 @@ module nrc_sova
   import nrc_detect_pkg::*;
 #(
     parameter int unsigned LATENCY = DETECT_LATENCY,
-    parameter bit TICKED = 1'b0
+    parameter bit TICKED = 1'b0,
+    // a shorter path memory is for laying the unit out at a reduced size only, because the
+    // output alignment still assumes the full depth
+    parameter int unsigned DEPTH = PATH_DEPTH
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -38,7 +41,9 @@ module nrc_sova
   logic path_bit;
   rel_t path_rel;
 
-  nrc_sova_memory u_memory (
+  nrc_sova_memory #(
+      .DEPTH(DEPTH)
+  ) u_memory (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .flush_i   (flush_i),
