@@ -543,6 +543,14 @@ Weaknesses
        mark. Locked beams of that case reach 3 to 6 large strobes on seeds 2 to 4, so the
        count of large errors has no margin at 8x on ``nrc_rdc4``. No test judges erasures
        before the step.
+   * - phase error test of the reacquisition flag
+     - The test has a fixed limit of a quarter bit and is on at any ``reacq_level`` but 0
+       while the long mean magnitude of the phase error is under an eighth of a bit. In the
+       bit-true replay of ``acq_8x_plus2`` at 15 dB (``+snr_db=15 +seed=22``, 8x, reset bank,
+       no crosstalk) with ``reacq_level`` 34 one beam reached the limit on a single crossing
+       of 0.44 bit and would open a span up to the next mark. Under crosstalk the long mean
+       keeps the test off, so a beam with neighbours at -16 dB has no slip test beyond the
+       four error tests.
    * - several carry chains in one stage of ``nrc_fe_ctrl``
      - The amplitude measures (``amp_q``, ``amp_avg_q``) take a difference, its magnitude
        and a saturation in one cycle, and the one-pole averages (``short_q``,
@@ -561,8 +569,12 @@ Weaknesses
        window clamp acts. Those bits are erased only by the reacquisition flag of the beam. At the reset ``reacq_level`` of 0 the bit-true model of
        ``nrc_rdc4`` left unerased errors on every beam in the first 100 bits after a step from
        -0.5 % to +0.5 %, with aiding as without it. With ``reacq_level`` 34 and ``guard_pre``
-       63 it left none after that step, and one on each of two beams after a step from +0.5 %
-       to -1.0 %.
+       63 the loop of every beam of ``top4/reacq_step_4x`` slips about 30 to 60 bits after a
+       step from +0.5 % to -1.0 %, and the phase error test opens the span 16 to 45 bits after
+       the step on 35 of the 36 beams of channel seeds 5 to 13 (bit-true replay), at most 13
+       bits after the first wrong bit where there is one. The 36th beam slipped without a wrong bit. The
+       step with aiding and the report's 8x case with the step at bit 7,000 were not run on
+       this design.
    * - ``head_freq/random_seed-6``
      - The random test of the head frequency unit checks that its stimulus reached a drop
        that orders a confirmed beam back. At seed 6 none comes in 400,000 cycles, and the run

@@ -1445,7 +1445,12 @@ edge in reset is checked.
        found as in ``lock_loss_jump4``, must be correct or erased. A late
        realignment is printed and not judged, and a beam that never realigns
        is judged to the end of its channel. ``+xtalk_lock=1`` replaces the
-       timing settings with those of the ``xtalk_acq`` tests
+       timing settings with those of the ``xtalk_acq`` tests. The step at 4x
+       also runs on channel seeds 7 and 12 with the level written at core
+       cycle 8,000 and ``reacq_confirm`` 0. On each, one beam slips a bit in
+       ``TRACK`` about 30 bits after the step while its LMS error stays near
+       the locked level, so only the phase error test of the reacquisition
+       flag opens its span in time
    * - ``dropout_delay_4x``, ``dropout_delay_8x``
      - Every beam reads its own model channel at -0.3 % and 28 dB
        (``top4_dropout_delay_*.json``, 16,000 bits) with dropouts to 10 % with

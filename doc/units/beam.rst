@@ -112,14 +112,22 @@ unerased for a long time, so the span also opens when the short average of the
 LMS error magnitude reaches ``TIM_TRACK.reacq_level``, when six of the
 newest 32 strobes carry a large error, when the average stands at 15/16 of
 the level while three of the newest 32 strobes are large, or when eight of the
-newest 16 strobes carry a moderate error (``error_high``, from
-``nrc_beam_fade``). The first mistimed bits after a bit-rate step come in
+newest 16 strobes carry a moderate error, or when the short average of the
+timing loop's phase error reaches a quarter bit in either direction
+(``error_high``, from ``nrc_beam_fade``). The first mistimed bits after a bit-rate step come in
 short bursts that can leave the average a few LSB under the level and the
 count under six for tens of strobes. Noise on a locked beam seldom raises the
 average and the count together, so the third test catches these bursts
 without a lower level. At 8x the errors of such a burst can also stay just
 under the large magnitude while they come in most strobes, which the fourth
-test catches. The average and the count run on while a
+test catches. None of the four sees a clean slip. A common rate step in
+``TRACK`` can drag the loop through half a bit about 30 to 60 bits after the
+step, and the stream that is then one bit off agrees with its own tentative
+decisions, so the LMS error falls back near its locked level between short
+bursts. Before such a slip the phase error runs steadily towards half a bit in
+one direction, which noise on a locked beam without crosstalk seldom does, so
+the fifth test opens the span before the first wrong bit or a few bits after
+it. The averages and the counts run on while a
 span is open and restart from zero only in a defect or while a loop is out of
 lock. ``error_high`` sets the flag in every cycle in which it is 1, so a span
 cannot end before the errors that opened it have left the average and the
@@ -541,6 +549,20 @@ later. ``defect`` is ``defect_o`` alone.
        ``dense_q`` shifts in and the count is the number of ones in the history
    * - ``dense_hit_q``
      - ``reacq_level`` != 0 and dense_count_q >= 8
+   * - ``phase_valid_q``, ``phase_q``, ``phase_magnitude_q``
+     - ``phase_error_o.valid`` of ``nrc_timing``, and its ``error`` and the
+       magnitude of it when it is set (both unchanged otherwise)
+   * - ``phase_average_q`` (13 bits, signed)
+     - 0 when ``defect`` is 1 or ``locked`` is 0, else phase_average_q +
+       phase_q - (phase_average_q >>> 1) when ``phase_valid_q``, else
+       unchanged
+   * - ``phase_noise_q`` (18 bits, 65,536 after reset and a clear)
+     - 65,536 when ``defect`` is 1 or ``locked`` is 0, else phase_noise_q +
+       phase_magnitude_q - (phase_noise_q >> 6) when ``phase_valid_q``, else
+       unchanged
+   * - ``phase_hit_q``
+     - ``reacq_level`` != 0, phase_noise_q < 16,384, and phase_average_q >=
+       1,024 or phase_average_q <= -1,024
 
 A strobe that arrives at ``nrc_sova`` in cycle *t* is unreliable when
 ``fade_q`` is 1 in cycle *t*. The error of a strobe reaches the flag 10 to 20
@@ -557,8 +579,8 @@ average of 392 and falls below 336. The reset values (``fade_rise`` 10, about 1 
 levels are +-56. A target with other levels needs a level scaled with them.
 ``fade_level`` = 0 turns the flag off.
 
-``reacq_hit_q``, ``large_hit_q``, ``near_hit_q`` or ``dense_hit_q`` is the
-``error_high`` of the reacquisition flag. Its average holds 16 times the mean magnitude, over a time constant of 16
+``reacq_hit_q``, ``large_hit_q``, ``near_hit_q``, ``dense_hit_q`` or
+``phase_hit_q`` is the ``error_high`` of the reacquisition flag. Its average holds 16 times the mean magnitude, over a time constant of 16
 strobes, so that it follows a loss of lock within a few tens of strobes.
 ``reacq_level`` of ``TIM_TRACK`` is in quarters of an LSB like ``fade_level``,
 and 0 (the reset value) turns every test off. A strobe is large when its
@@ -566,6 +588,22 @@ magnitude reaches 1.625 times the mean that the level stands for (14 LSB at
 level 34), and moderate from 1.375 times that mean (12 LSB at level 34). The
 level registers lag a write by two cycles, and the counts stand at 0 until
 they hold a level other than 0.
+
+The phase error is in units of 1/2,048 bit, so half a bit is 1,024. Its
+average holds twice the mean over a time constant of two crossings and weighs
+the newest crossing by one half, because the crossings come only every 3 to 9
+bits and a slip builds up within five or six of them. The limit of 1,024 in
+the average is a mean of a quarter bit. Crosstalk reaches the phase detector
+ahead of the canceller, and with each neighbour at -16 dB it spreads the phase
+error of a locked beam to an rms of about 450, so the short average would
+reach the limit every few hundred crossings. The test is therefore on only
+while the mean magnitude of the phase error over about 64 crossings
+(``phase_noise_q``, 64 times the mean) stays under an eighth of a bit. That
+mean is about 160 on a locked beam without crosstalk at 4x (15 and 26 dB),
+210 at 8x and 15 dB with the reset bank, and 360 with crosstalk at 26 dB. It
+restarts from half a bit wherever the short average restarts, so the test is
+off for about 140 crossings after each lock at 4x and about 180 at 8x. The test has no level of its own and is on whenever ``reacq_level`` is
+not 0.
 
 .. list-table::
    :header-rows: 1
@@ -589,8 +627,14 @@ they hold a level other than 0.
      - the reacquisition average is 0 after a defect cycle or a cycle out of
        lock, and never exceeds 1,008
    * - ``a_error_high_off``
-     - ``reacq_hit_q``, ``large_hit_q``, ``near_hit_q`` and ``dense_hit_q`` are
-       0 after a cycle with ``reacq_level`` = 0
+     - ``reacq_hit_q``, ``large_hit_q``, ``near_hit_q``, ``dense_hit_q`` and
+       ``phase_hit_q`` are 0 after a cycle with ``reacq_level`` = 0
+   * - ``a_phase_average_restart``, ``a_phase_average_still``
+     - the phase average is 0 and the mean magnitude 65,536 after a defect
+       cycle or a cycle out of lock, and both are unchanged after a locked
+       cycle without a registered crossing
+   * - ``a_phase_noise_range``
+     - the mean magnitude never exceeds 131,072
    * - ``a_large_count``, ``a_dense_count``
      - each count equals the number of large or moderate strobes in its
        history

@@ -461,6 +461,7 @@ module nrc_beam
       .reacq_level_i(timing_cfg_i.reacq_level),
       .gain_code_i  (gain_code_o),
       .error_i      (lms_error),
+      .phase_error_i(phase_error_o),
       .locked_i     (loops_locked),
       .defect_i     (fe_defect),
       .unreliable_i (fe_defect || reacquire_q || lock_lost || fe_status_o.drift_disable),

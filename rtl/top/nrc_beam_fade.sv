@@ -10,6 +10,7 @@ module nrc_beam_fade
     input  logic       [       5:0] reacq_level_i,
     input  logic       [GAIN_W-1:0] gain_code_i,
     input  lms_error_t              error_i,
+    input  phase_error_t            phase_error_i,
     input  logic                    locked_i,
     input  logic                    defect_i,
     input  logic                    unreliable_i,
@@ -295,7 +296,72 @@ module nrc_beam_fade
     end
   end
 
-  assign error_high_o = reacq_hit_q || large_hit_q || near_hit_q || dense_hit_q;
+  // mean phase error for the reacquisition flag
+  // a rate step can drag the loop through half a bit while it stays in TRACK. the shifted
+  // stream agrees with its own decisions, so the LMS error stays near its locked level, but the
+  // phase error runs steadily towards half a bit in one direction before the slip. the short
+  // average weighs the newest crossing by one half and opens the span at a quarter bit (512).
+  // crosstalk ahead of the canceller spreads the phase error of a locked beam so far that the
+  // short average reaches the limit every few hundred crossings, so the test stays off while
+  // the mean magnitude over about 64 crossings is an eighth of a bit (256) or more. that mean
+  // restarts from half a bit with the short average, so the test waits until it has come down.
+  localparam int unsigned PHASE_ERROR_W = 12;
+  localparam int unsigned PHASE_SHIFT = 1;
+  localparam int unsigned PHASE_W = PHASE_ERROR_W + PHASE_SHIFT;
+  localparam int PHASE_LIMIT = 512;
+  localparam int unsigned NOISE_SHIFT = 6;
+  localparam int unsigned NOISE_W = PHASE_ERROR_W + NOISE_SHIFT;
+  localparam logic [NOISE_W-1:0] NOISE_START = NOISE_W'(1024 << NOISE_SHIFT);
+  localparam logic [NOISE_W-1:0] NOISE_QUIET = NOISE_W'(256 << NOISE_SHIFT);
+
+  logic phase_valid_q;
+  logic signed [PHASE_ERROR_W-1:0] phase_q;
+  logic [PHASE_ERROR_W-1:0] phase_magnitude_q;
+  logic signed [PHASE_W-1:0] phase_average_q;
+  logic [NOISE_W-1:0] phase_noise_q;
+  logic phase_hit_q;
+  logic signed [PHASE_ERROR_W-1:0] phase_in;
+
+  assign phase_in = signed'(phase_error_i.error);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_valid_q <= 1'b0;
+      phase_q <= '0;
+      phase_magnitude_q <= '0;
+      phase_average_q <= '0;
+      phase_noise_q <= NOISE_START;
+      phase_hit_q <= 1'b0;
+    end else if (flush_i) begin
+      phase_valid_q <= 1'b0;
+      phase_q <= '0;
+      phase_magnitude_q <= '0;
+      phase_average_q <= '0;
+      phase_noise_q <= NOISE_START;
+      phase_hit_q <= 1'b0;
+    end else begin
+      phase_valid_q <= phase_error_i.valid;
+      if (phase_error_i.valid) begin
+        phase_q <= phase_in;
+        phase_magnitude_q <= phase_in[PHASE_ERROR_W-1] ? PHASE_ERROR_W'(-phase_in) :
+            PHASE_ERROR_W'(phase_in);
+      end
+      if (defect_i || !locked_i) begin
+        phase_average_q <= '0;
+        phase_noise_q <= NOISE_START;
+      end else if (phase_valid_q) begin
+        phase_average_q <= phase_average_q + PHASE_W'(phase_q) -
+            (phase_average_q >>> PHASE_SHIFT);
+        phase_noise_q <= phase_noise_q + NOISE_W'(phase_magnitude_q) -
+            (phase_noise_q >> NOISE_SHIFT);
+      end
+      phase_hit_q <= (reacq_level_i != '0) && (phase_noise_q < NOISE_QUIET) &&
+          (phase_average_q >= PHASE_W'(PHASE_LIMIT << PHASE_SHIFT) ||
+           phase_average_q <= -PHASE_W'(PHASE_LIMIT << PHASE_SHIFT));
+    end
+  end
+
+  assign error_high_o = reacq_hit_q || large_hit_q || near_hit_q || dense_hit_q || phase_hit_q;
 
   `NRC_ASSERT_KNOWN(a_fade_known, fade_o, clk_i, rst_ni)
   `NRC_ASSERT(a_fade_needs_base, fade_q |-> base_valid_q, clk_i, rst_ni)
@@ -314,7 +380,15 @@ module nrc_beam_fade
   `NRC_ASSERT(a_reacq_average_range, reacq_average_q <= (REACQ_W'(MAG_MAX) << REACQ_SHIFT), clk_i,
               rst_ni)
   `NRC_ASSERT(a_error_high_off,
-              reacq_level_i == '0 |=> !reacq_hit_q && !large_hit_q && !near_hit_q && !dense_hit_q,
+              reacq_level_i == '0 |=> !reacq_hit_q && !large_hit_q && !near_hit_q && !dense_hit_q &&
+              !phase_hit_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_phase_average_restart,
+              defect_i || !locked_i |=> phase_average_q == '0 && phase_noise_q == NOISE_START,
+              clk_i, rst_ni)
+  `NRC_ASSERT(a_phase_average_still,
+              !flush_i && !defect_i && locked_i && !phase_valid_q |=> $stable(phase_average_q) &&
+              $stable(phase_noise_q), clk_i, rst_ni)
+  `NRC_ASSERT(a_phase_noise_range, phase_noise_q <= NOISE_W'(2048 << NOISE_SHIFT),
               clk_i, rst_ni)
   `NRC_ASSERT(a_large_count, large_count_q == LARGE_COUNT_W'($countones(large_history_q)), clk_i,
               rst_ni)

@@ -109,6 +109,11 @@ LARGE_COUNT = 6
 NEAR_COUNT = 3
 DENSE_WINDOW = 16
 DENSE_COUNT = 8
+PHASE_SHIFT = 1
+PHASE_LIMIT = 512
+NOISE_SHIFT = 6
+NOISE_START = 1024 << NOISE_SHIFT
+NOISE_QUIET = 256 << NOISE_SHIFT
 
 
 class FadeFlag:
@@ -148,17 +153,26 @@ class FadeFlag:
         self.dense_history = [0] * DENSE_WINDOW
         self.dense_count = 0
         self.dense_hit = 0
+        self.phase_valid = 0
+        self.phase = 0
+        self.phase_magnitude = 0
+        self.phase_average = 0
+        self.phase_noise = NOISE_START
+        self.phase_hit = 0
 
     @property
     def error_high(self):
-        """reacq_hit_q, large_hit_q, near_hit_q or dense_hit_q of this cycle, which sets the
-        reacquisition flag."""
-        return int(bool(self.reacq_hit or self.large_hit or self.near_hit or self.dense_hit))
+        """reacq_hit_q, large_hit_q, near_hit_q, dense_hit_q or phase_hit_q of this cycle, which
+        sets the reacquisition flag."""
+        return int(bool(self.reacq_hit or self.large_hit or self.near_hit or self.dense_hit
+                        or self.phase_hit))
 
-    def step(self, clear, cfg, gain_code, error, locked, unreliable, reacq_level=0, defect=0):
+    def step(self, clear, cfg, gain_code, error, locked, unreliable, reacq_level=0, defect=0,
+             phase_error=None):
         """Takes the signals of one cycle (error is the error_o value when valid, else None)
-        and returns fade_o of that cycle. reacq_level is the field of TIM_TRACK, and defect is
-        defect_o."""
+        and returns fade_o of that cycle. reacq_level is the field of TIM_TRACK, defect is
+        defect_o, and phase_error is the signed phase_error_o of the timing loop when valid,
+        else None."""
         value = self.value
         if clear:
             self.clear()
@@ -200,6 +214,19 @@ class FadeFlag:
         self.large_hit = large_hit
         self.near_hit = near_hit
         self.dense_hit = dense_hit
+        limit = PHASE_LIMIT << PHASE_SHIFT
+        self.phase_hit = int(bool(reacq_level and self.phase_noise < NOISE_QUIET
+                                  and abs(self.phase_average) >= limit))
+        if defect or not locked:
+            self.phase_average = 0
+            self.phase_noise = NOISE_START
+        elif self.phase_valid:
+            self.phase_average += self.phase - (self.phase_average >> PHASE_SHIFT)
+            self.phase_noise += self.phase_magnitude - (self.phase_noise >> NOISE_SHIFT)
+        self.phase_valid = int(phase_error is not None)
+        if phase_error is not None:
+            self.phase = _signed(phase_error, 12)
+            self.phase_magnitude = abs(self.phase)
         base_load = not self.base_valid and locked and not unreliable
         base_update = (self.base_valid and self.magnitude_valid and not self.value
                        and not unreliable)
@@ -228,6 +255,11 @@ class FadeFlag:
         if error is not None:
             self.magnitude = min(abs(error), FADE_MAG_MAX)
         return value
+
+
+def _signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
 
 
 class FramerCycles:
@@ -438,7 +470,7 @@ class Beam:
         fade = self.fade.step(downstream_flush, settings["sova"], fe_out.gain_code & 255,
                               lms_error, locked,
                               fe_out.defect or reacquire or reacquire_set,
-                              settings["timing"].reacq_level, fe_out.defect)
+                              settings["timing"].reacq_level, fe_out.defect, phase_error)
         self.lms_adapt = int(bool(locked and not reacquire and not fade
                                   and not downstream_flush))
         soft_bit, _ = self.detector.step(t, eq, downstream_flush, target, settings["sova"],

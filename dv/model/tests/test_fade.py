@@ -255,3 +255,104 @@ def test_clear_drops_the_error_average():
     run_error_high(flag, [63] * 20, 20)
     flag.step(1, CFG, 100, 63, 1, 0, reacq_level=20)
     assert flag.reacq_average == 0 and flag.error_high == 0
+
+
+def run_phase(flag, errors, level=34, locked=1, defect=0):
+    """error_high of each cycle with phase_error_o given per cycle (None when not valid) and no
+    LMS error."""
+    out = []
+    for error in errors:
+        out.append(flag.error_high)
+        flag.step(0, CFG, 100, None, locked, defect, reacq_level=level, defect=defect,
+                  phase_error=error)
+    return out
+
+
+def alternating(magnitude, cycles):
+    """Phase errors of +-magnitude in turn, in 12-bit two's complement as on the port."""
+    return [magnitude if k % 2 == 0 else 4096 - magnitude for k in range(cycles)]
+
+
+def test_phase_test_waits_for_a_quiet_loop():
+    # the mean magnitude restarts from half a bit (1,024 << 6). Errors of +-100 take it down
+    # by 1/64 of its distance from 6,400 per crossing, under the quiet level of 16,384 after
+    # 114 crossings, so a run of 600 opens the span only after such a lead-in
+    flag = FadeFlag()
+    assert flag.phase_noise == 65536
+    assert run_phase(flag, [600] * 20) == [0] * 20
+    flag = FadeFlag()
+    run_phase(flag, alternating(100, 200))
+    assert flag.phase_noise < 16384 and abs(flag.phase_average) < 200
+    out = run_phase(flag, [600] * 10)
+    assert out[:3] == [0] * 3 and out[-1] == 1
+    assert out == sorted(out)
+
+
+def test_phase_average_opens_the_span_at_a_quarter_bit():
+    # from an average of 0, 600 in every cycle is registered at the first edge and averaged
+    # from the second: 600, 900, 1050, so the limit of 1,024 is passed after the fourth edge
+    # and error_high is 1 from cycle 5
+    flag = FadeFlag()
+    run_phase(flag, alternating(100, 200))
+    run_phase(flag, [0] * 30)
+    assert flag.phase_average == 0
+    assert run_phase(flag, [600] * 7) == [0] * 5 + [1] * 2
+
+    # the same below zero
+    flag = FadeFlag()
+    run_phase(flag, alternating(100, 200) + [0] * 30)
+    assert run_phase(flag, [4096 - 600] * 7) == [0] * 5 + [1] * 2
+
+    # 480 settles at 960 and never reaches the limit
+    flag = FadeFlag()
+    run_phase(flag, alternating(100, 200))
+    assert run_phase(flag, [480] * 60) == [0] * 60
+    assert flag.phase_average == 960
+
+
+def test_phase_average_ignores_alternating_errors():
+    # +-800 alternating settles near +-533, far from the limit
+    flag = FadeFlag()
+    run_phase(flag, alternating(100, 200))
+    assert run_phase(flag, alternating(800, 20)) == [0] * 20
+
+
+def test_phase_test_off_while_the_phase_error_is_spread():
+    # errors of +-300 hold the mean magnitude where (m >> 6) is 300, from 19,200 to 19,263 and
+    # over the quiet level of 16,384, so a trend to 900 opens no span. At +-200 it settles at
+    # 12,800 to 12,863 and the same trend opens one.
+    flag = FadeFlag()
+    run_phase(flag, alternating(300, 600))
+    assert 19200 <= flag.phase_noise < 19264
+    assert run_phase(flag, [900] * 6) == [0] * 6
+    flag = FadeFlag()
+    run_phase(flag, alternating(200, 600))
+    assert 12800 <= flag.phase_noise < 12864
+    assert run_phase(flag, [900] * 6)[-1] == 1
+
+
+def test_phase_average_level_zero_turns_the_test_off():
+    flag = FadeFlag()
+    run_phase(flag, alternating(100, 200), level=0)
+    assert run_phase(flag, [900] * 40, level=0) == [0] * 40
+    assert flag.phase_average == 1800
+
+
+def test_phase_average_restarts_in_a_defect_and_out_of_lock():
+    for locked, defect in ((0, 0), (1, 1)):
+        flag = FadeFlag()
+        run_phase(flag, alternating(100, 200))
+        run_phase(flag, [900] * 6)
+        assert flag.error_high
+        out = run_phase(flag, [900] * 2, locked=locked, defect=defect)
+        assert out == [1, 1]
+        assert flag.phase_average == 0 and flag.phase_noise == 65536
+        assert run_phase(flag, [900] * 10) == [0] * 10
+
+    # a cycle without a crossing leaves both averages as they are
+    flag = FadeFlag()
+    run_phase(flag, [300] * 10)
+    average, noise = flag.phase_average, flag.phase_noise
+    run_phase(flag, [None] * 5)
+    assert flag.phase_average == average + 300 - (average >> 1)
+    assert flag.phase_noise == noise + 300 - (noise >> 6)
