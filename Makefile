@@ -357,6 +357,12 @@ FE_LEVELS_RUNS ?= maxentropic
 fe-levels:
 	$(PYTHON) dv/model/fe_levels.py --runs $(FE_LEVELS_RUNS) --jobs $(CAMPAIGN_JOBS)
 
+# dropout holds after a 6 dB step of the level in the bit-true front end (outside CI)
+.PHONY: level-steps
+LEVEL_STEPS_ARGS ?=
+level-steps:
+	$(PYTHON) dv/model/level_steps.py --jobs $(CAMPAIGN_JOBS) $(LEVEL_STEPS_ARGS)
+
 # first sync from +-2 % on rdc1 at 4x and 8x and on rdc4 under calibration (outside per-landing CI)
 ACQUIRE_SEEDS ?= 20
 ACQUIRE_JOBS  ?= 4

@@ -499,6 +499,8 @@ constant of 2^(9 + m) cycles. ``track_diff_q`` is signed 25-bit and
      - short_level_q << 12
    * - dropout_q & mask[0]
      - track_avg_q
+   * - ``catch_low_q`` (see Catch-up)
+     - catch_target_q << 12
    * - otherwise
      - track_avg_q + (track_diff_q >> (9 + m))
 
@@ -506,6 +508,76 @@ The smoothed level is track_level = track_avg_q >> 12. It starts from the
 short level, which has settled by the time ``warm_q`` rises. The average is
 frozen while an enabled dropout flag is set, so a dropout does not pull it down
 and the dropout test keeps its reference until the signal returns.
+
+Catch-up
+~~~~~~~~
+
+A genuine fall of the level by 6 dB comes within a few steps of the dropout
+depth, so the data pattern can set the dropout flag for a few bits after the
+fall. The smoothed level then lags the new level for several of its time
+constants, and without a correction the short level could cross the dropout
+depth again a few hundred bits later. After every dropout hold the unit
+therefore measures the mean short level over a window of 2^(7 + m) cycles (64
+channel bits). If that mean lies more than 20 steps below the smoothed level,
+the smoothed level is replaced by the mean plus 12 steps, and another window
+follows. The second window is needed because the gain loop restarts from its
+restored code at the end of the hold, and while it climbs the reference code
+``gain_ref_q`` lags, so the first mean reads high. The margin of 12 steps
+keeps an estimate that the data pattern has pulled low above the off-track
+set level of a track 6 dB weaker. A dropout that ends with the signal back at
+its old level leaves the mean within a few steps of the frozen level and the
+smoothed level unchanged.
+
+Let held = dropout_q & mask[0] and W = 2^(7 + m). The following registers
+are updated in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - register
+     - width
+     - next value
+   * - ``drop_held_q``
+     - 1
+     - held
+   * - ``catch_check_q``
+     - 1
+     - warm_q & ~held & catch_q & (catch_count_q = W - 1)
+   * - ``catch_low_q``
+     - 1
+     - warm_q & ~held & catch_check_q & (catch_mean + 20 < track_level),
+       compared as signed 13-bit values
+   * - ``catch_target_q``
+     - signed 12
+     - catch_mean + 12
+
+Here catch_mean = catch_sum_q >> (7 + m), taken as a signed 12-bit value. The
+window registers are ``catch_q`` (1 bit), ``catch_count_q`` (8 bits) and
+``catch_sum_q`` (signed 20-bit). The first row that applies sets their next
+values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - condition
+     - catch_q', catch_count_q', catch_sum_q'
+   * - ``warm_q`` = 0 or held
+     - 0, 0, 0
+   * - ``drop_held_q`` or ``catch_low_q``
+     - 1, 0, 0
+   * - ``catch_q``
+     - (catch_count_q != W - 1), catch_count_q + 1, catch_sum_q + short_level_q
+   * - otherwise
+     - unchanged
+
+A window therefore opens in the cycle after the one in which the enabled
+dropout flag falls, and sums the short level of exactly W cycles. The test
+follows in the next cycle, and the new smoothed level is seen two cycles after
+the window closes. A dropout flag that rises again inside the window or
+before the load closes the window and cancels the load. Reset and flush clear
+every register of this section.
 
 Input-referred level
 ~~~~~~~~~~~~~~~~~~~~

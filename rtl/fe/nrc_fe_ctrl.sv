@@ -39,6 +39,11 @@ module nrc_fe_ctrl
   localparam int unsigned CENTRE_SHIFT = 8;
   localparam int unsigned SETTLE_W = 3;
   localparam logic [SETTLE_W-1:0] ARM_WAIT = 3'd4;
+  localparam int unsigned CATCH_SHIFT = 7;
+  localparam int unsigned CATCH_W = 8;
+  localparam int unsigned CATCH_SUM_W = LEVEL_W + CATCH_W;
+  localparam int CATCH_DEPTH = 20;
+  localparam int CATCH_MARGIN = 12;
 
   typedef enum logic {
     DRIFT_IDLE  = 1'b0,
@@ -68,6 +73,13 @@ module nrc_fe_ctrl
   logic signed [AVG_W-1:0] track_avg_q;
   logic [7:0] track_count_q;
   logic track_mute_q;
+  logic drop_held_q;
+  logic catch_q;
+  logic [CATCH_W-1:0] catch_count_q;
+  logic signed [CATCH_SUM_W-1:0] catch_sum_q;
+  logic catch_check_q;
+  logic catch_low_q;
+  logic signed [LEVEL_W-1:0] catch_target_q;
 
   logic signed [PAIR_W-1:0] pair_q;
   logic signed [PAIR_W-1:0] pair1_q;
@@ -153,6 +165,11 @@ module nrc_fe_ctrl
   logic mute_d;
   logic track_back;
   logic signed [DRIFT_W-1:0] gain_drift_level;
+  logic held;
+  logic [CATCH_W-1:0] catch_last;
+  logic signed [LEVEL_W-1:0] catch_mean;
+  logic signed [LEVEL_W:0] catch_floor;
+  logic catch_low_d;
 
   // period events
   assign mode_shift = (mode_i == MODE_8X);
@@ -278,6 +295,7 @@ module nrc_fe_ctrl
   // the average is frozen while the dropout flag holds the loops, so a dropout does not drag it
   // down and the dropout keeps its reference until the signal returns.
   assign track_level = LEVEL_W'(track_avg_q >>> LEVEL_FRAC);
+  assign held = dropout_q && mask[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,8 +310,63 @@ module nrc_fe_ctrl
       )) - (AVG_W + 1)'(track_avg_q);
       if (!warm_q) begin
         track_avg_q <= {short_level_q, LEVEL_FRAC'(0)};
-      end else if (!(dropout_q && mask[0])) begin
+      end else if (held) begin
+        track_avg_q <= track_avg_q;
+      end else if (catch_low_q) begin
+        track_avg_q <= {catch_target_q, LEVEL_FRAC'(0)};
+      end else begin
         track_avg_q <= track_avg_q + AVG_W'(track_diff_q >>> (AVG_SHIFT + 32'(mode_shift)));
+      end
+    end
+  end
+
+  // catch-up after a dropout hold
+  // a genuine fall of the level can set the dropout flag, and the frozen average then lags the
+  // new level for hundreds of bits, so the short level can cross the threshold again. The mean
+  // short level of the 64 bits after the hold replaces the average when it stays more than
+  // CATCH_DEPTH below it, and each replacement opens another window because the gain loop is
+  // still climbing back and the first mean reads high. CATCH_MARGIN keeps a low estimate clear
+  // of the off-track level.
+  assign catch_last = mode_shift ? CATCH_W'(255) : CATCH_W'(127);
+  assign catch_mean = LEVEL_W'(catch_sum_q >>> (CATCH_SHIFT + 32'(mode_shift)));
+  assign catch_floor = (LEVEL_W + 1)'(catch_mean) + (LEVEL_W + 1)'(CATCH_DEPTH);
+  assign catch_low_d = warm_q && !held && catch_check_q &&
+      (catch_floor < (LEVEL_W + 1)'(track_level));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_held_q <= 1'b0;
+      catch_q <= 1'b0;
+      catch_count_q <= '0;
+      catch_sum_q <= '0;
+      catch_check_q <= 1'b0;
+      catch_low_q <= 1'b0;
+      catch_target_q <= '0;
+    end else if (flush_i) begin
+      drop_held_q <= 1'b0;
+      catch_q <= 1'b0;
+      catch_count_q <= '0;
+      catch_sum_q <= '0;
+      catch_check_q <= 1'b0;
+      catch_low_q <= 1'b0;
+      catch_target_q <= '0;
+    end else begin
+      drop_held_q <= held;
+      catch_check_q <= warm_q && !held && catch_q && (catch_count_q == catch_last);
+      catch_low_q <= catch_low_d;
+      catch_target_q <= catch_mean + LEVEL_W'(CATCH_MARGIN);
+      if (!warm_q || held) begin
+        catch_q <= 1'b0;
+        catch_count_q <= '0;
+        catch_sum_q <= '0;
+      end else if (drop_held_q || catch_low_q) begin
+        catch_q <= 1'b1;
+        catch_count_q <= '0;
+        catch_sum_q <= '0;
+      end else if (catch_q) begin
+        catch_q <= catch_count_q != catch_last;
+        catch_count_q <= catch_count_q + CATCH_W'(1);
+        catch_sum_q <= catch_sum_q + CATCH_SUM_W'(short_level_q);
       end
     end
   end
@@ -640,11 +713,18 @@ module nrc_fe_ctrl
               ) || $stable(offset_code_o), clk_i, rst_ni)
   `NRC_ASSERT(armed_after_wait, !(arm_q == DRIFT_ARMED && $past(arm_q == DRIFT_IDLE)) || $past
               (settle_q == ARM_WAIT), clk_i, rst_ni)
+  `NRC_ASSERT(level_frozen_in_dropout, !($past(held) && $past(warm_q) && !$past(flush_i)
+              ) || $stable(track_avg_q), clk_i, rst_ni)
+  `NRC_ASSERT(catch_only_lowers, !catch_low_q || (catch_target_q < $past(track_level)), clk_i,
+              rst_ni)
+  `NRC_ASSERT(catch_after_window, !catch_low_q || $past(catch_check_q), clk_i, rst_ni)
+  `NRC_ASSERT(no_window_after_hold, !$past(held) || !catch_q, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(defect_known, defect_o, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(codes_known, {gain_code_o, offset_code_o}, clk_i, rst_ni)
   `NRC_COVER(drift_disable_seen, disable_q, clk_i, rst_ni)
   `NRC_COVER(defect_seen, start_q, clk_i, rst_ni)
   `NRC_COVER(track_mute_seen, mute_d, clk_i, rst_ni)
   `NRC_COVER(restart_seen, restart, clk_i, rst_ni)
+  `NRC_COVER(catch_up_seen, catch_low_q && !held, clk_i, rst_ni)
 
 endmodule

@@ -9,6 +9,9 @@ SHORT_OFFSET = 53
 CENTRE_FRAC = 8
 CENTRE_SHIFT = 8
 ARM_WAIT = 4
+CATCH_SHIFT = 7
+CATCH_DEPTH = 20
+CATCH_MARGIN = 12
 
 DB = [0] + [int(math.floor(20.0 * math.log10(n) * 256.0 / 26.0 + 0.5)) for n in range(1, 256)]
 
@@ -118,6 +121,13 @@ class FeCtrl:
         self.track_avg = 0
         self.track_count = 0
         self.track_mute = 0
+        self.drop_held = 0
+        self.catch = 0
+        self.catch_count = 0
+        self.catch_sum = 0
+        self.catch_check = 0
+        self.catch_low = 0
+        self.catch_target = 0
         self.dropout = self.track = self.centre_flag = self.drift = 0
         self.defect = 0
         self.start = 0
@@ -214,12 +224,36 @@ class FeCtrl:
         track_level = self.track_avg >> LEVEL_FRAC
         drop_rel = signed(self.short_level - track_level, 12)
         track_diff = signed((self.short_level << LEVEL_FRAC) - self.track_avg, 25)
+        held = bool(self.dropout and mask & 1)
         if not self.warm:
             track_avg = self.short_level << LEVEL_FRAC
-        elif self.dropout and mask & 1:
+        elif held:
             track_avg = self.track_avg
+        elif self.catch_low:
+            track_avg = self.catch_target << LEVEL_FRAC
         else:
             track_avg = self.track_avg + (self.track_diff >> (LEVEL_SHIFT + m))
+
+        # catch-up after a dropout hold: the level seen over 2^(7 + m) cycles after the hold
+        # replaces the frozen smoothed level when it stays more than CATCH_DEPTH below it, and
+        # every replacement opens another window
+        k = CATCH_SHIFT + m
+        if not self.warm or held:
+            catch, catch_count, catch_sum = 0, 0, 0
+        elif self.drop_held or self.catch_low:
+            catch, catch_count, catch_sum = 1, 0, 0
+        elif self.catch:
+            catch = int(self.catch_count != (1 << k) - 1)
+            catch_count = (self.catch_count + 1) & 0xFF
+            catch_sum = signed(self.catch_sum + self.short_level, 20)
+        else:
+            catch, catch_count, catch_sum = 0, self.catch_count, self.catch_sum
+        catch_check = int(bool(self.warm and not held and self.catch
+                               and self.catch_count == (1 << k) - 1))
+        catch_mean = self.catch_sum >> k
+        catch_low = int(bool(self.warm and not held and self.catch_check
+                             and catch_mean + CATCH_DEPTH < track_level))
+        catch_target = signed(catch_mean + CATCH_MARGIN, 12)
 
         # arming and disable
         steered = (self.centre_flag and mask & 4) or (self.drift and mask & 8)
@@ -411,6 +445,9 @@ class FeCtrl:
         self.centre_diff, self.centre_avg = centre_diff, centre_avg
         self.short_log, self.short_level, self.drop_rel = short_log, short_level, drop_rel
         self.track_diff, self.track_avg = track_diff, track_avg
+        self.drop_held = int(held)
+        self.catch, self.catch_count, self.catch_sum = catch, catch_count, catch_sum
+        self.catch_check, self.catch_low, self.catch_target = catch_check, catch_low, catch_target
         self.dropout, self.track, self.centre_flag, self.drift = dropout, track, centre_flag, drift
         self.start = int(bool(defect_d and not self.defect))
         self.defect = defect_d

@@ -521,11 +521,12 @@ def test_dropout_in_a_mark_is_held_from_the_detection_delay(mode, snr_db, seed, 
     assert len(starts) == 1
 
 
-def holds_after_step(mode, snr_db, seed, gain_db):
+def holds_after_step(mode, snr_db, seed, gain_db, runs="maxentropic"):
     import channel
 
     step = 6000 if mode == 0 else 5000
     params = channel.ChannelParams(bits=step + 5000, seed=seed, snr_db=snr_db, osr=4 << mode,
+                                   run_distribution=runs,
                                    defects=[{"type": "drift", "start": step, "length": 1,
                                              "gain_db": gain_db, "centre": 0.0}])
     case, outs = afe_loop(params, mode=mode)
@@ -546,16 +547,71 @@ def holds_after_step(mode, snr_db, seed, gain_db):
     return holds, last_start
 
 
-@pytest.mark.parametrize("mode, snr_db, seed, gain_db", [
-    (0, 20, 1, 6.0),
-    (0, 32, 1, 6.0),
-    (0, 20, 4, -6.0),
-    (1, 20, 3, 6.0),
-    (1, 32, 2, 6.0),
+@pytest.mark.parametrize("mode, snr_db, seed, gain_db, runs", [
+    (0, 20, 1, 6.0, "maxentropic"),
+    (0, 32, 1, 6.0, "maxentropic"),
+    (0, 20, 4, -6.0, "maxentropic"),
+    (1, 20, 3, 6.0, "maxentropic"),
+    (1, 32, 2, 6.0, "maxentropic"),
+    # falls that held a second time while the smoothed level still lagged the new level
+    (0, 20, 12, -6.0, "maxentropic"),
+    (0, 20, 29, -6.0, "maxentropic"),
+    (0, 20, 51, -6.0, "uniform"),
+    (1, 20, 27, -6.0, "uniform"),
+    (1, 20, 28, -6.0, "uniform"),
 ])
-def test_genuine_6db_step_causes_no_repeated_hold(mode, snr_db, seed, gain_db):
+def test_genuine_6db_step_causes_no_repeated_hold(mode, snr_db, seed, gain_db, runs):
     # the gain loop follows the step and both loops are locked again about 150 bits after it,
     # and no hold may start once they are
-    holds, last_start = holds_after_step(mode, snr_db, seed, gain_db)
+    holds, last_start = holds_after_step(mode, snr_db, seed, gain_db, runs)
     assert holds <= 1
     assert last_start < 150
+
+
+def level_after_hold(mode, amplitude_after):
+    """Square wave at amplitude 48 that falls to 12 for 160 cycles, which sets the dropout flag,
+    and then continues at amplitude_after. Returns the registers of every cycle."""
+    cfg = FeCfg(gain_en=0, offset_en=0, defect_mask=1)
+    model = FeCtrl()
+    fall = 3000 << mode
+    cycles = []
+    for t in range(fall + (1200 << mode)):
+        amplitude = 48 if t < fall else 12 if t < fall + 160 else amplitude_after
+        cycles.append((model.dropout, model.short_level, model.track_avg))
+        model.step(square(t, amplitude), cfg=cfg, mode=mode)
+    ends = [t for t in range(fall, len(cycles)) if cycles[t - 1][0] and not cycles[t][0]]
+    return cycles, ends
+
+
+@pytest.mark.parametrize("mode", [0, 1])
+def test_level_that_stays_low_after_a_hold_replaces_the_smoothed_level(mode):
+    # amplitude 26 reads about 53 steps below 48, above the clear level of the dropout flag
+    cycles, ends = level_after_hold(mode, 26)
+    assert len(ends) == 1
+    end = ends[0]
+    window = 128 << mode
+    level_sum = sum(cycles[t][1] for t in range(end + 1, end + 1 + window))
+    mean = level_sum // window
+    before = cycles[end][2] >> 12
+    assert mean + 20 < before
+
+    # the window closes in cycle end + window, the test follows in the next two cycles, and the
+    # load is seen one cycle later
+    load = end + window + 3
+    assert cycles[load][2] == (mean + 12) << 12
+    for t in range(end + 1, load):
+        assert cycles[t][2] != (mean + 12) << 12
+        assert (cycles[t][2] >> 12) > mean + 12
+
+
+@pytest.mark.parametrize("mode", [0, 1])
+def test_level_that_returns_after_a_hold_keeps_the_smoothed_level(mode):
+    cycles, ends = level_after_hold(mode, 48)
+    assert len(ends) == 1
+    end = ends[0]
+    frozen = cycles[end][2] >> 12
+
+    # the average follows the returned level, which lies within a few steps of the frozen one
+    later = [cycles[t][2] >> 12 for t in range(end, len(cycles))]
+    assert max(abs(level - frozen) for level in later) <= 4
+
