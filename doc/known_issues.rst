@@ -134,6 +134,14 @@ Failing tests
        realigns by bit 26,000. The bit-true replay of both rate steps agrees with the RTL. In ``hf_reset_core`` no beam
        reaches ``TRACK`` within 3,000 bits of the restart after the core reset, H is not
        confirmed again, and the bit-true replay of beam 0 disagrees.
+   * - ``top/level_drop_8x_20db_seed-58``
+     - The signal of the channel falls by 6 dB at bit 5,000 at 8x and 20 dB with its noise
+       unchanged, and one hold is expected. The loops hold at bits 5,013 to 5,018 and 5,058
+       to 5,060, and again at bits 5,481 to 5,482 after they have followed the new level, so
+       two holds are counted. In the bit-true front end with the testbench AFE the smoothed
+       level has caught up with the new level by then, and the short level dips by the
+       dropout depth on the weaker track (see dropout holds after a genuine 6 dB fall of the
+       level).
 
 Targets
 -------
@@ -958,8 +966,13 @@ Weaknesses
        delay of the specification covers the model channel, whose dropouts keep the centre.
    * - dropout holds after a genuine 6 dB fall of the level
      - A fall of 6 dB comes within a few steps of the dropout depth of 8.7 dB, so the data
-       pattern can set the dropout flag for a few bits after the fall. Each such hold freezes
-       the smoothed level, which then follows the new level more slowly. In the bit-true model
-       with the testbench AFE, 1 of 24 falls at 8x (20 dB, seed 1) gave a short dropout hold
-       163 bits after the end of the holds at the fall, so two holds counted with a gap of
-       100 bits. No drift hold followed any of 96 steps of +-6 dB.
+       pattern can set the dropout flag for a few bits after the fall, and the catch-up of the
+       smoothed level then brings the reference down to the new level. A track 6 dB weaker at
+       20 dB carries its signal only 14 dB above the noise, and a dip of its short level can
+       still reach the dropout depth after the smoothed level has settled. ``make
+       level-steps`` (falls of the signal alone at 20 dB, code latency 16, seeds 1 to 60 at 4x
+       and 8x on both run distributions) gives one such case in 240 falls, a hold 4,578 bits
+       after the fall at 4x (max-entropic runs, seed 54), and ``top/level_drop_8x_20db_seed-58``
+       fails in the same way. The rule on repeated holds is therefore not met on every seed at
+       20 dB. Falls at 26 and 32 dB and rises of 6 dB at 20 and 32 dB gave no repeated hold in
+       ``make level-steps`` (seeds 1 to 30).

@@ -1889,7 +1889,8 @@ task automatic run_test(string name);
     "lock_loss_late_step_8x", "lock_loss_late_jump_8x": test_lock_loss(name, 1);
     "weak_enable_4x", "weak_enable_8x", "noise_enable_4x", "noise_enable_8x", "dropout_delay_4x",
         "dropout_delay_8x", "level_rise_20db", "level_fall_20db", "level_rise_32db",
-        "level_fall_32db", "level_rise_8x_20db", "level_fall_8x_20db", "fade_baseline_loops_off",
+        "level_fall_32db", "level_rise_8x_20db", "level_fall_8x_20db", "level_drop_20db",
+        "level_drop_8x_20db", "fade_baseline_loops_off",
         "fe_init_in_hold_gain", "fe_init_in_hold_offset":
     run_rule_test(name);
     default: $fatal(1, "unknown test %s", name);
