@@ -522,11 +522,11 @@ channel bits). If that mean lies more than 20 steps below the smoothed level,
 the smoothed level is replaced by the mean plus 12 steps, and another window
 follows. The second window is needed because the gain loop restarts from its
 restored code at the end of the hold, and while it climbs the reference code
-``gain_ref_q`` lags, so the first mean reads high. The margin of 12 steps
-keeps an estimate that the data pattern has pulled low above the off-track
-set level of a track 6 dB weaker. A dropout that ends with the signal back at
-its old level leaves the mean within a few steps of the frozen level and the
-smoothed level unchanged.
+``gain_ref_q`` lags, so the first mean reads high. The margin of 12 steps is
+there so that a mean pulled low by the data pattern does not set the off-track
+flag of a track 6 dB weaker, whose level lies only about 10 steps above the set
+level. A dropout that ends with the signal back at its old level leaves the
+mean within a few steps of the frozen level and the smoothed level unchanged.
 
 Let held = dropout_q & mask[0] and W = 2^(7 + m). The following registers
 are updated in every cycle.
