@@ -75,13 +75,14 @@ Failing tests
    * - ``model/test_window_result_follows_the_offset_under_crosstalk``
      - At 15 dB with each neighbour at -16 dB and the NCO of beam 1 held 1 % fast and 1 %
        slow, the window mean of the run-length detector should follow 60 % to 140 % of the
-       track's drift per strobe, as it does without crosstalk at 26 dB. It follows -3 % and
-       +31 %, because the residuals of the jittered crossings wrap at half a period.
+       track's drift per strobe, as it does without crosstalk at 26 dB. It follows +0.4 % and
+       +21 %. The residuals of the jittered crossings reach half a period, where they wrap,
+       and 3/8 of a period, where they leave the window sum.
    * - ``model/test_shared_pull_in_ends_within_the_window_under_crosstalk``
      - Four beams at 4x and 15 dB, each neighbour at -16 dB, a +2 % head and aiding on with
        the specified shared pull-in. The provisional H should lie within the window (about
-       0.4 %) of every beam's rate, but it locks 0.0268 to 0.0333 sample per bit (about
-       0.7 % to 0.85 %) away. The phasor pull-in in shots of the floating-point receiver
+       0.4 %) of every beam's rate, but it locks 0.0232 to 0.0297 sample per bit (about
+       0.6 % to 0.75 %) below them. The phasor pull-in in shots of the floating-point receiver
        brings H within the window at 21 dB (``model/test_phasor_shots_bring_h_within_the_window``)
        and is described in the document *Head frequency*, section Field choice. It is not
        in the RTL.
