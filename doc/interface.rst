@@ -725,11 +725,7 @@ Every field resets to the value given by its register's reset value above.
    * -
      - [15:8], [23:16]
      - fd_lock_thr, ph_lock_thr
-     - frequency lock threshold, phase error threshold of the lock counter in ``ACQUIRE``.
-       Frequency lock is declared at the close of a clean window whose mean lies inside the
-       threshold, when at least three of the four windows before it are clean. Residuals of
-       3/8 of the nominal period or more are left out of the mean but counted by the clean
-       test (*NCO, interpolator and timing loop*, section Frequency detector)
+     - frequency lock threshold, phase error threshold of the lock counter in ``ACQUIRE``
    * -
      - [27:24]
      - favg_shift

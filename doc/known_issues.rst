@@ -33,29 +33,30 @@ Failing tests
      - Acquisition alone under the calibration sequencer on all four beams at 8x and 26 dB,
        reset bank, ``FRAME_LEN`` 128, every track at +1.14 % with random phase, AFE latency 16,
        seed 286. Every beam must be in phase lock by bit 820 of the count, and ``CAL_STATUS``
-       must end done with no failed beam. The frequency step ends at bit 276 of the count, but
-       beam 2 is first seen in phase lock at bit 830 (the poll before at bit 816). The
-       sequencer fails it at the phase step, and the run ends with ``CAL_STATUS`` 0x406 and
-       ``CAL_RESULT[2]`` 0x40. The bit-true replay agrees, and its trace (an offset code
-       biased by the data) is given under acquisition margin.
+       must end done with no failed beam. The frequency step ends at bit 344 of the count, as
+       in most passing runs, but beam 2 is first seen in phase lock at bit 830 (the poll before
+       at bit 816). The sequencer fails it at the phase step, and the run ends with
+       ``CAL_STATUS`` 0x406 and ``CAL_RESULT[2]`` 0x40. The bit-true replay agrees, and its
+       trace (an offset code biased by the data) is given under acquisition margin.
    * - ``top4/acq_cal_phase_8x_uniform_seed147``
      - The stimulus of ``top4/acq_cal_phase_8x_seed286`` on seed 147 with run lengths drawn
        uniformly from 3 to 9 bits (``+runs=uniform``), with the same expected result. The
        frequency step ends at bit 344 of the count, and beam 0 is first seen in phase lock at
-       bit 1,032 (the poll before at bit 1,019). The run ends with ``CAL_STATUS`` 0x106 and
+       bit 1,134 (the poll before at bit 1,120). The run ends with ``CAL_STATUS`` 0x106 and
        ``CAL_RESULT[0]`` 0x40 (beam 0 failed at the phase step). The bit-true replay agrees.
-       Its trace (an offset code biased by the data) is given under acquisition margin.
+       The trace of the bit-true replay (a wrapped residual in the locking window and an
+       offset code biased by the data) is given under acquisition margin.
    * - ``top4/acq_cal_phase_8x_seed185``
      - The stimulus of ``top4/acq_cal_phase_8x_seed286`` on seed 185 with AFE latency 15, with
-       the same expected result. The frequency step ends at bit 276 of the count, and beam 3
-       is first seen in phase lock at bit 837 (the poll before at bit 823). The run ends with
+       the same expected result. The frequency step ends at bit 344 of the count, and beam 3
+       is first seen in phase lock at bit 830 (the poll before at bit 816). The run ends with
        ``CAL_STATUS`` 0x806 and ``CAL_RESULT[3]`` 0x40. The bit-true replay agrees, and the
        cause is not traced.
    * - ``top4/acq_cal_phase_8x_uniform_seed46``
      - The stimulus of ``top4/acq_cal_phase_8x_uniform_seed147`` on seed 46 with AFE latency
        11, with the same expected result. The frequency step ends at bit 276 of the count,
-       the earliest seen, and beam 1 is first seen in phase lock at bit 1,039 (the poll before
-       at bit 1,026). The run ends with ``CAL_STATUS`` 0x206 and ``CAL_RESULT[1]`` 0x40. The
+       the earliest seen, and beam 1 is first seen in phase lock at bit 1,026 (the poll before
+       at bit 1,012). The run ends with ``CAL_STATUS`` 0x206 and ``CAL_RESULT[1]`` 0x40. The
        bit-true replay agrees, and the cause is not traced.
    * - ``top4/xtc_converge``
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with the
@@ -74,14 +75,13 @@ Failing tests
    * - ``model/test_window_result_follows_the_offset_under_crosstalk``
      - At 15 dB with each neighbour at -16 dB and the NCO of beam 1 held 1 % fast and 1 %
        slow, the window mean of the run-length detector should follow 60 % to 140 % of the
-       track's drift per strobe, as it does without crosstalk at 26 dB. It follows +0.4 % and
-       +21 %. The residuals of the jittered crossings reach half a period, where they wrap,
-       and 3/8 of a period, where they leave the window sum.
+       track's drift per strobe, as it does without crosstalk at 26 dB. It follows -3 % and
+       +31 %, because the residuals of the jittered crossings wrap at half a period.
    * - ``model/test_shared_pull_in_ends_within_the_window_under_crosstalk``
      - Four beams at 4x and 15 dB, each neighbour at -16 dB, a +2 % head and aiding on with
        the specified shared pull-in. The provisional H should lie within the window (about
-       0.4 %) of every beam's rate, but it locks 0.0232 to 0.0297 sample per bit (about
-       0.6 % to 0.75 %) below them. The phasor pull-in in shots of the floating-point receiver
+       0.4 %) of every beam's rate, but it locks 0.0268 to 0.0333 sample per bit (about
+       0.7 % to 0.85 %) away. The phasor pull-in in shots of the floating-point receiver
        brings H within the window at 21 dB (``model/test_phasor_shots_bring_h_within_the_window``)
        and is described in the document *Head frequency*, section Field choice. It is not
        in the RTL.
@@ -710,31 +710,34 @@ Weaknesses
        ``top4/acq_cal_phase_8x``), seeds 1 to 200 on the max-entropic channel and seeds 1 to 100
        on run lengths drawn uniformly from 3 to 9 bits were run, each at an AFE latency of 10
        plus the seed modulo 15, through the top4 testbench of ``dv/run_tests.py`` built without
-       coverage, before residuals of 3/8 of a period were kept out of the window sum. One run
-       of each failed a beam at the phase step (seed 185 and uniform seed 46), and with seeds
-       286 and 147 they are the failing tests listed above. The frequency step ended at bit
-       276, 344, 411 or 513 of the count in 127, 48, 23 and 2 of the max-entropic runs, and at
-       bit 276, 344 or 411 in 41, 53 and 6 of the uniform runs. In the passing runs the last
-       beam was first seen in phase lock by bit 816 on the max-entropic channel (seed 155, the
-       poll before at bit 803) and by bit 756 on uniform run lengths, so the margin to the
-       budget can be a few bits. The sweep has not been repeated on the present design. The
-       bit-true replay agreed in every run.
-       The bit-true replay traced seeds 147 and 286 and found two causes. On seed 147 one
-       falling crossing of beam 0 lay 2.2 samples early, one of its two residuals wrapped by
-       a whole period, and the window that declared frequency lock passed with a mean moved by
-       that period, so ``ACQUIRE`` started 0.68 % off against 0.13 %. Such residuals now stay
-       out of the window sum, and beam 0 is first seen in phase lock at bit 1,032 instead of
-       1,134, still past the budget. On both seeds the offset loop locks on its first
+       coverage. One run of each fails a beam at the phase step (seed 185 and uniform seed 46),
+       and with seeds 286 and 147 they are the failing tests listed above. The frequency step
+       ends at bit 276, 344, 411 or 513 of the count in 127, 48, 23 and 2 of the max-entropic
+       runs, and at bit 276, 344 or 411 in 41, 53 and 6 of the uniform runs. In the passing
+       runs the last beam is first seen in phase lock by bit 816 on the max-entropic channel
+       (seed 155, the poll before at bit 803) and by bit 756 on uniform run lengths, so the
+       margin to the budget can be a few bits. The bit-true replay agrees in every run.
+       The bit-true replay traces seeds 147 and 286. On seed 147 one falling crossing of beam 0 lies
+       2.2 samples early, one of its two residuals wraps by a whole period, and the window
+       that declares frequency lock passes with a mean moved by that period, so ``ACQUIRE``
+       starts 0.68 % off against 0.13 %. On both seeds the offset loop locks on its first
        updates with tracker readings biased by the data, because the peak tracker decays
        between short runs of one polarity. The offset code stands 12 (seed 286, beam 2) and
        -18 (seed 147, beam 0) codes from its settled value, the DC error parts rising and
        falling crossings by 1 to 1.8 samples, and a third of the errors of the locked loop
-       fail ``ph_lock_thr``, so the lock count climbs slowly. In the bit-true model, lock tests
-       that judge each error less a running half difference of the rising and falling errors,
-       together with the window change, brought both seeds to phase lock by bits 550 and 428.
-       That change is not in the design. A lower offset acquisition gain fixes the two seeds
-       but leaves about 20 codes of a real input offset at lock. Seeds 185 and uniform 46 are
-       not traced. Minimum run two and 16 dB were not measured with this detector.
+       fail ``ph_lock_thr``, so the lock count climbs slowly. In the bit-true model two
+       changes bring both seeds to phase lock by bits 550 and 428 and keep seeds 1 to 20 of
+       both channels passing: residuals of 3/8 of a period or more kept out of the window sum,
+       and lock tests that judge each error less a running half difference of the rising and
+       falling errors. They are not in the design. With the first alone in the RTL and both
+       models, the four seeds listed above still failed (uniform seed 147 with phase lock at
+       bit 1,032), and ``top4/lock_loss_jump4``, ``top4/lock_loss_step4`` and
+       ``top4/xtalk_acq_8x_minus2_26db``, which run the crosstalk timing settings, failed
+       with slips or 405 errors in 3,184 bits on one beam, so it was not taken in. The
+       likely cause, not traced, is that the residuals of jittered crossings under crosstalk
+       often lie past 3/8 of a period, and leaving them out biases the window mean. A lower
+       offset acquisition gain fixes the two seeds but leaves about 20 codes of a real input
+       offset at lock. Minimum run two and 16 dB were not measured with this detector.
    * - absolute off-track level
      - The off-track set level is an absolute input-referred level chosen for the model
        channel (a good track reads about 389). A channel of another shape or amplitude needs

@@ -1765,7 +1765,7 @@ Every test of this group passes except ``acq_cal_phase_8x_seed185``,
 ``acq_cal_phase_8x_seed286``, ``acq_cal_phase_8x_uniform_seed46`` and
 ``acq_cal_phase_8x_uniform_seed147``, in which the sequencer fails one beam at the phase step
 (see the known issues). In ``acq_cal_phase_8x_seed162`` the frequency step ends at bit 344 of
-the count and beam 0, the last, is first seen in phase lock at bit 567. The bit-true replay
+the count and beam 3, the last, is first seen in phase lock at bit 675. The bit-true replay
 agrees with the RTL in every ``acq_cal_phase_8x`` test.
 
 Acquisition under crosstalk

@@ -937,7 +937,7 @@ Cycle *u*\ +1 (second stage), with the state and ``hold`` of that cycle:
   While ``at_edge_q`` is set (see Window clamp) every error fails, and in
   ``TRACK`` the counter takes 0, so that the update leaves ``TRACK``.
 * In ``PULL_IN`` without a hold, ``rho_q`` joins ``sum_q`` when ``rho_ok_q`` is
-  set and ``-T_out < rho_q < T_out`` (see Frequency detector).
+  set.
 
 ``corr_o`` is 0 in every cycle that does not follow such an error. The NCO
 adds ``corr_o`` in cycle *u*\ +1, so ``remainder_q`` changes in cycle *u*\ +2.
@@ -967,11 +967,10 @@ twice the phase drift of the window. It does not depend on the signal amplitude
 or offset and can run alongside the gain and offset loops.
 
 In ``PULL_IN`` without a hold, every strobe counts towards the window. Every
-used residual is counted in ``n``, and also in ``x`` when it lies off the grid
-(``rho <= -T_grid`` or ``rho >= T_grid``, with ``T_grid = fd_grid_thr * 2^14``).
-Both counts are 16 bits and saturate. A used residual joins ``sum_q`` only when
-``-T_out < rho < T_out``, with ``T_out = 3 * 2^20`` (3/8 of the nominal period).
-The strobe that completes the window closes it in that cycle:
+residual that joins ``sum_q`` is counted in ``n``, and also in ``x`` when it
+lies off the grid (``rho <= -T_grid`` or ``rho >= T_grid``, with
+``T_grid = fd_grid_thr * 2^14``). Both counts are 16 bits and saturate. The strobe that
+completes the window closes it in that cycle:
 
 .. code-block:: text
 
@@ -981,7 +980,7 @@ The strobe that completes the window closes it in that cycle:
    fd_good_q <= clean  and  popcount(hist_q) >= 3  and  -T_fd < v < T_fd
                 T_fd = fd_lock_thr * 2^8 at 4x, fd_lock_thr * 2^9 at 8x
    hist_q    <= {hist_q[2:0], clean}
-   sum_q     <= rho of this cycle if it joins the sum (or 0), a new window starts
+   sum_q     <= rho of this cycle (or 0), a new window starts
    n, x      <= counts of the rho of this cycle alone (0 or 1 each)
 
 In the next cycle the window is applied to the frequency register, which must
@@ -1039,8 +1038,7 @@ acquisition budget.
 Like the phase lock threshold, ``T_fd`` must sit above the spread of the
 window mean and not at the wanted frequency accuracy. The residuals of one
 direction in a window sum to the difference of its last and first crossing
-errors, except where a residual wraps past half a bit or stays out of the sum.
-Near the right
+errors, except where a residual wraps past half a bit. Near the right
 frequency the mean of a 64-bit window has a standard deviation of about 0.0025
 sample per bit at 30 dB SNR, 0.007 at 20 dB and 0.025 at 16 dB, on the
 bit-true chain at minimum run three, where all windows were clean at 30 and
@@ -1049,17 +1047,6 @@ mean, so the frequency error handed to ``ACQUIRE`` is that scatter whatever
 the threshold, and the integral path removes it. The default of 128 (0.0156
 sample per bit, 0.4 %, at 4x) lets nearly every clean window near the right
 frequency declare lock at the nominal SNR.
-
-A crossing that lies far from its edge gives two residuals of opposite sign on
-that edge, one ending and one starting at it. When its error is near half a
-bit, one of the two wraps and the other does not, and the pair then moves the
-window mean by a whole period, which at 8x is as wide as the lock threshold.
-``T_out`` keeps both of them out of the sum. A window that declared lock with
-such a pair in its sum handed ``ACQUIRE`` a frequency about 0.7 % off at 8x
-and 26 dB. Residuals of data near the right frequency stay far below
-``T_out``, and the drift over the longest pair of runs at a 2 % offset is 1.44
-samples. A residual left out of the sum still counts in ``n`` and ``x``, so
-the clean test is unchanged.
 
 The 8x lanes of the pass-through bank carry the noise of the whole AFE band,
 and an edge often crosses zero two or three times. The crossing errors then
@@ -1681,16 +1668,6 @@ reached the cases of its test.
        off the grid, and ``T_grid - 1`` in the others, where none is. The run
        fails unless the model takes at least four residuals on each edge in
        every episode and leaves ``PULL_IN`` in every episode inside the grid
-   * - ``outlier_edge``
-     - 12 episodes after a reset of runs of four bits with the remainder set
-       in every cycle and ``fd_lock_thr`` 0, in which the crossing errors of
-       each direction step through a fixed pattern, so that the residuals are
-       exactly ``T_out`` and ``-(T_out - 1)``, ``-T_out`` and ``T_out - 1``,
-       or ``+-(T_out - 1)``, with a random ``fd_grid_thr`` and ``fd_win_shift``
-       of 4 to 6. A last episode on the grid locks. The run fails unless the
-       model takes at least eight residuals of each of the four values in
-       ``PULL_IN``, closes at least 60 windows before the last episode and
-       locks in it alone
    * - ``unclean_window``
      - 8 episodes after a reset of the runs of ``grid_edge`` with ``fd_grid_thr``
        of 16 to 48, ``fd_lock_thr`` 255 and ``fd_win_shift`` of 4 to 6, in

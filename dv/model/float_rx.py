@@ -45,7 +45,6 @@ class ReceiverParams:
     fd_same_direction: bool = False
     fd_short_drop: bool = False
     fd_grid_drop: bool = False
-    fd_outlier_thr: float | None = 1.5
     fd_block_shift: int = 0
     favg_shift: int = 13
     settle_en: bool = False
@@ -278,12 +277,6 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
     side_prev = [0.0, 0.0]
     side_ok = [False, False]
     block = 1 << params.fd_block_shift if params.fd_block_shift else 0
-
-    def outlier_cut(residual):
-        # a crossing far from its edge gives two residuals of opposite sign, and when only one
-        # of them wraps the pair moves the window mean by a whole period
-        limit = params.fd_outlier_thr
-        return 0.0 if limit is not None and abs(residual) >= limit else residual
     block_sum = product_sum = 0j
     block_prev = None
     shot = 0
@@ -413,13 +406,13 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
                     short = first + qualified[0] - crossing_prev < (params.min_run - 0.5) * period
                     if pending is not None and not short:
                         outside = abs(pending) >= params.fd_grid_thr
-                        fd_sum += 0.0 if outside and params.fd_grid_drop else outlier_cut(pending)
+                        fd_sum += 0.0 if outside and params.fd_grid_drop else pending
                         fd_used += 1
                         off_grid += outside
                     pending = None if short or after_short else residual
                     after_short = (2 if same else 1) if short else max(after_short - 1, 0)
                 else:
-                    fd_sum += outlier_cut(residual)
+                    fd_sum += residual
                     fd_used += 1
                     off_grid += abs(residual) >= params.fd_grid_thr
             e_prev = error

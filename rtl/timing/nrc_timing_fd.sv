@@ -32,7 +32,6 @@ module nrc_timing_fd
   localparam int unsigned FD_THR_SHIFT = 8;
   localparam int unsigned FD_MIN_USED_SHIFT = 4;
   localparam int unsigned CLEAN_COUNT_W = $clog2(FD_CLEAN_WINDOWS + 1);
-  localparam logic signed [RHO_W-1:0] OUTLIER_THR = RHO_W'(3 * (NCO_NOMINAL / 8));
 
   typedef logic signed [GRID_W-1:0] grid_t;
 
@@ -46,7 +45,6 @@ module nrc_timing_fd
   logic signed [RHO_W-1:0] lf_rho_q;
   logic lf_rho_ok_q;
   logic signed [NCO_W-1:0] grid_thr;
-  logic fd_rho_outlier;
 
   // the residual is taken against the last crossing of the same direction, so a dc offset at the
   // slicer, which moves rising and falling crossings apart, cancels
@@ -89,7 +87,7 @@ module nrc_timing_fd
 
   // window
   logic signed [FD_SUM_W-1:0] fd_sum_q, fd_sum_d;
-  logic signed [FD_SUM_W-1:0] fd_rho_add, fd_sum_plus;
+  logic signed [FD_SUM_W-1:0] fd_rho_add;
   logic signed [FD_SUM_W-1:0] fd_window_mean;
   logic [WIN_W-1:0] fd_win_q, fd_win_d;
   logic [WIN_W-1:0] fd_used_q, fd_used_d;
@@ -106,12 +104,7 @@ module nrc_timing_fd
   assign fd_count = !clear_i && pull_in_i && !hold_i && strobe_i;
   assign fd_window = WIN_W'(1) << cfg_i.fd_win_shift;
   assign fd_close = fd_count && fd_win_q == fd_window - 1'b1;
-  // A residual of 3/8 of the nominal period or more stays out of the sum, because a crossing far
-  // from its edge gives two residuals of opposite sign and only one of them may wrap. The test
-  // selects after the adder to keep the compare off its carry path.
-  assign fd_rho_outlier = !(lf_rho_q > -OUTLIER_THR && lf_rho_q < OUTLIER_THR);
   assign fd_rho_add = (lf_rho_ok_q && !hold_i) ? FD_SUM_W'(lf_rho_q) : '0;
-  assign fd_sum_plus = fd_sum_q + fd_rho_add;
   assign fd_rho_off = lf_rho_ok_q && !(lf_rho_q > -grid_thr && lf_rho_q < grid_thr);
   // every residual spans two runs, so the sum holds the window drift twice
   assign fd_window_mean = fd_sum_q >>> ({1'b0, cfg_i.fd_win_shift} + 5'd1);
@@ -142,8 +135,7 @@ module nrc_timing_fd
       fd_off_d     = '0;
       fd_history_d = '0;
     end else if (!hold_i) begin
-      if (fd_close) fd_sum_d = fd_rho_outlier ? '0 : fd_rho_add;
-      else fd_sum_d = fd_rho_outlier ? fd_sum_q : fd_sum_plus;
+      fd_sum_d = fd_close ? fd_rho_add : fd_sum_q + fd_rho_add;
       if (fd_close) fd_used_d = WIN_W'(lf_rho_ok_q);
       else if (lf_rho_ok_q && fd_used_q != '1) fd_used_d = fd_used_q + 1'b1;
       if (fd_close) fd_off_d = WIN_W'(fd_rho_off);

@@ -17,8 +17,6 @@ ENTRY_COUNT = 31
 COUNT_W = 10
 SETTLE_THR_SHIFT = 20
 SETTLE_PARTS = 4
-# residuals of 3/8 of the nominal period or more stay out of the window sum
-OUTLIER_THR = 3 << 20
 FD_CLEAN_WINDOWS = 4
 
 PULL_IN = 0
@@ -416,8 +414,7 @@ class Timing:
             if rho is not None:
                 threshold = cfg.fd_grid_thr << 14
                 off = int(rho <= -threshold or rho >= threshold)
-                if -OUTLIER_THR < rho < OUTLIER_THR:
-                    total += rho
+                total += rho
                 used = min(used + 1, (1 << 16) - 1)
                 off_grid = min(off_grid + off, (1 << 16) - 1)
             if strobe:
@@ -434,7 +431,7 @@ class Timing:
                     fd_close = (clamp(value, -(1 << 20), (1 << 20) - 1), good)
                     clean_history = ((self.clean_history << 1 | int(clean))
                                      & ((1 << FD_CLEAN_WINDOWS) - 1))
-                    total = rho if rho is not None and -OUTLIER_THR < rho < OUTLIER_THR else 0
+                    total = rho if rho is not None else 0
                     used = 1 if rho is not None else 0
                     off_grid = off if off is not None else 0
                     window_count = 0

@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from bittrue.preeq import Lanes  # noqa: E402
 from bittrue.timing import (  # noqa: E402
-    ACQUIRE, NO_AID, NOMINAL_PERIOD, ONE, OUTLIER_THR, PULL_IN, TRACK, HfAid, Timing, TimingCfg)
+    ACQUIRE, NO_AID, ONE, PULL_IN, TRACK, HfAid, Timing, TimingCfg)
 
 CFG_FIELDS = ("timing_en", "fd_en", "exp_phase", "pd_amp_thr", "kp_acq_shift", "kp_trk_shift",
               "ki_acq_shift", "ki_trk_shift", "fd_win_shift", "fd_lock_thr", "ph_lock_thr",
@@ -440,44 +440,6 @@ def grid_runs(cycles, mode, cfg, steps):
         cycles.append(cycle)
 
 
-def pattern_runs(cycles, mode, cfg, pattern, windows):
-    # runs of four bits in which the crossings of each direction step through the errors
-    # base + pattern[k], with exp_phase 0; the remainder of a crossing gives its error exactly,
-    # for base + pattern[k] between -P/2 and 0
-    lanes = 2 if mode == 0 else 1
-    bit_cycles = 4 // lanes
-    run_cycles = 4 * bit_cycles
-    tau = ONE if mode == 0 else 0
-    base = -(NOMINAL_PERIOD >> 1) + (ONE >> 2)
-    for _ in range(2):
-        cycle = Cycle(mode, cfg)
-        cycle.rst_n = 0
-        cycle.remainder = 0
-        cycles.append(cycle)
-    index = [0, 0]
-    sign = 1
-    for n in range((run_cycles << (cfg.fd_win_shift - 2)) * windows):
-        cycle = Cycle(mode, cfg)
-        position = n % run_cycles
-        crossing = position == run_cycles - 1
-        if crossing:
-            direction = int(sign > 0)
-            cycle.remainder = tau - base - pattern[index[direction] % len(pattern)]
-            index[direction] += 1
-        elif position % bit_cycles == bit_cycles - 1:
-            cycle.remainder = ONE // 2
-        else:
-            cycle.remainder = 3 * ONE
-        high, near = 150 * sign, 10 * sign
-        if mode == 0:
-            cycle.sample0, cycle.sample1 = (high, -near) if crossing else (near, near)
-        else:
-            cycle.sample0 = -near if crossing else (high if position == run_cycles - 2 else near)
-        if crossing:
-            sign = -sign
-        cycles.append(cycle)
-
-
 def replay(cycles):
     """Runs the model over stimulus with the remainder set in every cycle. Gives the residuals
     taken in PULL_IN, the cycles outside PULL_IN and the closed windows, each as its cycle, its
@@ -561,33 +523,6 @@ def test_unclean_window(rng, mode):
         if goods != [False, False, False, False, True]:
             raise SystemExit(f"lock results {goods} in cycles {first} to {last}, expected lock "
                              f"with the fifth window")
-    return cycles
-
-
-def test_outlier_edge(rng, mode):
-    # residuals of exactly +-T_out, which leave the window sum, next to +-(T_out - 1), which
-    # join it; the lock threshold 0 keeps these episodes in PULL_IN, and a last episode on the
-    # grid locks, so that the loop also corrects
-    limit = OUTLIER_THR
-    patterns = [[0, limit, 1], [limit, 0, limit - 1], [0, limit - 1]]
-    cycles = []
-    for episode in range(12):
-        cfg = default_cfg(fd_grid_thr=rng.randint(1, 255), fd_win_shift=rng.randint(4, 6),
-                          fd_lock_thr=0, exp_phase=0, favg_shift=9)
-        pattern_runs(cycles, mode, cfg, patterns[episode % 3], 6)
-    first = len(cycles)
-    cfg = default_cfg(fd_grid_thr=32, fd_win_shift=4, fd_lock_thr=255, favg_shift=9)
-    grid_runs(cycles, mode, cfg, [(32 << 14) - 1] * 7)
-
-    residuals, locked, windows = replay(cycles)
-    seen = [rho for n, rho in residuals if n < first]
-    for value in (limit, -limit, limit - 1, -(limit - 1)):
-        if seen.count(value) < 8:
-            raise SystemExit(f"{seen.count(value)} residuals of {value} reached, expected 8")
-    closed = [n for n, *_ in windows if n < first]
-    if len(closed) < 60 or min(locked, default=first) < first or not locked:
-        raise SystemExit(f"{len(closed)} windows closed before cycle {first}, expected at least "
-                         f"60, and lock must come after it alone")
     return cycles
 
 
@@ -970,8 +905,6 @@ def main():
         cycles = test_noise(rng, args.mode, args.offset)
     elif args.test == "grid_edge":
         cycles = test_grid_edge(rng, args.mode)
-    elif args.test == "outlier_edge":
-        cycles = test_outlier_edge(rng, args.mode)
     elif args.test == "unclean_window":
         cycles = test_unclean_window(rng, args.mode)
     elif args.test == "settle":

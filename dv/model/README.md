@@ -45,7 +45,7 @@ The run writes these files beside the prefix.
 |---|---|
 | front end | peak and bottom trackers on each sample pair, gain loop on the envelope error in dB and offset loop on the centre, one update per loop period with the acquisition shifts until four updates in a row fall inside the lock window |
 | pre-equalizer | Wiener fit to the target (17 taps at 4x, 33 at 8x decimating), unquantized |
-| timing | NCO with the proportional correction added once to the remainder, crossing detector against the NCO grid, run-length frequency detector with the clean-window lock test, its own off-grid threshold and residuals of 3/8 of the nominal period or more left out of the window mean (`fd_outlier_thr`), `ACQUIRE` and `TRACK` gains, and the lock counter with its entry threshold and its own exit threshold and ceiling in `TRACK`, and a coast value measured over spans of strobes |
+| timing | NCO with the proportional correction added once to the remainder, crossing detector against the NCO grid, run-length frequency detector with the clean-window lock test and its own off-grid threshold, `ACQUIRE` and `TRACK` gains, and the lock counter with its entry threshold and its own exit threshold and ceiling in `TRACK`, and a coast value measured over spans of strobes |
 | post-equalizer | 11-tap LMS with step 2^-20 and leakage 2^-20, error from decisions at depth 8 |
 | detector | register-exchange Viterbi on the pruned memory-4 trellis with unclipped metrics and Hagenauer reliabilities over 28 positions |
 
