@@ -771,9 +771,15 @@ Weaknesses
        changes bring both seeds to phase lock by bits 550 and 428 and keep seeds 1 to 20 of
        both channels passing: residuals of 3/8 of a period or more kept out of the window sum,
        and lock tests that judge each error less a running half difference of the rising and
-       falling errors. They are not in the design. A lower offset acquisition gain fixes the
-       two seeds but leaves about 20 codes of a real input offset at lock. Minimum run two and
-       16 dB were not measured with this detector.
+       falling errors. They are not in the design. With the first alone in the RTL and both
+       models, the four seeds listed above still failed (uniform seed 147 with phase lock at
+       bit 1,032), and ``top4/lock_loss_jump4``, ``top4/lock_loss_step4`` and
+       ``top4/xtalk_acq_8x_minus2_26db``, which run the crosstalk timing settings, failed
+       with slips or 405 errors in 3,184 bits on one beam, so it was not taken in. The
+       likely cause, not traced, is that the residuals of jittered crossings under crosstalk
+       often lie past 3/8 of a period, and leaving them out biases the window mean. A lower
+       offset acquisition gain fixes the two seeds but leaves about 20 codes of a real input
+       offset at lock. Minimum run two and 16 dB were not measured with this detector.
    * - absolute off-track level
      - The off-track set level is an absolute input-referred level chosen for the model
        channel (a good track reads about 389). A channel of another shape or amplitude needs
