@@ -1547,11 +1547,12 @@ of span like a defect span, with the same guards.
 * A reacquisition span starts when the front end releases the loops after the
   off-track budget (``drift_disable``), when the timing loop loses phase lock,
   when the short average of the LMS error magnitude reaches
-  ``TIM_TRACK.reacq_level``, when six of the newest 32 strobes carry an
-  error magnitude of 1.625 times that level or more, or when the short average
-  of the timing loop's phase error reaches a quarter bit while its long mean
-  magnitude stays under an eighth of a bit (level 0 turns every test off). It ends when every enabled loop is locked again, neither error test is
-  met, and the framer has since accepted a sync mark, or has no grid to keep.
+  ``TIM_TRACK.reacq_level``, when one of the counts of large and moderate
+  errors given in *Beam datapath*, section Fade flag, is met, or when the short
+  average of the timing loop's phase error reaches a quarter bit while its long
+  mean magnitude stays under an eighth of a bit (level 0 turns every test
+  off). It ends when every enabled loop is locked again, no error test is met,
+  and the framer has since accepted a sync mark, or has no grid to keep.
   A sync loss does not end it, so a span lasts until a mark is accepted and
   stays open while the marks cannot be read. With ``TIM_TRACK.reacq_confirm``
   set, a realignment or a mark accepted with a slip does not end it either,

@@ -557,7 +557,8 @@ later. ``defect`` is ``defect_o`` alone.
        phase_q - (phase_average_q >>> 1) when ``phase_valid_q``, else
        unchanged
    * - ``phase_noise_q`` (18 bits, 65,536 after reset and a clear)
-     - 65,536 when ``defect`` is 1 or ``locked`` is 0, else phase_noise_q +
+     - 65,536 when ``defect`` is 1 or ``locked`` is 0, unchanged while ``unreliable`` is
+       1, else phase_noise_q +
        phase_magnitude_q - (phase_noise_q >> 6) when ``phase_valid_q``, else
        unchanged
    * - ``phase_hit_q``
@@ -602,7 +603,7 @@ while the mean magnitude of the phase error over about 64 crossings
 mean is about 160 on a locked beam without crosstalk at 4x (15 and 26 dB),
 210 at 8x and 15 dB with the reset bank, and 360 with crosstalk at 26 dB. It
 restarts from half a bit wherever the short average restarts, so the test is
-off for about 140 crossings after each lock at 4x and about 180 at 8x. The test has no level of its own and is on whenever ``reacq_level`` is
+off for about 140 crossings after each lock at 4x and about 180 at 8x. The mean stands still while a span is open (``unreliable``), because a loop that goes on slipping after a rate step would otherwise raise it past the limit and turn the test off before its next slip. The test has no level of its own and is on whenever ``reacq_level`` is
 not 0.
 
 .. list-table::

@@ -247,8 +247,9 @@ function automatic int lock_loss_off_marks(
     end
     if (stop - start != frame_beats || meter.frame_position[f] < 0) continue;
     if (meter.frame_position[f] != starts[mark] && user[2:1] == 2'b00) begin
-      $display("%s: frame %0d of the mark at bit %0d delivered at bit %0d without a slip flag (tuser %b)",
-               name, f, starts[mark], meter.frame_position[f], user);
+      $display(
+          "%s: frame %0d of the mark at bit %0d delivered at bit %0d without a slip flag (tuser %b)",
+          name, f, starts[mark], meter.frame_position[f], user);
       faults++;
     end
   end
@@ -263,7 +264,8 @@ function automatic int lock_loss_off_marks(
       run_start = -1;
     end
   end
-  $display("%s: %0d erased runs from bit %0d (start+length):%s; %0d frames off their marks unflagged",
-           name, runs, first, text, faults);
+  $display(
+      "%s: %0d erased runs from bit %0d (start+length):%s; %0d frames off their marks unflagged",
+      name, runs, first, text, faults);
   return faults;
 endfunction

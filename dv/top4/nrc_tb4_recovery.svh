@@ -172,8 +172,8 @@ task automatic test_reacq_event(string name);
             span_end,
             beam_name
         ) != 0)
-      fail($sformatf("%s: a frame off its mark without a slip flag after the %s", beam_name,
-                     found[b].kind));
+      fail($sformatf(
+           "%s: a frame off its mark without a slip flag after the %s", beam_name, found[b].kind));
   end
   acq_compare();
 endtask

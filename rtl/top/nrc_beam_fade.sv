@@ -3,19 +3,19 @@
 module nrc_beam_fade
   import nrc_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    flush_i,
-    input  sova_cfg_t               cfg_i,
-    input  logic       [       5:0] reacq_level_i,
-    input  logic       [GAIN_W-1:0] gain_code_i,
-    input  lms_error_t              error_i,
-    input  phase_error_t            phase_error_i,
-    input  logic                    locked_i,
-    input  logic                    defect_i,
-    input  logic                    unreliable_i,
-    output logic                    fade_o,
-    output logic                    error_high_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      flush_i,
+    input  sova_cfg_t                 cfg_i,
+    input  logic         [       5:0] reacq_level_i,
+    input  logic         [GAIN_W-1:0] gain_code_i,
+    input  lms_error_t                error_i,
+    input  phase_error_t              phase_error_i,
+    input  logic                      locked_i,
+    input  logic                      defect_i,
+    input  logic                      unreliable_i,
+    output logic                      fade_o,
+    output logic                      error_high_o
 );
 
   localparam int unsigned MAG_W = 6;
@@ -305,6 +305,8 @@ module nrc_beam_fade
   // short average reaches the limit every few hundred crossings, so the test stays off while
   // the mean magnitude over about 64 crossings is an eighth of a bit (256) or more. that mean
   // restarts from half a bit with the short average, so the test waits until it has come down.
+  // the mean stands still while a span is open, because a loop that keeps slipping after a rate
+  // step would otherwise raise it past the limit and turn the test off for its next slip.
   localparam int unsigned PHASE_ERROR_W = 12;
   localparam int unsigned PHASE_SHIFT = 1;
   localparam int unsigned PHASE_W = PHASE_ERROR_W + PHASE_SHIFT;
@@ -348,12 +350,13 @@ module nrc_beam_fade
       end
       if (defect_i || !locked_i) begin
         phase_average_q <= '0;
-        phase_noise_q <= NOISE_START;
+        phase_noise_q   <= NOISE_START;
       end else if (phase_valid_q) begin
-        phase_average_q <= phase_average_q + PHASE_W'(phase_q) -
-            (phase_average_q >>> PHASE_SHIFT);
-        phase_noise_q <= phase_noise_q + NOISE_W'(phase_magnitude_q) -
-            (phase_noise_q >> NOISE_SHIFT);
+        phase_average_q <= phase_average_q + PHASE_W'(phase_q) - (phase_average_q >>> PHASE_SHIFT);
+        if (!unreliable_i) begin
+          phase_noise_q <= phase_noise_q + NOISE_W'(phase_magnitude_q) -
+              (phase_noise_q >> NOISE_SHIFT);
+        end
       end
       phase_hit_q <= (reacq_level_i != '0) && (phase_noise_q < NOISE_QUIET) &&
           (phase_average_q >= PHASE_W'(PHASE_LIMIT << PHASE_SHIFT) ||
@@ -379,17 +382,18 @@ module nrc_beam_fade
               rst_ni)
   `NRC_ASSERT(a_reacq_average_range, reacq_average_q <= (REACQ_W'(MAG_MAX) << REACQ_SHIFT), clk_i,
               rst_ni)
-  `NRC_ASSERT(a_error_high_off,
-              reacq_level_i == '0 |=> !reacq_hit_q && !large_hit_q && !near_hit_q && !dense_hit_q &&
-              !phase_hit_q, clk_i, rst_ni)
+  `NRC_ASSERT(
+      a_error_high_off,
+      reacq_level_i == '0 |=> !reacq_hit_q && !large_hit_q && !near_hit_q && !dense_hit_q && !phase_hit_q,
+      clk_i, rst_ni)
   `NRC_ASSERT(a_phase_average_restart,
               defect_i || !locked_i |=> phase_average_q == '0 && phase_noise_q == NOISE_START,
               clk_i, rst_ni)
-  `NRC_ASSERT(a_phase_average_still,
-              !flush_i && !defect_i && locked_i && !phase_valid_q |=> $stable(phase_average_q) &&
-              $stable(phase_noise_q), clk_i, rst_ni)
-  `NRC_ASSERT(a_phase_noise_range, phase_noise_q <= NOISE_W'(2048 << NOISE_SHIFT),
-              clk_i, rst_ni)
+  `NRC_ASSERT(a_phase_noise_in_span, !flush_i && !defect_i && locked_i && unreliable_i |=> $stable
+                                     (phase_noise_q), clk_i, rst_ni)
+  `NRC_ASSERT(a_phase_average_still, !flush_i && !defect_i && locked_i && !phase_valid_q |=> $stable
+                                     (phase_average_q) && $stable(phase_noise_q), clk_i, rst_ni)
+  `NRC_ASSERT(a_phase_noise_range, phase_noise_q <= NOISE_W'(2048 << NOISE_SHIFT), clk_i, rst_ni)
   `NRC_ASSERT(a_large_count, large_count_q == LARGE_COUNT_W'($countones(large_history_q)), clk_i,
               rst_ni)
   `NRC_ASSERT(a_dense_count, dense_count_q == DENSE_COUNT_W'($countones(dense_history_q)), clk_i,

@@ -222,7 +222,8 @@ class FadeFlag:
             self.phase_noise = NOISE_START
         elif self.phase_valid:
             self.phase_average += self.phase - (self.phase_average >> PHASE_SHIFT)
-            self.phase_noise += self.phase_magnitude - (self.phase_noise >> NOISE_SHIFT)
+            if not unreliable:
+                self.phase_noise += self.phase_magnitude - (self.phase_noise >> NOISE_SHIFT)
         self.phase_valid = int(phase_error is not None)
         if phase_error is not None:
             self.phase = _signed(phase_error, 12)
