@@ -453,11 +453,9 @@ Targets
        With it ``top/lock_loss_late_step_4x`` passes on channel seeds 1 and 4. A third test,
        the average at 15/16 of the level with three large strobes, opens the span within
        ``guard_pre`` on ``top4/reacq_step_4x`` (seeds 3 and 4), ``top4/hf_rate_step_4`` and
-       ``top4/lock_loss_step4_seed2``, which failed before it. At 8x on the channel with
-       the step at bit 7,000 (seed 2) beam 0 still carries nine unerased errors (see Failing
-       tests). On channel seed 3 at 8x the step leaves
-       45 unerased errors at level 34 with ``reacq_confirm`` at 0 and none with it set
-       (bit-true replay, before the count). The suite runs that seed at neither setting.
+       ``top4/lock_loss_step4_seed2``, which failed before it. The step at bit 7,000 at 8x
+       on channel seed 2 (``top4/reacq_step_8x`` on ``top4_reacq_early_step_8x``) leaves no
+       unerased error on any beam.
    * - frames erased whole with ``reacq_confirm``
      - With ``reacq_confirm`` set, the frame that starts at a realignment or at a slip
        taken in the window lies inside the span and is erased end to end, which the ECC
