@@ -247,8 +247,10 @@ Targets
        ran out of memory, and the second, at 25 % core utilization, passes. The first layout
        of ``nrc_outbuf`` stopped in macro placement because the memory (88 um tall with its
        halo) did not fit a core sized at 40 % utilization, and the second, at 25 %, passes.
-       ``nrc_beam`` and the soft-output unit around the path memory with its second defect
-       history are timed by ``make synth`` only.
+       ``nrc_viterbi`` and ``nrc_sova`` (with a path memory of depth 16, ``UNIT_PARAMS="DEPTH
+       16"``) are laid out whole, so their own registers outside ``nrc_viterbi_acs`` and the
+       path memory are timed with wires. The registers of ``nrc_beam`` itself are timed by
+       ``make synth`` only.
    * - faded spans, no two unerased errors within 64 bits
      - Met on ``nrc_rdc1`` at every condition the suite runs. Measured with
        the testbench's fade check from the fade's start to 1,000 bits after its end
@@ -309,34 +311,13 @@ Targets
        out of memory beside the CI run and a layout.
        ``make gate-faults`` has not been run on a later netlist.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
-     - Not shown. The CI run of bff1fda on the 8-core machine passed in
-       4,638 s (77 min 18 s), and that of f50a54d in 4,349 s (72 min 29 s). The ``.ci/run`` of an earlier merged tree took 3,717 s and failed, with the mutants
-       (3,682 s) setting the end, and an earlier tree took 33 min 54 s on a quiet machine, with
-       the mutants at 2,025 s. The mutant run now builds no ``top4`` copy and 12 ``top`` copies
-       (11 mutated) in place of 18 top-level copies (see the catching tests chosen for run time
-       in the mutation document), m35 is proved by the miter in 24 s in place of 966 s of eqy,
-       the top-level mutants are verilated beside their unmutated build, and formal runs beside
-       the tests. A ``.ci/run`` of these changes in a clean clone, with an empty HOME, ran on
-       the 8-core machine beside seven other build and test jobs and a layout, at a load
-       average of 20 to 55, and took 88 min 17 s. Lint and elab took 569 s and failed only on
-       the format of ``dv/top4/nrc_tb4_head_freq.svh`` and ``dv/top4/nrc_tb4_lock_loss.svh``.
-       Formal took 1,804 s, and ``apb_progress``, ``apb_reset``, ``detect_xtc`` and
-       ``hold_xtc`` reached the wall-clock time-outs of their ``.sby`` files, so the tests now
-       run niced below formal. That change has not been run. The test target was ended by a
-       signal from outside the run after 626 s and was started again beside the mutants, and
-       took 3,432 s (``top`` built in 3,110 s) with 645 passed, 28 failed in ``dv/top4`` and 4
-       known failures, and its ``make coverage`` failed on an exclusion line of
-       ``nrc_framer_grid.sv``. No test or RTL file was changed by these changes. ``make
-       mutants`` passed in 5,296 s, niced: 38 killed, 4 proved equivalent, 2 waived, none open
-       (m31 killed by ``xtc/model_own_mode-1``). The 33 rows outside ``dv/top`` were decided
-       within 48 minutes. The top-level testbench takes 394 to 401 s of one core and 600 MB to
-       verilate without coverage, and the niced verilations of the unmutated ``top`` build and
-       of the first seven top-level mutants, side by side, took 70 minutes at that load. Lint,
-       elab, formal and the mutants, with the first 626 s of the test target, used 6,688 s of
-       CPU (user and system), so on 2 cores they alone need at least 56 minutes. The test
-       target used 6,240 s, so the whole run used about 12,900 s of CPU, which gives an
-       estimate of at least 108 minutes on 2 cores if both cores are kept busy, close to the
-       limit. This is an estimate, not a 2-core measurement.
+     - Missed on 8 cores, and not measured on 2. The CI run of e0b141f on the 8-core machine
+       passed in 2,666 s (44 min 26 s), and that of bff1fda in 4,638 s (77 min 18 s). In
+       earlier runs the test target, with the verilation of both top-level testbenches with
+       coverage, and the mutants set the end, and formal runs beside the tests. An earlier measure of the CPU
+       time of a whole run, about 12,900 s of user and system time, gives an estimate of at
+       least 108 minutes on 2 cores if both are kept busy, close to the limit. This is an
+       estimate, not a 2-core measurement.
    * - coverage, 90 % of lines and branches and every cover point
      - Missed on the cover points (``make coverage`` after ``make test``). 40 of the 42 cover
        points are hit, and ``c_two_confirmed`` and ``c_lost_with_confirm`` of
@@ -356,12 +337,10 @@ Targets
        ``detect_xtc`` (one bit per strobe at 82 strobes through the canceller) and
        ``xtc_rules_inactive0`` and ``_inactive1`` included. All are unbounded except
        ``apb_reset``, which is bounded at 52 steps, past the 50 steps of its reset-epoch
-       case. The target took 846 s in the ``.ci/run`` of the CI time entry, beside a layout.
-       The progress proof of the timing loop on the head frequency unit
+       case. The progress proof of the timing loop on the head frequency unit
        (``timing_progress``, with a cover of the shared exit) and the head frequency proof
-       (``head_freq``, at two beams) were added later and pass (``make formal
-       FORMAL_PROOFS="hold_timing timing_progress head_freq"``). Every other proof was run again one by one with ``sby`` on the same
-       tree and passes, except ``viterbi_spread``, which was not run again.
+       (``head_freq``, at two beams) are among them. ``make formal`` passed in the clean-clone
+       ``.ci/run`` of 673280d.
    * - mutants, every planted fault caught and at most two waived
      - Met (``make mutants``). Of 52 rows, 45 are killed, 5 proved equivalent (m01 and m35 by
        eqy, m32 and m36 by the sequential miter of ``dv/mutants/miter`` at 3 taps, m49 by the
@@ -369,11 +348,9 @@ Targets
        to m38) are on ``nrc_xtc``, six (m39 to m44) on the lock entry, exit and off-grid lines
        of ``nrc_timing``, and eight (m45 to m52) on ``nrc_head_freq`` and the load, clamp,
        shared pull-in and return lines of the timing loop, and half of the rows are in control
-       logic. The figures come from the runs of each row by ``dv/mutants/run.py``, and the
-       rows m45 to m52 have not yet run in a ``make mutants``. The row m31 is now caught by
-       ``xtc/model_own_mode-1``, because its earlier test fails unmutated. In the
-       ``.ci/run`` of the CI time entry 28 rows had been
-       decided with the same outcomes when the result was written down.
+       logic. The figures are those of ``make mutants`` in the clean-clone ``.ci/run`` of
+       673280d. The row m31 is caught by ``xtc/model_own_mode-1``, because its earlier test
+       fails unmutated.
    * - crosstalk canceller (later work), inner beam of ``nrc_rdc4`` at BER 1e-3 within 0.5 dB
        of the channel without crosstalk, each neighbour at -16 dB and skews within +-8 bits,
        taps converged from zero within 20,000 bits
@@ -551,11 +528,13 @@ Weaknesses
      - The core reset reaches the units through a branch and a leaf stage (``nrc_rst_stage``).
        ``make synth`` times recovery at WC and removal at BC on the nets from the reset
        synchronizer to the branch stages and from these to the leaves, which drive a few
-       stage flops each, but without wires, because nothing is placed. The net from a leaf
-       into its unit is timed only in that unit's layout (``make pnr``), from the reset port
-       constrained as the output of the stage flop. Logic outside every layout (the registers
-       of ``nrc_beam``, ``nrc_viterbi`` apart from ``nrc_viterbi_acs`` and ``nrc_sova`` apart
-       from its path memory) has its reset net timed by no run. In simulation a stage's output is gated with its
+       stage flops each, but without wires, because nothing is placed. It also times the
+       flops of the three kinds of leaf that feed no submodule (the beam's own logic, the
+       NCO and the bus receiver, a few tens of flops each) on their unbuffered nets. The net
+       from any other leaf into its unit is timed in that unit's layout (``make pnr``), from
+       the reset port constrained as the output of the stage flop. ``nrc_viterbi`` and
+       ``nrc_sova`` are laid out whole for this, the latter with a path memory of depth 16.
+       In simulation a stage's output is gated with its
        parent, which the netlist does not contain, because an RTL flop sees only the edge of
        its clear and a stage that starts released from random state would otherwise stay so
        until the first clock.

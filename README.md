@@ -95,7 +95,7 @@ make -k lint elab test coverage formal mutants
 | unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` and by `top4/fade_4x_20db` on every beam of `nrc_rdc4` (4x, 20 dB, low-pass bank) | `make test` |
 | clock after routing | 600 MHz, WC and BC | every layout below; synthesis of `nrc_rdc1` at 844d87e, 262,091 cells +171.7 ps, reset stages +1,561.5 ps recovery (WC) and +25.9 ps removal (BC); `nrc_rdc4` at 844d87e, 1,186,812 cells +119.3 ps, reset stages +1,560.1 and +31.8 ps | `make pnr`, `make synth` |
 | gate-level check | one test, outputs known from X | `top/read_4x` passes on the netlist of 844d87e with outputs known; both planted faults caught on the release 1.0 netlist | `make gate`, `make gate-faults` |
-| CI time | half an hour on 8 cores, two hours on 2 cores | not shown, 4,638 s (77 min 18 s) for the CI run of bff1fda on 8 cores, 2 cores not measured, see the known issues | `.ci/run` |
+| CI time | half an hour on 8 cores, two hours on 2 cores | missed, 2,666 s (44 min 26 s) for the CI run of e0b141f on 8 cores, 2 cores not measured, see the known issues | `.ci/run` |
 | coverage | 90 %, every cover point | missed, 40 of 42 cover points (two of `nrc_head_freq` unreached, see the known issues) | `make coverage` |
 | formal | every proof passes | every proof passes, all unbounded but `apb_reset` (52 steps) | `make formal` |
 | mutants | caught, two waived at most | 45 killed, 5 equivalent, 2 waived of 52 | `make mutants`, rows m45 to m52 by `dv/mutants/run.py` |
@@ -114,7 +114,9 @@ Units are laid out one by one by `make pnr`, from one configuration and SDC, at 
 `clk_i` and 100 MHz on `pclk_i`, and units past 40,000 cells at a reduced size. Every layout
 routed with no DRC violation and no negative slack. A unit's reset port is constrained as the
 output of the reset stage flop placed with it, and recovery at WC and removal at BC are timed
-from it in the layouts made with the reset tree; older layouts predate that check. A layout is
+from it in the layouts made with the reset tree; older layouts predate that check. The flops on
+a reset leaf that feeds no submodule (the beam's own logic, the NCO and the bus receiver) are
+timed for recovery and removal by `make synth`. A layout is
 stale when `git log` on the unit's module files shows a change of logic after the commit that
 recorded the layout.
 
@@ -131,8 +133,10 @@ recorded the layout.
 | `nrc_posteq` | TAPS 3, EXTERNAL_ERROR 1 | 16,538 | +381.6 ps | +33.7 ps | +1,016.6 ps | +37.3 ps | d7d0ca3 |
 | `nrc_xtc` | TAPS 3 | 46,338 | +205.0 ps | +25.9 ps | +948.7 ps | +39.8 ps | d7d0ca3 |
 | `nrc_viterbi_acs` | full | 12,975 | +506.2 ps | +35.1 ps | +1,004.3 ps | +35.1 ps | d7d0ca3 |
+| `nrc_viterbi` | full | 25,115 | +450.1 ps | +32.7 ps | +1,000.8 ps | +81.7 ps | e0b141f |
 | `nrc_sova_memory` | DEPTH 16 | 26,249 | +471.0 ps | +28.8 ps | +999.3 ps | +28.8 ps | 844d87e |
-| `nrc_beam_fade` | full | 1,374 | +758.1 ps | +33.7 ps | +1,252.1 ps | +33.7 ps | ac9b3d3 |
+| `nrc_sova` | DEPTH 16 | 29,245 | +432.8 ps | +33.2 ps | +980.4 ps | +33.2 ps | 4d12196 |
+| `nrc_beam_fade` | full | 2,072 | +770.5 ps | +36.4 ps | +1,254.2 ps | +36.4 ps | 4f2f936 |
 | `nrc_framer` | full | 5,989 | +434.6 ps | +23.8 ps | +1,008.9 ps | +36.6 ps | d7d0ca3 |
 | `nrc_outbuf` | full | 9,890 | +481.2 ps | +8.3 ps | +1,156.4 ps | +34.2 ps | d7d0ca3 |
 | `nrc_qmon` | full | 13,472 | +8.0 ps | +34.4 ps | +1,000.8 ps | +34.6 ps | 844d87e |
