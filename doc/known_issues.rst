@@ -221,19 +221,16 @@ Targets
        (DEPTH 16), ``nrc_regbank``, ``nrc_head_freq``, ``nrc_beam_fade`` and ``nrc_xtc``
        (TAPS 3) (``make pnr``), each unit on its own at 600 MHz on ``clk_i`` and 100 MHz on
        ``pclk_i``. The soft-output path memory and the post-equalizer are past 40,000 cells
-       each at full size, so they are laid out at a reduced size through a parameter (``UNIT_PARAMS="DEPTH 16"`` and
-       ``UNIT_PARAMS="TAPS 3"``). ``nrc_xtc`` is still past 40,000 cells at
+       each at full size, so they and ``nrc_sova`` around the path memory are laid out at a
+       reduced size through a parameter (``UNIT_PARAMS="DEPTH 16"`` and ``UNIT_PARAMS="TAPS
+       3"``). ``nrc_xtc`` is still past 40,000 cells at
        ``UNIT_PARAMS="TAPS 3"`` and is laid out so.
 
        A layout is stale when a logic change to one of the unit's module files follows the
        commit that recorded the layout (``git log`` on the files). The README gives each
-       layout with the commit of its design. The layouts of ``nrc_head_freq``,
-       ``nrc_posteq``, ``nrc_xtc``, ``nrc_viterbi_acs``, ``nrc_framer``, ``nrc_calseq`` and
-       ``nrc_outbuf`` are of d7d0ca3, that of ``nrc_preeq`` of f50a54d, that of
-       ``nrc_beam_fade`` of ac9b3d3, that of ``nrc_regbank`` of bff1fda and those of
-       ``nrc_timing``, ``nrc_qmon`` and ``nrc_sova_memory`` of 844d87e, and all of them time
-       recovery and removal from the reset port.
-       ``nrc_outbuf`` meets hold at WC by only +4.1 ps and ``nrc_beam_fade`` by +10.4 ps.
+       layout with the commit of its design, and every layout listed there times recovery
+       and removal from the reset port. None is stale.
+       ``nrc_outbuf`` meets hold at WC by only +4.1 ps and ``nrc_beam_fade`` by +11.3 ps.
        ``nrc_regbank`` is laid out with two beams and the canceller decode of ``nrc_rdc4``
        (``UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``), of bff1fda.
        Its detailed routing peaks at 14.1 GB with four threads, so it needs the host nearly

@@ -128,7 +128,7 @@ recorded the layout.
 | `nrc_interp` | full | 5,365 | +194.5 ps | +27.1 ps | +1,385.3 ps | +27.1 ps | 2e2581b |
 | `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | +9,693.6 ps | +38.1 ps | 2e2581b |
 | `nrc_apb_receiver` | full | 375 | +823.7 ps | +30.4 ps | +1,359.0 ps | +32.0 ps | 2e2581b |
-| `nrc_fe_ctrl` | full | 9,570 | +145.4 ps | +34.8 ps | +1,011.7 ps | +34.8 ps | d52e116 |
+| `nrc_fe_ctrl` | full | 9,979 | +182.2 ps | +33.3 ps | +1,073.8 ps | +33.3 ps | 4f2f936 |
 | `nrc_preeq` | full | 26,721 | +169.2 ps | +26.8 ps | +1,062.4 ps | +31.2 ps | f50a54d |
 | `nrc_posteq` | TAPS 3, EXTERNAL_ERROR 1 | 16,538 | +381.6 ps | +33.7 ps | +1,016.6 ps | +37.3 ps | d7d0ca3 |
 | `nrc_xtc` | TAPS 3 | 46,338 | +205.0 ps | +25.9 ps | +948.7 ps | +39.8 ps | d7d0ca3 |
