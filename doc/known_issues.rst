@@ -276,12 +276,14 @@ Targets
      - On the release 1.0 design ``nrc_rdc1`` synthesizes to 257,936 cells with a worst slack
        of +214.5 ps at the slow corner (``make synth``), against the plan's estimate of about
        60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
-       post-equalizer (about 48,000) dominate, shares measured on an earlier design. At 844d87e
-       ``nrc_rdc1`` synthesizes to 262,091 cells with +171.7 ps, and its reset stage flops meet
+       post-equalizer (about 48,000) dominate, shares measured on an earlier design. At 4f2f936
+       ``nrc_rdc1`` synthesizes to 264,054 cells with +146.7 ps, and its reset stage flops meet
        recovery at WC by +1,561.5 ps and removal at BC by +25.9 ps. ``make synth
-       SYN_TOP=nrc_rdc4`` with a canceller in every beam gives 1,186,812 cells with +119.3 ps,
-       recovery +1,560.1 ps and removal +31.8 ps at 844d87e, in 72 min, against 905,455 cells
-       and +188.2 ps on the release 1.0 design without the cancellers. The canceller's largest
+       SYN_TOP=nrc_rdc4`` with a canceller in every beam gives 1,193,636 cells with +23.0 ps,
+       recovery +1,560.1 ps and removal +31.8 ps at 4f2f936, in 55 min, against 905,455 cells
+       and +188.2 ps on the release 1.0 design without the cancellers. The worst path of both
+       builds runs from the mode register of the pre-equalizer control into the envelope of
+       ``nrc_fe_ctrl``, which its own layout meets by +182.2 ps. The canceller's largest
        store is its error-latency store of 32 entries, about 1,000 bits, so no array over
        4,096 bits is left in flops.
    * - gate-level check, the netlist passes one top-level test and leaves reset from X with
