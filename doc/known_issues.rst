@@ -282,8 +282,8 @@ Targets
        SYN_TOP=nrc_rdc4`` with a canceller in every beam gives 1,193,636 cells with +23.0 ps,
        recovery +1,560.1 ps and removal +31.8 ps at 4f2f936, in 55 min, against 905,455 cells
        and +188.2 ps on the release 1.0 design without the cancellers. The worst path of both
-       builds runs from the mode register of the pre-equalizer control into the envelope of
-       ``nrc_fe_ctrl``, which its own layout meets by +182.2 ps. The canceller's largest
+       builds runs from the mode register of the pre-equalizer control into the envelope
+       measure of ``nrc_fe_ctrl``. The canceller's largest
        store is its error-latency store of 32 entries, about 1,000 bits, so no array over
        4,096 bits is left in flops.
    * - gate-level check, the netlist passes one top-level test and leaves reset from X with
