@@ -134,23 +134,6 @@ Failing tests
        realigns by bit 26,000. The bit-true replay of both rate steps agrees with the RTL. In ``hf_reset_core`` no beam
        reaches ``TRACK`` within 3,000 bits of the restart after the core reset, H is not
        confirmed again, and the bit-true replay of beam 0 disagrees.
-   * - ``top4/reacq_step_4x`` on ``top4_reacq_step_4x_uniform`` (seeds 4, 6 and 2 aided),
-       ``top4/reacq_step_8x`` on ``top4_reacq_step_8x_uniform`` (seed 1),
-       ``top4/reacq_step_4x`` on the model channel (seed 7),
-       ``top/lock_loss_late_step_4x`` on ``top_reacq_step_4x_uniform`` (seed 5)
-     - After the rate step at bit 9,000 with ``reacq_level`` 34 and ``guard_pre`` 63, a beam
-       slips one bit while it is still in ``TRACK`` and delivers wrong bits 3 to 9 bits
-       apart, 30 to 260 bits after the step, before its reacquisition span opens or after a
-       first short span has closed. On seed 4
-       of ``nrc_rdc4`` beam 0 is wrong at bits 9,036 to 9,061 and erased from bit 9,065,
-       and beam 2 at bits 9,043 to 9,120 and erased from bit 9,127. On seed 6 beam 3 also
-       delivers the frame of the mark at bit 9,006 one bit early without the slip flag. With
-       aiding (seed 2) beam 1 is erased at bits 9,002 to 9,101 only, and wrong at bits 9,103
-       to 9,126 before its erasure opens again at bit 9,130. On ``nrc_rdc1`` (seed 5) the span
-       erases bits 9,000 to 9,157 and closes, 29 bits from 9,166 to 9,263 are wrong, and
-       the erasure opens again at bit 9,266. At 8x, with the step at bit 7,000, beam 0 of seed 1
-       is wrong at bits 7,033, 7,040 and 7,043 and erased from bit 7,048. On the model channel
-       beam 3 of seed 7 is wrong at bits 9,038 to 9,062 and erased from bit 9,064.
    * - ``top/lock_loss_late_step_4x`` on ``top_reacq_step_4x_uniform`` (seed 10,
        ``reacq_confirm`` set)
      - No bit is left wrong and unerased, but after the relock at bit 9,862 the framer
@@ -194,16 +177,19 @@ Targets
        concurrent assertion, so in simulation it is checked by the neighbour tests of
        ``dv/unit/xtc`` against the bit-true model.
    * - dropout recovery, 95 % of 200 seeded dropouts within 100 bits with no slip
-     - Met at commit 474670a. ``make campaign`` recovers 199 of 200 seeded dropouts (99.5 %) at 4x and 197
+     - Met at commit 4f2f936. ``make campaign`` recovers 199 of 200 seeded dropouts (99.5 %) at 4x and 197
        of 200 (98.5 %) at 8x (``CAMPAIGN_MODE=8x``) within 100 bits with no slip at 26 dB and
        offsets across +-2 %. The miss at both ratios is seed 1013 (bit 13,491, 3,767 bits,
        -1.99 %, offset code). At 8x seed 1024 also misses twice (bit 7,465, 2,621 bits,
        errors in the span, and bit 38,311, 3,284 bits, offset code, both at -1.13 %).
    * - acquisition, lock and first sync within 3,000 bits from a +-2 % offset
-     - Met at commit 474670a. ``make acquire`` finds the worst first sync at bit 2,448 over 20 seeds at each of
-       +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x (worst 2,316 and 2,448 at 4x, 2,406 and
-       2,357 at 8x), and at bit 2,027 over 40 beams at each offset on ``nrc_rdc4`` under the
-       calibration sequencer (1,991 at +2 %), and no beam fails a step. The same target fails
+     - Missed under the sequencer at 8x (below). ``make acquire`` finds the worst first sync
+       at bit 2,448 over 20 seeds at each of +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x
+       (worst 2,316 and 2,448 at 4x, 2,406 and 2,357 at 8x) at 4f2f936. At 474670a it found
+       the worst at bit 2,027 over 40 beams at each offset on ``nrc_rdc4`` under the
+       calibration sequencer (1,991 at +2 %), and no beam failed a step. That part and the
+       crosstalk grid (``dv/top/acquire.py --builds rdc4`` and ``--builds xtalk``) were not
+       run again on the later designs. The same target fails
        on its crosstalk grid (see acquisition of ``nrc_rdc4`` under crosstalk). Under the
        sequencer at 8x, 26 dB and +1.14 %, four of the eight seeds of ``top4/acq_cal_phase_8x``
        in the suite fail a beam at the phase step (see Failing tests and acquisition margin).
@@ -578,9 +564,13 @@ Weaknesses
        63 the loop of every beam of ``top4/reacq_step_4x`` slips about 30 to 60 bits after a
        step from +0.5 % to -1.0 %, and the phase error test opens the span 16 to 45 bits after
        the step on 35 of the 36 beams of channel seeds 5 to 13 (bit-true replay), at most 13
-       bits after the first wrong bit where there is one. The 36th beam slipped without a wrong bit. The
-       step with aiding and the report's 8x case with the step at bit 7,000 were not run on
-       this design.
+       bits after the first wrong bit where there is one. The 36th beam slipped without a wrong
+       bit. The suite runs the step on channel seeds 7 and 12, on runs drawn uniformly from 3
+       to 9 bits at 4x (seeds 4 and 6, and seed 2 aided) and at 8x with the step at bit 7,000
+       (seed 1) on ``nrc_rdc4``, and on the uniform-run channel of ``nrc_rdc1`` (seeds 5 and
+       10), and none leaves an unerased error. Beyond these cases the rule is not shown, and it
+       can fail under crosstalk, where the phase error test is off, and within about 140 to
+       180 crossings of a lock, before the test turns on.
    * - ``head_freq/random_seed-6``
      - The random test of the head frequency unit checks that its stimulus reached a drop
        that orders a confirmed beam back. At seed 6 none comes in 400,000 cycles, and the run
