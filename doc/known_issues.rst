@@ -304,8 +304,9 @@ Targets
        least 108 minutes on 2 cores if both are kept busy, close to the limit. This is an
        estimate, not a 2-core measurement.
    * - coverage, 90 % of lines and branches and every cover point
-     - Missed on the cover points (``make coverage`` after ``make test``). 40 of the 42 cover
-       points are hit, and ``c_two_confirmed`` and ``c_lost_with_confirm`` of
+     - Missed on the cover points (``make coverage`` after ``make test``). At 4f2f936 41 of
+       the 43 cover points are hit, with 99.7 % of lines (2,654 of 2,661) and 99.6 % of
+       branches (2,220 of 2,228), and ``c_two_confirmed`` and ``c_lost_with_confirm`` of
        ``nrc_head_freq`` are not (see their entry under weaknesses). On a tree before the
        cover points of ``nrc_head_freq`` were added, the same target gave 99.8 % of lines
        (2,325 of 2,329), 99.7 % of branches (1,977 of 1,983) and 34 of 34 cover points, 14 of
