@@ -119,9 +119,8 @@ lines and one branch.
 The second and third rows include the registered preset table read of the
 calibration sequencer, which changed the counts of ``nrc_calseq`` and
 ``nrc_preset_table``. All 20 cover points are hit. The point ``catch_up_seen``
-of ``nrc_fe_ctrl`` was added after these runs and its hits have not been
-measured. The ``level_drop`` tests of the top suite are written to reach it. The
-cover points that no earlier test reached are hit by these tests:
+of ``nrc_fe_ctrl``, added after these runs, is hit 11 times in ``make coverage`` at
+4f2f936, by the ``level_drop`` tests of the top suite. The cover points that no earlier test reached are hit by these tests:
 
 .. list-table::
    :header-rows: 1
