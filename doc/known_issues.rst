@@ -288,12 +288,11 @@ Targets
        of d7d0ca3 passes (18,492 flip-flops, 221 with the reset and 18,271 with the set tied
        high, ID and 28 global registers read with their header values, ``HF_CTRL`` ending
        with PSLVERR because ``nrc_rdc1`` does not map it, and ``top/read_4x`` equal to the
-       model) in 2,782 s. On the netlist of 844d87e the flip-flop check (18,642 instances,
-       221 with the reset and 18,421 with the set tied high), the flip-flop model check and
+       model) in 2,782 s. On the netlist of 4f2f936 the flip-flop check (18,742 instances,
+       222 with the reset and 18,520 with the set tied high), the flip-flop model check and
        the Icarus reset and register check (30 registers read) pass, and ``top/read_4x`` on the
-       flattened netlist is equal to the model (717 beats, no bit error), in 33 min with a
-       1,730 s build at about 11.2 GB. Two earlier builds of it were killed when the host ran
-       out of memory beside the CI run and a layout.
+       flattened netlist is equal to the model (717 beats, no bit error), in 42 min with a
+       2,009 s build at about 11 GB.
        ``make gate-faults`` has not been run on a later netlist.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
      - Missed on 8 cores, and not measured on 2. The CI run of e0b141f on the 8-core machine
