@@ -165,7 +165,8 @@ Targets
        and equal to ``BUILD.detect_latency`` in each build (``top/detect_latency_4x``,
        ``_8x``, ``top4/xtc_detect_latency_4x``, ``_8x``).
    * - bit-true RTL within 0.3 dB of the floating-point model at BER 1e-3
-     - Met at commit 474670a (``make accuracy``, 15 to 20 dB). At 4x the RTL crosses 1e-3 at
+     - Met at commit 4f2f936 (``make accuracy``, 15 to 20 dB), with the same crossings as at
+       474670a. At 4x the RTL crosses 1e-3 at
        15.22 dB against 15.21 dB (+0.01 dB, and +0.23 dB at 1e-4). At 8x it crosses at
        15.17 dB against 15.11 dB (+0.06 dB, and +0.04 dB at 1e-4). Every point from 15 to
        20 dB counts at least 205,824 bits and has no slip.

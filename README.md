@@ -91,7 +91,7 @@ make -k lint elab test coverage formal mutants
 | detection latency | constant, at most 96 bits | 64 (`nrc_rdc1`) and 82 (`nrc_rdc4`) strobes | `make test` |
 | first sync from +-2 % | within 3,000 bits | missed, worst bit 2,448 (`nrc_rdc1`, 80 runs) at 4f2f936 and 2,027 (`nrc_rdc4`, 80 beams) at 474670a, not rerun since; under the calibration sequencer at 8x and +1.14 % four listed seeds of `top4/acq_cal_phase_8x` fail a beam at the phase step, see the known issues | `make acquire`, `make test` |
 | dropout recovery | 95 % within 100 bits, no slip | 99.5 % at 4x, 98.5 % at 8x, at 4f2f936 | `make campaign` |
-| RTL against floating point | within 0.3 dB at 1e-3 | +0.01 dB at 4x, +0.06 dB at 8x, at 474670a, not rerun since | `make accuracy` |
+| RTL against floating point | within 0.3 dB at 1e-3 | +0.01 dB at 4x, +0.06 dB at 8x, at 4f2f936 | `make accuracy` |
 | unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` and by `top4/fade_4x_20db` on every beam of `nrc_rdc4` (4x, 20 dB, low-pass bank) | `make test` |
 | clock after routing | 600 MHz, WC and BC | every layout below; synthesis of `nrc_rdc1` at 4f2f936, 264,054 cells +146.7 ps, reset stages +1,561.5 ps recovery (WC) and +25.9 ps removal (BC), flops on leaves alone +1,411.4 and +41.9 ps; `nrc_rdc4` at 4f2f936, 1,193,636 cells +23.0 ps, reset stages +1,560.1 and +31.8 ps, flops on leaves alone +1,411.4 and +52.1 ps | `make pnr`, `make synth` |
 | gate-level check | one test, outputs known from X | `top/read_4x` passes on the netlist of 4f2f936 with outputs known; both planted faults caught on the release 1.0 netlist | `make gate`, `make gate-faults` |
