@@ -186,11 +186,9 @@ Targets
    * - acquisition, lock and first sync within 3,000 bits from a +-2 % offset
      - Missed under the sequencer at 8x (below). ``make acquire`` finds the worst first sync
        at bit 2,448 over 20 seeds at each of +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x
-       (worst 2,316 and 2,448 at 4x, 2,406 and 2,357 at 8x) at 4f2f936. At 474670a it found
-       the worst at bit 2,027 over 40 beams at each offset on ``nrc_rdc4`` under the
-       calibration sequencer (1,991 at +2 %), and no beam failed a step. That part and the
-       crosstalk grid (``dv/top/acquire.py --builds rdc4`` and ``--builds xtalk``) were not
-       run again on the later designs. The same target fails
+       (worst 2,316 and 2,448 at 4x, 2,406 and 2,357 at 8x) at 4f2f936. On the same design it
+       finds the worst at bit 2,027 over 40 beams at each offset on ``nrc_rdc4`` under the
+       calibration sequencer (1,991 at +2 %), and no beam fails a step. The same target fails
        on its crosstalk grid (see acquisition of ``nrc_rdc4`` under crosstalk). Under the
        sequencer at 8x, 26 dB and +1.14 %, four of the eight seeds of ``top4/acq_cal_phase_8x``
        in the suite fail a beam at the phase step (see Failing tests and acquisition margin).
@@ -444,11 +442,12 @@ Targets
        of 640 beams reached ``TRACK`` and their first frame within 3,000 bits, 122 of 320 at
        15 dB (28 never reached ``TRACK`` and 73 took no frame) and 269 of 320 at 26 dB. One
        run of 160 passed every check (8x, -2 %, 26 dB), and in 155 the sequencer reported
-       failed beams, so ``make acquire`` reports a failure. At commit 474670a, with the
-       crosstalk cases run as ``dv/top/acquire.py`` runs them (without the ``+hf_aid=0
-       +settle_en=0`` of the test list), the sequencer reported failed beams in all 160 runs
-       (``CAL_STATUS`` 0x0f06 in most) and some runs took no frame. The bit-true replay agreed in
-       every run. With head frequency aiding (``top4/hf_cold_*``, one seed per case at 4x and
+       failed beams, so ``make acquire`` reports a failure. At 474670a and again at 4f2f936,
+       with the crosstalk cases run as ``dv/top/acquire.py --builds xtalk`` runs them (without
+       the ``+hf_aid=0 +settle_en=0`` of the test list), the sequencer reported failed beams
+       in all 160 runs (``CAL_STATUS`` 0x0f06 in most), and some runs took no frame or never
+       reached ``TRACK``. At 4f2f936 the worst first frame of each point lay between bits
+       3,310 and 3,963. The bit-true replay agreed in every run. With head frequency aiding (``top4/hf_cold_*``, one seed per case at 4x and
        8x, 15 and 26 dB) no beam met the target (see Failing tests).
    * - recovery of ``nrc_rdc4`` with the head frequency from a speed step common to every
        beam beyond the aiding window, and from a loss of lock on one beam while the others

@@ -89,7 +89,7 @@ make -k lint elab test coverage formal mutants
 |---|---|---|---|
 | timing-loop latency | at most 12 cycles | 11 cycles, 4x and 8x, 0 and +-2 %, every strobe alignment | `make test` |
 | detection latency | constant, at most 96 bits | 64 (`nrc_rdc1`) and 82 (`nrc_rdc4`) strobes | `make test` |
-| first sync from +-2 % | within 3,000 bits | missed, worst bit 2,448 (`nrc_rdc1`, 80 runs) at 4f2f936 and 2,027 (`nrc_rdc4`, 80 beams) at 474670a, not rerun since; under the calibration sequencer at 8x and +1.14 % four listed seeds of `top4/acq_cal_phase_8x` fail a beam at the phase step, see the known issues | `make acquire`, `make test` |
+| first sync from +-2 % | within 3,000 bits | missed, worst bit 2,448 (`nrc_rdc1`, 80 runs) and 2,027 (`nrc_rdc4`, 80 beams) at 4f2f936; under the calibration sequencer at 8x and +1.14 % four listed seeds of `top4/acq_cal_phase_8x` fail a beam at the phase step, see the known issues | `make acquire`, `make test` |
 | dropout recovery | 95 % within 100 bits, no slip | 99.5 % at 4x, 98.5 % at 8x, at 4f2f936 | `make campaign` |
 | RTL against floating point | within 0.3 dB at 1e-3 | +0.01 dB at 4x, +0.06 dB at 8x, at 4f2f936 | `make accuracy` |
 | unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` and by `top4/fade_4x_20db` on every beam of `nrc_rdc4` (4x, 20 dB, low-pass bank) | `make test` |
@@ -103,7 +103,7 @@ make -k lint elab test coverage formal mutants
 | canceller, RTL gap | within 0.3 dB | beam 1 -0.02 dB, beam 2 missed, see the known issues | `make xtalk-rtl` |
 | canceller tap settling | within 20,000 bits | missed, 68,000 bits at 16 dB (floating point, aided), see the known issues | `make xtalk`, `make xtalk-rtl`, `make test` |
 | no slip or exit from `TRACK` | none, 15 to 21 dB | missed, 0 to 116 slips and 0 to 3 exits per point, 1,178 and 16 in 42 points (aided), see the known issues | `make xtalk` |
-| first sync under crosstalk | within 3,000 bits | missed, the sequencer fails beams in all 160 runs of the crosstalk grid at 474670a, see the known issues | `make acquire`, `make test` |
+| first sync under crosstalk | within 3,000 bits | missed, the sequencer fails beams in all 160 runs of the crosstalk grid at 4f2f936, see the known issues | `make acquire`, `make test` |
 | forced loss of lock | erased, exit within the span | met at 26 dB in the tests, no unerased error in the lock loss and rate step tests of `nrc_rdc1` and the `top4/reacq_*` and lock loss cases of `nrc_rdc4` at 4f2f936; one `nrc_rdc1` step with `reacq_confirm` realigns late, see the known issues for it, for erasures on locked beams and for the slip test under crosstalk | `make test` |
 | head frequency recovery | within the stated bound | not measured | `make test` |
 | aided cold start under crosstalk | first sync within 3,000 bits | missed, the shared pull-in locks 0.9 % to 5 % off, no beam in `TRACK`, see the known issues | `make test` (`top4/hf_cold_*`) |
