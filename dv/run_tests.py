@@ -24,6 +24,11 @@ LARGE_SOURCE = 8 << 20
 STOP_HOOK = "dv/coverage/write_on_stop.cpp"
 INVENTORY = "inventory"
 
+# Verilator's gate pass takes 440 of the 460 CPU seconds of the top-level verilation, on the one
+# initial block that holds every test, and the tests run no slower without it
+TOP_LEVEL = ("top", "top4")
+TOP_LEVEL_FLAGS = ["-fno-gate"]
+
 
 def cores():
     return len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 2
@@ -96,6 +101,8 @@ def compile_suite(suite_dir, build_root, extra_flags, jobs, root=ROOT, make_flag
     obj_dir = build_root / name
     obj_dir.mkdir(parents=True, exist_ok=True)
     top = TOP_MODULES.get(name, f"tb_{name}")
+    if name in TOP_LEVEL:
+        extra_flags = [*TOP_LEVEL_FLAGS, *extra_flags]
     command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), *extra_flags,
                "-CFLAGS", f"-DVL_USER_STOP -I{root / 'sw/include'} -I{suite_dir}",
                "--top-module", top, "-f", str(suite_dir.relative_to(root) / "tb.f"), STOP_HOOK,
@@ -225,7 +232,7 @@ def main():
         model_results = models.submit(run_pytest, build_root)
 
     # builds, largest first, each suite's tests as soon as its build is done
-    ordered = sorted(selected, key=lambda s: s.name not in ("top", "top4"))
+    ordered = sorted(selected, key=lambda s: s.name not in TOP_LEVEL)
     builders = concurrent.futures.ThreadPoolExecutor(max_workers=min(3, len(ordered) + 1))
     runners = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
     builds = [builders.submit(compile_suite, suite_dir, build_root, flags, args.jobs,
