@@ -297,12 +297,23 @@ Targets
        ``make gate-faults`` has not been run on a later netlist.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
      - Missed on 8 cores, and not measured on 2. The CI run of e0b141f on the 8-core machine
-       passed in 2,666 s (44 min 26 s), and that of bff1fda in 4,638 s (77 min 18 s). In
-       earlier runs the test target, with the verilation of both top-level testbenches with
-       coverage, and the mutants set the end, and formal runs beside the tests. An earlier measure of the CPU
-       time of a whole run, about 12,900 s of user and system time, gives an estimate of at
-       least 108 minutes on 2 cores if both are kept busy, close to the limit. This is an
-       estimate, not a 2-core measurement.
+       passed in 2,666 s (44 min 26 s), and that of bff1fda in 4,638 s (77 min 18 s). No whole
+       ``.ci/run`` has been made since the top-level testbenches are verilated without
+       Verilator's gate pass (``-fno-gate`` in ``dv/run_tests.py``). That pass took 440 of the
+       460 CPU seconds of a verilation of ``tb_nrc_rdc1`` (Verilator ``--stats``), and a run
+       verilates that testbench 13 times, once in ``make test`` and 12 times in ``make
+       mutants`` (the unmutated copy and 11 rows). Without the pass ``tb_nrc_rdc1`` verilates
+       in 29 CPU seconds with coverage and 20 without, against 486 with coverage, and
+       ``tb_top4`` in 31 against 272. The build of the ``top`` suite with coverage and four of
+       its tests took 462 CPU seconds against 983, and the build of ``top4`` with two tests 335
+       against 589, with the same simulation time (28.3 s of Verilator CPU for the six tests
+       against 29.1 s). ``dv/mutants/run.py --id m02`` took 387 CPU seconds for the unmutated
+       copy and the row, and m02 is still killed. Less the 6,300 CPU seconds that the
+       pass took in these 14 verilations, the earlier measure of about 12,900 CPU seconds for a
+       whole run gives an estimate of about 6,600 s, or 55 minutes on 2 cores if both are kept
+       busy. This is an estimate, not a 2-core measurement. Most of the remaining time of a
+       top-level test is the Python bit-true compare, 28.6 of about 42 CPU seconds for
+       ``top4/qmon4``. ``.ci/run`` prints the wall and CPU time of each part.
    * - coverage, 90 % of lines and branches and every cover point
      - Missed on the cover points (``make coverage`` after ``make test``). At 4f2f936 41 of
        the 43 cover points are hit, with 99.7 % of lines (2,654 of 2,661) and 99.6 % of
