@@ -304,16 +304,30 @@ Targets
        verilates that testbench 13 times, once in ``make test`` and 12 times in ``make
        mutants`` (the unmutated copy and 11 rows). Without the pass ``tb_nrc_rdc1`` verilates
        in 29 CPU seconds with coverage and 20 without, against 486 with coverage, and
-       ``tb_top4`` in 31 against 272. The build of the ``top`` suite with coverage and four of
-       its tests took 462 CPU seconds against 983, and the build of ``top4`` with two tests 335
-       against 589, with the same simulation time (28.3 s of Verilator CPU for the six tests
-       against 29.1 s). ``dv/mutants/run.py --id m02`` took 387 CPU seconds for the unmutated
-       copy and the row, and m02 is still killed. Less the 6,300 CPU seconds that the
-       pass took in these 14 verilations, the earlier measure of about 12,900 CPU seconds for a
-       whole run gives an estimate of about 6,600 s, or 55 minutes on 2 cores if both are kept
-       busy. This is an estimate, not a 2-core measurement. Most of the remaining time of a
-       top-level test is the Python bit-true compare, 28.6 of about 42 CPU seconds for
-       ``top4/qmon4``. ``.ci/run`` prints the wall and CPU time of each part.
+       ``tb_top4`` in 31 against 272, which saves about 6,300 CPU seconds a run. The build of
+       the ``top`` suite with coverage and four of its tests took 462 CPU seconds against 983,
+       and that of ``top4`` with two tests 335 against 589, with the same simulation time
+       (28.3 s of Verilator CPU for the six tests against 29.1 s). The CPU time of a whole run
+       at 4f2f936 is estimated from its parts at about 10,100 s, or 84 minutes on 2 cores if
+       both are kept busy, against about 16,400 s with the gate pass. This is an estimate, not
+       a 2-core measurement. The parts were measured on the shared 8-core machine with
+       ``/usr/bin/time``, or scaled from the test times of the clean-clone CI run of 4f2f936 by
+       the CPU time of a sample of the same tests:
+
+       * ``make lint elab``, 54 s
+       * the builds of ``make test``, about 1,140 s (478 s for the unit testbenches and the
+         coverage inventory)
+       * the ``top4`` tests, about 4,550 s, scaled by ten tests that took 448 CPU seconds and
+         934 s in CI, and the ``top`` tests, about 1,280 s, scaled by eleven that took 102 and
+         115 s
+       * the unit tests, at most 440 s (their wall time in CI), and the model tests, 121 s
+       * ``make formal`` with one proof at a time, 442 s, every proof passing
+       * ``make mutants``, about 2,070 s, of which 523 s measured for every row outside
+         ``dv/top`` and about 1,550 s estimated for the top-level rows from the 387 s of
+         ``dv/mutants/run.py --id m02``, which still kills m02
+
+       Most of the time of a top-level test is the Python bit-true compare, 28.6 of about 42
+       CPU seconds for ``top4/qmon4``. ``.ci/run`` prints the wall and CPU time of each part.
    * - coverage, 90 % of lines and branches and every cover point
      - Missed on the cover points (``make coverage`` after ``make test``). At 4f2f936 41 of
        the 43 cover points are hit, with 99.7 % of lines (2,654 of 2,661) and 99.6 % of
