@@ -195,10 +195,11 @@ unmutated top-level copy is built with a compile job per core and runs its
 catching tests side by side, because it holds up every top-level mutant.
 Every other copy is built with one compile job.
 
-A mutated copy is verilated at once, which takes about 20 s of one core and
-800 MB for the top-level testbench, and then waits for the unmutated build of its
-suite. The top-level testbenches are verilated without Verilator's gate pass,
-which took over 400 s of a verilation on the initial block that holds every test. It takes over the objects of every output file that came out
+The top-level testbenches are verilated without Verilator's gate pass, which
+took over 400 s of a verilation on the initial block that holds every test. A
+mutated copy is verilated at once, which takes about 20 s of one core and 800 MB
+for the top-level testbench, and then waits for the unmutated build of its
+suite. It takes over the objects of every output file that came out
 identical, so that make compiles only the files that the mutated line changed
 (one and three of about 70 for m02 and m06). Nothing is taken over when a
 generated header differs. A mutant that stops the design from making progress
