@@ -295,12 +295,37 @@ Targets
        ``make gate-faults`` has not been run on a later netlist.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
      - Missed on 8 cores, and not measured on 2. The CI run of e0b141f on the 8-core machine
-       passed in 2,666 s (44 min 26 s), and that of bff1fda in 4,638 s (77 min 18 s). In
-       earlier runs the test target, with the verilation of both top-level testbenches with
-       coverage, and the mutants set the end, and formal runs beside the tests. An earlier measure of the CPU
-       time of a whole run, about 12,900 s of user and system time, gives an estimate of at
-       least 108 minutes on 2 cores if both are kept busy, close to the limit. This is an
-       estimate, not a 2-core measurement.
+       passed in 2,666 s (44 min 26 s), and that of bff1fda in 4,638 s (77 min 18 s). No whole
+       ``.ci/run`` has been made since the top-level testbenches are verilated without
+       Verilator's gate pass (``-fno-gate`` in ``dv/run_tests.py``). That pass took 440 of the
+       460 CPU seconds of a verilation of ``tb_nrc_rdc1`` (Verilator ``--stats``), and a run
+       verilates that testbench 13 times, once in ``make test`` and 12 times in ``make
+       mutants`` (the unmutated copy and 11 rows). Without the pass ``tb_nrc_rdc1`` verilates
+       in 29 CPU seconds with coverage and 20 without, against 486 with coverage, and
+       ``tb_top4`` in 31 against 272, which saves about 6,300 CPU seconds a run. The build of
+       the ``top`` suite with coverage and four of its tests took 462 CPU seconds against 983,
+       and that of ``top4`` with two tests 335 against 589, with the same simulation time
+       (28.3 s of Verilator CPU for the six tests against 29.1 s). The CPU time of a whole run
+       at 4f2f936 is estimated from its parts at about 10,100 s, or 84 minutes on 2 cores if
+       both are kept busy, against about 16,400 s with the gate pass. This is an estimate, not
+       a 2-core measurement. The parts were measured on the shared 8-core machine with
+       ``/usr/bin/time``, or scaled from the test times of the clean-clone CI run of 4f2f936 by
+       the CPU time of a sample of the same tests:
+
+       * ``make lint elab``, 54 s
+       * the builds of ``make test``, about 1,140 s (478 s for the unit testbenches and the
+         coverage inventory)
+       * the ``top4`` tests, about 4,550 s, scaled by ten tests that took 448 CPU seconds and
+         934 s in CI, and the ``top`` tests, about 1,280 s, scaled by eleven that took 102 and
+         115 s
+       * the unit tests, at most 440 s (their wall time in CI), and the model tests, 121 s
+       * ``make formal`` with one proof at a time, 442 s, every proof passing
+       * ``make mutants``, about 2,070 s, of which 523 s measured for every row outside
+         ``dv/top`` and about 1,550 s estimated for the top-level rows from the 387 s of
+         ``dv/mutants/run.py --id m02``, which still kills m02
+
+       Most of the time of a top-level test is the Python bit-true compare, 28.6 of about 42
+       CPU seconds for ``top4/qmon4``. ``.ci/run`` prints the wall and CPU time of each part.
    * - coverage, 90 % of lines and branches and every cover point
      - Missed on the cover points (``make coverage`` after ``make test``). At 4f2f936 41 of
        the 43 cover points are hit, with 99.7 % of lines (2,654 of 2,661) and 99.6 % of
