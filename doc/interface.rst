@@ -543,6 +543,10 @@ Global window
      - SOVA
      - RW-I
      - 0x1C08_10A2
+   * - 0x06C
+     - HF_PULL
+     - RW
+     - unmapped / 0x0810_3443
    * - 0x070
      - HF_CTRL
      - RW
@@ -777,10 +781,28 @@ Every field resets to the value given by its register's reset value above.
      - window, aided_limit
      - half-width of the window around H in units of 256 NCO LSB, and frames
        that a beam may stay aided unconfirmed (0 for no limit)
+   * - HF_PULL
+     - [2:0], [6:4], [10:8]
+     - block0, block1, block2
+     - block shift b of shots 0, 1 and 2 of the shared pull-in, blocks of
+       2^b strobes (values below 2 act as 2)
+   * -
+     - [13:12], [20:16]
+     - shots, shot_results
+     - shots before H becomes provisional, and member window results summed
+       in one shot (0 acts as 1 in both)
+   * -
+     - [27:24]
+     - win_shift
+     - member windows of 2^w strobes (values above 12 act as 12)
    * - HF_STATUS
      - [0], [1]
      - valid, confirmed
      - H is valid, and confirmed rather than provisional
+   * -
+     - [5:4]
+     - shot
+     - the current shot of the shared pull-in, 0 while the set is empty
    * -
      - [15:8], [23:16], [31:24]
      - confirmed_set, shared_set, alone_set
@@ -1307,8 +1329,8 @@ to a register that contains one of them ends with PSLVERR and changes nothing:
 ``PEQ_SHADOW[k]``, the preset table, ``QM_CTRL.select`` and, in ``nrc_rdc4``,
 ``XTC_CTRL.subtract`` and ``adapt``, which it holds at 0 in every beam. At the
 end of a run that was not aborted it sets both in every beam. In ``nrc_rdc4``
-writes of ``HF_CTRL`` are refused while it is busy, so aiding keeps the value
-firmware wrote before the run. Writes of
+writes of ``HF_CTRL`` and ``HF_PULL`` are refused while it is busy, so aiding
+keeps the values firmware wrote before the run. Writes of
 ``CAL_TMO_GAIN``, ``CAL_TMO_TIMING``, ``CAL_TMO_LMS``, ``CAL_SETTLE`` and
 ``CAL_SWEEP`` are refused in the same way, because the sequencer reads them
 live. A write of ``CAL_CTRL`` while busy ends with OKAY and changes nothing

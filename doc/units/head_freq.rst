@@ -24,8 +24,8 @@ Ports
 -----
 
 All ports are in the core clock domain. The unit is instantiated in
-``nrc_rdc_core`` when ``NUM_BEAMS`` is 2 to 4, and its R(n) table covers
-that range.
+``nrc_rdc_core`` when ``NUM_BEAMS`` is 2 to 4, and its sums of beam
+results cover that range.
 
 .. list-table::
    :header-rows: 1
@@ -42,7 +42,7 @@ that range.
    * - ``cfg_i``
      - in
      - ``hf_cfg_t``
-     - ``HF_CTRL`` fields
+     - ``HF_CTRL`` and ``HF_PULL`` fields
    * - ``frame_beats_i``
      - in
      - logic [7:0]
@@ -79,8 +79,11 @@ that range.
    * - ``beam_i.state``
      - loop state
    * - ``beam_i.result``, ``result_good``, ``step``
-     - a window result of the frequency detector in ``PULL_IN``, whether it
-       passes the loop's own lock test, and its step in NCO LSB
+     - a window result of the run-length frequency detector in ``PULL_IN``.
+       The unit does not use them
+   * - ``beam_i.phasor``, ``phasor_re``, ``phasor_im``
+     - a one-cycle pulse with the product sum of a member window (see
+       Phasor pull-in), 33 bits signed each
    * - ``beam_i.acc``
      - integrator word
    * - ``frame_i.active``
@@ -102,6 +105,14 @@ that range.
    * - ``aid_o.member``
      - the beam is in the shared pull-in set, and its integrator follows
        ``shared`` while it is in ``PULL_IN`` and not held
+   * - ``aid_o.pull``
+     - ``aid_en`` set, H invalid and the beam not running alone, as
+       ``status_o`` shows them in the cycle before. The phasor sums of the
+       beam run while it is set
+   * - ``aid_o.start``
+     - a shot starts, and the beam empties its phasor sums
+   * - ``aid_o.block``, ``window``
+     - b (2 to 7) and w (0 to 12) of the current shot
    * - ``aid_o.restart``
      - a one-cycle order to return to ``PULL_IN``. A loop in a hold keeps it
        until the hold ends
@@ -116,7 +127,8 @@ Registers
 ---------
 
 The fields sit in the global window and are listed in the specification
-(``HF_CTRL``, ``HF_STATUS``, ``HF_FREQ``, ``HF_SHARED`` and ``TIM_SETTLE``).
+(``HF_CTRL``, ``HF_PULL``, ``HF_STATUS``, ``HF_FREQ``, ``HF_SHARED`` and
+``TIM_SETTLE``).
 Their meaning is:
 
 .. list-table::
@@ -146,6 +158,22 @@ Their meaning is:
        not cover the frames up to the first sync plus ``confirm_frames``
        marks is not allowed, because H is then dropped before any beam is
        confirmed, over and over.
+   * - ``HF_PULL.block0``, ``block1``, ``block2``
+     - 3, 4, 4
+     - b of shots 0, 1 and 2, blocks of 2^b strobes (values below 2 act as
+       2)
+   * - ``HF_PULL.shots``
+     - 3
+     - shots before H becomes provisional (0 acts as 1)
+   * - ``HF_PULL.shot_results``
+     - 16
+     - member window results summed in one shot (0 acts as 1)
+   * - ``HF_PULL.win_shift``
+     - 8
+     - w, member windows of 2^w strobes (values above 12 act as 12)
+   * - ``HF_STATUS.shot``
+     - 0
+     - the current shot, 0 while the shared set is empty
    * - ``TIM_SETTLE.settle_en``
      - 0
      - 1 lets a beam enter ``TRACK`` only on a settled integrator
@@ -170,22 +198,19 @@ H is invalid, provisional or confirmed. It is invalid after reset and while
 
 *Shared pull-in.* While H is invalid, every beam that is in ``PULL_IN``, not
 held, not flushed or disabled, and not running alone (see below) is a member
-of the shared set. A member's integrator follows one shared integrator S
-instead of its own window results, and each window result of a member moves
-S. The step of a result is scaled by R(n), where n is the number of members
-in that cycle: R(1) = 1, R(2) = 1/2, R(3) = 21/64 and R(4) = 1/4. A lone
-beam therefore pulls in as fast as on its own loop, and four beams average
-the crosstalk of four tracks. Results that arrive in the same cycle are
-summed. A sum beyond the pull-in range restarts S from zero, as the
-single-beam pull-in does. A beam in a hold leaves the set with its
-integrator frozen and is not counted, and it rejoins when the hold ends. S
-keeps its value while the set is empty only because its beams are held in
-``PULL_IN`` (a scratch across every track), so they rejoin at the estimate
-they left. Otherwise S is zero while the set is empty and H is invalid.
+of the shared set, and n is the number of members in a cycle. A member's
+integrator follows one shared integrator S instead of its own window results.
+S is moved in shots by the phasor sums of the members (see Phasor pull-in).
+A move beyond the pull-in range restarts S from zero, as the single-beam
+pull-in does. A beam in a hold leaves the set with its integrator frozen and
+is not counted, and it rejoins when the hold ends. S keeps its value while
+the set is empty only because its beams are held in ``PULL_IN`` (a scratch
+across every track), so they rejoin at the estimate they left. Otherwise S is
+zero while the set is empty and H is invalid.
 
-*Provisional H.* A member's window result that passes that beam's own
-frequency lock test locks the shared estimate. H takes the value of S after
-that result and is provisional.
+*Provisional H.* The move of S at the end of the last shot makes H valid and
+provisional with the moved value of S. The lock test of the run-length
+detector plays no part.
 
 *Aiding.* While H is valid and ``aid_en`` is set, every beam that is not
 running alone is aided:
@@ -274,6 +299,210 @@ limit is reached at the end of the frame that brings the count to
 saturates at 255, and when ``aided_limit`` is written below the count the
 limit is reached at the end of the next frame.
 
+Phasor pull-in
+--------------
+
+Under crosstalk the phase of a single crossing says little about the
+frequency, but its drift over many crossings does. Every member turns the
+phase error of each crossing into a unit phasor, sums the phasors over blocks
+of 2^b strobes, and adds up the product of each block sum with the conjugate
+of the block sum before it. The angle of such a product is the phase drift
+over one block. The unit holds S for a shot, sums the products of every member
+and window, and then moves S once by the angle of that sum. Because S does not
+move during a shot, the products of all members and windows add up
+coherently. Shot s (0 to 2) uses b from ``HF_PULL.block0``, ``block1`` or
+``block2``, and the move of shot ``shots`` - 1 makes H provisional.
+
+Member sums
+~~~~~~~~~~~
+
+The sums are kept in ``nrc_timing``, one set per beam, and are built only when
+its parameter ``HF_EN`` is 1 (``nrc_rdc4``). Every rule below is taken in one
+cycle t of the loop from ``hf_i`` as it arrives in t, the loop hold of t,
+``clear`` (``flush_i`` or ``timing_en`` low) and the loop registers. b is
+``hf_i.block`` and w is ``hf_i.window``.
+
+.. code-block:: text
+
+   live   = hf_i.pull and state is PULL_IN and not clear and not hf_i.start
+   count  = live and not hold
+   q      = pd_error_q[22:16]
+   p      = ((q + 1) mod 128) >> 1
+   (u, v) = (C[p], S[p]) when count and pd_valid_q, else (0, 0)
+   strobe = count and strobe_i.valid
+   next   = c + 1
+   wend   = strobe and next = 2^w
+   bend   = strobe and (next mod 2^b = 0 or wend)
+
+``pd_error_q`` (e) is the phase error of the crossing reported in t, in NCO
+LSB, so p equals ((e + 2^16) >>> 17) mod 64, the phase of the crossing over a
+nominal period of 4 samples in 64 steps, rounded to the nearest step. The
+phasor table holds C[p] = round(127 cos(2 pi p / 64)) and
+S[p] = round(127 sin(2 pi p / 64)), 8 bits signed. It is generated by
+``rtl/timing/gen_phasor_table.py``.
+
+The state of a beam is the block accumulator (Ax, Ay), the strobe count c of
+the window, the last block sum (Xc, Yc) with its flag ``cur``, the block sum
+before it (Xp, Yp), the window product sum (Wr, Wi) and the product pipeline.
+At the end of t, by the first case that applies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - case
+     - update
+   * - not ``live``
+     - c = 0, (Ax, Ay) = (2^(b-1), 2^(b-1)), ``cur`` = 0, (Wr, Wi) = 0, and
+       the product pipeline is emptied
+   * - ``live`` and hold
+     - (Ax, Ay) = (2^(b-1), 2^(b-1)) and ``cur`` = 0. c, (Wr, Wi) and the
+       pipeline keep their values
+   * - ``bend``
+     - Xc = (Ax + u) >>> b and Yc = (Ay + v) >>> b, (Xp, Yp) takes the old
+       (Xc, Yc), ``cur`` = 1 and (Ax, Ay) = (2^(b-1), 2^(b-1)). A product
+       enters the pipeline when ``cur`` was 1 in t
+   * - otherwise
+     - (Ax, Ay) = (Ax + u, Ay + v)
+
+In the last three cases c becomes 0 with ``wend``, ``next`` with ``strobe``,
+and keeps its value otherwise. The accumulators start at 2^(b-1), so the shift
+by b rounds the block sum to the nearest integer, halves upward. The crossing
+of a cycle whose strobe ends a block belongs to the block that ends. A hold
+empties the current block and forgets the block sum before it, and the window
+resumes its count when the hold ends. The last block sum is kept across a
+window end, so every block end of a window gives a product except the first
+after a start, a hold or a cycle without ``live``. A window end is always a
+block end, so with w below b a window is one block.
+
+The product of a block end in t is formed from the block sums written at the
+end of t:
+
+.. code-block:: text
+
+   re = Xp * Xc + Yp * Yc
+   im = Xp * Yc - Yp * Xc
+
+The partial products of the low six and the high six bits of Xc and Yc are
+formed in t + 1, the four products in t + 2 and (re, im) in t + 3, and
+(Wr, Wi) takes (Wr + re, Wi + im) at the end of t + 4. A window end in t
+closes the window at the end of t + 4. ``hf_o.phasor`` is then high for the
+one cycle t + 5, with ``phasor_re`` = Wr + re and ``phasor_im`` = Wi + im
+(re and im of the block that ended in t, 0 if it gave no product), and
+(Wr, Wi) restarts at 0. ``phasor_re`` and ``phasor_im`` are 0 while
+``phasor`` is low. A cycle without ``live`` in t + 1 to t + 4 empties the
+pipeline, so that window gives no result. A hold does not touch the pipeline.
+
+A block holds at most 5 (2^b + 1) + 8 crossings, because the phase detector
+reports at most one crossing per cycle with valid samples and the period in
+``PULL_IN`` is at most 4.125 samples, which at 8x is at most five such cycles
+per strobe. The widths follow from that bound with b from 2 to 7 and w up to
+12:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - value
+     - bits
+     - bound
+   * - Ax, Ay
+     - 18
+     - 127 x 653 + 64 < 2^17 at b = 7
+   * - Xc, Yc, Xp, Yp
+     - 12
+     - 1,048 at b = 2
+   * - re, im
+     - 23
+     - 2 x 1,048^2 < 2^22
+   * - Wr, Wi, ``phasor_re``, ``phasor_im``
+     - 33
+     - 2^(12-2) products per window, below 2^32
+
+Nothing wraps in these widths. The RTL checks the accumulator bound.
+
+Shots
+~~~~~
+
+The unit gathers results while it is not computing an angle. A result
+offered by any beam in cycle u is counted when the unit gathers in u and no
+start was issued in u - 1 or u - 2 (see Start below), because the beams see a
+start two cycles after it is issued. The counted results of u are summed in
+pairs by the end of u and in total by the end of u + 1, and the total is added
+to the shot sum (Tr, Ti, 38 bits signed) at the end of u + 2.
+
+With k the number of results counted in u and g the count of the shot before
+u, u is the last cycle of the shot when g + k reaches N, ``shot_results``
+(0 acts as 1). Every result of u is counted, so a shot can hold up to
+N + 3 results with four beams. A result is below 2^(12-2) x 2 x 1,048^2, so
+34 of them stay below 2^37. g is then
+cleared, the unit stops gathering, and the angle of the shot sum is taken as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - cycle
+     - step
+   * - u + 3 to u + 16
+     - when Tr or Ti lies outside [-2^23, 2^23), both are shifted right by
+       one bit (>>> 1), one shift per cycle. Fourteen cycles bring any shot
+       sum within 24 bits
+   * - u + 17
+     - x = Tr, y = Ti and z = 0, or x = -Tr, y = -Ti and z = 2^19 (half a
+       turn) when Tr < 0. x and y are 26 bits signed, and z is 20 bits in
+       units of 2^-20 turn and wraps modulo 2^20
+   * - u + 18 + i, for i = 0 to 15
+     - when y >= 0: x + (y >>> i), y - (x >>> i) and z + A[i], otherwise
+       x - (y >>> i), y + (x >>> i) and z - A[i], all three from the values
+       before the step
+   * - u + 34
+     - theta = bits 19:4 of (z + 8) mod 2^20, a signed fraction of a turn
+       in 16 bits (2^16 per turn), or 0 when Tr and Ti were both 0 in u + 17
+   * - u + 35
+     - the move cycle, see below
+
+A[i] = round(2^20 atan(2^-i) / (2 pi)), so A[0] to A[15] are 131072, 77376,
+40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10 and 5.
+The table is generated with the phasor table.
+
+*Move.* One turn of drift over a block of 2^b strobes is a period error of
+4 / 2^b samples, that is 2^(35-b) integrator LSB, so the moved value is
+m = S + theta x 2^(19-b), exact, with b of the shot. It is 0 when m lies
+outside the pull-in range of +-2^30 and m otherwise. In the move cycle of shot
+s, H becomes provisional with the moved value when s + 1 reaches ``shots``
+(0 acts as 1, the value is read in that cycle). Otherwise the shot number
+becomes s + 1. A start is issued in every move cycle.
+
+*Start.* A start is issued in the move cycle and in every cycle in which n is
+0, which covers ``aid_en`` clear, H valid and a drop. n = 0 takes precedence
+over a move in the same cycle, so the angle is dropped and S follows the rules
+below. At the end of a start cycle:
+
+- the shot number becomes 0 (n = 0) or s + 1 (a move),
+- b becomes the block field of the new shot from ``HF_PULL`` of that cycle
+  (values below 2 act as 2), and w becomes ``win_shift`` (values above 12
+  act as 12),
+- g, the shot sum and its pair and total sums are cleared, and the unit
+  gathers again.
+
+``aid_o.start`` is high in the second cycle after the start cycle, together
+with the new ``block`` and ``window``. A write of ``block0`` to ``block2`` or
+``win_shift`` therefore acts at the next start, while ``shots`` and
+``shot_results`` are read in the cycle they are used. While the set is empty a
+start is issued in every cycle, and ``aid_o.start`` stays high.
+
+*S.* S is written at the end of every cycle t as the first of these that
+applies:
+
+1. zero when ``aid_en`` is clear in t or a drop is decided in t,
+2. unchanged when H is valid in t,
+3. when n is 0 in t, unchanged if a beam is held in ``PULL_IN`` while active,
+   not alone and ``aid_en`` is set, else zero,
+4. the moved value in the move cycle,
+5. unchanged.
+
 Recovery after a common speed step
 ----------------------------------
 
@@ -341,10 +570,15 @@ aided, a member or ordered back as follows.
      - effect
    * - membership: ``aid_en``, H invalid and the beam not alone (as
        ``status_o`` shows in *t*), ``active``, ``pull_in`` and not ``held``
-     - ``HF_STATUS.shared_set`` and ``aid_o.member`` in *t* + 1, and n for
-       the results of *t*
-   * - ``result``, ``result_good`` and ``step`` of the members
-     - S in *t* + 5, and H provisional in *t* + 5 after a lock
+     - ``HF_STATUS.shared_set`` and ``aid_o.member`` in *t* + 1, and n of
+       *t* for a start and the rules of S
+   * - ``phasor`` of the beams
+     - counted in *t*, in the shot sum at the end of *t* + 2. When *t* is
+       the last cycle of a shot, S moves at the end of *t* + 35 and shows in
+       *t* + 36, and so does a provisional H after the last shot
+   * - a start in *t* (n = 0 or a move)
+     - ``HF_STATUS.shot`` in *t* + 1, ``aid_o.start``, ``block`` and
+       ``window`` in *t* + 2
    * - ``mark``, ``lost``, ``active``, ``state`` and ``aid_en``
      - confirmed set in *t* + 1, H confirmed in *t* + 1 on the first
        confirmation, taking ``acc`` of *t* if H was invalid
@@ -365,26 +599,8 @@ The drops are decided from ``status_o`` of cycle *t* and the inputs of *t*.
 its ``at_edge`` is set in *t*. (c) H is provisional and a beam reaches its
 aided limit in *t*. (d) H is valid and ``aid_en`` is clear in *t*.
 
-The shared integrator is a pipeline of one add per stage. The steps of the
-member results of *t* are summed in pairs by the end of *t* and in total by
-the end of *t* + 1. The total is scaled by R(n) of *t* in two stages, by the
-end of *t* + 3, because 21/64 needs two adds (16/64, 4/64 and 1/64). In
-*t* + 4 the scaled sum, shifted up by ``ACC_FRAC``, is added to S, and S is
-written at the end of *t* + 4 as the first of these that applies:
-
-1. zero when ``aid_en`` is clear in *t* + 4 or a drop is decided in *t* + 4,
-2. unchanged when H is valid in *t* + 4,
-3. zero when n of *t* was not 0 and the sum lies outside the pull-in range
-   of +-2^30,
-4. the sum when n of *t* was not 0,
-5. unchanged when a beam is a member in *t* + 4, or is held in ``PULL_IN``
-   while active, not alone and ``aid_en`` is set,
-6. zero.
-
-A lock in *t* makes H provisional at the end of *t* + 4 with the value
-written to S, when H is invalid, ``aid_en`` is set and no first confirmation
-comes in *t* + 4. The sum of the steps is exact, so scaling the sum equals
-scaling every step.
+S and the shots follow the rules of Phasor pull-in, with the cycles given
+there.
 
 While H is confirmed, the unit alternates between a pick cycle and an apply
 cycle, starting with a pick in the first cycle in which ``status_o`` shows H
@@ -394,7 +610,7 @@ picked last, as shown in *p*, and stores ``acc`` of *p* less H. The apply in
 H shows in *p* + 2. A drop in *p* or *p* + 1 cancels the step.
 
 H is written at the end of a cycle by the first of: a drop, a first
-confirmation, a lock, an apply.
+confirmation, the move of the last shot, an apply.
 
 Events in one cycle
 -------------------
@@ -410,8 +626,9 @@ Events in one cycle
        lower-numbered beam's integrator
    * - one beam stops being confirmed while another is confirmed
      - the set after both events decides whether it is empty
-   * - a window result of a member and a lock by another member
-     - both results enter S, and H takes S after them
+   * - phasor results of several beams in one cycle
+     - all of them are counted, and the shot ends in that cycle when the
+       count reaches ``shot_results``
    * - an enable, flush, hold or mode change during shared pull-in
      - membership and n follow the beams' states in that cycle. A flushed
        or disabled beam leaves the set and rejoins after the flush, with its
@@ -427,20 +644,35 @@ Events in one cycle
        included)
      - the beam is ordered back to ``PULL_IN``
    * - every member held in one cycle
-     - the set is empty and n is 0, S keeps its value, and each beam rejoins
-       when its own hold ends
-   * - a hold ending in a cycle in which the beam has a window result
-     - the result counts in S. The loop follows S only from the next cycle,
-       so it also applies the result to its own integrator and can leave
-       ``PULL_IN`` on it
-   * - a first confirmation while a lock is in the pipeline
-     - the confirmation wins, and the lock finds H valid and is ignored
-   * - member results that reach S after H has become valid
-     - discarded, S keeps the value H was taken from
+     - the set is empty and n is 0, S keeps its value, the shots restart,
+       and each beam rejoins when its own hold ends
+   * - a hold of one member while others run
+     - its block is emptied and its block sum before is forgotten, its window
+       resumes its count after the hold, and a result already in its product
+       pipeline still reaches the unit
+   * - a hold ending in a cycle in which a member has a run-length window
+       result
+     - the loop follows S only from the next cycle, so it applies the result
+       to its own integrator and can leave ``PULL_IN`` on it. The unit
+       ignores the result
+   * - the set becomes empty while an angle is computed
+     - the angle is dropped, S follows the rules for an empty set, and the
+       shots restart at 0
+   * - a first confirmation during a shot
+     - H becomes confirmed, n is 0 from the next cycle and the shots
+       restart. In a move cycle the confirmation sets H, and S still moves
+   * - results offered during an angle, within two cycles after a start, or
+       while H is valid
+     - not counted
+   * - a write of ``HF_PULL`` during a shot
+     - the block fields and ``win_shift`` act at the next start, ``shots``
+       and ``shot_results`` from the next cycle. A ``shots`` value at or
+       below the current shot makes its move the last
    * - a beam reaches its aided limit in the cycle it is confirmed
      - the confirmation wins, with no drop and no return alone
    * - ``aid_en`` written 0 while H is invalid
-     - no drop and no orders. S, the runs and the membership clear
+     - no drop and no orders. S, the runs, the membership and the shots
+       clear
    * - an enable or flush of a beam that runs alone
      - a flush or disable ends running alone; the beam starts aided or as a
        member when it runs again
@@ -456,17 +688,26 @@ invalid and S zero, that a drop clears the sets, that a step moves H toward
 the picked integrator and never past it, and that every order back comes from
 a drop or a limit. It also checks that a valid H has a source (a
 confirmed H a non-empty confirmed set, a provisional H the value of S) and
-becomes valid only on a first confirmation or a lock, that a held beam is
-neither a member nor counted and gives no result, that S does not move while
-the set is empty only by holds, that an aided beam sees H valid, and that a
+becomes valid only on a first confirmation or the move of the last shot, that
+a held beam is neither a member nor counted, that S does not move while the
+set is empty only by holds, that an aided beam sees H valid, and that a
 beam lost in the cycle of a drop is ordered back. For the events in one cycle it checks that a first
 confirmation takes the lower-numbered beam, that a provisional H keeps its
 value when confirmed, that a loss together with a confirmation keeps H
-confirmed, that a drop beats a confirmation, that a lock takes S after the
-results of its cycle, and that a confirmation beats a lock. The unit testbench
-that runs them is described in the test plan, section Head frequency unit. Cover points mark
+confirmed, that a drop beats a confirmation, that the last move takes the
+moved S, and that a confirmation beats the last move. For the shots it checks
+that S moves only in a move cycle while the set is not empty, that the shot
+number stays below 3 and is 0 while the set is empty, that nothing is
+counted outside gathering, that a start clears the shot sum and the count,
+and that the angle engine keeps x non-negative and its values within their
+widths. In ``nrc_timing`` it checks that the block accumulators keep their
+bound, that a beam that is not ``live`` holds empty sums and offers no result,
+and that a hold does not count. The unit testbench that runs them is
+described in the test plan, section Head frequency unit. Cover points mark
 each drop cause, two confirmations in one cycle, a loss with a confirmation,
-a beam going alone, and a lock with n = 1 to ``NUM_BEAMS``.
+a beam going alone, a shot that ends with more results than
+``shot_results``, an angle dropped by an empty set, and a provisional H with
+n = 1 to ``NUM_BEAMS``.
 
 Field choice
 ------------

@@ -90,6 +90,11 @@ keeps settings. The local types are in ``nrc_timing_pkg``.
      - ``strobe_t``
      - interpolated sample with the defect flag of its word
 
+``nrc_timing`` has one parameter, ``HF_EN`` (bit, default 0). It is 1 in
+``nrc_rdc4`` and builds the phasor sums of the shared pull-in (*Head
+frequency*, section Phasor pull-in). With 0 they are not built, and
+``hf_o.phasor``, ``phasor_re`` and ``phasor_im`` are 0.
+
 .. list-table:: ``nrc_timing``
    :header-rows: 1
 
@@ -144,7 +149,8 @@ keeps settings. The local types are in ``nrc_timing_pkg``.
    * - ``hf_o``
      - out
      - ``hf_beam_t``
-     - loop state and window results for the head frequency unit
+     - loop state, window results and phasor results for the head
+       frequency unit
 
 NCO
 ---
@@ -1231,6 +1237,9 @@ sections above. ``nrc_rdc1`` ties ``hf_i`` to zero.
      - window bounds of the clamp, format of ``acc_q``
    * - ``shared``
      - shared integrator S, copied by a member
+   * - ``pull``, ``start``, ``block``, ``window``
+     - the phasor sums run while ``pull`` is set, ``start`` empties them,
+       and ``block`` and ``window`` are b (3 bits) and w (4 bits) of the shot
 
 .. list-table:: ``hf_beam_t`` (``hf_o``)
    :header-rows: 1
@@ -1255,6 +1264,9 @@ sections above. ``nrc_rdc1`` ties ``hf_i`` to zero.
      - ``fd_step_q`` when ``result`` is set, else 0
    * - ``acc``
      - ``acc_q``
+   * - ``phasor``, ``phasor_re``, ``phasor_im``
+     - a member window's product sum, a one-cycle pulse with two 33-bit
+       signed values, registers of the phasor sums
 
 Only ``pull_in``, ``held``, ``result`` and ``result_good`` depend on the
 inputs of the cycle (the holds, ``flush_i`` and ``timing_en``). The other
@@ -1302,8 +1314,10 @@ the first cycle after a hold without a new exit.
 *Shared pull-in.* A member writes ``hf_i.shared`` into ``acc_q`` in every cycle,
 or 0 when the value lies outside the pull-in range. Its own window results are
 not applied, and a window that passes the lock test does not end ``PULL_IN``.
-They reach the head frequency unit on ``hf_o``, and the beam leaves
-``PULL_IN`` by a load once H is valid. ``fd_en`` low still ends ``PULL_IN`` as
+They still appear on ``hf_o``, where the head frequency unit ignores them.
+S is moved by the phasor sums, whose rules are given in *Head frequency*,
+section Phasor pull-in, and the beam leaves ``PULL_IN`` by a load once H is
+valid. ``fd_en`` low still ends ``PULL_IN`` as
 for any beam.
 
 Window clamp
