@@ -12,11 +12,13 @@ rtl/preeq/nrc_csa_tree.sv
 rtl/preeq/nrc_preeq_ctrl.sv
 rtl/preeq/nrc_preeq.sv
 rtl/timing/nrc_timing_pkg.sv
+rtl/timing/nrc_phasor_pkg.sv
 rtl/timing/nrc_nco.sv
 rtl/timing/nrc_interp.sv
 rtl/timing/nrc_timing_fd.sv
 rtl/timing/nrc_timing_lock.sv
 rtl/timing/nrc_timing_avg.sv
+rtl/timing/nrc_timing_phasor.sv
 rtl/timing/nrc_timing.sv
 rtl/detect/nrc_posteq.sv
 rtl/detect/nrc_xtc.sv
@@ -50,6 +52,7 @@ rtl/shared/nrc_qmon_hist.sv
 rtl/shared/nrc_qmon_pattern.sv
 rtl/shared/nrc_qmon.sv
 rtl/shared/nrc_calseq.sv
+rtl/shared/nrc_phasor_angle.sv
 rtl/shared/nrc_head_freq.sv
 rtl/top/nrc_rdc_core.sv
 rtl/top/nrc_rdc4.sv

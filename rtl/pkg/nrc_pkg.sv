@@ -271,11 +271,16 @@ package nrc_pkg;
     logic [3:0] confirm_frames;
     logic [7:0] window;
     logic [7:0] aided_limit;
+    logic [2:0][2:0] block;
+    logic [1:0] shots;
+    logic [4:0] shot_results;
+    logic [3:0] win_shift;
   } hf_cfg_t;
 
   typedef struct packed {
     logic valid;
     logic confirmed;
+    logic [1:0] shot;
     logic [MAX_BEAMS-1:0] confirmed_set;
     logic [MAX_BEAMS-1:0] shared_set;
     logic [MAX_BEAMS-1:0] alone_set;

@@ -23,11 +23,15 @@ module nrc_head_freq
   localparam int unsigned RUN_W = 4;
   localparam int unsigned STROBE_W = $clog2(FRAME_BEATS_MAX * BEAT_BITS);
   localparam int unsigned FRAMES_W = 8;
-  localparam int unsigned PAIR_W = FD_STEP_W + 1;
-  localparam int unsigned TOTAL_W = FD_STEP_W + 2;
-  localparam int unsigned SCALE_SHIFT = 6;
-  localparam int unsigned SCALED_W = TOTAL_W + SCALE_SHIFT;
-  localparam int unsigned SUM_W = SCALED_W + ACC_FRAC - SCALE_SHIFT + 1;
+  localparam int unsigned PAIRS = 2;
+  localparam int unsigned PAIR_W = PH_SUM_W + 1;
+  localparam int unsigned TOTAL_W = PH_SUM_W + 2;
+  localparam int unsigned SHOT_W = 38;
+  localparam int unsigned MOVE_W = 33;
+  localparam int unsigned SUM_W = ACC_W + 3;
+  localparam int unsigned GATHER_W = 6;
+  localparam int unsigned SHOT_NUM_W = 2;
+  localparam int unsigned LOAD_DELAY = 3;
   localparam int unsigned DIFF_W = ACC_W + 1;
 
   localparam logic [RUN_W-1:0] COUNT_MAX = '1;
@@ -38,19 +42,6 @@ module nrc_head_freq
   localparam logic signed [DIFF_W-1:0] ACC_MIN = -(DIFF_W'(1) <<< (ACC_W - 1));
 
   typedef logic signed [ACC_W-1:0] acc_t;
-
-  // R(n) in 64ths: T x 2^shift, plus 4T + T where extra is set (21 = 16 + 4 + 1)
-  function automatic logic [2:0] share_shift(input logic [MEMBERS_W-1:0] members);
-    unique case (members)
-      MEMBERS_W'(1): return 3'd6;
-      MEMBERS_W'(2): return 3'd5;
-      default: return 3'd4;
-    endcase
-  endfunction
-
-  function automatic logic share_extra(input logic [MEMBERS_W-1:0] members);
-    return members == MEMBERS_W'(3);
-  endfunction
 
   // state
   logic valid_q;
@@ -81,24 +72,29 @@ module nrc_head_freq
     else frame_last_q <= (STROBE_W'(beats) << $clog2(BEAT_BITS)) - 1'b1;
   end
 
-  // shared pull-in set and the window results of its members
+  // shared pull-in set
   logic [NUM_BEAMS-1:0] member;
   logic [NUM_BEAMS-1:0] parked;
-  logic [NUM_BEAMS-1:0] result;
   logic [MEMBERS_W-1:0] members;
-  logic lock;
 
   always_comb begin
     members = '0;
-    lock = 1'b0;
     for (int b = 0; b < NUM_BEAMS; b++) begin
       member[b] = cfg_i.aid_en && !valid_q && !alone_q[b] && frame_i[b].active &&
           beam_i[b].pull_in && !beam_i[b].held;
       parked[b] = cfg_i.aid_en && !valid_q && !alone_q[b] && frame_i[b].active &&
           beam_i[b].state == LOOP_PULL_IN && beam_i[b].held;
-      result[b] = member[b] && beam_i[b].result;
       members = members + MEMBERS_W'(member[b]);
-      lock = lock || (result[b] && beam_i[b].result_good);
+    end
+  end
+
+  // the run-length window results of the beams play no part in the shared pull-in
+  logic unused_results;
+
+  always_comb begin
+    unused_results = 1'b0;
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      unused_results = unused_results ^ beam_i[b].result ^ beam_i[b].result_good ^ (^beam_i[b].step);
     end
   end
 
@@ -205,90 +201,179 @@ module nrc_head_freq
     end
   end
 
-  // shared integrator pipeline: pair sums, total, two scaling stages, then S
-  logic signed [FD_STEP_W-1:0] step[NUM_BEAMS];
-  logic signed [PAIR_W-1:0] pair[2];
-  logic signed [PAIR_W-1:0] pair_low_q, pair_high_q;
-  logic [MEMBERS_W-1:0] members_a_q, members_b_q, members_c_q, members_d_q;
-  logic lock_a_q, lock_b_q, lock_c_q, lock_d_q;
-  logic signed [TOTAL_W-1:0] total_q, total_c_q;
-  logic signed [SCALED_W-1:0] part_q, scaled_q;
-  logic extra_c_q;
+  // phasor results of a shot, counted while gathering and not within two cycles of a start
+  logic restart;
+  logic move;
+  logic start;
+  logic last_shot;
+  logic accepting;
+  logic shot_end;
+  logic gathering_q;
+  logic [1:0] start_q;
+  logic [LOAD_DELAY-1:0] load_q;
+  logic [SHOT_NUM_W-1:0] shot_q, shot_next;
+  logic [HF_BLOCK_W-1:0] block_q, block_next;
+  logic [HF_WINDOW_W-1:0] window_q, window_next;
+  logic [GATHER_W-1:0] gathered_q;
+  logic [GATHER_W-1:0] gathered;
+  logic [GATHER_W-1:0] results_thr;
+  logic [SHOT_NUM_W:0] shots_thr;
+  logic [NUM_BEAMS-1:0] offered;
+  logic [MEMBERS_W-1:0] offered_count;
+  logic angle_done;
+
+  assign accepting = gathering_q && start_q == '0;
 
   always_comb begin
-    for (int b = 0; b < NUM_BEAMS; b++) step[b] = result[b] ? beam_i[b].step : '0;
-    for (int p = 0; p < 2; p++) begin
-      pair[p] = '0;
-      for (int b = 2 * p; b < 2 * p + 2 && b < NUM_BEAMS; b++) pair[p] = pair[p] + PAIR_W'(step[b]);
+    offered_count = '0;
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      offered[b] = accepting && beam_i[b].phasor;
+      offered_count = offered_count + MEMBERS_W'(offered[b]);
+    end
+  end
+
+  assign results_thr = (cfg_i.shot_results == '0) ? GATHER_W'(1) : GATHER_W'(cfg_i.shot_results);
+  assign gathered = gathered_q + GATHER_W'(offered_count);
+  assign shot_end = accepting && gathered >= results_thr;
+
+  // a start comes with every move and in every cycle without members
+  assign shots_thr = (cfg_i.shots == '0) ? (SHOT_NUM_W + 1)'(1) : {1'b0, cfg_i.shots};
+  assign last_shot = {1'b0, shot_q} + 1'b1 >= shots_thr;
+  assign restart = members == '0;
+  assign move = angle_done;
+  assign start = restart || move;
+
+  always_comb begin
+    if (restart || last_shot) shot_next = '0;
+    else shot_next = shot_q + 1'b1;
+    unique case (shot_next)
+      SHOT_NUM_W'(1): block_next = cfg_i.block[1];
+      SHOT_NUM_W'(2): block_next = cfg_i.block[2];
+      default: block_next = cfg_i.block[0];
+    endcase
+    if (block_next < HF_BLOCK_W'(HF_BLOCK_MIN)) block_next = HF_BLOCK_W'(HF_BLOCK_MIN);
+    window_next = cfg_i.win_shift;
+    if (cfg_i.win_shift > HF_WINDOW_W'(HF_WINDOW_MAX)) window_next = HF_WINDOW_W'(HF_WINDOW_MAX);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gathering_q <= 1'b1;
+      start_q <= '0;
+      load_q <= '0;
+      shot_q <= '0;
+      block_q <= HF_BLOCK_W'(HF_BLOCK_MIN);
+      window_q <= '0;
+      gathered_q <= '0;
+    end else begin
+      start_q <= {start_q[0], start};
+      load_q  <= start ? '0 : {load_q[LOAD_DELAY-2:0], shot_end};
+      if (start) begin
+        gathering_q <= 1'b1;
+        shot_q <= shot_next;
+        block_q <= block_next;
+        window_q <= window_next;
+        gathered_q <= '0;
+      end else if (shot_end) begin
+        gathering_q <= 1'b0;
+        gathered_q  <= '0;
+      end else if (accepting) begin
+        gathered_q <= gathered;
+      end
+    end
+  end
+
+  // shot sum, pairs by the end of u, total by u + 1, into the sum at u + 2
+  logic signed [PAIR_W-1:0] pair_re  [PAIRS];
+  logic signed [PAIR_W-1:0] pair_im  [PAIRS];
+  logic signed [PAIR_W-1:0] pair_re_q[PAIRS];
+  logic signed [PAIR_W-1:0] pair_im_q[PAIRS];
+  logic signed [TOTAL_W-1:0] total_re_q, total_im_q;
+  logic signed [SHOT_W-1:0] shot_re_q, shot_im_q;
+
+  always_comb begin
+    for (int p = 0; p < PAIRS; p++) begin
+      pair_re[p] = '0;
+      pair_im[p] = '0;
+      for (int b = 2 * p; b < 2 * p + 2 && b < NUM_BEAMS; b++) begin
+        if (offered[b]) begin
+          pair_re[p] = pair_re[p] + PAIR_W'(beam_i[b].phasor_re);
+          pair_im[p] = pair_im[p] + PAIR_W'(beam_i[b].phasor_im);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pair_low_q  <= '0;
-      pair_high_q <= '0;
-      members_a_q <= '0;
-      lock_a_q    <= 1'b0;
-      total_q     <= '0;
-      members_b_q <= '0;
-      lock_b_q    <= 1'b0;
-      part_q      <= '0;
-      total_c_q   <= '0;
-      extra_c_q   <= 1'b0;
-      members_c_q <= '0;
-      lock_c_q    <= 1'b0;
-      scaled_q    <= '0;
-      members_d_q <= '0;
-      lock_d_q    <= 1'b0;
+      for (int p = 0; p < PAIRS; p++) begin
+        pair_re_q[p] <= '0;
+        pair_im_q[p] <= '0;
+      end
+      total_re_q <= '0;
+      total_im_q <= '0;
+      shot_re_q  <= '0;
+      shot_im_q  <= '0;
+    end else if (start) begin
+      for (int p = 0; p < PAIRS; p++) begin
+        pair_re_q[p] <= '0;
+        pair_im_q[p] <= '0;
+      end
+      total_re_q <= '0;
+      total_im_q <= '0;
+      shot_re_q  <= '0;
+      shot_im_q  <= '0;
     end else begin
-      pair_low_q <= pair[0];
-      pair_high_q <= pair[1];
-      members_a_q <= members;
-      lock_a_q <= lock;
-
-      total_q <= TOTAL_W'(pair_low_q) + TOTAL_W'(pair_high_q);
-      members_b_q <= members_a_q;
-      lock_b_q <= lock_a_q;
-
-      part_q <= (SCALED_W'(total_q) <<< share_shift(
-          members_b_q
-      )) + (share_extra(
-          members_b_q
-      ) ? SCALED_W'(total_q) <<< 2 : '0);
-      total_c_q <= total_q;
-      extra_c_q <= share_extra(members_b_q);
-      members_c_q <= members_b_q;
-      lock_c_q <= lock_b_q;
-
-      scaled_q <= part_q + (extra_c_q ? SCALED_W'(total_c_q) : '0);
-      members_d_q <= members_c_q;
-      lock_d_q <= lock_c_q;
+      for (int p = 0; p < PAIRS; p++) begin
+        pair_re_q[p] <= pair_re[p];
+        pair_im_q[p] <= pair_im[p];
+      end
+      total_re_q <= TOTAL_W'(pair_re_q[0]) + TOTAL_W'(pair_re_q[1]);
+      total_im_q <= TOTAL_W'(pair_im_q[0]) + TOTAL_W'(pair_im_q[1]);
+      shot_re_q  <= shot_re_q + SHOT_W'(total_re_q);
+      shot_im_q  <= shot_im_q + SHOT_W'(total_im_q);
     end
   end
 
-  // the range test runs as two more sums beside S + delta, to keep one add deep
-  logic signed [SUM_W-1:0] delta;
-  acc_t shared_sum;
-  logic signed [SUM_W-1:0] shared_above;
-  logic signed [SUM_W-1:0] shared_below;
-  logic shared_out;
-  acc_t shared_next;
+  // angle of the shot sum, from u + 3 to the move in u + 35
+  logic signed [MOVE_W-1:0] angle_move;
+
+  nrc_phasor_angle #(
+      .SHOT_W(SHOT_W),
+      .MOVE_W(MOVE_W)
+  ) u_angle (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(restart),
+      .load_i (load_q[LOAD_DELAY-1]),
+      .re_i   (shot_re_q),
+      .im_i   (shot_im_q),
+      .block_i(block_q),
+      .done_o (angle_done),
+      .move_o (angle_move)
+  );
+
+  // the range test runs as two more sums beside S + move, to keep one add deep
+  acc_t moved_sum;
+  logic signed [SUM_W-1:0] moved_above;
+  logic signed [SUM_W-1:0] moved_below;
+  logic moved_out;
+  acc_t shared_moved;
   acc_t shared_d;
 
-  assign delta = SUM_W'(scaled_q) <<< (ACC_FRAC - SCALE_SHIFT);
-  assign shared_sum = shared_q + ACC_W'(delta);
-  assign shared_above = SUM_W'(shared_q) + delta + ABOVE_OFFSET;
-  assign shared_below = SUM_W'(shared_q) + delta + PULL_IN_MAX;
-  assign shared_out = !shared_above[SUM_W-1] || shared_below[SUM_W-1];
-  assign shared_next = shared_out ? '0 : shared_sum;
+  assign moved_sum = shared_q + ACC_W'(angle_move);
+  assign moved_above = SUM_W'(shared_q) + SUM_W'(angle_move) + ABOVE_OFFSET;
+  assign moved_below = SUM_W'(shared_q) + SUM_W'(angle_move) + PULL_IN_MAX;
+  assign moved_out = !moved_above[SUM_W-1] || moved_below[SUM_W-1];
+  assign shared_moved = moved_out ? '0 : moved_sum;
 
   // a set emptied by holds keeps S, so that its beams rejoin where they left it
   always_comb begin
     if (!cfg_i.aid_en || drop) shared_d = '0;
     else if (valid_q) shared_d = shared_q;
-    else if (members_d_q != '0) shared_d = shared_next;
-    else if (member != '0 || parked != '0) shared_d = shared_q;
-    else shared_d = '0;
+    else if (restart) shared_d = (parked != '0) ? shared_q : '0;
+    else if (move) shared_d = shared_moved;
+    else shared_d = shared_q;
   end
 
   // round-robin steps of a confirmed H, a pick cycle then an apply cycle
@@ -363,9 +448,9 @@ module nrc_head_freq
         valid_q <= 1'b1;
         confirmed_h_q <= 1'b1;
         if (!valid_q) head_q <= first_acc;
-      end else if (!valid_q && cfg_i.aid_en && lock_d_q && members_d_q != '0) begin
+      end else if (!valid_q && cfg_i.aid_en && move && last_shot) begin
         valid_q <= 1'b1;
-        head_q  <= shared_next;
+        head_q  <= shared_moved;
       end else if (stepping && apply_q) begin
         head_q <= ACC_W'(head_step);
       end
@@ -401,7 +486,11 @@ module nrc_head_freq
             freq: head_q,
             low: low,
             high: high,
-            shared: shared_q
+            shared: shared_q,
+            pull: cfg_i.aid_en && !valid_q && !alone_q[b],
+            start: start_q[0],
+            block: block_q,
+            window: window_q
         };
       end
     end
@@ -413,6 +502,7 @@ module nrc_head_freq
     status_o = '0;
     status_o.valid = valid_q;
     status_o.confirmed = confirmed_h_q;
+    status_o.shot = shot_q;
     status_o.confirmed_set[NUM_BEAMS-1:0] = confirmed_q;
     status_o.shared_set[NUM_BEAMS-1:0] = member_q;
     status_o.alone_set[NUM_BEAMS-1:0] = alone_q;
@@ -421,7 +511,7 @@ module nrc_head_freq
   end
 
   initial begin
-    if (NUM_BEAMS < 2 || NUM_BEAMS > 4) $fatal(1, "nrc_head_freq: R(n) is tabled for 2 to 4 beams");
+    if (NUM_BEAMS < 2 || NUM_BEAMS > 2 * PAIRS) $fatal(1, "nrc_head_freq: 2 to 4 beams are summed");
   end
 
   // invariants
@@ -439,7 +529,7 @@ module nrc_head_freq
       clk_i, rst_ni)
   `NRC_ASSERT(a_provisional_held, valid_q && !confirmed_h_q && !drop |=> $stable(head_q), clk_i,
               rst_ni)
-  `NRC_ASSERT(a_members_counted, members_d_q <= MEMBERS_W'(NUM_BEAMS), clk_i, rst_ni)
+  `NRC_ASSERT(a_members_counted, members <= MEMBERS_W'(NUM_BEAMS), clk_i, rst_ni)
   `NRC_ASSERT(a_aid_off_drops, !cfg_i.aid_en |=> !valid_q && shared_q == '0 && confirmed_q == '0,
               clk_i, rst_ni)
   `NRC_ASSERT(a_drop_clears,
@@ -451,7 +541,7 @@ module nrc_head_freq
   `NRC_ASSERT(a_valid_has_source,
               valid_q |-> confirmed_h_q ? confirmed_q != '0 : head_q == shared_q, clk_i, rst_ni)
   `NRC_ASSERT(a_valid_rises_on_source, valid_q && !$past(valid_q) |-> $past(confirm_new != '0)
-                                       || $past(lock_d_q), clk_i, rst_ni)
+                                       || $past(move && last_shot), clk_i, rst_ni)
   `NRC_ASSERT(a_held_not_counted, members == MEMBERS_W'($countones(member)
               ) && (member & parked) == '0, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_aid_known, aid_o, clk_i, rst_ni)
@@ -480,11 +570,35 @@ module nrc_head_freq
       clk_i, rst_ni)
   `NRC_ASSERT(a_drop_beats_confirm, drop && confirm_new != '0 |=> confirmed_q == '0, clk_i, rst_ni)
   `NRC_ASSERT(
-      a_lock_takes_shared,
-      !valid_q && cfg_i.aid_en && lock_d_q && members_d_q != '0 && confirm_new == '0 |=> valid_q && !confirmed_h_q && head_q == shared_q,
+      a_last_move_takes_shared,
+      !valid_q && cfg_i.aid_en && move && last_shot && confirm_new == '0 |=> valid_q && !confirmed_h_q && head_q == shared_q,
       clk_i, rst_ni)
-  `NRC_ASSERT(a_confirm_beats_lock,
-              !valid_q && lock_d_q && confirm_new != '0 && !drop |=> confirmed_h_q, clk_i, rst_ni)
+  `NRC_ASSERT(a_confirm_beats_last_move,
+              !valid_q && move && last_shot && confirm_new != '0 && !drop |=> confirmed_h_q, clk_i,
+              rst_ni)
+
+  // shots
+  logic signed [SHOT_W:0] shot_re_wide, shot_im_wide;
+
+  assign shot_re_wide = (SHOT_W + 1)'(shot_re_q) + (SHOT_W + 1)'(total_re_q);
+  assign shot_im_wide = (SHOT_W + 1)'(shot_im_q) + (SHOT_W + 1)'(total_im_q);
+
+  `NRC_ASSERT(a_shared_moves_on_move,
+              cfg_i.aid_en && !drop && !valid_q && !restart && !move |=> $stable(shared_q), clk_i,
+              rst_ni)
+  `NRC_ASSERT(a_shot_below_three, shot_q != SHOT_NUM_W'(3), clk_i, rst_ni)
+  `NRC_ASSERT(a_shot_zero_when_empty, restart |=> shot_q == '0, clk_i, rst_ni)
+  `NRC_ASSERT(a_counted_while_gathering, !accepting && !start |=> $stable(gathered_q), clk_i,
+              rst_ni)
+  `NRC_ASSERT(
+      a_start_clears,
+      start |=> shot_re_q == '0 && shot_im_q == '0 && gathered_q == '0 && total_re_q == '0 && total_im_q == '0,
+      clk_i, rst_ni)
+  `NRC_ASSERT(
+      a_shot_sum_bound,
+      shot_re_wide[SHOT_W] == shot_re_wide[SHOT_W-1] && shot_im_wide[SHOT_W] == shot_im_wide[SHOT_W-1],
+      clk_i, rst_ni)
+  `NRC_ASSERT(a_move_after_gathering, move |-> !gathering_q, clk_i, rst_ni)
 
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_check
     `NRC_ASSERT(a_confirmed_in_track, confirmed_q[b] |-> $past(in_track[b]), clk_i, rst_ni)
@@ -493,13 +607,11 @@ module nrc_head_freq
                 clk_i, rst_ni)
     `NRC_ASSERT(a_mark_or_loss, !(frame_i[b].mark && frame_i[b].lost), clk_i, rst_ni)
     `NRC_ASSERT(a_alone_unaided, alone_q[b] |=> !aid_o[b].aid, clk_i, rst_ni)
-    `NRC_ASSERT(a_held_out_of_set, beam_i[b].held |-> !member[b] && !result[b], clk_i, rst_ni)
+    `NRC_ASSERT(a_held_out_of_set, beam_i[b].held |-> !member[b], clk_i, rst_ni)
     `NRC_ASSERT(a_aid_needs_valid, aid_o[b].aid |-> aid_o[b].valid, clk_i, rst_ni)
     `NRC_ASSERT(a_parked_keeps_shared,
-                parked[b] && cfg_i.aid_en && !drop && member == '0 && members_d_q == '0 |=> $stable(
-                    shared_q
-                ),
-                clk_i, rst_ni)
+                parked[b] && cfg_i.aid_en && !drop && member == '0 |=> $stable(shared_q), clk_i,
+                rst_ni)
     `NRC_ASSERT(a_lost_ordered_back,
                 drop && confirm_lost[b] && cfg_i.aid_en && frame_i[b].active |=> restart_q[b],
                 clk_i, rst_ni)
@@ -513,8 +625,12 @@ module nrc_head_freq
   `NRC_COVER(c_alone, go_alone != '0, clk_i, rst_ni)
   `NRC_COVER(c_lost_with_confirm, confirm_lost != '0 && confirm_new != '0, clk_i, rst_ni)
 
-  for (genvar n = 1; n <= NUM_BEAMS; n++) begin : g_lock_cover
-    `NRC_COVER(c_lock, !valid_q && lock_d_q && members_d_q == MEMBERS_W'(n), clk_i, rst_ni)
+  `NRC_COVER(c_shot_overshoot, shot_end && gathered > results_thr, clk_i, rst_ni)
+  `NRC_COVER(c_angle_dropped, restart && !gathering_q, clk_i, rst_ni)
+
+  for (genvar n = 1; n <= NUM_BEAMS; n++) begin : g_provisional_cover
+    `NRC_COVER(c_provisional, !valid_q && move && last_shot && members == MEMBERS_W'(n), clk_i,
+               rst_ni)
   end
 
 endmodule

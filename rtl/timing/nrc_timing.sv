@@ -3,7 +3,9 @@
 module nrc_timing
   import nrc_pkg::*;
   import nrc_timing_pkg::*;
-(
+#(
+    parameter bit HF_EN = 1'b0
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        flush_i,
@@ -432,6 +434,30 @@ module nrc_timing
   assign hf_o.result_good = fd_good && pull_in;
   assign hf_o.step = (fd_apply && pull_in) ? fd_step : '0;
   assign hf_o.acc = acc_q;
+
+  // phasor sums of the shared pull-in, nrc_rdc4 only
+  if (HF_EN) begin : g_phasor
+    nrc_timing_phasor u_phasor (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .run_i        (state == LOOP_PULL_IN && !clear),
+        .hold_i       (hold),
+        .pull_i       (hf_i.pull),
+        .start_i      (hf_i.start),
+        .block_i      (hf_i.block),
+        .window_i     (hf_i.window),
+        .error_valid_i(pd_valid_q),
+        .index_i      (pd_error_q[PH_INDEX_LSB+:PH_INDEX_W]),
+        .strobe_i     (strobe_i.valid),
+        .result_o     (hf_o.phasor),
+        .re_o         (hf_o.phasor_re),
+        .im_o         (hf_o.phasor_im)
+    );
+  end else begin : g_no_phasor
+    assign hf_o.phasor = 1'b0;
+    assign hf_o.phasor_re = '0;
+    assign hf_o.phasor_im = '0;
+  end
 
   // checks
   `NRC_ASSERT_KNOWN(a_corr_known, corr_o, clk_i, rst_ni)

@@ -38,6 +38,18 @@ package nrc_timing_pkg;
   localparam int unsigned HF_WINDOW_SHIFT = ACC_FRAC + 8;
   localparam int unsigned SETTLE_THR_SHIFT = ACC_FRAC + 8;
 
+  // phasor pull-in of nrc_rdc4: shot fields, block sums, terms and window sums
+  localparam int unsigned HF_BLOCK_W = 3;
+  localparam int unsigned HF_WINDOW_W = 4;
+  localparam int unsigned HF_BLOCK_MIN = 2;
+  localparam int unsigned HF_WINDOW_MAX = 12;
+  localparam int unsigned PH_ACC_W = 18;
+  localparam int unsigned PH_BLOCK_W = 12;
+  localparam int unsigned PH_TERM_W = 23;
+  localparam int unsigned PH_SUM_W = 33;
+  localparam int unsigned PH_INDEX_LSB = NCO_FRAC - 5;
+  localparam int unsigned PH_INDEX_W = 7;
+
   typedef struct packed {
     logic valid;
     logic base;
@@ -60,6 +72,9 @@ package nrc_timing_pkg;
     logic result_good;
     logic signed [FD_STEP_W-1:0] step;
     logic signed [ACC_W-1:0] acc;
+    logic phasor;
+    logic signed [PH_SUM_W-1:0] phasor_re;
+    logic signed [PH_SUM_W-1:0] phasor_im;
   } hf_beam_t;
 
   // head frequency unit to one beam's timing loop
@@ -72,6 +87,10 @@ package nrc_timing_pkg;
     logic signed [ACC_W-1:0] low;
     logic signed [ACC_W-1:0] high;
     logic signed [ACC_W-1:0] shared;
+    logic pull;
+    logic start;
+    logic [HF_BLOCK_W-1:0] block;
+    logic [HF_WINDOW_W-1:0] window;
   } hf_aid_t;
 
 endpackage

@@ -3,7 +3,8 @@
 module nrc_beam
   import nrc_pkg::*;
 #(
-    parameter bit XTC_EN = 1'b0
+    parameter bit XTC_EN = 1'b0,
+    parameter bit HF_EN  = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -278,7 +279,9 @@ module nrc_beam
       .strobe_o(strobe)
   );
 
-  nrc_timing u_timing (
+  nrc_timing #(
+      .HF_EN(HF_EN)
+  ) u_timing (
       .clk_i        (clk_i),
       .rst_ni       (timing_rst_n),
       .flush_i      (datapath_flush),

@@ -430,7 +430,8 @@ module nrc_rdc_core
     end
 
     nrc_beam #(
-        .XTC_EN(XTC_EN)
+        .XTC_EN(XTC_EN),
+        .HF_EN (HF_EN)
     ) u_beam (
         .clk_i            (clk_i),
         .rst_ni           (beam_rst_n[b]),

@@ -96,6 +96,7 @@ module nrc_regbank
   logic [REG_W-1:0] tim_track_q;
   logic [REG_W-1:0] tim_settle_q;
   logic [REG_W-1:0] hf_ctrl_q;
+  logic [REG_W-1:0] hf_pull_q;
   logic [REG_W-1:0] peq_cfg_q;
   logic [REG_W-1:0] target_q;
   logic [REG_W-1:0] lms_q;
@@ -125,6 +126,7 @@ module nrc_regbank
     hf_status_value = '0;
     hf_status_value[HF_STATUS_VALID_LSB] = hf_status_i.valid;
     hf_status_value[HF_STATUS_CONFIRMED_LSB] = hf_status_i.confirmed;
+    hf_status_value[HF_STATUS_SHOT_LSB+:HF_STATUS_SHOT_W] = hf_status_i.shot;
     hf_status_value[HF_STATUS_CONFIRMED_SET_LSB+:NUM_BEAMS] = hf_status_i.confirmed_set[NUM_BEAMS-1:0];
     hf_status_value[HF_STATUS_SHARED_SET_LSB+:NUM_BEAMS] = hf_status_i.shared_set[NUM_BEAMS-1:0];
     hf_status_value[HF_STATUS_ALONE_SET_LSB+:NUM_BEAMS] = hf_status_i.alone_set[NUM_BEAMS-1:0];
@@ -185,6 +187,10 @@ module nrc_regbank
         ADDR_TARGET: global_value = target_q;
         ADDR_LMS: global_value = lms_q;
         ADDR_SOVA: global_value = sova_q;
+        ADDR_HF_PULL: begin
+          global_value  = hf_pull_q;
+          global_mapped = HF_EN;
+        end
         ADDR_HF_CTRL: begin
           global_value  = hf_ctrl_q;
           global_mapped = HF_EN;
@@ -239,10 +245,12 @@ module nrc_regbank
       .shared_i(shared_i)
   );
 
-  // registers holding fields that the running sequencer owns, HF_CTRL because it sets aiding
+  // registers holding fields that the running sequencer owns, HF_CTRL and HF_PULL because they
+  // set aiding
   assign global_owned = (word == ADDR_CTRL[WINDOW_OFFSET_W-1:2]) ||
       (word == ADDR_FE_CTRL[WINDOW_OFFSET_W-1:2]) || (word == ADDR_TIM_CTRL[WINDOW_OFFSET_W-1:2]) ||
-      (word == ADDR_LMS[WINDOW_OFFSET_W-1:2]) || (word == ADDR_HF_CTRL[WINDOW_OFFSET_W-1:2]);
+      (word == ADDR_LMS[WINDOW_OFFSET_W-1:2]) || (word == ADDR_HF_CTRL[WINDOW_OFFSET_W-1:2]) ||
+      (HF_EN && word == ADDR_HF_PULL[WINDOW_OFFSET_W-1:2]);
 
   // no-signal levels, detector and framer settings, refused while a beam runs
   logic held_setting;
@@ -326,22 +334,27 @@ module nrc_regbank
 
   // head frequency control of nrc_rdc4
   logic hf_ctrl_write;
+  logic hf_pull_write;
 
   assign hf_ctrl_write = global_write && (word == ADDR_HF_CTRL[WINDOW_OFFSET_W-1:2]);
+  assign hf_pull_write = global_write && (word == ADDR_HF_PULL[WINDOW_OFFSET_W-1:2]);
 
   if (HF_EN) begin : g_hf
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hf_ctrl_q <= HF_CTRL_RESET;
-      end else if (hf_ctrl_write) begin
-        hf_ctrl_q <= written(hf_ctrl_q, HF_CTRL_MASK);
+        hf_pull_q <= HF_PULL_RESET;
+      end else begin
+        if (hf_ctrl_write) hf_ctrl_q <= written(hf_ctrl_q, HF_CTRL_MASK);
+        if (hf_pull_write) hf_pull_q <= written(hf_pull_q, HF_PULL_MASK);
       end
     end
   end else begin : g_no_hf
     assign hf_ctrl_q = '0;
+    assign hf_pull_q = '0;
 
     logic unused_hf;
-    assign unused_hf = ^{hf_status_i, hf_ctrl_write};
+    assign unused_hf = ^{hf_status_i, hf_ctrl_write, hf_pull_write};
   end
 
   assign hf_cfg_o.aid_en = hf_ctrl_q[HF_CTRL_AID_EN_LSB];
@@ -349,6 +362,12 @@ module nrc_regbank
   assign hf_cfg_o.confirm_frames = hf_ctrl_q[HF_CTRL_CONFIRM_FRAMES_LSB+:HF_CTRL_CONFIRM_FRAMES_W];
   assign hf_cfg_o.window = hf_ctrl_q[HF_CTRL_WINDOW_LSB+:HF_CTRL_WINDOW_W];
   assign hf_cfg_o.aided_limit = hf_ctrl_q[HF_CTRL_AIDED_LIMIT_LSB+:HF_CTRL_AIDED_LIMIT_W];
+  assign hf_cfg_o.block[0] = hf_pull_q[HF_PULL_BLOCK0_LSB+:HF_PULL_BLOCK_W];
+  assign hf_cfg_o.block[1] = hf_pull_q[HF_PULL_BLOCK1_LSB+:HF_PULL_BLOCK_W];
+  assign hf_cfg_o.block[2] = hf_pull_q[HF_PULL_BLOCK2_LSB+:HF_PULL_BLOCK_W];
+  assign hf_cfg_o.shots = hf_pull_q[HF_PULL_SHOTS_LSB+:HF_PULL_SHOTS_W];
+  assign hf_cfg_o.shot_results = hf_pull_q[HF_PULL_SHOT_RESULTS_LSB+:HF_PULL_SHOT_RESULTS_W];
+  assign hf_cfg_o.win_shift = hf_pull_q[HF_PULL_WIN_SHIFT_LSB+:HF_PULL_WIN_SHIFT_W];
 
   // beam windows
   logic [NUM_BEAMS-1:0][REG_W-1:0] beam_rdata;
