@@ -432,8 +432,8 @@ pairs by the end of u and in total by the end of u + 1, and the total is added
 to the shot sum (Tr, Ti, 38 bits signed) at the end of u + 2.
 
 With k the number of results counted in u and g the count of the shot before
-u, u is the last cycle of the shot when g + k reaches N, ``shot_results``
-(0 acts as 1). Every result of u is counted, so a shot can hold up to
+u, u is the last cycle of the shot when the results of u may be counted and
+g + k >= N, with N = ``shot_results`` (0 acts as 1) of that cycle. Every result of u is counted, so a shot can hold up to
 N + 3 results with four beams. A result is below 2^(12-2) x 2 x 1,048^2, so
 34 of them stay below 2^37. g is then
 cleared, the unit stops gathering, and the angle of the shot sum is taken as
@@ -471,16 +471,18 @@ The table is generated with the phasor table.
 4 / 2^b samples, that is 2^(35-b) integrator LSB, so the moved value is
 m = S + theta x 2^(19-b), exact, with b of the shot. It is 0 when m lies
 outside the pull-in range of +-2^30 and m otherwise. In the move cycle of shot
-s, H becomes provisional with the moved value when s + 1 reaches ``shots``
-(0 acts as 1, the value is read in that cycle). Otherwise the shot number
-becomes s + 1. A start is issued in every move cycle.
+s, H becomes provisional with the moved value when s + 1 >= ``shots`` (0 acts
+as 1, the value is read in that cycle), and the shot number becomes 0.
+Otherwise the shot number becomes s + 1. A start is issued in every move
+cycle.
 
 *Start.* A start is issued in the move cycle and in every cycle in which n is
 0, which covers ``aid_en`` clear, H valid and a drop. n = 0 takes precedence
 over a move in the same cycle, so the angle is dropped and S follows the rules
 below. At the end of a start cycle:
 
-- the shot number becomes 0 (n = 0) or s + 1 (a move),
+- the shot number becomes 0 (n = 0 or the last shot) or s + 1 (any other
+  move),
 - b becomes the block field of the new shot from ``HF_PULL`` of that cycle
   (values below 2 act as 2), and w becomes ``win_shift`` (values above 12
   act as 12),
