@@ -19,10 +19,11 @@ module nrc_head_freq_checker
     input logic        [    NUM_BEAMS-1:0] confirmed_q,
     input logic        [    NUM_BEAMS-1:0] alone_q,
     input logic                            drop,
-    input logic        [    NUM_BEAMS-1:0] go_alone
+    input logic        [    NUM_BEAMS-1:0] go_alone,
+    input logic                            move,
+    input logic                            last_shot
 );
 
-  localparam int unsigned LOCK_DELAY = 5;
   localparam int unsigned SUM_W = ACC_W + 1;
   localparam logic signed [SUM_W-1:0] PULL_IN_MAX = SUM_W'(PULL_IN_RANGE) <<< ACC_FRAC;
   localparam int unsigned STROBE_W = $clog2(FRAME_BEATS_MAX * BEAT_BITS);
@@ -30,14 +31,12 @@ module nrc_head_freq_checker
 
   typedef logic signed [ACC_W-1:0] acc_t;
 
-  // sources of H in the cycle before, and of a provisional H five cycles before
-  logic [NUM_BEAMS-1:0] good, in_track, ends;
+  // sources of H in the cycle before, a provisional H from the move of the last shot
+  logic [NUM_BEAMS-1:0] in_track, ends;
   logic [3:0] confirm_frames_q;
 
   always_comb begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      good[b] = cfg_i.aid_en && !valid_q && !alone_q[b] && frame_i[b].active &&
-          beam_i[b].pull_in && !beam_i[b].held && beam_i[b].result && beam_i[b].result_good;
       in_track[b] = cfg_i.aid_en && frame_i[b].active && beam_i[b].state == LOOP_TRACK;
       ends[b] = confirmed_q[b] &&
           (!in_track[b] || frame_i[b].lost || cfg_i.confirm_frames != confirm_frames_q);
@@ -85,7 +84,7 @@ module nrc_head_freq_checker
   end
 
   // history
-  logic [LOCK_DELAY-1:0] good_q;
+  logic last_move_q;
   logic past_valid_q, past_confirmed_q, aid_en_q, ended_q, limit_q;
   acc_t head_past_q;
   logic [NUM_BEAMS-1:0] in_track_q, confirmed_past_q, confirmed_past2_q;
@@ -94,7 +93,7 @@ module nrc_head_freq_checker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      good_q <= '0;
+      last_move_q <= 1'b0;
       past_valid_q <= 1'b0;
       past_confirmed_q <= 1'b0;
       aid_en_q <= 1'b0;
@@ -110,7 +109,7 @@ module nrc_head_freq_checker
         acc2_q[b] <= '0;
       end
     end else begin
-      good_q <= {good_q[LOCK_DELAY-2:0], good != '0};
+      last_move_q <= move && last_shot;
       past_valid_q <= valid_q;
       past_confirmed_q <= confirmed_h_q;
       aid_en_q <= cfg_i.aid_en;
@@ -150,7 +149,7 @@ module nrc_head_freq_checker
 
   `NRC_ASSERT(a_hf_valid_aided, valid_q |-> aid_en_q, clk_i, rst_ni)
   `NRC_ASSERT(a_hf_provisional_source,
-              provisional |-> good_q[LOCK_DELAY-1] && aid_en_q && head_q == shared_q, clk_i, rst_ni)
+              provisional |-> last_move_q && aid_en_q && head_q == shared_q, clk_i, rst_ni)
   `NRC_ASSERT(
       a_hf_provisional_range,
       valid_q && !confirmed_h_q |-> SUM_W'(head_q) <= PULL_IN_MAX && SUM_W'(head_q) >= -PULL_IN_MAX,

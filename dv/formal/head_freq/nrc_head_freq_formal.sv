@@ -13,7 +13,6 @@ module nrc_head_freq_formal
     input hf_frame_t [        BEAMS-1:0] frame_i
 );
 
-  localparam int unsigned LOCK_DELAY = 5;
   localparam int unsigned SUM_W = ACC_W + 1;
   localparam logic signed [SUM_W-1:0] PULL_IN_MAX = SUM_W'(PULL_IN_RANGE) <<< ACC_FRAC;
 
@@ -57,12 +56,11 @@ module nrc_head_freq_formal
     end
   end
 
-  // sources of H in the cycle before, and of a provisional H five cycles before
+  // sources of H in the cycle before, a provisional H from the move of the last shot
   logic valid;
   logic confirmed;
   acc_t head;
-  logic [BEAMS-1:0] good, in_track, ends;
-  logic any_good;
+  logic [BEAMS-1:0] in_track, ends;
 
   assign valid = dut.valid_q;
   assign confirmed = dut.confirmed_h_q;
@@ -71,18 +69,14 @@ module nrc_head_freq_formal
   logic [3:0] confirm_frames_q;
 
   always_comb begin
-    any_good = 1'b0;
     for (int b = 0; b < BEAMS; b++) begin
-      good[b] = cfg_i.aid_en && !valid && !status.alone_set[b] && frame_i[b].active &&
-          beam_i[b].pull_in && !beam_i[b].held && beam_i[b].result && beam_i[b].result_good;
       in_track[b] = cfg_i.aid_en && frame_i[b].active && beam_i[b].state == LOOP_TRACK;
       ends[b] = status.confirmed_set[b] &&
           (!in_track[b] || frame_i[b].lost || cfg_i.confirm_frames != confirm_frames_q);
-      any_good = any_good || good[b];
     end
   end
 
-  logic [LOCK_DELAY-1:0] good_q;
+  logic last_move_q;
   logic checked_q, stepped_q;
   logic valid_q, confirmed_q, aid_en_q, ended_q;
   acc_t head_q;
@@ -92,13 +86,13 @@ module nrc_head_freq_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      good_q    <= '0;
-      checked_q <= 1'b0;
-      stepped_q <= 1'b0;
+      last_move_q <= 1'b0;
+      checked_q   <= 1'b0;
+      stepped_q   <= 1'b0;
     end else begin
-      good_q    <= {good_q[LOCK_DELAY-2:0], any_good};
-      checked_q <= 1'b1;
-      stepped_q <= checked_q;
+      last_move_q <= dut.move && dut.last_shot;
+      checked_q   <= 1'b1;
+      stepped_q   <= checked_q;
     end
   end
 
@@ -192,7 +186,7 @@ module nrc_head_freq_formal
       a_invalid_zero : assert (valid || head == '0);
       a_valid_aided : assert (!valid || aid_en_q);
       a_provisional_source :
-      assert (!provisional || (good_q[LOCK_DELAY-1] && aid_en_q && head == dut.shared_q));
+      assert (!provisional || (last_move_q && aid_en_q && head == dut.shared_q));
       a_provisional_range :
       assert (!valid || confirmed || (SUM_W'(head) <= PULL_IN_MAX && SUM_W'(head) >= -PULL_IN_MAX));
       a_provisional_held :

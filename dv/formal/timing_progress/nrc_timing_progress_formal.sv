@@ -128,7 +128,7 @@ module nrc_timing_progress_formal
     end
   end
 
-  // a passing window result of a member of the shared set, and the wait for ACQUIRE after it
+  // the move of the last shot while beam 0 is a member, and the wait for ACQUIRE after it
   logic member;
   logic locked;
   logic waiting;
@@ -136,7 +136,7 @@ module nrc_timing_progress_formal
 
   assign member = hf_cfg_i.aid_en && !status.valid && !status.alone_set[0] &&
       frame_i[0].active && own.pull_in && !own.held;
-  assign locked = member && own.result && own.result_good;
+  assign locked = member && u_head.move && u_head.last_shot;
   assign waiting = hf_cfg_i.aid_en && frame_i[0].active && !clear && !loop_hold &&
       state == LOOP_PULL_IN;
 
@@ -188,7 +188,8 @@ module nrc_timing_progress_formal
       assert (!update_q || state == LOOP_PULL_IN || dut.acc_q == acc_q ||
           (dut.acc_q >= low_q && dut.acc_q <= high_q));
 
-      // a shared lock of beam 0 followed by its exit from PULL_IN, for the reach task
+      // a provisional H from the shots followed by the exit of beam 0 from PULL_IN, for the
+      // reach task
       c_shared_exit : cover (wait_q != '0 && state == LOOP_ACQUIRE);
 
       // helpers
