@@ -446,9 +446,12 @@ follows.
    * - cycle
      - step
    * - u + 3 to u + 16
-     - when Tr or Ti lies outside [-2^23, 2^23), both are shifted right by
-       one bit (>>> 1), one shift per cycle. Fourteen cycles bring any shot
-       sum within 24 bits
+     - one normalization step per cycle: when Tr or Ti lies outside
+       [-2^23, 2^23), both are shifted right by one bit (>>> 1), else when
+       both lie within [-2^22, 2^22), both are shifted left by one bit.
+       Fourteen steps bring any shot sum within 24 bits, and a sum of at
+       least 2^8 to at least 2^22, so that a small sum keeps its precision
+       through the rotations
    * - u + 17
      - x = Tr, y = Ti and z = 0, or x = -Tr, y = -Ti and z = 2^19 (half a
        turn) when Tr < 0. x and y are 26 bits signed, and z is 20 bits in

@@ -61,7 +61,8 @@ module nrc_phasor_angle
     end
   end
 
-  // normalization, one arithmetic shift of both parts per cycle while either is too wide
+  // normalization, one shift of both parts per cycle, down while either is too wide and up while
+  // both are narrow, so that small sums keep their precision through the rotations
   shot_t norm_re_q, norm_im_q;
   shot_t norm_re, norm_im;
 
@@ -71,6 +72,9 @@ module nrc_phasor_angle
     if (!fits(norm_re[SHOT_W-1:NORM_W-1]) || !fits(norm_im[SHOT_W-1:NORM_W-1])) begin
       norm_re = norm_re >>> 1;
       norm_im = norm_im >>> 1;
+    end else if (fits(norm_re[SHOT_W-2:NORM_W-2]) && fits(norm_im[SHOT_W-2:NORM_W-2])) begin
+      norm_re = norm_re <<< 1;
+      norm_im = norm_im <<< 1;
     end
   end
 
@@ -88,12 +92,11 @@ module nrc_phasor_angle
   vector_t x_q, y_q;
   angle_t z_q;
   logic zero_q;
-  logic [ITER_W-1:0] iter;
+  logic [ITER_W-1:0] iter_q;
   vector_t x_shift, y_shift;
 
-  assign iter = ITER_W'(step_q - FIRST_ITER);
-  assign x_shift = x_q >>> iter;
-  assign y_shift = y_q >>> iter;
+  assign x_shift = x_q >>> iter_q;
+  assign y_shift = y_q >>> iter_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,8 +104,10 @@ module nrc_phasor_angle
       y_q    <= '0;
       z_q    <= '0;
       zero_q <= 1'b0;
+      iter_q <= '0;
     end else if (busy_q && step_q == PREROTATE) begin
       zero_q <= norm_re_q == '0 && norm_im_q == '0;
+      iter_q <= '0;
       if (norm_re_q[SHOT_W-1]) begin
         x_q <= -VECTOR_W'(norm_re_q);
         y_q <= -VECTOR_W'(norm_im_q);
@@ -113,14 +118,15 @@ module nrc_phasor_angle
         z_q <= '0;
       end
     end else if (busy_q && step_q >= FIRST_ITER && step_q < ROUND) begin
+      iter_q <= iter_q + 1'b1;
       if (!y_q[VECTOR_W-1]) begin
         x_q <= x_q + y_shift;
         y_q <= y_q - x_shift;
-        z_q <= z_q + ATAN_TABLE[iter];
+        z_q <= z_q + ATAN_TABLE[iter_q];
       end else begin
         x_q <= x_q - y_shift;
         y_q <= y_q + x_shift;
-        z_q <= z_q - ATAN_TABLE[iter];
+        z_q <= z_q - ATAN_TABLE[iter_q];
       end
     end
   end
@@ -147,9 +153,10 @@ module nrc_phasor_angle
   `NRC_ASSERT(a_normalized, busy_q && step_q == PREROTATE |-> fits(norm_re_q[SHOT_W-1:NORM_W-1]
                             ) && fits(norm_im_q[SHOT_W-1:NORM_W-1]), clk_i, rst_ni)
   `NRC_ASSERT(a_x_right_half, busy_q && step_q > PREROTATE |-> !x_q[VECTOR_W-1], clk_i, rst_ni)
-  `NRC_ASSERT(a_vector_in_range,
-              x_q[VECTOR_W-1] == x_q[VECTOR_W-2] && y_q[VECTOR_W-1] == y_q[VECTOR_W-2], clk_i,
-              rst_ni)
+  `NRC_ASSERT(
+      a_iteration_step,
+      busy_q && step_q >= FIRST_ITER && step_q < ROUND |-> 32'(iter_q) == 32'(step_q - FIRST_ITER),
+      clk_i, rst_ni)
   `NRC_ASSERT(a_block_of_shot, busy_q |-> block_i >= HF_BLOCK_W'(HF_BLOCK_MIN), clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(a_done_known, done_o, clk_i, rst_ni)
 

@@ -63,8 +63,10 @@ module nrc_timing_phasor
   block_t cur_x_q, cur_y_q, prev_x_q, prev_y_q;
   logic cur_q;
 
-  assign phasor_x = (count && error_valid_i) ? PHASOR_COS[index_i] : '0;
-  assign phasor_y = (count && error_valid_i) ? PHASOR_SIN[index_i] : '0;
+  // the sums are taken only in counted cycles, so the hold selects the register input and stays
+  // off the adder path
+  assign phasor_x = error_valid_i ? PHASOR_COS[index_i] : '0;
+  assign phasor_y = error_valid_i ? PHASOR_SIN[index_i] : '0;
   assign sum_x = acc_x_q + acc_t'(phasor_x);
   assign sum_y = acc_y_q + acc_t'(phasor_y);
 
