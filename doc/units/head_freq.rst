@@ -479,13 +479,14 @@ as 1, the value is read in that cycle), and the shot number becomes 0.
 Otherwise the shot number becomes s + 1. A start is issued in every move
 cycle.
 
-*Start.* A start is issued in the move cycle and in every cycle in which n is
-0, which covers ``aid_en`` clear, H valid and a drop. n = 0 takes precedence
+*Start.* A start is issued in the move cycle, in the first cycle after reset
+and in every cycle in which n is 0, which covers ``aid_en`` clear, H valid and
+a drop. n = 0 takes precedence
 over a move in the same cycle, so the angle is dropped and S follows the rules
 below. At the end of a start cycle:
 
-- the shot number becomes 0 (n = 0 or the last shot) or s + 1 (any other
-  move),
+- the shot number becomes 0 (after reset, with n = 0 or after the last
+  shot) or s + 1 (any other move),
 - b becomes the block field of the new shot from ``HF_PULL`` of that cycle
   (values below 2 act as 2), and w becomes ``win_shift`` (values above 12
   act as 12),

@@ -209,6 +209,7 @@ module nrc_head_freq
   logic accepting;
   logic shot_end;
   logic gathering_q;
+  logic primed_q;
   logic [1:0] start_q;
   logic [LOAD_DELAY-1:0] load_q;
   logic [SHOT_NUM_W-1:0] shot_q, shot_next;
@@ -241,10 +242,12 @@ module nrc_head_freq
   assign last_shot = {1'b0, shot_q} + 1'b1 >= shots_thr;
   assign restart = members == '0;
   assign move = angle_done;
-  assign start = restart || move;
+  // the first cycle after reset starts a shot as well, so the shot fields are always taken from
+  // the register
+  assign start = restart || move || !primed_q;
 
   always_comb begin
-    if (restart || last_shot) shot_next = '0;
+    if (restart || last_shot || !primed_q) shot_next = '0;
     else shot_next = shot_q + 1'b1;
     unique case (shot_next)
       SHOT_NUM_W'(1): block_next = cfg_i.block[1];
@@ -259,6 +262,7 @@ module nrc_head_freq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gathering_q <= 1'b1;
+      primed_q <= 1'b0;
       start_q <= '0;
       load_q <= '0;
       shot_q <= '0;
@@ -266,8 +270,9 @@ module nrc_head_freq
       window_q <= '0;
       gathered_q <= '0;
     end else begin
-      start_q <= {start_q[0], start};
-      load_q  <= start ? '0 : {load_q[LOAD_DELAY-2:0], shot_end};
+      primed_q <= 1'b1;
+      start_q  <= {start_q[0], start};
+      load_q   <= start ? '0 : {load_q[LOAD_DELAY-2:0], shot_end};
       if (start) begin
         gathering_q <= 1'b1;
         shot_q <= shot_next;

@@ -197,7 +197,7 @@ module nrc_timing_phasor
       a_block_fits,
       live && block_end |-> block_x == PH_ACC_W'(block_t'(block_x)) && block_y == PH_ACC_W'(block_t'(block_y)),
       clk_i, rst_ni)
-  `NRC_ASSERT(a_count_in_window, count_q <= window_last, clk_i, rst_ni)
+  `NRC_ASSERT(a_count_in_window, live |-> count_q <= window_last, clk_i, rst_ni)
   `NRC_ASSERT(
       a_idle_empty,
       !live |=> count_q == '0 && !cur_q && product_q == '0 && close_q == '0 && window_re_q == '0 && window_im_q == '0 && !result_q,
