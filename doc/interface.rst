@@ -546,7 +546,7 @@ Global window
    * - 0x06C
      - HF_PULL
      - RW
-     - unmapped / 0x0810_3443
+     - unmapped / 0x0804_3653
    * - 0x070
      - HF_CTRL
      - RW

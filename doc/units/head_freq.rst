@@ -159,14 +159,14 @@ Their meaning is:
        marks is not allowed, because H is then dropped before any beam is
        confirmed, over and over.
    * - ``HF_PULL.block0``, ``block1``, ``block2``
-     - 3, 4, 4
+     - 3, 5, 6
      - b of shots 0, 1 and 2, blocks of 2^b strobes (values below 2 act as
        2)
    * - ``HF_PULL.shots``
      - 3
      - shots before H becomes provisional (0 acts as 1)
    * - ``HF_PULL.shot_results``
-     - 16
+     - 4
      - member window results summed in one shot (0 acts as 1)
    * - ``HF_PULL.win_shift``
      - 8
@@ -201,9 +201,10 @@ held, not flushed or disabled, and not running alone (see below) is a member
 of the shared set, and n is the number of members in a cycle. A member's
 integrator follows one shared integrator S instead of its own window results.
 S is moved in shots by the phasor sums of the members (see Phasor pull-in).
-A move beyond the pull-in range restarts S from zero, as the single-beam
-pull-in does. A beam in a hold leaves the set with its integrator frozen and
-is not counted, and it rejoins when the hold ends. S keeps its value while
+A move beyond the pull-in range leaves S at the edge of the range, so the
+next shot, with its longer blocks, starts on the side of the offset. A beam
+in a hold leaves the set with its integrator frozen and is not counted, and
+it rejoins when the hold ends. S keeps its value while
 the set is empty only because its beams are held in ``PULL_IN`` (a scratch
 across every track), so they rejoin at the estimate they left. Otherwise S is
 zero while the set is empty and H is invalid.
@@ -472,8 +473,8 @@ The table is generated with the phasor table.
 
 *Move.* One turn of drift over a block of 2^b strobes is a period error of
 4 / 2^b samples, that is 2^(35-b) integrator LSB, so the moved value is
-m = S + theta x 2^(19-b), exact, with b of the shot. It is 0 when m lies
-outside the pull-in range of +-2^30 and m otherwise. In the move cycle of shot
+m = S + theta x 2^(19-b), exact, with b of the shot, limited to the pull-in
+range of +-2^30. In the move cycle of shot
 s, H becomes provisional with the moved value when s + 1 >= ``shots`` (0 acts
 as 1, the value is read in that cycle), and the shot number becomes 0.
 Otherwise the shot number becomes s + 1. A start is issued in every move

@@ -358,19 +358,24 @@ module nrc_head_freq
       .move_o (angle_move)
   );
 
-  // the range test runs as two more sums beside S + move, to keep one add deep
+  // the range tests run as two more sums beside S + move, to keep one add deep
   acc_t moved_sum;
   logic signed [SUM_W-1:0] moved_above;
   logic signed [SUM_W-1:0] moved_below;
-  logic moved_out;
   acc_t shared_moved;
   acc_t shared_d;
 
-  assign moved_sum = shared_q + ACC_W'(angle_move);
+  assign moved_sum   = shared_q + ACC_W'(angle_move);
   assign moved_above = SUM_W'(shared_q) + SUM_W'(angle_move) + ABOVE_OFFSET;
   assign moved_below = SUM_W'(shared_q) + SUM_W'(angle_move) + PULL_IN_MAX;
-  assign moved_out = !moved_above[SUM_W-1] || moved_below[SUM_W-1];
-  assign shared_moved = moved_out ? '0 : moved_sum;
+
+  // a shot that overshoots the range stops at its edge, so the next shot starts from the right
+  // side instead of from the nominal period
+  always_comb begin
+    if (!moved_above[SUM_W-1]) shared_moved = ACC_W'(PULL_IN_MAX);
+    else if (moved_below[SUM_W-1]) shared_moved = ACC_W'(-PULL_IN_MAX);
+    else shared_moved = moved_sum;
+  end
 
   // a set emptied by holds keeps S, so that its beams rejoin where they left it
   always_comb begin
