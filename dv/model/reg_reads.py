@@ -7,7 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import replay  # noqa: E402
 
-HF_ADDRESSES = {0x070: "HF_CTRL", 0x074: "HF_STATUS", 0x078: "HF_FREQ", 0x07C: "HF_SHARED"}
+HF_ADDRESSES = {0x06C: "HF_PULL", 0x070: "HF_CTRL", 0x074: "HF_STATUS", 0x078: "HF_FREQ", 0x07C: "HF_SHARED"}
 BEAM_FREQ = 0x018
 BEAM_FREQ_AVG = 0x01C
 

@@ -351,7 +351,7 @@ class Beam:
         self.adc_register = (0, 0)
         self.fe = FeCtrl()
         self.preeq = Preeq()
-        self.timing = Timing()
+        self.timing = Timing(phasor=self.registers.built_beams > 1)
         self.canceller = CancellerPath() if self.registers.canceller else None
         self.posteq = Posteq(external_error=self.canceller is not None)
         latency = None

@@ -1,8 +1,9 @@
 from . import detector
 from . import xtc
 from .beam import Beam
-from .head_freq import (HF_CTRL, HF_CTRL_RESET, HF_CTRL_WRITABLE, HF_FREQ, HF_SHARED, HF_STATUS,
-                        HeadFreq, hf_cfg, hf_read)
+from .head_freq import (HF_CTRL, HF_CTRL_RESET, HF_CTRL_WRITABLE, HF_FREQ, HF_PULL,
+                        HF_PULL_RESET, HF_PULL_WRITABLE, HF_SHARED, HF_STATUS, HeadFreq, hf_cfg,
+                        hf_read)
 from .calseq import PRESETS, TAPS, BeamStatus, CalConfig, CalInputs, Calseq, LoopEnable
 from .qmon import Qmon, Taps
 from .regs import RegisterFile, field, merge
@@ -40,6 +41,7 @@ class Core:
         if built_beams > 1:
             self.head_freq = HeadFreq(built_beams)
             self.registers[HF_CTRL] = HF_CTRL_RESET
+            self.registers[HF_PULL] = HF_PULL_RESET
         self.start = 0
         self.abort = 0
         self.qm_start = 0
@@ -91,7 +93,7 @@ class Core:
         aids = [None] * self.built_beams
         if self.head_freq:
             aids = self.head_freq.outputs()
-            self.shown = (self.head_freq.state, self.registers[HF_CTRL])
+            self.shown = (self.head_freq.state, self.registers[HF_CTRL], self.registers[HF_PULL])
 
         # the beams see the effective values of this cycle, and the neighbour ports as the
         # registers of the cycle before left them
@@ -110,7 +112,7 @@ class Core:
 
         # the head frequency unit takes the loops and framers of this cycle
         if self.head_freq:
-            self.head_freq.step(hf_cfg(self.registers[HF_CTRL]),
+            self.head_freq.step(hf_cfg(self.registers[HF_CTRL], self.registers[HF_PULL]),
                                 self.beams[0].registers.frame().frame_beats,
                                 [result.hf_beam for result in results],
                                 [result.hf_frame for result in results])
@@ -153,10 +155,10 @@ class Core:
             if not busy:
                 self.start = field(data, 0, 1)
                 self.registers[CAL_CTRL] = merge(self.registers[CAL_CTRL], data, strobes) & 0xFF0C
-        elif offset == HF_CTRL:
-            if HF_CTRL in self.registers and not busy:
-                written = merge(self.registers[HF_CTRL], data, strobes)
-                self.registers[HF_CTRL] = written & HF_CTRL_WRITABLE
+        elif offset in (HF_CTRL, HF_PULL):
+            if offset in self.registers and not busy:
+                writable = HF_CTRL_WRITABLE if offset == HF_CTRL else HF_PULL_WRITABLE
+                self.registers[offset] = merge(self.registers[offset], data, strobes) & writable
         elif offset in self.registers:
             self.registers[offset] = merge(self.registers[offset], data, strobes)
             if offset == QM_CTRL:
@@ -184,6 +186,8 @@ class Core:
                 return status["freq_avg"] & 0xFFFFF
         elif self.head_freq and offset == HF_CTRL:
             return self.shown[1]
+        elif self.head_freq and offset == HF_PULL:
+            return self.shown[2]
         elif self.head_freq and offset in (HF_STATUS, HF_FREQ, HF_SHARED):
             return hf_read(self.shown[0], offset)
         raise KeyError(f"the model does not read {address:04x}")

@@ -1,24 +1,37 @@
+import math
 from collections import deque
 from dataclasses import dataclass, field
-from fractions import Fraction
 
+from .common import signed
 from .timing import ACQUIRE, PULL_IN, PULL_IN_RANGE, TRACK, HfAid
 
 ACC_W = 32
 ACC_FRAC = 12
 WINDOW_SHIFT = ACC_FRAC + 8
 RUN_MAX = 15
-SHARED_DELAY = 4
-SHARE = {1: Fraction(1), 2: Fraction(1, 2), 3: Fraction(21, 64), 4: Fraction(1, 4)}
 
+HF_PULL = 0x06C
 HF_CTRL = 0x070
 HF_STATUS = 0x074
 HF_FREQ = 0x078
 HF_SHARED = 0x07C
 HF_CTRL_RESET = 0x1083_02C0
 HF_CTRL_WRITABLE = 0xFFFF_0FF1
+HF_PULL_RESET = 0x0810_3443
+HF_PULL_WRITABLE = 0x0F1F_3777
 
-__all__ = ["ACQUIRE", "TRACK", "HeadFreq", "HfCfg", "HfFrame", "hf_cfg"]
+# angle of a shot sum: shifts into 24 bits, then vectoring in units of 2^-20 turn
+SUM_DELAY = 2
+ANGLE_SHIFTS = 14
+ANGLE_LIMIT = 1 << 23
+ANGLE_STEPS = 16
+ANGLE_TURN = 1 << 20
+MOVE_DELAY = 35
+START_DELAY = 2
+ARCTANGENTS = [math.floor(ANGLE_TURN * math.atan(2.0 ** -i) / (2 * math.pi) + 0.5)
+               for i in range(ANGLE_STEPS)]
+
+__all__ = ["ACQUIRE", "TRACK", "HeadFreq", "HfCfg", "HfFrame", "hf_cfg", "shot_angle"]
 
 
 @dataclass
@@ -28,12 +41,39 @@ class HfCfg:
     confirm_frames: int = 2
     window: int = 131
     aided_limit: int = 16
+    blocks: tuple = (3, 4, 4)
+    shots: int = 3
+    shot_results: int = 16
+    win_shift: int = 8
 
 
-def hf_cfg(value):
+def hf_cfg(value, pull=HF_PULL_RESET):
+    """HF_CTRL and HF_PULL fields."""
     return HfCfg(aid_en=value & 1, step_shift=(value >> 4) & 15,
                  confirm_frames=(value >> 8) & 15, window=(value >> 16) & 255,
-                 aided_limit=(value >> 24) & 255)
+                 aided_limit=(value >> 24) & 255,
+                 blocks=tuple((pull >> (4 * shot)) & 7 for shot in range(3)),
+                 shots=(pull >> 12) & 3, shot_results=(pull >> 16) & 31,
+                 win_shift=(pull >> 24) & 15)
+
+
+def shot_angle(real, imag):
+    """theta of a shot sum, a signed fraction of a turn in 2^16 per turn."""
+    for _ in range(ANGLE_SHIFTS):
+        if not (-ANGLE_LIMIT <= real < ANGLE_LIMIT and -ANGLE_LIMIT <= imag < ANGLE_LIMIT):
+            real, imag = real >> 1, imag >> 1
+    if real == 0 and imag == 0:
+        return 0
+    x, y, z = real, imag, 0
+    if real < 0:
+        x, y, z = -real, -imag, ANGLE_TURN >> 1
+    for i in range(ANGLE_STEPS):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + ARCTANGENTS[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - ARCTANGENTS[i]
+        z %= ANGLE_TURN
+    return signed(((z + 8) % ANGLE_TURN) >> 4, 16)
 
 
 @dataclass
@@ -52,6 +92,10 @@ class HfState:
     confirmed: int = 0
     freq: int = 0
     shared: int = 0
+    shot: int = 0
+    start: int = 0
+    block: int = 0
+    window: int = 0
     confirmed_set: list = field(default_factory=list)
     shared_set: list = field(default_factory=list)
     alone_set: list = field(default_factory=list)
@@ -67,7 +111,8 @@ def _bits(flags):
 
 def hf_read(state, offset):
     if offset == HF_STATUS:
-        return (state.valid | state.confirmed << 1 | _bits(state.confirmed_set) << 8
+        return (state.valid | state.confirmed << 1 | state.shot << 4
+                | _bits(state.confirmed_set) << 8
                 | _bits(state.shared_set) << 16 | _bits(state.alone_set) << 24)
     if offset == HF_FREQ:
         return (state.freq >> ACC_FRAC) & 0xFFFFF
@@ -90,7 +135,12 @@ class HeadFreq:
         self.aided_strobes = [0] * beams
         self.aided_frames = [0] * beams
         self.frame_beats = 64
-        self.pipe = deque([None] * SHARED_DELAY)
+        self.gathering = 1
+        self.gathered = 0
+        self.sum_pipe = deque([(0, 0)] * SUM_DELAY)
+        self.shot_sum = (0, 0)
+        self.move_in = None
+        self.starts = deque([0] * START_DELAY)
         self.apply_next = 0
         self.last_pick = beams - 1
         self.difference = None
@@ -123,10 +173,25 @@ class HeadFreq:
         parked = [int(aid_en and not state.valid and not state.alone_set[b]
                       and frame_in[b].active and beam_in[b].state == PULL_IN
                       and beam_in[b].held) for b in beams]
-        total = sum(beam_in[b].step for b in beams if member[b] and beam_in[b].result)
-        lock = any(member[b] and beam_in[b].result and beam_in[b].result_good for b in beams)
-        self.pipe.append((total, members, lock))
-        arriving = self.pipe.popleft()
+
+        # phasor results of every beam, counted while gathering and not just after a start
+        offered = [b for b in beams if beam_in[b].phasor]
+        counting = bool(self.gathering and not any(self.starts))
+        counted = offered if counting else []
+        if offered and not counting:
+            self.count("results_not_counted")
+        arriving = self.sum_pipe.popleft()
+        self.sum_pipe.append((sum(beam_in[b].re for b in counted),
+                              sum(beam_in[b].im for b in counted)))
+        shot_sum = (self.shot_sum[0] + arriving[0], self.shot_sum[1] + arriving[1])
+        gathering, gathered = self.gathering, self.gathered
+        move_in = None if self.move_in is None else self.move_in - 1
+        if counting and gathered + len(counted) >= max(cfg.shot_results, 1):
+            # the last cycle of the shot, whose sum is complete two cycles later
+            gathering, gathered, move_in = 0, 0, MOVE_DELAY
+        elif counting:
+            gathered += len(counted)
+        move = move_in == 0
 
         # confirmation runs
         runs = list(self.runs)
@@ -206,23 +271,45 @@ class HeadFreq:
             self.difference = None
             self.last_pick = self.beams - 1
 
-        # shared integrator, written from the results of four cycles before
+        # a move of S at the end of the angle, dropped when the set is empty
+        moved = None
+        if move and members:
+            theta = shot_angle(*shot_sum)
+            value = state.shared + theta * (1 << (19 - state.block))
+            moved = value if -PULL_IN_RANGE <= value <= PULL_IN_RANGE else 0
+        elif move:
+            self.count("angle_dropped")
+        last = moved is not None and state.shot + 1 >= max(cfg.shots, 1)
+
+        # shared integrator
         shared = state.shared
         provisional = None
-        total, members, lock = arriving if arriving is not None else (0, 0, False)
         if not aid_en or drop:
             shared = 0
         elif state.valid:
             pass
-        elif members:
-            value = state.shared + int(Fraction(total << ACC_FRAC) * SHARE[members])
-            shared = value if -PULL_IN_RANGE <= value <= PULL_IN_RANGE else 0
-            if lock and not first:
-                provisional = shared
-        elif not (any(member) or any(parked)):
-            shared = 0
-        if arriving is not None and arriving[2] and state.valid:
-            self.count("lock_ignored")
+        elif not members:
+            shared = state.shared if any(parked) else 0
+        elif moved is not None:
+            shared = moved
+            if last and not first:
+                provisional = moved
+
+        # starts of a shot, by an empty set or a move
+        shot, block, win = state.shot, state.block, state.window
+        start = int(not members or moved is not None)
+        if start:
+            if members and not last:
+                shot = state.shot + 1
+            elif not members:
+                shot = 0
+            block = max(cfg.blocks[shot], 2)
+            win = min(cfg.win_shift, 12)
+            gathering, gathered, move_in = 1, 0, None
+            shot_sum = (0, 0)
+            self.sum_pipe = deque([(0, 0)] * SUM_DELAY)
+        if moved is not None:
+            self.count("shot")
 
         # H, by the first of a drop, a first confirmation, a lock and an apply
         valid, confirmed_h, freq = state.valid, state.confirmed, state.freq
@@ -235,7 +322,7 @@ class HeadFreq:
             self.count("first_confirmation")
         elif provisional is not None:
             valid, confirmed_h, freq = 1, 0, provisional
-            self.count("lock")
+            self.count("provisional")
         elif step_to is not None:
             freq = step_to
 
@@ -259,16 +346,23 @@ class HeadFreq:
         aid = []
         for b in beams:
             aided = int(bool(state.valid and not state.alone_set[b]))
+            pull = int(bool(aid_en and not state.valid and not state.alone_set[b]))
             aid.append(HfAid(aid=aided, valid=state.valid, member=member[b],
                              restart=self.orders[b], freq=state.freq,
                              low=_limit(state.freq - window), high=_limit(state.freq + window),
-                             shared=state.shared))
+                             shared=state.shared, pull=pull, start=state.start,
+                             block=state.block, window=state.window))
 
         self.aid = aid
+        self.gathering, self.gathered, self.shot_sum = gathering, gathered, shot_sum
+        self.move_in = move_in
+        self.starts.append(start)
+        self.starts.popleft()
         self.orders = orders
         self.member = member
         self.runs = runs
         self.aided_strobes, self.aided_frames = strobes, frames
         self.frame_beats = frame_beats
         self.state = HfState(valid=valid, confirmed=confirmed_h, freq=freq, shared=shared,
+                             shot=shot, start=start, block=block, window=win,
                              confirmed_set=confirmed, shared_set=member_next, alone_set=alone)

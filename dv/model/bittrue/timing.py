@@ -1,3 +1,4 @@
+import math
 from collections import Counter, deque
 from dataclasses import dataclass
 from typing import NamedTuple
@@ -22,6 +23,25 @@ FD_CLEAN_WINDOWS = 4
 PULL_IN = 0
 ACQUIRE = 1
 TRACK = 2
+
+PHASOR_STEPS = 64
+PHASOR_SCALE = 127
+
+
+def _nearest(value):
+    return math.floor(value + 0.5)
+
+
+# unit phasors of the pull-in, computed here from their definition rather than read from the
+# table of the RTL
+PHASORS = [(_nearest(PHASOR_SCALE * math.cos(2 * math.pi * p / PHASOR_STEPS)),
+            _nearest(PHASOR_SCALE * math.sin(2 * math.pi * p / PHASOR_STEPS)))
+           for p in range(PHASOR_STEPS)]
+
+
+def phasor_index(error):
+    """Phase of a crossing error over a nominal period, in 64 steps."""
+    return ((error + (1 << 16)) >> 17) % PHASOR_STEPS
 
 
 @dataclass
@@ -59,6 +79,10 @@ class HfAid:
     low: int = 0
     high: int = 0
     shared: int = 0
+    pull: int = 0
+    start: int = 0
+    block: int = 0
+    window: int = 0
 
 
 NO_AID = HfAid()
@@ -75,6 +99,9 @@ class HfBeam:
     result_good: int = 0
     step: int = 0
     acc: int = 0
+    phasor: int = 0
+    re: int = 0
+    im: int = 0
 
 
 def track_ceiling(cfg):
@@ -122,10 +149,83 @@ def crossing_error(a, b, offset, remainder, period, expected):
     return error
 
 
-class Timing:
-    """NCO, interpolator and timing loop of one beam, cycle by cycle."""
+PRODUCT_DELAY = 4
+
+
+class PhasorSums:
+    """Block sums, products and window sums of the phasor pull-in of one member."""
 
     def __init__(self):
+        self.clear(0)
+        self.current = (0, 0)
+        self.before = (0, 0)
+        self.result = None
+
+    def clear(self, block):
+        self.count = 0
+        self.empty_block(block)
+        self.products = (0, 0)
+        self.pipe = deque([None] * PRODUCT_DELAY)
+
+    def empty_block(self, block):
+        half = 1 << (block - 1) if block else 0
+        self.accumulator = (half, half)
+        self.has_current = 0
+
+    def step(self, live, hold, error, strobe, hf):
+        """End of one cycle of the loop; error is pd_error_q or None. Leaves the result pulse
+        of the next cycle in self.result."""
+        block, window = hf.block, hf.window
+        self.result = None
+        if not live:
+            self.clear(block)
+            return
+
+        # the product that entered four cycles before reaches the window sum
+        leaving = self.pipe.popleft()
+        entering = None
+        if leaving is not None:
+            product, window_end = leaving
+            if product is not None:
+                self.products = (self.products[0] + product[0],
+                                 self.products[1] + product[1])
+            if window_end:
+                self.result = self.products
+                self.products = (0, 0)
+
+        if hold:
+            self.empty_block(block)
+        else:
+            u, v = PHASORS[phasor_index(error)] if error is not None else (0, 0)
+            window_end = strobe and self.count + 1 == 1 << window
+            block_end = strobe and ((self.count + 1) % (1 << block) == 0 or window_end)
+            if block_end:
+                had_current = self.has_current
+                self.before = self.current
+                self.current = ((self.accumulator[0] + u) >> block,
+                                (self.accumulator[1] + v) >> block)
+                self.empty_block(block)
+                self.has_current = 1
+                product = None
+                if had_current:
+                    (xp, yp), (xc, yc) = self.before, self.current
+                    product = (xp * xc + yp * yc, xp * yc - yp * xc)
+                entering = (product, window_end)
+            else:
+                self.accumulator = (self.accumulator[0] + u, self.accumulator[1] + v)
+            if window_end:
+                self.count = 0
+            elif strobe:
+                self.count += 1
+        self.pipe.append(entering)
+
+
+class Timing:
+    """NCO, interpolator and timing loop of one beam, cycle by cycle. With phasor set the
+    loop is built for nrc_rdc4 and a member of the shared pull-in sends phasor results."""
+
+    def __init__(self, phasor=False):
+        self.sums = PhasorSums() if phasor else None
         self.period = NOMINAL_PERIOD
         self.mode_8x = False
         # counts of head frequency and settle events, which tests use to judge their stimulus
@@ -199,10 +299,13 @@ class Timing:
         """hf_o of the coming cycle, for its loop hold and clear."""
         pull_in = int(self.state == PULL_IN and not hold and not clear)
         result = int(self.fd_close is not None and bool(pull_in))
+        phasor = self.sums.result if self.sums is not None else None
         return HfBeam(pull_in=pull_in, held=int(bool(hold)), at_edge=self.at_edge,
                       state=self.state, result=result,
                       result_good=int(bool(result and self.fd_close[1])),
-                      step=self.fd_close[0] if result else 0, acc=self.acc)
+                      step=self.fd_close[0] if result else 0, acc=self.acc,
+                      phasor=int(phasor is not None), re=phasor[0] if phasor else 0,
+                      im=phasor[1] if phasor else 0)
 
     def step(self, lanes, hold_defect=0, hold_settle=0, flush=0, cfg=None, hf=None):
         """lanes: preeq Lanes of this cycle, hf: HfAid of this cycle. Returns (strobe_o or None,
@@ -220,6 +323,8 @@ class Timing:
         self.hf_out = self.beam_out(hold, flush or not cfg.timing_en)
 
         if flush:
+            if self.sums is not None:
+                self.sums.step(False, hold, None, False, hf)
             self.period = NOMINAL_PERIOD
             self.clear()
             self.span = min(FIRST_SPAN, cfg.favg_shift)
@@ -324,6 +429,9 @@ class Timing:
         None."""
         freq_lock, phase_lock = self.state != PULL_IN, self.state == TRACK
         self.freq_next_for_period = self.acc >> 12
+        if self.sums is not None:
+            live = bool(hf.pull and self.state == PULL_IN and cfg.timing_en and not hf.start)
+            self.sums.step(live, hold, None if detected is None else detected[0], strobe, hf)
         if not cfg.timing_en:
             self.clear_loop()
             self.span = min(FIRST_SPAN, cfg.favg_shift)

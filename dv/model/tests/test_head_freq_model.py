@@ -1,22 +1,20 @@
 from dataclasses import replace
 
+import numpy as np
 import pytest
 
-from bittrue.head_freq import HF_FREQ, HF_SHARED, HF_STATUS, HeadFreq, HfCfg, HfFrame
+from bittrue.head_freq import HF_FREQ, HF_STATUS, HeadFreq, HfCfg, HfFrame, shot_angle
 from bittrue.timing import ACQUIRE, PULL_IN, TRACK, HfBeam
 
 BEAMS = 4
 AIDED = HfCfg(aid_en=1, step_shift=12, confirm_frames=2, window=131, aided_limit=16)
 STEP = 1 << 12
+MOVE = 35
 
 
 def idle_beam(state=PULL_IN, acc=0, held=0, at_edge=0):
     return HfBeam(pull_in=int(state == PULL_IN and not held), held=held, at_edge=at_edge,
                   state=state, acc=acc)
-
-
-def result(step, good=0, acc=0):
-    return HfBeam(pull_in=1, state=PULL_IN, result=1, result_good=good, step=step, acc=acc)
 
 
 class Bench:
@@ -91,80 +89,245 @@ def test_aid_off_has_no_members():
     assert not any(aid.member or aid.aid or aid.valid for aid in bench.unit.outputs())
 
 
-@pytest.mark.parametrize("steps, share", [
-    ({0: 1000}, (1, 1)),
-    ({0: 1000, 2: -333}, (1, 2)),
-    ({0: 640, 1: -64, 3: 1}, (21, 64)),
-    ({0: 7, 1: 5, 2: -3, 3: 9}, (1, 4)),
-])
-def test_shared_step_is_scaled_by_the_members(steps, share):
-    bench = Bench()
-    members = len(steps)
-    for b in range(BEAMS):
-        if b not in steps:
-            bench.beams[b] = idle_beam(ACQUIRE)
+def phasor(re, im):
+    return HfBeam(pull_in=1, state=PULL_IN, phasor=1, re=re, im=im)
+
+
+def reference_theta(re, im):
+    """Angle of a shot sum in 2^16 per turn, worked in floating point."""
+    return np.angle(complex(re, im)) / (2 * np.pi) * 2 ** 16
+
+
+def started(cfg):
+    """A bench whose shots start afresh: one cycle without aid, then the two cycles in which
+    results are not counted."""
+    bench = Bench(cfg=cfg)
+    bench.cycle(cfg=replace(cfg, aid_en=0))
     bench.run(2)
-    t = bench.cycle(beams={b: result(step) for b, step in steps.items()})
-    bench.run(6)
-    expected = sum(steps.values()) * STEP * share[0] // share[1]
-    assert sum(steps.values()) * STEP * share[0] % share[1] == 0
-    assert members == sum(bench.status[t + 1].shared_set)
-    # written at the end of t + 4, so status_o shows it in t + 5 and aid_o in t + 6
-    assert bench.status[t + 4].shared == 0
-    assert bench.status[t + 5].shared == expected
-    assert bench.aid[t + 5][0].shared == 0
-    assert bench.aid[t + 6][0].shared == expected
-    assert bench.unit.read(HF_SHARED) == (expected >> 12) & 0xFFFFF
+    return bench
 
 
-def test_share_of_three_keeps_the_fraction():
-    # 21/64 of an odd step is not a whole NCO LSB, but the integrator word keeps 12 more bits
-    bench = Bench()
-    bench.beams[3] = idle_beam(ACQUIRE)
+def make_provisional(bench, shared):
+    """One shot of one result at angle 0, which makes H provisional with S unchanged."""
+    bench.cfg = replace(bench.cfg, shots=1, shot_results=1)
+    bench.unit.state.shared = shared
+    t = bench.cycle(beams={0: phasor(1 << 20, 0)})
+    bench.run(MOVE + 2)
+    assert bench.shown().valid and not bench.shown().confirmed
+    return t
+
+
+def angle_tolerance(re, im):
+    """Bound of the angle error in 2^16 per turn: half an LSB for the final rounding, half for
+    the rounded arctangents and a third for the last step, plus the truncated shifts of x and
+    y, below one LSB of theirs in each of the 16 steps, against the magnitude after the
+    shifts into 24 bits and the gain of 1.647."""
+    magnitude = abs(complex(re, im))
+    while magnitude >= 2 ** 23:
+        magnitude /= 2
+    return 1.4 + 16 * 2 ** 0.5 / (1.647 * magnitude) * 2 ** 16 / (2 * np.pi)
+
+
+def test_angle_of_a_shot_sum_matches_a_float_angle():
+    rng = np.random.default_rng(7)
+    sums = [(1 << 20, 0), (0, 1 << 20), (-(1 << 20), 0), (0, -(1 << 20)), (5000, 5000),
+            (-7000, 1), (-7000, -1), (-(1 << 37), (1 << 37) - 1), ((1 << 37) - 1, -(1 << 37)),
+            (-1, 0), (3, 4)]
+    for scale in (10, 16, 23, 30, 37):
+        for _ in range(200):
+            sums.append(tuple(int(value) for value in
+                              rng.integers(-(1 << scale), 1 << scale, size=2)))
+    for re, im in sums:
+        if (re, im) == (0, 0):
+            continue
+        theta = shot_angle(re, im)
+        assert -(1 << 15) <= theta < 1 << 15
+        difference = (theta - reference_theta(re, im) + 2 ** 15) % 2 ** 16 - 2 ** 15
+        assert abs(difference) <= angle_tolerance(re, im), (re, im, theta)
+    assert shot_angle(0, 0) == 0
+
+
+# angles within a quarter turn, so that the move at b = 3 stays in the pull-in range
+@pytest.mark.parametrize("re, im", [(1 << 20, 0), (5000, 5000), (7000, -3000),
+                                    (123456, -654321), ((1 << 36) - 1, -(3 << 36)),
+                                    (0, -(1 << 12)), (40000, 1)])
+@pytest.mark.parametrize("block", [3, 7])
+def test_shot_moves_shared_by_the_angle_of_its_sum(re, im, block):
+    bench = started(replace(AIDED, blocks=(block, 4, 4), shot_results=1))
+    t = bench.cycle(beams={1: phasor(re, im)})
+    bench.run(MOVE + 2)
+    assert bench.status[t + MOVE].shared == 0
+    shared = bench.status[t + MOVE + 1].shared
+    unit = 1 << (19 - block)
+    assert shared % unit == 0
+    theta = shared // unit
+    assert abs(theta - reference_theta(re, im)) <= angle_tolerance(re, im)
+    assert bench.status[t + MOVE].shot == 0 and bench.status[t + MOVE + 1].shot == 1
+    assert bench.unit.read(HF_STATUS) >> 4 & 3 == 1
+
+
+def test_zero_sum_does_not_move_shared():
+    bench = started(replace(AIDED, shot_results=1))
+    bench.unit.state.shared = 5 << 20
+    t = bench.cycle(beams={0: phasor(0, 0)})
+    bench.run(MOVE + 2)
+    assert bench.status[t + MOVE + 1].shared == 5 << 20
+    assert bench.status[t + MOVE + 1].shot == 1
+
+
+def test_results_of_a_shot_are_summed_over_beams_and_cycles():
+    bench = started(replace(AIDED, shot_results=5))
+    results = [{0: phasor(90000, 10000)}, {1: phasor(-20000, 70000), 2: phasor(3000, -500)},
+               {}, {3: phasor(50000, 60000)}]
+    for inputs in results:
+        bench.cycle(beams=inputs)
+        assert bench.shown().shot == 0
+
+    # two results in the cycle that reaches five: both are counted
+    last = {0: phasor(-10000, 80000), 2: phasor(7, 9)}
+    u = bench.cycle(beams=last)
+    bench.run(MOVE + 2)
+    values = [value for inputs in results + [last] for value in inputs.values()]
+    total = (sum(value.re for value in values), sum(value.im for value in values))
+    assert bench.status[u + MOVE].shared == 0
+    theta = bench.status[u + MOVE + 1].shared >> 16
+    assert abs(theta - reference_theta(*total)) <= 1.5
+
+
+def test_results_are_not_counted_during_an_angle_or_just_after_a_start():
+    bench = started(replace(AIDED, shot_results=1))
+    quarter = phasor(0, 1 << 20)
+    u = bench.cycle(beams={0: phasor(1 << 20, 0)})
+
+    # every result from the cycle after the last one to the move is left out
+    for _ in range(MOVE):
+        m = bench.cycle(beams={1: quarter})
+    assert m == u + MOVE
+
+    # the move is a start: the next two cycles count nothing, the third does
+    bench.cycle(beams={2: quarter})
+    bench.cycle(beams={2: quarter})
+    w = bench.cycle(beams={3: phasor(-(1 << 20), 1 << 14)})
+    bench.run(MOVE + 2)
+    assert bench.status[m + 1].shared == 0
+    assert bench.status[m + 1].shot == 1
+
+    # shot 1 uses b = 4
+    theta = bench.status[w + MOVE + 1].shared / (1 << 15)
+    assert abs(theta - reference_theta(-(1 << 20), 1 << 14)) <= 1.5
+    assert bench.unit.events["results_not_counted"] == MOVE + 2
+
+
+def test_three_shots_make_h_provisional_with_their_own_blocks():
+    bench = started(replace(AIDED, shot_results=1))
+    angles = [(30000, 10000), (-5000, 20000), (8000, -3000)]
+    blocks = [3, 4, 4]
+    shared = 0
+    for index, (re, im) in enumerate(angles):
+        u = bench.cycle(beams={index: phasor(re, im)})
+        bench.run(MOVE + 3)
+        move = u + MOVE
+        step = bench.status[move + 1].shared - bench.status[move].shared
+        unit = 1 << (19 - blocks[index])
+        assert step % unit == 0
+        assert abs(step // unit - reference_theta(re, im)) <= 1.5
+        shared += step
+
+        # the start of the move reaches the beams two cycles later with the next block
+        assert [aid.start for aid in bench.aid[move + 1]] == [0] * BEAMS
+        assert [aid.start for aid in bench.aid[move + 2]] == [1] * BEAMS
+        if index < 2:
+            assert bench.status[move].valid == 0 and bench.status[move + 1].valid == 0
+            assert bench.status[move + 1].shot == index + 1
+            assert bench.aid[move + 2][0].block == blocks[index + 1]
+            assert bench.aid[move + 2][0].window == 8
+    state = bench.status[move + 1]
+    assert (state.valid, state.confirmed, state.freq, state.shared) == (1, 0, shared, shared)
+    assert bench.unit.events["provisional"] == 1
+    assert not any(aid.pull for aid in bench.aid[move + 2])
+
+
+def test_shots_written_low_make_the_current_move_the_last():
+    bench = started(replace(AIDED, shot_results=1))
+    u = bench.cycle(beams={0: phasor(1 << 20, 1 << 10)})
+    bench.run(MOVE - 1)
+    bench.cfg = replace(bench.cfg, shots=0)
     bench.run(2)
-    t = bench.cycle(beams={0: result(1)})
-    bench.run(6)
-    assert bench.status[t + 5].shared == 21 * STEP // 64 == 1344
+    assert bench.status[u + MOVE + 1].valid == 1
+    assert bench.status[u + MOVE + 1].freq == bench.status[u + MOVE + 1].shared != 0
 
 
-def test_shared_sum_out_of_range_restarts_from_zero():
-    bench = Bench()
-    bench.run(2)
-    # four results of 2^17 NCO LSB move S by 2^29, and the range ends at 2^30 inclusive
-    big = 1 << 17
-    for expected in (1 << 29, 1 << 30, 0):
-        t = bench.cycle(beams={b: result(big) for b in range(BEAMS)})
-        bench.run(6)
-        assert bench.status[t + 5].shared == expected
+def test_move_out_of_the_pull_in_range_restarts_from_zero():
+    # a quarter turn at b = 3 moves S by exactly 2^30, the end of the range
+    for start, expected in ((0, 1 << 30), (1 << 12, 0), (-(1 << 30), 0)):
+        bench = started(replace(AIDED, shot_results=1))
+        bench.unit.state.shared = start
+        u = bench.cycle(beams={0: phasor(0, 1 << 20)})
+        bench.run(MOVE + 2)
+        assert bench.status[u + MOVE + 1].shared == expected
 
 
-def test_empty_set_zeroes_shared():
-    bench = Bench()
-    bench.run(2)
-    t = bench.cycle(beams={0: result(100)})
-    bench.run(6)
-    assert bench.status[t + 5].shared == 25 * STEP
+def test_empty_set_drops_the_angle_and_restarts_the_shots():
+    bench = started(replace(AIDED, shot_results=1))
+    bench.unit.state.shared = 7 << 20
+    bench.unit.state.shot = 2
+    u = bench.cycle(beams={0: phasor(0, 1 << 20)})
+    bench.run(10)
     for b in range(BEAMS):
         bench.beams[b] = idle_beam(ACQUIRE)
     t = bench.cycle()
+    for b in range(BEAMS):
+        bench.beams[b] = idle_beam()
+    bench.run(MOVE + 2)
+    assert bench.status[t + 1].shared == 0 and bench.status[t + 1].shot == 0
+    assert all(state.shared == 0 for state in bench.status[t + 1:])
+    assert not any(state.valid for state in bench.status)
+    assert [aid.start for aid in bench.aid[t + 2]] == [1] * BEAMS
+    assert bench.aid[t + 2][0].block == 3
+    assert "shot" not in bench.unit.events
+    assert u + MOVE < len(bench.status)
+
+
+def test_start_stays_high_while_the_set_is_empty():
+    bench = Bench(cfg=HfCfg())
     bench.run(6)
-    # the empty set of t reaches S four cycles later
-    assert bench.status[t + 4].shared == 25 * STEP
-    assert bench.status[t + 5].shared == 0
+    assert all(aid.start and not aid.pull for aid in bench.aid[-1])
+    assert (bench.aid[-1][0].block, bench.aid[-1][0].window) == (3, 8)
+    assert bench.shown().shot == 0
+
+
+def test_pull_fields_are_limited_and_act_at_the_next_start():
+    cfg = replace(AIDED, blocks=(1, 0, 7), win_shift=15, shot_results=1)
+    bench = started(cfg)
+    assert (bench.aid[-1][0].block, bench.aid[-1][0].window) == (2, 12)
+
+    # a new block field during the shot waits for the move
+    bench.cfg = replace(cfg, blocks=(6, 5, 7), win_shift=3)
+    u = bench.cycle(beams={0: phasor(1, 0)})
+    bench.run(MOVE + 3)
+    assert (bench.aid[u + MOVE + 1][0].block, bench.aid[u + MOVE + 1][0].window) == (2, 12)
+    assert (bench.aid[u + MOVE + 2][0].block, bench.aid[u + MOVE + 2][0].window) == (5, 3)
+
+
+def test_pull_needs_aid_en_invalid_h_and_a_beam_not_alone():
+    bench = Bench()
+    bench.run(2)
+    assert [aid.pull for aid in bench.aid[-1]] == [1] * BEAMS
+    bench.unit.state.alone_set = [0, 1, 0, 0]
+    bench.run(1)
+    assert [aid.pull for aid in bench.unit.outputs()] == [1, 0, 1, 1]
 
 
 def test_shared_is_kept_while_every_member_is_held():
-    bench = Bench()
-    bench.run(2)
-    bench.cycle(beams={0: result(400), 1: result(400)})
-    bench.run(6)
-    assert bench.shown().shared == 200 * STEP
+    bench = started(AIDED)
+    bench.unit.state.shared = 200 * STEP
     for b in range(BEAMS):
         bench.beams[b] = idle_beam(held=1)
     t = bench.cycle()
     bench.run(8)
     assert bench.status[t + 1].shared_set == [0] * BEAMS
     assert bench.shown().shared == 200 * STEP
+    assert bench.shown().shot == 0
 
     # a flushed beam is not parked, and S is zeroed in the first cycle with neither
     bench.frames = [HfFrame(active=0) for _ in range(BEAMS)]
@@ -174,46 +337,34 @@ def test_shared_is_kept_while_every_member_is_held():
     assert bench.status[t + 1].shared == 0
 
 
+def test_empty_set_zeroes_shared():
+    bench = started(AIDED)
+    bench.unit.state.shared = 25 * STEP
+    for b in range(BEAMS):
+        bench.beams[b] = idle_beam(ACQUIRE)
+    t = bench.cycle()
+    assert bench.status[t].shared == 25 * STEP
+    assert bench.shown().shared == 0
+
+
 # provisional H
 
 
-def test_lock_makes_provisional_h_from_shared():
-    bench = Bench()
-    bench.run(2)
-    t = bench.cycle(beams={0: result(400), 1: result(-200, good=1)})
-    bench.run(8)
-    expected = 200 * STEP // 4
-    assert not bench.status[t + 4].valid
-    state = bench.status[t + 5]
-    assert (state.valid, state.confirmed, state.freq, state.shared) == (1, 0, expected, expected)
-    assert bench.status[t + 5].shared_set == [1] * BEAMS
-    assert bench.status[t + 6].shared_set == [0] * BEAMS
-    aid = bench.aid[t + 6][2]
-    window = 131 << 20
-    assert (aid.aid, aid.valid, aid.freq, aid.low, aid.high) == (
-        1, 1, expected, expected - window, expected + window)
-    assert not bench.aid[t + 5][2].valid
-
-
-def test_results_in_flight_after_provisional_h_are_discarded():
-    bench = Bench()
-    bench.run(2)
-    t = bench.cycle(beams={0: result(400, good=1)})
-    bench.cycle(beams={1: result(800)})
-    bench.cycle(beams={2: result(800)})
-    bench.run(8)
-    assert bench.status[t + 5].freq == 100 * STEP
+def test_results_while_h_is_valid_are_not_counted():
+    bench = started(AIDED)
+    make_provisional(bench, 100 * STEP)
+    for _ in range(MOVE + 4):
+        bench.cycle(beams={0: phasor(0, 1 << 20)})
     assert bench.shown().freq == 100 * STEP
     assert bench.shown().shared == 100 * STEP
+    assert bench.unit.events["shot"] == 1
 
 
 def test_low_and_high_are_limited_to_the_integrator_range():
-    bench = Bench(cfg=replace(AIDED, window=255))
-    bench.run(2)
-    t = bench.cycle(beams={0: result(-(1 << 20), good=1)})
-    bench.run(7)
-    aid = bench.aid[t + 6][0]
-    assert aid.freq == -(1 << 20) * STEP // 4
+    bench = started(replace(AIDED, window=255))
+    t = make_provisional(bench, -(1 << 30))
+    aid = bench.aid[t + MOVE + 2][0]
+    assert aid.valid and aid.freq == -(1 << 30)
     assert aid.low == aid.freq - (255 << 20)
     bench = Bench(cfg=replace(AIDED, window=255))
     bench.unit.state.valid = 1
@@ -278,15 +429,13 @@ def test_confirm_frames_zero_acts_as_one():
 
 
 def test_provisional_h_keeps_its_value_when_confirmed():
-    bench = Bench()
-    bench.run(2)
-    t = bench.cycle(beams={0: result(400, good=1)})
-    bench.run(7)
+    bench = started(AIDED)
+    make_provisional(bench, 100 * STEP)
     assert bench.shown().freq == 100 * STEP
     bench.beams[0] = idle_beam(TRACK, acc=123456)
     mark(bench, [0])
     bench.run(3)
-    assert bench.status[t + 9].valid and not bench.status[t + 9].confirmed
+    assert bench.shown().valid and not bench.shown().confirmed
     mark(bench, [0])
     state = bench.shown()
     assert (state.valid, state.confirmed, state.freq) == (1, 1, 100 * STEP)
@@ -425,14 +574,13 @@ def test_aid_en_cleared_drops_h():
 
 
 def test_aid_en_cleared_while_invalid_clears_without_orders():
-    bench = Bench()
-    bench.run(2)
-    bench.cycle(beams={0: result(400)})
-    bench.run(6)
-    assert bench.shown().shared != 0
+    bench = started(replace(AIDED, shot_results=1))
+    bench.cycle(beams={0: phasor(1 << 20, 1 << 18)})
+    bench.run(MOVE + 1)
+    assert bench.shown().shared != 0 and bench.shown().shot == 1
     t = bench.cycle(cfg=HfCfg())
     bench.run(4, cfg=HfCfg())
-    assert bench.status[t + 1].shared == 0
+    assert bench.status[t + 1].shared == 0 and bench.status[t + 1].shot == 0
     assert bench.status[t + 1].shared_set == [0] * BEAMS
     assert not any(aid.restart for row in bench.aid for aid in row)
     assert not any(name.startswith("drop") for name in bench.unit.events)
@@ -462,29 +610,29 @@ def test_loss_with_a_confirmation_keeps_h_confirmed():
     assert bench.shown().confirmed == 1
 
 
-def test_confirmation_beats_a_lock_in_the_pipeline():
-    bench = Bench()
+def test_confirmation_beats_the_last_move():
+    # beam 2 in TRACK is no member, and its second mark falls in the move cycle
+    bench = started(replace(AIDED, shots=1, shot_results=1))
     track(bench, [2], acc={2: 8888})
-    bench.run(2)
     mark(bench, [2])
-    t = bench.cycle(beams={0: result(400, good=1)})
-    bench.cycle(frames={2: HfFrame(active=1, mark=1)})
-    bench.run(6)
-    assert (bench.status[t + 2].confirmed, bench.status[t + 2].freq) == (1, 8888)
-    assert (bench.status[t + 5].confirmed, bench.status[t + 5].freq) == (1, 8888)
-    assert bench.unit.events.get("lock", 0) == 0
-    assert bench.unit.events["lock_ignored"] == 1
+    u = bench.cycle(beams={0: phasor(0, 1 << 20)})
+    bench.run(MOVE - 1)
+    m = bench.cycle(frames={2: HfFrame(active=1, mark=1)})
+    bench.run(3)
+    assert m == u + MOVE
+    state = bench.status[m + 1]
+    assert (state.valid, state.confirmed, state.freq) == (1, 1, 8888)
+    # S still moves in the cycle of the confirmation, by a quarter turn at b = 3
+    assert state.shared == 1 << 30
+    assert "provisional" not in bench.unit.events
 
 
 # aided limit
 
 
 def aided_limit_bench(cfg):
-    bench = Bench(cfg=cfg, frame_beats=32)
-    bench.run(2)
-    bench.cycle(beams={0: result(400, good=1)})
-    bench.run(6)
-    assert bench.shown().valid
+    bench = started(cfg)
+    make_provisional(bench, 100 * STEP)
     for b in range(BEAMS):
         bench.beams[b] = idle_beam(ACQUIRE)
     return bench
