@@ -299,10 +299,7 @@ class HeadFreq:
         shot, block, win = state.shot, state.block, state.window
         start = int(not members or moved is not None)
         if start:
-            if members and not last:
-                shot = state.shot + 1
-            elif not members:
-                shot = 0
+            shot = state.shot + 1 if members and not last else 0
             block = max(cfg.blocks[shot], 2)
             win = min(cfg.win_shift, 12)
             gathering, gathered, move_in = 1, 0, None

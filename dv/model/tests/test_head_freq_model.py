@@ -719,3 +719,12 @@ def test_limit_written_below_the_count_hits_at_the_next_frame_end():
     assert bench.shown().valid
     bench.cycle(frames=strobe)
     assert not bench.shown().valid
+
+
+def test_last_shot_returns_the_shot_number_to_zero():
+    bench = started(replace(AIDED, shots=2, shot_results=1, blocks=(3, 5, 6)))
+    for index in range(2):
+        u = bench.cycle(beams={0: phasor(1 << 20, 1 << 12)})
+        bench.run(MOVE + 3)
+    state = bench.status[u + MOVE + 1]
+    assert (state.valid, state.shot, state.block) == (1, 0, 3)
