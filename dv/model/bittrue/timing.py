@@ -181,7 +181,8 @@ class PhasorSums:
             self.clear(block)
             return
 
-        # the product that entered four cycles before reaches the window sum
+        # the product that entered four cycles before reaches the window sum. The pipeline runs
+        # on through a hold, so a product formed before it still counts
         leaving = self.pipe.popleft()
         entering = None
         if leaving is not None:
