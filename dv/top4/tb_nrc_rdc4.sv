@@ -2210,6 +2210,16 @@ module tb_top4;
       "hf_regs": test_hf_regs();
       "hf_reset_core": test_hf_reset_core();
       "hf_reset_bus": test_hf_reset_bus();
+      "hf_phasor_4x_plus2",
+      "hf_phasor_4x_minus2",
+      "hf_phasor_8x_plus2",
+      "hf_phasor_8x_minus2",
+      "hf_phasor_4x_plus2_xtalk",
+      "hf_phasor_4x_minus2_xtalk",
+      "hf_phasor_8x_plus2_xtalk",
+      "hf_phasor_8x_minus2_xtalk":
+      test_hf_phasor(test_name);
+      "hf_pull_regs": test_hf_pull_regs();
       "audit_tap_restore", "audit_swap_write", "audit_cal_writes", "audit_clear_edges":
       test_audit(test_name);
       "lms_weak_4x", "lms_weak_8x", "lms_noise_4x": test_acq_weak_start(test_name);
@@ -2240,6 +2250,7 @@ module tb_top4;
   `include "nrc_tb4_xtc_rules.svh"
   `include "nrc_tb4_lock_loss.svh"
   `include "nrc_tb4_head_freq.svh"
+  `include "nrc_tb4_phasor.svh"
   `include "nrc_tb4_audit.svh"
   `include "nrc_tb4_acquire.svh"
   `include "nrc_tb4_recovery.svh"
