@@ -14,7 +14,7 @@ localparam logic [15:0] HfFreqAddr = 16'h0078;
 localparam logic [15:0] HfSharedAddr = 16'h007C;
 localparam logic [31:0] HfCtrlReset = 32'h1083_02C0;
 localparam logic [31:0] HfCtrlWritable = 32'hFFFF_0FF1;
-localparam logic [31:0] HfStatusDefined = 32'hFFFF_FF03;
+localparam logic [31:0] HfStatusDefined = 32'hFFFF_FF33;
 localparam logic [31:0] TimSettleReset = 32'h0000_2060;
 
 // channel heads of the aided tests, 512-bit frames
