@@ -147,6 +147,28 @@ Failing tests
        level has caught up with the new level by then, and the short level dips by the
        dropout depth on the weaker track (see dropout holds after a genuine 6 dB fall of the
        level).
+   * - ``top4/hf_phasor_4x_plus2``, ``top4/hf_phasor_4x_minus2``,
+       ``top4/hf_phasor_8x_plus2``, ``top4/hf_phasor_8x_minus2`` and the same four with
+       ``_xtalk``
+     - Cold start of four beams at 26 dB, aided, with the phasor pull-in at the reset value of
+       ``HF_PULL``, from +2 % or -2 % with track rates within 0.1 %, without crosstalk and with
+       each neighbour at -16 dB. Every beam must find its first sync by bit 3,000. H becomes
+       provisional at bits 3,082 to 3,174, within the window of every track in all eight
+       cases, and no beam in ``TRACK`` is read off its track's window, but the first frames
+       come at bits 3,352 to 3,566 without crosstalk and 3,433 to 5,054 with it. At the reset
+       value the three shots gather 16 windows of 256 strobes each over four members, about
+       3,100 bits in all, so the first sync cannot come by bit 3,000 whatever the beams do
+       after H. The bit-true replay and the register read compare of these tests disagree,
+       because the bit-true model on this tree has no phasor pull-in.
+   * - ``head_freq/drops_seed-4``, ``head_freq/random_seed-5``,
+       ``head_freq/shots_seed-11_cycles-800000``, ``head_freq/shots_seed-12_cycles-800000``
+     - The assertion ``a_vector_in_range`` of ``nrc_phasor_angle`` stops the run on a legal
+       shot sum, for example (7,398,949, 7,775,121) in ``shots`` at seed 11. Both parts of
+       each such sum, brought within 24 bits, exceed 6.8 million, so the vectoring steps grow
+       x to about 1.65 times the vector length, past 2^24 but within the 26 bits that the
+       document *Head frequency* gives x and y. With that assertion turned off in a copy of
+       the testbench, every move of S in the four runs equals the reference, so the angle is
+       right and the bound of the assertion is narrower than the stated width.
 
 Targets
 -------
@@ -465,9 +487,11 @@ Every feature of the first release is built and runs at the top level. The layou
 are not complete.
 
 The head frequency unit ``nrc_head_freq`` of ``nrc_rdc4`` and the aiding in the timing loop are
-built. The unit suites ``timing``, ``regmap``, ``calseq``, ``apb`` and ``head_freq`` pass on it.
-The ``head_freq`` suite checks the unit against a port-level model of the timing loops and its own
-assertions, not against the bit-true model. The ``top4``
+built, with the phasor pull-in of the shared set. The unit suites ``timing``, ``regmap``,
+``calseq`` and ``apb`` passed on the design before the phasor pull-in. The ``head_freq`` suite
+checks the unit against a port-level model of the timing loops, a reference of the shots and
+its own assertions, not against the bit-true model, and four of its twelve runs stop at an
+angle assertion (see Failing tests). The ``top4``
 tests of the feature (``hf_dropout_one``, ``hf_dropout_all``, ``hf_cold_dropout``,
 ``hf_enable_load`` and ``hf_pull_in_events``) were run on this design with the runner's seeds and fail
 on an acquisition figure (``TRACK``, the first frame or the first confirmation late or missing),
@@ -572,10 +596,6 @@ Weaknesses
        10), and none leaves an unerased error. Beyond these cases the rule is not shown, and it
        can fail under crosstalk, where the phase error test is off, and within about 140 to
        180 crossings of a lock, before the test turns on.
-   * - ``head_freq/random_seed-6``
-     - The random test of the head frequency unit checks that its stimulus reached a drop
-       that orders a confirmed beam back. At seed 6 none comes in 400,000 cycles, and the run
-       has no other error.
    * - aiding not turned on by the calibration sequencer
      - The plan has the sequencer of ``nrc_rdc4`` turn aiding on as a run starts. With the
        shared pull-in as built this made every cold start under the sequencer fail: the

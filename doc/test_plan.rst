@@ -2143,6 +2143,34 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        confirmed, and ``HF_CTRL`` must read either its old value or one of the
        written ones. H must stay confirmed in every poll, and every beam must
        pass the checks of a reading beam with no slip or unsynchronized frame.
+   * - ``hf_phasor_4x_plus2``, ``hf_phasor_4x_minus2``,
+       ``hf_phasor_8x_plus2``, ``hf_phasor_8x_minus2``, and the same four
+       with ``_xtalk``
+     - A cold start of four beams with the phasor pull-in at the reset value
+       of ``HF_PULL``, at 4x or 8x and 26 dB, from +2 % or -2 % with track
+       rates within 0.1 % of it and random phase, 512-bit frames
+       (``top4_hf_phasor_*.json``, 7,000 bits). The four heads without the
+       suffix have no crosstalk, and those with ``_xtalk`` leak each
+       neighbouring track into a beam at -16 dB with skews of up to 8 bits,
+       as the ``xtalk_acq`` heads do. The beams are enabled by firmware
+       without the sequencer, with the crosstalk settings of the
+       ``xtalk_acq`` tests, ``TIM_SETTLE`` as above and the canceller at its
+       reset value. ``HF_PULL`` must read its reset value before and after
+       the run. Whenever a poll first shows H provisional, ``HF_FREQ`` must
+       lie within the window (``HF_CTRL.window`` x 256 NCO LSB) of the
+       frequency word of every track, taken from the channel model's bit
+       period of that track. In every poll that shows a beam in ``TRACK`` and
+       not in a defect, its ``FREQ`` must lie within the window of its own
+       track (one NCO LSB is allowed for the truncation of the read). H must
+       become provisional, and the first frame of every beam that matches its
+       own source must start by bit 3,000, the requirement on the first sync,
+       with every later frame on the mark grid and no frame truncated.
+   * - ``hf_pull_regs``
+     - ``HF_PULL`` must read 0x0810_3443 after power-up. Sixty writes with
+       random data and strobes must end with OKAY and read back through a
+       model of the writable bits (0x0F1F_3777), with ``HF_CTRL`` unchanged.
+       Each field is written alone at all ones and at zero and read back, and
+       the reset value must return after a reset.
 
 Every ``hf_*`` test but ``hf_rate_step_3``, ``hf_rate_step_4`` and
 ``hf_lock_loss_step_seed2`` fails on the runner's seed and is listed in
@@ -2187,6 +2215,15 @@ In ``hf_reset_core`` the replay of beam 0 disagrees.
      - no more than one beam confirmed by bit 6,000 (none in ``hf_reset_bus`` and
        ``hf_pull_in_events``), so the checks under traffic and across the resets start
        from a head that is not confirmed
+   * - ``hf_phasor_*``
+     - H provisional at bits 3,082 to 3,174 in the eight cases and within the window of
+       every track (18,064 NCO LSB from a track at most, against 33,536), no poll of a beam
+       in ``TRACK`` off its track's window (14,620 NCO LSB at most), no frame off the mark
+       grid, and first frames at bits 3,352 to 3,566 without crosstalk and 3,433 to 5,054
+       with it, so every case misses the 3,000-bit requirement. The replay and the register
+       reads disagree with the bit-true model, which has no phasor pull-in on this tree
+   * - ``hf_pull_regs``
+     - passes
 
 Beams switched under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2413,24 +2450,50 @@ Head frequency unit
 The unit testbench ``tb_head_freq`` (``dv/unit/head_freq``) drives ``nrc_head_freq`` with four
 beams through a port-level model of each timing loop. The model obeys the orders of
 ``aid_o`` as the timing loop document states them (a load leaves ``PULL_IN``, a member
-follows S, a return waits for the end of a hold), forms window results from a bit rate per
-track within ±0.1 % of a common rate within ±2 %, clamps an aided integrator to the window
-and reports a mark or a loss at the end of every 512-strobe frame in ``TRACK``. Holds,
-disables, writes of ``aid_en``, ``window`` and ``step_shift`` and changes of the common rate
-come at random on the fixed seed of each test. The unit's own assertions run throughout, and
-the testbench checks at the ports, from the rules of the document *Head frequency*:
+follows S, a return waits for the end of a hold), clamps an aided integrator to the window
+and reports a mark or a loss at the end of every 512-strobe frame in ``TRACK``. Its strobes
+come every other cycle and now and then one cycle early or late. While ``aid_o.pull`` is set
+and no start is seen, a beam in ``PULL_IN`` counts its strobes outside holds and offers a
+window product sum five cycles after every 2^w of them, and a cycle without ``pull`` or with
+``start`` cancels what is on its way. The angle of a product sum is the drift of the beam's
+track against S over one block of 2^b strobes, with a small spread. Some sums have any
+angle at full size, some are zero and some are small. Each track's rate lies within ±0.1 %
+of a common rate within ±2 %. Holds, disables, writes of ``aid_en``, ``window``,
+``step_shift`` and ``HF_PULL`` and changes of the common rate come at random on the fixed
+seed of each test, and ``aid_en`` starts clear as ``HF_CTRL`` does. The unit's own
+assertions run throughout.
 
+A reference of the shots follows the rules of the document *Head frequency*, section Phasor
+pull-in, one cycle at a time from the inputs and the status of that cycle. It counts the
+results of a cycle while the unit gathers and no start came in the two cycles before, ends a
+shot on the cycle that brings the count to ``shot_results`` (0 as 1) with every result of
+that cycle, takes the angle of the shot sum by the stepped algorithm of the document, and
+moves S 35 cycles later by theta x 2^(19-b) with b of that shot, or to 0 outside ±2^30.
+A cycle with no member, the move cycle and a drop (seen as H falling) issue a start. The
+testbench checks at the ports:
+
+- the shared set, against the members formed from the inputs and status of the cycle before,
+- S in ``status_o`` after every cycle, and in ``aid_o.shared`` of every beam one cycle later,
+  against the reference (moves, zeroing by ``aid_en``, a drop, an empty set without a held
+  beam in ``PULL_IN``, kept by an empty set of holds),
+- every angle against a floating-point ``atan2`` of the shot sum, within 1.34 steps of
+  2^-16 turn (the final rounding, the rounded table and the last step) plus 40 LSB of the
+  vector brought within 24 bits, for the truncated shifts,
+- ``HF_STATUS.shot``, and ``aid_o.start``, ``block`` and ``window`` two cycles after each
+  start, the same for every beam, and ``aid_o.pull``,
+- H valid after the move of the last shot with the moved S when it is provisional, and
+  never provisional at any other time,
 - an aided beam sees H valid, and a provisional H reads the value of S,
-- a beam held in a cycle is not in the shared set of the next,
-- S keeps its value when the set is empty only by holds, and is 0 when it is empty with no
-  held beam in ``PULL_IN``,
 - after a drop with ``aid_en`` set, every active beam that was not confirmed or lost its
   confirmation in the cycle of the drop is ordered back, and a confirmed beam that keeps its
   confirmation away from its edge is not.
 
-A test fails unless it has seen at least one drop, one provisional H, one confirmed H, one
-step of a confirmed H and one confirmed beam lost at a drop, and ``holds`` also a set emptied
-by holds.
+A test fails unless it has seen a drop, a provisional H, a confirmed H, a step of a
+confirmed H, a confirmed beam lost at a drop, a move checked against floating point and a
+result offered during an angle, and ``holds`` also a set emptied by holds. ``shots`` must
+also see a move out of the pull-in range, a shot that ends past ``shot_results``, shots
+restarted by an empty set and by ``aid_en`` cleared, a zero shot sum, an angle dropped by an
+empty set and a result two cycles after a start.
 
 .. list-table::
    :header-rows: 1
@@ -2440,13 +2503,26 @@ by holds.
      - stimulus
    * - ``random``
      - a hold every 4,000 cycles per beam on average, a loss at one frame end in 12, 400,000
-       cycles (seeds 1 and 2)
+       cycles; ``HF_PULL`` at its reset value on odd seeds and drawn at random on even ones
    * - ``holds``
-     - a hold every 600 cycles per beam, a loss at one frame end in 30, and one window
-       result in 40 passing its lock test instead of one in 6, so that shared pull-in lasts
+     - a hold every 600 cycles per beam and a loss at one frame end in 30, with shots of 4
+       results of 64-strobe windows, so that S has moved when the holds empty the set
    * - ``drops``
      - a loss at one frame end in 4 and ``aid_en`` written 0 about every 40,000 cycles
+   * - ``shots``
+     - ``HF_PULL`` drawn at random and written again about every 3,000 cycles (block fields
+       below 2 and ``win_shift`` above 12 included), a loss at one frame end in 3, ``aid_en``
+       written 0 about every 4,000 cycles, a scratch that holds every beam about every
+       6,000 cycles, one sum in 4 of any angle and one in 3 zero, 800,000 cycles
 
-Each of two faults was applied alone to a copy of the unit with its own assertion disabled.
-With the drop orders of an earlier design (a beam lost in the cycle of the drop not ordered
-back) every test failed, and with S cleared whenever the set empties ``holds`` failed.
+To show that the checks can fail, four changes were made one at a time to a copy of the
+reference: the move one cycle later, results counted two cycles after a start, one result
+more per shot, and the final rounding of the angle dropped. Each gave errors on ``shots``
+(seed 12), and all but the second also on ``random`` (seed 1). The second gave none on
+either test while the strobes came strictly every other cycle, because every result then
+arrived an even number of cycles after a start, so the strobes now slip by a cycle now and
+then.
+
+On this tree ``drops`` (seed 4), ``random`` (seed 5) and ``shots`` (seeds 11 and 12) stop at
+the assertion ``a_vector_in_range`` of ``nrc_phasor_angle`` (see *Known issues*), and the
+other eight tests pass. The widest angle error seen is 0.93 steps of 2^-16 turn.
