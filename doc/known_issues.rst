@@ -107,8 +107,12 @@ Failing tests
        and 26 dB at bits 1,427 to 3,228 with the settle threshold in its present unit). With
        ``settle_en`` cleared the 8x case at 26 dB reaches ``TRACK`` at bits 551 to 848 and every
        first mark, and the 4x case at 15 dB still fails three beams. A wrong provisional H is
-       kept for ``aided_limit`` frames, 32,768 bits at 2,048-bit frames. The bit-true model of
-       the head frequency agrees with the RTL on every head frequency read.
+       kept for ``aided_limit`` frames, 32,768 bits at 2,048-bit frames. The figures above come
+       from the shared pull-in of the run-length detector. With the phasor pull-in,
+       ``hf_cold_4x_26db`` was run again: H becomes provisional at bit 3,172 within the window
+       of every track, the sequencer fails all four beams at the frequency step, beams 0 to 2
+       reach ``TRACK`` at bits 3,397 to 4,410 and beam 3 never, and only beam 2 sends a frame
+       (bit 3,756) within the 4,600-bit channel. The other three were not run again.
    * - ``top4/hf_dropout_one``, ``top4/hf_dropout_all``, ``top4/hf_cold_dropout``,
        ``top4/hf_enable_load``, ``top4/hf_pull_in_events``, ``top4/hf_regs``,
        ``top4/hf_reset_bus``
@@ -117,8 +121,11 @@ Failing tests
        of some tracks (-8,000 NCO LSB against tracks at -33,400 to -50,000 in ``hf_regs``), so
        no more than two beams are confirmed by bit 6,000, and ``hf_dropout_all`` takes the
        first frames of beams 1 and 2 only at bits 15,796 and 16,317. In ``hf_enable_load``
-       beam 3 coasts on -54,968 NCO LSB against its track at -36,748. On this tree the timing
-       loop assertion ``a_wait_below_entry`` also stops several runs near bit 9,600.
+       beam 3 coasts on -54,968 NCO LSB against its track at -36,748. The timing loop
+       assertion ``a_wait_below_entry`` also stopped several runs near bit 9,600. These
+       figures come from the shared pull-in of the run-length detector. Of this row only
+       ``hf_regs`` was run with the phasor pull-in, where it passes its own checks and fails
+       the bit-true replay and register read compare only (see below).
    * - ``top4/hf_rate_step_1``, ``top4/hf_rate_step_2``, ``top4/hf_lock_loss_jump``,
        ``top4/hf_reset_core``
      - A step of the whole head's bit rate with aiding must be recovered within the framer's
@@ -160,6 +167,20 @@ Failing tests
        3,100 bits in all, so the first sync cannot come by bit 3,000 whatever the beams do
        after H. The bit-true replay and the register read compare of these tests disagree,
        because the bit-true model on this tree has no phasor pull-in.
+   * - ``top4/settle_4x_aided``
+     - Four beams at 4x, 26 dB and -1.9 % with the settle test and aiding, 2,048-bit frames,
+       must find their first sync by bit 3,000. The test passed with the shared pull-in of
+       the run-length detector. With the phasor pull-in at the reset value of ``HF_PULL`` the
+       beams reach phase lock at bits 3,434 to 3,493 and their first sync at bits 3,781 to
+       3,950, and beam 1 finds none within the 6,000-bit channel, for the reason given for
+       the ``hf_phasor`` tests. The bit-true replay disagrees, as the bit-true model on this
+       tree has no phasor pull-in.
+   * - ``top4/hf_rate_step_3``, ``top4/hf_rate_step_4``, ``top4/hf_lock_loss_step_seed2``,
+       ``top4/reacq_step_4x`` (seed 2, aided, uniform runs)
+     - These passed with the shared pull-in of the run-length detector. With the phasor
+       pull-in every check of the tests themselves passes, and only the bit-true replay and
+       the register read compare disagree, because the bit-true model on this tree has no
+       phasor pull-in. ``top4/hf_regs`` now passes its own checks in the same way.
    * - ``head_freq/drops_seed-4``, ``head_freq/random_seed-5``,
        ``head_freq/shots_seed-11_cycles-800000``, ``head_freq/shots_seed-12_cycles-800000``
      - The assertion ``a_vector_in_range`` of ``nrc_phasor_angle`` stops the run on a legal

@@ -2172,13 +2172,20 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        Each field is written alone at all ones and at zero and read back, and
        the reset value must return after a reset.
 
-Every ``hf_*`` test but ``hf_rate_step_3``, ``hf_rate_step_4`` and
-``hf_lock_loss_step_seed2`` fails on the runner's seed and is listed in
-``dv/known_failures.txt`` with what was seen. The timing loop assertion
-``a_wait_below_entry`` stops several runs near bit 9,600. The replay agrees in
-``hf_cold_8x_26db``, ``hf_dropout_one``, ``hf_rate_step_1``, ``hf_rate_step_2``
-and ``hf_lock_loss_jump``, and the figures themselves fail as the table shows.
-In ``hf_reset_core`` the replay of beam 0 disagrees.
+With the shared pull-in of the run-length detector, every ``hf_*`` test but
+``hf_rate_step_3``, ``hf_rate_step_4`` and ``hf_lock_loss_step_seed2`` failed on
+the runner's seed, the timing loop assertion ``a_wait_below_entry`` stopped
+several runs near bit 9,600, and the rows of the table below up to ``hf_regs``
+give what was seen then. With the phasor pull-in, ``hf_phasor_*``,
+``hf_pull_regs``, ``hf_cold_4x_26db``, ``hf_regs``, ``hf_rate_step_3``,
+``hf_rate_step_4`` and ``hf_lock_loss_step_seed2`` were run. Only
+``hf_pull_regs`` passes. ``hf_regs``, ``hf_rate_step_3``, ``hf_rate_step_4`` and
+``hf_lock_loss_step_seed2`` pass their own checks, and they and every other
+aided run fail the bit-true replay and the register read compare, because the
+bit-true model on this tree has no phasor pull-in. In ``hf_cold_4x_26db`` H is
+provisional at bit 3,172 within the window, and the sequencer fails all four
+beams at the frequency step. Every failing test is listed in
+``dv/known_failures.txt`` with what was seen.
 
 .. list-table:: Head frequency results, runner's seed
    :header-rows: 1
