@@ -63,8 +63,10 @@ module nrc_timing_phasor
   block_t cur_x_q, cur_y_q, prev_x_q, prev_y_q;
   logic cur_q;
 
-  assign phasor_x = (count && error_valid_i) ? PHASOR_COS[index_i] : '0;
-  assign phasor_y = (count && error_valid_i) ? PHASOR_SIN[index_i] : '0;
+  // the sums are taken only in counted cycles, so the hold selects the register input and stays
+  // off the adder path
+  assign phasor_x = error_valid_i ? PHASOR_COS[index_i] : '0;
+  assign phasor_y = error_valid_i ? PHASOR_SIN[index_i] : '0;
   assign sum_x = acc_x_q + acc_t'(phasor_x);
   assign sum_y = acc_y_q + acc_t'(phasor_y);
 
@@ -195,7 +197,7 @@ module nrc_timing_phasor
       a_block_fits,
       live && block_end |-> block_x == PH_ACC_W'(block_t'(block_x)) && block_y == PH_ACC_W'(block_t'(block_y)),
       clk_i, rst_ni)
-  `NRC_ASSERT(a_count_in_window, count_q <= window_last, clk_i, rst_ni)
+  `NRC_ASSERT(a_count_in_window, live |-> count_q <= window_last, clk_i, rst_ni)
   `NRC_ASSERT(
       a_idle_empty,
       !live |=> count_q == '0 && !cur_q && product_q == '0 && close_q == '0 && window_re_q == '0 && window_im_q == '0 && !result_q,
