@@ -267,17 +267,27 @@ module tb_head_freq;
     frame[b] <= events;
   endtask
 
-  // angle of a shot sum as the unit takes it: the sum brought within 24 bits, half a turn
-  // folded in, sixteen vectoring steps on 2^-20 turn and the rounding to 2^-16 turn
-  function automatic int shot_angle(input longint tr, input longint ti);
-    longint x, y, x_next;
-    int z;
+  // a shot sum brought within 24 bits, and a small one raised to at least 2^22, one step of
+  // the fourteen at a time
+  function automatic void normalize(inout longint tr, inout longint ti);
     for (int i = 0; i < 14; i++) begin
       if (tr < -SUM_LIMIT || tr >= SUM_LIMIT || ti < -SUM_LIMIT || ti >= SUM_LIMIT) begin
         tr = tr >>> 1;
         ti = ti >>> 1;
+      end else if (tr >= -(SUM_LIMIT / 2) && tr < SUM_LIMIT / 2 && ti >= -(SUM_LIMIT / 2) &&
+                   ti < SUM_LIMIT / 2) begin
+        tr = tr <<< 1;
+        ti = ti <<< 1;
       end
     end
+  endfunction
+
+  // angle of a shot sum as the unit takes it: the sum normalized, half a turn folded in,
+  // sixteen vectoring steps on 2^-20 turn and the rounding to 2^-16 turn
+  function automatic int shot_angle(input longint tr, input longint ti);
+    longint x, y, x_next;
+    int z;
+    normalize(tr, ti);
     if (tr == 0 && ti == 0) return 0;
     x = tr < 0 ? -tr : tr;
     y = tr < 0 ? -ti : ti;
@@ -306,15 +316,10 @@ module tb_head_freq;
   // allowed distance to the floating-point angle: half a step for the final rounding, half a
   // step for the sixteen table entries rounded to 2^-20 turn, a third for what is left after the
   // last step, and the truncated shifts of the sum and of the steps, at most 40 LSB of the
-  // vector in 24 bits
+  // normalized vector
   function automatic real angle_tolerance(input longint tr, input longint ti);
     real magnitude;
-    for (int i = 0; i < 14; i++) begin
-      if (tr < -SUM_LIMIT || tr >= SUM_LIMIT || ti < -SUM_LIMIT || ti >= SUM_LIMIT) begin
-        tr = tr >>> 1;
-        ti = ti >>> 1;
-      end
-    end
+    normalize(tr, ti);
     magnitude = $sqrt(real'(tr) * real'(tr) + real'(ti) * real'(ti));
     return 1.34 + 65536.0 * 40.0 / (TWO_PI * magnitude);
   endfunction
