@@ -181,15 +181,6 @@ Failing tests
        pull-in every check of the tests themselves passes, and only the bit-true replay and
        the register read compare disagree, because the bit-true model on this tree has no
        phasor pull-in. ``top4/hf_regs`` now passes its own checks in the same way.
-   * - ``head_freq/drops_seed-4``, ``head_freq/random_seed-5``,
-       ``head_freq/shots_seed-11_cycles-800000``, ``head_freq/shots_seed-12_cycles-800000``
-     - The assertion ``a_vector_in_range`` of ``nrc_phasor_angle`` stops the run on a legal
-       shot sum, for example (7,398,949, 7,775,121) in ``shots`` at seed 11. Both parts of
-       each such sum, brought within 24 bits, exceed 6.8 million, so the vectoring steps grow
-       x to about 1.65 times the vector length, past 2^24 but within the 26 bits that the
-       document *Head frequency* gives x and y. With that assertion turned off in a copy of
-       the testbench, every move of S in the four runs equals the reference, so the angle is
-       right and the bound of the assertion is narrower than the stated width.
 
 Targets
 -------
@@ -511,8 +502,7 @@ The head frequency unit ``nrc_head_freq`` of ``nrc_rdc4`` and the aiding in the 
 built, with the phasor pull-in of the shared set. The unit suites ``timing``, ``regmap``,
 ``calseq`` and ``apb`` passed on the design before the phasor pull-in. The ``head_freq`` suite
 checks the unit against a port-level model of the timing loops, a reference of the shots and
-its own assertions, not against the bit-true model, and four of its twelve runs stop at an
-angle assertion (see Failing tests). The ``top4``
+its own assertions, not against the bit-true model, and its twelve runs pass. The ``top4``
 tests of the feature (``hf_dropout_one``, ``hf_dropout_all``, ``hf_cold_dropout``,
 ``hf_enable_load`` and ``hf_pull_in_events``) were run on this design with the runner's seeds and fail
 on an acquisition figure (``TRACK``, the first frame or the first confirmation late or missing),

@@ -2476,6 +2476,8 @@ results of a cycle while the unit gathers and no start came in the two cycles be
 shot on the cycle that brings the count to ``shot_results`` (0 as 1) with every result of
 that cycle, takes the angle of the shot sum by the stepped algorithm of the document, and
 moves S 35 cycles later by theta x 2^(19-b) with b of that shot, or to 0 outside ±2^30.
+The shot sum is normalized first, shifted down into 24 bits or, when small, up to at least
+2^22.
 A cycle with no member, the move cycle and a drop (seen as H falling) issue a start. The
 testbench checks at the ports:
 
@@ -2485,7 +2487,7 @@ testbench checks at the ports:
   beam in ``PULL_IN``, kept by an empty set of holds),
 - every angle against a floating-point ``atan2`` of the shot sum, within 1.34 steps of
   2^-16 turn (the final rounding, the rounded table and the last step) plus 40 LSB of the
-  vector brought within 24 bits, for the truncated shifts,
+  normalized vector, for the truncated shifts,
 - ``HF_STATUS.shot``, and ``aid_o.start``, ``block`` and ``window`` two cycles after each
   start, the same for every beam, and ``aid_o.pull``,
 - H valid after the move of the last shot with the moved S when it is provisional, and
@@ -2523,13 +2525,15 @@ empty set and a result two cycles after a start.
        6,000 cycles, one sum in 4 of any angle and one in 3 zero, 800,000 cycles
 
 To show that the checks can fail, four changes were made one at a time to a copy of the
-reference: the move one cycle later, results counted two cycles after a start, one result
+reference and run on the design before the normalization of small sums: the move one cycle
+later, results counted two cycles after a start, one result
 more per shot, and the final rounding of the angle dropped. Each gave errors on ``shots``
 (seed 12), and all but the second also on ``random`` (seed 1). The second gave none on
 either test while the strobes came strictly every other cycle, because every result then
 arrived an even number of cycles after a start, so the strobes now slip by a cycle now and
 then.
 
-On this tree ``drops`` (seed 4), ``random`` (seed 5) and ``shots`` (seeds 11 and 12) stop at
-the assertion ``a_vector_in_range`` of ``nrc_phasor_angle`` (see *Known issues*), and the
-other eight tests pass. The widest angle error seen is 0.93 steps of 2^-16 turn.
+All twelve runs pass. The widest angle error seen is 0.93 steps of 2^-16 turn. A copy of the
+reference without the upward normalization of small shot sums gave errors on ``shots``
+(seed 12). The start in the first cycle after reset is not checked on its own, because
+``aid_en`` starts clear and the beams offer nothing in that cycle, so n is 0 there anyway.
