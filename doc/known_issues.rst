@@ -107,8 +107,12 @@ Failing tests
        and 26 dB at bits 1,427 to 3,228 with the settle threshold in its present unit). With
        ``settle_en`` cleared the 8x case at 26 dB reaches ``TRACK`` at bits 551 to 848 and every
        first mark, and the 4x case at 15 dB still fails three beams. A wrong provisional H is
-       kept for ``aided_limit`` frames, 32,768 bits at 2,048-bit frames. The bit-true model of
-       the head frequency agrees with the RTL on every head frequency read.
+       kept for ``aided_limit`` frames, 32,768 bits at 2,048-bit frames. The figures above come
+       from the shared pull-in of the run-length detector. With the phasor pull-in,
+       ``hf_cold_4x_26db`` was run again: H becomes provisional at bit 3,172 within the window
+       of every track, the sequencer fails all four beams at the frequency step, beams 0 to 2
+       reach ``TRACK`` at bits 3,397 to 4,410 and beam 3 never, and only beam 2 sends a frame
+       (bit 3,756) within the 4,600-bit channel. The other three were not run again.
    * - ``top4/hf_dropout_one``, ``top4/hf_dropout_all``, ``top4/hf_cold_dropout``,
        ``top4/hf_enable_load``, ``top4/hf_pull_in_events``, ``top4/hf_regs``,
        ``top4/hf_reset_bus``
@@ -117,8 +121,11 @@ Failing tests
        of some tracks (-8,000 NCO LSB against tracks at -33,400 to -50,000 in ``hf_regs``), so
        no more than two beams are confirmed by bit 6,000, and ``hf_dropout_all`` takes the
        first frames of beams 1 and 2 only at bits 15,796 and 16,317. In ``hf_enable_load``
-       beam 3 coasts on -54,968 NCO LSB against its track at -36,748. On this tree the timing
-       loop assertion ``a_wait_below_entry`` also stops several runs near bit 9,600.
+       beam 3 coasts on -54,968 NCO LSB against its track at -36,748. The timing loop
+       assertion ``a_wait_below_entry`` also stopped several runs near bit 9,600. These
+       figures come from the shared pull-in of the run-length detector. Of this row only
+       ``hf_regs`` was run with the phasor pull-in, where it passes its own checks and fails
+       the bit-true replay and register read compare only (see below).
    * - ``top4/hf_rate_step_1``, ``top4/hf_rate_step_2``, ``top4/hf_lock_loss_jump``,
        ``top4/hf_reset_core``
      - A step of the whole head's bit rate with aiding must be recovered within the framer's
@@ -147,6 +154,33 @@ Failing tests
        level has caught up with the new level by then, and the short level dips by the
        dropout depth on the weaker track (see dropout holds after a genuine 6 dB fall of the
        level).
+   * - ``top4/hf_phasor_4x_plus2``, ``top4/hf_phasor_4x_minus2``,
+       ``top4/hf_phasor_8x_plus2``, ``top4/hf_phasor_8x_minus2`` and the same four with
+       ``_xtalk``
+     - Cold start of four beams at 26 dB, aided, with the phasor pull-in at the reset value of
+       ``HF_PULL``, from +2 % or -2 % with track rates within 0.1 %, without crosstalk and with
+       each neighbour at -16 dB. Every beam must find its first sync by bit 3,000. H becomes
+       provisional at bits 3,082 to 3,174, within the window of every track in all eight
+       cases, and no beam in ``TRACK`` is read off its track's window, but the first frames
+       come at bits 3,352 to 3,566 without crosstalk and 3,433 to 5,054 with it. At the reset
+       value the three shots gather 16 windows of 256 strobes each over four members, about
+       3,100 bits in all, so the first sync cannot come by bit 3,000 whatever the beams do
+       after H. The bit-true replay and the register read compare of these tests disagree,
+       because the bit-true model on this tree has no phasor pull-in.
+   * - ``top4/settle_4x_aided``
+     - Four beams at 4x, 26 dB and -1.9 % with the settle test and aiding, 2,048-bit frames,
+       must find their first sync by bit 3,000. The test passed with the shared pull-in of
+       the run-length detector. With the phasor pull-in at the reset value of ``HF_PULL`` the
+       beams reach phase lock at bits 3,434 to 3,493 and their first sync at bits 3,781 to
+       3,950, and beam 1 finds none within the 6,000-bit channel, for the reason given for
+       the ``hf_phasor`` tests. The bit-true replay disagrees, as the bit-true model on this
+       tree has no phasor pull-in.
+   * - ``top4/hf_rate_step_3``, ``top4/hf_rate_step_4``, ``top4/hf_lock_loss_step_seed2``,
+       ``top4/reacq_step_4x`` (seed 2, aided, uniform runs)
+     - These passed with the shared pull-in of the run-length detector. With the phasor
+       pull-in every check of the tests themselves passes, and only the bit-true replay and
+       the register read compare disagree, because the bit-true model on this tree has no
+       phasor pull-in. ``top4/hf_regs`` now passes its own checks in the same way.
 
 Targets
 -------
@@ -465,9 +499,10 @@ Every feature of the first release is built and runs at the top level. The layou
 are not complete.
 
 The head frequency unit ``nrc_head_freq`` of ``nrc_rdc4`` and the aiding in the timing loop are
-built. The unit suites ``timing``, ``regmap``, ``calseq``, ``apb`` and ``head_freq`` pass on it.
-The ``head_freq`` suite checks the unit against a port-level model of the timing loops and its own
-assertions, not against the bit-true model. The ``top4``
+built, with the phasor pull-in of the shared set. The unit suites ``timing``, ``regmap``,
+``calseq`` and ``apb`` passed on the design before the phasor pull-in. The ``head_freq`` suite
+checks the unit against a port-level model of the timing loops, a reference of the shots and
+its own assertions, not against the bit-true model, and its twelve runs pass. The ``top4``
 tests of the feature (``hf_dropout_one``, ``hf_dropout_all``, ``hf_cold_dropout``,
 ``hf_enable_load`` and ``hf_pull_in_events``) were run on this design with the runner's seeds and fail
 on an acquisition figure (``TRACK``, the first frame or the first confirmation late or missing),
@@ -572,10 +607,6 @@ Weaknesses
        10), and none leaves an unerased error. Beyond these cases the rule is not shown, and it
        can fail under crosstalk, where the phase error test is off, and within about 140 to
        180 crossings of a lock, before the test turns on.
-   * - ``head_freq/random_seed-6``
-     - The random test of the head frequency unit checks that its stimulus reached a drop
-       that orders a confirmed beam back. At seed 6 none comes in 400,000 cycles, and the run
-       has no other error.
    * - aiding not turned on by the calibration sequencer
      - The plan has the sequencer of ``nrc_rdc4`` turn aiding on as a run starts. With the
        shared pull-in as built this made every cold start under the sequencer fail: the
