@@ -475,17 +475,36 @@ The fields were studied in the floating-point receiver on a head of four
 tracks, each neighbour at -16 dB, skews within 8 bits, a common offset of
 +2 % or -2 % and track rates within 0.1 % of it, so that the bit rates of one
 head differ by up to 0.2 %. The design accepts that spread between the beams
-of one head, and no wider. The study script is ``dv/model/head_freq.py``
-(20,000 bits per point). Its variants are every beam on its own loop
-(``single``), the design as specified (``aided``), two changes of the
-run-length detector (``same`` and ``same+drop``), and a phasor pull-in in
-shots (``phasor``, described below). The runs were:
+of one head, and no wider. The study script is ``dv/model/head_freq.py``.
+Its variants are every beam on its own loop (``single``), the design as
+specified (``aided``), two changes of the run-length detector (``same`` and
+``same+drop``), and the phasor pull-in in shots (described below). A phasor
+variant is named ``phasor-B-R-W``, where B gives the block shift of each shot
+in a row of digits, R is ``HF_PULL.shot_results`` and W is
+``HF_PULL.win_shift``, and ``phasor`` alone is ``phasor-344-16-8``. The
+suffix ``-fixed`` takes the fixed-point forms of the RTL, and ``-clamp``
+limits a shot's move to the pull-in range instead of restarting S from zero.
+The runs were:
 
 - ``head_freq.py dv/tests/cases/pr3443_nominal.json --osr 4 --snr 15 --jobs 2``
   with the variants ``single``, ``aided``, ``same`` and ``same+drop``, seeds
-  1 to 10, and the same at 26 dB for seeds 1 to 3,
+  1 to 10, and the same at 26 dB for seeds 1 to 3 (20,000 bits per point),
 - the same command with ``--variants`` set to ``aided`` and ``phasor`` at 4x,
-  15 and 26 dB, seeds 1 to 10, and at 8x, 15 and 26 dB, seeds 1 to 5.
+  15 and 26 dB, seeds 1 to 10, and at 8x, 15 and 26 dB, seeds 1 to 5,
+- the study of ``HF_PULL`` below, with 4,000 bits per point and seeds 1 to
+  10 at every point, in runs of this form::
+
+    head_freq.py dv/tests/cases/pr3443_nominal.json --osr 4 8 --snr 15 26 \
+        --seeds 1 2 3 4 5 6 7 8 9 10 --bits 4000 --jobs 3 \
+        --timing '{"settle_thr": 256}' --names phasor-345-4-8 phasor-356-4-8
+
+  with ``--offset 2.5`` for a common offset of 2.5 %, ``--frame-len 2048``
+  for frames of 2,048 bits, and ``--timing`` changed for the settle test.
+  The script gives ``settle_thr`` in units of 32 NCO LSB, so 256 is the
+  8,192 NCO LSB per block of 64 updates that the ``hf_cold`` tests write
+  (``TIM_SETTLE.settle_thr`` 32). The first two runs had the receiver's
+  default of 1,024 NCO LSB. ``head_freq.py CASE --summary RESULT`` prints the
+  figures of the table from a result file.
 
 The variants ``same`` and ``same+drop`` were not run at 8x, and ``single``
 was not run at 8x or at 26 dB beyond seed 3.
@@ -504,13 +523,18 @@ H within the window at 15 dB either, and at 26 dB only on one of three
 seeds each.
 
 The phasor pull-in removes that bias. Every member turns the phase error of
-each crossing into a unit phasor, sums it over blocks of 2^b strobes and
-adds the product of each block sum with the conjugate of the one before.
-S is held for a shot of 16 member windows of 256 strobes, and at the end of
-the shot it moves once by the angle of the summed products. Three shots
-with b = 3, 4 and 4 make H provisional near bit 3,050. The block of 8
-strobes in the first shot keeps a 2.5 % offset clear of the half-turn
-ambiguity. This scheme is a model result and is not in the RTL.
+each crossing into a unit phasor, sums it over blocks of 2^b strobes and adds
+the product of each block sum with the conjugate of the one before. S is held
+for a shot of ``shot_results`` member windows of 2^w strobes (w =
+``win_shift``), and at the end of the shot it moves once by the angle of the
+summed products, one turn being a drift of 4 samples over one block. The drift
+over one block must stay below half a turn, which bounds the frequency error
+that a shot can take to 6.25 % at b = 3, 3.1 % at b = 4, 1.6 % at b = 5 and 0.8
+% at b = 6. The first shot starts from the full offset. A later shot starts
+from what the shot before left, unless that shot would have moved S beyond the
+pull-in range of 3.1 %, in which case S restarts from zero and the next shot
+again starts from the full offset. The first runs used three shots with b = 3,
+4 and 4 and 16 results of 256 strobes, which make H provisional near bit 3,070.
 
 .. list-table::
    :header-rows: 1
@@ -567,6 +591,298 @@ H within 0.2 % (seeds 6 and 9). Two of their eight beams entered it within
 with 2,048.
 With the settle test off all eight entered at bits 3,487 to 5,703, and then
 slipped 0 to 41 times.
+
+The schedules of ``HF_PULL`` were measured at 4x and 8x, 15 and 26 dB, with
+1,024-bit frames and the settle test at 8,192 NCO LSB, unless the setting
+says otherwise. In every cell the figures are the median and maximum of H
+off the worst beam's rate in percent, the seeds of 10 whose H lies within the
+window of every beam, and the beams of 40 whose first sync mark ends by bit
+3,000. A setting gives the block shifts of the shots and ``shot_results``,
+then any other offset, ``fixed`` or ``clamp`` for the suffixes, the settle
+threshold in NCO LSB or the frame length. The window is 256 strobes. With
+four members a shot of 4 results is one window of each, so ``win_shift`` 7
+with 8 results gives the same shots as 8 with 4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 16 16 16
+
+   * - setting
+     - H at bit (median, max)
+     - 4x, 15 dB
+     - 4x, 26 dB
+     - 8x, 15 dB
+     - 8x, 26 dB
+   * - 3 4 4, 16
+     - 3,068, 3,167
+     - 0.34, 2.19, 6, 0
+     - 0.11, 0.22, 10, 0
+     - 0.22, 0.56, 8, 0
+     - 0.15, 0.22, 10, 0
+   * - 3 4 4, 4
+     - 767, 785
+     - 0.56, 4.60, 4, 5
+     - 0.27, 0.87, 7, 29
+     - 0.46, 3.18, 4, 5
+     - 0.37, 0.59, 5, 21
+   * - 3 4 5, 4
+     - 767, 785
+     - 0.60, 4.98, 5, 10
+     - 0.16, 0.28, 10, 37
+     - 0.63, 2.07, 2, 3
+     - 0.15, 0.27, 10, 39
+   * - 3 4 5, 4, fixed
+     - 768, 786
+     - 0.57, 4.98, 5, 10
+     - 0.15, 0.27, 10, 37
+     - 0.59, 2.02, 3, 4
+     - 0.15, 0.23, 10, 39
+   * - 3 4 6, 4
+     - 767, 785
+     - 0.72, 4.41, 5, 6
+     - 0.11, 2.10, 9, 36
+     - 0.35, 2.65, 5, 6
+     - 0.10, 0.20, 10, 40
+   * - 3 5 6, 4
+     - 766, 787
+     - 0.30, 3.41, 6, 12
+     - 0.12, 0.18, 10, 40
+     - 1.83, 3.38, 3, 6
+     - 0.09, 0.19, 10, 40
+   * - 3 5 6, 4, fixed
+     - 766, 787
+     - 0.28, 3.41, 6, 15
+     - 0.12, 0.18, 10, 40
+     - 1.96, 4.53, 2, 3
+     - 0.09, 0.20, 10, 40
+   * - 3 3 5, 4
+     - 767, 790
+     - 0.89, 4.98, 3, 7
+     - 0.14, 0.26, 10, 39
+     - 2.19, 3.48, 1, 1
+     - 0.15, 0.30, 10, 38
+   * - 3 3 6, 4
+     - 767, 790
+     - 0.95, 4.70, 5, 8
+     - 0.12, 2.10, 8, 32
+     - 1.52, 4.32, 3, 4
+     - 0.13, 2.10, 9, 36
+   * - 3 5, 4
+     - 511, 523
+     - 0.51, 3.73, 4, 9
+     - 0.14, 0.29, 10, 40
+     - 1.37, 3.74, 2, 2
+     - 0.13, 0.72, 9, 36
+   * - 3 4 5, 8
+     - 1,534, 1,578
+     - 0.32, 2.12, 6, 5
+     - 0.09, 0.18, 10, 34
+     - 0.36, 4.40, 6, 6
+     - 0.10, 0.13, 10, 35
+   * - 3 4 6, 8
+     - 1,534, 1,578
+     - 0.17, 4.99, 7, 9
+     - 0.10, 0.12, 10, 35
+     - 0.84, 2.63, 5, 7
+     - 0.09, 0.13, 10, 35
+   * - 3 5 6, 8
+     - 1,533, 1,583
+     - 0.16, 4.87, 7, 7
+     - 0.10, 0.11, 10, 36
+     - 2.15, 4.14, 4, 6
+     - 0.10, 2.67, 9, 31
+   * - 3 4 5, 4, clamp
+     - 768, 792
+     - 0.46, 4.98, 5, 9
+     - 0.16, 0.28, 10, 37
+     - 0.47, 4.99, 3, 3
+     - 0.14, 0.27, 10, 39
+   * - 3 4 6, 4, clamp
+     - 768, 792
+     - 1.15, 4.41, 4, 6
+     - 0.11, 1.15, 9, 36
+     - 0.53, 4.97, 4, 5
+     - 0.10, 0.20, 10, 40
+   * - 3 5 6, 4, clamp
+     - 767, 785
+     - 0.28, 3.31, 7, 13
+     - 0.12, 0.18, 10, 40
+     - 0.82, 3.38, 4, 9
+     - 0.10, 0.19, 10, 40
+   * - 4 4 5, 4
+     - 767, 787
+     - 0.62, 5.06, 3, 4
+     - 0.13, 0.23, 10, 39
+     - 0.52, 2.19, 3, 3
+     - 0.13, 0.22, 10, 40
+   * - 3 4 5, 4, 2.5 %
+     - 767, 789
+     - 0.58, 3.68, 3, 3
+     - 0.14, 0.23, 10, 39
+     - 1.90, 3.50, 1, 0
+     - 0.11, 4.17, 9, 36
+   * - 3 4 5, 4, 2.5 %, fixed
+     - 767, 789
+     - 0.65, 3.63, 3, 4
+     - 0.15, 0.22, 10, 39
+     - 1.88, 3.71, 1, 0
+     - 0.14, 4.16, 9, 35
+   * - 4 4 5, 4, 2.5 %
+     - 768, 793
+     - 2.09, 3.64, 1, 2
+     - 0.12, 0.22, 10, 39
+     - 2.42, 3.85, 1, 0
+     - 0.15, 1.63, 9, 35
+   * - 3 4 6, 4, 2.5 %
+     - 767, 789
+     - 1.14, 3.40, 4, 10
+     - 0.10, 0.18, 10, 40
+     - 1.85, 5.07, 3, 3
+     - 0.08, 5.55, 9, 36
+   * - 3 5 6, 4, 2.5 %
+     - 767, 792
+     - 1.43, 3.92, 3, 7
+     - 0.12, 4.75, 8, 31
+     - 2.23, 4.35, 1, 2
+     - 0.08, 2.18, 8, 32
+   * - 3 3 5, 4, 2.5 %
+     - 766, 791
+     - 0.98, 3.47, 2, 5
+     - 0.16, 3.81, 9, 35
+     - 2.20, 3.50, 1, 0
+     - 0.13, 3.42, 8, 32
+   * - 3 5, 4, 2.5 %
+     - 511, 527
+     - 1.41, 3.81, 1, 3
+     - 0.20, 4.11, 8, 32
+     - 2.50, 3.91, 1, 1
+     - 0.17, 2.65, 8, 32
+   * - 3 4 5, 4, 2.5 %, clamp
+     - 767, 799
+     - 0.60, 3.85, 3, 7
+     - 0.12, 0.21, 10, 38
+     - 0.60, 4.57, 4, 3
+     - 0.14, 0.25, 10, 40
+   * - 3 4 6, 4, 2.5 %, clamp
+     - 767, 799
+     - 0.31, 4.20, 6, 12
+     - 0.11, 0.18, 10, 40
+     - 0.64, 5.91, 4, 5
+     - 0.08, 0.20, 10, 40
+   * - 3 5 6, 4, 2.5 %, clamp
+     - 767, 801
+     - 0.28, 4.07, 6, 13
+     - 0.11, 0.18, 10, 39
+     - 2.16, 5.91, 4, 4
+     - 0.08, 0.20, 10, 40
+   * - 3 5 6, 4, settle 1,024
+     - 766, 787
+     - 0.30, 3.41, 6, 3
+     - 0.12, 0.18, 10, 29
+     - 1.83, 3.38, 3, 1
+     - 0.09, 0.19, 10, 26
+   * - 3 5 6, 4, settle off
+     - 766, 787
+     - 0.30, 3.41, 6, 18
+     - 0.12, 0.18, 10, 40
+     - 1.83, 3.38, 3, 9
+     - 0.09, 0.19, 10, 39
+   * - 3 4 5, 4, frames 2,048
+     - 768, 790
+     - 0.90, 5.40, 3, 1
+     - 0.11, 0.40, 9, 24
+     - 0.91, 5.21, 3, 1
+     - 0.13, 0.23, 10, 24
+
+At 26 dB three short shots bring H within the window by bit 800, and the beams
+of 3 4 5 then reach ``TRACK`` 546 and 521 bits after H (median, at 2 % and 2.5
+%) and 1,582 bits at most. A longer shot makes H more accurate but comes too
+late, so that fewer beams find their first mark by bit 3,000. The settle
+threshold decides most of the time after H. With 1,024 NCO LSB per block, 3 5 6
+brought only 29 and 26 of 40 beams to their first sync, against 40 and 40 with
+8,192 NCO LSB and 40 and 39 with the test off.
+
+At 2.5 % the first shot at b = 3 can overshoot beyond the pull-in range, and
+S then restarts from zero. A second shot at b = 5 then meets the whole offset
+beyond its ambiguity and moves S the wrong way, which cost 3 5 6 two of ten
+seeds at each rate. At b = 4 the second shot meets a restart at 0.4 turn,
+and it aliased on one seed at 8x, as for 3 4 6. A third shot at b = 6 aliased
+on one seed at 2 %, where the second shot had left 0.98 %. Shots of 3, 4 and
+5 lost the fewest seeds (one of the 40 at 26 dB) and are the reset values.
+Shots of 4, 4 and 5 did as well at 26 dB, but at 2.5 % and 15 dB their H lay
+within the window on 1 of 10 seeds at 4x, against 3 for 3 4 5, and b = 4
+meets a 2.5 % offset at 0.4 turn, so the first shot keeps b = 3.
+Limiting the move to the pull-in range (``-clamp``, not the rule of the unit)
+removes the restarts. With it 3 5 6 brought 159 of the 160 beams at 26 dB to
+their first sync at both offsets.
+
+No schedule meets a first sync by bit 3,000 for every beam. At 26 dB with
+1,024-bit frames the reset values miss 3 and 1 of 40 beams at 2 % and 1 and 4
+at 2.5 %. Three of the misses slipped after entering ``TRACK``, one never
+entered it with H 0.26 % off its rate, one entered it at bit 1,934 and found
+its first mark at bit 3,936, and the four beams at 8x and 2.5 % had the aliased
+H. With frames of 2,048 bits the first mark lies between bits 1,024 and 2,047
+and the next one after bit 3,000, so only 24 of 40 beams at each rate found
+their first mark by bit 3,000. ``TRACK`` came at bits 1,283 and 1,262 (median,
+4x and 8x) and 2,237 and 2,313 at most. At 15 dB no schedule brings H within
+the window reliably. Under crosstalk the crossing phases are nearly uniform, so
+the products of short blocks carry little of the drift, and a shot of 4 windows
+often moves S by a wrong amount or restarts it. The 16 results of the first
+schedule bring H within the window on 6 and 8 of 10 seeds at bit 3,070, too
+late for the mark.
+
+The fixed-point forms of the RTL (``-fixed``) take the phase error in NCO LSB,
+the index ((e + 2^16) >>> 17) mod 64 into the table of 127 cos and 127 sin
+over 64 steps, the nominal period of 4 samples for the move, and the angle
+rounded to 2^-16 turn. The phase and the move over the nominal period cancel
+except where the phase error wraps at half the NCO period, so the estimate of
+a shot is scaled by 4 / period. That is exact in the first shot, where S is
+zero, and about 2 % off in the later shots, which correct only what the
+first one left. With the reset values, H differed from the
+floating-point H by 0.007 % (median) and 0.073 % at most at 26 dB, and by
+0.02 % and 0.22 % at 15 dB, over both offsets. The counts of 3 4 5 change by
+at most one seed or one beam, and those of 3 5 6 by up to three beams at
+15 dB, where the runs part after H. The approximations therefore do not
+change the result. A block sum is kept exact in the model.
+
+A run of the reset values over 20,000 bits (``--bits 20000``, which draws
+other data) brought 40 and 39 of 40 beams at 26 dB (4x and 8x) to their first
+sync by bit 3,000, and every one was confirmed, 34 and 38 of them without a
+slip. At 15 dB H lay within the window on 4 and 5 of 10 seeds, 6 and 5 beams
+found their first mark by bit 3,000, and the 25 and 27 beams that entered
+``TRACK`` slipped 760 and 867 times in all. The fixed-point forms gave the
+same counts at 4x, and at 8x 3 beams against 5 at 15 dB and 38 against 39 at
+26 dB.
+
+The reset values of ``HF_PULL`` chosen from these runs are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - ``HF_PULL`` field
+     - reset
+     - reason
+   * - ``block0``
+     - 3
+     - the first shot starts from the full offset, 2.5 % at most
+   * - ``block1``
+     - 4
+     - a restart of S from zero after the first shot stays within 3.1 %
+       (at 0.4 turn for 2.5 %)
+   * - ``block2``
+     - 5
+     - where it did not alias, the second shot left at most 0.98 % at 26 dB,
+       within the 1.6 % of b = 5
+   * - ``shots``
+     - 3
+     - two shots left H outside the window on one or two seeds at 26 dB
+   * - ``shot_results``
+     - 4
+     - one window of each of four members, H provisional by bit 790
+   * - ``win_shift``
+     - 8
+     - windows of 256 strobes, as 7 with 8 results
 
 .. list-table::
    :header-rows: 1

@@ -13,6 +13,14 @@ PULL_IN = 0
 ACQUIRE = 1
 TRACK = 2
 
+# phasor table of the head frequency pull-in, 64 steps over a nominal period of 4 samples
+PHASOR_STEPS = 64
+PHASOR_AMPLITUDE = 127
+PHASOR_TABLE = [complex(round(PHASOR_AMPLITUDE * math.cos(2.0 * math.pi * p / PHASOR_STEPS)),
+                        round(PHASOR_AMPLITUDE * math.sin(2.0 * math.pi * p / PHASOR_STEPS)))
+                for p in range(PHASOR_STEPS)]
+NCO_ONE = 2 ** 21
+
 
 @dataclass
 class ReceiverParams:
@@ -46,6 +54,7 @@ class ReceiverParams:
     fd_short_drop: bool = False
     fd_grid_drop: bool = False
     fd_block_shift: int = 0
+    fd_phasor_fixed: bool = False
     favg_shift: int = 13
     settle_en: bool = False
     settle_shift: int = 6
@@ -391,6 +400,9 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
                 if crossings is not None:
                     crossings.append((state, word, error))
                 lock_count = min(lock_count + 1, top) if passed else max(lock_count - 2, 0)
+            elif state == PULL_IN and not now_hold and block and params.fd_phasor_fixed:
+                code = round(error * NCO_ONE)
+                block_sum += PHASOR_TABLE[((code + (1 << 16)) >> 17) % PHASOR_STEPS]
             elif state == PULL_IN and not now_hold and block:
                 block_sum += complex(math.cos(2.0 * math.pi * error / period),
                                      math.sin(2.0 * math.pi * error / period))
@@ -447,7 +459,8 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
                     product_sum += block_prev.conjugate() * block_sum
                 block_prev, block_sum = block_sum, 0j
             if fd_strobes == fd_window:
-                products, scale = product_sum, period / max(block, 1)
+                nominal = 4.0 if params.fd_phasor_fixed else period
+                products, scale = product_sum, nominal / max(block, 1)
                 if block:
                     value = math.atan2(product_sum.imag, product_sum.real) / (2.0 * math.pi)
                     value *= scale

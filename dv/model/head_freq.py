@@ -34,6 +34,8 @@ class HeadSettings:
     aided_limit: int = 16
     shot_blocks: tuple = ()
     shot_results: int = 16
+    phasor_fixed: bool = False
+    shot_clamp: bool = False
 
 
 @dataclass
@@ -203,9 +205,14 @@ class HeadFrequency:
                 self.products += products
                 self.gathered += 1
             if self.gathered >= settings.shot_results:
-                angle = math.atan2(self.products.imag, self.products.real)
-                total = self.shared + angle / (2.0 * math.pi) * scale
-                self.shared = total if abs(total) <= PULL_IN_RANGE else 0.0
+                turn = math.atan2(self.products.imag, self.products.real) / (2.0 * math.pi)
+                if settings.phasor_fixed:
+                    turn = min(round(turn * 2 ** 16), 2 ** 15 - 1) / 2 ** 16
+                total = self.shared + turn * scale
+                if settings.shot_clamp:
+                    self.shared = min(max(total, -PULL_IN_RANGE), PULL_IN_RANGE)
+                else:
+                    self.shared = total if abs(total) <= PULL_IN_RANGE else 0.0
                 self.note("shot", value=self.shared)
                 self.shot += 1
                 self.gathered = 0
@@ -378,18 +385,50 @@ VARIANTS = {
     "same": dict(head=AIDED, timing=dict(settle_en=True, fd_same_direction=True)),
     "same+drop": dict(head=AIDED, timing=dict(settle_en=True, fd_same_direction=True,
                                               fd_short_drop=True)),
-    "phasor": dict(head=dict(AIDED, shot_blocks=[3, 4, 4], shot_results=16),
-                   timing=dict(settle_en=True, fd_block_shift=3, fd_win_shift=8)),
 }
 
-def study_params(base, seed, snr, osr, bits):
+
+def phasor(blocks, results, win_shift, fixed=False, clamp=False):
+    """Phasor pull-in in shots with the HF_PULL fields: the block shift of every shot,
+    the member window results per shot and the member window of 2^win_shift strobes.
+    fixed takes the RTL's phasor table and nominal period, clamp limits a shot's move to
+    the pull-in range instead of restarting S from zero."""
+    return dict(head=dict(AIDED, shot_blocks=list(blocks), shot_results=results,
+                          phasor_fixed=fixed, shot_clamp=clamp),
+                timing=dict(fd_block_shift=blocks[0], fd_win_shift=win_shift,
+                            fd_phasor_fixed=fixed))
+
+
+VARIANTS["phasor"] = phasor([3, 4, 4], 16, 8)
+# HF_PULL at reset
+PULL_RESET = dict(blocks=[3, 4, 5], results=4, win_shift=8)
+
+
+def named_variant(name):
+    """A named variant, or phasor-B-R-W[-fixed][-clamp] with B the block shifts of the shots
+    in a row of digits (phasor-345-4-8 is shots of 3, 4 and 5, 4 results, windows of 256)."""
+    if name in VARIANTS:
+        return VARIANTS[name]
+    fields = name.split("-")
+    options = fields[4:]
+    if (fields[0] != "phasor" or len(fields) < 4
+            or any(options.count(option) > 1 for option in options)
+            or not set(options) <= {"fixed", "clamp"}):
+        raise ValueError(f"unknown variant {name}")
+    blocks = [int(digit) for digit in fields[1]]
+    if not 1 <= len(blocks) <= 3:
+        raise ValueError(f"{name}: one to three shots")
+    return phasor(blocks, int(fields[2]), int(fields[3]), "fixed" in options, "clamp" in options)
+
+
+def study_params(base, seed, snr, osr, bits, offset=0.02):
     """Head of four tracks with each neighbour at -16 dB, skews within 8 bits, track rates
     within 0.1 % of a common offset of +2 % (odd seeds) or -2 % (even seeds)."""
     rng = np.random.default_rng(1000 + seed)
     rates = rng.uniform(-0.001, 0.001, xtalk.BEAMS + 2).round(5).tolist()
     skews = rng.uniform(-8.0, 8.0, (xtalk.BEAMS, 2)).round(2).tolist()
     return replace(base, bits=bits, seed=seed, snr_db=snr, osr=osr,
-                   freq_offset=0.02 if seed % 2 else -0.02, tracks=xtalk.BEAMS,
+                   freq_offset=offset if seed % 2 else -offset, tracks=xtalk.BEAMS,
                    track_rates=rates, xtalk_db=-16.0, xtalk_skew=skews,
                    xtalk_width=xtalk.XTALK_WIDTH, xtalk_sign=xtalk.XTALK_SIGN)
 
@@ -429,18 +468,30 @@ def summarize(cases, run):
                            else None),
             misses=sum(1 for _, kind in framer.history if kind in ("miss", "slip"))))
     provisional = [e for e in unit.events if e["kind"] == "provisional"]
+    shots = [e for e in unit.events if e["kind"] == "shot"]
     head = dict(events=[e for e in unit.events if e["kind"] in ("provisional", "head confirmed",
                                                                 "drop", "alone")][:20])
+    # the worst beam's rate error after each shot of the first pull-in
+    head["shots"] = [(bit_of(cases[0], e["cycle"] * lanes * decimation),
+                      max((rate_error(case, e["value"]) for case in cases), key=abs))
+                     for e in shots[:len(unit.settings.shot_blocks)]]
     if provisional:
         value = provisional[0]["value"]
         head["provisional_bit"] = bit_of(cases[0], provisional[0]["cycle"] * lanes * decimation)
         head["provisional_error"] = [rate_error(case, value) for case in cases]
+        width = unit.settings.window * WINDOW_UNIT
+        head["provisional_within"] = all(
+            abs(case.samples_per_bit / (case.params.osr // 4) - 4.0 - value) <= width
+            for case in cases)
     return dict(beams=beams, head=head)
 
 
 def run_point(point):
     base = channel.load_params(point["case"])
-    params = study_params(base, point["seed"], point["snr"], point["osr"], point["bits"])
+    if point.get("frame_len"):
+        base = replace(base, frame_len=point["frame_len"])
+    params = study_params(base, point["seed"], point["snr"], point["osr"], point["bits"],
+                          point.get("offset", 0.02))
     cases = channel.synthesize_tracks(params)
     receiver = xtalk.receiver_params(point["timing"])
     coef = float_rx.design_preeq(cases[0].params, receiver)
@@ -479,6 +530,48 @@ def report(r, names):
     return "\n".join(lines)
 
 
+def spread(values, scale=1.0, digits=0):
+    """Median and maximum of the values that exist, as text."""
+    found = sorted(v * scale for v in values if v is not None)
+    if not found:
+        return "-, -"
+    return f"{np.median(found):,.{digits}f}, {found[-1]:,.{digits}f}"
+
+
+def summary(results, names, deadline=3000):
+    """One line per setting and variant: the bit at which H became provisional, H off the
+    worst beam's rate, and the beams in TRACK, with the first sync by the deadline, without a
+    slip and confirmed."""
+    lines = []
+    keys = sorted({(r["osr"], r["snr"]) for r in results})
+    for osr, snr in keys:
+        points = [r for r in results if (r["osr"], r["snr"]) == (osr, snr)]
+        for name in names:
+            heads = [r[name]["head"] for r in points]
+            beams = [b for r in points for b in r[name]["beams"]]
+            worst = [max(abs(e) for e in h["provisional_error"]) if "provisional_error" in h
+                     else None for h in heads]
+            within = sum(bool(h.get("provisional_within")) for h in heads)
+            tracked = [b for b in beams if b["track_bit"] is not None]
+            entries = [b["track_bit"] for b in tracked]
+            synced = [b for b in beams if b["first_sync"] is not None
+                      and b["first_sync"] <= deadline]
+            lines.append(
+                f"{osr}x {snr:4.1f} dB {name:18s} seeds {len(points):2d}"
+                f" | H bit {spread([h.get('provisional_bit') for h in heads])}"
+                f" | H off {spread(worst, 100, 2)} %, within {within} of {len(points)}"
+                f" | TRACK bit {spread(entries)}, {len(tracked)} of {len(beams)}"
+                f" | sync by {deadline:,} {len(synced)} of {len(beams)}"
+                f" | sync bit {spread([b['first_sync'] for b in beams])}"
+                f" | no slip {sum(1 for b in tracked if b['slips'] == 0)}"
+                f" | confirmed {sum(1 for b in beams if b['confirmed_bit'] is not None)}")
+            shots = max((len(h.get("shots", [])) for h in heads), default=0)
+            for shot in range(shots):
+                errors = [abs(h["shots"][shot][1]) for h in heads if len(h["shots"]) > shot]
+                lines.append(f"    after shot {shot}: worst beam off {spread(errors, 100, 2)} %")
+    return "\n".join(lines)
+
+
 def main():
     parser = argparse.ArgumentParser(description="head frequency of the floating-point "
                                                  "receiver on a four-beam crosstalk head")
@@ -491,13 +584,29 @@ def main():
                         help="JSON object of timing fields in register units over LOCK_SETTINGS")
     parser.add_argument("--variants", default=json.dumps(VARIANTS),
                         help="JSON object of named runs, each with head and timing fields")
+    parser.add_argument("--names", nargs="+",
+                        help="named variants instead of --variants (see named_variant)")
+    parser.add_argument("--frame-len", type=int, help="frame length in bits over the case's")
+    parser.add_argument("--offset", type=float, default=2.0,
+                        help="common bit-rate offset in percent, + on odd seeds, - on even")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--out", help="result file (JSON)")
+    parser.add_argument("--summary", metavar="RESULT",
+                        help="print the summary of a result file and run nothing")
     args = parser.parse_args()
+    if args.summary:
+        results = json.loads(Path(args.summary).read_text())
+        names = [key for key in results[0] if isinstance(results[0][key], dict)
+                 and "beams" in results[0][key]]
+        print(summary(results, names))
+        return
     timing = dict(xtalk.LOCK_SETTINGS, fd_win_shift=6, **json.loads(args.timing))
-    variants = json.loads(args.variants)
+    if args.names:
+        variants = {name: named_variant(name) for name in args.names}
+    else:
+        variants = json.loads(args.variants)
     points = [dict(case=args.case, seed=seed, snr=snr, osr=osr, bits=args.bits, timing=timing,
-                   variants=variants)
+                   variants=variants, frame_len=args.frame_len, offset=args.offset / 100)
               for osr in args.osr for snr in args.snr for seed in args.seeds]
     print("timing " + json.dumps(timing))
     for name, variant in variants.items():
@@ -507,6 +616,7 @@ def main():
         for r in pool.imap(run_point, points):
             results.append(r)
             print(report(r, variants), flush=True)
+    print(summary(results, list(variants)))
     if args.out:
         Path(args.out).parent.mkdir(parents=True, exist_ok=True)
         with open(args.out, "w") as handle:
