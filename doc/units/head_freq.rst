@@ -793,14 +793,30 @@ with 8 results gives the same shots as 8 with 4.
      - 0.11, 0.40, 9, 24
      - 0.91, 5.21, 3, 1
      - 0.13, 0.23, 10, 24
+   * - 3 4 5, 4, frames 2,048, settle off
+     - 768, 790
+     - 0.90, 5.40, 3, 4
+     - 0.11, 0.40, 9, 28
+     - 0.91, 5.21, 3, 3
+     - 0.13, 0.23, 10, 33
+   * - 3 5, 4, frames 2,048
+     - 511, 528
+     - 1.42, 4.11, 2, 0
+     - 0.11, 0.25, 10, 34
+     - 1.33, 3.02, 3, 3
+     - 0.10, 2.99, 8, 26
 
 At 26 dB three short shots bring H within the window by bit 800, and the beams
-of 3 4 5 then reach ``TRACK`` 546 and 521 bits after H (median, at 2 % and 2.5
-%) and 1,582 bits at most. A longer shot makes H more accurate but comes too
-late, so that fewer beams find their first mark by bit 3,000. The settle
-threshold decides most of the time after H. With 1,024 NCO LSB per block, 3 5 6
+of 3 4 5 then reach ``TRACK`` 546 and 521 bits after H (median, at 2 % and
+2.5 %) and 1,582 bits at most. A longer shot makes H more accurate but comes
+too late, so that fewer beams find their first mark by bit 3,000. The settle
+threshold decides much of the time after H. With 1,024 NCO LSB per block, 3 5 6
 brought only 29 and 26 of 40 beams to their first sync, against 40 and 40 with
-8,192 NCO LSB and 40 and 39 with the test off.
+8,192 NCO LSB and 40 and 39 with the test off. Note that 8,192 NCO LSB lies
+above the 2,048 NCO LSB up to which the floating-point receiver keeps noise out
+of ``TRACK`` (see ``settle_thr`` below). Run by hand with 8,192 NCO LSB, the
+loop of that test entered ``TRACK`` on noise again at bit 19,174 and three
+times more by bit 26,000.
 
 At 2.5 % the first shot at b = 3 can overshoot beyond the pull-in range, and
 S then restarts from zero. A second shot at b = 5 then meets the whole offset
@@ -824,12 +840,14 @@ its first mark at bit 3,936, and the four beams at 8x and 2.5 % had the aliased
 H. With frames of 2,048 bits the first mark lies between bits 1,024 and 2,047
 and the next one after bit 3,000, so only 24 of 40 beams at each rate found
 their first mark by bit 3,000. ``TRACK`` came at bits 1,283 and 1,262 (median,
-4x and 8x) and 2,237 and 2,313 at most. At 15 dB no schedule brings H within
-the window reliably. Under crosstalk the crossing phases are nearly uniform, so
-the products of short blocks carry little of the drift, and a shot of 4 windows
-often moves S by a wrong amount or restarts it. The 16 results of the first
-schedule bring H within the window on 6 and 8 of 10 seeds at bit 3,070, too
-late for the mark.
+4x and 8x) and 2,237 and 2,313 at most. With the settle test off 28 and 33
+found it, and two shots (3 5) brought 34 and 26, with H provisional by bit 528
+but outside the window on 2 of 10 seeds at 8x. At 15 dB no schedule brings H
+within the window reliably. Under crosstalk the crossing phases are nearly
+uniform, so the products of short blocks carry little of the drift, and a shot
+of 4 windows often moves S by a wrong amount or restarts it. The 16 results of
+the first schedule bring H within the window on 6 and 8 of 10 seeds at bit
+3,070, too late for the mark.
 
 The fixed-point forms of the RTL (``-fixed``) take the phase error in NCO LSB,
 the index ((e + 2^16) >>> 17) mod 64 into the table of 127 cos and 127 sin
