@@ -529,8 +529,8 @@ for a shot of ``shot_results`` member windows of 2^w strobes (w =
 ``win_shift``), and at the end of the shot it moves once by the angle of the
 summed products, one turn being a drift of 4 samples over one block. The drift
 over one block must stay below half a turn, which bounds the frequency error
-that a shot can take to 6.25 % at b = 3, 3.1 % at b = 4, 1.6 % at b = 5 and 0.8
-% at b = 6. The first shot starts from the full offset. A later shot starts
+that a shot can take to 6.25 % at b = 3, 3.1 % at b = 4, 1.6 % at b = 5 and
+0.8 % at b = 6. The first shot starts from the full offset. A later shot starts
 from what the shot before left, unless that shot would have moved S beyond the
 pull-in range of 3.1 %, in which case S restarts from zero and the next shot
 again starts from the full offset. The first runs used three shots with b = 3,
@@ -850,27 +850,26 @@ the first schedule bring H within the window on 6 and 8 of 10 seeds at bit
 3,070, too late for the mark.
 
 The fixed-point forms of the RTL (``-fixed``) take the phase error in NCO LSB,
-the index ((e + 2^16) >>> 17) mod 64 into the table of 127 cos and 127 sin
-over 64 steps, the nominal period of 4 samples for the move, and the angle
-rounded to 2^-16 turn. The phase and the move over the nominal period cancel
-except where the phase error wraps at half the NCO period, so the estimate of
-a shot is scaled by 4 / period. That is exact in the first shot, where S is
-zero, and about 2 % off in the later shots, which correct only what the
-first one left. With the reset values, H differed from the
-floating-point H by 0.007 % (median) and 0.073 % at most at 26 dB, and by
-0.02 % and 0.22 % at 15 dB, over both offsets. The counts of 3 4 5 change by
-at most one seed or one beam, and those of 3 5 6 by up to three beams at
-15 dB, where the runs part after H. The approximations therefore do not
-change the result. A block sum is kept exact in the model.
+the index ((e + 2^16) >>> 17) mod 64 into the table of 127 cos and 127 sin over
+64 steps, the nominal period of 4 samples for the move, and the angle rounded
+to 2^-16 turn. The phase and the move over the nominal period cancel except
+where the phase error wraps at half the NCO period, so the estimate of a shot
+is scaled by 4 / period. That is exact in the first shot, where S is zero, and
+about 2 % off in the later shots, which correct only what the first one left.
+With the reset values, H differed from the floating-point H by 0.007 % (median)
+and 0.073 % at most at 26 dB, and by 0.02 % and 0.22 % at 15 dB, over both
+offsets. The counts of 3 4 5 change by at most one seed or one beam, and those
+of 3 5 6 by up to three beams at 15 dB, where the runs part after H. The
+approximations therefore do not change the result. A block sum is kept exact in
+the model.
 
-A run of the reset values over 20,000 bits (``--bits 20000``, which draws
-other data) brought 40 and 39 of 40 beams at 26 dB (4x and 8x) to their first
-sync by bit 3,000, and every one was confirmed, 34 and 38 of them without a
-slip. At 15 dB H lay within the window on 4 and 5 of 10 seeds, 6 and 5 beams
-found their first mark by bit 3,000, and the 25 and 27 beams that entered
-``TRACK`` slipped 760 and 867 times in all. The fixed-point forms gave the
-same counts at 4x, and at 8x 3 beams against 5 at 15 dB and 38 against 39 at
-26 dB.
+A run of the reset values over 20,000 bits (``--bits 20000``, which draws other
+data) brought 40 and 39 of 40 beams at 26 dB (4x and 8x) to their first sync by
+bit 3,000, and every beam was confirmed, 34 and 38 of them without a slip. At
+15 dB H lay within the window on 4 and 5 of 10 seeds, 6 and 5 beams found their
+first mark by bit 3,000, and the 25 and 27 beams that entered ``TRACK`` slipped
+760 and 867 times in all. The fixed-point forms gave the same counts at 4x, and
+at 8x 3 beams against 5 at 15 dB and 38 against 39 at 26 dB.
 
 The reset values of ``HF_PULL`` chosen from these runs are:
 
