@@ -17,13 +17,14 @@ HF_FREQ = 0x078
 HF_SHARED = 0x07C
 HF_CTRL_RESET = 0x1083_02C0
 HF_CTRL_WRITABLE = 0xFFFF_0FF1
-HF_PULL_RESET = 0x0810_3443
+HF_PULL_RESET = 0x0804_3653
 HF_PULL_WRITABLE = 0x0F1F_3777
 
-# angle of a shot sum: shifts into 24 bits, then vectoring in units of 2^-20 turn
+# angle of a shot sum: normalized to 23 or 24 bits, then vectoring in units of 2^-20 turn
 SUM_DELAY = 2
 ANGLE_SHIFTS = 14
 ANGLE_LIMIT = 1 << 23
+ANGLE_FLOOR = 1 << 22
 ANGLE_STEPS = 16
 ANGLE_TURN = 1 << 20
 MOVE_DELAY = 35
@@ -41,9 +42,9 @@ class HfCfg:
     confirm_frames: int = 2
     window: int = 131
     aided_limit: int = 16
-    blocks: tuple = (3, 4, 4)
+    blocks: tuple = (3, 5, 6)
     shots: int = 3
-    shot_results: int = 16
+    shot_results: int = 4
     win_shift: int = 8
 
 
@@ -62,6 +63,8 @@ def shot_angle(real, imag):
     for _ in range(ANGLE_SHIFTS):
         if not (-ANGLE_LIMIT <= real < ANGLE_LIMIT and -ANGLE_LIMIT <= imag < ANGLE_LIMIT):
             real, imag = real >> 1, imag >> 1
+        elif -ANGLE_FLOOR <= real < ANGLE_FLOOR and -ANGLE_FLOOR <= imag < ANGLE_FLOOR:
+            real, imag = real << 1, imag << 1
     if real == 0 and imag == 0:
         return 0
     x, y, z = real, imag, 0
@@ -135,6 +138,7 @@ class HeadFreq:
         self.aided_strobes = [0] * beams
         self.aided_frames = [0] * beams
         self.frame_beats = 64
+        self.after_reset = True
         self.gathering = 1
         self.gathered = 0
         self.sum_pipe = deque([(0, 0)] * SUM_DELAY)
@@ -276,7 +280,7 @@ class HeadFreq:
         if move and members:
             theta = shot_angle(*shot_sum)
             value = state.shared + theta * (1 << (19 - state.block))
-            moved = value if -PULL_IN_RANGE <= value <= PULL_IN_RANGE else 0
+            moved = min(max(value, -PULL_IN_RANGE), PULL_IN_RANGE)
         elif move:
             self.count("angle_dropped")
         last = moved is not None and state.shot + 1 >= max(cfg.shots, 1)
@@ -297,9 +301,9 @@ class HeadFreq:
 
         # starts of a shot, by an empty set or a move
         shot, block, win = state.shot, state.block, state.window
-        start = int(not members or moved is not None)
+        start = int(not members or moved is not None or self.after_reset)
         if start:
-            shot = state.shot + 1 if members and not last else 0
+            shot = state.shot + 1 if members and not last and not self.after_reset else 0
             block = max(cfg.blocks[shot], 2)
             win = min(cfg.win_shift, 12)
             gathering, gathered, move_in = 1, 0, None
@@ -352,6 +356,7 @@ class HeadFreq:
 
         self.aid = aid
         self.gathering, self.gathered, self.shot_sum = gathering, gathered, shot_sum
+        self.after_reset = False
         self.move_in = move_in
         self.starts.append(start)
         self.starts.popleft()

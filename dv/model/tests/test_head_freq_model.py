@@ -121,10 +121,14 @@ def angle_tolerance(re, im):
     """Bound of the angle error in 2^16 per turn: half an LSB for the final rounding, half for
     the rounded arctangents and a third for the last step, plus the truncated shifts of x and
     y, below one LSB of theirs in each of the 16 steps, against the magnitude after the
-    shifts into 24 bits and the gain of 1.647."""
+    normalization and the gain of 1.647."""
     magnitude = abs(complex(re, im))
-    while magnitude >= 2 ** 23:
-        magnitude /= 2
+    largest = max(abs(re), abs(im))
+    for _ in range(14):
+        if largest >= 2 ** 23:
+            magnitude, largest = magnitude / 2, largest / 2
+        elif largest < 2 ** 22:
+            magnitude, largest = magnitude * 2, largest * 2
     return 1.4 + 16 * 2 ** 0.5 / (1.647 * magnitude) * 2 ** 16 / (2 * np.pi)
 
 
@@ -212,8 +216,8 @@ def test_results_are_not_counted_during_an_angle_or_just_after_a_start():
     assert bench.status[m + 1].shared == 0
     assert bench.status[m + 1].shot == 1
 
-    # shot 1 uses b = 4
-    theta = bench.status[w + MOVE + 1].shared / (1 << 15)
+    # shot 1 uses b = 5
+    theta = bench.status[w + MOVE + 1].shared / (1 << 14)
     assert abs(theta - reference_theta(-(1 << 20), 1 << 14)) <= 1.5
     assert bench.unit.events["results_not_counted"] == MOVE + 2
 
@@ -221,7 +225,7 @@ def test_results_are_not_counted_during_an_angle_or_just_after_a_start():
 def test_three_shots_make_h_provisional_with_their_own_blocks():
     bench = started(replace(AIDED, shot_results=1))
     angles = [(30000, 10000), (-5000, 20000), (8000, -3000)]
-    blocks = [3, 4, 4]
+    blocks = [3, 5, 6]
     shared = 0
     for index, (re, im) in enumerate(angles):
         u = bench.cycle(beams={index: phasor(re, im)})
@@ -257,12 +261,14 @@ def test_shots_written_low_make_the_current_move_the_last():
     assert bench.status[u + MOVE + 1].freq == bench.status[u + MOVE + 1].shared != 0
 
 
-def test_move_out_of_the_pull_in_range_restarts_from_zero():
+def test_move_is_limited_to_the_pull_in_range():
     # a quarter turn at b = 3 moves S by exactly 2^30, the end of the range
-    for start, expected in ((0, 1 << 30), (1 << 12, 0), (-(1 << 30), 0)):
+    cases = ((0, 1, 1 << 30), (1 << 12, 1, 1 << 30), (-(1 << 30), 1, 0),
+             (-(1 << 12), -1, -(1 << 30)), (-(1 << 30), -1, -(1 << 30)))
+    for start, turn, expected in cases:
         bench = started(replace(AIDED, shot_results=1))
         bench.unit.state.shared = start
-        u = bench.cycle(beams={0: phasor(0, 1 << 20)})
+        u = bench.cycle(beams={0: phasor(0, turn << 20)})
         bench.run(MOVE + 2)
         assert bench.status[u + MOVE + 1].shared == expected
 
@@ -286,6 +292,29 @@ def test_empty_set_drops_the_angle_and_restarts_the_shots():
     assert bench.aid[t + 2][0].block == 3
     assert "shot" not in bench.unit.events
     assert u + MOVE < len(bench.status)
+
+
+def test_small_shot_sums_keep_their_precision():
+    for re, im in ((3, 4), (-7000, 1), (300, -299), (1 << 8, 1 << 7), (-97, -211)):
+        theta = shot_angle(re, im)
+        difference = (theta - reference_theta(re, im) + 2 ** 15) % 2 ** 16 - 2 ** 15
+        assert abs(difference) <= 3, (re, im, theta)
+
+
+def test_a_shot_starts_in_the_first_cycle_after_reset():
+    cfg = replace(AIDED, blocks=(5, 6, 7), win_shift=6, shot_results=1)
+    bench = Bench(cfg=cfg)
+    t = bench.cycle()
+    bench.cycle(beams={0: phasor(1 << 20, 0)})
+    bench.cycle(beams={1: phasor(1 << 20, 0)})
+    bench.run(2)
+    assert bench.status[t + 1].start == 1 and bench.status[t + 1].shot == 0
+    assert bench.status[t + 2].start == 0
+    assert [aid.start for aid in bench.aid[t + 2]] == [1] * BEAMS
+    assert (bench.aid[t + 2][0].block, bench.aid[t + 2][0].window) == (5, 6)
+    assert not any(aid.start for aid in bench.aid[t + 3])
+    assert bench.unit.events["results_not_counted"] == 2
+    assert "shot" not in bench.unit.events
 
 
 def test_start_stays_high_while_the_set_is_empty():
