@@ -2166,7 +2166,7 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        own source must start by bit 3,000, the requirement on the first sync,
        with every later frame on the mark grid and no frame truncated.
    * - ``hf_pull_regs``
-     - ``HF_PULL`` must read 0x0810_3443 after power-up. Sixty writes with
+     - ``HF_PULL`` must read 0x0804_3653 after power-up. Sixty writes with
        random data and strobes must end with OKAY and read back through a
        model of the writable bits (0x0F1F_3777), with ``HF_CTRL`` unchanged.
        Each field is written alone at all ones and at zero and read back, and
