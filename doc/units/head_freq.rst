@@ -731,7 +731,8 @@ variant is named ``phasor-B-R-W``, where B gives the block shift of each shot
 in a row of digits, R is ``HF_PULL.shot_results`` and W is
 ``HF_PULL.win_shift``, and ``phasor`` alone is ``phasor-344-16-8``. The
 suffix ``-fixed`` takes the fixed-point forms of the RTL, and ``-clamp``
-limits a shot's move to the pull-in range instead of restarting S from zero.
+limits a shot's move to the pull-in range, as the unit does. Without it a
+move beyond the range restarts S from zero.
 The runs were:
 
 - ``head_freq.py dv/tests/cases/pr3443_nominal.json --osr 4 --snr 15 --jobs 2``
@@ -778,11 +779,12 @@ for a shot of ``shot_results`` member windows of 2^w strobes (w =
 summed products, one turn being a drift of 4 samples over one block. The drift
 over one block must stay below half a turn, which bounds the frequency error
 that a shot can take to 6.25 % at b = 3, 3.1 % at b = 4, 1.6 % at b = 5 and
-0.8 % at b = 6. The first shot starts from the full offset. A later shot starts
-from what the shot before left, unless that shot would have moved S beyond the
-pull-in range of 3.1 %, in which case S restarts from zero and the next shot
-again starts from the full offset. The first runs used three shots with b = 3,
-4 and 4 and 16 results of 256 strobes, which make H provisional near bit 3,070.
+0.8 % at b = 6. The first shot starts from the full offset, and a later shot
+from what the shot before left. In the variants without ``-clamp`` a shot that
+would have moved S beyond the pull-in range of 3.1 % restarts S from zero, and
+the next shot again starts from the full offset. The first runs used three
+shots with b = 3, 4 and 4 and 16 results of 256 strobes, which make H
+provisional near bit 3,070.
 
 .. list-table::
    :header-rows: 1
@@ -1071,31 +1073,38 @@ S then restarts from zero. A second shot at b = 5 then meets the whole offset
 beyond its ambiguity and moves S the wrong way, which cost 3 5 6 two of ten
 seeds at each rate. At b = 4 the second shot meets a restart at 0.4 turn,
 and it aliased on one seed at 8x, as for 3 4 6. A third shot at b = 6 aliased
-on one seed at 2 %, where the second shot had left 0.98 %. Shots of 3, 4 and
-5 lost the fewest seeds (one of the 40 at 26 dB) and are the reset values.
-Shots of 4, 4 and 5 did as well at 26 dB, but at 2.5 % and 15 dB their H lay
-within the window on 1 of 10 seeds at 4x, against 3 for 3 4 5, and b = 4
-meets a 2.5 % offset at 0.4 turn, so the first shot keeps b = 3.
-Limiting the move to the pull-in range (``-clamp``, not the rule of the unit)
-removes the restarts. With it 3 5 6 brought 159 of the 160 beams at 26 dB to
-their first sync at both offsets.
+on one seed at 2 %, where the second shot had left 0.98 %. Without the clamp,
+shots of 3, 4 and 5 lost the fewest seeds (one of the 40 at 26 dB). Shots of
+4, 4 and 5 did as well at 26 dB, but at 2.5 % and 15 dB their H lay within the
+window on 1 of 10 seeds at 4x, against 3 for 3 4 5, and b = 4 meets a 2.5 %
+offset at 0.4 turn, so the first shot keeps b = 3.
+
+Limiting the move to the pull-in range (``-clamp``) removes the restarts, so
+that the next shot starts on the side of the offset. With it 3 5 6 brought H
+within the window on every seed at 26 dB and 159 of the 160 beams at 26 dB to
+their first sync at both offsets, against 154 for 3 4 5 with the clamp and
+151 for 3 4 5 without it. At 15 dB it brought H within the window on 7 and 6
+of 10 seeds at 4x (2 % and 2.5 %) and on 4 of 10 at 8x. Shots of 3, 5 and 6
+with 4 results and the clamp are the reset values, and the clamp is the rule
+of the unit (see Phasor pull-in).
 
 No schedule meets a first sync by bit 3,000 for every beam. At 26 dB with
-1,024-bit frames the reset values miss 3 and 1 of 40 beams at 2 % and 1 and 4
-at 2.5 %. Three of the misses slipped after entering ``TRACK``, one never
-entered it with H 0.26 % off its rate, one entered it at bit 1,934 and found
-its first mark at bit 3,936, and the four beams at 8x and 2.5 % had the aliased
-H. With frames of 2,048 bits the first mark lies between bits 1,024 and 2,047
-and the next one after bit 3,000, so only 24 of 40 beams at each rate found
-their first mark by bit 3,000. ``TRACK`` came at bits 1,283 and 1,262 (median,
-4x and 8x) and 2,237 and 2,313 at most. With the settle test off 28 and 33
-found it, and two shots (3 5) brought 34 and 26, with H provisional by bit 528
-but outside the window on 2 of 10 seeds at 8x. At 15 dB no schedule brings H
-within the window reliably. Under crosstalk the crossing phases are nearly
-uniform, so the products of short blocks carry little of the drift, and a shot
-of 4 windows often moves S by a wrong amount or restarts it. The 16 results of
-the first schedule bring H within the window on 6 and 8 of 10 seeds at bit
-3,070, too late for the mark.
+1,024-bit frames the reset values miss one beam of 40 (4x at 2.5 %). Shots of
+3, 4 and 5 without the clamp miss 3 and 1 of 40 beams at 2 % and 1 and 4 at
+2.5 %. Three of their misses slipped after entering ``TRACK``, one never entered it
+with H 0.26 % off its rate, one entered it at bit 1,934 and found its first
+mark at bit 3,936, and the four beams at 8x and 2.5 % had the aliased H. With
+frames of 2,048 bits the first mark lies between bits 1,024 and 2,047 and the
+next one after bit 3,000, so only 24 of 40 beams at each rate found their first
+mark by bit 3,000 with shots of 3, 4 and 5. ``TRACK`` came at bits 1,283 and
+1,262 (median, 4x and 8x) and 2,237 and 2,313 at most. With the settle test off
+28 and 33 found it, and two shots (3 5) brought 34 and 26, with H provisional
+by bit 528 but outside the window on 2 of 10 seeds at 8x. At 15 dB no schedule
+brings H within the window reliably. Under crosstalk the crossing phases are
+nearly uniform, so the products of short blocks carry little of the drift, and
+a shot of 4 windows often moves S by a wrong amount or restarts it. The 16
+results of the first schedule bring H within the window on 6 and 8 of 10 seeds
+at bit 3,070, too late for the mark.
 
 The fixed-point forms of the RTL (``-fixed``) take the phase error in NCO LSB,
 the index ((e + 2^16) >>> 17) mod 64 into the table of 127 cos and 127 sin over
@@ -1104,22 +1113,25 @@ to 2^-16 turn. The phase and the move over the nominal period cancel except
 where the phase error wraps at half the NCO period, so the estimate of a shot
 is scaled by 4 / period. That is exact in the first shot, where S is zero, and
 about 2 % off in the later shots, which correct only what the first one left.
-With the reset values, H differed from the floating-point H by 0.007 % (median)
-and 0.073 % at most at 26 dB, and by 0.02 % and 0.22 % at 15 dB, over both
-offsets. The counts of 3 4 5 change by at most one seed or one beam, and those
-of 3 5 6 by up to three beams at 15 dB, where the runs part after H. The
+With shots of 3, 4 and 5, H differed from the floating-point H by 0.007 %
+(median) and 0.073 % at most at 26 dB, and by 0.02 % and 0.22 % at 15 dB, over
+both offsets. The counts of 3 4 5 change by at most one seed or one beam, and
+those of 3 5 6 by up to three beams at 15 dB, where the runs part after H. The
 approximations therefore do not change the result. A block sum is kept exact in
 the model.
 
-A run of the reset values over 20,000 bits (``--bits 20000``, which draws other
-data) brought 40 and 39 of 40 beams at 26 dB (4x and 8x) to their first sync by
-bit 3,000, and every beam was confirmed, 34 and 38 of them without a slip. At
-15 dB H lay within the window on 4 and 5 of 10 seeds, 6 and 5 beams found their
-first mark by bit 3,000, and the 25 and 27 beams that entered ``TRACK`` slipped
-760 and 867 times in all. The fixed-point forms gave the same counts at 4x, and
-at 8x 3 beams against 5 at 15 dB and 38 against 39 at 26 dB.
+A run of shots of 3, 4 and 5 without the clamp over 20,000 bits (``--bits
+20000``, which draws other data) brought 40 and 39 of 40 beams at 26 dB (4x and
+8x) to their first sync by bit 3,000, and every beam was confirmed, 34 and 38
+of them without a slip. At 15 dB H lay within the window on 4 and 5 of 10
+seeds, 6 and 5 beams found their first mark by bit 3,000, and the 25 and 27
+beams that entered ``TRACK`` slipped 760 and 867 times in all. The fixed-point
+forms gave the same counts at 4x, and at 8x 3 beams against 5 at 15 dB and 38
+against 39 at 26 dB.
 
-The reset values of ``HF_PULL`` chosen from these runs are:
+The reset values of ``HF_PULL`` chosen from these runs are given below. The run
+over 20,000 bits and the runs with 2,048-bit frames were not repeated with
+them, and the fixed-point forms were not run with the clamp.
 
 .. list-table::
    :header-rows: 1
@@ -1132,19 +1144,19 @@ The reset values of ``HF_PULL`` chosen from these runs are:
      - 3
      - the first shot starts from the full offset, 2.5 % at most
    * - ``block1``
-     - 4
-     - a restart of S from zero after the first shot stays within 3.1 %
-       (at 0.4 turn for 2.5 %)
-   * - ``block2``
      - 5
-     - where it did not alias, the second shot left at most 0.98 % at 26 dB,
-       within the 1.6 % of b = 5
+     - the clamp leaves S on the side of the offset after the first shot, so
+       the second shot meets what is left within the 1.6 % of b = 5
+   * - ``block2``
+     - 6
+     - with the clamp, 159 of 160 beams at 26 dB found their first sync by
+       bit 3,000, against 154 for shots of 3, 4 and 5
    * - ``shots``
      - 3
      - two shots left H outside the window on one or two seeds at 26 dB
    * - ``shot_results``
      - 4
-     - one window of each of four members, H provisional by bit 790
+     - one window of each of four members, H provisional by bit 801
    * - ``win_shift``
      - 8
      - windows of 256 strobes, as 7 with 8 results

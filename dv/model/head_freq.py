@@ -400,8 +400,9 @@ def phasor(blocks, results, win_shift, fixed=False, clamp=False):
 
 
 VARIANTS["phasor"] = phasor([3, 4, 4], 16, 8)
-# HF_PULL at reset
-PULL_RESET = dict(blocks=[3, 4, 5], results=4, win_shift=8)
+# HF_PULL at reset, with the move limited to the pull-in range as in the unit
+PULL_RESET = dict(blocks=list(xtalk.PULL.blocks[:xtalk.PULL.shots]),
+                  results=xtalk.PULL.shot_results, win_shift=xtalk.PULL.win_shift, clamp=True)
 
 
 def named_variant(name):

@@ -10,6 +10,7 @@ import numpy as np
 
 import channel
 import float_rx
+from bittrue.head_freq import HF_PULL_RESET, hf_cfg
 
 BEAMS = 4
 TRACK_RATES = [0.0008, -0.001, 0.0005, 0.001, -0.0006, 0.0009]
@@ -21,9 +22,12 @@ SKIP = 6000
 LOCK_SETTINGS = dict(fd_win_shift=7, ph_lock_thr=160, ph_exit_thr=160, ph_exit_shift=7,
                      fd_grid_thr=144, kp_trk_shift=6, ki_trk_shift=14, reacq_level=0,
                      settle_en=1)
-# shared pull-in of the head, in shots of phasor products over blocks of 8 and then 16 strobes
-HEAD_SETTINGS = dict(aid_en=True, shot_blocks=(3, 4, 4), shot_results=16)
-HEAD_TIMING = dict(fd_block_shift=3, fd_win_shift=8)
+# shared pull-in of the head at the reset value of HF_PULL, with a shot's move limited to the
+# pull-in range
+PULL = hf_cfg(0, HF_PULL_RESET)
+HEAD_SETTINGS = dict(aid_en=True, shot_blocks=PULL.blocks[:PULL.shots],
+                     shot_results=PULL.shot_results, shot_clamp=True)
+HEAD_TIMING = dict(fd_block_shift=PULL.blocks[0], fd_win_shift=PULL.win_shift)
 REACQ_SHIFT = 4
 REACQ_FROM = 20000
 WINDOW = 4000
