@@ -81,10 +81,10 @@ Failing tests
      - Four beams at 4x and 15 dB, each neighbour at -16 dB, a +2 % head and aiding on with
        the specified shared pull-in. The provisional H should lie within the window (about
        0.4 %) of every beam's rate, but it locks 0.0268 to 0.0333 sample per bit (about
-       0.7 % to 0.85 %) away. The phasor pull-in in shots of the floating-point receiver
-       brings H within the window at 21 dB (``model/test_phasor_shots_bring_h_within_the_window``)
-       and is described in the document *Head frequency*, section Field choice. It is not
-       in the RTL.
+       0.7 % to 0.85 %) away. The phasor pull-in in shots, which the unit now uses (document
+       *Head frequency*, section Phasor pull-in), brings H within the window at 21 dB in the
+       floating-point receiver at the reset value of ``HF_PULL``
+       (``model/test_phasor_shots_bring_h_within_the_window``).
    * - six other ``top4/xtalk_acq_*`` cases
      - The tests run without head frequency aiding (``+hf_aid=0 +settle_en=0``), as the
        sequencer no longer turns it on. Before the head frequency was merged seven of the
@@ -98,34 +98,27 @@ Failing tests
    * - ``top4/hf_cold_4x_15db``, ``top4/hf_cold_4x_26db``, ``top4/hf_cold_8x_15db``,
        ``top4/hf_cold_8x_26db``
      - Cold start of the crosstalk head under the calibration sequencer with aiding and the
-       settle test, which must bring every beam to ``TRACK`` and its first sync by bit 3,000.
-       In no case does a beam meet it, and the sequencer fails all four beams at the phase
-       step. At 4x and -2 % (26 dB) and at 8x and -2 % (15 dB) the shared pull-in locks by bit
-       355 with H at 104,014 and -59,644 NCO LSB, while the tracks lie at 162,470 to 179,939,
-       far outside the window of 33,536. At 4x and +2 % (15 dB) and at 8x and +2 % (26 dB) H
-       lies within 11,600 NCO LSB of every track, yet the beams enter ``TRACK`` late (at 8x
-       and 26 dB at bits 1,427 to 3,228 with the settle threshold in its present unit). With
-       ``settle_en`` cleared the 8x case at 26 dB reaches ``TRACK`` at bits 551 to 848 and every
-       first mark, and the 4x case at 15 dB still fails three beams. A wrong provisional H is
-       kept for ``aided_limit`` frames, 32,768 bits at 2,048-bit frames. The figures above come
-       from the shared pull-in of the run-length detector. With the phasor pull-in,
-       ``hf_cold_4x_26db`` was run again: H becomes provisional at bit 3,172 within the window
-       of every track, the sequencer fails all four beams at the frequency step, beams 0 to 2
-       reach ``TRACK`` at bits 3,397 to 4,410 and beam 3 never, and only beam 2 sends a frame
-       (bit 3,756) within the 4,600-bit channel. The other three were not run again.
+       settle test, which must bring every beam to ``TRACK`` and its first sync by bit 3,000
+       with the sequencer done. With the phasor pull-in at the reset value of ``HF_PULL``,
+       ``hf_cold_4x_26db`` (-2 %) makes H provisional at bit 926 and ``hf_cold_8x_26db``
+       (+2 %) at bit 830, within 15,007 and 7,814 NCO LSB of every track (window 33,536), and
+       every beam reaches ``TRACK`` by bit 1,903. Beam 1 of the 4x case sends its first frame
+       at bit 3,170 and beams 0, 2 and 3 of the 8x case at bits 3,092 to 3,517, and the
+       sequencer fails all four beams in both (``CAL_RESULT`` 0x30 at 4x and 0x40 at 8x). The
+       bit-true replay and the register reads agree with the RTL in both. The two cases at
+       15 dB were run only with the shared pull-in of the run-length detector, where no beam
+       reached ``TRACK`` by bit 4,600 and H lay outside the window at 8x and -2 %.
    * - ``top4/hf_dropout_one``, ``top4/hf_dropout_all``, ``top4/hf_cold_dropout``,
-       ``top4/hf_enable_load``, ``top4/hf_pull_in_events``, ``top4/hf_regs``,
-       ``top4/hf_reset_bus``
+       ``top4/hf_enable_load``, ``top4/hf_pull_in_events``, ``top4/hf_reset_bus``
      - Each needs beams aided at 26 dB and +0.5 % to be confirmed within a few frames of a
        cold start. The provisional H comes at bits 285 to 676 and is often outside the window
-       of some tracks (-8,000 NCO LSB against tracks at -33,400 to -50,000 in ``hf_regs``), so
-       no more than two beams are confirmed by bit 6,000, and ``hf_dropout_all`` takes the
-       first frames of beams 1 and 2 only at bits 15,796 and 16,317. In ``hf_enable_load``
+       of some tracks, so no more than two beams are confirmed by bit 6,000, and
+       ``hf_dropout_all`` takes the first frames of beams 1 and 2 only at bits 15,796 and
+       16,317. In ``hf_enable_load``
        beam 3 coasts on -54,968 NCO LSB against its track at -36,748. The timing loop
        assertion ``a_wait_below_entry`` also stopped several runs near bit 9,600. These
-       figures come from the shared pull-in of the run-length detector. Of this row only
-       ``hf_regs`` was run with the phasor pull-in, where it passes its own checks and fails
-       the bit-true replay and register read compare only (see below).
+       figures come from the shared pull-in of the run-length detector, and these tests were
+       not run with the phasor pull-in.
    * - ``top4/hf_rate_step_1``, ``top4/hf_rate_step_2``, ``top4/hf_lock_loss_jump``,
        ``top4/hf_reset_core``
      - A step of the whole head's bit rate with aiding must be recovered within the framer's
@@ -154,33 +147,14 @@ Failing tests
        level has caught up with the new level by then, and the short level dips by the
        dropout depth on the weaker track (see dropout holds after a genuine 6 dB fall of the
        level).
-   * - ``top4/hf_phasor_4x_plus2``, ``top4/hf_phasor_4x_minus2``,
-       ``top4/hf_phasor_8x_plus2``, ``top4/hf_phasor_8x_minus2`` and the same four with
-       ``_xtalk``
-     - Cold start of four beams at 26 dB, aided, with the phasor pull-in at the reset value of
-       ``HF_PULL``, from +2 % or -2 % with track rates within 0.1 %, without crosstalk and with
-       each neighbour at -16 dB. Every beam must find its first sync by bit 3,000. H becomes
-       provisional at bits 3,082 to 3,174, within the window of every track in all eight
-       cases, and no beam in ``TRACK`` is read off its track's window, but the first frames
-       come at bits 3,352 to 3,566 without crosstalk and 3,433 to 5,054 with it. At the reset
-       value the three shots gather 16 windows of 256 strobes each over four members, about
-       3,100 bits in all, so the first sync cannot come by bit 3,000 whatever the beams do
-       after H. The bit-true replay and the register read compare of these tests disagree,
-       because the bit-true model on this tree has no phasor pull-in.
-   * - ``top4/settle_4x_aided``
-     - Four beams at 4x, 26 dB and -1.9 % with the settle test and aiding, 2,048-bit frames,
-       must find their first sync by bit 3,000. The test passed with the shared pull-in of
-       the run-length detector. With the phasor pull-in at the reset value of ``HF_PULL`` the
-       beams reach phase lock at bits 3,434 to 3,493 and their first sync at bits 3,781 to
-       3,950, and beam 1 finds none within the 6,000-bit channel, for the reason given for
-       the ``hf_phasor`` tests. The bit-true replay disagrees, as the bit-true model on this
-       tree has no phasor pull-in.
-   * - ``top4/hf_rate_step_3``, ``top4/hf_rate_step_4``, ``top4/hf_lock_loss_step_seed2``,
-       ``top4/reacq_step_4x`` (seed 2, aided, uniform runs)
-     - These passed with the shared pull-in of the run-length detector. With the phasor
-       pull-in every check of the tests themselves passes, and only the bit-true replay and
-       the register read compare disagree, because the bit-true model on this tree has no
-       phasor pull-in. ``top4/hf_regs`` now passes its own checks in the same way.
+   * - ``top4/hf_phasor_8x_minus2_xtalk``
+     - Cold start of four beams at 8x, 26 dB and -2 % with track rates within 0.1 % and each
+       neighbour at -16 dB, aided, with the phasor pull-in at the reset value of ``HF_PULL``.
+       Every beam must find its first sync by bit 3,000 and keep its frames on the mark grid.
+       H becomes provisional at bit 793 within the window of every track and every beam sends
+       its first frame by bit 2,494, but the frames of beam 0 leave the mark grid after its
+       first. The bit-true replay and the register reads agree with the RTL. The seven other
+       ``hf_phasor`` tests pass.
 
 Targets
 -------
@@ -376,8 +350,9 @@ Targets
        taps converged from zero within 20,000 bits
      - Missed in the floating-point receiver on each beam's own timing loop, with the
        crosstalk lock settings, the settle test at its reset fields and head frequency aiding
-       with the phasor pull-in in shots (``make xtalk XTALK_JOBS=2``, about 203,500 counted
-       bits per point, T = 5, every SNR from 15 to 21 dB). The inner beam with the canceller
+       with the phasor pull-in in shots of 3, 4 and 4 with 16 results, the schedule before the
+       present reset value of ``HF_PULL`` (``make xtalk XTALK_JOBS=2``, about 203,500
+       counted bits per point, T = 5, every SNR from 15 to 21 dB). The inner beam with the canceller
        crosses 1e-3 at 17.70 dB, against 15.18 dB without crosstalk (+2.52 dB). Its points
        at 15 to 17 dB and 19 dB slip 13 to 65 times, and 2 to 4 times at the others. The earlier run without aiding gave
        16.76 dB (+1.59 dB). The inner beam's taps settle by bits 5,000 to 9,000 at 18 to

@@ -2173,19 +2173,17 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        the reset value must return after a reset.
 
 With the shared pull-in of the run-length detector, every ``hf_*`` test but
-``hf_rate_step_3``, ``hf_rate_step_4`` and ``hf_lock_loss_step_seed2`` failed on
-the runner's seed, the timing loop assertion ``a_wait_below_entry`` stopped
-several runs near bit 9,600, and the rows of the table below up to ``hf_regs``
-give what was seen then. With the phasor pull-in, ``hf_phasor_*``,
-``hf_pull_regs``, ``hf_cold_4x_26db``, ``hf_regs``, ``hf_rate_step_3``,
-``hf_rate_step_4`` and ``hf_lock_loss_step_seed2`` were run. Only
-``hf_pull_regs`` passes. ``hf_regs``, ``hf_rate_step_3``, ``hf_rate_step_4`` and
-``hf_lock_loss_step_seed2`` pass their own checks, and they and every other
-aided run fail the bit-true replay and the register read compare, because the
-bit-true model on this tree has no phasor pull-in. In ``hf_cold_4x_26db`` H is
-provisional at bit 3,172 within the window, and the sequencer fails all four
-beams at the frequency step. Every failing test is listed in
-``dv/known_failures.txt`` with what was seen.
+``hf_rate_step_3``, ``hf_rate_step_4`` and ``hf_lock_loss_step_seed2`` failed
+on the runner's seed, the timing loop assertion ``a_wait_below_entry`` stopped
+several runs near bit 9,600, and the rows of the table below for the tests that
+were not run again give what was seen then. With the phasor pull-in at the
+reset value of ``HF_PULL`` (0x0804_3653), ``hf_phasor_*``, ``hf_pull_regs``,
+``hf_cold_4x_26db``, ``hf_cold_8x_26db``, ``hf_regs``, ``hf_rate_step_3``,
+``hf_rate_step_4`` and ``hf_lock_loss_step_seed2`` were run. All but
+``hf_cold_4x_26db``, ``hf_cold_8x_26db`` and ``hf_phasor_8x_minus2_xtalk``
+pass, and in every one of them the bit-true replay and the register reads agree
+with the RTL. Every failing test is listed in ``dv/known_failures.txt`` with
+what was seen.
 
 .. list-table:: Head frequency results, runner's seed
    :header-rows: 1
@@ -2193,12 +2191,13 @@ beams at the frequency step. Every failing test is listed in
 
    * - test
      - seen
-   * - ``hf_cold_*``
-     - no beam in ``TRACK`` and at its first sync by bit 3,000 in any case. H is
-       provisional by bit 355, far outside the window at -2 % (4x at 26 dB and 8x at
-       15 dB) and within it at +2 %, where the beams still enter ``TRACK`` late or never.
-       With ``+settle_en=0`` the 8x case at 26 dB reaches ``TRACK`` by bit 848 and every
-       first mark
+   * - ``hf_cold_4x_15db``, ``hf_cold_8x_15db``
+     - with the run-length detector, no beam in ``TRACK`` and at its first sync by
+       bit 3,000, with H provisional by bit 355 and outside the window at 8x and -2 %
+   * - ``hf_cold_4x_26db``, ``hf_cold_8x_26db``
+     - H provisional at bits 926 and 830 within the window of every track, every beam
+       in ``TRACK`` by bit 1,903, but one beam at 4x and three at 8x send their first
+       frame after bit 3,000 (3,092 to 3,517), and the sequencer fails all four beams
    * - ``hf_dropout_one``, ``hf_dropout_all``
      - first frames at bits 3,414 to 16,317, and the beams that are late recover from
        none of their dropouts
@@ -2218,17 +2217,15 @@ beams at the frequency step. Every failing test is listed in
    * - ``hf_lock_loss_jump``
      - beam 1 does not realign on the mark grid after its relock, and another beam is
        unconfirmed in 275 of 788 polls
-   * - ``hf_regs``, ``hf_reset_bus``, ``hf_pull_in_events``
-     - no more than one beam confirmed by bit 6,000 (none in ``hf_reset_bus`` and
-       ``hf_pull_in_events``), so the checks under traffic and across the resets start
-       from a head that is not confirmed
+   * - ``hf_reset_bus``, ``hf_pull_in_events``
+     - with the run-length detector, no beam confirmed by bit 6,000, so the checks
+       under traffic and across the resets start from a head that is not confirmed
+   * - ``hf_regs``
+     - passes
    * - ``hf_phasor_*``
-     - H provisional at bits 3,082 to 3,174 in the eight cases and within the window of
-       every track (18,064 NCO LSB from a track at most, against 33,536), no poll of a beam
-       in ``TRACK`` off its track's window (14,620 NCO LSB at most), no frame off the mark
-       grid, and first frames at bits 3,352 to 3,566 without crosstalk and 3,433 to 5,054
-       with it, so every case misses the 3,000-bit requirement. The replay and the register
-       reads disagree with the bit-true model, which has no phasor pull-in on this tree
+     - H provisional at bits 793 to 927 within the window of every track. Seven cases
+       pass. In ``hf_phasor_8x_minus2_xtalk`` every first frame comes by bit 2,494, but
+       the frames of beam 0 leave the mark grid after its first
    * - ``hf_pull_regs``
      - passes
 

@@ -1172,7 +1172,8 @@ them, and the fixed-point forms were not run with the clamp.
      - 131
      - About 0.4 %, twice the spread. An H from the phasor shots lay within
        it on every seed at 26 dB and on 10 of 15 at 15 dB, and on the
-       ``make xtalk`` channel 0.10 % to 0.54 % off over 15 to 21 dB. H from
+       ``make xtalk`` channel 0.10 % to 0.54 % off over 15 to 21 dB with
+       shots of 3, 4 and 4 and 16 results. H from
        the specified detector lay outside it on every seed. A wider window
        would not hold an aided beam on frequency, so the reset value is kept.
    * - ``step_shift``
