@@ -349,25 +349,26 @@ Targets
        of the channel without crosstalk, each neighbour at -16 dB and skews within +-8 bits,
        taps converged from zero within 20,000 bits
      - Missed in the floating-point receiver on each beam's own timing loop, with the
-       crosstalk lock settings, the settle test at its reset fields and head frequency aiding
-       with the phasor pull-in in shots of 3, 4 and 4 with 16 results, the schedule before the
-       present reset value of ``HF_PULL`` (``make xtalk XTALK_JOBS=2``, about 203,500
-       counted bits per point, T = 5, every SNR from 15 to 21 dB). The inner beam with the canceller
-       crosses 1e-3 at 17.70 dB, against 15.18 dB without crosstalk (+2.52 dB). Its points
-       at 15 to 17 dB and 19 dB slip 13 to 65 times, and 2 to 4 times at the others. The earlier run without aiding gave
-       16.76 dB (+1.59 dB). The inner beam's taps settle by bits 5,000 to 9,000 at 18 to
-       21 dB, 18,000 at 15 dB, 46,000 at 17 dB and 68,000 at 16 dB. The outer beams settle
-       by bit 4,000 and do not reach 1e-3 in 15 to 21 dB (best 1.40e-3, beam 3 at 21 dB).
-       The provisional H lay within 0.10 % to 0.54 % of the worst beam's rate, outside the
-       window of about 0.4 % at 15 and 17 dB. The bit-true RTL on the
-       same channel (``make xtalk-rtl XTALK_JOBS=4``, without aiding) gives the best value: beam 2 crosses at
-       15.91 dB (+0.74 dB) and beam 1 at 16.15 dB (+0.98 dB). Its inner-beam taps settle by
-       bits 6,040 to 8,020 where no slip follows, by bit 25,030 on beam 2 at 17 dB, and only
-       after the last slip at 15, 16 and 19 dB (up to bit 192,040). At 26 dB
-       ``top4/xtc_converge`` (``make test``) converges but fails on 14 slips of beam 3, which
-       leaves ``PULL_IN`` 0.31 % off and enters ``TRACK`` 0.61 % off in the bit-true replay
-       (see Failing tests). The crosstalk-free timing diagnostic (``xtalk.py --oracle``) was
-       not rerun.
+       crosstalk lock settings, the settle test at its reset fields and head frequency
+       aiding with the phasor pull-in at the reset value of ``HF_PULL`` and the move limited
+       to the pull-in range (``make xtalk XTALK_JOBS=2``, about 203,500 counted bits per
+       point, T = 5, every SNR from 15 to 21 dB). The inner beam with the canceller crosses
+       1e-3 at 19.56 dB, against 15.18 dB without crosstalk (+4.38 dB). At 15 to 19 dB the
+       provisional H lies 2.9 % to 3.3 % off every beam's rate, at an edge of the pull-in
+       range, and the points slip 3 to 24 times. At 20 and 21 dB H lies within 0.14 % and
+       the inner beam reaches BERs of 6.9e-5 and 0. The inner beam's taps settle by bits
+       6,000 to 45,000, and only at the end of the run at 15 dB. The outer beams settle by
+       bit 4,000 and do not reach 1e-3 in 15 to 21 dB (best 1.01e-3, beam 3 at 21 dB). With
+       shots of 3, 4 and 4 and 16 results, the schedule before the present reset value, the
+       same run crossed at 17.70 dB (+2.52 dB) with H within 0.10 % to 0.54 % of every rate.
+       The bit-true RTL on the same channel (``make xtalk-rtl XTALK_JOBS=4``, without
+       aiding) gives the best value: beam 2 crosses at 15.91 dB (+0.74 dB) and beam 1 at
+       16.15 dB (+0.98 dB). Its inner-beam taps settle by bits 6,040 to 8,020 where no slip
+       follows, by bit 25,030 on beam 2 at 17 dB, and only after the last slip at 15, 16 and
+       19 dB (up to bit 192,040). At 26 dB ``top4/xtc_converge`` (``make test``) converges
+       but fails on 14 slips of beam 3, which leaves ``PULL_IN`` 0.31 % off and enters
+       ``TRACK`` 0.61 % off in the bit-true replay (see Failing tests). The crosstalk-free
+       timing diagnostic (``xtalk.py --oracle``) was not rerun.
    * - bit-true RTL of ``nrc_rdc4`` within 0.3 dB of the floating-point receiver with the
        canceller, inner beams, each neighbour at -16 dB
      - Missed on beam 2 in the RTL's favour (``make xtalk-rtl XTALK_JOBS=4``, crosstalk settings
@@ -382,12 +383,13 @@ Targets
    * - no slip and no exit from ``TRACK`` under crosstalk, 15 to 21 dB, 2x10^5 bits per
        point, canceller off and on
      - Missed (``make xtalk XTALK_JOBS=2``, the run above, aided). The 42 crosstalk points
-       of three beams gave 1,178 slips and 16 exits from ``TRACK``, 0 to 116 slips and 0 to
-       3 exits per point. By SNR from 15 to 21 dB the slips were 352, 299, 307, 74, 87, 43
-       and 16, and the exits 8, 4, 2 and 2 at 15 to 18 dB. Two points had neither. Beams
-       slip even where H lies within 0.17 % of every rate (18 to 21 dB). The cause was not
-       traced per point. In the study of the document *Head frequency* the settle test keeps
-       aided beams in ``ACQUIRE``, whose gains slip under crosstalk. The same settings without aiding (``xtalk.py
+       of three beams gave 442 slips and 12 exits from ``TRACK``, 0 to 85 slips and 0 to 4
+       exits per point. By SNR from 15 to 21 dB the slips were 232, 81, 54, 52, 19, 4 and 0,
+       and the exits 10 at 15 dB and 2 at 20 dB. Ten points had neither. Most slips come
+       with an H at an edge of the pull-in range (15 to 19 dB), but beams also slip with H
+       within 0.14 % of every rate (20 dB). The cause was not traced per point. In the study
+       of the document *Head frequency* the settle test keeps aided beams in ``ACQUIRE``,
+       whose gains slip under crosstalk. The same settings without aiding (``xtalk.py
        --no-aid``) were not run. With the earlier lock settings of *NCO, interpolator and
        timing loop*, section Lock under crosstalk, and no aiding, the same target gave 114
        slips and 42 exits. A run of the 15 and 21 dB points with the specified shared

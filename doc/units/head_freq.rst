@@ -1086,7 +1086,10 @@ their first sync at both offsets, against 154 for 3 4 5 with the clamp and
 151 for 3 4 5 without it. At 15 dB it brought H within the window on 7 and 6
 of 10 seeds at 4x (2 % and 2.5 %) and on 4 of 10 at 8x. Shots of 3, 5 and 6
 with 4 results and the clamp are the reset values, and the clamp is the rule
-of the unit (see Phasor pull-in).
+of the unit (see Phasor pull-in). On the channel of ``make xtalk``, one seed
+from 15 to 21 dB with 200,000 bits per point, the reset values left H at an
+edge of the pull-in range, 2.9 % to 3.3 % off every rate, at 15 to 19 dB, and
+within 0.14 % at 20 and 21 dB (*Known issues*, Targets).
 
 No schedule meets a first sync by bit 3,000 for every beam. At 26 dB with
 1,024-bit frames the reset values miss one beam of 40 (4x at 2.5 %). Shots of
@@ -1171,9 +1174,11 @@ them, and the fixed-point forms were not run with the clamp.
    * - ``window``
      - 131
      - About 0.4 %, twice the spread. An H from the phasor shots lay within
-       it on every seed at 26 dB and on 10 of 15 at 15 dB, and on the
-       ``make xtalk`` channel 0.10 % to 0.54 % off over 15 to 21 dB with
-       shots of 3, 4 and 4 and 16 results. H from
+       it on every seed at 26 dB and on 10 of 15 at 15 dB. On the
+       ``make xtalk`` channel it lay 0.10 % to 0.54 % off over 15 to 21 dB
+       with shots of 3, 4 and 4 and 16 results, and with the reset values
+       2.9 % to 3.3 % off at 15 to 19 dB and within 0.14 % at 20 and 21 dB.
+       H from
        the specified detector lay outside it on every seed. A wider window
        would not hold an aided beam on frequency, so the reset value is kept.
    * - ``step_shift``
