@@ -81,10 +81,10 @@ Failing tests
      - Four beams at 4x and 15 dB, each neighbour at -16 dB, a +2 % head and aiding on with
        the specified shared pull-in. The provisional H should lie within the window (about
        0.4 %) of every beam's rate, but it locks 0.0268 to 0.0333 sample per bit (about
-       0.7 % to 0.85 %) away. The phasor pull-in in shots of the floating-point receiver
-       brings H within the window at 21 dB (``model/test_phasor_shots_bring_h_within_the_window``)
-       and is described in the document *Head frequency*, section Field choice. It is not
-       in the RTL.
+       0.7 % to 0.85 %) away. The phasor pull-in in shots, which the unit now uses (document
+       *Head frequency*, section Phasor pull-in), brings H within the window at 21 dB in the
+       floating-point receiver at the reset value of ``HF_PULL``
+       (``model/test_phasor_shots_bring_h_within_the_window``).
    * - six other ``top4/xtalk_acq_*`` cases
      - The tests run without head frequency aiding (``+hf_aid=0 +settle_en=0``), as the
        sequencer no longer turns it on. Before the head frequency was merged seven of the
@@ -98,27 +98,27 @@ Failing tests
    * - ``top4/hf_cold_4x_15db``, ``top4/hf_cold_4x_26db``, ``top4/hf_cold_8x_15db``,
        ``top4/hf_cold_8x_26db``
      - Cold start of the crosstalk head under the calibration sequencer with aiding and the
-       settle test, which must bring every beam to ``TRACK`` and its first sync by bit 3,000.
-       In no case does a beam meet it, and the sequencer fails all four beams at the phase
-       step. At 4x and -2 % (26 dB) and at 8x and -2 % (15 dB) the shared pull-in locks by bit
-       355 with H at 104,014 and -59,644 NCO LSB, while the tracks lie at 162,470 to 179,939,
-       far outside the window of 33,536. At 4x and +2 % (15 dB) and at 8x and +2 % (26 dB) H
-       lies within 11,600 NCO LSB of every track, yet the beams enter ``TRACK`` late (at 8x
-       and 26 dB at bits 1,427 to 3,228 with the settle threshold in its present unit). With
-       ``settle_en`` cleared the 8x case at 26 dB reaches ``TRACK`` at bits 551 to 848 and every
-       first mark, and the 4x case at 15 dB still fails three beams. A wrong provisional H is
-       kept for ``aided_limit`` frames, 32,768 bits at 2,048-bit frames. The bit-true model of
-       the head frequency agrees with the RTL on every head frequency read.
+       settle test, which must bring every beam to ``TRACK`` and its first sync by bit 3,000
+       with the sequencer done. With the phasor pull-in at the reset value of ``HF_PULL``,
+       ``hf_cold_4x_26db`` (-2 %) makes H provisional at bit 926 and ``hf_cold_8x_26db``
+       (+2 %) at bit 830, within 15,007 and 7,814 NCO LSB of every track (window 33,536), and
+       every beam reaches ``TRACK`` by bit 1,903. Beam 1 of the 4x case sends its first frame
+       at bit 3,170 and beams 0, 2 and 3 of the 8x case at bits 3,092 to 3,517, and the
+       sequencer fails all four beams in both (``CAL_RESULT`` 0x30 at 4x and 0x40 at 8x). The
+       bit-true replay and the register reads agree with the RTL in both. The two cases at
+       15 dB were run only with the shared pull-in of the run-length detector, where no beam
+       reached ``TRACK`` by bit 4,600 and H lay outside the window at 8x and -2 %.
    * - ``top4/hf_dropout_one``, ``top4/hf_dropout_all``, ``top4/hf_cold_dropout``,
-       ``top4/hf_enable_load``, ``top4/hf_pull_in_events``, ``top4/hf_regs``,
-       ``top4/hf_reset_bus``
+       ``top4/hf_enable_load``, ``top4/hf_pull_in_events``, ``top4/hf_reset_bus``
      - Each needs beams aided at 26 dB and +0.5 % to be confirmed within a few frames of a
        cold start. The provisional H comes at bits 285 to 676 and is often outside the window
-       of some tracks (-8,000 NCO LSB against tracks at -33,400 to -50,000 in ``hf_regs``), so
-       no more than two beams are confirmed by bit 6,000, and ``hf_dropout_all`` takes the
-       first frames of beams 1 and 2 only at bits 15,796 and 16,317. In ``hf_enable_load``
-       beam 3 coasts on -54,968 NCO LSB against its track at -36,748. On this tree the timing
-       loop assertion ``a_wait_below_entry`` also stops several runs near bit 9,600.
+       of some tracks, so no more than two beams are confirmed by bit 6,000, and
+       ``hf_dropout_all`` takes the first frames of beams 1 and 2 only at bits 15,796 and
+       16,317. In ``hf_enable_load``
+       beam 3 coasts on -54,968 NCO LSB against its track at -36,748. The timing loop
+       assertion ``a_wait_below_entry`` also stopped several runs near bit 9,600. These
+       figures come from the shared pull-in of the run-length detector, and these tests were
+       not run with the phasor pull-in.
    * - ``top4/hf_rate_step_1``, ``top4/hf_rate_step_2``, ``top4/hf_lock_loss_jump``,
        ``top4/hf_reset_core``
      - A step of the whole head's bit rate with aiding must be recovered within the framer's
@@ -147,6 +147,14 @@ Failing tests
        level has caught up with the new level by then, and the short level dips by the
        dropout depth on the weaker track (see dropout holds after a genuine 6 dB fall of the
        level).
+   * - ``top4/hf_phasor_8x_minus2_xtalk``
+     - Cold start of four beams at 8x, 26 dB and -2 % with track rates within 0.1 % and each
+       neighbour at -16 dB, aided, with the phasor pull-in at the reset value of ``HF_PULL``.
+       Every beam must find its first sync by bit 3,000 and keep its frames on the mark grid.
+       H becomes provisional at bit 793 within the window of every track and every beam sends
+       its first frame by bit 2,494, but the frames of beam 0 leave the mark grid after its
+       first. The bit-true replay and the register reads agree with the RTL. The seven other
+       ``hf_phasor`` tests pass.
 
 Targets
 -------
@@ -364,24 +372,26 @@ Targets
        of the channel without crosstalk, each neighbour at -16 dB and skews within +-8 bits,
        taps converged from zero within 20,000 bits
      - Missed in the floating-point receiver on each beam's own timing loop, with the
-       crosstalk lock settings, the settle test at its reset fields and head frequency aiding
-       with the phasor pull-in in shots (``make xtalk XTALK_JOBS=2``, about 203,500 counted
-       bits per point, T = 5, every SNR from 15 to 21 dB). The inner beam with the canceller
-       crosses 1e-3 at 17.70 dB, against 15.18 dB without crosstalk (+2.52 dB). Its points
-       at 15 to 17 dB and 19 dB slip 13 to 65 times, and 2 to 4 times at the others. The earlier run without aiding gave
-       16.76 dB (+1.59 dB). The inner beam's taps settle by bits 5,000 to 9,000 at 18 to
-       21 dB, 18,000 at 15 dB, 46,000 at 17 dB and 68,000 at 16 dB. The outer beams settle
-       by bit 4,000 and do not reach 1e-3 in 15 to 21 dB (best 1.40e-3, beam 3 at 21 dB).
-       The provisional H lay within 0.10 % to 0.54 % of the worst beam's rate, outside the
-       window of about 0.4 % at 15 and 17 dB. The bit-true RTL on the
-       same channel (``make xtalk-rtl XTALK_JOBS=4``, without aiding) gives the best value: beam 2 crosses at
-       15.91 dB (+0.74 dB) and beam 1 at 16.15 dB (+0.98 dB). Its inner-beam taps settle by
-       bits 6,040 to 8,020 where no slip follows, by bit 25,030 on beam 2 at 17 dB, and only
-       after the last slip at 15, 16 and 19 dB (up to bit 192,040). At 26 dB
-       ``top4/xtc_converge`` (``make test``) converges but fails on 14 slips of beam 3, which
-       leaves ``PULL_IN`` 0.31 % off and enters ``TRACK`` 0.61 % off in the bit-true replay
-       (see Failing tests). The crosstalk-free timing diagnostic (``xtalk.py --oracle``) was
-       not rerun.
+       crosstalk lock settings, the settle test at its reset fields and head frequency
+       aiding with the phasor pull-in at the reset value of ``HF_PULL`` and the move limited
+       to the pull-in range (``make xtalk XTALK_JOBS=2``, about 203,500 counted bits per
+       point, T = 5, every SNR from 15 to 21 dB). The inner beam with the canceller crosses
+       1e-3 at 19.56 dB, against 15.18 dB without crosstalk (+4.38 dB). At 15 to 19 dB the
+       provisional H lies 2.9 % to 3.3 % off every beam's rate, at an edge of the pull-in
+       range, and the points slip 3 to 24 times. At 20 and 21 dB H lies within 0.14 % and
+       the inner beam reaches BERs of 6.9e-5 and 0. The inner beam's taps settle by bits
+       6,000 to 45,000, and only at the end of the run at 15 dB. The outer beams settle by
+       bit 4,000 and do not reach 1e-3 in 15 to 21 dB (best 1.01e-3, beam 3 at 21 dB). With
+       shots of 3, 4 and 4 and 16 results, the schedule before the present reset value, the
+       same run crossed at 17.70 dB (+2.52 dB) with H within 0.10 % to 0.54 % of every rate.
+       The bit-true RTL on the same channel (``make xtalk-rtl XTALK_JOBS=4``, without
+       aiding) gives the best value: beam 2 crosses at 15.91 dB (+0.74 dB) and beam 1 at
+       16.15 dB (+0.98 dB). Its inner-beam taps settle by bits 6,040 to 8,020 where no slip
+       follows, by bit 25,030 on beam 2 at 17 dB, and only after the last slip at 15, 16 and
+       19 dB (up to bit 192,040). At 26 dB ``top4/xtc_converge`` (``make test``) converges
+       but fails on 14 slips of beam 3, which leaves ``PULL_IN`` 0.31 % off and enters
+       ``TRACK`` 0.61 % off in the bit-true replay (see Failing tests). The crosstalk-free
+       timing diagnostic (``xtalk.py --oracle``) was not rerun.
    * - bit-true RTL of ``nrc_rdc4`` within 0.3 dB of the floating-point receiver with the
        canceller, inner beams, each neighbour at -16 dB
      - Missed on beam 2 in the RTL's favour (``make xtalk-rtl XTALK_JOBS=4``, crosstalk settings
@@ -396,12 +406,13 @@ Targets
    * - no slip and no exit from ``TRACK`` under crosstalk, 15 to 21 dB, 2x10^5 bits per
        point, canceller off and on
      - Missed (``make xtalk XTALK_JOBS=2``, the run above, aided). The 42 crosstalk points
-       of three beams gave 1,178 slips and 16 exits from ``TRACK``, 0 to 116 slips and 0 to
-       3 exits per point. By SNR from 15 to 21 dB the slips were 352, 299, 307, 74, 87, 43
-       and 16, and the exits 8, 4, 2 and 2 at 15 to 18 dB. Two points had neither. Beams
-       slip even where H lies within 0.17 % of every rate (18 to 21 dB). The cause was not
-       traced per point. In the study of the document *Head frequency* the settle test keeps
-       aided beams in ``ACQUIRE``, whose gains slip under crosstalk. The same settings without aiding (``xtalk.py
+       of three beams gave 442 slips and 12 exits from ``TRACK``, 0 to 85 slips and 0 to 4
+       exits per point. By SNR from 15 to 21 dB the slips were 232, 81, 54, 52, 19, 4 and 0,
+       and the exits 10 at 15 dB and 2 at 20 dB. Ten points had neither. Most slips come
+       with an H at an edge of the pull-in range (15 to 19 dB), but beams also slip with H
+       within 0.14 % of every rate (20 dB). The cause was not traced per point. In the study
+       of the document *Head frequency* the settle test keeps aided beams in ``ACQUIRE``,
+       whose gains slip under crosstalk. The same settings without aiding (``xtalk.py
        --no-aid``) were not run. With the earlier lock settings of *NCO, interpolator and
        timing loop*, section Lock under crosstalk, and no aiding, the same target gave 114
        slips and 42 exits. A run of the 15 and 21 dB points with the specified shared
@@ -489,9 +500,10 @@ Every feature of the first release is built and runs at the top level. The layou
 are not complete.
 
 The head frequency unit ``nrc_head_freq`` of ``nrc_rdc4`` and the aiding in the timing loop are
-built. The unit suites ``timing``, ``regmap``, ``calseq``, ``apb`` and ``head_freq`` pass on it.
-The ``head_freq`` suite checks the unit against a port-level model of the timing loops and its own
-assertions, not against the bit-true model. The ``top4``
+built, with the phasor pull-in of the shared set. The unit suites ``timing``, ``regmap``,
+``calseq`` and ``apb`` passed on the design before the phasor pull-in. The ``head_freq`` suite
+checks the unit against a port-level model of the timing loops, a reference of the shots and
+its own assertions, not against the bit-true model, and its twelve runs pass. The ``top4``
 tests of the feature (``hf_dropout_one``, ``hf_dropout_all``, ``hf_cold_dropout``,
 ``hf_enable_load`` and ``hf_pull_in_events``) were run on this design with the runner's seeds and fail
 on an acquisition figure (``TRACK``, the first frame or the first confirmation late or missing),
@@ -596,10 +608,6 @@ Weaknesses
        10), and none leaves an unerased error. Beyond these cases the rule is not shown, and it
        can fail under crosstalk, where the phase error test is off, and within about 140 to
        180 crossings of a lock, before the test turns on.
-   * - ``head_freq/random_seed-6``
-     - The random test of the head frequency unit checks that its stimulus reached a drop
-       that orders a confirmed beam back. At seed 6 none comes in 400,000 cycles, and the run
-       has no other error.
    * - aiding not turned on by the calibration sequencer
      - The plan has the sequencer of ``nrc_rdc4`` turn aiding on as a run starts. With the
        shared pull-in as built this made every cold start under the sequencer fail: the

@@ -2143,14 +2143,47 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        confirmed, and ``HF_CTRL`` must read either its old value or one of the
        written ones. H must stay confirmed in every poll, and every beam must
        pass the checks of a reading beam with no slip or unsynchronized frame.
+   * - ``hf_phasor_4x_plus2``, ``hf_phasor_4x_minus2``,
+       ``hf_phasor_8x_plus2``, ``hf_phasor_8x_minus2``, and the same four
+       with ``_xtalk``
+     - A cold start of four beams with the phasor pull-in at the reset value
+       of ``HF_PULL``, at 4x or 8x and 26 dB, from +2 % or -2 % with track
+       rates within 0.1 % of it and random phase, 512-bit frames
+       (``top4_hf_phasor_*.json``, 7,000 bits). The four heads without the
+       suffix have no crosstalk, and those with ``_xtalk`` leak each
+       neighbouring track into a beam at -16 dB with skews of up to 8 bits,
+       as the ``xtalk_acq`` heads do. The beams are enabled by firmware
+       without the sequencer, with the crosstalk settings of the
+       ``xtalk_acq`` tests, ``TIM_SETTLE`` as above and the canceller at its
+       reset value. ``HF_PULL`` must read its reset value before and after
+       the run. Whenever a poll first shows H provisional, ``HF_FREQ`` must
+       lie within the window (``HF_CTRL.window`` x 256 NCO LSB) of the
+       frequency word of every track, taken from the channel model's bit
+       period of that track. In every poll that shows a beam in ``TRACK`` and
+       not in a defect, its ``FREQ`` must lie within the window of its own
+       track (one NCO LSB is allowed for the truncation of the read). H must
+       become provisional, and the first frame of every beam that matches its
+       own source must start by bit 3,000, the requirement on the first sync,
+       with every later frame on the mark grid and no frame truncated.
+   * - ``hf_pull_regs``
+     - ``HF_PULL`` must read 0x0804_3653 after power-up. Sixty writes with
+       random data and strobes must end with OKAY and read back through a
+       model of the writable bits (0x0F1F_3777), with ``HF_CTRL`` unchanged.
+       Each field is written alone at all ones and at zero and read back, and
+       the reset value must return after a reset.
 
-Every ``hf_*`` test but ``hf_rate_step_3``, ``hf_rate_step_4`` and
-``hf_lock_loss_step_seed2`` fails on the runner's seed and is listed in
-``dv/known_failures.txt`` with what was seen. The timing loop assertion
-``a_wait_below_entry`` stops several runs near bit 9,600. The replay agrees in
-``hf_cold_8x_26db``, ``hf_dropout_one``, ``hf_rate_step_1``, ``hf_rate_step_2``
-and ``hf_lock_loss_jump``, and the figures themselves fail as the table shows.
-In ``hf_reset_core`` the replay of beam 0 disagrees.
+With the shared pull-in of the run-length detector, every ``hf_*`` test but
+``hf_rate_step_3``, ``hf_rate_step_4`` and ``hf_lock_loss_step_seed2`` failed
+on the runner's seed, the timing loop assertion ``a_wait_below_entry`` stopped
+several runs near bit 9,600, and the rows of the table below for the tests that
+were not run again give what was seen then. With the phasor pull-in at the
+reset value of ``HF_PULL`` (0x0804_3653), ``hf_phasor_*``, ``hf_pull_regs``,
+``hf_cold_4x_26db``, ``hf_cold_8x_26db``, ``hf_regs``, ``hf_rate_step_3``,
+``hf_rate_step_4`` and ``hf_lock_loss_step_seed2`` were run. All but
+``hf_cold_4x_26db``, ``hf_cold_8x_26db`` and ``hf_phasor_8x_minus2_xtalk``
+pass, and in every one of them the bit-true replay and the register reads agree
+with the RTL. Every failing test is listed in ``dv/known_failures.txt`` with
+what was seen.
 
 .. list-table:: Head frequency results, runner's seed
    :header-rows: 1
@@ -2158,12 +2191,13 @@ In ``hf_reset_core`` the replay of beam 0 disagrees.
 
    * - test
      - seen
-   * - ``hf_cold_*``
-     - no beam in ``TRACK`` and at its first sync by bit 3,000 in any case. H is
-       provisional by bit 355, far outside the window at -2 % (4x at 26 dB and 8x at
-       15 dB) and within it at +2 %, where the beams still enter ``TRACK`` late or never.
-       With ``+settle_en=0`` the 8x case at 26 dB reaches ``TRACK`` by bit 848 and every
-       first mark
+   * - ``hf_cold_4x_15db``, ``hf_cold_8x_15db``
+     - with the run-length detector, no beam in ``TRACK`` and at its first sync by
+       bit 3,000, with H provisional by bit 355 and outside the window at 8x and -2 %
+   * - ``hf_cold_4x_26db``, ``hf_cold_8x_26db``
+     - H provisional at bits 926 and 830 within the window of every track, every beam
+       in ``TRACK`` by bit 1,903, but one beam at 4x and three at 8x send their first
+       frame after bit 3,000 (3,092 to 3,517), and the sequencer fails all four beams
    * - ``hf_dropout_one``, ``hf_dropout_all``
      - first frames at bits 3,414 to 16,317, and the beams that are late recover from
        none of their dropouts
@@ -2183,10 +2217,17 @@ In ``hf_reset_core`` the replay of beam 0 disagrees.
    * - ``hf_lock_loss_jump``
      - beam 1 does not realign on the mark grid after its relock, and another beam is
        unconfirmed in 275 of 788 polls
-   * - ``hf_regs``, ``hf_reset_bus``, ``hf_pull_in_events``
-     - no more than one beam confirmed by bit 6,000 (none in ``hf_reset_bus`` and
-       ``hf_pull_in_events``), so the checks under traffic and across the resets start
-       from a head that is not confirmed
+   * - ``hf_reset_bus``, ``hf_pull_in_events``
+     - with the run-length detector, no beam confirmed by bit 6,000, so the checks
+       under traffic and across the resets start from a head that is not confirmed
+   * - ``hf_regs``
+     - passes
+   * - ``hf_phasor_*``
+     - H provisional at bits 793 to 927 within the window of every track. Seven cases
+       pass. In ``hf_phasor_8x_minus2_xtalk`` every first frame comes by bit 2,494, but
+       the frames of beam 0 leave the mark grid after its first
+   * - ``hf_pull_regs``
+     - passes
 
 Beams switched under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2413,24 +2454,52 @@ Head frequency unit
 The unit testbench ``tb_head_freq`` (``dv/unit/head_freq``) drives ``nrc_head_freq`` with four
 beams through a port-level model of each timing loop. The model obeys the orders of
 ``aid_o`` as the timing loop document states them (a load leaves ``PULL_IN``, a member
-follows S, a return waits for the end of a hold), forms window results from a bit rate per
-track within ±0.1 % of a common rate within ±2 %, clamps an aided integrator to the window
-and reports a mark or a loss at the end of every 512-strobe frame in ``TRACK``. Holds,
-disables, writes of ``aid_en``, ``window`` and ``step_shift`` and changes of the common rate
-come at random on the fixed seed of each test. The unit's own assertions run throughout, and
-the testbench checks at the ports, from the rules of the document *Head frequency*:
+follows S, a return waits for the end of a hold), clamps an aided integrator to the window
+and reports a mark or a loss at the end of every 512-strobe frame in ``TRACK``. Its strobes
+come every other cycle and now and then one cycle early or late. While ``aid_o.pull`` is set
+and no start is seen, a beam in ``PULL_IN`` counts its strobes outside holds and offers a
+window product sum five cycles after every 2^w of them, and a cycle without ``pull`` or with
+``start`` cancels what is on its way. The angle of a product sum is the drift of the beam's
+track against S over one block of 2^b strobes, with a small spread. Some sums have any
+angle at full size, some are zero and some are small. Each track's rate lies within ±0.1 %
+of a common rate within ±2 %. Holds, disables, writes of ``aid_en``, ``window``,
+``step_shift`` and ``HF_PULL`` and changes of the common rate come at random on the fixed
+seed of each test, and ``aid_en`` starts clear as ``HF_CTRL`` does. The unit's own
+assertions run throughout.
 
+A reference of the shots follows the rules of the document *Head frequency*, section Phasor
+pull-in, one cycle at a time from the inputs and the status of that cycle. It counts the
+results of a cycle while the unit gathers and no start came in the two cycles before, ends a
+shot on the cycle that brings the count to ``shot_results`` (0 as 1) with every result of
+that cycle, takes the angle of the shot sum by the stepped algorithm of the document, and
+moves S 35 cycles later by theta x 2^(19-b) with b of that shot, or to 0 outside ±2^30.
+The shot sum is normalized first, shifted down into 24 bits or, when small, up to at least
+2^22.
+A cycle with no member, the move cycle and a drop (seen as H falling) issue a start. The
+testbench checks at the ports:
+
+- the shared set, against the members formed from the inputs and status of the cycle before,
+- S in ``status_o`` after every cycle, and in ``aid_o.shared`` of every beam one cycle later,
+  against the reference (moves, zeroing by ``aid_en``, a drop, an empty set without a held
+  beam in ``PULL_IN``, kept by an empty set of holds),
+- every angle against a floating-point ``atan2`` of the shot sum, within 1.34 steps of
+  2^-16 turn (the final rounding, the rounded table and the last step) plus 40 LSB of the
+  normalized vector, for the truncated shifts,
+- ``HF_STATUS.shot``, and ``aid_o.start``, ``block`` and ``window`` two cycles after each
+  start, the same for every beam, and ``aid_o.pull``,
+- H valid after the move of the last shot with the moved S when it is provisional, and
+  never provisional at any other time,
 - an aided beam sees H valid, and a provisional H reads the value of S,
-- a beam held in a cycle is not in the shared set of the next,
-- S keeps its value when the set is empty only by holds, and is 0 when it is empty with no
-  held beam in ``PULL_IN``,
 - after a drop with ``aid_en`` set, every active beam that was not confirmed or lost its
   confirmation in the cycle of the drop is ordered back, and a confirmed beam that keeps its
   confirmation away from its edge is not.
 
-A test fails unless it has seen at least one drop, one provisional H, one confirmed H, one
-step of a confirmed H and one confirmed beam lost at a drop, and ``holds`` also a set emptied
-by holds.
+A test fails unless it has seen a drop, a provisional H, a confirmed H, a step of a
+confirmed H, a confirmed beam lost at a drop, a move checked against floating point and a
+result offered during an angle, and ``holds`` also a set emptied by holds. ``shots`` must
+also see a move out of the pull-in range, a shot that ends past ``shot_results``, shots
+restarted by an empty set and by ``aid_en`` cleared, a zero shot sum, an angle dropped by an
+empty set and a result two cycles after a start.
 
 .. list-table::
    :header-rows: 1
@@ -2440,13 +2509,28 @@ by holds.
      - stimulus
    * - ``random``
      - a hold every 4,000 cycles per beam on average, a loss at one frame end in 12, 400,000
-       cycles (seeds 1 and 2)
+       cycles; ``HF_PULL`` at its reset value on odd seeds and drawn at random on even ones
    * - ``holds``
-     - a hold every 600 cycles per beam, a loss at one frame end in 30, and one window
-       result in 40 passing its lock test instead of one in 6, so that shared pull-in lasts
+     - a hold every 600 cycles per beam and a loss at one frame end in 30, with shots of 4
+       results of 64-strobe windows, so that S has moved when the holds empty the set
    * - ``drops``
      - a loss at one frame end in 4 and ``aid_en`` written 0 about every 40,000 cycles
+   * - ``shots``
+     - ``HF_PULL`` drawn at random and written again about every 3,000 cycles (block fields
+       below 2 and ``win_shift`` above 12 included), a loss at one frame end in 3, ``aid_en``
+       written 0 about every 4,000 cycles, a scratch that holds every beam about every
+       6,000 cycles, one sum in 4 of any angle and one in 3 zero, 800,000 cycles
 
-Each of two faults was applied alone to a copy of the unit with its own assertion disabled.
-With the drop orders of an earlier design (a beam lost in the cycle of the drop not ordered
-back) every test failed, and with S cleared whenever the set empties ``holds`` failed.
+To show that the checks can fail, four changes were made one at a time to a copy of the
+reference and run on the design before the normalization of small sums: the move one cycle
+later, results counted two cycles after a start, one result
+more per shot, and the final rounding of the angle dropped. Each gave errors on ``shots``
+(seed 12), and all but the second also on ``random`` (seed 1). The second gave none on
+either test while the strobes came strictly every other cycle, because every result then
+arrived an even number of cycles after a start, so the strobes now slip by a cycle now and
+then.
+
+All twelve runs pass. The widest angle error seen is 0.93 steps of 2^-16 turn. A copy of the
+reference without the upward normalization of small shot sums gave errors on ``shots``
+(seed 12). The start in the first cycle after reset is not checked on its own, because
+``aid_en`` starts clear and the beams offer nothing in that cycle, so n is 0 there anyway.
