@@ -2156,7 +2156,10 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        without the sequencer, with the crosstalk settings of the
        ``xtalk_acq`` tests, ``TIM_SETTLE`` as above and the canceller at its
        reset value. ``HF_PULL`` must read its reset value before and after
-       the run. Whenever a poll first shows H provisional, ``HF_FREQ`` must
+       the run. ``HF_STATUS.shot`` must never read 3, must read 0 while H is
+       valid, and must have been polled at 2 before H first becomes valid
+       (three shots at the reset value). Whenever a poll first shows H
+       provisional, ``HF_FREQ`` must
        lie within the window (``HF_CTRL.window`` x 256 NCO LSB) of the
        frequency word of every track, taken from the channel model's bit
        period of that track. In every poll that shows a beam in ``TRACK`` and
@@ -2224,7 +2227,7 @@ beams at the frequency step. Every failing test is listed in
        from a head that is not confirmed
    * - ``hf_phasor_*``
      - H provisional at bits 3,082 to 3,174 in the eight cases and within the window of
-       every track (18,064 NCO LSB from a track at most, against 33,536), no poll of a beam
+       every track (18,072 NCO LSB from a track at most, against 33,536), no poll of a beam
        in ``TRACK`` off its track's window (14,620 NCO LSB at most), no frame off the mark
        grid, and first frames at bits 3,352 to 3,566 without crosstalk and 3,433 to 5,054
        with it, so every case misses the 3,000-bit requirement. The replay and the register

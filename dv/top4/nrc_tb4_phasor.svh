@@ -35,6 +35,8 @@ task automatic test_hf_phasor(string name);
   int track_checks = 0;
   int track_misses = 0;
   int worst[Beams];
+  int shot_seen = 0;
+  int shots_before = -1;
   nrc_stream_checker frames[Beams];
 
   hf_start(case_name, mode, '1, 1'b0);
@@ -56,11 +58,21 @@ task automatic test_hf_phasor(string name);
     hf_poll_once();
     poll = hf_polls[$];
 
+    // the shot number climbs to the last shot of HF_PULL before H, and reads 0 with H valid
+    if (poll.hf_status[5:4] == 2'd3) fail($sformatf("HF_STATUS %h, shot 3", poll.hf_status));
+    if (poll.hf_status[0] && poll.hf_status[5:4] != 2'd0)
+      fail($sformatf("HF_STATUS %h, a shot with H valid", poll.hf_status));
+    if (!poll.hf_status[0] && int'(poll.hf_status[5:4]) > shot_seen)
+      shot_seen = int'(poll.hf_status[5:4]);
+
     // every provisional H against every track
     if (poll.hf_status[1:0] == 2'b01 &&
         (hf_polls.size() < 2 || hf_polls[hf_polls.size()-2].hf_status[1:0] != 2'b01)) begin
       hf_read(HfFreqAddr, freq);
-      if (provisional < 0) provisional = poll.position[0];
+      if (provisional < 0) begin
+        provisional = poll.position[0];
+        shots_before = shot_seen;
+      end
       $display("%s: H provisional at bit %0d, HF_STATUS %h, HF_FREQ %0d", name,
                poll.position[0], poll.hf_status, hf_signed20(freq));
       for (int b = 0; b < Beams; b++) begin
@@ -95,6 +107,9 @@ task automatic test_hf_phasor(string name);
 
   $display("%s: H provisional from bit %0d, dropped at bit %0d", name, provisional, dropped);
   if (provisional < 0) fail($sformatf("%s: H never provisional", name));
+  else if (shots_before != 2)
+    fail($sformatf("%s: shot %0d the highest polled before H, expected 2 of three shots", name,
+                   shots_before));
   if (track_misses != 0)
     fail($sformatf("%s: %0d of %0d reads of a beam in TRACK off its track's window", name,
                    track_misses, track_checks));
