@@ -2169,7 +2169,7 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        own source must start by bit 3,000, the requirement on the first sync,
        with every later frame on the mark grid and no frame truncated.
    * - ``hf_pull_regs``
-     - ``HF_PULL`` must read 0x0810_3443 after power-up. Sixty writes with
+     - ``HF_PULL`` must read 0x0804_3653 after power-up. Sixty writes with
        random data and strobes must end with OKAY and read back through a
        model of the writable bits (0x0F1F_3777), with ``HF_CTRL`` unchanged.
        Each field is written alone at all ones and at zero and read back, and
@@ -2478,7 +2478,7 @@ pull-in, one cycle at a time from the inputs and the status of that cycle. It co
 results of a cycle while the unit gathers and no start came in the two cycles before, ends a
 shot on the cycle that brings the count to ``shot_results`` (0 as 1) with every result of
 that cycle, takes the angle of the shot sum by the stepped algorithm of the document, and
-moves S 35 cycles later by theta x 2^(19-b) with b of that shot, or to 0 outside ±2^30.
+moves S 35 cycles later by theta x 2^(19-b) with b of that shot, limited to ±2^30.
 The shot sum is normalized first, shifted down into 24 bits or, when small, up to at least
 2^22.
 A cycle with no member, the move cycle and a drop (seen as H falling) issue a start. The

@@ -2,7 +2,7 @@
 
 // HF_PULL as the interface specification gives it
 localparam logic [15:0] HfPullAddr = 16'h006C;
-localparam logic [31:0] HfPullReset = 32'h0810_3443;
+localparam logic [31:0] HfPullReset = 32'h0804_3653;
 localparam logic [31:0] HfPullWritable = 32'h0F1F_3777;
 
 function automatic int phasor_distance(int first, int second);
@@ -70,18 +70,27 @@ task automatic test_hf_phasor(string name);
         (hf_polls.size() < 2 || hf_polls[hf_polls.size()-2].hf_status[1:0] != 2'b01)) begin
       hf_read(HfFreqAddr, freq);
       if (provisional < 0) begin
-        provisional = poll.position[0];
+        provisional  = poll.position[0];
         shots_before = shot_seen;
       end
-      $display("%s: H provisional at bit %0d, HF_STATUS %h, HF_FREQ %0d", name,
-               poll.position[0], poll.hf_status, hf_signed20(freq));
+      $display("%s: H provisional at bit %0d, HF_STATUS %h, HF_FREQ %0d", name, poll.position[0],
+               poll.hf_status, hf_signed20(freq));
       for (int b = 0; b < Beams; b++) begin
         int distance = phasor_distance(hf_signed20(freq), track_word[b]);
         head_checks++;
         $display("%s: beam %0d track %0d from H", name, b, track_word[b] - hf_signed20(freq));
         if (distance > window) begin
-          fail($sformatf("%s: H %0d is %0d from beam %0d's track at %0d, window %0d", name,
-                         hf_signed20(freq), distance, b, track_word[b], window));
+          fail($sformatf(
+               "%s: H %0d is %0d from beam %0d's track at %0d, window %0d",
+               name,
+               hf_signed20(
+                   freq
+               ),
+               distance,
+               b,
+               track_word[b],
+               window
+               ));
           head_misses++;
         end
       end
@@ -98,8 +107,16 @@ task automatic test_hf_phasor(string name);
       if (distance > worst[b]) worst[b] = distance;
       if (distance > window + 1) begin
         if (track_misses < 6)
-          $display("%s: beam %0d in TRACK at bit %0d with FREQ %0d, track %0d", name, b,
-                   poll.position[b], hf_signed20(value), track_word[b]);
+          $display(
+              "%s: beam %0d in TRACK at bit %0d with FREQ %0d, track %0d",
+              name,
+              b,
+              poll.position[b],
+              hf_signed20(
+                  value
+              ),
+              track_word[b]
+          );
         track_misses++;
       end
     end
@@ -108,11 +125,16 @@ task automatic test_hf_phasor(string name);
   $display("%s: H provisional from bit %0d, dropped at bit %0d", name, provisional, dropped);
   if (provisional < 0) fail($sformatf("%s: H never provisional", name));
   else if (shots_before != 2)
-    fail($sformatf("%s: shot %0d the highest polled before H, expected 2 of three shots", name,
-                   shots_before));
+    fail($sformatf(
+         "%s: shot %0d the highest polled before H, expected 2 of three shots", name, shots_before
+         ));
   if (track_misses != 0)
-    fail($sformatf("%s: %0d of %0d reads of a beam in TRACK off its track's window", name,
-                   track_misses, track_checks));
+    fail($sformatf(
+         "%s: %0d of %0d reads of a beam in TRACK off its track's window",
+         name,
+         track_misses,
+         track_checks
+         ));
   hf_pull_read(value);
   if (value !== HfPullReset) fail($sformatf("HF_PULL %h after the run", value));
 
@@ -154,8 +176,8 @@ task automatic test_hf_pull_regs();
   afe_run = '1;
   power_on();
   hf_pull_read(value);
-  if (value !== HfPullReset) fail($sformatf("HF_PULL %h after power-up, expected %h", value,
-                                            HfPullReset));
+  if (value !== HfPullReset)
+    fail($sformatf("HF_PULL %h after power-up, expected %h", value, HfPullReset));
   for (int i = 0; i < 60; i++) begin
     logic [31:0] data = $urandom;
     logic [ 3:0] strb = 4'($urandom);
@@ -193,6 +215,6 @@ task automatic test_hf_pull_regs();
   bus.write(HfPullAddr, 32'h0, status);
   power_on();
   hf_pull_read(value);
-  if (value !== HfPullReset) fail($sformatf("HF_PULL %h after a reset, expected %h", value,
-                                            HfPullReset));
+  if (value !== HfPullReset)
+    fail($sformatf("HF_PULL %h after a reset, expected %h", value, HfPullReset));
 endtask

@@ -10,7 +10,22 @@ module tb_head_freq;
   localparam longint SUM_LIMIT = longint'(1) << 23;
   localparam real TWO_PI = 6.283185307179586;
   localparam int CordicStep[16] = '{
-      131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5
+      131072,
+      77376,
+      40884,
+      20753,
+      10417,
+      5213,
+      2607,
+      1304,
+      652,
+      326,
+      163,
+      81,
+      41,
+      20,
+      10,
+      5
   };
 
   logic clk = 0, rst_n = 0;
@@ -96,9 +111,9 @@ module tb_head_freq;
   // the track against S over one block of 2^b strobes, one turn being 2^(35-b) integrator LSB.
   // Some windows are noise with any angle, and some give no product at all.
   task automatic phasor_result(input int b, output longint re, output longint im);
-    int block = int'(aid[b].block);
-    int window = int'(aid[b].window);
-    int products = window > block ? 1 << (window - block) : 1;
+    int  block = int'(aid[b].block);
+    int  window = int'(aid[b].window);
+    int  products = window > block ? 1 << (window - block) : 1;
     real turns;
     real magnitude;
     if (chance(zero_rate)) begin
@@ -397,12 +412,20 @@ module tb_head_freq;
           if (error > widest_angle_error) widest_angle_error = error;
         end
         if (error > allowed)
-          fail($sformatf("shot sum (%0d, %0d): angle %0d, floating point %f, allowed %f",
-                         angle_re, angle_im, theta, float_angle(angle_re, angle_im), allowed));
+          fail($sformatf(
+               "shot sum (%0d, %0d): angle %0d, floating point %f, allowed %f",
+               angle_re,
+               angle_im,
+               theta,
+               float_angle(
+                   angle_re, angle_im
+               ),
+               allowed
+               ));
       end
       if (target > PULL_IN_LIMIT || target < -PULL_IN_LIMIT) out_of_range++;
     end
-    value = target > PULL_IN_LIMIT || target < -PULL_IN_LIMIT ? 0 : target;
+    value = clip(target, -PULL_IN_LIMIT, PULL_IN_LIMIT);
   endtask
 
   function automatic logic [NB-1:0] members_of(input hf_cfg_t fields, input hf_status_t shown,
@@ -459,11 +482,21 @@ module tb_head_freq;
     if (check) begin
       for (int b = 0; b < NB; b++) begin
         if (aid[b].start != start_one)
-          fail($sformatf("beam %0d: aid start %0d, a start %0sissued two cycles back", b,
-                         aid[b].start, start_one ? "" : "not "));
+          fail($sformatf(
+               "beam %0d: aid start %0d, a start %0sissued two cycles back",
+               b,
+               aid[b].start,
+               start_one ? "" : "not "
+               ));
         if (int'(aid[b].block) != shot_block || int'(aid[b].window) != shot_window)
-          fail($sformatf("beam %0d: aid b %0d and w %0d, expected %0d and %0d", b, aid[b].block,
-                         aid[b].window, shot_block, shot_window));
+          fail($sformatf(
+               "beam %0d: aid b %0d and w %0d, expected %0d and %0d",
+               b,
+               aid[b].block,
+               aid[b].window,
+               shot_block,
+               shot_window
+               ));
         if (longint'(aid[b].shared) != shared)
           fail($sformatf("beam %0d: aid shared %0d, S %0d", b, aid[b].shared, shared));
         if (cfg_prev.aid_en == cfg_prev2.aid_en &&
@@ -491,7 +524,8 @@ module tb_head_freq;
       angle_block = shot_block;
       gathering = 1'b0;
       gathered = 0;
-      if (trace) $display("[%0d] shot sum (%0d, %0d) of b %0d", cycle - 1, angle_re, angle_im, angle_block);
+      if (trace)
+        $display("[%0d] shot sum (%0d, %0d) of b %0d", cycle - 1, angle_re, angle_im, angle_block);
     end else if (may_count && !start) begin
       gathered += results;
       counted_results += results;
@@ -509,7 +543,8 @@ module tb_head_freq;
           (gathered != 0 || angle_busy || shot != 0))
         aid_restarts++;
       shared = 0;
-    end else if (status_prev.valid) begin
+    end else
+    if (status_prev.valid) begin
     end else if (members == '0) begin
       if (parked_of(cfg_prev, status_prev, beam_prev, frame_prev) == '0) shared = 0;
       else if (shared != 0) parked_keeps++;
@@ -519,28 +554,47 @@ module tb_head_freq;
       last_shot = shot + 1 >= shots;
     end
     if (check && longint'($signed(status.shared_freq)) <<< ACC_FRAC != shared) begin
-      fail($sformatf("S %0d at the end of a cycle, expected %0d%0s",
-                     longint'($signed(status.shared_freq)) <<< ACC_FRAC, shared,
-                     move ? " after a move" : ""));
+      fail($sformatf(
+           "S %0d at the end of a cycle, expected %0d%0s",
+           longint'($signed(
+               status.shared_freq
+           )) <<< ACC_FRAC,
+           shared,
+           move ? " after a move" : ""
+           ));
       shared = longint'($signed(status.shared_freq)) <<< ACC_FRAC;
     end
 
     // H provisional after the move of the last shot and never otherwise
     if (check && last_shot) begin
       if (!status.valid) fail("H not valid after the move of the last shot");
-      else if (!status.confirmed &&
-               longint'($signed(status.freq)) <<< ACC_FRAC != moved)
-        fail($sformatf("provisional H %0d, expected the moved S %0d", status.freq,
-                       moved >>> ACC_FRAC));
+      else if (!status.confirmed && longint'($signed(status.freq)) <<< ACC_FRAC != moved)
+        fail($sformatf(
+             "provisional H %0d, expected the moved S %0d", status.freq, moved >>> ACC_FRAC));
       else if (!status.confirmed) provisional++;
     end else if (check && !status_prev.valid && status.valid && !status.confirmed) begin
       fail("H provisional with no move of a last shot");
     end
 
     if (trace && (results != 0 || start != start_one || last || move))
-      $display("[%0d] n %b results %0d may_count %0d start %0d last %0d move %0d gathered %0d/%0d shot %0d S %0d status S %0d shot %0d",
-               cycle - 1, members, results, may_count, start, last, move, gathered, limit, shot,
-               shared, longint'($signed(status.shared_freq)) <<< ACC_FRAC, status.shot);
+      $display(
+          "[%0d] n %b results %0d may_count %0d start %0d last %0d move %0d gathered %0d/%0d shot %0d S %0d status S %0d shot %0d",
+          cycle - 1,
+          members,
+          results,
+          may_count,
+          start,
+          last,
+          move,
+          gathered,
+          limit,
+          shot,
+          shared,
+          longint'($signed(
+              status.shared_freq
+          )) <<< ACC_FRAC,
+          status.shot
+      );
 
     // the start of t and the shot number it leaves
     start_two = start_one;
@@ -565,7 +619,7 @@ module tb_head_freq;
   always @(posedge clk) begin
     if (!rst_n) begin
       copies <= 0;
-      known = 1'b0;
+      known  = 1'b0;
       shared = 0;
     end else begin
       if (copies >= 2) reference_step();
@@ -688,7 +742,7 @@ module tb_head_freq;
         aid_off_rate = 4000;
         scratch_rate = 6000;
       end
-      default: $fatal(1, "unknown test %s", test);
+      default:  $fatal(1, "unknown test %s", test);
     endcase
 
     // aid_en starts clear, as HF_CTRL does, so the first cycles issue starts
@@ -698,9 +752,9 @@ module tb_head_freq;
         confirm_frames: 4'(1 + $urandom % 3),
         window: 8'(60 + $urandom % 120),
         aided_limit: 8'(4 + $urandom % 8),
-        block: '{3'd4, 3'd4, 3'd3},
+        block: '{3'd6, 3'd5, 3'd3},
         shots: 2'd3,
-        shot_results: 5'd16,
+        shot_results: 5'd4,
         win_shift: 4'd8
     };
     if (test == "shots" || test == "drops" || seed % 2 == 0) cfg = draw_pull(cfg);
@@ -709,10 +763,9 @@ module tb_head_freq;
       cfg.win_shift = 4'd6;
     end
     $display("HF_PULL fields: block %0d %0d %0d, shots %0d, shot_results %0d, win_shift %0d",
-             cfg.block[0], cfg.block[1], cfg.block[2], cfg.shots, cfg.shot_results,
-             cfg.win_shift);
+             cfg.block[0], cfg.block[1], cfg.block[2], cfg.shots, cfg.shot_results, cfg.win_shift);
     frame_beats = 8'(FRAME_STROBES / BEAT_BITS);
-    head_rate = longint'($urandom % 400001) - 200000;
+    head_rate   = longint'($urandom % 400001) - 200000;
     for (int b = 0; b < NB; b++) begin
       rate[b] = (head_rate + longint'($urandom % 1601) - 800) <<< ACC_FRAC;
       state[b] = LOOP_PULL_IN;
@@ -727,7 +780,7 @@ module tb_head_freq;
       state_age[b] = 0;
       phasor_strobes[b] = 0;
     end
-    beam  = '0;
+    beam = '0;
     frame = '0;
     order_check_pending = 0;
     start_one = 0;
@@ -740,15 +793,17 @@ module tb_head_freq;
     wait (cycle >= cycles);
     @(posedge clk);
 
-    $display("drops %0d, provisional %0d, confirmed %0d, steps %0d, held empty sets %0d, lost beams ordered back %0d",
-             drops, provisional, confirmed_h, steps, parked_keeps, lost_orders);
-    $display("shots %0d, moves %0d (%0d out of range, %0d of a zero sum), results %0d counted, %0d during an angle, %0d after a start",
-             shots_ended, moves, out_of_range, zero_sums, counted_results, ignored_in_angle,
-             ignored_after_start);
+    $display(
+        "drops %0d, provisional %0d, confirmed %0d, steps %0d, held empty sets %0d, lost beams ordered back %0d",
+        drops, provisional, confirmed_h, steps, parked_keeps, lost_orders);
+    $display(
+        "shots %0d, moves %0d (%0d out of range, %0d of a zero sum), results %0d counted, %0d during an angle, %0d after a start",
+        shots_ended, moves, out_of_range, zero_sums, counted_results, ignored_in_angle,
+        ignored_after_start);
     $display("results two cycles after a lone start %0d", ignored_second);
-    $display("shots past shot_results %0d, restarts by an empty set %0d and by aid_en %0d, angles dropped %0d, widest angle error %f of 2^-16 turn over %0d sums",
-             extra_results, empty_restarts, aid_restarts, angles_dropped, widest_angle_error,
-             wide_sums);
+    $display(
+        "shots past shot_results %0d, restarts by an empty set %0d and by aid_en %0d, angles dropped %0d, widest angle error %f of 2^-16 turn over %0d sums",
+        extra_results, empty_restarts, aid_restarts, angles_dropped, widest_angle_error, wide_sums);
     if (drops == 0) fail("no drop of H");
     if (provisional == 0) fail("no provisional H");
     if (confirmed_h == 0) fail("no confirmed H");
