@@ -108,11 +108,11 @@ Failing tests
        ``settle_en`` cleared the 8x case at 26 dB reaches ``TRACK`` at bits 551 to 848 and every
        first mark, and the 4x case at 15 dB still fails three beams. A wrong provisional H is
        kept for ``aided_limit`` frames, 32,768 bits at 2,048-bit frames. The figures above come
-       from the shared pull-in of the run-length detector. With the phasor pull-in,
-       ``hf_cold_4x_26db`` was run again: H becomes provisional at bit 3,172 within the window
-       of every track, the sequencer fails all four beams at the frequency step, beams 0 to 2
-       reach ``TRACK`` at bits 3,397 to 4,410 and beam 3 never, and only beam 2 sends a frame
-       (bit 3,756) within the 4,600-bit channel. The other three were not run again.
+       from the shared pull-in of the run-length detector. With the phasor pull-in at the
+       reset value of ``HF_PULL``, ``hf_cold_4x_26db`` was run again: H becomes provisional at
+       bit 926 within the window of every track and every beam reaches ``TRACK`` by bit 1,744,
+       but the sequencer fails all four beams at the frequency step (``CAL_RESULT`` 0x30), and
+       beam 1 finds its first frame only at bit 3,170. The other three were not run again.
    * - ``top4/hf_dropout_one``, ``top4/hf_dropout_all``, ``top4/hf_cold_dropout``,
        ``top4/hf_enable_load``, ``top4/hf_pull_in_events``, ``top4/hf_regs``,
        ``top4/hf_reset_bus``
@@ -159,28 +159,23 @@ Failing tests
        ``_xtalk``
      - Cold start of four beams at 26 dB, aided, with the phasor pull-in at the reset value of
        ``HF_PULL``, from +2 % or -2 % with track rates within 0.1 %, without crosstalk and with
-       each neighbour at -16 dB. Every beam must find its first sync by bit 3,000. H becomes
-       provisional at bits 3,082 to 3,174, within the window of every track in all eight
-       cases, and no beam in ``TRACK`` is read off its track's window, but the first frames
-       come at bits 3,352 to 3,566 without crosstalk and 3,433 to 5,054 with it. At the reset
-       value the three shots gather 16 windows of 256 strobes each over four members, about
-       3,100 bits in all, so the first sync cannot come by bit 3,000 whatever the beams do
-       after H. The bit-true replay and the register read compare of these tests disagree,
-       because the bit-true model on this tree has no phasor pull-in.
-   * - ``top4/settle_4x_aided``
-     - Four beams at 4x, 26 dB and -1.9 % with the settle test and aiding, 2,048-bit frames,
-       must find their first sync by bit 3,000. The test passed with the shared pull-in of
-       the run-length detector. With the phasor pull-in at the reset value of ``HF_PULL`` the
-       beams reach phase lock at bits 3,434 to 3,493 and their first sync at bits 3,781 to
-       3,950, and beam 1 finds none within the 6,000-bit channel, for the reason given for
-       the ``hf_phasor`` tests. The bit-true replay disagrees, as the bit-true model on this
-       tree has no phasor pull-in.
-   * - ``top4/hf_rate_step_3``, ``top4/hf_rate_step_4``, ``top4/hf_lock_loss_step_seed2``,
-       ``top4/reacq_step_4x`` (seed 2, aided, uniform runs)
+       each neighbour at -16 dB. H becomes provisional at bits 793 to 927, within the window of
+       every track in all eight cases, no beam in ``TRACK`` is read off its track's window,
+       and every first frame comes by bit 2,494. The tests fail because the bit-true replay
+       and the register read compare disagree, as the bit-true model on this tree has no
+       phasor pull-in. In ``hf_phasor_8x_minus2_xtalk`` beam 0 also slips twice after its
+       first frame at bit 1,974, while its integrator in ``TRACK`` lies up to 9,039 NCO LSB
+       (0.11 %) from its track, inside the window. The beam sees the whole leak of its
+       neighbours, as the canceller is off in these tests. The cause of the slips is not traced.
+   * - ``top4/settle_4x_aided``, ``top4/hf_rate_step_3``, ``top4/hf_rate_step_4``,
+       ``top4/hf_lock_loss_step_seed2``, ``top4/reacq_step_4x`` (seed 2, aided, uniform runs)
      - These passed with the shared pull-in of the run-length detector. With the phasor
-       pull-in every check of the tests themselves passes, and only the bit-true replay and
-       the register read compare disagree, because the bit-true model on this tree has no
-       phasor pull-in. ``top4/hf_regs`` now passes its own checks in the same way.
+       pull-in every check of the tests themselves passes (the first syncs of
+       ``settle_4x_aided`` come at bits 1,186 to 1,902), and only the bit-true replay and the
+       register read compare disagree, because the bit-true model on this tree has no phasor
+       pull-in. ``top4/hf_regs`` passes its own checks in the same way. All but
+       ``settle_4x_aided`` were run at the earlier reset value of ``HF_PULL`` (0x0810_3443),
+       not at the present one.
 
 Targets
 -------

@@ -2180,15 +2180,18 @@ With the shared pull-in of the run-length detector, every ``hf_*`` test but
 the runner's seed, the timing loop assertion ``a_wait_below_entry`` stopped
 several runs near bit 9,600, and the rows of the table below up to ``hf_regs``
 give what was seen then. With the phasor pull-in, ``hf_phasor_*``,
-``hf_pull_regs``, ``hf_cold_4x_26db``, ``hf_regs``, ``hf_rate_step_3``,
-``hf_rate_step_4`` and ``hf_lock_loss_step_seed2`` were run. Only
-``hf_pull_regs`` passes. ``hf_regs``, ``hf_rate_step_3``, ``hf_rate_step_4`` and
-``hf_lock_loss_step_seed2`` pass their own checks, and they and every other
-aided run fail the bit-true replay and the register read compare, because the
-bit-true model on this tree has no phasor pull-in. In ``hf_cold_4x_26db`` H is
-provisional at bit 3,172 within the window, and the sequencer fails all four
-beams at the frequency step. Every failing test is listed in
-``dv/known_failures.txt`` with what was seen.
+``hf_pull_regs``, ``hf_cold_4x_26db`` and ``settle_4x_aided`` were run at the
+present reset value of ``HF_PULL``, and ``hf_regs``, ``hf_rate_step_3``,
+``hf_rate_step_4`` and ``hf_lock_loss_step_seed2`` at an earlier reset value of
+slower shots (16 results of blocks of 8, 16 and 16 strobes). Only
+``hf_pull_regs`` passes. ``hf_regs``, ``hf_rate_step_3``, ``hf_rate_step_4``,
+``hf_lock_loss_step_seed2``, ``settle_4x_aided`` and seven of the eight
+``hf_phasor`` cases pass their own checks, and every aided run fails the
+bit-true replay and the register read compare, because the bit-true model on
+this tree has no phasor pull-in. In ``hf_cold_4x_26db`` H is provisional at
+bit 926 within the window, and the sequencer fails all four beams at the
+frequency step. Every failing test is listed in ``dv/known_failures.txt`` with
+what was seen.
 
 .. list-table:: Head frequency results, runner's seed
    :header-rows: 1
@@ -2226,12 +2229,13 @@ beams at the frequency step. Every failing test is listed in
        ``hf_pull_in_events``), so the checks under traffic and across the resets start
        from a head that is not confirmed
    * - ``hf_phasor_*``
-     - H provisional at bits 3,082 to 3,174 in the eight cases and within the window of
-       every track (18,072 NCO LSB from a track at most, against 33,536), no poll of a beam
-       in ``TRACK`` off its track's window (14,620 NCO LSB at most), no frame off the mark
-       grid, and first frames at bits 3,352 to 3,566 without crosstalk and 3,433 to 5,054
-       with it, so every case misses the 3,000-bit requirement. The replay and the register
-       reads disagree with the bit-true model, which has no phasor pull-in on this tree
+     - H provisional at bits 793 to 927 in the eight cases and within the window of every
+       track (10,836 NCO LSB from a track at most, against 33,536), no poll of a beam in
+       ``TRACK`` off its track's window (9,039 NCO LSB at most), the shot number polled at 2
+       before H, and first frames at bits 990 to 1,513 without crosstalk and 1,347 to 2,494
+       with it, all within the 3,000-bit requirement. In ``hf_phasor_8x_minus2_xtalk`` beam 0
+       slips twice after its first frame. The replay and the register reads disagree with the
+       bit-true model, which has no phasor pull-in on this tree, so all eight are listed
    * - ``hf_pull_regs``
      - passes
 
