@@ -173,9 +173,7 @@ Failing tests
        pull-in every check of the tests themselves passes (the first syncs of
        ``settle_4x_aided`` come at bits 1,186 to 1,902), and only the bit-true replay and the
        register read compare disagree, because the bit-true model on this tree has no phasor
-       pull-in. ``top4/hf_regs`` passes its own checks in the same way. All but
-       ``settle_4x_aided`` were run at the earlier reset value of ``HF_PULL`` (0x0810_3443),
-       not at the present one.
+       pull-in. ``top4/hf_regs`` passes its own checks in the same way.
 
 Targets
 -------

@@ -2179,11 +2179,10 @@ With the shared pull-in of the run-length detector, every ``hf_*`` test but
 ``hf_rate_step_3``, ``hf_rate_step_4`` and ``hf_lock_loss_step_seed2`` failed on
 the runner's seed, the timing loop assertion ``a_wait_below_entry`` stopped
 several runs near bit 9,600, and the rows of the table below up to ``hf_regs``
-give what was seen then. With the phasor pull-in, ``hf_phasor_*``,
-``hf_pull_regs``, ``hf_cold_4x_26db`` and ``settle_4x_aided`` were run at the
-present reset value of ``HF_PULL``, and ``hf_regs``, ``hf_rate_step_3``,
-``hf_rate_step_4`` and ``hf_lock_loss_step_seed2`` at an earlier reset value of
-slower shots (16 results of blocks of 8, 16 and 16 strobes). Only
+give what was seen then. With the phasor pull-in at the reset value of
+``HF_PULL``, ``hf_phasor_*``, ``hf_pull_regs``, ``hf_cold_4x_26db``,
+``settle_4x_aided``, ``hf_regs``, ``hf_rate_step_3``, ``hf_rate_step_4`` and
+``hf_lock_loss_step_seed2`` were run. Only
 ``hf_pull_regs`` passes. ``hf_regs``, ``hf_rate_step_3``, ``hf_rate_step_4``,
 ``hf_lock_loss_step_seed2``, ``settle_4x_aided`` and seven of the eight
 ``hf_phasor`` cases pass their own checks, and every aided run fails the
