@@ -152,8 +152,11 @@ Failing tests
        neighbour at -16 dB, aided, with the phasor pull-in at the reset value of ``HF_PULL``.
        Every beam must find its first sync by bit 3,000 and keep its frames on the mark grid.
        H becomes provisional at bit 793 within the window of every track and every beam sends
-       its first frame by bit 2,494, but the frames of beam 0 leave the mark grid after its
-       first. The bit-true replay and the register reads agree with the RTL. The seven other
+       its first frame by bit 2,494, but beam 0 slips twice after its first frame at bit
+       1,974, while its integrator in ``TRACK`` lies up to 9,039 NCO LSB (0.11 %) from its
+       track, inside the window. The beam sees the whole leak of its neighbours, as the
+       canceller is off in these tests, and the cause of the slips is not traced. The
+       bit-true replay and the register reads agree with the RTL. The seven other
        ``hf_phasor`` tests pass.
 
 Targets

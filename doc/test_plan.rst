@@ -2156,7 +2156,10 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        without the sequencer, with the crosstalk settings of the
        ``xtalk_acq`` tests, ``TIM_SETTLE`` as above and the canceller at its
        reset value. ``HF_PULL`` must read its reset value before and after
-       the run. Whenever a poll first shows H provisional, ``HF_FREQ`` must
+       the run. ``HF_STATUS.shot`` must never read 3, must read 0 while H is
+       valid, and must have been polled at 2 before H first becomes valid
+       (three shots at the reset value). Whenever a poll first shows H
+       provisional, ``HF_FREQ`` must
        lie within the window (``HF_CTRL.window`` x 256 NCO LSB) of the
        frequency word of every track, taken from the channel model's bit
        period of that track. In every poll that shows a beam in ``TRACK`` and
@@ -2223,9 +2226,12 @@ what was seen.
    * - ``hf_regs``
      - passes
    * - ``hf_phasor_*``
-     - H provisional at bits 793 to 927 within the window of every track. Seven cases
-       pass. In ``hf_phasor_8x_minus2_xtalk`` every first frame comes by bit 2,494, but
-       the frames of beam 0 leave the mark grid after its first
+     - H provisional at bits 793 to 927 in the eight cases and within the window of every
+       track (10,836 NCO LSB from a track at most, against 33,536), no poll of a beam in
+       ``TRACK`` off its track's window (9,039 NCO LSB at most), the shot number polled at 2
+       before H, and first frames at bits 990 to 1,513 without crosstalk and 1,347 to 2,494
+       with it. Seven cases pass. In ``hf_phasor_8x_minus2_xtalk`` beam 0 slips twice after
+       its first frame, so its frames leave the mark grid
    * - ``hf_pull_regs``
      - passes
 
@@ -2472,7 +2478,7 @@ pull-in, one cycle at a time from the inputs and the status of that cycle. It co
 results of a cycle while the unit gathers and no start came in the two cycles before, ends a
 shot on the cycle that brings the count to ``shot_results`` (0 as 1) with every result of
 that cycle, takes the angle of the shot sum by the stepped algorithm of the document, and
-moves S 35 cycles later by theta x 2^(19-b) with b of that shot, or to 0 outside ±2^30.
+moves S 35 cycles later by theta x 2^(19-b) with b of that shot, limited to ±2^30.
 The shot sum is normalized first, shifted down into 24 bits or, when small, up to at least
 2^22.
 A cycle with no member, the move cycle and a drop (seen as H falling) issue a start. The
