@@ -99,14 +99,14 @@ make -k lint elab test coverage formal mutants
 | coverage | 90 %, every cover point | missed, 41 of 43 cover points (two of `nrc_head_freq` unreached, see the known issues), 99.7 % of lines and 99.6 % of branches at 4f2f936 | `make coverage` |
 | formal | every proof passes | every proof passes, all unbounded but `apb_reset` (52 steps) | `make formal` |
 | mutants | caught, two waived at most | 45 killed, 5 equivalent, 2 waived of 52 | `make mutants`, rows m45 to m52 by `dv/mutants/run.py` |
-| canceller, inner beam | within 0.5 dB of no crosstalk | missed, +2.52 dB (floating point, aided), +0.74 dB (RTL), see the known issues | `make xtalk`, `make xtalk-rtl` |
+| canceller, inner beam | within 0.5 dB of no crosstalk | missed, +4.38 dB (floating point, aided at the reset value of `HF_PULL`), +0.74 dB (RTL, not aided), see the known issues | `make xtalk`, `make xtalk-rtl` |
 | canceller, RTL gap | within 0.3 dB | beam 1 -0.02 dB, beam 2 missed, see the known issues | `make xtalk-rtl` |
-| canceller tap settling | within 20,000 bits | missed, 68,000 bits at 16 dB (floating point, aided), see the known issues | `make xtalk`, `make xtalk-rtl`, `make test` |
-| no slip or exit from `TRACK` | none, 15 to 21 dB | missed, 0 to 116 slips and 0 to 3 exits per point, 1,178 and 16 in 42 points (aided), see the known issues | `make xtalk` |
+| canceller tap settling | within 20,000 bits | missed, up to 45,000 bits at 16 to 21 dB and only at the end of the run at 15 dB (floating point, aided), see the known issues | `make xtalk`, `make xtalk-rtl`, `make test` |
+| no slip or exit from `TRACK` | none, 15 to 21 dB | missed, 0 to 85 slips and 0 to 4 exits per point, 442 and 12 in 42 points (floating point, aided), see the known issues | `make xtalk` |
 | first sync under crosstalk | within 3,000 bits | missed, the sequencer fails beams in all 160 runs of the crosstalk grid at 4f2f936, see the known issues | `make acquire`, `make test` |
 | forced loss of lock | erased, exit within the span | met at 26 dB in the tests, no unerased error in the lock loss and rate step tests of `nrc_rdc1` and the `top4/reacq_*` and lock loss cases of `nrc_rdc4` at 4f2f936; one `nrc_rdc1` step with `reacq_confirm` realigns late, see the known issues for it, for erasures on locked beams and for the slip test under crosstalk | `make test` |
 | head frequency recovery | within the stated bound | not measured | `make test` |
-| aided cold start under crosstalk | first sync within 3,000 bits | missed, the shared pull-in locks 0.9 % to 5 % off, no beam in `TRACK`, see the known issues | `make test` (`top4/hf_cold_*`) |
+| aided cold start under crosstalk | first sync within 3,000 bits | missed at 26 dB in one of eight phasor cold starts (`top4/hf_phasor_8x_minus2_xtalk`, which slips after its first frame; the others, 4x and 8x, +-2 %, with and without neighbours at -16 dB, have every first frame by bits 990 to 2,494), and under the calibration sequencer, which fails every beam of `top4/hf_cold_4x_26db` and `_8x_26db`; 15 dB not run with the phasor pull-in, see the known issues | `make test` (`top4/hf_phasor_*`, `top4/hf_cold_*`) |
 
 ## Layout
 
