@@ -20,12 +20,15 @@ endtask
 // the crosstalk timing settings and no canceller, on a head at +-2 % with track rates within
 // 0.1 % of it, with or without each neighbour at -16 dB. H must be provisional within the
 // window of every track, a beam in TRACK must read its integrator within the window of its own
-// track, and every beam must find its first sync by bit 3,000.
+// track, and every beam must find its first sync by bit 3,000. A name with _block7 sets the
+// block of shot 2 to 7 before the beams start, the longest block and the only one whose block
+// sum takes its top bit from the sign fill of the shift.
 task automatic test_hf_phasor(string name);
   string case_name = {"top4_", name};
   bit mode = name_has(name, "_8x");
   logic [31:0] value;
   logic [31:0] freq;
+  logic [31:0] pull = HfPullReset;
   int window;
   int track_word[Beams];
   longint provisional = -1;
@@ -38,8 +41,12 @@ task automatic test_hf_phasor(string name);
   nrc_stream_checker frames[Beams];
 
   hf_start(case_name, mode, '1, 1'b0);
+  if (name_has(name, "_block7")) begin
+    pull = {HfPullReset[31:11], 3'd7, HfPullReset[7:0]};
+    bus.write_ok(HfPullAddr, pull);
+  end
   hf_pull_read(value);
-  if (value !== HfPullReset) fail($sformatf("HF_PULL %h, expected its reset value", value));
+  if (value !== pull) fail($sformatf("HF_PULL %h, expected %h", value, pull));
   hf_read(HfCtrlAddr, value);
   window = int'(value[23:16]) * 256;
   for (int b = 0; b < Beams; b++) begin
@@ -99,7 +106,7 @@ task automatic test_hf_phasor(string name);
     fail($sformatf("%s: %0d of %0d reads of a beam in TRACK off its track's window", name,
                    track_misses, track_checks));
   hf_pull_read(value);
-  if (value !== HfPullReset) fail($sformatf("HF_PULL %h after the run", value));
+  if (value !== pull) fail($sformatf("HF_PULL %h after the run", value));
 
   wait_beams_end('0);
   for (int b = 0; b < Beams; b++) frames[b] = check_stream(b);

@@ -2217,7 +2217,8 @@ module tb_top4;
       "hf_phasor_4x_plus2_xtalk",
       "hf_phasor_4x_minus2_xtalk",
       "hf_phasor_8x_plus2_xtalk",
-      "hf_phasor_8x_minus2_xtalk":
+      "hf_phasor_8x_minus2_xtalk",
+      "hf_phasor_4x_plus2_block7":
       test_hf_phasor(test_name);
       "hf_pull_regs": test_hf_pull_regs();
       "audit_tap_restore", "audit_swap_write", "audit_cal_writes", "audit_clear_edges":
