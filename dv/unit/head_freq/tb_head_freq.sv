@@ -402,7 +402,8 @@ module tb_head_freq;
       end
       if (target > PULL_IN_LIMIT || target < -PULL_IN_LIMIT) out_of_range++;
     end
-    value = target > PULL_IN_LIMIT || target < -PULL_IN_LIMIT ? 0 : target;
+    value = target > PULL_IN_LIMIT ? PULL_IN_LIMIT :
+        target < -PULL_IN_LIMIT ? -PULL_IN_LIMIT : target;
   endtask
 
   function automatic logic [NB-1:0] members_of(input hf_cfg_t fields, input hf_status_t shown,
