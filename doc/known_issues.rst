@@ -359,15 +359,18 @@ Targets
        (``head_freq``, at two beams) are among them. ``make formal`` passed in the clean-clone
        ``.ci/run`` of 673280d.
    * - mutants, every planted fault caught and at most two waived
-     - Met (``make mutants``). Of 52 rows, 45 are killed, 5 proved equivalent (m01 and m35 by
-       eqy, m32 and m36 by the sequential miter of ``dv/mutants/miter`` at 3 taps, m49 by the
-       miter of ``nrc_head_freq``) and 2 waived (m16, m29), and none is open. Eight rows (m31
-       to m38) are on ``nrc_xtc``, six (m39 to m44) on the lock entry, exit and off-grid lines
-       of ``nrc_timing``, and eight (m45 to m52) on ``nrc_head_freq`` and the load, clamp,
-       shared pull-in and return lines of the timing loop, and half of the rows are in control
-       logic. The figures are those of ``make mutants`` in the clean-clone ``.ci/run`` of
-       673280d. The row m31 is caught by ``xtc/model_own_mode-1``, because its earlier test
-       fails unmutated.
+     - Met. Of 59 rows, 52 are killed, 5 proved equivalent (m01 and m35 by eqy, m32 and m36
+       by the sequential miter of ``dv/mutants/miter`` at 3 taps, m59 by the miter of
+       ``nrc_timing_phasor``) and 2 waived (m16, m29), and none is open. Eight rows (m31 to
+       m38) are on ``nrc_xtc``, six (m39 to m44) on the lock entry, exit and off-grid lines
+       of ``nrc_timing``, seven (m45 to m48 and m50 to m52) on ``nrc_head_freq`` and the
+       load, clamp, shared pull-in and return lines of the timing loop, and eight (m53 to
+       m60) on the phasor pull-in, and 30 rows are in control logic. The rows up to
+       m52 were run by ``make mutants`` in the clean-clone ``.ci/run`` of 673280d. The rows
+       m53 to m60 were run alone with ``dv/mutants/run.py`` on the phasor tree, and ``make
+       mutants`` has not been run on it. The row m49 left the table with the run-length
+       share pipeline of ``nrc_head_freq``. The row m31 is caught by
+       ``xtc/model_own_mode-1``, because its earlier test fails unmutated.
    * - crosstalk canceller (later work), inner beam of ``nrc_rdc4`` at BER 1e-3 within 0.5 dB
        of the channel without crosstalk, each neighbour at -16 dB and skews within +-8 bits,
        taps converged from zero within 20,000 bits

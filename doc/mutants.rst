@@ -81,6 +81,19 @@ orders of the unit and the kept return (54 to 65), the settle test (81 to
 127), the settled entry to ``TRACK`` (157 and 158), the counter clear on a
 return (166) and the exits from ``PULL_IN`` (180 and 184).
 
+The rows m53 to m60 were drawn over the phasor pull-in of the head frequency,
+after the run-length share pipeline of ``nrc_head_freq`` had been replaced and
+m49 had moved to ``dv/mutants/removed.tsv``::
+
+   dv/mutants/draw.sh 4 rtl/timing/nrc_timing_phasor.sv rtl/shared/nrc_phasor_angle.sv rtl/shared/nrc_head_freq.sv:204-387,461-463
+
+The ranges of ``nrc_head_freq`` hold the shot logic with its start, count and
+shot number (204 to 289), the shot sum (291 to 341), the move of S with its
+range tests (361 to 387) and the provisional H taken from the last move (461
+to 463). The older rows m47 and m50 of the unit lie outside them and do not
+count. The draw gave four rows in ``nrc_timing_phasor``, two in
+``nrc_phasor_angle`` and none in the ranges of ``nrc_head_freq``.
+
 Operators
 ---------
 
@@ -265,13 +278,15 @@ not start from a reachable state. The unmutated copy runs every proof named
 in the table in the same way, and a proof that does not pass there kills
 nothing.
 
-The miter of ``nrc_head_freq`` (``dv/mutants/miter/nrc_head_freq_miter.sv``,
-four beams) differs from that of the canceller in its reset. Its rows change
-reset values, so both copies share a reset input that is asserted in the
-first cycle, as in the proofs, and the copies are compared from the second
-cycle on. A unit without a file list of its own in ``rtl/detect`` is read
-from the file list of ``nrc_rdc4``, and ``TAPS`` is set only for the
-canceller.
+The miter of ``nrc_timing_phasor``
+(``dv/mutants/miter/nrc_timing_phasor_miter.sv``) differs from that of the
+canceller in its reset. Its row changes a reset value, so both copies share a
+reset input that is asserted in the first cycle, and the copies are compared
+from the second cycle on. The registers of the product pipeline have no reset
+and start from the same free values in both copies. The shot fields are
+assumed within the range that ``nrc_head_freq`` gives a beam. A unit without
+a file list of its own in ``rtl/detect`` is read from the file list of
+``nrc_rdc4``, and ``TAPS`` is set only for the canceller.
 
 A build error or a wall-clock time-out is never counted as a kill. Results go
 to ``build/mutants/results.tsv`` and never into the table. The run fails
@@ -716,11 +731,11 @@ The equivalent rows and the waived rows:
        low (at most 14) in the 14 fraction bits, and the rounding constant of 8,192 leaves every
        output sample and every stored sample unchanged.
      - proved equivalent by the miter
-   * - m49
-     - ``pair_high_q`` of ``nrc_head_freq`` resets to all ones. The sum it
-       feeds runs down the shared pipeline beside a member count of 0, and
-       the shared integrator and the provisional H take no sum with a count
-       of 0, so the value is never read.
+   * - m59
+     - ``prev_y_q`` of ``nrc_timing_phasor`` resets to all ones. A product
+       is formed only at a block end with ``cur_q`` set, and the block end
+       that sets ``cur_q`` has already loaded ``prev_y_q`` from the last block
+       sum, so the reset value never reaches a window sum.
      - proved equivalent by the miter
 
 Head frequency rows
@@ -733,7 +748,9 @@ unmutated. It killed m45 and m46. It leaves the head frequency inputs at 0,
 so m48 and m52 survived it and are killed by the aided tests of the same
 testbench, and m51 survived it and is killed by ``hold_timing``. The draw
 named ``top/read_4x`` for ``nrc_head_freq``, which ``nrc_rdc1`` does not hold,
-so its rows were given the head frequency proof or the miter instead.
+so its rows were given the head frequency proof instead. The row m49, on a
+register of the run-length share pipeline of ``nrc_head_freq``, left the table
+when the phasor pull-in replaced that pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -765,11 +782,6 @@ so its rows were given the head frequency proof or the miter instead.
      - a beam is aided with ``aid`` or ``valid`` alone
      - ``timing/random_aid_mode-0``
      - killed
-   * - m49
-     - datapath
-     - the upper pair sum of the shared integrator resets to all ones
-     - ``miter/nrc_head_freq``
-     - equivalent
    * - m50
      - datapath
      - the aided frame count restarts at 255 instead of 0
@@ -799,22 +811,104 @@ base case. The count that m50 corrupts reaches a drop only at the end of an
 aided frame, at least 512 strobes later, so the frame count of the wrapper
 is compared with the unit in every cycle.
 
-In m49 the reset value of ``pair_high_q`` runs down the pipeline of the
-shared integrator beside a member count of 0, which is its reset value in
-every stage, and the shared integrator ignores a sum whose member count is
-0, so the value is never read. The miter proves it with the invariants that
-``pair_high_q``, ``total_q``, ``part_q`` with ``total_c_q``, and ``scaled_q``
-each equal the unmutated register or stand beside a member count of 0, and
-every other register equal, in 10 s. As a check of the harness, m47 fails its
-induction step.
-
 A run of the eight rows alone (``dv/mutants/run.py --id m45 ... --id m52
 --jobs 2``, at a load average of about 40 on the 8-core machine) gave the
 results of the table. The unmutated copies took 6 s for the proofs and 20 s
 for the timing build and its three tests, and each row took 1 to 18 s after
-them, m49 4 s. The table holds 52 rows, 26 in control logic and 26 in datapath. 45
-are killed, five are proved equivalent, two are waived (m16 and m29) and
-none is open.
+them.
+
+Phasor rows
+~~~~~~~~~~~
+
+The rows m53 to m60 were run with ``dv/mutants/run.py`` on the tree of this
+table. The draw named ``timing/random_mode-0`` for ``nrc_timing_phasor``, but
+the timing unit testbench does not compare the phasor results, so those rows
+were given ``top4/hf_phasor_4x_plus2``, whose bit-true replay covers the
+phasor pull-in of every beam. The draw named ``top/read_4x`` for
+``nrc_phasor_angle``, which ``nrc_rdc1`` does not hold, so its rows were
+given ``head_freq/random_seed-5`` of the head frequency unit testbench, whose
+reference steps the angle of every shot sum and the moved S.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - kind
+     - fault
+     - catching test
+     - result
+   * - m53
+     - control
+     - a window of 2^w strobes ends one strobe late
+     - ``top4/hf_phasor_4x_plus2``
+     - killed
+   * - m54
+     - control
+     - a clear leaves the angle unit busy
+     - ``head_freq/random_seed-5``
+     - killed
+   * - m55
+     - control
+     - the strobe count of a window is cleared in every counted cycle
+     - ``top4/hf_phasor_4x_plus2``
+     - killed
+   * - m56
+     - control
+     - a rotation with y at or above 0 adds the shifted x to y
+     - ``head_freq/random_seed-5``
+     - killed
+   * - m57
+     - datapath
+     - the range check of the y block sum shifts without sign fill
+     - ``top4/hf_phasor_4x_plus2``
+     - killed
+   * - m58
+     - datapath
+     - the real part of the result takes the window sum in every live cycle
+     - ``top4/hf_phasor_4x_plus2``
+     - killed
+   * - m59
+     - datapath
+     - the last y block sum resets to all ones
+     - ``miter/nrc_timing_phasor``
+     - equivalent
+   * - m60
+     - datapath
+     - the x block sum is shifted without sign fill
+     - ``top4/hf_phasor_4x_plus2_block7``
+     - killed
+
+The rows m53 and m55 fail the bit-true replay of ``hf_phasor_4x_plus2``, m53
+on beams 0 and 1 with 118 of 217 register reads wrong and m55 on every beam.
+The row m57 stops on ``a_block_fits`` and m58 on ``a_result_zero_when_low``
+of ``nrc_timing_phasor``. In ``random_seed-5`` the row m54 stops on
+``a_move_after_gathering`` of ``nrc_head_freq`` at 99,000 ns, and m56 moves S
+away from the reference from the first shot on (26 errors).
+
+The row m59 survived ``hf_phasor_4x_plus2``. The miter proves it with the
+invariants that ``prev_y_q`` equals the unmutated register or stands beside a
+clear ``cur_q`` and first product stage, and that each later product register
+of the y sums equals the unmutated one or stands beside a clear flag of its
+stage, every other register equal, in 144 s. As a check of the harness, m58
+fails its induction step.
+
+The row m60 changes the x block sum only when the sign fill of the shift
+reaches its top bit, which needs a block of 2^7 strobes. Every earlier phasor
+test runs at the reset value of ``HF_PULL``, whose longest block is 2^6, so
+m60 survived ``hf_phasor_4x_plus2``. ``hf_phasor_4x_plus2_block7`` was written
+for it. It runs the same head with the block of shot 2 set to 7. The
+unmutated run puts H at -163,218 NCO LSB at bit 853 and passes. With m60
+H comes at -162,661 and the bit-true replay of beam 1 fails with 75 of 216
+register reads wrong.
+
+A run of the eight rows (``dv/mutants/run.py --jobs 2`` for the ``top4``
+rows, ``--jobs 1`` for the others, at a load average of 4 to 8 on the 8-core
+machine) gave the results of the table. The unmutated ``top4`` copy took
+155 to 160 s with its test, each ``top4`` row 33 to 285 s, the unmutated head
+frequency copy 17 s, each of its rows 6 to 10 s, and the miter of m59 144 s. ``make mutants`` was not
+run on this tree. The table holds 59 rows, 30 in control logic and 29 in
+datapath. 52 are killed, five are proved equivalent, two are waived (m16 and
+m29) and none is open.
 
 Catching tests chosen for run time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -98,7 +98,7 @@ make -k lint elab test coverage formal mutants
 | CI time | half an hour on 8 cores, two hours on 2 cores | missed, 2,666 s (44 min 26 s) for the CI run of e0b141f on 8 cores, 2 cores not measured; about 10,100 CPU seconds estimated from the parts at 4f2f936 without the gate pass, 84 minutes on 2 cores, see the known issues | `.ci/run`, `make test`, `make formal`, `make mutants` |
 | coverage | 90 %, every cover point | missed, 41 of 43 cover points (two of `nrc_head_freq` unreached, see the known issues), 99.7 % of lines and 99.6 % of branches at 4f2f936 | `make coverage` |
 | formal | every proof passes | every proof passes, all unbounded but `apb_reset` (52 steps) | `make formal` |
-| mutants | caught, two waived at most | 45 killed, 5 equivalent, 2 waived of 52 | `make mutants`, rows m45 to m52 by `dv/mutants/run.py` |
+| mutants | caught, two waived at most | 52 killed, 5 equivalent, 2 waived of 59 | `make mutants` up to m52, rows m53 to m60 by `dv/mutants/run.py` |
 | canceller, inner beam | within 0.5 dB of no crosstalk | missed, +2.52 dB (floating point, aided), +0.74 dB (RTL), see the known issues | `make xtalk`, `make xtalk-rtl` |
 | canceller, RTL gap | within 0.3 dB | beam 1 -0.02 dB, beam 2 missed, see the known issues | `make xtalk-rtl` |
 | canceller tap settling | within 20,000 bits | missed, 68,000 bits at 16 dB (floating point, aided), see the known issues | `make xtalk`, `make xtalk-rtl`, `make test` |
