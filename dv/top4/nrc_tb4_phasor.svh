@@ -20,8 +20,8 @@ endtask
 // the crosstalk timing settings and no canceller, on a head at +-2 % with track rates within
 // 0.1 % of it, with or without each neighbour at -16 dB. H must be provisional within the
 // window of every track, a beam in TRACK must read its integrator within the window of its own
-// track, and every beam must find its first sync by bit 3,000. A name with _block7 sets the
-// block of shot 2 to 7 before the beams start, the longest block and the only one whose block
+// track, and every beam must find its first sync by bit 3,000. A name with _block7 writes the
+// block of shot 2 as 7 right after the enables, the longest block and the only one whose block
 // sum takes its top bit from the sign fill of the shift.
 task automatic test_hf_phasor(string name);
   string case_name = {"top4_", name};
