@@ -60,8 +60,9 @@ module nrc_timing_phasor_miter
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
   always_comb begin
-    if (!started_q) assume (!rst_ni);
-    else assume (rst_ni);
+    if (!started_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
   end
 
   // the shot fields that the head frequency unit gives a beam
