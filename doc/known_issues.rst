@@ -227,6 +227,9 @@ Targets
        layout with the commit of its design, and every layout listed there times recovery
        and removal from the reset port. None is stale.
        ``nrc_outbuf`` meets hold at WC by only +4.1 ps and ``nrc_beam_fade`` by +11.3 ps.
+       ``nrc_timing`` is laid out with the phasor sums of ``nrc_rdc4`` (``UNIT_PARAMS="HF_EN
+       1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``), and ``nrc_head_freq`` at four beams with its
+       angle unit.
        ``nrc_regbank`` is laid out with two beams and the canceller decode of ``nrc_rdc4``
        (``UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``), of bff1fda.
        Its detailed routing peaks at 14.1 GB with four threads, so it needs the host nearly

@@ -123,8 +123,8 @@ recorded the layout.
 | unit | size | cells | WC setup | BC hold | WC recovery | BC removal | design |
 |---|---|---|---|---|---|---|---|
 | `nrc_nco` | full | 949 | +293.7 ps | +35.4 ps | +1,379.2 ps | +35.4 ps | 2e2581b |
-| `nrc_timing` | full, `nrc_rdc4` | 14,317 | +159.6 ps | +31.4 ps | +1,020.3 ps | +31.4 ps | 844d87e |
-| `nrc_head_freq` | 4 beams | 5,028 | +214.2 ps | +26.8 ps | +1,219.1 ps | +34.5 ps | d7d0ca3 |
+| `nrc_timing` | `HF_EN` 1, `nrc_rdc4` | 20,856 | +56.9 ps | +30.0 ps | +1,036.3 ps | +30.0 ps | a793591 |
+| `nrc_head_freq` | 4 beams | 10,298 | +243.9 ps | +29.3 ps | +1,134.8 ps | +32.4 ps | a793591 |
 | `nrc_interp` | full | 5,365 | +194.5 ps | +27.1 ps | +1,385.3 ps | +27.1 ps | 2e2581b |
 | `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | +9,693.6 ps | +38.1 ps | 2e2581b |
 | `nrc_apb_receiver` | full | 375 | +823.7 ps | +30.4 ps | +1,359.0 ps | +32.0 ps | 2e2581b |
