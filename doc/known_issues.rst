@@ -624,34 +624,33 @@ Weaknesses
        and the ``hf_cold`` tests fail. The sequencer therefore leaves ``HF_CTRL.aid_en`` to
        firmware, which may set it before a run, and the ``cal_*`` tests pass again. The
        figure of HF-01 stays missed until the shared pull-in locks on frequency.
-   * - early lock of the shared pull-in of ``nrc_rdc4``
-     - The shared estimate locks on the first member result that passes its own beam's lock
-       test, and with four members a chance pass comes sooner. In ``top4/hf_cold_dropout``
-       (4x, 26 dB, +0.5 %, each neighbour at -16 dB) H became provisional at bit 353 about
-       0.95 % off, 0.35 to 0.55 % from the beams' rates and so at or past the window. Only
-       one beam was confirmed, H was dropped at bit 2,504 and the others reached ``TRACK``
-       only at bits 5,074 to 6,817. The rule of the lock is left to the study of the shared
-       pull-in in the floating-point receiver.
+   * - a wrong first shot of the phasor pull-in
+     - At the reset value of ``HF_PULL`` the first shot sums four member windows over blocks
+       of 8 strobes. Under crosstalk at 15 to 19 dB its angle can carry S to an edge of the
+       pull-in range, as at every point from 15 to 19 dB of ``make xtalk``. The later shots,
+       whose blocks of 32 and 64 strobes see an offset without ambiguity only within about
+       1.6 % and 0.8 %, then leave H at the edge, and it is held there until the aided limit
+       drops it. Without the limit at the edge a wrong first shot restarts S from the
+       nominal period instead, which fails in the same way at an offset of 2 %.
    * - a beam that rejoins the shared set with a window result in the same cycle
-     - The loop follows S from the cycle after it rejoins, so a window result in the
-       rejoining cycle moves S and the beam's own integrator, and it can take the beam out of
-       ``PULL_IN`` on its own lock test. This was found by reading the design and has not
+     - The loop follows S from the cycle after it rejoins, so a window result of its own
+       run-length detector in the rejoining cycle moves the beam's own integrator, and it can
+       take the beam out of ``PULL_IN`` on its own lock test. This was found by reading the design and has not
        been run. The outcome is stated in the document *Head frequency*.
    * - head frequency proof at two beams
      - ``head_freq`` runs on a unit of two beams. At four beams the induction step did not
        end within 300 s at depths 6 and 8 and fails at depth 4, and ``abc pdr`` did not end
        within 600 s, so the round-robin pick over
        four beams and the first-confirmation priority among four beams are checked only by
-       the concurrent assertions bound into the ``nrc_rdc4`` testbench. The step of the
-       shared integrator, scaled by the number of members, is not a property of the proof
-       at any size.
+       the concurrent assertions bound into the ``nrc_rdc4`` testbench. The angle of a shot
+       and the value of its move of S are not properties of the proof at any size. The unit
+       testbench checks them against its reference of the shots.
    * - shared pull-in exit of the timing loop in simulation
-     - The bound of 7 cycles from a passing window result of a shared pull-in member to its
-       exit from ``PULL_IN`` is proved on one timing loop and the head frequency unit, but
-       it has no concurrent form across the two units. The testbenches check its halves (the
-       provisional H five cycles after the result, and the load that leaves ``PULL_IN``). The
-       exit is first reached at step 20, beyond the base case of 12 steps, so a change that
-       only delays the exit makes the proof undecided rather than giving a trace.
+     - The bound from the move of the last shot while a beam is a member to its exit from
+       ``PULL_IN`` is proved on one timing loop and the head frequency unit, but it has no
+       concurrent form across the two units. The exit is first reached at step 37 of the
+       reach task, beyond the base case of 12 steps, so a change that only delays the exit
+       makes the proof undecided rather than giving a trace.
    * - age of the canceller's reference samples after a neighbour's swap
      - A neighbour's swap holds the taps at zero for its settling span (``PEQ_CFG.settle_span``,
        128 cycles after reset), after which they adapt from zero. A reference sample waits in
@@ -670,15 +669,16 @@ Weaknesses
        (``model/test_noise_does_not_enter_track_with_the_crosstalk_settings`` passes). The
        crosstalk settings of ``dv/model/xtalk.py`` now include the settle test.
    * - shared pull-in of the head frequency under crosstalk
-     - In the floating-point study the specified shared pull-in locks the provisional H at
-       bits 250 to 915, 2 % off (median of the worst beam) and up to 4.9 % off at 15 dB and
-       up to 1.4 % off at 26 dB, because one window of the run-length detector passes its
-       lock test by chance and its mean under crosstalk follows only a fraction of the drift.
-       The RTL cold-start tests show the same. The phasor pull-in in shots brings H within
-       the window on 6 of 10 seeds at 15 dB and needs about 3,050 bits, past the 3,000-bit
-       first-sync budget. With H on frequency the settle test at its reset values keeps
-       6 of 8 beams at 15 dB out of ``TRACK`` for 20,000 bits, and with the test off they
-       enter and slip up to 41 times (document *Head frequency*, section Field choice).
+     - In the floating-point study the shared pull-in of the run-length detector locked the
+       provisional H 2 % off (median of the worst beam) and up to 4.9 % off at 15 dB, because
+       one window passes its lock test by chance and its mean under crosstalk follows only a
+       fraction of the drift. The unit now uses the phasor pull-in in shots. At the reset
+       value of ``HF_PULL`` the study makes H provisional near bit 780, within the window on
+       every seed at 26 dB, and on 7 of 10 seeds at 4x and 4 of 10 at 8x at 15 dB, where 13
+       and 9 of 40 beams take their first sync by bit 3,000 (document *Head frequency*,
+       section Field choice). With H on frequency the settle test at its reset values kept
+       6 of 8 beams at 15 dB out of ``TRACK`` for 20,000 bits in the earlier study, and with
+       the test off they entered and slipped up to 41 times.
    * - slips in a long acquisition
      - ``make xtalk`` and the floating-point side of ``make xtalk-rtl`` start the error
        count at bit 6,000 or 2,000 bits after frequency lock, not after entry into ``TRACK``,
