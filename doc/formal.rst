@@ -141,12 +141,11 @@ Properties
        beam 1 is free within the rules of ``hf_o``. A beam in ``PULL_IN``
        that is loaded (``aid`` and ``valid`` set, outside holds, with no
        return ordered or owed) is in ``ACQUIRE`` in the next cycle
-       (``a_load_leaves``). After a passing window result of beam 0 as a
+       (``a_load_leaves``). After the move of the last shot while beam 0 is a
        member of the shared set, the beam leaves ``PULL_IN`` within 7 cycles,
        as long as aiding stays on, its framer stays active and it sees no
-       hold and no clear (``a_shared_entry``). The 7 cycles are the four
-       stages of the shared integrator, the provisional H, the registered
-       ``aid_o`` and the load. A return ordered by the unit is taken in the
+       hold and no clear (``a_shared_entry``). The 7 cycles run from the
+       provisional H through the registered ``aid_o`` to the load. A return ordered by the unit is taken in the
        first cycle without a loop hold, with the state at ``PULL_IN`` and
        the counter at 0 (``a_return_taken``). It is owed for at most 64
        cycles after the last cycle with a defect or settle hold input, which
@@ -158,9 +157,10 @@ Properties
        quiet count together.
    * - ``timing_progress_reach``
      - ``nrc_timing``, ``nrc_head_freq``
-     - Cover of the same wrapper: a passing window result of beam 0 in the
-       shared set followed by its exit from ``PULL_IN`` is reached from
-       reset, so the shared entry bound is not vacuous.
+     - Cover of the same wrapper: the move of the last shot with beam 0 in
+       the shared set followed by its exit from ``PULL_IN`` is reached from
+       reset (at step 37, depth 50), so the shared entry bound is not
+       vacuous.
    * - ``head_freq``
      - ``nrc_head_freq``
      - At two beams. H is 0 while it is not valid, and it is valid only
@@ -331,7 +331,7 @@ Reset is asserted in the first cycle of every proof.
   loss in one cycle. The shared entry bound is claimed only over a wait with
   ``aid_en`` set, beam 0's framer active and no clear or loop hold of beam
   0. A hold or a drop of aiding during the wait ends the claim, and the next
-  passing result starts a new one.
+  move of a last shot starts a new one.
 * ``head_freq``: the rules of a beam and a framer of ``timing_progress``
   hold for both beams. Settings, the frame length and every other input are
   free. The wrapper reads H, its flags, the shared integrator and the frame
