@@ -280,7 +280,10 @@ Targets
        recovery at WC by +1,561.5 ps and removal at BC by +25.9 ps. ``make synth
        SYN_TOP=nrc_rdc4`` with a canceller in every beam gives 1,193,636 cells with +23.0 ps,
        recovery +1,560.1 ps and removal +31.8 ps at 4f2f936, in 55 min, against 905,455 cells
-       and +188.2 ps on the release 1.0 design without the cancellers. The worst path of both
+       and +188.2 ps on the release 1.0 design without the cancellers. ``nrc_rdc4`` has not
+       been synthesized with the phasor pull-in of the head frequency, whose units are laid
+       out alone. A run on a793591 was stopped after 28 minutes to leave the host's memory to
+       the test runs. The worst path of both
        builds runs from the mode register of the pre-equalizer control into the envelope
        measure of ``nrc_fe_ctrl``. The canceller's largest
        store is its error-latency store of 32 entries, about 1,000 bits, so no array over
