@@ -231,7 +231,7 @@ Targets
        1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``), and ``nrc_head_freq`` at four beams with its
        angle unit.
        ``nrc_regbank`` is laid out with two beams and the canceller decode of ``nrc_rdc4``
-       (``UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``), of bff1fda.
+       (``UNIT_PARAMS="NUM_BEAMS 2 XTC_EN 1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``), of a793591.
        Its detailed routing peaks at 14.1 GB with four threads, so it needs the host nearly
        to itself. Its first layout missed WC setup by 83.6 ps on the combinational path from its
        ``shared_i`` input ports through the preset table's read multiplexer to its

@@ -141,4 +141,4 @@ recorded the layout.
 | `nrc_outbuf` | full | 9,890 | +481.2 ps | +8.3 ps | +1,156.4 ps | +34.2 ps | d7d0ca3 |
 | `nrc_qmon` | full | 13,472 | +8.0 ps | +34.4 ps | +1,000.8 ps | +34.6 ps | 844d87e |
 | `nrc_calseq` | full | 3,635 | +17.6 ps | +36.3 ps | +1,043.9 ps | +36.3 ps | d7d0ca3 |
-| `nrc_regbank` | 2 beams, `nrc_rdc4` | 33,086 | +97.4 ps | +32.5 ps | +838.9 ps | +41.5 ps | bff1fda |
+| `nrc_regbank` | 2 beams, `nrc_rdc4` | 33,000 | +114.3 ps | +32.5 ps | +830.1 ps | +62.0 ps | a793591 |
