@@ -105,35 +105,35 @@ Failing tests
        every beam reaches ``TRACK`` by bit 1,903. Beam 1 of the 4x case sends its first frame
        at bit 3,170 and beams 0, 2 and 3 of the 8x case at bits 3,092 to 3,517, and the
        sequencer fails all four beams in both (``CAL_RESULT`` 0x30 at 4x and 0x40 at 8x). The
-       bit-true replay and the register reads agree with the RTL in both. The two cases at
-       15 dB were run only with the shared pull-in of the run-length detector, where no beam
-       reached ``TRACK`` by bit 4,600 and H lay outside the window at 8x and -2 %.
-   * - ``top4/hf_dropout_one``, ``top4/hf_dropout_all``, ``top4/hf_cold_dropout``,
-       ``top4/hf_enable_load``, ``top4/hf_pull_in_events``, ``top4/hf_reset_bus``
-     - Each needs beams aided at 26 dB and +0.5 % to be confirmed within a few frames of a
-       cold start. The provisional H comes at bits 285 to 676 and is often outside the window
-       of some tracks, so no more than two beams are confirmed by bit 6,000, and
-       ``hf_dropout_all`` takes the first frames of beams 1 and 2 only at bits 15,796 and
-       16,317. In ``hf_enable_load``
-       beam 3 coasts on -54,968 NCO LSB against its track at -36,748. The timing loop
-       assertion ``a_wait_below_entry`` also stopped several runs near bit 9,600. These
-       figures come from the shared pull-in of the run-length detector, and these tests were
-       not run with the phasor pull-in.
-   * - ``top4/hf_rate_step_1``, ``top4/hf_rate_step_2``, ``top4/hf_lock_loss_jump``,
-       ``top4/hf_reset_core``
+       bit-true replay and the register reads agree with the RTL in both. At 15 dB, run on 0ec253f, H
+       becomes provisional 202,990 NCO LSB below zero at 4x (+2 %), more than the window
+       from the tracks of beams 0 and 2, and at the lower edge of the pull-in range at 8x
+       (-2 %, -262,144 against tracks at +165,086 to +179,939), so no beam reaches
+       ``TRACK`` at 4x and the sequencer fails all four beams in both (see a wrong first
+       shot of the phasor pull-in).
+   * - ``top4/hf_dropout_one``, ``top4/hf_dropout_all``, ``top4/hf_enable_load``,
+       ``top4/hf_pull_in_events``, ``top4/hf_reset_bus``
+     - Aided heads at 26 dB and +0.5 % with the phasor pull-in at the reset value of
+       ``HF_PULL``, run on 0ec253f with the runner's seeds. Every dropout of
+       ``hf_dropout_one`` and ``hf_dropout_all`` recovers with no error and no poll out of
+       ``TRACK`` in the 1,000 bits after it, but one beam of each slips once and its frames
+       leave the mark grid (beam 1 and beam 0). In ``hf_pull_in_events`` beam 0 slips once
+       after its first frame. In ``hf_enable_load`` beam 3 coasts on -54,953 NCO LSB
+       against its track at -36,748 and sends no frame before its dropout. In
+       ``hf_reset_bus`` H is not kept confirmed across the bus reset. The bit-true replay
+       and the register reads agree with the RTL in all five, and the causes are not traced.
+   * - ``top4/hf_rate_step_2``, ``top4/hf_lock_loss_jump``
      - A step of the whole head's bit rate with aiding must be recovered within the framer's
        loss limit and window plus one acquisition (5,052 bits at 512-bit frames) with no
-       unerased error. In ``hf_rate_step_2`` (+0.5 % to -1.5 %) H is dropped at bit 18,535
-       and provisional again at bit 18,799. No bit is left wrong and unerased, because every
-       beam held at its window edge stays out of ``TRACK``, but only beams 0 and 1 realign,
-       3,427 and 7,359 bits after the step. In ``hf_lock_loss_jump`` beam 1 leaves ``TRACK`` 921 bits after the
-       jump, regains phase lock at bit 27,425 and does not realign on the mark grid, and 275
-       of 788 polls show another beam unconfirmed, with the replay in agreement.
-       In ``hf_rate_step_1`` (+0.5 % to -0.5 %) the provisional H after the drop lies outside
-       the window of the new rate, every beam stays erased at its window edge, and no beam
-       realigns by bit 26,000. The bit-true replay of both rate steps agrees with the RTL. In ``hf_reset_core`` no beam
-       reaches ``TRACK`` within 3,000 bits of the restart after the core reset, H is not
-       confirmed again, and the bit-true replay of beam 0 disagrees.
+       unerased error. In ``hf_rate_step_2`` (+0.5 % to -1.5 % at bit 18,000, run on
+       0ec253f) H is dropped at bit 18,535 and confirmed again at bit 21,387, and beams 0 to
+       2 realign 2,744 to 2,915 bits after the step with no unerased error. Beam 3 regains
+       phase lock at bit 20,040 but never realigns on the mark grid, and it delivers 8
+       wrong bits without erasure from bit 21,906. This is data corruption with aiding on,
+       which firmware sets and the sequencer does not. In ``hf_lock_loss_jump`` beam 1
+       realigns only at bit 25,050, three marks after the first mark after its relock. The
+       bit-true replay agrees with the RTL in both, and the causes are not traced.
+       ``hf_rate_step_1`` and ``hf_reset_core`` pass with the phasor pull-in.
    * - ``top/lock_loss_late_step_4x`` on ``top_reacq_step_4x_uniform`` (seed 10,
        ``reacq_confirm`` set)
      - No bit is left wrong and unerased, but after the relock at bit 9,862 the framer
@@ -501,9 +501,12 @@ Targets
        beam beyond the aiding window, and from a loss of lock on one beam while the others
        stay confirmed, within the bound that the specification states and with no unerased
        error in between
-     - Not measured. The bound is stated in the document *Head frequency*, section Recovery
-       after a common speed step, and derived from its rules. ``top4/hf_rate_step_1`` and
-       ``top4/hf_rate_step_2`` apply the steps.
+     - Missed (``make test``, on 0ec253f). The bound is stated in the document *Head
+       frequency*, section Recovery after a common speed step, and derived from its rules.
+       ``top4/hf_rate_step_1`` (+0.5 % to -0.5 %) recovers within it with no unerased error.
+       In ``top4/hf_rate_step_2`` (+0.5 % to -1.5 %) one beam never realigns and delivers
+       unerased wrong bits, and in ``top4/hf_lock_loss_jump`` beam 1 realigns three marks
+       after its relock (see Failing tests).
 
 Features not built
 ------------------
@@ -516,11 +519,10 @@ built, with the phasor pull-in of the shared set. The unit suites ``timing``, ``
 ``calseq`` and ``apb`` passed on the design before the phasor pull-in. The ``head_freq`` suite
 checks the unit against a port-level model of the timing loops, a reference of the shots and
 its own assertions, not against the bit-true model, and its twelve runs pass. The ``top4``
-tests of the feature (``hf_dropout_one``, ``hf_dropout_all``, ``hf_cold_dropout``,
-``hf_enable_load`` and ``hf_pull_in_events``) were run on this design with the runner's seeds and fail
-on an acquisition figure (``TRACK``, the first frame or the first confirmation late or missing),
-as expected from the early lock of the shared pull-in listed under Weaknesses. The timing loop
-assertion ``a_wait_below_entry`` also stops several of them (see Failing tests).
+tests of the feature were run on 0ec253f with the runner's seeds. ``hf_cold_dropout``,
+``hf_rate_step_1``, ``hf_rate_step_3``, ``hf_rate_step_4``, ``hf_reset_core``, ``hf_regs``,
+``hf_pull_regs`` and seven of the eight ``hf_phasor`` cold starts pass, and the others fail as
+listed under Failing tests.
 
 The inter-track crosstalk canceller of ``nrc_rdc4`` is specified (interface specification,
 section Beam window, and the document *Inter-track crosstalk canceller*) and built into every
