@@ -521,8 +521,8 @@ checks the unit against a port-level model of the timing loops, a reference of t
 its own assertions, not against the bit-true model, and its twelve runs pass. The ``top4``
 tests of the feature were run on 0ec253f with the runner's seeds. ``hf_cold_dropout``,
 ``hf_rate_step_1``, ``hf_rate_step_3``, ``hf_rate_step_4``, ``hf_reset_core``, ``hf_regs``,
-``hf_pull_regs`` and seven of the eight ``hf_phasor`` cold starts pass, and the others fail as
-listed under Failing tests.
+``hf_pull_regs`` and eight of the nine ``hf_phasor`` cold starts pass (90 of the 114 ``top4``
+tests pass and the other 24 are listed), and the others fail as listed under Failing tests.
 
 The inter-track crosstalk canceller of ``nrc_rdc4`` is specified (interface specification,
 section Beam window, and the document *Inter-track crosstalk canceller*) and built into every
