@@ -147,6 +147,14 @@ Failing tests
        level has caught up with the new level by then, and the short level dips by the
        dropout depth on the weaker track (see dropout holds after a genuine 6 dB fall of the
        level).
+   * - ``head_freq/random_seed-6``
+     - The random test of the head frequency unit at seed 6 checks that its stimulus offers
+       a member result while an angle is being computed. In the coverage build of ``make
+       test`` (the CI run of 0ec253f) the run reaches only 4 shots and offers no such
+       result, so that reach check fails, with no error of the unit against its reference.
+       The same test in the build without coverage reaches 11 shots with 444 such results
+       and passes. The stimulus of the test therefore differs between the two builds, and
+       the cause is not traced.
    * - ``top4/hf_phasor_8x_minus2_xtalk``
      - Cold start of four beams at 8x, 26 dB and -2 % with track rates within 0.1 % and each
        neighbour at -16 dB, aided, with the phasor pull-in at the reset value of ``HF_PULL``.
