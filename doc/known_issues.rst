@@ -352,10 +352,12 @@ Targets
        Most of the time of a top-level test is the Python bit-true compare, 28.6 of about 42
        CPU seconds for ``top4/qmon4``. ``.ci/run`` prints the wall and CPU time of each part.
    * - coverage, 90 % of lines and branches and every cover point
-     - Missed on the cover points (``make coverage`` after ``make test``). At 4f2f936 41 of
-       the 43 cover points are hit, with 99.7 % of lines (2,654 of 2,661) and 99.6 % of
-       branches (2,220 of 2,228), and ``c_two_confirmed`` and ``c_lost_with_confirm`` of
-       ``nrc_head_freq`` are not (see their entry under weaknesses). On a tree before the
+     - Met (``make coverage`` after ``make test``, in the CI run of 0ec253f). All 45 cover
+       points are hit, with 99.9 % of lines (2,784 of 2,788) and 99.7 % of branches (2,281
+       of 2,289), every exclusion of the coverage document applied and the listed failing
+       tests counted. ``c_two_confirmed`` is hit 3 times and ``c_lost_with_confirm`` once.
+       ``nrc_phasor_angle`` and ``nrc_timing_phasor`` reach every line and branch, and
+       ``nrc_head_freq`` every line and 102 of its 103 branches. On a tree before the
        cover points of ``nrc_head_freq`` were added, the same target gave 99.8 % of lines
        (2,325 of 2,329), 99.7 % of branches (1,977 of 1,983) and 34 of 34 cover points, 14 of
        them on the canceller's rules, with every exclusion of the coverage document. On that
@@ -608,12 +610,6 @@ Weaknesses
        ``short_avg_q``, ``short_level_q``) a difference and a sum. The unit meets 600 MHz
        in its layout with +145.4 ps at WC. Whether its worst path runs through these
        stages, and what they leave in a placed beam, has not been looked at.
-   * - cover points ``c_two_confirmed`` and ``c_lost_with_confirm`` of ``nrc_head_freq``
-     - No test confirms two beams in one cycle, or loses one beam while another is confirmed
-       in the same cycle. The random and drop tests of the unit testbench at nine seeds and
-       every ``top4`` test leave both at 0. They are listed in ``dv/known_failures.txt`` as
-       ``coverage/<point>``, which ``make coverage`` reports without failing, until a directed
-       case reaches them.
    * - bits after a rate step before the loop leaves ``TRACK``
      - A common rate step of 1 % drives the phase error of a loop in ``TRACK`` past the
        detector's margin about 30 to 60 bits after the step, before the lock counter or the
