@@ -320,9 +320,14 @@ Targets
        ``make gate-faults`` has not been run on a later netlist.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
      - Missed on 8 cores, and not measured on 2. The CI run of e0b141f on the 8-core machine
-       passed in 2,666 s (44 min 26 s), and that of bff1fda in 4,638 s (77 min 18 s). No whole
-       ``.ci/run`` has been made since the top-level testbenches are verilated without
-       Verilator's gate pass (``-fno-gate`` in ``dv/run_tests.py``). That pass took 440 of the
+       passed in 2,666 s (44 min 26 s), and that of bff1fda in 4,638 s (77 min 18 s). A
+       clean-clone ``.ci/run`` of 0ec253f, the first with the phasor tests and without the
+       gate pass, took 2,588 s (43 min 8 s) on 8 cores while another ``top4`` run of three
+       jobs shared the machine for its first 38 minutes. Its parts reported 46 s of CPU time
+       for lint and elab, 9,215 s for the tests, 10 s for coverage, 484 s for formal and
+       3,415 s for the mutants, 13,170 s in all, so a 2-core machine kept busy would need
+       at least 110 minutes. That run failed only on ``head_freq/random_seed-6``, since
+       listed. The mutants set its end (2,583 s). The gate pass took 440 of the
        460 CPU seconds of a verilation of ``tb_nrc_rdc1`` (Verilator ``--stats``), and a run
        verilates that testbench 13 times, once in ``make test`` and 12 times in ``make
        mutants`` (the unmutated copy and 11 rows). Without the pass ``tb_nrc_rdc1`` verilates
@@ -331,9 +336,9 @@ Targets
        the ``top`` suite with coverage and four of its tests took 462 CPU seconds against 983,
        and that of ``top4`` with two tests 335 against 589, with the same simulation time
        (28.3 s of Verilator CPU for the six tests against 29.1 s). The CPU time of a whole run
-       at 4f2f936 is estimated from its parts at about 10,100 s, or 84 minutes on 2 cores if
-       both are kept busy, against about 16,400 s with the gate pass. This is an estimate, not
-       a 2-core measurement. The parts were measured on the shared 8-core machine with
+       at 4f2f936 was estimated from its parts at about 10,100 s, against about 16,400 s with
+       the gate pass, before the measured run above, which also carries the nine phasor tests
+       and eight more mutant rows. The parts were measured on the shared 8-core machine with
        ``/usr/bin/time``, or scaled from the test times of the clean-clone CI run of 4f2f936 by
        the CPU time of a sample of the same tests:
 

@@ -95,7 +95,7 @@ make -k lint elab test coverage formal mutants
 | unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` and by `top4/fade_4x_20db` on every beam of `nrc_rdc4` (4x, 20 dB, low-pass bank) | `make test` |
 | clock after routing | 600 MHz, WC and BC | every layout below; synthesis of `nrc_rdc1` at 4f2f936, 264,054 cells +146.7 ps, reset stages +1,561.5 ps recovery (WC) and +25.9 ps removal (BC), flops on leaves alone +1,411.4 and +41.9 ps; `nrc_rdc4` at 4f2f936, before the phasor pull-in and not synthesized since, 1,193,636 cells +23.0 ps, reset stages +1,560.1 and +31.8 ps, flops on leaves alone +1,411.4 and +52.1 ps | `make pnr`, `make synth` |
 | gate-level check | one test, outputs known from X | `top/read_4x` passes on the netlist of 4f2f936 with outputs known; both planted faults caught on the release 1.0 netlist | `make gate`, `make gate-faults` |
-| CI time | half an hour on 8 cores, two hours on 2 cores | missed, 2,666 s (44 min 26 s) for the CI run of e0b141f on 8 cores, 2 cores not measured; about 10,100 CPU seconds estimated from the parts at 4f2f936 without the gate pass, 84 minutes on 2 cores, see the known issues | `.ci/run`, `make test`, `make formal`, `make mutants` |
+| CI time | half an hour on 8 cores, two hours on 2 cores | missed, 2,588 s (43 min 8 s) for a clean-clone run of 0ec253f on 8 cores beside another test run, 13,170 CPU seconds, so at least 110 minutes on 2 cores, not measured there, see the known issues | `.ci/run`, `make test`, `make formal`, `make mutants` |
 | coverage | 90 %, every cover point | met, 45 of 45 cover points, 99.9 % of lines and 99.7 % of branches at 0ec253f | `make coverage` |
 | formal | every proof passes | every proof passes, all unbounded but `apb_reset` (52 steps) | `make formal` |
 | mutants | caught, two waived at most | 52 killed, 5 equivalent, 2 waived of 59 | `make mutants` up to m52, rows m53 to m60 by `dv/mutants/run.py` |
