@@ -531,7 +531,7 @@ are not complete.
 
 The head frequency unit ``nrc_head_freq`` of ``nrc_rdc4`` and the aiding in the timing loop are
 built, with the phasor pull-in of the shared set. The unit suites ``timing``, ``regmap``,
-``calseq`` and ``apb`` passed on the design before the phasor pull-in. The ``head_freq`` suite
+``calseq`` and ``apb`` pass on it (CI run of 0ec253f). The ``head_freq`` suite
 checks the unit against a port-level model of the timing loops, a reference of the shots and
 its own assertions, not against the bit-true model, and its twelve runs pass. The ``top4``
 tests of the feature were run on 0ec253f with the runner's seeds. ``hf_cold_dropout``,
