@@ -204,7 +204,8 @@ class HeadFrequency:
             for _, _, products, scale in results:
                 self.products += products
                 self.gathered += 1
-            if self.gathered >= settings.shot_results:
+            # a shot takes shot_results windows of each member, whatever the number of members
+            if self.gathered >= max(settings.shot_results, 1) * max(self.members, 1):
                 turn = math.atan2(self.products.imag, self.products.real) / (2.0 * math.pi)
                 if settings.phasor_fixed:
                     turn = min(round(turn * 2 ** 16), 2 ** 15 - 1) / 2 ** 16

@@ -2,7 +2,7 @@
 
 // HF_PULL as the interface specification gives it
 localparam logic [15:0] HfPullAddr = 16'h006C;
-localparam logic [31:0] HfPullReset = 32'h0804_3653;
+localparam logic [31:0] HfPullReset = 32'h0701_3653;
 localparam logic [31:0] HfPullWritable = 32'h0F1F_3777;
 
 function automatic int phasor_distance(int first, int second);

@@ -413,7 +413,7 @@ package nrc_reg_pkg;
   localparam logic [REG_W-1:0] TIM_TRACK_RESET = 32'h0080_0580;
   localparam logic [REG_W-1:0] TIM_SETTLE_RESET = 32'h0000_2060;
   localparam logic [REG_W-1:0] HF_CTRL_RESET = 32'h1083_02C0;
-  localparam logic [REG_W-1:0] HF_PULL_RESET = 32'h0804_3653;
+  localparam logic [REG_W-1:0] HF_PULL_RESET = 32'h0701_3653;
   localparam logic [REG_W-1:0] PEQ_CFG_RESET = 32'h0080_0018;
   localparam logic [REG_W-1:0] TARGET_RESET = 32'h0002_0043;
   localparam logic [REG_W-1:0] LMS_RESET = 32'h0014_0401;

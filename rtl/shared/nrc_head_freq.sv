@@ -26,10 +26,10 @@ module nrc_head_freq
   localparam int unsigned PAIRS = 2;
   localparam int unsigned PAIR_W = PH_SUM_W + 1;
   localparam int unsigned TOTAL_W = PH_SUM_W + 2;
-  localparam int unsigned SHOT_W = 38;
+  localparam int unsigned SHOT_W = 40;
   localparam int unsigned MOVE_W = 33;
   localparam int unsigned SUM_W = ACC_W + 3;
-  localparam int unsigned GATHER_W = 6;
+  localparam int unsigned GATHER_W = 7;
   localparam int unsigned SHOT_NUM_W = 2;
   localparam int unsigned LOAD_DELAY = 3;
   localparam int unsigned DIFF_W = ACC_W + 1;
@@ -217,6 +217,7 @@ module nrc_head_freq
   logic [HF_WINDOW_W-1:0] window_q, window_next;
   logic [GATHER_W-1:0] gathered_q;
   logic [GATHER_W-1:0] gathered;
+  logic [GATHER_W-1:0] per_member;
   logic [GATHER_W-1:0] results_thr;
   logic [SHOT_NUM_W:0] shots_thr;
   logic [NUM_BEAMS-1:0] offered;
@@ -233,7 +234,17 @@ module nrc_head_freq
     end
   end
 
-  assign results_thr = (cfg_i.shot_results == '0) ? GATHER_W'(1) : GATHER_W'(cfg_i.shot_results);
+  // a shot takes shot_results windows of every member of the cycle, so that its length does not
+  // depend on the number of members
+  assign per_member = (cfg_i.shot_results == '0) ? GATHER_W'(1) : GATHER_W'(cfg_i.shot_results);
+
+  always_comb begin
+    results_thr = per_member;
+    for (int n = 2; n <= NUM_BEAMS; n++) begin
+      if (members == MEMBERS_W'(n)) results_thr = GATHER_W'(per_member * n);
+    end
+  end
+
   assign gathered = gathered_q + GATHER_W'(offered_count);
   assign shot_end = accepting && gathered >= results_thr;
 
@@ -340,7 +351,7 @@ module nrc_head_freq
     end
   end
 
-  // angle of the shot sum, from u + 3 to the move in u + 35
+  // angle of the shot sum, from u + 3 to the move in u + 37
   logic signed [MOVE_W-1:0] angle_move;
 
   nrc_phasor_angle #(

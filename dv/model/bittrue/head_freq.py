@@ -17,17 +17,17 @@ HF_FREQ = 0x078
 HF_SHARED = 0x07C
 HF_CTRL_RESET = 0x1083_02C0
 HF_CTRL_WRITABLE = 0xFFFF_0FF1
-HF_PULL_RESET = 0x0804_3653
+HF_PULL_RESET = 0x0701_3653
 HF_PULL_WRITABLE = 0x0F1F_3777
 
 # angle of a shot sum: normalized to 23 or 24 bits, then vectoring in units of 2^-20 turn
 SUM_DELAY = 2
-ANGLE_SHIFTS = 14
+ANGLE_SHIFTS = 16
 ANGLE_LIMIT = 1 << 23
 ANGLE_FLOOR = 1 << 22
 ANGLE_STEPS = 16
 ANGLE_TURN = 1 << 20
-MOVE_DELAY = 35
+MOVE_DELAY = 37
 START_DELAY = 2
 ARCTANGENTS = [math.floor(ANGLE_TURN * math.atan(2.0 ** -i) / (2 * math.pi) + 0.5)
                for i in range(ANGLE_STEPS)]
@@ -44,8 +44,8 @@ class HfCfg:
     aided_limit: int = 16
     blocks: tuple = (3, 5, 6)
     shots: int = 3
-    shot_results: int = 4
-    win_shift: int = 8
+    shot_results: int = 1
+    win_shift: int = 7
 
 
 def hf_cfg(value, pull=HF_PULL_RESET):
@@ -190,7 +190,7 @@ class HeadFreq:
         shot_sum = (self.shot_sum[0] + arriving[0], self.shot_sum[1] + arriving[1])
         gathering, gathered = self.gathering, self.gathered
         move_in = None if self.move_in is None else self.move_in - 1
-        if counting and gathered + len(counted) >= max(cfg.shot_results, 1):
+        if counting and gathered + len(counted) >= max(cfg.shot_results, 1) * max(members, 1):
             # the last cycle of the shot, whose sum is complete two cycles later
             gathering, gathered, move_in = 0, 0, MOVE_DELAY
         elif counting:

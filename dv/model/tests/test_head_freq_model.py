@@ -9,7 +9,7 @@ from bittrue.timing import ACQUIRE, PULL_IN, TRACK, HfBeam
 BEAMS = 4
 AIDED = HfCfg(aid_en=1, step_shift=12, confirm_frames=2, window=131, aided_limit=16)
 STEP = 1 << 12
-MOVE = 35
+MOVE = 37
 
 
 def idle_beam(state=PULL_IN, acc=0, held=0, at_edge=0):
@@ -28,12 +28,18 @@ class Bench:
         self.frames = [HfFrame(active=1) for _ in range(BEAMS)]
         self.aid = []
         self.status = []
+        self.results_keep_state = False
 
     def cycle(self, beams=None, frames=None, cfg=None):
         """One cycle; beams and frames map a beam to its input of this cycle only."""
         self.aid.append(self.unit.outputs())
         self.status.append(self.unit.state)
         beam_in = [(beams or {}).get(b, self.beams[b]) for b in range(BEAMS)]
+        if self.results_keep_state:
+            # a phasor result leaves the beam's state, and with it the set, as it is
+            beam_in = [replace(beam, pull_in=self.beams[b].pull_in, held=self.beams[b].held,
+                               state=self.beams[b].state) if beam.phasor else beam
+                       for b, beam in enumerate(beam_in)]
         frame_in = [(frames or {}).get(b, self.frames[b]) for b in range(BEAMS)]
         self.unit.step(cfg or self.cfg, self.frame_beats, beam_in, frame_in)
         return len(self.aid) - 1
@@ -98,10 +104,15 @@ def reference_theta(re, im):
     return np.angle(complex(re, im)) / (2 * np.pi) * 2 ** 16
 
 
-def started(cfg):
+def started(cfg, members=(1,)):
     """A bench whose shots start afresh: one cycle without aid, then the two cycles in which
-    results are not counted."""
+    results are not counted. Only the beams of members stay in PULL_IN, and a result of any
+    beam is counted, so that a shot of shot_results 1 ends on one result."""
     bench = Bench(cfg=cfg)
+    bench.results_keep_state = True
+    for b in range(BEAMS):
+        if b not in members:
+            bench.beams[b] = idle_beam(ACQUIRE)
     bench.cycle(cfg=replace(cfg, aid_en=0))
     bench.run(2)
     return bench
@@ -179,6 +190,33 @@ def test_zero_sum_does_not_move_shared():
     assert bench.status[t + MOVE + 1].shot == 1
 
 
+@pytest.mark.parametrize("members", [(1,), (0, 2), (0, 1, 3), (0, 1, 2, 3)])
+def test_a_shot_takes_shot_results_windows_of_each_member(members):
+    # two windows of each member end the shot, whatever the number of members
+    bench = started(replace(AIDED, shot_results=2), members=members)
+    needed = 2 * len(members)
+    for count in range(1, needed + 1):
+        u = bench.cycle(beams={members[count % len(members)]: phasor(1 << 20, 1 << 18)})
+    bench.run(MOVE + 2)
+    assert bench.unit.events.get("shot", 0) == 1
+    assert bench.status[u + MOVE].shot == 0 and bench.status[u + MOVE + 1].shot == 1
+    assert bench.status[u + MOVE + 1].shared != 0
+
+
+def test_a_member_that_leaves_ends_the_shot_without_a_result():
+    # four members and one result each but the last, which is held: the hold lowers n to 3
+    bench = started(replace(AIDED, shot_results=1), members=(0, 1, 2, 3))
+    for b in range(3):
+        bench.cycle(beams={b: phasor(1 << 20, 0)})
+    bench.run(5)
+    assert bench.unit.events.get("shot", 0) == 0
+    bench.beams[3] = idle_beam(held=1)
+    u = bench.cycle()
+    bench.run(MOVE + 2)
+    assert bench.unit.events.get("shot", 0) == 1
+    assert bench.status[u + MOVE].shot == 0 and bench.status[u + MOVE + 1].shot == 1
+
+
 def test_results_of_a_shot_are_summed_over_beams_and_cycles():
     bench = started(replace(AIDED, shot_results=5))
     results = [{0: phasor(90000, 10000)}, {1: phasor(-20000, 70000), 2: phasor(3000, -500)},
@@ -244,7 +282,7 @@ def test_three_shots_make_h_provisional_with_their_own_blocks():
             assert bench.status[move].valid == 0 and bench.status[move + 1].valid == 0
             assert bench.status[move + 1].shot == index + 1
             assert bench.aid[move + 2][0].block == blocks[index + 1]
-            assert bench.aid[move + 2][0].window == 8
+            assert bench.aid[move + 2][0].window == 7
     state = bench.status[move + 1]
     assert (state.valid, state.confirmed, state.freq, state.shared) == (1, 0, shared, shared)
     assert bench.unit.events["provisional"] == 1
@@ -321,7 +359,7 @@ def test_start_stays_high_while_the_set_is_empty():
     bench = Bench(cfg=HfCfg())
     bench.run(6)
     assert all(aid.start and not aid.pull for aid in bench.aid[-1])
-    assert (bench.aid[-1][0].block, bench.aid[-1][0].window) == (3, 8)
+    assert (bench.aid[-1][0].block, bench.aid[-1][0].window) == (3, 7)
     assert bench.shown().shot == 0
 
 

@@ -215,16 +215,16 @@ def test_hf_pull_register_of_the_four_beam_build():
 
     core = Core(4)
     core.step([(0, 0)] * 4, [1] * 4)
-    assert core.read(0x06C) == 0x0804_3653
+    assert core.read(0x06C) == 0x0701_3653
     assert core.read(0x074) == 0
 
     # reserved bits read 0, strobes keep the other bytes, and a busy sequencer refuses
     core.write(0x06C, 0xFFFF_FFFF, 0x5)
-    assert core.registers[0x06C] == 0x081F_3677
+    assert core.registers[0x06C] == 0x071F_3677
     core.write(0x06C, 0x0000_0000, 0xF, busy=1)
-    assert core.registers[0x06C] == 0x081F_3677
+    assert core.registers[0x06C] == 0x071F_3677
     core.step([(0, 0)] * 4, [1] * 4)
-    assert core.read(0x06C) == 0x081F_3677
+    assert core.read(0x06C) == 0x071F_3677
     assert core.beams[0].timing.sums is not None
 
     single = Core(1)

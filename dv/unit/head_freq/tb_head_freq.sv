@@ -6,7 +6,7 @@ module tb_head_freq;
   localparam int NB = 4;
   localparam int FRAME_STROBES = 512;
   localparam longint PULL_IN_LIMIT = longint'(PULL_IN_RANGE) << ACC_FRAC;
-  localparam int ANGLE_CYCLES = 35;
+  localparam int ANGLE_CYCLES = 37;
   localparam longint SUM_LIMIT = longint'(1) << 23;
   localparam real TWO_PI = 6.283185307179586;
   localparam int CordicStep[16] = '{
@@ -283,9 +283,9 @@ module tb_head_freq;
   endtask
 
   // a shot sum brought within 24 bits, and a small one raised to at least 2^22, one step of
-  // the fourteen at a time
+  // the sixteen at a time
   function automatic void normalize(inout longint tr, inout longint ti);
-    for (int i = 0; i < 14; i++) begin
+    for (int i = 0; i < 16; i++) begin
       if (tr < -SUM_LIMIT || tr >= SUM_LIMIT || ti < -SUM_LIMIT || ti >= SUM_LIMIT) begin
         tr = tr >>> 1;
         ti = ti >>> 1;
@@ -457,7 +457,7 @@ module tb_head_freq;
     int results = 0;
     longint cycle_re = 0;
     longint cycle_im = 0;
-    int limit = effective(int'(cfg_prev.shot_results));
+    int limit;
     int shots = effective(int'(cfg_prev.shots));
     bit drop = status_prev.valid && !status.valid;
     bit move;
@@ -469,6 +469,7 @@ module tb_head_freq;
     bit check = known && known_cycles >= 3;
 
     members = members_of(cfg_prev, status_prev, beam_prev, frame_prev);
+    limit   = effective(int'(cfg_prev.shot_results)) * effective($countones(members));
     if (status.shared_set[NB-1:0] != members)
       fail($sformatf("shared set %b, expected %b", status.shared_set[NB-1:0], members));
     for (int b = 0; b < NB; b++) begin
@@ -676,7 +677,7 @@ module tb_head_freq;
     for (int s = 0; s < 3; s++) fields.block[s] = 3'($urandom % 8);
     if (chance(3)) fields.block[0] = 3'(2 + $urandom % 2);
     fields.shots = 2'($urandom % 4);
-    fields.shot_results = chance(4) ? 5'($urandom % 32) : 5'($urandom % 9);
+    fields.shot_results = chance(4) ? 5'($urandom % 32) : 5'($urandom % 3);
     fields.win_shift = chance(10) ? 4'(8 + $urandom % 8) : 4'($urandom % 7);
     return fields;
   endfunction
@@ -754,12 +755,12 @@ module tb_head_freq;
         aided_limit: 8'(4 + $urandom % 8),
         block: '{3'd6, 3'd5, 3'd3},
         shots: 2'd3,
-        shot_results: 5'd4,
-        win_shift: 4'd8
+        shot_results: 5'd1,
+        win_shift: 4'd7
     };
     if (test == "shots" || test == "drops" || seed % 2 == 0) cfg = draw_pull(cfg);
     if (test == "holds") begin
-      cfg.shot_results = 5'd4;
+      cfg.shot_results = 5'd1;
       cfg.win_shift = 4'd6;
     end
     $display("HF_PULL fields: block %0d %0d %0d, shots %0d, shot_results %0d, win_shift %0d",
