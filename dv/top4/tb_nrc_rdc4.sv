@@ -2232,6 +2232,17 @@ module tb_top4;
           "acq_cal_phase_8x_uniform_seed46", "acq_cal_phase_8x_uniform_seed53",
           "acq_cal_phase_8x_uniform_seed63", "acq_cal_phase_8x_uniform_seed147":
       test_acq_cal("acq_cal_phase_8x");
+      "aided_cal_8x_beam1",
+      "aided_cal_4x_beam2",
+      "aided_cal_4x_beam0_sweep",
+      "aided_cal_8x_beam3_sweep",
+      "aided_cal_4x_beams12",
+      "aided_cal_8x_beams03",
+      "aided_cal_4x_beams23_sweep",
+      "aided_cal_4x_four_sweep",
+      "aided_cal_4x_four_settle",
+      "aided_cal_8x_four_settle":
+      test_aided_cal(test_name);
       "reacq_step_4x", "reacq_step_8x", "reacq_jump_4x", "reacq_jump_8x":
       test_reacq_event(test_name);
       "dropout_delay_4x", "dropout_delay_8x": test_dropout_delay(test_name);
@@ -2254,6 +2265,7 @@ module tb_top4;
   `include "nrc_tb4_phasor.svh"
   `include "nrc_tb4_audit.svh"
   `include "nrc_tb4_acquire.svh"
+  `include "nrc_tb4_aided_cal.svh"
   `include "nrc_tb4_recovery.svh"
   `include "nrc_tb4_fade.svh"
 
