@@ -546,7 +546,7 @@ Global window
    * - 0x06C
      - HF_PULL
      - RW
-     - unmapped / 0x0804_3653
+     - unmapped / 0x0701_3653
    * - 0x070
      - HF_CTRL
      - RW
@@ -789,8 +789,8 @@ Every field resets to the value given by its register's reset value above.
    * -
      - [13:12], [20:16]
      - shots, shot_results
-     - shots before H becomes provisional, and member window results summed
-       in one shot (0 acts as 1 in both)
+     - shots before H becomes provisional, and window results of each member
+       summed in one shot (0 acts as 1 in both)
    * -
      - [27:24]
      - win_shift

@@ -100,12 +100,13 @@ Failing tests
      - Cold start of the crosstalk head under the calibration sequencer with aiding and the
        settle test, which must bring every beam to ``TRACK`` and its first sync by bit 3,000
        with the sequencer done. With the phasor pull-in at the reset value of ``HF_PULL``,
-       ``hf_cold_4x_26db`` (-2 %) makes H provisional at bit 926 and ``hf_cold_8x_26db``
-       (+2 %) at bit 830, within 15,007 and 7,814 NCO LSB of every track (window 33,536), and
-       every beam reaches ``TRACK`` by bit 1,903. Beam 1 of the 4x case sends its first frame
-       at bit 3,170 and beams 0, 2 and 3 of the 8x case at bits 3,092 to 3,517, and the
-       sequencer fails all four beams in both (``CAL_RESULT`` 0x30 at 4x and 0x40 at 8x). The
-       bit-true replay and the register reads agree with the RTL in both. At 15 dB, run on 0ec253f, H
+       ``hf_cold_4x_26db`` (-2 %) makes H provisional at bit 496 and ``hf_cold_8x_26db``
+       (+2 %) at bit 425, within 11,542 and 8,162 NCO LSB of every track (window 33,536).
+       Under crosstalk with the settle test some beams still reach ``TRACK`` late (bits
+       1,190 and 1,633 for beams 1 and 2 at 4x, 1,259 and 1,260 for beams 0 and 2 at 8x),
+       and the sequencer fails them at the phase step (``CAL_RESULT`` 0x40). Beam 2 of the
+       8x case sends its first frame at bit 3,092. The bit-true replay and the register reads
+       agree with the RTL in both. At 15 dB, run on 0ec253f, H
        becomes provisional 202,990 NCO LSB below zero at 4x (+2 %), more than the window
        from the tracks of beams 0 and 2, and at the lower edge of the pull-in range at 8x
        (-2 %, -262,144 against tracks at +165,086 to +179,939), so no beam reaches
@@ -400,8 +401,9 @@ Targets
        taps converged from zero within 20,000 bits
      - Missed in the floating-point receiver on each beam's own timing loop, with the
        crosstalk lock settings, the settle test at its reset fields and head frequency
-       aiding with the phasor pull-in at the reset value of ``HF_PULL`` and the move limited
-       to the pull-in range (``make xtalk XTALK_JOBS=2``, about 203,500 counted bits per
+       aiding with the phasor pull-in at the earlier reset value of ``HF_PULL`` (one window
+       of 256 strobes per member, 0x0804_3653) and the move limited to the pull-in range
+       (``make xtalk XTALK_JOBS=2``, not yet run at the present reset value, about 203,500 counted bits per
        point, T = 5, every SNR from 15 to 21 dB). The inner beam with the canceller crosses
        1e-3 at 19.56 dB, against 15.18 dB without crosstalk (+4.38 dB). At 15 to 19 dB the
        provisional H lies 2.9 % to 3.3 % off every beam's rate, at an edge of the pull-in
@@ -639,8 +641,8 @@ Weaknesses
        firmware, which may set it before a run, and the ``cal_*`` tests pass again. The
        figure of HF-01 stays missed until the shared pull-in locks on frequency.
    * - a wrong first shot of the phasor pull-in
-     - At the reset value of ``HF_PULL`` the first shot sums four member windows over blocks
-       of 8 strobes. Under crosstalk at 15 to 19 dB its angle can carry S to an edge of the
+     - At the reset value of ``HF_PULL`` the first shot sums one window of 128 strobes of
+       each member over blocks of 8 strobes. Under crosstalk at 15 to 19 dB its angle can carry S to an edge of the
        pull-in range, as at every point from 15 to 19 dB of ``make xtalk``. The later shots,
        whose blocks of 32 and 64 strobes see an offset without ambiguity only within about
        1.6 % and 0.8 %, then leave H at the edge, and it is held there until the aided limit
@@ -687,10 +689,11 @@ Weaknesses
        provisional H 2 % off (median of the worst beam) and up to 4.9 % off at 15 dB, because
        one window passes its lock test by chance and its mean under crosstalk follows only a
        fraction of the drift. The unit now uses the phasor pull-in in shots. At the reset
-       value of ``HF_PULL`` the study makes H provisional near bit 780, within the window on
-       every seed at 26 dB, and on 7 of 10 seeds at 4x and 4 of 10 at 8x at 15 dB, where 13
-       and 9 of 40 beams take their first sync by bit 3,000 (document *Head frequency*,
-       section Field choice). With H on frequency the settle test at its reset values kept
+       value of ``HF_PULL`` (one window of 128 strobes per member) the study makes H
+       provisional near bit 384, within the window on 10 and 8 of 10 seeds at 26 dB (4x and
+       8x) and on 5 and 4 of 10 at 15 dB. Windows of 256 strobes, which end the shots too
+       late for the calibration budget, brought it within the window on 10 and 10 at 26 dB
+       and 7 and 4 at 15 dB (document *Head frequency*, section Field choice). With H on frequency the settle test at its reset values kept
        6 of 8 beams at 15 dB out of ``TRACK`` for 20,000 bits in the earlier study, and with
        the test off they entered and slipped up to 41 times.
    * - slips in a long acquisition

@@ -234,12 +234,17 @@ The flush puts every masked beam in ``PULL_IN``. A masked beam that was
 confirmed before the run stops being confirmed in the flush, so a head
 frequency kept by masked beams alone is dropped there. From step 1 every masked
 beam that is in ``PULL_IN`` and not held is a member of the shared pull-in
-set. The first lock test that any member passes makes the shared estimate the
-provisional H, and every member then loads H and enters ``ACQUIRE`` in the same
-cycle. Step 3 therefore ends for all members together. Each window result
-moves the shared estimate by its share R(n), so the set pulls in at the rate of
-one beam on its own loop, and the 640 bits of steps 1 to 3 are the budget of
-that one lock. A beam that is held when the estimate locks leaves
+set, and its integrator follows the shared estimate S. S is moved by the
+phasor shots of the head frequency unit (*Head frequency*, section Phasor
+pull-in). A shot ends when the unit has counted ``HF_PULL.shot_results``
+member windows of 2^``win_shift`` strobes for every member, so its length does
+not depend on the number of members, and the move of the last of
+``HF_PULL.shots`` shots makes S the provisional H. Every member then loads H
+and enters ``ACQUIRE`` in the same cycle, so step 3 ends for all members
+together. The run-length lock test plays no part. The 640 bits of steps 1 to
+3 are the budget of the shots. At the reset values three shots of one window
+of 128 strobes each end 410 to 460 bits after the set forms at 4x and 8x, with
+one to four members. A beam that is held when H becomes provisional leaves
 ``PULL_IN`` from H when its hold ends, which step 4 covers.
 
 In step 4 every beam acquires phase from H, with its integrator kept within

@@ -166,10 +166,10 @@ Their meaning is:
      - 3
      - shots before H becomes provisional (0 acts as 1)
    * - ``HF_PULL.shot_results``
-     - 4
-     - member window results summed in one shot (0 acts as 1)
+     - 1
+     - window results of each member summed in one shot (0 acts as 1)
    * - ``HF_PULL.win_shift``
-     - 8
+     - 7
      - w, member windows of 2^w strobes (values above 12 act as 12)
    * - ``HF_STATUS.shot``
      - 0
@@ -430,13 +430,16 @@ offered by any beam in cycle u is counted when the unit gathers in u and no
 start was issued in u - 1 or u - 2 (see Start below), because the beams see a
 start two cycles after it is issued. The counted results of u are summed in
 pairs by the end of u and in total by the end of u + 1, and the total is added
-to the shot sum (Tr, Ti, 38 bits signed) at the end of u + 2.
+to the shot sum (Tr, Ti, 40 bits signed) at the end of u + 2.
 
 With k the number of results counted in u and g the count of the shot before
 u, u is the last cycle of the shot when the results of u may be counted and
-g + k >= N, with N = ``shot_results`` (0 acts as 1) of that cycle. Every result of u is counted, so a shot can hold up to
-N + 3 results with four beams. A result is below 2^(12-2) x 2 x 1,048^2, so
-34 of them stay below 2^37. g is then
+g + k >= N x n, with N = ``shot_results`` (0 acts as 1) and n the number of
+members, both of that cycle. A shot therefore takes N windows of each member,
+and its length does not depend on n. When n falls during a shot, the shot
+can end in a cycle without a result. Every result of u is counted, so a shot
+can hold up to 4N + 3 results with four beams, 127 at most. A result is below
+2^(12-2) x 2 x 1,048^2, so 127 of them stay below 2^39. g is then
 cleared, the unit stops gathering, and the angle of the shot sum is taken as
 follows.
 
@@ -446,25 +449,25 @@ follows.
 
    * - cycle
      - step
-   * - u + 3 to u + 16
+   * - u + 3 to u + 18
      - one normalization step per cycle: when Tr or Ti lies outside
        [-2^23, 2^23), both are shifted right by one bit (>>> 1), else when
        both lie within [-2^22, 2^22), both are shifted left by one bit.
-       Fourteen steps bring any shot sum within 24 bits, and a sum of at
-       least 2^8 to at least 2^22, so that a small sum keeps its precision
+       Sixteen steps bring any shot sum within 24 bits, and a sum of at
+       least 2^6 to at least 2^22, so that a small sum keeps its precision
        through the rotations
-   * - u + 17
+   * - u + 19
      - x = Tr, y = Ti and z = 0, or x = -Tr, y = -Ti and z = 2^19 (half a
        turn) when Tr < 0. x and y are 26 bits signed, and z is 20 bits in
        units of 2^-20 turn and wraps modulo 2^20
-   * - u + 18 + i, for i = 0 to 15
+   * - u + 20 + i, for i = 0 to 15
      - when y >= 0: x + (y >>> i), y - (x >>> i) and z + A[i], otherwise
        x - (y >>> i), y + (x >>> i) and z - A[i], all three from the values
        before the step
-   * - u + 34
+   * - u + 36
      - theta = bits 19:4 of (z + 8) mod 2^20, a signed fraction of a turn
-       in 16 bits (2^16 per turn), or 0 when Tr and Ti were both 0 in u + 17
-   * - u + 35
+       in 16 bits (2^16 per turn), or 0 when Tr and Ti were both 0 in u + 19
+   * - u + 37
      - the move cycle, see below
 
 A[i] = round(2^20 atan(2^-i) / (2 pi)), so A[0] to A[15] are 131072, 77376,
@@ -581,8 +584,8 @@ aided, a member or ordered back as follows.
        *t* for a start and the rules of S
    * - ``phasor`` of the beams
      - counted in *t*, in the shot sum at the end of *t* + 2. When *t* is
-       the last cycle of a shot, S moves at the end of *t* + 35 and shows in
-       *t* + 36, and so does a provisional H after the last shot
+       the last cycle of a shot, S moves at the end of *t* + 37 and shows in
+       *t* + 38, and so does a provisional H after the last shot
    * - a start in *t* (n = 0 or a move)
      - ``HF_STATUS.shot`` in *t* + 1, ``aid_o.start``, ``block`` and
        ``window`` in *t* + 2
@@ -635,7 +638,7 @@ Events in one cycle
      - the set after both events decides whether it is empty
    * - phasor results of several beams in one cycle
      - all of them are counted, and the shot ends in that cycle when the
-       count reaches ``shot_results``
+       count reaches ``shot_results`` times n
    * - an enable, flush, hold or mode change during shared pull-in
      - membership and n follow the beams' states in that cycle. A flushed
        or disabled beam leaves the set and rejoins after the flush, with its
@@ -713,7 +716,7 @@ and that a hold does not count. The unit testbench that runs them is
 described in the test plan, section Head frequency unit. Cover points mark
 each drop cause, two confirmations in one cycle, a loss with a confirmation,
 a beam going alone, a shot that ends with more results than
-``shot_results``, an angle dropped by an empty set, and a provisional H with
+``shot_results`` times n, an angle dropped by an empty set, and a provisional H with
 n = 1 to ``NUM_BEAMS``.
 
 Field choice
@@ -728,8 +731,9 @@ Its variants are every beam on its own loop (``single``), the design as
 specified (``aided``), two changes of the run-length detector (``same`` and
 ``same+drop``), and the phasor pull-in in shots (described below). A phasor
 variant is named ``phasor-B-R-W``, where B gives the block shift of each shot
-in a row of digits, R is ``HF_PULL.shot_results`` and W is
-``HF_PULL.win_shift``, and ``phasor`` alone is ``phasor-344-16-8``. The
+in a row of digits, R is ``HF_PULL.shot_results`` (windows of each member) and
+W is ``HF_PULL.win_shift``, and ``phasor`` alone is ``phasor-344-4-8``. Every
+run of the study has four members, so a shot sums 4R member windows. The
 suffix ``-fixed`` takes the fixed-point forms of the RTL, and ``-clamp``
 limits a shot's move to the pull-in range, as the unit does. Without it a
 move beyond the range restarts S from zero.
@@ -745,7 +749,7 @@ The runs were:
 
     head_freq.py dv/tests/cases/pr3443_nominal.json --osr 4 8 --snr 15 26 \
         --seeds 1 2 3 4 5 6 7 8 9 10 --bits 4000 --jobs 3 \
-        --timing '{"settle_thr": 256}' --names phasor-345-4-8 phasor-356-4-8
+        --timing '{"settle_thr": 256}' --names phasor-345-1-8 phasor-356-1-8
 
   with ``--offset 2.5`` for a common offset of 2.5 %, ``--frame-len 2048``
   for frames of 2,048 bits, and ``--timing`` changed for the settle test.
@@ -774,7 +778,7 @@ seeds each.
 The phasor pull-in removes that bias. Every member turns the phase error of
 each crossing into a unit phasor, sums it over blocks of 2^b strobes and adds
 the product of each block sum with the conjugate of the one before. S is held
-for a shot of ``shot_results`` member windows of 2^w strobes (w =
+for a shot of ``shot_results`` windows of 2^w strobes of each member (w =
 ``win_shift``), and at the end of the shot it moves once by the angle of the
 summed products, one turn being a drift of 4 samples over one block. The drift
 over one block must stay below half a turn, which bounds the frequency error
@@ -783,7 +787,7 @@ that a shot can take to 6.25 % at b = 3, 3.1 % at b = 4, 1.6 % at b = 5 and
 from what the shot before left. In the variants without ``-clamp`` a shot that
 would have moved S beyond the pull-in range of 3.1 % restarts S from zero, and
 the next shot again starts from the full offset. The first runs used three
-shots with b = 3, 4 and 4 and 16 results of 256 strobes, which make H
+shots with b = 3, 4 and 4 and four windows of 256 strobes per member, which make H
 provisional near bit 3,070.
 
 .. list-table::
@@ -849,9 +853,8 @@ off the worst beam's rate in percent, the seeds of 10 whose H lies within the
 window of every beam, and the beams of 40 whose first sync mark ends by bit
 3,000. A setting gives the block shifts of the shots and ``shot_results``,
 then any other offset, ``fixed`` or ``clamp`` for the suffixes, the settle
-threshold in NCO LSB or the frame length. The window is 256 strobes. With
-four members a shot of 4 results is one window of each, so ``win_shift`` 7
-with 8 results gives the same shots as 8 with 4.
+threshold in NCO LSB or the frame length. The window is 256 strobes, so a
+shot of 1 is one window of each of the four members.
 
 .. list-table::
    :header-rows: 1
@@ -863,193 +866,193 @@ with 8 results gives the same shots as 8 with 4.
      - 4x, 26 dB
      - 8x, 15 dB
      - 8x, 26 dB
-   * - 3 4 4, 16
+   * - 3 4 4, 4
      - 3,068, 3,167
      - 0.34, 2.19, 6, 0
      - 0.11, 0.22, 10, 0
      - 0.22, 0.56, 8, 0
      - 0.15, 0.22, 10, 0
-   * - 3 4 4, 4
+   * - 3 4 4, 1
      - 767, 785
      - 0.56, 4.60, 4, 5
      - 0.27, 0.87, 7, 29
      - 0.46, 3.18, 4, 5
      - 0.37, 0.59, 5, 21
-   * - 3 4 5, 4
+   * - 3 4 5, 1
      - 767, 785
      - 0.60, 4.98, 5, 10
      - 0.16, 0.28, 10, 37
      - 0.63, 2.07, 2, 3
      - 0.15, 0.27, 10, 39
-   * - 3 4 5, 4, fixed
+   * - 3 4 5, 1, fixed
      - 768, 786
      - 0.57, 4.98, 5, 10
      - 0.15, 0.27, 10, 37
      - 0.59, 2.02, 3, 4
      - 0.15, 0.23, 10, 39
-   * - 3 4 6, 4
+   * - 3 4 6, 1
      - 767, 785
      - 0.72, 4.41, 5, 6
      - 0.11, 2.10, 9, 36
      - 0.35, 2.65, 5, 6
      - 0.10, 0.20, 10, 40
-   * - 3 5 6, 4
+   * - 3 5 6, 1
      - 766, 787
      - 0.30, 3.41, 6, 12
      - 0.12, 0.18, 10, 40
      - 1.83, 3.38, 3, 6
      - 0.09, 0.19, 10, 40
-   * - 3 5 6, 4, fixed
+   * - 3 5 6, 1, fixed
      - 766, 787
      - 0.28, 3.41, 6, 15
      - 0.12, 0.18, 10, 40
      - 1.96, 4.53, 2, 3
      - 0.09, 0.20, 10, 40
-   * - 3 3 5, 4
+   * - 3 3 5, 1
      - 767, 790
      - 0.89, 4.98, 3, 7
      - 0.14, 0.26, 10, 39
      - 2.19, 3.48, 1, 1
      - 0.15, 0.30, 10, 38
-   * - 3 3 6, 4
+   * - 3 3 6, 1
      - 767, 790
      - 0.95, 4.70, 5, 8
      - 0.12, 2.10, 8, 32
      - 1.52, 4.32, 3, 4
      - 0.13, 2.10, 9, 36
-   * - 3 5, 4
+   * - 3 5, 1
      - 511, 523
      - 0.51, 3.73, 4, 9
      - 0.14, 0.29, 10, 40
      - 1.37, 3.74, 2, 2
      - 0.13, 0.72, 9, 36
-   * - 3 4 5, 8
+   * - 3 4 5, 2
      - 1,534, 1,578
      - 0.32, 2.12, 6, 5
      - 0.09, 0.18, 10, 34
      - 0.36, 4.40, 6, 6
      - 0.10, 0.13, 10, 35
-   * - 3 4 6, 8
+   * - 3 4 6, 2
      - 1,534, 1,578
      - 0.17, 4.99, 7, 9
      - 0.10, 0.12, 10, 35
      - 0.84, 2.63, 5, 7
      - 0.09, 0.13, 10, 35
-   * - 3 5 6, 8
+   * - 3 5 6, 2
      - 1,533, 1,583
      - 0.16, 4.87, 7, 7
      - 0.10, 0.11, 10, 36
      - 2.15, 4.14, 4, 6
      - 0.10, 2.67, 9, 31
-   * - 3 4 5, 4, clamp
+   * - 3 4 5, 1, clamp
      - 768, 792
      - 0.46, 4.98, 5, 9
      - 0.16, 0.28, 10, 37
      - 0.47, 4.99, 3, 3
      - 0.14, 0.27, 10, 39
-   * - 3 4 6, 4, clamp
+   * - 3 4 6, 1, clamp
      - 768, 792
      - 1.15, 4.41, 4, 6
      - 0.11, 1.15, 9, 36
      - 0.53, 4.97, 4, 5
      - 0.10, 0.20, 10, 40
-   * - 3 5 6, 4, clamp
+   * - 3 5 6, 1, clamp
      - 767, 785
      - 0.28, 3.31, 7, 13
      - 0.12, 0.18, 10, 40
      - 0.82, 3.38, 4, 9
      - 0.10, 0.19, 10, 40
-   * - 4 4 5, 4
+   * - 4 4 5, 1
      - 767, 787
      - 0.62, 5.06, 3, 4
      - 0.13, 0.23, 10, 39
      - 0.52, 2.19, 3, 3
      - 0.13, 0.22, 10, 40
-   * - 3 4 5, 4, 2.5 %
+   * - 3 4 5, 1, 2.5 %
      - 767, 789
      - 0.58, 3.68, 3, 3
      - 0.14, 0.23, 10, 39
      - 1.90, 3.50, 1, 0
      - 0.11, 4.17, 9, 36
-   * - 3 4 5, 4, 2.5 %, fixed
+   * - 3 4 5, 1, 2.5 %, fixed
      - 767, 789
      - 0.65, 3.63, 3, 4
      - 0.15, 0.22, 10, 39
      - 1.88, 3.71, 1, 0
      - 0.14, 4.16, 9, 35
-   * - 4 4 5, 4, 2.5 %
+   * - 4 4 5, 1, 2.5 %
      - 768, 793
      - 2.09, 3.64, 1, 2
      - 0.12, 0.22, 10, 39
      - 2.42, 3.85, 1, 0
      - 0.15, 1.63, 9, 35
-   * - 3 4 6, 4, 2.5 %
+   * - 3 4 6, 1, 2.5 %
      - 767, 789
      - 1.14, 3.40, 4, 10
      - 0.10, 0.18, 10, 40
      - 1.85, 5.07, 3, 3
      - 0.08, 5.55, 9, 36
-   * - 3 5 6, 4, 2.5 %
+   * - 3 5 6, 1, 2.5 %
      - 767, 792
      - 1.43, 3.92, 3, 7
      - 0.12, 4.75, 8, 31
      - 2.23, 4.35, 1, 2
      - 0.08, 2.18, 8, 32
-   * - 3 3 5, 4, 2.5 %
+   * - 3 3 5, 1, 2.5 %
      - 766, 791
      - 0.98, 3.47, 2, 5
      - 0.16, 3.81, 9, 35
      - 2.20, 3.50, 1, 0
      - 0.13, 3.42, 8, 32
-   * - 3 5, 4, 2.5 %
+   * - 3 5, 1, 2.5 %
      - 511, 527
      - 1.41, 3.81, 1, 3
      - 0.20, 4.11, 8, 32
      - 2.50, 3.91, 1, 1
      - 0.17, 2.65, 8, 32
-   * - 3 4 5, 4, 2.5 %, clamp
+   * - 3 4 5, 1, 2.5 %, clamp
      - 767, 799
      - 0.60, 3.85, 3, 7
      - 0.12, 0.21, 10, 38
      - 0.60, 4.57, 4, 3
      - 0.14, 0.25, 10, 40
-   * - 3 4 6, 4, 2.5 %, clamp
+   * - 3 4 6, 1, 2.5 %, clamp
      - 767, 799
      - 0.31, 4.20, 6, 12
      - 0.11, 0.18, 10, 40
      - 0.64, 5.91, 4, 5
      - 0.08, 0.20, 10, 40
-   * - 3 5 6, 4, 2.5 %, clamp
+   * - 3 5 6, 1, 2.5 %, clamp
      - 767, 801
      - 0.28, 4.07, 6, 13
      - 0.11, 0.18, 10, 39
      - 2.16, 5.91, 4, 4
      - 0.08, 0.20, 10, 40
-   * - 3 5 6, 4, settle 1,024
+   * - 3 5 6, 1, settle 1,024
      - 766, 787
      - 0.30, 3.41, 6, 3
      - 0.12, 0.18, 10, 29
      - 1.83, 3.38, 3, 1
      - 0.09, 0.19, 10, 26
-   * - 3 5 6, 4, settle off
+   * - 3 5 6, 1, settle off
      - 766, 787
      - 0.30, 3.41, 6, 18
      - 0.12, 0.18, 10, 40
      - 1.83, 3.38, 3, 9
      - 0.09, 0.19, 10, 39
-   * - 3 4 5, 4, frames 2,048
+   * - 3 4 5, 1, frames 2,048
      - 768, 790
      - 0.90, 5.40, 3, 1
      - 0.11, 0.40, 9, 24
      - 0.91, 5.21, 3, 1
      - 0.13, 0.23, 10, 24
-   * - 3 4 5, 4, frames 2,048, settle off
+   * - 3 4 5, 1, frames 2,048, settle off
      - 768, 790
      - 0.90, 5.40, 3, 4
      - 0.11, 0.40, 9, 28
      - 0.91, 5.21, 3, 3
      - 0.13, 0.23, 10, 33
-   * - 3 5, 4, frames 2,048
+   * - 3 5, 1, frames 2,048
      - 511, 528
      - 1.42, 4.11, 2, 0
      - 0.11, 0.25, 10, 34
@@ -1084,15 +1087,15 @@ that the next shot starts on the side of the offset. With it 3 5 6 brought H
 within the window on every seed at 26 dB and 159 of the 160 beams at 26 dB to
 their first sync at both offsets, against 154 for 3 4 5 with the clamp and
 151 for 3 4 5 without it. At 15 dB it brought H within the window on 7 and 6
-of 10 seeds at 4x (2 % and 2.5 %) and on 4 of 10 at 8x. Shots of 3, 5 and 6
-with 4 results and the clamp are the reset values, and the clamp is the rule
+of 10 seeds at 4x (2 % and 2.5 %) and on 4 of 10 at 8x. The clamp is the rule
 of the unit (see Phasor pull-in). On the channel of ``make xtalk``, one seed
-from 15 to 21 dB with 200,000 bits per point, the reset values left H at an
+from 15 to 21 dB with 200,000 bits per point, shots of 3, 5 and 6 with one
+window of 256 strobes per member left H at an
 edge of the pull-in range, 2.9 % to 3.3 % off every rate, at 15 to 19 dB, and
 within 0.14 % at 20 and 21 dB (*Known issues*, Targets).
 
 No schedule meets a first sync by bit 3,000 for every beam. At 26 dB with
-1,024-bit frames the reset values miss one beam of 40 (4x at 2.5 %). Shots of
+1,024-bit frames shots of 3, 5 and 6 with the clamp miss one beam of 40 (4x at 2.5 %). Shots of
 3, 4 and 5 without the clamp miss 3 and 1 of 40 beams at 2 % and 1 and 4 at
 2.5 %. Three of their misses slipped after entering ``TRACK``, one never entered it
 with H 0.26 % off its rate, one entered it at bit 1,934 and found its first
@@ -1105,8 +1108,8 @@ mark by bit 3,000 with shots of 3, 4 and 5. ``TRACK`` came at bits 1,283 and
 by bit 528 but outside the window on 2 of 10 seeds at 8x. At 15 dB no schedule
 brings H within the window reliably. Under crosstalk the crossing phases are
 nearly uniform, so the products of short blocks carry little of the drift, and
-a shot of 4 windows often moves S by a wrong amount or restarts it. The 16
-results of the first schedule bring H within the window on 6 and 8 of 10 seeds
+a shot of 4 windows often moves S by a wrong amount or restarts it. The four
+windows per member of the first schedule bring H within the window on 6 and 8 of 10 seeds
 at bit 3,070, too late for the mark.
 
 The fixed-point forms of the RTL (``-fixed``) take the phase error in NCO LSB,
@@ -1132,9 +1135,104 @@ beams that entered ``TRACK`` slipped 760 and 867 times in all. The fixed-point
 forms gave the same counts at 4x, and at 8x 3 beams against 5 at 15 dB and 38
 against 39 at 26 dB.
 
+The schedules above end their three shots near bit 770 with four members.
+The calibration sequencer gives the pull-in the 640 bits of steps 1 to 3
+(*Calibration sequencer*, section Acquisition with head frequency aiding),
+with one to four members. A shot therefore takes ``shot_results`` windows of
+each member, and the reset value has one window of 128 strobes per member
+(``phasor-356-1-7-clamp``). In the RTL each shot then takes the window, the
+start and about 45 cycles of the product pipeline, the sum and the angle, and H
+became provisional 456 bits after the shared set formed at 4x and 405 bits
+after it at 8x (``hf_cold_4x_26db`` and ``hf_cold_8x_26db``).
+
+A window of 128 strobes holds half the blocks of one of 256, so at b = 6 a
+member gives one product per shot instead of three. The cost was measured with
+the study command above (``--osr 4 8 --snr 15 18 21 26``, seeds 1 to 10,
+4,000 bits, the receiver's settle threshold of 1,024 NCO LSB), with these
+figures: the median bit of H, the seeds of 10 whose H lies within the window of
+every beam, and the seeds whose first shot left the worst beam more than 1.6 %
+off, which the shot of b = 5 after it cannot take without ambiguity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - setting
+     - H at bit
+     - 15 dB
+     - 18 dB
+     - 21 dB
+     - 26 dB
+     - first shot off
+   * - 3 5 6, 1, 256 strobes, 4x
+     - 769
+     - 7
+     - 9
+     - 10
+     - 10
+     - 2
+   * - 3 5 6, 1, 128 strobes, 4x
+     - 384
+     - 5
+     - 7
+     - 9
+     - 10
+     - 4
+   * - 3 4 5, 1, 128 strobes, 4x
+     - 383
+     - 3
+     - 5
+     - 9
+     - 10
+     - 4
+   * - 3 5 5, 1, 128 strobes, 4x
+     - 384
+     - 2
+     - 5
+     - 9
+     - 10
+     - 4
+   * - 3 5 6, 1, 256 strobes, 8x
+     - 768
+     - 4
+     - 6
+     - 9
+     - 10
+     - 6
+   * - 3 5 6, 1, 128 strobes, 8x
+     - 382
+     - 4
+     - 7
+     - 7
+     - 8
+     - 7
+   * - 3 4 5, 1, 128 strobes, 8x
+     - 384
+     - 6
+     - 5
+     - 7
+     - 8
+     - 7
+   * - 3 5 5, 1, 128 strobes, 8x
+     - 382
+     - 5
+     - 5
+     - 7
+     - 7
+     - 7
+
+The shorter windows make H provisional in half the time and lose 8 of the 80
+seeds. Every seed whose first shot left more than 1.6 % ended outside the
+window. The other losses came from later shots with too few products, such as
+seed 10 at 8x and 26 dB, where the second shot left H 2.8 % off. Shots of 3, 4
+and 5 or of 3, 5 and 5 on windows of 128 strobes brought fewer seeds within
+the window (53 and 50 of 80, against 57). The settle threshold of
+these runs keeps most beams out of ``TRACK``, so their first syncs are not
+compared.
+
 The reset values of ``HF_PULL`` chosen from these runs are given below. The run
-over 20,000 bits and the runs with 2,048-bit frames were not repeated with
-them, and the fixed-point forms were not run with the clamp.
+over 20,000 bits, the runs with 2,048-bit frames and the fixed-point forms were
+not repeated with them.
 
 .. list-table::
    :header-rows: 1
@@ -1158,11 +1256,14 @@ them, and the fixed-point forms were not run with the clamp.
      - 3
      - two shots left H outside the window on one or two seeds at 26 dB
    * - ``shot_results``
-     - 4
-     - one window of each of four members, H provisional by bit 801
+     - 1
+     - one window of each member, whatever the number of members
    * - ``win_shift``
-     - 8
-     - windows of 256 strobes, as 7 with 8 results
+     - 7
+     - windows of 128 strobes, so that H is provisional about 460 bits after
+       the pull-in starts and phase lock can come by bit 820 of the
+       sequencer's count. Windows of 256 strobes made H provisional near
+       bit 800 with four members
 
 .. list-table::
    :header-rows: 1
