@@ -153,20 +153,26 @@ Failing tests
        a member result while an angle is being computed. In the coverage build of ``make
        test`` (the CI run of 0ec253f) the run reaches only 4 shots and offers no such
        result, so that reach check fails, with no error of the unit against its reference.
-       The same test in the build without coverage reaches 11 shots with 444 such results
-       and passes. The stimulus of the test therefore differs between the two builds, and
-       the cause is not traced.
-   * - ``top4/hf_phasor_8x_minus2_xtalk``
-     - Cold start of four beams at 8x, 26 dB and -2 % with track rates within 0.1 % and each
-       neighbour at -16 dB, aided, with the phasor pull-in at the reset value of ``HF_PULL``.
-       Every beam must find its first sync by bit 3,000 and keep its frames on the mark grid.
-       H becomes provisional at bit 793 within the window of every track and every beam sends
-       its first frame by bit 2,494, but beam 0 slips twice after its first frame at bit
-       1,974, while its integrator in ``TRACK`` lies up to 9,039 NCO LSB (0.11 %) from its
-       track, inside the window. The beam sees the whole leak of its neighbours, as the
-       canceller is off in these tests, and the cause of the slips is not traced. The
-       bit-true replay and the register reads agree with the RTL. The seven other
-       ``hf_phasor`` tests pass.
+       The same test in the build without coverage reached 11 shots with 444 such results
+       and passed, and the cause of the difference was not traced. With shots of
+       ``shot_results`` windows per member the seed draws ``shot_results`` 2, ``win_shift`` 5
+       and one shot, and the build without coverage reaches 3 shots and offers no result
+       during an angle, so the reach check fails there too, again with no error of the unit
+       against its reference.
+   * - ``top4/hf_phasor_8x_minus2_xtalk``, ``top4/hf_phasor_4x_plus2_xtalk``
+     - Cold starts of four beams at 26 dB with track rates within 0.1 % and each neighbour at
+       -16 dB, aided, with the phasor pull-in at the reset value of ``HF_PULL``. Every beam
+       must find its first sync by bit 3,000 and keep its frames on the mark grid. At 8x and
+       -2 % H becomes provisional at bit 464 within the window of every track and every beam
+       sends its first frame by bit 2,494, but the frames of beam 0 leave the mark grid after
+       its first frame at bit 950, while its integrator in ``TRACK`` lies up to 10,792 NCO
+       LSB (0.13 %) from its track, inside the window. At 4x and +2 % H becomes provisional
+       at bit 448, 541 NCO LSB from the track of beam 0, but that beam enters ``TRACK`` only
+       at bit 3,083 and sends its first frame at bit 3,419. This test passed with windows of
+       256 strobes per member, where H came near bit 800. The beams see the whole leak of
+       their neighbours, as the canceller is off in these tests, and the causes are not
+       traced. The bit-true replay and the register reads agree with the RTL in both. The
+       seven other ``hf_phasor`` tests pass.
 
 Targets
 -------
@@ -432,6 +438,10 @@ Targets
        over the 28 beam points, most of them at 15 dB and on the outer beams, 4 slips and 2
        exits on beam 1 and 13 and 2 on beam 2. The first run of this target, before the skew
        fields reached every neighbour of the channel, missed by +2.10 dB on beam 1.
+       At the present reset value of ``HF_PULL`` the script was run only over 8,000 bits per
+       point (``xtalk.py ... --bits 8000``), which counts too few bits for a BER. There the
+       provisional H lay within 0.15 % of every rate at 16 to 21 dB and 2.3 % to 2.5 % off at
+       15 dB.
    * - no slip and no exit from ``TRACK`` under crosstalk, 15 to 21 dB, 2x10^5 bits per
        point, canceller off and on
      - Missed (``make xtalk XTALK_JOBS=2``, the run above, aided). The 42 crosstalk points
@@ -535,11 +545,14 @@ The head frequency unit ``nrc_head_freq`` of ``nrc_rdc4`` and the aiding in the 
 built, with the phasor pull-in of the shared set. The unit suites ``timing``, ``regmap``,
 ``calseq`` and ``apb`` pass on it (CI run of 0ec253f). The ``head_freq`` suite
 checks the unit against a port-level model of the timing loops, a reference of the shots and
-its own assertions, not against the bit-true model, and its twelve runs pass. The ``top4``
-tests of the feature were run on 0ec253f with the runner's seeds. ``hf_cold_dropout``,
-``hf_rate_step_1``, ``hf_rate_step_3``, ``hf_rate_step_4``, ``hf_reset_core``, ``hf_regs``,
-``hf_pull_regs`` and eight of the nine ``hf_phasor`` cold starts pass (90 of the 114 ``top4``
-tests pass and the other 24 are listed), and the others fail as listed under Failing tests.
+its own assertions, not against the bit-true model, and eleven of its twelve runs pass (see
+Failing tests). The ``top4`` tests of the feature were run on 0ec253f with the runner's seeds,
+where ``hf_cold_dropout``, ``hf_rate_step_1``, ``hf_rate_step_3``, ``hf_rate_step_4``,
+``hf_reset_core`` and ``hf_regs`` passed. With the present reset value of ``HF_PULL`` and
+shots of ``shot_results`` windows per member, ``hf_pull_regs``, ``settle_4x_aided``, seven
+of the nine ``hf_phasor`` cold starts and the ``aided_cal`` runs of the calibration sequencer
+were run, and the other ``hf_*`` tests were not run again. The failing ones are listed under
+Failing tests.
 
 The inter-track crosstalk canceller of ``nrc_rdc4`` is specified (interface specification,
 section Beam window, and the document *Inter-track crosstalk canceller*) and built into every

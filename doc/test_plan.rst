@@ -2187,12 +2187,12 @@ on the runner's seed, the timing loop assertion ``a_wait_below_entry`` stopped
 several runs near bit 9,600, and the rows of the table below for the tests that
 were not run again give what was seen then. With the phasor pull-in at the
 reset value of ``HF_PULL`` (0x0701_3653), ``hf_phasor_*``, ``hf_pull_regs``,
-``hf_cold_4x_26db``, ``hf_cold_8x_26db``, ``hf_regs``, ``hf_rate_step_3``,
-``hf_rate_step_4`` and ``hf_lock_loss_step_seed2`` were run. All but
-``hf_cold_4x_26db``, ``hf_cold_8x_26db`` and ``hf_phasor_8x_minus2_xtalk``
-pass, and in every one of them the bit-true replay and the register reads agree
-with the RTL. Every failing test is listed in ``dv/known_failures.txt`` with
-what was seen.
+``hf_cold_4x_26db``, ``hf_cold_8x_26db``, ``settle_4x_aided`` and the
+``aided_cal`` runs were run. All but ``hf_cold_4x_26db``, ``hf_cold_8x_26db``,
+``hf_phasor_4x_plus2_xtalk`` and ``hf_phasor_8x_minus2_xtalk`` pass, and in
+every one of them the bit-true replay and the register reads agree with the
+RTL. Every failing test is listed in ``dv/known_failures.txt`` with what was
+seen.
 
 .. list-table:: Head frequency results, runner's seed
    :header-rows: 1
