@@ -651,8 +651,11 @@ Weaknesses
        shared pull-in as built this made every cold start under the sequencer fail: the
        ``cal_*`` tests of ``nrc_rdc4`` (no crosstalk) failed the phase step on every beam,
        and the ``hf_cold`` tests fail. The sequencer therefore leaves ``HF_CTRL.aid_en`` to
-       firmware, which may set it before a run, and the ``cal_*`` tests pass again. The
-       figure of HF-01 stays missed until the shared pull-in locks on frequency.
+       firmware, which may set it before a run, and the ``cal_*`` tests pass again. Aided
+       runs on a clean head now meet the acquisition budget with one to four masked beams
+       (``top4/aided_cal_*``), but the aided cold starts under crosstalk still fail (the
+       ``hf_cold`` tests). The figure of HF-01 stays missed until the shared pull-in locks on
+       frequency under crosstalk.
    * - a wrong first shot of the phasor pull-in
      - At the reset value of ``HF_PULL`` the first shot sums one window of 128 strobes of
        each member over blocks of 8 strobes. Under crosstalk at 15 to 19 dB its angle can carry S to an edge of the
