@@ -77,6 +77,14 @@ Failing tests
        slow, the window mean of the run-length detector should follow 60 % to 140 % of the
        track's drift per strobe, as it does without crosstalk at 26 dB. It follows -3 % and
        +31 %, because the residuals of the jittered crossings wrap at half a period.
+   * - ``model/test_pull_in_reset_values_bring_h_within_the_window_by_bit_800``
+     - Four beams at 4x and 21 dB, each neighbour at -16 dB, with the shots at the reset value
+       of ``HF_PULL`` and the move limited to the pull-in range. H must lie within the window
+       of every beam's rate by bit 800. It becomes provisional in time, but about 1.8 % to
+       1.95 % off. The test passed with windows of 256 strobes per member, which end the
+       shots too late for the calibration budget. The shorter windows give each shot half the
+       blocks, and the study of the document *Head frequency*, section Field choice, gives the
+       seeds that they lose under crosstalk.
    * - ``model/test_shared_pull_in_ends_within_the_window_under_crosstalk``
      - Four beams at 4x and 15 dB, each neighbour at -16 dB, a +2 % head and aiding on with
        the specified shared pull-in. The provisional H should lie within the window (about
