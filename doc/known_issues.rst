@@ -80,8 +80,8 @@ Failing tests
    * - ``model/test_pull_in_reset_values_bring_h_within_the_window_by_bit_800``
      - Four beams at 4x and 21 dB, each neighbour at -16 dB, with the shots at the reset value
        of ``HF_PULL`` and the move limited to the pull-in range. H must lie within the window
-       of every beam's rate by bit 800. It becomes provisional in time, but about 1.8 % to
-       1.95 % off. The test passed with windows of 256 strobes per member, which end the
+       of every beam's rate by bit 800. It becomes provisional in time, but in floating point
+       about 1.8 % to 1.95 % off, and the fixed-point form after it is not reached. The test passed with windows of 256 strobes per member, which end the
        shots too late for the calibration budget. The shorter windows give each shot half the
        blocks, and the study of the document *Head frequency*, section Field choice, gives the
        seeds that they lose under crosstalk.

@@ -108,7 +108,7 @@ def test_phasor_products_follow_the_offset_in_fixed_point():
 
 
 def test_pull_in_reset_values_bring_h_within_the_window_by_bit_800():
-    # three shots of one 256-strobe window per member, each move limited to the pull-in range
+    # three shots of one window per member, each move limited to the pull-in range
     cases = head(21.0, 1200)
     for fixed in (False, True):
         variant = head_freq.phasor(fixed=fixed, **head_freq.PULL_RESET)
