@@ -159,7 +159,7 @@ Properties
      - ``nrc_timing``, ``nrc_head_freq``
      - Cover of the same wrapper: the move of the last shot with beam 0 in
        the shared set followed by its exit from ``PULL_IN`` is reached from
-       reset (at step 37, depth 50), so the shared entry bound is not
+       reset (at step 42, depth 50), so the shared entry bound is not
        vacuous.
    * - ``head_freq``
      - ``nrc_head_freq``

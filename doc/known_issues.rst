@@ -688,7 +688,7 @@ Weaknesses
    * - shared pull-in exit of the timing loop in simulation
      - The bound from the move of the last shot while a beam is a member to its exit from
        ``PULL_IN`` is proved on one timing loop and the head frequency unit, but it has no
-       concurrent form across the two units. The exit is first reached at step 37 of the
+       concurrent form across the two units. The exit is first reached at step 42 of the
        reach task, beyond the base case of 12 steps, so a change that only delays the exit
        makes the proof undecided rather than giving a trace.
    * - age of the canceller's reference samples after a neighbour's swap
