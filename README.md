@@ -99,7 +99,7 @@ make -k lint elab test coverage formal mutants
 | coverage | 90 %, every cover point | met, 45 of 45 cover points, 99.9 % of lines and 99.7 % of branches at 0ec253f | `make coverage` |
 | formal | every proof passes | every proof passes, all unbounded but `apb_reset` (52 steps) | `make formal` |
 | mutants | caught, two waived at most | 52 killed, 5 equivalent, 2 waived of 59 | `make mutants` up to m52, rows m53 to m60 by `dv/mutants/run.py` |
-| canceller, inner beam | within 0.5 dB of no crosstalk | missed, +4.38 dB (floating point, aided at the reset value of `HF_PULL`), +0.74 dB (RTL, not aided), see the known issues | `make xtalk`, `make xtalk-rtl` |
+| canceller, inner beam | within 0.5 dB of no crosstalk | missed, +4.38 dB (floating point, aided at the earlier reset value of `HF_PULL`, 0x0804_3653), +0.74 dB (RTL, not aided), see the known issues | `make xtalk`, `make xtalk-rtl` |
 | canceller, RTL gap | within 0.3 dB | beam 1 -0.02 dB, beam 2 missed, see the known issues | `make xtalk-rtl` |
 | canceller tap settling | within 20,000 bits | missed, up to 45,000 bits at 16 to 21 dB and only at the end of the run at 15 dB (floating point, aided), see the known issues | `make xtalk`, `make xtalk-rtl`, `make test` |
 | no slip or exit from `TRACK` | none, 15 to 21 dB | missed, 0 to 85 slips and 0 to 4 exits per point, 442 and 12 in 42 points (floating point, aided), see the known issues | `make xtalk` |
