@@ -120,6 +120,18 @@ Failing tests
        (-2 %, -262,144 against tracks at +165,086 to +179,939), so no beam reaches
        ``TRACK`` at 4x and the sequencer fails all four beams in both (see a wrong first
        shot of the phasor pull-in).
+   * - ``top4/aided_cal_4x_four_settle``, ``top4/aided_cal_8x_four_settle``
+     - Aided acquisition of four beams under the calibration sequencer at 26 dB without
+       crosstalk, with a designed bank, ``HF_PULL`` at reset and ``TIM_SETTLE`` 0x0000_4061,
+       the setting for acquisition. Phase lock must come by bit 820 of the count. H becomes
+       provisional and step 4 starts at bit 486 at 4x and 445 at 8x, but the settle span of
+       64 updates then holds the beams out of ``TRACK`` for another 380 bits or more. At 4x
+       two beams reach phase lock at bits 864 and 877 and two not before the step ends, and at
+       8x all four lock at bits 830 to 857, so the sequencer fails four and two beams at the
+       phase step. Every beam finds its first sync by bit 1,832. The eight ``aided_cal`` runs
+       without the settle test pass with phase lock by bit 702. The bit-true replay agrees
+       with the RTL. The shots would have to end about 60 bits earlier, or the settle test
+       take fewer updates, to meet the budget with the settle test on.
    * - ``top4/hf_dropout_one``, ``top4/hf_dropout_all``, ``top4/hf_enable_load``,
        ``top4/hf_pull_in_events``, ``top4/hf_reset_bus``
      - Aided heads at 26 dB and +0.5 % with the phasor pull-in at the reset value of
