@@ -2189,7 +2189,8 @@ were not run again give what was seen then. With the phasor pull-in at the
 reset value of ``HF_PULL`` (0x0701_3653), ``hf_phasor_*``, ``hf_pull_regs``,
 ``hf_cold_4x_26db``, ``hf_cold_8x_26db``, ``settle_4x_aided`` and the
 ``aided_cal`` runs were run. All but ``hf_cold_4x_26db``, ``hf_cold_8x_26db``,
-``hf_phasor_4x_plus2_xtalk`` and ``hf_phasor_8x_minus2_xtalk`` pass, and in
+``hf_phasor_4x_plus2_xtalk``, ``hf_phasor_8x_minus2_xtalk``,
+``aided_cal_4x_four_settle`` and ``aided_cal_8x_four_settle`` pass, and in
 every one of them the bit-true replay and the register reads agree with the
 RTL. Every failing test is listed in ``dv/known_failures.txt`` with what was
 seen.

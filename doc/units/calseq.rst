@@ -244,8 +244,8 @@ and enters ``ACQUIRE`` in the same cycle, so step 3 ends for all members
 together. The run-length lock test plays no part. The 640 bits of steps 1 to
 3 are the budget of the shots. At the reset values three shots of one window
 of 128 strobes each end by bit 490 of the count at 4x and by bit 450 at 8x,
-with one to four members, and the ``aided_cal`` runs of ``nrc_rdc4`` reached
-phase lock by bits 573 to 702. A beam that is held when H becomes provisional leaves
+with one to four members, and the ``aided_cal`` runs of ``nrc_rdc4`` without
+the settle test reached phase lock by bits 573 to 702. A beam that is held when H becomes provisional leaves
 ``PULL_IN`` from H when its hold ends, which step 4 covers.
 
 In step 4 every beam acquires phase from H, with its integrator kept within
