@@ -237,7 +237,7 @@ beam that is in ``PULL_IN`` and not held is a member of the shared pull-in
 set, and its integrator follows the shared estimate S. S is moved by the
 phasor shots of the head frequency unit (*Head frequency*, section Phasor
 pull-in). A shot ends when the unit has counted ``HF_PULL.shot_results``
-member windows of 2^``win_shift`` strobes for every member, so its length does
+windows of 2^w strobes (w = ``win_shift``) for every member, so its length does
 not depend on the number of members, and the move of the last of
 ``HF_PULL.shots`` shots makes S the provisional H. Every member then loads H
 and enters ``ACQUIRE`` in the same cycle, so step 3 ends for all members
@@ -245,8 +245,9 @@ together. The run-length lock test plays no part. The 640 bits of steps 1 to
 3 are the budget of the shots. At the reset values three shots of one window
 of 128 strobes each end by bit 490 of the count at 4x and by bit 450 at 8x,
 with one to four members, and the ``aided_cal`` runs of ``nrc_rdc4`` without
-the settle test reached phase lock by bits 573 to 702. A beam that is held when H becomes provisional leaves
-``PULL_IN`` from H when its hold ends, which step 4 covers.
+the settle test reached phase lock by bits 573 to 702. A beam that is held when
+H becomes provisional leaves ``PULL_IN`` from H when its hold ends, which step 4
+covers.
 
 In step 4 every beam acquires phase from H, with its integrator kept within
 ``HF_CTRL.window`` of H. The window is wider than the spread of bit rates
