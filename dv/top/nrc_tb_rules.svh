@@ -435,6 +435,7 @@ task automatic run_rule_test(string name);
     "level_fall_8x_20db": test_level_step_holds("level_step_8x_20db", 1, 0.5);
     "level_drop_20db": test_level_step_holds("level_drop_20db", 0, 1.0);
     "level_drop_8x_20db": test_level_step_holds("level_drop_8x_20db", 1, 1.0);
+    "level_drop_model_20db": test_level_step_holds("level_drop_model_20db", 0, 1.0);
     "fade_baseline_loops_off": test_fade_baseline_loops_off();
     "fe_init_in_hold_gain": test_fe_init_in_hold(0);
     "fe_init_in_hold_offset": test_fe_init_in_hold(1);

@@ -1493,13 +1493,16 @@ task automatic test_acq_cal();
   nrc_stream_checker frames;
   nrc_ber_meter meter;
   write_channel_json($sformatf(
-                     "{\"bits\": %0d, \"osr\": %0d, \"frame_len\": 2048, \"snr_db\": %.2f, \"freq_offset\": %.6f}",
+                     "{\"bits\": %0d, \"osr\": %0d, \"frame_len\": 2048, \"snr_db\": %.2f, \"freq_offset\": %.6f, \"run_distribution\": \"%s\"}",
                      bits,
                      mode ? 8 : 4,
                      plusarg_real(
                          "snr_db", 26.0
                      ),
-                     offset
+                     offset,
+                     plusarg_string(
+                         "runs", "maxentropic"
+                     )
                      ));
   max_cycles = 64'(bits) * clocks_per_bit + 20000;
   open_traces();
@@ -1831,6 +1834,12 @@ task automatic run_test(string name);
     "dropout_long_run": test_dropout_long_run();
     "acquire": test_acquire();
     "acq_cal": test_acq_cal();
+    "acq_cal_8x_seed512", "acq_cal_8x_seed921", "acq_cal_8x_seed800", "acq_cal_8x_seed892",
+        "acq_cal_8x_seed755", "acq_cal_8x_seed736", "acq_cal_8x_seed915", "acq_cal_8x_seed621",
+        "acq_cal_8x_uniform_seed806", "acq_cal_8x_uniform_seed616", "acq_cal_8x_uniform_seed591",
+        "acq_cal_8x_uniform_seed819", "acq_cal_8x_uniform_seed525", "acq_cal_8x_uniform_seed312",
+        "acq_cal_8x_uniform_seed573":
+    test_acq_cal();
     "level_step": test_level_step();
     "sync_loss": test_sync_loss();
     "settings_held": test_settings_held();
@@ -1890,7 +1899,7 @@ task automatic run_test(string name);
     "weak_enable_4x", "weak_enable_8x", "noise_enable_4x", "noise_enable_8x", "dropout_delay_4x",
         "dropout_delay_8x", "level_rise_20db", "level_fall_20db", "level_rise_32db",
         "level_fall_32db", "level_rise_8x_20db", "level_fall_8x_20db", "level_drop_20db",
-        "level_drop_8x_20db", "fade_baseline_loops_off",
+        "level_drop_8x_20db", "level_drop_model_20db", "fade_baseline_loops_off",
         "fe_init_in_hold_gain", "fe_init_in_hold_offset":
     run_rule_test(name);
     default: $fatal(1, "unknown test %s", name);

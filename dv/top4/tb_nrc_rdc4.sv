@@ -2232,6 +2232,14 @@ module tb_top4;
           "acq_cal_phase_8x_uniform_seed46", "acq_cal_phase_8x_uniform_seed53",
           "acq_cal_phase_8x_uniform_seed63", "acq_cal_phase_8x_uniform_seed147":
       test_acq_cal("acq_cal_phase_8x");
+      "acq_cal_phase_8x_seed532", "acq_cal_phase_8x_seed429", "acq_cal_phase_8x_seed387",
+          "acq_cal_phase_8x_seed818", "acq_cal_phase_8x_seed331", "acq_cal_phase_8x_seed699",
+          "acq_cal_phase_8x_seed712", "acq_cal_phase_8x_seed320",
+          "acq_cal_phase_8x_uniform_seed717", "acq_cal_phase_8x_uniform_seed688",
+          "acq_cal_phase_8x_uniform_seed564", "acq_cal_phase_8x_uniform_seed364",
+          "acq_cal_phase_8x_uniform_seed686", "acq_cal_phase_8x_uniform_seed646",
+          "acq_cal_phase_8x_uniform_seed809":
+      test_acq_cal("acq_cal_phase_8x");
       "reacq_step_4x", "reacq_step_8x", "reacq_jump_4x", "reacq_jump_8x":
       test_reacq_event(test_name);
       "dropout_delay_4x", "dropout_delay_8x": test_dropout_delay(test_name);
