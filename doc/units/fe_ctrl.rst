@@ -625,11 +625,21 @@ track at 40 % over the specified SNR range.
 
    drop_rel_q' = short_level_q - track_level (signed 12-bit)
 
-The relative test is 1 when drop_rel_q < -2 x ``dropout_thr``, and once
-``dropout_q`` is set it stays 1 until drop_rel_q >= -drop_clear_q. The flag
-also covers a beam with no signal.
+A fall is deep in a cycle in which drop_rel_q < -2 x ``dropout_thr``, and it
+must stay deep for two channel bits before it sets the flag. ``drop_run_q`` (3
+bits) counts the deep cycles in a row. It adds 1, saturating at 7, in a cycle
+that is deep, in which ``warm_q`` is 1 and which is not a restart, and it takes
+0 in every other cycle and at flush. The relative test is 1 in a deep cycle in
+which drop_run_q >= 2^(2 + m) - 1, and once ``dropout_q`` is set it stays 1
+until drop_rel_q >= -drop_clear_q. The flag also covers a beam with no signal.
 
    dropout_q' = quiet_q' | (relative test)
+
+The wait keeps the flag low through a dip of the data pattern. On a track 6 dB
+weaker at 20 dB, whose signal lies only 14 dB above the noise, a stretch of
+short runs together with the noise can pull the short level down by the depth
+for about one channel bit. A dropout stays down for its whole length, so the
+wait adds under two channel bits to its detection.
 
 A slow fade moves the smoothed level with it and does not set the flag. A
 fall that spans a few hundred channel bits is judged by both tests, and
@@ -757,9 +767,10 @@ until ``defect_o`` falls.
 Detection delay
 ~~~~~~~~~~~~~~~
 
-A pair on ``adc_i`` reaches ``short_q`` 5 cycles later and ``defect_o`` 9
-cycles later, and the short filter then needs a few time constants to fall by
-the dropout depth. Let t0 be the first cycle in which ``adc_i`` carries a pair
+A pair on ``adc_i`` reaches ``short_q`` 5 cycles later and, through the
+no-signal test, ``defect_o`` 9 cycles later. A fall of the short filter by the
+dropout depth takes a few time constants and then the two channel bits of the
+relative test. Let t0 be the first cycle in which ``adc_i`` carries a pair
 of a dropout at its full depth. For a dropout to 10 % or less on the model
 channel, at 4x and 8x and an SNR of 20 to 32 dB, ``defect_o`` is high from
 cycle t0 + 32 at 4x and t0 + 64 at 8x on, which is 16 channel bits in both

@@ -12,6 +12,7 @@ ARM_WAIT = 4
 CATCH_SHIFT = 7
 CATCH_DEPTH = 20
 CATCH_MARGIN = 12
+DROP_CONFIRM = 2
 
 DB = [0] + [int(math.floor(20.0 * math.log10(n) * 256.0 / 26.0 + 0.5)) for n in range(1, 256)]
 
@@ -128,6 +129,7 @@ class FeCtrl:
         self.catch_check = 0
         self.catch_low = 0
         self.catch_target = 0
+        self.drop_run = 0
         self.dropout = self.track = self.centre_flag = self.drift = 0
         self.defect = 0
         self.start = 0
@@ -287,16 +289,20 @@ class FeCtrl:
         # flags, held at 0 until warm
         active = self.warm and not flush and not restart
         if not active:
-            dropout = quiet = track = centre_flag = drift = 0
+            dropout = quiet = track = centre_flag = drift = drop_run = 0
         else:
             if self.quiet:
                 quiet = int(self.short_level < 2 * cfg.quiet_clear)
             else:
                 quiet = int(self.short_level < 2 * cfg.quiet_set)
+            # the fall must last DROP_CONFIRM channel bits, so a short dip of the data pattern
+            # on a weak track does not set the flag
+            deep = self.drop_rel < -2 * cfg.dropout_thr
+            drop_run = min(self.drop_run + 1, 7) if deep else 0
             if self.dropout:
                 dropout = int(not self.drop_rel >= -self.drop_clear)
             else:
-                dropout = int(self.drop_rel < -2 * cfg.dropout_thr)
+                dropout = int(deep and self.drop_run >= (DROP_CONFIRM << (1 + m)) - 1)
             dropout |= quiet
             if self.track_mute or mute_d:
                 track = 0
@@ -448,6 +454,7 @@ class FeCtrl:
         self.drop_held = int(held)
         self.catch, self.catch_count, self.catch_sum = catch, catch_count, catch_sum
         self.catch_check, self.catch_low, self.catch_target = catch_check, catch_low, catch_target
+        self.drop_run = drop_run
         self.dropout, self.track, self.centre_flag, self.drift = dropout, track, centre_flag, drift
         self.start = int(bool(defect_d and not self.defect))
         self.defect = defect_d

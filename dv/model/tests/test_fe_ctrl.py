@@ -161,6 +161,39 @@ def test_dropout_to_10_percent_within_16_bits(mode):
         assert dropout_delay(mode, snr_db, seed) <= 32 << mode
 
 
+def deep_runs_before_rise(mode, dip_cycles):
+    """Square wave at amplitude 48 with dips to 12 of dip_cycles cycles every 400 cycles, loops
+    off. Returns, for every rise of the dropout flag, the deep cycles in a row before it, and
+    the longest deep run seen."""
+    cfg = FeCfg(gain_en=0, offset_en=0, defect_mask=1)
+    model = FeCtrl()
+    run = longest = 0
+    rises = []
+    for t in range(3000 << mode):
+        dip = t >= 800 << mode and t % 400 < dip_cycles
+        before = model.dropout
+        deep = model.drop_rel < -2 * cfg.dropout_thr
+        model.step(square(t, 12 if dip else 48), cfg=cfg, mode=mode)
+        if model.dropout and not before and not model.quiet:
+            rises.append(run + 1)
+        run = run + 1 if deep else 0
+        longest = max(longest, run)
+    return rises, longest
+
+
+@pytest.mark.parametrize("mode", [0, 1])
+def test_dropout_waits_two_bits_below_the_depth(mode):
+    confirm = 2 << (1 + mode)
+    for dip_cycles in range(4, 40, 2):
+        rises, longest = deep_runs_before_rise(mode, dip_cycles)
+        assert all(run >= confirm for run in rises)
+        if 0 < longest < confirm:
+            assert rises == []
+    # some dip is deep for fewer cycles than the wait, and a long one sets the flag
+    assert any(0 < deep_runs_before_rise(mode, d)[1] < confirm for d in range(4, 40, 2))
+    assert deep_runs_before_rise(mode, 60 << mode)[0]
+
+
 def test_short_level_pairs_each_measure_with_the_reference_of_its_cycle():
     cfg = FeCfg(gain_en=0, offset_en=0, defect_mask=0)
     model = FeCtrl()
@@ -559,6 +592,8 @@ def holds_after_step(mode, snr_db, seed, gain_db, runs="maxentropic"):
     (0, 20, 51, -6.0, "uniform"),
     (1, 20, 27, -6.0, "uniform"),
     (1, 20, 28, -6.0, "uniform"),
+    # a fall whose weaker track dipped by the depth for one bit after the level had settled
+    (0, 20, 54, -6.0, "maxentropic"),
 ])
 def test_genuine_6db_step_causes_no_repeated_hold(mode, snr_db, seed, gain_db, runs):
     # the gain loop follows the step and both loops are locked again about 150 bits after it,
