@@ -139,14 +139,6 @@ Failing tests
      - No bit is left wrong and unerased, but after the relock at bit 9,862 the framer
        places frames by the flywheel and realigns on the mark grid only near bit 13,300,
        later than the lock loss checks allow. The cause is not traced.
-   * - ``top/level_drop_8x_20db_seed-58``
-     - The signal of the channel falls by 6 dB at bit 5,000 at 8x and 20 dB with its noise
-       unchanged, and one hold is expected. The loops hold at bits 5,013 to 5,018 and 5,058
-       to 5,060, and again at bits 5,481 to 5,482 after they have followed the new level, so
-       two holds are counted. In the bit-true front end with the testbench AFE the smoothed
-       level has caught up with the new level by then, and the short level dips by the
-       dropout depth on the weaker track (see dropout holds after a genuine 6 dB fall of the
-       level).
    * - ``head_freq/random_seed-6``
      - The random test of the head frequency unit at seed 6 checks that its stimulus offers
        a member result while an angle is being computed. In the coverage build of ``make
@@ -1026,15 +1018,17 @@ Weaknesses
        the centre was flagged up to 58 cycles after t0 (at 32 dB), and one 20 LSB below it 125 cycles
        after t0 at 20 dB or with the flag low for 7 or 8 cycles at 26 to 32 dB. The detection
        delay of the specification covers the model channel, whose dropouts keep the centre.
-   * - dropout holds after a genuine 6 dB fall of the level
-     - A fall of 6 dB comes within a few steps of the dropout depth of 8.7 dB, so the data
-       pattern can set the dropout flag for a few bits after the fall, and the catch-up of the
-       smoothed level then brings the reference down to the new level. A track 6 dB weaker at
-       20 dB carries its signal only 14 dB above the noise, and a dip of its short level can
-       still reach the dropout depth after the smoothed level has settled. ``make
-       level-steps`` (falls of the signal alone at 20 dB, code latency 16, seeds 1 to 60 at 4x
-       and 8x on both run distributions) gives one such case in 240 falls, a hold 4,578 bits
-       after the fall at 4x (max-entropic runs, seed 54), and ``top/level_drop_8x_20db_seed-58``
-       fails in the same way. The rule on repeated holds is therefore not met on every seed at
-       20 dB. Falls at 26 and 32 dB and rises of 6 dB at 20 and 32 dB gave no repeated hold in
-       ``make level-steps`` (seeds 1 to 30).
+   * - dropout test on a weak track
+     - The relative dropout test sets the flag only after a fall has stayed below the depth
+       for two channel bits. On a track 6 dB weaker at 20 dB, 14 dB above the noise, a
+       stretch of short runs with the noise pulled the short level below the depth for 2
+       cycles at 4x and 4 cycles at 8x in the two cases traced, long after the smoothed level
+       had settled. A longer dip of the same kind would still hold the loops a second time
+       after a genuine 6 dB fall. ``make level-steps`` (falls of the signal alone at 20 dB,
+       code latency 16, seeds 1 to 60 at 4x and 8x on both run distributions) gives no
+       repeated hold in 240 falls, and rises of 6 dB at 20 and 32 dB gave none over seeds 1
+       to 15. Falls at 26 and 32 dB were not run on this detector. The wait leaves a small
+       margin in the detection delay. In the bit-true model with the testbench AFE the flag
+       of a dropout to 10 % rises at most 30 cycles after full depth over seeds 1 to 100 at
+       4x and 20 dB, against the bound of 32, and at most 56 cycles over seeds 1 to 20 at 8x,
+       against 64.

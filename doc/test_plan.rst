@@ -513,11 +513,13 @@ Tests
        the end of the one before count as one. The step may cause one hold, and no hold may
        start after the loops have followed
      - Register defaults in *Front-end control*, no repeated holds after a 6 dB step
-   * - ``level_drop_20db``, ``level_drop_8x_20db``
+   * - ``level_drop_20db``, ``level_drop_8x_20db``, ``level_drop_model_20db``
      - as the level steps above, with the signal of the channel falling by 6 dB at the same
-       bit and its noise unchanged, on seeds whose falls set the dropout flag. The step may
-       cause one hold, and no hold may start after the loops have followed
-     - Catch-up and Register defaults in *Front-end control*
+       bit and its noise unchanged, on seeds whose falls set the dropout flag.
+       ``level_drop_model_20db`` is the channel of ``make level-steps`` at 4x with a code
+       latency of 16. The step may cause one hold, and no hold may start after the loops
+       have followed
+     - Dropout, Catch-up and Register defaults in *Front-end control*
    * - ``sync_loss``
      - the waveform skips 300 bits at 30 dB, more than the window: ``EVENT``
        shows ``sync_lost`` and ``realign``. The frame open at the realignment
