@@ -970,13 +970,13 @@ Weaknesses
        against 753 from the reset codes. The hold is bounded as specified, but it costs about
        900 bits of acquisition.
    * - test pattern at minimum run 2
-     - At minimum run 2 the test pattern holds 14 bits of runs of two (generator bits 0101010),
-       whose amplitude on the model channel (Gaussian response, PW50 2.5 bits) is low enough
-       for the dropout detector. In ``top/qmon_pattern_run2`` ``defect_o`` rose for 21 cycles
-       in the window, four of the eight checked frames lost 25 bits each to erasure at pattern
-       bits 225 to 249, and the window read invalid. The model does the same, so a monitor
-       window on the test pattern at minimum run 2 on such a channel can read invalid with no
-       defect on the disc.
+     - At minimum run 2 the test pattern holds 14 bits of runs of two (generator bits
+       0101010), whose amplitude on the model channel (Gaussian response, PW50 2.5 bits)
+       comes close to the dropout depth. In ``top/qmon_pattern_run2`` the short level falls
+       below the depth for at most 3 cycles in a row, one short of the wait of the dropout
+       test at 4x, so ``defect_o`` stays low and the window reads valid. With so small a
+       margin, a monitor window on the test pattern at minimum run 2 on such a channel can
+       still read invalid with no defect on the disc.
    * - silent beam in calibration
      - A masked beam that never locks holds steps 2 to 4 to their limits, because a late beam
        is judged only when step 4 ends. The LMS of the other beams then starts at bit 820 of

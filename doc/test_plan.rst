@@ -1167,8 +1167,8 @@ is named in ``dv/known_failures.txt``.
      - 3,538 bits with 302 erased, 57 bit errors and 13 error events, ``invalid`` set
    * - ``qmon_pattern_run2``
      - pass
-     - 3,740 bits with 100 erased, 38 bit errors and 10 error events, ``invalid`` set by a
-       dropout flagged on the runs of two of the pattern (see the known issues)
+     - 3,840 bits, none erased, 38 bit errors and 10 error events, ``invalid`` clear (see
+       the known issues for its margin to the dropout test)
 
 The fade, quality monitor and ``acq20_*`` rows come from runs of the whole ``dv/top`` suite with
 ``python3 dv/run_tests.py --no-coverage``, not from ``.ci/run``. The rows of the fade rule
