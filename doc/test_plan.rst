@@ -513,11 +513,13 @@ Tests
        the end of the one before count as one. The step may cause one hold, and no hold may
        start after the loops have followed
      - Register defaults in *Front-end control*, no repeated holds after a 6 dB step
-   * - ``level_drop_20db``, ``level_drop_8x_20db``
+   * - ``level_drop_20db``, ``level_drop_8x_20db``, ``level_drop_model_20db``
      - as the level steps above, with the signal of the channel falling by 6 dB at the same
-       bit and its noise unchanged, on seeds whose falls set the dropout flag. The step may
-       cause one hold, and no hold may start after the loops have followed
-     - Catch-up and Register defaults in *Front-end control*
+       bit and its noise unchanged, on seeds whose falls set the dropout flag.
+       ``level_drop_model_20db`` is the channel of ``make level-steps`` at 4x with a code
+       latency of 16. The step may cause one hold, and no hold may start after the loops
+       have followed
+     - Dropout, Catch-up and Register defaults in *Front-end control*
    * - ``sync_loss``
      - the waveform skips 300 bits at 30 dB, more than the window: ``EVENT``
        shows ``sync_lost`` and ``realign``. The frame open at the realignment
@@ -1165,8 +1167,8 @@ is named in ``dv/known_failures.txt``.
      - 3,538 bits with 302 erased, 57 bit errors and 13 error events, ``invalid`` set
    * - ``qmon_pattern_run2``
      - pass
-     - 3,740 bits with 100 erased, 38 bit errors and 10 error events, ``invalid`` set by a
-       dropout flagged on the runs of two of the pattern (see the known issues)
+     - 3,840 bits, none erased, 38 bit errors and 10 error events, ``invalid`` clear (see
+       the known issues for its margin to the dropout test)
 
 The fade, quality monitor and ``acq20_*`` rows come from runs of the whole ``dv/top`` suite with
 ``python3 dv/run_tests.py --no-coverage``, not from ``.ci/run``. The rows of the fade rule
