@@ -92,6 +92,27 @@ class Trellis:
             self.slots.append(slots)
         self.levels = [level(branch, self.taps) for branch in range(32)]
 
+        # enabled states with their enabled slots, the slot number kept for the tie-break
+        self.survivors = []
+        for index, state in enumerate(all_states):
+            if self.enabled[index]:
+                slots = [(slot, pred, self.levels[z >> 1], self.levels[z & 31])
+                         for slot, (pred, z, enabled) in enumerate(self.slots[index]) if enabled]
+                self.survivors.append((index, [state & 1, (state >> 1) & 1], slots))
+        self.distinct_levels = sorted(set(self.levels))
+
+
+# a beam builds a new detector in every flush cycle, so the trellis of each target is built once
+_trellises = {}
+
+
+def trellis_for(target):
+    key = (target.min_run, target.taps)
+    trellis = _trellises.get(key)
+    if trellis is None:
+        trellis = _trellises[key] = Trellis(target)
+    return trellis
+
 
 class Detector:
     """Strobe-level model of the Viterbi detector and the soft-output unit."""
@@ -99,7 +120,7 @@ class Detector:
     def __init__(self, target=None, cfg=None):
         self.target = target or Target()
         self.cfg = cfg or SovaCfg()
-        self.trellis = Trellis(self.target)
+        self.trellis = trellis_for(self.target)
         self.clear()
 
     def clear(self):
@@ -118,46 +139,37 @@ class Detector:
 
     def acs(self, y0, y1):
         trellis = self.trellis
-        count = len(trellis.states)
-        new_metric = list(self.metric)
-        new_bits = [None] * count
-        new_rel = [None] * count
-        levels = trellis.levels
-        for index, state in enumerate(trellis.states):
-            if not trellis.enabled[index]:
-                continue
-            candidates = []
-            for slot, (pred, z, enabled) in enumerate(trellis.slots[index]):
-                if not enabled:
-                    continue
-                bm4 = branch_metric(y0, levels[z >> 1]) + branch_metric(y1, levels[z & 31])
-                candidates.append((self.metric[pred] + bm4, slot, pred))
-            winner = min(candidates)
-            metric, _, pred = winner
+        metric_old = self.metric
+        bits_old = self.bits
+        rel_old = self.rel
+        new_metric = list(metric_old)
+        metrics0 = {value: branch_metric(y0, value) for value in trellis.distinct_levels}
+        metrics1 = {value: branch_metric(y1, value) for value in trellis.distinct_levels}
+        updates = []
+        for index, head, slots in trellis.survivors:
+            candidates = [(metric_old[pred] + metrics0[high] + metrics1[low], slot, pred)
+                          for slot, pred, high, low in slots]
+            metric, _, pred = min(candidates)
             new_metric[index] = metric
-            source_bits = self.bits[pred]
-            source_rel = self.rel[pred]
-            bits = [(state >> 0) & 1, (state >> 1) & 1] + source_bits[:PATH_DEPTH - 2]
-            rel = [REL_MAX, REL_MAX] + source_rel[:PATH_DEPTH - 2]
+            source_bits = bits_old[pred]
+            bits = head + source_bits[:PATH_DEPTH - 2]
+            rel = [REL_MAX, REL_MAX] + rel_old[pred][:PATH_DEPTH - 2]
             for other_metric, _, other_pred in candidates:
                 if other_pred == pred:
                     continue
                 delta = min(other_metric - metric, REL_MAX)
-                other_bits = self.bits[other_pred]
-                for n in range(2, SOVA_WR):
-                    if other_bits[n - 2] != source_bits[n - 2] and delta < rel[n]:
-                        rel[n] = delta
-            new_bits[index] = bits
-            new_rel[index] = rel
-        for index in range(count):
-            if new_bits[index] is not None:
-                self.bits[index] = new_bits[index]
-                self.rel[index] = new_rel[index]
+                rel[2:SOVA_WR] = [delta if other != own and delta < value else value
+                                  for other, own, value in zip(bits_old[other_pred],
+                                                               source_bits, rel[2:SOVA_WR])]
+            updates.append((index, bits, rel))
+        for index, bits, rel in updates:
+            bits_old[index] = bits
+            rel_old[index] = rel
         self.metric = new_metric
 
         best = None
-        for index in range(count):
-            if trellis.enabled[index] and (best is None or self.metric[index] < self.metric[best]):
+        for index, _, _ in trellis.survivors:
+            if best is None or new_metric[index] < new_metric[best]:
                 best = index
         return best
 
