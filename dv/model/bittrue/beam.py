@@ -373,6 +373,7 @@ class Beam:
         self.beat = None
         self.strobe = None
         self.settings = None
+        self.controlled = None
         self.beam_flush = True
         self.timing_shown = self.timing.status()
 
@@ -399,14 +400,26 @@ class Beam:
         coef_write, swap = self.pending_write, self.pending_swap
         if control is not None:
             loops = control["loops"]
-            settings = dict(settings)
-            settings["enable"] = control["enable"]
-            settings["fe"] = replace(settings["fe"], gain_en=loops.gain, offset_en=loops.offset)
-            settings["timing"] = replace(settings["timing"], timing_en=loops.timing, fd_en=loops.fd)
-            settings["lms"] = replace(settings["lms"], lms_en=loops.lms)
+            owned = bool(control.get("xtc_owned"))
+            key = (control["enable"], loops.gain, loops.offset, loops.timing, loops.fd, loops.lms,
+                   owned)
+
+            # the effective settings are rebuilt only when the register settings or the
+            # control change, because replace() is slow and they stay the same for long spans
+            if self.controlled is None or self.controlled[0] is not settings \
+                    or self.controlled[1] != key:
+                effective = dict(settings)
+                effective["enable"] = control["enable"]
+                effective["fe"] = replace(settings["fe"], gain_en=loops.gain,
+                                          offset_en=loops.offset)
+                effective["timing"] = replace(settings["timing"], timing_en=loops.timing,
+                                              fd_en=loops.fd)
+                effective["lms"] = replace(settings["lms"], lms_en=loops.lms)
+                if owned and settings["xtc"] is not None:
+                    effective["xtc"] = replace(settings["xtc"], subtract=0, adapt=0)
+                self.controlled = (settings, key, effective)
+            settings = self.controlled[2]
             coef_write, swap = control["coef_write"], control["swap"]
-            if control.get("xtc_owned") and settings["xtc"] is not None:
-                settings["xtc"] = replace(settings["xtc"], subtract=0, adapt=0)
         flush = self.beam_flush
         fe_cfg = settings["fe"]
         gain_init, offset_init = settings["fe_init"]

@@ -37,6 +37,7 @@ class Core:
         self.qmon = Qmon(built_beams)
         self.registers = dict(CORE_RESET)
         self.presets = [[[256] + [0] * (TAPS - 1), 8] for _ in range(PRESETS)]
+        self.presets_shown = None
         self.head_freq = None
         if built_beams > 1:
             self.head_freq = HeadFreq(built_beams)
@@ -70,7 +71,8 @@ class Core:
 
     def cal_inputs(self):
         regs = self.beams[0].registers
-        fe, timing, lms = regs.fe(), regs.timing(), regs.lms()
+        settings = self.beams[0].register_settings()
+        fe, timing, lms = settings["fe"], settings["timing"], settings["lms"]
         ctrl = self.registers[CAL_CTRL]
         return CalInputs(
             start=self.start, abort=self.abort, acquire=field(ctrl, 2, 1),
@@ -81,9 +83,16 @@ class Core:
             coef_write=[beam.pending_write for beam in self.beams],
             swap=[beam.pending_swap for beam in self.beams],
             qm_select=field(self.registers[QM_CTRL], 4, 3), qm_start=self.qm_start,
-            presets=[(list(coefficients), cutoff) for coefficients, cutoff in self.presets],
+            presets=self.preset_copies(),
             active_coef=[list(beam.preeq.banks[beam.preeq.bank]) for beam in self.beams],
             cutoffs=[beam.preeq.cutoff for beam in self.beams])
+
+    def preset_copies(self):
+        # the sequencer keeps the lists of a cycle while it loads them, so a write makes new ones
+        if self.presets_shown is None:
+            self.presets_shown = [(list(coefficients), cutoff)
+                                  for coefficients, cutoff in self.presets]
+        return self.presets_shown
 
     def step(self, adcs, readies, writes=()):
         """One core cycle; adcs and readies hold one entry per beam. Returns the cycle results
@@ -165,6 +174,7 @@ class Core:
                 self.qm_start = field(data, 0, 1)
                 self.registers[QM_CTRL] &= ~1
         elif offset >= PRESET_BASE:
+            self.presets_shown = None
             preset, word = divmod(offset - PRESET_BASE, 0x100)
             if word == PRESET_CUTOFF:
                 self.presets[preset][1] = merge(self.presets[preset][1], data, strobes) & 15
