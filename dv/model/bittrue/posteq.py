@@ -45,6 +45,8 @@ class Posteq:
         self.fifo_depth = FIFO_DEPTH_XTC if external_error else FIFO_DEPTH
         self.acc = [0] * TAPS
         self.init = True
+        self.coef_source = None
+        self.coef_cache = None
         self.reset_datapath()
         self.snap_new = [0] * TAPS
         self.snap_old = [0] * TAPS
@@ -64,7 +66,10 @@ class Posteq:
         self.error_out = None
 
     def coefficients(self):
-        return [signed(a >> 16, 16) for a in self.acc]
+        if self.acc != self.coef_source:
+            self.coef_source = list(self.acc)
+            self.coef_cache = [signed(a >> 16, 16) for a in self.acc]
+        return list(self.coef_cache)
 
     def step(self, strobe=None, tentative=None, hold_defect=0, hold_settle=0, flush=0,
              cfg=None, taps=(3, 4, 0), five_tap=0, error=None, adapt=1):

@@ -1,5 +1,6 @@
 from collections import deque
 from dataclasses import dataclass
+from operator import mul
 
 from .common import clamp, signed
 
@@ -63,10 +64,10 @@ class Preeq:
         coef = self.banks[self.bank]
         history = samples + self.history
         if mode == MODE_4X:
-            a1 = sum(coef[k] * history[k] for k in range(17))
-            a0 = sum(coef[k] * history[k + 1] for k in range(17))
+            a1 = sum(map(mul, coef[:17], history))
+            a0 = sum(map(mul, coef[:17], history[1:]))
             return round_sample(a0), round_sample(a1)
-        a0 = sum(coef[k] * history[k] for k in range(TAPS))
+        a0 = sum(map(mul, coef[:TAPS], history))
         return round_sample(a0), 0
 
     def step(self, adc, defect=0, flush=0, afe_latency=24, settle_span=128, mode_req=MODE_4X,

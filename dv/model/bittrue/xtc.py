@@ -85,6 +85,7 @@ class Xtc:
         self.taps = taps
         self.main_delay = main_delay(taps)
         self.acc = [[0] * taps for _ in range(NEIGHBOURS)]
+        self.coef_cache = None
         self.leak = [[0] * taps for _ in range(NEIGHBOURS)]
         self.snap_new = [[0] * taps for _ in range(NEIGHBOURS)]
         self.snap_old = [[0] * taps for _ in range(NEIGHBOURS)]
@@ -110,7 +111,9 @@ class Xtc:
         self.eq = EqSample()
 
     def coefficients(self):
-        return [[signed(a >> 16, 16) for a in row] for row in self.acc]
+        if self.coef_cache is None:
+            self.coef_cache = [[signed(a >> 16, 16) for a in row] for row in self.acc]
+        return [list(row) for row in self.coef_cache]
 
     def step(self, flush=0, cfg=None, tap_write=None, hold_defect=0, hold_settle=0,
              neighbours=None, refs=None, eq=None, tentative=None, taps=(3, 4, 0), five_tap=0,
@@ -215,32 +218,43 @@ class Xtc:
         for j in range(NEIGHBOURS):
             settle = self.neighbour_q[j].settle
             frozen = freeze or (e4 is not None and not e4[2][j])
-            for m in range(self.taps):
-                # a write to a slot at or above TAPS changes nothing (reading chosen)
-                written = (tap_write.write and tap_write.neighbour == j
-                           and tap_write.index == m)
-                acc = self.acc[j][m]
-                if settle:
-                    acc = 0
-                elif written:
-                    acc = signed(tap_write.value, 16) << 16
-                elif flush:
-                    pass
-                elif restore:
-                    acc = self.snap_old[j][m] << 16
-                elif e4 is not None and not frozen:
-                    acc = clamp(acc + e4[1][j][m] - self.leak[j][m], ACC_MIN, ACC_MAX)
-                if settle:
-                    self.snap_new[j][m] = 0
-                    self.snap_old[j][m] = 0
-                elif written:
-                    self.snap_new[j][m] = signed(tap_write.value, 16)
-                    self.snap_old[j][m] = self.snap_new[j][m]
-                elif take:
-                    self.snap_old[j][m] = self.snap_new[j][m]
-                    self.snap_new[j][m] = coef[j][m]
-                self.leak[j][m] = self.acc[j][m] >> cfg.leak_shift if cfg.leak_shift else 0
-                self.acc[j][m] = acc
+            acc = self.acc[j]
+            leak = self.leak[j]
+            snap_new = self.snap_new[j]
+            snap_old = self.snap_old[j]
+
+            # a write to a slot at or above TAPS changes nothing (reading chosen)
+            written = None
+            if tap_write.write and tap_write.neighbour == j and 0 <= tap_write.index < self.taps:
+                written = tap_write.index
+            if settle:
+                updated = [0] * self.taps
+            elif flush:
+                updated = list(acc)
+            elif restore:
+                updated = [value << 16 for value in snap_old]
+            elif e4 is not None and not frozen:
+                updated = [min(max(value + term - old, ACC_MIN), ACC_MAX)
+                           for value, term, old in zip(acc, e4[1][j], leak)]
+            else:
+                updated = list(acc)
+            if written is not None and not settle:
+                updated[written] = signed(tap_write.value, 16) << 16
+            if settle:
+                snap_new[:] = [0] * self.taps
+                snap_old[:] = [0] * self.taps
+            else:
+                if take:
+                    snap_old[:] = snap_new
+                    snap_new[:] = coef[j]
+                if written is not None:
+                    snap_new[written] = signed(tap_write.value, 16)
+                    snap_old[written] = snap_new[written]
+            leak[:] = [value >> cfg.leak_shift for value in acc] if cfg.leak_shift \
+                else [0] * self.taps
+            if updated != acc:
+                self.coef_cache = None
+            acc[:] = updated
         self.snap_count = (self.snap_count + 1) % SNAP_PERIOD
         self.hold_q = int(bool(hold_defect))
 
