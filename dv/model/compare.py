@@ -189,10 +189,11 @@ def main():
         ready = {beam: replay.beam_path(args.ready, beam) for beam in beams}
         seen = {beam: read_beats(replay.beam_path(args.beats, beam)) for beam in beams}
         monitor = []
+        rows = {beam: replay.read_adc(adc[beam]) for beam in beams}
         replayed = replay.replay_core(args.regs, adc, ready, args.reset_rows, args.beams,
-                                      monitor)
-        outcomes = {beam: judge(replayed[beam], replay.read_adc(adc[beam]), seen[beam],
-                                beam in args.no_stream) for beam in beams}
+                                      monitor, adc_rows=rows)
+        outcomes = {beam: judge(replayed[beam], rows[beam], seen[beam], beam in args.no_stream)
+                    for beam in beams}
     except replay.TraceError as error:
         print(f"COMPARE FAILED: cannot run: {error}")
         return 2

@@ -98,20 +98,22 @@ def replay(regs_path, adc_path, ready_path=None, reset_rows=RESET_ROWS, beam_ind
 
 
 def replay_core(regs_path, adc_paths, ready_paths=None, reset_rows=RESET_ROWS, built_beams=1,
-                monitor=None, probe=None):
+                monitor=None, probe=None, adc_rows=None):
     """Runs every beam of a build with the shared calibration sequencer and quality monitor.
     adc_paths and ready_paths map a beam to its traces. A beam without an adc trace reads
     silence, which is exact only while the sequencer leaves that beam alone. Returns the
     replay of replay() for every beam with a trace. A monitor list receives the quality
     monitor as it stands after the last cycle. A probe is called as probe(cycle, core) after
-    every replayed cycle."""
+    every replayed cycle. adc_rows may hold the rows of read_adc() for some of the paths."""
     ready_paths = ready_paths or {}
     for beam in adc_paths:
         if not 0 <= beam < built_beams:
             raise TraceError(f"beam {beam} is not built in a build of {built_beams}")
     writes = read_regs(regs_path)
     traced = sorted(adc_paths)
-    adc = {beam: read_adc(adc_paths[beam]) for beam in traced}
+    adc_rows = adc_rows or {}
+    adc = {beam: adc_rows[beam] if beam in adc_rows else read_adc(adc_paths[beam])
+           for beam in traced}
     ready = {beam: read_ready(ready_paths.get(beam), adc[beam]) for beam in traced}
     reference = adc[traced[0]]
     for beam in traced:
