@@ -3,9 +3,11 @@
 
 import argparse
 import concurrent.futures
+import heapq
 import os
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 import zlib
@@ -171,6 +173,35 @@ def run_test(suite, binary, test, label, plusargs, timeout, build_root, coverage
     return f"{suite}/{label}", passed, detail, time.time() - start
 
 
+def start_rank(suite, plusargs, order):
+    """Tests start by this key, top-level suites first and then the largest cycle limit, because
+    a long test started last sets the end of the run."""
+    limit = 0
+    for arg in plusargs:
+        if arg.startswith("+max_cycles="):
+            limit = int(arg.split("=", 1)[1])
+    return (suite not in TOP_LEVEL, -limit, order)
+
+
+class LongestFirst:
+    """Every submitted task runs the pending test of the lowest rank when a runner is free."""
+
+    def __init__(self, runners):
+        self.runners = runners
+        self.pending = []
+        self.lock = threading.Lock()
+
+    def submit(self, rank, *job):
+        with self.lock:
+            heapq.heappush(self.pending, (rank, job))
+        return self.runners.submit(self.run_next)
+
+    def run_next(self):
+        with self.lock:
+            _, job = heapq.heappop(self.pending)
+        return run_test(*job)
+
+
 def run_pytest(build_root):
     results = []
     test_dir = ROOT / "dv/model/tests"
@@ -235,6 +266,7 @@ def main():
     ordered = sorted(selected, key=lambda s: s.name not in TOP_LEVEL)
     builders = concurrent.futures.ThreadPoolExecutor(max_workers=min(3, len(ordered) + 1))
     runners = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+    queue = LongestFirst(runners)
     builds = [builders.submit(compile_suite, suite_dir, build_root, flags, args.jobs,
                               make_flags=make_flags)
               for suite_dir in ordered]
@@ -256,8 +288,9 @@ def main():
             if not ok:
                 results.append((f"{name}/{label}", False, f"build failed, see {log}", 0.0))
                 continue
-            jobs.append(runners.submit(run_test, name, binary, test, label, plusargs,
-                                       args.timeout, build_root, coverage))
+            rank = start_rank(name, plusargs, len(jobs))
+            jobs.append(queue.submit(rank, name, binary, test, label, plusargs, args.timeout,
+                                     build_root, coverage))
     builders.shutdown()
     for job in jobs:
         results.append(job.result())
