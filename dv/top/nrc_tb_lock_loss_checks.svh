@@ -80,15 +80,19 @@ function automatic real lock_loss_exit_span(logic [31:0] tim_track);
 endfunction
 
 // The mark of each frame is the transmitted mark nearest to the place that the meter found
-// for it, or the mark after that of the frame before when the meter found none.
+// for it. When the meter found none, it is the mark after that of the frame before, or, with
+// the frame lengths in beats given, the mark nearest to where the frame before ended, so that
+// a frame cut short by a realignment does not move every later frame on by one mark.
 function automatic void lock_loss_frame_marks(const ref longint starts[$],
                                               input nrc_ber_meter meter, input int frame_bits,
-                                              ref int mark_of[$]);
+                                              ref int mark_of[$], input int lengths[$] = '{});
   int previous = -1;
+  longint previous_end = -1;
   mark_of.delete();
   foreach (meter.frame_position[f]) begin
     int nearest = -1;
     longint position = meter.frame_position[f];
+    if (position < 0) position = previous_end;
     if (position >= 0) begin
       longint best = longint'(frame_bits / 2) + 1;
       foreach (starts[j]) begin
@@ -102,7 +106,20 @@ function automatic void lock_loss_frame_marks(const ref longint starts[$],
     if (nearest < 0 && previous >= 0) nearest = previous + 1;
     mark_of.push_back(nearest);
     if (nearest >= 0) previous = nearest;
+    previous_end = -1;
+    if (nearest >= 0 && nearest < starts.size() && f < lengths.size())
+      previous_end = (meter.frame_position[f] >= 0 ? meter.frame_position[f] : starts[nearest]) +
+          16 * lengths[f];
   end
+endfunction
+
+// Beats of each frame of a stream, from the first beat of every frame and the beat count.
+function automatic void lock_loss_frame_lengths(const ref int first_beat_of[$], input int beats,
+                                                ref int lengths[$]);
+  lengths.delete();
+  foreach (first_beat_of[f])
+    lengths.push_back((f + 1 < first_beat_of.size() ? first_beat_of[f+1] : beats) -
+                      first_beat_of[f]);
 endfunction
 
 // Unerased errors from transmitted bit first to last, every frame compared at its own mark.
