@@ -104,8 +104,6 @@ FADE_AVG_SHIFT = 6
 FADE_BASE_SHIFT = 12
 FADE_MAG_MAX = 63
 REACQ_AVG_SHIFT = 4
-FLOOR_SHIFT = 10
-LEVEL_MAX = 63
 LARGE_WINDOW = 32
 LARGE_COUNT = 6
 NEAR_COUNT = 3
@@ -141,8 +139,6 @@ class FadeFlag:
         self.value = 0
         self.reacq_average = 0
         self.reacq_hit = 0
-        self.floor = 0
-        self.level = 0
         self.large_base = 0
         self.large_level = 0
         self.large_valid = 0
@@ -182,22 +178,13 @@ class FadeFlag:
             self.clear()
             self.gain = gain_code
             return value
-        level = self.level
-        raised = ((self.floor >> (FLOOR_SHIFT - 2)) + (self.floor >> (FLOOR_SHIFT - 1))
-                  + (reacq_level >> 3))
-        if not reacq_level:
-            self.level = 0
-        else:
-            self.level = max(reacq_level, min(raised, LEVEL_MAX))
-        if self.magnitude_valid and locked and not defect and not unreliable:
-            self.floor += self.magnitude - (self.floor >> FLOOR_SHIFT)
         near_hit = int(bool(reacq_level and self.near_level
                             and self.reacq_average >= self.near_level
                             and self.large_count >= NEAR_COUNT))
-        self.near_level = ((level << (REACQ_AVG_SHIFT - 2))
-                           - (level >> (REACQ_AVG_SHIFT - 2)))
-        self.reacq_hit = int(bool(reacq_level and level
-                                  and self.reacq_average >= level << (REACQ_AVG_SHIFT - 2)))
+        self.near_level = ((reacq_level << (REACQ_AVG_SHIFT - 2))
+                           - (reacq_level >> (REACQ_AVG_SHIFT - 2)))
+        self.reacq_hit = int(bool(reacq_level
+                                  and self.reacq_average >= reacq_level << (REACQ_AVG_SHIFT - 2)))
         if defect or not locked:
             self.reacq_average = 0
         elif self.magnitude_valid:
@@ -221,9 +208,9 @@ class FadeFlag:
             self.large_valid = self.magnitude_valid
             self.large = int(4 * self.magnitude >= self.large_level)
             self.dense = int(4 * self.magnitude >= self.dense_level)
-        self.large_level = self.large_base + (level >> 3)
-        self.large_base = level + (level >> 1)
-        self.dense_level = level + (level >> 2) + (level >> 3)
+        self.large_level = self.large_base + (reacq_level >> 3)
+        self.large_base = reacq_level + (reacq_level >> 1)
+        self.dense_level = reacq_level + (reacq_level >> 2) + (reacq_level >> 3)
         self.large_hit = large_hit
         self.near_hit = near_hit
         self.dense_hit = dense_hit
