@@ -710,10 +710,10 @@ task automatic test_hf_enable_load();
   hf_finish();
 endtask
 
-// A common bit-rate step on all four beams after H is confirmed. Recovery is bounded by the
-// framer's loss limit and window plus one acquisition, no error leaves unerased between the
-// step and the realigned frame of each beam, and no frame after the step leaves its marks
-// without a flag.
+// A common bit-rate step on all four beams after H is confirmed, or with +hf_aid=0 while H
+// stays invalid. Recovery is bounded by the framer's loss limit and window plus one
+// acquisition, no error leaves unerased between the step and the realigned frame of each beam,
+// and no frame after the step leaves its marks without a flag.
 task automatic test_hf_rate_step(string case_name);
   nrc_stream_checker frames[Beams];
   longint step_bit = -1;
@@ -723,6 +723,7 @@ task automatic test_hf_rate_step(string case_name);
   int frame_bits = 16 * plusarg_int("frame_beats", HfFrameBeats);
   longint bound = loss_limit * frame_bits + window + HfAcquireBits;
   longint recovered = -1;
+  bit aided = plusarg_int("hf_aid", 1) != 0;
   logic [31:0] track;
   logic [31:0] value;
 
@@ -755,13 +756,15 @@ task automatic test_hf_rate_step(string case_name);
   hf_poll_to_bit(0, step_bit);
   hf_read(HfStatusAddr, value);
   $display("%s: step at bit %0d, HF_STATUS %h, bound %0d bits", case_name, step_bit, value, bound);
-  if (value[1:0] != 2'b11 || value[15:8] != 8'h0F)
+  if (aided && (value[1:0] != 2'b11 || value[15:8] != 8'h0F))
     fail($sformatf("HF_STATUS %h at the step, expected H confirmed by every beam", value));
+  if (!aided && value[1:0] != 2'b00)
+    fail($sformatf("HF_STATUS %h at the step, expected H invalid without aiding", value));
   hf_poll_until_end();
   wait_beams_end('0);
 
   // H dropped, then confirmed by every beam again
-  begin
+  if (aided) begin
     longint dropped = hf_first_hf_bit(1, 1'b0, step_bit);
     longint again = dropped >= 0 ? hf_first_hf_bit(1, 1'b1, dropped) : -1;
     $display("%s: H dropped at bit %0d and confirmed again at bit %0d", case_name, dropped, again);
@@ -778,8 +781,10 @@ task automatic test_hf_rate_step(string case_name);
     longint relock = -1;
     string name = $sformatf("%s beam %0d", case_name, b);
     nrc_ber_meter meter = measure_against(b, b, frames[b]);
+    int lengths[$];
     read_syncs(b, starts);
-    lock_loss_frame_marks(starts, meter, frame_bits, mark_of);
+    lock_loss_frame_lengths(frames[b].first_beat_of, sink[b].beats.size(), lengths);
+    lock_loss_frame_marks(starts, meter, frame_bits, mark_of, lengths);
     begin
       longint fall = hf_first_beam_bit(b, 3, 1'b0, step_bit);
       if (fall >= 0) relock = hf_first_beam_bit(b, 3, 1'b1, fall);
@@ -828,6 +833,10 @@ task automatic test_hf_rate_step(string case_name);
          ));
 
   // H back on the new rate
+  if (!aided) begin
+    hf_finish();
+    return;
+  end
   hf_read(HfStatusAddr, value);
   if (value[1:0] != 2'b11 || value[15:8] != 8'h0F)
     fail($sformatf("HF_STATUS %h at the end, expected H confirmed by every beam", value));

@@ -2204,7 +2204,8 @@ module tb_top4;
       "hf_cold_4x_15db", "hf_cold_4x_26db", "hf_cold_8x_15db", "hf_cold_8x_26db":
       test_hf_cold(test_name);
       "hf_enable_load": test_hf_enable_load();
-      "hf_rate_step_1", "hf_rate_step_2", "hf_rate_step_3", "hf_rate_step_4":
+      "hf_rate_step_1", "hf_rate_step_2", "hf_rate_step_3", "hf_rate_step_4", "hf_rate_step_5",
+          "hf_rate_step_6", "hf_rate_step_7":
       test_hf_rate_step(test_name);
       "hf_pull_in_events": test_hf_pull_in_events();
       "hf_regs": test_hf_regs();
