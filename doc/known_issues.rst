@@ -122,18 +122,28 @@ Failing tests
        against its track at -36,748 and sends no frame before its dropout. In
        ``hf_reset_bus`` H is not kept confirmed across the bus reset. The bit-true replay
        and the register reads agree with the RTL in all five, and the causes are not traced.
-   * - ``top4/hf_rate_step_2``, ``top4/hf_lock_loss_jump``
-     - A step of the whole head's bit rate with aiding must be recovered within the framer's
-       loss limit and window plus one acquisition (5,052 bits at 512-bit frames) with no
-       unerased error. In ``hf_rate_step_2`` (+0.5 % to -1.5 % at bit 18,000, run on
-       0ec253f) H is dropped at bit 18,535 and confirmed again at bit 21,387, and beams 0 to
-       2 realign 2,744 to 2,915 bits after the step with no unerased error. Beam 3 regains
-       phase lock at bit 20,040 but never realigns on the mark grid, and it delivers 8
-       wrong bits without erasure from bit 21,906. This is data corruption with aiding on,
-       which firmware sets and the sequencer does not. In ``hf_lock_loss_jump`` beam 1
-       realigns only at bit 25,050, three marks after the first mark after its relock. The
-       bit-true replay agrees with the RTL in both, and the causes are not traced.
-       ``hf_rate_step_1`` and ``hf_reset_core`` pass with the phasor pull-in.
+   * - ``top4/hf_rate_step_2``, ``top4/hf_rate_step_5``, ``top4/hf_rate_step_6``,
+       ``top4/hf_rate_step_7``, ``top4/hf_lock_loss_jump``
+     - A step of the whole head's bit rate under crosstalk (each neighbour at -16 dB,
+       canceller on, ``reacq_level`` 32 written at bit 16,000) must be recovered within
+       the framer's loss limit and window plus one acquisition (5,052 bits at 512-bit
+       frames) with no unerased error. No bit is left wrong and unerased in any of the four
+       rate-step tests. In ``hf_rate_step_2`` (+0.5 % to -1.5 % at bit 18,000, aided) H is
+       dropped at bit 18,535 and confirmed again at bit 21,387, and beams 0 to 2 realign
+       2,744 to 2,915 bits after the step. Beam 3 is inside a reacquisition span from soon
+       after the level is written, because the error average of a locked outer beam reaches
+       the level (see the error tests of the reacquisition flag on an outer beam). After its
+       relock at bit 20,040 every frame is erased whole, so it never realigns.
+       ``hf_rate_step_6`` (the same step, aiding off) shows the same on beams 0 and 3, and
+       beams 1 and 2 realign 7,580 and 6,888 bits after the step. In ``hf_rate_step_5``
+       (another seed) beam 2 slips in its frames before the step and beam 3 sends one frame
+       next to the step with 60 unerased bits that match no place of its source and no
+       flag. In ``hf_rate_step_7`` (-1.5 % to +0.5 %) every beam realigns within 4,904 bits,
+       but the first frame of beam 1 is off its mark and beam 2 realigns six marks after its
+       relock. In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,050, three marks
+       after the first mark after its relock. The bit-true replay agrees with the RTL in
+       every case. ``hf_rate_step_1``, ``hf_rate_step_3``, ``hf_rate_step_4`` and
+       ``hf_reset_core`` pass with the phasor pull-in.
    * - ``top/lock_loss_late_step_4x`` on ``top_reacq_step_4x_uniform`` (seed 10,
        ``reacq_confirm`` set)
      - No bit is left wrong and unerased, but after the relock at bit 9,862 the framer
@@ -519,9 +529,10 @@ Targets
      - Missed (``make test``, on 0ec253f). The bound is stated in the document *Head
        frequency*, section Recovery after a common speed step, and derived from its rules.
        ``top4/hf_rate_step_1`` (+0.5 % to -0.5 %) recovers within it with no unerased error.
-       In ``top4/hf_rate_step_2`` (+0.5 % to -1.5 %) one beam never realigns and delivers
-       unerased wrong bits, and in ``top4/hf_lock_loss_jump`` beam 1 realigns three marks
-       after its relock (see Failing tests).
+       In ``top4/hf_rate_step_2`` (+0.5 % to -1.5 %) and ``top4/hf_rate_step_6`` (aiding
+       off) an outer beam never realigns because its reacquisition spans keep reopening, and
+       in ``top4/hf_lock_loss_jump`` beam 1 realigns three marks after its relock (see
+       Failing tests).
 
 Features not built
 ------------------
@@ -538,6 +549,8 @@ tests of the feature were run on 0ec253f with the runner's seeds. ``hf_cold_drop
 ``hf_rate_step_1``, ``hf_rate_step_3``, ``hf_rate_step_4``, ``hf_reset_core``, ``hf_regs``,
 ``hf_pull_regs`` and eight of the nine ``hf_phasor`` cold starts pass (90 of the 114 ``top4``
 tests pass and the other 24 are listed), and the others fail as listed under Failing tests.
+The rate-step tests ``hf_rate_step_5`` to ``hf_rate_step_7`` were added after that run and
+fail as listed, and ``hf_rate_step_1`` to ``hf_rate_step_4`` were run again with them.
 
 The inter-track crosstalk canceller of ``nrc_rdc4`` is specified (interface specification,
 section Beam window, and the document *Inter-track crosstalk canceller*) and built into every
@@ -609,6 +622,22 @@ Weaknesses
        of 0.44 bit and would open a span up to the next mark. Under crosstalk the long mean
        keeps the test off, so a beam with neighbours at -16 dB has no slip test beyond the
        four error tests.
+   * - error tests of the reacquisition flag on an outer beam
+     - Beams 0 and 3 of ``nrc_rdc4`` each read one neighbour that no beam reads, and the
+       canceller cannot remove it. In the bit-true replay of ``top4/hf_rate_step_2`` the
+       error average of these beams while locked stands at 24 in units of ``reacq_level``
+       and peaks at 37 and 40, against 13.6 and 21 on the inner beams, so at level 32 their
+       spans reopen after most marks and erase 84 % and 97 % of their good bits. After a
+       -2 % step the average of a mistimed outer beam stays within those peaks for about
+       150 bits, while its first wrong bit comes 26 bits after the step. A working level of
+       1.5 times the beam's own long mean error plus an eighth of ``reacq_level`` (7f9b256,
+       taken back by ea1cc15) let beam 3 realign 2,766 bits after the step, but it left 39
+       wrong bits unerased on beam 0 from bit 18,026 to 18,134. No level on the average
+       both keeps a locked outer beam free of spans and opens its span in time, and the
+       phase error test is off under crosstalk. A locked outer beam therefore loses most
+       of its frames to erasure once the level is written, and the unerased bits after a
+       rate step are erased only because the outer beams are then mostly inside a span,
+       which holds in the runs listed but is not shown in general.
    * - several carry chains in one stage of ``nrc_fe_ctrl``
      - The amplitude measures (``amp_q``, ``amp_avg_q``) take a difference, its magnitude
        and a saturation in one cycle, and the one-pole averages (``short_q``,

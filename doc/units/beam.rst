@@ -319,6 +319,37 @@ the level at bit 16,000 and set ``reacq_confirm`` from the start.
      - The step of ``lock_loss_step4`` on channel seed 2. Passes with no
        unerased error and 6,225 bits erased from the step to bit 29,069.
 
+The level of 32 suits the inner beams only. Beams 0 and 3 each read one
+neighbour that no beam reads (tracks -1 and 4), and the canceller cannot
+remove it. The table gives ``reacq_average_q`` in units of ``reacq_level`` in
+the bit-true replay of ``top4/hf_rate_step_2`` (same channel settings, track
+rates within 0.1 % of +0.5 %), which agrees with the RTL, while every beam
+was locked from bit 4,800 to the rate step at bit 18,000.
+
+.. list-table:: Error average of a locked beam by position, 26 dB
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - beams
+     - mean
+     - largest value
+   * - 1 and 2 (inner)
+     - 13.6 and 13.6
+     - 21.0 and 20.5
+   * - 0 and 3 (outer)
+     - 24.3 and 24.0
+     - 40.0 and 37.0
+
+At level 32 the spans of the outer beams therefore reopen within tens of
+strobes of most marks that close them. From 500 bits after the level was
+written to the step, beams 0 and 3 were inside a span in 84 % and 97 % of the
+cycles, and their bits were erased although they were good. After a rate
+step of -2 % the average of a mistimed outer beam stays within the peaks of
+the locked one for about 150 bits (beam 0 first reaches 40 about 150 bits
+after the step), while its first wrong bit comes 26 bits after the step. No
+level on the average therefore both keeps a locked outer beam free of spans
+and opens its span in time (see *Known issues*, Weaknesses).
+
 Error level without crosstalk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

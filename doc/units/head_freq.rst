@@ -556,7 +556,11 @@ unerased. The second phase assumes that shared pull-in meets the acquisition
 budget, which it does not yet do under crosstalk (see *Known issues*,
 Weaknesses). The bound is derived from the rules above and has not been measured.
 The top-level tests ``top4/hf_rate_step_1`` and ``top4/hf_rate_step_2`` apply
-common steps of 1 % and 2 % and check it.
+common steps of 1 % and 2 % under crosstalk and check it. ``top4/hf_rate_step_5``
+repeats the 2 % step on another seed, ``top4/hf_rate_step_6`` runs it with aiding
+off and ``top4/hf_rate_step_7`` steps 2 % the other way. Under crosstalk the
+error tests of the reacquisition flag keep an outer beam in spans while it is
+locked, so such a beam can miss the bound (see *Known issues*, Weaknesses).
 
 Timing
 ------
