@@ -31,11 +31,11 @@ RESET = {0x40: 0x0004_0003, 0x44: 0x0C09_0502, 0x48: 0x0D80_8006, 0x4C: 0x0080_0
 class RecordingTiming(timing_model.Timing):
     """The timing model with every strobe, used crossing and state change logged."""
 
-    def __init__(self):
+    def __init__(self, *args, **kwargs):
         self.strobes = []
         self.crossings = []
         self.changes = []
-        super().__init__()
+        super().__init__(*args, **kwargs)
 
     def step(self, lanes, *args, **kwargs):
         cycle = self.cycle_count

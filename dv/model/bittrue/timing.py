@@ -19,6 +19,8 @@ COUNT_W = 10
 SETTLE_THR_SHIFT = 20
 SETTLE_PARTS = 4
 FD_CLEAN_WINDOWS = 4
+BIAS_SHIFT = 4
+EXIT_BIAS = True
 
 PULL_IN = 0
 ACQUIRE = 1
@@ -115,6 +117,7 @@ class FirstStage(NamedTuple):
     good: bool
     track_good: bool
     rho_ok: bool
+    bias_step: object = None
 
 
 @dataclass
@@ -258,6 +261,10 @@ class Timing:
         self.stage1 = None
         self.e_prev = [0, 0]
         self.prev_ok = [0, 0]
+        self.bias_acc = 0
+        self.e_last = 0
+        self.fall_last = 0
+        self.last_ok = 0
         self.fd_close = None
         self.tail = 0
         self.hold_prev = 0
@@ -446,8 +453,11 @@ class Timing:
         state = self.state
         update = False
         exit_track = False
+        bias_acc = self.bias_acc
         if self.stage1 is not None:
-            inc_q, rho_q, good_q, track_good_q, rho_ok_q = self.stage1
+            inc_q, rho_q, good_q, track_good_q, rho_ok_q, bias_step_q = self.stage1
+            if bias_step_q is not None and not hold:
+                bias_acc = bias_acc + bias_step_q - (bias_acc >> BIAS_SHIFT)
             if self.state != PULL_IN and not hold:
                 inc = inc_q
                 update = True
@@ -499,17 +509,41 @@ class Timing:
                 rho_value += self.period
             elif rho_value + (self.period >> 1) - self.period >= 0:
                 rho_value -= self.period
+            # the lock tests judge the error less the running half difference of the rising and
+            # falling errors, within a whole number of periods
             entry = cfg.ph_lock_thr << 14
             exit_threshold = cfg.ph_exit_thr << 14
-            self.stage1 = FirstStage((error << 12) >> ki, rho_value, -entry < error < entry,
-                                     -exit_threshold < error < exit_threshold,
-                                     bool(self.prev_ok[fall] and not hold))
+            bias = self.bias_acc >> BIAS_SHIFT
+            lock_error = error + bias if fall else error - bias
+            shifts = (-self.period, 0, self.period)
+            entry_pass = any(-entry < lock_error + k < entry for k in shifts)
+            if EXIT_BIAS:
+                exit_pass = any(-exit_threshold < lock_error + k < exit_threshold for k in shifts)
+            else:
+                exit_pass = -exit_threshold < error < exit_threshold
+            # the step is half the difference from the last error of the other direction, signed
+            # so that a dc error adds and a phase drift alternates
+            bias_step = None
+            if self.last_ok and fall != self.fall_last and not hold:
+                difference = error - self.e_last
+                if difference + (self.period >> 1) < 0:
+                    difference += self.period
+                elif difference + (self.period >> 1) - self.period >= 0:
+                    difference -= self.period
+                bias_step = -(difference >> 1) if fall else difference >> 1
+            self.e_last = error
+            self.fall_last = fall
+            self.last_ok = int(not hold)
+            self.stage1 = FirstStage((error << 12) >> ki, rho_value, entry_pass, exit_pass,
+                                     bool(self.prev_ok[fall] and not hold), bias_step)
             self.e_prev[fall] = error
             self.prev_ok[fall] = int(not hold)
         else:
             self.stage1 = None
         if hold:
             self.prev_ok = [0, 0]
+            self.last_ok = 0
+        self.bias_acc = bias_acc
 
         # frequency detector window
         fd_close = None
