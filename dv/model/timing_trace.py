@@ -48,9 +48,8 @@ class RecordingTiming(timing_model.Timing):
         before = self.state
         super().loop(detected, strobe, hold, cfg, nco, hf)
         if detected is not None and self.state != timing_model.PULL_IN and not hold:
-            threshold = cfg.ph_exit_thr if before == timing_model.TRACK else cfg.ph_lock_thr
-            self.crossings.append((self.cycle_count, detected[0], before,
-                                   abs(detected[0]) < threshold << 14))
+            passed = self.stage1.track_good if before == timing_model.TRACK else self.stage1.good
+            self.crossings.append((self.cycle_count, detected[0], before, passed))
         if self.state != before:
             self.changes.append((self.cycle_count, before, self.state, self.acc))
 
