@@ -50,14 +50,17 @@ Failing tests
      - The stimulus of ``top4/acq_cal_phase_8x_seed286`` on seed 185 with AFE latency 15, with
        the same expected result. The frequency step ends at bit 344 of the count, and beam 3
        is first seen in phase lock at bit 830 (the poll before at bit 816). The run ends with
-       ``CAL_STATUS`` 0x806 and ``CAL_RESULT[3]`` 0x40. The bit-true replay agrees, and the
-       cause is not traced.
+       ``CAL_STATUS`` 0x806 and ``CAL_RESULT[3]`` 0x40. The bit-true replay agrees. Beam 3
+       reads the track of beam 2 of seed 286 (track seed 488, each track taking the seed plus
+       101 times its beam), and its trace is the same, given under acquisition margin.
    * - ``top4/acq_cal_phase_8x_uniform_seed46``
      - The stimulus of ``top4/acq_cal_phase_8x_uniform_seed147`` on seed 46 with AFE latency
        11, with the same expected result. The frequency step ends at bit 276 of the count,
        the earliest seen, and beam 1 is first seen in phase lock at bit 1,026 (the poll before
        at bit 1,012). The run ends with ``CAL_STATUS`` 0x206 and ``CAL_RESULT[1]`` 0x40. The
-       bit-true replay agrees, and the cause is not traced.
+       bit-true replay agrees. Beam 1 reads the track of beam 0 of uniform seed 147 (track seed
+       147). ``ACQUIRE`` starts 0.68 % off, the loop slips once, and it enters ``TRACK`` 774
+       bits after ``ACQUIRE`` (see acquisition margin).
    * - ``top4/xtc_converge``
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with the
        crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times, and 4
@@ -798,6 +801,26 @@ Weaknesses
        bit 1,032), and ``top4/lock_loss_jump4``, ``top4/lock_loss_step4`` and
        ``top4/xtalk_acq_8x_minus2_26db``, which run the crosstalk timing settings, failed
        with slips or 405 errors in 3,184 bits on one beam, so it was not taken in. The
+       second was built alone in the RTL and the bit-true model and taken back out. Its entry
+       test judged each error less a bias, the sum of half the difference of each judged error
+       from the last one of the other direction, held within 0.75 sample, and the exit test
+       judged the raw error. The RTL matched the model in the timing unit suite and in the
+       top4 runs. In the bit-true replays of the listed seeds the failing beam entered
+       ``TRACK`` 156 bits after ``ACQUIRE`` instead of 514 (seeds 286 and 185), 509 instead of
+       883 (uniform seed 147) and 563 instead of 774 (uniform seed 46). On the last two
+       ``ACQUIRE`` starts 0.68 % off and the loop slips before it settles. In the RTL all eight
+       seeds of ``top4/acq_cal_phase_8x`` in the suite passed, with the last beam first seen in
+       phase lock by bit 816 of the count (uniform seed 46, 762 on uniform seed 147), so the
+       margin to 820 stayed a few bits. With the crosstalk settings
+       ``top4/xtalk_acq_8x_minus2_26db`` failed: beam 0 entered ``TRACK`` at bit 578 while
+       0.165 % off (at bit 526 within 0.021 % without the bias), slipped three times and left
+       ``TRACK``. ``top4/lock_loss_step4`` failed as well, because beam 1 did not realign on
+       the mark grid after its relock. The bias also takes up part of the alternation of the errors of a loop
+       that is not yet on frequency, so the entry test passes such a loop more often under
+       crosstalk. A bias taken from differences of the raw errors wrapped at half a period and
+       came out at about half the offset, and without the bound it followed a slipping loop
+       to 1.28 samples and let it back into ``TRACK`` on the stimulus of the timing unit test
+       ``track_exit``. The
        likely cause, not traced, is that the residuals of jittered crossings under crosstalk
        often lie past 3/8 of a period, and leaving them out biases the window mean. A lower
        offset acquisition gain fixes the two seeds but leaves about 20 codes of a real input

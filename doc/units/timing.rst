@@ -386,7 +386,7 @@ have their own threshold, and ``TRACK`` has its own ceiling:
      - threshold
      - counter range
    * - ``ACQUIRE``
-     - ``T_entry = ph_lock_thr * 2^14``, on the judged error (Lock bias)
+     - ``T_entry = ph_lock_thr * 2^14``
      - 0 to 30
    * - ``TRACK``
      - ``T_exit = ph_exit_thr * 2^14``
@@ -419,49 +419,6 @@ mean grows without bound and the loop leaves ``TRACK`` through the spread of
 the walk alone. Data at minimum run three gives about 0.22 used crossings per
 bit in both modes (the grid is 4 pre-equalized samples per bit at 4x and 8x),
 so the span is about ``9 C / (2 - 3 ph_exit_thr/256)`` bits.
-
-Lock bias
-~~~~~~~~~
-
-A DC error at the slicer moves rising crossings one way and falling crossings
-the other, so the errors of a locked loop split into two groups about
-``+b`` and ``-b``. The loop filter averages them, but the lock test judges each
-error alone. The offset loop can hold such an error for the whole acquisition.
-At 8x with the pass-through bank its first updates read tracker values biased
-by the data, and the two groups lay 1 to 1.8 samples apart, so that a third of
-the errors of a locked loop failed the entry threshold.
-
-The entry test therefore judges the error less a running estimate of ``b``.
-With ``s`` = 1 for a rising and -1 for a falling crossing, the judged error is
-``x = e - s*bias``, and it passes when ``-T_entry < x + k*P < T_entry`` for some
-``k`` in {-1, 0, 1}. ``bias = bias_acc_q >>> 4``. Every judged error is then
-compared with the last judged error of the other direction, and half of the
-difference, taken within half a period and signed by ``s``, is added to
-``bias_acc_q``:
-
-.. code-block:: text
-
-   t          = x - x_last + k*P,   k as for rho_q below
-   bias_acc_q <= clamp(bias_acc_q + s*(t >>> 1), -3*2^19*2^4, 3*2^19*2^4)
-
-A DC error gives each such difference the sign of its crossing, while a phase
-drift gives the differences of a slipping loop alternating signs, which average
-out. The bound of 0.75 sample keeps a slipping loop from carrying the bias far.
-Two crossings of one direction in a row give no difference, and a hold, a
-flush, reset or ``timing_en`` low starts the comparison again. A clear also sets
-``bias_acc_q`` to 0, and a hold freezes it. The exit test in ``TRACK`` judges
-the raw error, so leaving ``TRACK`` after a loss of lock is not affected.
-
-On white noise the judged error is still spread evenly over the bit, so the
-entry test passes ``thr/256`` of it as before. On the stimulus of the unit
-test ``track_exit`` (a step of 8 % after lock at 4x and 8x, +2 % and -2 %,
-seeds 1 to 6 of the bit-true model) the loop left ``TRACK`` at the same cycles as
-without the bias, and it entered ``TRACK`` again in the same two runs, within 25
-cycles of the run without the bias. An estimate taken on the raw errors without
-the bound followed the drift up to 1.28 samples and let one loop back into
-``TRACK`` 2,500 cycles after its exit. In the bit-true replays
-of ``top4/acq_cal_phase_8x`` at seeds 286 and 185 the beam that failed the phase
-step entered ``TRACK`` 156 bits after ``ACQUIRE`` instead of 514.
 
 Lock under crosstalk
 ~~~~~~~~~~~~~~~~~~~~
@@ -931,9 +888,6 @@ Registers
    * - ``lock_count_q``
      - 10
      - phase lock counter
-   * - ``bias_acc_q``
-     - 28, signed
-     - lock bias sum, 4 bits below the NCO LSB
 
 All additions to ``acc_q`` saturate to its 32-bit range, so ``freq_o`` stays in
 [-2^19, 2^19 - 1]. In ``PULL_IN`` the frequency register also stays inside the
@@ -955,7 +909,7 @@ of cycle *u*:
                                 hold is low and timing_en is high, else 0
    inc_q    <= (e * 2^12) >>> ki_shift              (36 bits)
    rho_q       <= e - e_prev_q[f] + k*P,   k in {-1, 0, 1}
-   good_q      <= -T_entry < x + k*P < T_entry for some k in {-1, 0, 1}
+   good_q      <= -T_entry < e < T_entry
    track_good_q <= -T_exit < e < T_exit
    rho_ok_q    <= prev_ok_q[f] and not hold
    e_prev_q[f] <= e,   prev_ok_q[f] <= not hold
@@ -974,11 +928,7 @@ chosen so that ``rho_q`` lies in [-floor(P/2), ceil(P/2)):
    k = 0    otherwise
 
 Each of the three candidates and each test is a sum of three terms, so the stage
-holds one carry chain. ``rho_q`` is 24 bits, signed. The entry test on ``x``
-(see Lock bias) sums up to four terms and the carry of the inverted bias. The
-judged error is registered in this stage, its difference ``t`` is formed in
-cycle *u*\ +1 and added to ``bias_acc_q`` in cycle *u*\ +2, so the bias of an
-error reflects the differences up to three errors back.
+holds one carry chain. ``rho_q`` is 24 bits, signed.
 
 Cycle *u*\ +1 (second stage), with the state and ``hold`` of that cycle:
 

@@ -242,39 +242,13 @@ module nrc_timing
   // loop filter, stage 1: shifts and compares
   logic [4:0] kp_shift, ki_shift;
   logic signed [INC_W-1:0] lf_inc_q;
-  grid_t entry_thr;
-  logic signed [NCO_W-1:0] exit_thr;
+  logic signed [NCO_W-1:0] entry_thr, exit_thr;
 
   assign kp_shift  = phase_lock ? cfg_i.kp_trk_shift : cfg_i.kp_acq_shift;
   assign ki_shift  = phase_lock ? cfg_i.ki_trk_shift : cfg_i.ki_acq_shift;
 
-  assign entry_thr = GRID_W'({cfg_i.ph_lock_thr, PH_THR_SHIFT'(0)});
+  assign entry_thr = NCO_W'({cfg_i.ph_lock_thr, PH_THR_SHIFT'(0)});
   assign exit_thr  = NCO_W'({cfg_i.ph_exit_thr, PH_THR_SHIFT'(0)});
-
-  // the entry test judges the error less the running half difference of rising and falling
-  // errors, because a dc error at the slicer parts the two directions while the loop is locked
-  logic signed [BIAS_W-1:0] bias_acc_q, bias_acc_d;
-  grid_t bias, bias_term, bias_carry;
-  grid_t lock_x, lock_up, lock_down;
-  grid_t [3:0] entry_test;
-  logic entry_pass;
-
-  assign bias = GRID_W'(bias_acc_q >>> BIAS_SHIFT);
-
-  // a rising error takes the bias inverted, as ones' complement and a carry
-  assign bias_term = pd_fall_q ? bias : ~bias;
-  assign bias_carry = pd_fall_q ? '0 : GRID_W'(1);
-  assign lock_x = GRID_W'(pd_error_q) + bias_term + bias_carry;
-  assign lock_up = lock_x + grid_q[1];
-  assign lock_down = lock_x - grid_q[1];
-
-  // inside the threshold at some whole number of periods from the error
-  assign entry_test[0] = lock_x - entry_thr;
-  assign entry_test[1] = -lock_x - entry_thr;
-  assign entry_test[2] = lock_up - entry_thr;
-  assign entry_test[3] = -lock_down - entry_thr;
-  assign entry_pass = (entry_test[0][GRID_W-1] && entry_test[1][GRID_W-1]) ||
-      entry_test[2][GRID_W-1] || entry_test[3][GRID_W-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -283,52 +257,9 @@ module nrc_timing
       lf_track_good_q <= 1'b0;
     end else begin
       lf_valid_q      <= !clear && pd_valid_q;
-      lf_good_q       <= entry_pass;
+      lf_good_q       <= pd_error_q > -entry_thr && pd_error_q < entry_thr;
       lf_track_good_q <= pd_error_q > -exit_thr && pd_error_q < exit_thr;
     end
-  end
-
-  // bias, second stage: difference of the judged error from the last one of the other direction,
-  // within half a period; a dc error left in the judged errors gives it the sign of the crossing,
-  // and a phase drift gives it alternating signs, which average out
-  logic signed [NCO_W-1:0] lock_x_q, last_x_q;
-  logic lock_fall_q, last_fall_q, last_ok_q;
-  grid_t turn_diff, turn_test_low, turn_test_high;
-  logic signed [NCO_W-1:0] turn_low, turn_high;
-  logic signed [NCO_W-1:0] turn_q;
-  logic turn_fall_q, turn_valid_q;
-
-  assign turn_diff = GRID_W'(lock_x_q) - GRID_W'(last_x_q);
-  assign turn_low = lock_x_q - last_x_q + NCO_W'(grid_q[1]);
-  assign turn_high = lock_x_q - last_x_q - NCO_W'(grid_q[1]);
-  assign turn_test_low = turn_diff + half_q;
-  assign turn_test_high = turn_diff + half_less_period_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_x_q     <= '0;
-      last_fall_q  <= 1'b0;
-      last_ok_q    <= 1'b0;
-      turn_valid_q <= 1'b0;
-    end else begin
-      turn_valid_q <= !clear && lf_valid_q && last_ok_q && lock_fall_q != last_fall_q && !hold;
-      if (clear || hold) begin
-        last_ok_q <= 1'b0;
-      end else if (lf_valid_q) begin
-        last_x_q    <= lock_x_q;
-        last_fall_q <= lock_fall_q;
-        last_ok_q   <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    lock_x_q    <= NCO_W'(lock_x);
-    lock_fall_q <= pd_fall_q;
-    turn_fall_q <= lock_fall_q;
-    if (turn_test_low[GRID_W-1]) turn_q <= turn_low;
-    else if (!turn_test_high[GRID_W-1]) turn_q <= turn_high;
-    else turn_q <= NCO_W'(turn_diff);
   end
 
   always_ff @(posedge clk_i) begin
@@ -355,32 +286,6 @@ module nrc_timing
       .result_good_o     (fd_good),
       .step_o            (fd_step)
   );
-
-  // bias, third stage: half of each difference is added, and the sum is held within three
-  // quarters of a sample so that a slipping loop cannot carry the bias far
-  localparam logic signed [BIAS_W:0] BIAS_MAX = (BIAS_W + 1)'(BIAS_LIMIT) <<< BIAS_SHIFT;
-  localparam logic signed [BIAS_W:0] BIAS_MIN = -BIAS_MAX;
-
-  logic signed [BIAS_W:0] turn_half, bias_sum;
-
-  assign turn_half = (BIAS_W + 1)'(turn_q >>> 1);
-  assign bias_sum = turn_fall_q ? (BIAS_W + 1)'(bias_acc_q) - turn_half :
-      (BIAS_W + 1)'(bias_acc_q) + turn_half;
-
-  always_comb begin
-    bias_acc_d = bias_acc_q;
-    if (clear) bias_acc_d = '0;
-    else if (turn_valid_q && !hold) begin
-      if (bias_sum > BIAS_MAX) bias_acc_d = BIAS_W'(BIAS_MAX);
-      else if (bias_sum < BIAS_MIN) bias_acc_d = BIAS_W'(BIAS_MIN);
-      else bias_acc_d = BIAS_W'(bias_sum);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) bias_acc_q <= '0;
-    else bias_acc_q <= bias_acc_d;
-  end
 
   // slow frequency average, restarted by a lock restart, a load or a clamp that moves acc
   logic avg_restart_q;
@@ -570,8 +475,6 @@ module nrc_timing
               pd_one_cross |-> (pd_err_sel >= -pd1_half_q - 1 && pd_err_sel <= pd1_half_q + 1),
               clk_i, rst_ni)
   `NRC_ASSERT(a_grid_found, pd_one_cross |-> !pd_test[GRIDS-1][GRID_W-1], clk_i, rst_ni)
-  `NRC_ASSERT(a_bias_bounded, bias <= GRID_W'(BIAS_LIMIT) && bias >= -GRID_W'(BIAS_LIMIT), clk_i,
-              rst_ni)
   `NRC_ASSERT(a_no_edge_in_pull_in, state == LOOP_PULL_IN |-> !at_edge_q, clk_i, rst_ni)
   `NRC_ASSERT(a_update_alone, update_applied |-> !fd_apply && !follow && !coast_start, clk_i,
               rst_ni)

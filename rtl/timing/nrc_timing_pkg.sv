@@ -33,9 +33,6 @@ package nrc_timing_pkg;
   localparam int unsigned TIMING_LOOP_LATENCY = 11;
   localparam int unsigned FD_STEP_W = NCO_FRAC;
   localparam int unsigned GRID_W = NCO_W + 3;
-  localparam int unsigned BIAS_SHIFT = 4;
-  localparam int unsigned BIAS_W = NCO_W + BIAS_SHIFT;
-  localparam int BIAS_LIMIT = 3 << (NCO_FRAC - 2);
 
   // head frequency of nrc_rdc4: window clamp and settle test units in integrator lsb
   localparam int unsigned HF_WINDOW_SHIFT = ACC_FRAC + 8;

@@ -19,8 +19,6 @@ COUNT_W = 10
 SETTLE_THR_SHIFT = 20
 SETTLE_PARTS = 4
 FD_CLEAN_WINDOWS = 4
-BIAS_SHIFT = 4
-BIAS_LIMIT = 3 << 19
 
 PULL_IN = 0
 ACQUIRE = 1
@@ -260,12 +258,6 @@ class Timing:
         self.stage1 = None
         self.e_prev = [0, 0]
         self.prev_ok = [0, 0]
-        self.bias_acc = 0
-        self.lock_pipe = None
-        self.turn_pipe = None
-        self.x_last = 0
-        self.fall_last = 0
-        self.last_ok = 0
         self.fd_close = None
         self.tail = 0
         self.hold_prev = 0
@@ -454,26 +446,6 @@ class Timing:
         state = self.state
         update = False
         exit_track = False
-        # bias of the lock tests: the step of the third stage, then the difference of the
-        # second, both of earlier errors
-        bias_acc = self.bias_acc
-        if self.turn_pipe is not None and not hold:
-            turn, turn_fall = self.turn_pipe
-            bias_acc += -(turn >> 1) if turn_fall else turn >> 1
-            bias_acc = clamp(bias_acc, -(BIAS_LIMIT << BIAS_SHIFT), BIAS_LIMIT << BIAS_SHIFT)
-        turn_pipe = None
-        if self.lock_pipe is not None:
-            lock_x, lock_fall = self.lock_pipe
-            if self.last_ok and lock_fall != self.fall_last and not hold:
-                difference = lock_x - self.x_last
-                if difference + (self.period >> 1) < 0:
-                    difference += self.period
-                elif difference + (self.period >> 1) - self.period >= 0:
-                    difference -= self.period
-                turn_pipe = (difference, lock_fall)
-            self.x_last = lock_x
-            self.fall_last = lock_fall
-            self.last_ok = int(not hold)
         if self.stage1 is not None:
             inc_q, rho_q, good_q, track_good_q, rho_ok_q = self.stage1
             if self.state != PULL_IN and not hold:
@@ -527,29 +499,17 @@ class Timing:
                 rho_value += self.period
             elif rho_value + (self.period >> 1) - self.period >= 0:
                 rho_value -= self.period
-            # the entry test judges the error less the running half difference of the rising and
-            # falling errors, within a whole number of periods
             entry = cfg.ph_lock_thr << 14
             exit_threshold = cfg.ph_exit_thr << 14
-            bias = self.bias_acc >> BIAS_SHIFT
-            lock_x = error + bias if fall else error - bias
-            shifts = (-self.period, 0, self.period)
-            entry_pass = any(-entry < lock_x + k < entry for k in shifts)
-            exit_pass = -exit_threshold < error < exit_threshold
-            lock_pipe = (lock_x, fall)
-            self.stage1 = FirstStage((error << 12) >> ki, rho_value, entry_pass, exit_pass,
+            self.stage1 = FirstStage((error << 12) >> ki, rho_value, -entry < error < entry,
+                                     -exit_threshold < error < exit_threshold,
                                      bool(self.prev_ok[fall] and not hold))
             self.e_prev[fall] = error
             self.prev_ok[fall] = int(not hold)
         else:
             self.stage1 = None
-            lock_pipe = None
         if hold:
             self.prev_ok = [0, 0]
-            self.last_ok = 0
-        self.bias_acc = bias_acc
-        self.lock_pipe = lock_pipe
-        self.turn_pipe = turn_pipe
 
         # frequency detector window
         fd_close = None
