@@ -147,6 +147,12 @@ Failing tests
        level has caught up with the new level by then, and the short level dips by the
        dropout depth on the weaker track (see dropout holds after a genuine 6 dB fall of the
        level).
+   * - ``top/level_drop_model_20db``
+     - The same fall at 4x and bit 6,000 on the channel of ``make level-steps`` (max-entropic
+       runs, seed 54, AFE latency 16), with one hold expected. The loops hold at bits 6,059 to
+       6,061 and again at bits 10,637 to 10,638 after they have followed the new level, so two
+       holds are counted. The front end of the sweep gives the same two holds on this channel
+       (bits 6,060 to 6,062 and 10,638 to 10,640).
    * - ``head_freq/random_seed-6``
      - The random test of the head frequency unit at seed 6 checks that its stimulus offers
        a member result while an angle is being computed. In the coverage build of ``make
@@ -211,6 +217,10 @@ Targets
        on its crosstalk grid (see acquisition of ``nrc_rdc4`` under crosstalk). Under the
        sequencer at 8x, 26 dB and +1.14 %, four of the eight seeds of ``top4/acq_cal_phase_8x``
        in the suite fail a beam at the phase step (see Failing tests and acquisition margin).
+       Fifteen further seeds of that test (seeds 320 to 818, eight max-entropic and seven
+       uniform) at offsets drawn within +-2 % and AFE latencies of 10 to 24 pass, with the last
+       beam first seen in phase lock by bit 715 of the count. The fifteen drawn runs of
+       ``top/acq_cal_8x_*`` on ``nrc_rdc1`` pass as well, with phase lock seen by bit 702.
        At 20 dB the ``acq20_*`` tests, which load a bank designed for the channel, reached
        phase lock at bits 443 to 716 in 20 runs at 4x and 8x and +-2 % (the suite seed of
        each test and seeds 2 to 5) and took the first mark at bit 960 in every run. Copies
@@ -1034,7 +1044,8 @@ Weaknesses
        still reach the dropout depth after the smoothed level has settled. ``make
        level-steps`` (falls of the signal alone at 20 dB, code latency 16, seeds 1 to 60 at 4x
        and 8x on both run distributions) gives one such case in 240 falls, a hold 4,578 bits
-       after the fall at 4x (max-entropic runs, seed 54), and ``top/level_drop_8x_20db_seed-58``
-       fails in the same way. The rule on repeated holds is therefore not met on every seed at
-       20 dB. Falls at 26 and 32 dB and rises of 6 dB at 20 and 32 dB gave no repeated hold in
-       ``make level-steps`` (seeds 1 to 30).
+       after the fall at 4x (max-entropic runs, seed 54), which ``top/level_drop_model_20db``
+       reproduces in the RTL, and ``top/level_drop_8x_20db_seed-58`` fails in the same way.
+       The rule on repeated holds is therefore not met on every seed at 20 dB. Falls at 26 and
+       32 dB and rises of 6 dB at 20 and 32 dB gave no repeated hold in ``make level-steps``
+       (seeds 1 to 30).
