@@ -31,11 +31,11 @@ RESET = {0x40: 0x0004_0003, 0x44: 0x0C09_0502, 0x48: 0x0D80_8006, 0x4C: 0x0080_0
 class RecordingTiming(timing_model.Timing):
     """The timing model with every strobe, used crossing and state change logged."""
 
-    def __init__(self, **kwargs):
+    def __init__(self, *args, **kwargs):
         self.strobes = []
         self.crossings = []
         self.changes = []
-        super().__init__(**kwargs)
+        super().__init__(*args, **kwargs)
 
     def step(self, lanes, *args, **kwargs):
         cycle = self.cycle_count
@@ -48,9 +48,8 @@ class RecordingTiming(timing_model.Timing):
         before = self.state
         super().loop(detected, strobe, hold, cfg, nco, hf)
         if detected is not None and self.state != timing_model.PULL_IN and not hold:
-            threshold = cfg.ph_exit_thr if before == timing_model.TRACK else cfg.ph_lock_thr
-            self.crossings.append((self.cycle_count, detected[0], before,
-                                   abs(detected[0]) < threshold << 14))
+            passed = self.stage1.track_good if before == timing_model.TRACK else self.stage1.good
+            self.crossings.append((self.cycle_count, detected[0], before, passed))
         if self.state != before:
             self.changes.append((self.cycle_count, before, self.state, self.acc))
 
