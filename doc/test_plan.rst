@@ -2170,7 +2170,8 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        with every later frame on the mark grid and no frame truncated.
    * - ``hf_phasor_4x_plus2_block7``
      - The head and checks of ``hf_phasor_4x_plus2``, with ``HF_PULL.block2``
-       written to 7 right after the beams are enabled and ``HF_PULL`` read
+       written to 7 and ``win_shift`` to 8 (so that a window holds two blocks
+       and gives a product) right after the beams are enabled and ``HF_PULL`` read
        back at that value before and after the run. At 2^7 strobes the block sum of
        ``nrc_timing_phasor`` takes its top bit from the sign of the
        accumulator shift, which no block of the reset value reaches.

@@ -22,7 +22,8 @@ endtask
 // window of every track, a beam in TRACK must read its integrator within the window of its own
 // track, and every beam must find its first sync by bit 3,000. A name with _block7 writes the
 // block of shot 2 as 7 right after the enables, the longest block and the only one whose block
-// sum takes its top bit from the sign fill of the shift.
+// sum takes its top bit from the sign fill of the shift, and windows of 256 strobes, so that
+// the window holds two such blocks and gives a product.
 task automatic test_hf_phasor(string name);
   string case_name = {"top4_", name};
   bit mode = name_has(name, "_8x");
@@ -44,7 +45,7 @@ task automatic test_hf_phasor(string name);
 
   hf_start(case_name, mode, '1, 1'b0);
   if (name_has(name, "_block7")) begin
-    pull = {HfPullReset[31:11], 3'd7, HfPullReset[7:0]};
+    pull = {HfPullReset[31:28], 4'd8, HfPullReset[23:11], 3'd7, HfPullReset[7:0]};
     bus.write_ok(HfPullAddr, pull);
   end
   hf_pull_read(value);
