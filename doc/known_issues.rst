@@ -146,28 +146,35 @@ Failing tests
        against its track at -36,748 and sends no frame before its dropout. In
        ``hf_reset_bus`` H is not kept confirmed across the bus reset. The bit-true replay
        and the register reads agree with the RTL in all five, and the causes are not traced.
-   * - ``top4/hf_rate_step_2``, ``top4/hf_rate_step_5``, ``top4/hf_rate_step_6``,
+   * - ``top4/hf_rate_step_1``, ``top4/hf_rate_step_5``, ``top4/hf_rate_step_6``,
        ``top4/hf_rate_step_7``, ``top4/hf_lock_loss_jump``
      - A step of the whole head's bit rate under crosstalk (each neighbour at -16 dB,
        canceller on, ``reacq_level`` 32 written at bit 16,000) must be recovered within
        the framer's loss limit and window plus one acquisition (5,052 bits at 512-bit
-       frames) with no unerased error. No bit is left wrong and unerased in any of the four
-       rate-step tests. In ``hf_rate_step_2`` (+0.5 % to -1.5 % at bit 18,000, aided) H is
-       dropped at bit 18,535 and confirmed again at bit 21,387, and beams 0 to 2 realign
-       2,744 to 2,915 bits after the step. Beam 3 is inside a reacquisition span from soon
-       after the level is written, because the error average of a locked outer beam reaches
-       the level (see the error tests of the reacquisition flag on an outer beam). After its
-       relock at bit 20,040 every frame is erased whole, so it never realigns.
-       ``hf_rate_step_6`` (the same step, aiding off) shows the same on beams 0 and 3, and
-       beams 1 and 2 realign 7,580 and 6,888 bits after the step. In ``hf_rate_step_5``
-       (another seed) beam 2 slips in its frames before the step and beam 3 sends one frame
-       next to the step with 60 unerased bits that match no place of its source and no
-       flag. In ``hf_rate_step_7`` (-1.5 % to +0.5 %) every beam realigns within 4,904 bits,
-       but the first frame of beam 1 is off its mark and beam 2 realigns six marks after its
-       relock. In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,050, three marks
-       after the first mark after its relock. The bit-true replay agrees with the RTL in
-       every case. ``hf_rate_step_1``, ``hf_rate_step_3``, ``hf_rate_step_4`` and
-       ``hf_reset_core`` pass with the phasor pull-in.
+       frames) with no unerased error. No bit is left wrong and unerased in any of the
+       rate-step tests. The outer beams 0 and 3 read one neighbour that no beam reads, and
+       the error average of a locked outer beam reaches the level, so their reacquisition
+       spans keep reopening and a beam that relocks after the step can have every frame
+       erased whole and never realign (see the error tests of the reacquisition flag on an
+       outer beam). In ``hf_rate_step_1`` (+0.5 % to -0.5 %, aided) beam 0 never realigns
+       after its relock at bit 19,706 and beam 2 realigns seven marks after its relock,
+       5,311 bits after the step. It passed with windows of 256 strobes per member, where
+       H was provisional later, and ``hf_rate_step_2`` (+0.5 % to -1.5 %), which failed so,
+       now passes. ``hf_rate_step_6`` (the step of ``hf_rate_step_2`` with aiding off)
+       shows the outer-beam spans on beams 0 and 3, and beams 1 and 2 realign 7,580 and
+       6,888 bits after the step. In ``hf_rate_step_5`` (another seed) beam 2 slips in its
+       frames before the step and beam 3 sends one frame next to the step with 60 unerased
+       bits that match no place of its source and no flag, which is not traced. In
+       ``hf_rate_step_7`` (-1.5 % to +0.5 %) every beam realigns within 4,904 bits, but the
+       first frame of beam 1 is off its mark and beam 2 realigns six marks after its relock.
+       In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,050, three marks after the
+       first mark after its relock. The bit-true replay agrees with the RTL in every case.
+   * - ``top4/hf_cold_dropout``
+     - Cold start of four beams at 4x, 26 dB and +0.5 % with each neighbour at -16 dB and a
+       dropout on beam 2 from bit 500 to 2,000, aided at the reset value of ``HF_PULL``.
+       Beam 2 enters ``TRACK`` at bit 2,223 and sends its first frame at bit 2,419, but then
+       leaves ``TRACK`` and its frames leave the mark grid. The test passed with windows of
+       256 strobes per member, and the cause is not traced.
    * - ``top/lock_loss_late_step_4x`` on ``top_reacq_step_4x_uniform`` (seed 10,
        ``reacq_confirm`` set)
      - No bit is left wrong and unerased, but after the relock at bit 9,862 the framer
@@ -621,6 +628,20 @@ Weaknesses
 
    * - item
      - reason
+   * - reset schedule of the phasor pull-in under crosstalk
+     - A shot takes ``shot_results`` windows of every member, and the reset value of
+       ``HF_PULL`` (0x0701_3653) takes one window of 128 strobes per member, so that three
+       shots end by bit 490 of the count and an aided calibration run meets the 640 bits of
+       steps 1 to 3 with any number of beams. With four members a shot now sums half the
+       crossings that the earlier reset value (four window results of 256 strobes,
+       0x0804_3653) summed. In the floating-point study of the document *Head frequency*
+       (four members, seeds 1 to 10, 15 to 26 dB, 4x and 8x) H lands within the window on
+       57 of 80 seeds against 65 before. Four tests that passed with the earlier reset value
+       fail with the present one: ``top4/hf_phasor_4x_plus2_xtalk``,
+       ``top4/hf_rate_step_1``, ``top4/hf_cold_dropout`` and
+       ``model/test_pull_in_reset_values_bring_h_within_the_window_by_bit_800``, every one
+       under crosstalk (see Failing tests). No reset value was found that meets the
+       calibration budget and keeps them.
    * - release of the core reset
      - The core reset reaches the units through a branch and a leaf stage (``nrc_rst_stage``).
        ``make synth`` times recovery at WC and removal at BC on the nets from the reset
