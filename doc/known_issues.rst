@@ -640,8 +640,9 @@ Weaknesses
        fail with the present one: ``top4/hf_phasor_4x_plus2_xtalk``,
        ``top4/hf_rate_step_1``, ``top4/hf_cold_dropout`` and
        ``model/test_pull_in_reset_values_bring_h_within_the_window_by_bit_800``, every one
-       under crosstalk (see Failing tests). No reset value was found that meets the
-       calibration budget and keeps them.
+       under crosstalk (see Failing tests). Two other schedules of 128-strobe windows did
+       worse in the study (53 and 50 of 80), and three shots of 256-strobe windows cannot
+       end within the budget.
    * - release of the core reset
      - The core reset reaches the units through a branch and a leaf stage (``nrc_rst_stage``).
        ``make synth`` times recovery at WC and removal at BC on the nets from the reset
