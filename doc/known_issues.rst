@@ -223,8 +223,8 @@ Targets
        and equal to ``BUILD.detect_latency`` in each build (``top/detect_latency_4x``,
        ``_8x``, ``top4/xtc_detect_latency_4x``, ``_8x``).
    * - bit-true RTL within 0.3 dB of the floating-point model at BER 1e-3
-     - Met at commit 4f2f936 (``make accuracy``, 15 to 20 dB), with the same crossings as at
-       474670a. At 4x the RTL crosses 1e-3 at
+     - Met at commit 64254e6 (``make accuracy``, 15 to 20 dB), with the same crossings as at
+       4f2f936. At 4x the RTL crosses 1e-3 at
        15.22 dB against 15.21 dB (+0.01 dB, and +0.23 dB at 1e-4). At 8x it crosses at
        15.17 dB against 15.11 dB (+0.06 dB, and +0.04 dB at 1e-4). Every point from 15 to
        20 dB counts at least 205,824 bits and has no slip.
@@ -236,8 +236,9 @@ Targets
        concurrent assertion, so in simulation it is checked by the neighbour tests of
        ``dv/unit/xtc`` against the bit-true model.
    * - dropout recovery, 95 % of 200 seeded dropouts within 100 bits with no slip
-     - Met at commit 4f2f936. ``make campaign`` recovers 199 of 200 seeded dropouts (99.5 %) at 4x and 197
-       of 200 (98.5 %) at 8x (``CAMPAIGN_MODE=8x``) within 100 bits with no slip at 26 dB and
+     - Met on the ``nrc_rdc1`` RTL of 64254e6, with the two-bit wait of the dropout test
+       (4x run on 5202b59, whose ``nrc_rdc1`` RTL is the same). ``make campaign`` recovers 199
+       of 200 seeded dropouts (99.5 %) at 4x and 197 of 200 (98.5 %) at 8x (``CAMPAIGN_MODE=8x``) within 100 bits with no slip at 26 dB and
        offsets across +-2 %. The miss at both ratios is seed 1013 (bit 13,491, 3,767 bits,
        -1.99 %, offset code). At 8x seed 1024 also misses twice (bit 7,465, 2,621 bits,
        errors in the span, and bit 38,311, 3,284 bits, offset code, both at -1.13 %).
@@ -327,8 +328,10 @@ Targets
        of +214.5 ps at the slow corner (``make synth``), against the plan's estimate of about
        60,000 per beam. The soft-output path memory (about 68,000 cells) and the LMS
        post-equalizer (about 48,000) dominate, shares measured on an earlier design. At 4f2f936
-       ``nrc_rdc1`` synthesizes to 264,054 cells with +146.7 ps, and its reset stage flops meet
-       recovery at WC by +1,561.5 ps and removal at BC by +25.9 ps. ``make synth
+       ``nrc_rdc1`` synthesized to 264,054 cells with +146.7 ps. At 64254e6, with the two-bit
+       wait of the dropout test, it synthesizes to 264,550 cells with +66.6 ps, and its reset
+       stage flops meet recovery at WC by +1,561.5 ps and removal at BC by +25.9 ps (flops on
+       leaves alone +1,411.4 ps and +41.9 ps). ``make synth
        SYN_TOP=nrc_rdc4`` with a canceller in every beam gives 1,193,636 cells with +23.0 ps,
        recovery +1,560.1 ps and removal +31.8 ps at 4f2f936, in 55 min, against 905,455 cells
        and +188.2 ps on the release 1.0 design without the cancellers. ``nrc_rdc4`` has not

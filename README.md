@@ -90,10 +90,10 @@ make -k lint elab test coverage formal mutants
 | timing-loop latency | at most 12 cycles | 11 cycles, 4x and 8x, 0 and +-2 %, every strobe alignment | `make test` |
 | detection latency | constant, at most 96 bits | 64 (`nrc_rdc1`) and 82 (`nrc_rdc4`) strobes | `make test` |
 | first sync from +-2 % | within 3,000 bits | missed, worst bit 2,448 (`nrc_rdc1`, 80 runs) and 2,027 (`nrc_rdc4`, 80 beams) at 4f2f936; under the calibration sequencer at 8x and +1.14 % four listed seeds of `top4/acq_cal_phase_8x` fail a beam at the phase step, see the known issues | `make acquire`, `make test` |
-| dropout recovery | 95 % within 100 bits, no slip | 99.5 % at 4x, 98.5 % at 8x, at 4f2f936 | `make campaign` |
-| RTL against floating point | within 0.3 dB at 1e-3 | +0.01 dB at 4x, +0.06 dB at 8x, at 4f2f936 | `make accuracy` |
+| dropout recovery | 95 % within 100 bits, no slip | 99.5 % at 4x, 98.5 % at 8x, on the `nrc_rdc1` RTL of 64254e6 | `make campaign` |
+| RTL against floating point | within 0.3 dB at 1e-3 | +0.01 dB at 4x, +0.06 dB at 8x, at 64254e6 | `make accuracy` |
 | unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` and by `top4/fade_4x_20db` on every beam of `nrc_rdc4` (4x, 20 dB, low-pass bank) | `make test` |
-| clock after routing | 600 MHz, WC and BC | every layout below; synthesis of `nrc_rdc1` at 4f2f936, 264,054 cells +146.7 ps, reset stages +1,561.5 ps recovery (WC) and +25.9 ps removal (BC), flops on leaves alone +1,411.4 and +41.9 ps; `nrc_rdc4` at 4f2f936, before the phasor pull-in and not synthesized since, 1,193,636 cells +23.0 ps, reset stages +1,560.1 and +31.8 ps, flops on leaves alone +1,411.4 and +52.1 ps | `make pnr`, `make synth` |
+| clock after routing | 600 MHz, WC and BC | every layout below; synthesis of `nrc_rdc1` at 64254e6, 264,550 cells +66.6 ps, reset stages +1,561.5 ps recovery (WC) and +25.9 ps removal (BC), flops on leaves alone +1,411.4 and +41.9 ps; `nrc_rdc4` at 4f2f936, before the phasor pull-in and not synthesized since, 1,193,636 cells +23.0 ps, reset stages +1,560.1 and +31.8 ps, flops on leaves alone +1,411.4 and +52.1 ps | `make pnr`, `make synth` |
 | gate-level check | one test, outputs known from X | `top/read_4x` passes on the netlist of 4f2f936 with outputs known; both planted faults caught on the release 1.0 netlist | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, two hours on 2 cores | missed, 2,588 s (43 min 8 s) for a clean-clone run of 0ec253f on 8 cores beside another test run, 13,170 CPU seconds, so at least 110 minutes on 2 cores, not measured there, see the known issues | `.ci/run`, `make test`, `make formal`, `make mutants` |
 | coverage | 90 %, every cover point | met, 45 of 45 cover points, 99.9 % of lines and 99.7 % of branches at 0ec253f | `make coverage` |
@@ -124,11 +124,11 @@ recorded the layout.
 |---|---|---|---|---|---|---|---|
 | `nrc_nco` | full | 949 | +293.7 ps | +35.4 ps | +1,379.2 ps | +35.4 ps | 2e2581b |
 | `nrc_timing` | `HF_EN` 1, `nrc_rdc4` | 20,856 | +56.9 ps | +30.0 ps | +1,036.3 ps | +30.0 ps | a793591 |
-| `nrc_head_freq` | 4 beams | 10,298 | +243.9 ps | +29.3 ps | +1,134.8 ps | +32.4 ps | a793591 |
+| `nrc_head_freq` | 4 beams | 10,681 | +208.7 ps | +23.3 ps | +1,019.7 ps | +23.3 ps | 56fae8e |
 | `nrc_interp` | full | 5,365 | +194.5 ps | +27.1 ps | +1,385.3 ps | +27.1 ps | 2e2581b |
 | `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | +9,693.6 ps | +38.1 ps | 2e2581b |
 | `nrc_apb_receiver` | full | 375 | +823.7 ps | +30.4 ps | +1,359.0 ps | +32.0 ps | 2e2581b |
-| `nrc_fe_ctrl` | full | 9,979 | +182.2 ps | +33.3 ps | +1,073.8 ps | +33.3 ps | 4f2f936 |
+| `nrc_fe_ctrl` | full | 10,060 | +164.2 ps | +35.6 ps | +1,076.8 ps | +45.2 ps | 5202b59 |
 | `nrc_preeq` | full | 26,721 | +169.2 ps | +26.8 ps | +1,062.4 ps | +31.2 ps | f50a54d |
 | `nrc_posteq` | TAPS 3, EXTERNAL_ERROR 1 | 16,538 | +381.6 ps | +33.7 ps | +1,016.6 ps | +37.3 ps | d7d0ca3 |
 | `nrc_xtc` | TAPS 3 | 46,338 | +205.0 ps | +25.9 ps | +948.7 ps | +39.8 ps | d7d0ca3 |
@@ -141,4 +141,4 @@ recorded the layout.
 | `nrc_outbuf` | full | 9,890 | +481.2 ps | +8.3 ps | +1,156.4 ps | +34.2 ps | d7d0ca3 |
 | `nrc_qmon` | full | 13,472 | +8.0 ps | +34.4 ps | +1,000.8 ps | +34.6 ps | 844d87e |
 | `nrc_calseq` | full | 3,635 | +17.6 ps | +36.3 ps | +1,043.9 ps | +36.3 ps | d7d0ca3 |
-| `nrc_regbank` | 2 beams, `nrc_rdc4` | 33,000 | +114.3 ps | +32.5 ps | +830.1 ps | +62.0 ps | a793591 |
+| `nrc_regbank` | 2 beams, `nrc_rdc4` | 33,000 | +114.3 ps | +32.5 ps | +830.1 ps | +62.0 ps | a793591, before the present reset value of `HF_PULL` |
