@@ -277,7 +277,10 @@ Targets
        A layout is stale when a logic change to one of the unit's module files follows the
        commit that recorded the layout (``git log`` on the files). The README gives each
        layout with the commit of its design, and every layout listed there times recovery
-       and removal from the reset port. None is stale.
+       and removal from the reset port. None is stale but ``nrc_regbank``, whose layout of
+       a793591 holds the earlier reset value of ``HF_PULL`` (0x0804_3653). The present reset
+       value differs in six flops, which was not laid out again, and is timed in ``make synth``
+       of ``nrc_rdc4``.
        ``nrc_outbuf`` meets hold at WC by only +4.1 ps and ``nrc_beam_fade`` by +11.3 ps.
        ``nrc_timing`` is laid out with the phasor sums of ``nrc_rdc4`` (``UNIT_PARAMS="HF_EN
        1"``, ``UNIT_LIST=rtl/nrc_rdc4.f``), and ``nrc_head_freq`` at four beams with its
