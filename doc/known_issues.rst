@@ -245,7 +245,7 @@ Targets
    * - acquisition, lock and first sync within 3,000 bits from a +-2 % offset
      - Missed under the sequencer at 8x (below). ``make acquire`` finds the worst first sync
        at bit 2,448 over 20 seeds at each of +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x
-       (worst 2,316 and 2,448 at 4x, 2,406 and 2,357 at 8x) at 4f2f936. On the same design it
+       (worst 2,316 and 2,448 at 4x, 2,406 and 2,357 at 8x) at 64254e6, as at 4f2f936. On the same design it
        finds the worst at bit 2,027 over 40 beams at each offset on ``nrc_rdc4`` under the
        calibration sequencer (1,991 at +2 %), and no beam fails a step. The same target fails
        on its crosstalk grid (see acquisition of ``nrc_rdc4`` under crosstalk). Under the
