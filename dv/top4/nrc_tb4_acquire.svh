@@ -84,11 +84,35 @@ task automatic acq_enable_at(bit mode, longint bit_index);
   $display("beams enabled at line %0d, bit %0d of beam 0", lock_loss_lines(0), bit_index);
 endtask
 
+// A frame that the meter cannot place, because no window of 96 bits holds 48 unerased ones, is
+// on its mark when its unerased bits fit the mark given for it as a placed frame must fit, with
+// at most one in eight wrong.
+function automatic bit acq_fits_mark(int beam, nrc_stream_checker frames, nrc_ber_meter meter,
+                                     input longint starts[$], input int f, input int mark_of[$]);
+  int first = frames.first_beat_of[f];
+  int stop = frames.first_beat_of[f+1];
+  int kept = 0;
+  int wrong = 0;
+  if (f >= mark_of.size() || mark_of[f] < 0 || mark_of[f] >= starts.size()) return 1'b0;
+  for (int i = first; i < stop; i++) begin
+    for (int k = 0; k < 16; k++) begin
+      longint nominal = starts[mark_of[f]] + 16 * (i - first) + k;
+      if (sink[beam].beats[i].data[112+k]) continue;
+      if (nominal >= meter.tx.size()) return 1'b0;
+      kept++;
+      if (byte'(sink[beam].beats[i].data[k]) != meter.tx[nominal]) wrong++;
+    end
+  end
+  return kept >= 48 && wrong <= kept / 8;
+endfunction
+
 // Every complete frame with 48 or more unerased bits and no slip, unsynchronized or truncated
 // flag must be placed exactly on a mark of its own source. Placed frames before a bit are left
-// out. The packet open when the source ended is not judged.
+// out. The packet open when the source ended is not judged. With mark_of
+// given, a frame that the meter cannot place is judged at its given mark instead.
 function automatic int acq_off_grid(int beam, nrc_stream_checker frames, nrc_ber_meter meter,
-                                    input longint starts[$], input longint from, input string name);
+                                    input longint starts[$], input longint from, input string name,
+                                    input int mark_of[$] = '{});
   bit mark[longint];
   int faults = 0;
   foreach (starts[j]) mark[starts[j]] = 1'b1;
@@ -101,6 +125,7 @@ function automatic int acq_off_grid(int beam, nrc_stream_checker frames, nrc_ber
     for (int i = first; i < stop; i++) kept += 16 - $countones(sink[beam].beats[i].data[127:112]);
     if (kept < 48 || user[3:1] != 3'b000) continue;
     if (position >= 0 && (position < from || mark.exists(position))) continue;
+    if (position < 0 && acq_fits_mark(beam, frames, meter, starts, f, mark_of)) continue;
     if (faults < 6)
       $display(
           "%s: frame %0d (cycle %0d, %0d unerased bits, tuser %b) %s",

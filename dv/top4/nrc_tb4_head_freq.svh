@@ -819,7 +819,7 @@ task automatic test_hf_rate_step(string case_name);
     if (errors != 0)
       fail($sformatf(
            "%s: %0d unerased errors between the step and the realigned frame", name, errors));
-    errors = acq_off_grid(b, frames[b], meter, starts, step_bit, name);
+    errors = acq_off_grid(b, frames[b], meter, starts, step_bit, name, mark_of);
     if (errors != 0)
       fail($sformatf("%s: %0d frames off their marks without a flag after the step", name, errors));
     if (realigned >= 0 && starts[realigned] > recovered) recovered = starts[realigned];
