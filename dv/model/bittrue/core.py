@@ -14,6 +14,8 @@ QM_CTRL = 0x140
 QM_HIST_SEL = 0x14C
 PRESET_BASE = 0x800
 PRESET_CUTOFF = 0x90
+EVIDENCE_HOLD = 128
+HEAD_EVIDENCE = 2
 
 CORE_RESET = {
     CAL_CTRL: 0x0000_0000,
@@ -45,6 +47,10 @@ class Core:
         self.start = 0
         self.abort = 0
         self.qm_start = 0
+        self.confirmed = [0] * built_beams
+        self.error_high = [0] * built_beams
+        self.evidence = [0] * built_beams
+        self.head_step = 0
 
     @property
     def detect_latency(self):
@@ -107,8 +113,24 @@ class Core:
             unit.registers.xtc_owned = owned.busy
             neighbours = [ports[beam - 1] if beam > 0 else absent,
                           ports[beam + 1] if beam + 1 < self.built_beams else absent]
+            head = int(bool(self.head_step and self.confirmed[beam]))
             results.append(unit.step(adcs[beam], tready=readies[beam], writes=writes,
-                                     control=control, neighbours=neighbours, hf=aids[beam]))
+                                     control=control, neighbours=neighbours, hf=aids[beam],
+                                     head=head))
+
+        # common step of the head, on the status of this cycle
+        if self.head_freq:
+            state = self.head_freq.state
+            live = sum(1 for count in self.evidence if count)
+            for beam in range(self.built_beams):
+                if self.error_high[beam] and self.confirmed[beam]:
+                    self.evidence[beam] = EVIDENCE_HOLD - 1
+                elif self.evidence[beam]:
+                    self.evidence[beam] -= 1
+            self.head_step = int(live >= HEAD_EVIDENCE)
+            self.error_high = [unit.error_high for unit in self.beams]
+            self.confirmed = [int(bool(state.valid and state.confirmed_set[beam]))
+                              for beam in range(self.built_beams)]
 
         # the head frequency unit takes the loops and framers of this cycle
         if self.head_freq:

@@ -356,3 +356,41 @@ def test_phase_average_restarts_in_a_defect_and_out_of_lock():
     run_phase(flag, [None] * 5)
     assert flag.phase_average == average + 300 - (average >> 1)
     assert flag.phase_noise == noise + 300 - (noise >> 6)
+
+
+def test_error_level_follows_the_long_mean_of_a_locked_beam_of_a_head():
+    # a steady magnitude of 6 brings the long mean to exactly 6,144 (1,024 times 6), so level 32
+    # is raised to 1.5 x 24 + 4 = 40 (160 in the average)
+    flag = FadeFlag(raise_en=1)
+    run_error_high(flag, [6] * 20000, 32)
+    assert flag.floor == 6144
+    assert flag.level == 40
+
+    # magnitude 9 takes the average to 144, under 160 and under the near level of 150, and no
+    # strobe is moderate (14 LSB at level 40), so no test fires
+    assert run_error_high(flag, [9] * 200, 32) == [0] * 200
+
+    # a span holds the long mean
+    floor = flag.floor
+    run_error_high(flag, [30] * 50, 32, unreliable=1)
+    assert flag.floor == floor
+
+    # the level written stays the least level: magnitude 3 gives 3,072, and 18 + 4 is under 32
+    flag = FadeFlag(raise_en=1)
+    run_error_high(flag, [3] * 20000, 32)
+    assert flag.floor == 3072
+    assert flag.level == 32
+    assert run_error_high(flag, [8] * 300, 32)[-1] == 1
+
+    # the raised level saturates at 63, and level 0 still turns every test off from the next
+    # cycle
+    flag = FadeFlag(raise_en=1)
+    run_error_high(flag, [20] * 20000, 32)
+    assert flag.level == 63
+    assert run_error_high(flag, [63] * 100, 0)[1:] == [0] * 99
+    assert flag.level == 0
+
+    # without the raised level (nrc_rdc1) magnitude 9 on the same long mean opens the span at 32
+    flag = FadeFlag()
+    run_error_high(flag, [6] * 20000, 32)
+    assert run_error_high(flag, [9] * 200, 32)[-1] == 1
