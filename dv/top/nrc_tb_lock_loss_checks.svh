@@ -118,8 +118,7 @@ function automatic void lock_loss_frame_lengths(const ref int first_beat_of[$], 
                                                 ref int lengths[$]);
   lengths.delete();
   foreach (first_beat_of[f])
-    lengths.push_back((f + 1 < first_beat_of.size() ? first_beat_of[f+1] : beats) -
-                      first_beat_of[f]);
+  lengths.push_back((f + 1 < first_beat_of.size() ? first_beat_of[f+1] : beats) - first_beat_of[f]);
 endfunction
 
 // Unerased errors from transmitted bit first to last, every frame compared at its own mark.
