@@ -509,16 +509,16 @@ module nrc_rdc_core
 
     // common step of the head
     // a step of the head's bit rate reaches every beam, but the error tests of an outer beam
-    // judge against a raised level and can fire too late for guard_pre. evidence of two beams
-    // that hold H confirmed, each within EVIDENCE_HOLD cycles, therefore opens the span of every
-    // confirmed beam. one beam alone is not enough, so a dropout or a fade of one beam keeps to
-    // that beam.
-    localparam int unsigned EVIDENCE_HOLD = 128;
-    localparam int unsigned EVIDENCE_W = $clog2(EVIDENCE_HOLD);
+    // judge against a raised level and can fire too late for guard_pre. error_high of two beams
+    // in phase lock, each within EVIDENCE_HOLD cycles, therefore opens the span of every beam in
+    // phase lock, with aiding and without it. one beam alone is not enough, so a dropout or a
+    // fade of one beam keeps to that beam.
+    localparam int unsigned EVIDENCE_HOLD = 127;
+    localparam int unsigned EVIDENCE_W = $clog2(EVIDENCE_HOLD + 1);
     localparam int unsigned HEAD_COUNT_W = $clog2(NUM_BEAMS + 1);
     localparam logic [HEAD_COUNT_W-1:0] HEAD_EVIDENCE = 2;
 
-    logic [NUM_BEAMS-1:0] confirmed_q;
+    logic [NUM_BEAMS-1:0] phase_lock_q;
     logic [NUM_BEAMS-1:0] error_high_q;
     logic [NUM_BEAMS-1:0][EVIDENCE_W-1:0] evidence_q;
     logic [NUM_BEAMS-1:0] evidence_live;
@@ -530,25 +530,25 @@ module nrc_rdc_core
 
     always_ff @(posedge clk_i or negedge head_freq_rst_n) begin
       if (!head_freq_rst_n) begin
-        confirmed_q  <= '0;
+        phase_lock_q <= '0;
         error_high_q <= '0;
         evidence_q   <= '0;
         head_step_q  <= 1'b0;
       end else begin
-        confirmed_q  <= {NUM_BEAMS{hf_status.valid}} & hf_status.confirmed_set[NUM_BEAMS-1:0];
-        error_high_q <= error_high;
         for (int b = 0; b < NUM_BEAMS; b++) begin
-          if (error_high_q[b] && confirmed_q[b]) begin
-            evidence_q[b] <= EVIDENCE_W'(EVIDENCE_HOLD - 1);
+          phase_lock_q[b] <= timing_status[b].phase_lock;
+          if (error_high_q[b] && phase_lock_q[b]) begin
+            evidence_q[b] <= EVIDENCE_W'(EVIDENCE_HOLD);
           end else if (evidence_q[b] != '0) begin
             evidence_q[b] <= evidence_q[b] - 1'b1;
           end
         end
-        head_step_q <= HEAD_COUNT_W'($countones(evidence_live)) >= HEAD_EVIDENCE;
+        error_high_q <= error_high;
+        head_step_q  <= HEAD_COUNT_W'($countones(evidence_live)) >= HEAD_EVIDENCE;
       end
     end
 
-    assign head_reacquire = {NUM_BEAMS{head_step_q}} & confirmed_q;
+    assign head_reacquire = {NUM_BEAMS{head_step_q}} & phase_lock_q;
 
     `NRC_ASSERT(a_head_step_needs_two, head_step_q |-> $past($countones(evidence_live) >= 2), clk_i,
                 head_freq_rst_n)
