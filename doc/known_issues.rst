@@ -136,9 +136,9 @@ Failing tests
        relock at bit 20,040 every frame is erased whole, so it never realigns.
        ``hf_rate_step_6`` (the same step, aiding off) shows the same on beams 0 and 3, and
        beams 1 and 2 realign 7,580 and 6,888 bits after the step. In ``hf_rate_step_5``
-       (another seed) beam 2 slips in its frames before the step and beam 3 sends one frame
-       next to the step with 60 unerased bits that match no place of its source and no
-       flag. In ``hf_rate_step_7`` (-1.5 % to +0.5 %) every beam realigns within 4,904 bits,
+       (another seed) beam 2 slips in its first acquisition, long before the step and the
+       level write (its first frame is one bit off its mark at bit 1,359, and frames 4 and 6
+       carry the slip flag), and the cause is not traced. In ``hf_rate_step_7`` (-1.5 % to +0.5 %) every beam realigns within 4,904 bits,
        but the first frame of beam 1 is off its mark and beam 2 realigns six marks after its
        relock. In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,050, three marks
        after the first mark after its relock. The bit-true replay agrees with the RTL in
@@ -634,7 +634,17 @@ Weaknesses
        taken back by ea1cc15) let beam 3 realign 2,766 bits after the step, but it left 39
        wrong bits unerased on beam 0 from bit 18,026 to 18,134. No level on the average
        both keeps a locked outer beam free of spans and opens its span in time, and the
-       phase error test is off under crosstalk. A locked outer beam therefore loses most
+       phase error test is off under crosstalk. That working level together with a common
+       step of the head, in which ``error_high`` of two beams in phase lock within 127
+       cycles opens the span of every beam in phase lock (76f44d7 and 39c42fb, taken back),
+       erased every wrong bit after the step in ``hf_rate_step_2``, ``hf_rate_step_5`` and
+       ``hf_rate_step_6`` and made ``hf_rate_step_2`` pass, with every beam realigned 2,744
+       to 2,915 bits after the step and the bit-true replay in agreement. It was not kept,
+       because ``hf_rate_step_5`` to ``hf_rate_step_7`` still fail. In
+       ``hf_rate_step_6`` beam 0 then never realigned, beam 3 realigned 5,380 bits after
+       the step and beams 1 and 2 7,580 and 6,888 bits after it, and beam 0 was not
+       traced. Taking the evidence only from beams that hold H confirmed left 27 and 132
+       wrong bits unerased on beams 0 and 3 of ``hf_rate_step_6``, where no beam is aided. A locked outer beam therefore loses most
        of its frames to erasure once the level is written, and the unerased bits after a
        rate step are erased only because the outer beams are then mostly inside a span,
        which holds in the runs listed but is not shown in general.

@@ -131,10 +131,7 @@ it. The averages and the counts run on while a
 span is open and restart from zero only in a defect or while a loop is out of
 lock. ``error_high`` sets the flag in every cycle in which it is 1, so a span
 cannot end before the errors that opened it have left the average and the
-window, and it is not opened again by them. In ``nrc_rdc4`` the error tests
-judge against a working level of each beam, and a span also opens on a
-common step of the head (see Error level under crosstalk and Common step of
-the head).
+window, and it is not opened again by them.
 
 After a loss of lock the bit stream can be a bit off until the framer has
 checked it against a sync mark. A span therefore ends only when every enabled
@@ -173,9 +170,7 @@ of ``nrc_fe_ctrl.status_o``. The enables are ``gain_en`` and ``offset_en`` of
 the beam's ``fe_cfg_i`` and ``timing_en`` of its ``timing_cfg_i``, which are
 the effective enables after the calibration sequencer. The framer signals are
 fields of ``nrc_framer.status_o`` and ``enable`` of ``frame_cfg_i``, and
-``reacq_confirm`` is the field of ``timing_cfg_i``. ``head_reacquire`` is
-the input of the common step (see Common step of the head) and is 0 in
-``nrc_rdc1``.
+``reacq_confirm`` is the field of ``timing_cfg_i``.
 
 .. list-table::
    :header-rows: 1
@@ -189,7 +184,7 @@ the input of the common step (see Common step of the head) and is 0 in
      - (gain_lock \| ~gain_en) & (offset_lock \| ~offset_en) & (phase_lock
        \| ~timing_en)
    * - ``set``
-     - ``lost`` \| ``drift_disable`` \| ``error_high`` \| ``head_reacquire``
+     - ``lost`` \| ``drift_disable`` \| ``error_high``
    * - ``grid``
      - (sync_found & ~(reacq_confirm & (realign \| slip))) \| (state ==
        SYNC_SEARCH) \| ~enable
@@ -345,51 +340,15 @@ was locked from bit 4,800 to the rate step at bit 18,000.
      - 24.3 and 24.0
      - 40.0 and 37.0
 
-At level 32 the spans of the outer beams would reopen within tens of strobes
-of most marks that close them. In ``nrc_rdc4`` the error tests of every beam
-therefore judge against a working level instead of ``reacq_level`` itself.
-The working level is 1.5 times the beam's long mean error magnitude plus an
-eighth of ``reacq_level``, never below ``reacq_level`` and at most 63. The
-long mean has a time constant of 1,024 strobes and runs only while the beam
-is locked, reliable and outside a defect, so the errors of a lock loss do not
-raise it. It restarts at a datapath clear. The inner beams of the run above
-keep 32, and the outer beams work at 38 to 40. ``nrc_rdc1`` uses
-``reacq_level`` as it is.
-
-.. list-table:: Working level of the error tests
-   :header-rows: 1
-   :widths: 30 70
-
-   * - signal
-     - definition
-   * - long mean
-     - floor' = floor + magnitude - (floor >> 10), on each valid error while
-       ``locked`` and neither unreliable nor in a defect
-   * - raised level
-     - (floor >> 8) + (floor >> 9) + (reacq_level >> 3)
-   * - working level
-     - 0 when ``reacq_level`` is 0, else the raised level limited to the range
-       ``reacq_level`` to 63, registered
-
-The working level alone opens the span of a mistimed outer beam too late.
-After a rate step of -2 % the average of beam 0 stays within the peaks of its
-locked average for about 150 bits, while its first wrong bit comes 26 bits
-after the step, beyond the reach of ``guard_pre`` 63. A common step reaches
-every beam of the head, and the inner beams see it within ``guard_pre``, so
-the head opens the span of the outer beam for it.
-
-Common step of the head
-~~~~~~~~~~~~~~~~~~~~~~~
-
-In ``nrc_rdc4`` the core keeps, for each beam, a count that is loaded with 127
-when that beam raises ``error_high`` while it is in phase lock, and that falls
-by one in each cycle otherwise. When the counts of two or more beams are
-nonzero together, ``head_reacquire`` is 1 on every beam in phase lock, and it
-sets ``reacquire_q`` there as ``error_high`` does. Phase lock, ``error_high``
-and the counts are registered, so ``head_reacquire`` follows the second
-``error_high`` by three cycles. The rule holds with head frequency aiding and
-without it. One beam alone never opens another beam's span, so a dropout or a
-fade of one beam keeps to that beam.
+At level 32 the spans of the outer beams therefore reopen within tens of
+strobes of most marks that close them. From 500 bits after the level was
+written to the step, beams 0 and 3 were inside a span in 84 % and 97 % of the
+cycles, and their bits were erased although they were good. After a rate
+step of -2 % the average of a mistimed outer beam stays within the peaks of
+the locked one for about 150 bits (beam 0 first reaches 40 about 150 bits
+after the step), while its first wrong bit comes 26 bits after the step. No
+level on the average therefore both keeps a locked outer beam free of spans
+and opens its span in time (see *Known issues*, Weaknesses).
 
 Error level without crosstalk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -708,12 +667,6 @@ not 0.
        cycle without a registered crossing
    * - ``a_phase_noise_range``
      - the mean magnitude never exceeds 131,072
-   * - ``a_level_raised_only``
-     - the working level is 0 or at least the ``reacq_level`` of the cycle
-       before, unless a clear came before
-   * - ``a_floor_range``, ``a_floor_still_in_span``
-     - the long mean never exceeds 64,512 and is unchanged after an
-       unreliable cycle, a defect cycle or a cycle out of lock
    * - ``a_large_count``, ``a_dense_count``
      - each count equals the number of large or moderate strobes in its
        history

@@ -525,10 +525,8 @@ shared pull-in with its reacquisition span open, whether it was in
 ``ACQUIRE`` or ``TRACK``.
 
 Until a beam leaves ``TRACK``, its bits after the step are erased only by
-its reacquisition flag (see *Beam datapath*, section Reacquisition flag).
-The error tests of any two beams in phase lock also open the span of every
-beam in phase lock, because the step reaches them all (see *Beam datapath*,
-section Common step of the head). The recovery bound is counted from the first
+its reacquisition flag, exactly as without aiding (see *Beam datapath*,
+section Reacquisition flag). The recovery bound is counted from the first
 slip or counted miss after the step. With F the frame
 length in bits (``FRAME_LEN.frame_beats`` x 16), w the search window
 (``FRAME_CTRL.window``) and L the loss limit (``FRAME_CTRL.loss_limit``):

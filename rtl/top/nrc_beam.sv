@@ -43,8 +43,6 @@ module nrc_beam
     input  nrc_timing_pkg::hf_aid_t  hf_aid_i,
     output nrc_timing_pkg::hf_beam_t hf_beam_o,
     output hf_frame_t                hf_frame_o,
-    input  logic                     head_reacquire_i,
-    output logic                     error_high_o,
 
     // crosstalk canceller neighbours, 0 below and 1 above
     input  xtc_neighbour_t [XTC_NEIGHBOURS-1:0] xtc_neighbour_i,
@@ -422,8 +420,7 @@ module nrc_beam
   assign loops_locked = (fe_status_o.gain_lock || !fe_cfg_i.gain_en) &&
       (fe_status_o.offset_lock || !fe_cfg_i.offset_en) &&
       (timing_status_o.phase_lock || !timing_cfg_i.timing_en);
-  assign reacquire_set = lock_lost || fe_status_o.drift_disable || error_high || head_reacquire_i;
-  assign error_high_o = error_high;
+  assign reacquire_set = lock_lost || fe_status_o.drift_disable || error_high;
 
   // the bit stream can be a bit off after a lock loss, so a span ends only once the framer has
   // accepted a mark with the loops locked. a sync loss confirms nothing, because marks missed
@@ -459,9 +456,7 @@ module nrc_beam
   end
 
   // faded span, judged on the signal itself while every loop stays locked
-  nrc_beam_fade #(
-      .RAISE_EN(HF_EN)
-  ) u_fade (
+  nrc_beam_fade u_fade (
       .clk_i        (clk_i),
       .rst_ni       (fade_rst_n),
       .flush_i      (datapath_flush),

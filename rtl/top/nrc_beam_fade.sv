@@ -2,9 +2,7 @@
 
 module nrc_beam_fade
   import nrc_pkg::*;
-#(
-    parameter bit RAISE_EN = 1'b0
-) (
+(
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      flush_i,
@@ -166,51 +164,6 @@ module nrc_beam_fade
 
   assign fade_o = fade_q;
 
-  // level of the error tests
-  // an outer beam of nrc_rdc4 reads one neighbour that no beam reads, so the canceller leaves
-  // its locked error near a level that suits the inner beams. with RAISE_EN the level is
-  // raised to 1.5 times the beam's own long mean plus an eighth of the level, saturated at the
-  // largest field value. the long mean runs only while the beam is locked and reliable, so the
-  // errors of a lock loss do not raise it. a common rate step on a raised beam is caught by the
-  // head instead (see nrc_rdc_core).
-  localparam int unsigned FLOOR_SHIFT = 10;
-  localparam int unsigned FLOOR_W = MAG_W + FLOOR_SHIFT;
-  localparam int unsigned FLOOR_LEVEL_SHIFT = FLOOR_SHIFT - 2;
-  localparam int unsigned RAISED_W = FLOOR_W - FLOOR_LEVEL_SHIFT + 1;
-  localparam logic [5:0] LEVEL_MAX = '1;
-
-  logic [FLOOR_W-1:0] reacq_floor_q;
-  logic [RAISED_W-1:0] raised_level;
-  logic [5:0] level_q;
-  logic [5:0] level;
-
-  assign level = RAISE_EN ? level_q : reacq_level_i;
-  assign raised_level = RAISED_W'(reacq_floor_q >> FLOOR_LEVEL_SHIFT) +
-      RAISED_W'(reacq_floor_q >> (FLOOR_LEVEL_SHIFT + 1)) + RAISED_W'(reacq_level_i >> 3);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reacq_floor_q <= '0;
-      level_q <= '0;
-    end else if (flush_i) begin
-      reacq_floor_q <= '0;
-      level_q <= '0;
-    end else begin
-      if (magnitude_valid_q && locked_i && !defect_i && !unreliable_i) begin
-        reacq_floor_q <= reacq_floor_q + FLOOR_W'(magnitude_q) - (reacq_floor_q >> FLOOR_SHIFT);
-      end
-      if (reacq_level_i == '0) begin
-        level_q <= '0;
-      end else if (raised_level >= RAISED_W'(LEVEL_MAX)) begin
-        level_q <= LEVEL_MAX;
-      end else if (raised_level > RAISED_W'(reacq_level_i)) begin
-        level_q <= raised_level[5:0];
-      end else begin
-        level_q <= reacq_level_i;
-      end
-    end
-  end
-
   // fast average for the reacquisition flag
   // it runs on through a span, so the span stays open until the errors that opened it have
   // left the average, and restarts only in a defect or out of lock
@@ -234,9 +187,10 @@ module nrc_beam_fade
         reacq_average_q <= reacq_average_q + REACQ_W'(magnitude_q) -
             (reacq_average_q >> REACQ_SHIFT);
       end
-      reacq_hit_q <= (reacq_level_i != '0) && (level != '0) &&
-          (reacq_average_q >= (REACQ_W'(level) << REACQ_LEVEL_SHIFT));
-      near_level_q <= (REACQ_W'(level) << REACQ_LEVEL_SHIFT) - REACQ_W'(level >> REACQ_LEVEL_SHIFT);
+      reacq_hit_q <= (reacq_level_i != '0) &&
+          (reacq_average_q >= (REACQ_W'(reacq_level_i) << REACQ_LEVEL_SHIFT));
+      near_level_q <= (REACQ_W'(reacq_level_i) << REACQ_LEVEL_SHIFT) -
+          REACQ_W'(reacq_level_i >> REACQ_LEVEL_SHIFT);
     end
   end
 
@@ -304,10 +258,10 @@ module nrc_beam_fade
       dense_count_q <= '0;
       dense_hit_q <= 1'b0;
     end else begin
-      large_base_q <= LARGE_LEVEL_W'(level) + LARGE_LEVEL_W'(level >> 1);
-      large_level_q <= large_base_q + LARGE_LEVEL_W'(level >> 3);
-      dense_level_q <= LARGE_LEVEL_W'(level) + LARGE_LEVEL_W'(level >> 2) +
-          LARGE_LEVEL_W'(level >> 3);
+      large_base_q <= LARGE_LEVEL_W'(reacq_level_i) + LARGE_LEVEL_W'(reacq_level_i >> 1);
+      large_level_q <= large_base_q + LARGE_LEVEL_W'(reacq_level_i >> 3);
+      dense_level_q <= LARGE_LEVEL_W'(reacq_level_i) + LARGE_LEVEL_W'(reacq_level_i >> 2) +
+          LARGE_LEVEL_W'(reacq_level_i >> 3);
       if (defect_i || !locked_i || (large_level_q == '0)) begin
         large_valid_q <= 1'b0;
         large_q <= 1'b0;
@@ -440,11 +394,6 @@ module nrc_beam_fade
   `NRC_ASSERT(a_phase_average_still, !flush_i && !defect_i && locked_i && !phase_valid_q |=> $stable
                                      (phase_average_q) && $stable(phase_noise_q), clk_i, rst_ni)
   `NRC_ASSERT(a_phase_noise_range, phase_noise_q <= NOISE_W'(2048 << NOISE_SHIFT), clk_i, rst_ni)
-  `NRC_ASSERT(a_level_raised_only, level_q == '0 || level_q >= $past(reacq_level_i) || $past
-              (flush_i), clk_i, rst_ni)
-  `NRC_ASSERT(a_floor_range, reacq_floor_q <= (FLOOR_W'(MAG_MAX) << FLOOR_SHIFT), clk_i, rst_ni)
-  `NRC_ASSERT(a_floor_still_in_span, !flush_i && (unreliable_i || defect_i || !locked_i) |=> $stable
-                                     (reacq_floor_q), clk_i, rst_ni)
   `NRC_ASSERT(a_large_count, large_count_q == LARGE_COUNT_W'($countones(large_history_q)), clk_i,
               rst_ni)
   `NRC_ASSERT(a_dense_count, dense_count_q == DENSE_COUNT_W'($countones(dense_history_q)), clk_i,

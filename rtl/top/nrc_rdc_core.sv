@@ -413,8 +413,6 @@ module nrc_rdc_core
   nrc_timing_pkg::hf_aid_t [NUM_BEAMS-1:0] hf_aid;
   nrc_timing_pkg::hf_beam_t [NUM_BEAMS-1:0] hf_beam;
   hf_frame_t [NUM_BEAMS-1:0] hf_frame;
-  logic [NUM_BEAMS-1:0] head_reacquire;
-  logic [NUM_BEAMS-1:0] error_high;
 
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
     xtc_neighbour_t [XTC_NEIGHBOURS-1:0] neighbours;
@@ -464,8 +462,6 @@ module nrc_rdc_core
         .hf_aid_i         (hf_aid[b]),
         .hf_beam_o        (hf_beam[b]),
         .hf_frame_o       (hf_frame[b]),
-        .head_reacquire_i (head_reacquire[b]),
-        .error_high_o     (error_high[b]),
         .xtc_neighbour_i  (neighbours),
         .xtc_neighbour_o  (xtc_neighbour[b]),
         .fe_status_o      (fe_status[b]),
@@ -506,59 +502,12 @@ module nrc_rdc_core
         .aid_o        (hf_aid),
         .status_o     (hf_status)
     );
-
-    // common step of the head
-    // a step of the head's bit rate reaches every beam, but the error tests of an outer beam
-    // judge against a raised level and can fire too late for guard_pre. error_high of two beams
-    // in phase lock, each within EVIDENCE_HOLD cycles, therefore opens the span of every beam in
-    // phase lock, with aiding and without it. one beam alone is not enough, so a dropout or a
-    // fade of one beam keeps to that beam.
-    localparam int unsigned EVIDENCE_HOLD = 127;
-    localparam int unsigned EVIDENCE_W = $clog2(EVIDENCE_HOLD + 1);
-    localparam int unsigned HEAD_COUNT_W = $clog2(NUM_BEAMS + 1);
-    localparam logic [HEAD_COUNT_W-1:0] HEAD_EVIDENCE = 2;
-
-    logic [NUM_BEAMS-1:0] phase_lock_q;
-    logic [NUM_BEAMS-1:0] error_high_q;
-    logic [NUM_BEAMS-1:0][EVIDENCE_W-1:0] evidence_q;
-    logic [NUM_BEAMS-1:0] evidence_live;
-    logic head_step_q;
-
-    for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_evidence
-      assign evidence_live[b] = evidence_q[b] != '0;
-    end
-
-    always_ff @(posedge clk_i or negedge head_freq_rst_n) begin
-      if (!head_freq_rst_n) begin
-        phase_lock_q <= '0;
-        error_high_q <= '0;
-        evidence_q   <= '0;
-        head_step_q  <= 1'b0;
-      end else begin
-        for (int b = 0; b < NUM_BEAMS; b++) begin
-          phase_lock_q[b] <= timing_status[b].phase_lock;
-          if (error_high_q[b] && phase_lock_q[b]) begin
-            evidence_q[b] <= EVIDENCE_W'(EVIDENCE_HOLD);
-          end else if (evidence_q[b] != '0) begin
-            evidence_q[b] <= evidence_q[b] - 1'b1;
-          end
-        end
-        error_high_q <= error_high;
-        head_step_q  <= HEAD_COUNT_W'($countones(evidence_live)) >= HEAD_EVIDENCE;
-      end
-    end
-
-    assign head_reacquire = {NUM_BEAMS{head_step_q}} & phase_lock_q;
-
-    `NRC_ASSERT(a_head_step_needs_two, head_step_q |-> $past($countones(evidence_live) >= 2), clk_i,
-                head_freq_rst_n)
   end else begin : g_no_hf
     assign hf_aid = '0;
     assign hf_status = '0;
-    assign head_reacquire = '0;
 
     logic unused_hf;
-    assign unused_hf = ^{hf_cfg, hf_beam, hf_frame, error_high};
+    assign unused_hf = ^{hf_cfg, hf_beam, hf_frame};
   end
 
   if (!XTC_EN) begin : g_no_xtc

@@ -76,7 +76,7 @@ class ReacquireFlag:
         self.value = 0
 
     def step(self, clear, gain_lock, offset_lock, phase_lock, drift_disable, gain_en=1,
-             offset_en=1, timing_en=1, error_high=0, grid=1, head=0):
+             offset_en=1, timing_en=1, error_high=0, grid=1):
         """Takes the signals of one cycle and returns reacquire_q of that cycle."""
         value = self.value
         if clear:
@@ -87,7 +87,7 @@ class ReacquireFlag:
         lost = self.phase_lock and not phase_lock and timing_en
         locked = ((gain_lock or not gain_en) and (offset_lock or not offset_en)
                   and (phase_lock or not timing_en))
-        if lost or drift_disable or error_high or head:
+        if lost or drift_disable or error_high:
             self.grid_seen = 0
             self.value = 1
         elif locked and self.grid_seen:
@@ -104,8 +104,6 @@ FADE_AVG_SHIFT = 6
 FADE_BASE_SHIFT = 12
 FADE_MAG_MAX = 63
 REACQ_AVG_SHIFT = 4
-FLOOR_SHIFT = 10
-LEVEL_MAX = 63
 LARGE_WINDOW = 32
 LARGE_COUNT = 6
 NEAR_COUNT = 3
@@ -122,8 +120,7 @@ class FadeFlag:
     """fade_o of the beam: the short average of the LMS error magnitude at or above
     SOVA.fade_level while the gain code stands SOVA.fade_rise or more above its baseline."""
 
-    def __init__(self, raise_en=0):
-        self.raise_en = raise_en
+    def __init__(self):
         self.clear()
 
     def clear(self):
@@ -142,8 +139,6 @@ class FadeFlag:
         self.value = 0
         self.reacq_average = 0
         self.reacq_hit = 0
-        self.floor = 0
-        self.level = 0
         self.large_base = 0
         self.large_level = 0
         self.large_valid = 0
@@ -183,22 +178,13 @@ class FadeFlag:
             self.clear()
             self.gain = gain_code
             return value
-        level = self.level if self.raise_en else reacq_level
-        raised = ((self.floor >> (FLOOR_SHIFT - 2)) + (self.floor >> (FLOOR_SHIFT - 1))
-                  + (reacq_level >> 3))
-        if not reacq_level:
-            self.level = 0
-        else:
-            self.level = max(reacq_level, min(raised, LEVEL_MAX))
-        if self.magnitude_valid and locked and not defect and not unreliable:
-            self.floor += self.magnitude - (self.floor >> FLOOR_SHIFT)
         near_hit = int(bool(reacq_level and self.near_level
                             and self.reacq_average >= self.near_level
                             and self.large_count >= NEAR_COUNT))
-        self.near_level = ((level << (REACQ_AVG_SHIFT - 2))
-                           - (level >> (REACQ_AVG_SHIFT - 2)))
-        self.reacq_hit = int(bool(reacq_level and level
-                                  and self.reacq_average >= level << (REACQ_AVG_SHIFT - 2)))
+        self.near_level = ((reacq_level << (REACQ_AVG_SHIFT - 2))
+                           - (reacq_level >> (REACQ_AVG_SHIFT - 2)))
+        self.reacq_hit = int(bool(reacq_level
+                                  and self.reacq_average >= reacq_level << (REACQ_AVG_SHIFT - 2)))
         if defect or not locked:
             self.reacq_average = 0
         elif self.magnitude_valid:
@@ -222,9 +208,9 @@ class FadeFlag:
             self.large_valid = self.magnitude_valid
             self.large = int(4 * self.magnitude >= self.large_level)
             self.dense = int(4 * self.magnitude >= self.dense_level)
-        self.large_level = self.large_base + (level >> 3)
-        self.large_base = level + (level >> 1)
-        self.dense_level = level + (level >> 2) + (level >> 3)
+        self.large_level = self.large_base + (reacq_level >> 3)
+        self.large_base = reacq_level + (reacq_level >> 1)
+        self.dense_level = reacq_level + (reacq_level >> 2) + (reacq_level >> 3)
         self.large_hit = large_hit
         self.near_hit = near_hit
         self.dense_hit = dense_hit
@@ -375,8 +361,7 @@ class Beam:
         self.neighbour_o = NeighbourPort()
         self.pending_tap_write = None
         self.reacquire = ReacquireFlag()
-        self.fade = FadeFlag(raise_en=int(self.registers.built_beams > 1))
-        self.error_high = 0
+        self.fade = FadeFlag()
         self.lms_adapt = 0
         self.framer = FramerCycles()
         self.outbuf = Outbuf()
@@ -402,7 +387,7 @@ class Beam:
                 "xtc": regs.xtc()}
         return self.settings
 
-    def step(self, adc, tready=1, writes=(), control=None, neighbours=None, hf=None, head=0):
+    def step(self, adc, tready=1, writes=(), control=None, neighbours=None, hf=None):
         """One core cycle with adc on the port; writes are (address, data) or (address, data,
         strobes) executed this cycle. control holds the effective beam enable, loop enables,
         shadow write and swap request of a calibration sequencer in place of the registers,
@@ -479,8 +464,7 @@ class Beam:
         reacquire = self.reacquire.step(
             downstream_flush, fe_out.gain_lock, fe_out.offset_lock, timing_status["phase_lock"],
             fe_out.drift_disable, fe_cfg.gain_en, fe_cfg.offset_en, settings["timing"].timing_en,
-            error_high=self.fade.error_high, grid=grid, head=head)
-        self.error_high = self.fade.error_high
+            error_high=self.fade.error_high, grid=grid)
         locked = ((fe_out.gain_lock or not fe_cfg.gain_en)
                   and (fe_out.offset_lock or not fe_cfg.offset_en)
                   and (timing_status["phase_lock"] or not timing_en))

@@ -14,8 +14,6 @@ QM_CTRL = 0x140
 QM_HIST_SEL = 0x14C
 PRESET_BASE = 0x800
 PRESET_CUTOFF = 0x90
-EVIDENCE_HOLD = 127
-HEAD_EVIDENCE = 2
 
 CORE_RESET = {
     CAL_CTRL: 0x0000_0000,
@@ -27,33 +25,6 @@ CORE_RESET = {
     QM_CTRL: 0x0000_0A00,
     QM_HIST_SEL: 0x0000_0000,
 }
-
-
-class HeadStep:
-    """Common step of the head in nrc_rdc_core: error_high of two beams in phase lock, each
-    within EVIDENCE_HOLD cycles, opens the span of every beam in phase lock."""
-
-    def __init__(self, beams):
-        self.locked = [0] * beams
-        self.error_high = [0] * beams
-        self.evidence = [0] * beams
-        self.value = 0
-
-    def outputs(self):
-        """head_reacquire of each beam in this cycle."""
-        return [int(bool(self.value and locked)) for locked in self.locked]
-
-    def step(self, phase_lock, error_high):
-        """Takes each beam's phase lock and error_high of this cycle."""
-        live = sum(1 for count in self.evidence if count)
-        for beam, count in enumerate(self.evidence):
-            if self.error_high[beam] and self.locked[beam]:
-                self.evidence[beam] = EVIDENCE_HOLD
-            elif count:
-                self.evidence[beam] = count - 1
-        self.value = int(live >= HEAD_EVIDENCE)
-        self.error_high = [int(bool(value)) for value in error_high]
-        self.locked = [int(bool(value)) for value in phase_lock]
 
 
 class Core:
@@ -74,7 +45,6 @@ class Core:
         self.start = 0
         self.abort = 0
         self.qm_start = 0
-        self.head_step = HeadStep(built_beams)
 
     @property
     def detect_latency(self):
@@ -137,15 +107,8 @@ class Core:
             unit.registers.xtc_owned = owned.busy
             neighbours = [ports[beam - 1] if beam > 0 else absent,
                           ports[beam + 1] if beam + 1 < self.built_beams else absent]
-            head = self.head_step.outputs()[beam]
             results.append(unit.step(adcs[beam], tready=readies[beam], writes=writes,
-                                     control=control, neighbours=neighbours, hf=aids[beam],
-                                     head=head))
-
-        # common step of the head, on the status of this cycle
-        if self.head_freq:
-            self.head_step.step([result.status["phase_lock"] for result in results],
-                                [unit.error_high for unit in self.beams])
+                                     control=control, neighbours=neighbours, hf=aids[beam]))
 
         # the head frequency unit takes the loops and framers of this cycle
         if self.head_freq:
