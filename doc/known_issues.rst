@@ -138,7 +138,8 @@ Failing tests
        beams 1 and 2 realign 7,580 and 6,888 bits after the step. In ``hf_rate_step_5``
        (another seed) beam 2 slips in its first acquisition, long before the step and the
        level write (its first frame is one bit off its mark at bit 1,359, and frames 4 and 6
-       carry the slip flag), and the cause is not traced. In ``hf_rate_step_7`` (-1.5 % to +0.5 %) every beam realigns within 4,904 bits,
+       carry the slip flag), and the cause is not traced. In ``hf_rate_step_7`` (-1.5 % to
+       +0.5 %) every beam realigns within 4,904 bits,
        but the first frame of beam 1 is off its mark and beam 2 realigns six marks after its
        relock. In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,050, three marks
        after the first mark after its relock. The bit-true replay agrees with the RTL in
@@ -644,7 +645,8 @@ Weaknesses
        ``hf_rate_step_6`` beam 0 then never realigned, beam 3 realigned 5,380 bits after
        the step and beams 1 and 2 7,580 and 6,888 bits after it, and beam 0 was not
        traced. Taking the evidence only from beams that hold H confirmed left 27 and 132
-       wrong bits unerased on beams 0 and 3 of ``hf_rate_step_6``, where no beam is aided. A locked outer beam therefore loses most
+       wrong bits unerased on beams 0 and 3 of ``hf_rate_step_6``, where no beam is aided.
+       A locked outer beam therefore loses most
        of its frames to erasure once the level is written, and the unerased bits after a
        rate step are erased only because the outer beams are then mostly inside a span,
        which holds in the runs listed but is not shown in general.
