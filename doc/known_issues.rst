@@ -571,13 +571,13 @@ Targets
        beam beyond the aiding window, and from a loss of lock on one beam while the others
        stay confirmed, within the bound that the specification states and with no unerased
        error in between
-     - Missed (``make test``, on 0ec253f). The bound is stated in the document *Head
+     - Missed (``make test``, on 64254e6). The bound is stated in the document *Head
        frequency*, section Recovery after a common speed step, and derived from its rules.
-       ``top4/hf_rate_step_1`` (+0.5 % to -0.5 %) recovers within it with no unerased error.
-       In ``top4/hf_rate_step_2`` (+0.5 % to -1.5 %) and ``top4/hf_rate_step_6`` (aiding
-       off) an outer beam never realigns because its reacquisition spans keep reopening, and
-       in ``top4/hf_lock_loss_jump`` beam 1 realigns three marks after its relock (see
-       Failing tests).
+       No rate-step test leaves a bit wrong and unerased, and ``top4/hf_rate_step_2`` (+0.5 %
+       to -1.5 %) recovers within it. In ``top4/hf_rate_step_1`` (+0.5 % to -0.5 %) and
+       ``top4/hf_rate_step_6`` (aiding off) an outer beam never realigns because its
+       reacquisition spans keep reopening, and in ``top4/hf_lock_loss_jump`` beam 1
+       realigns three marks after its relock (see Failing tests).
 
 Features not built
 ------------------
