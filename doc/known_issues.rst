@@ -162,13 +162,12 @@ Failing tests
        H was provisional later, and ``hf_rate_step_2`` (+0.5 % to -1.5 %), which failed so,
        now passes. ``hf_rate_step_6`` (the step of ``hf_rate_step_2`` with aiding off)
        shows the outer-beam spans on beams 0 and 3, and beams 1 and 2 realign 7,580 and
-       6,888 bits after the step. In ``hf_rate_step_5`` (another seed) beam 2 slips in its
-       first acquisition, long before the step and the level write (its first frame is one
-       bit off its mark at bit 1,359, and frames 4 and 6 carry the slip flag), and the cause
-       is not traced. In
-       ``hf_rate_step_7`` (-1.5 % to +0.5 %) every beam realigns within 4,904 bits, but the
-       first frame of beam 1 is off its mark and beam 2 realigns six marks after its relock.
-       In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,050, three marks after the
+       6,888 bits after the step. In ``hf_rate_step_5`` (another seed) H is dropped at bit 18,534, and the
+       shared pull-in after the drop makes it provisional 45,810 NCO LSB from the tracks, more
+       than the window, so H is never confirmed again and no beam realigns by the end of the
+       run. In ``hf_rate_step_7`` (-1.5 % to +0.5 %) beams 1 to 3 realign 3,282 to 3,951 bits
+       after the step, but the outer beam 0 realigns seven marks after its relock, 5,365 bits
+       after the step. In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,050, three marks after the
        first mark after its relock. The bit-true replay agrees with the RTL in every case.
    * - ``top4/hf_cold_dropout``
      - Cold start of four beams at 4x, 26 dB and +0.5 % with each neighbour at -16 dB and a
