@@ -169,6 +169,14 @@ Failing tests
        after the step, but the outer beam 0 realigns seven marks after its relock, 5,365 bits
        after the step. In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,050, three marks after the
        first mark after its relock. The bit-true replay agrees with the RTL in every case.
+   * - ``top4/hf_lock_loss_step_seed2``
+     - The aided lock loss step of ``top4/lock_loss_step4`` on channel seed 2, at the reset
+       value of ``HF_PULL``. No bit is left wrong and unerased, and beam 1 realigns at bit
+       24,461, one mark after the first mark after its relock at bit 23,628, but the
+       realignment check of the test fails and the stream of beam 1 carries 10 slip flags.
+       The test passed on 58819c0, before the shots of ``shot_results`` windows per member,
+       the present reset value of ``HF_PULL`` and the two-bit wait of the dropout test. It
+       failed in the CI run of 2ee28fe, and the cause is not traced.
    * - ``top4/hf_cold_dropout``
      - Cold start of four beams at 4x, 26 dB and +0.5 % with each neighbour at -16 dB and a
        dropout on beam 2 from bit 500 to 2,000, aided at the reset value of ``HF_PULL``.
