@@ -198,7 +198,7 @@ Failing tests
        ``shot_results`` windows per member the seed draws ``shot_results`` 2, ``win_shift`` 5
        and one shot, and the build without coverage reaches 3 shots and offers no result
        during an angle, so the reach check fails there too, again with no error of the unit
-       against its reference.
+       against its reference. In the coverage build of the CI run of 2ee28fe it passed.
    * - ``top4/hf_phasor_8x_minus2_xtalk``, ``top4/hf_phasor_4x_plus2_xtalk``
      - Cold starts of four beams at 26 dB with track rates within 0.1 % and each neighbour at
        -16 dB, aided, with the phasor pull-in at the reset value of ``HF_PULL``. Every beam
