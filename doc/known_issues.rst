@@ -414,10 +414,15 @@ Targets
        Most of the time of a top-level test is the Python bit-true compare, 28.6 of about 42
        CPU seconds for ``top4/qmon4``. ``.ci/run`` prints the wall and CPU time of each part.
    * - coverage, 90 % of lines and branches and every cover point
-     - Met (``make coverage`` after ``make test``, in the CI run of 0ec253f). All 45 cover
-       points are hit, with 99.9 % of lines (2,784 of 2,788) and 99.7 % of branches (2,281
-       of 2,289), every exclusion of the coverage document applied and the listed failing
-       tests counted. ``c_two_confirmed`` is hit 3 times and ``c_lost_with_confirm`` once.
+     - Met on lines and branches, and every cover point is hit once the ``aligned`` runs of
+       the head frequency unit are counted. In the CI run of 2ee28fe ``make coverage`` gave
+       99.9 % of lines (2,796 of 2,800) and 99.7 % of branches (2,288 of 2,296) with every
+       exclusion of the coverage document applied and the listed failing tests counted, but
+       43 of 45 cover points, because with the present reset value of ``HF_PULL`` no
+       top-level test confirms two beams in one cycle (``c_two_confirmed``) or loses one
+       confirmation while another is gained (``c_lost_with_confirm``). The unit test
+       ``head_freq/aligned`` (seeds 13 and 14) was added after that run and hits them 15 to
+       38 times each in its coverage build, and the whole target was not run again.
        ``nrc_phasor_angle`` and ``nrc_timing_phasor`` reach every line and branch, and
        ``nrc_head_freq`` every line and 102 of its 103 branches. On a tree before the
        cover points of ``nrc_head_freq`` were added, the same target gave 99.8 % of lines

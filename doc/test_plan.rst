@@ -2536,6 +2536,10 @@ empty set and a result two cycles after a start.
        below 2 and ``win_shift`` above 12 included), a loss at one frame end in 3, ``aid_en``
        written 0 about every 4,000 cycles, a scratch that holds every beam about every
        6,000 cycles, one sum in 4 of any angle and one in 3 zero, 800,000 cycles
+   * - ``aligned``
+     - every beam on one strobe pattern with no slip and no disable, the frame ends of all
+       beams in one cycle and a loss at one frame end in 5, so that two beams are confirmed
+       in one cycle and one beam loses its confirmation while another gains one
 
 To show that the checks can fail, four changes were made one at a time to a copy of the
 reference and run on the design before the normalization of small sums: the move one cycle

@@ -64,6 +64,8 @@ module tb_head_freq;
   int zero_rate;
   int pull_write_rate;
   int skip_rate;
+  int disable_rate;
+  bit aligned;
   int scratch_rate;
   int failures = 0;
   bit trace;
@@ -178,7 +180,7 @@ module tb_head_freq;
     // enable and hold spans
     if (!enabled[b]) begin
       if (--off_left[b] <= 0) enabled[b] = 1;
-    end else if (chance(40000)) begin
+    end else if (chance(disable_rate)) begin
       enabled[b]  = 0;
       off_left[b] = 50 + $urandom % 400;
     end
@@ -720,6 +722,8 @@ module tb_head_freq;
     zero_rate = 200;
     pull_write_rate = 60000;
     skip_rate = 60;
+    disable_rate = 40000;
+    aligned = 0;
     scratch_rate = 0;
     case (test)
       "random": ;
@@ -742,6 +746,14 @@ module tb_head_freq;
         skip_rate = 40;
         aid_off_rate = 4000;
         scratch_rate = 6000;
+      end
+      // every beam on one strobe pattern, so that marks, losses and confirmations of
+      // several beams meet in one cycle
+      "aligned": begin
+        lost_rate = 5;
+        skip_rate = 0;
+        disable_rate = 0;
+        aligned = 1;
       end
       default:  $fatal(1, "unknown test %s", test);
     endcase
@@ -776,7 +788,7 @@ module tb_head_freq;
       return_pending[b] = 0;
       at_window_edge[b] = 0;
       window_count[b] = $urandom % 48;
-      strobe_count[b] = $urandom % FRAME_STROBES;
+      strobe_count[b] = aligned ? 0 : $urandom % FRAME_STROBES;
       strobe_phase[b] = 0;
       state_age[b] = 0;
       phasor_strobes[b] = 0;
