@@ -374,6 +374,12 @@ Targets
        the Icarus reset and register check (30 registers read) pass, and ``top/read_4x`` on the
        flattened netlist is equal to the model (717 beats, no bit error), in 42 min with a
        2,009 s build at about 11 GB.
+       On the netlist of 64254e6 (the two-bit wait of the dropout test) the flip-flop
+       check (18,746 instances, 222 with the reset and 18,524 with the set tied high), the
+       flip-flop model check and the Icarus reset and register check (31 registers read)
+       pass. Its Verilator build of ``top/read_4x`` was killed when the host ran out of
+       memory beside a synthesis and the CI run, and it was not run again, so the top-level
+       test has not passed on that netlist.
        ``make gate-faults`` has not been run on a later netlist.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
      - Missed on 8 cores, and not measured on 2. The CI run of e0b141f on the 8-core machine
