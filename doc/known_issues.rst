@@ -382,7 +382,14 @@ Targets
        test has not passed on that netlist.
        ``make gate-faults`` has not been run on a later netlist.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
-     - Missed on 8 cores, and not measured on 2. The CI run of e0b141f on the 8-core machine
+     - Missed on 8 cores, and not measured on 2. A clean-clone ``.ci/run`` of 2ee28fe, with
+       the aided calibration runs, the drawn acquisition runs and the added rate-step and
+       level tests, took 4,066 s (67 min 46 s) on 8 cores while a synthesis of ``nrc_rdc4``,
+       a unit layout, ``make acquire``, ``make accuracy`` and a gate-level build shared the
+       machine. Its parts reported 124 s of CPU time for lint and elab, 11,313 s for the
+       tests, 9 s for coverage, 604 s for formal and 4,078 s for the mutants, 16,128 s in
+       all, so a 2-core machine kept busy would need at least 134 minutes, which misses the
+       limit. Part of that CPU time is the contention of the shared machine. The CI run of e0b141f on the 8-core machine
        passed in 2,666 s (44 min 26 s), and that of bff1fda in 4,638 s (77 min 18 s). A
        clean-clone ``.ci/run`` of 0ec253f, the first with the phasor tests and without the
        gate pass, took 2,588 s (43 min 8 s) on 8 cores while another ``top4`` run of three
@@ -451,16 +458,20 @@ Targets
        (``head_freq``, at two beams) are among them. ``make formal`` passed in the clean-clone
        ``.ci/run`` of 673280d.
    * - mutants, every planted fault caught and at most two waived
-     - Met. Of 59 rows, 52 are killed, 5 proved equivalent (m01 and m35 by eqy, m32 and m36
-       by the sequential miter of ``dv/mutants/miter`` at 3 taps, m59 by the miter of
-       ``nrc_timing_phasor``) and 2 waived (m16, m29), and none is open. Eight rows (m31 to
+     - Met on 0ec253f, where of 59 rows 52 are killed, 5 proved equivalent (m01 and m35 by
+       eqy, m32 and m36 by the sequential miter of ``dv/mutants/miter`` at 3 taps, m59 by
+       the miter of ``nrc_timing_phasor``) and 2 waived (m16, m29), and none is open. In the
+       clean-clone ``.ci/run`` of 2ee28fe every row was run by ``make mutants``, with the
+       same 52 killed (m60 now by ``top4/hf_phasor_4x_plus2_block7``, which writes
+       ``win_shift`` 8), m01, m32, m35 and m36 proved equivalent and m16 and m29 waived, but
+       the miter of m59 gave no result within its 900 s beside the other jobs of the
+       machine, so that run failed the target. ``nrc_timing_phasor`` did not change after
+       0ec253f. Eight rows (m31 to
        m38) are on ``nrc_xtc``, six (m39 to m44) on the lock entry, exit and off-grid lines
        of ``nrc_timing``, seven (m45 to m48 and m50 to m52) on ``nrc_head_freq`` and the
        load, clamp, shared pull-in and return lines of the timing loop, and eight (m53 to
        m60) on the phasor pull-in, and 30 rows are in control logic. The rows up to
-       m52 were run by ``make mutants`` in the clean-clone ``.ci/run`` of 673280d. The rows
-       m53 to m60 were run alone with ``dv/mutants/run.py`` on the phasor tree, and ``make
-       mutants`` has not been run on it. The row m49 left the table with the run-length
+       m52 were run by ``make mutants`` in the clean-clone ``.ci/run`` of 673280d. The row m49 left the table with the run-length
        share pipeline of ``nrc_head_freq``. The row m31 is caught by
        ``xtc/model_own_mode-1``, because its earlier test fails unmutated.
    * - crosstalk canceller (later work), inner beam of ``nrc_rdc4`` at BER 1e-3 within 0.5 dB
