@@ -345,10 +345,17 @@ Targets
        leaves alone +1,411.4 ps and +41.9 ps). ``make synth
        SYN_TOP=nrc_rdc4`` with a canceller in every beam gives 1,193,636 cells with +23.0 ps,
        recovery +1,560.1 ps and removal +31.8 ps at 4f2f936, in 55 min, against 905,455 cells
-       and +188.2 ps on the release 1.0 design without the cancellers. ``nrc_rdc4`` has not
-       been synthesized with the phasor pull-in of the head frequency, whose units are laid
-       out alone. A run on a793591 was stopped after 28 minutes to leave the host's memory to
-       the test runs. The worst path of both
+       and +188.2 ps on the release 1.0 design without the cancellers. At 64254e6, with the
+       phasor pull-in and the two-bit wait of the dropout test, ``nrc_rdc4`` synthesizes to
+       1,221,498 cells and misses setup at WC by 52.8 ps (total -140.2 ps over five
+       endpoints), from the mode register of the pre-equalizer control of beam 1 into the
+       bottom and peak registers of the envelope measure of ``nrc_fe_ctrl``. That path is
+       timed before placement with the mode register driving every load of the beam
+       unbuffered, and the mode select of the dropout wait adds loads to it. The
+       ``nrc_fe_ctrl`` layout of the same RTL meets it. The recovery and removal of the reset
+       stages were not reported in that run, because its timing step was started by hand on
+       the netlist of a synthesis whose make had been stopped for memory. The path must be
+       mended in the RTL, and ``make synth`` of ``nrc_rdc4`` run again. The worst path of both
        builds runs from the mode register of the pre-equalizer control into the envelope
        measure of ``nrc_fe_ctrl``. The canceller's largest
        store is its error-latency store of 32 entries, about 1,000 bits, so no array over
