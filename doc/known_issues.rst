@@ -352,9 +352,11 @@ Targets
        bottom and peak registers of the envelope measure of ``nrc_fe_ctrl``. That path is
        timed before placement with the mode register driving every load of the beam
        unbuffered, and the mode select of the dropout wait adds loads to it. The
-       ``nrc_fe_ctrl`` layout of the same RTL meets it. The recovery and removal of the reset
-       stages were not reported in that run, because its timing step was started by hand on
-       the netlist of a synthesis whose make had been stopped for memory. The path must be
+       ``nrc_fe_ctrl`` layout of the same RTL meets it. The reset stages meet recovery at WC
+       by +1,560.1 ps and removal at BC by +31.8 ps, and the flops on leaves alone by
+       +1,411.4 ps and +52.1 ps. The timing step of that run was started by hand with the
+       commands of ``make synth`` on its netlist, because its make had been stopped for
+       memory after the netlist was written. The path must be
        mended in the RTL, and ``make synth`` of ``nrc_rdc4`` run again. The worst path of both
        builds runs from the mode register of the pre-equalizer control into the envelope
        measure of ``nrc_fe_ctrl``. The canceller's largest
