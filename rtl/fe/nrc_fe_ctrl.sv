@@ -121,7 +121,7 @@ module nrc_fe_ctrl
   logic [1:0] blank_q;
 
   logic mode_shift;
-  logic [4:0] decay_shift;
+  logic [3:0] decay_shift;
   logic [CYC_W-1:0] tick_mask;
   logic [CYC_W-1:0] snap_mask;
   logic signed [BIT_W-1:0] bit_sum;
@@ -226,7 +226,7 @@ module nrc_fe_ctrl
   end
 
   // envelope and centre
-  assign decay_shift = ((cfg_i.decay_shift < 4'd3) ? 5'd3 : 5'(cfg_i.decay_shift)) + 5'(mode_shift);
+  assign decay_shift = (cfg_i.decay_shift < 4'd3) ? 4'd3 : cfg_i.decay_shift;
 
   nrc_fe_env u_env (
       .clk_i         (clk_i),
@@ -236,6 +236,7 @@ module nrc_fe_ctrl
       .lo_i          (lo_q),
       .attack_shift_i(cfg_i.attack_shift),
       .decay_shift_i (decay_shift),
+      .decay_double_i(mode_shift),
       .envelope_o    (envelope),
       .centre_o      (centre)
   );

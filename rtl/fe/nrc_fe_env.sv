@@ -9,7 +9,8 @@ module nrc_fe_env
     input  logic signed [ADC_W-1:0] hi_i,
     input  logic signed [ADC_W-1:0] lo_i,
     input  logic        [      3:0] attack_shift_i,
-    input  logic        [      4:0] decay_shift_i,
+    input  logic        [      3:0] decay_shift_i,
+    input  logic                    decay_double_i,
     output logic        [      7:0] envelope_o,
     output logic signed [      9:0] centre_o
 );
@@ -24,6 +25,7 @@ module nrc_fe_env
 
   logic signed [TRACK_W-1:0] hi_ext;
   logic signed [TRACK_W-1:0] lo_ext;
+  logic [TRACK_W-1:0] decay_base;
   logic signed [WIDE_W-1:0] decay;
   logic signed [WIDE_W-1:0] peak_attack;
   logic signed [WIDE_W-1:0] peak_decay;
@@ -33,7 +35,9 @@ module nrc_fe_env
 
   assign hi_ext = {hi_i, 8'h00};
   assign lo_ext = {lo_i, 8'h00};
-  assign decay = $signed({1'b0, span_q >> decay_shift_i});
+  // the 8x halving is applied after the shift to keep the mode late on the path
+  assign decay_base = span_q >> decay_shift_i;
+  assign decay = $signed({1'b0, decay_double_i ? (decay_base >> 1) : decay_base});
 
   // attack towards a new extreme, decay towards each other
   assign peak_attack = WIDE_W'(peak_q) + WIDE_W'(hi_ext >>> attack_shift_i)
@@ -67,7 +71,7 @@ module nrc_fe_env
   assign centre_o   = centre_q;
 
   `NRC_ASSERT(span_not_negative, !span_wide[WIDE_W-1], clk_i, rst_ni)
-  `NRC_ASSERT(decay_shift_floor, decay_shift_i >= 5'd3, clk_i, rst_ni)
+  `NRC_ASSERT(decay_shift_floor, decay_shift_i >= 4'd3, clk_i, rst_ni)
   `NRC_ASSERT(
       peak_in_range,
       (hi_ext > peak_q) ? (peak_attack <= WIDE_W'(hi_ext)) : (peak_decay >= WIDE_W'(bottom_q)),
