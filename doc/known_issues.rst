@@ -213,6 +213,21 @@ Failing tests
        their neighbours, as the canceller is off in these tests, and the causes are not
        traced. The bit-true replay and the register reads agree with the RTL in both. The
        seven other ``hf_phasor`` tests pass.
+   * - ``top/drop_edge_4x`` on seed 3 with uniform runs at phases 0.5 and 0.75, on seed 10
+       at phase 0.75, and on seed 16 at +2 %
+     - Eight dropouts to 10 % of 200 bits with a sharp edge (onset 0) at 4x and 20 dB, from
+       bit 3,000 plus the phase and 1,400 bits apart. ``defect_o`` must be high from t0 + 32
+       cycles to the end of full depth (*Front-end control*, Detection delay). In one dropout
+       of each run it rises for good only at t0 + 35, t0 + 34, t0 + 33 and t0 + 33. Seeds 10
+       and 16 are on the model channel itself (max-entropic runs), and seed 3 has runs drawn
+       uniformly from 3 to 9 bits. The bit-true model gives the same delays. The wait of two
+       channel bits in the relative test takes 8 of the 32 cycles.
+   * - ``top/level_drop_case`` on ``top_level_drop_model_20db`` (seed 25, code latency 16)
+     - The signal alone falls by 6 dB at bit 6,000 at 4x and 20 dB. The loops follow the new
+       level from bit 6,120, and the dropout flag then holds them at bits 6,202 to 6,203. It is
+       the only hold after the fall, so the count of *Front-end control*, Register defaults,
+       is met, but the test allows no hold once the loops have followed. The bit-true model
+       gives the same hold.
 
 Targets
 -------
@@ -1199,8 +1214,12 @@ Weaknesses
        after a genuine 6 dB fall. ``make level-steps`` (falls of the signal alone at 20 dB,
        code latency 16, seeds 1 to 60 at 4x and 8x on both run distributions) gives no
        repeated hold in 240 falls, and rises of 6 dB at 20 and 32 dB gave none over seeds 1
-       to 15. Falls at 26 and 32 dB were not run on this detector. The wait leaves a small
-       margin in the detection delay. In the bit-true model with the testbench AFE the flag
-       of a dropout to 10 % rises at most 30 cycles after full depth over seeds 1 to 100 at
-       4x and 20 dB, against the bound of 32, and at most 56 cycles over seeds 1 to 20 at 8x,
-       against 64.
+       to 15. ``dv/model/drop_sweep.py --level-step -6`` (testbench AFE, code latency 16, 4x
+       and 8x, both run distributions) gives no repeated hold and no off-track hold in 240
+       falls at 20 and 23 dB (seeds 1 to 30) and 120 falls at 26 and 32 dB (seeds 1 to 15).
+       The wait costs margin in the detection delay. In the same model, over 1,920 dropouts
+       to 10 % with a sharp edge at 4x and 20 dB (onset 0, four start phases, offsets 0 and
+       +-2 %, both run distributions), 5 are flagged later than t0 + 32, the worst at t0 + 35,
+       and the ``drop_edge`` tests above reproduce four of them. With an onset of 1 bit one of
+       768 is flagged at t0 + 33, and with 2 and 4 bits, at 23 to 32 dB and at 8x (worst t0 +
+       55 of 64) none is late.

@@ -1902,6 +1902,7 @@ task automatic run_test(string name);
         "level_drop_8x_20db", "level_drop_model_20db", "fade_baseline_loops_off",
         "fe_init_in_hold_gain", "fe_init_in_hold_offset":
     run_rule_test(name);
+    "drop_edge_4x", "drop_edge_8x", "level_drop_case": run_drop_test(name);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -2250,3 +2251,4 @@ endtask
 `include "nrc_tb_fade2.svh"
 `include "nrc_tb_lock_loss.svh"
 `include "nrc_tb_rules.svh"
+`include "nrc_tb_drop.svh"

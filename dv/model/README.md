@@ -192,6 +192,15 @@ Each point counts about 194,000 bits, and neither receiver slipped. The figures 
 
 An earlier form of the floating-point receiver crossed 1e-3 near 17.3 dB, above the bit-true chain, because its own timing loop slipped at 16 and 17 dB and every slip cost a whole block of 4,000 bits. Its proportional and integral gains were about 2.6 and 8 times the tracking gains of the timing loop, so its noise bandwidth was far wider. With only those two gains set to the tracking defaults the same receiver made no slip at 16 and 17 dB (BER 1.5e-3 and 5.4e-4).
 
+## Dropout sweep
+
+`drop_sweep.py` runs the bit-true front-end control behind the AFE of the top-level testbench (code latency `--latency`, default 4, the anti-alias low-pass at code 8 and the 8-bit ADC) on a channel with `--count` dropouts of `--length` bits, 1,200 bits apart from bit 3,000 on. Each run is the channel of the `drop_edge` tests of the same seed, start phase, depth, onset, offset and run distribution, and the defect flag is indexed by the wave line whose pair is on `adc_i`, as the testbench records it. For every dropout it reports the detection delay in cycles from t0 (the first line at full depth) as the `drop_edge` tests measure it, whether the flag rose at all, where the hold ended, and any hold that started after it. With `--level-step DB` it instead steps the signal alone by that many dB at bit 6,000 (4x) or 5,000 (8x), as `top_level_drop_model_20db.json` does, and lists each hold after the step with its source.
+
+```
+python3 dv/model/drop_sweep.py --modes 0 --snr 20 --onsets 0 --phases 0 0.25 0.5 0.75 --seeds 1 10 --count 8
+python3 dv/model/drop_sweep.py --level-step -6 --snr 20 23 --seeds 1 30 --latency 16
+```
+
 ## Self-checks
 
 `make test` runs `dv/model/tests` with pytest. The channel checks measure the run lengths, the sync placement, the in-band SNR, the whiteness of the noise, the PW50 of the Gaussian response, the band limit of the Braat-Hopkins response, the frequency offset and the dropout depth. The test pattern is checked frame by frame against a generator of its own, written as the recurrence p[m] = p[m-7] ^ p[m-6], at both minimum runs, and every planted flip must be found where it was placed and nowhere else. The receiver checks require an error-free clean channel at 1.5% offset, a BER above 1e-3 at 13 dB that is ten times the one at 22 dB, and a coast through a 1,000-bit dropout at 1% offset without a slip. The error count is checked on a stream with one lost bit, which must cost one to three errors, and on one with 40 flipped bits. The unit checks use values worked by hand from the specification text. Among them, the reacquisition checks step the beam's reacquisition flag through the rows of its table and check the bits that the detector erases around an unreliable strobe. The closed-loop checks run the whole beam behind a plain VGA and ADC, and the compare checks inject one changed beat and one changed gain code into model-made traces and check that broken traces stop the replay. The four-beam compare checks run two beams of `nrc_rdc4` on channels of their own from one regs trace, and require that each beam's cutoff follows its own window and that one beam's beats fail against another. A closed-loop acquisition under the sequencer checks the flush and that the offset loop starts in the cycle after the gain step ends.
