@@ -1219,7 +1219,9 @@ Weaknesses
        falls at 20 and 23 dB (seeds 1 to 30) and 120 falls at 26 and 32 dB (seeds 1 to 15).
        The wait costs margin in the detection delay. In the same model, over 1,920 dropouts
        to 10 % with a sharp edge at 4x and 20 dB (onset 0, four start phases, offsets 0 and
-       +-2 %, both run distributions), 5 are flagged later than t0 + 32, the worst at t0 + 35,
-       and the ``drop_edge`` tests above reproduce four of them. With an onset of 1 bit one of
-       768 is flagged at t0 + 33, and with 2 and 4 bits, at 23 to 32 dB and at 8x (worst t0 +
-       55 of 64) none is late.
+       ±2 %, both run distributions), 5 are flagged later than t0 + 32, the worst at t0 + 35.
+       The ``drop_edge`` tests above reproduce four of them, and the RTL flags the fifth (seed
+       12, uniform runs, -2 %) at t0 + 32, one cycle before the model. At code latency 16 one of 320
+       is flagged at t0 + 35, and with an onset of 1 bit one of 768 at t0 + 33. None is late
+       with onsets of 2 and 4 bits, at 21 to 32 dB (1,280 dropouts, worst t0 + 31) or at 8x
+       and 20 dB (832 dropouts, worst t0 + 55 of 64).
