@@ -222,9 +222,9 @@ Failing tests
        and 16 are on the model channel itself (max-entropic runs), and seed 3 has runs drawn
        uniformly from 3 to 9 bits. The bit-true model gives the same delays. In its trace of the
        dropout of seed 3 at phase 0.5, the short level first lies deeper than the depth at t0
-       + 23, is back at exactly the depth (-86) from t0 + 26 to t0 + 29, which restarts the
-       count of deep cycles, and the flag rises at t0 + 35. A dropout to 10 % at 20 dB settles
-       only about 125 steps below the smoothed level, so noise near the depth can restart the
+       + 23, is back at or just above the depth (-86 to -82) from t0 + 26 to t0 + 29, which
+       restarts the count of deep cycles, and the flag rises at t0 + 35. A dropout to 10 % at
+       20 dB settles only about 120 to 130 steps below the smoothed level, so noise near the depth can restart the
        wait of 8 cycles. With the wait removed, the model flags the late dropouts of seeds 3
        and 10 at t0 + 24 and t0 + 19.
    * - ``top/level_drop_case`` on ``top_level_drop_model_20db`` (seed 25, code latency 16)
