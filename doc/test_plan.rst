@@ -586,6 +586,19 @@ Tests
        runs at 23 dB and -1.37 % with uniform run lengths (``+runs=uniform``), with
        dropouts to silence (``+depth=0``) and at 20 dB
      - Detection delay in *Front-end control*
+   * - ``drop_edge_4x``, ``drop_edge_8x``
+     - eight dropouts to 10 % (``+depth``) of 200 bits with a sharp edge (``+onset``, 0 by
+       default), 1,400 bits apart from bit 3,000 plus ``+phase`` of a bit, at 20 dB
+       (``+snr_db``), on max-entropic or uniform runs (``+runs``). The seeds and phases are
+       the latest of the bit-true sweep ``dv/model/drop_sweep.py``. ``defect_o`` must be
+       high from t0 + 32 at 4x (t0 + 64 at 8x) to the last line at full depth, and must
+       rise in every dropout. Each hold's end and any hold that starts between the
+       dropouts are listed
+     - Detection delay in *Front-end control*
+   * - ``level_drop_case``
+     - the level drop above on the case named by ``+case`` (``+mode`` 1 for 8x), for the
+       falls of the bit-true sweep whose single hold comes late or in two parts
+     - Dropout and Register defaults in *Front-end control*
    * - ``acquire``
      - a channel at ``+freq_offset`` (2 % by default), 26 dB, random phase and
        2,048-bit frames at 4x or 8x (``+mode``), with its first sync mark
