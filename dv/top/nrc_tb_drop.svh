@@ -1,9 +1,7 @@
 // included in tb_nrc_rdc1
 
-// Dropouts of one depth, onset and start phase, each judged against the detection delay of
-// Front-end control. A dropout to 10 % or less must hold defect_o from t0 + 32 cycles at 4x
-// and t0 + 64 at 8x to the last line at full depth. Every hold is listed with its end, and a
-// hold that starts between the dropouts is counted as a false hold.
+// dropouts of one depth, edge and start phase against the detection delay; holds that start
+// between the dropouts are listed and counted, not judged
 task automatic test_drop_edge(bit mode);
   int count = plusarg_int("dropouts", 8);
   int length = plusarg_int("length", 200);
