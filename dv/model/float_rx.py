@@ -332,12 +332,15 @@ def timing_loop(z, params, hold, exp_phase, lanes, crossings=None, port=None):
                     freq = port.shared
 
                     # a new shot of the shared pull-in starts every member's window afresh
-                    if block and port.block_shift and (port.shot != shot
-                                                       or 1 << port.block_shift != block):
+                    if block and port.block_shift and (
+                            port.shot != shot or 1 << port.block_shift != block
+                            or (port.window_shift and 1 << port.window_shift != fd_window)):
                         shot = port.shot
                         block, block_prev, block_sum = 1 << port.block_shift, None, 0j
                         product_sum = 0j
                         fd_strobes = 0
+                        if port.window_shift:
+                            fd_window = 1 << port.window_shift
                 elif state == PULL_IN and port.aided:
                     freq = port.head
                     state = ACQUIRE

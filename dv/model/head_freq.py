@@ -36,6 +36,7 @@ class HeadSettings:
     shot_results: int = 16
     phasor_fixed: bool = False
     shot_clamp: bool = False
+    shot_windows: tuple = ()
 
 
 @dataclass
@@ -55,6 +56,7 @@ class BeamPort:
     high: float = 0.0
     returned: bool = False
     block_shift: int = 0
+    window_shift: int = 0
     shot: int = 0
 
 
@@ -269,6 +271,8 @@ class HeadFrequency:
         for port in ports:
             port.shared = self.shared
             port.block_shift = blocks[min(self.shot, len(blocks) - 1)] if blocks else 0
+            windows = settings.shot_windows
+            port.window_shift = windows[min(self.shot, len(windows) - 1)] if windows else 0
             port.shot = self.shot
 
     def restart_shots(self):
@@ -391,12 +395,14 @@ VARIANTS = {
 
 def phasor(blocks, results, win_shift, fixed=False, clamp=False):
     """Phasor pull-in in shots with the HF_PULL fields: the block shift of every shot,
-    the member window results per shot and the member window of 2^win_shift strobes.
-    fixed takes the RTL's phasor table and nominal period, clamp limits a shot's move to
+    the member window results per shot and the member window of 2^win_shift strobes, or a
+    list of window shifts, one per shot, which the unit does not offer. fixed takes the RTL's phasor table and nominal period, clamp limits a shot's move to
     the pull-in range instead of restarting S from zero."""
+    windows = list(win_shift) if isinstance(win_shift, (list, tuple)) else []
     return dict(head=dict(AIDED, shot_blocks=list(blocks), shot_results=results,
-                          phasor_fixed=fixed, shot_clamp=clamp),
-                timing=dict(fd_block_shift=blocks[0], fd_win_shift=win_shift,
+                          phasor_fixed=fixed, shot_clamp=clamp, shot_windows=windows),
+                timing=dict(fd_block_shift=blocks[0],
+                            fd_win_shift=windows[0] if windows else win_shift,
                             fd_phasor_fixed=fixed))
 
 
@@ -408,7 +414,8 @@ PULL_RESET = dict(blocks=list(xtalk.PULL.blocks[:xtalk.PULL.shots]),
 
 def named_variant(name):
     """A named variant, or phasor-B-R-W[-fixed][-clamp] with B the block shifts of the shots
-    in a row of digits (phasor-345-4-8 is shots of 3, 4 and 5, 4 results, windows of 256)."""
+    in a row of digits (phasor-345-4-8 is shots of 3, 4 and 5, 4 results, windows of 256).
+    W may give one window shift per shot, separated by dots (phasor-356-1-6.7.7)."""
     if name in VARIANTS:
         return VARIANTS[name]
     fields = name.split("-")
@@ -420,7 +427,9 @@ def named_variant(name):
     blocks = [int(digit) for digit in fields[1]]
     if not 1 <= len(blocks) <= 3:
         raise ValueError(f"{name}: one to three shots")
-    return phasor(blocks, int(fields[2]), int(fields[3]), "fixed" in options, "clamp" in options)
+    windows = [int(item) for item in fields[3].split(".")]
+    return phasor(blocks, int(fields[2]), windows if len(windows) > 1 else windows[0],
+                  "fixed" in options, "clamp" in options)
 
 
 def study_params(base, seed, snr, osr, bits, offset=0.02):
