@@ -133,8 +133,10 @@ Failing tests
        8x all four lock at bits 830 to 857, so the sequencer fails four and two beams at the
        phase step. Every beam finds its first sync by bit 1,832. The eight ``aided_cal`` runs
        without the settle test pass with phase lock by bit 702. The bit-true replay agrees
-       with the RTL. The shots would have to end about 60 bits earlier, or the settle test
-       take fewer updates, to meet the budget with the settle test on.
+       with the RTL. The shots would have to end about 60 bits earlier at 8x and more at 4x,
+       or the settle test take fewer updates, to meet the budget with the settle test on. A
+       first shot of half the window brings the 8x run within the budget but not beam 0 of
+       the 4x run (document *Head frequency*, section Field choice).
    * - ``top4/hf_dropout_one``, ``top4/hf_dropout_all``, ``top4/hf_enable_load``,
        ``top4/hf_pull_in_events``, ``top4/hf_reset_bus``
      - Aided heads at 26 dB and +0.5 % with the phasor pull-in at the reset value of
@@ -170,13 +172,18 @@ Failing tests
        after the step. In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,050, three marks after the
        first mark after its relock. The bit-true replay agrees with the RTL in every case.
    * - ``top4/hf_lock_loss_step_seed2``
-     - The aided lock loss step of ``top4/lock_loss_step4`` on channel seed 2, at the reset
-       value of ``HF_PULL``. No bit is left wrong and unerased, and beam 1 realigns at bit
-       24,461, one mark after the first mark after its relock at bit 23,628, but the
-       realignment check of the test fails and the stream of beam 1 carries 10 slip flags.
-       The test passed on 58819c0, before the shots of ``shot_results`` windows per member,
-       the present reset value of ``HF_PULL`` and the two-bit wait of the dropout test. It
-       failed in the CI run of 2ee28fe, and the cause is not traced.
+     - The aided lock loss step of ``top4/lock_loss_step4`` on channel seed 2, a step of the
+       whole head from +0.5 % to -1.0 % at bit 22,000 under crosstalk, at the reset value of
+       ``HF_PULL``. The step itself is recovered. H is dropped and confirmed again, beam 1
+       relocks at bit 23,628 and realigns one mark after the first mark after its relock, and
+       no bit is left wrong and unerased. The realignment check fails on the frames of the
+       cold start before the step. Beam 1 enters ``TRACK`` at bit 762 with its integrator
+       0.099 % off its track. Its frames 1 to 4 (bits 1,421 to 2,957) lie on their marks but
+       carry the slip flag, and frames 5 to 9 lie one bit before their marks, all but frame 5
+       flagged, until about bit 6,000. The bit-true replay agrees with the RTL, and its timing
+       loop of beam 1 shows no slip against the track's rate before the step, so the cause of
+       the framer's off-centre matches is not traced. The test passed on 58819c0, where the
+       shots had windows of 256 strobes and H came about 350 bits later in the cold start.
    * - ``top4/hf_cold_dropout``
      - Cold start of four beams at 4x, 26 dB and +0.5 % with each neighbour at -16 dB and a
        dropout on beam 2 from bit 500 to 2,000, aided at the reset value of ``HF_PULL``.

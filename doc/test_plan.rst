@@ -2178,7 +2178,7 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        ``nrc_timing_phasor`` takes its top bit from the sign of the
        accumulator shift, which no block of the reset value reaches.
    * - ``hf_pull_regs``
-     - ``HF_PULL`` must read 0x0701_3653 after power-up. Sixty writes with
+     - ``HF_PULL`` must read its reset value from the register map after power-up. Sixty writes with
        random data and strobes must end with OKAY and read back through a
        model of the writable bits (0x0F1F_3777), with ``HF_CTRL`` unchanged.
        Each field is written alone at all ones and at zero and read back, and
@@ -2189,7 +2189,7 @@ With the shared pull-in of the run-length detector, every ``hf_*`` test but
 on the runner's seed, the timing loop assertion ``a_wait_below_entry`` stopped
 several runs near bit 9,600, and the rows of the table below for the tests that
 were not run again give what was seen then. With the phasor pull-in at the
-reset value of ``HF_PULL`` (0x0701_3653), ``hf_phasor_*``, ``hf_pull_regs``,
+reset value of ``HF_PULL``, ``hf_phasor_*``, ``hf_pull_regs``,
 ``hf_cold_4x_26db``, ``hf_cold_8x_26db``, ``settle_4x_aided`` and the
 ``aided_cal`` runs were run. All but ``hf_cold_4x_26db``, ``hf_cold_8x_26db``,
 ``hf_phasor_4x_plus2_xtalk``, ``hf_phasor_8x_minus2_xtalk``,

@@ -242,10 +242,11 @@ not depend on the number of members, and the move of the last of
 ``HF_PULL.shots`` shots makes S the provisional H. Every member then loads H
 and enters ``ACQUIRE`` in the same cycle, so step 3 ends for all members
 together. The run-length lock test plays no part. The 640 bits of steps 1 to
-3 are the budget of the shots. At the reset values three shots of one window
-of 128 strobes each end by bit 490 of the count at 4x and by bit 450 at 8x,
-with one to four members, and the ``aided_cal`` runs of ``nrc_rdc4`` without
-the settle test reached phase lock by bits 573 to 702. A beam that is held when
+3 are the budget of the shots. At the reset value of ``HF_PULL`` the shots end
+by bit 490 of the count at 4x and by bit 450 at 8x, with one to four members,
+and the ``aided_cal`` runs of ``nrc_rdc4`` without the settle test reached phase
+lock by bits 573 to 702. With the settle test at its setting for acquisition
+(below), the four-beam runs miss bit 820 (see the known issues). A beam that is held when
 H becomes provisional leaves ``PULL_IN`` from H when its hold ends, which step 4
 covers.
 

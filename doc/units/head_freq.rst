@@ -1234,36 +1234,86 @@ the window (53 and 50 of 80, against 57). The settle threshold of
 these runs keeps most beams out of ``TRACK``, so their first syncs are not
 compared.
 
-The reset values of ``HF_PULL`` chosen from these runs are given below. The run
-over 20,000 bits, the runs with 2,048-bit frames and the fixed-point forms were
-not repeated with them.
+Windows of a length of their own in each shot were studied in the same way,
+with 1,500 bits per point, which draws other data than the runs above. The study
+script takes one window shift per shot, separated by dots (``phasor-356-1-6.7.7``
+for windows of 64, 128 and 128 strobes), which the unit does not offer. The
+figures are the median bit of H and the seeds of 10 whose H lies within the
+window of every beam.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 68
+   :widths: 24 12 16 16 12
+
+   * - windows of the shots (strobes)
+     - H at bit
+     - 4x, 15 18 21 26 dB
+     - 8x, 15 18 21 26 dB
+     - of 80
+   * - 128, 128, 128 (reset)
+     - 384
+     - 2, 4, 8, 9
+     - 2, 5, 8, 9
+     - 47
+   * - 64, 128, 128
+     - 320
+     - 4, 6, 9, 9
+     - 4, 6, 6, 7
+     - 51
+   * - 64, 128, 256
+     - 448
+     - 3, 8, 9, 9
+     - 4, 5, 7, 7
+     - 52
+   * - 128, 128, 256
+     - 512
+     - 3, 6, 8, 9
+     - 2, 4, 8, 10
+     - 50
+   * - 256, 256, 256
+     - 768
+     - 8, 9, 10, 10
+     - 4, 9, 10, 10
+     - 70
+
+Only windows of 256 strobes in every shot bring H within the window on most
+seeds under crosstalk, and they make H provisional near bit 770, too late for
+the acquisition budget with the settle test on. A shorter first shot costs
+little accuracy. In the RTL, a first shot of half the window (64, 128 and 128
+strobes) makes H provisional at bit 418 of the sequencer's count at 4x and 378
+at 8x, against 486 and 445 at the reset value. With it
+``aided_cal_8x_four_settle`` reached phase lock by bit 789 and the eight other
+``aided_cal`` runs by bit 661, but beam 0 of ``aided_cal_4x_four_settle`` was
+first seen in phase lock at bit 837. ``hf_phasor_4x_plus2_xtalk`` and
+``hf_cold_dropout`` met their checks, while ``hf_rate_step_1`` left one bit
+wrong and unerased on beam 0. The unit therefore keeps one window length for
+every shot. No schedule of these shots is known that meets the budget with the
+settle test on and also passes the crosstalk tests that pass with windows of
+256 strobes.
+
+The reset values of ``HF_PULL`` (see Registers) were chosen from these runs for
+the reasons below. The run over 20,000 bits, the runs with 2,048-bit frames and
+the fixed-point forms were not repeated with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
 
    * - ``HF_PULL`` field
-     - reset
      - reason
    * - ``block0``
-     - 3
      - the first shot starts from the full offset, 2.5 % at most
    * - ``block1``
-     - 5
      - the clamp leaves S on the side of the offset after the first shot, so
        the second shot meets what is left within the 1.6 % of b = 5
    * - ``block2``
-     - 6
      - with the clamp, 159 of 160 beams at 26 dB found their first sync by
        bit 3,000, against 154 for shots of 3, 4 and 5
    * - ``shots``
-     - 3
      - two shots left H outside the window on one or two seeds at 26 dB
    * - ``shot_results``
-     - 1
      - one window of each member, whatever the number of members
    * - ``win_shift``
-     - 7
      - windows of 128 strobes, so that H is provisional about 460 bits after
        the pull-in starts and phase lock can come by bit 820 of the
        sequencer's count. Windows of 256 strobes made H provisional near
