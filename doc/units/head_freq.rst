@@ -1143,8 +1143,8 @@ The schedules above end their three shots near bit 770 with four members.
 The calibration sequencer gives the pull-in the 640 bits of steps 1 to 3
 (*Calibration sequencer*, section Acquisition with head frequency aiding),
 with one to four members. A shot therefore takes ``shot_results`` windows of
-each member, and the reset value has one window of 128 strobes per member
-(``phasor-356-1-7-clamp``). In the RTL each shot then takes the window, the
+each member, and the reset value is the variant ``phasor-356-1-7-clamp``. In
+the RTL each shot then takes the window, the
 start and about 45 cycles of the product pipeline, the sum and the angle, and H
 became provisional 456 bits after the shared set formed at 4x and 405 bits
 after it at 8x (``hf_cold_4x_26db`` and ``hf_cold_8x_26db``).
