@@ -1234,8 +1234,9 @@ the window (53 and 50 of 80, against 57). The settle threshold of
 these runs keeps most beams out of ``TRACK``, so their first syncs are not
 compared.
 
-Windows of a length of their own in each shot were studied in the same way,
-with 1,500 bits per point, which draws other data than the runs above. The study
+Windows of a length of their own in each shot were studied in the same way
+(seeds 1 to 10 at 4x and 8x, 15 to 26 dB), with 1,500 bits per point, which
+draws other data than the runs above. The study
 script takes one window shift per shot, separated by dots (``phasor-356-1-6.7.7``
 for windows of 64, 128 and 128 strobes), which the unit does not offer. The
 figures are the median bit of H and the seeds of 10 whose H lies within the
@@ -1279,16 +1280,16 @@ window of every beam.
 Only windows of 256 strobes in every shot bring H within the window on most
 seeds under crosstalk, and they make H provisional near bit 770, too late for
 the acquisition budget with the settle test on. A shorter first shot costs
-little accuracy. In the RTL, a first shot of half the window (64, 128 and 128
-strobes) makes H provisional at bit 418 of the sequencer's count at 4x and 378
-at 8x, against 486 and 445 at the reset value. With it
+little accuracy. A build of the unit whose first shot took half the window
+(64, 128 and 128 strobes) made H provisional at bit 418 of the sequencer's count
+at 4x and 378 at 8x, against 486 and 445 at the reset value. With it
 ``aided_cal_8x_four_settle`` reached phase lock by bit 789 and the eight other
 ``aided_cal`` runs by bit 661, but beam 0 of ``aided_cal_4x_four_settle`` was
 first seen in phase lock at bit 837. ``hf_phasor_4x_plus2_xtalk`` and
 ``hf_cold_dropout`` met their checks, while ``hf_rate_step_1`` left one bit
 wrong and unerased on beam 0. The unit therefore keeps one window length for
 every shot. No schedule of these shots is known that meets the budget with the
-settle test on and also passes the crosstalk tests that pass with windows of
+settle test on and also passes the crosstalk tests that passed with windows of
 256 strobes.
 
 The reset values of ``HF_PULL`` (see Registers) were chosen from these runs for
