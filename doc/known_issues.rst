@@ -182,8 +182,11 @@ Failing tests
        carry the slip flag, and frames 5 to 9 lie one bit before their marks, all but frame 5
        flagged, until about bit 6,000. The bit-true replay agrees with the RTL, and its timing
        loop of beam 1 shows no slip against the track's rate before the step, so the cause of
-       the framer's off-centre matches is not traced. The test passed on 58819c0, where the
-       shots had windows of 256 strobes and H came about 350 bits later in the cold start.
+       the framer's off-centre matches is not traced. They depend on when H comes in the cold
+       start. The test passed on 58819c0, where the shots had windows of 256 strobes and H came
+       about 350 bits later, and with a first shot of half the window, which brings H about 70
+       bits earlier, the cold start carries no flag and the run meets its checks (document
+       *Head frequency*, section Field choice).
    * - ``top4/hf_cold_dropout``
      - Cold start of four beams at 4x, 26 dB and +0.5 % with each neighbour at -16 dB and a
        dropout on beam 2 from bit 500 to 2,000, aided at the reset value of ``HF_PULL``.

@@ -1285,9 +1285,9 @@ little accuracy. A build of the unit whose first shot took half the window
 at 4x and 378 at 8x, against 486 and 445 at the reset value. With it
 ``aided_cal_8x_four_settle`` reached phase lock by bit 789 and the eight other
 ``aided_cal`` runs by bit 661, but beam 0 of ``aided_cal_4x_four_settle`` was
-first seen in phase lock at bit 837. ``hf_phasor_4x_plus2_xtalk`` and
-``hf_cold_dropout`` met their checks, while ``hf_rate_step_1`` left one bit
-wrong and unerased on beam 0. The unit therefore keeps one window length for
+first seen in phase lock at bit 837. ``hf_phasor_4x_plus2_xtalk``,
+``hf_cold_dropout`` and ``hf_lock_loss_step_seed2`` met their checks, while
+``hf_rate_step_1`` left one bit wrong and unerased on beam 0. The unit therefore keeps one window length for
 every shot. No schedule of these shots is known that meets the budget with the
 settle test on and also passes the crosstalk tests that passed with windows of
 256 strobes.
