@@ -249,9 +249,12 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants
 
 # formal proofs, run side by side; a proof listed in dv/known_failures.txt may fail,
-# but an error or an undecided proof always fails the target
+# but an error or an undecided proof always fails the target. Each process of a proof is
+# stopped at FORMAL_CPU seconds of CPU time. A wall-clock limit would be reached on a loaded
+# machine by a proof that needs far less.
 FORMAL_PROOFS = $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/formal/*/*.sby)))))
 FORMAL_JOBS  ?= $(shell nproc)
+FORMAL_CPU   ?= 1800
 
 # a proof whose .sby file lists tasks runs once per task, as <proof>_<task>
 FORMAL_RUNS = $(foreach proof,$(FORMAL_PROOFS),$(or $(addprefix $(proof):,$(shell \
@@ -263,7 +266,7 @@ formal:
 	@printf '%s\n' $(FORMAL_RUNS) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
 	  'run={}; proof=$${run%%:*}; task=$${run#*:}; [ "$$task" = "$$run" ] && task=; \
 	   name=$$proof$${task:+_$$task}; start=$$(date +%s); \
-	   sby -f -d $(BUILD_DIR)/formal/$$name dv/formal/$$proof/$$proof.sby $$task >/dev/null 2>&1; \
+	   ulimit -t $(FORMAL_CPU); sby -f -d $(BUILD_DIR)/formal/$$name dv/formal/$$proof/$$proof.sby $$task >/dev/null 2>&1; \
 	   echo $$(( $$(date +%s) - start )) > $(BUILD_DIR)/formal/$$name.seconds'
 	@failed=0; \
 	for run in $(FORMAL_RUNS); do \

@@ -46,7 +46,7 @@ assertion or a watchdog then writes the coverage file before the simulation
 exits with an error. The data of failing tests, known failures among them, is
 counted, and the summary names those tests. The target fails when line or
 branch coverage is under 90 %, when a cover point is never hit, or when a test
-left no data file, which only a test stopped at the wall-clock limit or a
+left no data file, which only a test stopped at its CPU-time limit or a
 crash can do.
 
 Exclusions

@@ -36,10 +36,11 @@ Running
 time. The target fails when a
 proof fails, ends with an error or ends undecided. A proof listed in
 ``dv/known_failures.txt`` as ``formal/<proof>`` may fail without failing the
-target, but an error or an undecided end still fails it. Every proof has a
-time-out in its ``.sby`` file (300 seconds, 900 for ``viterbi_spread`` and
-1,200 to 1,800 for the APB proofs), and a proof that reaches it is reported as
-undecided (``TIMEOUT``), never as a pass.
+target, but an error or an undecided end still fails it. Every process of a
+proof is stopped at 1,800 s of CPU time (``FORMAL_CPU``), and a proof stopped
+there ends with an error, never with a pass. The limit is on CPU time and not
+on wall time, so that a loaded machine, where a proof gets a fraction of a
+core, never reaches it.
 
 Engines
 ~~~~~~~

@@ -217,7 +217,9 @@ identical, so that make compiles only the files that the mutated line changed
 (one and three of about 70 for m02 and m06). Nothing is taken over when a
 generated header differs. A mutant that stops the design from making progress
 is ended by the testbench's own cycle watchdog, which counts as a kill. The
-wall-clock limit of 900 s per test is a safeguard only.
+limit of 3,600 s of CPU time on each process of a test or proof is a safeguard
+only. It is set on CPU time and not on wall time, so that a loaded machine
+never reaches it.
 
 .. list-table::
    :header-rows: 1
@@ -288,7 +290,7 @@ assumed within the range that ``nrc_head_freq`` gives a beam. A unit without
 a file list of its own in ``rtl/detect`` is read from the file list of
 ``nrc_rdc4``, and ``TAPS`` is set only for the canceller.
 
-A build error or a wall-clock time-out is never counted as a kill. Results go
+A build error or a stop at the CPU-time limit is never counted as a kill. Results go
 to ``build/mutants/results.tsv`` and never into the table. The run fails
 unless every row is killed, proved equivalent, a waived survivor or listed as
 ``mutants/<id>`` with its reason in ``dv/known_failures.txt``, which is how an

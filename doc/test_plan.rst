@@ -2011,9 +2011,10 @@ on the bit grid of each beam's own track from the channel timing, rate steps
 included. Every poll checks that no reserved bit of ``HF_STATUS`` is set, that
 no bit names a beam that is not built, that ``confirmed`` never comes without
 ``valid``, and that bits 31:20 of ``HF_FREQ`` and ``HF_SHARED`` read 0. Every
-register read of these tests is logged with the cycle in which it was executed
-and compared with the bit-true model (``dv/model/reg_reads.py``), and every
-test ends with the bit-true replay of all four beams.
+register read of these tests is logged with the cycle in which it was executed.
+Every test ends with the bit-true replay of all four beams, which also compares
+each logged read with the model's register in the cycle of the read
+(``dv/model/reg_reads.py``, run by ``compare.py --reads``).
 
 A frame is on the mark grid when it starts at a mark of the beam's own track,
 at the mark after that of the frame before it, with neither slip,

@@ -5,6 +5,8 @@ import argparse
 import concurrent.futures
 import heapq
 import os
+import resource
+import signal
 import subprocess
 import sys
 import threading
@@ -30,6 +32,15 @@ INVENTORY = "inventory"
 # initial block that holds every test, and the tests run no slower without it
 TOP_LEVEL = ("top", "top4")
 TOP_LEVEL_FLAGS = ["-fno-gate"]
+
+
+def limit_cpu(process, seconds):
+    """Stops a process and each of its later children at a CPU time, never at a wall time,
+    because a loaded machine stretches the wall time of a test but not its CPU time."""
+    try:
+        resource.prlimit(process.pid, resource.RLIMIT_CPU, (seconds, seconds + 10))
+    except ProcessLookupError:
+        pass
 
 
 def cores():
@@ -161,15 +172,15 @@ def run_test(suite, binary, test, label, plusargs, timeout, build_root, coverage
         command.append(f"+verilator+coverage+file+{data}")
     log = run_dir / "sim.log"
     start = time.time()
-    try:
-        with log.open("w") as handle:
-            result = subprocess.run(command, cwd=run_dir, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-        text = log.read_text(errors="replace")
-        passed = result.returncode == 0 and "TEST PASSED" in text
-        detail = "" if passed else f"exit {result.returncode}, see {log}"
-    except subprocess.TimeoutExpired:
-        passed, detail = False, f"wall-clock limit of {timeout} s, see {log}"
+    with log.open("w") as handle:
+        process = subprocess.Popen(command, cwd=run_dir, stdout=handle, stderr=subprocess.STDOUT)
+        limit_cpu(process, timeout)
+        process.wait()
+    text = log.read_text(errors="replace")
+    passed = process.returncode == 0 and "TEST PASSED" in text
+    detail = "" if passed else f"exit {process.returncode}, see {log}"
+    if process.returncode == -signal.SIGXCPU:
+        detail = f"CPU-time limit of {timeout} s, see {log}"
     return f"{suite}/{label}", passed, detail, time.time() - start
 
 
@@ -232,7 +243,8 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--suite", action="append", help="run only these suites")
     parser.add_argument("--test", action="append", help="run only these tests (suite/label)")
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=3600,
+                        help="CPU seconds of each process of a test")
     parser.add_argument("--no-pytest", action="store_true")
     parser.add_argument("--no-coverage", action="store_true",
                         help="build without coverage and with -O0 for a quick run")

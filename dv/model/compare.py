@@ -5,6 +5,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import reg_reads  # noqa: E402
 import replay  # noqa: E402
 
 CODE_SIGNALS = ("gain_code_o", "offset_code_o", "cutoff_code_o", "defect_o")
@@ -169,6 +170,8 @@ def main():
                         help="a beam that is silent or has its framer off, so neither side may "
                              "send a beat")
     parser.add_argument("--qmon", help="writes the quality monitor results after the last cycle")
+    parser.add_argument("--reads", help="register reads to check against the model in the same "
+                                        "replay, as reg_reads.py does")
     args = parser.parse_args()
 
     beams = args.beam or list(range(args.beams))
@@ -190,8 +193,10 @@ def main():
         seen = {beam: read_beats(replay.beam_path(args.beats, beam)) for beam in beams}
         monitor = []
         rows = {beam: replay.read_adc(adc[beam]) for beam in beams}
+        reads = reg_reads.ReadCheck(args.reads) if args.reads else None
         replayed = replay.replay_core(args.regs, adc, ready, args.reset_rows, args.beams,
-                                      monitor, adc_rows=rows)
+                                      monitor, probe=reads if reads and reads.reads else None,
+                                      adc_rows=rows)
         outcomes = {beam: judge(replayed[beam], rows[beam], seen[beam], beam in args.no_stream)
                     for beam in beams}
     except replay.TraceError as error:
@@ -203,13 +208,17 @@ def main():
 
     statuses = [report(prefix.format(beam), outcomes[beam]) for beam in beams]
     if args.beams == 1:
-        return statuses[0]
-    failed = [str(beam) for beam, status in zip(beams, statuses) if status]
-    if failed:
-        print(f"COMPARE FAILED: beams {', '.join(failed)}")
-        return 1
-    print(f"COMPARE PASSED: beams {', '.join(str(beam) for beam in beams)}")
-    return 0
+        status = statuses[0]
+    else:
+        failed = [str(beam) for beam, status in zip(beams, statuses) if status]
+        if failed:
+            print(f"COMPARE FAILED: beams {', '.join(failed)}")
+        else:
+            print(f"COMPARE PASSED: beams {', '.join(str(beam) for beam in beams)}")
+        status = 1 if failed else 0
+    if reads:
+        status |= reg_reads.report(*reads.result())
+    return status
 
 
 if __name__ == "__main__":

@@ -43,32 +43,55 @@ def model_read(core, address):
     raise replay.TraceError(f"the model cannot read {HF_ADDRESSES.get(address, hex(address))}")
 
 
-def check(regs, adc, ready, reads_path, beams):
-    """Replays every beam and compares each logged read with the model's register."""
-    reads = read_trace(reads_path)
-    if not reads:
-        return ["no read was logged"], 0
-    wanted = {}
-    for cycle, address, value in reads:
-        wanted.setdefault(cycle, []).append((address, value))
-    failures = []
-    seen = set()
+class ReadCheck:
+    """A probe of a replay that compares each logged read with the model's register."""
 
-    def probe(cycle, core):
-        for address, value in wanted.get(cycle, ()):
-            seen.add(cycle)
+    def __init__(self, reads_path):
+        self.reads = read_trace(reads_path)
+        self.wanted = {}
+        for cycle, address, value in self.reads:
+            self.wanted.setdefault(cycle, []).append((address, value))
+        self.failures = []
+        self.seen = set()
+
+    def __call__(self, cycle, core):
+        for address, value in self.wanted.get(cycle, ()):
+            self.seen.add(cycle)
             expected = model_read(core, address)
             if expected != value:
                 name = HF_ADDRESSES.get(address, f"{address:04x}")
-                failures.append(f"cycle {cycle}: {name} reads {value:08x}, model {expected:08x}")
+                self.failures.append(f"cycle {cycle}: {name} reads {value:08x}, "
+                                     f"model {expected:08x}")
 
+    def result(self):
+        if not self.reads:
+            return ["no read was logged"], 0
+        failures = list(self.failures)
+        missed = sorted(set(self.wanted) - self.seen)
+        if missed:
+            failures.append(f"{len(missed)} reads outside the traces, first in cycle {missed[0]}")
+        return failures, len(self.reads)
+
+
+def check(regs, adc, ready, reads_path, beams):
+    """Replays every beam and compares each logged read with the model's register."""
+    reads = ReadCheck(reads_path)
+    if not reads.reads:
+        return reads.result()
     adc_paths = {beam: replay.beam_path(adc, beam) for beam in range(beams)}
     ready_paths = {beam: replay.beam_path(ready, beam) for beam in range(beams)}
-    replay.replay_core(regs, adc_paths, ready_paths, built_beams=beams, probe=probe)
-    missed = sorted(set(wanted) - seen)
-    if missed:
-        failures.append(f"{len(missed)} reads outside the traces, first in cycle {missed[0]}")
-    return failures, len(reads)
+    replay.replay_core(regs, adc_paths, ready_paths, built_beams=beams, probe=reads)
+    return reads.result()
+
+
+def report(failures, count):
+    for line in failures[:10]:
+        print(line)
+    if failures:
+        print(f"REG READS FAILED: {len(failures)} of {count} reads")
+        return 1
+    print(f"REG READS PASSED: {count} reads")
+    return 0
 
 
 def main():
@@ -84,13 +107,7 @@ def main():
     except replay.TraceError as error:
         print(f"REG READS FAILED: cannot run: {error}")
         return 2
-    for line in failures[:10]:
-        print(line)
-    if failures:
-        print(f"REG READS FAILED: {len(failures)} of {count} reads")
-        return 1
-    print(f"REG READS PASSED: {count} reads")
-    return 0
+    return report(failures, count)
 
 
 if __name__ == "__main__":

@@ -17,7 +17,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 from run_tests import (  # noqa: E402
-    FAST_BUILD_FLAGS, compile_suite, cores, read_known_failures, read_tests, run_test)
+    FAST_BUILD_FLAGS, compile_suite, cores, limit_cpu, read_known_failures, read_tests, run_test)
 
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 COPIED = ["rtl", "dv", "sw"]
@@ -158,6 +158,14 @@ def run_copy(name, copy, tests, timeout, build_jobs, row=None, clean_built=None,
     return name, outcomes, time.time() - start
 
 
+def run_limited(command, cwd, log, timeout):
+    # a proof and each of its solvers get a CPU-time limit, never a wall-clock one
+    with log.open("w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT)
+        limit_cpu(process, timeout)
+        process.wait()
+
+
 def prove_equivalent(name, copy, module, jobs, row):
     # eqy against the unmutated RTL, for a row whose fault cannot change the outputs
     start = time.time()
@@ -223,19 +231,15 @@ def prove_miter(name, copy, module, row, timeout):
         f"{' '.join(sources)} {mutated} {harness} --top {module}_miter\n"
         f"prep -top {module}_miter\nflatten\nopt\nzinit -all\n")
     log = copy / "miter.log"
-    try:
-        with log.open("w") as handle:
-            subprocess.run(["sby", "-f", "-d", str(copy / "miter"), str(config)], cwd=copy,
-                           stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return name, {test: ("timeout", f"no result in {timeout} s")}, time.time() - start
+    run_limited(["sby", "-f", "-d", str(copy / "miter"), str(config)], copy, log, timeout)
     text = log.read_text(errors="replace")
     if "DONE (PASS" in text:
         status = ("equivalent", "the miter of the mutated module is proved by induction")
     elif "DONE (FAIL" in text:
         status = ("survived", f"the miter has a counterexample from reset, see {log}")
     else:
-        status = ("unclear", f"the miter ended without a proof, see {log}")
+        status = ("unclear", f"the miter ended without a proof (CPU-time limit {timeout} s), "
+                             f"see {log}")
     return name, {test: status}, time.time() - start
 
 
@@ -252,28 +256,23 @@ def prove_formal(name, copy, targets, row, timeout):
         run = copy / "formal" / (proof + (f"_{task}" if task else ""))
         log = run.with_suffix(".log")
         run.parent.mkdir(parents=True, exist_ok=True)
-        try:
-            with log.open("w") as handle:
-                subprocess.run(["sby", "-f", "-d", str(run), f"dv/formal/{proof}/{proof}.sby",
-                                *([task] if task else [])], cwd=copy, stdout=handle,
-                               stderr=subprocess.STDOUT, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            outcomes[test] = ("timeout", f"no result in {timeout} s")
-            continue
+        run_limited(["sby", "-f", "-d", str(run), f"dv/formal/{proof}/{proof}.sby",
+                     *([task] if task else [])], copy, log, timeout)
         text = log.read_text(errors="replace")
         if "DONE (PASS" in text:
             outcomes[test] = ("survived", "the proof passes")
         elif "DONE (FAIL" in text:
             outcomes[test] = ("killed", f"the proof fails from reset, see {log}")
         else:
-            outcomes[test] = ("unclear", f"the proof ended without a result, see {log}")
+            outcomes[test] = ("unclear", f"the proof ended without a result (CPU-time limit "
+                                         f"{timeout} s), see {log}")
     return name, outcomes, time.time() - start
 
 
 def verdict(passed, detail, log):
     if passed:
         return "survived", ""
-    if "wall-clock" in detail:
+    if "CPU-time limit" in detail:
         return "timeout", detail
     text = log.read_text(errors="replace") if log.exists() else ""
     failure = re.search(r"^.*%(Error|Fatal).*$", text, re.M)
@@ -287,7 +286,8 @@ def main():
     parser.add_argument("--suite", action="append", help="run only rows caught in these suites")
     parser.add_argument("--id", action="append", help="run only these rows")
     parser.add_argument("--jobs", type=int, default=cores(), help="copies built and run at once")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=3600,
+                        help="CPU seconds of each process of a test or proof")
     parser.add_argument("--build", default="build/mutants")
     args = parser.parse_args()
 

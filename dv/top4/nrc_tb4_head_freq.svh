@@ -79,36 +79,12 @@ task automatic hf_read(logic [15:0] addr, output logic [31:0] value);
   if (hf_reads_trace != 0) $fdisplay(hf_reads_trace, "%0d %04h %08h", executed, addr, value);
 endtask
 
-// the reads against the model, after the traces are closed by the bit-true compare
-task automatic hf_compare_reads();
-  string command;
-  int status;
-  if (!plusarg_int("compare", 1)) return;
-  if (hf_reads_trace != 0) $fclose(hf_reads_trace);
-  hf_reads_trace = 0;
-  command = $sformatf(
-      {
-        "python3 %s/dv/model/reg_reads.py --beams %0d --regs %s/regs.trace",
-        " --adc %s/adc{beam}.trace --ready %s/ready{beam}.trace --reads %s/reads.trace"
-      },
-      root_dir,
-      Beams,
-      run_dir,
-      run_dir,
-      run_dir,
-      run_dir
-  );
-  $display("reads: %s", command);
-  status = $system(command);
-  if (status != 0)
-    fail($sformatf("register reads differ from the model or could not run (%0d)", status));
-endtask
-
-// a beam that sent no beat is replayed as one that must send none
+// the register reads are checked in the replay of the bit-true compare, so that the model runs once
 task automatic hf_finish(logic [Beams-1:0] silent = '0);
   for (int b = 0; b < Beams; b++) silent[b] |= sink[b].beats.size() == 0;
-  bittrue_compare(silent);
-  hf_compare_reads();
+  if (hf_reads_trace != 0) $fclose(hf_reads_trace);
+  hf_reads_trace = 0;
+  bittrue_compare(silent, {" --reads ", run_dir, "/reads.trace"});
 endtask
 
 // transmitted bit of a beam at an afe line, from the channel's timing and its rate steps

@@ -300,7 +300,7 @@ module tb_top4;
 
   // every beam of the traces replayed in the bit-true model; a silent beam, or one with its
   // framer off, must send no beat on either side
-  task automatic bittrue_compare(logic [Beams-1:0] no_stream = '0);
+  task automatic bittrue_compare(logic [Beams-1:0] no_stream = '0, string options = "");
     string command;
     string silent = "";
     int status;
@@ -321,7 +321,7 @@ module tb_top4;
         run_dir,
         run_dir
     );
-    command = {command, silent};
+    command = {command, silent, options};
     $display("compare: %s", command);
     status = $system(command);
     if (status != 0)

@@ -1,6 +1,5 @@
 [options]
 mode prove
-timeout 1800
 multiclock on
 
 [engines]

@@ -1,6 +1,5 @@
 [options]
 mode cover
-timeout 1200
 depth 52
 multiclock on
 

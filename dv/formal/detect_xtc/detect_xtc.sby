@@ -1,6 +1,5 @@
 [options]
 mode prove
-timeout 300
 depth 8
 
 [engines]

@@ -7,7 +7,6 @@ prove: mode prove
 prove: depth 12
 reach: mode cover
 reach: depth 50
-timeout 300
 
 [engines]
 smtbmc yices

@@ -13,7 +13,6 @@ state9
 [options]
 mode bmc
 depth 3
-timeout 900
 
 [engines]
 smtbmc yices

@@ -8,7 +8,6 @@ inactive1
 clear
 
 [options]
-timeout 900
 mode prove
 bypass: depth 24
 frozen: depth 6

@@ -144,7 +144,7 @@ python3 dv/model/lock_study.py dv/tests/cases/pr3443_nominal.json --snr 15 16 17
 
 In a build of four beams every beam holds a canceller between the post-equalizer and the detector, as the canceller specification places it. The post-equalizer then pairs the canceller's error with its own stored samples, the detector counts its strobes on the canceller's ticks with a latency of 82, and the fade flag takes the canceller's error. `core.py` connects each beam's `neighbour_o`, loaded from the beam's lanes, run, phase lock and settling hold of the cycle before, to the canceller of the beam below and above it. The canceller registers of each beam window (`XTC_CTRL`, `XTC_SKEW`, `XTC_TAP[j][m]`) are decoded only in that build, a tap write is merged with the tap of its cycle under its strobes, and a write of `XTC_CTRL` is refused while the calibration sequencer is busy. The sequencer drives `subtract` and `adapt` of every beam to 0 while busy and sets both registers in the last busy cycle of a run that was not aborted. `Core.detect_latency` gives the value of `BUILD.detect_latency`. A build of one beam is unchanged.
 
-The head frequency unit of a four-beam build sits in `core.py` after the beams. In each cycle every timing loop takes its `hf_i` from the unit's output register, and the unit then takes each loop's `hf_o` and the framer events, NCO strobe and active flag of the same cycle. The timing loops of that build keep the phasor sums of the shared pull-in (`PhasorSums` in `timing.py`), and a build of one beam has none. `HF_CTRL` and `HF_PULL` are decoded only in that build, are refused while the calibration sequencer is busy, and `HF_CTRL` gets `aid_en` at the end of the cycle in which a run starts. `Core.read` gives `HF_PULL`, `HF_CTRL`, `HF_STATUS`, `HF_FREQ`, `HF_SHARED` and each beam's `FREQ` and `FREQ_AVG` as they are in the cycle that executes the read, which `reg_reads.py` compares with the reads that a top-level test logs. `HeadFreq.events` counts the drops by cause, shots, provisional and first confirmations, beams that go alone and phasor results left out of a shot, for tests that judge their stimulus. `tests/test_head_freq_model.py` checks the shots and the angle of their sums, the starts, the provisional and confirmed H, the steps of H, the drops, the orders back and the events in one cycle against values worked out from the unit document, with expected angles from numpy. `tests/test_phasor_sums.py` checks the member sums against a floating-point computation of the phasors, block sums and products.
+The head frequency unit of a four-beam build sits in `core.py` after the beams. In each cycle every timing loop takes its `hf_i` from the unit's output register, and the unit then takes each loop's `hf_o` and the framer events, NCO strobe and active flag of the same cycle. The timing loops of that build keep the phasor sums of the shared pull-in (`PhasorSums` in `timing.py`), and a build of one beam has none. `HF_CTRL` and `HF_PULL` are decoded only in that build, are refused while the calibration sequencer is busy, and `HF_CTRL` gets `aid_en` at the end of the cycle in which a run starts. `Core.read` gives `HF_PULL`, `HF_CTRL`, `HF_STATUS`, `HF_FREQ`, `HF_SHARED` and each beam's `FREQ` and `FREQ_AVG` as they are in the cycle that executes the read, which `reg_reads.py` compares with the reads that a top-level test logs, inside the replay of `compare.py --reads`. `HeadFreq.events` counts the drops by cause, shots, provisional and first confirmations, beams that go alone and phasor results left out of a shot, for tests that judge their stimulus. `tests/test_head_freq_model.py` checks the shots and the angle of their sums, the starts, the provisional and confirmed H, the steps of H, the drops, the orders back and the events in one cycle against values worked out from the unit document, with expected angles from numpy. `tests/test_phasor_sums.py` checks the member sums against a floating-point computation of the phasors, block sums and products.
 
 `xtc_taps.py` replays the traces of a four-beam run and compares every canceller tap read that the testbench logged (`<cycle> <beam> <neighbour> <tap> <hex value>`, with the cycle that executed the read) with the model's tap of that cycle. Its exit status follows `compare.py`, and a log without a read fails.
 
