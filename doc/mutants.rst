@@ -887,12 +887,21 @@ of ``nrc_timing_phasor``. In ``random_seed-5`` the row m54 stops on
 ``a_move_after_gathering`` of ``nrc_head_freq`` at 99,000 ns, and m56 moves S
 away from the reference from the first shot on (26 errors).
 
-The row m59 survived ``hf_phasor_4x_plus2``. The miter proves it with the
-invariants that ``prev_y_q`` equals the unmutated register or stands beside a
-clear ``cur_q`` and first product stage, and that each later product register
-of the y sums equals the unmutated one or stands beside a clear flag of its
-stage, every other register equal, in 144 s. As a check of the harness, m58
-fails its induction step.
+The row m59 survived ``hf_phasor_4x_plus2``. The miter proves it with these
+invariants, every other register equal:
+
+* until the first block end that loads ``prev_y_q`` after reset, ``cur_q``
+  and every product stage flag are clear
+* from that block end on, ``prev_y_q`` equals the unmutated register
+* each later product register of the y sums equals the unmutated one or
+  stands beside a clear flag of its stage
+
+The first two are asserted in the reset cycle as well and not only from the
+second cycle on. ``dv/mutants/run.py --id m59`` took 146 CPU seconds on the
+shared 8-core machine at a load average of 21 to 25, where the same proof with
+the earlier form of the first two, in which ``prev_y_q`` was equal or stood
+beside a clear ``cur_q`` and first stage flag from the second cycle on, took
+194. As a check of the harness, m58 fails its induction step.
 
 The row m60 changes the x block sum only when the sign fill of the shift
 reaches its top bit, which needs a block of 2^7 strobes. Every earlier phasor

@@ -65,6 +65,11 @@ module nrc_timing_phasor_miter
       else assume (rst_ni);
   end
 
+  // first block end that loads prev_y_q
+  logic seen_q = 1'b0;
+
+  always_ff @(posedge clk_i) if (started_q && gold.live && gold.block_end) seen_q <= 1'b1;
+
   // the shot fields that the head frequency unit gives a beam
   always_comb begin
     assume (block_i >= HF_BLOCK_W'(HF_BLOCK_MIN));
@@ -94,6 +99,15 @@ module nrc_timing_phasor_miter
     end
   end
 
+  // m59: nothing enters the products before the first block end, and prev_y_q is equal from it
+  // on. Both hold in the reset cycle as well, so they are not gated by started_q.
+  always_comb begin
+    if (ROW == 59) begin
+      assert (seen_q || (!gold.cur_q && gold.product_q == '0));
+      assert (!seen_q || (started_q && gold.prev_y_q == mutant.prev_y_q));
+    end
+  end
+
   // the product registers have no reset, so both copies start them from the same free value
   always_comb begin
     if (!started_q) begin
@@ -118,7 +132,6 @@ module nrc_timing_phasor_miter
       // m59: the reset value of prev_y_q is replaced at the block end that sets cur_q, before a
       // product reads it, so a difference runs down the products only beside a clear stage flag
       if (ROW == 59) begin
-        assert (gold.prev_y_q == mutant.prev_y_q || (!gold.cur_q && !gold.product_q[0]));
         assert ((gold.low_q[1] == mutant.low_q[1] && gold.high_q[1] == mutant.high_q[1] &&
                  gold.low_q[3] == mutant.low_q[3] && gold.high_q[3] == mutant.high_q[3]) ||
                 !gold.product_q[1]);
