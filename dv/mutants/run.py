@@ -163,10 +163,10 @@ def run_limited(command, cwd, log, timeout):
     with log.open("w") as handle:
         process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT)
         limit_cpu(process, timeout)
-        process.wait()
+        return process.wait()
 
 
-def prove_equivalent(name, copy, module, jobs, row):
+def prove_equivalent(name, copy, module, jobs, row, timeout):
     # eqy against the unmutated RTL, for a row whose fault cannot change the outputs
     start = time.time()
     problem = make_copy(copy, row)
@@ -184,11 +184,10 @@ def prove_equivalent(name, copy, module, jobs, row):
     config = copy / f"{module}.eqy"
     config.write_text("\n".join(sections))
     log = copy / "eqy.log"
-    with log.open("w") as handle:
-        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(copy / "eqy"), str(config)],
-                                cwd=copy, stdout=handle, stderr=subprocess.STDOUT)
+    returncode = run_limited(["eqy", "-f", "-j", str(jobs), "-d", str(copy / "eqy"), str(config)],
+                             copy, log, timeout)
     text = log.read_text(errors="replace")
-    if result.returncode == 0 and "Successfully proved designs equivalent" in text:
+    if returncode == 0 and "Successfully proved designs equivalent" in text:
         status = ("equivalent", "eqy proved the mutated module equivalent")
     elif "failed" in text.lower() or "not equivalent" in text.lower():
         status = ("survived", f"eqy found a difference, see {log}")
@@ -330,7 +329,7 @@ def main():
         pool = pools[top_level(tests)]
         if test.startswith("eqy/"):
             jobs.append(pool.submit(prove_equivalent, name, copy, test.split("/", 1)[1],
-                                    max(1, args.jobs // 2), row))
+                                    max(1, args.jobs // 2), row, args.timeout))
         elif test.startswith("miter/"):
             jobs.append(pool.submit(prove_miter, name, copy, test.split("/", 1)[1], row,
                                     args.timeout))
