@@ -391,50 +391,39 @@ Targets
        test has not passed on that netlist.
        ``make gate-faults`` has not been run on a later netlist.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
-     - Missed on 8 cores, and not measured on 2. A clean-clone ``.ci/run`` of 2ee28fe, with
-       the aided calibration runs, the drawn acquisition runs and the added rate-step and
-       level tests, took 4,066 s (67 min 46 s) on 8 cores while a synthesis of ``nrc_rdc4``,
-       a unit layout, ``make acquire``, ``make accuracy`` and a gate-level build shared the
-       machine. Its parts reported 124 s of CPU time for lint and elab, 11,313 s for the
-       tests, 9 s for coverage, 604 s for formal and 4,078 s for the mutants, 16,128 s in
-       all, so a 2-core machine kept busy would need at least 134 minutes, which misses the
-       limit. Part of that CPU time is the contention of the shared machine. The CI run of e0b141f on the 8-core machine
-       passed in 2,666 s (44 min 26 s), and that of bff1fda in 4,638 s (77 min 18 s). A
-       clean-clone ``.ci/run`` of 0ec253f, the first with the phasor tests and without the
-       gate pass, took 2,588 s (43 min 8 s) on 8 cores while another ``top4`` run of three
-       jobs shared the machine for its first 38 minutes. Its parts reported 46 s of CPU time
-       for lint and elab, 9,215 s for the tests, 10 s for coverage, 484 s for formal and
-       3,415 s for the mutants, 13,170 s in all, so a 2-core machine kept busy would need
-       at least 110 minutes. That run failed only on ``head_freq/random_seed-6``, since
-       listed. The mutants set its end (2,583 s). The gate pass took 440 of the
-       460 CPU seconds of a verilation of ``tb_nrc_rdc1`` (Verilator ``--stats``), and a run
-       verilates that testbench 13 times, once in ``make test`` and 12 times in ``make
-       mutants`` (the unmutated copy and 11 rows). Without the pass ``tb_nrc_rdc1`` verilates
-       in 29 CPU seconds with coverage and 20 without, against 486 with coverage, and
-       ``tb_top4`` in 31 against 272, which saves about 6,300 CPU seconds a run. The build of
-       the ``top`` suite with coverage and four of its tests took 462 CPU seconds against 983,
-       and that of ``top4`` with two tests 335 against 589, with the same simulation time
-       (28.3 s of Verilator CPU for the six tests against 29.1 s). The CPU time of a whole run
-       at 4f2f936 was estimated from its parts at about 10,100 s, against about 16,400 s with
-       the gate pass, before the measured run above, which also carries the nine phasor tests
-       and eight more mutant rows. The parts were measured on the shared 8-core machine with
-       ``/usr/bin/time``, or scaled from the test times of the clean-clone CI run of 4f2f936 by
-       the CPU time of a sample of the same tests:
+     - Missed on 8 cores, and not measured on 2. The clean-clone ``.ci/run`` of 2ee28fe took
+       4,066 s (67 min 46 s) on 8 cores while a synthesis of ``nrc_rdc4``, a unit layout,
+       ``make acquire``, ``make accuracy`` and a gate-level build shared the machine. Its
+       parts reported these CPU times (user and system), 16,128 s in all, so a 2-core machine
+       kept busy would need at least 134 minutes:
 
-       * ``make lint elab``, 54 s
-       * the builds of ``make test``, about 1,140 s (478 s for the unit testbenches and the
-         coverage inventory)
-       * the ``top4`` tests, about 4,550 s, scaled by ten tests that took 448 CPU seconds and
-         934 s in CI, and the ``top`` tests, about 1,280 s, scaled by eleven that took 102 and
-         115 s
-       * the unit tests, at most 440 s (their wall time in CI), and the model tests, 121 s
-       * ``make formal`` with one proof at a time, 442 s, every proof passing
-       * ``make mutants``, about 2,070 s, of which 523 s measured for every row outside
-         ``dv/top`` and about 1,550 s estimated for the top-level rows from the 387 s of
-         ``dv/mutants/run.py --id m02``, which still kills m02
+       * lint and elab, 64 s
+       * ``make test``, 11,313 s, in which the wall times of the ``top4`` tests add up to
+         10,520 s, those of the ``top`` tests to 2,534 s, the model tests to 1,082 s and the
+         unit tests to 337 s, beside 16 builds
+       * ``make coverage``, 9 s, which only merges the data of ``make test``, because every
+         test runs once, on the coverage build
+       * ``make formal``, 604 s
+       * ``make mutants``, 4,078 s, of which the unmutated ``top`` and ``top4`` copies took
+         3,570 and 2,557 s of wall time
 
-       Most of the time of a top-level test is the Python bit-true compare, 28.6 of about 42
-       CPU seconds for ``top4/qmon4``. ``.ci/run`` prints the wall and CPU time of each part.
+       Part of that CPU time is the contention of the shared machine. Most of the time of a
+       top-level test is the Python bit-true replay (28.6 of about 42 CPU seconds for
+       ``top4/qmon4``), and its profile is spread over every unit model, the largest share
+       being the canceller (22 %) and the front-end control (12 %). Since that run, the 30
+       head frequency tests of ``top4`` check their register reads in the replay of the
+       bit-true compare (``compare.py --reads``) instead of a second replay. On the traces of
+       ``top4/hf_phasor_4x_plus2`` the two replays took 16.2 and 17.0 CPU seconds and the
+       joined one 15.5, which scaled by the cycles of the 30 tests saves about 1,050 s in
+       ``make test`` and about 120 s in ``make mutants``. That puts a run at about 15,000 CPU
+       seconds, at least 125 minutes on 2 cores, still over the limit, and this estimate was
+       not measured by a whole run. In that run the miter of m59 failed at its 900 s
+       wall-clock time-out at nice 15. With the invariants of the mutant document it proves
+       in 146 CPU seconds.
+       Every test, proof and mutant run is now limited in CPU time and in no wall time (3,600
+       s a process for tests and mutants, 1,800 s for ``make formal``), so that a loaded
+       2-core machine stretches a run but cannot fail it by a time-out. ``.ci/run`` prints the
+       wall and CPU time of each part.
    * - coverage, 90 % of lines and branches and every cover point
      - Met on lines and branches, and every cover point is hit once the ``aligned`` runs of
        the head frequency unit are counted. In the CI run of 2ee28fe ``make coverage`` gave
@@ -473,10 +462,10 @@ Targets
        clean-clone ``.ci/run`` of 2ee28fe every row was run by ``make mutants``, with the
        same 52 killed (m60 now by ``top4/hf_phasor_4x_plus2_block7``, which writes
        ``win_shift`` 8), m01, m32, m35 and m36 proved equivalent and m16 and m29 waived, but
-       the miter of m59 gave no result within its 900 s beside the other jobs of the
-       machine, so that run failed the target. ``nrc_timing_phasor`` did not change after
-       0ec253f. Eight rows (m31 to
-       m38) are on ``nrc_xtc``, six (m39 to m44) on the lock entry, exit and off-grid lines
+       the miter of m59 gave no result within its wall-clock time-out of 900 s beside the
+       other jobs of the machine, so that run failed the target. That proof now takes 146
+       CPU seconds and runs under a CPU-time limit instead. ``nrc_timing_phasor`` did
+       not change after 0ec253f. Eight rows (m31 to m38) are on ``nrc_xtc``, six (m39 to m44) on the lock entry, exit and off-grid lines
        of ``nrc_timing``, seven (m45 to m48 and m50 to m52) on ``nrc_head_freq`` and the
        load, clamp, shared pull-in and return lines of the timing loop, and eight (m53 to
        m60) on the phasor pull-in, and 30 rows are in control logic. The rows up to

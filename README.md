@@ -95,10 +95,10 @@ make -k lint elab test coverage formal mutants
 | unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` and by `top4/fade_4x_20db` on every beam of `nrc_rdc4` (4x, 20 dB, low-pass bank) | `make test` |
 | clock after routing | 600 MHz, WC and BC | every layout below; synthesis of `nrc_rdc1` at 64254e6, 264,550 cells +66.6 ps, reset stages +1,561.5 ps recovery (WC) and +25.9 ps removal (BC), flops on leaves alone +1,411.4 and +41.9 ps; `nrc_rdc4` at 64254e6 missed, 1,221,498 cells -52.8 ps on the path from the pre-equalizer mode register into the envelope of `nrc_fe_ctrl` (+23.0 ps at 4f2f936), reset stages +1,560.1 and +31.8 ps, flops on leaves alone +1,411.4 and +52.1 ps, see the known issues | `make pnr`, `make synth` |
 | gate-level check | one test, outputs known from X | `top/read_4x` passes on the netlist of 4f2f936 with outputs known; on the netlist of 64254e6 the flip-flop check and the reset and register check from X pass, and `top/read_4x` was stopped when the host ran out of memory and not run again; both planted faults caught on the release 1.0 netlist | `make gate`, `make gate-faults` |
-| CI time | half an hour on 8 cores, two hours on 2 cores | missed, 4,066 s (67 min 46 s) for a clean-clone run of 2ee28fe on 8 cores beside a synthesis, a layout and other runs, 16,128 CPU seconds, so at least 134 minutes on 2 cores, not measured there, see the known issues | `.ci/run`, `make test`, `make formal`, `make mutants` |
+| CI time | half an hour on 8 cores, two hours on 2 cores | missed, 4,066 s (67 min 46 s) for a clean-clone run of 2ee28fe on 8 cores beside a synthesis, a layout and other runs, 16,128 CPU seconds, so at least 134 minutes on 2 cores, not measured there; since then the register reads of the head frequency tests are checked in the compare replay (15.5 against 16.2 and 17.0 CPU seconds for `top4/hf_phasor_4x_plus2`, with `/usr/bin/time` on its traces), an estimated 15,000 CPU seconds a run, not measured by a run, see the known issues | `.ci/run`, `make test`, `make formal`, `make mutants` |
 | coverage | 90 %, every cover point | 99.9 % of lines and 99.7 % of branches at 2ee28fe, with 43 of 45 cover points there; the two missed are hit by the unit test `head_freq/aligned` added after it, and the whole target was not run again, see the known issues | `make coverage` |
 | formal | every proof passes | every proof passes, all unbounded but `apb_reset` (52 steps) | `make formal` |
-| mutants | caught, two waived at most | 52 killed, 5 equivalent, 2 waived of 59 at 0ec253f; in the run of 2ee28fe the same but m59, whose equivalence check ran out of time beside other jobs | `make mutants` |
+| mutants | caught, two waived at most | 52 killed, 5 equivalent, 2 waived of 59 at 0ec253f; in the run of 2ee28fe the same but m59, whose equivalence check ran out of its wall-clock time beside other jobs; it now proves in 146 CPU seconds (`dv/mutants/run.py --id m59`) under a CPU-time limit | `make mutants` |
 | canceller, inner beam | within 0.5 dB of no crosstalk | missed, +4.38 dB (floating point, aided at the earlier reset value of `HF_PULL`, 0x0804_3653), +0.74 dB (RTL, not aided), see the known issues | `make xtalk`, `make xtalk-rtl` |
 | canceller, RTL gap | within 0.3 dB | beam 1 -0.02 dB, beam 2 missed, see the known issues | `make xtalk-rtl` |
 | canceller tap settling | within 20,000 bits | missed, up to 45,000 bits at 16 to 21 dB and only at the end of the run at 15 dB (floating point, aided), see the known issues | `make xtalk`, `make xtalk-rtl`, `make test` |
