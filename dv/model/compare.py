@@ -184,6 +184,9 @@ def main():
         print(f"COMPARE FAILED: cannot run: beam {unbuilt[0]} is not built in a build of "
               f"{args.beams}")
         return 2
+    if args.reads and sorted(beams) != list(range(args.beams)):
+        print("COMPARE FAILED: cannot run: the read check replays every beam of the build")
+        return 2
     prefix = "" if args.beams == 1 else "beam {}: "
 
     # a trace that cannot be read or replayed is a failure, never a pass
