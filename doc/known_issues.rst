@@ -423,7 +423,12 @@ Targets
        Every test, proof and mutant run is now limited in CPU time and in no wall time (3,600
        s a process for tests and mutants, 1,800 s for ``make formal``), so that a loaded
        2-core machine stretches a run but cannot fail it by a time-out. ``.ci/run`` prints the
-       wall and CPU time of each part.
+       wall and CPU time of each part. With ``--jobs 1``, Verilator puts every output file of a
+       build into one group, the 23 MB initial block of ``tb_top4`` included, and that group is
+       compiled with ``-Os``. It ran for over 23 CPU minutes without finishing, because the
+       unoptimized rule of ``dv/run_tests.py`` applies only to a file compiled alone. From two
+       jobs on, that file stays alone (seen in a verilation of ``tb_top4`` at ``-j 2``), so
+       ``.ci/run`` on 2 cores is not affected.
    * - coverage, 90 % of lines and branches and every cover point
      - Met on lines and branches, and every cover point is hit once the ``aligned`` runs of
        the head frequency unit are counted. In the CI run of 2ee28fe ``make coverage`` gave
