@@ -1896,6 +1896,7 @@ task automatic run_test(string name);
     "lock_loss_step_8x": test_lock_loss(name, 1);
     "lock_loss_late_step_4x", "lock_loss_late_jump_4x": test_lock_loss(name, 0);
     "lock_loss_late_step_8x", "lock_loss_late_jump_8x": test_lock_loss(name, 1);
+    "hf_rstep_rdc1_4x": test_lock_loss(name, 0);
     "weak_enable_4x", "weak_enable_8x", "noise_enable_4x", "noise_enable_8x", "dropout_delay_4x",
         "dropout_delay_8x", "level_rise_20db", "level_fall_20db", "level_rise_32db",
         "level_fall_32db", "level_rise_8x_20db", "level_fall_8x_20db", "level_drop_20db",

@@ -2207,6 +2207,16 @@ module tb_top4;
       "hf_rate_step_1", "hf_rate_step_2", "hf_rate_step_3", "hf_rate_step_4", "hf_rate_step_5",
           "hf_rate_step_6", "hf_rate_step_7":
       test_hf_rate_step(test_name);
+      "hf_rstep_8x_down",
+      "hf_rstep_8x_up_noaid",
+      "hf_rstep_up_noaid",
+      "hf_rstep_mark",
+      "hf_rstep_early",
+      "hf_rstep_xt20",
+      "hf_rstep_nocanc",
+      "hf_rstep_small_up",
+      "hf_rstep_small_down":
+      test_hf_rstep(test_name);
       "hf_pull_in_events": test_hf_pull_in_events();
       "hf_regs": test_hf_regs();
       "hf_reset_core": test_hf_reset_core();
@@ -2271,6 +2281,7 @@ module tb_top4;
   `include "nrc_tb4_xtc_rules.svh"
   `include "nrc_tb4_lock_loss.svh"
   `include "nrc_tb4_head_freq.svh"
+  `include "nrc_tb4_rate_step.svh"
   `include "nrc_tb4_phasor.svh"
   `include "nrc_tb4_audit.svh"
   `include "nrc_tb4_acquire.svh"
