@@ -1,9 +1,10 @@
 // included by tb_nrc_rdc4
 
 // A frame that carries no slip, unsynchronized or truncated flag and whose unerased bits, in a
-// window of 64, fit its source one or two bits away from its mark far better than at the mark
-// has slipped inside the frame. The meter places a frame by its first bits only, so such a
-// frame is otherwise seen on its mark.
+// window of 64, fit its source one or two bits away from its mark with a quarter of the errors
+// or fewer has slipped inside the frame. A one-bit shift of run-length limited data only
+// changes the bits at transitions, so six errors at the mark are enough. The meter places a
+// frame by its first bits only, so such a frame is otherwise seen on its mark.
 function automatic int rstep_hidden_slips(
     int beam, nrc_stream_checker frames, const ref int mark_of[$], const ref longint starts[$],
     input nrc_ber_meter meter, input longint from, input string name);
@@ -31,7 +32,7 @@ function automatic int rstep_hidden_slips(
       end
       if (kept < 48) continue;
       foreach (wrong[k]) if (k != 2 && wrong[k] < best) best = wrong[k];
-      if (wrong[2] > kept / 4 && best <= kept / 16) begin
+      if (wrong[2] >= 6 && 4 * best <= wrong[2]) begin
         slipped = 1'b1;
         $display(
             "%s: frame %0d of the mark at bit %0d fits its source off the mark from bit %0d (%0d of %0d wrong at the mark, %0d off it, tuser %b)",
@@ -230,4 +231,104 @@ task automatic test_hf_rstep(string case_name);
     end
   end
   hf_finish();
+endtask
+
+// one beat of transmitted bits, each with an LLR of its own sign (a 1 is negative)
+function automatic beat_rec_t rstep_beat(nrc_ber_meter meter, longint first, logic [4:0] user,
+                                         bit last);
+  beat_rec_t beat;
+  beat.cycle = 0;
+  beat.data  = '0;
+  beat.user  = user;
+  beat.last  = last;
+  for (int k = 0; k < 16; k++) begin
+    bit value = first + k < meter.tx.size() ? meter.tx[first+k] != 0 : 1'b0;
+    beat.data[k] = value;
+    beat.data[16+6*k+:6] = value ? -6'sd20 : 6'sd20;
+  end
+  return beat;
+endfunction
+
+// The checks of the rate-step tests on streams built from the transmitted bits of beam 0,
+// without the design. A clean stream must pass every check, and a frame that slips one bit
+// part way must be caught unless it carries the slip flag.
+task automatic test_hf_rstep_checks();
+  longint starts[$];
+  int frame_beats_here = HfFrameBeats;
+  int frame_bits = 16 * frame_beats_here;
+  int probe;
+  nrc_ber_meter meter = new();
+  hf_make_head("top4_hf_rstep_small_up");
+  read_syncs(0, starts);
+  if (!meter.load($sformatf("%s/beam0.bits", run_dir)) || starts.size() < 8)
+    $fatal(1, "channel of the check test not readable");
+  frame_beats = frame_beats_here;
+  probe = starts.size() / 2;
+
+  for (int kind = 0; kind < 3; kind++) begin
+    nrc_stream_checker frames;
+    nrc_ber_meter placed = new();
+    int mark_of[$];
+    int lengths[$];
+    int realigned;
+    int unerased;
+    int off_grid;
+    int slips;
+    int faults;
+    string name = $sformatf(
+        "hf_rstep_checks %s", kind == 0 ? "clean" : kind == 1 ? "unflagged slip" : "flagged slip"
+    );
+    sink[0].beats.delete();
+    foreach (starts[j]) begin
+      if (starts[j] + frame_bits > meter.tx.size()) break;
+      for (int i = 0; i < frame_beats_here; i++) begin
+        logic [4:0] user = {3'b000, kind == 2 && j == probe, i == 0};
+        longint first = starts[j] + 16 * i;
+        if (kind != 0 && j == probe && i >= frame_beats_here / 2) first = first - 1;
+        sink[0].beats.push_back(rstep_beat(meter, first, user, i == frame_beats_here - 1));
+      end
+    end
+
+    frames = check_stream(0);
+    placed.tx = meter.tx;
+    placed.measure(sink[0].beats, frames.first_beat_of);
+    lock_loss_frame_lengths(frames.first_beat_of, sink[0].beats.size(), lengths);
+    lock_loss_frame_marks(starts, placed, frame_bits, mark_of, lengths);
+    faults = lock_loss_realigned(
+        sink[0].beats,
+        frames.first_beat_of,
+        mark_of,
+        starts,
+        placed,
+        frame_beats_here,
+        starts[2],
+        starts[2],
+        0,
+        name,
+        realigned
+    );
+    unerased = lock_loss_unerased(
+        sink[0].beats,
+        frames.first_beat_of,
+        mark_of,
+        starts,
+        placed,
+        frame_bits,
+        starts[2],
+        starts[3] + frame_bits,
+        name
+    );
+    off_grid = acq_off_grid(0, frames, placed, starts, starts[2], name, mark_of);
+    slips = rstep_hidden_slips(0, frames, mark_of, starts, placed, starts[2], name);
+    $display(
+        "%s: realignment faults %0d, unerased errors to the realigned frame %0d, frames off their marks %0d, part-way slips %0d",
+        name, faults, unerased, off_grid, slips);
+    if (kind == 0 && (faults != 0 || unerased != 0 || off_grid != 0 || slips != 0))
+      fail($sformatf("%s: a check fired on a stream that is exactly on its marks", name));
+    if (kind == 1 && slips != 1)
+      fail($sformatf("%s: %0d part-way slips found, expected 1", name, slips));
+    if (kind == 2 && slips != 0)
+      fail($sformatf("%s: %0d part-way slips found in a flagged frame, expected 0", name, slips));
+  end
+  sink[0].beats.delete();
 endtask

@@ -2215,8 +2215,10 @@ module tb_top4;
       "hf_rstep_xt20",
       "hf_rstep_nocanc",
       "hf_rstep_small_up",
-      "hf_rstep_small_down":
+      "hf_rstep_small_down",
+      "hf_rstep_small_up2":
       test_hf_rstep(test_name);
+      "hf_rstep_checks": test_hf_rstep_checks();
       "hf_pull_in_events": test_hf_pull_in_events();
       "hf_regs": test_hf_regs();
       "hf_reset_core": test_hf_reset_core();
