@@ -169,6 +169,36 @@ Failing tests
        after the step, but the outer beam 0 realigns seven marks after its relock, 5,365 bits
        after the step. In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,050, three marks after the
        first mark after its relock. The bit-true replay agrees with the RTL in every case.
+   * - ``top4/hf_rstep_small_up``, ``top4/hf_rstep_small_down``, ``top4/hf_rstep_xt20``
+     - Common steps of the head's bit rate at 4x, aided, leave bits wrong and unerased,
+       which is data corruption. From +0.5 % to +0.8 % every new track rate lies within
+       the window of H, yet beam 2 slips one bit in ``TRACK`` without a flag and leaves
+       20 unerased errors from bit 18,328 to 18,414. H is then dropped at bit 18,830, every
+       beam leaves phase lock, and beams 0 and 3 realign 7,435 and 5,523 bits after the
+       step. From +0.5 % to +0.2 % beam 3 leaves 2 unerased errors at bits 18,432 and
+       18,439 and realigns five marks after its relock. From +0.5 % to -1.5 % with each
+       neighbour at -20 dB, beam 2 leaves bit 18,023 wrong and unerased and every beam
+       realigns within 2,764 bits. The cause is not traced, and whether the phase error
+       test of the reacquisition flag was on at these slips has not been read (see
+       Weaknesses, phase error test of the reacquisition flag).
+   * - ``top4/hf_rstep_8x_down``, ``top4/hf_rstep_nocanc``, ``top4/hf_rstep_up_noaid``,
+       ``top4/hf_rstep_8x_up_noaid``, ``top4/hf_rstep_small_up2``
+     - Common steps under crosstalk that leave no bit wrong and unerased but miss the
+       recovery bound of 5,052 bits or the realignment within four marks of the relock.
+       From +0.5 % to +0.7 % every new track rate lies 0.1 % or more inside the window of
+       H, where *Head frequency* (Recovery after a common speed step) has the beams keep
+       their marks. Beam 1 leaves the confirmed set at bit 18,493, H is dropped at bit
+       18,898, every beam leaves phase lock, beam 2 delivers seven frames with the slip
+       flag, beam 1 realigns 7,032 bits after the step, and H is not confirmed by every
+       beam at the end.
+       At 8x from +0.5 % to -1.0 %, aided, beam 0 realigns nine marks after its relock,
+       5,987 bits after the step. With the canceller off and each neighbour at -20 dB,
+       beam 3 realigns five marks after its relock. Without aiding, from -1.0 % to
+       +0.5 % at 4x and at 8x, beams 2 and 3 stay in reacquisition spans to the end of the
+       read, and beams 0 and 1 realign 5,430 to 6,346 bits after the step. The step inside
+       a sync mark (``hf_rstep_mark``), the step at bit 4,000 just after first sync
+       (``hf_rstep_early``) and the 2 % step of ``nrc_rdc1`` (``top/hf_rstep_rdc1_4x``)
+       pass.
    * - ``top4/hf_lock_loss_step_seed2``
      - The aided lock loss step of ``top4/lock_loss_step4`` on channel seed 2, at the reset
        value of ``HF_PULL``. No bit is left wrong and unerased, and beam 1 realigns at bit

@@ -810,6 +810,12 @@ Tests
        The lock loss checks below; bit-true replay
      - every bit from the event to the end of the span correct or erased (*Beam datapath*,
        Error level without crosstalk)
+   * - ``hf_rstep_rdc1_4x``
+     - the settings of ``lock_loss_late_step_4x`` with ``reacq_confirm`` set, on a 2 % step
+       from +0.5 % to -1.5 % at bit 9,000 (``top_hf_rstep_rdc1_4x.json``). The lock loss
+       checks below; bit-true replay
+     - every bit from the step to the end of the span correct or erased, realignment within
+       four marks of the relock (*Head frequency*, Recovery after a common speed step)
 
 The lock loss checks judge a run against the timing event that the channel model lists
 with its transmitted bit and waveform line. ``STATUS`` is polled from 64 lines before the
@@ -2100,6 +2106,26 @@ unsynchronized nor truncated flag. A slip shows as a frame off the grid.
        (``top4_hf_rate_step_3.json`` on seed 3, ``top4_hf_rate_step_4.json``,
        18,000 bits), and ``reacq_level`` 32 is written at bit 6,000
        (``+reacq_bit=6000``).
+   * - ``hf_rstep_*``
+     - The checks of ``hf_rate_step_1`` on further steps of the whole head
+       (``top4_hf_rstep_*.json``, 26,000 bits, 512-bit frames): +0.5 % to
+       -1.0 % at 8x (``8x_down``), -1.0 % to +0.5 % without aiding at 8x and
+       4x (``8x_up_noaid``, ``up_noaid``), +0.5 % to -1.0 % at bit 18,236,
+       inside the sync mark of beam 1 and 6 bits before that of beam 0
+       (``mark``), at bit 4,000 of a 12,000-bit read with ``reacq_level``
+       written at bit 3,000 and H not required at the step (``early``), with
+       each neighbour at -20 dB (``xt20``, to -1.5 %) and with the canceller
+       off at -20 dB (``nocanc``). The small steps from +0.5 % to +0.8 %,
+       +0.2 % and +0.7 % (``small_up``, ``small_down``, ``small_up2``) are
+       judged by the window of H read at the step. When every new track rate
+       lies within it, H must stay valid and every beam must keep its marks
+       with no unerased error to the end of the read. Every unflagged frame
+       after the step is also searched for a part-way slip, a window of 64
+       unerased bits that fits the source one or two bits off its mark with a
+       quarter of the errors at the mark or fewer. ``hf_rstep_checks`` runs
+       these checks on streams built from the transmitted bits, without the
+       design, and must find the slip in an unflagged frame and none in a
+       clean stream or a flagged one.
    * - ``hf_lock_loss_jump``, ``hf_lock_loss_step_seed2``
      - ``lock_loss_jump4`` and ``lock_loss_step4`` (channel seed 2) with
        aiding and the settle test on, and the lock loss checks of those tests
