@@ -152,26 +152,32 @@ task automatic test_hf_rstep(string case_name);
       $display("%s: phase lock lost at bit %0d, regained at bit %0d, %0d polls out of TRACK", name,
                fall, relock, hf_track_exits(b, step_bit, longint'(1) << 40));
     end
-    if (lock_loss_realigned(
-            sink[b].beats,
-            frames[b].first_beat_of,
-            mark_of,
-            starts,
-            meter,
-            frame_bits / 16,
-            step_bit,
-            in_window ? step_bit : relock,
-            in_window ? 0 : 4,
-            name,
-            realigned
-        ) != 0)
-      fail($sformatf(
-           "%s: the stream did not %s",
-           name,
-           in_window ? "keep its marks" : "realign on the mark grid"
-           ));
-    span_end = realigned >= 0 && !in_window ? starts[realigned] + frame_bits :
-        longint'(meter.tx.size());
+    // a frame erased whole cannot be placed, and it is taken on the mark after the one before
+    if (in_window) begin
+      longint from = step_bit;
+      foreach (starts[j]) if (starts[j] <= step_bit) from = starts[j];
+      realigned = -1;
+      span_end  = longint'(meter.tx.size());
+      if (hf_grid_faults(b, frames[b], meter, mark_of, starts, from, name) != 0)
+        fail($sformatf("%s: the stream did not keep its marks", name));
+      else recovered = recovered > step_bit ? recovered : step_bit;
+    end else begin
+      if (lock_loss_realigned(
+              sink[b].beats,
+              frames[b].first_beat_of,
+              mark_of,
+              starts,
+              meter,
+              frame_bits / 16,
+              step_bit,
+              relock,
+              4,
+              name,
+              realigned
+          ) != 0)
+        fail($sformatf("%s: the stream did not realign on the mark grid", name));
+      span_end = realigned >= 0 ? starts[realigned] + frame_bits : longint'(meter.tx.size());
+    end
     errors = lock_loss_unerased(
         sink[b].beats,
         frames[b].first_beat_of,
