@@ -116,11 +116,15 @@ def study(run, beams, built, settings, window):
         if settings:
             regs = Path(scratch) / "regs.trace"
             replace_fields(run / "regs.trace", settings, regs)
+        # every traced beam is replayed, because a silent beam changes the shared pull-in
+        # and H of an aided build as well as the canceller of its neighbours
+        traced = sorted(set(beams) | {b for b in range(built)
+                                      if (run / f"adc{b}.trace").exists()})
         beam_model.Timing = RecordingTiming
         cores = []
         try:
-            replay.replay_core(str(regs), {b: str(run / f"adc{b}.trace") for b in beams},
-                               {b: str(run / f"ready{b}.trace") for b in beams},
+            replay.replay_core(str(regs), {b: str(run / f"adc{b}.trace") for b in traced},
+                               {b: str(run / f"ready{b}.trace") for b in traced},
                                built_beams=built,
                                probe=lambda cycle, core: cores.append(core) if not cores else None)
         finally:

@@ -148,7 +148,7 @@ The head frequency unit of a four-beam build sits in `core.py` after the beams. 
 
 `xtc_taps.py` replays the traces of a four-beam run and compares every canceller tap read that the testbench logged (`<cycle> <beam> <neighbour> <tap> <hex value>`, with the cycle that executed the read) with the model's tap of that cycle. Its exit status follows `compare.py`, and a log without a read fails.
 
-`timing_trace.py` replays the traces of a top-level run folder through the core and logs the timing loop of each beam of `--beams`: every change of the loop state with the frequency error of that moment, every slip against the bit grid of the beam's track, and for each window of `--window` bits (500) the rms phase error of the used crossings and the fraction inside the threshold of their state. The bit grid comes from the channel's `beam<b>.json` in the run folder, and a strobe is placed on it from the first ADC row that carries the waveform, so bit positions are good to a few bits of AFE and pre-equalizer delay. `--settings` takes timing fields in register units and replaces them in every `TIM_GAIN`, `TIM_LOCK` and `TIM_TRACK` write of the regs trace. The gain, offset and timing loops do not depend on the canceller or on any later unit, so the timing loop of such a replay is the one the RTL would have run with those settings on the same ADC samples. In a run without the calibration sequencer a beam that is not replayed reads silence, which changes only the canceller of its neighbours.
+`timing_trace.py` replays the traces of a top-level run folder through the core and logs the timing loop of each beam of `--beams`: every change of the loop state with the frequency error of that moment, every slip against the bit grid of the beam's track, and for each window of `--window` bits (500) the rms phase error of the used crossings and the fraction inside the threshold of their state. The bit grid comes from the channel's `beam<b>.json` in the run folder, and a strobe is placed on it from the first ADC row that carries the waveform, so bit positions are good to a few bits of AFE and pre-equalizer delay. `--settings` takes timing fields in register units and replaces them in every `TIM_GAIN`, `TIM_LOCK` and `TIM_TRACK` write of the regs trace. The gain, offset and timing loops do not depend on the canceller or on any later unit, so the timing loop of such a replay is the one the RTL would have run with those settings on the same ADC samples. Every beam of the build that has an adc trace in the run folder is replayed, whichever beams are logged, because a silent beam would change the canceller of its neighbours and, in an aided four-beam build, the shared pull-in and H that every beam is loaded from.
 
 ```
 python3 dv/model/timing_trace.py build/test/top4/runs/xtc_converge --beams 0,1,2,3 --settings '{"ki_acq_shift": 10}'
