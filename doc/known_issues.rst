@@ -177,16 +177,28 @@ Failing tests
        ``HF_PULL``. The step itself is recovered. H is dropped and confirmed again, beam 1
        relocks at bit 23,628 and realigns one mark after the first mark after its relock, and
        no bit is left wrong and unerased. The realignment check fails on the frames of the
-       cold start before the step. Beam 1 enters ``TRACK`` at bit 762 with its integrator
-       0.099 % off its track. Its frames 1 to 4 (bits 1,421 to 2,957) lie on their marks but
-       carry the slip flag, and frames 5 to 9 lie one bit before their marks, all but frame 5
-       flagged, until about bit 6,000. The bit-true replay agrees with the RTL, and its timing
-       loop of beam 1 shows no slip against the track's rate before the step, so the cause of
-       the framer's off-centre matches is not traced. They depend on when H comes in the cold
-       start. The test passed on 58819c0, where the shots had windows of 256 strobes and H came
-       about 350 bits later, and with a first shot of half the window, which brings H about 70
-       bits earlier, the cold start carries no flag and the run meets its checks (document
-       *Head frequency*, section Field choice).
+       cold start before the step, because the timing loop of beam 1 slips in ``TRACK``
+       there. The provisional H comes at bit 462, 0.19 % faster than the track of beam 1
+       (about 0.24 % above the mean of the four tracks). Beam 1 is loaded with it and enters
+       ``TRACK`` at bit 764 with its integrator still 0.17 % off. With the crosstalk gains of
+       ``TRACK`` the proportional path cannot hold that offset, so the loop gains one strobe
+       about every 530 bits, ten between bits 891 and 5,835. The phase error then sweeps the
+       whole bit, so the integrator hardly moves, and the exit test (a span of 9,144 bits for
+       such errors at these settings) takes the loop out of ``TRACK`` only at bit 6,098. It
+       returns at bit 6,415 on its track and does not slip again before the step. The framer
+       acts as specified. Each slip shifts the rest of its frame one place late, unerased,
+       because ``reacq_level`` is written only at bit 16,000, and the next mark is accepted
+       one bit late, so the next frame sits on its mark with the slip flag (frames 1 to 4 and
+       6 to 9). Frame 0 is the first after the search and frame 5 starts at a mark accepted
+       in the centre, so they carry no flag, yet 86 bits of frame 0 (bits 925 to 1,414) and
+       111 of frame 5 (bits 3,501 to 3,975) are delivered wrong without erasure, and the
+       meter places frame 5 one bit before its mark. The check of unerased errors starts at
+       the step and does not count them. The slips follow from the value of H and the moment
+       of entry. With a first shot of half the window H comes about 70 bits earlier and the
+       cold start carries no flag (document *Head frequency*, section Field choice).
+       ``timing_trace.py`` shows the slips only when every beam is replayed. A replay of beam
+       1 alone, with the other beams silent, gets another H and enters ``TRACK`` 0.099 % off
+       without a slip.
    * - ``top4/hf_cold_dropout``
      - Cold start of four beams at 4x, 26 dB and +0.5 % with each neighbour at -16 dB and a
        dropout on beam 2 from bit 500 to 2,000, aided at the reset value of ``HF_PULL``.
