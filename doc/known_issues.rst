@@ -23,9 +23,9 @@ Failing tests
        testbench (both thresholds 160, ceiling 127, ``fd_grid_thr`` 144, ``TRACK`` shifts 6
        and 14, ``fd_win_shift`` at its reset value 6). Frequency lock comes at bits 455 to
        828 and ``TRACK`` at bits 1,627 to 2,935 on beams 0 to 2 and never on beam 3, so the
-       phase step fails all four beams at bit 904. The first frames of beams 0 and 1 come at
-       bits 3,612 and 3,664, and beams 1 and 2 carry 167 of 936 and 1,249 of 2,694 bit
-       errors. With ``fd_win_shift`` 7 the sequencer fails all four beams at bit 857 in
+       phase step fails all four beams. With the offset gear of *Front-end control* beams 0
+       and 3 never reach ``TRACK``, beam 1 reaches it at bit 4,533, beam 2 sends its first
+       frame at bit 3,970, and no frame of beams 0, 1 and 3 matches its source. With ``fd_win_shift`` 7 the sequencer fails all four beams at bit 857 in
        ``top4/xtalk_acq_8x_minus2_26db`` as well, which passes with 6, so the testbench
        leaves it at 6. The bit-true replay agrees. The test now runs without aiding
        (``+hf_aid=0 +settle_en=0``) and fails in the same way.
@@ -124,9 +124,9 @@ Failing tests
        the error average of a locked outer beam reaches the level, so their reacquisition
        spans keep reopening and a beam that relocks after the step can have every frame
        erased whole and never realign (see the error tests of the reacquisition flag on an
-       outer beam). In ``hf_rate_step_1`` (+0.5 % to -0.5 %, aided) beam 0 never realigns
-       after its relock at bit 19,706 and beam 2 realigns seven marks after its relock,
-       5,311 bits after the step. It passed with windows of 256 strobes per member, where
+       outer beam). In ``hf_rate_step_1`` (+0.5 % to -0.5 %, aided) beam 2 never realigns
+       after its relock at bit 20,095, beam 3 realigns two marks after the first mark after
+       its relock, 2,361 bits after the step, and H is not confirmed by every beam at the end. It passed with windows of 256 strobes per member, where
        H was provisional later, and ``hf_rate_step_2`` (+0.5 % to -1.5 %), which failed so,
        now passes. ``hf_rate_step_6`` (the step of ``hf_rate_step_2`` with aiding off)
        shows the outer-beam spans on beams 0 and 3, and beams 1 and 2 realign 7,580 and
@@ -135,16 +135,8 @@ Failing tests
        than the window, so H is never confirmed again and no beam realigns by the end of the
        run. In ``hf_rate_step_7`` (-1.5 % to +0.5 %) beams 1 to 3 realign 3,282 to 3,951 bits
        after the step, but the outer beam 0 realigns seven marks after its relock, 5,365 bits
-       after the step. In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,050, three marks after the
+       after the step. In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,562, four marks after the
        first mark after its relock. The bit-true replay agrees with the RTL in every case.
-   * - ``top4/hf_lock_loss_step_seed2``
-     - The aided lock loss step of ``top4/lock_loss_step4`` on channel seed 2, at the reset
-       value of ``HF_PULL``. No bit is left wrong and unerased, and beam 1 realigns at bit
-       24,461, one mark after the first mark after its relock at bit 23,628, but the
-       realignment check of the test fails and the stream of beam 1 carries 10 slip flags.
-       The test passed on 58819c0, before the shots of ``shot_results`` windows per member,
-       the present reset value of ``HF_PULL`` and the two-bit wait of the dropout test. It
-       failed in the CI run of 2ee28fe, and the cause is not traced.
    * - ``top4/hf_cold_dropout``
      - Cold start of four beams at 4x, 26 dB and +0.5 % with each neighbour at -16 dB and a
        dropout on beam 2 from bit 500 to 2,000, aided at the reset value of ``HF_PULL``.
