@@ -23,12 +23,44 @@ Failing tests
        testbench (both thresholds 160, ceiling 127, ``fd_grid_thr`` 144, ``TRACK`` shifts 6
        and 14, ``fd_win_shift`` at its reset value 6). Frequency lock comes at bits 455 to
        828 and ``TRACK`` at bits 1,627 to 2,935 on beams 0 to 2 and never on beam 3, so the
-       phase step fails all four beams. With the offset gear of *Front-end control* beams 0
-       and 3 never reach ``TRACK``, beam 1 reaches it at bit 4,533, beam 2 sends its first
-       frame at bit 3,970, and no frame of beams 0, 1 and 3 matches its source. With ``fd_win_shift`` 7 the sequencer fails all four beams at bit 857 in
+       phase step fails all four beams at bit 904. The first frames of beams 0 and 1 come at
+       bits 3,612 and 3,664, and beams 1 and 2 carry 167 of 936 and 1,249 of 2,694 bit
+       errors. With ``fd_win_shift`` 7 the sequencer fails all four beams at bit 857 in
        ``top4/xtalk_acq_8x_minus2_26db`` as well, which passes with 6, so the testbench
        leaves it at 6. The bit-true replay agrees. The test now runs without aiding
        (``+hf_aid=0 +settle_en=0``) and fails in the same way.
+   * - ``top4/acq_cal_phase_8x_seed286``
+     - Acquisition alone under the calibration sequencer on all four beams at 8x and 26 dB,
+       reset bank, ``FRAME_LEN`` 128, every track at +1.14 % with random phase, AFE latency 16,
+       seed 286. Every beam must be in phase lock by bit 820 of the count, and ``CAL_STATUS``
+       must end done with no failed beam. The frequency step ends at bit 344 of the count, as
+       in most passing runs, but beam 2 is first seen in phase lock at bit 830 (the poll before
+       at bit 816). The sequencer fails it at the phase step, and the run ends with
+       ``CAL_STATUS`` 0x406 and ``CAL_RESULT[2]`` 0x40. The bit-true replay agrees, and its
+       trace (an offset code biased by the data) is given under acquisition margin.
+   * - ``top4/acq_cal_phase_8x_uniform_seed147``
+     - The stimulus of ``top4/acq_cal_phase_8x_seed286`` on seed 147 with run lengths drawn
+       uniformly from 3 to 9 bits (``+runs=uniform``), with the same expected result. The
+       frequency step ends at bit 344 of the count, and beam 0 is first seen in phase lock at
+       bit 1,134 (the poll before at bit 1,120). The run ends with ``CAL_STATUS`` 0x106 and
+       ``CAL_RESULT[0]`` 0x40 (beam 0 failed at the phase step). The bit-true replay agrees.
+       The trace of the bit-true replay (a wrapped residual in the locking window and an
+       offset code biased by the data) is given under acquisition margin.
+   * - ``top4/acq_cal_phase_8x_seed185``
+     - The stimulus of ``top4/acq_cal_phase_8x_seed286`` on seed 185 with AFE latency 15, with
+       the same expected result. The frequency step ends at bit 344 of the count, and beam 3
+       is first seen in phase lock at bit 830 (the poll before at bit 816). The run ends with
+       ``CAL_STATUS`` 0x806 and ``CAL_RESULT[3]`` 0x40. The bit-true replay agrees. Beam 3
+       reads the track of beam 2 of seed 286 (track seed 488, each track taking the seed plus
+       101 times its beam), and its trace is the same, given under acquisition margin.
+   * - ``top4/acq_cal_phase_8x_uniform_seed46``
+     - The stimulus of ``top4/acq_cal_phase_8x_uniform_seed147`` on seed 46 with AFE latency
+       11, with the same expected result. The frequency step ends at bit 276 of the count,
+       the earliest seen, and beam 1 is first seen in phase lock at bit 1,026 (the poll before
+       at bit 1,012). The run ends with ``CAL_STATUS`` 0x206 and ``CAL_RESULT[1]`` 0x40. The
+       bit-true replay agrees. Beam 1 reads the track of beam 0 of uniform seed 147 (track seed
+       147). ``ACQUIRE`` starts 0.68 % off, the loop slips once, and it enters ``TRACK`` 774
+       bits after ``ACQUIRE`` (see acquisition margin).
    * - ``top4/xtc_converge``
      - Both loops of every beam from zero taps with each neighbour at -16 dB at 26 dB, with the
        crosstalk settings of the testbench. The taps converge, but beam 3 slips 14 times, and 4
@@ -124,9 +156,9 @@ Failing tests
        the error average of a locked outer beam reaches the level, so their reacquisition
        spans keep reopening and a beam that relocks after the step can have every frame
        erased whole and never realign (see the error tests of the reacquisition flag on an
-       outer beam). In ``hf_rate_step_1`` (+0.5 % to -0.5 %, aided) beam 2 never realigns
-       after its relock at bit 20,095, beam 3 realigns two marks after the first mark after
-       its relock, 2,361 bits after the step, and H is not confirmed by every beam at the end. It passed with windows of 256 strobes per member, where
+       outer beam). In ``hf_rate_step_1`` (+0.5 % to -0.5 %, aided) beam 0 never realigns
+       after its relock at bit 19,706 and beam 2 realigns seven marks after its relock,
+       5,311 bits after the step. It passed with windows of 256 strobes per member, where
        H was provisional later, and ``hf_rate_step_2`` (+0.5 % to -1.5 %), which failed so,
        now passes. ``hf_rate_step_6`` (the step of ``hf_rate_step_2`` with aiding off)
        shows the outer-beam spans on beams 0 and 3, and beams 1 and 2 realign 7,580 and
@@ -135,8 +167,16 @@ Failing tests
        than the window, so H is never confirmed again and no beam realigns by the end of the
        run. In ``hf_rate_step_7`` (-1.5 % to +0.5 %) beams 1 to 3 realign 3,282 to 3,951 bits
        after the step, but the outer beam 0 realigns seven marks after its relock, 5,365 bits
-       after the step. In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,562, four marks after the
+       after the step. In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,050, three marks after the
        first mark after its relock. The bit-true replay agrees with the RTL in every case.
+   * - ``top4/hf_lock_loss_step_seed2``
+     - The aided lock loss step of ``top4/lock_loss_step4`` on channel seed 2, at the reset
+       value of ``HF_PULL``. No bit is left wrong and unerased, and beam 1 realigns at bit
+       24,461, one mark after the first mark after its relock at bit 23,628, but the
+       realignment check of the test fails and the stream of beam 1 carries 10 slip flags.
+       The test passed on 58819c0, before the shots of ``shot_results`` windows per member,
+       the present reset value of ``HF_PULL`` and the two-bit wait of the dropout test. It
+       failed in the CI run of 2ee28fe, and the cause is not traced.
    * - ``top4/hf_cold_dropout``
      - Cold start of four beams at 4x, 26 dB and +0.5 % with each neighbour at -16 dB and a
        dropout on beam 2 from bit 500 to 2,000, aided at the reset value of ``HF_PULL``.
@@ -211,14 +251,14 @@ Targets
        -1.99 %, offset code). At 8x seed 1024 also misses twice (bit 7,465, 2,621 bits,
        errors in the span, and bit 38,311, 3,284 bits, offset code, both at -1.13 %).
    * - acquisition, lock and first sync within 3,000 bits from a +-2 % offset
-     - Missed on the crosstalk grid of ``nrc_rdc4`` (below). ``make acquire`` finds the worst first sync
+     - Missed under the sequencer at 8x (below). ``make acquire`` finds the worst first sync
        at bit 2,448 over 20 seeds at each of +2 % and -2 % on ``nrc_rdc1`` at 4x and 8x
        (worst 2,316 and 2,448 at 4x, 2,406 and 2,357 at 8x) at 64254e6, as at 4f2f936. On the same design it
        finds the worst at bit 2,027 over 40 beams at each offset on ``nrc_rdc4`` under the
        calibration sequencer (1,991 at +2 %), and no beam fails a step. The same target fails
        on its crosstalk grid (see acquisition of ``nrc_rdc4`` under crosstalk). Under the
-       sequencer at 8x, 26 dB and +1.14 %, every seed of ``top4/acq_cal_phase_8x`` in the suite
-       passes (see acquisition margin).
+       sequencer at 8x, 26 dB and +1.14 %, four of the eight seeds of ``top4/acq_cal_phase_8x``
+       in the suite fail a beam at the phase step (see Failing tests and acquisition margin).
        Fifteen further seeds of that test (seeds 320 to 818, eight max-entropic and seven
        uniform) at offsets drawn within +-2 % and AFE latencies of 10 to 24 pass, with the last
        beam first seen in phase lock by bit 715 of the count. The fifteen drawn runs of
@@ -870,23 +910,76 @@ Weaknesses
    * - acquisition margin
      - Frequency lock needs at least four 64-bit windows, so it takes at least 256 bits, and phase
        lock follows by 150 to 350 bits. On the bit-true chain (20 dB, +-2 %, 40 runs each) the
-       worst phase lock is at bit 744 at 4x and 746 at 8x, against the budget of 820. At 8x the
-       lock test allows twice the window mean of 4x, because the noise of the 8x lanes spreads
-       the means past the reset ``fd_lock_thr``. Under the sequencer at 8x and 26 dB with every
-       track at +1.14 % (the stimulus of ``top4/acq_cal_phase_8x``), the four seeds of the suite
-       that trace to the offset bias of *Front-end control*, section Offset loop (seeds 286 and
-       185, uniform seeds 147 and 46), now see the last beam in phase lock by bits 526, 526,
-       546 and 533 of the count. The sweep of seeds 1 to 200 on the max-entropic channel and 1
-       to 100 on uniform run lengths, which found seeds 185 and 46, was run before the offset
-       gear and has not been run again. On uniform seed 147 one falling crossing of beam 0 lay
-       2.2 samples early before the gear, one of its two residuals wrapped by a whole period,
-       and the window that declared frequency lock passed with a mean moved by that period, so
-       ``ACQUIRE`` started 0.68 % off. Whether that wrap still occurs with the gear was not
-       checked, and the window sum has no guard against it. Keeping residuals of 3/8 of a
-       period or more out of the window sum broke ``top4/lock_loss_jump4``,
-       ``top4/lock_loss_step4`` and ``top4/xtalk_acq_8x_minus2_26db`` under the crosstalk
-       timing settings, so it is not in the design. Minimum run two and 16 dB were not
-       measured with this detector.
+       worst phase lock is at bit 744 at 4x and 746 at 8x, against the budget of 820. A replay of
+       RTL traces at 8x and 26 dB gave one run of twelve at 839 bits. At 8x the lock test now
+       allows twice the window mean of 4x, because the noise of the 8x lanes spread the means
+       past the reset ``fd_lock_thr`` and held frequency lock back by several windows. Under
+       the sequencer at 8x and 26 dB with every track at +1.14 % (the stimulus of
+       ``top4/acq_cal_phase_8x``), seeds 1 to 200 on the max-entropic channel and seeds 1 to 100
+       on run lengths drawn uniformly from 3 to 9 bits were run, each at an AFE latency of 10
+       plus the seed modulo 15, through the top4 testbench of ``dv/run_tests.py`` built without
+       coverage. One run of each fails a beam at the phase step (seed 185 and uniform seed 46),
+       and with seeds 286 and 147 they are the failing tests listed above. The frequency step
+       ends at bit 276, 344, 411 or 513 of the count in 127, 48, 23 and 2 of the max-entropic
+       runs, and at bit 276, 344 or 411 in 41, 53 and 6 of the uniform runs. In the passing
+       runs the last beam is first seen in phase lock by bit 816 on the max-entropic channel
+       (seed 155, the poll before at bit 803) and by bit 756 on uniform run lengths, so the
+       margin to the budget can be a few bits. The bit-true replay agrees in every run.
+       The bit-true replay traces seeds 147 and 286. On seed 147 one falling crossing of beam 0 lies
+       2.2 samples early, one of its two residuals wraps by a whole period, and the window
+       that declares frequency lock passes with a mean moved by that period, so ``ACQUIRE``
+       starts 0.68 % off against 0.13 %. On both seeds the offset loop locks on its first
+       updates with tracker readings biased by the data, because the peak tracker decays
+       between short runs of one polarity. The offset code stands 12 (seed 286, beam 2) and
+       -18 (seed 147, beam 0) codes from its settled value, the DC error parts rising and
+       falling crossings by 1 to 1.8 samples, and a third of the errors of the locked loop
+       fail ``ph_lock_thr``, so the lock count climbs slowly. In the bit-true model two
+       changes bring both seeds to phase lock by bits 550 and 428 and keep seeds 1 to 20 of
+       both channels passing: residuals of 3/8 of a period or more kept out of the window sum,
+       and lock tests that judge each error less a running half difference of the rising and
+       falling errors. They are not in the design. With the first alone in the RTL and both
+       models, the four seeds listed above still failed (uniform seed 147 with phase lock at
+       bit 1,032), and ``top4/lock_loss_jump4``, ``top4/lock_loss_step4`` and
+       ``top4/xtalk_acq_8x_minus2_26db``, which run the crosstalk timing settings, failed
+       with slips or 405 errors in 3,184 bits on one beam, so it was not taken in. The
+       second was built alone in the RTL and the bit-true model and taken back out. Its entry
+       test judged each error less a bias, the sum of half the difference of each judged error
+       from the last one of the other direction, held within 0.75 sample, and the exit test
+       judged the raw error. The RTL matched the model in the timing unit suite and in the
+       top4 runs. In the bit-true replays of the listed seeds the failing beam entered
+       ``TRACK`` 156 bits after ``ACQUIRE`` instead of 514 (seeds 286 and 185), 509 instead of
+       883 (uniform seed 147) and 563 instead of 774 (uniform seed 46). On the last two
+       ``ACQUIRE`` starts 0.68 % off and the loop slips before it settles. In the RTL all eight
+       seeds of ``top4/acq_cal_phase_8x`` in the suite passed, with the last beam first seen in
+       phase lock by bit 816 of the count (uniform seed 46, 762 on uniform seed 147), so the
+       margin to 820 stayed a few bits. With the crosstalk settings
+       ``top4/xtalk_acq_8x_minus2_26db`` failed: beam 0 entered ``TRACK`` at bit 578 while
+       0.165 % off (at bit 526 within 0.021 % without the bias), slipped three times and left
+       ``TRACK``. ``top4/lock_loss_step4`` failed as well, because beam 1 did not realign on
+       the mark grid after its relock. The bias also takes up part of the alternation of the errors of a loop
+       that is not yet on frequency, so the entry test passes such a loop more often under
+       crosstalk. A bias taken from differences of the raw errors wrapped at half a period and
+       came out at about half the offset, and without the bound it followed a slipping loop
+       to 1.28 samples and let it back into ``TRACK`` on the stimulus of the timing unit test
+       ``track_exit``. The
+       likely cause, not traced, is that the residuals of jittered crossings under crosstalk
+       often lie past 3/8 of a period, and leaving them out biases the window mean. A lower
+       offset acquisition gain fixes the two seeds but leaves about 20 codes of a real input
+       offset at lock.
+       An offset gear was built in the RTL, the bit-true model and the floating-point
+       receiver and taken back out. The offset loop locks after four acquisition updates,
+       about 32 bits after the first, on tracker readings that the data bias (a run of three
+       bits reaches about 0.84 of the full level, and the tracker of a polarity that saw only
+       short runs lately decays towards it). In the traced runs the code locks 11 to 18 codes
+       from its settled value and needs about 1,000 bits at the tracking shift to walk off.
+       With the locked loop at the acquisition shift plus 2 for 16 updates, plus 3 for 16 and
+       plus 4 for 32 before the tracking shift, the four listed seeds saw their last beam in
+       phase lock by bits 526, 526, 546 and 533 of the count, and the bit-true replay agreed.
+       The 22 further runs of ``top4/acq_cal_phase_8x`` and ``top4/acq_cal_8x`` that were
+       run and the fifteen ``top/acq_cal_8x_*`` runs passed. ``top4/hf_reset_core``, which passes without the gear,
+       failed with 2 of 15 frames of beam 3 not matching their source after the core reset,
+       so the gear is not in the design. Its cause was not traced.
+       Minimum run two and 16 dB were not measured with this detector.
    * - absolute off-track level
      - The off-track set level is an absolute input-referred level chosen for the model
        channel (a good track reads about 389). A channel of another shape or amplitude needs

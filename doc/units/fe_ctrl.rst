@@ -263,8 +263,8 @@ The offset loop works on ``centre``, which is already in offset code units.
      - \|centre\|
    * - ``offset_step_q``
      - signed 18
-     - (centre << 8) >> o, with o = ``offset_acq_shift`` when
-       ``offset_lock_q`` is 0 and the gear shift below when it is 1
+     - (centre << 8) >> o, with o = ``offset_trk_shift`` when
+       ``offset_lock_q`` is 1 and ``offset_acq_shift`` when it is 0
 
 The offset accumulator ``offset_acc_q`` is signed 16-bit with 8 fraction bits,
 and ``offset_code_o`` = offset_acc_q >> 8. Its rows are those of the gain loop
@@ -275,38 +275,6 @@ row is
 
 A positive centre level lowers the code, and the DAC then moves the signal
 down.
-
-The offset loop reaches its tracking shift through a gear. ``offset_gear_q``
-(7 bits) counts the ticks outside a hold since the offset lock was gained. It
-stops at 64, and it is cleared by flush and whenever ``offset_lock_q`` is 0. With
-a = ``offset_acq_shift`` and t = ``offset_trk_shift``, the locked loop uses
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - ``offset_gear_q``
-     - shift o
-   * - 0 to 15
-     - min(a + 2, t)
-   * - 16 to 31
-     - min(a + 3, t)
-   * - 32 to 63
-     - min(a + 4, t)
-   * - 64
-     - t
-
-The gear is needed because the offset loop gains its lock after four
-acquisition updates, about 32 bits after the first one on a clean channel, and
-the tracker centre over so short a span is biased by the data. A run of three
-bits does not reach the full level (about 0.84 of it at PW50 2.5 bits), and a
-tracker whose polarity saw only short runs lately decays towards that level.
-Without the gear the code was left 12 to 18 codes from its settled value in the
-traced runs. At 8x with the pass-through bank such an offset parts the rising and
-falling crossings of the timing loop by 1 to 1.8 samples and delays its phase
-lock by several hundred bits. The gear averages the bias down over 512 bits
-(64 updates), while a real input offset is still taken at the acquisition
-shift.
 
 Lock indication
 ~~~~~~~~~~~~~~~
@@ -337,7 +305,7 @@ value.
 
 Lock is therefore gained after four consecutive in-window updates and lost
 after four consecutive out-of-window updates. The tracking shifts are used
-while the loop is locked, after the gear of the offset loop.
+while the loop is locked.
 
 Snapshots and slow averages
 ---------------------------

@@ -189,7 +189,6 @@ def agc(samples, params, hold, osr, gains=None):
     offset = 0.0
     peak = bottom = 0.0
     locks = {"gain": [0, 0], "offset": [0, 0]}
-    gear = 0
     warm = 64 << m
     for t, pair in enumerate(pairs):
         chunk = adc(pair, gain * code_db, offset / 2.0, params.adc_bits)
@@ -215,15 +214,7 @@ def agc(samples, params, hold, osr, gains=None):
             locks[name] = [lock, count]
         shift = params.gain_trk_shift if locks["gain"][0] else params.gain_acq_shift
         gain = min(max(gain + error * 2.0 ** -shift, -128.0), 127.996)
-        shift = params.offset_acq_shift
-        if locks["offset"][0]:
-            # offset gear: 16, 16 and 32 updates two, three and four steps above acquisition
-            shift += 2 + (2 if gear >= 32 else 1 if gear >= 16 else 0)
-            if gear >= 64 or shift >= params.offset_trk_shift:
-                shift = params.offset_trk_shift
-            gear = min(gear + 1, 64)
-        else:
-            gear = 0
+        shift = params.offset_trk_shift if locks["offset"][0] else params.offset_acq_shift
         offset = min(max(offset - centre * 2.0 ** -shift, -128.0), 127.996)
     return out.reshape(-1)
 

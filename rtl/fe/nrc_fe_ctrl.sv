@@ -47,7 +47,6 @@ module nrc_fe_ctrl
   localparam int unsigned CATCH_SUM_W = LEVEL_W + CATCH_W;
   localparam int CATCH_DEPTH = 20;
   localparam int CATCH_MARGIN = 12;
-  localparam int unsigned GEAR_W = 7;
 
   typedef enum logic {
     DRIFT_IDLE  = 1'b0,
@@ -144,8 +143,6 @@ module nrc_fe_ctrl
   logic restart;
   logic [3:0] gain_shift;
   logic [3:0] offset_shift;
-  logic [GEAR_W-1:0] offset_gear_q;
-  logic [4:0] offset_gear_shift;
   logic gain_lock;
   logic offset_lock;
   logic [7:0] gain_dev;
@@ -245,27 +242,8 @@ module nrc_fe_ctrl
 
 
   // loop errors and steps
-  assign gain_shift = gain_lock ? cfg_i.gain_trk_shift : cfg_i.gain_acq_shift;
-  assign offset_shift = !offset_lock ? cfg_i.offset_acq_shift :
-      (offset_gear_q[GEAR_W-1] || offset_gear_shift >= 5'(cfg_i.offset_trk_shift)) ?
-      cfg_i.offset_trk_shift : offset_gear_shift[3:0];
-
-  // offset gear after lock
-  // the acquisition gain locks on a few tracker readings, which the data can bias by a dozen codes
-  // at 8x, so the tracking shift is reached through 16, 16 and 32 updates two, three and four
-  // steps above the acquisition shift to average that bias away.
-  assign offset_gear_shift = 5'(cfg_i.offset_acq_shift) + 5'd2 +
-      (offset_gear_q[5] ? 5'd2 : offset_gear_q[4] ? 5'd1 : 5'd0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offset_gear_q <= '0;
-    end else if (flush_i || !offset_lock) begin
-      offset_gear_q <= '0;
-    end else if (tick && !defect_d && !defect_q && !offset_gear_q[GEAR_W-1]) begin
-      offset_gear_q <= offset_gear_q + GEAR_W'(1);
-    end
-  end
+  assign gain_shift   = gain_lock ? cfg_i.gain_trk_shift : cfg_i.gain_acq_shift;
+  assign offset_shift = offset_lock ? cfg_i.offset_trk_shift : cfg_i.offset_acq_shift;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -762,7 +740,6 @@ module nrc_fe_ctrl
               ) || $stable(gain_code_o), clk_i, rst_ni)
   `NRC_ASSERT(offset_frozen_in_hold, !($past(defect_q) && $past(cfg_i.offset_en) && !$past(flush_i)
               ) || $stable(offset_code_o), clk_i, rst_ni)
-  `NRC_ASSERT(gear_idle_unlocked, $past(offset_lock) || (offset_gear_q == '0), clk_i, rst_ni)
   `NRC_ASSERT(armed_after_wait, !(arm_q == DRIFT_ARMED && $past(arm_q == DRIFT_IDLE)) || $past
               (settle_q == ARM_WAIT), clk_i, rst_ni)
   `NRC_ASSERT(level_frozen_in_dropout, !($past(held) && $past(warm_q) && !$past(flush_i)

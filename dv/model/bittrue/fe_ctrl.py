@@ -75,7 +75,6 @@ class Loop:
         self.dev = 0
         self.mag = 0
         self.step = 0
-        self.gear = 0
 
     @property
     def code(self):
@@ -191,12 +190,7 @@ class FeCtrl:
         g = cfg.gain_trk_shift if gain.lock else cfg.gain_acq_shift
         gain_step = (self.gain_err << 8) >> g
         centre_mag = abs(centre)
-        o = cfg.offset_acq_shift
-        if offset.lock:
-            # offset gear: 16, 16 and 32 updates two, three and four steps above acquisition
-            o += 2 + (2 if offset.gear & 32 else 1 if offset.gear & 16 else 0)
-            if offset.gear & 64 or o >= cfg.offset_trk_shift:
-                o = cfg.offset_trk_shift
+        o = cfg.offset_trk_shift if offset.lock else cfg.offset_acq_shift
         offset_step = (centre << 8) >> o
 
         # reference gain code
@@ -421,10 +415,6 @@ class FeCtrl:
             blank = self.blank
 
         # commit
-        if flush or not offset.lock:
-            offset.gear = 0
-        elif tick and not defect_d and not self.defect and not offset.gear & 64:
-            offset.gear += 1
         for loop, step, magnitude in ((gain, gain_step, gain_mag), (offset, offset_step, centre_mag)):
             (loop.acc, loop.lock, loop.count, loop.snap_new, loop.snap_old, loop.avg, loop.diff,
              loop.dev) = updates[id(loop)]

@@ -89,7 +89,7 @@ make -k lint elab test coverage formal mutants
 |---|---|---|---|
 | timing-loop latency | at most 12 cycles | 11 cycles, 4x and 8x, 0 and +-2 %, every strobe alignment | `make test` |
 | detection latency | constant, at most 96 bits | 64 (`nrc_rdc1`) and 82 (`nrc_rdc4`) strobes | `make test` |
-| first sync from +-2 % | within 3,000 bits | missed, worst bit 2,448 (`nrc_rdc1`, 80 runs) and 2,027 (`nrc_rdc4`, 80 beams) at 64254e6; under the calibration sequencer at 8x and +1.14 % every seed of `top4/acq_cal_phase_8x` in the suite passes with the offset gear (not yet measured by `make acquire`); aided calibration runs on a clean head pass in 8 of the 10 `top4/aided_cal_*` tests, and the two with the settle test miss phase lock by bit 820 | `make acquire`, `make test` |
+| first sync from +-2 % | within 3,000 bits | missed, worst bit 2,448 (`nrc_rdc1`, 80 runs) and 2,027 (`nrc_rdc4`, 80 beams) at 64254e6; under the calibration sequencer at 8x and +1.14 % four listed seeds of `top4/acq_cal_phase_8x` fail a beam at the phase step (four attempts, see the known issues); aided calibration runs on a clean head pass in 8 of the 10 `top4/aided_cal_*` tests, and the two with the settle test miss phase lock by bit 820 | `make acquire`, `make test` |
 | dropout recovery | 95 % within 100 bits, no slip | 99.5 % at 4x, 98.5 % at 8x, on the `nrc_rdc1` RTL of 64254e6 | `make campaign` |
 | RTL against floating point | within 0.3 dB at 1e-3 | +0.01 dB at 4x, +0.06 dB at 8x, at 64254e6 | `make accuracy` |
 | unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` and by `top4/fade_4x_20db` on every beam of `nrc_rdc4` (4x, 20 dB, low-pass bank) | `make test` |
