@@ -975,10 +975,11 @@ Weaknesses
        With the locked loop at the acquisition shift plus 2 for 16 updates, plus 3 for 16 and
        plus 4 for 32 before the tracking shift, the four listed seeds saw their last beam in
        phase lock by bits 526, 526, 546 and 533 of the count, and the bit-true replay agreed.
-       The 22 further runs of ``top4/acq_cal_phase_8x`` and ``top4/acq_cal_8x`` that were
-       run and the fifteen ``top/acq_cal_8x_*`` runs passed. ``top4/hf_reset_core``, which passes without the gear,
-       failed with 2 of 15 frames of beam 3 not matching their source after the core reset,
-       so the gear is not in the design. Its cause was not traced.
+       Eighteen further seeds of ``top4/acq_cal_phase_8x`` (uniform seed 809 was not run to
+       its end), ``top4/acq_cal_8x`` and the fifteen ``top/acq_cal_8x_*`` runs passed.
+       ``top4/hf_reset_core``, which passes without the gear, failed with 2 of 15 frames of
+       beam 3 not matching their source after the core reset, so the gear is not in the
+       design. Its cause was not traced.
        Minimum run two and 16 dB were not measured with this detector.
    * - absolute off-track level
      - The off-track set level is an absolute input-referred level chosen for the model
