@@ -1031,7 +1031,22 @@ Weaknesses
        likely cause, not traced, is that the residuals of jittered crossings under crosstalk
        often lie past 3/8 of a period, and leaving them out biases the window mean. A lower
        offset acquisition gain fixes the two seeds but leaves about 20 codes of a real input
-       offset at lock. Minimum run two and 16 dB were not measured with this detector.
+       offset at lock.
+       An offset gear was built in the RTL, the bit-true model and the floating-point
+       receiver and taken back out. The offset loop locks after four acquisition updates,
+       about 32 bits after the first, on tracker readings that the data bias (a run of three
+       bits reaches about 0.84 of the full level, and the tracker of a polarity that saw only
+       short runs lately decays towards it). In the traced runs the code locks 11 to 18 codes
+       from its settled value and needs about 1,000 bits at the tracking shift to walk off.
+       With the locked loop at the acquisition shift plus 2 for 16 updates, plus 3 for 16 and
+       plus 4 for 32 before the tracking shift, the four listed seeds saw their last beam in
+       phase lock by bits 526, 526, 546 and 533 of the count, and the bit-true replay agreed.
+       Eighteen further seeds of ``top4/acq_cal_phase_8x`` (uniform seed 809 was not run to
+       its end), ``top4/acq_cal_8x`` and the fifteen ``top/acq_cal_8x_*`` runs passed.
+       ``top4/hf_reset_core``, which passes without the gear, failed with 2 of 15 frames of
+       beam 3 not matching their source after the core reset, so the gear is not in the
+       design. Its cause was not traced.
+       Minimum run two and 16 dB were not measured with this detector.
    * - absolute off-track level
      - The off-track set level is an absolute input-referred level chosen for the model
        channel (a good track reads about 389). A channel of another shape or amplitude needs
