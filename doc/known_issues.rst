@@ -418,20 +418,17 @@ Targets
        SYN_TOP=nrc_rdc4`` with a canceller in every beam gives 1,193,636 cells with +23.0 ps,
        recovery +1,560.1 ps and removal +31.8 ps at 4f2f936, in 55 min, against 905,455 cells
        and +188.2 ps on the release 1.0 design without the cancellers. At 64254e6, with the
-       phasor pull-in and the two-bit wait of the dropout test, ``nrc_rdc4`` synthesizes to
-       1,221,498 cells and misses setup at WC by 52.8 ps (total -140.2 ps over five
-       endpoints), from the mode register of the pre-equalizer control of beam 1 into the
-       bottom and peak registers of the envelope measure of ``nrc_fe_ctrl``. That path is
-       timed before placement with the mode register driving every load of the beam
-       unbuffered, and the mode select of the dropout wait adds loads to it. The
-       ``nrc_fe_ctrl`` layout of the same RTL meets it. The reset stages meet recovery at WC
-       by +1,560.1 ps and removal at BC by +31.8 ps, and the flops on leaves alone by
-       +1,411.4 ps and +52.1 ps. The timing step of that run was started by hand with the
-       commands of ``make synth`` on its netlist, because its make had been stopped for
-       memory after the netlist was written. The path must be
-       mended in the RTL, and ``make synth`` of ``nrc_rdc4`` run again. The worst path of both
-       builds runs from the mode register of the pre-equalizer control into the envelope
-       measure of ``nrc_fe_ctrl``. The canceller's largest
+       phasor pull-in and the two-bit wait of the dropout test, ``nrc_rdc4`` synthesized to
+       1,221,498 cells and missed setup at WC by 52.8 ps, from the mode register of the
+       pre-equalizer control into the peak and bottom registers of the envelope measure of
+       ``nrc_fe_ctrl``, where the mode term was added to the decay shift ahead of the barrel
+       shifter. At faf5354 the mode halves the shifted span just ahead of the subtraction, and
+       ``nrc_rdc1`` synthesizes to 263,606 cells with +267.6 ps and ``nrc_rdc4`` to 1,220,597
+       cells with +307.5 ps. The reset stages meet recovery at WC by +1,561.5 ps and
+       +1,560.1 ps and removal at BC by +25.9 ps and +31.8 ps, and the flops on leaves alone
+       by +1,411.4 ps and by +41.9 ps and +52.1 ps. The worst path of ``nrc_rdc4`` now runs
+       from the mode-change marks of the pre-equalizer control into the lock measure of the
+       timing loop. The canceller's largest
        store is its error-latency store of 32 entries, about 1,000 bits, so no array over
        4,096 bits is left in flops.
    * - gate-level check, the netlist passes one top-level test and leaves reset from X with

@@ -93,7 +93,7 @@ make -k lint elab test coverage formal mutants
 | dropout recovery | 95 % within 100 bits, no slip | 99.5 % at 4x, 98.5 % at 8x, on the `nrc_rdc1` RTL of 64254e6 | `make campaign` |
 | RTL against floating point | within 0.3 dB at 1e-3 | +0.01 dB at 4x, +0.06 dB at 8x, at 64254e6 | `make accuracy` |
 | unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` and by `top4/fade_4x_20db` on every beam of `nrc_rdc4` (4x, 20 dB, low-pass bank) | `make test` |
-| clock after routing | 600 MHz, WC and BC | every layout below; synthesis of `nrc_rdc1` at 64254e6, 264,550 cells +66.6 ps, reset stages +1,561.5 ps recovery (WC) and +25.9 ps removal (BC), flops on leaves alone +1,411.4 and +41.9 ps; `nrc_rdc4` at 64254e6 missed, 1,221,498 cells -52.8 ps on the path from the pre-equalizer mode register into the envelope of `nrc_fe_ctrl` (+23.0 ps at 4f2f936), reset stages +1,560.1 and +31.8 ps, flops on leaves alone +1,411.4 and +52.1 ps, see the known issues | `make pnr`, `make synth` |
+| clock after routing | 600 MHz, WC and BC | every layout below; synthesis at faf5354 of `nrc_rdc1`, 263,606 cells +267.6 ps, and of `nrc_rdc4`, 1,220,597 cells +307.5 ps (-52.8 ps at 64254e6, before the decay path of the envelope was shortened); reset stages +1,561.5 and +1,560.1 ps recovery (WC), +25.9 and +31.8 ps removal (BC), flops on leaves alone +1,411.4 ps recovery and +41.9 and +52.1 ps removal | `make pnr`, `make synth` |
 | gate-level check | one test, outputs known from X | `top/read_4x` passes on the netlist of 4f2f936 with outputs known; on the netlist of 64254e6 the flip-flop check and the reset and register check from X pass, and `top/read_4x` was stopped when the host ran out of memory and not run again; both planted faults caught on the release 1.0 netlist | `make gate`, `make gate-faults` |
 | CI time | half an hour on 8 cores, two hours on 2 cores | missed, 4,066 s (67 min 46 s) for a clean-clone run of 2ee28fe on 8 cores beside a synthesis, a layout and other runs, 16,128 CPU seconds, so at least 134 minutes on 2 cores, not measured there; since then the register reads of the head frequency tests are checked in the compare replay (15.5 against 16.2 and 17.0 CPU seconds for `top4/hf_phasor_4x_plus2`, with `/usr/bin/time` on its traces), an estimated 15,000 CPU seconds a run, not measured by a run, see the known issues | `.ci/run`, `make test`, `make formal`, `make mutants` |
 | coverage | 90 %, every cover point | 99.9 % of lines and 99.7 % of branches at 2ee28fe, with 43 of 45 cover points there; the two missed are hit by the unit test `head_freq/aligned` added after it, and the whole target was not run again, see the known issues | `make coverage` |
@@ -128,7 +128,7 @@ recorded the layout.
 | `nrc_interp` | full | 5,365 | +194.5 ps | +27.1 ps | +1,385.3 ps | +27.1 ps | 2e2581b |
 | `nrc_apb_bridge` | full | 342 | +6,683.1 ps | +27.7 ps | +9,693.6 ps | +38.1 ps | 2e2581b |
 | `nrc_apb_receiver` | full | 375 | +823.7 ps | +30.4 ps | +1,359.0 ps | +32.0 ps | 2e2581b |
-| `nrc_fe_ctrl` | full | 10,060 | +164.2 ps | +35.6 ps | +1,076.8 ps | +45.2 ps | 5202b59 |
+| `nrc_fe_ctrl` | full | 10,414 | +171.5 ps | +35.8 ps | +1,096.7 ps | +38.8 ps | faf5354 |
 | `nrc_preeq` | full | 26,721 | +169.2 ps | +26.8 ps | +1,062.4 ps | +31.2 ps | f50a54d |
 | `nrc_posteq` | TAPS 3, EXTERNAL_ERROR 1 | 16,538 | +381.6 ps | +33.7 ps | +1,016.6 ps | +37.3 ps | d7d0ca3 |
 | `nrc_xtc` | TAPS 3 | 46,338 | +205.0 ps | +25.9 ps | +948.7 ps | +39.8 ps | d7d0ca3 |
