@@ -12,7 +12,9 @@ ARM_WAIT = 4
 CATCH_SHIFT = 7
 CATCH_DEPTH = 20
 CATCH_MARGIN = 12
-DROP_CONFIRM = 2
+DROP_CONFIRM = 5
+DROP_BAND = 20
+DROP_FAR = 28
 
 DB = [0] + [int(math.floor(20.0 * math.log10(n) * 256.0 / 26.0 + 0.5)) for n in range(1, 256)]
 
@@ -88,6 +90,8 @@ class FeCtrl:
         self.clear_registers()
         self.target_db = 0
         self.drop_clear = 0
+        self.drop_near = 0
+        self.drop_far = 0
         self.track_clear = 0
         self.centre_clear = 0
         self.drift_clear = 0
@@ -295,14 +299,16 @@ class FeCtrl:
                 quiet = int(self.short_level < 2 * cfg.quiet_clear)
             else:
                 quiet = int(self.short_level < 2 * cfg.quiet_set)
-            # the fall must last DROP_CONFIRM channel bits, so a short dip of the data pattern
-            # on a weak track does not set the flag
+            # a fall below the depth sets the flag after DROP_CONFIRM channel bits within DROP_BAND
+            # of the depth or below, or at once DROP_FAR below it
             deep = self.drop_rel < -2 * cfg.dropout_thr
-            drop_run = min(self.drop_run + 1, 7) if deep else 0
+            near = self.drop_rel < self.drop_near
+            drop_run = min(self.drop_run + 1, 31) if near else 0
             if self.dropout:
                 dropout = int(not self.drop_rel >= -self.drop_clear)
             else:
-                dropout = int(deep and self.drop_run >= (DROP_CONFIRM << (1 + m)) - 1)
+                far = self.drop_rel < self.drop_far
+                dropout = int(far or (deep and self.drop_run >= (DROP_CONFIRM << (1 + m)) - 1))
             dropout |= quiet
             if self.track_mute or mute_d:
                 track = 0
@@ -423,6 +429,8 @@ class FeCtrl:
         warm = self.warm or (self.cycle >> (6 + m)) != 0
         self.target_db = target_db
         self.drop_clear = 2 * max(cfg.dropout_thr - cfg.dropout_hyst, 0)
+        self.drop_near = signed(DROP_BAND - 2 * cfg.dropout_thr, 12)
+        self.drop_far = signed(-DROP_FAR - 2 * cfg.dropout_thr, 12)
         self.track_clear = 2 * (cfg.offtrack_thr + cfg.offtrack_hyst)
         self.centre_clear = max(cfg.centre_win - cfg.offtrack_hyst, 0)
         self.drift_clear = max(cfg.drift_win - cfg.offtrack_hyst, 0)
