@@ -626,12 +626,12 @@ track at 40 % over the specified SNR range.
    drop_rel_q' = short_level_q - track_level (signed 12-bit)
 
 A fall is deep in a cycle in which drop_rel_q < -2 x ``dropout_thr``. It is
-near in a cycle in which drop_rel_q < drop_near_q, which is within 20 steps of
+near in a cycle in which drop_rel_q < drop_near_q, which is within 24 steps of
 the depth or below it, and far in a cycle in which drop_rel_q < drop_far_q,
 which is more than 28 steps below the depth. The two levels follow the field
 one cycle late, as the clear levels do.
 
-   drop_near_q' = 20 - 2 x ``dropout_thr`` (signed 12-bit)
+   drop_near_q' = 24 - 2 x ``dropout_thr`` (signed 12-bit)
 
    drop_far_q' = -28 - 2 x ``dropout_thr`` (signed 12-bit)
 

@@ -40,7 +40,7 @@ module nrc_fe_ctrl
   localparam int unsigned DROP_RUN_W = 5;
   localparam logic [DROP_RUN_W-1:0] DROP_RUN_4X = 5'd9;
   localparam logic [DROP_RUN_W-1:0] DROP_RUN_8X = 5'd19;
-  localparam int DROP_BAND = 20;
+  localparam int DROP_BAND = 24;
   localparam int DROP_FAR = 28;
   localparam int unsigned SETTLE_W = 3;
   localparam logic [SETTLE_W-1:0] ARM_WAIT = 3'd4;

@@ -13,7 +13,7 @@ CATCH_SHIFT = 7
 CATCH_DEPTH = 20
 CATCH_MARGIN = 12
 DROP_CONFIRM = 5
-DROP_BAND = 20
+DROP_BAND = 24
 DROP_FAR = 28
 
 DB = [0] + [int(math.floor(20.0 * math.log10(n) * 256.0 / 26.0 + 0.5)) for n in range(1, 256)]

@@ -163,7 +163,7 @@ def test_dropout_to_10_percent_within_16_bits(mode):
 
 def near_runs_before_rise(mode, dip_cycles):
     """Square wave at amplitude 48 with dips to 12 of dip_cycles cycles every 400 cycles, loops
-    off. Returns, for every rise of the dropout flag, the cycles in a row within 20 steps of the
+    off. Returns, for every rise of the dropout flag, the cycles in a row within 24 steps of the
     depth or below before it, and the longest such run seen."""
     cfg = FeCfg(gain_en=0, offset_en=0, defect_mask=1)
     model = FeCtrl()
@@ -172,7 +172,7 @@ def near_runs_before_rise(mode, dip_cycles):
     for t in range(3000 << mode):
         dip = t >= 800 << mode and t % 400 < dip_cycles
         before = model.dropout
-        near = model.drop_rel < 20 - 2 * cfg.dropout_thr
+        near = model.drop_rel < 24 - 2 * cfg.dropout_thr
         model.step(square(t, 12 if dip else 48), cfg=cfg, mode=mode)
         if model.dropout and not before and not model.quiet:
             rises.append(run + 1)
