@@ -635,13 +635,16 @@ one cycle late, as the clear levels do.
 
    drop_far_q' = -28 - 2 x ``dropout_thr`` (signed 12-bit)
 
-``drop_run_q`` (5 bits) counts the near cycles in a row. It adds 1, saturating
-at 31, in a cycle that is near, in which ``warm_q`` is 1 and which is not a
-restart, and it takes 0 in every other cycle and at flush. The relative test
-is 1 in a far cycle, and in a deep cycle in which drop_run_q >= 5 x 2^(1 + m) -
-1, so that the fall has stayed near for five channel bits. Once ``dropout_q``
-is set the test stays 1 until drop_rel_q >= -drop_clear_q. The flag also
-covers a beam with no signal.
+``drop_run_q`` (5 bits) counts the near cycles in a row, and ``drop_seen_q``
+records whether one of them was deep. In a cycle that is near, in which
+``warm_q`` is 1 and which is not a restart, drop_run_q adds 1, saturating at
+31, and drop_seen_q takes drop_seen_q | deep. In every other cycle and at
+flush both take 0. The relative test is 1 in a far cycle, and in a near cycle
+in which drop_run_q >= 5 x 2^(1 + m) - 1 and drop_seen_q or the cycle itself
+is deep. The fall must therefore have stayed near the depth for five channel
+bits and have been below the depth at least once. Once ``dropout_q`` is set
+the test stays 1 until drop_rel_q >= -drop_clear_q. The flag also covers a
+beam with no signal.
 
    dropout_q' = quiet_q' | (relative test)
 
@@ -649,9 +652,10 @@ The wait keeps the flag low through a dip of the data pattern. On a track 6 dB
 weaker at 20 dB, whose signal lies only 14 dB above the noise, a stretch of
 short runs together with the noise can pull the short level about 20 steps
 below the depth, but it stays near the depth for less than five channel bits.
-A dropout at 20 dB can hover within a few steps of the depth for several
-channel bits before it falls further. Its near cycles are counted through
-such a stretch, and a dropout that falls fast is flagged once it is far.
+A dropout at 20 dB can hover within a few steps of the depth, or rise back
+above it for a few cycles after a first dip, before it settles lower. Its
+near cycles are counted through such a stretch, and a dropout that falls fast
+is flagged once it is far.
 
 A slow fade moves the smoothed level with it and does not set the flag. A
 fall that spans a few hundred channel bits is judged by both tests, and

@@ -111,6 +111,7 @@ module nrc_fe_ctrl
   logic [7:0] hold_limit_q;
 
   logic [DROP_RUN_W-1:0] drop_run_q;
+  logic drop_seen_q;
   logic dropout_q;
   logic quiet_q;
   logic track_q;
@@ -158,6 +159,7 @@ module nrc_fe_ctrl
   logic drop_near;
   logic drop_far;
   logic [DROP_RUN_W-1:0] drop_run_d;
+  logic drop_seen_d;
   logic drop_confirmed;
   logic dropout_d;
   logic quiet_d;
@@ -524,27 +526,32 @@ module nrc_fe_ctrl
   assign steered_run = warm_q && (arm_q == DRIFT_ARMED) && !disable_d && (blank_q == '0);
 
   // a dip of the data pattern on a weak track must not set the flag, so a fall waits until it is
-  // DROP_FAR below the depth or has stayed within DROP_BAND of it for five channel bits. the count
-  // goes on while a dropout at 20 dB hovers at the depth
+  // DROP_FAR below the depth, or has stayed within DROP_BAND of it for five channel bits and been
+  // below it once. a dropout at 20 dB can hover at the depth or rise back above it for a while
   assign drop_deep = drop_rel_q < -$signed({3'b000, cfg_i.dropout_thr, 1'b0});
   assign drop_near = drop_rel_q < drop_near_q;
   assign drop_far = drop_rel_q < drop_far_q;
   assign drop_confirmed = drop_run_q >= (mode_shift ? DROP_RUN_8X : DROP_RUN_4X);
 
   always_comb begin
-    drop_run_d = '0;
+    drop_run_d  = '0;
+    drop_seen_d = 1'b0;
     if (warm_q && !restart && drop_near) begin
-      drop_run_d = (drop_run_q == '1) ? drop_run_q : drop_run_q + 1'b1;
+      drop_run_d  = (drop_run_q == '1) ? drop_run_q : drop_run_q + 1'b1;
+      drop_seen_d = drop_seen_q || drop_deep;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drop_run_q <= '0;
+      drop_run_q  <= '0;
+      drop_seen_q <= 1'b0;
     end else if (flush_i) begin
-      drop_run_q <= '0;
+      drop_run_q  <= '0;
+      drop_seen_q <= 1'b0;
     end else begin
-      drop_run_q <= drop_run_d;
+      drop_run_q  <= drop_run_d;
+      drop_seen_q <= drop_seen_d;
     end
   end
 
@@ -556,8 +563,9 @@ module nrc_fe_ctrl
     drift_d   = 1'b0;
     if (warm_q && !restart) begin
       quiet_d = quiet_q ? (short_level_q < quiet_clear_level) : (short_level_q < quiet_set_level);
-      dropout_d = quiet_d || (dropout_q ? (drop_rel_q < -$signed({2'b00, drop_clear_q})) :
-                              (drop_far || (drop_deep && drop_confirmed)));
+      dropout_d = quiet_d ||
+          (dropout_q ? (drop_rel_q < -$signed({2'b00, drop_clear_q})) :
+           (drop_far || (drop_near && (drop_seen_q || drop_deep) && drop_confirmed)));
       if (!track_mute_q && !mute_d) begin
         track_d = track_q ? !track_back : (track_level < track_set_level);
       end

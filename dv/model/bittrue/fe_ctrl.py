@@ -134,6 +134,7 @@ class FeCtrl:
         self.catch_low = 0
         self.catch_target = 0
         self.drop_run = 0
+        self.drop_seen = 0
         self.dropout = self.track = self.centre_flag = self.drift = 0
         self.defect = 0
         self.start = 0
@@ -293,22 +294,24 @@ class FeCtrl:
         # flags, held at 0 until warm
         active = self.warm and not flush and not restart
         if not active:
-            dropout = quiet = track = centre_flag = drift = drop_run = 0
+            dropout = quiet = track = centre_flag = drift = drop_run = drop_seen = 0
         else:
             if self.quiet:
                 quiet = int(self.short_level < 2 * cfg.quiet_clear)
             else:
                 quiet = int(self.short_level < 2 * cfg.quiet_set)
-            # a fall below the depth sets the flag after DROP_CONFIRM channel bits within DROP_BAND
-            # of the depth or below, or at once DROP_FAR below it
+            # a fall sets the flag at once DROP_FAR below the depth, or after DROP_CONFIRM channel
+            # bits within DROP_BAND of the depth or below in which it was below the depth once
             deep = self.drop_rel < -2 * cfg.dropout_thr
             near = self.drop_rel < self.drop_near
             drop_run = min(self.drop_run + 1, 31) if near else 0
+            drop_seen = int(near and (self.drop_seen or deep))
             if self.dropout:
                 dropout = int(not self.drop_rel >= -self.drop_clear)
             else:
                 far = self.drop_rel < self.drop_far
-                dropout = int(far or (deep and self.drop_run >= (DROP_CONFIRM << (1 + m)) - 1))
+                waited = self.drop_run >= (DROP_CONFIRM << (1 + m)) - 1
+                dropout = int(far or (near and (self.drop_seen or deep) and waited))
             dropout |= quiet
             if self.track_mute or mute_d:
                 track = 0
@@ -462,7 +465,7 @@ class FeCtrl:
         self.drop_held = int(held)
         self.catch, self.catch_count, self.catch_sum = catch, catch_count, catch_sum
         self.catch_check, self.catch_low, self.catch_target = catch_check, catch_low, catch_target
-        self.drop_run = drop_run
+        self.drop_run, self.drop_seen = drop_run, drop_seen
         self.dropout, self.track, self.centre_flag, self.drift = dropout, track, centre_flag, drift
         self.start = int(bool(defect_d and not self.defect))
         self.defect = defect_d
