@@ -1230,3 +1230,17 @@ Weaknesses
        is flagged at t0 + 35, and with an onset of 1 bit one of 768 at t0 + 33. None is late
        with onsets of 2 and 4 bits, at 21 to 32 dB (1,280 dropouts, worst t0 + 31) or at 8x
        and 20 dB (832 dropouts, worst t0 + 55 of 64).
+       No other confirmation studied in the same model meets both rules. The dip of
+       ``top_level_drop_model_20db`` (seed 25) lies below the depth for 4 cycles in a row, down
+       to 21 steps below it, and within 24 steps of it for 8 cycles. A dropout to 10 % at 4x and
+       20 dB can instead sit within 1 step of the depth without passing it for 12 cycles
+       (uniform runs, seed 2, -2 %), or pass it and rise back above it for 8 cycles (seed 8,
+       phase 0.75, -2 %). A wait that counts the cycles within 24 steps of the depth, five
+       channel bits of them with at least one below the depth, and that sets the flag at once
+       28 steps below the depth, gave no repeated hold in the 240 falls of ``make level-steps``
+       and none in 81 falls of ``drop_sweep.py --level-step -6`` at 20 dB. Over 3,072 dropouts
+       of the sweep above on seeds 1 to 16 it flagged one dropout late in each of 4 runs of
+       eight (worst t0 + 35), and over 320 at 8x the worst was t0 + 55 of 64. Without the need
+       to pass the depth, the same wait flagged every dropout of the first 262 runs by t0 + 32,
+       but ``make level-steps`` then gave a second hold 140 bits after the first at 8x
+       (max-entropic runs, seed 38).

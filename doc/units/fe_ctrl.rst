@@ -625,37 +625,21 @@ track at 40 % over the specified SNR range.
 
    drop_rel_q' = short_level_q - track_level (signed 12-bit)
 
-A fall is deep in a cycle in which drop_rel_q < -2 x ``dropout_thr``. It is
-near in a cycle in which drop_rel_q < drop_near_q, which is within 24 steps of
-the depth or below it, and far in a cycle in which drop_rel_q < drop_far_q,
-which is more than 28 steps below the depth. The two levels follow the field
-one cycle late, as the clear levels do.
-
-   drop_near_q' = 24 - 2 x ``dropout_thr`` (signed 12-bit)
-
-   drop_far_q' = -28 - 2 x ``dropout_thr`` (signed 12-bit)
-
-``drop_run_q`` (5 bits) counts the near cycles in a row, and ``drop_seen_q``
-records whether one of them was deep. In a cycle that is near, in which
-``warm_q`` is 1 and which is not a restart, drop_run_q adds 1, saturating at
-31, and drop_seen_q takes drop_seen_q | deep. In every other cycle and at
-flush both take 0. The relative test is 1 in a far cycle, and in a near cycle
-in which drop_run_q >= 5 x 2^(1 + m) - 1 and drop_seen_q or the cycle itself
-is deep. The fall must therefore have stayed near the depth for five channel
-bits and have been below the depth at least once. Once ``dropout_q`` is set
-the test stays 1 until drop_rel_q >= -drop_clear_q. The flag also covers a
-beam with no signal.
+A fall is deep in a cycle in which drop_rel_q < -2 x ``dropout_thr``, and it
+must stay deep for two channel bits before it sets the flag. ``drop_run_q`` (3
+bits) counts the deep cycles in a row. It adds 1, saturating at 7, in a cycle
+that is deep, in which ``warm_q`` is 1 and which is not a restart, and it takes
+0 in every other cycle and at flush. The relative test is 1 in a deep cycle in
+which drop_run_q >= 2^(2 + m) - 1, and once ``dropout_q`` is set it stays 1
+until drop_rel_q >= -drop_clear_q. The flag also covers a beam with no signal.
 
    dropout_q' = quiet_q' | (relative test)
 
 The wait keeps the flag low through a dip of the data pattern. On a track 6 dB
 weaker at 20 dB, whose signal lies only 14 dB above the noise, a stretch of
-short runs together with the noise can pull the short level about 20 steps
-below the depth, but it stays near the depth for less than five channel bits.
-A dropout at 20 dB can hover within a few steps of the depth, or rise back
-above it for a few cycles after a first dip, before it settles lower. Its
-near cycles are counted through such a stretch, and a dropout that falls fast
-is flagged once it is far.
+short runs together with the noise can pull the short level down by the depth
+for about one channel bit. A dropout stays down for its whole length, so the
+wait adds under two channel bits to its detection.
 
 A slow fade moves the smoothed level with it and does not set the flag. A
 fall that spans a few hundred channel bits is judged by both tests, and
@@ -785,9 +769,9 @@ Detection delay
 
 A pair on ``adc_i`` reaches ``short_q`` 5 cycles later and, through the
 no-signal test, ``defect_o`` 9 cycles later. A fall of the short filter by the
-dropout depth takes a few time constants, and the relative test then waits
-until the fall is far or has stayed near the depth for five channel bits. Let t0 be the
-first cycle in which ``adc_i`` carries a pair of a dropout at its full depth. For a dropout to 10 % or less on the model
+dropout depth takes a few time constants and then the two channel bits of the
+relative test. Let t0 be the first cycle in which ``adc_i`` carries a pair
+of a dropout at its full depth. For a dropout to 10 % or less on the model
 channel, at 4x and 8x and an SNR of 20 to 32 dB, ``defect_o`` is high from
 cycle t0 + 32 at 4x and t0 + 64 at 8x on, which is 16 channel bits in both
 modes. Because the filter starts to fall with the signal, a dropout with a

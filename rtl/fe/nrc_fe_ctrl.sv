@@ -37,11 +37,9 @@ module nrc_fe_ctrl
   localparam int unsigned CENTRE_FRAC = 8;
   localparam int unsigned CENTRE_AVG_W = ERR_W + CENTRE_FRAC;
   localparam int unsigned CENTRE_SHIFT = 8;
-  localparam int unsigned DROP_RUN_W = 5;
-  localparam logic [DROP_RUN_W-1:0] DROP_RUN_4X = 5'd9;
-  localparam logic [DROP_RUN_W-1:0] DROP_RUN_8X = 5'd19;
-  localparam int DROP_BAND = 24;
-  localparam int DROP_FAR = 28;
+  localparam int unsigned DROP_RUN_W = 3;
+  localparam logic [DROP_RUN_W-1:0] DROP_RUN_4X = 3'd3;
+  localparam logic [DROP_RUN_W-1:0] DROP_RUN_8X = 3'd7;
   localparam int unsigned SETTLE_W = 3;
   localparam logic [SETTLE_W-1:0] ARM_WAIT = 3'd4;
   localparam int unsigned CATCH_SHIFT = 7;
@@ -103,15 +101,12 @@ module nrc_fe_ctrl
   logic signed [LEVEL_W-1:0] drop_rel_q;
 
   logic [9:0] drop_clear_q;
-  logic signed [LEVEL_W-1:0] drop_near_q;
-  logic signed [LEVEL_W-1:0] drop_far_q;
   logic [9:0] track_clear_q;
   logic [7:0] centre_clear_q;
   logic [7:0] drift_clear_q;
   logic [7:0] hold_limit_q;
 
   logic [DROP_RUN_W-1:0] drop_run_q;
-  logic drop_seen_q;
   logic dropout_q;
   logic quiet_q;
   logic track_q;
@@ -156,10 +151,7 @@ module nrc_fe_ctrl
   logic signed [LEVEL_W-1:0] quiet_set_level;
   logic signed [LEVEL_W-1:0] quiet_clear_level;
   logic drop_deep;
-  logic drop_near;
-  logic drop_far;
   logic [DROP_RUN_W-1:0] drop_run_d;
-  logic drop_seen_d;
   logic drop_confirmed;
   logic dropout_d;
   logic quiet_d;
@@ -490,15 +482,11 @@ module nrc_fe_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_clear_q   <= '0;
-      drop_near_q    <= '0;
-      drop_far_q    <= '0;
       track_clear_q  <= '0;
       centre_clear_q <= '0;
       drift_clear_q  <= '0;
       hold_limit_q   <= '0;
     end else begin
-      drop_near_q <= LEVEL_W'(DROP_BAND) - LEVEL_W'({cfg_i.dropout_thr, 1'b0});
-      drop_far_q <= -LEVEL_W'(DROP_FAR) - LEVEL_W'({cfg_i.dropout_thr, 1'b0});
       drop_clear_q <= (cfg_i.dropout_thr > 8'(cfg_i.dropout_hyst)) ?
           {1'b0, cfg_i.dropout_thr - 8'(cfg_i.dropout_hyst), 1'b0} : '0;
       track_clear_q <= {(9'(cfg_i.offtrack_thr) + 9'(cfg_i.offtrack_hyst)), 1'b0};
@@ -525,33 +513,25 @@ module nrc_fe_ctrl
   assign arm_d = (arm_q == DRIFT_IDLE) && locked && (settle_q == ARM_WAIT) && !defect_q && !flush_i;
   assign steered_run = warm_q && (arm_q == DRIFT_ARMED) && !disable_d && (blank_q == '0);
 
-  // a dip of the data pattern on a weak track must not set the flag, so a fall waits until it is
-  // DROP_FAR below the depth, or has stayed within DROP_BAND of it for five channel bits and been
-  // below it once. a dropout at 20 dB can hover at the depth or rise back above it for a while
+  // a fall must stay below the depth for two channel bits before it sets the flag, so a short
+  // dip of the data pattern on a weak track is not taken for a dropout
   assign drop_deep = drop_rel_q < -$signed({3'b000, cfg_i.dropout_thr, 1'b0});
-  assign drop_near = drop_rel_q < drop_near_q;
-  assign drop_far = drop_rel_q < drop_far_q;
   assign drop_confirmed = drop_run_q >= (mode_shift ? DROP_RUN_8X : DROP_RUN_4X);
 
   always_comb begin
-    drop_run_d  = '0;
-    drop_seen_d = 1'b0;
-    if (warm_q && !restart && drop_near) begin
-      drop_run_d  = (drop_run_q == '1) ? drop_run_q : drop_run_q + 1'b1;
-      drop_seen_d = drop_seen_q || drop_deep;
+    drop_run_d = '0;
+    if (warm_q && !restart && drop_deep) begin
+      drop_run_d = (drop_run_q == '1) ? drop_run_q : drop_run_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drop_run_q  <= '0;
-      drop_seen_q <= 1'b0;
+      drop_run_q <= '0;
     end else if (flush_i) begin
-      drop_run_q  <= '0;
-      drop_seen_q <= 1'b0;
+      drop_run_q <= '0;
     end else begin
-      drop_run_q  <= drop_run_d;
-      drop_seen_q <= drop_seen_d;
+      drop_run_q <= drop_run_d;
     end
   end
 
@@ -563,9 +543,8 @@ module nrc_fe_ctrl
     drift_d   = 1'b0;
     if (warm_q && !restart) begin
       quiet_d = quiet_q ? (short_level_q < quiet_clear_level) : (short_level_q < quiet_set_level);
-      dropout_d = quiet_d ||
-          (dropout_q ? (drop_rel_q < -$signed({2'b00, drop_clear_q})) :
-           (drop_far || (drop_near && (drop_seen_q || drop_deep) && drop_confirmed)));
+      dropout_d = quiet_d || (dropout_q ? (drop_rel_q < -$signed({2'b00, drop_clear_q})) :
+                              (drop_deep && drop_confirmed));
       if (!track_mute_q && !mute_d) begin
         track_d = track_q ? !track_back : (track_level < track_set_level);
       end
@@ -769,8 +748,8 @@ module nrc_fe_ctrl
   `NRC_ASSERT(catch_only_lowers, !catch_low_q || (catch_target_q < $past(track_level)), clk_i,
               rst_ni)
   `NRC_ASSERT(catch_after_window, !catch_low_q || $past(catch_check_q), clk_i, rst_ni)
-  `NRC_ASSERT(dropout_after_confirm,
-              !dropout_d || dropout_q || quiet_d || drop_confirmed || drop_far, clk_i, rst_ni)
+  `NRC_ASSERT(dropout_after_confirm, !dropout_d || dropout_q || quiet_d || drop_confirmed, clk_i,
+              rst_ni)
   `NRC_ASSERT(no_window_after_hold, !$past(held) || !catch_q, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(defect_known, defect_o, clk_i, rst_ni)
   `NRC_ASSERT_KNOWN(codes_known, {gain_code_o, offset_code_o}, clk_i, rst_ni)

@@ -12,9 +12,7 @@ ARM_WAIT = 4
 CATCH_SHIFT = 7
 CATCH_DEPTH = 20
 CATCH_MARGIN = 12
-DROP_CONFIRM = 5
-DROP_BAND = 24
-DROP_FAR = 28
+DROP_CONFIRM = 2
 
 DB = [0] + [int(math.floor(20.0 * math.log10(n) * 256.0 / 26.0 + 0.5)) for n in range(1, 256)]
 
@@ -90,8 +88,6 @@ class FeCtrl:
         self.clear_registers()
         self.target_db = 0
         self.drop_clear = 0
-        self.drop_near = 0
-        self.drop_far = 0
         self.track_clear = 0
         self.centre_clear = 0
         self.drift_clear = 0
@@ -134,7 +130,6 @@ class FeCtrl:
         self.catch_low = 0
         self.catch_target = 0
         self.drop_run = 0
-        self.drop_seen = 0
         self.dropout = self.track = self.centre_flag = self.drift = 0
         self.defect = 0
         self.start = 0
@@ -294,24 +289,20 @@ class FeCtrl:
         # flags, held at 0 until warm
         active = self.warm and not flush and not restart
         if not active:
-            dropout = quiet = track = centre_flag = drift = drop_run = drop_seen = 0
+            dropout = quiet = track = centre_flag = drift = drop_run = 0
         else:
             if self.quiet:
                 quiet = int(self.short_level < 2 * cfg.quiet_clear)
             else:
                 quiet = int(self.short_level < 2 * cfg.quiet_set)
-            # a fall sets the flag at once DROP_FAR below the depth, or after DROP_CONFIRM channel
-            # bits within DROP_BAND of the depth or below in which it was below the depth once
+            # the fall must last DROP_CONFIRM channel bits, so a short dip of the data pattern
+            # on a weak track does not set the flag
             deep = self.drop_rel < -2 * cfg.dropout_thr
-            near = self.drop_rel < self.drop_near
-            drop_run = min(self.drop_run + 1, 31) if near else 0
-            drop_seen = int(near and (self.drop_seen or deep))
+            drop_run = min(self.drop_run + 1, 7) if deep else 0
             if self.dropout:
                 dropout = int(not self.drop_rel >= -self.drop_clear)
             else:
-                far = self.drop_rel < self.drop_far
-                waited = self.drop_run >= (DROP_CONFIRM << (1 + m)) - 1
-                dropout = int(far or (near and (self.drop_seen or deep) and waited))
+                dropout = int(deep and self.drop_run >= (DROP_CONFIRM << (1 + m)) - 1)
             dropout |= quiet
             if self.track_mute or mute_d:
                 track = 0
@@ -432,8 +423,6 @@ class FeCtrl:
         warm = self.warm or (self.cycle >> (6 + m)) != 0
         self.target_db = target_db
         self.drop_clear = 2 * max(cfg.dropout_thr - cfg.dropout_hyst, 0)
-        self.drop_near = signed(DROP_BAND - 2 * cfg.dropout_thr, 12)
-        self.drop_far = signed(-DROP_FAR - 2 * cfg.dropout_thr, 12)
         self.track_clear = 2 * (cfg.offtrack_thr + cfg.offtrack_hyst)
         self.centre_clear = max(cfg.centre_win - cfg.offtrack_hyst, 0)
         self.drift_clear = max(cfg.drift_win - cfg.offtrack_hyst, 0)
@@ -465,7 +454,7 @@ class FeCtrl:
         self.drop_held = int(held)
         self.catch, self.catch_count, self.catch_sum = catch, catch_count, catch_sum
         self.catch_check, self.catch_low, self.catch_target = catch_check, catch_low, catch_target
-        self.drop_run, self.drop_seen = drop_run, drop_seen
+        self.drop_run = drop_run
         self.dropout, self.track, self.centre_flag, self.drift = dropout, track, centre_flag, drift
         self.start = int(bool(defect_d and not self.defect))
         self.defect = defect_d

@@ -161,10 +161,10 @@ def test_dropout_to_10_percent_within_16_bits(mode):
         assert dropout_delay(mode, snr_db, seed) <= 32 << mode
 
 
-def near_runs_before_rise(mode, dip_cycles):
+def deep_runs_before_rise(mode, dip_cycles):
     """Square wave at amplitude 48 with dips to 12 of dip_cycles cycles every 400 cycles, loops
-    off. Returns, for every rise of the dropout flag, the cycles in a row within 24 steps of the
-    depth or below before it, and the longest such run seen."""
+    off. Returns, for every rise of the dropout flag, the deep cycles in a row before it, and
+    the longest deep run seen."""
     cfg = FeCfg(gain_en=0, offset_en=0, defect_mask=1)
     model = FeCtrl()
     run = longest = 0
@@ -172,26 +172,26 @@ def near_runs_before_rise(mode, dip_cycles):
     for t in range(3000 << mode):
         dip = t >= 800 << mode and t % 400 < dip_cycles
         before = model.dropout
-        near = model.drop_rel < 24 - 2 * cfg.dropout_thr
+        deep = model.drop_rel < -2 * cfg.dropout_thr
         model.step(square(t, 12 if dip else 48), cfg=cfg, mode=mode)
         if model.dropout and not before and not model.quiet:
             rises.append(run + 1)
-        run = run + 1 if near else 0
+        run = run + 1 if deep else 0
         longest = max(longest, run)
     return rises, longest
 
 
 @pytest.mark.parametrize("mode", [0, 1])
-def test_dropout_waits_five_bits_near_the_depth(mode):
-    confirm = 5 << (1 + mode)
+def test_dropout_waits_two_bits_below_the_depth(mode):
+    confirm = 2 << (1 + mode)
     for dip_cycles in range(4, 40, 2):
-        rises, longest = near_runs_before_rise(mode, dip_cycles)
+        rises, longest = deep_runs_before_rise(mode, dip_cycles)
         assert all(run >= confirm for run in rises)
         if 0 < longest < confirm:
             assert rises == []
-    # some dip stays near the depth for fewer cycles than the wait, and a long one sets the flag
-    assert any(0 < near_runs_before_rise(mode, d)[1] < confirm for d in range(4, 40, 2))
-    assert near_runs_before_rise(mode, 60 << mode)[0]
+    # some dip is deep for fewer cycles than the wait, and a long one sets the flag
+    assert any(0 < deep_runs_before_rise(mode, d)[1] < confirm for d in range(4, 40, 2))
+    assert deep_runs_before_rise(mode, 60 << mode)[0]
 
 
 def test_short_level_pairs_each_measure_with_the_reference_of_its_cycle():
@@ -234,7 +234,7 @@ def test_restore_on_defect_start():
         gains.append(out.gain_code)
         defects.append(out.defect)
     first = defects.index(1)
-    assert 700 < first <= 700 + 24
+    assert 700 < first <= 700 + 21
     assert abs(gains[650] - (128 + fe_ctrl.DB[96] - fe_ctrl.DB[48])) <= 4
 
     # the restored code is the one the new snapshot took one S = 64 period before;
