@@ -152,23 +152,64 @@ Failing tests
        canceller on, ``reacq_level`` 32 written at bit 16,000) must be recovered within
        the framer's loss limit and window plus one acquisition (5,052 bits at 512-bit
        frames) with no unerased error. No bit is left wrong and unerased in any of the
-       rate-step tests. The outer beams 0 and 3 read one neighbour that no beam reads, and
-       the error average of a locked outer beam reaches the level, so their reacquisition
-       spans keep reopening and a beam that relocks after the step can have every frame
-       erased whole and never realign (see the error tests of the reacquisition flag on an
-       outer beam). In ``hf_rate_step_1`` (+0.5 % to -0.5 %, aided) beam 0 never realigns
-       after its relock at bit 19,706 and beam 2 realigns seven marks after its relock,
-       5,311 bits after the step. It passed with windows of 256 strobes per member, where
-       H was provisional later, and ``hf_rate_step_2`` (+0.5 % to -1.5 %), which failed so,
-       now passes. ``hf_rate_step_6`` (the step of ``hf_rate_step_2`` with aiding off)
-       shows the outer-beam spans on beams 0 and 3, and beams 1 and 2 realign 7,580 and
-       6,888 bits after the step. In ``hf_rate_step_5`` (another seed) H is dropped at bit 18,534, and the
-       shared pull-in after the drop makes it provisional 45,810 NCO LSB from the tracks, more
-       than the window, so H is never confirmed again and no beam realigns by the end of the
-       run. In ``hf_rate_step_7`` (-1.5 % to +0.5 %) beams 1 to 3 realign 3,282 to 3,951 bits
-       after the step, but the outer beam 0 realigns seven marks after its relock, 5,365 bits
-       after the step. In ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,050, three marks after the
-       first mark after its relock. The bit-true replay agrees with the RTL in every case.
+       rate-step tests. The failures of f605201 were traced in the bit-true replay of the
+       RTL runs, which agrees with the RTL, and they have four causes.
+
+       A locked outer beam is kept in spans. After each accepted mark the span of beam 0
+       or 3 ends and reopens 9 to 110 bits later on the level test or on the average at
+       15/16 of the level with three large strobes (see the error tests of the
+       reacquisition flag on an outer beam). Each frame then keeps only the bits between
+       its mark and the reopening unerased, and the testbench places a frame only where 48
+       of 96 bits are unerased, so it cannot take such a frame as realigned while the
+       framer is back on the marks. In ``hf_rate_step_7`` (-1.5 % to +0.5 %, aided) beam 0
+       relocks at bit 19,636 and its framer realigns on the next mark and then takes every
+       mark in its window, but its spans reopen 9 to 55 bits after the marks until the
+       frame at bit 23,365, seven marks after the relock and 5,365 bits after the step.
+       Beam 3 of ``hf_rate_step_6`` (aiding off) relocks at bit 21,672 and stays so to the
+       end of the run.
+
+       In ``hf_rate_step_5`` (the step of ``hf_rate_step_2`` on another seed) the beams
+       stay in ``TRACK`` at the old rate until H is dropped at bit 18,534. The shared
+       pull-in that follows makes H provisional at bit 19,011 at 169,234 NCO LSB, and the
+       window of 131 x 256 LSB then reaches down to 135,698. The tracks of beams 1 to 3
+       (119,108 to 132,936) lie outside it, and that of beam 0 (136,400) just inside.
+       Beams 1 and 3 never reach ``TRACK``. Beam 0 enters it at bit 20,034 with its
+       integrator 10,100 LSB off its track and leaves it near bit 21,000, beam 2 enters it
+       at bit 21,709 42,800 LSB off its track and its framer slips at every mark, and H is
+       never confirmed again. The cause is the shot estimate of the
+       shared pull-in under crosstalk (see a wrong first shot of the phasor pull-in), not
+       the reacquisition flag.
+
+       In ``hf_rate_step_1`` (+0.5 % to -0.5 %, aided) H is provisional at 55,200 NCO LSB,
+       within the window of every track (33,689 to 50,635). Beams 0 and 2 still enter
+       ``TRACK`` with their integrators 6,200 and 17,900 LSB off their tracks (bits 19,706
+       and 19,329), and they slip at every second mark or at every mark, which keeps their
+       spans open. Beam 2 leaves ``TRACK`` near bit 22,700, relocks near its track and
+       realigns seven marks after its first relock, 5,311 bits after the step. Beam 0
+       relocks twice more, 8,100 and 14,100 LSB off its track, and never realigns. The
+       test passed with windows of 256 strobes per member, where H was provisional later.
+
+       In ``hf_rate_step_6`` beams 0 to 2 stay in ``TRACK`` at the old frequency after the
+       step and leave it only about 4,850 (beam 1), 5,420 (beam 2) and 6,580 (beam 0) bits
+       after it, under the exit test of the crosstalk timing settings. Their spans stay
+       open meanwhile. Beams 1 and 2 relock at bits 24,964 and 24,498 and realign on the
+       next mark, 7,580 and 6,888 bits after the step, and beam 0 does not realign by the
+       end of the run.
+
+       Apart from the step, some beams slip in their first acquisition. In
+       ``hf_rate_step_1`` frames 1 to 6 of beam 3 carry the slip flag, in
+       ``hf_rate_step_6`` the first frame of beam 0 is off its mark and the next carries
+       the flag, and in ``hf_rate_step_7`` frame 4 of beam 2 carries it. In
+       ``hf_lock_loss_jump`` beam 1 realigns only at bit 25,050, three marks after the
+       first mark after its relock, which was not traced again.
+
+       Replayed with the working level and the common step of 76f44d7 and 39c42fb (see the
+       error tests of the reacquisition flag on an outer beam) on the same traces, the span
+       of beam 0 in ``hf_rate_step_7`` stays closed from the mark at which it ends (near bit
+       20,950), and that of beam 3 in ``hf_rate_step_6`` from near bit 23,530 to 25,680. That
+       mend changes neither the pull-in of ``hf_rate_step_5``, the exit from ``TRACK`` of
+       ``hf_rate_step_6`` nor the slips of the first acquisitions, so it is not applied.
+       Whether it leaves wrong bits unerased on these traces was not checked.
    * - ``top4/hf_lock_loss_step_seed2``
      - The aided lock loss step of ``top4/lock_loss_step4`` on channel seed 2, at the reset
        value of ``HF_PULL``. No bit is left wrong and unerased, and beam 1 realigns at bit
@@ -612,10 +653,12 @@ Targets
      - Missed (``make test``, on 64254e6). The bound is stated in the document *Head
        frequency*, section Recovery after a common speed step, and derived from its rules.
        No rate-step test leaves a bit wrong and unerased, and ``top4/hf_rate_step_2`` (+0.5 %
-       to -1.5 %) recovers within it. In ``top4/hf_rate_step_1`` (+0.5 % to -0.5 %) and
-       ``top4/hf_rate_step_6`` (aiding off) an outer beam never realigns because its
-       reacquisition spans keep reopening, and in ``top4/hf_lock_loss_jump`` beam 1
-       realigns three marks after its relock (see Failing tests).
+       to -1.5 %) recovers within it. In ``top4/hf_rate_step_1``, ``_6`` and ``_7`` an outer
+       beam that has relocked is kept in reacquisition spans that reopen after each mark. In
+       ``_5`` the shared pull-in after the drop of H leaves H beyond the window of the
+       tracks, in ``_1`` two beams enter ``TRACK`` off their tracks and slip, and in ``_6``
+       (aiding off) the inner beams leave ``TRACK`` 4,850 to 6,580 bits after the step. In ``top4/hf_lock_loss_jump`` beam 1 realigns three marks after
+       its relock (see Failing tests, traced on f605201).
 
 Features not built
 ------------------

@@ -280,9 +280,11 @@ average runs.
      - 12.8 to 20.9
 
 A level of 32 separates the converged locked beam from the mistimed one at
-this SNR. After both events the average first reaches 32 in the strobes of
-bits 22,064 to 22,079, while the first wrong bits are 22,012 (jump) and
-22,042 (step), so ``SOVA.guard_pre`` must be 63. The level must be written
+this SNR on an inner beam. It does not do so on an outer beam, which reads one
+neighbour that no beam reads (see *Known issues*, Weaknesses). After both
+events the average first reaches 32 in the strobes of bits 22,064 to 22,079,
+while the first wrong bits are 22,012 (jump) and 22,042 (step), so
+``SOVA.guard_pre`` must be 63. The level must be written
 only after the canceller has converged, because during acquisition the
 average of a locked beam passes 32. The setting for ``nrc_rdc4`` under
 crosstalk is therefore ``reacq_level`` 0 until the taps have converged, then

@@ -551,12 +551,14 @@ length in bits (``FRAME_LEN.frame_beats`` x 16), w the search window
    * - total
      - (L + 2) x F + 2w + 820, which is 6,972 at the reset values
 
-With the reacquisition setting of *Beam datapath* (``reacq_level`` 34 written
-once locked, ``guard_pre`` 63), every bit between the step and the end of the
-span must be correct or erased. At the reset ``reacq_level`` of 0 the error tests
-of the reacquisition flag are off, and the first bits after the step are left
-unerased. The second phase assumes that shared pull-in meets the acquisition
-budget, which it does not yet do under crosstalk (see *Known issues*,
+With the reacquisition setting of *Beam datapath* for crosstalk
+(``reacq_level`` 32 written once the canceller has converged, ``guard_pre`` 63
+and ``reacq_confirm`` 1, section Error level under crosstalk), every bit
+between the step and the end of the span must be correct or erased. At the
+reset ``reacq_level`` of 0 the error tests of the reacquisition flag are off,
+and the first bits after the step are left unerased. The second phase assumes
+that shared pull-in meets the acquisition budget, which it does not yet do
+under crosstalk (see *Known issues*,
 Weaknesses). The bound is derived from the rules above and has not been measured.
 The top-level tests ``top4/hf_rate_step_1`` and ``top4/hf_rate_step_2`` apply
 common steps of 1 % and 2 % under crosstalk and check it. ``top4/hf_rate_step_5``
