@@ -158,10 +158,10 @@ Failing tests
        A locked outer beam is kept in spans. After each accepted mark the span of beam 0
        or 3 ends and reopens 9 to 110 bits later on the level test or on the average at
        15/16 of the level with three large strobes (see the error tests of the
-       reacquisition flag on an outer beam). Each frame then keeps only the bits between
-       its mark and the reopening unerased, and the testbench places a frame only where 48
-       of 96 bits are unerased, so it cannot take such a frame as realigned while the
-       framer is back on the marks. In ``hf_rate_step_7`` (-1.5 % to +0.5 %, aided) beam 0
+       reacquisition flag on an outer beam). ``SOVA.guard_pre`` erases 63 bits ahead of
+       each reopening, so a frame keeps unerased only what that gap has beyond 63 bits.
+       The testbench places a frame only where 48 of 96 bits are unerased, so it cannot
+       take such a frame as realigned while the framer is back on the marks. In ``hf_rate_step_7`` (-1.5 % to +0.5 %, aided) beam 0
        relocks at bit 19,636 and its framer realigns on the next mark and then takes every
        mark in its window, but its spans reopen 9 to 55 bits after the marks until the
        frame at bit 23,365, seven marks after the relock and 5,365 bits after the step.
