@@ -209,7 +209,7 @@ Failing tests
        20,950), and that of beam 3 in ``hf_rate_step_6`` from near bit 23,530 to 25,680. That
        mend changes neither the pull-in of ``hf_rate_step_5``, the exit from ``TRACK`` of
        ``hf_rate_step_6`` nor the slips of the first acquisitions, so it is not applied.
-       Whether it leaves wrong bits unerased on these traces was not checked.
+       Whether it leaves wrong bits unerased there was not checked with the testbench.
    * - ``top4/hf_lock_loss_step_seed2``
      - The aided lock loss step of ``top4/lock_loss_step4`` on channel seed 2, at the reset
        value of ``HF_PULL``. No bit is left wrong and unerased, and beam 1 realigns at bit
