@@ -105,8 +105,8 @@ make -k lint elab test coverage formal mutants
 | no slip or exit from `TRACK` | none, 15 to 21 dB | missed, 0 to 85 slips and 0 to 4 exits per point, 442 and 12 in 42 points (floating point, aided), see the known issues | `make xtalk` |
 | first sync under crosstalk | within 3,000 bits | missed, the sequencer fails beams in all 160 runs of the crosstalk grid at 4f2f936, see the known issues | `make acquire`, `make test` |
 | forced loss of lock | erased, exit within the span | met at 26 dB in the tests, no unerased error in the lock loss and rate step tests of `nrc_rdc1` and the `top4/reacq_*` and lock loss cases of `nrc_rdc4` at 4f2f936; one `nrc_rdc1` step with `reacq_confirm` realigns late, see the known issues for it, for erasures on locked beams and for the slip test under crosstalk | `make test` |
-| head frequency recovery | within the stated bound | missed, no rate-step test leaves a bit wrong and unerased and `top4/hf_rate_step_2` recovers, but in `top4/hf_rate_step_1` and `_6` an outer beam never realigns because its reacquisition spans keep reopening under crosstalk, in `_5` the pull-in after the drop leaves H outside the window of the tracks and no beam realigns, `_7` and `top4/hf_lock_loss_jump` realign marks late, see the known issues | `make test` |
-| aided cold start under crosstalk | first sync within 3,000 bits | missed at 26 dB in two of eight phasor cold starts (`top4/hf_phasor_8x_minus2_xtalk`, which slips after its first frame, and `top4/hf_phasor_4x_plus2_xtalk`, whose beam 0 sends its first frame at bit 3,419; the others have every first frame by bit 2,494), and under the calibration sequencer, which fails beams in the four `top4/hf_cold_*` cases at 15 and 26 dB, see the known issues | `make test` (`top4/hf_phasor_*`, `top4/hf_cold_*`) |
+| head frequency recovery | within the stated bound | missed, aided common steps leave bits wrong and unerased in `top4/hf_rstep_small_up` (20 bits after a +0.3 % step within the window of H), `top4/hf_rstep_small_down` (2) and `top4/hf_rstep_xt20` (1); `top4/hf_rate_step_1`, `_5`, `_6`, `_7`, `top4/hf_lock_loss_jump` and five other `top4/hf_rstep_*` steps recover late or not at all, from outer beams kept in spans, H outside the window after the pull-in, entry to `TRACK` off frequency and a late exit from `TRACK`, see the known issues | `make test` |
+| aided cold start under crosstalk | first sync within 3,000 bits | missed at 26 dB in two of eight phasor cold starts (`top4/hf_phasor_8x_minus2_xtalk`, which slips after its first frame, and `top4/hf_phasor_4x_plus2_xtalk`, whose beam 0 sends its first frame at bit 3,419; the others have every first frame by bit 2,494), and under the calibration sequencer, which fails beams in the four `top4/hf_cold_*` cases at 15 and 26 dB; in `top4/hf_lock_loss_step_seed2` a beam enters `TRACK` 0.17 % off its track after the aided load and slips ten times, with two frames of 86 and 111 wrong bits carrying no flag, see the known issues | `make test` (`top4/hf_phasor_*`, `top4/hf_cold_*`) |
 
 ## Layout
 
