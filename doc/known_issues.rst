@@ -493,12 +493,11 @@ Targets
        the Icarus reset and register check (30 registers read) pass, and ``top/read_4x`` on the
        flattened netlist is equal to the model (717 beats, no bit error), in 42 min with a
        2,009 s build at about 11 GB.
-       On the netlist of 64254e6 (the two-bit wait of the dropout test) the flip-flop
-       check (18,746 instances, 222 with the reset and 18,524 with the set tied high), the
-       flip-flop model check and the Icarus reset and register check (31 registers read)
-       pass. Its Verilator build of ``top/read_4x`` was killed when the host ran out of
-       memory beside a synthesis and the CI run, and it was not run again, so the top-level
-       test has not passed on that netlist.
+       On the netlist of faf5354 (the two-bit wait of the dropout test and the shortened
+       decay path of the envelope) the flip-flop check (18,746 instances, 222 with the reset
+       and 18,524 with the set tied high), the flip-flop model check and the Icarus reset and
+       register check (31 registers read) pass, and ``top/read_4x`` on the flattened netlist
+       is equal to the model (717 beats), in 47 min with a 2,281 s build.
        ``make gate-faults`` has not been run on a later netlist.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
      - Missed on 8 cores, and not measured on 2. The clean-clone ``.ci/run`` of 2ee28fe took
@@ -820,6 +819,22 @@ Weaknesses
        mark. Locked beams of that case reach 3 to 6 large strobes on seeds 2 to 4, so the
        count of large errors has no margin at 8x on ``nrc_rdc4``. No test judges erasures
        before the step.
+   * - wrong bits before the step in the lock-loss and rate-step tests
+     - The lock-loss and rate-step tests of ``nrc_rdc4`` count unerased wrong bits only
+       from the step or the forced loss on. A trial check that also counted them from each
+       beam's first frame to the step, skipping frames with the slip, unsynchronized or
+       truncated flag, was run on the 25 lock-loss and rate-step tests of ``top4`` and is not
+       in the testbench. It found bursts of 28 to 111 wrong bits in unflagged frames of the
+       cold start in ``hf_lock_loss_step_seed2`` and ``hf_lock_loss_jump`` (beam 1),
+       ``hf_rate_step_1`` (beam 3), ``hf_rate_step_6`` (beam 0), ``hf_rstep_small_up``
+       (beam 2) and ``hf_rstep_up_noaid`` (beam 1), all tests that fail on other checks. Only
+       the bursts of ``hf_lock_loss_step_seed2`` are traced (a beam entering ``TRACK`` off
+       frequency after the aided load). The check also fired on 1 to 17 isolated errors per
+       beam in about 20,000 bits under crosstalk at -16 dB, at most 6 in one frame and 15
+       in one frame of ``hf_rate_step_7``, which is the error rate of the channel there, so
+       it failed five passing tests (``lock_loss_jump4``, ``lock_loss_step4``,
+       ``lock_loss_step4_seed2``, ``hf_rate_step_2``, ``hf_rstep_mark``). It must tell a
+       slipped frame from that error rate before it is added.
    * - phase error test of the reacquisition flag
      - The test has a fixed limit of a quarter bit and is on at any ``reacq_level`` but 0
        while the long mean magnitude of the phase error is under an eighth of a bit. In the
