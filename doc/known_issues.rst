@@ -500,7 +500,12 @@ Targets
        is equal to the model (717 beats), in 47 min with a 2,281 s build.
        ``make gate-faults`` has not been run on a later netlist.
    * - CI time, half an hour on 8 cores and within 120 minutes on 2 cores
-     - Missed on 8 cores, and not measured on 2. The clean-clone ``.ci/run`` of 2ee28fe took
+     - Missed on 8 cores, and on 2 cores by estimate, not measured there. The clean-clone
+       ``.ci/run`` of 6e7a1ce took 2,106 s (35 min 6 s) on 8 cores with the machine otherwise idle, and its
+       parts reported 14,614 CPU seconds (lint and elab 61, ``make test`` 10,241,
+       ``make coverage`` 10, ``make formal`` 585, ``make mutants`` 3,720), so a 2-core
+       machine kept busy would need at least 122 minutes. It failed only on a coverage
+       exclusion whose line had moved, which is mended. The clean-clone ``.ci/run`` of 2ee28fe took
        4,066 s (67 min 46 s) on 8 cores while a synthesis of ``nrc_rdc4``, a unit layout,
        ``make acquire``, ``make accuracy`` and a gate-level build shared the machine. Its
        parts reported these CPU times (user and system), 16,128 s in all, so a 2-core machine

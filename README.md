@@ -95,10 +95,10 @@ make -k lint elab test coverage formal mutants
 | unerased errors in a fade | none within 64 bits | met by every fade test of `nrc_rdc1` and by `top4/fade_4x_20db` on every beam of `nrc_rdc4` (4x, 20 dB, low-pass bank) | `make test` |
 | clock after routing | 600 MHz, WC and BC | every layout below; synthesis at faf5354 of `nrc_rdc1`, 263,606 cells +267.6 ps, and of `nrc_rdc4`, 1,220,597 cells +307.5 ps (-52.8 ps at 64254e6, before the decay path of the envelope was shortened); reset stages +1,561.5 and +1,560.1 ps recovery (WC), +25.9 and +31.8 ps removal (BC), flops on leaves alone +1,411.4 ps recovery and +41.9 and +52.1 ps removal | `make pnr`, `make synth` |
 | gate-level check | one test, outputs known from X | on the `nrc_rdc1` netlist of faf5354 (263,606 cells): every `DFFASRHQNx1` has its set or reset tied high (18,746; 222 reset and 18,524 set), the reset and register check from X passes (31 registers), and `top/read_4x` on the flattened netlist passes its bit-true compare (717 beats), in a 38 min build; both planted faults caught on the release 1.0 netlist | `make gate`, `make gate-faults` |
-| CI time | half an hour on 8 cores, two hours on 2 cores | missed, 4,066 s (67 min 46 s) for a clean-clone run of 2ee28fe on 8 cores beside a synthesis, a layout and other runs, 16,128 CPU seconds, so at least 134 minutes on 2 cores, not measured there; since then the register reads of the head frequency tests are checked in the compare replay (15.5 against 16.2 and 17.0 CPU seconds for `top4/hf_phasor_4x_plus2`, with `/usr/bin/time` on its traces), an estimated 15,000 CPU seconds a run, not measured by a run, see the known issues | `.ci/run`, `make test`, `make formal`, `make mutants` |
-| coverage | 90 %, every cover point | 99.9 % of lines and 99.7 % of branches at 2ee28fe, with 43 of 45 cover points there; the two missed are hit by the unit test `head_freq/aligned` added after it, and the whole target was not run again, see the known issues | `make coverage` |
+| CI time | half an hour on 8 cores, two hours on 2 cores | missed, 2,106 s (35 min 6 s) for a clean-clone run of 6e7a1ce on 8 cores, 14,614 CPU seconds, so at least 122 minutes on 2 cores, not measured there, see the known issues | `.ci/run`, `make test`, `make formal`, `make mutants` |
+| coverage | 90 %, every cover point | 99.9 % of lines (2,796 of 2,800) and 99.7 % of branches (2,290 of 2,298), 45 of 45 cover points, at 6e7a1ce with the moved exclusion of 8067985 | `make coverage` |
 | formal | every proof passes | every proof passes, all unbounded but `apb_reset` (52 steps) | `make formal` |
-| mutants | caught, two waived at most | 52 killed, 5 equivalent, 2 waived of 59 at 0ec253f; in the run of 2ee28fe the same but m59, whose equivalence check ran out of its wall-clock time beside other jobs; it now proves in 146 CPU seconds (`dv/mutants/run.py --id m59`) under a CPU-time limit | `make mutants` |
+| mutants | caught, two waived at most | 52 killed, 5 proved equivalent, 2 waived of 59 at 6e7a1ce, m59 in 577 s beside the other CI jobs under a CPU-time limit | `make mutants` |
 | canceller, inner beam | within 0.5 dB of no crosstalk | missed, +4.38 dB (floating point, aided at the earlier reset value of `HF_PULL`, 0x0804_3653), +0.74 dB (RTL, not aided), see the known issues | `make xtalk`, `make xtalk-rtl` |
 | canceller, RTL gap | within 0.3 dB | beam 1 -0.02 dB, beam 2 missed, see the known issues | `make xtalk-rtl` |
 | canceller tap settling | within 20,000 bits | missed, up to 45,000 bits at 16 to 21 dB and only at the end of the run at 15 dB (floating point, aided), see the known issues | `make xtalk`, `make xtalk-rtl`, `make test` |
